@@ -521,14 +521,15 @@ package hd_pkg;
   // Host records
   // ---------------------------------------------------------------------------
 
+  // Fields are little-endian in host memory; kind is byte 0 of the record
   typedef struct packed {
-    hd_event_type_e       kind;
-    logic [7:0]           reason;
-    logic [15:0]          flags;
-    logic [31:0]          count;
-    logic [31:0]          slot;
-    logic [FLOW_ID_W-1:0] flow_id;
     logic [TIME_W-1:0]    time_ns;
+    logic [FLOW_ID_W-1:0] flow_id;
+    logic [31:0]          slot;
+    logic [31:0]          count;
+    logic [15:0]          flags;
+    logic [7:0]           reason;
+    hd_event_type_e       kind;
   } hd_event_hdr_t;
 
   localparam int EVENT_BODY_W = EVENT_W - $bits(hd_event_hdr_t);
@@ -575,17 +576,18 @@ package hd_pkg;
     logic [EVENT_BODY_W-1:0] body;
   } hd_event_t;
 
-  // Hit block: a two-word header, then entries four to a 128-bit word
+  // Hit block: a 32-byte header sent as two 128-bit words, bits [127:0]
+  // first, then entries four to a word with entry 0 in bits [31:0]
   typedef struct packed {
-    logic [15:0]          marker;
-    logic [15:0]          entries;
-    logic [7:0]           dir;
-    logic [7:0]           flags;
-    logic [15:0]          engine;
-    logic [31:0]          slot;
-    logic [FLOW_ID_W-1:0] flow_id;
-    logic [63:0]          base_offset;
     logic [TIME_W-1:0]    timestamp;
+    logic [63:0]          base_offset;
+    logic [FLOW_ID_W-1:0] flow_id;
+    logic [31:0]          slot;
+    logic [15:0]          engine;
+    logic [7:0]           flags;
+    logic [7:0]           dir;
+    logic [15:0]          entries;
+    logic [15:0]          marker;
   } hd_hit_hdr_t;
 
   localparam logic [15:0] HIT_MARKER = 16'h4842;
