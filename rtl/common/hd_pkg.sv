@@ -179,7 +179,8 @@ package hd_pkg;
     ALERT_CONFLICT       = 8'd1,
     ALERT_UNCHECKED      = 8'd2,
     ALERT_SYN_DATA       = 8'd3,
-    ALERT_HALF_OPEN_LOST = 8'd4
+    ALERT_HALF_OPEN_LOST = 8'd4,
+    ALERT_GAP            = 8'd5
   } hd_alert_e;
 
   typedef enum logic [7:0] {

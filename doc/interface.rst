@@ -1,0 +1,752 @@
+.. =============================================================================
+.. interface.rst: ports, registers, records and ordering rules
+.. =============================================================================
+
+==========================
+Hiddenite-DPI Interface
+==========================
+
+1 Description
+=============
+
+Hiddenite-DPI is an inline stateful inspection engine for one 100 Gb/s packet
+stream. Frames enter on a 512-bit AXI4-Stream slave, are classified into flows,
+inspected against the flow's context and a literal-pattern automaton, and leave
+on a 512-bit AXI4-Stream master in per-flow order with a verdict applied. Flow
+records and held segments live in HBM behind one 512-bit AXI4 master. Hits,
+alerts and flow-end records go to two rings in host memory through a 128-bit
+AXI4 master, and the host programs the block through an AXI4-Lite slave.
+
+The block has one clock, ``clk`` (425 MHz), and one synchronous active-low
+reset, ``rst_n``. Every output is driven from a register or from a path that
+starts at a register inside the block, except where section 2 says otherwise.
+
+This document is the specification that the RTL, the reference model and the
+tests are written from. The architecture and the reasons behind it are in the
+Hiddenite-DPI Architecture document.
+
+2 Ports
+=======
+
+2.1 Clock, reset and time
+-------------------------
+
+The table below lists the global signals.
+
+============ ===== ===== ==========================================================
+Port         Dir   Width Description
+============ ===== ===== ==========================================================
+clk          in    1     Clock, 425 MHz
+rst_n        in    1     Synchronous reset, active low, held for at least 4 cycles
+time_ns      in    64    Current time in ns, same base as the ingress TUSER
+irq          out   1     Level interrupt, see section 9
+============ ===== ===== ==========================================================
+
+2.2 Ingress stream
+------------------
+
+The ingress port is an AXI4-Stream slave. One frame is one packet, from the
+destination MAC address to the end of the payload, without the FCS. TUSER of
+the first beat carries the arrival time in ns. TUSER of later beats is ignored.
+TKEEP is all ones on every beat but the last, and contiguous from bit 0 on the
+last beat. A beat with TKEEP all zero is a protocol error and is not supported.
+
+================== ===== ===== ==============================================
+Port               Dir   Width Description
+================== ===== ===== ==============================================
+s_axis_rx_tvalid   in    1     Beat valid
+s_axis_rx_tready   out   1     Beat accepted when high with tvalid
+s_axis_rx_tdata    in    512   Frame bytes, byte 0 in bits [7:0]
+s_axis_rx_tkeep    in    64    Byte enables
+s_axis_rx_tlast    in    1     Last beat of the frame
+s_axis_rx_tuser    in    64    Arrival time in ns (first beat)
+================== ===== ===== ==============================================
+
+``s_axis_rx_tready`` is low only while the frame store has no page for the
+next beat or the lookup queue is full. With the frame store sized as in the
+architecture, neither happens at 100 Gb/s of offered load.
+
+2.3 Egress stream
+-----------------
+
+The egress port is an AXI4-Stream master. Frames leave unmodified. TUSER
+carries the ingress timestamp in bits [63:0] and the mirror flag in bit 64 on
+every beat of a frame.
+
+================== ===== ===== ==============================================
+Port               Dir   Width Description
+================== ===== ===== ==============================================
+m_axis_tx_tvalid   out   1     Beat valid
+m_axis_tx_tready   in    1     Backpressure
+m_axis_tx_tdata    out   512   Frame bytes, byte 0 in bits [7:0]
+m_axis_tx_tkeep    out   64    Byte enables, as on ingress
+m_axis_tx_tlast    out   1     Last beat of the frame
+m_axis_tx_tuser    out   65    {mirror, timestamp}
+================== ===== ===== ==============================================
+
+2.4 HBM master
+--------------
+
+``m_axi_hbm_*`` is an AXI4 master with 40-bit addresses, 512-bit data and
+8-bit IDs. The signals are the AXI4 signals named in the table below, with
+``m_axi_hbm_`` in front of each name. AxLOCK, AxCACHE, AxPROT, AxQOS and the
+user signals are not present. AxBURST is always INCR and AxSIZE is always 6
+(64 bytes).
+
+========= ===== ======================================================
+Channel   Width Signals
+========= ===== ======================================================
+AW        40    awvalid, awready, awid[7:0], awaddr[39:0], awlen[7:0], awsize[2:0], awburst[1:0]
+W         512   wvalid, wready, wdata[511:0], wstrb[63:0], wlast
+B         \-    bvalid, bready, bid[7:0], bresp[1:0]
+AR        40    arvalid, arready, arid[7:0], araddr[39:0], arlen[7:0], arsize[2:0], arburst[1:0]
+R         512   rvalid, rready, rid[7:0], rdata[511:0], rresp[1:0], rlast
+========= ===== ======================================================
+
+Writes are single beats of one 64-byte line with byte strobes. Reads are
+bursts of one to four lines. Bits [7:6] of every ID name the source (0
+context, 1 table, 2 segment, 3 timer). The slave may reorder responses with
+different IDs, across reads and across writes. RREADY and BREADY are high
+whenever the block has room for the response, which it reserves before it
+issues the request, so the block never stalls the slave for longer than the
+response path takes to drain. A response of SLVERR or DECERR is an error
+(section 11).
+
+2.5 Host master
+---------------
+
+``m_axi_host_*`` is an AXI4 master with 64-bit addresses, 128-bit data and
+4-bit IDs, with the same signal set as the HBM master. It writes the two rings
+and their producer indices and reads the automaton image. Writes use bursts of
+up to 16 beats that never cross a 4 KB boundary.
+
+2.6 Register slave
+------------------
+
+``s_axil_csr_*`` is an AXI4-Lite slave with 12-bit byte addresses and 32-bit
+data: awvalid, awready, awaddr, wvalid, wready, wdata, wstrb, bvalid, bready,
+bresp, arvalid, arready, araddr, rvalid, rready, rdata and rresp. Accesses must
+be 32-bit aligned. A read of an unmapped address returns zero with OKAY. A
+write to an unmapped or read-only address is ignored with OKAY. WSTRB is
+honoured per byte.
+
+3 Frame handling
+================
+
+3.1 Parsing
+-----------
+
+Every frame is parsed as Ethernet with up to two VLAN tags (TPID 0x8100 or
+0x88A8, outer tag first), then IPv4 (with options) or IPv6 (with up to two
+extension headers among hop-by-hop, routing and destination options), then TCP
+(with options) or UDP. The parser checks the items of the table below and
+assigns the first error class that applies, in the order of the table.
+
+===== ============ ===================================================================
+Class Name         Condition
+===== ============ ===================================================================
+1     RUNT         frame shorter than 60 bytes
+9     NON_IP       EtherType after the tags is neither 0x0800 nor 0x86DD
+2     TRUNCATED    the frame ends inside the Ethernet, VLAN, IP, extension or L4 header
+6     HDR_LONG     the L4 payload starts more than 256 bytes into the frame
+7     EXT_CHAIN    more than two IPv6 extension headers before the L4 header
+3     LENGTH       IP total length (IPv4) or payload length (IPv6) exceeds the frame,
+                   IPv4 IHL below 5, or the frame is longer than 9,728 bytes
+4     IP_CSUM      IPv4 header checksum is wrong
+11    FRAGMENT     IPv4 MF set or fragment offset not zero, or an IPv6 fragment header
+10    NON_FLOW     IP protocol is neither TCP (6) nor UDP (17)
+5     L4_CSUM      TCP or UDP checksum is wrong (UDP checksum 0 over IPv4 means none)
+8     LAND         source and destination address and port are equal
+12    TTL          IPv4 TTL or IPv6 hop limit below MIN_TTL
+===== ============ ===================================================================
+
+The IP payload ends where the IP length field says. Bytes after it (Ethernet
+padding) are carried to egress but are not part of the payload or the
+checksum. A frame with an error class goes to the bypass path (section 3.4).
+
+3.2 Canonical key and flow ID
+-----------------------------
+
+The canonical key is a 41-byte string. Its fields, in byte order, are given in
+the table below. Multi-byte fields are in network byte order.
+
+======= ======= =================================================================
+Bytes   Field   Content
+======= ======= =================================================================
+0       version 4 or 6
+1-16    addr_lo the low endpoint's address; IPv4 in bytes 13-16, bytes 1-12 zero
+17-32   addr_hi the high endpoint's address, same layout
+33-34   port_lo the low endpoint's port
+35-36   port_hi the high endpoint's port
+37      proto   6 or 17
+38-40   vlans   outer VLAN ID in the upper 12 bits, inner VLAN ID in the lower 12
+======= ======= =================================================================
+
+A field whose FIELD_MASK bit is clear is zero in the key (bit 0 addresses,
+bit 1 ports, bit 2 protocol, bit 3 outer VLAN ID, bit 4 inner VLAN ID; a
+missing tag gives VLAN ID 0). The endpoints are then ordered: the pair
+(address, port) of the source and of the destination are compared as 144-bit
+unsigned numbers (address in the upper 128 bits), and the smaller is the low
+endpoint. The packet's direction bit is 0 when its source is the low endpoint
+and 1 otherwise. Both directions of a connection give the same key.
+
+The flow ID is the CRC-32 of the 41 key bytes as computed by zlib's ``crc32``
+(reflected polynomial 0xEDB88320, initial value 0xFFFFFFFF, final inversion).
+
+The Toeplitz hash T is the 32-bit RSS Toeplitz hash of the 41 key bytes under
+the 384-bit secret held in TOEPLITZ_KEY. Secret bit 0 is the most significant
+bit of TOEPLITZ_KEY word 0's byte 3 (the first secret byte is
+``TOEPLITZ_KEY0[31:24]``), and words follow in order. For each key bit i
+(bit 7 of byte 0 first) that is one, the 32 secret bits i to i+31 are XORed
+into T.
+
+The two bucket choices and the fingerprint are
+
+* bucket1 = flow ID bits [21:0],
+* bucket2 = T bits [21:0],
+* fingerprint = T bits [31:28], with the value 0 replaced by 8.
+
+3.3 Flow processing
+-------------------
+
+A frame without an error class belongs to a flow. Its context is found as
+described in section 4, the TCP sequencer and the scanner run on it, and it
+leaves with a verdict:
+
+* FORWARD: sent unchanged with the mirror flag clear.
+* MIRROR: sent unchanged with the mirror flag set.
+* DROP: not sent.
+
+A flow's verdict starts as FORWARD. Each pattern has an action class (none,
+mirror or drop). When a task's scanned bytes complete a match, the flow's
+verdict becomes the largest of its verdict and the match's action class, in
+the order FORWARD < MIRROR < DROP, and the frame that completes the match
+already carries the new verdict. A verdict never decreases during a residency
+or across write-back. Scanning continues whatever the verdict.
+
+Frames of one flow leave in their arrival order, except for frames that are
+dropped. Frames of different flows may leave in any order.
+
+3.4 Bypass
+----------
+
+A frame with an error class never touches a context. It is forwarded, or
+dropped when its bit in ERR_DROP is set, and counted in its class counter.
+Bypass frames and flow frames interleave at egress at frame boundaries.
+While CTRL.ENABLE is clear, every frame takes the bypass path with the
+action of POLICY.DISABLED_DROP and is counted as a bypass frame.
+
+3.5 TCP sequencing
+------------------
+
+For each direction the context holds the next expected sequence number, the
+scan point. Sequence numbers are compared by their signed 32-bit difference,
+so they wrap at 2^32. The rules, applied to the segment's sequence range
+[seq, seq + payload length) are:
+
+1. Window. When POLICY.WINDOW_CHECK is set, a segment whose range is not
+   inside [scan point - 2^30, window edge] of its direction is out of window.
+   It is dropped, counted, and changes no state. The window edge of a
+   direction is the other direction's last acknowledgement plus its
+   advertised window shifted by its window scale.
+2. RST. An in-window RST tears the flow down (section 7).
+3. In order. A segment with seq at or below the scan point and end above it
+   is in order. Its bytes from the scan point on are scanned, and the scan
+   point moves to its end.
+4. Retransmission. A segment that ends at or below the scan point is
+   forwarded without scanning and counted.
+5. Above the scan point. Such a segment is a future segment. Until the
+   segment store is built, it is forwarded without scanning, the bytes from
+   the scan point to the segment's end are announced as a skipped range in a
+   gap alert, the scan point moves to its end and the direction's automaton
+   state returns to the root. This is listed in the known issues.
+6. FIN takes effect when the scan point passes it. SYN and FIN each take one
+   sequence number.
+
+A SYN or SYN-ACK that carries payload raises a SYN-data alert and takes the
+verdict in POLICY.SYN_DATA_VERDICT for that frame.
+
+UDP payloads are scanned as one stream per direction in arrival order.
+
+3.6 Stream offsets
+------------------
+
+The stream offset of a byte is its distance from the first byte of its
+direction's stream. For TCP, offset 0 is the byte after the ISN. For UDP,
+offset 0 is the first payload byte that the flow's context saw. Offsets are
+64 bits: the context keeps a 16-bit wrap count that counts passes of the
+32-bit offset through zero.
+
+4 Flow table
+============
+
+4.1 HBM map
+-----------
+
+The HBM holds three regions, each at a base address register (section 8).
+The table region holds 8M slots of 128 bytes (1 GB). Slot s is at
+TABLE_BASE + 128 s. Bucket b holds slots 2b and 2b + 1. The segment region
+holds 256K chunks of 256 bytes (64 MB). The timer region holds the timer
+wheel's entry blocks. The base addresses must be 256-byte aligned and the
+regions must not overlap.
+
+4.2 Record format
+-----------------
+
+A record has two 64-byte lines. Line 0, the key line, is written when the
+flow is inserted. Line 1, the state line, is written at every write-back.
+Every field is a little-endian integer within its line; a field of N bytes at
+byte offset k holds its least significant byte at k. The key is stored as a
+41-byte integer whose most significant byte is key byte 0, so key byte j sits
+at line byte 54 - j.
+
+The key line is given in the table below.
+
+=========== ====== ===================================================================
+Bytes       Bits   Field
+=========== ====== ===================================================================
+0-1         11:0   timer tick of the flow's live wheel entry
+0-1         15     timer valid
+2-9         63:0   created, the timestamp of the flow's first frame in ns
+10-13       31:0   flow ID
+14-54       327:0  canonical key
+55-62       \-     reserved, zero
+63          0      valid: the slot holds a flow
+=========== ====== ===================================================================
+
+The hd_ftab unit owns bytes 2 to 63 of the key line and hd_age owns bytes 0
+and 1. A write of one owner never touches the other's bytes.
+
+The state line holds the fields of the table below. The per-direction block
+of 212 bits (table after) appears twice, direction 0 in bits [211:0] and
+direction 1 in bits [423:212].
+
+=========== ===================================================================
+Bits        Field
+=========== ===================================================================
+211:0       direction 0 block
+423:212     direction 1 block
+487:424     last time, the timestamp of the last frame in ns
+501:488     holder index of the flow's held segments
+502         holder valid
+503         spare, zero
+504         reread done
+505         untracked
+507:506     verdict (0 forward, 1 mirror, 2 drop)
+511:508     flow state (table of section 4.3)
+=========== ===================================================================
+
+The per-direction block is given in the table below.
+
+=========== ===================================================================
+Bits        Field
+=========== ===================================================================
+31:0        next sequence number (the scan point)
+63:32       ISN (for UDP 0xFFFFFFFF)
+79:64       stream offset wrap count
+91:80       automaton state
+123:92      window edge
+127:124     window scale
+159:128     packets
+199:160     bytes (payload bytes)
+207:200     TCP flags seen (OR of every segment's flags)
+208         RST seen
+209         FIN acknowledged
+210         FIN seen
+211         ISN valid
+=========== ===================================================================
+
+4.3 Flow states
+---------------
+
+The flow states are listed in the table below.
+
+===== ============ ============================================================
+Value Name         Meaning
+===== ============ ============================================================
+0     NEW          fresh context, no packet processed yet
+1     UDP          UDP flow
+2     SYN_SENT     initiator's SYN seen
+3     SYN_RCVD     responder's SYN-ACK seen
+4     ESTABLISHED  handshake complete, or picked up in mid-stream from HBM
+5     FIN_WAIT     FIN seen in one direction
+6     CLOSING      FIN seen in both directions, last ACK awaited
+7     CLOSED       torn down; the record is deleted at write-back
+8     UNTRACKED    the flow has no record (table full or memory error)
+===== ============ ============================================================
+
+4.4 Lookup
+----------
+
+The context of a frame is looked for in this order: the engines' cells, the
+half-open table, HBM. A TCP SYN or SYN-ACK that is found in neither the cells
+nor the half-open table gets a fresh context without reading HBM. Any other
+frame reads the flow's candidate slots: the fingerprints of the four slots of
+its two buckets are held on chip, and every slot whose fingerprint matches is
+read. The slot whose key line is valid and holds the frame's full key is the
+flow's record. Two keys with equal flow ID share bucket1 and are told apart
+by the full key, so a flow ID alias is never a hit. A TCP frame that finds no
+record and is not part of a handshake is untracked and gets the verdict in
+POLICY.UNTRACKED_VERDICT. A UDP frame that finds no record starts a new flow.
+
+When a frame that is not a SYN joins a cell that a SYN or SYN-ACK opened
+without reading HBM, the flow's record is read, and that frame waits for it.
+If the frame completes the handshake of the cell's context (its
+acknowledgement is the responder's ISN plus one and its sequence number the
+initiator's ISN plus one), the cell's context wins. The old record then gets
+one flow-end record with reason reuse, and the new context takes its slot.
+Otherwise the HBM record replaces the cell's context and a half-open-lost
+alert is raised.
+
+4.5 Insert, delete and capacity
+-------------------------------
+
+A context is written back when its cell's last reference returns. A context
+whose handshake is incomplete goes to the half-open table (32K entries as 8K
+sets of four ways, the set chosen by flow ID bits [12:0]); when the set is
+full the oldest way is replaced. A context that has a slot rewrites its state
+line. A context without a slot (a new UDP flow, a TCP flow that reached
+ESTABLISHED) is inserted: it takes a free slot among its four candidates, or
+the slot that already holds its key. When all four are taken, up to four
+relocation moves make room (Architecture, section 5). An insert that finds no
+place raises a table-full event, the flow becomes untracked and later frames
+of it take POLICY.UNTRACKED_VERDICT until it ends. A CLOSED context is
+deleted: its slot's fingerprint and key line valid bit are cleared. Records
+are never evicted to make room.
+
+5 Host records
+==============
+
+5.1 Rings
+---------
+
+Each ring is a power-of-two array of bytes in host memory at its base
+address. The block writes records at its producer offset and then writes the
+new producer offset, a 32-bit byte offset, to the ring's producer address.
+Software writes its consumer byte offset to the ring's CONS register. The ring
+is full when a record would bring the producer offset to within one record of
+the consumer offset, and a full ring backpressures its sources. Records never
+wrap around the end of a ring: when the next record doesn't fit before the
+end, the block fills the rest with a pad record (hit ring: a header with
+marker 0x4850 and zero entries; event ring: a record of kind 0) and starts at
+offset 0.
+
+5.2 Hit blocks
+--------------
+
+The hit ring holds one block per task that produced hits (a task with more
+than 64 hits writes further blocks of up to 64 entries, with flag bit 0 set).
+A block is a 32-byte header followed by 4-byte entries, padded with zero
+entries to a multiple of 16 bytes. The header is given in the table below.
+
+======= =============================================================
+Bytes   Field
+======= =============================================================
+0-1     marker 0x4842
+2-3     number of entries in this block
+4       direction (0 or 1)
+5       flags: bit 0 continuation block
+6-7     engine index
+8-11    slot, or 0xFFFFFFFF when the flow has no slot
+12-15   flow ID
+16-23   base offset: stream offset of the task's first scanned byte
+24-31   frame timestamp
+======= =============================================================
+
+Each entry holds the pattern ID in bits [31:23] and in bits [22:0] the
+offset of the match's last byte from the base offset. Every occurrence of a
+pattern in a direction's byte stream is reported exactly once, at the stream
+offset of its last byte. The ring carries the hit density of about one hit
+per 7 payload bytes at 100 Gb/s; above it the scanners stall and ingress
+backpressure follows.
+
+5.3 Event records
+-----------------
+
+The event ring holds 128-byte records. Every record starts with the header of
+the table below.
+
+======= =============================================================
+Bytes   Field
+======= =============================================================
+0       kind: 1 alert, 2 eviction, 3 table full, 4 flow end, 5 error
+1       reason (tables below)
+2-3     flags: bit 0 direction
+4-7     count: alerts suppressed before this one (alerts only)
+8-11    slot, or 0xFFFFFFFF
+12-15   flow ID
+16-23   time in ns
+======= =============================================================
+
+Alert reasons: 1 conflicting overlap, 2 unchecked overlap, 3 SYN with data,
+4 half-open context lost, 5 gap (bytes skipped by the interim rule of
+section 3.5). An alert's body holds, from byte 24, the sequence length (4
+bytes), the sequence number (4 bytes), the direction (1 byte) and the key
+(41 bytes).
+
+Flow-end reasons: 1 FIN, 2 RST, 3 expiry, 4 reuse. A flow-end body holds, from
+byte 24, direction 0's and then direction 1's counts (16 bytes each: spare 3,
+TCP flags 1, bytes 8, packets 4, from the lowest address up as
+spare[23:0], flags, bytes, packets in a little-endian 128-bit field), the
+last time (8), the first time (8) and the key (41).
+
+An eviction body holds, from byte 24, eight skipped ranges of 8 bytes each:
+start sequence (4), length (3) and a byte whose bit 6 is the direction and
+bit 7 marks the range valid.
+
+Table-full and error records have the header only. Error reasons: 1 HBM read
+error, 2 HBM write error, 3 read of a poisoned address, 4 host error.
+
+Hits, evictions and flow-end records are lossless. Alerts pass a rate limiter
+(ALERT_RATE per millisecond); a suppressed alert is counted in the count field
+of the next alert record that passes.
+
+6 Automaton
+===========
+
+6.1 Scanning
+------------
+
+Every engine holds the same automaton of up to 4,096 states over 32 byte
+classes. A 256-entry class map turns each byte into its class, and the
+transition table gives the next state for each state and class. State 0 is
+the root. Each state has a list of pattern IDs, the patterns that end at that
+state. Each of the up to 512 patterns has an action class. Each direction of a
+flow keeps its automaton state in the context, so a pattern split across
+segments is found. A state with several outputs reports all of them.
+
+6.2 Image format
+----------------
+
+The loader reads the image from host memory at LOAD_ADDR. All fields are
+little-endian. The layout is given in the table below.
+
+========= =========== ==============================================================
+Offset    Size        Content
+========= =========== ==============================================================
+0         4           magic 0x43414448 ("HDAC")
+4         4           number of states S (1 to 4,096)
+8         4           number of output entries E (0 to 4,096)
+12        52          reserved, zero
+64        256         class map: byte b holds the class of byte value b (0 to 31)
+320       512         action class of each pattern: 0 none, 1 mirror, 2 drop
+1024      4 S         output index of each state: bits [15:0] first entry, bits [27:16]
+                      number of entries
+17408     2 E         output entries: pattern ID in bits [8:0]
+32768     64 S        transitions: 2 bytes per state and class, at 32768 + 64 s + 2 c,
+                      next state in bits [11:0]
+========= =========== ==============================================================
+
+Until the first load completes, the scanners report no hits.
+
+7 Teardown and accounting
+=========================
+
+An in-window RST, or a FIN in each direction followed by the acknowledgement
+of the second FIN, makes the flow CLOSED. At its write-back the record is
+deleted and exactly one flow-end record is written with the key, slot,
+reason, first and last time, and per direction the packets, payload bytes
+and TCP flags. Idle expiry by the timer wheel produces the same record with
+reason expiry, and the DR-5 reuse case with reason reuse. Half-open flows
+produce no flow-end record.
+
+The idle timeouts per flow state are TIMEOUT_EST (ESTABLISHED), TIMEOUT_CLOSING
+(FIN_WAIT and CLOSING), TIMEOUT_CLOSED (CLOSED and the half-open states) and
+TIMEOUT_UDP, each in units of 1,024 ns.
+
+8 Registers
+===========
+
+8.1 Register map
+----------------
+
+The registers are listed in the table below. Offsets are byte addresses.
+Access types: RO read only, RW read and write, W1C write one to clear, W1S
+write one to start (reads zero).
+
+====== ================== ====== ============ ===================================================
+Offset Name               Access Reset        Description
+====== ================== ====== ============ ===================================================
+0x000  ID                 RO     0x48445049   block identifier
+0x004  VERSION            RO     0x00010000   register map version
+0x008  CTRL               RW     0x00000000   [0] ENABLE, [1] PAUSE, [2] TABLE_CLEAR (W1S),
+                                              [3] LOAD_START (W1S)
+0x00C  STATUS             RO     0x00000001   [0] DRAINED, [1] CLEAR_BUSY, [2] LOAD_BUSY,
+                                              [3] LOAD_DONE, [4] LOAD_REFUSED
+0x010  ERR_STATUS         W1C    0x00000000   [0] HBM read error, [1] HBM write error, [2] host
+                                              error, [3] table full, [4] loader error
+0x014  IRQ_STATUS         W1C    0x00000000   [0] hit ring, [1] event ring, [2] error
+0x018  IRQ_ENABLE         RW     0x00000000   enables for IRQ_STATUS bits
+0x01C  IRQ_COUNT          RW     0x00000001   records per ring interrupt (coalescing count)
+0x020  IRQ_TIMER          RW     0x00000000   coalescing time in units of 1,024 ns, 0 = off
+0x030  FIELD_MASK         RW     0x0000001F   key fields, section 3.2
+0x034  MIN_TTL            RW     0x00000000   minimum IPv4 TTL and IPv6 hop limit
+0x038  ERR_DROP           RW     0x00000000   bit n set drops error class n (bits 1 to 12)
+0x03C  POLICY             RW     0x00000001   [1:0] UNTRACKED_VERDICT, [3:2] SYN_DATA_VERDICT,
+                                              [4] SKIP_FORWARD, [5] WINDOW_CHECK,
+                                              [6] DISABLED_DROP; reset value sets
+                                              UNTRACKED_VERDICT to mirror
+0x040  TOEPLITZ_KEY0..11  RW     0x00000000   384-bit secret, word 0 first
+0x070  TIMEOUT_EST        RW     0x00000000   section 7
+0x074  TIMEOUT_CLOSING    RW     0x00000000   section 7
+0x078  TIMEOUT_CLOSED     RW     0x00000000   section 7
+0x07C  TIMEOUT_UDP        RW     0x00000000   section 7
+0x080  TICK_NS            RW     0x00000000   wheel tick period in ns, 0 stops the wheel
+0x084  ALERT_RATE         RW     0x0000FFFF   alerts per millisecond that pass the limiter
+0x090  TABLE_BASE_LO/HI   RW     0            HBM table region base (bits [39:0])
+0x098  SEGMENT_BASE_LO/HI RW     0            HBM segment region base
+0x0A0  TIMER_BASE_LO/HI   RW     0            HBM timer region base
+0x0B0  HIT_BASE_LO/HI     RW     0            hit ring base in host memory (64-bit)
+0x0B8  HIT_SIZE           RW     0            log2 of the hit ring size in bytes (12 to 30)
+0x0BC  HIT_PROD_LO/HI     RW     0            host address the producer offset is written to
+0x0C4  HIT_CONS           RW     0            consumer byte offset, written by software
+0x0D0  EVT_BASE_LO/HI     RW     0            event ring base
+0x0D8  EVT_SIZE           RW     0            log2 of the event ring size in bytes
+0x0DC  EVT_PROD_LO/HI     RW     0            producer offset address
+0x0E4  EVT_CONS           RW     0            consumer byte offset
+0x100  LOAD_ADDR_LO/HI    RW     0            automaton image address in host memory
+0x400  COUNTERS           RO     0            64-bit counters, section 8.2
+====== ================== ====== ============ ===================================================
+
+A register pair _LO/_HI holds bits [31:0] and [63:32] at consecutive
+offsets.
+
+8.2 Counters
+------------
+
+Counter n is at 0x400 + 8 n (low word) and 0x404 + 8 n (high word). A read of
+the low word latches the high word, so a read of the low word followed by the
+high word is consistent. Counters wrap at 2^64 and are cleared only by reset.
+The counters are listed in the table below.
+
+===== ================= ============================================================
+Index Name              Counts
+===== ================= ============================================================
+0     RX_FRAMES         frames accepted on ingress
+1     RX_BYTES          bytes accepted on ingress
+2     TX_FRAMES         frames sent on egress
+3     TX_BYTES          bytes sent on egress
+4     DROP_FRAMES       frames dropped for any reason
+5     MIRROR_FRAMES     frames sent with the mirror flag
+6     BYPASS_FRAMES     frames that took the bypass path
+7     LOOKUPS           directory lookups
+8     CELL_HITS         lookups that joined a resident cell
+9     CELL_MISSES       lookups that opened a cell
+10    REF_CAP_DROPS     frames dropped at a cell's reference cap
+11    UNTRACKED         frames of untracked flows
+12    OUT_OF_WINDOW     segments outside the window
+13    RETRANSMIT        retransmissions below the scan point
+14    HELD_DROPS        segments dropped instead of held
+15    INSERTS           records inserted
+16    DELETES           records deleted
+17    TABLE_FULL        inserts that found no place
+18    HALF_OPEN_HITS    contexts delivered from the half-open table
+19    HBM_READS         HBM read bursts issued
+20    HBM_WRITES        HBM writes issued
+21    HITS              hit entries written
+22    ALERTS            alerts raised
+23    ALERTS_DROPPED    alerts suppressed by the rate limiter
+24    EVICTIONS         evictions
+25    FLOW_ENDS         flow-end records
+26    HIT_RING_STALL    cycles a hit block waited for ring space
+27    EVT_RING_STALL    cycles an event waited for ring space
+28    MEM_ERRORS        HBM and host error responses
+32+n  ERR_n             frames of error class n (n = 1 to 12)
+===== ================= ============================================================
+
+9 Interrupt
+===========
+
+``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. The hit
+and event ring bits are set when IRQ_COUNT records have been written to the
+ring since the bit was last cleared, or when IRQ_TIMER has passed since the
+first such record. The error bit is set with any ERR_STATUS bit.
+
+10 Control
+==========
+
+10.1 Start-up
+-------------
+
+After reset, software writes the base registers, the secret and the policies,
+sets CTRL.TABLE_CLEAR and waits for STATUS.CLEAR_BUSY to fall. A table clear
+empties every fingerprint, the half-open table and the timer wheel, so every
+slot reads as free. It then loads an automaton and sets CTRL.ENABLE.
+
+10.2 Loader
+-----------
+
+The loader writes the automaton into all 20 engines at once. It starts on
+CTRL.LOAD_START only while STATUS.DRAINED is set; otherwise it sets
+STATUS.LOAD_REFUSED and does nothing. Software drains the block by setting
+CTRL.PAUSE, which stops admission of frames and control tasks (ingress stalls
+once the lookup queue fills), and polling STATUS.DRAINED, which is set when no
+context is resident, no task is queued and no write-back is in progress.
+STATUS.LOAD_DONE is set at the end of the load. A host read error ends the
+load with ERR_STATUS bit 4 set.
+
+11 Errors and policy
+====================
+
+Every error has a counter and a defined action, given in the table below.
+
+=============================================== =============================================
+Case                                            Action
+=============================================== =============================================
+error classes 1 to 12                           bypass, forward or drop by ERR_DROP
+TCP frame with no record that is not handshake  POLICY.UNTRACKED_VERDICT
+SYN or SYN-ACK with payload                     alert, POLICY.SYN_DATA_VERDICT
+segment outside the window                      dropped when WINDOW_CHECK, no state change
+frame at its cell's reference cap (16)          dropped, counted
+table full at insert                            event, flow untracked
+hit ring or event ring full                     backpressure, stall counter
+HBM write error response                        address poisoned, ERR_STATUS, interrupt
+HBM read error or read of a poisoned address    flow untracked, error event, ERR_STATUS
+host write error response                       ERR_STATUS, interrupt
+=============================================== =============================================
+
+A poisoned address is cleared when a later write to it succeeds.
+
+12 Reset
+========
+
+A reset clears all on-chip state and drops every frame and record in flight.
+No port accepts a transfer while ``rst_n`` is low: tready, awready, wready,
+arready of the slaves and every valid of the masters are low. Every port
+accepts a transfer in the first cycle after reset ends. HBM contents survive a
+reset, but the fingerprints, the half-open table, the holders and the wheel
+are gone, so software runs a table clear before it sets CTRL.ENABLE. The AXI
+slaves attached to the block are reset with it. The block has one clock and
+one reset; there is no reset of part of the block.
+
+13 Concurrent requests
+======================
+
+Where two requests meet on one address or resource, the outcome is given in
+the table below.
+
+======================================= =======================================================
+Requests                                Outcome
+======================================= =======================================================
+lookup and release of one cell in one   the release is applied first; the lookup then joins
+cycle                                   the cell (count from 0 to 1 rejoins a draining cell)
+packet in the cycle its flow's last     the packet joins the draining cell and runs on the
+reference drops                         context in the cell; the write-back in progress
+                                        completes and a later one writes the newer context
+write-back and read of one slot         the read returns the write-back's line once the write
+                                        is accepted into the write queue, and the older line
+                                        before that
+two write-backs of one cell             the second starts only after the first's result is
+                                        returned to the cell
+two inserts into one bucket             each reserves a different free slot; when one slot is
+                                        free, the first insert takes it and the second
+                                        relocates or fails
+relocation and lookup                   lookups of the moved flow's buckets wait until the
+                                        move is visible
+expiry and packet of one flow           both run in the cell in lookup order; an expiry that
+                                        finds the flow active re-arms its wheel entry
+two writes to one HBM line              issued in acceptance order, never together
+loader and traffic                      the loader starts only when drained
+delete and insert of one slot           the insert cannot reserve the slot before the delete
+                                        is accepted
+======================================= =======================================================
