@@ -579,6 +579,8 @@ Offset Name               Access Reset        Description
 0x018  IRQ_ENABLE         RW     0x00000000   enables for IRQ_STATUS bits
 0x01C  IRQ_COUNT          RW     0x00000001   records per ring interrupt (coalescing count)
 0x020  IRQ_TIMER          RW     0x00000000   coalescing time in units of 1,024 ns, 0 = off
+0x028  PAGES              RO     0x00000000   [15:0] frame-store pages in use, [31:16] peak
+                                              since reset
 0x030  FIELD_MASK         RW     0x0000001F   key fields, section 3.2
 0x034  MIN_TTL            RW     0x00000000   minimum IPv4 TTL and IPv6 hop limit
 0x038  ERR_DROP           RW     0x00000000   bit n set drops error class n (bits 1 to 12)

@@ -648,6 +648,7 @@ package hd_pkg;
   localparam logic [CSR_ADDR_W-1:0] CSR_IRQ_ENABLE = 12'h018;
   localparam logic [CSR_ADDR_W-1:0] CSR_IRQ_COUNT = 12'h01C;
   localparam logic [CSR_ADDR_W-1:0] CSR_IRQ_TIMER = 12'h020;
+  localparam logic [CSR_ADDR_W-1:0] CSR_PAGES = 12'h028;
   localparam logic [CSR_ADDR_W-1:0] CSR_FIELD_MASK = 12'h030;
   localparam logic [CSR_ADDR_W-1:0] CSR_MIN_TTL = 12'h034;
   localparam logic [CSR_ADDR_W-1:0] CSR_ERR_DROP = 12'h038;
