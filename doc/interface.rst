@@ -290,6 +290,10 @@ holds 256K chunks of 256 bytes (64 MB). The timer region holds the timer
 wheel's entry blocks. The base addresses must be 256-byte aligned and the
 regions must not overlap.
 
+The parameter TABLE_BUCKET_BITS of ``hd_top`` (default 22) sets the number of
+buckets to 2^TABLE_BUCKET_BITS. Bucket1 and bucket2 then take that many low
+bits of the flow ID and of T. Tests use a scaled table; a chip uses 22.
+
 4.2 Record format
 -----------------
 
