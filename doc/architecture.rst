@@ -1,0 +1,305 @@
+.. =============================================================================
+.. architecture.rst: units, packet path, ownership rules and budgets
+.. =============================================================================
+
+===========================
+Hiddenite-DPI Architecture
+===========================
+
+1 Design
+========
+
+The block follows the flow-context platform of the reference thesis on a
+stateful flow-processing platform (chapter 4): a flow identifier computed from
+the headers, a context manager whose guard units know which flows are resident
+in which processing unit, a transaction memory that lets context misses
+overlap, write-back ahead of reads, a binder that restores order, and
+application endpoints. Here the endpoints are TCP reassembly, stateful
+filtering, pattern scanning and flow accounting, and the platform is scaled to
+100 Gb/s, 4M flows and one clock of 425 MHz.
+
+A frame is written into an on-chip frame store as it arrives, and from then on
+only its handle travels. The context of its flow is looked up in a directory
+of 320 context cells spread over 20 engines. A hit joins the resident context
+without a memory access. A miss allocates a cell and fetches the context from
+the flow table in HBM while the frame waits in the store. Each engine runs the
+tasks of one cell strictly in order, classifies each TCP segment against the
+context, scans the new stream bytes, and reports the completion. The binder
+merges completions into the egress order, releases the frame, returns the
+reference and writes the context back when the last reference of a cell
+returns.
+
+2 Units
+=======
+
+The units are listed in the table below in the order a frame crosses them.
+
+=========== ================================================== =====================================
+Unit        Role                                               Main storage
+=========== ================================================== =====================================
+hd_parse    parse, check, key, flow ID, hashes, frame write    pipeline and lookup queue
+hd_pbuf     frame store, page allocation, descriptor store     512 KB in 2,048 pages of 256 B
+hd_cmgr     directory, references, placement, dispatch         320-entry full-key directory
+hd_ftab     record lookup, insert, delete, half-open table     fingerprints (4 MB), half-open table
+hd_mem      HBM master, arbitration, write queue, poison       write queue, poisoned table
+hd_engine   16 cells, task queue, hd_tcp, two hd_scan lanes    cells, 256 tasks, automaton
+hd_bind     completion merge, release, reference, write-back   write-back table
+hd_egress   release order, verdict, transmit, page free        release queues
+hd_age      flow-end records (timer wheel not built)           none yet
+hd_host     registers, counters, interrupt, loader, rings      ring state
+=========== ================================================== =====================================
+
+The interfaces between units are SystemVerilog interfaces with modports, one
+per boundary (rtl/common). The top level ``hd_top`` has flat ports.
+
+3 Packet path
+=============
+
+1. ``hd_parse`` takes one beat per cycle without a bubble, writes it into the
+   frame store, and checks the frame. At the last beat it has the descriptor:
+   canonical key, direction, flow ID, the two bucket hashes and fingerprint,
+   TCP header fields, TTL, payload position and length, timestamp and error
+   class. The descriptor is written once into the descriptor store beside the
+   frame.
+2. A frame with an error class, or any frame while the block is disabled,
+   goes to ``hd_egress`` on the bypass path with the action of its class.
+3. A flow frame enters the lookup queue. ``hd_cmgr`` takes one lookup every
+   two cycles and compares the full key with all 320 cells. A hit joins the
+   cell. A miss allocates a free cell in the least-loaded engine and sends a
+   context request to ``hd_ftab``. Either way the task is appended to the
+   engine's queue for that cell at once, so dispatch order is lookup order.
+4. ``hd_ftab`` finds the context in the half-open table, in HBM, or nowhere,
+   and delivers it into the cell.
+5. The engine runs the cell's tasks in queue order, none before the cell is
+   loaded. ``hd_tcp`` classifies the segment, and a lane scans the new
+   in-order bytes at one byte per cycle and updates the context.
+6. ``hd_bind`` merges the completions of the 20 engines into one stream, which
+   is the egress order. For each completion it hands the release to
+   ``hd_egress`` and only then returns the reference to ``hd_cmgr``.
+7. When a cell's last reference returns, ``hd_cmgr`` asks ``hd_bind`` to
+   write the context back (section 4).
+8. ``hd_egress`` reads each released frame, sends, marks or drops it, and
+   frees its pages.
+
+4 Context ownership
+===================
+
+4.1 Cell states
+---------------
+
+A cell is FREE (on its engine's free list), PENDING (in the directory with
+references but no context yet), LOADED (holding the context), or DRAINING (no
+references, a write-back in progress, still in the directory). Each cell also
+has a released bit, set by every reference return and cleared when a
+write-back command is issued. The bit replaces a generation counter: a
+counter of N bits wraps after 2^N returns during one write-back, which a
+throttled write port allows, and the cell would then leave the directory with
+an unwritten context.
+
+4.2 Rules
+---------
+
+The rules that keep ownership, order and data consistent are the following.
+
+R1
+   The directory does one lookup and one reference return per cycle. Within
+   one cycle a cell's entry is updated by the return first, then by the
+   lookup's commit, then by the write-back result, each seeing the one
+   before. Allocations and removals are forwarded to lookups still in the
+   pipeline, and a cell matched by a lookup in flight is not removed before
+   that lookup commits: the write-back result that would remove it is held
+   and retried.
+R2
+   A lookup that matches a DRAINING cell rejoins it (one reference, LOADED).
+   The write-back in progress completes, and a later one writes the newer
+   context.
+R3
+   A cell has at most one write-back in progress. When the write-back is
+   visible to every later read (accepted into the ``hd_mem`` write queue, or
+   written into the half-open table) and the cell has no references: if its
+   released bit is clear, it leaves the directory; if it is set, a new
+   write-back starts.
+R4
+   A write-back that changes slot ownership (insert, delete, refused insert)
+   returns its result to the cell in the cycle its write enters the write
+   queue, before the next write-back of the cell can start. A cell rejoined
+   after a delete holds a new flow without a slot, so its next write-back is
+   an ordinary insert. An insert that finds its own key overwrites it.
+R5
+   A frame that joins a cell never runs before the frame that caused the
+   cell's context read, because dispatch is in lookup order and no task runs
+   before its cell is loaded.
+R6
+   A cell opened by a SYN or SYN-ACK without an HBM read reads HBM when the
+   first other frame joins it, and that frame waits for the read. The
+   half-open rule of section 5.3 decides which context wins.
+R7
+   A task's update of a cell is written in one cycle, so a write-back snapshot
+   sees a cell either before or after every task.
+R8
+   A reference returns only after its completion has entered the egress
+   order, so a later residency of the flow in another engine can't overtake
+   it.
+R9
+   A cell holds at most 16 references. A frame that finds its flow's cell at
+   the cap is dropped and counted, so one flow faster than a lane can't stall
+   lookup. Each engine's task queue has 16 places for each of its 16 cells and
+   is never full.
+
+The three invariants of the block follow from these rules. A flow is resident
+in at most one cell, and each residency ends in exactly one write-back of its
+latest context. Each stream byte reaches the scanner once and in order, and
+every gap is announced. A context read returns the latest write.
+
+4.3 Protocol models
+-------------------
+
+Two Murphi models (model/, run by ``make model``) check the rules before and
+beside the RTL. The message model covers the directory, cells, binder,
+flow-table inserts and deletes and the write queue at two engines of two
+cells, two flows and one bucket pair. The pipeline model steps the lookup
+pipeline cycle by cycle at two engines of two cells and three flows. The
+pipeline as first planned failed in three ways, and the fixes are part of R1
+and R3: the commit stage reads the count after the same cycle's return; a
+return to zero in the cycle of a write-back result is seen by that result;
+and the released bit replaces the generation. Each counterexample is a
+directed test of ``hd_cmgr``. What the models leave out is listed in
+model/README.rst.
+
+5 Flow table
+============
+
+5.1 Records and buckets
+-----------------------
+
+The table holds 8M records of 128 bytes in 4M buckets of two slots. A record
+is a key line, written at insert, and a state line, written at every
+write-back, so a write-back costs one 64-byte write. Each flow has two
+candidate buckets: bucket1 from the flow ID and bucket2 from a Toeplitz hash
+under a host secret, so an attacker can't choose keys that collide in both.
+A 4-bit fingerprint per slot, kept on chip, lets a lookup read only the
+candidates that can hold its key, about 1.09 reads for a present key and 0.13
+for an absent one, all under one context tag.
+
+5.2 Insert and relocation
+-------------------------
+
+An insert takes a free candidate slot that no other insert has reserved. When
+all four are taken, occupants are moved to their other bucket, at most four
+moves, from the end of the chain backwards so every flow stays findable.
+Only flows that are not resident and hold no segments move, and each move is
+issued after the previous one's write response. An insert that finds no place
+raises a table-full event, and the flow is untracked. Records are never
+evicted to make room. Fingerprints change in the cycle the matching write
+enters the write queue.
+
+5.3 Half-open flows
+-------------------
+
+TCP flows whose handshake is incomplete live in an on-chip table of 32K
+entries (8K sets of four ways), so a SYN flood never writes HBM. A SYN or
+SYN-ACK that misses the directory and the half-open table gets a fresh
+context without any HBM read. A context reaching ESTABLISHED is inserted into
+HBM at its write-back. When a frame finds both a half-open context and an HBM
+record, the half-open context wins only if the frame completes its handshake;
+the old record then ends with a reuse record. Otherwise the HBM record wins
+and the half-open entry is dropped with an alert.
+
+6 Memory interface
+==================
+
+``hd_mem`` is the only HBM master. Write-backs go ahead of reads, and context
+traffic goes ahead of segment and timer traffic, which keep a guaranteed
+share. Every accepted write sits in an address-matched queue until its write
+response, every read is compared with it, and a matching read is answered
+with the queued data merged in order. Two writes to one line are never on the
+bus together. A write error response poisons its line address, so a later read
+can't return the stale record. The read takes the error path and the flow is
+untracked until the line is written successfully.
+
+7 Reassembly
+============
+
+Each direction keeps its scan point with 32-bit wrap, compared by signed
+difference. A segment must lie in the window the other direction advertised.
+An in-order segment is scanned from the scan point on. A segment wholly below
+the scan point is a retransmission and is forwarded. A segment above the scan
+point is to be held in the segment store (256K chunks of 256 bytes in HBM,
+with an on-chip holder table of 16K flows of up to eight runs, at most eight
+holes and 1 MB per flow, eviction of the largest holder with exactly one
+event, and read-back two frames ahead of the lane). The segment store is not
+built. Until it is, a segment above the scan point is forwarded unscanned,
+the skipped range is announced in a gap alert, and the scan point moves past
+it with the automaton returned to the root, the same treatment an eviction
+gives a gap.
+
+The rules for the segment store, settled ahead of its RTL, are these. On
+overlap the first-arrived data wins. Overlapping bytes are compared when both
+copies are in the frame store, and a difference raises a conflict alert and
+drops the later frame. An in-order segment that overlaps held frames is
+compared with one held frame at a time: the frame is read back, compared and
+its pages freed, and it is read again when the lane reaches it, so a segment
+that overlaps up to 64 held frames needs at most one read-back at a time and
+can't deadlock the frame store. Bytes already forwarded below the scan point
+are compared with a retained copy kept in an HBM ring until the receiver
+acknowledges them; a retransmission whose bytes differ, or whose copy is no
+longer retained, is dropped with an alert. This closes the evasion in which
+the receiver discards a first copy that the block scanned (section 10).
+
+8 Scanning and verdict
+======================
+
+Each engine has two lanes, each scanning one task at one byte per cycle, so
+one flow gets at most 3.4 Gb/s and the 40 lanes give 136 Gb/s. The automaton
+has up to 4,096 states over 32 byte classes, with a full transition table of
+two read ports per engine, so the next state is one RAM read. Hits are
+lossless and written to the hit ring as blocks of up to 64 entries per task.
+Each pattern's action class is folded into the flow's verdict in the cell at
+the end of the task, and the frame's completion carries the verdict, so the
+frame that completes a drop pattern is dropped itself.
+
+9 Budgets
+=========
+
+The figures below size the design. The make target that measures each is
+named where a test or run checks it; the others are derived from the
+requirements.
+
+=============================================== =============================== ==========================
+Item                                            Figure                          Checked by
+=============================================== =============================== ==========================
+ingress                                         one beat per cycle; a 65 B      hd_parse unit test
+                                                frame in two beats at 147 Mpps
+                                                uses 69% of cycles
+lookup                                          one per two cycles (212.5 M/s), hd_cmgr unit test
+                                                70% busy at 148.8 Mpps
+HBM reads at 64 B frames, every packet a miss   128 B x 1.09 per packet,        use case 1 test
+                                                20.8 GB/s of 27.2
+HBM writes, same traffic                        one 64 B line per packet,       use case 1 test
+                                                9.5 GB/s of 27.2
+outstanding context reads                       about 48 at 275 ns mean,        use case 1 test
+                                                within 64 tags
+cells in use at 64 B frames                     about 105 of 320                derived
+scan                                            40 lanes x 3.4 Gb/s = 136 Gb/s  derived
+frame store at 9,000 B frames                   about 1,120 pages resident      use case 1 test (PAGES)
+host ring                                       6.8 GB/s, about 1.7G hits/s     derived
+half-open table                                 120 Mpps of SYNs plus lookups,  derived
+                                                63% of one port
+clock                                           425 MHz at the ASAP7 slow       make synth
+                                                corner, about two 32-bit adds
+                                                per stage
+=============================================== =============================== ==========================
+
+The requirements size the frame store at 128 KB. A 9,000 B frame takes 21 us
+to scan at one byte per cycle, so line rate keeps about 1,120 pages resident,
+and the store is 512 KB (DR-14 in the design review).
+
+10 Listed weaknesses
+====================
+
+Bytes below the scan point are not yet compared with what was forwarded. A
+first copy that the receiver discards (an expired TTL one hop on, a PAWS
+timestamp reject) and a changed retransmission of the same range reach the
+receiver with the second copy unscanned. The minimum TTL policy removes the
+TTL case. The retained-copy comparison of section 7 closes the rest and is
+part of the segment store, which is not built.
