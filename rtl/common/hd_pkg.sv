@@ -624,6 +624,8 @@ package hd_pkg;
     hd_verdict_e               syn_data_verdict;
     logic                      skip_forward;
     logic                      window_check;
+    logic                      disabled_drop;
+    // Timeouts in units of 1,024 ns
     logic [31:0]               timeout_established;
     logic [31:0]               timeout_closing;
     logic [31:0]               timeout_closed;
