@@ -1,0 +1,26 @@
+// =============================================================================
+// fakeram7_256x256.sv: model of the 256 x 256 one-port macro
+// =============================================================================
+
+// The port holds its read data while the macro is idle or writing.
+module fakeram7_256x256 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  7:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
+);
+
+  logic [255:0] memory[256];
+
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      memory[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= memory[addr_in];
+    end
+  end
+
+endmodule

@@ -1,0 +1,26 @@
+// =============================================================================
+// fakeram_256x64.sv: model of the 256 x 64 one-port macro
+// =============================================================================
+
+// The port holds its read data while the macro is idle or writing.
+module fakeram_256x64 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 7:0] addr_in,
+    input  logic [63:0] wd_in,
+    output logic [63:0] rd_out
+);
+
+  logic [63:0] memory[256];
+
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      memory[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= memory[addr_in];
+    end
+  end
+
+endmodule

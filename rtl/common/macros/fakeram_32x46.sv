@@ -1,0 +1,26 @@
+// =============================================================================
+// fakeram_32x46.sv: model of the 32 x 46 one-port macro
+// =============================================================================
+
+// The port holds its read data while the macro is idle or writing.
+module fakeram_32x46 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 4:0] addr_in,
+    input  logic [45:0] wd_in,
+    output logic [45:0] rd_out
+);
+
+  logic [45:0] memory[32];
+
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      memory[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= memory[addr_in];
+    end
+  end
+
+endmodule
