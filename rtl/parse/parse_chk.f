@@ -1,0 +1,1 @@
+rtl/parse/hd_parse_chk.sv
