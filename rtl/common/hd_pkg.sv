@@ -751,7 +751,8 @@ package hd_pkg;
 
   localparam int COUNTERS = 32 + ERR_CLASSES;
 
-  // Increments gathered at the top level, one bit per event per cycle
+  // Increments gathered at the top level each cycle; the engine events are
+  // sums over the 20 engines
   typedef struct packed {
     logic                   rx_frame;
     logic [LEN_W-1:0]       rx_bytes;
@@ -765,9 +766,9 @@ package hd_pkg;
     logic                   cell_miss;
     logic                   ref_cap_drop;
     logic                   untracked;
-    logic                   out_of_window;
-    logic                   retransmit;
-    logic                   held_drop;
+    logic [4:0]             out_of_window;
+    logic [4:0]             retransmit;
+    logic [4:0]             held_drop;
     logic                   insert;
     logic                   remove;
     logic                   table_full;
