@@ -1,0 +1,489 @@
+// =============================================================================
+// hd_bind_tests.svh: binder test programs
+// =============================================================================
+
+// ---------------------------------------------------------------------------
+// Completion order and R8
+// ---------------------------------------------------------------------------
+
+task automatic run_order();
+  localparam int PER_ENGINE = 40;
+  hd_cpl_t      sent                         [ENGINES] [$];
+  hd_ctl_done_t expected_ctl                 [      $];
+  int           next                         [ENGINES];
+  int           handle = 0;
+  int           release_index = 0;
+  int           total = ENGINES * PER_ENGINE;
+  int           waited = 0;
+
+  cpl_pct = 70;
+  release_pct = 30;
+  for (int engine = 0; engine < ENGINES; engine++) begin
+    next[engine] = 0;
+    for (int index = 0; index < PER_ENGINE; index++) begin
+      hd_cpl_t entry;
+      entry = '0;
+      entry.engine = ENGINE_W'(engine);
+      entry.cell_index = CELL_W'($urandom_range(CELLS - 1));
+      case ($urandom_range(
+          9
+      ))
+        0: entry.kind = TASK_EXPIRY;
+        1: entry.kind = TASK_EVICT;
+        2: entry.kind = TASK_RELEASE;
+        default: entry.kind = TASK_PACKET;
+      endcase
+      entry.handle = HANDLE_W'(handle++);
+      entry.has_frame = (entry.kind == TASK_PACKET) && ($urandom_range(7) != 0);
+      entry.verdict = hd_verdict_e'($urandom_range(2));
+      entry.flow_active = $urandom_range(1);
+      sent[engine].push_back(entry);
+      cpl_queue[engine].push_back(entry);
+    end
+  end
+
+  while (ref_log.size() < total && waited < 40000) begin
+    @(posedge clk);
+    waited++;
+  end
+  repeat (10) @(posedge clk);
+  if (ref_log.size() != total) begin
+    fail($sformatf("%0d references returned of %0d", ref_log.size(), total));
+    return;
+  end
+
+  // The reference order is the completion order: each engine's own order,
+  // each frame's release accepted in an earlier cycle and in the same order
+  foreach (ref_log[index]) begin
+    int engine;
+    hd_cpl_t entry;
+    engine = int'(ref_log[index].cell_ref.engine);
+    if (engine >= ENGINES || next[engine] >= PER_ENGINE) begin
+      fail("reference from an unknown completion");
+      continue;
+    end
+    entry = sent[engine][next[engine]++];
+    if (ref_log[index].cell_ref.cell_index != entry.cell_index) begin
+      fail($sformatf(
+           "engine %0d reference for cell %0d, expected %0d",
+           engine,
+           ref_log[index].cell_ref.cell_index,
+           entry.cell_index
+           ));
+    end
+    if (entry.has_frame) begin
+      if (release_index >= release_log.size()) begin
+        fail("reference of a frame that was never released");
+      end else begin
+        if (release_log[release_index].rel.handle != entry.handle ||
+            release_log[release_index].rel.verdict != entry.verdict) begin
+          fail($sformatf(
+               "release %0d is handle %0d, expected %0d",
+               release_index,
+               release_log[release_index].rel.handle,
+               entry.handle
+               ));
+        end
+        if (release_log[release_index].cycle >= ref_log[index].cycle) begin
+          fail($sformatf(
+               "handle %0d: reference at cycle %0d, release accepted at %0d",
+               entry.handle,
+               ref_log[index].cycle,
+               release_log[release_index].cycle
+               ));
+        end
+        release_index++;
+      end
+    end
+    if (entry.kind != TASK_PACKET) begin
+      expected_ctl.push_back('{kind: entry.kind, tag: entry.handle, found: 1'b1,
+                             flow_active: entry.flow_active});
+    end
+  end
+  if (release_index != release_log.size()) begin
+    fail("more releases than frame completions");
+  end
+  if (ctl_log.size() != expected_ctl.size()) begin
+    fail($sformatf("%0d control outcomes, expected %0d", ctl_log.size(), expected_ctl.size()));
+  end else begin
+    foreach (ctl_log[index]) begin
+      if (ctl_log[index] != expected_ctl[index]) begin
+        fail($sformatf("control outcome %0d differs", index));
+      end
+    end
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// Write-back scoreboard
+// ---------------------------------------------------------------------------
+
+typedef struct {
+  int           engine;
+  int           cell_number;
+  logic [15:0]  gen;
+  hd_snapshot_t snap;
+  bit           expired;
+  int           answer;
+} issue_t;
+
+issue_t issued[$];
+
+function automatic logic [HBM_LINE_ADDR_W-1:0] state_line_of(int slot);
+  logic [HBM_ADDR_W-1:0] address;
+  address = TABLE_BASE + HBM_ADDR_W'(slot) * 128 + 64;
+  return address[HBM_ADDR_W-1:6];
+endfunction
+
+// Compare every log with the model of every issued write-back
+task automatic check_writebacks();
+  issue_t      by_cell_done  [int][$];
+  issue_t      by_cell_table [int][$];
+  issue_t      by_cell_notice[int][$];
+  hd_mem_req_t mem_expected  [$];
+
+  foreach (issued[index]) begin
+    decision_t decision;
+    int key;
+    key = issued[index].engine * CELLS + issued[index].cell_number;
+    decision = expect_decision(issued[index].snap, issued[index].expired);
+    by_cell_done[key].push_back(issued[index]);
+    if (!(decision.op inside {WB_NONE, WB_STATE_LINE})) begin
+      by_cell_table[key].push_back(issued[index]);
+    end
+    if (decision.notice) begin
+      by_cell_notice[key].push_back(issued[index]);
+    end
+    if (decision.op == WB_STATE_LINE) begin
+      hd_mem_req_t request;
+      request = '0;
+      request.write = 1'b1;
+      request.line = state_line_of(int'(issued[index].snap.slot));
+      request.group_last = 1'b1;
+      request.strobe = '1;
+      request.data = issued[index].snap.record.state_line;
+      mem_expected.push_back(request);
+    end
+  end
+
+  // Results
+  foreach (done_log[index]) begin
+    int key;
+    issue_t item;
+    decision_t decision;
+    logic expect_valid;
+    logic [SLOT_W-1:0] expect_slot;
+    key = int'(done_log[index].engine) * CELLS + int'(done_log[index].cell_index);
+    if (!by_cell_done.exists(key) || by_cell_done[key].size() == 0) begin
+      fail($sformatf(
+           "result for engine %0d cell %0d without a command",
+           done_log[index].engine,
+           done_log[index].cell_index
+           ));
+      continue;
+    end
+    item = by_cell_done[key].pop_front();
+    decision = expect_decision(item.snap, item.expired);
+    expect_valid = 1'b0;
+    expect_slot = '0;
+    case (decision.op)
+      WB_NONE, WB_STATE_LINE: begin
+        expect_valid = item.snap.slot_valid;
+        expect_slot  = item.snap.slot;
+      end
+      WB_INSERT: begin
+        expect_valid = item.answer >= 0;
+        expect_slot  = (item.answer >= 0) ? SLOT_W'(item.answer) : '0;
+      end
+      default: ;
+    endcase
+    if (done_log[index].gen != item.gen || done_log[index].slot_valid != expect_valid ||
+        (expect_valid && done_log[index].slot != expect_slot)) begin
+      fail($sformatf(
+           "cell %0d.%0d %s: result gen %h slot %0d/%0d, expected gen %h slot %0d/%0d",
+           item.engine,
+           item.cell_number,
+           decision.op.name(),
+           done_log[index].gen,
+           done_log[index].slot_valid,
+           done_log[index].slot,
+           item.gen,
+           expect_valid,
+           expect_slot
+           ));
+    end
+  end
+
+  // State-line writes, matched by line
+  foreach (mem_log[index]) begin
+    int found = -1;
+    foreach (mem_expected[candidate]) begin
+      if (found < 0 && mem_expected[candidate].line == mem_log[index].line) begin
+        found = candidate;
+      end
+    end
+    if (found < 0) begin
+      fail($sformatf("state-line write to unexpected line %h", mem_log[index].line));
+    end else begin
+      if (mem_log[index].write != 1'b1 || mem_log[index].strobe != '1 ||
+          mem_log[index].lines_minus_one != '0 ||
+          mem_log[index].data != mem_expected[found].data) begin
+        fail($sformatf("state-line write to %h has wrong fields", mem_log[index].line));
+      end
+      mem_expected.delete(found);
+    end
+  end
+  if (mem_expected.size() != 0) begin
+    fail($sformatf("%0d state-line writes missing", mem_expected.size()));
+  end
+
+  // Flow table operations
+  foreach (ftab_log[index]) begin
+    int key;
+    issue_t item;
+    decision_t decision;
+    key = int'(ftab_log[index].engine) * CELLS + int'(ftab_log[index].cell_index);
+    if (!by_cell_table.exists(key) || by_cell_table[key].size() == 0) begin
+      fail($sformatf("unexpected flow table operation %s", ftab_log[index].op.name()));
+      continue;
+    end
+    item = by_cell_table[key].pop_front();
+    decision = expect_decision(item.snap, item.expired);
+    // The flow table keeps bucket2, bucket1 and the fingerprint in the
+    // reserved bytes of the key line, from bit 0 up
+    if (ftab_log[index].op != decision.op ||
+        ftab_log[index].slot_valid != item.snap.slot_valid ||
+        (item.snap.slot_valid && ftab_log[index].slot != item.snap.slot) ||
+        ftab_log[index].record != item.snap.record ||
+        ftab_log[index].bucket2 != item.snap.record.key_line.reserved[21:0] ||
+        ftab_log[index].bucket1 != item.snap.record.key_line.reserved[43:22] ||
+        ftab_log[index].fp != item.snap.record.key_line.reserved[47:44]) begin
+      fail($sformatf(
+           "cell %0d.%0d: flow table operation %s, expected %s",
+           item.engine,
+           item.cell_number,
+           ftab_log[index].op.name(),
+           decision.op.name()
+           ));
+    end
+  end
+
+  // Teardown notices
+  foreach (teardown_log[index]) begin
+    int found = 0;
+    foreach (by_cell_notice[key]) begin
+      if (!found && by_cell_notice[key].size() > 0 &&
+          by_cell_notice[key][0].snap.record == teardown_log[index].record) begin
+        issue_t item;
+        decision_t decision;
+        item = by_cell_notice[key].pop_front();
+        decision = expect_decision(item.snap, item.expired);
+        found = 1;
+        if (teardown_log[index].reason != decision.reason ||
+            teardown_log[index].slot_valid != item.snap.slot_valid ||
+            (item.snap.slot_valid && teardown_log[index].slot != item.snap.slot)) begin
+          fail($sformatf(
+               "cell %0d.%0d: notice reason %s, expected %s",
+               item.engine,
+               item.cell_number,
+               teardown_log[index].reason.name(),
+               decision.reason.name()
+               ));
+        end
+      end
+    end
+    if (!found) begin
+      fail("teardown notice for no closed flow");
+    end
+  end
+
+  foreach (by_cell_done[key]) begin
+    if (by_cell_done[key].size() != 0) fail($sformatf("cell key %0d: results missing", key));
+  end
+  foreach (by_cell_table[key]) begin
+    if (by_cell_table[key].size() != 0) fail($sformatf("cell key %0d: operations missing", key));
+  end
+  foreach (by_cell_notice[key]) begin
+    if (by_cell_notice[key].size() != 0) fail($sformatf("cell key %0d: notices missing", key));
+  end
+endtask
+
+// Issue one write-back and remember what the model needs
+task automatic issue(int engine, int cell_number, hd_snapshot_t snap, bit expired, int answer);
+  issue_t item;
+  hd_wb_cmd_t command;
+  item.engine = engine;
+  item.cell_number = cell_number;
+  item.gen = 16'($urandom());
+  item.snap = snap;
+  item.expired = expired;
+  item.answer = (answer == -2) ? derived_answer(snap.record) : answer;
+  if (answer != -2 && expect_decision(
+          snap, expired
+      ).op inside {WB_INSERT, WB_DELETE, WB_HALF_OPEN, WB_HALF_OPEN_DEL}) begin
+    ftab_answer.push_back(answer);
+  end
+  snap_table[engine][cell_number] = snap;
+  issued.push_back(item);
+  command = '{engine: ENGINE_W'(engine), cell_index: CELL_W'(cell_number), gen: item.gen};
+  cmd_queue.push_back(command);
+endtask
+
+// An expiry completion for a cell, waited until its reference returns
+task automatic expire(int engine, int cell_number, bit active);
+  hd_cpl_t entry;
+  int start_count;
+  entry = '0;
+  entry.engine = ENGINE_W'(engine);
+  entry.cell_index = CELL_W'(cell_number);
+  entry.kind = TASK_EXPIRY;
+  entry.handle = HANDLE_W'(7);
+  entry.flow_active = active;
+  start_count = ref_log.size();
+  cpl_queue[engine].push_back(entry);
+  while (ref_log.size() == start_count) @(posedge clk);
+endtask
+
+// One directed case: the model's operation must also be the one named here
+task automatic directed(string name, int engine, int cell_number, hd_snapshot_t snap, bit expired,
+                        int answer, hd_wb_op_e op, hd_end_reason_e reason);
+  decision_t decision;
+  int start_count;
+  decision = expect_decision(snap, expired);
+  if (decision.op != op || (decision.notice && decision.reason != reason)) begin
+    fail($sformatf("%s: model gives %s", name, decision.op.name()));
+  end
+  start_count = done_log.size();
+  issue(engine, cell_number, snap, expired, answer);
+  wait_until_count(done_log, start_count + 1, 400);
+  repeat (8) @(posedge clk);
+endtask
+
+// ---------------------------------------------------------------------------
+// Every decision
+// ---------------------------------------------------------------------------
+
+task automatic run_writeback();
+  hd_snapshot_t snap;
+
+  ftab_delay_max = 6;
+  directed("untracked state", 0, 0, make_snapshot(FLOW_UNTRACKED, 1, 41, 0, 0), 0, 0, WB_NONE,
+           END_FIN);
+  directed("untracked flag", 0, 1, make_snapshot(FLOW_ESTABLISHED, 0, 0, 0, 1), 0, 0, WB_NONE,
+           END_FIN);
+  directed("closed by RST", 1, 2, make_snapshot(FLOW_CLOSED, 1, 1234, 1, 0), 0, 0, WB_DELETE,
+           END_RST);
+  directed("closed by FIN", 2, 3, make_snapshot(FLOW_CLOSED, 1, 99, 0, 0), 0, 0, WB_DELETE,
+           END_FIN);
+
+  expire(3, 4, 1'b0);
+  directed("closed by expiry", 3, 4, make_snapshot(FLOW_CLOSED, 1, 77, 0, 0), 1, 0, WB_DELETE,
+           END_EXPIRY);
+  directed("expiry mark used once", 3, 4, make_snapshot(FLOW_CLOSED, 1, 78, 0, 0), 0, 0, WB_DELETE,
+           END_FIN);
+  expire(3, 5, 1'b1);
+  directed("expiry found active", 3, 5, make_snapshot(FLOW_CLOSED, 1, 79, 0, 0), 0, 0, WB_DELETE,
+           END_FIN);
+  expire(4, 6, 1'b0);
+  directed("expiry with RST", 4, 6, make_snapshot(FLOW_CLOSED, 1, 80, 1, 0), 1, 0, WB_DELETE,
+           END_RST);
+
+  directed("closed half-open", 5, 7, make_snapshot(FLOW_CLOSED, 0, 0, 0, 0), 0, 0, WB_HALF_OPEN_DEL,
+           END_FIN);
+  directed("closed half-open RST", 5, 8, make_snapshot(FLOW_CLOSED, 0, 0, 1, 0), 0, 0,
+           WB_HALF_OPEN_DEL, END_RST);
+  directed("new", 6, 9, make_snapshot(FLOW_NEW, 0, 0, 0, 0), 0, 0, WB_HALF_OPEN, END_FIN);
+  directed("SYN sent", 7, 10, make_snapshot(FLOW_SYN_SENT, 0, 0, 0, 0), 0, 0, WB_HALF_OPEN,
+           END_FIN);
+  directed("SYN received", 8, 11, make_snapshot(FLOW_SYN_RCVD, 1, 5, 0, 0), 0, 0, WB_HALF_OPEN,
+           END_FIN);
+  directed("established with slot", 9, 12, make_snapshot(FLOW_ESTABLISHED, 1, 8388607, 0, 0), 0, 0,
+           WB_STATE_LINE, END_FIN);
+  directed("FIN wait with slot", 10, 13, make_snapshot(FLOW_FIN_WAIT, 1, 0, 0, 0), 0, 0,
+           WB_STATE_LINE, END_FIN);
+  directed("closing with slot", 11, 14, make_snapshot(FLOW_CLOSING, 1, 31337, 0, 0), 0, 0,
+           WB_STATE_LINE, END_FIN);
+  directed("UDP with slot", 12, 15, make_snapshot(FLOW_UDP, 1, 4242, 0, 0), 0, 0, WB_STATE_LINE,
+           END_FIN);
+  directed("established insert", 13, 0, make_snapshot(FLOW_ESTABLISHED, 0, 0, 0, 0), 0, 777,
+           WB_INSERT, END_FIN);
+  directed("UDP insert, table full", 19, 15, make_snapshot(FLOW_UDP, 0, 0, 0, 0), 0, -1, WB_INSERT,
+           END_FIN);
+
+  // Several in flight at once, on different cells
+  begin
+    int start_count;
+    start_count = done_log.size();
+    for (int index = 0; index < 16; index++) begin
+      hd_flow_state_e state;
+      state = hd_flow_state_e'($urandom_range(8));
+      snap  = make_snapshot(state, $urandom_range(1), $urandom_range(100000), $urandom_range(1), 0);
+      issue(14 + index % 6, index, snap, 0, -2);
+    end
+    wait_until_count(done_log, start_count + 16, 2000);
+  end
+
+  repeat (20) @(posedge clk);
+  check_writebacks();
+endtask
+
+// ---------------------------------------------------------------------------
+// Throttled paths
+// ---------------------------------------------------------------------------
+
+task automatic run_throttle();
+  localparam int WRITEBACKS = 400;
+  int in_flight[int];
+  int issued_count = 0;
+  int done_seen = 0;
+  int waited = 0;
+
+  mem_pct = 15;
+  ftab_pct = 30;
+  teardown_pct = 40;
+  ftab_delay_max = 12;
+
+  while ((issued_count < WRITEBACKS || done_seen < done_log.size() || in_flight.size() > 0) &&
+         waited < 60000) begin
+    // Retire cells whose result came back
+    while (done_seen < done_log.size()) begin
+      int key;
+      key = int'(done_log[done_seen].engine) * CELLS + int'(done_log[done_seen].cell_index);
+      in_flight.delete(key);
+      done_seen++;
+    end
+    if (issued_count < WRITEBACKS && cmd_queue.size() < 2) begin
+      int engine;
+      int cell_number;
+      engine = $urandom_range(ENGINES - 1);
+      cell_number = $urandom_range(CELLS - 1);
+      if (!in_flight.exists(engine * CELLS + cell_number)) begin
+        hd_flow_state_e state;
+        // Mostly state-line writes, so the write path is loaded
+        state = ($urandom_range(3) == 0) ? hd_flow_state_e'($urandom_range(8)) : FLOW_ESTABLISHED;
+        in_flight[engine*CELLS+cell_number] = 1;
+        issue(engine, cell_number, make_snapshot(
+              state,
+              $urandom_range(
+                  3
+              ) != 0,
+              issued_count * 16 + $urandom_range(
+                  15
+              ),
+              $urandom_range(
+                  3
+              ) == 0,
+              0
+              ), 0, -2);
+        issued_count++;
+      end
+    end
+    @(posedge clk);
+    waited++;
+  end
+  if (issued_count != WRITEBACKS || in_flight.size() != 0) begin
+    fail($sformatf("%0d issued, %0d still in flight", issued_count, in_flight.size()));
+  end
+  repeat (40) @(posedge clk);
+  check_writebacks();
+endtask

@@ -1,0 +1,1 @@
+rtl/age/hd_age.sv

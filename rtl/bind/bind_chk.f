@@ -1,0 +1,1 @@
+rtl/bind/hd_bind_chk.sv

@@ -1,0 +1,549 @@
+// =============================================================================
+// hd_bind_wb.sv: write-back snapshot, decision and result
+// =============================================================================
+
+// Each command takes an entry that holds its snapshot until the result has
+// gone to the manager and the teardown notice, if any, to hd_age. Queues carry
+// entry numbers only. Snapshot responses are taken in request order, which
+// holds because every engine answers in the same number of cycles.
+module hd_bind_wb
+  import hd_pkg::*;
+#(
+    parameter int ENTRIES = 8,
+    localparam int ID_W = $clog2(ENTRIES)
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic [HBM_LINE_ADDR_W-1:0] table_line_base,
+
+    // Commands from the manager
+    input  logic       cmd_valid,
+    output logic       cmd_ready,
+    input  hd_wb_cmd_t cmd,
+
+    // Snapshots, one port per engine
+    output logic         [ ENGINES-1:0] snap_req_valid,
+    input  logic         [ ENGINES-1:0] snap_req_ready,
+    output logic         [ENGINE_W-1:0] snap_req_engine,
+    output logic         [  CELL_W-1:0] snap_req_cell,
+    input  logic         [ ENGINES-1:0] snap_rsp_valid,
+    input  hd_snapshot_t [ ENGINES-1:0] snap_rsp,
+
+    // Expiry outcome from the completion path
+    input logic                expire_valid,
+    input logic [ENGINE_W-1:0] expire_engine,
+    input logic [  CELL_W-1:0] expire_cell,
+
+    // State-line writes
+    output logic        mem_req_valid,
+    input  logic        mem_req_ready,
+    output hd_mem_req_t mem_req,
+    output logic        mem_rsp_ready,
+
+    // Flow table operations
+    output logic            ftab_req_valid,
+    input  logic            ftab_req_ready,
+    output hd_ftab_wb_t     ftab_req,
+    input  logic            ftab_rsp_valid,
+    // The answer's engine and cell are only checked against the entry
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hd_ftab_wb_rsp_t ftab_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Teardown notices
+    output logic         teardown_valid,
+    input  logic         teardown_ready,
+    output hd_teardown_t teardown_notice,
+
+    // Results
+    output logic        done_valid,
+    output hd_wb_done_t done,
+
+    output logic stat_state_write,
+    output logic stat_teardown
+);
+
+  // The flow table keeps both bucket hashes and the fingerprint in the key
+  // line's reserved bytes; an insert must hand them back
+  typedef struct packed {
+    logic [15:0]            spare;
+    logic [FP_W-1:0]        fp;
+    logic [BUCKET_BITS-1:0] bucket1;
+    logic [BUCKET_BITS-1:0] bucket2;
+  } key_hashes_t;
+
+  typedef struct packed {
+    logic [ENGINE_W-1:0]        engine;
+    logic [CELL_W-1:0]          cell_index;
+    logic [GEN_W-1:0]           gen;
+    hd_wb_op_e                  op;
+    logic                       snap_slot_valid;
+    logic [SLOT_W-1:0]          snap_slot;
+    hd_end_reason_e             reason;
+    logic [HBM_LINE_ADDR_W-1:0] line;
+  } entry_t;
+
+  // ---------------------------------------------------------------------------
+  // Entries
+  // ---------------------------------------------------------------------------
+
+  entry_t     [ENTRIES-1:0]             entry;
+  hd_record_t [ENTRIES-1:0]             record;
+  logic       [ENTRIES-1:0]             busy;
+  logic       [ENTRIES-1:0]             result_ready;
+  logic       [ENTRIES-1:0]             result_sent;
+  logic       [ENTRIES-1:0]             notice_pending;
+  logic       [ENTRIES-1:0]             result_slot_valid;
+  logic       [ENTRIES-1:0][SLOT_W-1:0] result_slot;
+
+  logic                                 free_found;
+  logic       [   ID_W-1:0]             free_id;
+  logic                                 cmd_take;
+
+  hd_prio_enc #(
+      .N(ENTRIES)
+  ) u_free (
+      .request(~busy),
+      .index  (free_id),
+      .found  (free_found)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Snapshot request
+  // ---------------------------------------------------------------------------
+
+  logic            request_valid;
+  logic [ID_W-1:0] request_id;
+  logic            request_fire;
+
+  assign request_fire = (snap_req_valid & snap_req_ready) != '0;
+  assign cmd_ready = rst_n && free_found && (!request_valid || request_fire);
+  assign cmd_take = cmd_valid && cmd_ready;
+
+  always_comb begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      snap_req_valid[engine] = request_valid && (snap_req_engine == ENGINE_W'(engine));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      request_valid <= 1'b0;
+    end else if (cmd_take) begin
+      request_valid <= 1'b1;
+    end else if (request_fire) begin
+      request_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_take) begin
+      request_id      <= free_id;
+      snap_req_engine <= cmd.engine;
+      snap_req_cell   <= cmd.cell_index;
+    end
+  end
+
+  // Entries waiting for their snapshot, in request order
+  logic            waiting_valid;
+  logic [ID_W-1:0] waiting_id;
+  logic            waiting_ready;
+  logic            snap_any;
+
+  assign snap_any = snap_rsp_valid != '0;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Occupancy is bounded by the entry count, so the FIFO never refuses
+  hd_fifo #(
+      .WIDTH(ID_W),
+      .DEPTH(ENTRIES)
+  ) u_waiting (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (request_fire),
+      .in_ready (waiting_ready),
+      .in_data  (request_id),
+      .out_valid(waiting_valid),
+      .out_ready(snap_any),
+      .out_data (waiting_id),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ---------------------------------------------------------------------------
+  // Snapshot capture
+  // ---------------------------------------------------------------------------
+
+  hd_snapshot_t snap_merged;
+
+  always_comb begin
+    snap_merged = '0;
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      if (snap_rsp_valid[engine]) begin
+        snap_merged = snap_merged | snap_rsp[engine];
+      end
+    end
+  end
+
+  logic                        decide_valid;
+  logic           [  ID_W-1:0] decide_id;
+  hd_flow_state_e              decide_state;
+  logic                        decide_untracked;
+  logic                        decide_rst;
+  logic                        decide_slot_valid;
+  logic           [SLOT_W-1:0] decide_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decide_valid <= 1'b0;
+    end else begin
+      decide_valid <= snap_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (snap_any) begin
+      decide_id <= waiting_id;
+      decide_state <= snap_merged.record.state_line.state;
+      decide_untracked <= snap_merged.record.state_line.flags.untracked;
+      decide_rst        <= snap_merged.record.state_line.dir0.flags.rst_seen ||
+          snap_merged.record.state_line.dir1.flags.rst_seen;
+      decide_slot_valid <= snap_merged.slot_valid;
+      decide_slot <= snap_merged.slot;
+      record[waiting_id] <= snap_merged.record;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decision
+  // ---------------------------------------------------------------------------
+
+  // Rows for every engine number, so an index never passes the end
+  localparam int ENGINE_ROWS = 1 << ENGINE_W;
+
+  logic           [    ENGINE_ROWS-1:0][CELLS-1:0] expired;
+  logic           [       ENGINE_W-1:0]            decide_engine;
+  logic           [         CELL_W-1:0]            decide_cell;
+  logic                                            decide_expired;
+  hd_wb_op_e                                       decide_op;
+  logic                                            decide_notice;
+  hd_end_reason_e                                  decide_reason;
+  logic           [HBM_LINE_ADDR_W-1:0]            decide_line;
+
+  assign decide_engine  = entry[decide_id].engine;
+  assign decide_cell    = entry[decide_id].cell_index;
+  assign decide_expired = expired[decide_engine][decide_cell];
+
+  always_comb begin
+    decide_notice = 1'b0;
+    if (decide_untracked || decide_state == FLOW_UNTRACKED) begin
+      decide_op = WB_NONE;
+    end else if (decide_state == FLOW_CLOSED) begin
+      decide_op     = decide_slot_valid ? WB_DELETE : WB_HALF_OPEN_DEL;
+      decide_notice = 1'b1;
+    end else if (decide_state inside {FLOW_NEW, FLOW_SYN_SENT, FLOW_SYN_RCVD}) begin
+      decide_op = WB_HALF_OPEN;
+    end else if (decide_slot_valid) begin
+      decide_op = WB_STATE_LINE;
+    end else begin
+      decide_op = WB_INSERT;
+    end
+
+    if (decide_rst) begin
+      decide_reason = END_RST;
+    end else if (decide_expired) begin
+      decide_reason = END_EXPIRY;
+    end else begin
+      decide_reason = END_FIN;
+    end
+  end
+
+  // State line of slot s: table base + 128 s + 64
+  assign decide_line = table_line_base + HBM_LINE_ADDR_W'({decide_slot, 1'b1});
+
+  logic decide_to_mem;
+  logic decide_to_table;
+  logic decide_to_age;
+  logic decide_finished;
+
+  assign decide_to_mem   = decide_valid && (decide_op == WB_STATE_LINE);
+  assign decide_to_table = decide_valid && !(decide_op inside {WB_STATE_LINE, WB_NONE});
+  assign decide_to_age   = decide_valid && decide_notice;
+  assign decide_finished = decide_valid && (decide_op == WB_NONE);
+
+  // Expired cells; a new expiry outcome wins over the clear of a decision
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expired <= '0;
+    end else begin
+      if (decide_valid) begin
+        expired[decide_engine][decide_cell] <= 1'b0;
+      end
+      if (expire_valid) begin
+        expired[expire_engine][expire_cell] <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Work queues
+  // ---------------------------------------------------------------------------
+
+  logic            mem_head_valid;
+  logic [ID_W-1:0] mem_head;
+  logic            mem_fire;
+  logic            mem_queue_ready;
+  logic            table_head_valid;
+  logic [ID_W-1:0] table_head;
+  logic            table_fire;
+  logic            table_queue_ready;
+  logic            notice_head_valid;
+  logic [ID_W-1:0] notice_head;
+  logic            notice_fire;
+  logic            notice_queue_ready;
+  logic            answer_valid;
+  logic [ID_W-1:0] answer_id;
+  logic            answer_queue_ready;
+
+  assign mem_fire    = mem_req_valid && mem_req_ready;
+  assign table_fire  = ftab_req_valid && ftab_req_ready;
+  assign notice_fire = teardown_valid && teardown_ready;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Each queue holds an entry at most once, so none of them can refuse
+  hd_fifo #(
+      .WIDTH(ID_W),
+      .DEPTH(ENTRIES)
+  ) u_mem_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (decide_to_mem),
+      .in_ready (mem_queue_ready),
+      .in_data  (decide_id),
+      .out_valid(mem_head_valid),
+      .out_ready(mem_fire),
+      .out_data (mem_head),
+      .count    ()
+  );
+
+  hd_fifo #(
+      .WIDTH(ID_W),
+      .DEPTH(ENTRIES)
+  ) u_table_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (decide_to_table),
+      .in_ready (table_queue_ready),
+      .in_data  (decide_id),
+      .out_valid(table_head_valid),
+      .out_ready(table_fire),
+      .out_data (table_head),
+      .count    ()
+  );
+
+  hd_fifo #(
+      .WIDTH(ID_W),
+      .DEPTH(ENTRIES)
+  ) u_notice_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (decide_to_age),
+      .in_ready (notice_queue_ready),
+      .in_data  (decide_id),
+      .out_valid(notice_head_valid),
+      .out_ready(notice_fire),
+      .out_data (notice_head),
+      .count    ()
+  );
+
+  // Operations sent to the flow table, answered in the same order
+  hd_fifo #(
+      .WIDTH(ID_W),
+      .DEPTH(ENTRIES)
+  ) u_answer_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (table_fire),
+      .in_ready (answer_queue_ready),
+      .in_data  (table_head),
+      .out_valid(answer_valid),
+      .out_ready(ftab_rsp_valid),
+      .out_data (answer_id),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ---------------------------------------------------------------------------
+  // State-line write
+  // ---------------------------------------------------------------------------
+
+  assign mem_req_valid = mem_head_valid;
+  assign mem_rsp_ready = 1'b1;
+
+  always_comb begin
+    mem_req                 = '0;
+    mem_req.write           = 1'b1;
+    mem_req.line            = entry[mem_head].line;
+    mem_req.lines_minus_one = '0;
+    mem_req.tag             = TAG_W'(mem_head);
+    mem_req.group_last      = 1'b1;
+    mem_req.strobe          = '1;
+    mem_req.data            = record[mem_head].state_line;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flow table operation
+  // ---------------------------------------------------------------------------
+
+  // The spare bits of the hash field are not passed on
+  /* verilator lint_off UNUSEDSIGNAL */
+  key_hashes_t table_hashes;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign table_hashes   = record[table_head].key_line.reserved;
+  assign ftab_req_valid = table_head_valid;
+
+  always_comb begin
+    ftab_req            = '0;
+    ftab_req.op         = entry[table_head].op;
+    ftab_req.engine     = entry[table_head].engine;
+    ftab_req.cell_index = entry[table_head].cell_index;
+    ftab_req.slot_valid = entry[table_head].snap_slot_valid;
+    ftab_req.slot       = entry[table_head].snap_slot;
+    ftab_req.bucket1    = table_hashes.bucket1;
+    ftab_req.bucket2    = table_hashes.bucket2;
+    ftab_req.fp         = table_hashes.fp;
+    ftab_req.record     = record[table_head];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Teardown notice
+  // ---------------------------------------------------------------------------
+
+  assign teardown_valid = notice_head_valid;
+  assign teardown_notice = '{
+          reason: entry[notice_head].reason,
+          slot_valid: entry[notice_head].snap_slot_valid,
+          slot: entry[notice_head].snap_slot,
+          record: record[notice_head]
+      };
+
+  // ---------------------------------------------------------------------------
+  // Results
+  // ---------------------------------------------------------------------------
+
+  logic [ENTRIES-1:0] send_grant;
+  logic [   ID_W-1:0] send_id;
+  logic               send_valid;
+
+  hd_arb_rr #(
+      .N(ENTRIES)
+  ) u_send (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (result_ready),
+      .advance    (send_valid),
+      .grant      (send_grant),
+      .grant_index(send_id),
+      .grant_valid(send_valid)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_valid <= 1'b0;
+    end else begin
+      done_valid <= send_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send_valid) begin
+      done <= '{
+          engine: entry[send_id].engine,
+          cell_index: entry[send_id].cell_index,
+          gen: entry[send_id].gen,
+          slot_valid: result_slot_valid[send_id],
+          slot: result_slot[send_id]
+      };
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry state
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy           <= '0;
+      result_ready   <= '0;
+      result_sent    <= '0;
+      notice_pending <= '0;
+    end else begin
+      for (int id = 0; id < ENTRIES; id++) begin
+        if (cmd_take && free_id == ID_W'(id)) begin
+          busy[id]           <= 1'b1;
+          result_ready[id]   <= 1'b0;
+          result_sent[id]    <= 1'b0;
+          notice_pending[id] <= 1'b0;
+        end else if (busy[id] && result_sent[id] && !notice_pending[id]) begin
+          busy[id] <= 1'b0;
+        end
+
+        if ((decide_finished && decide_id == ID_W'(id)) ||
+            (mem_fire && mem_head == ID_W'(id)) ||
+            (ftab_rsp_valid && answer_id == ID_W'(id))) begin
+          result_ready[id] <= 1'b1;
+        end
+        if (send_grant[id]) begin
+          result_ready[id] <= 1'b0;
+          result_sent[id]  <= 1'b1;
+        end
+
+        if (decide_to_age && decide_id == ID_W'(id)) begin
+          notice_pending[id] <= 1'b1;
+        end
+        if (notice_fire && notice_head == ID_W'(id)) begin
+          notice_pending[id] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_take) begin
+      entry[free_id].engine     <= cmd.engine;
+      entry[free_id].cell_index <= cmd.cell_index;
+      entry[free_id].gen        <= cmd.gen;
+    end
+    if (snap_any) begin
+      entry[waiting_id].snap_slot_valid <= snap_merged.slot_valid;
+      entry[waiting_id].snap_slot       <= snap_merged.slot;
+    end
+    if (decide_valid) begin
+      entry[decide_id].op          <= decide_op;
+      entry[decide_id].reason      <= decide_reason;
+      entry[decide_id].line        <= decide_line;
+      result_slot_valid[decide_id] <= decide_slot_valid;
+      result_slot[decide_id]       <= decide_slot;
+    end
+    if (ftab_rsp_valid) begin
+      result_slot_valid[answer_id] <= ftab_rsp.slot_valid && !ftab_rsp.table_full;
+      result_slot[answer_id]       <= ftab_rsp.slot;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Statistics
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stat_state_write <= 1'b0;
+      stat_teardown    <= 1'b0;
+    end else begin
+      stat_state_write <= mem_fire;
+      stat_teardown    <= notice_fire;
+    end
+  end
+
+endmodule

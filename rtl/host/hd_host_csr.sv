@@ -1,0 +1,498 @@
+// =============================================================================
+// hd_host_csr.sv: register slave, configuration, status and interrupt
+// =============================================================================
+
+module hd_host_csr
+  import hd_pkg::*;
+#(
+    localparam int COUNTER_INDEX_W = $clog2(COUNTERS)
+) (
+    input logic clk,
+    input logic rst_n,
+    // Bit 10 of the time in ns toggles every 1,024 ns
+    input logic time_bit_10,
+
+    hd_axil_if.slave csr,
+
+    // Configuration
+    output hd_cfg_t cfg,
+
+    // Control and status
+    input  logic        drained,
+    input  logic        clear_busy,
+    output logic        clear_start,
+    input  logic [15:0] pages_in_use,
+
+    // Loader
+    output logic                   load_start,
+    output logic [HOST_ADDR_W-1:0] load_address,
+    input  logic                   load_busy,
+    input  logic                   load_done,
+    input  logic                   load_error,
+
+    // Errors
+    input logic err_hbm_read,
+    input logic err_hbm_write,
+    input logic err_poisoned,
+    input logic err_host,
+    input logic err_table_full,
+
+    // Rings
+    output logic [1:0][HOST_ADDR_W-1:0] ring_base,
+    output logic [1:0][            4:0] ring_size_log2,
+    output logic [1:0][HOST_ADDR_W-1:0] ring_prod_address,
+    output logic [1:0][           31:0] ring_cons,
+    input  logic [1:0][            3:0] ring_records,
+
+    // Counters
+    output logic [COUNTER_INDEX_W-1:0] counter_index,
+    input  logic [               63:0] counter_value,
+
+    output logic irq
+);
+
+  localparam int KEY_WORDS = TOEPLITZ_KEY_W / 32;
+  localparam logic [CSR_ADDR_W-1:0] COUNTERS_END = CSR_COUNTERS + CSR_ADDR_W'(8 * COUNTERS);
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+
+  logic                          ctrl_enable;
+  logic                          ctrl_pause;
+  logic                          load_done_flag;
+  logic                          load_refused;
+  logic [             4:0]       err_status;
+  logic [             2:0]       irq_status;
+  logic [             2:0]       irq_enable;
+  logic [            31:0]       irq_count;
+  logic [            31:0]       irq_timer;
+  logic [            15:0]       pages_peak;
+  logic [FIELD_MASK_W-1:0]       field_mask;
+  logic [             7:0]       min_ttl;
+  logic [ ERR_CLASSES-1:0]       err_drop;
+  logic [             6:0]       policy;
+  logic [   KEY_WORDS-1:0][31:0] key;
+  logic [            31:0]       timeout_est;
+  logic [            31:0]       timeout_closing;
+  logic [            31:0]       timeout_closed;
+  logic [            31:0]       timeout_udp;
+  logic [            31:0]       tick_ns;
+  logic [            15:0]       alert_rate;
+  logic [  HBM_ADDR_W-1:0]       table_base;
+  logic [  HBM_ADDR_W-1:0]       segment_base;
+  logic [  HBM_ADDR_W-1:0]       timer_base;
+
+  // ---------------------------------------------------------------------------
+  // Write channel
+  // ---------------------------------------------------------------------------
+
+  logic                          write;
+  logic [  CSR_ADDR_W-1:0]       write_address;
+  logic [            31:0]       write_data;
+  logic [             3:0]       write_strobe;
+  logic [            31:0]       write_mask;
+
+  assign csr.awready = rst_n && csr.awvalid && csr.wvalid && !csr.bvalid;
+  assign csr.wready = csr.awready;
+  assign write = csr.awvalid && csr.awready;
+  assign write_address = {csr.awaddr[CSR_ADDR_W-1:2], 2'b00};
+  assign write_data = csr.wdata;
+  assign write_strobe = csr.wstrb;
+
+  always_comb begin
+    for (int lane = 0; lane < 4; lane++) begin
+      write_mask[8*lane+:8] = {8{write_strobe[lane]}};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      csr.bvalid <= 1'b0;
+    end else if (write) begin
+      csr.bvalid <= 1'b1;
+    end else if (csr.bready) begin
+      csr.bvalid <= 1'b0;
+    end
+  end
+
+  assign csr.bresp = 2'b00;
+
+  function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [31:0] mask);
+    return (old & ~mask) | (data & mask);
+  endfunction
+
+  logic        write_ctrl;
+  logic [31:0] ctrl_written;
+  logic [ 4:0] clear_bits;
+
+  assign write_ctrl   = write && (write_address == CSR_CTRL);
+  assign ctrl_written = write_data & write_mask;
+  assign clear_bits   = write_data[4:0] & write_mask[4:0];
+
+  // Start pulses
+  logic load_accept;
+
+  assign load_accept = write_ctrl && ctrl_written[CTRL_LOAD_START] && drained && !load_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_start <= 1'b0;
+      load_start  <= 1'b0;
+    end else begin
+      clear_start <= write_ctrl && ctrl_written[CTRL_TABLE_CLEAR];
+      load_start  <= load_accept;
+    end
+  end
+
+  // Plain read-write registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_enable       <= 1'b0;
+      ctrl_pause        <= 1'b0;
+      irq_enable        <= '0;
+      irq_count         <= 32'd1;
+      irq_timer         <= '0;
+      field_mask        <= '1;
+      min_ttl           <= '0;
+      err_drop          <= '0;
+      policy            <= 7'd1;
+      key               <= '0;
+      timeout_est       <= '0;
+      timeout_closing   <= '0;
+      timeout_closed    <= '0;
+      timeout_udp       <= '0;
+      tick_ns           <= '0;
+      alert_rate        <= 16'hFFFF;
+      table_base        <= '0;
+      segment_base      <= '0;
+      timer_base        <= '0;
+      ring_base         <= '0;
+      ring_size_log2    <= '0;
+      ring_prod_address <= '0;
+      ring_cons         <= '0;
+      load_address      <= '0;
+    end else if (write) begin
+      case (write_address)
+        CSR_CTRL: begin
+          if (write_strobe[0]) begin
+            ctrl_enable <= write_data[CTRL_ENABLE];
+            ctrl_pause  <= write_data[CTRL_PAUSE];
+          end
+        end
+        CSR_IRQ_ENABLE: irq_enable <= 3'(merge(32'(irq_enable), write_data, write_mask));
+        CSR_IRQ_COUNT: irq_count <= merge(irq_count, write_data, write_mask);
+        CSR_IRQ_TIMER: irq_timer <= merge(irq_timer, write_data, write_mask);
+        CSR_FIELD_MASK: field_mask <= FIELD_MASK_W'(merge(32'(field_mask), write_data, write_mask));
+        CSR_MIN_TTL: min_ttl <= 8'(merge(32'(min_ttl), write_data, write_mask));
+        // Class 0 is no error and has no drop bit
+        CSR_ERR_DROP:
+        err_drop <= ERR_CLASSES'(merge(32'(err_drop), write_data, write_mask)) & ~ERR_CLASSES'(1);
+        CSR_POLICY: policy <= 7'(merge(32'(policy), write_data, write_mask));
+        CSR_TIMEOUT_EST: timeout_est <= merge(timeout_est, write_data, write_mask);
+        CSR_TIMEOUT_CLOSING: timeout_closing <= merge(timeout_closing, write_data, write_mask);
+        CSR_TIMEOUT_CLOSED: timeout_closed <= merge(timeout_closed, write_data, write_mask);
+        CSR_TIMEOUT_UDP: timeout_udp <= merge(timeout_udp, write_data, write_mask);
+        CSR_TICK_NS: tick_ns <= merge(tick_ns, write_data, write_mask);
+        CSR_ALERT_RATE: alert_rate <= 16'(merge(32'(alert_rate), write_data, write_mask));
+        CSR_TABLE_BASE_LO: table_base[31:0] <= merge(table_base[31:0], write_data, write_mask);
+        CSR_TABLE_BASE_HI:
+        table_base[39:32] <= 8'(merge(32'(table_base[39:32]), write_data, write_mask));
+        CSR_SEGMENT_BASE_LO:
+        segment_base[31:0] <= merge(segment_base[31:0], write_data, write_mask);
+        CSR_SEGMENT_BASE_HI:
+        segment_base[39:32] <= 8'(merge(32'(segment_base[39:32]), write_data, write_mask));
+        CSR_TIMER_BASE_LO: timer_base[31:0] <= merge(timer_base[31:0], write_data, write_mask);
+        CSR_TIMER_BASE_HI:
+        timer_base[39:32] <= 8'(merge(32'(timer_base[39:32]), write_data, write_mask));
+        CSR_HIT_BASE_LO: ring_base[0][31:0] <= merge(ring_base[0][31:0], write_data, write_mask);
+        CSR_HIT_BASE_HI: ring_base[0][63:32] <= merge(ring_base[0][63:32], write_data, write_mask);
+        CSR_HIT_SIZE:
+        ring_size_log2[0] <= 5'(merge(32'(ring_size_log2[0]), write_data, write_mask));
+        CSR_HIT_PROD_LO:
+        ring_prod_address[0][31:0] <= merge(ring_prod_address[0][31:0], write_data, write_mask);
+        CSR_HIT_PROD_HI:
+        ring_prod_address[0][63:32] <= merge(ring_prod_address[0][63:32], write_data, write_mask);
+        CSR_HIT_CONS: ring_cons[0] <= merge(ring_cons[0], write_data, write_mask);
+        CSR_EVT_BASE_LO: ring_base[1][31:0] <= merge(ring_base[1][31:0], write_data, write_mask);
+        CSR_EVT_BASE_HI: ring_base[1][63:32] <= merge(ring_base[1][63:32], write_data, write_mask);
+        CSR_EVT_SIZE:
+        ring_size_log2[1] <= 5'(merge(32'(ring_size_log2[1]), write_data, write_mask));
+        CSR_EVT_PROD_LO:
+        ring_prod_address[1][31:0] <= merge(ring_prod_address[1][31:0], write_data, write_mask);
+        CSR_EVT_PROD_HI:
+        ring_prod_address[1][63:32] <= merge(ring_prod_address[1][63:32], write_data, write_mask);
+        CSR_EVT_CONS: ring_cons[1] <= merge(ring_cons[1], write_data, write_mask);
+        CSR_LOAD_ADDR_LO: load_address[31:0] <= merge(load_address[31:0], write_data, write_mask);
+        CSR_LOAD_ADDR_HI: load_address[63:32] <= merge(load_address[63:32], write_data, write_mask);
+        default: begin
+          for (int word = 0; word < KEY_WORDS; word++) begin
+            if (write_address == CSR_TOEPLITZ_KEY + CSR_ADDR_W'(4 * word)) begin
+              key[word] <= merge(key[word], write_data, write_mask);
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_done_flag <= 1'b0;
+      load_refused   <= 1'b0;
+    end else begin
+      if (load_accept) begin
+        load_done_flag <= 1'b0;
+        load_refused   <= 1'b0;
+      end else if (write_ctrl && ctrl_written[CTRL_LOAD_START]) begin
+        load_refused <= 1'b1;
+      end
+      if (load_done) begin
+        load_done_flag <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pages_peak <= '0;
+    end else if (pages_in_use > pages_peak) begin
+      pages_peak <= pages_in_use;
+    end
+  end
+
+  // Sticky errors; a new error wins over a clear in the same cycle
+  logic [4:0] err_set;
+
+  assign err_set = {
+    load_error, err_table_full, err_host, err_hbm_write, err_hbm_read || err_poisoned
+  };
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_status <= '0;
+    end else begin
+      err_status <= (err_status & ~((write && write_address == CSR_ERR_STATUS) ? 5'(clear_bits) : 5'd0))
+          | err_set;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Interrupt
+  // ---------------------------------------------------------------------------
+
+  // Ring bits count records and 1,024 ns ticks from the first record since the
+  // bit was last cleared
+  logic [1:0][31:0] ring_pending;
+  logic [1:0][31:0] ring_ticks;
+  logic [1:0]       ring_fire;
+  logic [1:0][31:0] ring_total;
+  logic             tick;
+  logic             time_bit;
+  logic [2:0]       irq_clear;
+
+  always_ff @(posedge clk) begin
+    time_bit <= time_bit_10;
+  end
+
+  assign tick = time_bit != time_bit_10;
+  assign irq_clear = (write && write_address == CSR_IRQ_STATUS) ? 3'(clear_bits) : 3'd0;
+
+  always_comb begin
+    for (int ring = 0; ring < 2; ring++) begin
+      ring_total[ring] = ring_pending[ring] + 32'(ring_records[ring]);
+      ring_fire[ring] = ((ring_total[ring] != '0) && (ring_total[ring] >= irq_count)) ||
+          ((ring_pending[ring] != '0) && (irq_timer != '0) && (ring_ticks[ring] >= irq_timer));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status   <= '0;
+      ring_pending <= '0;
+      ring_ticks   <= '0;
+      irq          <= 1'b0;
+    end else begin
+      for (int ring = 0; ring < 2; ring++) begin
+        if (irq_clear[ring]) begin
+          irq_status[ring]   <= 1'b0;
+          ring_pending[ring] <= '0;
+          ring_ticks[ring]   <= '0;
+        end else if (!irq_status[ring]) begin
+          ring_pending[ring] <= ring_total[ring];
+          if (ring_pending[ring] != '0 && tick) begin
+            ring_ticks[ring] <= ring_ticks[ring] + 1'b1;
+          end
+          if (ring_fire[ring]) begin
+            irq_status[ring] <= 1'b1;
+          end
+        end
+      end
+      if (err_set != '0) begin
+        irq_status[IRQ_ERROR] <= 1'b1;
+      end else if (irq_clear[IRQ_ERROR]) begin
+        irq_status[IRQ_ERROR] <= 1'b0;
+      end
+      irq <= (irq_status & irq_enable) != '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read channel
+  // ---------------------------------------------------------------------------
+
+  logic                       read_pending;
+  logic [     CSR_ADDR_W-1:0] read_address;
+  logic [               31:0] read_data;
+  logic                       read_counter;
+  logic                       read_counter_high;
+  logic [               31:0] latch_high;
+  logic [COUNTER_INDEX_W-1:0] latch_index;
+  logic                       latch_valid;
+
+  assign csr.arready = rst_n && !read_pending && !csr.rvalid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_pending <= 1'b0;
+    end else begin
+      read_pending <= csr.arvalid && csr.arready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (csr.arvalid && csr.arready) begin
+      read_address <= {csr.araddr[CSR_ADDR_W-1:2], 2'b00};
+    end
+  end
+
+  assign read_counter = (read_address >= CSR_COUNTERS) && (read_address < COUNTERS_END);
+  assign read_counter_high = read_address[2];
+  assign counter_index = COUNTER_INDEX_W'((read_address - CSR_COUNTERS) >> 3);
+
+  always_comb begin
+    read_data = '0;
+    case (read_address)
+      CSR_ID: read_data = HD_ID_VALUE;
+      CSR_VERSION: read_data = HD_VERSION_VALUE;
+      CSR_CTRL: read_data = 32'({ctrl_pause, ctrl_enable});
+      CSR_STATUS: read_data = 32'({load_refused, load_done_flag, load_busy, clear_busy, drained});
+      CSR_ERR_STATUS: read_data = 32'(err_status);
+      CSR_IRQ_STATUS: read_data = 32'(irq_status);
+      CSR_IRQ_ENABLE: read_data = 32'(irq_enable);
+      CSR_IRQ_COUNT: read_data = irq_count;
+      CSR_IRQ_TIMER: read_data = irq_timer;
+      CSR_PAGES: read_data = {pages_peak, pages_in_use};
+      CSR_FIELD_MASK: read_data = 32'(field_mask);
+      CSR_MIN_TTL: read_data = 32'(min_ttl);
+      CSR_ERR_DROP: read_data = 32'(err_drop);
+      CSR_POLICY: read_data = 32'(policy);
+      CSR_TIMEOUT_EST: read_data = timeout_est;
+      CSR_TIMEOUT_CLOSING: read_data = timeout_closing;
+      CSR_TIMEOUT_CLOSED: read_data = timeout_closed;
+      CSR_TIMEOUT_UDP: read_data = timeout_udp;
+      CSR_TICK_NS: read_data = tick_ns;
+      CSR_ALERT_RATE: read_data = 32'(alert_rate);
+      CSR_TABLE_BASE_LO: read_data = table_base[31:0];
+      CSR_TABLE_BASE_HI: read_data = 32'(table_base[39:32]);
+      CSR_SEGMENT_BASE_LO: read_data = segment_base[31:0];
+      CSR_SEGMENT_BASE_HI: read_data = 32'(segment_base[39:32]);
+      CSR_TIMER_BASE_LO: read_data = timer_base[31:0];
+      CSR_TIMER_BASE_HI: read_data = 32'(timer_base[39:32]);
+      CSR_HIT_BASE_LO: read_data = ring_base[0][31:0];
+      CSR_HIT_BASE_HI: read_data = ring_base[0][63:32];
+      CSR_HIT_SIZE: read_data = 32'(ring_size_log2[0]);
+      CSR_HIT_PROD_LO: read_data = ring_prod_address[0][31:0];
+      CSR_HIT_PROD_HI: read_data = ring_prod_address[0][63:32];
+      CSR_HIT_CONS: read_data = ring_cons[0];
+      CSR_EVT_BASE_LO: read_data = ring_base[1][31:0];
+      CSR_EVT_BASE_HI: read_data = ring_base[1][63:32];
+      CSR_EVT_SIZE: read_data = 32'(ring_size_log2[1]);
+      CSR_EVT_PROD_LO: read_data = ring_prod_address[1][31:0];
+      CSR_EVT_PROD_HI: read_data = ring_prod_address[1][63:32];
+      CSR_EVT_CONS: read_data = ring_cons[1];
+      CSR_LOAD_ADDR_LO: read_data = load_address[31:0];
+      CSR_LOAD_ADDR_HI: read_data = load_address[63:32];
+      default: begin
+        for (int word = 0; word < KEY_WORDS; word++) begin
+          if (read_address == CSR_TOEPLITZ_KEY + CSR_ADDR_W'(4 * word)) begin
+            read_data = key[word];
+          end
+        end
+        if (read_counter) begin
+          if (!read_counter_high) begin
+            read_data = counter_value[31:0];
+          end else if (latch_valid && latch_index == counter_index) begin
+            read_data = latch_high;
+          end else begin
+            read_data = counter_value[63:32];
+          end
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      csr.rvalid  <= 1'b0;
+      latch_valid <= 1'b0;
+    end else begin
+      if (read_pending) begin
+        csr.rvalid <= 1'b1;
+      end else if (csr.rready) begin
+        csr.rvalid <= 1'b0;
+      end
+      if (read_pending && read_counter && !read_counter_high) begin
+        latch_valid <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_pending) begin
+      csr.rdata <= read_data;
+    end
+    if (read_pending && read_counter && !read_counter_high) begin
+      latch_high  <= counter_value[63:32];
+      latch_index <= counter_index;
+    end
+  end
+
+  assign csr.rresp = 2'b00;
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    cfg            = '0;
+    cfg.enable     = ctrl_enable;
+    cfg.pause      = ctrl_pause;
+    cfg.field_mask = field_mask;
+    for (int word = 0; word < KEY_WORDS; word++) begin
+      cfg.toeplitz_key[TOEPLITZ_KEY_W-1-32*word-:32] = key[word];
+    end
+    cfg.min_ttl             = min_ttl;
+    cfg.err_drop            = err_drop;
+    cfg.untracked_verdict   = hd_verdict_e'(policy[1:0]);
+    cfg.syn_data_verdict    = hd_verdict_e'(policy[3:2]);
+    cfg.skip_forward        = policy[4];
+    cfg.window_check        = policy[5];
+    cfg.disabled_drop       = policy[6];
+    cfg.timeout_established = timeout_est;
+    cfg.timeout_closing     = timeout_closing;
+    cfg.timeout_closed      = timeout_closed;
+    cfg.timeout_udp         = timeout_udp;
+    cfg.tick_ns             = tick_ns;
+    cfg.alert_rate          = alert_rate;
+    cfg.table_base          = table_base;
+    cfg.segment_base        = segment_base;
+    cfg.timer_base          = timer_base;
+  end
+
+
+endmodule

@@ -1,0 +1,226 @@
+// =============================================================================
+// hd_host_evt.sv: event merge, error records and alert limiter
+// =============================================================================
+
+module hd_host_evt
+  import hd_pkg::*;
+#(
+    parameter int EVENT_SOURCES = 4
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic [TIME_W-1:0] time_ns,
+    input logic [      15:0] alert_rate,
+
+    // Sources
+    input  logic      [EVENT_SOURCES-1:0] source_valid,
+    output logic      [EVENT_SOURCES-1:0] source_ready,
+    input  hd_event_t [EVENT_SOURCES-1:0] source_rec,
+
+    // Memory and host errors
+    input logic err_hbm_read,
+    input logic err_hbm_write,
+    input logic err_poisoned,
+    input logic err_host,
+
+    // Records for the event ring
+    output logic      out_valid,
+    input  logic      out_ready,
+    output hd_event_t out_rec,
+
+    output logic stat_alert,
+    output logic stat_alert_dropped,
+    output logic stat_eviction
+);
+
+  localparam int INPUTS = EVENT_SOURCES + 1;
+  localparam int INPUT_W = $clog2(INPUTS);
+  localparam int ERROR_KINDS = 4;
+  localparam int PENDING_W = 4;
+  localparam logic [TIME_W-1:0] WINDOW_NS = TIME_W'(1_000_000);
+
+  // ---------------------------------------------------------------------------
+  // Error records
+  // ---------------------------------------------------------------------------
+
+  // Errors wait as counts per reason and leave as header-only records. Error
+  // records are not lossless, so a count saturates.
+  logic      [        ERROR_KINDS-1:0]                error_pulse;
+  logic      [        ERROR_KINDS-1:0][PENDING_W-1:0] error_pending;
+  logic      [        ERROR_KINDS-1:0]                error_any;
+  logic      [$clog2(ERROR_KINDS)-1:0]                error_pick;
+  logic                                               error_valid;
+  logic                                               error_take;
+  hd_event_t                                          error_rec;
+
+  assign error_pulse = {err_host, err_poisoned, err_hbm_write, err_hbm_read};
+
+  always_comb begin
+    for (int kind = 0; kind < ERROR_KINDS; kind++) begin
+      error_any[kind] = error_pending[kind] != '0;
+    end
+  end
+
+  hd_prio_enc #(
+      .N(ERROR_KINDS)
+  ) u_error_pick (
+      .request(error_any),
+      .index  (error_pick),
+      .found  (error_valid)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_pending <= '0;
+    end else begin
+      for (int kind = 0; kind < ERROR_KINDS; kind++) begin
+        if (error_take && error_pick == $clog2(ERROR_KINDS)'(kind)) begin
+          if (!error_pulse[kind]) begin
+            error_pending[kind] <= error_pending[kind] - 1'b1;
+          end
+        end else if (error_pulse[kind] && error_pending[kind] != '1) begin
+          error_pending[kind] <= error_pending[kind] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Reasons follow the pulse order: HBM read, HBM write, poisoned, host
+  always_comb begin
+    error_rec             = '0;
+    error_rec.hdr.kind    = EVENT_ERROR;
+    error_rec.hdr.reason  = 8'(error_pick) + 8'd1;
+    error_rec.hdr.slot    = 32'hFFFF_FFFF;
+    error_rec.hdr.time_ns = time_ns;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Merge
+  // ---------------------------------------------------------------------------
+
+  logic      [ INPUTS-1:0] request;
+  logic      [ INPUTS-1:0] grant;
+  logic                    grant_valid;
+  hd_event_t [ INPUTS-1:0] candidate;
+  hd_event_t               picked;
+  logic                    take;
+
+  // The one-hot grant drives the data select
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [INPUT_W-1:0] grant_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign request   = {error_valid, source_valid};
+  assign candidate = {error_rec, source_rec};
+
+  hd_arb_rr #(
+      .N(INPUTS)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (request),
+      .advance    (take),
+      .grant      (grant),
+      .grant_index(grant_index),
+      .grant_valid(grant_valid)
+  );
+
+  always_comb begin
+    picked = '0;
+    for (int index = 0; index < INPUTS; index++) begin
+      if (grant[index]) begin
+        picked = picked | candidate[index];
+      end
+    end
+  end
+
+  assign take = rst_n && grant_valid && (!out_valid || out_ready);
+  assign source_ready = take ? grant[EVENT_SOURCES-1:0] : '0;
+  assign error_take = take && grant[EVENT_SOURCES];
+
+  // ---------------------------------------------------------------------------
+  // Alert limiter
+  // ---------------------------------------------------------------------------
+
+  logic [TIME_W-1:0] window_start;
+  logic [TIME_W-1:0] window_elapsed;
+  logic              window_over;
+  logic [       1:0] window_settle;
+  logic              window_restart;
+  logic [      16:0] window_alerts;
+  logic [      31:0] suppressed;
+  logic              is_alert;
+  logic              alert_pass;
+
+  // The elapsed time takes two stages, so a restart waits for them to settle
+  always_ff @(posedge clk) begin
+    window_elapsed <= time_ns - window_start;
+    window_over    <= window_elapsed >= WINDOW_NS;
+  end
+
+  assign window_restart = window_over && (window_settle == '0);
+  assign is_alert = picked.hdr.kind == EVENT_ALERT;
+  assign alert_pass = window_restart || (window_alerts < {1'b0, alert_rate});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_start  <= time_ns;
+      window_settle <= '1;
+      window_alerts <= '0;
+      suppressed    <= '0;
+    end else begin
+      if (window_restart) begin
+        window_start  <= time_ns;
+        window_settle <= '1;
+      end else if (window_settle != '0) begin
+        window_settle <= window_settle - 1'b1;
+      end
+
+      if (take && is_alert && alert_pass) begin
+        window_alerts <= (window_restart ? 17'd0 : window_alerts) + 17'd1;
+        suppressed    <= '0;
+      end else if (window_restart) begin
+        window_alerts <= '0;
+      end
+      if (take && is_alert && !alert_pass && suppressed != '1) begin
+        suppressed <= suppressed + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else if (take) begin
+      out_valid <= !is_alert || alert_pass;
+    end else if (out_ready) begin
+      out_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      out_rec <= picked;
+      if (is_alert) begin
+        out_rec.hdr.count <= suppressed;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stat_alert         <= 1'b0;
+      stat_alert_dropped <= 1'b0;
+      stat_eviction      <= 1'b0;
+    end else begin
+      stat_alert         <= take && is_alert;
+      stat_alert_dropped <= take && is_alert && !alert_pass;
+      stat_eviction      <= take && (picked.hdr.kind == EVENT_EVICTION);
+    end
+  end
+
+endmodule

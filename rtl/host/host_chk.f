@@ -1,0 +1,1 @@
+rtl/host/hd_host_chk.sv
