@@ -1,0 +1,1 @@
+rtl/ftab/hd_ftab_chk.sv

@@ -1,0 +1,114 @@
+// =============================================================================
+// hd_ftab_chk.sv: flow table handshake and invariant checks
+// =============================================================================
+
+module hd_ftab_chk (
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       ctx_req_valid,
+    input logic                                       ctx_req_ready,
+    input logic                                       mem_ctx_valid,
+    input logic                                       mem_ctx_ready,
+    input hd_pkg::hd_mem_req_t                        mem_ctx_req,
+    input logic                                       mem_table_valid,
+    input logic                                       mem_table_ready,
+    input hd_pkg::hd_mem_req_t                        mem_table_req,
+    input logic                                       control_valid,
+    input logic                                       control_ready,
+    input hd_pkg::hd_lookup_t                         control_req,
+    input logic                                       event_valid,
+    input logic                                       event_ready,
+    input hd_pkg::hd_event_t                          event_rec,
+    input logic                                       wb_valid,
+    input logic                                       wb_ready,
+    input logic                                       wb_rsp_valid,
+    input logic                                       clear_busy,
+    input logic                [hd_pkg::CTX_TAGS-1:0] tag_free,
+    input logic                                       free_valid,
+    input logic                [   hd_pkg::TAG_W-1:0] free_tag,
+    input logic                                       op_idle,
+    input logic                                       dlv_valid
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Requests held and stable until taken
+  mem_ctx_hold :
+  assert property (mem_ctx_valid && !mem_ctx_ready |=> mem_ctx_valid && $stable(mem_ctx_req));
+  mem_table_hold :
+  assert property (mem_table_valid && !mem_table_ready |=> mem_table_valid && $stable(
+      mem_table_req
+  ));
+  control_hold :
+  assert property (control_valid && !control_ready |=> control_valid && $stable(control_req));
+  event_hold :
+  assert property (event_valid && !event_ready |=> event_valid && $stable(event_rec));
+
+  // The context port reads two-line records only
+  mem_ctx_reads :
+  assert property (mem_ctx_valid |-> !mem_ctx_req.write && mem_ctx_req.lines_minus_one == 2'd1);
+
+  // A tag comes back only while it is out
+  tag_free_once :
+  assert property (free_valid |-> !tag_free[free_tag]);
+
+  // One write-back response per accepted request, one delivery per context request
+  logic [1:0] wb_open;
+  logic [7:0] ctx_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_open  <= '0;
+      ctx_open <= '0;
+    end else begin
+      wb_open  <= wb_open + 2'(wb_valid && wb_ready) - 2'(wb_rsp_valid);
+      ctx_open <= ctx_open + 8'(ctx_req_valid && ctx_req_ready) - 8'(dlv_valid);
+    end
+  end
+
+  wb_one_open :
+  assert property (wb_open <= 2'd1);
+  wb_rsp_for_request :
+  assert property (wb_rsp_valid |-> wb_open == 2'd1);
+  dlv_for_request :
+  assert property (dlv_valid |-> ctx_open != '0);
+  wb_no_accept_in_clear :
+  assert property (clear_busy |-> !(wb_valid && wb_ready));
+  op_idle_for_rsp :
+  assert property (wb_rsp_valid |=> op_idle || wb_open != '0);
+
+  // No ready in reset
+  reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !ctx_req_ready && !wb_ready);
+
+endmodule
+
+bind hd_ftab hd_ftab_chk u_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ctx_req_valid  (ctx_req.valid),
+    .ctx_req_ready  (ctx_req.ready),
+    .mem_ctx_valid  (mem_ctx.req_valid),
+    .mem_ctx_ready  (mem_ctx.req_ready),
+    .mem_ctx_req    (mem_ctx.req),
+    .mem_table_valid(mem_table.req_valid),
+    .mem_table_ready(mem_table.req_ready),
+    .mem_table_req  (mem_table.req),
+    .control_valid  (control.valid),
+    .control_ready  (control.ready),
+    .control_req    (control.req),
+    .event_valid    (event_out.valid),
+    .event_ready    (event_out.ready),
+    .event_rec      (event_out.event_rec),
+    .wb_valid       (wb.req_valid),
+    .wb_ready       (wb.req_ready),
+    .wb_rsp_valid   (wb.rsp_valid),
+    .clear_busy     (clear_busy),
+    .tag_free       (u_look.tag_free),
+    .free_valid     (free_valid),
+    .free_tag       (free_tag),
+    .op_idle        (op_idle),
+    .dlv_valid      (ctx_dlv.valid)
+);

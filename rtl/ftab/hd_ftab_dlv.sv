@@ -1,0 +1,689 @@
+// =============================================================================
+// hd_ftab_dlv.sv: record compare, delivery buffer and context delivery
+// =============================================================================
+
+// Read lines are compared with the request key as they arrive, and only the
+// lines of the matching candidate are kept, in the delivery buffer at the
+// request's tag. A request ends as a token: at once when it read nothing, or
+// with the last line of its group. Tokens leave one per cycle, and the tag is
+// free again in the cycle its token leaves.
+module hd_ftab_dlv #(
+    parameter int BUCKET_BITS_USED = hd_pkg::BUCKET_BITS
+) (
+    input  logic                                                        clk,
+    input  logic                                                        rst_n,
+    input  logic                          [hd_pkg::HBM_LINE_ADDR_W-1:0] table_line_base,
+    // requests and join results
+    input  logic                                                        info_write,
+    input  logic                          [          hd_pkg::TAG_W-1:0] info_tag,
+    input  hd_pkg::hd_ctx_req_t                                         info_req,
+    input  logic                                                        join_write,
+    input  logic                          [          hd_pkg::TAG_W-1:0] join_tag,
+    input  logic                                                        join_half_hit,
+    input  hd_ftab_pkg::ftab_half_entry_t                               join_half_entry,
+    input  hd_ftab_pkg::ftab_token_e                                    join_token,
+    input  logic                                                        join_token_valid,
+    input  logic                          [                        2:0] join_reads,
+    input  logic                          [                        7:0] join_order,
+    // context read responses
+    input  logic                                                        mem_rsp_valid,
+    output logic                                                        mem_rsp_ready,
+    input  hd_pkg::hd_mem_rsp_t                                         mem_rsp,
+    // tag return
+    output logic                                                        free_valid,
+    output logic                          [          hd_pkg::TAG_W-1:0] free_tag,
+    // delivery
+    output logic                                                        dlv_valid,
+    output hd_pkg::hd_ctx_dlv_t                                         dlv,
+    // port reuse and lost half-open entries
+    output logic                                                        reuse_valid,
+    input  logic                                                        reuse_ready,
+    output hd_pkg::hd_mem_req_t                                         reuse_req,
+    output logic                                                        drop_valid,
+    input  logic                                                        drop_ready,
+    output hd_pkg::hd_key_t                                             drop_key,
+    output logic                          [      hd_pkg::FLOW_ID_W-1:0] drop_flow_id,
+    output logic                                                        event_valid,
+    input  logic                                                        event_ready,
+    output hd_pkg::hd_event_t                                           event_rec,
+    // statistics
+    output logic                                                        stat_half_open_hit,
+    output logic                                                        stat_untracked
+);
+  import hd_pkg::*;
+  import hd_ftab_pkg::*;
+
+  localparam int BBU = BUCKET_BITS_USED;
+  localparam int SIDE_DEPTH = 8;
+  localparam int SIDE_COUNT_W = $clog2(SIDE_DEPTH + 1);
+  localparam int TOKEN_W = TAG_W + $bits(ftab_token_e);
+
+  // Created time: bytes 2 to 9 of the key line
+  localparam logic [LINE_BYTES-1:0] CREATED_STROBE = LINE_BYTES'(64'h3FC);
+
+  // ---------------------------------------------------------------------------
+  // Per-tag request storage
+  // ---------------------------------------------------------------------------
+
+  logic                key_read;
+  logic    [TAG_W-1:0] key_read_tag;
+  hd_key_t             key_read_data;
+
+  hd_ram_1r1w #(
+      .WIDTH($bits(hd_key_t)),
+      .DEPTH(CTX_TAGS)
+  ) u_keys (
+      .clk          (clk),
+      .write_enable (info_write),
+      .write_address(info_tag),
+      .write_data   (info_req.key),
+      .read_enable  (key_read),
+      .read_address (key_read_tag),
+      .read_data    (key_read_data)
+  );
+
+  logic                    token_pop;
+  logic        [TAG_W-1:0] token_tag;
+  hd_ctx_req_t             info_data;
+
+  hd_ram_1r1w #(
+      .WIDTH($bits(hd_ctx_req_t)),
+      .DEPTH(CTX_TAGS)
+  ) u_info (
+      .clk          (clk),
+      .write_enable (info_write),
+      .write_address(info_tag),
+      .write_data   (info_req),
+      .read_enable  (token_pop),
+      .read_address (token_tag),
+      .read_data    (info_data)
+  );
+
+  logic [HALF_ENTRY_W:0] half_data;
+
+  hd_ram_1r1w #(
+      .WIDTH(HALF_ENTRY_W + 1),
+      .DEPTH(CTX_TAGS)
+  ) u_half (
+      .clk          (clk),
+      .write_enable (join_write),
+      .write_address(join_tag),
+      .write_data   ({join_half_hit, join_half_entry}),
+      .read_enable  (token_pop),
+      .read_address (token_tag),
+      .read_data    (half_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Response compare
+  // ---------------------------------------------------------------------------
+
+  // Records are compared and copied by field, so parts of them go unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         stage1_valid;
+  hd_mem_rsp_t  stage1_rsp;
+  logic         stage2_valid;
+  hd_mem_rsp_t  stage2_rsp;
+  logic         stage2_match;
+  logic         stage3_valid;
+  hd_mem_rsp_t  stage3_rsp;
+  logic         stage3_match;
+  hd_key_line_t stage2_line;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign mem_rsp_ready = rst_n;
+  assign key_read = stage1_valid;
+  assign key_read_tag = stage1_rsp.tag;
+  assign stage2_line = stage2_rsp.data;
+  assign stage2_match = (stage2_line.key == key_read_data) && stage2_line.flags[KEY_LINE_VALID];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage1_valid <= 1'b0;
+      stage2_valid <= 1'b0;
+      stage3_valid <= 1'b0;
+    end else begin
+      stage1_valid <= mem_rsp_valid;
+      stage2_valid <= stage1_valid;
+      stage3_valid <= stage2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage1_rsp   <= mem_rsp;
+    stage2_rsp   <= stage1_rsp;
+    stage3_rsp   <= stage2_rsp;
+    stage3_match <= stage2_match;
+  end
+
+  // Per-tag group state
+  logic [CTX_TAGS-1:0]      key_pending;
+  logic [CTX_TAGS-1:0]      found;
+  logic [CTX_TAGS-1:0]      read_error;
+  logic [CTX_TAGS-1:0][1:0] found_read;
+  logic [CTX_TAGS-1:0][2:0] reads_done;
+  logic [CTX_TAGS-1:0][2:0] reads_total;
+  logic [CTX_TAGS-1:0][7:0] read_order;
+  logic [   TAG_W-1:0]      tag3;
+  logic                     key_line3;
+  logic                     state_line3;
+  logic                     group_done;
+  logic                     stage_key_write;
+  logic                     stage_state_write;
+
+  assign tag3 = stage3_rsp.tag;
+  assign key_line3 = stage3_valid && (stage3_rsp.index == 2'd0);
+  assign state_line3 = stage3_valid && (stage3_rsp.index == 2'd1);
+  assign stage_key_write = key_line3 && stage3_match;
+  assign stage_state_write = state_line3 && key_pending[tag3];
+  assign group_done = stage3_valid && stage3_rsp.last &&
+      ((reads_done[tag3] + 3'd1) == reads_total[tag3]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      found      <= '0;
+      read_error <= '0;
+    end else begin
+      for (int tag = 0; tag < CTX_TAGS; tag++) begin
+        if (join_write && (join_tag == TAG_W'(tag))) begin
+          found[tag]      <= 1'b0;
+          read_error[tag] <= 1'b0;
+        end else if (stage3_valid && (tag3 == TAG_W'(tag))) begin
+          if (stage_state_write) begin
+            found[tag] <= 1'b1;
+          end
+          if (stage3_rsp.error) begin
+            read_error[tag] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int tag = 0; tag < CTX_TAGS; tag++) begin
+      if (join_write && (join_tag == TAG_W'(tag))) begin
+        reads_done[tag]  <= '0;
+        reads_total[tag] <= join_reads;
+        read_order[tag]  <= join_order;
+        key_pending[tag] <= 1'b0;
+      end else if (stage3_valid && (tag3 == TAG_W'(tag))) begin
+        if (key_line3) begin
+          key_pending[tag] <= stage3_match;
+        end
+        if (stage_state_write) begin
+          found_read[tag] <= reads_done[tag][1:0];
+        end
+        if (stage3_rsp.last) begin
+          reads_done[tag] <= reads_done[tag] + 3'd1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Delivery buffer
+  // ---------------------------------------------------------------------------
+
+  hd_key_line_t   buffer_key_line;
+  hd_state_line_t buffer_state_line;
+
+  hd_ram_1r1w #(
+      .WIDTH(LINE_W),
+      .DEPTH(CTX_TAGS)
+  ) u_key_lines (
+      .clk          (clk),
+      .write_enable (stage_key_write),
+      .write_address(tag3),
+      .write_data   (stage3_rsp.data),
+      .read_enable  (token_pop),
+      .read_address (token_tag),
+      .read_data    (buffer_key_line)
+  );
+
+  hd_ram_1r1w #(
+      .WIDTH(LINE_W),
+      .DEPTH(CTX_TAGS)
+  ) u_state_lines (
+      .clk          (clk),
+      .write_enable (stage_state_write),
+      .write_address(tag3),
+      .write_data   (stage3_rsp.data),
+      .read_enable  (token_pop),
+      .read_address (token_tag),
+      .read_data    (buffer_state_line)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Token queues
+  // ---------------------------------------------------------------------------
+
+  logic                           direct_valid;
+  logic        [     TOKEN_W-1:0] direct_token;
+  logic                           done_valid;
+  logic        [       TAG_W-1:0] done_tag;
+  logic                           take_done;
+  logic                           prefer_done;
+  logic                           side_room;
+  logic        [SIDE_COUNT_W-1:0] reuse_count;
+  logic        [SIDE_COUNT_W-1:0] drop_count;
+  logic        [SIDE_COUNT_W-1:0] event_count;
+  ftab_token_e                    token_kind;
+
+  hd_fifo #(
+      .WIDTH(TOKEN_W),
+      .DEPTH(CTX_TAGS)
+  ) u_direct (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (join_token_valid),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .in_ready (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data  ({join_tag, join_token}),
+      .out_valid(direct_valid),
+      .out_ready(token_pop && !take_done),
+      .out_data (direct_token),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  hd_fifo #(
+      .WIDTH(TAG_W),
+      .DEPTH(CTX_TAGS)
+  ) u_done (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (group_done),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .in_ready (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data  (tag3),
+      .out_valid(done_valid),
+      .out_ready(token_pop && take_done),
+      .out_data (done_tag),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Three tokens can be past the room check, so each side queue keeps four free
+  assign side_room = (reuse_count <= SIDE_COUNT_W'(SIDE_DEPTH - 4)) &&
+      (drop_count <= SIDE_COUNT_W'(SIDE_DEPTH - 4)) &&
+      (event_count <= SIDE_COUNT_W'(SIDE_DEPTH - 4));
+  assign take_done = done_valid && (prefer_done || !direct_valid);
+  assign token_pop = (done_valid || direct_valid) && side_room;
+  assign token_tag = take_done ? done_tag : direct_token[TOKEN_W-1-:TAG_W];
+  assign token_kind = take_done ? TOKEN_HBM : ftab_token_e'(direct_token[$bits(ftab_token_e)-1:0]);
+  assign free_valid = token_pop;
+  assign free_tag = token_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prefer_done <= 1'b0;
+    end else if (token_pop) begin
+      prefer_done <= !take_done;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Delivery stage 1: per-tag state
+  // ---------------------------------------------------------------------------
+
+  logic              d1_valid;
+  ftab_token_e       d1_kind;
+  logic              d1_found;
+  logic              d1_error;
+  logic        [1:0] d1_candidate;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      d1_valid <= 1'b0;
+    end else begin
+      d1_valid <= token_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (token_pop) begin
+      d1_kind      <= token_kind;
+      d1_found     <= found[token_tag];
+      d1_error     <= read_error[token_tag];
+      d1_candidate <= read_order[token_tag][2*found_read[token_tag]+:2];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Delivery stage 2: decision
+  // ---------------------------------------------------------------------------
+
+  ftab_half_entry_t              half_entry;
+  logic                          half_hit;
+  hd_dir_state_t                 half_dir1;
+  hd_dir_state_t                 half_dir0;
+  hd_key_line_t                  fresh_line;
+  logic             [SLOT_W-1:0] found_slot;
+  logic             [   BBU-1:0] found_bucket;
+  logic                          completes;
+  /* verilator lint_off UNUSEDSIGNAL */
+  ftab_half_dir_t                sender;
+  ftab_half_dir_t                responder;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign {half_hit, half_entry} = half_data;
+  assign fresh_line = fresh_key_line(info_data, BBU);
+
+  always_comb begin
+    found_bucket = d1_candidate[1] ? info_data.bucket2[BBU-1:0] : info_data.bucket1[BBU-1:0];
+    found_slot = '0;
+    found_slot[BBU:0] = {found_bucket, d1_candidate[0]};
+    if (info_data.slot_valid) begin
+      found_slot = info_data.slot;
+    end
+  end
+
+  // The packet completes the handshake when it acknowledges the responder's
+  // SYN and follows the initiator's
+  assign sender = info_data.dir ? half_entry.dir1 : half_entry.dir0;
+  assign responder = info_data.dir ? half_entry.dir0 : half_entry.dir1;
+  assign completes = info_data.is_tcp && info_data.tcp_flags[TCP_ACK] &&
+      !info_data.tcp_flags[TCP_SYN] && sender.flags.isn_valid && responder.flags.isn_valid &&
+      ((info_data.seq - SEQ_W'(1)) == sender.isn) && ((info_data.ack - SEQ_W'(1)) == responder.isn);
+
+  assign half_dir1 = dir_state_of(
+      half_entry.dir1, half_entry.dir1.isn + SEQ_W'(half_entry.dir1.next_offset)
+  );
+  assign half_dir0 = dir_state_of(
+      half_entry.dir0, half_entry.dir0.isn + SEQ_W'(half_entry.dir0.next_offset)
+  );
+
+  typedef enum logic [2:0] {
+    PICK_FRESH,
+    PICK_HALF,
+    PICK_HBM,
+    PICK_NONE,
+    PICK_UNTRACKED
+  } pick_e;
+
+  logic                          d2_valid;
+  pick_e                         d2_pick;
+  hd_ctx_src_e                   d2_source;
+  logic                          d2_slot_valid;
+  logic             [SLOT_W-1:0] d2_slot;
+  logic                          d2_reuse;
+  logic                          d2_lost;
+  /* verilator lint_off UNUSEDSIGNAL */
+  hd_ctx_req_t                   d2_info;
+  hd_key_line_t                  d2_fresh_line;
+  hd_key_line_t                  d2_key_line;
+  hd_state_line_t                d2_state_line;
+  ftab_half_entry_t              d2_half;
+  /* verilator lint_on UNUSEDSIGNAL */
+  hd_dir_state_t                 d2_half_dir1;
+  hd_dir_state_t                 d2_half_dir0;
+  logic             [TIME_W-1:0] d2_half_last;
+  pick_e                         pick;
+  hd_ctx_src_e                   source;
+  logic                          slot_valid;
+  logic                          reuse;
+  logic                          lost;
+
+  always_comb begin
+    pick       = PICK_FRESH;
+    source     = CTX_FRESH;
+    slot_valid = 1'b0;
+    reuse      = 1'b0;
+    lost       = 1'b0;
+    case (d1_kind)
+      TOKEN_HALF: begin
+        pick   = PICK_HALF;
+        source = CTX_FROM_HALF_OPEN;
+      end
+      TOKEN_NONE: begin
+        pick   = PICK_NONE;
+        source = CTX_REREAD_NONE;
+      end
+      TOKEN_HBM: begin
+        if (d1_error) begin
+          pick   = PICK_UNTRACKED;
+          source = CTX_UNTRACKED;
+        end else if (info_data.reread) begin
+          pick       = d1_found ? PICK_HBM : PICK_NONE;
+          source     = d1_found ? CTX_REREAD_FOUND : CTX_REREAD_NONE;
+          slot_valid = d1_found;
+        end else if (info_data.slot_valid) begin
+          pick       = d1_found ? PICK_HBM : PICK_UNTRACKED;
+          source     = d1_found ? CTX_FROM_HBM : CTX_UNTRACKED;
+          slot_valid = d1_found;
+        end else if (d1_found && half_hit && completes) begin
+          pick       = PICK_HALF;
+          source     = CTX_FROM_HALF_OPEN;
+          slot_valid = 1'b1;
+          reuse      = 1'b1;
+        end else if (d1_found) begin
+          pick       = PICK_HBM;
+          source     = CTX_FROM_HBM;
+          slot_valid = 1'b1;
+          lost       = half_hit;
+        end else if (half_hit) begin
+          pick   = PICK_HALF;
+          source = CTX_FROM_HALF_OPEN;
+        end
+      end
+      default: begin
+        pick   = PICK_FRESH;
+        source = CTX_FRESH;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      d2_valid <= 1'b0;
+    end else begin
+      d2_valid <= d1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (d1_valid) begin
+      d2_pick       <= pick;
+      d2_source     <= source;
+      d2_slot_valid <= slot_valid;
+      d2_slot       <= found_slot;
+      d2_reuse      <= reuse;
+      d2_lost       <= lost;
+      d2_info       <= info_data;
+      d2_fresh_line <= fresh_line;
+      d2_key_line   <= buffer_key_line;
+      d2_state_line <= buffer_state_line;
+      d2_half       <= half_entry;
+      d2_half_dir1  <= half_dir1;
+      d2_half_dir0  <= half_dir0;
+      d2_half_last  <= half_entry.created + TIME_W'(half_entry.idle);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Delivery stage 3: record, delivery and side effects
+  // ---------------------------------------------------------------------------
+
+  hd_record_t     record;
+  hd_state_line_t fresh_state;
+  hd_state_line_t half_state;
+  hd_key_line_t   half_key;
+  hd_event_t      reuse_event;
+  hd_event_t      lost_event;
+  hd_end_body_t   end_body;
+  hd_alert_body_t alert_body;
+
+  always_comb begin
+    fresh_state       = '0;
+    fresh_state.state = FLOW_NEW;
+    if (!d2_info.is_tcp) begin
+      fresh_state.dir1.isn = '1;
+      fresh_state.dir0.isn = '1;
+    end
+
+    half_key                     = d2_fresh_line;
+    half_key.created             = d2_half.created;
+    half_state                   = '0;
+    half_state.state             = d2_half.state;
+    half_state.verdict           = d2_half.verdict;
+    half_state.flags.untracked   = d2_half.untracked;
+    half_state.flags.reread_done = d2_half.reread_done;
+    half_state.last_time         = d2_half_last;
+    half_state.dir1              = d2_half_dir1;
+    half_state.dir0              = d2_half_dir0;
+
+    case (d2_pick)
+      PICK_HALF: begin
+        record.key_line   = half_key;
+        record.state_line = half_state;
+      end
+      PICK_HBM: begin
+        record.key_line   = d2_key_line;
+        record.state_line = d2_state_line;
+      end
+      PICK_UNTRACKED: begin
+        record.key_line = d2_fresh_line;
+        record.state_line = fresh_state;
+        record.state_line.state = FLOW_UNTRACKED;
+        record.state_line.flags.untracked = 1'b1;
+      end
+      default: begin
+        record.key_line   = d2_fresh_line;
+        record.state_line = fresh_state;
+      end
+    endcase
+  end
+
+  // Flow end of the old record on reuse
+  always_comb begin
+    end_body                = '0;
+    end_body.key            = d2_key_line.key;
+    end_body.first_time     = d2_key_line.created;
+    end_body.last_time      = d2_state_line.last_time;
+    end_body.dir1.packets   = d2_state_line.dir1.packets;
+    end_body.dir1.bytes     = 64'(d2_state_line.dir1.bytes);
+    end_body.dir1.tcp_flags = d2_state_line.dir1.tcp_flags;
+    end_body.dir0.packets   = d2_state_line.dir0.packets;
+    end_body.dir0.bytes     = 64'(d2_state_line.dir0.bytes);
+    end_body.dir0.tcp_flags = d2_state_line.dir0.tcp_flags;
+
+    reuse_event             = '0;
+    reuse_event.hdr.kind    = EVENT_FLOW_END;
+    reuse_event.hdr.reason  = END_REUSE;
+    reuse_event.hdr.count   = 32'd1;
+    reuse_event.hdr.slot    = 32'(d2_slot);
+    reuse_event.hdr.flow_id = d2_key_line.flow_id;
+    reuse_event.hdr.time_ns = d2_info.timestamp;
+    reuse_event.body        = end_body;
+
+    alert_body              = '0;
+    alert_body.key          = d2_info.key;
+    alert_body.dir          = 8'(d2_info.dir);
+    alert_body.seq          = d2_info.seq;
+
+    lost_event              = '0;
+    lost_event.hdr.kind     = EVENT_ALERT;
+    lost_event.hdr.reason   = ALERT_HALF_OPEN_LOST;
+    lost_event.hdr.count    = 32'd1;
+    lost_event.hdr.slot     = 32'(d2_slot);
+    lost_event.hdr.flow_id  = d2_info.flow_id;
+    lost_event.hdr.time_ns  = d2_info.timestamp;
+    lost_event.body         = alert_body;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dlv_valid          <= 1'b0;
+      stat_half_open_hit <= 1'b0;
+      stat_untracked     <= 1'b0;
+    end else begin
+      dlv_valid          <= d2_valid;
+      stat_half_open_hit <= d2_valid && (d2_source == CTX_FROM_HALF_OPEN);
+      stat_untracked     <= d2_valid && (d2_source == CTX_UNTRACKED);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (d2_valid) begin
+      dlv.engine     <= d2_info.engine;
+      dlv.cell_index <= d2_info.cell_index;
+      dlv.source     <= d2_source;
+      dlv.slot_valid <= d2_slot_valid;
+      dlv.slot       <= d2_slot_valid ? d2_slot : '0;
+      dlv.record     <= record;
+    end
+  end
+
+  // Side queues
+  hd_mem_req_t  reuse_in;
+  hd_key_line_t reuse_line;
+
+  always_comb begin
+    reuse_line               = d2_key_line;
+    reuse_line.created       = d2_half.created;
+    reuse_in.write           = 1'b1;
+    reuse_in.line            = table_line_base + HBM_LINE_ADDR_W'({d2_slot, 1'b0});
+    reuse_in.lines_minus_one = 2'd0;
+    reuse_in.tag             = {TAG_GROUP_REUSE, (TAG_W - 2)'(0)};
+    reuse_in.group_last      = 1'b1;
+    reuse_in.strobe          = CREATED_STROBE;
+    reuse_in.data            = reuse_line;
+  end
+
+  hd_fifo #(
+      .WIDTH($bits(hd_mem_req_t)),
+      .DEPTH(SIDE_DEPTH)
+  ) u_reuse (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (d2_valid && d2_reuse),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .in_ready (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data  (reuse_in),
+      .out_valid(reuse_valid),
+      .out_ready(reuse_ready),
+      .out_data (reuse_req),
+      .count    (reuse_count)
+  );
+
+  hd_fifo #(
+      .WIDTH($bits(hd_key_t) + FLOW_ID_W),
+      .DEPTH(SIDE_DEPTH)
+  ) u_drop (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (d2_valid && (d2_reuse || d2_lost)),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .in_ready (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data  ({d2_info.key, d2_info.flow_id}),
+      .out_valid(drop_valid),
+      .out_ready(drop_ready),
+      .out_data ({drop_key, drop_flow_id}),
+      .count    (drop_count)
+  );
+
+  hd_fifo_ram #(
+      .WIDTH(EVENT_W),
+      .DEPTH(SIDE_DEPTH)
+  ) u_events (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (d2_valid && (d2_reuse || d2_lost)),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .in_ready (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data  (d2_reuse ? reuse_event : lost_event),
+      .out_valid(event_valid),
+      .out_ready(event_ready),
+      .out_data (event_rec),
+      .count    (event_count)
+  );
+
+endmodule
