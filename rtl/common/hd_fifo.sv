@@ -24,12 +24,12 @@ module hd_fifo #(
   localparam logic [POINTER_WIDTH-1:0] LAST = POINTER_WIDTH'(DEPTH - 1);
   localparam bit WHOLE_DEPTH = DEPTH == (1 << POINTER_WIDTH);
 
-  logic [        WIDTH-1:0] storage       [DEPTH];
-  logic [POINTER_WIDTH-1:0] write_pointer;
-  logic [POINTER_WIDTH-1:0] read_pointer;
-  logic [  COUNT_WIDTH-1:0] count_next;
-  logic                     push;
-  logic                     pop;
+  logic [        DEPTH-1:0][WIDTH-1:0] storage;
+  logic [POINTER_WIDTH-1:0]            write_pointer;
+  logic [POINTER_WIDTH-1:0]            read_pointer;
+  logic [  COUNT_WIDTH-1:0]            count_next;
+  logic                                push;
+  logic                                pop;
 
   assign push = in_valid && in_ready;
   assign pop = out_valid && out_ready;
@@ -56,10 +56,12 @@ module hd_fifo #(
     end
   end
 
-  // Storage
-  always_ff @(posedge clk) begin
-    if (push) begin
-      storage[write_pointer] <= in_data;
+  // Storage, one register per entry so that synthesis never maps it to a RAM
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
+    always_ff @(posedge clk) begin
+      if (push && (write_pointer == POINTER_WIDTH'(entry))) begin
+        storage[entry] <= in_data;
+      end
     end
   end
 
