@@ -253,6 +253,20 @@ module hd_ram_array #(
     end
   end
 
+  // Bit mask from the slot and the lane mask, shared by every row. A loop,
+  // not a generate, keeps elaboration of large tilings fast.
+  logic [PADDED_WIDTH-1:0] padded_mask;
+
+  always_comb begin
+    padded_mask = '0;
+    for (int bit_index = 0; bit_index < PADDED_WIDTH; bit_index++) begin
+      if (bit_index / WIDTH < FOLD) begin
+        padded_mask[bit_index] = slot_write[bit_index/WIDTH]
+            && write_mask[(bit_index%WIDTH)/MASK_LANE_WIDTH];
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Macros
   // ---------------------------------------------------------------------------
@@ -276,16 +290,7 @@ module hd_ram_array #(
       if (SHAPE.regfile) begin : g_regfile
         logic [MACRO_WIDTH-1:0] column_mask;
 
-        // Bit mask from the slot and the lane mask
-        for (genvar bit_index = 0; bit_index < MACRO_WIDTH; bit_index++) begin : g_mask
-          localparam int SLOT = (BASE + bit_index) / WIDTH;
-          localparam int LOGICAL = (BASE + bit_index) % WIDTH;
-          if (SLOT < FOLD) begin : g_data
-            assign column_mask[bit_index] = slot_write[SLOT] && write_mask[LOGICAL/MASK_LANE_WIDTH];
-          end else begin : g_pad
-            assign column_mask[bit_index] = 1'b0;
-          end
-        end
+        assign column_mask = padded_mask[BASE+:MACRO_WIDTH];
 
         case (KIND)
           REGFILE_32X46: begin : g_regfile_32x46
