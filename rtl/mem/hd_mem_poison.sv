@@ -1,0 +1,65 @@
+// =============================================================================
+// hd_mem_poison.sv: table of lines whose last write failed
+// =============================================================================
+
+// The write queue inserts and clears entries; the compares are made by the
+// stages that read the table. Insert and clear never come in one cycle,
+// because both follow the single write response of that cycle.
+module hd_mem_poison
+  import hd_pkg::*;
+  import hd_mem_pkg::*;
+(
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            insert,
+    input  logic [HBM_LINE_ADDR_W-1:0]                      insert_line,
+    output logic                                            room,
+    output logic [       POISON_W-1:0]                      insert_index,
+    input  logic                                            clear,
+    input  logic [       POISON_W-1:0]                      clear_index,
+    output logic [ POISON_ENTRIES-1:0]                      entry_valid,
+    output logic [ POISON_ENTRIES-1:0][HBM_LINE_ADDR_W-1:0] entry_line,
+    output logic [         POISON_W:0]                      count
+);
+
+  logic found;
+
+  hd_prio_enc #(
+      .N(POISON_ENTRIES)
+  ) u_free (
+      .request(~entry_valid),
+      .index  (insert_index),
+      .found  (found)
+  );
+
+  assign room = found;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_valid <= '0;
+    end else begin
+      if (insert) begin
+        entry_valid[insert_index] <= 1'b1;
+      end
+      if (clear) begin
+        entry_valid[clear_index] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (insert) begin
+      entry_line[insert_index] <= insert_line;
+    end
+  end
+
+  // Lines recorded
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count <= '0;
+    end else begin
+      count <= count + (POISON_W + 1)'(insert) - (POISON_W + 1)'(clear);
+    end
+  end
+
+endmodule

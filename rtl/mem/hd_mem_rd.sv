@@ -1,0 +1,490 @@
+// =============================================================================
+// hd_mem_rd.sv: read slots, AXI read issue, read buffer and delivery
+// =============================================================================
+
+// A read holds a slot of four buffer lines from its accept until its last
+// line is delivered, so read data is always accepted and a stalled client
+// never holds up AXI. The slot index is the AXI ID's tag, and the ID's source
+// field tells the two pools apart. Delivery picks a finished slot whose
+// client has room for all of its lines, then sends one line per cycle; a line
+// that hit the write queue reads its entry and merges it over the HBM data.
+module hd_mem_rd
+  import hd_pkg::*;
+  import hd_mem_pkg::*;
+(
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    // Slot allocation at accept
+    output logic           [          POOLS-1:0]                      pool_free,
+    input  logic                                                      accept,
+    input  logic                                                      accept_pool,
+    output logic           [    READ_SLOT_W-1:0]                      accept_slot,
+    input  logic           [HBM_LINE_ADDR_W-1:0]                      accept_line,
+    input  logic           [                1:0]                      accept_lines,
+    // Reads whose data is not all back from HBM
+    output logic           [     READ_SLOTS-1:0]                      hbm_busy,
+    output logic           [     READ_SLOTS-1:0][HBM_LINE_ADDR_W-1:0] hbm_first,
+    output logic           [     READ_SLOTS-1:0][                1:0] hbm_lines,
+    output logic           [     READ_SLOTS-1:0][      MAX_LINES-1:0] hbm_miss,
+    // Compare outcome
+    input  logic                                                      lookup_valid,
+    input  hd_mem_lookup_t                                            lookup,
+    // AXI read channels
+    output logic                                                      ar_valid,
+    input  logic                                                      ar_ready,
+    output logic           [       HBM_ID_W-1:0]                      ar_id,
+    output logic           [     HBM_ADDR_W-1:0]                      ar_address,
+    output logic           [                7:0]                      ar_length,
+    input  logic                                                      r_valid,
+    output logic                                                      r_ready,
+    input  logic           [       HBM_ID_W-1:0]                      r_id,
+    input  logic           [         LINE_W-1:0]                      r_data,
+    input  logic           [                1:0]                      r_resp,
+    input  logic                                                      r_last,
+    // Write queue entries of hit lines
+    output logic                                                      pin_release,
+    output logic           [        ENTRY_W-1:0]                      pin_release_entry,
+    input  logic           [         LINE_W-1:0]                      forward_data,
+    input  logic           [     LINE_BYTES-1:0]                      forward_strobe,
+    // Delivery towards the client ports
+    input  logic           [        CLIENTS-1:0]                      credit_return,
+    output logic                                                      push_valid,
+    output hd_mem_client_e                                            push_client,
+    output hd_mem_rsp_t                                               push_rsp,
+    // Status
+    output logic                                                      read_error,
+    output logic                                                      read_issue,
+    output logic           [  OUTSTANDING_W-1:0]                      outstanding
+);
+
+  localparam int AR_W = $bits(hd_mem_ar_t);
+  localparam int BUFFER_ADDRESS_W = $clog2(BUFFER_LINES);
+
+  // ---------------------------------------------------------------------------
+  // Slots
+  // ---------------------------------------------------------------------------
+
+  logic           [READ_SLOTS-1:0]                                slot_free;
+  logic           [READ_SLOTS-1:0]                                slot_done;
+  hd_mem_client_e [READ_SLOTS-1:0]                                slot_client;
+  logic           [READ_SLOTS-1:0][       TAG_W-1:0]              slot_tag;
+  logic           [READ_SLOTS-1:0][             1:0]              slot_lines;
+  logic           [READ_SLOTS-1:0][   MAX_LINES-1:0]              slot_hit;
+  logic           [READ_SLOTS-1:0][   MAX_LINES-1:0][ENTRY_W-1:0] slot_entry;
+  logic           [READ_SLOTS-1:0]                                slot_need_hbm;
+  logic           [READ_SLOTS-1:0]                                slot_error;
+  logic           [READ_SLOTS-1:0][LINE_INDEX_W-1:0]              slot_beat;
+
+  logic           [     POOLS-1:0][ POOL_SLOT_W-1:0]              pool_index;
+  logic           [READ_SLOTS-1:0]                                accept_onehot;
+  logic           [READ_SLOTS-1:0]                                lookup_onehot;
+  logic           [READ_SLOTS-1:0]                                beat_onehot;
+  logic           [READ_SLOTS-1:0]                                retire_onehot;
+
+  for (genvar p = 0; p < POOLS; p++) begin : g_pool
+    hd_prio_enc #(
+        .N(POOL_SLOTS)
+    ) u_free_pick (
+        .request(slot_free[p*POOL_SLOTS+:POOL_SLOTS]),
+        .index  (pool_index[p]),
+        .found  (pool_free[p])
+    );
+  end
+
+  assign accept_slot = {accept_pool, pool_index[accept_pool]};
+
+  // ---------------------------------------------------------------------------
+  // Lines of each read from one cycle after its accept
+  // ---------------------------------------------------------------------------
+
+  // A write accepted after the read reaches the issue check at least three
+  // cycles later, so it always sees the read here.
+  logic                       recorded_valid;
+  logic [    READ_SLOT_W-1:0] recorded_slot;
+  logic [HBM_LINE_ADDR_W-1:0] recorded_line;
+  logic [                1:0] recorded_lines;
+  logic [     READ_SLOTS-1:0] record_onehot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recorded_valid <= 1'b0;
+    end else begin
+      recorded_valid <= accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      recorded_slot  <= accept_slot;
+      recorded_line  <= accept_line;
+      recorded_lines <= accept_lines;
+    end
+  end
+
+  always_comb begin
+    record_onehot = '0;
+    if (recorded_valid) begin
+      record_onehot[recorded_slot] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // AXI read issue
+  // ---------------------------------------------------------------------------
+
+  hd_mem_ar_t                            ar_push;
+  hd_mem_ar_t                            ar_head;
+  logic                                  ar_out_valid;
+  logic                                  ar_fire;
+
+  // Every read holds a slot, so the FIFO of READ_SLOTS places never fills
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                  ar_in_ready;
+  logic       [$clog2(READ_SLOTS+1)-1:0] ar_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ar_push.source = source_of(lookup.client);
+  assign ar_push.slot = lookup.slot;
+  assign ar_push.line = lookup.line;
+  assign ar_push.lines_minus_one = lookup.lines_minus_one;
+
+  hd_fifo_ram #(
+      .WIDTH(AR_W),
+      .DEPTH(READ_SLOTS)
+  ) u_ar_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (lookup_valid && lookup.need_hbm),
+      .in_ready (ar_in_ready),
+      .in_data  (ar_push),
+      .out_valid(ar_out_valid),
+      .out_ready(ar_ready && rst_n),
+      .out_data (ar_head),
+      .count    (ar_count)
+  );
+
+  assign ar_valid   = ar_out_valid && rst_n;
+  assign ar_id      = {ar_head.source, ar_head.slot[POOL_SLOT_W-1:0]};
+  assign ar_address = {ar_head.line, 6'd0};
+  assign ar_length  = 8'(ar_head.lines_minus_one);
+  assign ar_fire    = ar_valid && ar_ready;
+  assign read_issue = ar_fire;
+
+  // ---------------------------------------------------------------------------
+  // AXI read data: registered, then written to the slot's buffer lines
+  // ---------------------------------------------------------------------------
+
+  logic                    rb_valid;
+  logic [      LINE_W-1:0] rb_data;
+
+  // OKAY and EXOKAY both succeed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [             1:0] rb_resp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                    rb_last;
+  logic [ READ_SLOT_W-1:0] rb_slot;
+  logic [LINE_INDEX_W-1:0] rb_beat;
+  logic [ READ_SLOT_W-1:0] r_slot;
+  logic [LINE_INDEX_W-1:0] r_beat;
+
+  assign r_ready = rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rb_valid <= 1'b0;
+    end else begin
+      rb_valid <= r_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_valid) begin
+      rb_slot <= r_slot;
+      rb_beat <= r_beat;
+      rb_data <= r_data;
+      rb_resp <= r_resp;
+      rb_last <= r_last;
+    end
+  end
+
+  // The beat count is read ahead of the data register; a beat right behind
+  // one of its own read takes the count that this cycle writes
+  assign r_slot = {r_id[HBM_ID_W-1-:2] != MSRC_CONTEXT, r_id[POOL_SLOT_W-1:0]};
+  assign r_beat = (rb_valid && (rb_slot == r_slot)) ? rb_beat + 1'b1 : slot_beat[r_slot];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      outstanding <= outstanding + OUTSTANDING_W'(ar_fire) - OUTSTANDING_W'(rb_valid && rb_last);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot bookkeeping
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    accept_onehot = '0;
+    lookup_onehot = '0;
+    beat_onehot   = '0;
+    if (accept) begin
+      accept_onehot[accept_slot] = 1'b1;
+    end
+    if (lookup_valid) begin
+      lookup_onehot[lookup.slot] = 1'b1;
+    end
+    if (rb_valid) begin
+      beat_onehot[rb_slot] = 1'b1;
+    end
+  end
+
+  logic                   pick_valid;
+  logic                   d0_take;
+  logic [ READ_SLOTS-1:0] pick_onehot;
+  logic [READ_SLOT_W-1:0] pick_index;
+
+  for (genvar s = 0; s < READ_SLOTS; s++) begin : g_slot
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        hbm_busy[s] <= 1'b0;
+      end else if (record_onehot[s]) begin
+        hbm_busy[s] <= 1'b1;
+      end else if (lookup_onehot[s] && !lookup.need_hbm) begin
+        hbm_busy[s] <= 1'b0;
+      end else if (beat_onehot[s] && rb_last) begin
+        hbm_busy[s] <= 1'b0;
+      end
+    end
+
+    // Lines that hit the queue are merged over whatever HBM returns, so only
+    // the missed lines hold back a write
+    always_ff @(posedge clk) begin
+      if (record_onehot[s]) begin
+        hbm_first[s] <= recorded_line;
+        hbm_lines[s] <= recorded_lines;
+        hbm_miss[s]  <= '1;
+      end else if (lookup_onehot[s]) begin
+        hbm_miss[s] <= ~lookup.hit;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        slot_free[s] <= 1'b1;
+        slot_done[s] <= 1'b0;
+      end else begin
+        if (accept_onehot[s]) begin
+          slot_free[s] <= 1'b0;
+        end else if (retire_onehot[s]) begin
+          slot_free[s] <= 1'b1;
+        end
+        if (lookup_onehot[s]) begin
+          slot_done[s] <= !lookup.need_hbm;
+        end else if (beat_onehot[s] && rb_last) begin
+          slot_done[s] <= 1'b1;
+        end else if (pick_onehot[s] && d0_take) begin
+          slot_done[s] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (lookup_onehot[s]) begin
+        slot_client[s]   <= lookup.client;
+        slot_tag[s]      <= lookup.tag;
+        slot_lines[s]    <= lookup.lines_minus_one;
+        slot_hit[s]      <= lookup.hit;
+        slot_entry[s]    <= lookup.entry;
+        slot_need_hbm[s] <= lookup.need_hbm;
+        slot_error[s]    <= lookup.poisoned;
+        slot_beat[s]     <= '0;
+      end else if (beat_onehot[s]) begin
+        slot_beat[s] <= slot_beat[s] + 1'b1;
+        if (rb_resp[1]) begin
+          slot_error[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read buffer
+  // ---------------------------------------------------------------------------
+
+  logic [BUFFER_ADDRESS_W-1:0] buffer_read_address;
+  logic                        buffer_read;
+  logic [          LINE_W-1:0] buffer_data;
+
+  hd_ram_1r1w #(
+      .WIDTH(LINE_W),
+      .DEPTH(BUFFER_LINES)
+  ) u_buffer (
+      .clk          (clk),
+      .write_enable (rb_valid),
+      .write_address({rb_slot, rb_beat}),
+      .write_data   (rb_data),
+      .read_enable  (buffer_read),
+      .read_address (buffer_read_address),
+      .read_data    (buffer_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Delivery: D0 sends a line of the current slot, D1 merges it
+  // ---------------------------------------------------------------------------
+
+  logic           [     CLIENTS-1:0][READ_CREDIT_W-1:0] credit;
+  logic           [CLIENT_CODES-1:0][    MAX_LINES-1:0] credit_for;
+  logic           [  READ_SLOTS-1:0]                    pick_request;
+
+  logic                                                 d0_valid;
+  logic           [ READ_SLOT_W-1:0]                    d0_slot;
+  hd_mem_client_e                                       d0_client;
+  logic           [       TAG_W-1:0]                    d0_tag;
+  logic           [             1:0]                    d0_lines;
+  logic           [   MAX_LINES-1:0]                    d0_hit;
+  logic           [   MAX_LINES-1:0][      ENTRY_W-1:0] d0_entry;
+  logic                                                 d0_need_hbm;
+  logic                                                 d0_error;
+  logic           [LINE_INDEX_W-1:0]                    d0_index;
+  logic                                                 d0_last;
+
+  // The slot picked last cycle takes its credits now, and the pick of this
+  // cycle already counts them, which keeps the arbiter out of the credit path
+  logic                                                 d0_fresh;
+  logic           [     CLIENTS-1:0][READ_CREDIT_W-1:0] take;
+  logic           [     CLIENTS-1:0][READ_CREDIT_W-1:0] available;
+
+  // credit_for[c][n] is set when client c has room for n + 1 lines; codes
+  // past the last client never have room
+  assign credit_for[CLIENT_CODES-1:CLIENTS] = '0;
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_credit_for
+    for (genvar n = 0; n < MAX_LINES; n++) begin : g_lines
+      assign credit_for[c][n] = available[c] > READ_CREDIT_W'(n);
+    end
+  end
+
+  for (genvar s = 0; s < READ_SLOTS; s++) begin : g_pick_request
+    assign pick_request[s] = slot_done[s] && credit_for[slot_client[s]][slot_lines[s]];
+  end
+
+  hd_arb_rr #(
+      .N(READ_SLOTS)
+  ) u_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (pick_request),
+      .advance    (d0_take && pick_valid),
+      .grant      (pick_onehot),
+      .grant_index(pick_index),
+      .grant_valid(pick_valid)
+  );
+
+  assign d0_last = d0_index == d0_lines;
+  assign d0_take = !d0_valid || d0_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      d0_valid <= 1'b0;
+    end else if (d0_take) begin
+      d0_valid <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (d0_take) begin
+      if (pick_valid) begin
+        d0_slot     <= pick_index;
+        d0_client   <= slot_client[pick_index];
+        d0_tag      <= slot_tag[pick_index];
+        d0_lines    <= slot_lines[pick_index];
+        d0_hit      <= slot_hit[pick_index];
+        d0_entry    <= slot_entry[pick_index];
+        d0_need_hbm <= slot_need_hbm[pick_index];
+        d0_error    <= slot_error[pick_index];
+      end
+      d0_index <= '0;
+    end else begin
+      d0_index <= d0_index + 1'b1;
+    end
+  end
+
+  always_comb begin
+    retire_onehot = '0;
+    if (d0_valid && d0_last) begin
+      retire_onehot[d0_slot] = 1'b1;
+    end
+  end
+
+  // Space in each client's read response FIFO, taken for a whole slot
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      d0_fresh <= 1'b0;
+    end else begin
+      d0_fresh <= d0_take && pick_valid;
+    end
+  end
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_credit
+    assign take[c] = (d0_fresh && (d0_client == hd_mem_client_e'(c))) ?
+        READ_CREDIT_W'(d0_lines) + 1'b1 : '0;
+    assign available[c] = credit[c] - take[c];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        credit[c] <= READ_CREDIT_W'(READ_RSP_DEPTH);
+      end else begin
+        credit[c] <= available[c] + READ_CREDIT_W'(credit_return[c]);
+      end
+    end
+  end
+
+  assign buffer_read         = d0_valid && d0_need_hbm;
+  assign buffer_read_address = {d0_slot, d0_index};
+  assign pin_release         = d0_valid && d0_hit[d0_index];
+  assign pin_release_entry   = d0_entry[d0_index];
+  assign read_error          = d0_valid && (d0_index == '0) && d0_error;
+
+  logic                              d1_valid;
+  hd_mem_client_e                    d1_client;
+  logic           [       TAG_W-1:0] d1_tag;
+  logic           [LINE_INDEX_W-1:0] d1_index;
+  logic                              d1_last;
+  logic                              d1_error;
+  logic                              d1_hit;
+  logic           [      LINE_W-1:0] d1_mask;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      d1_valid <= 1'b0;
+    end else begin
+      d1_valid <= d0_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (d0_valid) begin
+      d1_client <= d0_client;
+      d1_tag    <= d0_tag;
+      d1_index  <= d0_index;
+      d1_last   <= d0_last;
+      d1_error  <= d0_error;
+      d1_hit    <= d0_hit[d0_index];
+    end
+  end
+
+  for (genvar b = 0; b < LINE_BYTES; b++) begin : g_merge_mask
+    assign d1_mask[8*b+:8] = {8{d1_hit && forward_strobe[b]}};
+  end
+
+  assign push_valid     = d1_valid;
+  assign push_client    = d1_client;
+  assign push_rsp.write = 1'b0;
+  assign push_rsp.tag   = d1_tag;
+  assign push_rsp.index = d1_index;
+  assign push_rsp.last  = d1_last;
+  assign push_rsp.error = d1_error;
+  assign push_rsp.data  = d1_error ? '0 : ((buffer_data & ~d1_mask) | (forward_data & d1_mask));
+
+endmodule

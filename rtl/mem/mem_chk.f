@@ -1,0 +1,1 @@
+rtl/mem/hd_mem_chk.sv
