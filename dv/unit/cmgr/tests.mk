@@ -1,0 +1,29 @@
+# =============================================================================
+# tests.mk: context manager unit tests
+# =============================================================================
+
+# The unit's own build lists, as the Makefile forms them for lint
+CMGR_FLISTS := $(RTL.cmgr) $(CHK.cmgr)
+CMGR_ENV    := dv/unit/cmgr/hd_cmgr_env.sv
+
+# test name, seed
+CMGR_TESTS := \
+  cmgr_rules:11 \
+  cmgr_last_reference:12 \
+  cmgr_waiting_context:13 \
+  cmgr_superseded_wb:14 \
+  cmgr_full:15 \
+  cmgr_model_cases:18 \
+  cmgr_random_dense:16 \
+  cmgr_random_wide:17
+
+define cmgr_test
+TESTS      += $1
+$1_TOP     := tb_$1
+$1_FLISTS  := $(CMGR_FLISTS)
+$1_SRCS    := $(CMGR_ENV) dv/unit/cmgr/tb_$1.sv
+$1_DUT     := hd_cmgr
+$1_SEED    := $2
+endef
+
+$(foreach test,$(CMGR_TESTS),$(eval $(call cmgr_test,$(word 1,$(subst :, ,$(test))),$(word 2,$(subst :, ,$(test))))))

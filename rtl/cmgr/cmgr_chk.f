@@ -1,0 +1,1 @@
+rtl/cmgr/hd_cmgr_chk.sv
