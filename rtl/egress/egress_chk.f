@@ -1,0 +1,1 @@
+rtl/egress/hd_egress_chk.sv

@@ -1,0 +1,462 @@
+// =============================================================================
+// hd_pbuf.sv: frame store, page allocator and descriptor store
+// =============================================================================
+
+// Frames are written in 256-byte pages of four beats, chained in write order,
+// and the frame handle is its first page. The store is 16 single-port banks.
+// A read takes its bank in the cycle after it is accepted, and the egress read
+// wins over an engine read of the same bank, which waits. Ingress beats pass
+// through the write queue and take the banks left over, so no read or write
+// port is stalled by another in normal operation.
+//
+// Ingress may take every page. The rule that keeps 1,130 pages for ingress
+// binds read-back of held segments, which this store does not serve yet.
+module hd_pbuf
+  import hd_pkg::*;
+  import hd_pbuf_pkg::*;
+#(
+    parameter int WRITE_QUEUE_DEPTH = 16
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+           hd_frame_wr_if.dst                 frame_wr,
+           hd_desc_wr_if.dst                  desc_wr,
+           hd_desc_rd_if.store                desc_rd_egress,
+           hd_desc_rd_if.store                desc_rd_engine [   ENGINES],
+           hd_frame_rd_if.store               frame_rd_egress,
+           hd_frame_rd_if.store               frame_rd_engine[   ENGINES],
+           hd_page_free_if.dst                page_free      [FREE_PORTS],
+    output logic                [COUNT_W-1:0] pages_in_use,
+    output logic                [COUNT_W-1:0] pages_peak
+);
+
+  // ---------------------------------------------------------------------------
+  // Interface arrays as vectors
+  // ---------------------------------------------------------------------------
+
+  logic     [   ENGINES-1:0]               desc_req_valid;
+  logic     [   ENGINES-1:0][HANDLE_W-1:0] desc_req_handle;
+  logic     [   ENGINES-1:0]               desc_req_ready;
+  logic     [   ENGINES-1:0]               desc_rsp_valid;
+  logic     [  HANDLE_W-1:0]               desc_rsp_handle;
+  hd_desc_t                                desc_rsp_desc;
+  logic     [   ENGINES-1:0]               frame_req_valid;
+  logic     [   ENGINES-1:0][  PAGE_W-1:0] frame_req_page;
+  logic     [   ENGINES-1:0][  BEAT_W-1:0] frame_req_beat;
+  logic     [   ENGINES-1:0]               frame_req_ready;
+  logic     [   ENGINES-1:0]               frame_rsp_valid;
+  logic     [    DATA_W-1:0]               frame_rsp_data;
+  logic     [    PAGE_W-1:0]               frame_rsp_next;
+  logic     [FREE_PORTS-1:0]               free_valid;
+  logic     [FREE_PORTS-1:0][HANDLE_W-1:0] free_handle;
+  logic     [FREE_PORTS-1:0]               free_ready;
+
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
+    assign desc_req_valid[engine] = desc_rd_engine[engine].req_valid;
+    assign desc_req_handle[engine] = desc_rd_engine[engine].req_handle;
+    assign desc_rd_engine[engine].req_ready = desc_req_ready[engine];
+    assign desc_rd_engine[engine].rsp_valid = desc_rsp_valid[engine];
+    assign desc_rd_engine[engine].rsp_handle = desc_rsp_handle;
+    assign desc_rd_engine[engine].rsp_desc = desc_rsp_desc;
+
+    assign frame_req_valid[engine] = frame_rd_engine[engine].req_valid;
+    assign frame_req_page[engine] = frame_rd_engine[engine].req_page;
+    assign frame_req_beat[engine] = frame_rd_engine[engine].req_beat;
+    assign frame_rd_engine[engine].req_ready = frame_req_ready[engine];
+    assign frame_rd_engine[engine].rsp_valid = frame_rsp_valid[engine];
+    assign frame_rd_engine[engine].rsp_data = frame_rsp_data;
+    assign frame_rd_engine[engine].rsp_next_page = frame_rsp_next;
+  end
+
+  for (genvar port = 0; port < FREE_PORTS; port++) begin : g_free
+    assign free_valid[port] = page_free[port].valid;
+    assign free_handle[port] = page_free[port].handle;
+    assign page_free[port].ready = free_ready[port];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ingress
+  // ---------------------------------------------------------------------------
+
+  logic              head_valid;
+  logic [PAGE_W-1:0] head_page;
+  logic              queue_room;
+  logic              in_frame;
+  logic [BEAT_W-1:0] write_beat;
+  logic [PAGE_W-1:0] write_page;
+  logic              open_page;
+  logic              accept;
+  logic              take;
+  logic [PAGE_W-1:0] beat_page;
+
+  // A beat that opens a page needs the head page
+  assign open_page = write_beat == '0;
+  assign frame_wr.ready = rst_n && queue_room && (!open_page || head_valid);
+  assign frame_wr.handle = head_page;
+  assign accept = frame_wr.valid && frame_wr.ready;
+  assign take = accept && open_page;
+  assign beat_page = open_page ? head_page : write_page;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_frame   <= 1'b0;
+      write_beat <= '0;
+    end else if (accept) begin
+      in_frame   <= !frame_wr.last;
+      write_beat <= frame_wr.last ? '0 : write_beat + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      write_page <= beat_page;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Chain entries
+  // ---------------------------------------------------------------------------
+
+  // A beat can both open a page and end its frame, which makes two entries in
+  // one cycle. The second waits in the pending register. It is always written
+  // before the next frame needs the slot, because the next frame's first beat
+  // makes no entry unless that frame is a single beat, and a single beat makes
+  // one entry only.
+  logic                    chain_new;
+  logic                    mark_new;
+  pbuf_link_t              chain_entry;
+  pbuf_link_t              mark_entry;
+  logic                    pending_valid;
+  logic       [PAGE_W-1:0] pending_page;
+  pbuf_link_t              pending_entry;
+  logic                    link_write;
+  logic       [PAGE_W-1:0] link_page;
+  pbuf_link_t              link_entry;
+
+  assign chain_new = take && in_frame;
+  assign mark_new = accept && frame_wr.last;
+  assign chain_entry = '{last: 1'b0, next: head_page};
+  assign mark_entry = '{last: 1'b1, next: '0};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_valid <= 1'b0;
+      link_write    <= 1'b0;
+    end else begin
+      pending_valid <= pending_valid ? (chain_new || mark_new) : (chain_new && mark_new);
+      link_write    <= pending_valid || chain_new || mark_new;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pending_valid) begin
+      link_page  <= pending_page;
+      link_entry <= pending_entry;
+    end else if (chain_new) begin
+      link_page  <= write_page;
+      link_entry <= chain_entry;
+    end else begin
+      link_page  <= beat_page;
+      link_entry <= mark_entry;
+    end
+    if (pending_valid ? chain_new : (chain_new && mark_new)) begin
+      pending_page  <= pending_valid ? write_page : beat_page;
+      pending_entry <= pending_valid ? chain_entry : mark_entry;
+    end else if (pending_valid && mark_new) begin
+      pending_page  <= beat_page;
+      pending_entry <= mark_entry;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Allocator
+  // ---------------------------------------------------------------------------
+
+  // The walked page is read by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic              walk_valid;
+  logic [PAGE_W-1:0] walk_page;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hd_pbuf_alloc u_alloc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .take        (take),
+      .head_valid  (head_valid),
+      .head_page   (head_page),
+      .link_write  (link_write),
+      .link_page   (link_page),
+      .link_entry  (link_entry),
+      .free_valid  (free_valid),
+      .free_handle (free_handle),
+      .free_ready  (free_ready),
+      .walk_valid  (walk_valid),
+      .walk_page   (walk_page),
+      .pages_in_use(pages_in_use),
+      .pages_peak  (pages_peak)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read requests
+  // ---------------------------------------------------------------------------
+
+  localparam int QUERY_EGRESS = 0;
+  localparam int QUERY_ENGINE = 1;
+
+  logic [         1:0]             query_hit;
+  logic [         1:0][PAGE_W-1:0] query_page;
+  logic [         1:0][BEAT_W-1:0] query_beat;
+  logic                            egress_accept;
+  logic [  BANK_W-1:0]             egress_bank;
+  logic [ ENGINES-1:0]             engine_grant;
+  logic [ENGINE_W-1:0]             engine_index;
+  logic                            engine_any;
+  logic [  PAGE_W-1:0]             engine_page;
+  logic [  BEAT_W-1:0]             engine_beat;
+  logic                            engine_accept;
+
+  // A read of a beat still in the write queue waits for it
+  assign frame_rd_egress.req_ready = rst_n && !query_hit[QUERY_EGRESS];
+  assign egress_accept = frame_rd_egress.req_valid && frame_rd_egress.req_ready;
+  assign egress_bank = bank_of(frame_rd_egress.req_page[BANK_W-1:0], frame_rd_egress.req_beat);
+
+  hd_arb_rr #(
+      .N(ENGINES)
+  ) u_frame_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (frame_req_valid),
+      .advance    (engine_accept),
+      .grant      (engine_grant),
+      .grant_index(engine_index),
+      .grant_valid(engine_any)
+  );
+
+  // One-hot select, so no index passes the last engine
+  always_comb begin
+    engine_page = '0;
+    engine_beat = '0;
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      engine_page |= engine_grant[engine] ? frame_req_page[engine] : '0;
+      engine_beat |= engine_grant[engine] ? frame_req_beat[engine] : '0;
+    end
+  end
+  assign engine_accept = rst_n && engine_any && !query_hit[QUERY_ENGINE] &&
+      !(egress_accept && bank_of(
+      engine_page[BANK_W-1:0], engine_beat
+  ) == egress_bank);
+  assign frame_req_ready = engine_accept ? engine_grant : '0;
+
+  assign query_page[QUERY_EGRESS] = frame_rd_egress.req_page;
+  assign query_beat[QUERY_EGRESS] = frame_rd_egress.req_beat;
+  assign query_page[QUERY_ENGINE] = engine_page;
+  assign query_beat[QUERY_ENGINE] = engine_beat;
+
+  // ---------------------------------------------------------------------------
+  // Chain tables for the readers
+  // ---------------------------------------------------------------------------
+
+  // A chain entry reaches the tables up to two cycles after the beat that
+  // opens the next page, so a read in that window takes it from the pipeline
+  logic [1:0]             forward_valid;
+  logic [1:0][PAGE_W-1:0] forward_next;
+
+  always_comb begin
+    for (int query = 0; query < 2; query++) begin
+      forward_valid[query] = 1'b1;
+      if (chain_new && write_page == query_page[query]) begin
+        forward_next[query] = head_page;
+      end else if (pending_valid && !pending_entry.last && pending_page == query_page[query]) begin
+        forward_next[query] = pending_entry.next;
+      end else begin
+        forward_valid[query] = link_write && !link_entry.last && link_page == query_page[query];
+        forward_next[query]  = link_entry.next;
+      end
+    end
+  end
+
+  logic [PAGE_W-1:0] egress_link;
+  logic [PAGE_W-1:0] engine_link;
+
+  hd_ram_2r1w #(
+      .WIDTH(PAGE_W),
+      .DEPTH(PAGES)
+  ) u_links (
+      .clk           (clk),
+      .write_enable  (link_write),
+      .write_address (link_page),
+      .write_data    (link_entry.next),
+      .read_enable_a (egress_accept),
+      .read_address_a(frame_rd_egress.req_page),
+      .read_data_a   (egress_link),
+      .read_enable_b (engine_accept),
+      .read_address_b(engine_page),
+      .read_data_b   (engine_link)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read pipelines
+  // ---------------------------------------------------------------------------
+
+  logic [ BANKS-1:0][DATA_W-1:0] bank_data;
+  logic                          egress_read;
+  logic [BANK_W-1:0]             egress_read_bank;
+  logic [ ROW_W-1:0]             egress_read_row;
+  logic                          engine_read;
+  logic [BANK_W-1:0]             engine_read_bank;
+  logic [ ROW_W-1:0]             engine_read_row;
+  logic                          engine_rsp_any;
+
+  hd_pbuf_rd u_egress_rd (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .accept       (egress_accept),
+      .page         (frame_rd_egress.req_page),
+      .beat         (frame_rd_egress.req_beat),
+      .read_valid   (egress_read),
+      .read_bank    (egress_read_bank),
+      .read_row     (egress_read_row),
+      .forward_valid(forward_valid[QUERY_EGRESS]),
+      .forward_next (forward_next[QUERY_EGRESS]),
+      .link_next    (egress_link),
+      .bank_data    (bank_data),
+      .rsp_valid    (frame_rd_egress.rsp_valid),
+      .rsp_data     (frame_rd_egress.rsp_data),
+      .rsp_next_page(frame_rd_egress.rsp_next_page)
+  );
+
+  hd_pbuf_rd u_engine_rd (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .accept       (engine_accept),
+      .page         (engine_page),
+      .beat         (engine_beat),
+      .read_valid   (engine_read),
+      .read_bank    (engine_read_bank),
+      .read_row     (engine_read_row),
+      .forward_valid(forward_valid[QUERY_ENGINE]),
+      .forward_next (forward_next[QUERY_ENGINE]),
+      .link_next    (engine_link),
+      .bank_data    (bank_data),
+      .rsp_valid    (engine_rsp_any),
+      .rsp_data     (frame_rsp_data),
+      .rsp_next_page(frame_rsp_next)
+  );
+
+  // The engine index follows its request down the pipeline
+  logic [ENGINE_W-1:0] engine_owner[3];
+
+  always_ff @(posedge clk) begin
+    if (engine_accept) begin
+      engine_owner[0] <= engine_index;
+    end
+    engine_owner[1] <= engine_owner[0];
+    engine_owner[2] <= engine_owner[1];
+  end
+
+  always_comb begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      frame_rsp_valid[engine] = engine_rsp_any && engine_owner[2] == ENGINE_W'(engine);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Banks
+  // ---------------------------------------------------------------------------
+
+  // Write queue occupancy is read by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [$clog2(WRITE_QUEUE_DEPTH+1)-1:0]             queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic        [                      BANKS-1:0]             busy;
+  logic        [                            1:0]             issue_valid;
+  logic        [                            1:0][BANK_W-1:0] issue_bank;
+  logic        [                            1:0][ ROW_W-1:0] issue_row;
+  logic        [                            1:0][DATA_W-1:0] issue_data;
+  pbuf_write_t                                               push_entry;
+
+  assign push_entry = '{page: beat_page, beat: write_beat, data: frame_wr.data};
+
+  hd_pbuf_wq #(
+      .DEPTH(WRITE_QUEUE_DEPTH)
+  ) u_write_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (accept),
+      .push_entry (push_entry),
+      .room       (queue_room),
+      .busy       (busy),
+      .issue_valid(issue_valid),
+      .issue_bank (issue_bank),
+      .issue_row  (issue_row),
+      .issue_data (issue_data),
+      .query_page (query_page),
+      .query_beat (query_beat),
+      .query_hit  (query_hit),
+      .count      (queue_count)
+  );
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic             egress_here;
+    logic             engine_here;
+    logic             write0_here;
+    logic             write1_here;
+    logic [ROW_W-1:0] row;
+
+    assign egress_here = egress_read && egress_read_bank == BANK_W'(bank);
+    assign engine_here = engine_read && engine_read_bank == BANK_W'(bank);
+    assign write0_here = issue_valid[0] && issue_bank[0] == BANK_W'(bank);
+    assign write1_here = issue_valid[1] && issue_bank[1] == BANK_W'(bank);
+    assign busy[bank]  = egress_here || engine_here;
+
+    always_comb begin
+      if (egress_here) begin
+        row = egress_read_row;
+      end else if (engine_here) begin
+        row = engine_read_row;
+      end else if (write0_here) begin
+        row = issue_row[0];
+      end else begin
+        row = issue_row[1];
+      end
+    end
+
+    hd_ram_sp #(
+        .WIDTH(DATA_W),
+        .DEPTH(BANK_ROWS)
+    ) u_ram (
+        .clk       (clk),
+        .enable    (egress_here || engine_here || write0_here || write1_here),
+        .write     (write0_here || write1_here),
+        .address   (row),
+        .write_data(write0_here ? issue_data[0] : issue_data[1]),
+        .read_data (bank_data[bank])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Descriptor store
+  // ---------------------------------------------------------------------------
+
+  hd_pbuf_desc u_desc (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .write_valid      (desc_wr.valid),
+      .write_handle     (desc_wr.handle),
+      .write_desc       (desc_wr.desc),
+      .egress_req_valid (desc_rd_egress.req_valid),
+      .egress_req_handle(desc_rd_egress.req_handle),
+      .egress_req_ready (desc_rd_egress.req_ready),
+      .egress_rsp_valid (desc_rd_egress.rsp_valid),
+      .egress_rsp_handle(desc_rd_egress.rsp_handle),
+      .egress_rsp_desc  (desc_rd_egress.rsp_desc),
+      .engine_req_valid (desc_req_valid),
+      .engine_req_handle(desc_req_handle),
+      .engine_req_ready (desc_req_ready),
+      .engine_rsp_valid (desc_rsp_valid),
+      .engine_rsp_handle(desc_rsp_handle),
+      .engine_rsp_desc  (desc_rsp_desc)
+  );
+
+endmodule

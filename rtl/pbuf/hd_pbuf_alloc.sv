@@ -1,0 +1,163 @@
+// =============================================================================
+// hd_pbuf_alloc.sv: page allocator, frame free walker and page counts
+// =============================================================================
+
+// Pages come from a counter of never-used pages until it runs out, then from
+// the free list, a RAM FIFO of freed pages. The next page to hand out waits in
+// the head register, which reset fills with page 0 so ingress is ready in the
+// first cycle after reset. A freed frame is walked through its own copy of
+// the chain table at one page per cycle: the chain entry read in one cycle
+// names the page freed in the next, and a frame's last page lets the walker
+// start the next frame at once. The free list has room for every page, so a
+// freed page is never refused.
+module hd_pbuf_alloc
+  import hd_pkg::*;
+  import hd_pbuf_pkg::*;
+(
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    // Allocation
+    input  logic                                    take,
+    output logic                                    head_valid,
+    output logic       [    PAGE_W-1:0]             head_page,
+    // Chain table writes
+    input  logic                                    link_write,
+    input  logic       [    PAGE_W-1:0]             link_page,
+    input  pbuf_link_t                              link_entry,
+    // Frame frees
+    input  logic       [FREE_PORTS-1:0]             free_valid,
+    input  logic       [FREE_PORTS-1:0][PAGE_W-1:0] free_handle,
+    output logic       [FREE_PORTS-1:0]             free_ready,
+    // Counts
+    output logic                                    walk_valid,
+    output logic       [    PAGE_W-1:0]             walk_page,
+    output logic       [   COUNT_W-1:0]             pages_in_use,
+    output logic       [   COUNT_W-1:0]             pages_peak
+);
+
+  localparam int FREE_INDEX_W = $clog2(FREE_PORTS);
+  localparam int LIST_COUNT_W = $clog2(PAGES + 1);
+
+  // ---------------------------------------------------------------------------
+  // Head page
+  // ---------------------------------------------------------------------------
+
+  logic [COUNT_W-1:0] fresh;
+  logic               fresh_left;
+  logic               refill;
+  logic               list_valid;
+  logic               list_pop;
+  logic [ PAGE_W-1:0] list_page;
+
+  assign fresh_left = !fresh[PAGE_W];
+  assign refill = !head_valid || take;
+  assign list_pop = refill && !fresh_left && list_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid <= 1'b1;
+      head_page  <= '0;
+      fresh      <= COUNT_W'(1);
+    end else if (refill) begin
+      head_valid <= fresh_left || list_valid;
+      head_page  <= fresh_left ? fresh[PAGE_W-1:0] : list_page;
+      if (fresh_left) begin
+        fresh <= fresh + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Free walker
+  // ---------------------------------------------------------------------------
+
+  logic                          walk_pending;
+  logic                          chain_more;
+  pbuf_link_t                    chain_read;
+  logic       [  FREE_PORTS-1:0] free_grant;
+  logic       [FREE_INDEX_W-1:0] free_index;
+  logic                          free_any;
+  logic                          start;
+
+  assign chain_more = walk_pending && !chain_read.last;
+
+  hd_arb_rr #(
+      .N(FREE_PORTS)
+  ) u_free_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (free_valid),
+      .advance    (start),
+      .grant      (free_grant),
+      .grant_index(free_index),
+      .grant_valid(free_any)
+  );
+
+  assign start = rst_n && !chain_more && free_any;
+  assign free_ready = start ? free_grant : '0;
+  assign walk_valid = chain_more || start;
+  assign walk_page = chain_more ? chain_read.next : free_handle[free_index];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_pending <= 1'b0;
+    end else begin
+      walk_pending <= walk_valid;
+    end
+  end
+
+  hd_ram_1r1w #(
+      .WIDTH($bits(pbuf_link_t)),
+      .DEPTH(PAGES)
+  ) u_chain (
+      .clk          (clk),
+      .write_enable (link_write),
+      .write_address(link_page),
+      .write_data   (link_entry),
+      .read_enable  (walk_valid),
+      .read_address (walk_page),
+      .read_data    (chain_read)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Free list
+  // ---------------------------------------------------------------------------
+
+  // The free list never fills, and its count is read by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                    list_room;
+  logic [LIST_COUNT_W-1:0] list_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hd_fifo_ram #(
+      .WIDTH(PAGE_W),
+      .DEPTH(PAGES)
+  ) u_list (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (walk_valid),
+      .in_ready (list_room),
+      .in_data  (walk_page),
+      .out_valid(list_valid),
+      .out_ready(list_pop),
+      .out_data (list_page),
+      .count    (list_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Counts
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pages_in_use <= '0;
+      pages_peak   <= '0;
+    end else begin
+      pages_in_use <= pages_in_use + COUNT_W'(take) - COUNT_W'(walk_valid);
+      if (pages_in_use > pages_peak) begin
+        pages_peak <= pages_in_use;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/pbuf/hd_pbuf_chk.sv
