@@ -104,8 +104,9 @@ R         512   rvalid, rready, rid[7:0], rdata[511:0], rresp[1:0], rlast
 ========= ===== ======================================================
 
 Writes are single beats of one 64-byte line with byte strobes. Reads are
-bursts of one to four lines. Bits [7:6] of every ID name the source (0
-context, 1 table, 2 segment, 3 timer). The slave may reorder responses with
+bursts of one to four lines that never cross a 4 KB boundary. Bits [7:6] of a
+read ID name the source (0 context, 1 table, 2 segment, 3 timer) and bits
+[5:0] a read slot. A write ID names a write-queue entry. The slave may reorder responses with
 different IDs, across reads and across writes. RREADY and BREADY are high
 whenever the block has room for the response, which it reserves before it
 issues the request, so the block never stalls the slave for longer than the
@@ -146,12 +147,15 @@ assigns the first error class that applies, in the order of the table.
 Class Name         Condition
 ===== ============ ===================================================================
 1     RUNT         frame shorter than 60 bytes
-9     NON_IP       EtherType after the tags is neither 0x0800 nor 0x86DD
+9     NON_IP       EtherType after the tags is neither 0x0800 nor 0x86DD, or the IP
+                   version field does not match the EtherType
 2     TRUNCATED    the frame ends inside the Ethernet, VLAN, IP, extension or L4 header
-6     HDR_LONG     the L4 payload starts more than 256 bytes into the frame
+6     HDR_LONG     the L4 payload starts at byte 256 of the frame or later
 7     EXT_CHAIN    more than two IPv6 extension headers before the L4 header
 3     LENGTH       IP total length (IPv4) or payload length (IPv6) exceeds the frame,
-                   IPv4 IHL below 5, or the frame is longer than 9,728 bytes
+                   IPv4 IHL or TCP data offset below 5, a header that runs past the
+                   IP end, a UDP length other than the IP payload length, or a
+                   frame longer than 9,728 bytes
 4     IP_CSUM      IPv4 header checksum is wrong
 11    FRAGMENT     IPv4 MF set or fragment offset not zero, or an IPv6 fragment header
 10    NON_FLOW     IP protocol is neither TCP (6) nor UDP (17)
@@ -314,11 +318,13 @@ Bytes       Bits   Field
 2-9         63:0   created, the timestamp of the flow's first frame in ns
 10-13       31:0   flow ID
 14-54       327:0  canonical key
-55-62       \-     reserved, zero
+55-62       63:0   hashes: bucket2 in bits [21:0], bucket1 in [43:22], fingerprint
+                   in [47:44], zero in [63:48]
 63          0      valid: the slot holds a flow
 =========== ====== ===================================================================
 
-The hd_ftab unit owns bytes 2 to 63 of the key line and hd_age owns bytes 0
+The hashes let relocation and tasks by slot find a record's buckets without
+hashing its key again. The hd_ftab unit owns bytes 2 to 63 of the key line and hd_age owns bytes 0
 and 1. A write of one owner never touches the other's bytes.
 
 The state line holds the fields of the table below. The per-direction block
@@ -427,9 +433,12 @@ are never evicted to make room.
 Each ring is a power-of-two array of bytes in host memory at its base
 address. The block writes records at its producer offset and then writes the
 new producer offset, a 32-bit byte offset, to the ring's producer address.
-Software writes its consumer byte offset to the ring's CONS register. The ring
-is full when a record would bring the producer offset to within one record of
-the consumer offset, and a full ring backpressures its sources. Records never
+Producer updates are coalesced: one is written when no further record is
+waiting, after 8 records, and before the block stalls on a full ring. A ring
+must be at least 4 KB, and its base 16-byte aligned.
+Software writes its consumer byte offset to the ring's CONS register. A record of
+L bytes is written only while at least 2L bytes are free, and a ring without
+that room backpressures its sources. Records never
 wrap around the end of a ring: when the next record doesn't fit before the
 end, the block fills the rest with a pad record (hit ring: a header with
 marker 0x4850 and zero entries; event ring: a record of kind 0) and starts at
@@ -499,7 +508,7 @@ start sequence (4), length (3) and a byte whose bit 6 is the direction and
 bit 7 marks the range valid.
 
 Table-full and error records have the header only. Error reasons: 1 HBM read
-error, 2 HBM write error, 3 read of a poisoned address, 4 host error.
+error (also a read of a poisoned address), 2 HBM write error, 4 host error.
 
 Hits, evictions and flow-end records are lossless. Alerts pass a rate limiter
 (ALERT_RATE per millisecond); a suppressed alert is counted in the count field
@@ -522,8 +531,9 @@ segments is found. A state with several outputs reports all of them.
 6.2 Image format
 ----------------
 
-The loader reads the image from host memory at LOAD_ADDR. All fields are
-little-endian. The layout is given in the table below.
+The loader reads the image from host memory at LOAD_ADDR, which must be
+16-byte aligned. All fields are little-endian. A wrong magic number, S outside
+1 to 4,096 or E above 4,096 ends the load with a loader error. The layout is given in the table below.
 
 ========= =========== ==============================================================
 Offset    Size        Content
@@ -623,7 +633,8 @@ offsets.
 Counter n is at 0x400 + 8 n (low word) and 0x404 + 8 n (high word). A read of
 the low word latches the high word, so a read of the low word followed by the
 high word is consistent. Counters wrap at 2^64 and are cleared only by reset.
-The counters are listed in the table below.
+A counter may lag its events by up to 64 cycles. The counters are listed in
+the table below.
 
 ===== ================= ============================================================
 Index Name              Counts
@@ -666,7 +677,7 @@ Index Name              Counts
 ``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. The hit
 and event ring bits are set when IRQ_COUNT records have been written to the
 ring since the bit was last cleared, or when IRQ_TIMER has passed since the
-first such record. The error bit is set with any ERR_STATUS bit.
+first such record. The error bit is set whenever an ERR_STATUS bit is newly set.
 
 10 Control
 ==========
@@ -744,15 +755,20 @@ write-back and read of one slot         the read returns the write-back's line o
                                         before that
 two write-backs of one cell             the second starts only after the first's result is
                                         returned to the cell
-two inserts into one bucket             each reserves a different free slot; when one slot is
-                                        free, the first insert takes it and the second
-                                        relocates or fails
+two inserts into one bucket             slot-changing write-backs run one at a time in arrival
+                                        order, so the second sees the first's slot taken and
+                                        takes another, relocates or fails
 relocation and lookup                   lookups of the moved flow's buckets wait until the
                                         move is visible
 expiry and packet of one flow           both run in the cell in lookup order; an expiry that
                                         finds the flow active re-arms its wheel entry
 two writes to one HBM line              issued in acceptance order, never together
 loader and traffic                      the loader starts only when drained
-delete and insert of one slot           the insert cannot reserve the slot before the delete
-                                        is accepted
+delete and insert of one slot           the insert may take the freed slot once the delete is
+                                        accepted; the two writes reach HBM in that order
+insert and lookup of one key            a lookup that read the fingerprints before the insert's
+                                        key line was accepted gets a fresh context, after it
+                                        the record (R3 keeps both from meeting in one cell)
+read of a line with a queued write      the read returns data no older than the latest write
+                                        accepted before it, and may return a newer one
 ======================================= =======================================================
