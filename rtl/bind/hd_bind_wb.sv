@@ -63,15 +63,6 @@ module hd_bind_wb
     output logic stat_teardown
 );
 
-  // The flow table keeps both bucket hashes and the fingerprint in the key
-  // line's reserved bytes; an insert must hand them back
-  typedef struct packed {
-    logic [15:0]            spare;
-    logic [FP_W-1:0]        fp;
-    logic [BUCKET_BITS-1:0] bucket1;
-    logic [BUCKET_BITS-1:0] bucket2;
-  } key_hashes_t;
-
   typedef struct packed {
     logic [ENGINE_W-1:0]        engine;
     logic [CELL_W-1:0]          cell_index;
@@ -397,10 +388,10 @@ module hd_bind_wb
 
   // The spare bits of the hash field are not passed on
   /* verilator lint_off UNUSEDSIGNAL */
-  key_hashes_t table_hashes;
+  hd_key_hashes_t table_hashes;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign table_hashes   = record[table_head].key_line.reserved;
+  assign table_hashes   = record[table_head].key_line.hashes;
   assign ftab_req_valid = table_head_valid;
 
   always_comb begin

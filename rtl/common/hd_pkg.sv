@@ -325,11 +325,20 @@ package hd_pkg;
   // Flow record
   // ---------------------------------------------------------------------------
 
+  // Bucket choices and fingerprint kept in the key line, so relocation and
+  // tasks by slot find a record's buckets without hashing its key again
+  typedef struct packed {
+    logic [15:0]            spare;
+    logic [FP_W-1:0]        fp;
+    logic [BUCKET_BITS-1:0] bucket1;
+    logic [BUCKET_BITS-1:0] bucket2;
+  } hd_key_hashes_t;
+
   // Key line, written at insert. Fields are byte aligned so hd_age can
   // rewrite the timer field alone with byte strobes.
   typedef struct packed {
     logic [7:0]           flags;
-    logic [63:0]          reserved;
+    hd_key_hashes_t       hashes;
     hd_key_t              key;
     logic [FLOW_ID_W-1:0] flow_id;
     logic [TIME_W-1:0]    created;

@@ -104,13 +104,13 @@ module hd_ftab_op #(
     S_RSP
   } state_e;
 
-  state_e                 state;
-  hd_ftab_wb_t            op;
-  hd_key_line_t           op_key_line;
-  logic         [BBU-1:0] op_bucket1;
-  logic         [BBU-1:0] op_bucket2;
-  ftab_hashes_t           op_hashes;
-  logic                   accept;
+  state_e                   state;
+  hd_ftab_wb_t              op;
+  hd_key_line_t             op_key_line;
+  logic           [BBU-1:0] op_bucket1;
+  logic           [BBU-1:0] op_bucket2;
+  hd_key_hashes_t           op_hashes;
+  logic                     accept;
 
   assign op_bucket1 = op.bucket1[BBU-1:0];
   assign op_bucket2 = op.bucket2[BBU-1:0];
@@ -122,7 +122,7 @@ module hd_ftab_op #(
     op_hashes.bucket2                 = BUCKET_BITS'(op_bucket2);
     op_key_line                       = op.record.key_line;
     op_key_line.flags[KEY_LINE_VALID] = 1'b1;
-    op_key_line.reserved              = op_hashes;
+    op_key_line.hashes                = op_hashes;
   end
 
   assign wb_ready = rst_n && (state == S_IDLE) && !hold;
@@ -219,15 +219,15 @@ module hd_ftab_op #(
   assign record_write_address = {depth[1:0], mem_rsp.index[0]};
 
   // Victim checks, on the registered key and state lines
-  hd_key_line_t           victim_key_line;
-  logic                   victim_holding;
-  logic                   victim_valid;
-  ftab_hashes_t           victim_hashes;
-  logic                   victim_in_path;
-  logic         [BBU-1:0] victim_bucket;
+  hd_key_line_t             victim_key_line;
+  logic                     victim_holding;
+  logic                     victim_valid;
+  hd_key_hashes_t           victim_hashes;
+  logic                     victim_in_path;
+  logic           [BBU-1:0] victim_bucket;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign victim_hashes = victim_key_line.reserved;
+  assign victim_hashes = victim_key_line.hashes;
   assign victim_bucket = bucket_of(victim);
 
   always_comb begin

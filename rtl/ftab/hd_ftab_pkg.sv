@@ -6,19 +6,6 @@ package hd_ftab_pkg;
   import hd_pkg::*;
 
   // ---------------------------------------------------------------------------
-  // Key line hashes
-  // ---------------------------------------------------------------------------
-
-  // The flow table keeps both buckets and the fingerprint in the key line's
-  // reserved field, so relocation and tasks by slot need no hash of their own.
-  typedef struct packed {
-    logic [15:0]            spare;
-    logic [FP_W-1:0]        fp;
-    logic [BUCKET_BITS-1:0] bucket1;
-    logic [BUCKET_BITS-1:0] bucket2;
-  } ftab_hashes_t;
-
-  // ---------------------------------------------------------------------------
   // Half-open entry
   // ---------------------------------------------------------------------------
 
@@ -153,7 +140,7 @@ package hd_ftab_pkg;
   // A fresh key line: valid, key, flow ID, hashes and creation time
   function automatic hd_key_line_t fresh_key_line(hd_ctx_req_t req, int bucket_bits_used);
     hd_key_line_t line;
-    ftab_hashes_t hashes;
+    hd_key_hashes_t hashes;
     logic [BUCKET_BITS-1:0] mask;
     mask                       = BUCKET_BITS'((64'd1 << bucket_bits_used) - 64'd1);
     hashes.spare               = '0;
@@ -162,7 +149,7 @@ package hd_ftab_pkg;
     hashes.bucket2             = req.bucket2 & mask;
     line                       = '0;
     line.flags[KEY_LINE_VALID] = 1'b1;
-    line.reserved              = hashes;
+    line.hashes                = hashes;
     line.key                   = req.key;
     line.flow_id               = req.flow_id;
     line.created               = req.timestamp;

@@ -116,16 +116,16 @@ module hd_ftab_task #(
 
   // Only the flow ID, key and hashes of the key line are needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                        response_valid;
-  hd_mem_rsp_t                 response;
-  hd_key_line_t                line;
-  ftab_hashes_t                hashes;
+  logic                         response_valid;
+  hd_mem_rsp_t                  response;
+  hd_key_line_t                 line;
+  hd_key_hashes_t               hashes;
   /* verilator lint_on UNUSEDSIGNAL */
-  hd_slot_task_t               entry;
-  logic                        found;
-  logic          [ENTRY_W-1:0] response_entry;
-  hd_lookup_t                  lookup;
-  hd_ctl_done_t                refusal;
+  hd_slot_task_t                entry;
+  logic                         found;
+  logic           [ENTRY_W-1:0] response_entry;
+  hd_lookup_t                   lookup;
+  hd_ctl_done_t                 refusal;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -141,7 +141,7 @@ module hd_ftab_task #(
 
   assign response_entry = response.tag[ENTRY_W-1:0];
   assign line = response.data;
-  assign hashes = line.reserved;
+  assign hashes = line.hashes;
   assign entry = entries[response_entry];
   assign found = !response.error && line.flags[KEY_LINE_VALID] && (line.flow_id == entry.flow_id);
 

@@ -255,9 +255,9 @@ task automatic check_writebacks();
         ftab_log[index].slot_valid != item.snap.slot_valid ||
         (item.snap.slot_valid && ftab_log[index].slot != item.snap.slot) ||
         ftab_log[index].record != item.snap.record ||
-        ftab_log[index].bucket2 != item.snap.record.key_line.reserved[21:0] ||
-        ftab_log[index].bucket1 != item.snap.record.key_line.reserved[43:22] ||
-        ftab_log[index].fp != item.snap.record.key_line.reserved[47:44]) begin
+        ftab_log[index].bucket2 != item.snap.record.key_line.hashes.bucket2 ||
+        ftab_log[index].bucket1 != item.snap.record.key_line.hashes.bucket1 ||
+        ftab_log[index].fp != item.snap.record.key_line.hashes.fp) begin
       fail($sformatf(
            "cell %0d.%0d: flow table operation %s, expected %s",
            item.engine,

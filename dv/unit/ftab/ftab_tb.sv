@@ -119,7 +119,7 @@ module ftab_tb #(
   function automatic int new_flow(bit tcp, int bucket1 = -1, int bucket2 = -1, int fp = -1,
                                   int flow_id = -1);
     flow_t flow;
-    ftab_hashes_t hashes;
+    hd_key_hashes_t hashes;
     flow.key = random_key(tcp);
     flow.flow_id = (flow_id >= 0) ? 32'(flow_id) : $urandom;
     flow.bucket1 = (bucket1 >= 0) ? BBU'(bucket1) : BBU'($urandom);
@@ -141,7 +141,7 @@ module ftab_tb #(
     hashes.fp = flow.fp;
     hashes.bucket1 = BUCKET_BITS'(flow.bucket1);
     hashes.bucket2 = BUCKET_BITS'(flow.bucket2);
-    flow.record.key_line.reserved = hashes;
+    flow.record.key_line.hashes = hashes;
     flow.in_table = 1'b0;
     flow.slot = '0;
     flows.push_back(flow);
