@@ -1,0 +1,122 @@
+# =============================================================================
+# tools.mk: commands, options and message filters of every tool
+# =============================================================================
+# The Makefile names no tool. It calls the variables and functions below, so a
+# change of tools stays in this folder.
+
+NPROC         := $(shell nproc)
+TOOLS_DIR     := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+TEST_TIMEOUT  ?= 900
+MODEL_TIMEOUT ?= 300
+
+# $(call flist_args,LISTS): file lists as command-line arguments
+flist_args = $(foreach list,$1,-f $(list))
+
+# $(call checked,COMMAND,LOG,FAIL_PATTERN): run COMMAND into LOG; false on a
+# non-zero exit or on any line of LOG that matches FAIL_PATTERN
+checked = { { $1; } > $2 2>&1 && ! grep -Eq '$3' $2 \
+  || { grep -E '$3' $2 | head -40 || tail -40 $2; echo "FAILED: $2"; false; }; }
+
+# -----------------------------------------------------------------------------
+# Lint: Verilator and slang
+# -----------------------------------------------------------------------------
+# Both see the checkers too, with their assertions. Every warning fails. The
+# RAM wrappers unroll a generate loop for each bit of the large tables, past
+# slang's default limit of generate steps.
+LINT_VERILATOR_FLAGS := --lint-only -Wall --assert --timing --timescale 1ns/1ps
+LINT_VERILATOR_FAIL  := ^%(Warning|Error)
+LINT_SLANG_FLAGS     := -Werror --timescale 1ns/1ps -q --max-generate-steps 16000000
+LINT_SLANG_FAIL      := (warning|error):
+
+# A unit on its own has interface ports at the top. LINT_UNIT_FLAGS.tool lets
+# them in, and for Verilator waives the undriven and unread half of each
+# interface, with the reason in the file.
+LINT_UNIT_FLAGS.verilator := $(TOOLS_DIR)/unit_lint.vlt
+LINT_UNIT_FLAGS.slang     := --allow-toplevel-iface-ports
+
+# $(call LINT_VERILATOR,TOP,LISTS,LOG,UNIT): UNIT is non-empty for a unit build
+LINT_VERILATOR = $(call checked,verilator $(LINT_VERILATOR_FLAGS) $(if $4,$(LINT_UNIT_FLAGS.verilator)) \
+  --top-module $1 $(call flist_args,$2),$3,$(LINT_VERILATOR_FAIL))
+
+# $(call LINT_SLANG,TOPS,LISTS,LOG,UNIT)
+LINT_SLANG = $(call checked,slang $(LINT_SLANG_FLAGS) $(if $4,$(LINT_UNIT_FLAGS.slang)) \
+  $(foreach top,$1,--top $(top)) $(call flist_args,$2),$3,$(LINT_SLANG_FAIL))
+
+# -----------------------------------------------------------------------------
+# Elaboration check: gatesyn lint
+# -----------------------------------------------------------------------------
+# The chip rules refuse latches, loops and undriven or multiply driven nets.
+# Clock-gate wrappers are the only black boxes, and the macro models are read
+# as trusted files. Any warning or error fails.
+ELAB_FLAGS := --rules chip --no-latches
+ELAB_FAIL  := ^(Warning|ERROR|Error)
+
+# $(call ELAB_LINT,TOP,LISTS,LOG,BLACKBOXES,MACRO_MODELS)
+ELAB_LINT = $(call checked,gatesyn lint --top $1 $(ELAB_FLAGS) $(foreach box,$4,--blackbox $(box)) \
+  $(foreach model,$5,--ours $(model)) $(call flist_args,$2),$3,$(ELAB_FAIL))
+
+# -----------------------------------------------------------------------------
+# Simulation
+# -----------------------------------------------------------------------------
+# Every test runs in each simulator named here. A simulator S provides
+# $(call SIM_BUILD.S,TEST,DIR,LOG) and $(call SIM_RUN.S,TEST,DIR,LOG); both append
+# to LOG and return the simulator's exit status. They read the test's
+# variables as $($1_TOP), $($1_FLISTS) and so on.
+SIMULATORS := poppy verilator
+
+# Poppy compiles and runs in one step, four-state, with the DUT in two states
+# from a random start.
+SIM_POPPY_FLAGS = --timescale 1ns/1ps --threads 1 --build-threads 1
+
+SIM_BUILD.poppy = true
+SIM_RUN.poppy = timeout -k 10 $(TEST_TIMEOUT) poppy sim $(SIM_POPPY_FLAGS) \
+  $(call flist_args,$($1_FLISTS)) $($1_SRCS) --top $($1_TOP) --seed $($1_SEED) \
+  --two-state=random:$($1_SEED) --two-state-module $($1_DUT) >> $3 2>&1
+
+# Verilator builds a binary through make, which shares this build's job slots.
+# ccache keeps its runtime objects between tests when it is installed. The
+# generated code of a unit runs to megabytes, so it is compiled at -O1, and the
+# code that runs once at -O0, which takes about a quarter of the time of the
+# default -Os.
+SIM_VERILATOR_FLAGS = --main --exe --timing --assert --x-assign unique --x-initial unique \
+  -Wno-fatal --timescale 1ns/1ps
+SIM_VERILATOR_MAKE  := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+  $(if $(shell command -v ccache),OBJCACHE=ccache CCACHE_DIR=$(abspath $(BUILD)/ccache))
+
+SIM_BUILD.verilator = verilator $(SIM_VERILATOR_FLAGS) --top-module $($1_TOP) --Mdir $2 -o sim \
+  $(call flist_args,$($1_FLISTS)) $($1_SRCS) >> $3 2>&1 \
+  && $(MAKE) -s -C $2 -f V$($1_TOP).mk $(SIM_VERILATOR_MAKE) >> $3 2>&1
+SIM_RUN.verilator = timeout -k 10 $(TEST_TIMEOUT) $2/sim +verilator+rand+reset+2 \
+  +verilator+seed+$($1_SEED) >> $3 2>&1
+
+# -----------------------------------------------------------------------------
+# Synthesis: gatesyn at the ASAP7 slow corner
+# -----------------------------------------------------------------------------
+# The first library sets the time unit (ps), so macros come last.
+ASAP7_LIB_DIR    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_CELL_LIBS  := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
+  SEQ_RVT_SS_nldm_220123.lib AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_MACRO_LIBS := $(wildcard $(ASAP7_LIB_DIR)/fakeram*.lib $(ASAP7_LIB_DIR)/fakeregfile*.lib)
+SYNTH_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# $(call SYNTH,TOP,LISTS,SDC,OUTDIR): netlist, reports and log in OUTDIR
+SYNTH = test -d $(ASAP7_LIB_DIR) || { echo "no ASAP7 libraries under FLOW_HOME"; false; }; \
+  SYNTH_TOP=$1 SYNTH_FLISTS='$2' SYNTH_SDC=$3 SYNTH_OUT=$4 SYNTH_THREADS=$(NPROC) \
+  SYNTH_LIBS='$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
+  gatesyn $(TOOLS_DIR)/synth.tcl > $4/synth.log 2>&1 \
+  && grep -h 'FLOW-04[012]' $4/synth.log > $4/summary.txt \
+  && cat $4/summary.txt $4/results.rpt \
+  || { tail -40 $4/synth.log; echo "FAILED: $4/synth.log"; false; }
+
+# -----------------------------------------------------------------------------
+# Protocol models: rumur
+# -----------------------------------------------------------------------------
+# The generated checker is built without -march=native, which gcc 12
+# miscompiles on some hosts.
+MODEL_CFLAGS := -O2 -mcx16
+
+# $(call MODEL_RUN,MODEL,DIR,LOG)
+MODEL_RUN = { rumur --output $2/checker.c $1 \
+  && cc $(MODEL_CFLAGS) -o $2/checker $2/checker.c -lpthread \
+  && timeout -k 10 $(MODEL_TIMEOUT) $2/checker; } > $3 2>&1
