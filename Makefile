@@ -1,0 +1,151 @@
+# =============================================================================
+# Makefile: lint, tests, elaboration, synthesis and protocol models
+# =============================================================================
+# Tool commands live in tools/tools.mk. Targets: lint, test (T=test or
+# UNIT=unit), elab, synth (TOP=module, FLIST='lists'), model and clean. Make
+# runs silent and on every core.
+
+SHELL       := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+.SUFFIXES:
+MAKEFLAGS   += --no-builtin-rules --no-print-directory --output-sync=target --silent
+ifeq ($(filter -j%,$(MAKEFLAGS)),)
+MAKEFLAGS   += -j$(shell nproc)
+endif
+
+BUILD := build
+include tools/tools.mk
+
+.PHONY: lint test elab synth model clean FORCE
+
+# -----------------------------------------------------------------------------
+# Shipped builds
+# -----------------------------------------------------------------------------
+# A unit joins when rtl/<unit>/<unit>.f exists. Its build is the common lists
+# and its own, with hd_<unit> as top; lint adds the checker lists (*_chk.f) of
+# the unit and of rtl/common. The common build checks each primitive as a top,
+# and the top build takes every unit. Simulation models of the RAM macros
+# (MACROS_F) are read by lint and trusted by the elaboration check; synthesis
+# takes the macros from their libraries instead.
+unit_of = $(notdir $(patsubst %/,%,$(dir $1)))
+
+# $(call flist_sources,LIST): the sources of a file list, nested lists included
+flist_sources = $(foreach word,$(shell sed -E -e 's,//.*,,' -e 's,#.*,,' -e 's,^[[:space:]]*-[fF][[:space:]]+,@,' $1),\
+  $(if $(filter @%,$(word)),$(call flist_sources,$(word:@%=%)),$(word)))
+
+UNITS        := $(foreach u,$(notdir $(patsubst %/,%,$(wildcard rtl/*/))),$(if $(wildcard rtl/$(u)/$(u).f),$(u)))
+BLOCKS       := $(filter-out common top,$(UNITS))
+MACROS_F     := $(wildcard rtl/common/macros.f)
+COMMON_CHK   := $(wildcard rtl/common/*_chk.f)
+COMMON_LISTS := $(filter-out $(MACROS_F) $(COMMON_CHK),$(wildcard rtl/common/*.f))
+COMMON_LISTS := $(filter-out $(foreach list,$(COMMON_LISTS),$(filter %.f,$(call flist_sources,$(list)))),$(COMMON_LISTS))
+
+COMMON_SOURCES := $(foreach list,$(COMMON_LISTS),$(call flist_sources,$(list)))
+COMMON_MODULES := $(basename $(notdir $(filter-out %_pkg.sv %_if.sv,$(filter %.sv %.v,$(COMMON_SOURCES)))))
+MACRO_SOURCES  := $(if $(MACROS_F),$(call flist_sources,$(MACROS_F)))
+CLOCK_GATES    := $(filter hd_clock_gate%,$(COMMON_MODULES))
+
+define build_lists
+RTL.$1  := $(COMMON_LISTS) $(if $(filter top,$1),$(foreach b,$(BLOCKS),rtl/$(b)/$(b).f)) $(if $(filter-out common,$1),rtl/$1/$1.f)
+CHK.$1  := $(sort $(COMMON_CHK) $(wildcard $(if $(filter top,$1),$(foreach b,$(BLOCKS),rtl/$(b)/$(b)_chk.f)) rtl/$1/$1_chk.f))
+TOPS.$1 := $(if $(filter common,$1),$(COMMON_MODULES),hd_$1)
+endef
+$(foreach unit,$(UNITS),$(eval $(call build_lists,$(unit))))
+
+# -----------------------------------------------------------------------------
+# Lint and elaboration
+# -----------------------------------------------------------------------------
+lint: $(UNITS:%=lint-%)
+	test -n "$(UNITS)" || { echo "no file list rtl/<unit>/<unit>.f to lint"; exit 1; }
+lint-%: FORCE
+	mkdir -p $(BUILD)/lint/$*
+	status=0; \
+	$(foreach top,$(TOPS.$*),$(call LINT_VERILATOR,$(top),$(RTL.$*) $(MACROS_F) $(CHK.$*),$(BUILD)/lint/$*/$(top).log,$(filter $(BLOCKS),$*)) || status=1;) \
+	$(call LINT_SLANG,$(TOPS.$*),$(RTL.$*) $(MACROS_F) $(CHK.$*),$(BUILD)/lint/$*/all-tops.log,$(filter $(BLOCKS),$*)) || status=1; \
+	exit $$status
+	echo "lint $*: clean ($(words $(TOPS.$*)) tops)"
+
+elab: $(UNITS:%=elab-%)
+	test -n "$(UNITS)" || { echo "no file list rtl/<unit>/<unit>.f to check"; exit 1; }
+elab-%: FORCE
+	mkdir -p $(BUILD)/elab/$*
+	status=0; \
+	$(foreach top,$(TOPS.$*),$(call ELAB_LINT,$(top),$(RTL.$*),$(BUILD)/elab/$*/$(top).log,$(CLOCK_GATES),$(MACRO_SOURCES)) || status=1;) \
+	exit $$status
+	echo "elab $*: clean ($(words $(TOPS.$*)) tops)"
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+# Each tests.mk adds names to TESTS and sets <test>_TOP, _FLISTS, _SRCS, _DUT,
+# _SEED and _KNOWN (see dv/README.rst).
+TESTS :=
+define include_tests
+TESTS_BEFORE := $$(TESTS)
+include $1
+UNIT_TESTS.$(call unit_of,$1) := $$(filter-out $$(TESTS_BEFORE),$$(TESTS))
+endef
+$(foreach file,$(wildcard dv/unit/*/tests.mk dv/top/tests.mk),$(eval $(call include_tests,$(file))))
+
+$(if $(filter-out $(words $(TESTS)),$(words $(sort $(TESTS)))),$(error a test name is registered twice))
+$(foreach test,$(TESTS),$(foreach field,TOP FLISTS SRCS DUT SEED,\
+  $(if $($(test)_$(field)),,$(error test $(test) sets no $(test)_$(field)))))
+$(foreach test,$(T),$(if $(filter $(test),$(TESTS)),,$(error no test named $(test))))
+$(if $(UNIT),$(if $(UNIT_TESTS.$(UNIT)),,$(error no tests for unit $(UNIT))))
+
+SELECTED := $(or $(T),$(if $(UNIT),$(UNIT_TESTS.$(UNIT)),$(TESTS)))
+RESULTS  := $(foreach sim,$(SIMULATORS),$(SELECTED:%=$(BUILD)/test/$(sim)/%.result))
+
+# A run passes when the simulator exits 0 and the last RESULT line of its log
+# is "RESULT: PASS <test>". The result file holds status, simulator, test and
+# reason; a test with a known issue is reported but does not fail the target.
+$(BUILD)/test/%.result: FORCE
+	+sim=$(*D); test=$(*F); dir=$(@D); log=$(@D)/$(*F).log; why=; \
+	mkdir -p $$dir; rm -f $$log $@; \
+	( $(call SIM_BUILD.$(*D),$(*F),$(@D)/$(*F).obj,$(@D)/$(*F).log) ) || why="build failed"; \
+	if [ -z "$$why" ]; then \
+	  ( $(call SIM_RUN.$(*D),$(*F),$(@D)/$(*F).obj,$(@D)/$(*F).log) ); status=$$?; \
+	  [ $$status -eq 0 ] || why="exit status $$status"; \
+	  [ $$status -ne 124 ] || why="timed out after $(TEST_TIMEOUT) s"; \
+	fi; \
+	last=$$(grep -a '^RESULT:' $$log | tail -n 1); \
+	[ -n "$$why" ] || [ "$$last" = "RESULT: PASS $$test" ] || why="$${last:-no RESULT line}"; \
+	result=$$([ -z "$$why" ] && echo PASS || echo FAIL); \
+	known='$(subst ',,$($(*F)_KNOWN))'; \
+	[ -z "$$known" ] || { result=KNOWN-$$result; why="$${why:+$$why; }known issue: $$known"; }; \
+	echo "$$result $$sim $$test$${why:+ ($$why)}" | tee $@
+
+test: $(RESULTS) | $(filter lint elab,$(MAKECMDGOALS))
+	results="$$(cat /dev/null $(RESULTS))"; \
+	passed=$$(grep -cE '^(KNOWN-)?PASS' <<< "$$results"); \
+	failed=$$(grep -c '^FAIL' <<< "$$results"); \
+	grep -E '^(FAIL|KNOWN)' <<< "$$results" | sed 's/^/  /'; \
+	known=$$(grep -c '^KNOWN-FAIL' <<< "$$results"); \
+	[ $$known -eq 0 ] || echo "$$known runs of known issues failed and are not counted"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# -----------------------------------------------------------------------------
+# Synthesis and protocol models
+# -----------------------------------------------------------------------------
+TOP   ?= hd_top
+FLIST ?= $(RTL.$(TOP:hd_%=%))
+
+synth:
+	test -n "$(FLIST)" || { echo "no file list for $(TOP): give FLIST='lists'"; exit 1; }
+	mkdir -p $(BUILD)/synth/$(TOP)
+	$(call SYNTH,$(TOP),$(FLIST),syn/hd.sdc,$(BUILD)/synth/$(TOP))
+
+MODELS := $(wildcard model/*.m)
+
+model: $(MODELS:model/%.m=model-%)
+	test -n "$(MODELS)" || { echo "no models in model/"; exit 1; }
+model-%: model/%.m FORCE
+	mkdir -p $(BUILD)/model/$*
+	$(call MODEL_RUN,$<,$(BUILD)/model/$*,$(BUILD)/model/$*.log) && echo "model $*: pass" \
+	  || { tail -30 $(BUILD)/model/$*.log; echo "model $*: FAILED ($(BUILD)/model/$*.log)"; exit 1; }
+
+clean:
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/synth $(BUILD)/model
+
+FORCE:
