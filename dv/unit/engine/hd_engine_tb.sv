@@ -1,0 +1,1292 @@
+// =============================================================================
+// hd_engine_tb.sv: engine testbench with its neighbours and reference model
+// =============================================================================
+
+// The testbench plays the context manager (tasks), the flow table (context
+// deliveries), the frame store (descriptors and frames) and the binder
+// (completions, snapshots, write-back results). Expected values come from a
+// TCP model written from the specification, an automaton built here from the
+// pattern list, and a plain byte-stream scanner.
+module hd_engine_tb
+  import hd_pkg::*;
+#(
+    parameter string TEST = "inorder"
+);
+
+  localparam int ENGINE = 3;
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int HEADER_BYTES = 54;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [TIME_W-1:0] time_ns;
+  hd_cfg_t cfg;
+  longint cycle = 0;
+  int errors = 0;
+
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("RESULT: FAIL engine_%s watchdog after %0d cycles", TEST, cycle);
+      $finish;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+
+  hd_task_if task_bus ();
+  hd_ctx_dlv_if dlv_bus ();
+  hd_wb_done_if done_bus ();
+  hd_snap_if snap_bus ();
+  hd_desc_rd_if desc_bus ();
+  hd_frame_rd_if frame_bus ();
+  hd_cpl_if cpl_bus ();
+  hd_hit_if hit_bus ();
+  hd_event_if event_bus ();
+  hd_load_if load_bus ();
+
+  logic       idle;
+  logic       stat_out_of_window;
+  logic       stat_retransmit;
+  logic       stat_held_drop;
+  logic [1:0] stat_hits;
+
+  hd_engine #(
+      .ENGINE_INDEX(ENGINE)
+  ) dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg               (cfg),
+      .time_ns           (time_ns),
+      .task_in           (task_bus),
+      .dlv_in            (dlv_bus),
+      .wb_done_in        (done_bus),
+      .snap              (snap_bus),
+      .desc_rd           (desc_bus),
+      .frame_rd          (frame_bus),
+      .cpl_out           (cpl_bus),
+      .hit_out           (hit_bus),
+      .event_out         (event_bus),
+      .load_in           (load_bus),
+      .idle              (idle),
+      .stat_out_of_window(stat_out_of_window),
+      .stat_retransmit   (stat_retransmit),
+      .stat_held_drop    (stat_held_drop),
+      .stat_hits         (stat_hits)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Automaton built from the pattern list
+  // ---------------------------------------------------------------------------
+
+  string       patterns[  $];
+  hd_verdict_e actions [  $];
+  int          class_of[256];
+  int          classes;
+  int          delta   [  $] [CLASSES];
+  int          fail    [  $];
+  int          outputs [  $] [      $];
+
+  function automatic void add_pattern(string text, hd_verdict_e action);
+    patterns.push_back(text);
+    actions.push_back(action);
+  endfunction
+
+  function automatic int new_state();
+    int row[CLASSES];
+    int none[$];
+    foreach (row[c]) row[c] = -1;
+    delta.push_back(row);
+    fail.push_back(0);
+    outputs.push_back(none);
+    return delta.size() - 1;
+  endfunction
+
+  // Aho-Corasick: trie, failure links in breadth order, full transitions
+  function automatic void build_automaton();
+    int queue[$];
+    foreach (class_of[b]) class_of[b] = 0;
+    classes = 1;
+    foreach (patterns[p]) begin
+      for (int i = 0; i < patterns[p].len(); i++) begin
+        if (class_of[patterns[p][i]] == 0) begin
+          class_of[patterns[p][i]] = classes;
+          classes++;
+        end
+      end
+    end
+    if (classes > CLASSES) $fatal(1, "too many pattern bytes");
+    void'(new_state());
+    foreach (patterns[p]) begin
+      int s = 0;
+      for (int i = 0; i < patterns[p].len(); i++) begin
+        int c = class_of[patterns[p][i]];
+        if (delta[s][c] < 0) begin
+          int t = new_state();
+          delta[s][c] = t;
+        end
+        s = delta[s][c];
+      end
+      outputs[s].push_back(p);
+    end
+    for (int c = 0; c < CLASSES; c++) begin
+      if (delta[0][c] < 0) begin
+        delta[0][c] = 0;
+      end else begin
+        fail[delta[0][c]] = 0;
+        queue.push_back(delta[0][c]);
+      end
+    end
+    while (queue.size() != 0) begin
+      int s = queue.pop_front();
+      for (int c = 0; c < CLASSES; c++) begin
+        int t = delta[s][c];
+        if (t < 0) begin
+          delta[s][c] = delta[fail[s]][c];
+        end else begin
+          fail[t] = delta[fail[s]][c];
+          foreach (outputs[fail[t]][k]) outputs[t].push_back(outputs[fail[t]][k]);
+          queue.push_back(t);
+        end
+      end
+    end
+  endfunction
+
+  task automatic load_word(hd_load_target_e target, int address, logic [31:0] data);
+    @(negedge clk);
+    load_bus.valid = 1'b1;
+    load_bus.load  = '{target: target, address: 17'(address), data: data};
+    @(posedge clk);
+    load_bus.valid <= 1'b0;
+  endtask
+
+  // Image: class map, transitions with the output flag in bit 12, output
+  // descriptors (start, count << 16), list entries and action classes
+  task automatic load_automaton();
+    int list_index = 0;
+    for (int b = 0; b < 256; b++) load_word(LOAD_CLASS_MAP, b, 32'(class_of[b]));
+    foreach (delta[s]) begin
+      for (int c = 0; c < CLASSES; c++) begin
+        int t = delta[s][c];
+        load_word(LOAD_TRANSITION, s * CLASSES + c, {19'd0, outputs[t].size() != 0, 12'(t)});
+      end
+    end
+    foreach (outputs[s]) begin
+      if (outputs[s].size() != 0) begin
+        load_word(LOAD_OUTPUT_LIST, s, {6'd0, 10'(outputs[s].size()), 4'd0, 12'(list_index)});
+        foreach (outputs[s][k]) begin
+          load_word(LOAD_OUTPUT_LIST, (1 << 16) | list_index, 32'(outputs[s][k]));
+          list_index++;
+        end
+      end
+    end
+    foreach (actions[p]) load_word(LOAD_ACTION, p, 32'(actions[p]));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Frame store
+  // ---------------------------------------------------------------------------
+
+  logic     [DATA_W-1:0] page_beats[PAGES] [BEATS_PER_PAGE];
+  int                    page_next [PAGES];
+  hd_desc_t              descs     [PAGES];
+  int                    free_pages[    $];
+  int                    pages_of  [int]   [             $];
+
+  function automatic void init_store();
+    for (int p = 0; p < PAGES; p++) free_pages.push_back(p);
+    free_pages.shuffle();
+  endfunction
+
+  // Frame bytes: random header, then the payload; pages chained at random
+  function automatic int store_frame(hd_desc_t desc, byte payload[$]);
+    int length = desc.frame_len;
+    int pages = (length + PAGE_BYTES - 1) / PAGE_BYTES;
+    int chain[$];
+    for (int k = 0; k < pages; k++) chain.push_back(free_pages.pop_front());
+    for (int k = 0; k < pages; k++)
+    page_next[chain[k]] = (k + 1 < pages) ? chain[k+1] : $urandom_range(0, PAGES - 1);
+    for (int i = 0; i < pages * PAGE_BYTES; i++) begin
+      byte value = byte'($urandom);
+      int  page = chain[i/PAGE_BYTES];
+      int  beat = (i % PAGE_BYTES) / BEAT_BYTES;
+      int  lane = i % BEAT_BYTES;
+      if (i >= desc.payload_offset && i < desc.payload_offset + payload.size()) begin
+        value = payload[i-desc.payload_offset];
+      end
+      page_beats[page][beat][8*lane+:8] = value;
+    end
+    descs[chain[0]] = desc;
+    pages_of[chain[0]] = chain;
+    return chain[0];
+  endfunction
+
+  function automatic void free_frame(int handle);
+    foreach (pages_of[handle][k]) free_pages.push_back(pages_of[handle][k]);
+    pages_of.delete(handle);
+  endfunction
+
+  // Descriptor and frame ports: random ready, in-order responses after a
+  // random latency
+  typedef struct {
+    longint   due;
+    hd_desc_t desc;
+    int       handle;
+  } desc_rsp_t;
+  typedef struct {
+    longint            due;
+    logic [DATA_W-1:0] data;
+    int                next;
+  } frame_rsp_t;
+
+  desc_rsp_t  desc_queue [$];
+  frame_rsp_t frame_queue[$];
+
+  always @(posedge clk) begin
+    desc_bus.req_ready  <= rst_n && ($urandom_range(0, 3) != 0);
+    frame_bus.req_ready <= rst_n && ($urandom_range(0, 3) != 0);
+    desc_bus.rsp_valid  <= 1'b0;
+    frame_bus.rsp_valid <= 1'b0;
+    if (rst_n && desc_bus.req_valid && desc_bus.req_ready) begin
+      desc_queue.push_back('{due: cycle + $urandom_range(1, 6), desc: descs[desc_bus.req_handle],
+                           handle: desc_bus.req_handle});
+    end
+    if (rst_n && frame_bus.req_valid && frame_bus.req_ready) begin
+      frame_queue.push_back('{due: cycle + $urandom_range(1, 8),
+                            data: page_beats[frame_bus.req_page][frame_bus.req_beat],
+                            next: page_next[frame_bus.req_page]});
+    end
+    if (desc_queue.size() != 0 && desc_queue[0].due <= cycle) begin
+      automatic desc_rsp_t r = desc_queue.pop_front();
+      desc_bus.rsp_valid  <= 1'b1;
+      desc_bus.rsp_desc   <= r.desc;
+      desc_bus.rsp_handle <= HANDLE_W'(r.handle);
+    end
+    if (frame_queue.size() != 0 && frame_queue[0].due <= cycle) begin
+      automatic frame_rsp_t r = frame_queue.pop_front();
+      frame_bus.rsp_valid     <= 1'b1;
+      frame_bus.rsp_data      <= r.data;
+      frame_bus.rsp_next_page <= PAGE_W'(r.next);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int     dir;
+    longint offset;
+    int     pattern;
+  } hit_t;
+
+  typedef struct {
+    int          flow_cell;
+    hd_verdict_e verdict;
+    bit          active;
+    bit          has_frame;
+  } expect_cpl_t;
+
+  // Model state of each cell's flow
+  hd_record_t  model_rec         [CELLS];
+  byte         window            [CELLS] [2] [$];
+  longint      stream_off        [CELLS] [2];
+  hit_t        expect_hits       [CELLS] [$];
+  expect_cpl_t expect_cpl        [int];
+  int          expect_order      [CELLS] [$];
+  int          expect_oow = 0;
+  int          expect_retx = 0;
+  int          expect_held = 0;
+  int          expect_events = 0;
+  int          max_pattern = 0;
+
+  function automatic longint offset_of(hd_dir_state_t d);
+    return {d.wrap, d.next_seq - d.isn - 32'd1};
+  endfunction
+
+  function automatic void model_start(int flow_cell, hd_record_t rec);
+    model_rec[flow_cell] = rec;
+    for (int d = 0; d < 2; d++) begin
+      window[flow_cell][d].delete();
+      stream_off[flow_cell][d] = offset_of(d ? rec.state_line.dir1 : rec.state_line.dir0);
+    end
+  endfunction
+
+  // Plain scanner: every pattern that ends at each new byte is a hit
+  function automatic hd_verdict_e model_scan(int flow_cell, int dir, byte bytes[$]);
+    hd_verdict_e verdict = VERDICT_FORWARD;
+    foreach (bytes[i]) begin
+      window[flow_cell][dir].push_back(bytes[i]);
+      if (window[flow_cell][dir].size() > max_pattern) void'(window[flow_cell][dir].pop_front());
+      foreach (patterns[p]) begin
+        int n = patterns[p].len();
+        int w = window[flow_cell][dir].size();
+        bit match = w >= n;
+        for (int k = 0; k < n && match; k++) begin
+          if (window[flow_cell][dir][w-n+k] != byte'(patterns[p][k])) match = 0;
+        end
+        if (match) begin
+          expect_hits[flow_cell].push_back('{dir: dir, offset: stream_off[flow_cell][dir],
+                                           pattern: p});
+          if (actions[p] > verdict) verdict = actions[p];
+        end
+      end
+      stream_off[flow_cell][dir]++;
+    end
+    return verdict;
+  endfunction
+
+  function automatic int sdiff(logic [31:0] a, logic [31:0] b);
+    return int'(a - b);
+  endfunction
+
+  // One segment against the specification's sequencing rules
+  function automatic hd_verdict_e model_segment(int flow_cell, hd_desc_t desc, byte payload[$]);
+    hd_state_line_t line = model_rec[flow_cell].state_line;
+    hd_dir_state_t s = desc.dir ? line.dir1 : line.dir0;
+    hd_dir_state_t r = desc.dir ? line.dir0 : line.dir1;
+    logic [7:0] f = desc.tcp.flags;
+    int len = payload.size();
+    logic [31:0] dseq = desc.tcp.seq + (f[TCP_SYN] ? 1 : 0);
+    hd_verdict_e floor = VERDICT_FORWARD;
+    hd_verdict_e scanned = VERDICT_FORWARD;
+    byte scan_bytes[$];
+    bit drop = 0;
+    int dir = desc.dir;
+
+    bit sender_acked = s.tcp_flags[TCP_ACK];
+    s.packets++;
+    s.bytes += desc.frame_len;
+    s.tcp_flags |= f;
+    if (!desc.is_tcp) begin
+      if (line.state == FLOW_NEW) line.state = FLOW_UDP;
+      scan_bytes = payload;
+      s.next_seq += len;
+    end else if (line.state == FLOW_UNTRACKED) begin
+      floor = cfg.untracked_verdict;
+    end else if (line.state == FLOW_NEW && !f[TCP_SYN]) begin
+      line.state = FLOW_UNTRACKED;
+      line.flags.untracked = 1;
+      floor = cfg.untracked_verdict;
+    end else if (f[TCP_SYN] && !s.flags.isn_valid && (line.state == FLOW_NEW ||
+               (line.state == FLOW_SYN_SENT && f[TCP_ACK] && desc.tcp.ack == r.isn + 1))) begin
+      s.isn = desc.tcp.seq;
+      s.flags.isn_valid = 1;
+      s.next_seq = dseq + len;
+      s.wrap = 0;
+      s.wscale = desc.tcp.wscale_valid ? desc.tcp.wscale : 0;
+      if (f[TCP_ACK]) begin
+        s.window_edge = desc.tcp.ack + desc.tcp.window;
+        if (!desc.tcp.wscale_valid) r.wscale = 0;
+        if (line.state == FLOW_NEW) begin
+          r.isn = desc.tcp.ack - 1;
+          r.flags.isn_valid = 1;
+          r.next_seq = desc.tcp.ack;
+          r.wrap = 0;
+          stream_off[flow_cell][1-dir] = 0;
+        end
+      end
+      line.state = f[TCP_ACK] ? FLOW_SYN_RCVD : FLOW_SYN_SENT;
+      stream_off[flow_cell][dir] = 0;
+      if (len != 0) begin
+        floor = cfg.syn_data_verdict;
+        expect_events++;
+        scan_bytes = payload;
+      end
+    end else if (!s.flags.isn_valid) begin
+      if (f[TCP_RST] && f[TCP_ACK] && desc.tcp.ack == r.next_seq) begin
+        line.state = FLOW_CLOSED;
+        s.flags.rst_seen = 1;
+      end
+    end else
+    if (f[TCP_SYN]) begin
+    end else if (cfg.window_check && r.tcp_flags[TCP_ACK] && sdiff(
+            dseq + len, r.window_edge
+        ) > 0) begin
+      drop = 1;
+      expect_oow++;
+    end else if (f[TCP_RST]) begin
+      if (sdiff(
+              dseq, s.next_seq
+          ) >= 0 && (!r.tcp_flags[TCP_ACK] || sdiff(
+              dseq + len, r.window_edge
+          ) <= 0)) begin
+        line.state = FLOW_CLOSED;
+        s.flags.rst_seen = 1;
+      end
+    end else begin
+      int start = sdiff(dseq, s.next_seq);
+      int stop = sdiff(dseq + len, s.next_seq);
+      longint old_off = offset_of(s);
+      if (len != 0) begin
+        if (stop <= 0) begin
+          expect_retx++;
+        end else if (start <= 0) begin
+          for (int i = -start; i < len; i++) scan_bytes.push_back(payload[i]);
+          s.next_seq = dseq + len;
+        end else begin
+          expect_held++;
+          expect_events++;
+          window[flow_cell][dir].delete();
+          stream_off[flow_cell][dir] += stop;
+          s.next_seq = dseq + len;
+          s.astate   = 0;
+        end
+      end
+      if (f[TCP_FIN] && !s.flags.fin_seen && stop >= 0) begin
+        if (len == 0 && stop > 0) begin
+          expect_events++;
+          window[flow_cell][dir].delete();
+          stream_off[flow_cell][dir] += stop;
+          s.astate = 0;
+        end
+        s.flags.fin_seen = 1;
+        s.next_seq = dseq + len + 1;
+        stream_off[flow_cell][dir] += 1;
+      end
+      if (32'(s.next_seq - s.isn - 32'd1) < 32'(old_off)) s.wrap++;
+      if (f[TCP_ACK]) begin
+        logic [31:0] edge_now = desc.tcp.ack + (32'(desc.tcp.window) << s.wscale);
+        if (!sender_acked || sdiff(edge_now, s.window_edge) > 0) s.window_edge = edge_now;
+        if (r.flags.fin_seen && desc.tcp.ack == r.next_seq) r.flags.fin_acked = 1;
+        if (line.state == FLOW_SYN_RCVD && desc.tcp.ack == r.isn + 1 && desc.tcp.seq == s.isn + 1) begin
+          line.state = FLOW_ESTABLISHED;
+        end
+      end
+      if (line.state inside {FLOW_ESTABLISHED, FLOW_FIN_WAIT, FLOW_CLOSING}) begin
+        if (s.flags.fin_seen && r.flags.fin_seen) begin
+          line.state = (s.flags.fin_acked && r.flags.fin_acked) ? FLOW_CLOSED : FLOW_CLOSING;
+        end else if (s.flags.fin_seen || r.flags.fin_seen) begin
+          line.state = FLOW_FIN_WAIT;
+        end
+      end
+    end
+
+    if (drop) return VERDICT_DROP;
+    // The stream offset of the task's first byte comes from the model state
+    if (scan_bytes.size() != 0) scanned = model_scan(flow_cell, dir, scan_bytes);
+    if (scanned > line.verdict) line.verdict = scanned;
+    if (desc.dir) begin
+      line.dir1 = s;
+      line.dir0 = r;
+    end else begin
+      line.dir0 = s;
+      line.dir1 = r;
+    end
+    line.last_time = desc.timestamp;
+    model_rec[flow_cell].state_line = line;
+    return (line.verdict > floor) ? line.verdict : floor;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------------
+
+  hd_key_t flow_key         [CELLS];
+  int      next_time = 1000;
+
+  function automatic hd_record_t base_record(int flow_cell);
+    hd_record_t rec = '0;
+    rec.key_line.flags[KEY_LINE_VALID] = 1'b1;
+    rec.key_line.key = flow_key[flow_cell];
+    rec.key_line.flow_id = 32'hF000_0000 | 32'(flow_cell);
+    rec.key_line.created = 64'(next_time);
+    return rec;
+  endfunction
+
+  function automatic hd_record_t established_record(int flow_cell, logic [31:0] isn0,
+                                                    logic [31:0] isn1);
+    hd_record_t rec = base_record(flow_cell);
+    rec.state_line.state = FLOW_ESTABLISHED;
+    rec.state_line.dir0.isn = isn0;
+    rec.state_line.dir0.next_seq = isn0 + 1;
+    rec.state_line.dir0.flags.isn_valid = 1'b1;
+    rec.state_line.dir0.tcp_flags = 8'h12;
+    rec.state_line.dir0.window_edge = isn1 + 1 + 65535;
+    rec.state_line.dir1.isn = isn1;
+    rec.state_line.dir1.next_seq = isn1 + 1;
+    rec.state_line.dir1.flags.isn_valid = 1'b1;
+    rec.state_line.dir1.tcp_flags = 8'h12;
+    rec.state_line.dir1.window_edge = isn0 + 1 + 65535;
+    return rec;
+  endfunction
+
+  task automatic send_task(int flow_cell, hd_task_kind_e kind, int handle, bit reread = 0,
+                           int engine = ENGINE);
+    @(negedge clk);
+    task_bus.valid = 1'b1;
+    task_bus.task_entry = '{
+        engine: ENGINE_W'(engine),
+        cell_index: CELL_W'(flow_cell),
+        kind: kind,
+        handle: HANDLE_W'(handle),
+        reread: reread
+    };
+    @(posedge clk);
+    task_bus.valid <= 1'b0;
+  endtask
+
+  task automatic deliver(int flow_cell, hd_ctx_src_e source, hd_record_t rec, bit slot_valid = 0,
+                         int slot = 0);
+    @(negedge clk);
+    dlv_bus.valid = 1'b1;
+    dlv_bus.dlv = '{
+        engine: ENGINE_W'(ENGINE),
+        cell_index: CELL_W'(flow_cell),
+        source: source,
+        slot_valid: slot_valid,
+        slot: SLOT_W'(slot),
+        record: rec
+    };
+    @(posedge clk);
+    dlv_bus.valid <= 1'b0;
+  endtask
+
+  // Builds the frame, runs the model and queues the task
+  task automatic send_segment(int flow_cell, bit dir, logic [31:0] seq, logic [31:0] ack,
+                              logic [7:0] flags, byte payload[$], bit queue_task = 1,
+                              int window = 65535, bit model = 1, output int handle);
+    hd_desc_t desc = '0;
+    desc.is_tcp = 1'b1;
+    desc.dir = dir;
+    desc.key = flow_key[flow_cell];
+    desc.flow_id = 32'hF000_0000 | 32'(flow_cell);
+    desc.tcp.seq = seq;
+    desc.tcp.ack = ack;
+    desc.tcp.flags = flags;
+    desc.tcp.window = 16'(window);
+    desc.payload_offset = 8'(HEADER_BYTES);
+    desc.payload_len = LEN_W'(payload.size());
+    desc.frame_len = LEN_W'(HEADER_BYTES + payload.size());
+    // The manager holds at most REF_CAP references to a cell
+    while (expect_order[flow_cell].size() >= REF_CAP) @(posedge clk);
+    desc.timestamp = 64'(next_time);
+    next_time += 100;
+    handle = store_frame(desc, payload);
+    if (model) begin
+      expect_cpl[handle] = '{
+          flow_cell: flow_cell,
+          verdict: model_segment(flow_cell, desc, payload),
+          active: model_rec[flow_cell].state_line.state != FLOW_CLOSED,
+          has_frame: 1
+      };
+    end
+    expect_order[flow_cell].push_back(handle);
+    if (queue_task) send_task(flow_cell, TASK_PACKET, handle);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Monitors
+  // ---------------------------------------------------------------------------
+
+  int                completed = 0;
+  int                got_oow = 0;
+  int                got_retx = 0;
+  int                got_held = 0;
+  hd_event_t         events        [    $];
+  hit_t              got_hits      [CELLS] [$];
+  logic      [127:0] block_words   [    $];
+
+  always @(posedge clk) begin
+    cpl_bus.ready   <= rst_n && ($urandom_range(0, 3) != 0);
+    hit_bus.ready   <= rst_n && ($urandom_range(0, 4) != 0);
+    event_bus.ready <= rst_n && ($urandom_range(0, 2) != 0);
+    if (rst_n) begin
+      got_oow += int'(stat_out_of_window);
+      got_retx += int'(stat_retransmit);
+      got_held += int'(stat_held_drop);
+    end
+
+    if (rst_n && cpl_bus.valid && cpl_bus.ready) begin
+      automatic hd_cpl_t c = cpl_bus.cpl;
+      automatic int h = c.handle;
+      completed++;
+      if (c.engine != ENGINE_W'(ENGINE)) begin
+        $display("ERROR: ", "completion for engine %0d", c.engine);
+        errors++;
+      end
+      if (c.kind == TASK_PACKET) begin
+        if (!expect_cpl.exists(h)) begin
+          $display("ERROR: ", "unexpected completion handle %0d", h);
+          errors++;
+        end else begin
+          if (expect_order[c.cell_index].size() == 0 || expect_order[c.cell_index][0] != h) begin
+            $display("ERROR: ",
+                     "cell %0d completed handle %0d out of order, expected %0d at cycle %0d",
+                     c.cell_index, h, expect_order[c.cell_index][0], cycle);
+            errors++;
+          end else begin
+            void'(expect_order[c.cell_index].pop_front());
+          end
+          if (c.verdict != expect_cpl[h].verdict || !c.has_frame ||
+              c.cell_index != CELL_W'(expect_cpl[h].flow_cell)) begin
+            $display("ERROR: ", "handle %0d: verdict %s cell %0d, expected %s cell %0d", h,
+                     c.verdict.name(), c.cell_index, expect_cpl[h].verdict.name(),
+                     expect_cpl[h].flow_cell);
+            errors++;
+          end
+          expect_cpl.delete(h);
+          free_frame(h);
+        end
+      end else begin
+        if (!expect_cpl.exists(1000000 + h)) begin
+          $display("ERROR: ", "unexpected control completion tag %0d: %p", h, c);
+          errors++;
+        end else begin
+          if (c.flow_active != expect_cpl[1000000+h].active || c.has_frame) begin
+            $display("ERROR: ", "control tag %0d: active %0b, expected %0b", h, c.flow_active,
+                     expect_cpl[1000000+h].active);
+            errors++;
+          end
+          void'(expect_order[c.cell_index].pop_front());
+          expect_cpl.delete(1000000 + h);
+        end
+      end
+    end
+
+    if (rst_n && event_bus.valid && event_bus.ready) events.push_back(event_bus.event_rec);
+
+    // Hit blocks: header words, then entries four to a word
+    if (rst_n && hit_bus.valid && hit_bus.ready) begin
+      block_words.push_back(hit_bus.data);
+      if (hit_bus.last) begin
+        automatic hd_hit_hdr_t hdr = {block_words[0], block_words[1]};
+        automatic int flow_cell = hdr.flow_id & 32'hF;
+        if (hdr.marker != HIT_MARKER || hdr.engine != 16'(ENGINE) || hdr.entries == 0 ||
+            hdr.entries > HIT_BLOCK_MAX ||
+            block_words.size() != 2 + (int'(hdr.entries) + 3) / 4) begin
+          $display("ERROR: ", "malformed hit block: %p", hdr);
+          errors++;
+        end
+        for (int e = 0; e < hdr.entries; e++) begin
+          automatic hd_hit_entry_t entry = block_words[2+e/4][127-32*(e%4)-:32];
+          got_hits[flow_cell].push_back('{dir: hdr.dir,
+                                        offset: longint'(hdr.base_offset) + longint'(entry.offset),
+                                        pattern: entry.pattern});
+        end
+        for (int e = hdr.entries; e % 4 != 0; e++) begin
+          if (block_words[2+e/4][127-32*(e%4)-:32] != 0) begin
+            $display("ERROR: ", "unused hit entry not zero");
+            errors++;
+          end
+        end
+        block_words.delete();
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+  task automatic wait_quiet();
+    int quiet = 0;
+    while (quiet < 200) begin
+      @(posedge clk);
+      quiet = (idle && expect_cpl.size() == 0 && !hit_bus.valid && !event_bus.valid) ? quiet + 1 : 0;
+    end
+  endtask
+
+  task automatic snapshot(int flow_cell, output hd_snapshot_t rsp);
+    snap_bus.req_valid  <= 1'b1;
+    snap_bus.req_engine <= ENGINE_W'(ENGINE);
+    snap_bus.req_cell   <= CELL_W'(flow_cell);
+    do @(posedge clk); while (!snap_bus.req_ready);
+    snap_bus.req_valid <= 1'b0;
+    do @(posedge clk); while (!snap_bus.rsp_valid);
+    rsp = snap_bus.rsp;
+  endtask
+
+  function automatic string hit_text(hit_t h);
+    return $sformatf("dir %0d offset %0d pattern %0d", h.dir, h.offset, h.pattern);
+  endfunction
+
+  function automatic void check_hits(int flow_cell);
+    hit_t expected[$] = expect_hits[flow_cell];
+    hit_t got[$] = got_hits[flow_cell];
+    foreach (expected[i]) begin
+      int found[$] = got.find_first_index(
+      g
+      ) with (g.dir == expected[i].dir &&
+          g.offset == expected[i].offset && g.pattern == expected[i].pattern);
+      if (found.size() == 0) begin
+        $display("ERROR: ", "cell %0d missing hit %s", flow_cell, hit_text(expected[i]));
+        errors++;
+      end else begin
+        got.delete(found[0]);
+      end
+    end
+    foreach (got[i]) begin
+      $display("ERROR: ", "cell %0d extra hit %s", flow_cell, hit_text(got[i]));
+      errors++;
+    end
+    $display("cell %0d: %0d hits expected, %0d reported", flow_cell, expect_hits[flow_cell].size(),
+             got_hits[flow_cell].size());
+  endfunction
+
+  task automatic check_record(int flow_cell);
+    hd_snapshot_t   rsp;
+    hd_state_line_t got;
+    hd_state_line_t want;
+    snapshot(flow_cell, rsp);
+    got = rsp.record.state_line;
+    want = model_rec[flow_cell].state_line;
+    // The automaton state is the RTL's own; the model keeps no state numbers
+    got.dir0.astate = 0;
+    got.dir1.astate = 0;
+    want.dir0.astate = 0;
+    want.dir1.astate = 0;
+    if (got !== want) begin
+      $display("ERROR: ", "cell %0d record differs\n  got  %p\n  want %p", flow_cell, got, want);
+      errors++;
+    end
+    if (rsp.record.key_line !== model_rec[flow_cell].key_line) begin
+      $display("ERROR: ", "cell %0d key line differs", flow_cell);
+      errors++;
+    end
+  endtask
+
+  function automatic void check_counters();
+    if (got_oow != expect_oow || got_retx != expect_retx || got_held != expect_held ||
+        events.size() != expect_events) begin
+      $display("ERROR: ",
+               "counters: out of window %0d/%0d, retransmit %0d/%0d, held %0d/%0d, events %0d/%0d",
+               got_oow, expect_oow, got_retx, expect_retx, got_held, expect_held, events.size(),
+               expect_events);
+      errors++;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Payloads
+  // ---------------------------------------------------------------------------
+
+  function automatic void append_text(ref byte payload[$], input string text);
+    for (int i = 0; i < text.len(); i++) payload.push_back(byte'(text[i]));
+  endfunction
+
+  function automatic void append_random(ref byte payload[$], input int count,
+                                        input string alphabet = "actkxyz");
+    for (int i = 0; i < count; i++) begin
+      payload.push_back(byte'(alphabet[$urandom_range(0, alphabet.len()-1)]));
+    end
+  endfunction
+
+  // Cuts one stream into segments of random length
+  function automatic void cut(byte stream[$], int low, int high, ref int lengths[$]);
+    int at = 0;
+    while (at < stream.size()) begin
+      int n = $urandom_range(low, high);
+      if (at + n > stream.size()) n = stream.size() - at;
+      lengths.push_back(n);
+      at += n;
+    end
+  endfunction
+
+  function automatic void slice(byte stream[$], int from, int count, ref byte part[$]);
+    part.delete();
+    for (int i = 0; i < count; i++) part.push_back(stream[from+i]);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+
+  // Data in both directions of an established flow, cut at random
+  task automatic stream_pair(int flow_cell, logic [31:0] isn0, logic [31:0] isn1, int bytes0,
+                             int bytes1, int low, int high);
+    byte stream[2][$];
+    int lengths[2][$];
+    int at[2] = '{0, 0};
+    int index[2] = '{0, 0};
+    int handle;
+    append_random(stream[0], bytes0, "actkevilx");
+    append_random(stream[1], bytes1, "atckilx");
+    cut(stream[0], low, high, lengths[0]);
+    cut(stream[1], low, high, lengths[1]);
+    while (index[0] < lengths[0].size() || index[1] < lengths[1].size()) begin
+      int d = (index[0] >= lengths[0].size()) ? 1 :
+          (index[1] >= lengths[1].size()) ? 0 : $urandom_range(
+          0, 1
+      );
+      byte part[$];
+      slice(stream[d], at[d], lengths[d][index[d]], part);
+      send_segment(flow_cell, d[0], (d ? isn1 : isn0) + 1 + at[d], (d ? isn0 : isn1) + 1 + at[1-d],
+                   8'h18, part, 1, 65535, 1, handle);
+      at[d] += lengths[d][index[d]];
+      index[d]++;
+      repeat ($urandom_range(0, 30)) @(posedge clk);
+    end
+  endtask
+
+  task automatic scenario_inorder();
+    int flow_cell = 2;
+    int handle;
+    byte none[$];
+    logic [31:0] a = 32'h1000_0000;
+    logic [31:0] b = 32'h7000_0000;
+    int sent0;
+    int sent1;
+    hd_snapshot_t rsp;
+    model_start(flow_cell, base_record(flow_cell));
+    deliver(flow_cell, CTX_FRESH, model_rec[flow_cell]);
+    send_segment(flow_cell, 0, a, 0, 8'h02, none, 1, 65535, 1, handle);
+    send_segment(flow_cell, 1, b, a + 1, 8'h12, none, 1, 65535, 1, handle);
+    send_segment(flow_cell, 0, a + 1, b + 1, 8'h10, none, 1, 65535, 1, handle);
+    stream_pair(flow_cell, a, b, 3000, 2000, 1, 200);
+    wait_quiet();
+    if (model_rec[flow_cell].state_line.state != FLOW_ESTABLISHED) begin
+      $display("ERROR: ", "model not established");
+      errors++;
+    end
+    sent0 = 3000;
+    sent1 = 2000;
+    // FIN from each side, each acknowledged, the last ACK closes
+    send_segment(flow_cell, 0, a + 1 + sent0, b + 1 + sent1, 8'h11, none, 1, 65535, 1, handle);
+    send_segment(flow_cell, 1, b + 1 + sent1, a + 2 + sent0, 8'h10, none, 1, 65535, 1, handle);
+    send_segment(flow_cell, 1, b + 1 + sent1, a + 2 + sent0, 8'h11, none, 1, 65535, 1, handle);
+    wait_quiet();
+    snapshot(flow_cell, rsp);
+    if (rsp.record.state_line.state != FLOW_CLOSING) begin
+      $display("ERROR: ", "state %s after both FINs, expected closing",
+               rsp.record.state_line.state.name());
+      errors++;
+    end
+    send_segment(flow_cell, 0, a + 2 + sent0, b + 2 + sent1, 8'h10, none, 1, 65535, 1, handle);
+    wait_quiet();
+    check_hits(flow_cell);
+    check_record(flow_cell);
+    if (model_rec[flow_cell].state_line.state != FLOW_CLOSED) begin
+      $display("ERROR: ", "model did not close");
+      errors++;
+    end
+  endtask
+
+  task automatic scenario_retransmit();
+    int flow_cell = 5;
+    int handle;
+    byte stream[$];
+    byte part[$];
+    logic [31:0] a = 32'h2222_0000;
+    logic [31:0] b = 32'h3333_0000;
+    model_start(flow_cell, established_record(flow_cell, a, b));
+    deliver(flow_cell, CTX_FROM_HBM, model_rec[flow_cell], 1, 77);
+    // Three outputs at every "attack", more than one hit block in one task
+    for (int k = 0; k < 30; k++) append_text(stream, "attack");
+    append_text(stream, "xxattackxxevilxx");
+    append_random(stream, 1500, "actkeviltxyz");
+    // In order
+    slice(stream, 0, 150, part);
+    send_segment(flow_cell, 0, a + 1, b + 1, 8'h18, part, 1, 65535, 1, handle);
+    // Wholly below the scan point
+    slice(stream, 20, 100, part);
+    send_segment(flow_cell, 0, a + 1 + 20, b + 1, 8'h18, part, 1, 65535, 1, handle);
+    // Starts below and ends above: only the new bytes, pattern across the edge
+    slice(stream, 100, 106, part);
+    send_segment(flow_cell, 0, a + 1 + 100, b + 1, 8'h18, part, 1, 65535, 1, handle);
+    slice(stream, 206, 300, part);
+    send_segment(flow_cell, 0, a + 1 + 206, b + 1, 8'h18, part, 1, 65535, 1, handle);
+    // Above the scan point: skipped and announced, the scan point moves on
+    slice(stream, 700, 200, part);
+    send_segment(flow_cell, 0, a + 1 + 700, b + 1, 8'h18, part, 1, 65535, 1, handle);
+    slice(stream, 900, 500, part);
+    send_segment(flow_cell, 0, a + 1 + 900, b + 1, 8'h18, part, 1, 65535, 1, handle);
+    // The missing range arrives late: below the scan point now
+    slice(stream, 506, 194, part);
+    send_segment(flow_cell, 0, a + 1 + 506, b + 1, 8'h18, part, 1, 65535, 1, handle);
+    wait_quiet();
+    check_hits(flow_cell);
+    check_record(flow_cell);
+  endtask
+
+  task automatic scenario_window();
+    int flow_cell = 11;
+    int handle;
+    byte part[$];
+    logic [31:0] a = 32'h4444_0000;
+    logic [31:0] b = 32'h5555_0000;
+    hd_record_t rec = established_record(flow_cell, a, b);
+    // The receiver has advertised 2000 bytes
+    rec.state_line.dir1.window_edge = a + 1 + 2000;
+    model_start(flow_cell, rec);
+    deliver(flow_cell, CTX_FROM_HBM, rec, 1, 99);
+    append_random(part, 400, "attackevil");
+    send_segment(flow_cell, 0, a + 1, b + 1, 8'h18, part, 1, 65535, 1, handle);
+    // Far past the edge, with a drop pattern that must not be scanned
+    part.delete();
+    append_text(part, "kill");
+    append_random(part, 300, "xyz");
+    send_segment(flow_cell, 0, a + 1 + 65535 - 100, b + 1, 8'h18, part, 1, 65535, 1, handle);
+    // The receiver opens its window to 3000 bytes beyond its ACK
+    part.delete();
+    send_segment(flow_cell, 1, b + 1, a + 401, 8'h10, part, 1, 3000, 1, handle);
+    append_random(part, 3100, "kilxyz");
+    send_segment(flow_cell, 0, a + 401, b + 1, 8'h18, part, 1, 65535, 1, handle);
+    part.delete();
+    append_random(part, 900, "attackxyz");
+    send_segment(flow_cell, 0, a + 401, b + 1, 8'h18, part, 1, 65535, 1, handle);
+    wait_quiet();
+    if (expect_oow != 2) begin
+      $display("ERROR: ", "scenario expected two out-of-window segments, model has %0d",
+               expect_oow);
+      errors++;
+    end
+    check_hits(flow_cell);
+    check_record(flow_cell);
+  endtask
+
+  task automatic scenario_rst();
+    int flow_cell = 12;
+    int handle;
+    byte part[$];
+    byte none[$];
+    logic [31:0] a = 32'h6666_0000;
+    logic [31:0] b = 32'hFFFF_FF00;
+    model_start(flow_cell, established_record(flow_cell, a, b));
+    deliver(flow_cell, CTX_FROM_HBM, model_rec[flow_cell], 1, 5);
+    append_random(part, 500, "attackevil");
+    send_segment(flow_cell, 1, b + 1, a + 1, 8'h18, part, 1, 65535, 1, handle);
+    // Below the scan point: ignored
+    send_segment(flow_cell, 1, b + 1 + 100, a + 1, 8'h04, none, 1, 65535, 1, handle);
+    if (model_rec[flow_cell].state_line.state != FLOW_ESTABLISHED) begin
+      $display("ERROR: ", "model closed on a stale RST");
+      errors++;
+    end
+    send_segment(flow_cell, 1, b + 1 + 500, a + 1, 8'h14, none, 1, 65535, 1, handle);
+    wait_quiet();
+    if (model_rec[flow_cell].state_line.state != FLOW_CLOSED) begin
+      $display("ERROR: ", "model did not close on RST");
+      errors++;
+    end
+    check_hits(flow_cell);
+    check_record(flow_cell);
+  endtask
+
+  task automatic scenario_lanes();
+    int cells[2] = '{1, 9};
+    bit both = 0;
+    fork
+      begin
+        model_start(cells[0], established_record(cells[0], 32'h0100_0000, 32'h0200_0000));
+        deliver(cells[0], CTX_FROM_HBM, model_rec[cells[0]], 1, 11);
+        stream_pair(cells[0], 32'h0100_0000, 32'h0200_0000, 4000, 1500, 300, 1400);
+      end
+      begin
+        repeat (3) @(posedge clk);
+        model_start(cells[1], established_record(cells[1], 32'h0300_0000, 32'h0400_0000));
+        deliver(cells[1], CTX_FROM_HBM, model_rec[cells[1]], 1, 12);
+        stream_pair(cells[1], 32'h0300_0000, 32'h0400_0000, 3000, 3000, 300, 1400);
+      end
+      begin
+        while (!both) begin
+          @(posedge clk);
+          both = !dut.lane_idle[0] && !dut.lane_idle[1];
+        end
+      end
+    join
+    wait_quiet();
+    if (!both) begin
+      $display("ERROR: ", "the two lanes never ran together");
+      errors++;
+    end
+    check_hits(cells[0]);
+    check_hits(cells[1]);
+    check_record(cells[0]);
+    check_record(cells[1]);
+  endtask
+
+  task automatic scenario_order();
+    int flow_cell = 4;
+    int handle;
+    byte part[$];
+    logic [31:0] a = 32'h0A00_0000;
+    logic [31:0] b = 32'h0B00_0000;
+    int early = completed;
+    hd_record_t rec = established_record(flow_cell, a, b);
+    model_start(flow_cell, rec);
+    // Tasks for other engines are not taken
+    send_task(flow_cell, TASK_PACKET, 5, 0, ENGINE + 1);
+    for (int k = 0; k < 8; k++) begin
+      part.delete();
+      append_random(part, $urandom_range(1, 300), "attackevil");
+      send_segment(flow_cell, 0, model_rec[flow_cell].state_line.dir0.next_seq, b + 1, 8'h18, part,
+                   1, 65535, 1, handle);
+    end
+    repeat (300) @(posedge clk);
+    if (completed != early) begin
+      $display("ERROR: ", "a task ran before its cell was loaded");
+      errors++;
+    end
+    deliver(flow_cell, CTX_FROM_HBM, rec, 1, 3);
+    for (int k = 0; k < 6; k++) begin
+      part.delete();
+      append_random(part, $urandom_range(1, 300), "attackevil");
+      send_segment(flow_cell, 0, model_rec[flow_cell].state_line.dir0.next_seq, b + 1, 8'h18, part,
+                   1, 65535, 1, handle);
+    end
+    wait_quiet();
+    check_hits(flow_cell);
+    check_record(flow_cell);
+  endtask
+
+  task automatic scenario_snapshot();
+    int flow_cell = 6;
+    int handle;
+    byte part[$];
+    logic [31:0] a = 32'h0C00_0000;
+    logic [31:0] b = 32'h0D00_0000;
+    hd_state_line_t history[int];
+    bit done = 0;
+    int checked = 0;
+    model_start(flow_cell, established_record(flow_cell, a, b));
+    history[0] = model_rec[flow_cell].state_line;
+    deliver(flow_cell, CTX_FROM_HBM, model_rec[flow_cell], 1, 8);
+    fork
+      begin
+        for (int k = 1; k <= 40; k++) begin
+          part.delete();
+          append_random(part, $urandom_range(1, 200), "attackevil");
+          send_segment(flow_cell, k[0],
+                       k[0] ? model_rec[flow_cell].state_line.dir1.next_seq :
+                       model_rec[flow_cell].state_line.dir0.next_seq,
+                       (k[0] ? a : b) + 1, 8'h08, part, 1, 65535, 1, handle);
+          history[k] = model_rec[flow_cell].state_line;
+        end
+        wait_quiet();
+        done = 1;
+      end
+      begin
+        while (!done) begin
+          hd_snapshot_t rsp;
+          hd_state_line_t got;
+          int k;
+          snapshot(flow_cell, rsp);
+          got = rsp.record.state_line;
+          k = got.dir0.packets + got.dir1.packets;
+          got.dir0.astate = 0;
+          got.dir1.astate = 0;
+          if (history.exists(k)) begin
+            hd_state_line_t want = history[k];
+            want.dir0.astate = 0;
+            want.dir1.astate = 0;
+            if (got !== want) begin
+              $display("ERROR: ", "snapshot after %0d packets is not a task boundary", k);
+              errors++;
+            end
+            checked++;
+          end
+          if (!rsp.slot_valid || rsp.slot != SLOT_W'(8) || rsp.holding) begin
+            $display("ERROR: ", "snapshot slot %0d valid %0b", rsp.slot, rsp.slot_valid);
+            errors++;
+          end
+          repeat ($urandom_range(0, 20)) @(posedge clk);
+        end
+      end
+    join
+    $display("%0d snapshots compared", checked);
+    if (checked < 20) begin
+      $display("ERROR: ", "too few snapshots compared");
+      errors++;
+    end
+    check_hits(flow_cell);
+    check_record(flow_cell);
+  endtask
+
+  task automatic scenario_wrap();
+    int flow_cell = 13;
+    hd_record_t rec;
+    // Sequence numbers of direction 0 cross 2^32; direction 1 starts 64
+    // bytes short of a stream offset wrap
+    rec = established_record(flow_cell, 32'hFFFF_F000, 32'h1234_5678);
+    rec.state_line.dir1.next_seq = 32'h1234_5678 - 32'd64;
+    rec.state_line.dir1.wrap = 16'd5;
+    rec.state_line.dir0.window_edge = 32'h1234_5678 - 32'd64 + 32'd65535;
+    model_start(flow_cell, rec);
+    deliver(flow_cell, CTX_FROM_HBM, rec, 1, 21);
+    stream_pair(flow_cell, 32'hFFFF_F000, 32'h1234_5678 - 32'd65, 9000, 3000, 100, 900);
+    wait_quiet();
+    if (model_rec[flow_cell].state_line.dir1.wrap != 16'd6) begin
+      $display("ERROR: ", "model wrap %0d", model_rec[flow_cell].state_line.dir1.wrap);
+      errors++;
+    end
+    check_hits(flow_cell);
+    check_record(flow_cell);
+  endtask
+
+  task automatic scenario_control();
+    int flow_cell = 7;
+    hd_record_t rec;
+    rec = established_record(flow_cell, 32'h10, 32'h20);
+    rec.state_line.last_time = time_ns;
+    model_start(flow_cell, rec);
+    deliver(flow_cell, CTX_FROM_HBM, rec, 1, 30);
+    // Active, then idle past the established timeout
+    expect_cpl[1000000+17] = '{
+        flow_cell: flow_cell,
+        verdict: VERDICT_FORWARD,
+        active: 1,
+        has_frame: 0
+    };
+    expect_order[flow_cell].push_back(17);
+    send_task(flow_cell, TASK_EXPIRY, 17);
+    wait_quiet();
+    expect_cpl[1000000+18] = '{
+        flow_cell: flow_cell,
+        verdict: VERDICT_FORWARD,
+        active: 1,
+        has_frame: 0
+    };
+    expect_order[flow_cell].push_back(18);
+    send_task(flow_cell, TASK_RELEASE, 18);
+    wait_quiet();
+    time_ns = time_ns + 64'(cfg.timeout_established) + 64'd10;
+    expect_cpl[1000000+19] = '{
+        flow_cell: flow_cell,
+        verdict: VERDICT_FORWARD,
+        active: 0,
+        has_frame: 0
+    };
+    expect_order[flow_cell].push_back(19);
+    send_task(flow_cell, TASK_EXPIRY, 19);
+    wait_quiet();
+    model_rec[flow_cell].state_line.state = FLOW_CLOSED;
+    check_record(flow_cell);
+  endtask
+
+  task automatic scenario_reread();
+    int handle;
+    byte none[$];
+    byte part[$];
+    hd_record_t table_rec;
+    hd_record_t other_rec;
+    hd_snapshot_t rsp;
+    // Cell 8: the ACK completes the half-open handshake, so the cell wins
+    model_start(8, base_record(8));
+    deliver(8, CTX_FRESH, model_rec[8]);
+    send_segment(8, 0, 32'h100, 0, 8'h02, none, 1, 65535, 1, handle);
+    send_segment(8, 1, 32'h900, 32'h101, 8'h12, none, 1, 65535, 1, handle);
+    send_segment(8, 0, 32'h101, 32'h901, 8'h10, none, 0, 65535, 1, handle);
+    model_rec[8].state_line.flags.reread_done = 1'b1;
+    send_task(8, TASK_PACKET, handle, 1);
+    // Cell 10: the ACK does not complete it, so the table's record wins
+    model_start(10, base_record(10));
+    deliver(10, CTX_FRESH, model_rec[10]);
+    send_segment(10, 0, 32'h5000, 0, 8'h02, none, 1, 65535, 1, handle);
+    table_rec = established_record(10, 32'h7000, 32'h8000);
+    append_random(part, 300, "attackevil");
+    model_start(10, table_rec);
+    model_rec[10].state_line.flags.reread_done = 1'b1;
+    expect_events++;
+    send_segment(10, 0, 32'h7001, 32'h8001, 8'h18, part, 0, 65535, 1, handle);
+    send_task(10, TASK_PACKET, handle, 1);
+    repeat (200) @(posedge clk);
+    if (expect_order[8].size() != 1 || expect_order[10].size() != 1) begin
+      $display("ERROR: ", "a reread task ran before its reread result");
+      errors++;
+    end
+    other_rec = established_record(8, 32'h4444, 32'h5555);
+    deliver(8, CTX_REREAD_FOUND, other_rec, 1, 1234);
+    deliver(10, CTX_REREAD_FOUND, table_rec, 1, 4321);
+    wait_quiet();
+    snapshot(8, rsp);
+    if (!rsp.slot_valid || rsp.slot != SLOT_W'(1234)) begin
+      $display("ERROR: ", "cell 8 slot %0d valid %0b, expected the table's slot", rsp.slot,
+               rsp.slot_valid);
+      errors++;
+    end
+    snapshot(10, rsp);
+    if (!rsp.slot_valid || rsp.slot != SLOT_W'(4321)) begin
+      $display("ERROR: ", "cell 10 slot %0d valid %0b, expected the table's slot", rsp.slot,
+               rsp.slot_valid);
+      errors++;
+    end
+    if (events.size() != 1 || events[0].hdr.kind != EVENT_ALERT ||
+        events[0].hdr.reason != ALERT_HALF_OPEN_LOST) begin
+      $display("ERROR: ", "expected one half-open-lost alert");
+      errors++;
+    end
+    check_record(8);
+    check_record(10);
+    check_hits(10);
+  endtask
+
+  task automatic run_scenario();
+    case (TEST)
+      "inorder":    scenario_inorder();
+      "retransmit": scenario_retransmit();
+      "window":     scenario_window();
+      "rst":        scenario_rst();
+      "lanes":      scenario_lanes();
+      "order":      scenario_order();
+      "snapshot":   scenario_snapshot();
+      "wrap":       scenario_wrap();
+      "control":    scenario_control();
+      "reread":     scenario_reread();
+      default: begin
+        $display("ERROR: ", "unknown scenario %s", TEST);
+        errors++;
+      end
+    endcase
+  endtask
+
+  initial begin
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.window_check = 1'b1;
+    cfg.untracked_verdict = VERDICT_FORWARD;
+    cfg.syn_data_verdict = VERDICT_MIRROR;
+    cfg.timeout_established = 32'd1_000_000;
+    cfg.timeout_closing = 32'd50_000;
+    cfg.timeout_closed = 32'd10_000;
+    cfg.timeout_udp = 32'd200_000;
+    time_ns = 64'd1000;
+    task_bus.valid = 1'b0;
+    dlv_bus.valid = 1'b0;
+    done_bus.valid = 1'b0;
+    snap_bus.req_valid = 1'b0;
+    load_bus.valid = 1'b0;
+    for (int c = 0; c < CELLS; c++) begin
+      flow_key[c] = '0;
+      flow_key[c].ip_version = 8'd4;
+      flow_key[c].addr_low = 128'h0a00_0001;
+      flow_key[c].addr_high = 128'h0a00_0100 + c;
+      flow_key[c].port_low = 16'd1024 + 16'(c);
+      flow_key[c].port_high = 16'd80;
+      flow_key[c].protocol = 8'd6;
+    end
+
+    add_pattern("attack", VERDICT_FORWARD);
+    add_pattern("tack", VERDICT_FORWARD);
+    add_pattern("ack", VERDICT_FORWARD);
+    add_pattern("cat", VERDICT_FORWARD);
+    add_pattern("evil", VERDICT_MIRROR);
+    add_pattern("kill", VERDICT_DROP);
+    foreach (patterns[p]) if (patterns[p].len() > max_pattern) max_pattern = patterns[p].len();
+    build_automaton();
+    init_store();
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    load_automaton();
+    repeat (3) @(posedge clk);
+
+    run_scenario();
+    wait_quiet();
+    check_counters();
+
+    if (errors == 0) begin
+      $display("RESULT: PASS engine_%s", TEST);
+    end else begin
+      $display("RESULT: FAIL engine_%s %0d errors", TEST, errors);
+    end
+    $finish;
+  end
+
+  always @(posedge clk) time_ns <= time_ns + 64'd2;
+
+endmodule

@@ -1,0 +1,24 @@
+# =============================================================================
+# tests.mk: engine unit tests
+# =============================================================================
+
+define engine_test
+TESTS += engine_$1
+engine_$1_TOP    := engine_$1_test
+engine_$1_FLISTS := rtl/common/common.f rtl/common/prims.f rtl/common/macros.f \
+  rtl/engine/engine.f rtl/engine/engine_chk.f
+engine_$1_SRCS   := dv/unit/engine/hd_engine_tb.sv dv/unit/engine/engine_$1_test.sv
+engine_$1_DUT    := hd_engine
+engine_$1_SEED   := $2
+endef
+
+$(eval $(call engine_test,inorder,11))
+$(eval $(call engine_test,retransmit,12))
+$(eval $(call engine_test,window,13))
+$(eval $(call engine_test,rst,14))
+$(eval $(call engine_test,lanes,15))
+$(eval $(call engine_test,order,16))
+$(eval $(call engine_test,snapshot,17))
+$(eval $(call engine_test,wrap,18))
+$(eval $(call engine_test,control,19))
+$(eval $(call engine_test,reread,20))

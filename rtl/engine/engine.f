@@ -1,0 +1,7 @@
+rtl/engine/hd_scan_automaton.sv
+rtl/engine/hd_scan.sv
+rtl/engine/hd_tcp.sv
+rtl/engine/hd_engine_queue.sv
+rtl/engine/hd_engine_lane.sv
+rtl/engine/hd_engine_hit.sv
+rtl/engine/hd_engine.sv

@@ -1,0 +1,1 @@
+rtl/engine/hd_engine_chk.sv

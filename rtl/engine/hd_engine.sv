@@ -1,0 +1,973 @@
+// =============================================================================
+// hd_engine.sv: context cells, task queue, scheduler and two lanes
+// =============================================================================
+
+module hd_engine
+  import hd_pkg::*;
+#(
+    parameter int ENGINE_INDEX = 0
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    // The engine takes its policy fields and timeouts only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hd_cfg_t              cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic    [TIME_W-1:0] time_ns,
+
+    // Tasks and contexts
+    hd_task_if.dst    task_in,
+    hd_ctx_dlv_if.dst dlv_in,
+    hd_wb_done_if.dst wb_done_in,
+    hd_snap_if.engine snap,
+
+    // Frame store
+    hd_desc_rd_if.client  desc_rd,
+    hd_frame_rd_if.client frame_rd,
+
+    // Results
+    hd_cpl_if.src   cpl_out,
+    hd_hit_if.src   hit_out,
+    hd_event_if.src event_out,
+
+    // Automaton image
+    hd_load_if.dst load_in,
+
+    // Status and counters
+    output logic       idle,
+    output logic       stat_out_of_window,
+    output logic       stat_retransmit,
+    output logic       stat_held_drop,
+    output logic [1:0] stat_hits
+);
+
+  localparam int COUNT_W = $clog2(TASKS_PER_CELL + 1);
+  localparam int POINTER_W = $clog2(TASKS_PER_CELL);
+  localparam int RECORD_INDEX_W = CELL_W + 1;
+  localparam int RECORDS = 2 * CELLS;
+  localparam int LIST_INDEX_W = $clog2(OUTPUT_LIST_ENTRIES);
+  localparam int LIST_COUNT_W = $clog2(PATTERNS + 1);
+  localparam int TRANS_W = STATE_W + 1;
+  localparam int TRANS_ADDR_W = STATE_W + CLASS_W;
+  localparam int INFO_W = LIST_INDEX_W + LIST_COUNT_W;
+  localparam int HIT_COUNT_W = $clog2(HIT_BLOCK_MAX + 1);
+  localparam int HIT_WORD_W = $clog2(HIT_BLOCK_MAX / (HOST_DATA_W / 32));
+  localparam int FRAME_TRACK_DEPTH = 16;
+  localparam int DESC_TRACK_DEPTH = 4;
+
+  typedef struct packed {
+    hd_task_kind_e       kind;
+    logic [HANDLE_W-1:0] handle;
+    logic                reread;
+  } queue_entry_t;
+
+  // ---------------------------------------------------------------------------
+  // Inputs for this engine
+  // ---------------------------------------------------------------------------
+
+  logic                      ready_q;
+  logic         [TIME_W-1:0] now;
+  logic                      task_push;
+  logic         [CELL_W-1:0] task_cell;
+  queue_entry_t              task_entry;
+  logic                      dlv_take;
+  logic         [CELL_W-1:0] dlv_cell;
+  logic                      dlv_reread;
+  logic                      dlv_stash_write;
+  logic                      done_take;
+  logic         [CELL_W-1:0] done_cell;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    now <= time_ns;
+  end
+
+  assign task_push = task_in.valid && (task_in.task_entry.engine == ENGINE_W'(ENGINE_INDEX));
+  assign task_cell = task_in.task_entry.cell_index;
+  assign task_entry = '{
+          kind: task_in.task_entry.kind,
+          handle: task_in.task_entry.handle,
+          reread: task_in.task_entry.reread
+      };
+
+  assign dlv_take = dlv_in.valid && (dlv_in.dlv.engine == ENGINE_W'(ENGINE_INDEX));
+  assign dlv_cell = dlv_in.dlv.cell_index;
+  assign dlv_reread = dlv_in.dlv.source inside {CTX_REREAD_FOUND, CTX_REREAD_NONE};
+  assign dlv_stash_write = dlv_take && (dlv_in.dlv.source == CTX_REREAD_FOUND);
+
+  assign done_take = wb_done_in.valid && (wb_done_in.done.engine == ENGINE_W'(ENGINE_INDEX));
+  assign done_cell = wb_done_in.done.cell_index;
+
+  // ---------------------------------------------------------------------------
+  // Lane signals
+  // ---------------------------------------------------------------------------
+
+  logic           [ LANES-1:0]                     lane_idle;
+  logic           [ LANES-1:0][        CELL_W-1:0] lane_cell;
+  logic           [ LANES-1:0]                     disp_valid;
+  logic           [ LANES-1:0]                     lane_stash_clear;
+  logic           [ LANES-1:0]                     lane_slot_write;
+  logic           [ LANES-1:0]                     lane_slot_write_valid;
+  logic           [ LANES-1:0][        SLOT_W-1:0] lane_slot_write_slot;
+  logic           [ LANES-1:0]                     cell_slot_valid_of;
+  logic           [ LANES-1:0][        SLOT_W-1:0] cell_slot_of;
+  logic           [ LANES-1:0]                     stash_found_of;
+  logic           [ LANES-1:0]                     stash_slot_valid_of;
+  logic           [ LANES-1:0][        SLOT_W-1:0] stash_slot_of;
+
+  logic           [ LANES-1:0]                     record_read;
+  logic           [ LANES-1:0][RECORD_INDEX_W-1:0] record_read_index;
+  logic           [ LANES-1:0]                     record_read_grant;
+  logic           [ LANES-1:0]                     record_read_valid;
+  logic           [ LANES-1:0]                     record_write;
+  hd_record_t     [ LANES-1:0]                     record_write_data;
+  logic           [ LANES-1:0]                     record_write_grant;
+
+  logic           [ LANES-1:0]                     desc_req_valid;
+  logic           [ LANES-1:0]                     desc_req_ready;
+  logic           [ LANES-1:0][      HANDLE_W-1:0] desc_req_handle;
+  logic           [ LANES-1:0]                     desc_rsp_valid;
+
+  logic           [ LANES-1:0]                     tcp_request;
+  logic           [ LANES-1:0]                     tcp_grant;
+  logic           [ LANES-1:0]                     tcp_done;
+  hd_state_line_t [ LANES-1:0]                     tcp_line;
+  logic           [ LANES-1:0]                     tcp_is_tcp;
+  logic           [ LANES-1:0]                     tcp_dir;
+  hd_tcp_hdr_t    [ LANES-1:0]                     tcp_header;
+  logic           [ LANES-1:0][         LEN_W-1:0] tcp_payload_len;
+  logic           [ LANES-1:0][         LEN_W-1:0] tcp_frame_len;
+  logic           [ LANES-1:0][        TIME_W-1:0] tcp_timestamp;
+
+  logic           [ LANES-1:0]                     scan_start;
+  logic           [ LANES-1:0][        PAGE_W-1:0] scan_page;
+  logic           [ LANES-1:0][         LEN_W-1:0] scan_byte;
+  logic           [ LANES-1:0][         LEN_W-1:0] scan_length;
+  logic           [ LANES-1:0][       STATE_W-1:0] scan_state;
+  logic           [ LANES-1:0]                     scan_done;
+  logic           [ LANES-1:0][       STATE_W-1:0] scan_final_state;
+  hd_verdict_e    [ LANES-1:0]                     scan_verdict;
+  logic           [ LANES-1:0]                     scan_hit;
+
+  logic           [ LANES-1:0][               7:0] header_dir;
+  logic           [ LANES-1:0][              31:0] header_slot;
+  logic           [ LANES-1:0][     FLOW_ID_W-1:0] header_flow_id;
+  logic           [ LANES-1:0][              63:0] header_base_offset;
+  logic           [ LANES-1:0][        TIME_W-1:0] header_timestamp;
+
+  logic           [ LANES-1:0]                     event_valid;
+  logic           [ LANES-1:0]                     event_ready;
+  hd_event_t      [ LANES-1:0]                     event_rec;
+  logic           [ LANES-1:0]                     cpl_valid;
+  logic           [ LANES-1:0]                     cpl_ready;
+  hd_cpl_t        [ LANES-1:0]                     cpl;
+  logic           [ LANES-1:0]                     lane_out_of_window;
+  logic           [ LANES-1:0]                     lane_retransmit;
+  logic           [ LANES-1:0]                     lane_held_drop;
+
+  // ---------------------------------------------------------------------------
+  // Task queue
+  // ---------------------------------------------------------------------------
+
+  logic           [ CELLS-1:0][       COUNT_W-1:0] queue_count;
+  logic                                            pop;
+  logic           [CELL_W-1:0]                     pop_cell;
+  queue_entry_t                                    pop_entry;
+
+  hd_engine_queue #(
+      .ENTRY_W($bits(queue_entry_t))
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (task_push),
+      .push_cell (task_cell),
+      .push_entry(task_entry),
+      .pop       (pop),
+      .pop_cell  (pop_cell),
+      .pop_entry (pop_entry),
+      .count     (queue_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Cell state
+  // ---------------------------------------------------------------------------
+
+  logic [ CELLS-1:0]                loaded;
+  logic [ CELLS-1:0]                slot_valid;
+  logic [ CELLS-1:0][   SLOT_W-1:0] slot;
+  logic [ CELLS-1:0]                slot_dirty;
+  logic [ CELLS-1:0]                retire_armed;
+  logic [ CELLS-1:0]                stash_valid;
+  logic [ CELLS-1:0]                stash_found;
+  logic [ CELLS-1:0]                stash_slot_valid;
+  logic [ CELLS-1:0][   SLOT_W-1:0] stash_slot;
+  logic [ CELLS-1:0]                reread_queued;
+  logic [ CELLS-1:0][POINTER_W-1:0] reread_ahead;
+  logic [ CELLS-1:0]                busy;
+  logic                             snap_take;
+  logic [CELL_W-1:0]                snap_cell;
+
+  logic [ CELLS-1:0]                task_here;
+  logic [ CELLS-1:0]                pop_here;
+  logic [ CELLS-1:0]                done_here;
+  logic [ CELLS-1:0]                dlv_here;
+  logic [ CELLS-1:0]                snap_here;
+  logic [ CELLS-1:0]                clear_here;
+  logic [ CELLS-1:0]                lane_slot_here;
+  logic [ CELLS-1:0]                lane_slot_valid_here;
+  logic [ CELLS-1:0][   SLOT_W-1:0] lane_slot_value;
+
+  always_comb begin
+    for (int index = 0; index < CELLS; index++) begin
+      task_here[index] = task_push && (task_cell == CELL_W'(index));
+      pop_here[index] = pop && (pop_cell == CELL_W'(index));
+      done_here[index] = done_take && (done_cell == CELL_W'(index));
+      dlv_here[index] = dlv_take && (dlv_cell == CELL_W'(index));
+      snap_here[index] = snap_take && (snap_cell == CELL_W'(index));
+      clear_here[index] = 1'b0;
+      lane_slot_here[index] = 1'b0;
+      lane_slot_valid_here[index] = 1'b0;
+      lane_slot_value[index] = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane_stash_clear[lane] && lane_cell[lane] == CELL_W'(index)) begin
+          clear_here[index] = 1'b1;
+        end
+        if (lane_slot_write[lane] && lane_cell[lane] == CELL_W'(index)) begin
+          lane_slot_here[index]       = 1'b1;
+          lane_slot_valid_here[index] = lane_slot_write_valid[lane];
+          lane_slot_value[index]      = lane_slot_write_slot[lane];
+        end
+      end
+    end
+  end
+
+  // A cell is retired when the write-back result of a snapshot arrives and no
+  // task has come for the cell since that snapshot. The manager frees the
+  // cell under the same condition, so a later task belongs to a new flow.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loaded        <= '0;
+      slot_valid    <= '0;
+      slot_dirty    <= '0;
+      retire_armed  <= '0;
+      stash_valid   <= '0;
+      stash_found   <= '0;
+      reread_queued <= '0;
+      reread_ahead  <= '0;
+    end else begin
+      for (int index = 0; index < CELLS; index++) begin
+        // Contexts
+        if (dlv_here[index]) begin
+          if (dlv_reread) begin
+            stash_valid[index] <= 1'b1;
+            stash_found[index] <= dlv_in.dlv.source == CTX_REREAD_FOUND;
+          end else begin
+            loaded[index]     <= 1'b1;
+            slot_valid[index] <= dlv_in.dlv.slot_valid;
+            slot_dirty[index] <= 1'b0;
+          end
+        end
+
+        // Reread ordering
+        if (task_here[index] && task_entry.reread) begin
+          reread_queued[index] <= 1'b1;
+          reread_ahead[index]  <= POINTER_W'(queue_count[index] - COUNT_W'(pop_here[index]));
+        end else if (pop_here[index] && reread_ahead[index] != '0) begin
+          reread_ahead[index] <= reread_ahead[index] - 1'b1;
+        end
+        if (clear_here[index]) begin
+          stash_valid[index]   <= 1'b0;
+          reread_queued[index] <= 1'b0;
+        end
+
+        // Slot owner; a reread result is newer than a write-back result that
+        // was based on an earlier snapshot
+        if (lane_slot_here[index]) begin
+          slot_valid[index] <= lane_slot_valid_here[index];
+          slot_dirty[index] <= 1'b1;
+        end else if (done_here[index] && !slot_dirty[index]) begin
+          slot_valid[index] <= wb_done_in.done.slot_valid;
+        end
+
+        // Retirement
+        if (task_here[index]) begin
+          retire_armed[index] <= 1'b0;
+        end else if (snap_here[index]) begin
+          retire_armed[index] <= (queue_count[index] == '0) && !busy[index];
+          slot_dirty[index]   <= 1'b0;
+        end else if (done_here[index] && retire_armed[index]) begin
+          retire_armed[index]  <= 1'b0;
+          loaded[index]        <= 1'b0;
+          stash_valid[index]   <= 1'b0;
+          reread_queued[index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Slot values beside their valid bits
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < CELLS; index++) begin
+      if (dlv_here[index] && dlv_reread) begin
+        stash_slot_valid[index] <= dlv_in.dlv.slot_valid;
+        stash_slot[index]       <= dlv_in.dlv.slot;
+      end
+      if (dlv_here[index] && !dlv_reread) begin
+        slot[index] <= dlv_in.dlv.slot;
+      end else if (lane_slot_here[index]) begin
+        slot[index] <= lane_slot_value[index];
+      end else if (done_here[index] && !slot_dirty[index]) begin
+        slot[index] <= wb_done_in.done.slot;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scheduler
+  // ---------------------------------------------------------------------------
+
+  logic [ CELLS-1:0] eligible;
+  logic [CELL_W-1:0] cell_choice;
+  logic              cell_found;
+  logic              dispatch_pending;
+  logic              dispatch_lane;
+  logic [CELL_W-1:0] dispatch_cell;
+  logic [ LANES-1:0] lane_free;
+  logic              free_lane;
+
+  always_comb begin
+    for (int index = 0; index < CELLS; index++) begin
+      busy[index] = (dispatch_pending && dispatch_cell == CELL_W'(index));
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (!lane_idle[lane] && lane_cell[lane] == CELL_W'(index)) begin
+          busy[index] = 1'b1;
+        end
+      end
+      eligible[index] = (queue_count[index] != '0) && loaded[index] && !busy[index] &&
+          !(reread_queued[index] && reread_ahead[index] == '0 && !stash_valid[index]);
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_free
+    assign lane_free[lane] = lane_idle[lane] && !(dispatch_pending && dispatch_lane == lane[0]);
+  end
+  assign free_lane = !lane_free[0];
+
+  // The one-hot grant is not needed beside its index
+  /* verilator lint_off PINCONNECTEMPTY */
+  hd_arb_rr #(
+      .N(CELLS)
+  ) u_cell_arbiter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (eligible),
+      .advance    (pop),
+      .grant      (),
+      .grant_index(cell_choice),
+      .grant_valid(cell_found)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign pop = cell_found && (lane_free != '0);
+  assign pop_cell = cell_choice;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dispatch_pending <= 1'b0;
+    end else begin
+      dispatch_pending <= pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      dispatch_lane <= free_lane;
+      dispatch_cell <= pop_cell;
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_dispatch
+    assign disp_valid[lane] = dispatch_pending && (dispatch_lane == lane[0]);
+  end
+
+  assign idle = (queue_count == '0) && (lane_idle == '1) && !dispatch_pending;
+
+  // ---------------------------------------------------------------------------
+  // Cell records
+  // ---------------------------------------------------------------------------
+
+  // Entries 0 to 15 hold the cells, 16 to 31 the record that a reread found
+  // in the table, until its task decides which context wins
+  logic                            record_write_enable;
+  logic       [RECORD_INDEX_W-1:0] record_write_address;
+  hd_record_t                      record_write_value;
+  logic                            record_read_enable;
+  logic       [RECORD_INDEX_W-1:0] record_read_address;
+  hd_record_t                      record_read_data;
+  logic                            snap_read_q;
+  logic       [         LANES-1:0] lane_read_q;
+
+  always_comb begin
+    record_write_grant   = '0;
+    record_write_enable  = 1'b0;
+    record_write_address = {1'b0, dlv_cell};
+    record_write_value   = dlv_in.dlv.record;
+    if (dlv_take && !(dlv_in.dlv.source == CTX_REREAD_NONE)) begin
+      record_write_enable  = 1'b1;
+      record_write_address = {dlv_stash_write, dlv_cell};
+    end else if (record_write[0]) begin
+      record_write_enable   = 1'b1;
+      record_write_grant[0] = 1'b1;
+      record_write_address  = {1'b0, lane_cell[0]};
+      record_write_value    = record_write_data[0];
+    end else if (record_write[1]) begin
+      record_write_enable   = 1'b1;
+      record_write_grant[1] = 1'b1;
+      record_write_address  = {1'b0, lane_cell[1]};
+      record_write_value    = record_write_data[1];
+    end
+  end
+
+  assign snap_take = snap.req_valid && ready_q;
+  assign snap_cell = snap.req_cell;
+  assign snap.req_ready = ready_q;
+
+  always_comb begin
+    record_read_grant   = '0;
+    record_read_enable  = 1'b1;
+    record_read_address = {1'b0, snap_cell};
+    if (snap_take) begin
+      record_read_address = {1'b0, snap_cell};
+    end else if (record_read[0]) begin
+      record_read_grant[0] = 1'b1;
+      record_read_address  = record_read_index[0];
+    end else if (record_read[1]) begin
+      record_read_grant[1] = 1'b1;
+      record_read_address  = record_read_index[1];
+    end else begin
+      record_read_enable = 1'b0;
+    end
+  end
+
+  hd_ram_1r1w #(
+      .WIDTH(RECORD_W),
+      .DEPTH(RECORDS)
+  ) u_records (
+      .clk          (clk),
+      .write_enable (record_write_enable),
+      .write_address(record_write_address),
+      .write_data   (record_write_value),
+      .read_enable  (record_read_enable),
+      .read_address (record_read_address),
+      .read_data    (record_read_data)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snap_read_q <= 1'b0;
+      lane_read_q <= '0;
+    end else begin
+      snap_read_q <= snap_take;
+      lane_read_q <= record_read_grant;
+    end
+  end
+
+  assign record_read_valid = lane_read_q;
+
+  // ---------------------------------------------------------------------------
+  // Snapshot
+  // ---------------------------------------------------------------------------
+
+  logic              snap_slot_valid_q;
+  logic [SLOT_W-1:0] snap_slot_q;
+
+  always_ff @(posedge clk) begin
+    if (snap_take) begin
+      snap_slot_valid_q <= slot_valid[snap_cell];
+      snap_slot_q       <= slot[snap_cell];
+    end
+    if (snap_read_q) begin
+      snap.rsp <= '{
+          slot_valid: snap_slot_valid_q,
+          slot: snap_slot_q,
+          holding: 1'b0,
+          record: record_read_data
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snap.rsp_valid <= 1'b0;
+    end else begin
+      snap.rsp_valid <= snap_read_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Descriptor port
+  // ---------------------------------------------------------------------------
+
+  logic desc_pick;
+  logic desc_in_ready;
+  logic desc_track_lane;
+  logic desc_last;
+
+  assign desc_pick = (desc_req_valid[0] && desc_req_valid[1]) ? !desc_last : desc_req_valid[1];
+  assign desc_req_ready[0] = desc_in_ready && !desc_pick;
+  assign desc_req_ready[1] = desc_in_ready && desc_pick;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      desc_last <= 1'b1;
+    end else if (desc_req_valid != '0 && desc_in_ready) begin
+      desc_last <= desc_pick;
+    end
+  end
+
+  hd_reg_slice #(
+      .WIDTH(HANDLE_W)
+  ) u_desc_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (desc_req_valid != '0),
+      .in_ready (desc_in_ready),
+      .in_data  (desc_req_handle[desc_pick]),
+      .out_valid(desc_rd.req_valid),
+      .out_ready(desc_rd.req_ready),
+      .out_data (desc_rd.req_handle)
+  );
+
+  // One request per lane is outstanding, so the tracking FIFO never fills
+  /* verilator lint_off PINCONNECTEMPTY */
+  hd_fifo #(
+      .WIDTH(1),
+      .DEPTH(DESC_TRACK_DEPTH)
+  ) u_desc_track (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid ((desc_req_valid != '0) && desc_in_ready),
+      .in_ready (),
+      .in_data  (desc_pick),
+      .out_valid(),
+      .out_ready(desc_rd.rsp_valid),
+      .out_data (desc_track_lane),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign desc_rsp_valid[0] = desc_rd.rsp_valid && !desc_track_lane;
+  assign desc_rsp_valid[1] = desc_rd.rsp_valid && desc_track_lane;
+
+  // ---------------------------------------------------------------------------
+  // Frame port
+  // ---------------------------------------------------------------------------
+
+  logic [LANES-1:0]             frame_req_valid;
+  logic [LANES-1:0]             frame_req_ready;
+  logic [LANES-1:0][PAGE_W-1:0] frame_req_page;
+  logic [LANES-1:0][BEAT_W-1:0] frame_req_beat;
+  logic [LANES-1:0]             frame_rsp_valid;
+  logic                         frame_pick;
+  logic                         frame_in_ready;
+  logic                         frame_track_lane;
+  logic                         frame_last;
+
+  assign frame_pick = (frame_req_valid[0] && frame_req_valid[1]) ? !frame_last : frame_req_valid[1];
+  assign frame_req_ready[0] = frame_in_ready && !frame_pick;
+  assign frame_req_ready[1] = frame_in_ready && frame_pick;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_last <= 1'b1;
+    end else if (frame_req_valid != '0 && frame_in_ready) begin
+      frame_last <= frame_pick;
+    end
+  end
+
+  hd_reg_slice #(
+      .WIDTH(PAGE_W + BEAT_W)
+  ) u_frame_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (frame_req_valid != '0),
+      .in_ready (frame_in_ready),
+      .in_data  ({frame_req_page[frame_pick], frame_req_beat[frame_pick]}),
+      .out_valid(frame_rd.req_valid),
+      .out_ready(frame_rd.req_ready),
+      .out_data ({frame_rd.req_page, frame_rd.req_beat})
+  );
+
+  // Each lane's beat credits bound its requests in flight, so the tracking
+  // FIFO never fills
+  /* verilator lint_off PINCONNECTEMPTY */
+  hd_fifo #(
+      .WIDTH(1),
+      .DEPTH(FRAME_TRACK_DEPTH)
+  ) u_frame_track (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid ((frame_req_valid != '0) && frame_in_ready),
+      .in_ready (),
+      .in_data  (frame_pick),
+      .out_valid(),
+      .out_ready(frame_rd.rsp_valid),
+      .out_data (frame_track_lane),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign frame_rsp_valid[0] = frame_rd.rsp_valid && !frame_track_lane;
+  assign frame_rsp_valid[1] = frame_rd.rsp_valid && frame_track_lane;
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+
+  logic                       tcp_pick;
+  logic                       tcp_last;
+  logic                       tcp_out_valid;
+  logic                       tcp_out_lane;
+  hd_state_line_t             tcp_out_line;
+  logic                       tcp_out_scan;
+  logic           [LEN_W-1:0] tcp_out_scan_skip;
+  logic           [LEN_W-1:0] tcp_out_scan_length;
+  logic           [     63:0] tcp_out_base_offset;
+  hd_verdict_e                tcp_out_floor;
+  logic                       tcp_out_drop;
+  logic                       tcp_out_syn_data;
+  logic                       tcp_out_gap;
+  logic           [SEQ_W-1:0] tcp_out_gap_seq;
+  logic           [SEQ_W-1:0] tcp_out_gap_length;
+  logic                       tcp_out_retransmit;
+  logic                       tcp_out_held_drop;
+
+  assign tcp_pick = (tcp_request[0] && tcp_request[1]) ? !tcp_last : tcp_request[1];
+  assign tcp_grant[0] = tcp_request[0] && !tcp_pick;
+  assign tcp_grant[1] = tcp_request[1] && tcp_pick;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tcp_last <= 1'b1;
+    end else if (tcp_request != '0) begin
+      tcp_last <= tcp_pick;
+    end
+  end
+
+  hd_tcp u_tcp (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .window_check     (cfg.window_check),
+      .untracked_verdict(cfg.untracked_verdict),
+      .syn_data_verdict (cfg.syn_data_verdict),
+      .in_valid         (tcp_request != '0),
+      .in_lane          (tcp_pick),
+      .in_line          (tcp_line[tcp_pick]),
+      .in_is_tcp        (tcp_is_tcp[tcp_pick]),
+      .in_dir           (tcp_dir[tcp_pick]),
+      .in_tcp           (tcp_header[tcp_pick]),
+      .in_payload_len   (tcp_payload_len[tcp_pick]),
+      .in_frame_len     (tcp_frame_len[tcp_pick]),
+      .in_timestamp     (tcp_timestamp[tcp_pick]),
+      .out_valid        (tcp_out_valid),
+      .out_lane         (tcp_out_lane),
+      .out_line         (tcp_out_line),
+      .out_scan         (tcp_out_scan),
+      .out_scan_skip    (tcp_out_scan_skip),
+      .out_scan_length  (tcp_out_scan_length),
+      .out_base_offset  (tcp_out_base_offset),
+      .out_floor        (tcp_out_floor),
+      .out_drop         (tcp_out_drop),
+      .out_syn_data     (tcp_out_syn_data),
+      .out_gap          (tcp_out_gap),
+      .out_gap_seq      (tcp_out_gap_seq),
+      .out_gap_length   (tcp_out_gap_length),
+      .out_retransmit   (tcp_out_retransmit),
+      .out_held_drop    (tcp_out_held_drop)
+  );
+
+  assign tcp_done[0] = tcp_out_valid && !tcp_out_lane;
+  assign tcp_done[1] = tcp_out_valid && tcp_out_lane;
+
+  // ---------------------------------------------------------------------------
+  // Automaton
+  // ---------------------------------------------------------------------------
+
+  logic                                      automaton_loaded;
+  logic        [LANES-1:0]                   class_read;
+  logic        [LANES-1:0][             7:0] class_byte;
+  logic        [LANES-1:0][     CLASS_W-1:0] class_data;
+  logic        [LANES-1:0]                   trans_read;
+  logic        [LANES-1:0][TRANS_ADDR_W-1:0] trans_address;
+  logic        [LANES-1:0][     TRANS_W-1:0] trans_data;
+  logic        [LANES-1:0]                   info_read;
+  logic        [LANES-1:0][     STATE_W-1:0] info_state;
+  logic        [LANES-1:0][      INFO_W-1:0] info_data;
+  logic        [LANES-1:0]                   list_read;
+  logic        [LANES-1:0][LIST_INDEX_W-1:0] list_index;
+  logic        [LANES-1:0][   PATTERN_W-1:0] list_data;
+  logic        [LANES-1:0]                   action_read;
+  logic        [LANES-1:0][   PATTERN_W-1:0] action_pattern;
+  hd_verdict_e [LANES-1:0]                   action_data;
+
+  hd_scan_automaton u_automaton (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .load_valid    (load_in.valid),
+      .load          (load_in.load),
+      .loaded        (automaton_loaded),
+      .class_read    (class_read),
+      .class_byte    (class_byte),
+      .class_data    (class_data),
+      .trans_read    (trans_read),
+      .trans_address (trans_address),
+      .trans_data    (trans_data),
+      .info_read     (info_read),
+      .info_state    (info_state),
+      .info_data     (info_data),
+      .list_read     (list_read),
+      .list_index    (list_index),
+      .list_data     (list_data),
+      .action_read   (action_read),
+      .action_pattern(action_pattern),
+      .action_data   (action_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Lanes
+  // ---------------------------------------------------------------------------
+
+  logic [     LANES-1:0]                  flush_valid;
+  logic [     LANES-1:0][HIT_COUNT_W-1:0] flush_count;
+  logic [     LANES-1:0]                  flush_continuation;
+  logic [     LANES-1:0]                  flush_done;
+  logic [HIT_WORD_W-1:0]                  flush_word;
+  logic [     LANES-1:0][HOST_DATA_W-1:0] flush_data;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    assign cell_slot_valid_of[lane] = slot_valid[lane_cell[lane]];
+    assign cell_slot_of[lane] = slot[lane_cell[lane]];
+    assign stash_found_of[lane] = stash_found[lane_cell[lane]];
+    assign stash_slot_valid_of[lane] = stash_slot_valid[lane_cell[lane]];
+    assign stash_slot_of[lane] = stash_slot[lane_cell[lane]];
+
+    hd_engine_lane #(
+        .ENGINE_INDEX(ENGINE_INDEX)
+    ) u_lane (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .timeout_established(cfg.timeout_established),
+        .timeout_closing    (cfg.timeout_closing),
+        .timeout_closed     (cfg.timeout_closed),
+        .timeout_udp        (cfg.timeout_udp),
+        .now                (now),
+        .disp_valid         (disp_valid[lane]),
+        .disp_cell          (dispatch_cell),
+        .disp_kind          (pop_entry.kind),
+        .disp_handle        (pop_entry.handle),
+        .disp_reread        (pop_entry.reread),
+        .idle               (lane_idle[lane]),
+        .cell_index         (lane_cell[lane]),
+        .cell_slot_valid    (cell_slot_valid_of[lane]),
+        .cell_slot          (cell_slot_of[lane]),
+        .stash_found        (stash_found_of[lane]),
+        .stash_slot_valid   (stash_slot_valid_of[lane]),
+        .stash_slot         (stash_slot_of[lane]),
+        .stash_clear        (lane_stash_clear[lane]),
+        .slot_write         (lane_slot_write[lane]),
+        .slot_write_valid   (lane_slot_write_valid[lane]),
+        .slot_write_slot    (lane_slot_write_slot[lane]),
+        .record_read        (record_read[lane]),
+        .record_read_index  (record_read_index[lane]),
+        .record_read_grant  (record_read_grant[lane]),
+        .record_read_valid  (record_read_valid[lane]),
+        .record_read_data   (record_read_data),
+        .record_write       (record_write[lane]),
+        .record_write_data  (record_write_data[lane]),
+        .record_write_grant (record_write_grant[lane]),
+        .desc_req_valid     (desc_req_valid[lane]),
+        .desc_req_ready     (desc_req_ready[lane]),
+        .desc_req_handle    (desc_req_handle[lane]),
+        .desc_rsp_valid     (desc_rsp_valid[lane]),
+        .desc_rsp           (desc_rd.rsp_desc),
+        .tcp_request        (tcp_request[lane]),
+        .tcp_grant          (tcp_grant[lane]),
+        .tcp_line           (tcp_line[lane]),
+        .tcp_is_tcp         (tcp_is_tcp[lane]),
+        .tcp_dir            (tcp_dir[lane]),
+        .tcp_header         (tcp_header[lane]),
+        .tcp_payload_len    (tcp_payload_len[lane]),
+        .tcp_frame_len      (tcp_frame_len[lane]),
+        .tcp_timestamp      (tcp_timestamp[lane]),
+        .tcp_done           (tcp_done[lane]),
+        .tcp_out_line       (tcp_out_line),
+        .tcp_scan           (tcp_out_scan),
+        .tcp_scan_skip      (tcp_out_scan_skip),
+        .tcp_scan_length    (tcp_out_scan_length),
+        .tcp_base_offset    (tcp_out_base_offset),
+        .tcp_floor          (tcp_out_floor),
+        .tcp_drop           (tcp_out_drop),
+        .tcp_syn_data       (tcp_out_syn_data),
+        .tcp_gap            (tcp_out_gap),
+        .tcp_gap_seq        (tcp_out_gap_seq),
+        .tcp_gap_length     (tcp_out_gap_length),
+        .tcp_retransmit     (tcp_out_retransmit),
+        .tcp_held_drop      (tcp_out_held_drop),
+        .scan_start         (scan_start[lane]),
+        .scan_page          (scan_page[lane]),
+        .scan_byte          (scan_byte[lane]),
+        .scan_length        (scan_length[lane]),
+        .scan_state         (scan_state[lane]),
+        .scan_done          (scan_done[lane]),
+        .scan_final_state   (scan_final_state[lane]),
+        .scan_verdict       (scan_verdict[lane]),
+        .header_dir         (header_dir[lane]),
+        .header_slot        (header_slot[lane]),
+        .header_flow_id     (header_flow_id[lane]),
+        .header_base_offset (header_base_offset[lane]),
+        .header_timestamp   (header_timestamp[lane]),
+        .event_valid        (event_valid[lane]),
+        .event_ready        (event_ready[lane]),
+        .event_rec          (event_rec[lane]),
+        .cpl_valid          (cpl_valid[lane]),
+        .cpl_ready          (cpl_ready[lane]),
+        .cpl                (cpl[lane]),
+        .stat_out_of_window (lane_out_of_window[lane]),
+        .stat_retransmit    (lane_retransmit[lane]),
+        .stat_held_drop     (lane_held_drop[lane])
+    );
+
+    hd_scan u_scan (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .start              (scan_start[lane]),
+        .start_page         (scan_page[lane]),
+        .start_byte         (scan_byte[lane]),
+        .length             (scan_length[lane]),
+        .start_state        (scan_state[lane]),
+        .done               (scan_done[lane]),
+        .final_state        (scan_final_state[lane]),
+        .verdict            (scan_verdict[lane]),
+        .hit_found          (scan_hit[lane]),
+        .frame_req_valid    (frame_req_valid[lane]),
+        .frame_req_ready    (frame_req_ready[lane]),
+        .frame_req_page     (frame_req_page[lane]),
+        .frame_req_beat     (frame_req_beat[lane]),
+        .frame_rsp_valid    (frame_rsp_valid[lane]),
+        .frame_rsp_data     (frame_rd.rsp_data),
+        .frame_rsp_next_page(frame_rd.rsp_next_page),
+        .flush_valid        (flush_valid[lane]),
+        .flush_done         (flush_done[lane]),
+        .flush_count        (flush_count[lane]),
+        .flush_continuation (flush_continuation[lane]),
+        .flush_word         (flush_word),
+        .flush_data         (flush_data[lane]),
+        .loaded             (automaton_loaded),
+        .class_read         (class_read[lane]),
+        .class_byte         (class_byte[lane]),
+        .class_data         (class_data[lane]),
+        .trans_read         (trans_read[lane]),
+        .trans_address      (trans_address[lane]),
+        .trans_data         (trans_data[lane]),
+        .info_read          (info_read[lane]),
+        .info_state         (info_state[lane]),
+        .info_data          (info_data[lane]),
+        .list_read          (list_read[lane]),
+        .list_index         (list_index[lane]),
+        .list_data          (list_data[lane]),
+        .action_read        (action_read[lane]),
+        .action_pattern     (action_pattern[lane]),
+        .action_data        (action_data[lane])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Hit blocks
+  // ---------------------------------------------------------------------------
+
+  hd_engine_hit #(
+      .ENGINE_INDEX(ENGINE_INDEX)
+  ) u_hit (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .flush_valid       (flush_valid),
+      .flush_count       (flush_count),
+      .flush_continuation(flush_continuation),
+      .flush_done        (flush_done),
+      .flush_word        (flush_word),
+      .flush_data        (flush_data),
+      .header_dir        (header_dir),
+      .header_slot       (header_slot),
+      .header_flow_id    (header_flow_id),
+      .header_base_offset(header_base_offset),
+      .header_timestamp  (header_timestamp),
+      .hit               (hit_out)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Completions and events
+  // ---------------------------------------------------------------------------
+
+  // A choice is kept while its transfer is stalled, so the output holds
+  logic cpl_hold;
+  logic cpl_held;
+  logic cpl_last;
+  logic cpl_pick;
+  logic event_hold;
+  logic event_held;
+  logic event_last;
+  logic event_pick;
+
+  assign cpl_pick = cpl_hold ? cpl_held : (cpl_valid[0] && cpl_valid[1]) ? !cpl_last : cpl_valid[1];
+  assign cpl_out.valid = cpl_valid[cpl_pick];
+  assign cpl_out.cpl = cpl[cpl_pick];
+  assign cpl_ready[0] = cpl_out.ready && !cpl_pick;
+  assign cpl_ready[1] = cpl_out.ready && cpl_pick;
+
+  assign event_pick = event_hold ? event_held :
+      (event_valid[0] && event_valid[1]) ? !event_last : event_valid[1];
+  assign event_out.valid = event_valid[event_pick];
+  assign event_out.event_rec = event_rec[event_pick];
+  assign event_ready[0] = event_out.ready && !event_pick;
+  assign event_ready[1] = event_out.ready && event_pick;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_hold   <= 1'b0;
+      cpl_last   <= 1'b1;
+      event_hold <= 1'b0;
+      event_last <= 1'b1;
+    end else begin
+      cpl_hold   <= cpl_out.valid && !cpl_out.ready;
+      event_hold <= event_out.valid && !event_out.ready;
+      if (cpl_out.valid && cpl_out.ready) begin
+        cpl_last <= cpl_pick;
+      end
+      if (event_out.valid && event_out.ready) begin
+        event_last <= event_pick;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cpl_held   <= cpl_pick;
+    event_held <= event_pick;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------
+
+  assign stat_out_of_window = lane_out_of_window != '0;
+  assign stat_retransmit = lane_retransmit != '0;
+  assign stat_held_drop = lane_held_drop != '0;
+  assign stat_hits = 2'(scan_hit[0]) + 2'(scan_hit[1]);
+
+endmodule

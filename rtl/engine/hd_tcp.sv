@@ -1,0 +1,489 @@
+// =============================================================================
+// hd_tcp.sv: per-direction TCP sequencer and segment classifier
+// =============================================================================
+
+// Four stages, one segment accepted every cycle: input register, sequence
+// arithmetic, classification and state update, stream offset wrap. The sender's direction
+// state is S and the other direction's is R. A segment wholly above the scan
+// point is not held yet. It is forwarded unscanned, the skipped range is
+// announced and the scan point moves to its end with the automaton at the root.
+module hd_tcp
+  import hd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Policy
+    input logic        window_check,
+    input hd_verdict_e untracked_verdict,
+    input hd_verdict_e syn_data_verdict,
+
+    // Segment and flow state
+    input logic                        in_valid,
+    input logic                        in_lane,
+    input hd_state_line_t              in_line,
+    input logic                        in_is_tcp,
+    input logic                        in_dir,
+    // Timestamp options are not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hd_tcp_hdr_t                 in_tcp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic           [ LEN_W-1:0] in_payload_len,
+    input logic           [ LEN_W-1:0] in_frame_len,
+    input logic           [TIME_W-1:0] in_timestamp,
+
+    // Result
+    output logic                       out_valid,
+    output logic                       out_lane,
+    output hd_state_line_t             out_line,
+    output logic                       out_scan,
+    output logic           [LEN_W-1:0] out_scan_skip,
+    output logic           [LEN_W-1:0] out_scan_length,
+    output logic           [     63:0] out_base_offset,
+    output hd_verdict_e                out_floor,
+    output logic                       out_drop,
+    output logic                       out_syn_data,
+    output logic                       out_gap,
+    output logic           [SEQ_W-1:0] out_gap_seq,
+    output logic           [SEQ_W-1:0] out_gap_length,
+    output logic                       out_retransmit,
+    output logic                       out_held_drop
+);
+
+  localparam logic [SEQ_W-1:0] ONE = SEQ_W'(1);
+
+  // ---------------------------------------------------------------------------
+  // Stage 0: input register
+  // ---------------------------------------------------------------------------
+
+  // The lane choice and its operand mux get a cycle of their own, so the
+  // three-operand adds below start from flops
+  logic                        s0_valid;
+  logic                        s0_lane;
+  hd_state_line_t              s0_line;
+  logic                        s0_is_tcp;
+  logic                        s0_dir;
+  logic           [       7:0] s0_flags;
+  logic           [ SEQ_W-1:0] s0_seq;
+  logic           [ SEQ_W-1:0] s0_ack;
+  logic           [      15:0] s0_window;
+  logic                        s0_wscale_valid;
+  logic           [       3:0] s0_wscale;
+  logic           [ LEN_W-1:0] s0_payload_len;
+  logic           [ LEN_W-1:0] s0_frame_len;
+  logic           [TIME_W-1:0] s0_timestamp;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s0_valid <= 1'b0;
+    end else begin
+      s0_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      s0_lane         <= in_lane;
+      s0_line         <= in_line;
+      s0_is_tcp       <= in_is_tcp;
+      s0_dir          <= in_dir;
+      s0_flags        <= in_tcp.flags;
+      s0_seq          <= in_tcp.seq;
+      s0_ack          <= in_tcp.ack;
+      s0_window       <= in_tcp.window;
+      s0_wscale_valid <= in_tcp.wscale_valid;
+      s0_wscale       <= in_tcp.wscale;
+      s0_payload_len  <= in_payload_len;
+      s0_frame_len    <= in_frame_len;
+      s0_timestamp    <= in_timestamp;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: sequence arithmetic
+  // ---------------------------------------------------------------------------
+
+  hd_dir_state_t             sender;
+  hd_dir_state_t             receiver;
+  logic                      syn;
+  logic          [SEQ_W-1:0] length32;
+  logic          [SEQ_W-1:0] data_seq;
+  logic          [      3:0] window_scale;
+
+  assign sender = s0_dir ? s0_line.dir1 : s0_line.dir0;
+  assign receiver = s0_dir ? s0_line.dir0 : s0_line.dir1;
+  assign syn = s0_flags[TCP_SYN];
+  assign length32 = SEQ_W'(s0_payload_len);
+  assign data_seq = s0_seq + SEQ_W'(syn);
+  assign window_scale = syn ? 4'd0 : sender.wscale;
+
+  logic                        s1_valid;
+  logic                        s1_lane;
+  hd_state_line_t              s1_line;
+  hd_dir_state_t               s1_sender;
+  hd_dir_state_t               s1_receiver;
+  logic                        s1_is_tcp;
+  logic                        s1_dir;
+  logic           [       7:0] s1_flags;
+  logic           [ SEQ_W-1:0] s1_seq;
+  logic           [ SEQ_W-1:0] s1_ack;
+  logic                        s1_wscale_valid;
+  logic           [       3:0] s1_wscale;
+  logic           [ LEN_W-1:0] s1_length;
+  logic           [TIME_W-1:0] s1_timestamp;
+  logic           [ SEQ_W-1:0] s1_data_end;
+  logic           [ SEQ_W-1:0] s1_start_diff;
+  logic           [ SEQ_W-1:0] s1_end_diff;
+  logic           [ SEQ_W-1:0] s1_end_diff_fin;
+  logic           [ SEQ_W-1:0] s1_window_diff;
+  logic           [ SEQ_W-1:0] s1_new_edge;
+  logic           [ SEQ_W-1:0] s1_ack_minus_one;
+  logic           [ SEQ_W-1:0] s1_udp_end;
+  logic           [ SEQ_W-1:0] s1_old_offset;
+  logic                        s1_handshake_ack;
+  logic                        s1_handshake_seq;
+  logic                        s1_acks_receiver;
+  logic           [      31:0] s1_packets;
+  logic           [      39:0] s1_bytes;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= s0_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s0_valid) begin
+      s1_lane          <= s0_lane;
+      s1_line          <= s0_line;
+      s1_sender        <= sender;
+      s1_receiver      <= receiver;
+      s1_is_tcp        <= s0_is_tcp;
+      s1_dir           <= s0_dir;
+      s1_flags         <= s0_flags;
+      s1_seq           <= s0_seq;
+      s1_ack           <= s0_ack;
+      s1_wscale_valid  <= s0_wscale_valid;
+      s1_wscale        <= s0_wscale;
+      s1_length        <= s0_payload_len;
+      s1_timestamp     <= s0_timestamp;
+      s1_data_end      <= data_seq + length32;
+      s1_start_diff    <= data_seq - sender.next_seq;
+      s1_end_diff      <= data_seq + length32 - sender.next_seq;
+      s1_end_diff_fin  <= data_seq + length32 + ONE - sender.next_seq;
+      s1_window_diff   <= data_seq + length32 - receiver.window_edge;
+      s1_new_edge      <= s0_ack + (SEQ_W'(s0_window) << window_scale);
+      s1_ack_minus_one <= s0_ack - ONE;
+      s1_udp_end       <= sender.next_seq + length32;
+      s1_old_offset    <= sender.next_seq + ~sender.isn;
+      s1_handshake_ack <= (s0_ack - receiver.isn) == ONE;
+      s1_handshake_seq <= (s0_seq - sender.isn) == ONE;
+      s1_acks_receiver <= s0_ack == receiver.next_seq;
+      s1_packets       <= sender.packets + 32'd1;
+      s1_bytes         <= sender.bytes + 40'(s0_frame_len);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: classification and state update
+  // ---------------------------------------------------------------------------
+
+  logic                       flag_syn;
+  logic                       flag_ack;
+  logic                       flag_rst;
+  logic                       flag_fin;
+  logic                       has_data;
+  logic                       start_above;
+  logic                       end_above;
+  logic                       end_below;
+  logic                       beyond_window;
+  logic                       edge_ahead;
+  logic                       untracked;
+
+  hd_dir_state_t              next_sender;
+  hd_dir_state_t              next_receiver;
+  hd_flow_state_e             next_state;
+  hd_flow_flags_t             next_flags;
+  logic                       scan;
+  logic           [LEN_W-1:0] scan_skip;
+  logic           [LEN_W-1:0] scan_length;
+  logic                       moved;
+  logic           [SEQ_W-1:0] advance;
+  logic                       fresh_isn;
+  hd_verdict_e                floor;
+  logic                       drop;
+  logic                       syn_data;
+  logic                       gap;
+  logic                       retransmit;
+  logic                       held_drop;
+
+  assign flag_syn = s1_flags[TCP_SYN];
+  assign flag_ack = s1_flags[TCP_ACK];
+  assign flag_rst = s1_flags[TCP_RST];
+  assign flag_fin = s1_flags[TCP_FIN];
+  assign has_data = s1_length != '0;
+  assign start_above = !s1_start_diff[SEQ_W-1] && (s1_start_diff != '0);
+  assign end_above = !s1_end_diff[SEQ_W-1] && (s1_end_diff != '0);
+  assign end_below = s1_end_diff[SEQ_W-1];
+  assign beyond_window = !s1_window_diff[SEQ_W-1] && (s1_window_diff != '0);
+  assign edge_ahead = $signed(s1_new_edge - s1_sender.window_edge) > 0;
+  assign untracked = (s1_line.state == FLOW_UNTRACKED) || s1_line.flags.untracked;
+
+  always_comb begin
+    next_sender           = s1_sender;
+    next_receiver         = s1_receiver;
+    next_state            = s1_line.state;
+    next_flags            = s1_line.flags;
+    scan                  = 1'b0;
+    scan_skip             = '0;
+    scan_length           = '0;
+    moved                 = 1'b0;
+    advance               = '0;
+    fresh_isn             = 1'b0;
+    floor                 = VERDICT_FORWARD;
+    drop                  = 1'b0;
+    syn_data              = 1'b0;
+    gap                   = 1'b0;
+    retransmit            = 1'b0;
+    held_drop             = 1'b0;
+
+    // Accounting
+    next_sender.packets   = s1_packets;
+    next_sender.bytes     = s1_bytes;
+    next_sender.tcp_flags = s1_sender.tcp_flags | s1_flags;
+
+    if (!s1_is_tcp) begin
+      // UDP stream in arrival order
+      if (s1_line.state == FLOW_NEW) begin
+        next_state = FLOW_UDP;
+      end
+      if (has_data) begin
+        scan                 = 1'b1;
+        scan_length          = s1_length;
+        moved                = 1'b1;
+        advance              = SEQ_W'(s1_length);
+        next_sender.next_seq = s1_udp_end;
+      end
+    end else if (untracked) begin
+      floor = untracked_verdict;
+    end else if (s1_line.state == FLOW_NEW && !flag_syn) begin
+      // No record and not a handshake
+      next_state           = FLOW_UNTRACKED;
+      next_flags.untracked = 1'b1;
+      floor                = untracked_verdict;
+    end else if (flag_syn && !s1_sender.flags.isn_valid &&
+                 (s1_line.state == FLOW_NEW ||
+                  (s1_line.state == FLOW_SYN_SENT && flag_ack && s1_handshake_ack))) begin
+      // SYN or SYN-ACK sets the sender's ISN
+      fresh_isn                   = 1'b1;
+      next_sender.isn             = s1_seq;
+      next_sender.flags.isn_valid = 1'b1;
+      next_sender.next_seq        = s1_data_end;
+      next_sender.wrap            = '0;
+      next_sender.wscale          = s1_wscale_valid ? s1_wscale : 4'd0;
+      next_state                  = flag_ack ? FLOW_SYN_RCVD : FLOW_SYN_SENT;
+      if (flag_ack) begin
+        next_sender.window_edge = s1_new_edge;
+        if (!s1_wscale_valid) begin
+          next_receiver.wscale = 4'd0;
+        end
+      end
+      if (flag_ack && s1_line.state == FLOW_NEW) begin
+        next_receiver.isn             = s1_ack_minus_one;
+        next_receiver.flags.isn_valid = 1'b1;
+        next_receiver.next_seq        = s1_ack;
+        next_receiver.wrap            = '0;
+      end
+      if (has_data) begin
+        syn_data    = 1'b1;
+        floor       = syn_data_verdict;
+        scan        = 1'b1;
+        scan_length = s1_length;
+      end
+    end else if (!s1_sender.flags.isn_valid) begin
+      // The sender's handshake was not seen: only a refusing RST counts
+      if (flag_rst && flag_ack && s1_acks_receiver) begin
+        next_state                 = FLOW_CLOSED;
+        next_sender.flags.rst_seen = 1'b1;
+      end
+    end else if (flag_syn) begin
+      // A repeated SYN never moves the scan point
+    end else if (window_check && s1_receiver.tcp_flags[TCP_ACK] && beyond_window) begin
+      drop        = 1'b1;
+      next_sender = s1_sender;
+    end else if (flag_rst) begin
+      if (!s1_start_diff[SEQ_W-1] && (!s1_receiver.tcp_flags[TCP_ACK] || !beyond_window)) begin
+        next_state                 = FLOW_CLOSED;
+        next_sender.flags.rst_seen = 1'b1;
+      end
+    end else begin
+      // Data against the scan point
+      if (has_data) begin
+        if (!end_above) begin
+          retransmit = 1'b1;
+        end else if (!start_above) begin
+          scan                 = 1'b1;
+          scan_skip            = LEN_W'(-s1_start_diff);
+          scan_length          = LEN_W'(s1_end_diff);
+          moved                = 1'b1;
+          advance              = s1_end_diff;
+          next_sender.next_seq = s1_data_end;
+        end else begin
+          held_drop            = 1'b1;
+          gap                  = 1'b1;
+          moved                = 1'b1;
+          advance              = s1_end_diff;
+          next_sender.next_seq = s1_data_end;
+          next_sender.astate   = '0;
+        end
+      end
+
+      // FIN in order, after the segment's data
+      if (flag_fin && !s1_sender.flags.fin_seen && !end_below) begin
+        next_sender.flags.fin_seen = 1'b1;
+        next_sender.next_seq       = s1_data_end + ONE;
+        moved                      = 1'b1;
+        advance                    = s1_end_diff_fin;
+        if (!has_data && end_above) begin
+          gap                = 1'b1;
+          next_sender.astate = '0;
+        end
+      end
+
+      // Acknowledgement
+      if (flag_ack) begin
+        if (!s1_sender.tcp_flags[TCP_ACK] || edge_ahead) begin
+          next_sender.window_edge = s1_new_edge;
+        end
+        if (s1_receiver.flags.fin_seen && s1_acks_receiver) begin
+          next_receiver.flags.fin_acked = 1'b1;
+        end
+        if (s1_line.state == FLOW_SYN_RCVD && s1_handshake_ack && s1_handshake_seq) begin
+          next_state = FLOW_ESTABLISHED;
+        end
+      end
+
+      // Teardown by FIN in each direction and the last ACK
+      if (next_state inside {FLOW_ESTABLISHED, FLOW_FIN_WAIT, FLOW_CLOSING}) begin
+        if (next_sender.flags.fin_seen && next_receiver.flags.fin_seen) begin
+          next_state = (next_sender.flags.fin_acked && next_receiver.flags.fin_acked) ?
+              FLOW_CLOSED : FLOW_CLOSING;
+        end else if (next_sender.flags.fin_seen || next_receiver.flags.fin_seen) begin
+          next_state = FLOW_FIN_WAIT;
+        end
+      end
+    end
+  end
+
+  logic                       s2_valid;
+  logic                       s2_lane;
+  hd_state_line_t             s2_line;
+  hd_dir_state_t              s2_sender;
+  hd_dir_state_t              s2_receiver;
+  logic                       s2_dir;
+  logic                       s2_moved;
+  logic           [SEQ_W-1:0] s2_advance;
+  logic           [SEQ_W-1:0] s2_old_offset;
+  logic           [     15:0] s2_wrap_next;
+  logic                       s2_fresh_isn;
+  logic                       s2_scan;
+  logic           [LEN_W-1:0] s2_scan_skip;
+  logic           [LEN_W-1:0] s2_scan_length;
+  logic           [     63:0] s2_base_offset;
+  hd_verdict_e                s2_floor;
+  logic                       s2_drop;
+  logic                       s2_syn_data;
+  logic                       s2_gap;
+  logic           [SEQ_W-1:0] s2_gap_seq;
+  logic           [SEQ_W-1:0] s2_gap_length;
+  logic                       s2_retransmit;
+  logic                       s2_held_drop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      s2_lane        <= s1_lane;
+      s2_line        <= s1_line;
+      s2_sender      <= next_sender;
+      s2_receiver    <= next_receiver;
+      s2_dir         <= s1_dir;
+      s2_moved       <= moved;
+      s2_advance     <= advance;
+      s2_old_offset  <= s1_old_offset;
+      s2_wrap_next   <= s1_sender.wrap + 16'd1;
+      s2_fresh_isn   <= fresh_isn;
+      s2_scan        <= scan;
+      s2_scan_skip   <= scan_skip;
+      s2_scan_length <= scan_length;
+      s2_base_offset <= fresh_isn ? 64'd0 : {16'd0, s1_sender.wrap, s1_old_offset};
+      s2_floor       <= floor;
+      s2_drop        <= drop;
+      s2_syn_data    <= syn_data;
+      s2_gap         <= gap;
+      s2_gap_seq     <= s1_sender.next_seq;
+      s2_gap_length  <= s1_end_diff;
+      s2_retransmit  <= retransmit;
+      s2_held_drop   <= held_drop;
+      s2_line.state  <= next_state;
+      s2_line.flags  <= next_flags;
+      if (!drop) begin
+        s2_line.last_time <= s1_timestamp;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: stream offset wrap
+  // ---------------------------------------------------------------------------
+
+  logic          [SEQ_W:0] offset_sum;
+  hd_dir_state_t           final_sender;
+
+  assign offset_sum = {1'b0, s2_old_offset} + {1'b0, s2_advance};
+
+  always_comb begin
+    final_sender = s2_sender;
+    if (s2_moved && !s2_fresh_isn && offset_sum[SEQ_W]) begin
+      final_sender.wrap = s2_wrap_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= s2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid) begin
+      out_lane        <= s2_lane;
+      out_line        <= s2_line;
+      out_line.dir0   <= s2_dir ? s2_receiver : final_sender;
+      out_line.dir1   <= s2_dir ? final_sender : s2_receiver;
+      out_scan        <= s2_scan;
+      out_scan_skip   <= s2_scan_skip;
+      out_scan_length <= s2_scan_length;
+      out_base_offset <= s2_base_offset;
+      out_floor       <= s2_floor;
+      out_drop        <= s2_drop;
+      out_syn_data    <= s2_syn_data;
+      out_gap         <= s2_gap;
+      out_gap_seq     <= s2_gap_seq;
+      out_gap_length  <= s2_gap_length;
+      out_retransmit  <= s2_retransmit;
+      out_held_drop   <= s2_held_drop;
+    end
+  end
+
+endmodule
