@@ -255,14 +255,16 @@ module hd_ram_array #(
 
   // Bit mask from the slot and the lane mask, shared by every row. A loop,
   // not a generate, keeps elaboration of large tilings fast.
-  logic [PADDED_WIDTH-1:0] padded_mask;
+  if (SHAPE.regfile) begin : g_write_mask
+    logic [PADDED_WIDTH-1:0] padded_mask;
 
-  always_comb begin
-    padded_mask = '0;
-    for (int bit_index = 0; bit_index < PADDED_WIDTH; bit_index++) begin
-      if (bit_index / WIDTH < FOLD) begin
-        padded_mask[bit_index] = slot_write[bit_index/WIDTH]
-            && write_mask[(bit_index%WIDTH)/MASK_LANE_WIDTH];
+    always_comb begin
+      padded_mask = '0;
+      for (int bit_index = 0; bit_index < PADDED_WIDTH; bit_index++) begin
+        if (bit_index / WIDTH < FOLD) begin
+          padded_mask[bit_index] = slot_write[bit_index/WIDTH]
+              && write_mask[(bit_index%WIDTH)/MASK_LANE_WIDTH];
+        end
       end
     end
   end
@@ -290,7 +292,7 @@ module hd_ram_array #(
       if (SHAPE.regfile) begin : g_regfile
         logic [MACRO_WIDTH-1:0] column_mask;
 
-        assign column_mask = padded_mask[BASE+:MACRO_WIDTH];
+        assign column_mask = g_write_mask.padded_mask[BASE+:MACRO_WIDTH];
 
         case (KIND)
           REGFILE_32X46: begin : g_regfile_32x46

@@ -1,0 +1,620 @@
+// =============================================================================
+// hd_top.sv: Hiddenite-DPI inspection engine top level
+// =============================================================================
+
+module hd_top
+  import hd_pkg::*;
+#(
+    parameter int TABLE_BUCKET_BITS = BUCKET_BITS
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic [TIME_W-1:0] time_ns,
+    output logic              irq,
+
+    // Ingress stream
+    input  logic                 s_axis_rx_tvalid,
+    output logic                 s_axis_rx_tready,
+    input  logic [   DATA_W-1:0] s_axis_rx_tdata,
+    input  logic [   KEEP_W-1:0] s_axis_rx_tkeep,
+    input  logic                 s_axis_rx_tlast,
+    input  logic [RX_USER_W-1:0] s_axis_rx_tuser,
+
+    // Egress stream
+    output logic                 m_axis_tx_tvalid,
+    input  logic                 m_axis_tx_tready,
+    output logic [   DATA_W-1:0] m_axis_tx_tdata,
+    output logic [   KEEP_W-1:0] m_axis_tx_tkeep,
+    output logic                 m_axis_tx_tlast,
+    output logic [TX_USER_W-1:0] m_axis_tx_tuser,
+
+    // HBM master
+    output logic                  m_axi_hbm_awvalid,
+    input  logic                  m_axi_hbm_awready,
+    output logic [  HBM_ID_W-1:0] m_axi_hbm_awid,
+    output logic [HBM_ADDR_W-1:0] m_axi_hbm_awaddr,
+    output logic [           7:0] m_axi_hbm_awlen,
+    output logic [           2:0] m_axi_hbm_awsize,
+    output logic [           1:0] m_axi_hbm_awburst,
+    output logic                  m_axi_hbm_wvalid,
+    input  logic                  m_axi_hbm_wready,
+    output logic [    LINE_W-1:0] m_axi_hbm_wdata,
+    output logic [LINE_BYTES-1:0] m_axi_hbm_wstrb,
+    output logic                  m_axi_hbm_wlast,
+    input  logic                  m_axi_hbm_bvalid,
+    output logic                  m_axi_hbm_bready,
+    input  logic [  HBM_ID_W-1:0] m_axi_hbm_bid,
+    input  logic [           1:0] m_axi_hbm_bresp,
+    output logic                  m_axi_hbm_arvalid,
+    input  logic                  m_axi_hbm_arready,
+    output logic [  HBM_ID_W-1:0] m_axi_hbm_arid,
+    output logic [HBM_ADDR_W-1:0] m_axi_hbm_araddr,
+    output logic [           7:0] m_axi_hbm_arlen,
+    output logic [           2:0] m_axi_hbm_arsize,
+    output logic [           1:0] m_axi_hbm_arburst,
+    input  logic                  m_axi_hbm_rvalid,
+    output logic                  m_axi_hbm_rready,
+    input  logic [  HBM_ID_W-1:0] m_axi_hbm_rid,
+    input  logic [    LINE_W-1:0] m_axi_hbm_rdata,
+    input  logic [           1:0] m_axi_hbm_rresp,
+    input  logic                  m_axi_hbm_rlast,
+
+    // Host master
+    output logic                     m_axi_host_awvalid,
+    input  logic                     m_axi_host_awready,
+    output logic [    HOST_ID_W-1:0] m_axi_host_awid,
+    output logic [  HOST_ADDR_W-1:0] m_axi_host_awaddr,
+    output logic [              7:0] m_axi_host_awlen,
+    output logic [              2:0] m_axi_host_awsize,
+    output logic [              1:0] m_axi_host_awburst,
+    output logic                     m_axi_host_wvalid,
+    input  logic                     m_axi_host_wready,
+    output logic [  HOST_DATA_W-1:0] m_axi_host_wdata,
+    output logic [HOST_DATA_W/8-1:0] m_axi_host_wstrb,
+    output logic                     m_axi_host_wlast,
+    input  logic                     m_axi_host_bvalid,
+    output logic                     m_axi_host_bready,
+    input  logic [    HOST_ID_W-1:0] m_axi_host_bid,
+    input  logic [              1:0] m_axi_host_bresp,
+    output logic                     m_axi_host_arvalid,
+    input  logic                     m_axi_host_arready,
+    output logic [    HOST_ID_W-1:0] m_axi_host_arid,
+    output logic [  HOST_ADDR_W-1:0] m_axi_host_araddr,
+    output logic [              7:0] m_axi_host_arlen,
+    output logic [              2:0] m_axi_host_arsize,
+    output logic [              1:0] m_axi_host_arburst,
+    input  logic                     m_axi_host_rvalid,
+    output logic                     m_axi_host_rready,
+    input  logic [    HOST_ID_W-1:0] m_axi_host_rid,
+    input  logic [  HOST_DATA_W-1:0] m_axi_host_rdata,
+    input  logic [              1:0] m_axi_host_rresp,
+    input  logic                     m_axi_host_rlast,
+
+    // Register slave
+    input  logic                  s_axil_csr_awvalid,
+    output logic                  s_axil_csr_awready,
+    input  logic [CSR_ADDR_W-1:0] s_axil_csr_awaddr,
+    input  logic                  s_axil_csr_wvalid,
+    output logic                  s_axil_csr_wready,
+    input  logic [CSR_DATA_W-1:0] s_axil_csr_wdata,
+    input  logic [           3:0] s_axil_csr_wstrb,
+    output logic                  s_axil_csr_bvalid,
+    input  logic                  s_axil_csr_bready,
+    output logic [           1:0] s_axil_csr_bresp,
+    input  logic                  s_axil_csr_arvalid,
+    output logic                  s_axil_csr_arready,
+    input  logic [CSR_ADDR_W-1:0] s_axil_csr_araddr,
+    output logic                  s_axil_csr_rvalid,
+    input  logic                  s_axil_csr_rready,
+    output logic [CSR_DATA_W-1:0] s_axil_csr_rdata,
+    output logic [           1:0] s_axil_csr_rresp
+);
+
+  // Event ring sources: one per engine, then the flow table and the ager
+  localparam int EVENT_FTAB = ENGINES;
+  localparam int EVENT_AGE = ENGINES + 1;
+  localparam int EVENT_SOURCES = ENGINES + 2;
+
+  // ---------------------------------------------------------------------------
+  // Interfaces
+  // ---------------------------------------------------------------------------
+
+  hd_frame_wr_if frame_wr ();
+  hd_desc_wr_if desc_wr ();
+  hd_lookup_if lookup ();
+  hd_lookup_if control ();
+  hd_release_if bypass ();
+  hd_release_if cap_drop ();
+  hd_release_if release_bind ();
+  hd_task_if task_bus ();
+  hd_ctx_req_if ctx_req ();
+  hd_ctx_dlv_if ctx_dlv ();
+  hd_ref_if ref_return ();
+  hd_wb_cmd_if wb_cmd ();
+  hd_wb_done_if wb_done ();
+  hd_ftab_wb_if ftab_wb ();
+  hd_slot_task_if slot_task[2] ();
+  hd_ctl_done_if ctl_done_ftab ();
+  hd_ctl_done_if ctl_done_bind ();
+  hd_teardown_if teardown ();
+  hd_mem_if mem_ctx ();
+  hd_mem_if mem_table ();
+  hd_mem_if mem_wb ();
+  hd_mem_if mem_seg ();
+  hd_mem_if mem_timer ();
+  hd_desc_rd_if desc_rd_egress ();
+  hd_desc_rd_if desc_rd_engine[ENGINES] ();
+  hd_frame_rd_if frame_rd_egress ();
+  hd_frame_rd_if frame_rd_engine[ENGINES] ();
+  hd_page_free_if page_free[2] ();
+  hd_cpl_if completion[ENGINES] ();
+  hd_snap_if snap[ENGINES] ();
+  hd_hit_if hit[ENGINES] ();
+  hd_event_if events[EVENT_SOURCES] ();
+  hd_load_if automaton_load ();
+  hd_axi_if #(
+      .ADDR_W(HBM_ADDR_W),
+      .DATA_W(LINE_W),
+      .ID_W  (HBM_ID_W)
+  ) hbm ();
+  hd_axi_if #(
+      .ADDR_W(HOST_ADDR_W),
+      .DATA_W(HOST_DATA_W),
+      .ID_W  (HOST_ID_W)
+  ) host ();
+  hd_axil_if csr ();
+
+  hd_cfg_t  cfg;
+  hd_stat_t stat;
+
+  // ---------------------------------------------------------------------------
+  // Parts not built yet
+  // ---------------------------------------------------------------------------
+
+  // The timer wheel and the segment store are not built. Their task-by-slot
+  // requests, memory ports and page frees have no source yet, so the ports
+  // are held idle here, and both parts are listed as not built.
+  for (genvar source = 0; source < 2; source++) begin : g_slot_task_idle
+    assign slot_task[source].valid = 1'b0;
+    assign slot_task[source].req   = '0;
+  end
+
+  assign mem_seg.req_valid   = 1'b0;
+  assign mem_seg.req         = '0;
+  assign mem_seg.rsp_ready   = 1'b1;
+  assign mem_timer.req_valid = 1'b0;
+  assign mem_timer.req       = '0;
+  assign mem_timer.rsp_ready = 1'b1;
+
+  assign page_free[1].valid  = 1'b0;
+  assign page_free[1].handle = '0;
+
+  // Measurement outputs of the units that no block counter takes; the unit
+  // tests read them
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [       PAGE_W:0] pages_peak;
+  logic [            7:0] mem_poisoned_count;
+  logic [            7:0] mem_reads_outstanding;
+  logic                   bind_completion;
+  logic                   bind_state_write;
+  logic                   bind_teardown;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Parse and frame store
+  // ---------------------------------------------------------------------------
+
+  logic                   rx_tready;
+  logic                   stat_rx_frame;
+  logic [      LEN_W-1:0] stat_rx_bytes;
+  logic                   stat_bypass_frame;
+  logic [ERR_CLASSES-1:0] stat_err_class;
+
+  hd_parse u_parse (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg              (cfg),
+      .rx_tvalid        (s_axis_rx_tvalid),
+      .rx_tready        (rx_tready),
+      .rx_tdata         (s_axis_rx_tdata),
+      .rx_tkeep         (s_axis_rx_tkeep),
+      .rx_tlast         (s_axis_rx_tlast),
+      .rx_tuser         (s_axis_rx_tuser),
+      .frame_wr         (frame_wr),
+      .desc_wr          (desc_wr),
+      .lookup           (lookup),
+      .bypass           (bypass),
+      .stat_rx_frame    (stat_rx_frame),
+      .stat_rx_bytes    (stat_rx_bytes),
+      .stat_bypass_frame(stat_bypass_frame),
+      .stat_err_class   (stat_err_class)
+  );
+
+  logic [PAGE_W:0] pages_in_use;
+
+  hd_pbuf u_pbuf (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .frame_wr       (frame_wr),
+      .desc_wr        (desc_wr),
+      .desc_rd_egress (desc_rd_egress),
+      .desc_rd_engine (desc_rd_engine),
+      .frame_rd_egress(frame_rd_egress),
+      .frame_rd_engine(frame_rd_engine),
+      .page_free      (page_free),
+      .pages_in_use   (pages_in_use),
+      .pages_peak     (pages_peak)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Context manager and flow table
+  // ---------------------------------------------------------------------------
+
+  logic cmgr_idle;
+  logic stat_lookup;
+  logic stat_cell_hit;
+  logic stat_cell_miss;
+  logic stat_ref_cap_drop;
+
+  hd_cmgr u_cmgr (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg              (cfg),
+      .lookup           (lookup),
+      .control          (control),
+      .task_out         (task_bus),
+      .ctx_req          (ctx_req),
+      .ctx_dlv          (ctx_dlv),
+      .drop_out         (cap_drop),
+      .ref_in           (ref_return),
+      .wb_cmd           (wb_cmd),
+      .wb_done          (wb_done),
+      .idle             (cmgr_idle),
+      .stat_lookup      (stat_lookup),
+      .stat_cell_hit    (stat_cell_hit),
+      .stat_cell_miss   (stat_cell_miss),
+      .stat_ref_cap_drop(stat_ref_cap_drop)
+  );
+
+  logic clear_start;
+  logic clear_busy;
+  logic stat_insert;
+  logic stat_remove;
+  logic stat_table_full;
+  logic stat_half_open_hit;
+  logic stat_untracked;
+
+  hd_ftab #(
+      .BUCKET_BITS_USED(TABLE_BUCKET_BITS)
+  ) u_ftab (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg               (cfg),
+      .ctx_req           (ctx_req),
+      .ctx_dlv           (ctx_dlv),
+      .wb                (ftab_wb),
+      .slot_task         (slot_task),
+      .control           (control),
+      .ctl_done          (ctl_done_ftab),
+      .mem_ctx           (mem_ctx),
+      .mem_table         (mem_table),
+      .event_out         (events[EVENT_FTAB]),
+      .clear_start       (clear_start),
+      .clear_busy        (clear_busy),
+      .stat_insert       (stat_insert),
+      .stat_remove       (stat_remove),
+      .stat_table_full   (stat_table_full),
+      .stat_half_open_hit(stat_half_open_hit),
+      .stat_untracked    (stat_untracked)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Memory master
+  // ---------------------------------------------------------------------------
+
+  logic hbm_read_error;
+  logic hbm_write_error;
+  logic stat_hbm_read;
+  logic stat_hbm_write;
+
+  hd_mem u_mem (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctx              (mem_ctx),
+      .flow_table       (mem_table),
+      .wb               (mem_wb),
+      .seg              (mem_seg),
+      .timer            (mem_timer),
+      .hbm              (hbm),
+      .read_error       (hbm_read_error),
+      .write_error      (hbm_write_error),
+      .poisoned_count   (mem_poisoned_count),
+      .hbm_read         (stat_hbm_read),
+      .hbm_write        (stat_hbm_write),
+      .reads_outstanding(mem_reads_outstanding)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Engines
+  // ---------------------------------------------------------------------------
+
+  logic [ENGINES-1:0] engine_idle;
+  logic [ENGINES-1:0] engine_out_of_window;
+  logic [ENGINES-1:0] engine_retransmit;
+  logic [ENGINES-1:0] engine_held_drop;
+  logic [        1:0] engine_hits          [ENGINES];
+
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
+    hd_engine #(
+        .ENGINE_INDEX(engine)
+    ) u_engine (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .cfg               (cfg),
+        .time_ns           (time_ns),
+        .task_in           (task_bus),
+        .dlv_in            (ctx_dlv),
+        .wb_done_in        (wb_done),
+        .snap              (snap[engine]),
+        .desc_rd           (desc_rd_engine[engine]),
+        .frame_rd          (frame_rd_engine[engine]),
+        .cpl_out           (completion[engine]),
+        .hit_out           (hit[engine]),
+        .event_out         (events[engine]),
+        .load_in           (automaton_load),
+        .idle              (engine_idle[engine]),
+        .stat_out_of_window(engine_out_of_window[engine]),
+        .stat_retransmit   (engine_retransmit[engine]),
+        .stat_held_drop    (engine_held_drop[engine]),
+        .stat_hits         (engine_hits[engine])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Binder, egress and flow-end records
+  // ---------------------------------------------------------------------------
+
+  hd_bind u_bind (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg             (cfg),
+      .cpl             (completion),
+      .release_out     (release_bind),
+      .ref_out         (ref_return),
+      .ctl_done        (ctl_done_bind),
+      .wb_cmd          (wb_cmd),
+      .snap            (snap),
+      .mem             (mem_wb),
+      .ftab_wb         (ftab_wb),
+      .teardown        (teardown),
+      .wb_done         (wb_done),
+      .stat_completion (bind_completion),
+      .stat_state_write(bind_state_write),
+      .stat_teardown   (bind_teardown)
+  );
+
+  logic             tx_tvalid;
+  logic             stat_tx_frame;
+  logic [LEN_W-1:0] stat_tx_bytes;
+  logic             stat_drop_frame;
+  logic             stat_mirror_frame;
+
+  hd_egress u_egress (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rel_bind         (release_bind),
+      .rel_bypass       (bypass),
+      .rel_drop         (cap_drop),
+      .desc_rd          (desc_rd_egress),
+      .frame_rd         (frame_rd_egress),
+      .page_free        (page_free[0]),
+      .tx_tvalid        (tx_tvalid),
+      .tx_tready        (m_axis_tx_tready),
+      .tx_tdata         (m_axis_tx_tdata),
+      .tx_tkeep         (m_axis_tx_tkeep),
+      .tx_tlast         (m_axis_tx_tlast),
+      .tx_tuser         (m_axis_tx_tuser),
+      .stat_tx_frame    (stat_tx_frame),
+      .stat_tx_bytes    (stat_tx_bytes),
+      .stat_drop_frame  (stat_drop_frame),
+      .stat_mirror_frame(stat_mirror_frame)
+  );
+
+  logic stat_flow_end;
+
+  hd_age u_age (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .time_ns      (time_ns),
+      .teardown     (teardown),
+      .event_out    (events[EVENT_AGE]),
+      .stat_flow_end(stat_flow_end)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Host interface
+  // ---------------------------------------------------------------------------
+
+  logic drained;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drained <= 1'b0;
+    end else begin
+      drained <= cmgr_idle && (&engine_idle);
+    end
+  end
+
+  hd_host #(
+      .EVENT_SOURCES(EVENT_SOURCES)
+  ) u_host (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .time_ns      (time_ns),
+      .csr          (csr),
+      .host         (host),
+      .cfg          (cfg),
+      .drained      (drained),
+      .clear_busy   (clear_busy),
+      .clear_start  (clear_start),
+      .pages_in_use (16'(pages_in_use)),
+      .stat         (stat),
+      .err_hbm_read (hbm_read_error),
+      .err_hbm_write(hbm_write_error),
+      .err_poisoned (1'b0),
+      .load_out     (automaton_load),
+      .hit          (hit),
+      .events       (events),
+      .irq          (irq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Statistics
+  // ---------------------------------------------------------------------------
+
+  // Engine events are summed over the engines in one registered stage
+  logic [4:0] sum_out_of_window;
+  logic [4:0] sum_retransmit;
+  logic [4:0] sum_held_drop;
+  logic [7:0] sum_hits;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sum_out_of_window <= '0;
+      sum_retransmit    <= '0;
+      sum_held_drop     <= '0;
+      sum_hits          <= '0;
+    end else begin
+      sum_out_of_window <= 5'($countones(engine_out_of_window));
+      sum_retransmit    <= 5'($countones(engine_retransmit));
+      sum_held_drop     <= 5'($countones(engine_held_drop));
+      sum_hits          <= total_hits(engine_hits);
+    end
+  end
+
+  function automatic logic [7:0] total_hits(input logic [1:0] hits[ENGINES]);
+    logic [7:0] total;
+    total = '0;
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      total = total + 8'(hits[engine]);
+    end
+    return total;
+  endfunction
+
+  always_comb begin
+    stat               = '0;
+    stat.rx_frame      = stat_rx_frame;
+    stat.rx_bytes      = stat_rx_frame ? stat_rx_bytes : '0;
+    stat.tx_frame      = stat_tx_frame;
+    stat.tx_bytes      = stat_tx_frame ? stat_tx_bytes : '0;
+    stat.drop_frame    = stat_drop_frame;
+    stat.mirror_frame  = stat_mirror_frame;
+    stat.bypass_frame  = stat_bypass_frame;
+    stat.lookup        = stat_lookup;
+    stat.cell_hit      = stat_cell_hit;
+    stat.cell_miss     = stat_cell_miss;
+    stat.ref_cap_drop  = stat_ref_cap_drop;
+    stat.untracked     = stat_untracked;
+    stat.out_of_window = sum_out_of_window;
+    stat.retransmit    = sum_retransmit;
+    stat.held_drop     = sum_held_drop;
+    stat.insert        = stat_insert;
+    stat.remove        = stat_remove;
+    stat.table_full    = stat_table_full;
+    stat.half_open_hit = stat_half_open_hit;
+    stat.hbm_read      = stat_hbm_read;
+    stat.hbm_write     = stat_hbm_write;
+    stat.hits          = sum_hits;
+    stat.flow_end      = stat_flow_end;
+    stat.mem_error     = hbm_read_error || hbm_write_error;
+    stat.err_class     = stat_err_class;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flat ports
+  // ---------------------------------------------------------------------------
+
+  // Every handshake output is forced low while rst_n is low, so no port
+  // accepts or offers a transfer in reset, from the first edge on.
+  assign s_axis_rx_tready   = rx_tready && rst_n;
+  assign m_axis_tx_tvalid   = tx_tvalid && rst_n;
+
+  assign m_axi_hbm_awvalid  = hbm.awvalid && rst_n;
+  assign hbm.awready        = m_axi_hbm_awready;
+  assign m_axi_hbm_awid     = hbm.awid;
+  assign m_axi_hbm_awaddr   = hbm.awaddr;
+  assign m_axi_hbm_awlen    = hbm.awlen;
+  assign m_axi_hbm_awsize   = hbm.awsize;
+  assign m_axi_hbm_awburst  = hbm.awburst;
+  assign m_axi_hbm_wvalid   = hbm.wvalid && rst_n;
+  assign hbm.wready         = m_axi_hbm_wready;
+  assign m_axi_hbm_wdata    = hbm.wdata;
+  assign m_axi_hbm_wstrb    = hbm.wstrb;
+  assign m_axi_hbm_wlast    = hbm.wlast;
+  assign hbm.bvalid         = m_axi_hbm_bvalid;
+  assign m_axi_hbm_bready   = hbm.bready && rst_n;
+  assign hbm.bid            = m_axi_hbm_bid;
+  assign hbm.bresp          = m_axi_hbm_bresp;
+  assign m_axi_hbm_arvalid  = hbm.arvalid && rst_n;
+  assign hbm.arready        = m_axi_hbm_arready;
+  assign m_axi_hbm_arid     = hbm.arid;
+  assign m_axi_hbm_araddr   = hbm.araddr;
+  assign m_axi_hbm_arlen    = hbm.arlen;
+  assign m_axi_hbm_arsize   = hbm.arsize;
+  assign m_axi_hbm_arburst  = hbm.arburst;
+  assign hbm.rvalid         = m_axi_hbm_rvalid;
+  assign m_axi_hbm_rready   = hbm.rready && rst_n;
+  assign hbm.rid            = m_axi_hbm_rid;
+  assign hbm.rdata          = m_axi_hbm_rdata;
+  assign hbm.rresp          = m_axi_hbm_rresp;
+  assign hbm.rlast          = m_axi_hbm_rlast;
+
+  assign m_axi_host_awvalid = host.awvalid && rst_n;
+  assign host.awready       = m_axi_host_awready;
+  assign m_axi_host_awid    = host.awid;
+  assign m_axi_host_awaddr  = host.awaddr;
+  assign m_axi_host_awlen   = host.awlen;
+  assign m_axi_host_awsize  = host.awsize;
+  assign m_axi_host_awburst = host.awburst;
+  assign m_axi_host_wvalid  = host.wvalid && rst_n;
+  assign host.wready        = m_axi_host_wready;
+  assign m_axi_host_wdata   = host.wdata;
+  assign m_axi_host_wstrb   = host.wstrb;
+  assign m_axi_host_wlast   = host.wlast;
+  assign host.bvalid        = m_axi_host_bvalid;
+  assign m_axi_host_bready  = host.bready && rst_n;
+  assign host.bid           = m_axi_host_bid;
+  assign host.bresp         = m_axi_host_bresp;
+  assign m_axi_host_arvalid = host.arvalid && rst_n;
+  assign host.arready       = m_axi_host_arready;
+  assign m_axi_host_arid    = host.arid;
+  assign m_axi_host_araddr  = host.araddr;
+  assign m_axi_host_arlen   = host.arlen;
+  assign m_axi_host_arsize  = host.arsize;
+  assign m_axi_host_arburst = host.arburst;
+  assign host.rvalid        = m_axi_host_rvalid;
+  assign m_axi_host_rready  = host.rready && rst_n;
+  assign host.rid           = m_axi_host_rid;
+  assign host.rdata         = m_axi_host_rdata;
+  assign host.rresp         = m_axi_host_rresp;
+  assign host.rlast         = m_axi_host_rlast;
+
+  assign csr.awvalid        = s_axil_csr_awvalid;
+  assign s_axil_csr_awready = csr.awready && rst_n;
+  assign csr.awaddr         = s_axil_csr_awaddr;
+  assign csr.wvalid         = s_axil_csr_wvalid;
+  assign s_axil_csr_wready  = csr.wready && rst_n;
+  assign csr.wdata          = s_axil_csr_wdata;
+  assign csr.wstrb          = s_axil_csr_wstrb;
+  assign s_axil_csr_bvalid  = csr.bvalid && rst_n;
+  assign csr.bready         = s_axil_csr_bready;
+  assign s_axil_csr_bresp   = csr.bresp;
+  assign csr.arvalid        = s_axil_csr_arvalid;
+  assign s_axil_csr_arready = csr.arready && rst_n;
+  assign csr.araddr         = s_axil_csr_araddr;
+  assign s_axil_csr_rvalid  = csr.rvalid && rst_n;
+  assign csr.rready         = s_axil_csr_rready;
+  assign s_axil_csr_rdata   = csr.rdata;
+  assign s_axil_csr_rresp   = csr.rresp;
+
+endmodule

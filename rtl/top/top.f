@@ -1,0 +1,1 @@
+rtl/top/hd_top.sv
