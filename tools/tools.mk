@@ -30,12 +30,14 @@ LINT_SLANG_FAIL      := (warning|error):
 
 # A unit on its own has interface ports at the top. LINT_UNIT_FLAGS.tool lets
 # them in, and for Verilator waives the undriven and unread half of each
-# interface, with the reason in the file.
-LINT_UNIT_FLAGS.verilator := $(TOOLS_DIR)/unit_lint.vlt
+# interface, with the reason in the file. The whole block has waivers of its
+# own in rtl/lint/top.vlt.
+LINT_UNIT_FLAGS.verilator := rtl/lint/unit.vlt
+LINT_TOP_FLAGS.verilator  := rtl/lint/top.vlt
 LINT_UNIT_FLAGS.slang     := --allow-toplevel-iface-ports
 
 # $(call LINT_VERILATOR,TOP,LISTS,LOG,UNIT): UNIT is non-empty for a unit build
-LINT_VERILATOR = $(call checked,verilator $(LINT_VERILATOR_FLAGS) $(if $4,$(LINT_UNIT_FLAGS.verilator)) \
+LINT_VERILATOR = $(call checked,verilator $(LINT_VERILATOR_FLAGS) $(if $4,$(LINT_UNIT_FLAGS.verilator),$(LINT_TOP_FLAGS.verilator)) \
   --top-module $1 $(call flist_args,$2),$3,$(LINT_VERILATOR_FAIL))
 
 # $(call LINT_SLANG,TOPS,LISTS,LOG,UNIT)
