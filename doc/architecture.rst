@@ -146,6 +146,20 @@ R9
    lookup. Each engine's task queue has 16 places for each of its 16 cells and
    is never full.
 
+   A cell also holds at most its page share, one eighth of the pages now free
+   (Interface, section 11), because the reference cap alone lets one flow of
+   9,000 B frames (36 pages each) hold 576 of the 2,048 pages. Four flows of
+   10 Gb/s each, all above their lanes, would want 2,304 pages and stall
+   ingress. Under the share, N such flows hold at most N/8 of the free pages
+   F, so F is at least (2,048 - B) / (1 + N/8) with B pages held by other
+   traffic. For four flows beside 60 Gb/s of benign 9,000 B frames (B about
+   670), F stays above 900 and the four hold about 460 pages. A flow within
+   its lane holds at most two frames, 76 pages at the 9,728 B maximum, which
+   is within the share while more than 608 pages are free, and a flow's only
+   frame is never dropped by the share. ``hd_cmgr`` counts a frame's pages,
+   the frame length rounded up to 256 B, from its lookup until its reference
+   returns, and checks the share in the resolve stage.
+
 The three invariants of the block follow from these rules. A flow is resident
 in at most one cell, and each residency ends in exactly one write-back of its
 latest context. Each stream byte reaches the scanner once and in order, and
@@ -204,6 +218,16 @@ HBM at its write-back. When a frame finds both a half-open context and an HBM
 record, the half-open context wins only if the frame completes its handshake;
 the old record then ends with a reuse record. Otherwise the HBM record wins
 and the half-open entry is dropped with an alert.
+
+A flood of random SYNs replaces an entry of a loaded set within a few hundred
+microseconds, far less than a distant client's round trip. Unanswered entries
+are therefore replaced before answered ones, so a connection whose SYN-ACK has
+been seen keeps its entry until the ACK. An entry lost before the SYN-ACK is
+rebuilt from the SYN-ACK, whose acknowledgement gives the initiator's ISN. The
+initiator's window scale is then unknown and is taken as 14 when the SYN-ACK
+carries the option. The initiator's windows bound the responder's data, so
+the window check can't drop that data for a window the initiator really
+gave.
 
 6 Memory interface
 ==================

@@ -252,8 +252,12 @@ so they wrap at 2^32. The rules, applied to the segment's sequence range
    inside [scan point - 2^30, window edge] of its direction is out of window.
    It is dropped, counted, and changes no state. The window edge of a
    direction is the other direction's last acknowledgement plus its
-   advertised window shifted by its window scale.
-2. RST. An in-window RST tears the flow down (section 7).
+   advertised window shifted by its window scale. A direction is checked
+   once the other direction's ISN is known.
+2. RST. An RST whose sequence number equals the scan point of its direction
+   tears the flow down (section 7), as RFC 5961 does. Any other RST that
+   passes rule 1 is forwarded and changes nothing but the direction's packet,
+   byte and flag counts. It has no counter of its own.
 3. In order. A segment with seq at or below the scan point and end above it
    is in order. Its bytes from the scan point on are scanned, and the scan
    point moves to its end.
@@ -270,6 +274,12 @@ so they wrap at 2^32. The rules, applied to the segment's sequence range
 A SYN or SYN-ACK that carries payload raises a SYN-data alert and takes the
 verdict in POLICY.SYN_DATA_VERDICT for that frame.
 
+A SYN-ACK that starts a context without its SYN (section 4.5) sets the
+initiator's ISN to its acknowledgement minus one. The initiator's window scale
+is then unknown and is taken as 14 when the SYN-ACK carries the window scale
+option, and as 0 otherwise, so the window check can't drop the responder's
+data for a window that the initiator has really opened.
+
 UDP payloads are scanned as one stream per direction in arrival order.
 
 3.6 Stream offsets
@@ -278,8 +288,8 @@ UDP payloads are scanned as one stream per direction in arrival order.
 The stream offset of a byte is its distance from the first byte of its
 direction's stream. For TCP, offset 0 is the byte after the ISN. For UDP,
 offset 0 is the first payload byte that the flow's context saw. Offsets are
-64 bits: the context keeps a 16-bit wrap count that counts passes of the
-32-bit offset through zero.
+64 bits: the context keeps a 12-bit wrap count that counts passes of the
+32-bit offset through zero, so an offset wraps after 2^44 bytes.
 
 4 Flow table
 ============
@@ -328,14 +338,15 @@ hashing its key again. The hd_ftab unit owns bytes 2 to 63 of the key line and h
 and 1. A write of one owner never touches the other's bytes.
 
 The state line holds the fields of the table below. The per-direction block
-of 212 bits (table after) appears twice, direction 0 in bits [211:0] and
-direction 1 in bits [423:212].
+of 208 bits (table after) appears twice, direction 0 in bits [207:0] and
+direction 1 in bits [415:208].
 
 =========== ===================================================================
 Bits        Field
 =========== ===================================================================
-211:0       direction 0 block
-423:212     direction 1 block
+207:0       direction 0 block
+415:208     direction 1 block
+423:416     load number, STATUS.LOAD_NUMBER at the last write-back (section 10.2)
 487:424     last time, the timestamp of the last frame in ns
 501:488     holder index of the flow's held segments
 502         holder valid
@@ -353,17 +364,17 @@ Bits        Field
 =========== ===================================================================
 31:0        next sequence number (the scan point)
 63:32       ISN (for UDP 0xFFFFFFFF)
-79:64       stream offset wrap count
-91:80       automaton state
-123:92      window edge
-127:124     window scale
-159:128     packets
-199:160     bytes (payload bytes)
-207:200     TCP flags seen (OR of every segment's flags)
-208         RST seen
-209         FIN acknowledged
-210         FIN seen
-211         ISN valid
+75:64       stream offset wrap count
+87:76       automaton state
+119:88      window edge
+123:120     window scale
+155:124     packets
+195:156     bytes (payload bytes)
+203:196     TCP flags seen (OR of every segment's flags)
+204         RST seen
+205         FIN acknowledged
+206         FIN seen
+207         ISN valid
 =========== ===================================================================
 
 4.3 Flow states
@@ -413,8 +424,11 @@ alert is raised.
 
 A context is written back when its cell's last reference returns. A context
 whose handshake is incomplete goes to the half-open table (32K entries as 8K
-sets of four ways, the set chosen by flow ID bits [12:0]); when the set is
-full the oldest way is replaced. A context that has a slot rewrites its state
+sets of four ways, the set chosen by flow ID bits [12:0]). When the set is
+full, the oldest entry in state SYN_SENT is replaced, and only a set of
+answered handshakes (SYN_RCVD) loses its oldest entry. A SYN-ACK that finds
+no entry starts a context from its own fields, which give both initial
+sequence numbers. A context that has a slot rewrites its state
 line. A context without a slot (a new UDP flow, a TCP flow that reached
 ESTABLISHED) is inserted: it takes a free slot among its four candidates, or
 the slot that already holds its key. When all four are taken, up to four
@@ -556,8 +570,9 @@ Until the first load completes, the scanners report no hits.
 7 Teardown and accounting
 =========================
 
-An in-window RST, or a FIN in each direction followed by the acknowledgement
-of the second FIN, makes the flow CLOSED. At its write-back the record is
+An RST at the scan point of its direction (section 3.5), or a FIN in each
+direction followed by the acknowledgement of the second FIN, makes the flow
+CLOSED. At its write-back the record is
 deleted and exactly one flow-end record is written with the key, slot,
 reason, first and last time, and per direction the packets, payload bytes
 and TCP flags. Idle expiry by the timer wheel produces the same record with
@@ -586,7 +601,8 @@ Offset Name               Access Reset        Description
 0x008  CTRL               RW     0x00000000   [0] ENABLE, [1] PAUSE, [2] TABLE_CLEAR (W1S),
                                               [3] LOAD_START (W1S)
 0x00C  STATUS             RO     0x00000001   [0] DRAINED, [1] CLEAR_BUSY, [2] LOAD_BUSY,
-                                              [3] LOAD_DONE, [4] LOAD_REFUSED
+                                              [3] LOAD_DONE, [4] LOAD_REFUSED,
+                                              [15:8] LOAD_NUMBER
 0x010  ERR_STATUS         W1C    0x00000000   [0] HBM read error, [1] HBM write error, [2] host
                                               error, [3] table full, [4] loader error
 0x014  IRQ_STATUS         W1C    0x00000000   [0] hit ring, [1] event ring, [2] error
@@ -668,6 +684,7 @@ Index Name              Counts
 26    HIT_RING_STALL    cycles a hit block waited for ring space
 27    EVT_RING_STALL    cycles an event waited for ring space
 28    MEM_ERRORS        HBM and host error responses
+29    PAGE_LIMIT_DROPS  frames dropped above their cell's page share
 32+n  ERR_n             frames of error class n (n = 1 to 12)
 ===== ================= ============================================================
 
@@ -700,7 +717,19 @@ CTRL.PAUSE, which stops admission of frames and control tasks (ingress stalls
 once the lookup queue fills), and polling STATUS.DRAINED, which is set when no
 context is resident, no task is queued and no write-back is in progress.
 STATUS.LOAD_DONE is set at the end of the load. A host read error ends the
-load with ERR_STATUS bit 4 set.
+load with ERR_STATUS bit 4 set. STATUS.LOAD_NUMBER counts the loads that
+completed since reset and wraps from 255 to 0. A load that ends with a loader
+error leaves it unchanged.
+
+Automaton states are numbers of the image they were reached in. Every
+write-back saves the current load number in the state line, and a fresh
+context takes it too. When a task starts on a context whose saved number
+differs from the current one, the automaton state of both directions returns
+to the root before the frame is scanned, so a pattern that spans the load is
+not found. Because the number wraps after 256 loads, a flow that stays in HBM
+across exactly a multiple of 256 loads resumes in its old state. This is
+listed in the known issues until the timer wheel's sweep rewrites idle
+records.
 
 11 Errors and policy
 ====================
@@ -715,6 +744,7 @@ TCP frame with no record that is not handshake  POLICY.UNTRACKED_VERDICT
 SYN or SYN-ACK with payload                     alert, POLICY.SYN_DATA_VERDICT
 segment outside the window                      dropped when WINDOW_CHECK, no state change
 frame at its cell's reference cap (16)          dropped, counted
+frame above its cell's page share               dropped, counted
 table full at insert                            event, flow untracked
 hit ring or event ring full                     backpressure, stall counter
 HBM write error response                        address poisoned, ERR_STATUS, interrupt
@@ -723,6 +753,12 @@ host write error response                       ERR_STATUS, interrupt
 =============================================== =============================================
 
 A poisoned address is cleared when a later write to it succeeds.
+
+A cell's page share is one eighth of the frame store's free pages. A frame
+takes its length divided by 256, rounded up, in pages, and they count against
+its cell from its lookup until it is released to egress. A frame is above the share
+when its cell already holds pages and those together with the frame's own
+exceed the share. A flow's only frame is therefore never dropped by the share.
 
 12 Reset
 ========

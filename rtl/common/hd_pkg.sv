@@ -68,6 +68,7 @@ package hd_pkg;
   localparam int BEAT_W = $clog2(BEATS_PER_PAGE);
   localparam int LEN_W = 14;
   localparam int STATE_W = $clog2(STATES);
+  localparam int LOAD_W = 8;
   localparam int CLASS_W = $clog2(CLASSES);
   localparam int PATTERN_W = $clog2(PATTERNS);
   localparam int SLOT_W = BUCKET_BITS + 1;
@@ -349,6 +350,8 @@ package hd_pkg;
 
   localparam int KEY_LINE_VALID = 0;
 
+  localparam int WRAP_W = 12;
+
   typedef struct packed {
     logic isn_valid;
     logic fin_seen;
@@ -364,7 +367,7 @@ package hd_pkg;
     logic [3:0]         wscale;
     logic [SEQ_W-1:0]   window_edge;
     logic [STATE_W-1:0] astate;
-    logic [15:0]        wrap;
+    logic [WRAP_W-1:0]  wrap;
     logic [SEQ_W-1:0]   isn;
     logic [SEQ_W-1:0]   next_seq;
   } hd_dir_state_t;
@@ -383,6 +386,7 @@ package hd_pkg;
     logic                holder_valid;
     logic [HOLDER_W-1:0] holder;
     logic [TIME_W-1:0]   last_time;
+    logic [LOAD_W-1:0]   load_number;
     hd_dir_state_t       dir1;
     hd_dir_state_t       dir0;
   } hd_state_line_t;
@@ -409,13 +413,15 @@ package hd_pkg;
   // Tasks, completions, releases and write-back
   // ---------------------------------------------------------------------------
 
-  // For control tasks the handle field carries the requester's tag
+  // For control tasks the handle field carries the requester's tag. alloc
+  // marks the task that opened its cell, so the engine drops the old context.
   typedef struct packed {
     logic [ENGINE_W-1:0] engine;
     logic [CELL_W-1:0]   cell_index;
     hd_task_kind_e       kind;
     logic [HANDLE_W-1:0] handle;
     logic                reread;
+    logic                alloc;
   } hd_task_t;
 
   typedef struct packed {
@@ -708,6 +714,7 @@ package hd_pkg;
   localparam int STATUS_LOAD_BUSY = 2;
   localparam int STATUS_LOAD_DONE = 3;
   localparam int STATUS_LOAD_REFUSED = 4;
+  localparam int STATUS_LOAD_NUMBER = 8;
 
   // ERR_STATUS bits (sticky, write one to clear)
   localparam int ERRST_HBM_READ = 0;
@@ -726,36 +733,37 @@ package hd_pkg;
   // ---------------------------------------------------------------------------
 
   typedef enum logic [5:0] {
-    CNT_RX_FRAMES      = 6'd0,
-    CNT_RX_BYTES       = 6'd1,
-    CNT_TX_FRAMES      = 6'd2,
-    CNT_TX_BYTES       = 6'd3,
-    CNT_DROP_FRAMES    = 6'd4,
-    CNT_MIRROR_FRAMES  = 6'd5,
-    CNT_BYPASS_FRAMES  = 6'd6,
-    CNT_LOOKUPS        = 6'd7,
-    CNT_CELL_HITS      = 6'd8,
-    CNT_CELL_MISSES    = 6'd9,
-    CNT_REF_CAP_DROPS  = 6'd10,
-    CNT_UNTRACKED      = 6'd11,
-    CNT_OUT_OF_WINDOW  = 6'd12,
-    CNT_RETRANSMIT     = 6'd13,
-    CNT_HELD_DROPS     = 6'd14,
-    CNT_INSERTS        = 6'd15,
-    CNT_DELETES        = 6'd16,
-    CNT_TABLE_FULL     = 6'd17,
-    CNT_HALF_OPEN_HITS = 6'd18,
-    CNT_HBM_READS      = 6'd19,
-    CNT_HBM_WRITES     = 6'd20,
-    CNT_HITS           = 6'd21,
-    CNT_ALERTS         = 6'd22,
-    CNT_ALERTS_DROPPED = 6'd23,
-    CNT_EVICTIONS      = 6'd24,
-    CNT_FLOW_ENDS      = 6'd25,
-    CNT_HIT_RING_STALL = 6'd26,
-    CNT_EVT_RING_STALL = 6'd27,
-    CNT_MEM_ERRORS     = 6'd28,
-    CNT_ERR_BASE       = 6'd32
+    CNT_RX_FRAMES        = 6'd0,
+    CNT_RX_BYTES         = 6'd1,
+    CNT_TX_FRAMES        = 6'd2,
+    CNT_TX_BYTES         = 6'd3,
+    CNT_DROP_FRAMES      = 6'd4,
+    CNT_MIRROR_FRAMES    = 6'd5,
+    CNT_BYPASS_FRAMES    = 6'd6,
+    CNT_LOOKUPS          = 6'd7,
+    CNT_CELL_HITS        = 6'd8,
+    CNT_CELL_MISSES      = 6'd9,
+    CNT_REF_CAP_DROPS    = 6'd10,
+    CNT_UNTRACKED        = 6'd11,
+    CNT_OUT_OF_WINDOW    = 6'd12,
+    CNT_RETRANSMIT       = 6'd13,
+    CNT_HELD_DROPS       = 6'd14,
+    CNT_INSERTS          = 6'd15,
+    CNT_DELETES          = 6'd16,
+    CNT_TABLE_FULL       = 6'd17,
+    CNT_HALF_OPEN_HITS   = 6'd18,
+    CNT_HBM_READS        = 6'd19,
+    CNT_HBM_WRITES       = 6'd20,
+    CNT_HITS             = 6'd21,
+    CNT_ALERTS           = 6'd22,
+    CNT_ALERTS_DROPPED   = 6'd23,
+    CNT_EVICTIONS        = 6'd24,
+    CNT_FLOW_ENDS        = 6'd25,
+    CNT_HIT_RING_STALL   = 6'd26,
+    CNT_EVT_RING_STALL   = 6'd27,
+    CNT_MEM_ERRORS       = 6'd28,
+    CNT_PAGE_LIMIT_DROPS = 6'd29,
+    CNT_ERR_BASE         = 6'd32
   } hd_counter_e;
 
   localparam int COUNTERS = 32 + ERR_CLASSES;
@@ -774,6 +782,7 @@ package hd_pkg;
     logic                   cell_hit;
     logic                   cell_miss;
     logic                   ref_cap_drop;
+    logic                   page_limit_drop;
     logic                   untracked;
     logic [4:0]             out_of_window;
     logic [4:0]             retransmit;
