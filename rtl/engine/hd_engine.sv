@@ -14,6 +14,7 @@ module hd_engine
     input hd_cfg_t              cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic    [TIME_W-1:0] time_ns,
+    input logic    [LOAD_W-1:0] load_number,
 
     // Tasks and contexts
     hd_task_if.dst    task_in,
@@ -37,6 +38,7 @@ module hd_engine
     output logic       idle,
     output logic       stat_out_of_window,
     output logic       stat_retransmit,
+    output logic       stat_untracked,
     output logic       stat_held_drop,
     output logic [1:0] stat_hits
 );
@@ -143,7 +145,6 @@ module hd_engine
   logic           [ LANES-1:0]                     tcp_dir;
   hd_tcp_hdr_t    [ LANES-1:0]                     tcp_header;
   logic           [ LANES-1:0][         LEN_W-1:0] tcp_payload_len;
-  logic           [ LANES-1:0][         LEN_W-1:0] tcp_frame_len;
   logic           [ LANES-1:0][        TIME_W-1:0] tcp_timestamp;
 
   logic           [ LANES-1:0]                     scan_start;
@@ -203,7 +204,6 @@ module hd_engine
   logic [ CELLS-1:0]                slot_valid;
   logic [ CELLS-1:0][   SLOT_W-1:0] slot;
   logic [ CELLS-1:0]                slot_dirty;
-  logic [ CELLS-1:0]                retire_armed;
   logic [ CELLS-1:0]                stash_valid;
   logic [ CELLS-1:0]                stash_found;
   logic [ CELLS-1:0]                stash_slot_valid;
@@ -248,15 +248,13 @@ module hd_engine
     end
   end
 
-  // A cell is retired when the write-back result of a snapshot arrives and no
-  // task has come for the cell since that snapshot. The manager frees the
-  // cell under the same condition, so a later task belongs to a new flow.
+  // A task that opened its cell ends the previous residency, so the cell
+  // waits for the new context. The delivery always comes after this task.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       loaded        <= '0;
       slot_valid    <= '0;
       slot_dirty    <= '0;
-      retire_armed  <= '0;
       stash_valid   <= '0;
       stash_found   <= '0;
       reread_queued <= '0;
@@ -297,16 +295,13 @@ module hd_engine
         end
 
         // Retirement
-        if (task_here[index]) begin
-          retire_armed[index] <= 1'b0;
-        end else if (snap_here[index]) begin
-          retire_armed[index] <= (queue_count[index] == '0) && !busy[index];
-          slot_dirty[index]   <= 1'b0;
-        end else if (done_here[index] && retire_armed[index]) begin
-          retire_armed[index]  <= 1'b0;
+        if (task_here[index] && task_in.task_entry.alloc) begin
           loaded[index]        <= 1'b0;
           stash_valid[index]   <= 1'b0;
           reread_queued[index] <= 1'b0;
+        end
+        if (snap_here[index]) begin
+          slot_dirty[index] <= 1'b0;
         end
       end
     end
@@ -647,6 +642,7 @@ module hd_engine
   logic           [SEQ_W-1:0] tcp_out_gap_seq;
   logic           [SEQ_W-1:0] tcp_out_gap_length;
   logic                       tcp_out_retransmit;
+  logic                       tcp_out_untracked;
   logic                       tcp_out_held_drop;
 
   assign tcp_pick = (tcp_request[0] && tcp_request[1]) ? !tcp_last : tcp_request[1];
@@ -674,7 +670,6 @@ module hd_engine
       .in_dir           (tcp_dir[tcp_pick]),
       .in_tcp           (tcp_header[tcp_pick]),
       .in_payload_len   (tcp_payload_len[tcp_pick]),
-      .in_frame_len     (tcp_frame_len[tcp_pick]),
       .in_timestamp     (tcp_timestamp[tcp_pick]),
       .out_valid        (tcp_out_valid),
       .out_lane         (tcp_out_lane),
@@ -690,6 +685,7 @@ module hd_engine
       .out_gap_seq      (tcp_out_gap_seq),
       .out_gap_length   (tcp_out_gap_length),
       .out_retransmit   (tcp_out_retransmit),
+      .out_untracked    (tcp_out_untracked),
       .out_held_drop    (tcp_out_held_drop)
   );
 
@@ -768,6 +764,7 @@ module hd_engine
         .timeout_closed     (cfg.timeout_closed),
         .timeout_udp        (cfg.timeout_udp),
         .now                (now),
+        .load_number        (load_number),
         .disp_valid         (disp_valid[lane]),
         .disp_cell          (dispatch_cell),
         .disp_kind          (pop_entry.kind),
@@ -804,7 +801,6 @@ module hd_engine
         .tcp_dir            (tcp_dir[lane]),
         .tcp_header         (tcp_header[lane]),
         .tcp_payload_len    (tcp_payload_len[lane]),
-        .tcp_frame_len      (tcp_frame_len[lane]),
         .tcp_timestamp      (tcp_timestamp[lane]),
         .tcp_done           (tcp_done[lane]),
         .tcp_out_line       (tcp_out_line),
@@ -967,6 +963,7 @@ module hd_engine
 
   assign stat_out_of_window = lane_out_of_window != '0;
   assign stat_retransmit = lane_retransmit != '0;
+  assign stat_untracked = tcp_out_valid && tcp_out_untracked;
   assign stat_held_drop = lane_held_drop != '0;
   assign stat_hits = 2'(scan_hit[0]) + 2'(scan_hit[1]);
 

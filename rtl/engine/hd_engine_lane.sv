@@ -18,6 +18,7 @@ module hd_engine_lane
     input logic [      31:0] timeout_closed,
     input logic [      31:0] timeout_udp,
     input logic [TIME_W-1:0] now,
+    input logic [LOAD_W-1:0] load_number,
 
     // Dispatch
     input  logic                         disp_valid,
@@ -67,7 +68,6 @@ module hd_engine_lane
     output logic                        tcp_dir,
     output hd_tcp_hdr_t                 tcp_header,
     output logic           [ LEN_W-1:0] tcp_payload_len,
-    output logic           [ LEN_W-1:0] tcp_frame_len,
     output logic           [TIME_W-1:0] tcp_timestamp,
 
     // Sequencer result
@@ -158,7 +158,6 @@ module hd_engine_lane
   hd_tcp_hdr_t                  desc_tcp;
   logic          [         7:0] desc_payload_offset;
   logic          [   LEN_W-1:0] desc_payload_len;
-  logic          [   LEN_W-1:0] desc_frame_len;
   logic          [  TIME_W-1:0] desc_timestamp;
 
   // Sequencer result kept for the scan and the completion
@@ -221,39 +220,40 @@ module hd_engine_lane
   hd_event_t             alert_event;
   hd_event_t             gap_event;
   hd_alert_body_t        alert_body;
-  hd_evict_body_t        gap_body;
+  hd_alert_body_t        gap_body;
   hd_alert_e             alert_code;
   logic                  half_open_lost;
 
   assign slot_word = cell_slot_valid ? 32'(cell_slot) : 32'hFFFF_FFFF;
 
   always_comb begin
-    alert_body                   = '0;
-    alert_body.key               = record.key_line.key;
-    alert_body.dir               = 8'(desc_dir);
-    alert_body.seq               = desc_tcp.seq;
-    alert_body.length            = SEQ_W'(desc_payload_len);
+    alert_body              = '0;
+    alert_body.key          = record.key_line.key;
+    alert_body.dir          = 8'(desc_dir);
+    alert_body.seq          = desc_tcp.seq;
+    alert_body.length       = SEQ_W'(desc_payload_len);
 
-    alert_event                  = '0;
-    alert_event.hdr.kind         = EVENT_ALERT;
-    alert_event.hdr.reason       = alert_code;
-    alert_event.hdr.slot         = slot_word;
-    alert_event.hdr.flow_id      = record.key_line.flow_id;
-    alert_event.hdr.time_ns      = desc_timestamp;
-    alert_event.body             = alert_body;
+    alert_event             = '0;
+    alert_event.hdr.kind    = EVENT_ALERT;
+    alert_event.hdr.reason  = alert_code;
+    alert_event.hdr.slot    = slot_word;
+    alert_event.hdr.flow_id = record.key_line.flow_id;
+    alert_event.hdr.time_ns = desc_timestamp;
+    alert_event.body        = alert_body;
 
-    gap_body                     = '0;
-    gap_body.ranges[0].valid     = 1'b1;
-    gap_body.ranges[0].dir       = desc_dir;
-    gap_body.ranges[0].length    = (tcp_gap_length[SEQ_W-1:24] != '0) ? '1 : tcp_gap_length[23:0];
-    gap_body.ranges[0].start_seq = tcp_gap_seq;
+    gap_body                = '0;
+    gap_body.key            = record.key_line.key;
+    gap_body.dir            = 8'(desc_dir);
+    gap_body.seq            = tcp_gap_seq;
+    gap_body.length         = tcp_gap_length;
 
-    gap_event                    = '0;
-    gap_event.hdr.kind           = EVENT_EVICTION;
-    gap_event.hdr.slot           = slot_word;
-    gap_event.hdr.flow_id        = record.key_line.flow_id;
-    gap_event.hdr.time_ns        = desc_timestamp;
-    gap_event.body               = gap_body;
+    gap_event               = '0;
+    gap_event.hdr.kind      = EVENT_ALERT;
+    gap_event.hdr.reason    = ALERT_GAP;
+    gap_event.hdr.slot      = slot_word;
+    gap_event.hdr.flow_id   = record.key_line.flow_id;
+    gap_event.hdr.time_ns   = desc_timestamp;
+    gap_event.body          = gap_body;
   end
 
   assign alert_code = half_open_lost ? ALERT_HALF_OPEN_LOST : ALERT_SYN_DATA;
@@ -399,12 +399,17 @@ module hd_engine_lane
       desc_tcp            <= desc_rsp.tcp;
       desc_payload_offset <= desc_rsp.payload_offset;
       desc_payload_len    <= desc_rsp.payload_len;
-      desc_frame_len      <= desc_rsp.frame_len;
       desc_timestamp      <= desc_rsp.timestamp;
     end
 
+    // A context saved under another automaton image restarts at the root
     if (record_read_valid) begin
       record <= record_read_data;
+      record.state_line.load_number <= load_number;
+      if (record_read_data.state_line.load_number != load_number) begin
+        record.state_line.dir0.astate <= '0;
+        record.state_line.dir1.astate <= '0;
+      end
       if (state == LANE_STASH) begin
         record.state_line.flags.reread_done <= 1'b1;
       end
@@ -480,7 +485,6 @@ module hd_engine_lane
   assign tcp_dir = desc_dir;
   assign tcp_header = desc_tcp;
   assign tcp_payload_len = desc_payload_len;
-  assign tcp_frame_len = desc_frame_len;
   assign tcp_timestamp = desc_timestamp;
 
   assign scan_start = state == LANE_SCAN_START;

@@ -29,7 +29,6 @@ module hd_tcp
     input hd_tcp_hdr_t                 in_tcp,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic           [ LEN_W-1:0] in_payload_len,
-    input logic           [ LEN_W-1:0] in_frame_len,
     input logic           [TIME_W-1:0] in_timestamp,
 
     // Result
@@ -47,10 +46,12 @@ module hd_tcp
     output logic           [SEQ_W-1:0] out_gap_seq,
     output logic           [SEQ_W-1:0] out_gap_length,
     output logic                       out_retransmit,
+    output logic                       out_untracked,
     output logic                       out_held_drop
 );
 
   localparam logic [SEQ_W-1:0] ONE = SEQ_W'(1);
+  localparam logic [3:0] WSCALE_MAX = 4'd14;
 
   // ---------------------------------------------------------------------------
   // Stage 0: input register
@@ -70,7 +71,6 @@ module hd_tcp
   logic                        s0_wscale_valid;
   logic           [       3:0] s0_wscale;
   logic           [ LEN_W-1:0] s0_payload_len;
-  logic           [ LEN_W-1:0] s0_frame_len;
   logic           [TIME_W-1:0] s0_timestamp;
 
   always_ff @(posedge clk) begin
@@ -87,14 +87,13 @@ module hd_tcp
       s0_line         <= in_line;
       s0_is_tcp       <= in_is_tcp;
       s0_dir          <= in_dir;
-      s0_flags        <= in_tcp.flags;
+      s0_flags        <= in_is_tcp ? in_tcp.flags : '0;
       s0_seq          <= in_tcp.seq;
       s0_ack          <= in_tcp.ack;
       s0_window       <= in_tcp.window;
       s0_wscale_valid <= in_tcp.wscale_valid;
       s0_wscale       <= in_tcp.wscale;
       s0_payload_len  <= in_payload_len;
-      s0_frame_len    <= in_frame_len;
       s0_timestamp    <= in_timestamp;
     end
   end
@@ -173,7 +172,7 @@ module hd_tcp
       s1_start_diff    <= data_seq - sender.next_seq;
       s1_end_diff      <= data_seq + length32 - sender.next_seq;
       s1_end_diff_fin  <= data_seq + length32 + ONE - sender.next_seq;
-      s1_window_diff   <= data_seq + length32 - receiver.window_edge;
+      s1_window_diff   <= data_seq + length32 - sender.window_edge;
       s1_new_edge      <= s0_ack + (SEQ_W'(s0_window) << window_scale);
       s1_ack_minus_one <= s0_ack - ONE;
       s1_udp_end       <= sender.next_seq + length32;
@@ -182,7 +181,7 @@ module hd_tcp
       s1_handshake_seq <= (s0_seq - sender.isn) == ONE;
       s1_acks_receiver <= s0_ack == receiver.next_seq;
       s1_packets       <= sender.packets + 32'd1;
-      s1_bytes         <= sender.bytes + 40'(s0_frame_len);
+      s1_bytes         <= sender.bytes + 40'(s0_payload_len);
     end
   end
 
@@ -199,8 +198,9 @@ module hd_tcp
   logic                       end_above;
   logic                       end_below;
   logic                       beyond_window;
-  logic                       edge_ahead;
+  logic                       below_window;
   logic                       untracked;
+  logic                       closed;
 
   hd_dir_state_t              next_sender;
   hd_dir_state_t              next_receiver;
@@ -217,6 +217,7 @@ module hd_tcp
   logic                       syn_data;
   logic                       gap;
   logic                       retransmit;
+  logic                       frame_untracked;
   logic                       held_drop;
 
   assign flag_syn = s1_flags[TCP_SYN];
@@ -228,8 +229,9 @@ module hd_tcp
   assign end_above = !s1_end_diff[SEQ_W-1] && (s1_end_diff != '0);
   assign end_below = s1_end_diff[SEQ_W-1];
   assign beyond_window = !s1_window_diff[SEQ_W-1] && (s1_window_diff != '0);
-  assign edge_ahead = $signed(s1_new_edge - s1_sender.window_edge) > 0;
+  assign below_window = s1_start_diff[SEQ_W-1:SEQ_W-2] == 2'b10;
   assign untracked = (s1_line.state == FLOW_UNTRACKED) || s1_line.flags.untracked;
+  assign closed = s1_line.state == FLOW_CLOSED;
 
   always_comb begin
     next_sender           = s1_sender;
@@ -247,6 +249,7 @@ module hd_tcp
     syn_data              = 1'b0;
     gap                   = 1'b0;
     retransmit            = 1'b0;
+    frame_untracked       = 1'b0;
     held_drop             = 1'b0;
 
     // Accounting
@@ -254,7 +257,13 @@ module hd_tcp
     next_sender.bytes     = s1_bytes;
     next_sender.tcp_flags = s1_sender.tcp_flags | s1_flags;
 
-    if (!s1_is_tcp) begin
+    if (untracked) begin
+      frame_untracked = 1'b1;
+      floor           = untracked_verdict;
+    end else if (closed) begin
+      // Frames after the teardown leave the closed context as it was
+      next_sender = s1_sender;
+    end else if (!s1_is_tcp) begin
       // UDP stream in arrival order
       if (s1_line.state == FLOW_NEW) begin
         next_state = FLOW_UDP;
@@ -266,10 +275,9 @@ module hd_tcp
         advance              = SEQ_W'(s1_length);
         next_sender.next_seq = s1_udp_end;
       end
-    end else if (untracked) begin
-      floor = untracked_verdict;
     end else if (s1_line.state == FLOW_NEW && !flag_syn) begin
       // No record and not a handshake
+      frame_untracked      = 1'b1;
       next_state           = FLOW_UNTRACKED;
       next_flags.untracked = 1'b1;
       floor                = untracked_verdict;
@@ -285,16 +293,20 @@ module hd_tcp
       next_sender.wscale          = s1_wscale_valid ? s1_wscale : 4'd0;
       next_state                  = flag_ack ? FLOW_SYN_RCVD : FLOW_SYN_SENT;
       if (flag_ack) begin
-        next_sender.window_edge = s1_new_edge;
+        next_receiver.window_edge = s1_new_edge;
         if (!s1_wscale_valid) begin
           next_receiver.wscale = 4'd0;
         end
       end
+      // A SYN-ACK without its SYN rebuilds the initiator. The initiator's
+      // scale is unknown, so the largest is assumed when scaling is on, to
+      // avoid dropping the responder's data for a window that is really open.
       if (flag_ack && s1_line.state == FLOW_NEW) begin
         next_receiver.isn             = s1_ack_minus_one;
         next_receiver.flags.isn_valid = 1'b1;
         next_receiver.next_seq        = s1_ack;
         next_receiver.wrap            = '0;
+        next_receiver.wscale          = s1_wscale_valid ? WSCALE_MAX : 4'd0;
       end
       if (has_data) begin
         syn_data    = 1'b1;
@@ -310,11 +322,14 @@ module hd_tcp
       end
     end else if (flag_syn) begin
       // A repeated SYN never moves the scan point
-    end else if (window_check && s1_receiver.tcp_flags[TCP_ACK] && beyond_window) begin
+    end else if (window_check && s1_receiver.flags.isn_valid && (below_window || beyond_window))
+    begin
       drop        = 1'b1;
       next_sender = s1_sender;
     end else if (flag_rst) begin
-      if (!s1_start_diff[SEQ_W-1] && (!s1_receiver.tcp_flags[TCP_ACK] || !beyond_window)) begin
+      // Only an RST exactly at the scan point tears down; any other is
+      // forwarded and changes no sequencing state
+      if (s1_start_diff == '0) begin
         next_state                 = FLOW_CLOSED;
         next_sender.flags.rst_seen = 1'b1;
       end
@@ -354,9 +369,7 @@ module hd_tcp
 
       // Acknowledgement
       if (flag_ack) begin
-        if (!s1_sender.tcp_flags[TCP_ACK] || edge_ahead) begin
-          next_sender.window_edge = s1_new_edge;
-        end
+        next_receiver.window_edge = s1_new_edge;
         if (s1_receiver.flags.fin_seen && s1_acks_receiver) begin
           next_receiver.flags.fin_acked = 1'b1;
         end
@@ -377,29 +390,30 @@ module hd_tcp
     end
   end
 
-  logic                       s2_valid;
-  logic                       s2_lane;
-  hd_state_line_t             s2_line;
-  hd_dir_state_t              s2_sender;
-  hd_dir_state_t              s2_receiver;
-  logic                       s2_dir;
-  logic                       s2_moved;
-  logic           [SEQ_W-1:0] s2_advance;
-  logic           [SEQ_W-1:0] s2_old_offset;
-  logic           [     15:0] s2_wrap_next;
-  logic                       s2_fresh_isn;
-  logic                       s2_scan;
-  logic           [LEN_W-1:0] s2_scan_skip;
-  logic           [LEN_W-1:0] s2_scan_length;
-  logic           [     63:0] s2_base_offset;
-  hd_verdict_e                s2_floor;
-  logic                       s2_drop;
-  logic                       s2_syn_data;
-  logic                       s2_gap;
-  logic           [SEQ_W-1:0] s2_gap_seq;
-  logic           [SEQ_W-1:0] s2_gap_length;
-  logic                       s2_retransmit;
-  logic                       s2_held_drop;
+  logic                        s2_valid;
+  logic                        s2_lane;
+  hd_state_line_t              s2_line;
+  hd_dir_state_t               s2_sender;
+  hd_dir_state_t               s2_receiver;
+  logic                        s2_dir;
+  logic                        s2_moved;
+  logic           [ SEQ_W-1:0] s2_advance;
+  logic           [ SEQ_W-1:0] s2_old_offset;
+  logic           [WRAP_W-1:0] s2_wrap_next;
+  logic                        s2_fresh_isn;
+  logic                        s2_scan;
+  logic           [ LEN_W-1:0] s2_scan_skip;
+  logic           [ LEN_W-1:0] s2_scan_length;
+  logic           [      63:0] s2_base_offset;
+  hd_verdict_e                 s2_floor;
+  logic                        s2_drop;
+  logic                        s2_syn_data;
+  logic                        s2_gap;
+  logic           [ SEQ_W-1:0] s2_gap_seq;
+  logic           [ SEQ_W-1:0] s2_gap_length;
+  logic                        s2_retransmit;
+  logic                        s2_untracked;
+  logic                        s2_held_drop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -411,31 +425,32 @@ module hd_tcp
 
   always_ff @(posedge clk) begin
     if (s1_valid) begin
-      s2_lane        <= s1_lane;
-      s2_line        <= s1_line;
-      s2_sender      <= next_sender;
-      s2_receiver    <= next_receiver;
-      s2_dir         <= s1_dir;
-      s2_moved       <= moved;
-      s2_advance     <= advance;
-      s2_old_offset  <= s1_old_offset;
-      s2_wrap_next   <= s1_sender.wrap + 16'd1;
-      s2_fresh_isn   <= fresh_isn;
-      s2_scan        <= scan;
-      s2_scan_skip   <= scan_skip;
+      s2_lane <= s1_lane;
+      s2_line <= s1_line;
+      s2_sender <= next_sender;
+      s2_receiver <= next_receiver;
+      s2_dir <= s1_dir;
+      s2_moved <= moved;
+      s2_advance <= advance;
+      s2_old_offset <= s1_old_offset;
+      s2_wrap_next <= s1_sender.wrap + WRAP_W'(1);
+      s2_fresh_isn <= fresh_isn;
+      s2_scan <= scan;
+      s2_scan_skip <= scan_skip;
       s2_scan_length <= scan_length;
-      s2_base_offset <= fresh_isn ? 64'd0 : {16'd0, s1_sender.wrap, s1_old_offset};
-      s2_floor       <= floor;
-      s2_drop        <= drop;
-      s2_syn_data    <= syn_data;
-      s2_gap         <= gap;
-      s2_gap_seq     <= s1_sender.next_seq;
-      s2_gap_length  <= s1_end_diff;
-      s2_retransmit  <= retransmit;
-      s2_held_drop   <= held_drop;
-      s2_line.state  <= next_state;
-      s2_line.flags  <= next_flags;
-      if (!drop) begin
+      s2_base_offset <= fresh_isn ? 64'd0 : {(64 - WRAP_W - SEQ_W)'(0), s1_sender.wrap, s1_old_offset};
+      s2_floor <= floor;
+      s2_drop <= drop;
+      s2_syn_data <= syn_data;
+      s2_gap <= gap;
+      s2_gap_seq <= s1_sender.next_seq;
+      s2_gap_length <= s1_end_diff;
+      s2_retransmit <= retransmit;
+      s2_untracked <= frame_untracked;
+      s2_held_drop <= held_drop;
+      s2_line.state <= next_state;
+      s2_line.flags <= next_flags;
+      if (!drop && !closed) begin
         s2_line.last_time <= s1_timestamp;
       end
     end
@@ -482,6 +497,7 @@ module hd_tcp
       out_gap_seq     <= s2_gap_seq;
       out_gap_length  <= s2_gap_length;
       out_retransmit  <= s2_retransmit;
+      out_untracked   <= s2_untracked;
       out_held_drop   <= s2_held_drop;
     end
   end

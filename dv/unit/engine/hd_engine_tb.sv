@@ -49,11 +49,13 @@ module hd_engine_tb
   hd_event_if event_bus ();
   hd_load_if load_bus ();
 
-  logic       idle;
-  logic       stat_out_of_window;
-  logic       stat_retransmit;
-  logic       stat_held_drop;
-  logic [1:0] stat_hits;
+  logic              idle;
+  logic [LOAD_W-1:0] load_number;
+  logic              stat_out_of_window;
+  logic              stat_retransmit;
+  logic              stat_untracked;
+  logic              stat_held_drop;
+  logic [       1:0] stat_hits;
 
   hd_engine #(
       .ENGINE_INDEX(ENGINE)
@@ -62,6 +64,7 @@ module hd_engine_tb
       .rst_n             (rst_n),
       .cfg               (cfg),
       .time_ns           (time_ns),
+      .load_number       (load_number),
       .task_in           (task_bus),
       .dlv_in            (dlv_bus),
       .wb_done_in        (done_bus),
@@ -75,6 +78,7 @@ module hd_engine_tb
       .idle              (idle),
       .stat_out_of_window(stat_out_of_window),
       .stat_retransmit   (stat_retransmit),
+      .stat_untracked    (stat_untracked),
       .stat_held_drop    (stat_held_drop),
       .stat_hits         (stat_hits)
   );
@@ -292,16 +296,18 @@ module hd_engine_tb
   } expect_cpl_t;
 
   // Model state of each cell's flow
-  hd_record_t  model_rec         [CELLS];
-  byte         window            [CELLS] [2] [$];
-  longint      stream_off        [CELLS] [2];
-  hit_t        expect_hits       [CELLS] [$];
-  expect_cpl_t expect_cpl        [int];
-  int          expect_order      [CELLS] [$];
+  hd_record_t  model_rec            [CELLS];
+  byte         window               [CELLS] [2] [$];
+  longint      stream_off           [CELLS] [2];
+  hit_t        expect_hits          [CELLS] [$];
+  expect_cpl_t expect_cpl           [int];
+  int          expect_order         [CELLS] [$];
   int          expect_oow = 0;
   int          expect_retx = 0;
   int          expect_held = 0;
+  int          expect_untracked = 0;
   int          expect_events = 0;
+  hd_alert_e   expect_alerts        [    $];
   int          max_pattern = 0;
 
   function automatic longint offset_of(hd_dir_state_t d);
@@ -344,11 +350,21 @@ module hd_engine_tb
     return int'(a - b);
   endfunction
 
+  // A task on a context saved under another load starts both directions at
+  // the root, and the context takes the current load number
+  function automatic void model_task_start(int flow_cell);
+    if (model_rec[flow_cell].state_line.load_number != load_number) begin
+      window[flow_cell][0].delete();
+      window[flow_cell][1].delete();
+    end
+    model_rec[flow_cell].state_line.load_number = load_number;
+  endfunction
+
   // One segment against the specification's sequencing rules
   function automatic hd_verdict_e model_segment(int flow_cell, hd_desc_t desc, byte payload[$]);
-    hd_state_line_t line = model_rec[flow_cell].state_line;
-    hd_dir_state_t s = desc.dir ? line.dir1 : line.dir0;
-    hd_dir_state_t r = desc.dir ? line.dir0 : line.dir1;
+    hd_state_line_t line;
+    hd_dir_state_t s;
+    hd_dir_state_t r;
     logic [7:0] f = desc.tcp.flags;
     int len = payload.size();
     logic [31:0] dseq = desc.tcp.seq + (f[TCP_SYN] ? 1 : 0);
@@ -358,20 +374,28 @@ module hd_engine_tb
     bit drop = 0;
     int dir = desc.dir;
 
-    bit sender_acked = s.tcp_flags[TCP_ACK];
+    model_task_start(flow_cell);
+    line = model_rec[flow_cell].state_line;
+    s = desc.dir ? line.dir1 : line.dir0;
+    r = desc.dir ? line.dir0 : line.dir1;
     s.packets++;
-    s.bytes += desc.frame_len;
+    s.bytes += len;
     s.tcp_flags |= f;
-    if (!desc.is_tcp) begin
+    if (line.state == FLOW_UNTRACKED || line.flags.untracked) begin
+      floor = cfg.untracked_verdict;
+      expect_untracked++;
+    end else if (line.state == FLOW_CLOSED) begin
+      // Frames after the teardown leave the context alone
+      return line.verdict;
+    end else if (!desc.is_tcp) begin
       if (line.state == FLOW_NEW) line.state = FLOW_UDP;
       scan_bytes = payload;
       s.next_seq += len;
-    end else if (line.state == FLOW_UNTRACKED) begin
-      floor = cfg.untracked_verdict;
     end else if (line.state == FLOW_NEW && !f[TCP_SYN]) begin
       line.state = FLOW_UNTRACKED;
       line.flags.untracked = 1;
       floor = cfg.untracked_verdict;
+      expect_untracked++;
     end else if (f[TCP_SYN] && !s.flags.isn_valid && (line.state == FLOW_NEW ||
                (line.state == FLOW_SYN_SENT && f[TCP_ACK] && desc.tcp.ack == r.isn + 1))) begin
       s.isn = desc.tcp.seq;
@@ -380,13 +404,16 @@ module hd_engine_tb
       s.wrap = 0;
       s.wscale = desc.tcp.wscale_valid ? desc.tcp.wscale : 0;
       if (f[TCP_ACK]) begin
-        s.window_edge = desc.tcp.ack + desc.tcp.window;
+        // The SYN-ACK's window is not scaled; it bounds the other direction
+        r.window_edge = desc.tcp.ack + desc.tcp.window;
         if (!desc.tcp.wscale_valid) r.wscale = 0;
         if (line.state == FLOW_NEW) begin
+          // The initiator's SYN was not seen: its scale is taken as 14
           r.isn = desc.tcp.ack - 1;
           r.flags.isn_valid = 1;
           r.next_seq = desc.tcp.ack;
           r.wrap = 0;
+          r.wscale = desc.tcp.wscale_valid ? 14 : 0;
           stream_off[flow_cell][1-dir] = 0;
         end
       end
@@ -395,6 +422,7 @@ module hd_engine_tb
       if (len != 0) begin
         floor = cfg.syn_data_verdict;
         expect_events++;
+        expect_alerts.push_back(ALERT_SYN_DATA);
         scan_bytes = payload;
       end
     end else if (!s.flags.isn_valid) begin
@@ -404,17 +432,16 @@ module hd_engine_tb
       end
     end else
     if (f[TCP_SYN]) begin
-    end else if (cfg.window_check && r.tcp_flags[TCP_ACK] && sdiff(
-            dseq + len, r.window_edge
-        ) > 0) begin
+    end else if (cfg.window_check && r.flags.isn_valid && (sdiff(
+            desc.tcp.seq, s.next_seq
+        ) < -(1 << 30) || sdiff(
+            dseq + len, s.window_edge
+        ) > 0)) begin
+      // Outside [scan point - 2^30, window edge] of the sender's direction
       drop = 1;
       expect_oow++;
     end else if (f[TCP_RST]) begin
-      if (sdiff(
-              dseq, s.next_seq
-          ) >= 0 && (!r.tcp_flags[TCP_ACK] || sdiff(
-              dseq + len, r.window_edge
-          ) <= 0)) begin
+      if (desc.tcp.seq == s.next_seq) begin
         line.state = FLOW_CLOSED;
         s.flags.rst_seen = 1;
       end
@@ -431,6 +458,7 @@ module hd_engine_tb
         end else begin
           expect_held++;
           expect_events++;
+          expect_alerts.push_back(ALERT_GAP);
           window[flow_cell][dir].delete();
           stream_off[flow_cell][dir] += stop;
           s.next_seq = dseq + len;
@@ -440,6 +468,7 @@ module hd_engine_tb
       if (f[TCP_FIN] && !s.flags.fin_seen && stop >= 0) begin
         if (len == 0 && stop > 0) begin
           expect_events++;
+          expect_alerts.push_back(ALERT_GAP);
           window[flow_cell][dir].delete();
           stream_off[flow_cell][dir] += stop;
           s.astate = 0;
@@ -450,8 +479,8 @@ module hd_engine_tb
       end
       if (32'(s.next_seq - s.isn - 32'd1) < 32'(old_off)) s.wrap++;
       if (f[TCP_ACK]) begin
-        logic [31:0] edge_now = desc.tcp.ack + (32'(desc.tcp.window) << s.wscale);
-        if (!sender_acked || sdiff(edge_now, s.window_edge) > 0) s.window_edge = edge_now;
+        // The last acknowledgement sets the other direction's window edge
+        r.window_edge = desc.tcp.ack + (32'(desc.tcp.window) << s.wscale);
         if (r.flags.fin_seen && desc.tcp.ack == r.next_seq) r.flags.fin_acked = 1;
         if (line.state == FLOW_SYN_RCVD && desc.tcp.ack == r.isn + 1 && desc.tcp.seq == s.isn + 1) begin
           line.state = FLOW_ESTABLISHED;
@@ -506,17 +535,29 @@ module hd_engine_tb
     rec.state_line.dir0.next_seq = isn0 + 1;
     rec.state_line.dir0.flags.isn_valid = 1'b1;
     rec.state_line.dir0.tcp_flags = 8'h12;
-    rec.state_line.dir0.window_edge = isn1 + 1 + 65535;
+    rec.state_line.dir0.window_edge = isn0 + 1 + 65535;
     rec.state_line.dir1.isn = isn1;
     rec.state_line.dir1.next_seq = isn1 + 1;
     rec.state_line.dir1.flags.isn_valid = 1'b1;
     rec.state_line.dir1.tcp_flags = 8'h12;
-    rec.state_line.dir1.window_edge = isn0 + 1 + 65535;
+    rec.state_line.dir1.window_edge = isn1 + 1 + 65535;
     return rec;
   endfunction
 
+  // Like the manager, the first task of a residency opens the cell and the
+  // context is delivered after it
+  bit          cell_open     [CELLS];
+  bit          dlv_waiting   [CELLS];
+  hd_ctx_src_e dlv_source    [CELLS];
+  hd_record_t  dlv_record    [CELLS];
+  bit          dlv_slot_valid[CELLS];
+  int          dlv_slot      [CELLS];
+  bit          delivered     [CELLS];
+
   task automatic send_task(int flow_cell, hd_task_kind_e kind, int handle, bit reread = 0,
                            int engine = ENGINE);
+    bit alloc = (engine == ENGINE) && !cell_open[flow_cell];
+    if (alloc) cell_open[flow_cell] = 1;
     @(negedge clk);
     task_bus.valid = 1'b1;
     task_bus.task_entry = '{
@@ -524,14 +565,39 @@ module hd_engine_tb
         cell_index: CELL_W'(flow_cell),
         kind: kind,
         handle: HANDLE_W'(handle),
-        reread: reread
+        reread: reread,
+        alloc: alloc
     };
     @(posedge clk);
     task_bus.valid <= 1'b0;
+    if (alloc && dlv_waiting[flow_cell]) begin
+      dlv_waiting[flow_cell] = 0;
+      repeat ($urandom_range(0, 40)) @(posedge clk);
+      drive_delivery(flow_cell, dlv_source[flow_cell], dlv_record[flow_cell],
+                     dlv_slot_valid[flow_cell], dlv_slot[flow_cell]);
+    end
   endtask
+
+  // The next task for the cell opens a new residency
+  function automatic void end_residency(int flow_cell);
+    cell_open[flow_cell] = 0;
+  endfunction
 
   task automatic deliver(int flow_cell, hd_ctx_src_e source, hd_record_t rec, bit slot_valid = 0,
                          int slot = 0);
+    if (!cell_open[flow_cell] && source inside {CTX_FRESH, CTX_FROM_HBM}) begin
+      dlv_waiting[flow_cell]    = 1;
+      dlv_source[flow_cell]     = source;
+      dlv_record[flow_cell]     = rec;
+      dlv_slot_valid[flow_cell] = slot_valid;
+      dlv_slot[flow_cell]       = slot;
+    end else begin
+      drive_delivery(flow_cell, source, rec, slot_valid, slot);
+    end
+  endtask
+
+  task automatic drive_delivery(int flow_cell, hd_ctx_src_e source, hd_record_t rec, bit slot_valid,
+                                int slot);
     @(negedge clk);
     dlv_bus.valid = 1'b1;
     dlv_bus.dlv = '{
@@ -544,12 +610,14 @@ module hd_engine_tb
     };
     @(posedge clk);
     dlv_bus.valid <= 1'b0;
+    delivered[flow_cell] = 1;
   endtask
 
   // Builds the frame, runs the model and queues the task
   task automatic send_segment(int flow_cell, bit dir, logic [31:0] seq, logic [31:0] ack,
                               logic [7:0] flags, byte payload[$], bit queue_task = 1,
-                              int window = 65535, bit model = 1, output int handle);
+                              int window = 65535, bit model = 1, output int handle,
+                              input int wscale = -1);
     hd_desc_t desc = '0;
     desc.is_tcp = 1'b1;
     desc.dir = dir;
@@ -559,6 +627,8 @@ module hd_engine_tb
     desc.tcp.ack = ack;
     desc.tcp.flags = flags;
     desc.tcp.window = 16'(window);
+    desc.tcp.wscale_valid = wscale >= 0;
+    desc.tcp.wscale = 4'(wscale);
     desc.payload_offset = 8'(HEADER_BYTES);
     desc.payload_len = LEN_W'(payload.size());
     desc.frame_len = LEN_W'(HEADER_BYTES + payload.size());
@@ -587,9 +657,10 @@ module hd_engine_tb
   int                got_oow = 0;
   int                got_retx = 0;
   int                got_held = 0;
-  hd_event_t         events        [    $];
-  hit_t              got_hits      [CELLS] [$];
-  logic      [127:0] block_words   [    $];
+  int                got_untracked = 0;
+  hd_event_t         events            [    $];
+  hit_t              got_hits          [CELLS] [$];
+  logic      [127:0] block_words       [    $];
 
   always @(posedge clk) begin
     cpl_bus.ready   <= rst_n && ($urandom_range(0, 3) != 0);
@@ -599,6 +670,7 @@ module hd_engine_tb
       got_oow += int'(stat_out_of_window);
       got_retx += int'(stat_retransmit);
       got_held += int'(stat_held_drop);
+      got_untracked += int'(stat_untracked);
     end
 
     if (rst_n && cpl_bus.valid && cpl_bus.ready) begin
@@ -650,11 +722,12 @@ module hd_engine_tb
 
     if (rst_n && event_bus.valid && event_bus.ready) events.push_back(event_bus.event_rec);
 
-    // Hit blocks: header words, then entries four to a word
+    // Hit blocks: header bits [127:0] first, then entries four to a word with
+    // entry 0 in bits [31:0]
     if (rst_n && hit_bus.valid && hit_bus.ready) begin
       block_words.push_back(hit_bus.data);
       if (hit_bus.last) begin
-        automatic hd_hit_hdr_t hdr = {block_words[0], block_words[1]};
+        automatic hd_hit_hdr_t hdr = {block_words[1], block_words[0]};
         automatic int flow_cell = hdr.flow_id & 32'hF;
         if (hdr.marker != HIT_MARKER || hdr.engine != 16'(ENGINE) || hdr.entries == 0 ||
             hdr.entries > HIT_BLOCK_MAX ||
@@ -663,13 +736,13 @@ module hd_engine_tb
           errors++;
         end
         for (int e = 0; e < hdr.entries; e++) begin
-          automatic hd_hit_entry_t entry = block_words[2+e/4][127-32*(e%4)-:32];
+          automatic hd_hit_entry_t entry = block_words[2+e/4][32*(e%4)+:32];
           got_hits[flow_cell].push_back('{dir: hdr.dir,
                                         offset: longint'(hdr.base_offset) + longint'(entry.offset),
                                         pattern: entry.pattern});
         end
         for (int e = hdr.entries; e % 4 != 0; e++) begin
-          if (block_words[2+e/4][127-32*(e%4)-:32] != 0) begin
+          if (block_words[2+e/4][32*(e%4)+:32] != 0) begin
             $display("ERROR: ", "unused hit entry not zero");
             errors++;
           end
@@ -751,13 +824,30 @@ module hd_engine_tb
   endtask
 
   function automatic void check_counters();
+    hd_alert_e want[$] = expect_alerts;
     if (got_oow != expect_oow || got_retx != expect_retx || got_held != expect_held ||
-        events.size() != expect_events) begin
-      $display("ERROR: ",
-               "counters: out of window %0d/%0d, retransmit %0d/%0d, held %0d/%0d, events %0d/%0d",
-               got_oow, expect_oow, got_retx, expect_retx, got_held, expect_held, events.size(),
-               expect_events);
+        got_untracked != expect_untracked || events.size() != expect_events) begin
+      $display("ERROR: ", "counters: out of window %0d/%0d, retransmit %0d/%0d, held %0d/%0d",
+               got_oow, expect_oow, got_retx, expect_retx, got_held, expect_held);
+      $display("ERROR: ", "counters: untracked %0d/%0d, events %0d/%0d", got_untracked,
+               expect_untracked, events.size(), expect_events);
       errors++;
+    end
+    // Every expected alert is an alert record of its reason, in any order
+    foreach (events[i]) begin
+      int found[$];
+      if (events[i].hdr.kind != EVENT_ALERT) begin
+        $display("ERROR: ", "event %0d is of kind %0d, not an alert", i, events[i].hdr.kind);
+        errors++;
+        continue;
+      end
+      found = want.find_first_index(w) with (8'(w) == 8'(events[i].hdr.reason));
+      if (found.size() == 0) begin
+        $display("ERROR: ", "unexpected alert reason %0d", events[i].hdr.reason);
+        errors++;
+      end else begin
+        want.delete(found[0]);
+      end
     end
   endfunction
 
@@ -911,7 +1001,7 @@ module hd_engine_tb
     logic [31:0] b = 32'h5555_0000;
     hd_record_t rec = established_record(flow_cell, a, b);
     // The receiver has advertised 2000 bytes
-    rec.state_line.dir1.window_edge = a + 1 + 2000;
+    rec.state_line.dir0.window_edge = a + 1 + 2000;
     model_start(flow_cell, rec);
     deliver(flow_cell, CTX_FROM_HBM, rec, 1, 99);
     append_random(part, 400, "attackevil");
@@ -1060,6 +1150,9 @@ module hd_engine_tb
         done = 1;
       end
       begin
+        // The binder snapshots a loaded cell only
+        wait (delivered[flow_cell]);
+        repeat (2) @(posedge clk);
         while (!done) begin
           hd_snapshot_t rsp;
           hd_state_line_t got;
@@ -1103,13 +1196,13 @@ module hd_engine_tb
     // bytes short of a stream offset wrap
     rec = established_record(flow_cell, 32'hFFFF_F000, 32'h1234_5678);
     rec.state_line.dir1.next_seq = 32'h1234_5678 - 32'd64;
-    rec.state_line.dir1.wrap = 16'd5;
-    rec.state_line.dir0.window_edge = 32'h1234_5678 - 32'd64 + 32'd65535;
+    rec.state_line.dir1.wrap = WRAP_W'(5);
+    rec.state_line.dir1.window_edge = 32'h1234_5678 - 32'd64 + 32'd65535;
     model_start(flow_cell, rec);
     deliver(flow_cell, CTX_FROM_HBM, rec, 1, 21);
     stream_pair(flow_cell, 32'hFFFF_F000, 32'h1234_5678 - 32'd65, 9000, 3000, 100, 900);
     wait_quiet();
-    if (model_rec[flow_cell].state_line.dir1.wrap != 16'd6) begin
+    if (model_rec[flow_cell].state_line.dir1.wrap != WRAP_W'(6)) begin
       $display("ERROR: ", "model wrap %0d", model_rec[flow_cell].state_line.dir1.wrap);
       errors++;
     end
@@ -1181,6 +1274,7 @@ module hd_engine_tb
     model_start(10, table_rec);
     model_rec[10].state_line.flags.reread_done = 1'b1;
     expect_events++;
+    expect_alerts.push_back(ALERT_HALF_OPEN_LOST);
     send_segment(10, 0, 32'h7001, 32'h8001, 8'h18, part, 0, 65535, 1, handle);
     send_task(10, TASK_PACKET, handle, 1);
     repeat (200) @(posedge clk);
@@ -1214,6 +1308,206 @@ module hd_engine_tb
     check_hits(10);
   endtask
 
+  // RSTs away from the scan point change nothing; the one at it tears down
+  task automatic scenario_rst_ahead();
+    int flow_cell = 14;
+    int handle;
+    int found;
+    byte part[$];
+    byte none[$];
+    hd_snapshot_t rsp;
+    logic [31:0] a = 32'h7777_0000;
+    logic [31:0] b = 32'h8888_0000;
+    logic [31:0] scan;
+    model_start(flow_cell, established_record(flow_cell, a, b));
+    deliver(flow_cell, CTX_FROM_HBM, model_rec[flow_cell], 1, 40);
+    append_text(part, "xxxxxxxx");
+    send_segment(flow_cell, 0, a + 1, b + 1, 8'h18, part, 1, 65535, 1, handle);
+    scan = a + 9;
+    // In window, 1000 bytes ahead of the scan point, with and without ACK
+    send_segment(flow_cell, 0, scan + 1000, b + 1, 8'h04, none, 1, 65535, 1, handle);
+    send_segment(flow_cell, 0, scan + 1000, b + 1, 8'h14, none, 1, 65535, 1, handle);
+    // Past the window edge: dropped as out of window
+    send_segment(flow_cell, 0, scan + 200000, b + 1, 8'h04, none, 1, 65535, 1, handle);
+    // Below the other direction's scan point
+    send_segment(flow_cell, 1, b + 1 - 10, scan, 8'h14, none, 1, 65535, 1, handle);
+    // The data the RST jumped ahead of
+    part.delete();
+    append_text(part, "xxevilxxattackxx");
+    send_segment(flow_cell, 0, scan, b + 1, 8'h18, part, 1, 65535, 1, handle);
+    wait_quiet();
+    snapshot(flow_cell, rsp);
+    if (rsp.record.state_line.state != FLOW_ESTABLISHED ||
+        rsp.record.state_line.dir0.flags.rst_seen || rsp.record.state_line.dir1.flags.rst_seen ||
+        rsp.record.state_line.dir0.next_seq != scan + 16) begin
+      $display("ERROR: ", "after the early RSTs: state %s, RST seen %0b/%0b, scan point %h",
+               rsp.record.state_line.state.name(), rsp.record.state_line.dir0.flags.rst_seen,
+               rsp.record.state_line.dir1.flags.rst_seen, rsp.record.state_line.dir0.next_seq);
+      errors++;
+    end
+    found = 0;
+    foreach (got_hits[flow_cell][i]) begin
+      if (got_hits[flow_cell][i].dir == 0 && got_hits[flow_cell][i].pattern == 4 &&
+          got_hits[flow_cell][i].offset == 8 + 5) begin
+        found++;
+      end
+    end
+    if (found != 1 || expect_oow != 1) begin
+      $display("ERROR: ", "pattern evil reported %0d times at offset 13, %0d out of window", found,
+               expect_oow);
+      errors++;
+    end
+    check_record(flow_cell);
+    // Exactly at the scan point
+    send_segment(flow_cell, 0, scan + 16, b + 1, 8'h04, none, 1, 65535, 1, handle);
+    // Data after the teardown leaves the context alone
+    part.delete();
+    append_text(part, "killkill");
+    send_segment(flow_cell, 0, scan + 16, b + 1, 8'h18, part, 1, 65535, 1, handle);
+    wait_quiet();
+    snapshot(flow_cell, rsp);
+    if (rsp.record.state_line.state != FLOW_CLOSED || !rsp.record.state_line.dir0.flags.rst_seen) begin
+      $display("ERROR: ", "RST at the scan point: state %s, RST seen %0b",
+               rsp.record.state_line.state.name(), rsp.record.state_line.dir0.flags.rst_seen);
+      errors++;
+    end
+    check_hits(flow_cell);
+    check_record(flow_cell);
+  endtask
+
+  // Counts the reported hits of one pattern in one cell
+  function automatic int hits_of(int flow_cell, int pattern);
+    int count = 0;
+    foreach (got_hits[flow_cell][i]) count += int'(got_hits[flow_cell][i].pattern == pattern);
+    return count;
+  endfunction
+
+  // Saves a mid-pattern flow, then resumes it in a new residency of its cell
+  task automatic save_and_resume(int flow_cell, output hd_record_t saved);
+    hd_snapshot_t rsp;
+    wait_quiet();
+    check_record(flow_cell);
+    snapshot(flow_cell, rsp);
+    saved = rsp.record;
+    if (saved.state_line.dir0.astate == '0) begin
+      $display("ERROR: ", "cell %0d saved at the root, not inside a pattern", flow_cell);
+      errors++;
+    end
+    end_residency(flow_cell);
+  endtask
+
+  // A flow saved under load 0 restarts at the root under load 1, while one
+  // saved and resumed under load 1 keeps its state
+  task automatic scenario_reload();
+    int stale = 0;
+    int kept = 15;
+    int handle;
+    byte part[$];
+    hd_record_t saved_stale;
+    hd_record_t saved_kept;
+    logic [31:0] a = 32'h9999_0000;
+    logic [31:0] b = 32'hAAAA_0000;
+    // Under load 0: "kil" at the end of the stream
+    model_start(stale, established_record(stale, a, b));
+    deliver(stale, CTX_FROM_HBM, model_rec[stale], 1, 50);
+    append_text(part, "xxxxxxxxkil");
+    send_segment(stale, 0, a + 1, b + 1, 8'h18, part, 1, 65535, 1, handle);
+    save_and_resume(stale, saved_stale);
+    if (saved_stale.state_line.load_number != LOAD_W'(0)) begin
+      $display("ERROR: ", "saved under load number %0d, expected 0",
+               saved_stale.state_line.load_number);
+      errors++;
+    end
+
+    // A second load of the same image, so the old state numbers still mean
+    // the same prefix
+    load_number = LOAD_W'(1);
+    load_automaton();
+    repeat (3) @(posedge clk);
+
+    // Under load 1 throughout
+    model_start(kept, established_record(kept, a, b));
+    deliver(kept, CTX_FROM_HBM, model_rec[kept], 1, 51);
+    part.delete();
+    append_text(part, "xxxxxxxxkil");
+    send_segment(kept, 0, a + 1, b + 1, 8'h18, part, 1, 65535, 1, handle);
+    save_and_resume(kept, saved_kept);
+    if (saved_kept.state_line.load_number != LOAD_W'(1)) begin
+      $display("ERROR: ", "saved under load number %0d, expected 1",
+               saved_kept.state_line.load_number);
+      errors++;
+    end
+    deliver(kept, CTX_FROM_HBM, saved_kept, 1, 51);
+    part.delete();
+    append_text(part, "lxxevilxx");
+    send_segment(kept, 0, a + 12, b + 1, 8'h18, part, 1, 65535, 1, handle);
+
+    // The flow saved under load 0 comes back
+    deliver(stale, CTX_FROM_HBM, saved_stale, 1, 50);
+    part.delete();
+    append_text(part, "lxxevilxx");
+    send_segment(stale, 0, a + 12, b + 1, 8'h18, part, 1, 65535, 1, handle);
+    wait_quiet();
+
+    if (hits_of(stale, 5) != 0 || hits_of(stale, 4) != 1) begin
+      $display("ERROR: ", "stale flow: %0d kill and %0d evil hits, expected 0 and 1", hits_of(
+               stale, 5), hits_of(stale, 4));
+      errors++;
+    end
+    if (hits_of(kept, 5) != 1 || hits_of(kept, 4) != 1) begin
+      $display("ERROR: ", "kept flow: %0d kill and %0d evil hits, expected 1 and 1", hits_of(
+               kept, 5), hits_of(kept, 4));
+      errors++;
+    end
+    check_hits(stale);
+    check_hits(kept);
+    check_record(stale);
+    check_record(kept);
+  endtask
+
+  // A SYN-ACK on a fresh context rebuilds the initiator with scale 14
+  task automatic scenario_synack();
+    int flow_cell = 3;
+    int handle;
+    int oow;
+    byte part[$];
+    byte none[$];
+    hd_snapshot_t rsp;
+    logic [31:0] a = 32'hBBBB_0000;
+    logic [31:0] b = 32'hCCCC_0000;
+    model_start(flow_cell, base_record(flow_cell));
+    deliver(flow_cell, CTX_FRESH, model_rec[flow_cell]);
+    // SYN-ACK with scale 7 and a window of 1000 for the initiator
+    send_segment(flow_cell, 1, b, a + 1, 8'h12, none, 1, 1000, 1, handle, 7);
+    // The initiator's ACK opens 100 << 14 bytes for the responder
+    send_segment(flow_cell, 0, a + 1, b + 1, 8'h10, none, 1, 100, 1, handle);
+    // Initiator data within and past the SYN-ACK's unscaled window
+    append_random(part, 600, "attackevil");
+    send_segment(flow_cell, 0, a + 1, b + 1, 8'h18, part, 1, 100, 1, handle);
+    send_segment(flow_cell, 0, a + 601, b + 1, 8'h18, part, 1, 100, 1, handle);
+    oow = expect_oow;
+    // Responder data ending 200,100 bytes on: inside 100 << 14 only
+    part.delete();
+    append_random(part, 500, "attackevil");
+    send_segment(flow_cell, 1, b + 1, a + 601, 8'h18, part, 1, 65535, 1, handle);
+    part.delete();
+    append_random(part, 100, "attackevil");
+    send_segment(flow_cell, 1, b + 1 + 200000, a + 601, 8'h18, part, 1, 65535, 1, handle);
+    wait_quiet();
+    snapshot(flow_cell, rsp);
+    if (rsp.record.state_line.state != FLOW_ESTABLISHED ||
+        rsp.record.state_line.dir0.wscale != 4'd14 || rsp.record.state_line.dir1.wscale != 4'd7 ||
+        rsp.record.state_line.dir1.next_seq != b + 1 + 200100 || oow != 1 || expect_oow != 1) begin
+      $display("ERROR: ", "rebuilt initiator: state %s, scales %0d/%0d, responder scan point %h",
+               rsp.record.state_line.state.name(), rsp.record.state_line.dir0.wscale,
+               rsp.record.state_line.dir1.wscale, rsp.record.state_line.dir1.next_seq);
+      $display("ERROR: ", "out of window %0d then %0d, expected 1 and 1", oow, expect_oow);
+      errors++;
+    end
+    check_hits(flow_cell);
+    check_record(flow_cell);
+  endtask
+
   task automatic run_scenario();
     case (TEST)
       "inorder":    scenario_inorder();
@@ -1226,6 +1520,9 @@ module hd_engine_tb
       "wrap":       scenario_wrap();
       "control":    scenario_control();
       "reread":     scenario_reread();
+      "rst_ahead":  scenario_rst_ahead();
+      "reload":     scenario_reload();
+      "synack":     scenario_synack();
       default: begin
         $display("ERROR: ", "unknown scenario %s", TEST);
         errors++;
@@ -1244,6 +1541,7 @@ module hd_engine_tb
     cfg.timeout_closed = 32'd10_000;
     cfg.timeout_udp = 32'd200_000;
     time_ns = 64'd1000;
+    load_number = '0;
     task_bus.valid = 1'b0;
     dlv_bus.valid = 1'b0;
     done_bus.valid = 1'b0;
