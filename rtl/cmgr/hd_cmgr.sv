@@ -24,19 +24,30 @@ module hd_cmgr
     hd_ref_if.dst     ref_in,
     hd_wb_cmd_if.src  wb_cmd,
     hd_wb_done_if.dst wb_done,
+    hd_desc_wr_if.dst desc_wr,
+
+    // The share is an eighth, so the low three bits are not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [PAGE_W:0] pages_free,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic idle,
     output logic stat_lookup,
     output logic stat_cell_hit,
     output logic stat_cell_miss,
-    output logic stat_ref_cap_drop
+    output logic stat_ref_cap_drop,
+    output logic stat_page_limit_drop
 );
 
   localparam int INDEX_W = $clog2(DIR_ENTRIES);
-  localparam int LOAD_W = $clog2(CELLS * REF_CAP + 1);
+  localparam int ENGINE_LOAD_W = $clog2(CELLS * REF_CAP + 1);
   localparam int QUEUE_DEPTH = 4;
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int CREDIT_W = QUEUE_COUNT_W + 1;
+  localparam int FRAME_PAGES_W = LEN_W - $clog2(PAGE_BYTES) + 1;
+  localparam int QUEUED_W = $clog2(REF_CAP * (1 << (FRAME_PAGES_W - 1)) + 1);
+  localparam int SHARE_SHIFT = 3;
+  localparam int LIMIT_W = PAGE_W + 1 - SHARE_SHIFT;
 
   if (CELLS != (1 << CELL_W)) begin : g_cells_check
     $error("the cell index is the low bits of the directory index");
@@ -52,6 +63,7 @@ module hd_cmgr
   logic [  GEN_W-1:0] done_gen;
   logic               loaded_valid;
   logic [INDEX_W-1:0] loaded_index;
+  logic [LIMIT_W-1:0] page_limit;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -70,75 +82,83 @@ module hd_cmgr
     done_index    <= {wb_done.done.engine, wb_done.done.cell_index};
     done_gen      <= wb_done.done.gen;
     loaded_index  <= {ctx_dlv.dlv.engine, ctx_dlv.dlv.cell_index};
+    page_limit    <= pages_free[PAGE_W:SHARE_SHIFT];
   end
 
   // -----------------------------------------------------------------------------
   // Declarations shared by the stages
   // -----------------------------------------------------------------------------
-  logic                                        stage_compare;
-  logic                                        stage_combine;
-  logic                                        stage_resolve;
-  logic                                        stage_commit;
-  hd_lookup_t                                  search_req;
-  logic                                        search_control;
-  logic                                        search_same_prior;
-  hd_lookup_t                                  decide_req;
-  logic                                        decide_control;
-  logic                                        decide_same_prior;
+  logic                                               stage_compare;
+  logic                                               stage_combine;
+  logic                                               stage_resolve;
+  logic                                               stage_commit;
+  hd_lookup_t                                         search_req;
+  logic                                               search_control;
+  logic                                               search_same_prior;
+  hd_lookup_t                                         decide_req;
+  logic                                               decide_control;
+  logic                                               decide_same_prior;
+  logic        [FRAME_PAGES_W-1:0]                    search_pages;
+  logic        [FRAME_PAGES_W-1:0]                    decide_pages;
+  logic        [      LIMIT_W-1:0]                    decide_room;
+  logic                                               decide_no_room;
+  logic        [FRAME_PAGES_W-1:0]                    frame_pages;
+  logic        [  DIR_ENTRIES-1:0][     QUEUED_W-1:0] queued;
 
-  logic                                        commit_hit;
-  logic                                        commit_reread_due;
-  logic                                        commit_full;
-  logic                                        commit_join;
-  logic                                        commit_alloc;
-  logic                                        commit_drop;
-  logic                                        commit_bounce;
-  logic                                        commit_reread;
-  logic                                        commit_mark;
-  logic        [  DIR_ENTRIES-1:0]             commit_cell;
-  logic        [      INDEX_W-1:0]             commit_index;
+  logic                                               commit_hit;
+  logic                                               commit_reread_due;
+  logic                                               commit_full;
+  logic                                               commit_over;
+  logic                                               commit_join;
+  logic                                               commit_alloc;
+  logic                                               commit_drop;
+  logic                                               commit_bounce;
+  logic                                               commit_reread;
+  logic                                               commit_mark;
+  logic        [  DIR_ENTRIES-1:0]                    commit_cell;
+  logic        [      INDEX_W-1:0]                    commit_index;
 
-  logic        [  DIR_ENTRIES-1:0]             match;
-  logic        [  DIR_ENTRIES-1:0]             occupied;
-  logic        [  DIR_ENTRIES-1:0][ REF_W-1:0] count;
-  logic        [  DIR_ENTRIES-1:0][ GEN_W-1:0] gen;
-  logic        [  DIR_ENTRIES-1:0]             reread_mark;
-  logic        [  DIR_ENTRIES-1:0]             writeback_request;
-  logic        [  DIR_ENTRIES-1:0]             writeback_pending;
-  logic        [  DIR_ENTRIES-1:0]             writeback_taken;
-  logic        [      ENGINES-1:0][LOAD_W-1:0] load;
-  logic        [        INDEX_W:0]             free_cells;
-  logic        [  DIR_ENTRIES-1:0]             pinned;
+  logic        [  DIR_ENTRIES-1:0]                    match;
+  logic        [  DIR_ENTRIES-1:0]                    occupied;
+  logic        [  DIR_ENTRIES-1:0][        REF_W-1:0] count;
+  logic        [  DIR_ENTRIES-1:0][        GEN_W-1:0] gen;
+  logic        [  DIR_ENTRIES-1:0]                    reread_mark;
+  logic        [  DIR_ENTRIES-1:0]                    writeback_request;
+  logic        [  DIR_ENTRIES-1:0]                    writeback_pending;
+  logic        [  DIR_ENTRIES-1:0]                    writeback_taken;
+  logic        [      ENGINES-1:0][ENGINE_LOAD_W-1:0] load;
+  logic        [        INDEX_W:0]                    free_cells;
+  logic        [  DIR_ENTRIES-1:0]                    pinned;
 
-  logic                                        hold_valid;
-  logic                                        hold_armed;
-  hd_lookup_t                                  hold_req;
-  logic        [      INDEX_W-1:0]             hold_index;
+  logic                                               hold_valid;
+  logic                                               hold_armed;
+  hd_lookup_t                                         hold_req;
+  logic        [      INDEX_W-1:0]                    hold_index;
 
-  logic                                        ctx_push;
-  logic                                        ctx_queue_ready;
-  logic        [QUEUE_COUNT_W-1:0]             ctx_queue_count;
-  hd_ctx_req_t                                 ctx_entry;
-  logic                                        drop_push;
-  logic                                        drop_queue_ready;
-  logic        [QUEUE_COUNT_W-1:0]             drop_queue_count;
-  hd_release_t                                 drop_entry;
+  logic                                               ctx_push;
+  logic                                               ctx_queue_ready;
+  logic        [QUEUE_COUNT_W-1:0]                    ctx_queue_count;
+  hd_ctx_req_t                                        ctx_entry;
+  logic                                               drop_push;
+  logic                                               drop_queue_ready;
+  logic        [QUEUE_COUNT_W-1:0]                    drop_queue_count;
+  hd_release_t                                        drop_entry;
 
   // -----------------------------------------------------------------------------
   // Admission
   // -----------------------------------------------------------------------------
   // Every accepted lookup reserves an entry in both output queues and a free
   // cell until it commits, so no stage ever waits for an output.
-  logic                                        slot_free;
-  logic        [     CREDIT_W-1:0]             in_flight;
-  logic                                        control_in_flight;
-  logic                                        credit_ok;
-  logic                                        admit;
-  logic                                        hold_go;
-  logic                                        take_hold;
-  logic                                        take_control;
-  logic                                        take_packet;
-  logic                                        accept;
+  logic                                               slot_free;
+  logic        [     CREDIT_W-1:0]                    in_flight;
+  logic                                               control_in_flight;
+  logic                                               credit_ok;
+  logic                                               admit;
+  logic                                               hold_go;
+  logic                                               take_hold;
+  logic                                               take_control;
+  logic                                               take_packet;
+  logic                                               accept;
 
   assign in_flight = CREDIT_W'(stage_compare) + CREDIT_W'(stage_combine)
       + CREDIT_W'(stage_resolve) + CREDIT_W'(stage_commit);
@@ -195,11 +215,15 @@ module hd_cmgr
     end
     if (stage_compare) begin
       search_same_prior <= (stage_resolve || stage_commit) && (search_req.key == decide_req.key);
+      search_pages      <= search_control ? '0 : frame_pages;
     end
     if (stage_combine) begin
       decide_req        <= search_req;
       decide_control    <= search_control;
       decide_same_prior <= search_same_prior;
+      decide_pages      <= search_pages;
+      decide_room       <= page_limit - LIMIT_W'(search_pages);
+      decide_no_room    <= LIMIT_W'(search_pages) > page_limit;
     end
   end
 
@@ -226,6 +250,8 @@ module hd_cmgr
   logic [    INDEX_W-1:0] hit_index;
   logic                   hit_mark;
   logic [      REF_W-1:0] hit_count;
+  logic [   QUEUED_W-1:0] hit_queued;
+  logic                   hit_over;
   logic                   hit_released;
   logic                   is_packet;
   logic                   handshake;
@@ -237,15 +263,22 @@ module hd_cmgr
   assign hit = |hit_cell;
 
   always_comb begin
-    hit_index = '0;
-    hit_mark  = 1'b0;
-    hit_count = '0;
+    hit_index  = '0;
+    hit_mark   = 1'b0;
+    hit_count  = '0;
+    hit_queued = '0;
     for (int entry = 0; entry < DIR_ENTRIES; entry++) begin
       hit_index |= hit_cell[entry] ? INDEX_W'(entry) : '0;
       hit_mark |= hit_cell[entry] && reread_mark[entry];
       hit_count |= hit_cell[entry] ? count[entry] : '0;
+      hit_queued |= hit_cell[entry] ? queued[entry] : '0;
     end
   end
+
+  // Page limit: a frame may join a cell that holds no pages, and otherwise
+  // only while the cell's pages stay within the share of the free pages
+  assign hit_over = is_packet && (hit_queued != '0)
+      && (decide_no_room || (hit_queued > QUEUED_W'(decide_room)));
 
   assign hit_released = release_valid && (release_index == hit_index);
   assign is_packet = decide_req.kind == TASK_PACKET;
@@ -265,6 +298,7 @@ module hd_cmgr
       commit_alloc      <= !hit;
       commit_reread_due <= hit_mark && is_packet && !handshake;
       commit_full       <= (hit_count - REF_W'(hit_released)) >= REF_W'(REF_CAP);
+      commit_over       <= hit_over;
       commit_mark       <= is_packet && handshake;
       commit_cell       <= hit ? hit_cell : place_cell;
       commit_index      <= hit ? hit_index : place_index;
@@ -276,14 +310,15 @@ module hd_cmgr
   // -----------------------------------------------------------------------------
   // The cap is decided here, on the count after a release of the same cycle.
   // Only releases change the count between resolve and commit, so the count
-  // read in resolve, less the releases of both cycles, is the count now.
+  // read in resolve, less the releases of both cycles, is the count now. The
+  // page limit is taken from resolve, because a release only lowers the pages.
   logic commit_released;
   logic commit_at_cap;
 
   assign commit_released = release_valid && (release_index == commit_index);
   assign commit_at_cap = commit_full && !commit_released;
-  assign commit_join = commit_hit && !commit_at_cap;
-  assign commit_drop = commit_hit && commit_at_cap && !decide_control;
+  assign commit_join = commit_hit && !commit_at_cap && !commit_over;
+  assign commit_drop = commit_hit && (commit_at_cap || commit_over) && !decide_control;
   assign commit_bounce = commit_hit && commit_at_cap && decide_control;
   assign commit_reread = commit_join && commit_reread_due;
 
@@ -315,6 +350,24 @@ module hd_cmgr
       .free_cells       (free_cells)
   );
 
+  hd_cmgr_pages u_pages (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .desc_valid    (desc_wr.valid),
+      .desc_handle   (desc_wr.handle),
+      .desc_frame_len(desc_wr.desc.frame_len),
+      .lookup_read   (take_packet),
+      .lookup_handle (lookup.req.handle),
+      .frame_pages   (frame_pages),
+      .commit_valid  (stage_commit && (commit_join || commit_alloc)),
+      .commit_cell   (commit_cell),
+      .commit_index  (commit_index),
+      .commit_pages  (decide_pages),
+      .release_valid (release_valid),
+      .release_index (release_index),
+      .queued        (queued)
+  );
+
   // Dispatch in commit order, which is lookup order
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -331,6 +384,7 @@ module hd_cmgr
       task_out.task_entry.kind       <= decide_req.kind;
       task_out.task_entry.handle     <= decide_req.handle;
       task_out.task_entry.reread     <= commit_reread;
+      task_out.task_entry.alloc      <= commit_alloc;
     end
   end
 
@@ -371,7 +425,7 @@ module hd_cmgr
       .count    (ctx_queue_count)
   );
 
-  // Reference cap drop
+  // Reference cap and page limit drops
   assign drop_push = stage_commit && commit_drop;
   assign drop_entry.handle = decide_req.handle;
   assign drop_entry.verdict = VERDICT_DROP;
@@ -447,11 +501,12 @@ module hd_cmgr
   // -----------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      idle              <= 1'b0;
-      stat_lookup       <= 1'b0;
-      stat_cell_hit     <= 1'b0;
-      stat_cell_miss    <= 1'b0;
-      stat_ref_cap_drop <= 1'b0;
+      idle                 <= 1'b0;
+      stat_lookup          <= 1'b0;
+      stat_cell_hit        <= 1'b0;
+      stat_cell_miss       <= 1'b0;
+      stat_ref_cap_drop    <= 1'b0;
+      stat_page_limit_drop <= 1'b0;
     end else begin
       idle <= (free_cells == (INDEX_W + 1)'(DIR_ENTRIES)) && !stage_compare && !stage_combine
           && !stage_resolve && !stage_commit && !hold_valid && !ctx_req.valid
@@ -459,7 +514,8 @@ module hd_cmgr
       stat_lookup <= stage_commit && !commit_bounce;
       stat_cell_hit <= stage_commit && commit_join;
       stat_cell_miss <= stage_commit && commit_alloc;
-      stat_ref_cap_drop <= stage_commit && commit_drop;
+      stat_ref_cap_drop <= stage_commit && commit_drop && commit_at_cap;
+      stat_page_limit_drop <= stage_commit && commit_drop && !commit_at_cap;
     end
   end
 

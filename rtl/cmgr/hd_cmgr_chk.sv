@@ -6,68 +6,76 @@ module hd_cmgr_chk
   import hd_pkg::*;
 #(
     localparam int INDEX_W = $clog2(DIR_ENTRIES),
-    localparam int LOAD_W  = $clog2(CELLS * REF_CAP + 1)
+    localparam int ENGINE_LOAD_W = $clog2(CELLS * REF_CAP + 1),
+    localparam int RING_SLOT_W = $clog2(REF_CAP),
+    localparam int QUEUED_W = $clog2(REF_CAP * (1 << (LEN_W - $clog2(PAGE_BYTES))) + 1)
 ) (
-    input logic                                      clk,
-    input logic                                      rst_n,
+    input logic                                             clk,
+    input logic                                             rst_n,
     // Ports
-    input logic                                      lookup_valid,
-    input logic                                      lookup_ready,
-    input hd_lookup_t                                lookup_req,
-    input logic                                      control_valid,
-    input logic                                      control_ready,
-    input hd_lookup_t                                control_req,
-    input logic                                      task_valid,
-    input logic        [   ENGINE_W-1:0]             task_engine,
-    input logic                                      ctx_req_valid,
-    input logic                                      ctx_req_ready,
-    input hd_ctx_req_t                               ctx_req_req,
-    input logic                                      drop_valid,
-    input logic                                      drop_ready,
-    input hd_release_t                               drop_rel,
-    input logic                                      wb_cmd_valid,
-    input logic                                      wb_cmd_ready,
-    input hd_wb_cmd_t                                wb_cmd_cmd,
-    input logic                                      idle,
+    input logic                                             lookup_valid,
+    input logic                                             lookup_ready,
+    input hd_lookup_t                                       lookup_req,
+    input logic                                             control_valid,
+    input logic                                             control_ready,
+    input hd_lookup_t                                       control_req,
+    input logic                                             task_valid,
+    input logic        [   ENGINE_W-1:0]                    task_engine,
+    input logic                                             ctx_req_valid,
+    input logic                                             ctx_req_ready,
+    input hd_ctx_req_t                                      ctx_req_req,
+    input logic                                             drop_valid,
+    input logic                                             drop_ready,
+    input hd_release_t                                      drop_rel,
+    input logic                                             wb_cmd_valid,
+    input logic                                             wb_cmd_ready,
+    input hd_wb_cmd_t                                       wb_cmd_cmd,
+    input logic                                             idle,
     // Pipeline
-    input logic                                      accept,
-    input logic                                      stage_resolve,
-    input logic                                      stage_commit,
-    input logic                                      hit,
-    input logic        [DIR_ENTRIES-1:0]             hit_cell,
-    input logic                                      place_found,
-    input logic                                      commit_alloc,
-    input logic                                      commit_join,
-    input logic                                      commit_drop,
-    input logic                                      commit_bounce,
-    input logic        [DIR_ENTRIES-1:0]             commit_cell,
-    input logic                                      commit_at_cap,
-    input logic                                      commit_released,
-    input logic        [      KEY_W-1:0]             decide_key,
-    input logic                                      ctx_push,
-    input logic                                      ctx_queue_ready,
-    input logic                                      drop_push,
-    input logic                                      drop_queue_ready,
+    input logic                                             accept,
+    input logic                                             stage_resolve,
+    input logic                                             stage_commit,
+    input logic                                             hit,
+    input logic        [DIR_ENTRIES-1:0]                    hit_cell,
+    input logic                                             place_found,
+    input logic                                             commit_alloc,
+    input logic                                             commit_join,
+    input logic                                             commit_drop,
+    input logic                                             commit_bounce,
+    input logic        [DIR_ENTRIES-1:0]                    commit_cell,
+    input logic                                             commit_at_cap,
+    input logic                                             commit_released,
+    input logic        [      KEY_W-1:0]                    decide_key,
+    input logic                                             ctx_push,
+    input logic                                             ctx_queue_ready,
+    input logic                                             drop_push,
+    input logic                                             drop_queue_ready,
     // Directory
-    input logic                                      release_valid,
-    input logic        [    INDEX_W-1:0]             release_index,
-    input logic                                      done_valid,
-    input logic        [    INDEX_W-1:0]             done_index,
-    input logic        [      GEN_W-1:0]             done_gen,
-    input logic        [DIR_ENTRIES-1:0]             occupied,
-    input logic        [DIR_ENTRIES-1:0][ REF_W-1:0] count,
-    input logic        [DIR_ENTRIES-1:0][ GEN_W-1:0] gen,
-    input logic        [DIR_ENTRIES-1:0]             wb_busy,
-    input logic        [DIR_ENTRIES-1:0]             changed,
-    input logic        [DIR_ENTRIES-1:0]             pinned,
-    input logic        [DIR_ENTRIES-1:0]             writeback_request,
-    input logic        [DIR_ENTRIES-1:0]             writeback_pending,
-    input logic                                      held_valid,
-    input logic        [    INDEX_W-1:0]             held_index,
-    input logic        [    ENGINES-1:0][LOAD_W-1:0] load,
-    input logic        [      INDEX_W:0]             free_cells,
-    input logic                                      removed,
-    input logic        [      KEY_W-1:0]             cell_key         [DIR_ENTRIES]
+    input logic                                             release_valid,
+    input logic        [    INDEX_W-1:0]                    release_index,
+    input logic                                             done_valid,
+    input logic        [    INDEX_W-1:0]                    done_index,
+    input logic        [      GEN_W-1:0]                    done_gen,
+    input logic        [DIR_ENTRIES-1:0]                    occupied,
+    input logic        [DIR_ENTRIES-1:0][        REF_W-1:0] count,
+    input logic        [DIR_ENTRIES-1:0][        GEN_W-1:0] gen,
+    input logic        [DIR_ENTRIES-1:0]                    wb_busy,
+    input logic        [DIR_ENTRIES-1:0]                    changed,
+    input logic        [DIR_ENTRIES-1:0]                    pinned,
+    input logic        [DIR_ENTRIES-1:0]                    writeback_request,
+    input logic        [DIR_ENTRIES-1:0]                    writeback_pending,
+    input logic                                             held_valid,
+    input logic        [    INDEX_W-1:0]                    held_index,
+    input logic        [    ENGINES-1:0][ENGINE_LOAD_W-1:0] load,
+    input logic        [      INDEX_W:0]                    free_cells,
+    input logic                                             removed,
+    input logic        [      KEY_W-1:0]                    cell_key         [DIR_ENTRIES],
+    // Queued pages
+    input logic        [DIR_ENTRIES-1:0][  RING_SLOT_W-1:0] ring_head,
+    input logic        [DIR_ENTRIES-1:0][  RING_SLOT_W-1:0] ring_tail,
+    input logic        [DIR_ENTRIES-1:0][     QUEUED_W-1:0] queued,
+    input logic                                             drain_valid,
+    input logic        [    INDEX_W-1:0]                    drain_index
 );
 
   default clocking @(posedge clk);
@@ -174,13 +182,24 @@ module hd_cmgr_chk
     assert property (occupied[entry] && count[entry] == '0 |-> wb_busy[entry] || pinned[entry]);
   end
 
+  // A cell's ring holds exactly its references, and a cell without references
+  // holds no pages once its last return has been subtracted
+  for (genvar entry = 0; entry < DIR_ENTRIES; entry++) begin : g_pages
+    a_ring_count :
+    assert property (RING_SLOT_W'(ring_tail[entry] - ring_head[entry])
+        == RING_SLOT_W'(count[entry]));
+    a_pages_drained :
+    assert property (count[entry] == '0 && !(drain_valid && drain_index == INDEX_W'(entry))
+        |-> queued[entry] == '0);
+  end
+
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
-    logic [LOAD_W-1:0] sum;
+    logic [ENGINE_LOAD_W-1:0] sum;
 
     always_comb begin
       sum = '0;
       for (int entry = 0; entry < CELLS; entry++) begin
-        sum += LOAD_W'(count[engine*CELLS+entry]);
+        sum += ENGINE_LOAD_W'(count[engine*CELLS+entry]);
       end
     end
 
@@ -261,5 +280,10 @@ bind hd_cmgr hd_cmgr_chk u_chk (
     .load             (load),
     .free_cells       (free_cells),
     .removed          (u_dir.removed),
-    .cell_key         (u_cam.cell_key)
+    .cell_key         (u_cam.cell_key),
+    .ring_head        (u_pages.head),
+    .ring_tail        (u_pages.tail),
+    .queued           (queued),
+    .drain_valid      (u_pages.drain_valid),
+    .drain_index      (u_pages.drain_index)
 );

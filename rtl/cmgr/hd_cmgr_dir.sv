@@ -14,38 +14,38 @@ module hd_cmgr_dir
   import hd_pkg::*;
 #(
     localparam int INDEX_W = $clog2(DIR_ENTRIES),
-    localparam int LOAD_W  = $clog2(CELLS * REF_CAP + 1)
+    localparam int ENGINE_LOAD_W = $clog2(CELLS * REF_CAP + 1)
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
+    input  logic                                      clk,
+    input  logic                                      rst_n,
     // Lookup commit
-    input  logic                               commit_valid,
-    input  logic                               commit_alloc,
-    input  logic [DIR_ENTRIES-1:0]             commit_cell,
-    input  logic [   ENGINE_W-1:0]             commit_engine,
-    input  logic                               commit_mark,
-    input  logic                               commit_reread,
+    input  logic                                      commit_valid,
+    input  logic                                      commit_alloc,
+    input  logic [DIR_ENTRIES-1:0]                    commit_cell,
+    input  logic [   ENGINE_W-1:0]                    commit_engine,
+    input  logic                                      commit_mark,
+    input  logic                                      commit_reread,
     // Reference release
-    input  logic                               release_valid,
-    input  logic [    INDEX_W-1:0]             release_index,
+    input  logic                                      release_valid,
+    input  logic [    INDEX_W-1:0]                    release_index,
     // Write-back done
-    input  logic                               done_valid,
-    input  logic [    INDEX_W-1:0]             done_index,
+    input  logic                                      done_valid,
+    input  logic [    INDEX_W-1:0]                    done_index,
     // Write-back command taken for output
-    input  logic [DIR_ENTRIES-1:0]             writeback_taken,
+    input  logic [DIR_ENTRIES-1:0]                    writeback_taken,
     // Context delivery
-    input  logic                               loaded_valid,
-    input  logic [    INDEX_W-1:0]             loaded_index,
+    input  logic                                      loaded_valid,
+    input  logic [    INDEX_W-1:0]                    loaded_index,
     // Cells matched by lookups in flight
-    input  logic [DIR_ENTRIES-1:0]             pinned,
+    input  logic [DIR_ENTRIES-1:0]                    pinned,
     // Directory state
-    output logic [DIR_ENTRIES-1:0]             occupied,
-    output logic [DIR_ENTRIES-1:0][ REF_W-1:0] count,
-    output logic [DIR_ENTRIES-1:0][ GEN_W-1:0] gen,
-    output logic [DIR_ENTRIES-1:0]             reread_mark,
-    output logic [DIR_ENTRIES-1:0]             writeback_request,
-    output logic [    ENGINES-1:0][LOAD_W-1:0] load,
-    output logic [      INDEX_W:0]             free_cells
+    output logic [DIR_ENTRIES-1:0]                    occupied,
+    output logic [DIR_ENTRIES-1:0][        REF_W-1:0] count,
+    output logic [DIR_ENTRIES-1:0][        GEN_W-1:0] gen,
+    output logic [DIR_ENTRIES-1:0]                    reread_mark,
+    output logic [DIR_ENTRIES-1:0]                    writeback_request,
+    output logic [    ENGINES-1:0][ENGINE_LOAD_W-1:0] load,
+    output logic [      INDEX_W:0]                    free_cells
 );
 
   typedef enum logic [1:0] {

@@ -8,13 +8,13 @@ module hd_cmgr_place
   import hd_pkg::*;
 #(
     localparam int INDEX_W = $clog2(DIR_ENTRIES),
-    localparam int LOAD_W  = $clog2(CELLS * REF_CAP + 1)
+    localparam int ENGINE_LOAD_W = $clog2(CELLS * REF_CAP + 1)
 ) (
-    input  logic [    ENGINES-1:0][LOAD_W-1:0] load,
-    input  logic [DIR_ENTRIES-1:0]             free,
-    output logic                               found,
-    output logic [    INDEX_W-1:0]             index,
-    output logic [DIR_ENTRIES-1:0]             cell_onehot
+    input  logic [    ENGINES-1:0][ENGINE_LOAD_W-1:0] load,
+    input  logic [DIR_ENTRIES-1:0]                    free,
+    output logic                                      found,
+    output logic [    INDEX_W-1:0]                    index,
+    output logic [DIR_ENTRIES-1:0]                    cell_onehot
 );
 
   logic [ ENGINES-1:0]            eligible;

@@ -27,6 +27,7 @@ module hd_pbuf
            hd_frame_rd_if.store               frame_rd_engine[   ENGINES],
            hd_page_free_if.dst                page_free      [FREE_PORTS],
     output logic                [COUNT_W-1:0] pages_in_use,
+    output logic                [COUNT_W-1:0] pages_free,
     output logic                [COUNT_W-1:0] pages_peak
 );
 
@@ -193,6 +194,7 @@ module hd_pbuf
       .walk_valid  (walk_valid),
       .walk_page   (walk_page),
       .pages_in_use(pages_in_use),
+      .pages_free  (pages_free),
       .pages_peak  (pages_peak)
   );
 

@@ -32,6 +32,7 @@ module hd_pbuf_alloc
     output logic                                    walk_valid,
     output logic       [    PAGE_W-1:0]             walk_page,
     output logic       [   COUNT_W-1:0]             pages_in_use,
+    output logic       [   COUNT_W-1:0]             pages_free,
     output logic       [   COUNT_W-1:0]             pages_peak
 );
 
@@ -151,9 +152,11 @@ module hd_pbuf_alloc
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pages_in_use <= '0;
+      pages_free   <= COUNT_W'(PAGES);
       pages_peak   <= '0;
     end else begin
       pages_in_use <= pages_in_use + COUNT_W'(take) - COUNT_W'(walk_valid);
+      pages_free   <= pages_free - COUNT_W'(take) + COUNT_W'(walk_valid);
       if (pages_in_use > pages_peak) begin
         pages_peak <= pages_in_use;
       end

@@ -13,23 +13,26 @@ module hd_pbuf_chk
     input logic rst_n,
 
     // Ingress
-    input logic              frame_valid,
-    input logic              frame_ready,
-    input logic [DATA_W-1:0] frame_data,
-    input logic              frame_first,
-    input logic              frame_last,
-    input logic [       6:0] frame_bytes,
-    input logic              in_frame,
-    input logic              accept,
-    input logic              take,
-    input logic [PAGE_W-1:0] head_page,
-    input logic [PAGE_W-1:0] beat_page,
-    input logic [BEAT_W-1:0] write_beat,
-    input logic              pending_valid,
-    input logic [       4:0] queue_count,
-    input logic [       4:0] queue_depth,
-    input logic              chain_new,
-    input logic              mark_new,
+    input logic                          frame_valid,
+    input logic                          frame_ready,
+    input logic [DATA_W-1:0]             frame_data,
+    input logic                          frame_first,
+    input logic                          frame_last,
+    input logic [       6:0]             frame_bytes,
+    input logic                          in_frame,
+    input logic                          accept,
+    input logic                          take,
+    input logic [PAGE_W-1:0]             head_page,
+    input logic [PAGE_W-1:0]             beat_page,
+    input logic [BEAT_W-1:0]             write_beat,
+    input logic                          pending_valid,
+    input logic [       4:0]             queue_count,
+    input logic [       4:0]             queue_depth,
+    input logic [       1:0]             issue_valid,
+    input logic [       1:0][BANK_W-1:0] issue_bank,
+    input logic [ BANKS-1:0]             busy,
+    input logic                          chain_new,
+    input logic                          mark_new,
 
     // Readers
     input logic                              desc_egress_valid,
@@ -61,6 +64,7 @@ module hd_pbuf_chk
     input logic [    PAGE_W-1:0]               walk_page,
     input logic                                list_room,
     input logic [   COUNT_W-1:0]               pages_in_use,
+    input logic [   COUNT_W-1:0]               pages_free,
     input logic [   COUNT_W-1:0]               pages_peak
 );
 
@@ -160,6 +164,16 @@ module hd_pbuf_chk
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= queue_depth)
   else $error("write queue holds %0d beats", queue_count);
 
+  a_write_bank_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(issue_valid[0] && busy[issue_bank[0]]) && !(issue_valid[1] && busy[issue_bank[1]]))
+  else $error("write issued to a bank being read");
+
+  a_write_banks_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      &issue_valid |-> issue_bank[0] != issue_bank[1])
+  else $error("two writes issued to bank %0d", issue_bank[0]);
+
   a_free_list_room :
   assert property (@(posedge clk) disable iff (!rst_n) walk_valid |-> list_room)
   else $error("free list full");
@@ -184,6 +198,10 @@ module hd_pbuf_chk
   a_peak :
   assert property (@(posedge clk) disable iff (!rst_n) pages_in_use <= COUNT_W'(PAGES))
   else $error("pages in use %0d", pages_in_use);
+
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) pages_free + pages_in_use == COUNT_W'(PAGES))
+  else $error("pages free %0d beside %0d in use", pages_free, pages_in_use);
 
   a_peak_holds :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> pages_peak >= $past(pages_peak))
@@ -277,6 +295,9 @@ bind hd_pbuf hd_pbuf_chk u_chk (
     .pending_valid     (pending_valid),
     .queue_count       (5'(queue_count)),
     .queue_depth       (5'(WRITE_QUEUE_DEPTH)),
+    .issue_valid       (issue_valid),
+    .issue_bank        (issue_bank),
+    .busy              (busy),
     .chain_new         (chain_new),
     .mark_new          (mark_new),
     .desc_egress_valid (desc_rd_egress.req_valid),
@@ -306,5 +327,6 @@ bind hd_pbuf hd_pbuf_chk u_chk (
     .walk_page         (walk_page),
     .list_room         (u_alloc.list_room),
     .pages_in_use      (pages_in_use),
+    .pages_free        (pages_free),
     .pages_peak        (pages_peak)
 );

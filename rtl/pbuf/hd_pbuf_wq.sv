@@ -3,19 +3,21 @@
 // =============================================================================
 
 // Reads take their banks first, and a beat waits here while its bank is read.
-// The two oldest beats are written in order, both in one cycle when their
-// banks differ, so the queue drains after a conflict while ingress goes on at
-// one beat per cycle. A read of a beat still queued is refused by the caller
-// through the query outputs.
+// Each cycle the oldest beat whose bank is free is written, and with it the
+// oldest other beat on another free bank. Beats may pass a beat whose bank is
+// read, so a run of reads on one bank can't hold the queue and ingress. Every
+// beat has its own place in the store, so the order of the writes doesn't
+// matter, and a read of a beat still queued is refused by the caller through
+// the query outputs. Each beat's bank, and which queued beats share it, are
+// kept from the push, so the choice is a few AND-OR levels after the reads.
 module hd_pbuf_wq
   import hd_pkg::*;
   import hd_pbuf_pkg::*;
 #(
-    parameter  int DEPTH         = 8,
-    localparam int COUNT_WIDTH   = $clog2(DEPTH + 1),
-    localparam int POINTER_WIDTH = $clog2(DEPTH),
-    localparam int QUERIES       = 2,
-    localparam int ISSUES        = 2
+    parameter  int DEPTH       = 8,
+    localparam int COUNT_WIDTH = $clog2(DEPTH + 1),
+    localparam int QUERIES     = 2,
+    localparam int ISSUES      = 2
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,
@@ -33,84 +35,113 @@ module hd_pbuf_wq
     output logic        [COUNT_WIDTH-1:0]             count
 );
 
-  if (DEPTH != (1 << POINTER_WIDTH) || DEPTH < 2) begin : g_bad_depth
-    $error("hd_pbuf_wq: DEPTH must be a power of two of at least 2");
+  if (DEPTH < 2) begin : g_bad_depth
+    $error("hd_pbuf_wq: DEPTH must be at least 2");
   end
 
-  pbuf_write_t                     entry      [DEPTH];
-  logic        [        DEPTH-1:0] occupied;
-  logic        [POINTER_WIDTH-1:0] head;
-  logic        [POINTER_WIDTH-1:0] tail;
-  logic        [POINTER_WIDTH-1:0] second;
-  logic        [  COUNT_WIDTH-1:0] count_next;
-  logic        [  COUNT_WIDTH-1:0] issued;
-  logic        [        DEPTH-1:0] leaving;
+  pbuf_write_t                               entry      [DEPTH];
+  logic        [      DEPTH-1:0]             occupied;
+  // older[slot][other]: the beat in other was queued before the one in slot
+  logic        [      DEPTH-1:0][ DEPTH-1:0] older;
+  logic        [      DEPTH-1:0][BANK_W-1:0] bank;
+  logic        [      DEPTH-1:0][ BANKS-1:0] bank_hot;
+  // same_bank[slot][other]: the two beats go to one bank
+  logic        [      DEPTH-1:0][ DEPTH-1:0] same_bank;
+  logic        [     BANK_W-1:0]             push_bank;
+  logic        [      DEPTH-1:0]             writable;
+  logic        [      DEPTH-1:0]             first;
+  logic        [      DEPTH-1:0]             other;
+  logic        [      DEPTH-1:0]             second;
+  logic        [      DEPTH-1:0]             leaving;
+  logic        [      DEPTH-1:0]             place;
+  logic        [COUNT_WIDTH-1:0]             count_next;
+  logic        [COUNT_WIDTH-1:0]             issued;
 
-  // ---------------------------------------------------------------------------
+  // -----------------------------------------------------------------------------
   // Issue
-  // ---------------------------------------------------------------------------
+  // -----------------------------------------------------------------------------
+  for (genvar slot = 0; slot < DEPTH; slot++) begin : g_pick
+    assign writable[slot] = occupied[slot] && !(|(busy & bank_hot[slot]));
+    assign first[slot]    = writable[slot] && !(|(writable & older[slot]));
+  end
 
-  assign second = head + 1'b1;
+  for (genvar slot = 0; slot < DEPTH; slot++) begin : g_second
+    assign other[slot]  = writable[slot] && !first[slot] && !(|(first & same_bank[slot]));
+    assign second[slot] = other[slot] && !(|(other & older[slot]));
+  end
 
   always_comb begin
-    issue_bank[0] = bank_of(entry[head].page[BANK_W-1:0], entry[head].beat);
-    issue_row[0] = row_of(entry[head].page[PAGE_W-1:BANK_W], entry[head].beat);
-    issue_data[0] = entry[head].data;
-    issue_bank[1] = bank_of(entry[second].page[BANK_W-1:0], entry[second].beat);
-    issue_row[1] = row_of(entry[second].page[PAGE_W-1:BANK_W], entry[second].beat);
-    issue_data[1] = entry[second].data;
-    issue_valid[0] = occupied[head] && !busy[issue_bank[0]];
-    issue_valid[1] = issue_valid[0] && occupied[second] && !busy[issue_bank[1]] &&
-        (issue_bank[1] != issue_bank[0]);
+    issue_bank = '0;
+    issue_row  = '0;
+    issue_data = '0;
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      if (first[slot]) begin
+        issue_bank[0] = bank[slot];
+        issue_row[0]  = row_of(entry[slot].page[PAGE_W-1:BANK_W], entry[slot].beat);
+        issue_data[0] = entry[slot].data;
+      end
+      if (second[slot]) begin
+        issue_bank[1] = bank[slot];
+        issue_row[1]  = row_of(entry[slot].page[PAGE_W-1:BANK_W], entry[slot].beat);
+        issue_data[1] = entry[slot].data;
+      end
+    end
   end
 
+  assign issue_valid[0] = |first;
+  assign issue_valid[1] = |second;
+  assign leaving = first | second;
   assign issued = COUNT_WIDTH'(issue_valid[0]) + COUNT_WIDTH'(issue_valid[1]);
   assign count_next = count + COUNT_WIDTH'(push) - issued;
 
+  // -----------------------------------------------------------------------------
+  // Placement and age
+  // -----------------------------------------------------------------------------
+  // A push takes the lowest empty place; room keeps one free whenever it's set
   always_comb begin
-    leaving = '0;
-    leaving[head] = issue_valid[0];
-    leaving[second] = issue_valid[1];
+    place = '0;
+    for (int slot = DEPTH - 1; slot >= 0; slot--) begin
+      if (!occupied[slot]) begin
+        place = '0;
+        place[slot] = 1'b1;
+      end
+    end
   end
-
-  // ---------------------------------------------------------------------------
-  // State
-  // ---------------------------------------------------------------------------
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      head     <= '0;
-      tail     <= '0;
       count    <= '0;
       occupied <= '0;
       room     <= 1'b1;
     end else begin
-      head  <= head + POINTER_WIDTH'(issued);
-      count <= count_next;
-      room  <= count_next != COUNT_WIDTH'(DEPTH);
-      if (push) begin
-        tail <= tail + 1'b1;
-      end
-      for (int slot = 0; slot < DEPTH; slot++) begin
-        if (push && tail == POINTER_WIDTH'(slot)) begin
-          occupied[slot] <= 1'b1;
-        end else if (leaving[slot]) begin
-          occupied[slot] <= 1'b0;
-        end
-      end
+      count    <= count_next;
+      room     <= count_next != COUNT_WIDTH'(DEPTH);
+      occupied <= (occupied & ~leaving) | (push ? place : '0);
     end
   end
+
+  assign push_bank = bank_of(push_entry.page[BANK_W-1:0], push_entry.beat);
 
   always_ff @(posedge clk) begin
-    if (push) begin
-      entry[tail] <= push_entry;
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      if (push && place[slot]) begin
+        entry[slot]    <= push_entry;
+        bank[slot]     <= push_bank;
+        bank_hot[slot] <= BANKS'(1) << push_bank;
+        older[slot]    <= occupied & ~leaving;
+        for (int peer = 0; peer < DEPTH; peer++) begin
+          same_bank[slot][peer] <= bank[peer] == push_bank;
+        end
+      end else if (push) begin
+        older[slot]     <= older[slot] & ~place;
+        same_bank[slot] <= (same_bank[slot] & ~place) | ((bank[slot] == push_bank) ? place : '0);
+      end
     end
   end
 
-  // ---------------------------------------------------------------------------
+  // -----------------------------------------------------------------------------
   // Read-after-write queries
-  // ---------------------------------------------------------------------------
-
+  // -----------------------------------------------------------------------------
   always_comb begin
     query_hit = '0;
     for (int query = 0; query < QUERIES; query++) begin

@@ -22,6 +22,10 @@ module hd_cmgr_env #(
   localparam int GEN_LAG = 4;
   // Edges from a cap drop's commit back past the releases it may not have seen
   localparam int CAP_WINDOW = 8;
+  // Edges from a free-page count on the port to the commit that used it
+  localparam int LIMIT_WINDOW = 12;
+  localparam int SHARE_SHIFT = 3;
+  localparam int MAX_FRAME_PAGES = (MAX_FRAME_BYTES + PAGE_BYTES - 1) / PAGE_BYTES;
 
   // -----------------------------------------------------------------------------
   // Clock, reset and the unit
@@ -34,6 +38,8 @@ module hd_cmgr_env #(
   logic    stat_cell_hit;
   logic    stat_cell_miss;
   logic    stat_ref_cap_drop;
+  logic    stat_page_limit_drop;
+  logic [PAGE_W:0] pages_free;
 
   always #1 clk = ~clk;
 
@@ -46,25 +52,29 @@ module hd_cmgr_env #(
   hd_ref_if ref_bus ();
   hd_wb_cmd_if wb_cmd_bus ();
   hd_wb_done_if wb_done_bus ();
+  hd_desc_wr_if desc_bus ();
 
   hd_cmgr u_dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cfg              (cfg),
-      .lookup           (lookup_bus),
-      .control          (control_bus),
-      .task_out         (task_bus),
-      .ctx_req          (ctx_req_bus),
-      .ctx_dlv          (ctx_dlv_bus),
-      .drop_out         (drop_bus),
-      .ref_in           (ref_bus),
-      .wb_cmd           (wb_cmd_bus),
-      .wb_done          (wb_done_bus),
-      .idle             (idle),
-      .stat_lookup      (stat_lookup),
-      .stat_cell_hit    (stat_cell_hit),
-      .stat_cell_miss   (stat_cell_miss),
-      .stat_ref_cap_drop(stat_ref_cap_drop)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg                 (cfg),
+      .lookup              (lookup_bus),
+      .control             (control_bus),
+      .task_out            (task_bus),
+      .ctx_req             (ctx_req_bus),
+      .ctx_dlv             (ctx_dlv_bus),
+      .drop_out            (drop_bus),
+      .ref_in              (ref_bus),
+      .wb_cmd              (wb_cmd_bus),
+      .wb_done             (wb_done_bus),
+      .desc_wr             (desc_bus),
+      .pages_free          (pages_free),
+      .idle                (idle),
+      .stat_lookup         (stat_lookup),
+      .stat_cell_hit       (stat_cell_hit),
+      .stat_cell_miss      (stat_cell_miss),
+      .stat_ref_cap_drop   (stat_ref_cap_drop),
+      .stat_page_limit_drop(stat_page_limit_drop)
   );
 
   // -----------------------------------------------------------------------------
@@ -88,6 +98,10 @@ module hd_cmgr_env #(
   bit wb_hold = 1'b0;  // wb_cmd.ready held low
   bit done_hold = 1'b0;  // write-back dones wait
   int release_requests = 0;
+  int long_pct = 0;  // chance that a packet is longer than one page
+  int frame_pages = 0;  // pages of every packet when set
+  int store_pct = 0;  // chance per cycle that other traffic changes its pages
+  int store_other = 0;  // pages held by frames outside the model
 
   // -----------------------------------------------------------------------------
   // Random numbers, one generator per process
@@ -113,6 +127,7 @@ module hd_cmgr_env #(
   int unsigned world_random;
   int unsigned lookup_random;
   int unsigned test_random;
+  int unsigned page_random;
 
   // -----------------------------------------------------------------------------
   // Errors and the end of a run
@@ -122,9 +137,9 @@ module hd_cmgr_env #(
 
   task automatic finish_run();
     $display(
-        "%0d edges: %0d packets, %0d dropped, %0d control, %0d allocations, %0d joins, %0d rereads, %0d write-backs, %0d removals",
-        edge_count, sent_packets, dropped, sent_controls, allocations, joins, rereads, writebacks,
-        removals);
+        "%0d edges: %0d packets, %0d dropped (%0d at the cap, %0d at the page limit), %0d control, %0d allocations, %0d joins, %0d rereads, %0d write-backs, %0d removals, %0d pages free at least",
+        edge_count, sent_packets, dropped, cap_drops, page_drops, sent_controls, allocations,
+        joins, rereads, writebacks, removals, free_low);
     if (errors == 0) begin
       $display("RESULT: PASS %s", TEST);
     end else begin
@@ -180,11 +195,14 @@ module hd_cmgr_env #(
   bit     handle_dispatched   [    HANDLES];
   longint handle_dispatch_edge[    HANDLES];
   int     handle_cell         [    HANDLES];
+  int     handle_pages        [    HANDLES];
+  bit     handle_desc         [    HANDLES];
   int     free_handles        [          $];
 
   // Packets accepted and not yet dispatched or dropped, by key
   int     key_pending         [   MAX_KEYS] [$];
   int     key_cell            [   MAX_KEYS];
+  int     key_drops           [   MAX_KEYS];
 
   // Directory as the neighbours see it
   int     cell_owner          [DIR_ENTRIES];
@@ -193,6 +211,8 @@ module hd_cmgr_env #(
   bit     cell_mark           [DIR_ENTRIES];
   bit     cell_wb_out         [DIR_ENTRIES];
   longint cell_releases       [DIR_ENTRIES] [$];
+  int     cell_release_pages  [DIR_ENTRIES] [$];
+  int     cell_pages          [DIR_ENTRIES];
   int     engine_load         [    ENGINES];
   longint engine_free_since   [DIR_ENTRIES];
   longint release_edges       [          $];
@@ -222,29 +242,50 @@ module hd_cmgr_env #(
     logic [GEN_W-1:0]   gen;
   } done_t;
 
-  ctx_expect_t                   ctx_expected            [$];
-  delivery_t                     deliveries              [$];
-  int                            completions             [$];
-  done_t                         dones                   [$];
-  logic        [DIR_ENTRIES-1:0] drop_pulses             [$];
-  hd_lookup_t                    packet_queue            [$];
-  hd_lookup_t                    control_queue           [$];
+  // What the unit may have seen when it pulsed a drop
+  typedef struct packed {
+    logic                         page_limit;
+    logic [DIR_ENTRIES-1:0]       near_cap;
+    logic [DIR_ENTRIES-1:0][11:0] pages_seen;
+    logic [31:0]                  limit_low;
+  } drop_view_t;
+
+  typedef struct packed {
+    logic [31:0] entry;
+    logic [31:0] pages;
+  } completion_t;
+
+  ctx_expect_t ctx_expected            [$];
+  delivery_t   deliveries              [$];
+  completion_t completions             [$];
+  done_t       dones                   [$];
+  drop_view_t  drop_views              [$];
+  int          desc_queue              [$];
+  hd_lookup_t  packet_queue            [$];
+  hd_lookup_t  control_queue           [$];
 
   // Counts for the end checks
-  int                            sent_packets = 0;
-  int                            sent_controls = 0;
-  int                            dispatched_packets = 0;
-  int                            dispatched_controls = 0;
-  int                            dropped = 0;
-  int                            allocations = 0;
-  int                            joins = 0;
-  int                            rereads = 0;
-  int                            writebacks = 0;
-  int                            removals = 0;
-  int                            stat_lookups = 0;
-  longint                        last_progress = 0;
-  longint                        last_accept_edge = 0;
-  longint                        last_release_edge = 0;
+  int          sent_packets = 0;
+  int          sent_controls = 0;
+  int          dispatched_packets = 0;
+  int          dispatched_controls = 0;
+  int          dropped = 0;
+  int          allocations = 0;
+  int          joins = 0;
+  int          rereads = 0;
+  int          writebacks = 0;
+  int          removals = 0;
+  int          cap_drops = 0;
+  int          page_drops = 0;
+  int          stat_lookups = 0;
+  longint      last_progress = 0;
+  longint      last_accept_edge = 0;
+  longint      last_release_edge = 0;
+
+  // Frame store: pages of the packets in flight, and the free count history
+  int          pages_held = 0;
+  int          free_low = PAGES;
+  int          free_history            [$];
 
   // -----------------------------------------------------------------------------
   // Lookup construction
@@ -283,18 +324,48 @@ module hd_cmgr_env #(
     handle_reread[handle]     = 1'b0;
     must_drop[handle]         = 1'b0;
     handle_dispatched[handle] = 1'b0;
+    handle_pages[handle]      = 0;
+    handle_desc[handle]       = control;
     return request;
   endfunction
 
-  // Queue a packet; returns its handle
+  function automatic int next_pages();
+    if (frame_pages > 0) begin
+      return frame_pages;
+    end
+    return chance(page_random, long_pct) ? pick(page_random, 2, MAX_FRAME_PAGES) : 1;
+  endfunction
+
+  // Queue a packet and its descriptor write; returns its handle, or NONE when
+  // the handles or the frame store's pages are used up
   function automatic int queue_packet(int key, bit syn);
-    int handle = take_handle();
+    int handle;
+    int pages = next_pages();
+    if (pages_held + store_other + pages > PAGES) begin
+      return NONE;
+    end
+    handle = take_handle();
     if (handle == NONE) begin
       return NONE;
     end
     packet_queue.push_back(make_lookup(key, handle, 1'b0, syn, TASK_PACKET));
+    handle_pages[handle] = pages;
+    pages_held += pages;
+    desc_queue.push_back(handle);
     sent_packets++;
     return handle;
+  endfunction
+
+  function automatic void free_handle(int handle);
+    handle_busy[handle] = 1'b0;
+    pages_held -= handle_pages[handle];
+    free_handles.push_back(handle);
+  endfunction
+
+  // A length that rounds up to the page count, so the unit's rounding is used
+  function automatic logic [LEN_W-1:0] frame_length(int pages);
+    int tail = pick(page_random, (pages == 1) ? MIN_FRAME_BYTES : 1, PAGE_BYTES);
+    return LEN_W'((pages - 1) * PAGE_BYTES + tail);
   endfunction
 
   function automatic int queue_control(int key);
@@ -314,18 +385,33 @@ module hd_cmgr_env #(
     if (!rst_n) begin
       lookup_bus.valid  <= 1'b0;
       control_bus.valid <= 1'b0;
+      desc_bus.valid    <= 1'b0;
     end else begin
       if (lookup_bus.valid && lookup_bus.ready) begin
         key_pending[handle_key[lookup_bus.req.handle]].push_back(int'(lookup_bus.req.handle));
         last_accept_edge = edge_count;
       end
       if (!lookup_bus.valid || lookup_bus.ready) begin
-        if (packet_queue.size() > 0 && chance(lookup_random, lookup_pct)) begin
+        if (packet_queue.size() > 0 && handle_desc[packet_queue[0].handle] && chance(
+                lookup_random, lookup_pct
+            )) begin
           lookup_bus.valid <= 1'b1;
           lookup_bus.req   <= packet_queue.pop_front();
         end else begin
           lookup_bus.valid <= 1'b0;
         end
+      end
+
+      // A descriptor is written at least one edge ahead of its lookup
+      desc_bus.valid <= 1'b0;
+      if (desc_queue.size() > 0) begin
+        int handle;
+        handle = desc_queue.pop_front();
+        desc_bus.valid          <= 1'b1;
+        desc_bus.handle         <= HANDLE_W'(handle);
+        desc_bus.desc           <= '0;
+        desc_bus.desc.frame_len <= frame_length(handle_pages[handle]);
+        handle_desc[handle] = 1'b1;
       end
 
       if (control_bus.valid && control_bus.ready) begin
@@ -372,7 +458,8 @@ module hd_cmgr_env #(
   endfunction
 
   function automatic void drive_release();
-    int entry;
+    int          entry;
+    completion_t completion;
     ref_bus.valid <= 1'b0;
     if (completions.size() == 0) begin
       return;
@@ -383,14 +470,17 @@ module hd_cmgr_env #(
     if (bind_hold) begin
       release_requests--;
     end
-    entry = completions.pop_front();
+    completion = completions.pop_front();
+    entry = int'(completion.entry);
     ref_bus.valid <= 1'b1;
     ref_bus.ref_cell <= '{engine: ENGINE_W'(entry / CELLS), cell_index: CELL_W'(entry % CELLS)};
     if (cell_count[entry] <= 0) begin
       fail($sformatf("release of cell %0d at count %0d", entry, cell_count[entry]));
     end
     cell_count[entry]--;
+    cell_pages[entry] -= int'(completion.pages);
     cell_releases[entry].push_back(edge_count);
+    cell_release_pages[entry].push_back(int'(completion.pages));
     release_edges.push_back(edge_count);
     last_release_edge = edge_count;
     engine_load[entry/CELLS]--;
@@ -440,9 +530,8 @@ module hd_cmgr_env #(
           cell_reread_dlv[entry]--;
         end
         cell_finish[entry] = 0;
-        completions.push_back(entry);
-        handle_busy[handle] = 1'b0;
-        free_handles.push_back(handle);
+        completions.push_back('{entry: 32'(entry), pages: 32'(handle_pages[handle])});
+        free_handle(handle);
       end
     end
   endfunction
@@ -456,6 +545,7 @@ module hd_cmgr_env #(
       ctx_req_bus.ready <= 1'b0;
       ctx_dlv_bus.valid <= 1'b0;
       drop_bus.ready    <= 1'b0;
+      pages_free        <= (PAGE_W + 1)'(PAGES);
       ref_bus.valid     <= 1'b0;
       wb_cmd_bus.ready  <= 1'b0;
       wb_done_bus.valid <= 1'b0;
@@ -480,6 +570,18 @@ module hd_cmgr_env #(
       ctx_req_bus.ready <= !ftab_hold && chance(world_random, ctx_ready_pct);
       wb_cmd_bus.ready  <= !wb_hold && chance(world_random, wb_ready_pct);
       drop_bus.ready    <= chance(world_random, drop_ready_pct);
+      if (chance(page_random, store_pct)) begin
+        store_other = pick(page_random, 0, PAGES - 64);
+        store_other = (store_other + pages_held > PAGES) ? PAGES - pages_held : store_other;
+      end
+      pages_free <= (PAGE_W + 1)'(PAGES - pages_held - store_other);
+      free_history.push_back(PAGES - pages_held - store_other);
+      if (free_history.size() > LIMIT_WINDOW) begin
+        void'(free_history.pop_front());
+      end
+      if (PAGES - pages_held - store_other < free_low) begin
+        free_low = PAGES - pages_held - store_other;
+      end
     end
   end
 
@@ -560,6 +662,16 @@ module hd_cmgr_env #(
     if (ctx_expected.size() != 0) begin
       fail($sformatf("%0d context requests never issued", ctx_expected.size()));
     end
+    for (int entry = 0; entry < DIR_ENTRIES; entry++) begin
+      if (cell_pages[entry] != 0 || u_dut.queued[entry] != '0) begin
+        fail($sformatf(
+             "idle with %0d pages queued in cell %0d, %0d in the model",
+             u_dut.queued[entry],
+             entry,
+             cell_pages[entry]
+             ));
+      end
+    end
     if (dispatched_packets + dropped != sent_packets || dispatched_controls != sent_controls) begin
       fail($sformatf(
            "sent %0d packets and %0d control tasks; %0d dispatched, %0d dropped, %0d control",
@@ -623,11 +735,14 @@ module hd_cmgr_env #(
     world_random  = SEED * 32'h2545_F491 + 1;
     lookup_random = SEED * 32'h9E37_79B9 + 7;
     test_random   = SEED * 32'h8525_3E2B + 3;
+    page_random   = SEED * 32'h27D4_EB2F + 5;
     build_keys(SEED);
     for (int handle = 0; handle < HANDLES; handle++) begin
       free_handles.push_back(handle);
-      must_drop[handle]   = 1'b0;
-      handle_busy[handle] = 1'b0;
+      must_drop[handle]    = 1'b0;
+      handle_busy[handle]  = 1'b0;
+      handle_pages[handle] = 0;
+      handle_desc[handle]  = 1'b0;
     end
     for (int entry = 0; entry < DIR_ENTRIES; entry++) begin
       cell_owner[entry] = NONE;
@@ -638,10 +753,12 @@ module hd_cmgr_env #(
       cell_loaded[entry] = 1'b0;
       cell_reread_dlv[entry] = 0;
       cell_finish[entry] = 0;
+      cell_pages[entry] = 0;
       engine_free_since[entry] = -1000;
     end
     for (int key = 0; key < MAX_KEYS; key++) begin
-      key_cell[key] = NONE;
+      key_cell[key]  = NONE;
+      key_drops[key] = 0;
     end
     for (int engine = 0; engine < ENGINES; engine++) begin
       engine_load[engine] = 0;

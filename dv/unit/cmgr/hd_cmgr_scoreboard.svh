@@ -49,6 +49,42 @@ function automatic logic [DIR_ENTRIES-1:0] cells_near_cap();
   return near;
 endfunction
 
+// Pages of a cell that the unit may still count: the model's pages plus those
+// of the releases it may not yet have applied
+function automatic logic [DIR_ENTRIES-1:0][11:0] pages_seen();
+  logic [DIR_ENTRIES-1:0][11:0] seen = '0;
+  for (int entry = 0; entry < DIR_ENTRIES; entry++) begin
+    int pages = cell_pages[entry];
+    foreach (cell_releases[entry][position]) begin
+      if (cell_releases[entry][position] >= edge_count - CAP_WINDOW) begin
+        pages += cell_release_pages[entry][position];
+      end
+    end
+    seen[entry] = 12'(pages);
+  end
+  return seen;
+endfunction
+
+function automatic int limit_of(int free);
+  return free >> SHARE_SHIFT;
+endfunction
+
+function automatic int limit_low();
+  int low = PAGES;
+  foreach (free_history[position]) begin
+    low = (free_history[position] < low) ? free_history[position] : low;
+  end
+  return limit_of(low);
+endfunction
+
+function automatic int limit_high();
+  int high = 0;
+  foreach (free_history[position]) begin
+    high = (free_history[position] > high) ? free_history[position] : high;
+  end
+  return limit_of(high);
+endfunction
+
 // A cell leaves: only at count zero with its latest generation written
 function automatic void retire(int entry);
   int owner = cell_owner[entry];
@@ -129,17 +165,23 @@ function automatic void observe_commit();
     stat_lookups++;
     last_progress = edge_count;
   end
-  if (stat_ref_cap_drop) begin
-    if (!stat_lookup || task_bus.valid || stat_cell_hit || stat_cell_miss) begin
-      fail("cap drop pulse beside another outcome");
+  if (stat_ref_cap_drop || stat_page_limit_drop) begin
+    if (!stat_lookup || task_bus.valid || stat_cell_hit || stat_cell_miss
+        || (stat_ref_cap_drop && stat_page_limit_drop)) begin
+      fail("drop pulse beside another outcome");
     end
-    drop_pulses.push_back(cells_near_cap());
+    drop_views.push_back('{
+        page_limit: stat_page_limit_drop,
+        near_cap: cells_near_cap(),
+        pages_seen: pages_seen(),
+        limit_low: 32'(limit_low())
+    });
   end
   if (!task_bus.valid) begin
     if (stat_cell_hit || stat_cell_miss) begin
       fail("hit or miss pulse without a task");
     end
-    if (stat_lookup && !stat_ref_cap_drop) begin
+    if (stat_lookup && !stat_ref_cap_drop && !stat_page_limit_drop) begin
       fail("lookup pulse without a task or a drop");
     end
     return;
@@ -191,6 +233,10 @@ function automatic void observe_commit();
     cell_removable[entry] = 1'b0;
     cell_mark[entry] = !handle_control[handle] && handle_syn[handle];
     cell_releases[entry].delete();
+    cell_release_pages[entry].delete();
+    if (cell_pages[entry] != 0) begin
+      fail($sformatf("cell %0d allocated with %0d pages queued", entry, cell_pages[entry]));
+    end
     cell_loaded[entry] = 1'b0;
     cell_reread_dlv[entry] = 0;
     key_cell[key] = entry;
@@ -207,6 +253,19 @@ function automatic void observe_commit();
     end
     cell_removable[entry] = 1'b0;
     cell_count[entry]++;
+    // The unit counts at least the model's pages, so a join above the share
+    // of the highest recent free count is wrong
+    if (!handle_control[handle] && cell_pages[entry] != 0
+        && cell_pages[entry] + handle_pages[handle] > limit_high()) begin
+      fail($sformatf(
+           "handle %0d of %0d pages joined cell %0d holding %0d pages, limit %0d",
+           handle,
+           handle_pages[handle],
+           entry,
+           cell_pages[entry],
+           limit_high()
+           ));
+    end
     reread_due = cell_mark[entry] && !handle_control[handle] && !handle_syn[handle];
     if (entry_task.reread != reread_due) begin
       fail($sformatf(
@@ -228,6 +287,7 @@ function automatic void observe_commit();
     fail($sformatf("cell %0d holds %0d references", entry, cell_count[entry]));
   end
   engine_load[entry/CELLS]++;
+  cell_pages[entry] += handle_pages[handle];
   handle_reread[handle] = entry_task.reread;
   handle_dispatched[handle] = 1'b1;
   handle_dispatch_edge[handle] = edge_count;
@@ -239,10 +299,10 @@ endfunction
 // Drop, context request and write-back monitors
 // -----------------------------------------------------------------------------
 function automatic void observe_drop();
-  int                     handle = int'(drop_bus.rel.handle);
-  int                     key = handle_key[handle];
-  logic [DIR_ENTRIES-1:0] candidates;
-  int                     entry;
+  int         handle = int'(drop_bus.rel.handle);
+  int         key = handle_key[handle];
+  drop_view_t view;
+  int         entry;
   if (drop_bus.rel.verdict != VERDICT_DROP) begin
     fail("cap drop without the drop verdict");
   end
@@ -250,14 +310,26 @@ function automatic void observe_drop();
     fail($sformatf("drop of handle %0d, which is not a packet in flight", handle));
     return;
   end
-  if (drop_pulses.size() == 0) begin
-    fail("drop without a cap drop pulse");
+  if (drop_views.size() == 0) begin
+    fail("drop without a drop pulse");
     return;
   end
-  candidates = drop_pulses.pop_front();
+  view  = drop_views.pop_front();
   entry = key_cell[key];
-  if (entry == NONE || !candidates[entry]) begin
+  if (entry == NONE) begin
+    fail($sformatf("handle %0d of key %0d dropped without a cell", handle, key));
+  end else if (!view.page_limit && !view.near_cap[entry]) begin
     fail($sformatf("handle %0d of key %0d dropped below the cap", handle, key));
+  end else if (view.page_limit && (view.pages_seen[entry] == '0
+      || int'(view.pages_seen[entry]) + handle_pages[handle] <= int'(view.limit_low))) begin
+    fail($sformatf(
+         "handle %0d of %0d pages dropped with at most %0d pages in cell %0d, limit %0d",
+         handle,
+         handle_pages[handle],
+         view.pages_seen[entry],
+         entry,
+         view.limit_low
+         ));
   end
   if (must_drop[handle]) begin
     must_drop[handle] = 1'b0;
@@ -267,8 +339,13 @@ function automatic void observe_drop();
     fail($sformatf("drop of handle %0d out of lookup order", handle));
   end
   dropped++;
-  handle_busy[handle] = 1'b0;
-  free_handles.push_back(handle);
+  if (view.page_limit) begin
+    page_drops++;
+  end else begin
+    cap_drops++;
+  end
+  key_drops[key]++;
+  free_handle(handle);
   last_progress = edge_count;
 endfunction
 
@@ -333,3 +410,23 @@ function automatic void observe_wb_cmd();
   end
 endfunction
 
+
+// -----------------------------------------------------------------------------
+// Queued pages
+// -----------------------------------------------------------------------------
+// The unit adds a frame's pages one edge before the model and subtracts a
+// release's pages three edges after it, so it never counts fewer.
+always @(negedge clk) begin
+  if (rst_n) begin
+    for (int entry = 0; entry < DIR_ENTRIES; entry++) begin
+      if (int'(u_dut.queued[entry]) < cell_pages[entry]) begin
+        fail($sformatf(
+             "cell %0d counts %0d queued pages, the model %0d",
+             entry,
+             u_dut.queued[entry],
+             cell_pages[entry]
+             ));
+      end
+    end
+  end
+end

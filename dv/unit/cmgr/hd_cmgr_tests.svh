@@ -358,6 +358,158 @@ task automatic test_model_cases();
 endtask
 
 // -----------------------------------------------------------------------------
+// Page limit: flows faster than their lane against flows within it
+// -----------------------------------------------------------------------------
+localparam int ATTACK_FLOWS = 4;
+localparam int ATTACK_KEY = 430;
+localparam int LANE_FLOWS = 19;
+localparam int LANE_KEY = 440;
+localparam int JUMBO_PAGES = 36;
+
+function automatic int attack_key(int flow);
+  return ATTACK_KEY + 2 * flow;
+endfunction
+
+function automatic int lane_key(int flow);
+  return LANE_KEY + 2 * flow;
+endfunction
+
+// Queue a packet, waiting while the store or the handles are used up
+task automatic push_packet(input int key, output int handle);
+  handle = queue_packet(key, 1'b0);
+  while (handle == NONE) begin
+    @(negedge clk);
+    handle = queue_packet(key, 1'b0);
+  end
+endtask
+
+task automatic wait_accepted();
+  while (packet_queue.size() != 0 || desc_queue.size() != 0
+         || (lookup_bus.valid && !lookup_bus.ready)) begin
+    @(negedge clk);
+  end
+  cycles(12);
+endtask
+
+task automatic check_no_drops(string what, int handles[$]);
+  foreach (handles[index]) begin
+    if (!handle_dispatched[handles[index]]) begin
+      fail($sformatf("%s: handle %0d of key %0d was not admitted", what, handles[index],
+                     handle_key[handles[index]]));
+    end
+  end
+endtask
+
+task automatic test_page_limit();
+  int handle;
+  int baseline;
+  int attack_cells[ATTACK_FLOWS];
+  int admitted[$];
+  int attack_pages;
+  int lane_drops;
+  int next_lane[LANE_FLOWS];
+  int next_attack[ATTACK_FLOWS];
+  int lane_sent;
+
+  // Four flows push 36-page frames with no task running: each is held to its
+  // share of the free pages, well below the reference cap
+  frame_pages = JUMBO_PAGES;
+  engine_hold = 1'b1;
+  for (int round = 0; round < 12; round++) begin
+    for (int flow = 0; flow < ATTACK_FLOWS; flow++) begin
+      push_packet(attack_key(flow), handle);
+    end
+  end
+  wait_accepted();
+  attack_pages = 0;
+  for (int flow = 0; flow < ATTACK_FLOWS; flow++) begin
+    int entry = key_cell[attack_key(flow)];
+    attack_cells[flow] = entry;
+    attack_pages += cell_pages[entry];
+    if (key_drops[attack_key(flow)] == 0) begin
+      fail($sformatf("attack flow %0d never reached its page limit", flow));
+    end
+    if (cell_count[entry] >= REF_CAP || cell_pages[entry] > limit_of(PAGES)) begin
+      fail($sformatf("attack flow %0d holds %0d references and %0d pages", flow,
+                     cell_count[entry], cell_pages[entry]));
+    end
+  end
+  check_equal("reference cap drops of the attack flows", cap_drops, 0);
+  $display("attack flows hold %0d pages, %0d pages free", attack_pages, PAGES - pages_held);
+
+  // Flows within their share are admitted beside them: two frames each for
+  // some, one frame for many new ones. They arrive one at a time, as frames
+  // of this size do at line rate.
+  for (int flow = 0; flow < LANE_FLOWS; flow++) begin
+    for (int frame = 0; frame < ((flow < 6) ? 2 : 1); frame++) begin
+      push_packet(lane_key(flow), handle);
+      admitted.push_back(handle);
+      wait_accepted();
+    end
+  end
+  check_no_drops("a flow within its share", admitted);
+  $display("beside them %0d frames of other flows, %0d pages free", admitted.size(),
+           PAGES - pages_held);
+
+  // The attack flows stay capped
+  baseline = page_drops;
+  for (int flow = 0; flow < ATTACK_FLOWS; flow++) begin
+    push_packet(attack_key(flow), handle);
+  end
+  wait_accepted();
+  check_equal("page limit drops of capped flows", page_drops, baseline + ATTACK_FLOWS);
+  drain();
+
+  // Steady state: a task runs for 300 cycles, which stands for the 21 us a
+  // lane takes on a jumbo frame. The attack flows send three times faster
+  // than that and the lane flows slower, so only the attack flows lose frames.
+  run_min = 300;
+  run_max = 300;
+  lane_drops = 0;
+  lane_sent = 0;
+  free_low = PAGES;
+  for (int flow = 0; flow < LANE_FLOWS; flow++) begin
+    next_lane[flow] = 400 + flow * 21;
+  end
+  for (int flow = 0; flow < ATTACK_FLOWS; flow++) begin
+    next_attack[flow] = flow * 25;
+  end
+  baseline = page_drops;
+  for (int key = 0; key < MAX_KEYS; key++) begin
+    key_drops[key] = 0;
+  end
+  for (int step = 0; step < 16000; step++) begin
+    @(negedge clk);
+    for (int flow = 0; flow < ATTACK_FLOWS; flow++) begin
+      if (step == next_attack[flow]) begin
+        push_packet(attack_key(flow), handle);
+        next_attack[flow] = step + 100;
+      end
+    end
+    for (int flow = 0; flow < LANE_FLOWS; flow++) begin
+      if (step == next_lane[flow]) begin
+        push_packet(lane_key(flow), handle);
+        lane_sent++;
+        next_lane[flow] = step + 400;
+      end
+    end
+  end
+  drain();
+  for (int flow = 0; flow < LANE_FLOWS; flow++) begin
+    lane_drops += key_drops[lane_key(flow)];
+  end
+  check_equal("drops of the flows within their lanes", lane_drops, 0);
+  if (page_drops - baseline < ATTACK_FLOWS * 40) begin
+    fail($sformatf("%0d page limit drops of the attack flows", page_drops - baseline));
+  end
+  if (free_low < 600) begin
+    fail($sformatf("free pages fell to %0d under the attack", free_low));
+  end
+  $display("lanes: %0d frames sent, %0d page limit drops, %0d pages free at least",
+           lane_sent, page_drops - baseline, free_low);
+endtask
+
+// -----------------------------------------------------------------------------
 // Random traffic against the scoreboard
 // -----------------------------------------------------------------------------
 task automatic random_traffic(int length, int keys, int first_key, int packet_pct, int control_pct);
@@ -377,7 +529,9 @@ task automatic random_traffic(int length, int keys, int first_key, int packet_pc
   cfg.pause = 1'b0;
 endtask
 
-task automatic run_random_test(int keys);
+task automatic run_random_test(int keys, int long_share);
+  long_pct       = long_share;
+  store_pct      = 1;
   lookup_pct     = 80;
   ctx_ready_pct  = 70;
   dlv_delay_min  = 2;
@@ -390,8 +544,11 @@ task automatic run_random_test(int keys);
   done_delay_max = 40;
   drop_ready_pct = 70;
   random_traffic(20000, keys, 300, 60, 2);
+  store_pct   = 0;
+  store_other = 0;
   drain();
-  if ((keys <= 8 && dropped == 0) || allocations < 50 || joins < 1000 || writebacks < 50) begin
+  if ((keys <= 8 && cap_drops == 0) || page_drops == 0 || allocations < 50 || joins < 1000
+      || writebacks < 50) begin
     fail("random traffic missed drops, allocations, joins or write-backs");
   end
 endtask
@@ -407,8 +564,9 @@ task automatic run_test();
     "cmgr_superseded_wb":   test_superseded_writeback();
     "cmgr_full":            test_full_directory();
     "cmgr_model_cases":     test_model_cases();
-    "cmgr_random_dense":    run_random_test(6);
-    "cmgr_random_wide":     run_random_test(40);
+    "cmgr_page_limit":      test_page_limit();
+    "cmgr_random_dense":    run_random_test(6, 10);
+    "cmgr_random_wide":     run_random_test(40, 40);
     default:                fail($sformatf("no test named %s", TEST));
   endcase
 endtask

@@ -3,7 +3,7 @@
 # =============================================================================
 
 # The unit's own build lists, as the Makefile forms them for lint
-CMGR_FLISTS := $(RTL.cmgr) $(CHK.cmgr)
+CMGR_FLISTS := $(RTL.cmgr) $(MACROS_F) $(CHK.cmgr)
 CMGR_ENV    := dv/unit/cmgr/hd_cmgr_env.sv
 
 # test name, seed
@@ -14,6 +14,7 @@ CMGR_TESTS := \
   cmgr_superseded_wb:14 \
   cmgr_full:15 \
   cmgr_model_cases:18 \
+  cmgr_page_limit:19 \
   cmgr_random_dense:16 \
   cmgr_random_wide:17
 

@@ -62,6 +62,7 @@ module pbuf_tb
   hd_page_free_if page_free[2] ();
 
   logic [PAGE_W:0] pages_in_use;
+  logic [PAGE_W:0] pages_free;
   logic [PAGE_W:0] pages_peak;
 
   hd_pbuf u_dut (
@@ -75,6 +76,7 @@ module pbuf_tb
       .frame_rd_engine(frame_engine),
       .page_free      (page_free),
       .pages_in_use   (pages_in_use),
+      .pages_free     (pages_free),
       .pages_peak     (pages_peak)
   );
 
@@ -595,6 +597,9 @@ module pbuf_tb
 
   always @(posedge clk) begin
     if (rst_n && int'(u_dut.queue_count) > queue_peak) queue_peak = int'(u_dut.queue_count);
+    if (rst_n && int'(pages_free) + int'(pages_in_use) != PAGES) begin
+      fail($sformatf("%0d pages free beside %0d in use", pages_free, pages_in_use));
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -608,6 +613,8 @@ module pbuf_tb
   task automatic finish_check();
     wait_cycles(50);
     if (pages_in_use != '0) fail($sformatf("%0d pages in use at the end", pages_in_use));
+    if (pages_free != (PAGE_W + 1)'(PAGES))
+      fail($sformatf("%0d pages free at the end", pages_free));
     if (frames_freed != frames_written) begin
       fail($sformatf("%0d frames freed of %0d", frames_freed, frames_written));
     end
@@ -679,6 +686,7 @@ module pbuf_tb
           fail($sformatf("ingress held with %0d pages in use", pages_in_use));
         end
         if (u_dut.write_beat != '0) fail("ingress held inside a page");
+        if (pages_free != '0) fail($sformatf("ingress held with %0d pages free", pages_free));
         egress_hold = 1'b0;
         free_hold   = 1'b0;
         wait (write_id == FRAMES && frames_freed == frames_written);

@@ -23,6 +23,4 @@ $1_SEED    := $2
 $1_KNOWN   := $(PBUF_KNOWN_$1)
 endef
 
-PBUF_KNOWN_pbuf_rate := the write queue can fill under full-rate ingress, egress and engine reads
-
 $(foreach test,$(PBUF_TESTS),$(eval $(call pbuf_test,$(word 1,$(subst :, ,$(test))),$(word 2,$(subst :, ,$(test))))))
