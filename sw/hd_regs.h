@@ -81,6 +81,7 @@
 #define HD_STATUS_LOAD_BUSY     (1u << 2)
 #define HD_STATUS_LOAD_DONE     (1u << 3)
 #define HD_STATUS_LOAD_REFUSED  (1u << 4)
+#define HD_STATUS_LOAD_NUMBER(status) (((status) >> 8) & 0xFFu)
 
 // ERR_STATUS, write one to clear
 #define HD_ERR_HBM_READ         (1u << 0)
@@ -154,36 +155,37 @@ enum hd_err_class {
 // -----------------------------------------------------------------------------
 
 enum hd_counter {
-  HD_CNT_RX_FRAMES      = 0,
-  HD_CNT_RX_BYTES       = 1,
-  HD_CNT_TX_FRAMES      = 2,
-  HD_CNT_TX_BYTES       = 3,
-  HD_CNT_DROP_FRAMES    = 4,
-  HD_CNT_MIRROR_FRAMES  = 5,
-  HD_CNT_BYPASS_FRAMES  = 6,
-  HD_CNT_LOOKUPS        = 7,
-  HD_CNT_CELL_HITS      = 8,
-  HD_CNT_CELL_MISSES    = 9,
-  HD_CNT_REF_CAP_DROPS  = 10,
-  HD_CNT_UNTRACKED      = 11,
-  HD_CNT_OUT_OF_WINDOW  = 12,
-  HD_CNT_RETRANSMIT     = 13,
-  HD_CNT_HELD_DROPS     = 14,
-  HD_CNT_INSERTS        = 15,
-  HD_CNT_DELETES        = 16,
-  HD_CNT_TABLE_FULL     = 17,
-  HD_CNT_HALF_OPEN_HITS = 18,
-  HD_CNT_HBM_READS      = 19,
-  HD_CNT_HBM_WRITES     = 20,
-  HD_CNT_HITS           = 21,
-  HD_CNT_ALERTS         = 22,
-  HD_CNT_ALERTS_DROPPED = 23,
-  HD_CNT_EVICTIONS      = 24,
-  HD_CNT_FLOW_ENDS      = 25,
-  HD_CNT_HIT_RING_STALL = 26,
-  HD_CNT_EVT_RING_STALL = 27,
-  HD_CNT_MEM_ERRORS     = 28,
-  HD_CNT_ERR_BASE       = 32
+  HD_CNT_RX_FRAMES        = 0,
+  HD_CNT_RX_BYTES         = 1,
+  HD_CNT_TX_FRAMES        = 2,
+  HD_CNT_TX_BYTES         = 3,
+  HD_CNT_DROP_FRAMES      = 4,
+  HD_CNT_MIRROR_FRAMES    = 5,
+  HD_CNT_BYPASS_FRAMES    = 6,
+  HD_CNT_LOOKUPS          = 7,
+  HD_CNT_CELL_HITS        = 8,
+  HD_CNT_CELL_MISSES      = 9,
+  HD_CNT_REF_CAP_DROPS    = 10,
+  HD_CNT_UNTRACKED        = 11,
+  HD_CNT_OUT_OF_WINDOW    = 12,
+  HD_CNT_RETRANSMIT       = 13,
+  HD_CNT_HELD_DROPS       = 14,
+  HD_CNT_INSERTS          = 15,
+  HD_CNT_DELETES          = 16,
+  HD_CNT_TABLE_FULL       = 17,
+  HD_CNT_HALF_OPEN_HITS   = 18,
+  HD_CNT_HBM_READS        = 19,
+  HD_CNT_HBM_WRITES       = 20,
+  HD_CNT_HITS             = 21,
+  HD_CNT_ALERTS           = 22,
+  HD_CNT_ALERTS_DROPPED   = 23,
+  HD_CNT_EVICTIONS        = 24,
+  HD_CNT_FLOW_ENDS        = 25,
+  HD_CNT_HIT_RING_STALL   = 26,
+  HD_CNT_EVT_RING_STALL   = 27,
+  HD_CNT_MEM_ERRORS       = 28,
+  HD_CNT_PAGE_LIMIT_DROPS = 29,
+  HD_CNT_ERR_BASE         = 32
 };
 
 #define HD_CNT_ERR(n)           (HD_CNT_ERR_BASE + (n))

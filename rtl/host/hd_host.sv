@@ -29,7 +29,8 @@ module hd_host
     input logic     err_poisoned,
 
     // Automaton load
-    hd_load_if.src load_out,
+    hd_load_if.src              load_out,
+    output logic   [LOAD_W-1:0] load_number,
 
     // Records
     hd_hit_if.dst   hit   [      ENGINES],
@@ -107,6 +108,7 @@ module hd_host
       .load_busy        (load_busy),
       .load_done        (load_done),
       .load_error       (load_error),
+      .load_number      (load_number),
       .err_hbm_read     (err_hbm_read),
       .err_hbm_write    (err_hbm_write),
       .err_poisoned     (err_poisoned),

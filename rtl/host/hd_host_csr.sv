@@ -29,6 +29,7 @@ module hd_host_csr
     input  logic                   load_busy,
     input  logic                   load_done,
     input  logic                   load_error,
+    output logic [     LOAD_W-1:0] load_number,
 
     // Errors
     input logic err_hbm_read,
@@ -93,12 +94,34 @@ module hd_host_csr
   logic [             3:0]       write_strobe;
   logic [            31:0]       write_mask;
 
-  assign csr.awready = rst_n && csr.awvalid && csr.wvalid && !csr.bvalid;
-  assign csr.wready = csr.awready;
-  assign write = csr.awvalid && csr.awready;
-  assign write_address = {csr.awaddr[CSR_ADDR_W-1:2], 2'b00};
-  assign write_data = csr.wdata;
-  assign write_strobe = csr.wstrb;
+  logic                          aw_full;
+  logic                          w_full;
+
+  // Address and data are taken on their own, so each is accepted whenever
+  // its holding register is empty, including the first cycle after reset
+  assign csr.awready = rst_n && !aw_full;
+  assign csr.wready = rst_n && !w_full;
+  assign write = aw_full && w_full && !csr.bvalid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_full <= 1'b0;
+      w_full  <= 1'b0;
+    end else begin
+      aw_full <= (aw_full && !write) || (csr.awvalid && csr.awready);
+      w_full  <= (w_full && !write) || (csr.wvalid && csr.wready);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (csr.awvalid && csr.awready) begin
+      write_address <= {csr.awaddr[CSR_ADDR_W-1:2], 2'b00};
+    end
+    if (csr.wvalid && csr.wready) begin
+      write_data   <= csr.wdata;
+      write_strobe <= csr.wstrb;
+    end
+  end
 
   always_comb begin
     for (int lane = 0; lane < 4; lane++) begin
@@ -259,6 +282,14 @@ module hd_host_csr
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      load_number <= '0;
+    end else if (load_done) begin
+      load_number <= load_number + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       pages_peak <= '0;
     end else if (pages_in_use > pages_peak) begin
       pages_peak <= pages_in_use;
@@ -380,7 +411,9 @@ module hd_host_csr
       CSR_ID: read_data = HD_ID_VALUE;
       CSR_VERSION: read_data = HD_VERSION_VALUE;
       CSR_CTRL: read_data = 32'({ctrl_pause, ctrl_enable});
-      CSR_STATUS: read_data = 32'({load_refused, load_done_flag, load_busy, clear_busy, drained});
+      CSR_STATUS:
+      read_data = 32'({load_number, 3'b000, load_refused, load_done_flag, load_busy, clear_busy,
+                       drained});
       CSR_ERR_STATUS: read_data = 32'(err_status);
       CSR_IRQ_STATUS: read_data = 32'(irq_status);
       CSR_IRQ_ENABLE: read_data = 32'(irq_enable);

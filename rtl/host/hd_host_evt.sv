@@ -35,7 +35,7 @@ module hd_host_evt
 
   localparam int INPUTS = EVENT_SOURCES + 1;
   localparam int INPUT_W = $clog2(INPUTS);
-  localparam int ERROR_KINDS = 4;
+  localparam int ERROR_KINDS = 3;
   localparam int PENDING_W = 4;
   localparam logic [TIME_W-1:0] WINDOW_NS = TIME_W'(1_000_000);
 
@@ -53,7 +53,9 @@ module hd_host_evt
   logic                                               error_take;
   hd_event_t                                          error_rec;
 
-  assign error_pulse = {err_host, err_poisoned, err_hbm_write, err_hbm_read};
+  // A read of a poisoned line is reported as an HBM read error, so the two
+  // pulses of one failed read give one record
+  assign error_pulse = {err_host, err_hbm_write, err_hbm_read || err_poisoned};
 
   always_comb begin
     for (int kind = 0; kind < ERROR_KINDS; kind++) begin
@@ -85,11 +87,15 @@ module hd_host_evt
     end
   end
 
-  // Reasons follow the pulse order: HBM read, HBM write, poisoned, host
+  // Header of the picked reason
   always_comb begin
     error_rec             = '0;
     error_rec.hdr.kind    = EVENT_ERROR;
-    error_rec.hdr.reason  = 8'(error_pick) + 8'd1;
+    case (error_pick)
+      2'd0:    error_rec.hdr.reason = MEMERR_HBM_READ;
+      2'd1:    error_rec.hdr.reason = MEMERR_HBM_WRITE;
+      default: error_rec.hdr.reason = MEMERR_HOST;
+    endcase
     error_rec.hdr.slot    = 32'hFFFF_FFFF;
     error_rec.hdr.time_ns = time_ns;
   end

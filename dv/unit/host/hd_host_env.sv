@@ -34,6 +34,7 @@ module hd_host_env #(
   logic                  err_hbm_write = 1'b0;
   logic                  err_poisoned = 1'b0;
   logic                  irq;
+  logic     [LOAD_W-1:0] load_number;
   int                    errors = 0;
 
   always #1 clk = ~clk;
@@ -77,6 +78,7 @@ module hd_host_env #(
       .err_hbm_write(err_hbm_write),
       .err_poisoned (err_poisoned),
       .load_out     (load_bus),
+      .load_number  (load_number),
       .hit          (hit_bus),
       .events       (event_bus),
       .irq          (irq)
@@ -91,19 +93,35 @@ module hd_host_env #(
   // Register master
   // ---------------------------------------------------------------------------
 
-  // Signals change between edges; handshakes are sampled at the edge
-  task automatic csr_write(logic [11:0] address, logic [31:0] data, logic [3:0] strobe = 4'hF);
-    @(negedge clk);
+  // Signals change between edges; handshakes are sampled at the edge. The
+  // address and data channels run on their own, each after its own delay.
+  task automatic csr_aw(logic [11:0] address, int delay = 0);
+    repeat (delay + 1) @(negedge clk);
     csr_bus.awvalid = 1'b1;
     csr_bus.awaddr  = address;
-    csr_bus.wvalid  = 1'b1;
-    csr_bus.wdata   = data;
-    csr_bus.wstrb   = strobe;
     @(posedge clk);
-    while (!(csr_bus.awready && csr_bus.wready)) @(posedge clk);
+    while (!csr_bus.awready) @(posedge clk);
     @(negedge clk);
     csr_bus.awvalid = 1'b0;
-    csr_bus.wvalid  = 1'b0;
+  endtask
+
+  task automatic csr_w(logic [31:0] data, logic [3:0] strobe = 4'hF, int delay = 0);
+    repeat (delay + 1) @(negedge clk);
+    csr_bus.wvalid = 1'b1;
+    csr_bus.wdata  = data;
+    csr_bus.wstrb  = strobe;
+    @(posedge clk);
+    while (!csr_bus.wready) @(posedge clk);
+    @(negedge clk);
+    csr_bus.wvalid = 1'b0;
+  endtask
+
+  task automatic csr_write(logic [11:0] address, logic [31:0] data, logic [3:0] strobe = 4'hF,
+                           int aw_delay = 0, int w_delay = 0);
+    fork
+      csr_aw(address, aw_delay);
+      csr_w(data, strobe, w_delay);
+    join
     while (!csr_bus.bvalid) @(negedge clk);
     if (csr_bus.bresp != 2'b00) fail("write response not OKAY");
     @(negedge clk);

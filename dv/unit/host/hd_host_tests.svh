@@ -175,6 +175,79 @@ task automatic run_regs();
   csr_expect(CSR_IRQ_STATUS, 32'h4, "IRQ error bit");
   csr_write(CSR_IRQ_STATUS, 32'h4);
   csr_expect(CSR_IRQ_STATUS, 32'h0, "IRQ_STATUS cleared");
+
+  regs_split_channels();
+  regs_reset_access();
+endtask
+
+// Address and data of a write arrive apart, in either order, and a second
+// address waits while the first write still lacks its data
+task automatic regs_split_channels();
+  int responses = 0;
+  csr_write(CSR_TIMEOUT_EST, 32'h1357_9BDF, 4'hF, 0, 4);
+  csr_expect(CSR_TIMEOUT_EST, 32'h1357_9BDF, "data after the address");
+  csr_write(CSR_TIMEOUT_EST, 32'h2468_ACE0, 4'hF, 5, 0);
+  csr_expect(CSR_TIMEOUT_EST, 32'h2468_ACE0, "address after the data");
+  fork
+    begin
+      csr_aw(CSR_TIMEOUT_CLOSING);
+      csr_aw(CSR_TIMEOUT_CLOSED);
+    end
+    begin
+      csr_w(32'hCAFE_0001, 4'hF, 6);
+      csr_w(32'hCAFE_0002);
+    end
+    while (responses < 2) begin
+      @(posedge clk);
+      if (csr_bus.bvalid && csr_bus.bready) responses++;
+    end
+  join
+  @(negedge clk);
+  csr_expect(CSR_TIMEOUT_CLOSING, 32'hCAFE_0001, "first of two queued writes");
+  csr_expect(CSR_TIMEOUT_CLOSED, 32'hCAFE_0002, "second of two queued writes");
+endtask
+
+// No port takes a transfer during reset, and the register slave takes a
+// write and a read offered in the first cycle after reset
+task automatic regs_reset_access();
+  logic [31:0] data;
+  @(negedge clk);
+  rst_n = 1'b0;
+  csr_bus.awvalid = 1'b1;
+  csr_bus.awaddr = CSR_TIMEOUT_UDP;
+  csr_bus.wvalid = 1'b1;
+  csr_bus.wdata = 32'h0BAD_F00D;
+  csr_bus.wstrb = 4'hF;
+  csr_bus.arvalid = 1'b1;
+  csr_bus.araddr = CSR_ID;
+  repeat (5) begin
+    @(negedge clk);
+    if (csr_bus.awready || csr_bus.wready || csr_bus.arready) fail("register slave ready in reset");
+    if (host_bus.awvalid || host_bus.wvalid || host_bus.arvalid) fail("host master valid in reset");
+    if (csr_bus.bvalid || csr_bus.rvalid) fail("register response in reset");
+  end
+
+  // The next edge is the first one with reset released
+  rst_n = 1'b1;
+  @(posedge clk);
+  if (!csr_bus.awready || !csr_bus.wready || !csr_bus.arready) begin
+    fail("register slave not ready in the first cycle after reset");
+  end
+  if (!host_bus.rready || !host_bus.bready) begin
+    fail("host master not ready in the first cycle after reset");
+  end
+  @(negedge clk);
+  if (csr_bus.awready || csr_bus.wready || csr_bus.arready) begin
+    fail("first-cycle transfers not taken");
+  end
+  csr_bus.awvalid = 1'b0;
+  csr_bus.wvalid  = 1'b0;
+  csr_bus.arvalid = 1'b0;
+  while (!csr_bus.rvalid) @(negedge clk);
+  if (csr_bus.rdata !== HD_ID_VALUE) fail($sformatf("first-cycle read gives %h", csr_bus.rdata));
+  while (!csr_bus.bvalid) @(negedge clk);
+  @(negedge clk);
+  csr_expect(CSR_TIMEOUT_UDP, 32'h0BAD_F00D, "first-cycle write");
 endtask
 
 // ---------------------------------------------------------------------------
@@ -200,6 +273,7 @@ task automatic run_counters();
     next.cell_hit = $urandom_range(1);
     next.cell_miss = $urandom_range(1);
     next.ref_cap_drop = $urandom_range(1);
+    next.page_limit_drop = $urandom_range(1);
     next.untracked = $urandom_range(1);
     next.out_of_window = $urandom_range(1);
     next.retransmit = $urandom_range(1);
@@ -240,6 +314,7 @@ task automatic run_counters();
     expected[21] += next.hits;
     expected[25] += next.flow_end;
     expected[28] += next.mem_error;
+    expected[29] += next.page_limit_drop;
     for (int class_index = 1; class_index < ERR_CLASSES; class_index++) begin
       expected[32+class_index] += next.err_class[class_index];
     end
@@ -569,6 +644,30 @@ task automatic run_irq();
       {records[0][11], records[0][10], records[0][9], records[0][8]} != 32'hFFFF_FFFF) begin
     fail("HBM write error record missing or wrong");
   end
+
+  // A poisoned read is an HBM read error, and its two pulses give one record
+  csr_write(CSR_ERR_STATUS, 32'h1F);
+  @(negedge clk);
+  err_poisoned = 1'b1;
+  @(negedge clk);
+  err_poisoned = 1'b0;
+  wait_cycles(20);
+  @(negedge clk);
+  err_hbm_read = 1'b1;
+  err_poisoned = 1'b1;
+  @(negedge clk);
+  err_hbm_read = 1'b0;
+  err_poisoned = 1'b0;
+  wait_cycles(200);
+  csr_expect(CSR_ERR_STATUS, 32'h1, "HBM read error bit after poisoned reads");
+  ring_read(1, records);
+  if (records.size() != 2) fail($sformatf("%0d records for two poisoned reads", records.size()));
+  foreach (records[index]) begin
+    if (records[index][0] != EVENT_ERROR || records[index][1] != MEMERR_HBM_READ) begin
+      fail($sformatf("poisoned read gives kind %0d reason %0d", records[index][0],
+                     records[index][1]));
+    end
+  end
   if (event_expected.size() != 0 || hits_left() != 0) fail("records missing");
 endtask
 
@@ -737,10 +836,12 @@ task automatic run_loader();
   if (reads_seen != reads_before || load_log.size() != 0) fail("refused load touched memory");
 
   // Drained: the whole image
+  if (load_number != '0) fail("load number not zero after reset");
   drained = 1'b1;
   csr_write(CSR_CTRL, 32'h8);
   wait_load(200);
-  csr_expect(CSR_STATUS, 32'h9, "STATUS after the load");
+  csr_expect(CSR_STATUS, 32'h109, "STATUS after the load");
+  if (load_number != 8'd1) fail($sformatf("load number %0d after the first load", load_number));
   csr_expect(CSR_ERR_STATUS, 32'h0, "ERR_STATUS after the load");
   check_load(expected);
 
@@ -764,4 +865,24 @@ task automatic run_loader();
   if (!data[ERRST_LOADER]) fail("bad magic not refused");
   csr_read(CSR_STATUS, data);
   if (data[STATUS_LOAD_DONE]) fail("LOAD_DONE with a bad image");
+  if (data[STATUS_LOAD_NUMBER+:LOAD_W] != 8'd1 || load_number != 8'd1) begin
+    fail($sformatf("failed loads moved the load number to %0d", load_number));
+  end
+  csr_write(CSR_ERR_STATUS, 32'h1F);
+
+  // Small images until the load number wraps
+  host_ready_pct = 100;
+  read_gap_pct   = 0;
+  build_image(IMAGE, 1, 0, expected);
+  for (int load = 2; load <= 257; load++) begin
+    csr_write(CSR_CTRL, 32'h8);
+    wait_load(20);
+    csr_read(CSR_STATUS, data);
+    if (!data[STATUS_LOAD_DONE] || data[STATUS_LOAD_NUMBER+:LOAD_W] != 8'(load) ||
+        load_number != 8'(load)) begin
+      fail($sformatf("STATUS %h and load number %0d after load %0d", data, load_number, load));
+      break;
+    end
+  end
+  csr_expect(CSR_ERR_STATUS, 32'h0, "ERR_STATUS after the small loads");
 endtask
