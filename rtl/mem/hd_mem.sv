@@ -15,6 +15,7 @@ module hd_mem
            hd_mem_if.server                     timer,
            hd_axi_if.master                     hbm,
     output logic                                read_error,
+    output logic                                read_poisoned,
     output logic                                write_error,
     output logic            [ERROR_COUNT_W-1:0] poisoned_count,
     output logic                                hbm_read,
@@ -359,6 +360,7 @@ module hd_mem
       .push_client      (read_push_client),
       .push_rsp         (read_push_rsp),
       .read_error       (read_error),
+      .read_poisoned    (read_poisoned),
       .read_issue       (hbm_read),
       .outstanding      (reads_outstanding)
   );

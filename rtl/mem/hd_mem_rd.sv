@@ -53,6 +53,7 @@ module hd_mem_rd
     output hd_mem_rsp_t                                               push_rsp,
     // Status
     output logic                                                      read_error,
+    output logic                                                      read_poisoned,
     output logic                                                      read_issue,
     output logic           [  OUTSTANDING_W-1:0]                      outstanding
 );
@@ -73,6 +74,7 @@ module hd_mem_rd
   logic           [READ_SLOTS-1:0][   MAX_LINES-1:0][ENTRY_W-1:0] slot_entry;
   logic           [READ_SLOTS-1:0]                                slot_need_hbm;
   logic           [READ_SLOTS-1:0]                                slot_error;
+  logic           [READ_SLOTS-1:0]                                slot_poisoned;
   logic           [READ_SLOTS-1:0][LINE_INDEX_W-1:0]              slot_beat;
 
   logic           [     POOLS-1:0][ POOL_SLOT_W-1:0]              pool_index;
@@ -298,6 +300,7 @@ module hd_mem_rd
         slot_entry[s]    <= lookup.entry;
         slot_need_hbm[s] <= lookup.need_hbm;
         slot_error[s]    <= lookup.poisoned;
+        slot_poisoned[s] <= lookup.poisoned;
         slot_beat[s]     <= '0;
       end else if (beat_onehot[s]) begin
         slot_beat[s] <= slot_beat[s] + 1'b1;
@@ -346,6 +349,7 @@ module hd_mem_rd
   logic           [   MAX_LINES-1:0][      ENTRY_W-1:0] d0_entry;
   logic                                                 d0_need_hbm;
   logic                                                 d0_error;
+  logic                                                 d0_poisoned;
   logic           [LINE_INDEX_W-1:0]                    d0_index;
   logic                                                 d0_last;
 
@@ -365,8 +369,39 @@ module hd_mem_rd
     end
   end
 
+  // The context client reads a group of candidates under one tag and tells
+  // them apart by their order, so its reads are delivered in lookup order
+  logic                            ctx_order_valid;
+  logic [         READ_SLOT_W-1:0] ctx_order_head;
+  logic                            ctx_order_pop;
+
+  // Every context read holds a slot of its pool, so the FIFO never fills
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                            ctx_order_in_ready;
+  logic [$clog2(POOL_SLOTS+1)-1:0] ctx_order_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hd_fifo #(
+      .WIDTH(READ_SLOT_W),
+      .DEPTH(POOL_SLOTS)
+  ) u_ctx_order (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (lookup_valid && (lookup.client == CLIENT_CTX)),
+      .in_ready (ctx_order_in_ready),
+      .in_data  (lookup.slot),
+      .out_valid(ctx_order_valid),
+      .out_ready(ctx_order_pop),
+      .out_data (ctx_order_head),
+      .count    (ctx_order_count)
+  );
+
+  assign ctx_order_pop = d0_take && pick_valid && (slot_client[pick_index] == CLIENT_CTX);
+
   for (genvar s = 0; s < READ_SLOTS; s++) begin : g_pick_request
-    assign pick_request[s] = slot_done[s] && credit_for[slot_client[s]][slot_lines[s]];
+    assign pick_request[s] = slot_done[s] && credit_for[slot_client[s]][slot_lines[s]] &&
+        ((slot_client[s] != CLIENT_CTX) ||
+         (ctx_order_valid && (ctx_order_head == READ_SLOT_W'(s))));
   end
 
   hd_arb_rr #(
@@ -403,6 +438,7 @@ module hd_mem_rd
         d0_entry    <= slot_entry[pick_index];
         d0_need_hbm <= slot_need_hbm[pick_index];
         d0_error    <= slot_error[pick_index];
+        d0_poisoned <= slot_poisoned[pick_index];
       end
       d0_index <= '0;
     end else begin
@@ -445,6 +481,7 @@ module hd_mem_rd
   assign pin_release         = d0_valid && d0_hit[d0_index];
   assign pin_release_entry   = d0_entry[d0_index];
   assign read_error          = d0_valid && (d0_index == '0) && d0_error;
+  assign read_poisoned       = d0_valid && (d0_index == '0) && d0_poisoned;
 
   logic                              d1_valid;
   hd_mem_client_e                    d1_client;

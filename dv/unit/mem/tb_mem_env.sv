@@ -28,6 +28,7 @@ module tb_mem_env #(
   hd_axi_if hbm_if ();
 
   logic       read_error;
+  logic       read_poisoned;
   logic       write_error;
   logic [7:0] poisoned_count;
   logic       hbm_read;
@@ -44,6 +45,7 @@ module tb_mem_env #(
       .timer            (port_if[4]),
       .hbm              (hbm_if),
       .read_error       (read_error),
+      .read_poisoned    (read_poisoned),
       .write_error      (write_error),
       .poisoned_count   (poisoned_count),
       .hbm_read         (hbm_read),
@@ -129,6 +131,7 @@ module tb_mem_env #(
   int            watchdog_limit = 400000;
   int            peak_reads_outstanding;
   int            read_error_pulses;
+  int            read_poisoned_pulses;
   int            write_error_pulses;
 
   // Grant order for the share check
@@ -497,6 +500,8 @@ module tb_mem_env #(
   // Error pulses
   always @(posedge clk) begin
     if (rst_n && read_error) read_error_pulses++;
+    if (rst_n && read_poisoned) read_poisoned_pulses++;
+    if (rst_n && read_poisoned && !read_error) fail("poisoned read without a read error");
     if (rst_n && write_error) write_error_pulses++;
   end
 
@@ -778,6 +783,7 @@ module tb_mem_env #(
       fail("poisoned read without error on every line");
     end
     expect_value("read error pulses", read_error_pulses, 1);
+    expect_value("poisoned read pulses", read_poisoned_pulses, 1);
     data = random_line();
     send_write(CLIENT_WB, line, data, '1, 0, tag);
     wait_write(CLIENT_WB, tag);
@@ -796,6 +802,7 @@ module tb_mem_env #(
       if (!reads[CLIENT_SEG][tag].error[k]) fail("failed read without error on every line");
     end
     expect_value("read error pulses", read_error_pulses, 2);
+    expect_value("poisoned read pulses after an error response", read_poisoned_pulses, 1);
     send_read(CLIENT_SEG, line, 4, 0, tag);
     wait_read(CLIENT_SEG, tag);
 
@@ -822,6 +829,7 @@ module tb_mem_env #(
     wait_idle();
     expect_value("write error pulses", write_error_pulses, MANY + 1);
     expect_value("read error pulses", read_error_pulses, MANY + 2);
+    expect_value("poisoned read pulses", read_poisoned_pulses, MANY + 1);
     check_final_memory();
   endtask
 
