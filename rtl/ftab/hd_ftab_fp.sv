@@ -78,6 +78,7 @@ module hd_ftab_fp #(
   /* verilator lint_on UNUSEDSIGNAL */
   logic                         result_same;
   logic          [         7:0] held_a;
+  logic          [    ID_W-1:0] request_id;
 
   assign place_a     = place_of(read_bucket_a);
   assign place_b     = place_of(read_bucket_b);
@@ -127,7 +128,7 @@ module hd_ftab_fp #(
       result_b      <= place_b;
       result_same   <= same_bucket;
       use_held      <= conflict;
-      result_id     <= read_id;
+      request_id    <= read_id;
     end
   end
 
@@ -152,6 +153,7 @@ module hd_ftab_fp #(
     if (result_next) begin
       result_fp_a <= use_held ? (capture_next ? lane_a_now : held_a) : lane_a_now;
       result_fp_b <= result_same ? lane_a_now : lane_b_now;
+      result_id   <= request_id;
     end
   end
 

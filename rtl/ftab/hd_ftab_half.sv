@@ -127,6 +127,10 @@ module hd_ftab_half #(
   logic      [WAYS-1:0] oldest_ways;
   logic      [     1:0] oldest_way;
   logic                 oldest_found;
+  logic      [WAYS-1:0] syn_only_ways;
+  logic      [WAYS-1:0] victim_ways;
+  logic      [     1:0] victim_way;
+  logic                 victim_found;
   logic      [     1:0] target_way;
   half_row_t            new_row;
   logic                 write_enable;
@@ -141,10 +145,33 @@ module hd_ftab_half #(
 
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      free_ways[way]   = !stage3_row[way].valid;
-      oldest_ways[way] = stage3_row[way].rank == 2'd3;
+      free_ways[way]     = !stage3_row[way].valid;
+      oldest_ways[way]   = stage3_row[way].rank == 2'd3;
+      syn_only_ways[way] = stage3_row[way].state == FLOW_SYN_SENT;
     end
   end
+
+  // A SYN flood fills sets with unanswered entries, so the oldest of those
+  // goes first and an answered handshake stays until its ACK
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      victim_ways[way] = syn_only_ways[way];
+      for (int other = 0; other < WAYS; other++) begin
+        if (other != way && syn_only_ways[other] &&
+            stage3_row[other].rank > stage3_row[way].rank) begin
+          victim_ways[way] = 1'b0;
+        end
+      end
+    end
+  end
+
+  hd_prio_enc #(
+      .N(WAYS)
+  ) u_victim (
+      .request(victim_ways),
+      .index  (victim_way),
+      .found  (victim_found)
+  );
 
   hd_prio_enc #(
       .N(WAYS)
@@ -167,6 +194,8 @@ module hd_ftab_half #(
       target_way = hit_way;
     end else if (free_found) begin
       target_way = free_way;
+    end else if (victim_found) begin
+      target_way = victim_way;
     end else if (oldest_found) begin
       target_way = oldest_way;
     end else begin

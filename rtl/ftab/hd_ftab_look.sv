@@ -94,7 +94,11 @@ module hd_ftab_look #(
 
   logic        slice_valid;
   logic        slice_ready;
+  logic        slice_in_ready;
   hd_ctx_req_t slice_req;
+
+  // The slice is ready in reset, and the port must not be
+  assign req_ready = rst_n && slice_in_ready;
 
   hd_reg_slice #(
       .WIDTH($bits(hd_ctx_req_t))
@@ -102,7 +106,7 @@ module hd_ftab_look #(
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (req_valid),
-      .in_ready (req_ready),
+      .in_ready (slice_in_ready),
       .in_data  (req),
       .out_valid(slice_valid),
       .out_ready(slice_ready),

@@ -567,6 +567,28 @@ module ftab_tb #(
     check_table();
   endtask
 
+  // An answered handshake outlives a flood of unanswered SYNs in its set
+  task automatic test_flood();
+    hd_record_t answered;
+    int         answered_flow;
+    int         set_flows[12];
+    answered_flow = new_flow(1'b1, -1, -1, -1, 32'h0000_0777);
+    answered      = handshake_record(answered_flow, $urandom, $urandom);
+    half_open(answered_flow, answered);
+    for (int index = 0; index < 12; index++) begin
+      hd_record_t syn;
+      set_flows[index] = new_flow(1'b1, -1, -1, -1,
+                                  32'h0000_0777 + (index + 1) * (1 << HALF_SET_BITS));
+      syn = handshake_record(set_flows[index], $urandom, 32'd0);
+      syn.state_line.state = FLOW_SYN_SENT;
+      syn.state_line.dir1 = '0;
+      half_open(set_flows[index], syn);
+    end
+    expect_half(answered_flow, answered);
+    for (int index = 0; index < 9; index++) expect_fresh(set_flows[index], 8'h02);
+    check_table();
+  endtask
+
   task automatic test_reuse();
     bit ok;
     hd_ctx_dlv_t dlv;
@@ -753,6 +775,7 @@ module ftab_tb #(
       "reloc":   test_reloc();
       "full":    test_full();
       "half":    test_half();
+      "flood":   test_flood();
       "reuse":   test_reuse();
       "reread":  test_reread();
       "task":    test_task();

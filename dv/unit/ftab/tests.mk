@@ -2,7 +2,7 @@
 # tests.mk: flow table unit tests
 # =============================================================================
 
-FTAB_TESTS := lookup collide insdel reloc full half reuse reread task clear fill
+FTAB_TESTS := lookup collide insdel reloc full half flood reuse reread task clear fill
 FTAB_SRCS  := dv/unit/ftab/ftab_hbm.sv dv/unit/ftab/ftab_tb.sv
 
 define ftab_test
