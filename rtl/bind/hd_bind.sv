@@ -28,6 +28,10 @@ module hd_bind
     hd_ftab_wb_if.client ftab_wb,
     hd_teardown_if.src   teardown,
     hd_wb_done_if.src    wb_done,
+    // Only the engine and cell of a delivery are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    hd_ctx_dlv_if.dst    ctx_dlv,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Statistics
     output logic stat_completion,
@@ -113,6 +117,9 @@ module hd_bind
       .expire_valid    (expire_valid),
       .expire_engine   (expire_engine),
       .expire_cell     (expire_cell),
+      .dlv_valid       (ctx_dlv.valid),
+      .dlv_engine      (ctx_dlv.dlv.engine),
+      .dlv_cell        (ctx_dlv.dlv.cell_index),
       .mem_req_valid   (mem.req_valid),
       .mem_req_ready   (mem.req_ready),
       .mem_req         (mem.req),

@@ -34,6 +34,11 @@ module hd_bind_wb
     input logic [ENGINE_W-1:0] expire_engine,
     input logic [  CELL_W-1:0] expire_cell,
 
+    // Context deliveries, which start a residency
+    input logic                dlv_valid,
+    input logic [ENGINE_W-1:0] dlv_engine,
+    input logic [  CELL_W-1:0] dlv_cell,
+
     // State-line writes
     output logic        mem_req_valid,
     input  logic        mem_req_ready,
@@ -213,9 +218,11 @@ module hd_bind_wb
   localparam int ENGINE_ROWS = 1 << ENGINE_W;
 
   logic           [    ENGINE_ROWS-1:0][CELLS-1:0] expired;
+  logic           [    ENGINE_ROWS-1:0][CELLS-1:0] ended;
   logic           [       ENGINE_W-1:0]            decide_engine;
   logic           [         CELL_W-1:0]            decide_cell;
   logic                                            decide_expired;
+  logic                                            decide_ended;
   hd_wb_op_e                                       decide_op;
   logic                                            decide_notice;
   hd_end_reason_e                                  decide_reason;
@@ -224,10 +231,15 @@ module hd_bind_wb
   assign decide_engine  = entry[decide_id].engine;
   assign decide_cell    = entry[decide_id].cell_index;
   assign decide_expired = expired[decide_engine][decide_cell];
+  assign decide_ended   = ended[decide_engine][decide_cell];
 
   always_comb begin
     decide_notice = 1'b0;
     if (decide_untracked || decide_state == FLOW_UNTRACKED) begin
+      decide_op = WB_NONE;
+    end else if (decide_state == FLOW_CLOSED && decide_ended) begin
+      // A frame that joined the cell during the teardown's write-back brings
+      // the closed context back. Its record is deleted and its flow end sent.
       decide_op = WB_NONE;
     end else if (decide_state == FLOW_CLOSED) begin
       decide_op     = decide_slot_valid ? WB_DELETE : WB_HALF_OPEN_DEL;
@@ -272,6 +284,39 @@ module hd_bind_wb
       end
       if (expire_valid) begin
         expired[expire_engine][expire_cell] <= 1'b1;
+      end
+    end
+  end
+
+  // Cells whose teardown was decided in this residency. A delivery starts the
+  // next residency. It is registered, because the cell's first write-back
+  // comes many cycles after it.
+  logic                dlv_seen;
+  logic [ENGINE_W-1:0] dlv_seen_engine;
+  logic [  CELL_W-1:0] dlv_seen_cell;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dlv_seen <= 1'b0;
+    end else begin
+      dlv_seen <= dlv_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    dlv_seen_engine <= dlv_engine;
+    dlv_seen_cell   <= dlv_cell;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ended <= '0;
+    end else begin
+      if (dlv_seen) begin
+        ended[dlv_seen_engine][dlv_seen_cell] <= 1'b0;
+      end
+      if (decide_valid && decide_notice) begin
+        ended[decide_engine][decide_cell] <= 1'b1;
       end
     end
   end

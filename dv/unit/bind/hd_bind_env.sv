@@ -46,6 +46,7 @@ module hd_bind_env #(
   hd_ftab_wb_if ftab_bus ();
   hd_teardown_if teardown_bus ();
   hd_wb_done_if done_bus ();
+  hd_ctx_dlv_if dlv_bus ();
 
   hd_bind u_dut (
       .clk             (clk),
@@ -61,6 +62,7 @@ module hd_bind_env #(
       .ftab_wb         (ftab_bus),
       .teardown        (teardown_bus),
       .wb_done         (done_bus),
+      .ctx_dlv         (dlv_bus),
       .stat_completion (stat_completion),
       .stat_state_write(stat_state_write),
       .stat_teardown   (stat_teardown)
@@ -252,6 +254,29 @@ module hd_bind_env #(
   end
 
   // ---------------------------------------------------------------------------
+  // Flow table side: context deliveries
+  // ---------------------------------------------------------------------------
+
+  hd_cell_ref_t dlv_queue[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dlv_bus.valid <= 1'b0;
+    end else begin
+      hd_ctx_dlv_t delivery;
+      delivery = '0;
+      dlv_bus.valid <= dlv_queue.size() > 0;
+      if (dlv_queue.size() > 0) begin
+        hd_cell_ref_t cell_ref;
+        cell_ref = dlv_queue.pop_front();
+        delivery.engine = cell_ref.engine;
+        delivery.cell_index = cell_ref.cell_index;
+      end
+      dlv_bus.dlv <= delivery;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Reference model of the write-back decision
   // ---------------------------------------------------------------------------
 
@@ -261,13 +286,16 @@ module hd_bind_env #(
     hd_end_reason_e reason;
   } decision_t;
 
-  function automatic decision_t expect_decision(hd_snapshot_t snap, bit expired);
+  // ended: the cell's teardown was decided earlier in the same residency
+  function automatic decision_t expect_decision(hd_snapshot_t snap, bit expired, bit ended);
     decision_t result;
     hd_state_line_t line;
     line = snap.record.state_line;
     result.notice = 1'b0;
     result.reason = END_FIN;
     if (line.state == FLOW_UNTRACKED || line.flags.untracked) begin
+      result.op = WB_NONE;
+    end else if (line.state == FLOW_CLOSED && ended) begin
       result.op = WB_NONE;
     end else if (line.state == FLOW_CLOSED) begin
       result.op = snap.slot_valid ? WB_DELETE : WB_HALF_OPEN_DEL;

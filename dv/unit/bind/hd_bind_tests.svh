@@ -124,10 +124,12 @@ typedef struct {
   logic [15:0]  gen;
   hd_snapshot_t snap;
   bit           expired;
+  bit           ended;
   int           answer;
 } issue_t;
 
 issue_t issued[$];
+bit     cell_ended[ENGINES][CELLS];
 
 function automatic logic [HBM_LINE_ADDR_W-1:0] state_line_of(int slot);
   logic [HBM_ADDR_W-1:0] address;
@@ -146,7 +148,7 @@ task automatic check_writebacks();
     decision_t decision;
     int key;
     key = issued[index].engine * CELLS + issued[index].cell_number;
-    decision = expect_decision(issued[index].snap, issued[index].expired);
+    decision = expect_decision(issued[index].snap, issued[index].expired, issued[index].ended);
     by_cell_done[key].push_back(issued[index]);
     if (!(decision.op inside {WB_NONE, WB_STATE_LINE})) begin
       by_cell_table[key].push_back(issued[index]);
@@ -183,7 +185,7 @@ task automatic check_writebacks();
       continue;
     end
     item = by_cell_done[key].pop_front();
-    decision = expect_decision(item.snap, item.expired);
+    decision = expect_decision(item.snap, item.expired, item.ended);
     expect_valid = 1'b0;
     expect_slot = '0;
     case (decision.op)
@@ -248,7 +250,7 @@ task automatic check_writebacks();
       continue;
     end
     item = by_cell_table[key].pop_front();
-    decision = expect_decision(item.snap, item.expired);
+    decision = expect_decision(item.snap, item.expired, item.ended);
     // The flow table keeps bucket2, bucket1 and the fingerprint in the
     // reserved bytes of the key line, from bit 0 up
     if (ftab_log[index].op != decision.op ||
@@ -277,7 +279,7 @@ task automatic check_writebacks();
         issue_t item;
         decision_t decision;
         item = by_cell_notice[key].pop_front();
-        decision = expect_decision(item.snap, item.expired);
+        decision = expect_decision(item.snap, item.expired, item.ended);
         found = 1;
         if (teardown_log[index].reason != decision.reason ||
             teardown_log[index].slot_valid != item.snap.slot_valid ||
@@ -308,18 +310,27 @@ task automatic check_writebacks();
   end
 endtask
 
-// Issue one write-back and remember what the model needs
-task automatic issue(int engine, int cell_number, hd_snapshot_t snap, bit expired, int answer);
+// Issue one write-back and remember what the model needs. Unless rejoin is
+// set, the write-back ends a new residency, which a context delivery starts.
+task automatic issue(int engine, int cell_number, hd_snapshot_t snap, bit expired, int answer,
+                     bit rejoin = 1'b0);
   issue_t item;
   hd_wb_cmd_t command;
+  if (!rejoin) begin
+    dlv_queue.push_back('{engine: ENGINE_W'(engine), cell_index: CELL_W'(cell_number)});
+    repeat (3) @(posedge clk);
+    cell_ended[engine][cell_number] = 1'b0;
+  end
   item.engine = engine;
   item.cell_number = cell_number;
   item.gen = 16'($urandom());
   item.snap = snap;
   item.expired = expired;
+  item.ended = cell_ended[engine][cell_number];
   item.answer = (answer == -2) ? derived_answer(snap.record) : answer;
+  if (expect_decision(snap, expired, item.ended).notice) cell_ended[engine][cell_number] = 1'b1;
   if (answer != -2 && expect_decision(
-          snap, expired
+          snap, expired, item.ended
       ).op inside {WB_INSERT, WB_DELETE, WB_HALF_OPEN, WB_HALF_OPEN_DEL}) begin
     ftab_answer.push_back(answer);
   end
@@ -346,15 +357,15 @@ endtask
 
 // One directed case: the model's operation must also be the one named here
 task automatic directed(string name, int engine, int cell_number, hd_snapshot_t snap, bit expired,
-                        int answer, hd_wb_op_e op, hd_end_reason_e reason);
+                        int answer, hd_wb_op_e op, hd_end_reason_e reason, bit rejoin = 1'b0);
   decision_t decision;
   int start_count;
-  decision = expect_decision(snap, expired);
+  decision = expect_decision(snap, expired, rejoin && cell_ended[engine][cell_number]);
   if (decision.op != op || (decision.notice && decision.reason != reason)) begin
     fail($sformatf("%s: model gives %s", name, decision.op.name()));
   end
   start_count = done_log.size();
-  issue(engine, cell_number, snap, expired, answer);
+  issue(engine, cell_number, snap, expired, answer, rejoin);
   wait_until_count(done_log, start_count + 1, 400);
   repeat (8) @(posedge clk);
 endtask
@@ -375,6 +386,10 @@ task automatic run_writeback();
            END_RST);
   directed("closed by FIN", 2, 3, make_snapshot(FLOW_CLOSED, 1, 99, 0, 0), 0, 0, WB_DELETE,
            END_FIN);
+  directed("late frame after teardown", 2, 3, make_snapshot(FLOW_CLOSED, 0, 0, 0, 0), 0, 0, WB_NONE,
+           END_FIN, 1'b1);
+  directed("closed in one residency", 2, 3, make_snapshot(FLOW_CLOSED, 0, 0, 0, 0), 0, 0,
+           WB_HALF_OPEN_DEL, END_FIN);
 
   expire(3, 4, 1'b0);
   directed("closed by expiry", 3, 4, make_snapshot(FLOW_CLOSED, 1, 77, 0, 0), 1, 0, WB_DELETE,
