@@ -198,6 +198,7 @@ module hd_top
   logic                   bind_completion;
   logic                   bind_state_write;
   logic                   bind_teardown;
+  logic                   ftab_untracked;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
@@ -231,6 +232,7 @@ module hd_top
   );
 
   logic [PAGE_W:0] pages_in_use;
+  logic [PAGE_W:0] pages_free;
 
   hd_pbuf u_pbuf (
       .clk            (clk),
@@ -243,6 +245,7 @@ module hd_top
       .frame_rd_engine(frame_rd_engine),
       .page_free      (page_free),
       .pages_in_use   (pages_in_use),
+      .pages_free     (pages_free),
       .pages_peak     (pages_peak)
   );
 
@@ -255,25 +258,29 @@ module hd_top
   logic stat_cell_hit;
   logic stat_cell_miss;
   logic stat_ref_cap_drop;
+  logic stat_page_limit_drop;
 
   hd_cmgr u_cmgr (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cfg              (cfg),
-      .lookup           (lookup),
-      .control          (control),
-      .task_out         (task_bus),
-      .ctx_req          (ctx_req),
-      .ctx_dlv          (ctx_dlv),
-      .drop_out         (cap_drop),
-      .ref_in           (ref_return),
-      .wb_cmd           (wb_cmd),
-      .wb_done          (wb_done),
-      .idle             (cmgr_idle),
-      .stat_lookup      (stat_lookup),
-      .stat_cell_hit    (stat_cell_hit),
-      .stat_cell_miss   (stat_cell_miss),
-      .stat_ref_cap_drop(stat_ref_cap_drop)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg                 (cfg),
+      .lookup              (lookup),
+      .control             (control),
+      .task_out            (task_bus),
+      .ctx_req             (ctx_req),
+      .ctx_dlv             (ctx_dlv),
+      .drop_out            (cap_drop),
+      .ref_in              (ref_return),
+      .wb_cmd              (wb_cmd),
+      .wb_done             (wb_done),
+      .desc_wr             (desc_wr),
+      .pages_free          (pages_free),
+      .idle                (cmgr_idle),
+      .stat_lookup         (stat_lookup),
+      .stat_cell_hit       (stat_cell_hit),
+      .stat_cell_miss      (stat_cell_miss),
+      .stat_ref_cap_drop   (stat_ref_cap_drop),
+      .stat_page_limit_drop(stat_page_limit_drop)
   );
 
   logic clear_start;
@@ -282,7 +289,6 @@ module hd_top
   logic stat_remove;
   logic stat_table_full;
   logic stat_half_open_hit;
-  logic stat_untracked;
 
   hd_ftab #(
       .BUCKET_BITS_USED(TABLE_BUCKET_BITS)
@@ -305,7 +311,7 @@ module hd_top
       .stat_remove       (stat_remove),
       .stat_table_full   (stat_table_full),
       .stat_half_open_hit(stat_half_open_hit),
-      .stat_untracked    (stat_untracked)
+      .stat_untracked    (ftab_untracked)
   );
 
   // ---------------------------------------------------------------------------
@@ -313,6 +319,7 @@ module hd_top
   // ---------------------------------------------------------------------------
 
   logic hbm_read_error;
+  logic hbm_read_poisoned;
   logic hbm_write_error;
   logic stat_hbm_read;
   logic stat_hbm_write;
@@ -327,6 +334,7 @@ module hd_top
       .timer            (mem_timer),
       .hbm              (hbm),
       .read_error       (hbm_read_error),
+      .read_poisoned    (hbm_read_poisoned),
       .write_error      (hbm_write_error),
       .poisoned_count   (mem_poisoned_count),
       .hbm_read         (stat_hbm_read),
@@ -341,8 +349,10 @@ module hd_top
   logic [ENGINES-1:0] engine_idle;
   logic [ENGINES-1:0] engine_out_of_window;
   logic [ENGINES-1:0] engine_retransmit;
+  logic [ENGINES-1:0] engine_untracked;
   logic [ENGINES-1:0] engine_held_drop;
   logic [        1:0] engine_hits          [ENGINES];
+  logic [ LOAD_W-1:0] load_number;
 
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
     hd_engine #(
@@ -362,9 +372,11 @@ module hd_top
         .hit_out           (hit[engine]),
         .event_out         (events[engine]),
         .load_in           (automaton_load),
+        .load_number       (load_number),
         .idle              (engine_idle[engine]),
         .stat_out_of_window(engine_out_of_window[engine]),
         .stat_retransmit   (engine_retransmit[engine]),
+        .stat_untracked    (engine_untracked[engine]),
         .stat_held_drop    (engine_held_drop[engine]),
         .stat_hits         (engine_hits[engine])
     );
@@ -388,6 +400,7 @@ module hd_top
       .ftab_wb         (ftab_wb),
       .teardown        (teardown),
       .wb_done         (wb_done),
+      .ctx_dlv         (ctx_dlv),
       .stat_completion (bind_completion),
       .stat_state_write(bind_state_write),
       .stat_teardown   (bind_teardown)
@@ -461,8 +474,9 @@ module hd_top
       .stat         (stat),
       .err_hbm_read (hbm_read_error),
       .err_hbm_write(hbm_write_error),
-      .err_poisoned (1'b0),
+      .err_poisoned (hbm_read_poisoned),
       .load_out     (automaton_load),
+      .load_number  (load_number),
       .hit          (hit),
       .events       (events),
       .irq          (irq)
@@ -475,6 +489,7 @@ module hd_top
   // Engine events are summed over the engines in one registered stage
   logic [4:0] sum_out_of_window;
   logic [4:0] sum_retransmit;
+  logic [4:0] sum_untracked;
   logic [4:0] sum_held_drop;
   logic [7:0] sum_hits;
 
@@ -482,13 +497,28 @@ module hd_top
     if (!rst_n) begin
       sum_out_of_window <= '0;
       sum_retransmit    <= '0;
+      sum_untracked     <= '0;
       sum_held_drop     <= '0;
       sum_hits          <= '0;
     end else begin
       sum_out_of_window <= 5'($countones(engine_out_of_window));
       sum_retransmit    <= 5'($countones(engine_retransmit));
+      sum_untracked     <= 5'($countones(engine_untracked));
       sum_held_drop     <= 5'($countones(engine_held_drop));
       sum_hits          <= total_hits(engine_hits);
+    end
+  end
+
+  // The counter takes one untracked frame a cycle, so the engine sum waits in
+  // a backlog. The manager takes at most one lookup every two cycles, so the
+  // backlog stays short.
+  logic [6:0] untracked_backlog;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      untracked_backlog <= '0;
+    end else begin
+      untracked_backlog <= untracked_backlog + 7'(sum_untracked) - 7'(untracked_backlog != '0);
     end
   end
 
@@ -502,32 +532,33 @@ module hd_top
   endfunction
 
   always_comb begin
-    stat               = '0;
-    stat.rx_frame      = stat_rx_frame;
-    stat.rx_bytes      = stat_rx_frame ? stat_rx_bytes : '0;
-    stat.tx_frame      = stat_tx_frame;
-    stat.tx_bytes      = stat_tx_frame ? stat_tx_bytes : '0;
-    stat.drop_frame    = stat_drop_frame;
-    stat.mirror_frame  = stat_mirror_frame;
-    stat.bypass_frame  = stat_bypass_frame;
-    stat.lookup        = stat_lookup;
-    stat.cell_hit      = stat_cell_hit;
-    stat.cell_miss     = stat_cell_miss;
-    stat.ref_cap_drop  = stat_ref_cap_drop;
-    stat.untracked     = stat_untracked;
-    stat.out_of_window = sum_out_of_window;
-    stat.retransmit    = sum_retransmit;
-    stat.held_drop     = sum_held_drop;
-    stat.insert        = stat_insert;
-    stat.remove        = stat_remove;
-    stat.table_full    = stat_table_full;
-    stat.half_open_hit = stat_half_open_hit;
-    stat.hbm_read      = stat_hbm_read;
-    stat.hbm_write     = stat_hbm_write;
-    stat.hits          = sum_hits;
-    stat.flow_end      = stat_flow_end;
-    stat.mem_error     = hbm_read_error || hbm_write_error;
-    stat.err_class     = stat_err_class;
+    stat                 = '0;
+    stat.rx_frame        = stat_rx_frame;
+    stat.rx_bytes        = stat_rx_frame ? stat_rx_bytes : '0;
+    stat.tx_frame        = stat_tx_frame;
+    stat.tx_bytes        = stat_tx_frame ? stat_tx_bytes : '0;
+    stat.drop_frame      = stat_drop_frame;
+    stat.mirror_frame    = stat_mirror_frame;
+    stat.bypass_frame    = stat_bypass_frame;
+    stat.lookup          = stat_lookup;
+    stat.cell_hit        = stat_cell_hit;
+    stat.cell_miss       = stat_cell_miss;
+    stat.ref_cap_drop    = stat_ref_cap_drop;
+    stat.page_limit_drop = stat_page_limit_drop;
+    stat.untracked       = untracked_backlog != '0;
+    stat.out_of_window   = sum_out_of_window;
+    stat.retransmit      = sum_retransmit;
+    stat.held_drop       = sum_held_drop;
+    stat.insert          = stat_insert;
+    stat.remove          = stat_remove;
+    stat.table_full      = stat_table_full;
+    stat.half_open_hit   = stat_half_open_hit;
+    stat.hbm_read        = stat_hbm_read;
+    stat.hbm_write       = stat_hbm_write;
+    stat.hits            = sum_hits;
+    stat.flow_end        = stat_flow_end;
+    stat.mem_error       = (hbm_read_error && !hbm_read_poisoned) || hbm_write_error;
+    stat.err_class       = stat_err_class;
   end
 
   // ---------------------------------------------------------------------------
