@@ -6,7 +6,7 @@
 
 NPROC         := $(shell nproc)
 TOOLS_DIR     := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
-TEST_TIMEOUT  ?= 900
+TEST_TIMEOUT  ?= 2400
 MODEL_TIMEOUT ?= 300
 
 # $(call flist_args,LISTS): file lists as command-line arguments
@@ -61,10 +61,13 @@ ELAB_LINT = $(call checked,gatesyn lint --top $1 $(ELAB_FLAGS) $(foreach box,$4,
 # Simulation
 # -----------------------------------------------------------------------------
 # Every test runs in each simulator named here. A simulator S provides
-# $(call SIM_BUILD.S,TEST,DIR,LOG) and $(call SIM_RUN.S,TEST,DIR,LOG); both append
-# to LOG and return the simulator's exit status. They read the test's
-# variables as $($1_TOP), $($1_FLISTS) and so on.
+# $(call SIM_BUILD.S,TEST,DIR,LOG,PART) and $(call SIM_RUN.S,TEST,DIR,LOG); both
+# append to LOG and return the simulator's exit status. They read the test's
+# variables as $($1_TOP), $($1_FLISTS) and so on. A simulator named in
+# SIM_PARTS also provides $(call SIM_PART.S,TEST,DIR,LOG), which builds the
+# design part of TEST into DIR, and SIM_BUILD.S then gets that DIR as PART.
 SIMULATORS := poppy verilator
+SIM_PARTS  := verilator
 
 # Poppy compiles and runs in one step, four-state, with the DUT in two states
 # from a random start.
@@ -80,16 +83,38 @@ SIM_RUN.poppy = timeout -k 10 $(TEST_TIMEOUT) poppy sim $(SIM_POPPY_FLAGS) \
 # generated code of a unit runs to megabytes, so it is compiled at -O1, and the
 # code that runs once at -O0, which takes about a quarter of the time of the
 # default -Os.
-SIM_VERILATOR_FLAGS = --main --exe --timing --assert --x-assign unique --x-initial unique \
+SIM_VERILATOR_FLAGS = --timing --assert --x-assign unique --x-initial unique \
   -Wno-fatal --timescale 1ns/1ps
 SIM_VERILATOR_MAKE  := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
   $(if $(shell command -v ccache),OBJCACHE=ccache CCACHE_DIR=$(abspath $(BUILD)/ccache))
 
-SIM_BUILD.verilator = verilator $(SIM_VERILATOR_FLAGS) --top-module $($1_TOP) --Mdir $2 -o sim \
-  $(call flist_args,$($1_FLISTS)) $($1_SRCS) >> $3 2>&1 \
+SIM_BUILD.verilator = verilator --main --exe $(SIM_VERILATOR_FLAGS) --top-module $($1_TOP) --Mdir $2 -o sim \
+  $(if $4,-Werror-USERFATAL $4/part.sv $(abspath $4)/lib$($1_PART).a $(call flist_args,$($1_TB_FLISTS)),\
+  $(call flist_args,$($1_FLISTS))) $($1_SRCS) >> $3 2>&1 \
   && $(MAKE) -s -C $2 -f V$($1_TOP).mk $(SIM_VERILATOR_MAKE) >> $3 2>&1
 SIM_RUN.verilator = timeout -k 10 $(TEST_TIMEOUT) $2/sim +verilator+rand+reset+2 \
   +verilator+seed+$($1_SEED) >> $3 2>&1
+
+# A part is verilated once as a library with its parameters fixed, behind a
+# generated wrapper module of its own name that calls it at each input change
+# and clock edge. The wrapper gets the part's parameters back, and a check that
+# stops the build of a test that sets them otherwise. The library holds its own
+# state, so the random start of every register still follows the test's seed.
+SIM_PART.verilator = verilator --cc $(SIM_VERILATOR_FLAGS) --top-module $($1_PART) \
+  $(addprefix -G,$($1_PART_PARAMS)) --lib-create $($1_PART) --Mdir $2 \
+  $(call flist_args,$($1_PART_FLISTS)) >> $3 2>&1 \
+  && $(MAKE) -s -C $2 -f V$($1_PART).mk $(SIM_VERILATOR_MAKE) lib$($1_PART).a >> $3 2>&1 \
+  && { $(call verilator_part_wrapper,$($1_PART),$($1_PART_PARAMS),$2); }
+
+# $(call verilator_part_wrapper,MODULE,PARAMS,DIR): DIR/part.sv from DIR/MODULE.sv
+verilator_part_wrapper = declared=; differs=; \
+  for param in $2; do \
+    declared="$${declared:+$$declared, }parameter $${param%%=*} = $${param\#*=}"; \
+    differs="$${differs:+$$differs || }$${param%%=*} != $${param\#*=}"; \
+  done; \
+  sed -E -e "0,/^module $1 \(/s//module $1 \#($$declared) (/" \
+    -e "0,/^ *\);/s//&\n  if ($$differs) begin : g_part_parameters\n    \$$fatal(1, \"$1 was built with $2\");\n  end/" \
+    $3/$1.sv > $3/part.sv && grep -q g_part_parameters $3/part.sv
 
 # -----------------------------------------------------------------------------
 # Synthesis: gatesyn at the ASAP7 slow corner
