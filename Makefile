@@ -78,7 +78,8 @@ elab-%: FORCE
 # Tests
 # -----------------------------------------------------------------------------
 # Each tests.mk adds names to TESTS and sets <test>_TOP, _FLISTS, _SRCS, _DUT,
-# _SEED and _KNOWN (see dv/README.rst).
+# _SEED and _KNOWN, and for a shared design part _PART, _PART_PARAMS,
+# _PART_FLISTS and _TB_FLISTS (see dv/README.rst).
 TESTS :=
 define include_tests
 TESTS_BEFORE := $$(TESTS)
@@ -96,13 +97,40 @@ $(if $(UNIT),$(if $(UNIT_TESTS.$(UNIT)),,$(error no tests for unit $(UNIT))))
 SELECTED := $(or $(T),$(if $(UNIT),$(UNIT_TESTS.$(UNIT)),$(TESTS)))
 RESULTS  := $(foreach sim,$(SIMULATORS),$(SELECTED:%=$(BUILD)/test/$(sim)/%.result))
 
+# A part is named after its module and parameters. A simulator in SIM_PARTS
+# builds it once, for the first selected test that uses it, before any of them.
+space :=
+space +=
+part_name = $(if $($1_PART),$(subst $(space),,$($1_PART)$(subst =,-,$(addprefix .,$($1_PART_PARAMS)))))
+part_dir  = $(if $(filter $1,$(SIM_PARTS)),$(if $(call part_name,$2),$(BUILD)/test/$1/$(call part_name,$2).part.obj))
+
+$(foreach test,$(SELECTED),$(if $(call part_name,$(test)),$(if $(PART_TEST.$(call part_name,$(test))),,\
+  $(eval PART_TEST.$(call part_name,$(test)) := $(test)))))
+$(foreach sim,$(filter $(SIMULATORS),$(SIM_PARTS)),$(foreach test,$(SELECTED),$(if $(call part_name,$(test)),\
+  $(eval $(BUILD)/test/$(sim)/$(test).result: $(BUILD)/test/$(sim)/$(call part_name,$(test)).part))))
+
+# The part file holds "built" or the reason why not, which fails every test
+# that uses the part.
+$(BUILD)/test/%.part: FORCE
+	+dir=$(@D)/$(*F).part.obj; log=$(@D)/$(*F).part.log; \
+	mkdir -p $$dir; rm -f $$log $@; \
+	if ( $(call SIM_PART.$(*D),$(PART_TEST.$(*F)),$(@D)/$(*F).part.obj,$(@D)/$(*F).part.log) ); then \
+	  echo built > $@; \
+	else \
+	  echo "part $(*F) failed to build ($$log)" > $@; \
+	fi
+
 # A run passes when the simulator exits 0 and the last RESULT line of its log
 # is "RESULT: PASS <test>". The result file holds status, simulator, test and
 # reason; a test with a known issue is reported but does not fail the target.
 $(BUILD)/test/%.result: FORCE
 	+sim=$(*D); test=$(*F); dir=$(@D); log=$(@D)/$(*F).log; why=; \
 	mkdir -p $$dir; rm -f $$log $@; \
-	( $(call SIM_BUILD.$(*D),$(*F),$(@D)/$(*F).obj,$(@D)/$(*F).log) ) || why="build failed"; \
+	part='$(call part_dir,$(*D),$(*F))'; \
+	[ -z "$$part" ] || [ "$$(cat $${part%.obj} 2> /dev/null)" = built ] \
+	  || { why="$$(cat $${part%.obj} 2> /dev/null || echo "part $${part%.obj} not built")"; echo "$$why" > $$log; }; \
+	[ -n "$$why" ] || ( $(call SIM_BUILD.$(*D),$(*F),$(@D)/$(*F).obj,$(@D)/$(*F).log,$(call part_dir,$(*D),$(*F))) ) \
+	  || why="build failed"; \
 	if [ -z "$$why" ]; then \
 	  ( $(call SIM_RUN.$(*D),$(*F),$(@D)/$(*F).obj,$(@D)/$(*F).log) ); status=$$?; \
 	  [ $$status -eq 0 ] || why="exit status $$status"; \
