@@ -1,0 +1,655 @@
+// =============================================================================
+// hd_ref_model.svh: flow contexts, sequencing, verdicts and records
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Record layout
+// -----------------------------------------------------------------------------
+
+// Bit positions of the state line and its per-direction block, taken from
+// the specification's tables rather than from the design's package
+localparam int DIR_NEXT_SEQ     = 0;
+localparam int DIR_ISN          = 32;
+localparam int DIR_WRAP         = 64;
+localparam int DIR_WRAP_W       = 12;
+localparam int DIR_ASTATE       = 76;
+localparam int DIR_EDGE         = 88;
+localparam int DIR_WSCALE       = 120;
+localparam int DIR_PACKETS      = 124;
+localparam int DIR_BYTES        = 156;
+localparam int DIR_FLAGS        = 196;
+localparam int DIR_RST_SEEN     = 204;
+localparam int DIR_FIN_ACKED    = 205;
+localparam int DIR_FIN_SEEN     = 206;
+localparam int DIR_ISN_VALID    = 207;
+localparam int DIR_BLOCK_W      = 208;
+
+localparam int LINE_DIR0        = 0;
+localparam int LINE_DIR1        = DIR_BLOCK_W;
+localparam int LINE_LOAD        = 416;
+localparam int LINE_LOAD_W      = 8;
+localparam int LINE_LAST_TIME   = 424;
+localparam int LINE_HOLDER      = 488;
+localparam int LINE_HOLDER_W    = 14;
+localparam int LINE_HOLDER_VAL  = 502;
+localparam int LINE_SPARE       = 503;
+localparam int LINE_REREAD      = 504;
+localparam int LINE_UNTRACKED   = 505;
+localparam int LINE_VERDICT     = 506;
+localparam int LINE_STATE       = 508;
+
+// Key line bytes
+localparam int KEY_CREATED      = 2;
+localparam int KEY_FLOW_ID      = 10;
+localparam int KEY_LAST_BYTE    = 54;
+localparam int KEY_HASHES       = 55;
+localparam int KEY_VALID        = 63;
+
+typedef struct {
+  string name;
+  int    lsb;
+  int    width;
+} hd_ref_field_t;
+
+// Named fields of the state line, for reporting differences
+function automatic void ref_state_fields(ref hd_ref_field_t fields[$]);
+  string sides[2] = '{"dir0", "dir1"};
+  int bases[2] = '{LINE_DIR0, LINE_DIR1};
+  fields.delete();
+  foreach (sides[d]) begin
+    fields.push_back('{{sides[d], ".next_seq"}, bases[d] + DIR_NEXT_SEQ, 32});
+    fields.push_back('{{sides[d], ".isn"}, bases[d] + DIR_ISN, 32});
+    fields.push_back('{{sides[d], ".wrap"}, bases[d] + DIR_WRAP, DIR_WRAP_W});
+    fields.push_back('{{sides[d], ".astate"}, bases[d] + DIR_ASTATE, 12});
+    fields.push_back('{{sides[d], ".edge"}, bases[d] + DIR_EDGE, 32});
+    fields.push_back('{{sides[d], ".wscale"}, bases[d] + DIR_WSCALE, 4});
+    fields.push_back('{{sides[d], ".packets"}, bases[d] + DIR_PACKETS, 32});
+    fields.push_back('{{sides[d], ".bytes"}, bases[d] + DIR_BYTES, 40});
+    fields.push_back('{{sides[d], ".tcp_flags"}, bases[d] + DIR_FLAGS, 8});
+    fields.push_back('{{sides[d], ".rst_seen"}, bases[d] + DIR_RST_SEEN, 1});
+    fields.push_back('{{sides[d], ".fin_acked"}, bases[d] + DIR_FIN_ACKED, 1});
+    fields.push_back('{{sides[d], ".fin_seen"}, bases[d] + DIR_FIN_SEEN, 1});
+    fields.push_back('{{sides[d], ".isn_valid"}, bases[d] + DIR_ISN_VALID, 1});
+  end
+  fields.push_back('{"load_number", LINE_LOAD, LINE_LOAD_W});
+  fields.push_back('{"last_time", LINE_LAST_TIME, 64});
+  fields.push_back('{"holder", LINE_HOLDER, LINE_HOLDER_W});
+  fields.push_back('{"holder_valid", LINE_HOLDER_VAL, 1});
+  fields.push_back('{"spare", LINE_SPARE, 1});
+  fields.push_back('{"untracked", LINE_UNTRACKED, 1});
+  fields.push_back('{"verdict", LINE_VERDICT, 2});
+  fields.push_back('{"state", LINE_STATE, 4});
+endfunction
+
+function automatic longint unsigned ref_field(bit [511:0] line, hd_ref_field_t field);
+  longint unsigned value = 0;
+  for (int b = field.width - 1; b >= 0; b--) value = (value << 1) | longint'(line[field.lsb+b]);
+  return value;
+endfunction
+
+// -----------------------------------------------------------------------------
+// Records of the model
+// -----------------------------------------------------------------------------
+
+class hd_ref_dir;
+  bit [31:0] next_seq;
+  bit [31:0] isn;
+  bit [DIR_WRAP_W-1:0] wrap;
+  int        astate;
+  bit [31:0] window_edge;
+  bit [ 3:0] wscale;
+  bit        wscale_seen;
+  bit [31:0] packets;
+  bit [39:0] bytes;
+  bit [ 7:0] tcp_flags;
+  bit        rst_seen;
+  bit        fin_acked;
+  bit        fin_seen;
+  bit        isn_valid;
+  bit [31:0] fin_seq;
+
+  // Stream offset of the byte at sequence number seq
+  function bit [63:0] offset_of(bit [31:0] seq);
+    bit [31:0] low = seq - isn - 1;
+    bit [31:0] here = next_seq - isn - 1;
+    bit [DIR_WRAP_W-1:0] wraps = wrap;
+    if (low < here && (here - low) > 32'h8000_0000) wraps++;
+    if (low > here && (low - here) > 32'h8000_0000) wraps--;
+    return 64'({wraps, low});
+  endfunction
+
+  // Move the scan point forward by count bytes, counting passes through zero
+  function void advance(int unsigned count);
+    bit [31:0] start = next_seq - isn - 1;
+    bit [31:0] finish = start + count;
+    if (count != 0 && finish < start) wrap++;
+    next_seq += count;
+  endfunction
+
+  function bit [DIR_BLOCK_W-1:0] pack();
+    bit [DIR_BLOCK_W-1:0] value = '0;
+    value[DIR_NEXT_SEQ+:32]       = next_seq;
+    value[DIR_ISN+:32]            = isn;
+    value[DIR_WRAP+:DIR_WRAP_W]   = wrap;
+    value[DIR_ASTATE+:12]         = 12'(astate);
+    value[DIR_EDGE+:32]           = window_edge;
+    value[DIR_WSCALE+:4]          = wscale;
+    value[DIR_PACKETS+:32]        = packets;
+    value[DIR_BYTES+:40]          = bytes;
+    value[DIR_FLAGS+:8]           = tcp_flags;
+    value[DIR_RST_SEEN]           = rst_seen;
+    value[DIR_FIN_ACKED]          = fin_acked;
+    value[DIR_FIN_SEEN]           = fin_seen;
+    value[DIR_ISN_VALID]          = isn_valid;
+    return value;
+  endfunction
+endclass
+
+class hd_ref_flow;
+  hd_ref_desc     desc;
+  bit             ctx;
+  bit             record;
+  bit             established;
+  bit             closed;
+  bit             unchecked;
+  hd_flow_state_e state;
+  hd_verdict_e    verdict;
+  longint         created;
+  longint         last_time;
+  int             initiator;
+  hd_end_reason_e end_reason;
+  int             end_event;
+  int             load;
+  hd_ref_dir      dirs        [2];
+
+  function new(hd_ref_desc first_desc);
+    desc = first_desc;
+    dirs[0] = new();
+    dirs[1] = new();
+  endfunction
+
+  // Key byte j sits at line byte 54 - j
+  function bit [511:0] key_line();
+    bit [511:0] line = '0;
+    bit [63:0] hashes = {16'd0, desc.fp, 22'(desc.bucket1), 22'(desc.bucket2)};
+    line[8*KEY_CREATED+:64] = 64'(created);
+    line[8*KEY_FLOW_ID+:32] = desc.flow_id;
+    foreach (desc.key[j]) line[8*(KEY_LAST_BYTE-j)+:8] = desc.key[j];
+    line[8*KEY_HASHES+:64] = hashes;
+    line[8*KEY_VALID] = 1'b1;
+    return line;
+  endfunction
+
+  function bit [511:0] state_line();
+    bit [511:0] line = '0;
+    line[LINE_DIR0+:DIR_BLOCK_W] = dirs[0].pack();
+    line[LINE_DIR1+:DIR_BLOCK_W] = dirs[1].pack();
+    line[LINE_LOAD+:LINE_LOAD_W] = LINE_LOAD_W'(load);
+    line[LINE_LAST_TIME+:64]     = 64'(last_time);
+    line[LINE_VERDICT+:2]        = 2'(verdict);
+    line[LINE_STATE+:4]          = 4'(state);
+    return line;
+  endfunction
+endclass
+
+// One frame's expected outcome at egress
+class hd_ref_expect;
+  int     id;
+  string  flow;
+  bit     send;
+  bit     mirror;
+  bit     any_outcome;
+  bytes_t data;
+  longint ts;
+  string  note;
+endclass
+
+class hd_ref_block;
+  bit     [31:0] flow_id;
+  int            dir;
+  bit            continuation;
+  longint        ts;
+  bit     [63:0] base;
+  int            pattern      [$];
+  int            offset       [$];
+
+  function string id_text();
+    return $sformatf("flow %08x dir %0d ts %0d base %0d cont %0b", flow_id, dir, ts, base,
+                     continuation);
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Reference model
+// -----------------------------------------------------------------------------
+
+class hd_ref_model;
+  hd_ref_cfg       cfg;
+  hd_ref_automaton automaton;
+  bit              loaded;
+  int              load_number;
+  hd_ref_flow      flows[string];
+  string           flow_order    [       $];
+  hd_ref_expect    expects       [       $];
+  hd_ref_block     blocks        [       $];
+  hd_event_t       events        [       $];
+  hd_event_t       alternates    [int][$];
+  longint unsigned counters      [COUNTERS];
+  longint unsigned open_frames;
+  longint unsigned open_bytes;
+  string           log           [       $];
+
+  function new(hd_ref_cfg settings, hd_ref_automaton patterns);
+    cfg = settings;
+    automaton = patterns;
+    loaded = (automaton != null);
+    load_number = loaded ? 1 : 0;
+  endfunction
+
+  // A completed load while drained: a flow's next frame restarts both
+  // directions at the root when its saved load number differs
+  function void reload(hd_ref_automaton patterns);
+    automaton = patterns;
+    loaded = 1'b1;
+    load_number = (load_number + 1) % 256;
+  endfunction
+
+  function void count(hd_counter_e index, longint unsigned amount = 1);
+    counters[int'(index)] += amount;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+
+  function void add_alert(hd_ref_flow flow, hd_alert_e reason, int dir, bit [31:0] seq,
+                          bit [31:0] length);
+    hd_event_t event_record = '0;
+    hd_alert_body_t body = '0;
+    event_record.hdr.kind = EVENT_ALERT;
+    event_record.hdr.reason = reason;
+    event_record.hdr.flags = 16'(dir);
+    event_record.hdr.flow_id = flow.desc.flow_id;
+    body.key = flow.desc.key_value;
+    body.dir = 8'(dir);
+    body.seq = seq;
+    body.length = length;
+    event_record.body = EVENT_BODY_W'(body);
+    events.push_back(event_record);
+    count(CNT_ALERTS);
+  endfunction
+
+  function void add_flow_end(hd_ref_flow flow);
+    hd_event_t event_record = '0;
+    hd_end_body_t body = '0;
+    event_record.hdr.kind = EVENT_FLOW_END;
+    event_record.hdr.reason = flow.end_reason;
+    event_record.hdr.flow_id = flow.desc.flow_id;
+    body.key = flow.desc.key_value;
+    body.first_time = 64'(flow.created);
+    body.last_time = 64'(flow.last_time);
+    body.dir0.packets = flow.dirs[0].packets;
+    body.dir0.bytes = 64'(flow.dirs[0].bytes);
+    body.dir0.tcp_flags = flow.dirs[0].tcp_flags;
+    body.dir1.packets = flow.dirs[1].packets;
+    body.dir1.bytes = 64'(flow.dirs[1].bytes);
+    body.dir1.tcp_flags = flow.dirs[1].tcp_flags;
+    event_record.body = EVENT_BODY_W'(body);
+    flow.end_event = events.size();
+    events.push_back(event_record);
+    count(CNT_FLOW_ENDS);
+  endfunction
+
+  // A frame that joins the closed cell before its write-back is counted in
+  // the flow-end record, so each late frame adds an accepted variant
+  function void late_frame(hd_ref_flow flow, hd_ref_desc desc, longint ts);
+    hd_event_t variant;
+    hd_end_body_t body;
+    int index = flow.end_event;
+    variant = alternates.exists(index) ? alternates[index][$] : events[index];
+    body = hd_end_body_t'(variant.body);
+    body.last_time = 64'(ts);
+    if (desc.dir) begin
+      body.dir1.packets++;
+      body.dir1.bytes += 64'(desc.payload_len);
+      body.dir1.tcp_flags |= desc.flags;
+    end else begin
+      body.dir0.packets++;
+      body.dir0.bytes += 64'(desc.payload_len);
+      body.dir0.tcp_flags |= desc.flags;
+    end
+    variant.body = EVENT_BODY_W'(body);
+    alternates[index].push_back(variant);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scanning
+  // ---------------------------------------------------------------------------
+
+  // Scans payload[first:$] in direction dir and folds the hits into the
+  // flow's verdict; base is the stream offset of payload[first]
+  function void scan(hd_ref_flow flow, int dir, bytes_t payload, int first, bit [63:0] base,
+                     longint ts);
+    hd_ref_block block;
+    int hits[$];
+    if (!loaded || first >= payload.size()) return;
+    for (int i = first; i < payload.size(); i++) begin
+      flow.dirs[dir].astate = automaton.step(flow.dirs[dir].astate, payload[i], hits);
+      foreach (hits[h]) begin
+        if (block == null || block.pattern.size() == HIT_BLOCK_MAX) begin
+          bit continuation = (block != null);
+          block = new();
+          block.flow_id = flow.desc.flow_id;
+          block.dir = dir;
+          block.ts = ts;
+          block.base = base;
+          block.continuation = continuation;
+          blocks.push_back(block);
+        end
+        block.pattern.push_back(hits[h]);
+        block.offset.push_back(i - first);
+        count(CNT_HITS);
+        flow.verdict = verdict_max(flow.verdict, hd_verdict_e'(automaton.actions[hits[h]]));
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Frame processing
+  // ---------------------------------------------------------------------------
+
+  // Returns the frame's verdict; id and ts come from the accepted ingress frame
+  function hd_ref_expect process(hd_frame frame);
+    hd_ref_expect expect_frame = new();
+    hd_ref_desc   desc = ref_parse(frame.data, cfg);
+    hd_verdict_e  verdict;
+
+    expect_frame.id   = frame.id;
+    expect_frame.ts   = longint'(frame.ts);
+    expect_frame.data = frame.data;
+    count(CNT_RX_FRAMES);
+    count(CNT_RX_BYTES, 64'(frame.data.size()));
+
+    if (!cfg.enable) begin
+      expect_frame.flow = "bypass";
+      verdict = cfg.disabled_drop ? VERDICT_DROP : VERDICT_FORWARD;
+      count(CNT_BYPASS_FRAMES);
+    end else if (desc.err != ERR_NONE) begin
+      expect_frame.flow = "bypass";
+      expect_frame.note = $sformatf("class %0d", int'(desc.err));
+      verdict = cfg.err_drop[desc.err] ? VERDICT_DROP : VERDICT_FORWARD;
+      count(CNT_BYPASS_FRAMES);
+      count(hd_counter_e'(int'(CNT_ERR_BASE) + int'(desc.err)));
+    end else begin
+      expect_frame.flow = desc.key_text;
+      count(CNT_LOOKUPS);
+      verdict = flow_frame(desc, expect_frame);
+    end
+
+    expect_frame.send   = (verdict != VERDICT_DROP);
+    expect_frame.mirror = (verdict == VERDICT_MIRROR);
+    if (expect_frame.any_outcome) begin
+      open_frames++;
+      open_bytes += 64'(frame.data.size());
+    end else if (expect_frame.send) begin
+      count(CNT_TX_FRAMES);
+      count(CNT_TX_BYTES, 64'(frame.data.size()));
+      if (expect_frame.mirror) count(CNT_MIRROR_FRAMES);
+    end else begin
+      count(CNT_DROP_FRAMES);
+    end
+    expects.push_back(expect_frame);
+    return expect_frame;
+  endfunction
+
+  // A flow frame whose context read failed: it is untracked and leaves
+  // the flow's context as it was
+  function hd_ref_expect process_untracked(hd_frame frame);
+    hd_ref_expect expect_frame = new();
+    expect_frame.id   = frame.id;
+    expect_frame.ts   = longint'(frame.ts);
+    expect_frame.data = frame.data;
+    expect_frame.flow = ref_parse(frame.data, cfg).key_text;
+    expect_frame.note = "context read failed";
+    count(CNT_RX_FRAMES);
+    count(CNT_RX_BYTES, 64'(frame.data.size()));
+    count(CNT_LOOKUPS);
+    count(CNT_UNTRACKED);
+    expect_frame.send   = (cfg.untracked_verdict != VERDICT_DROP);
+    expect_frame.mirror = (cfg.untracked_verdict == VERDICT_MIRROR);
+    if (expect_frame.send) begin
+      count(CNT_TX_FRAMES);
+      count(CNT_TX_BYTES, 64'(frame.data.size()));
+      if (expect_frame.mirror) count(CNT_MIRROR_FRAMES);
+    end else begin
+      count(CNT_DROP_FRAMES);
+    end
+    expects.push_back(expect_frame);
+    return expect_frame;
+  endfunction
+
+  function hd_verdict_e flow_frame(hd_ref_desc desc, hd_ref_expect expect_frame);
+    hd_ref_flow flow;
+    bit syn = desc.flags[TCP_SYN];
+    bit ack = desc.flags[TCP_ACK];
+    int dir = int'(desc.dir);
+
+    if (!flows.exists(desc.key_text)) begin
+      flows[desc.key_text] = new(desc);
+      flow_order.push_back(desc.key_text);
+    end
+    flow = flows[desc.key_text];
+
+    // A frame after the teardown meets the closed cell or no record,
+    // depending on residency, so its outcome is left open
+    if (flow.closed) begin
+      expect_frame.any_outcome = 1'b1;
+      expect_frame.note = "after teardown";
+      if (flow.established) late_frame(flow, desc, expect_frame.ts);
+      return VERDICT_FORWARD;
+    end
+
+    // Context lookup
+    if (!flow.ctx) begin
+      if (desc.is_tcp && !syn) begin
+        count(CNT_UNTRACKED);
+        expect_frame.note = "untracked";
+        return cfg.untracked_verdict;
+      end
+      flow.ctx = 1'b1;
+      flow.state = FLOW_NEW;
+      flow.verdict = VERDICT_FORWARD;
+      flow.created = expect_frame.ts;
+      flow.load = load_number;
+      if (!desc.is_tcp) begin
+        flow.dirs[0].isn = 32'hFFFF_FFFF;
+        flow.dirs[1].isn = 32'hFFFF_FFFF;
+      end
+    end
+
+    if (flow.load != load_number) begin
+      flow.dirs[0].astate = 0;
+      flow.dirs[1].astate = 0;
+      flow.load = load_number;
+    end
+
+    if (!desc.is_tcp) begin
+      return udp_frame(flow, desc, expect_frame);
+    end
+    return tcp_frame(flow, desc, expect_frame, syn, ack, dir);
+  endfunction
+
+  function hd_verdict_e udp_frame(hd_ref_flow flow, hd_ref_desc desc, hd_ref_expect expect_frame);
+    hd_ref_dir side = flow.dirs[desc.dir];
+    flow.state = FLOW_UDP;
+    flow.established = 1'b1;
+    flow.record = 1'b1;
+    side.packets++;
+    side.bytes += 40'(desc.payload_len);
+    scan(flow, int'(desc.dir), desc.payload, 0, side.offset_of(side.next_seq), expect_frame.ts);
+    side.advance(desc.payload_len);
+    flow.last_time = expect_frame.ts;
+    return flow.verdict;
+  endfunction
+
+  function hd_verdict_e tcp_frame(hd_ref_flow flow, hd_ref_desc desc, hd_ref_expect expect_frame,
+                                  bit syn, bit ack, int dir);
+    hd_ref_dir side = flow.dirs[dir];
+    hd_ref_dir other = flow.dirs[1-dir];
+    bit fin = desc.flags[TCP_FIN];
+    bit rst = desc.flags[TCP_RST];
+    int length = desc.payload_len;
+    hd_verdict_e frame_verdict;
+
+    // Window check against the direction's scan point and edge
+    if (cfg.window_check && side.isn_valid && other.isn_valid) begin
+      bit [31:0] seq_end = desc.seq + 32'(length);
+      if (seq_diff(
+              desc.seq, side.next_seq - 32'h4000_0000
+          ) < 0 || seq_diff(
+              seq_end, side.window_edge
+          ) > 0) begin
+        count(CNT_OUT_OF_WINDOW);
+        expect_frame.note = "out of window";
+        return VERDICT_DROP;
+      end
+    end
+
+    side.packets++;
+    side.bytes += 40'(length);
+    side.tcp_flags |= desc.flags;
+
+    // An RST off its direction's scan point is passed on and changes only
+    // the counts above, not even the last time
+    if (rst && !syn && desc.seq != side.next_seq) begin
+      expect_frame.note = "RST off the scan point";
+      return flow.verdict;
+    end
+
+    flow.last_time = expect_frame.ts;
+    frame_verdict  = flow.verdict;
+
+    // Window scale of the direction's own handshake segment
+    if (syn && desc.wscale >= 0) begin
+      side.wscale = 4'(desc.wscale);
+      side.wscale_seen = 1'b1;
+    end
+
+    if (syn) begin
+      // Handshake: the SYN or SYN-ACK sets the direction's ISN
+      if (!side.isn_valid) begin
+        side.isn = desc.seq;
+        side.next_seq = desc.seq + 1;
+        side.isn_valid = 1'b1;
+        if (flow.state == FLOW_NEW) begin
+          flow.state = ack ? FLOW_SYN_RCVD : FLOW_SYN_SENT;
+          flow.initiator = ack ? 1 - dir : dir;
+        end else if (flow.state == FLOW_SYN_SENT && ack) begin
+          flow.state = FLOW_SYN_RCVD;
+        end
+      end
+
+      // A SYN-ACK without the SYN's context gives the initiator's ISN by its
+      // acknowledgement. The initiator's scale is unknown and taken as 14
+      // when the SYN-ACK carries the option, so the responder's data is never
+      // dropped for a window the initiator has really opened.
+      if (ack && !other.isn_valid) begin
+        other.isn = desc.ack - 1;
+        other.next_seq = desc.ack;
+        other.isn_valid = 1'b1;
+        if (desc.wscale >= 0) begin
+          other.wscale = 4'd14;
+          other.wscale_seen = 1'b1;
+        end
+      end
+      if (length > 0) begin
+        add_alert(flow, ALERT_SYN_DATA, dir, desc.seq, 32'(length));
+        frame_verdict = cfg.syn_data_verdict;
+      end
+    end else begin
+      if (flow.state == FLOW_SYN_RCVD && ack && dir == flow.initiator &&
+          desc.ack == other.isn + 1 && desc.seq == side.isn + 1) begin
+        flow.state = FLOW_ESTABLISHED;
+        flow.established = 1'b1;
+        flow.record = 1'b1;
+      end
+
+      if (rst) begin
+        side.rst_seen = 1'b1;
+        flow.state = FLOW_CLOSED;
+        flow.end_reason = END_RST;
+      end else if (side.isn_valid && length > 0) begin
+        bit [31:0] seq_end = desc.seq + 32'(length);
+        if (seq_diff(desc.seq, side.next_seq) <= 0 && seq_diff(seq_end, side.next_seq) > 0) begin
+          int first = int'(side.next_seq - desc.seq);
+          scan(flow, dir, desc.payload, first, side.offset_of(side.next_seq), expect_frame.ts);
+          side.advance(int'(seq_end - side.next_seq));
+        end else if (seq_diff(seq_end, side.next_seq) <= 0) begin
+          count(CNT_RETRANSMIT);
+          expect_frame.note = "retransmission";
+        end else begin
+          add_alert(flow, ALERT_GAP, dir, side.next_seq, seq_end - side.next_seq);
+          side.advance(int'(seq_end - side.next_seq));
+          side.astate = 0;
+          expect_frame.note = "gap";
+        end
+      end
+
+      if (fin && side.isn_valid && desc.seq + 32'(length) == side.next_seq && !side.fin_seen) begin
+        side.fin_seen = 1'b1;
+        side.fin_seq  = side.next_seq;
+        side.next_seq += 1;
+      end
+      frame_verdict = flow.verdict;
+    end
+
+    // Acknowledgement of the other direction's FIN and its window edge
+    if (ack) begin
+      if (other.fin_seen && !other.fin_acked && seq_diff(desc.ack, other.fin_seq + 1) >= 0) begin
+        other.fin_acked = 1'b1;
+      end
+      other.window_edge = desc.ack + (32'(desc.window) << ((!syn && side.wscale_seen &&
+                                                            other.wscale_seen) ? side.wscale : 0));
+    end
+
+    // Teardown by FIN
+    if (flow.state inside {FLOW_ESTABLISHED, FLOW_FIN_WAIT, FLOW_CLOSING}) begin
+      if (side.fin_seen && other.fin_seen) begin
+        flow.state = (side.fin_acked && other.fin_acked) ? FLOW_CLOSED : FLOW_CLOSING;
+        if (flow.state == FLOW_CLOSED) flow.end_reason = END_FIN;
+      end else if (side.fin_seen || other.fin_seen) begin
+        flow.state = FLOW_FIN_WAIT;
+      end
+    end
+
+    if (flow.state == FLOW_CLOSED) begin
+      flow.closed = 1'b1;
+      if (flow.established) add_flow_end(flow);
+      flow.record = 1'b0;
+      flow.ctx = 1'b0;
+    end
+    return frame_verdict;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Flow table expectations
+  // ---------------------------------------------------------------------------
+
+  function longint unsigned live_records();
+    longint unsigned total = 0;
+    foreach (flows[k]) if (flows[k].record) total++;
+    return total;
+  endfunction
+
+  function longint unsigned established_flows();
+    longint unsigned total = 0;
+    foreach (flows[k]) if (flows[k].established) total++;
+    return total;
+  endfunction
+
+  function hd_ref_flow flow_of(bytes_t frame);
+    hd_ref_desc desc = ref_parse(frame, cfg);
+    if (desc.err != ERR_NONE || !flows.exists(desc.key_text)) return null;
+    return flows[desc.key_text];
+  endfunction
+endclass

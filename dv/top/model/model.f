@@ -1,0 +1,1 @@
+dv/top/model/hd_ref_pkg.sv

@@ -1,0 +1,54 @@
+// =============================================================================
+// tb_top_reset_access.sv: accesses in the first cycle after reset
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_top_reset_access;
+  hd_tb_harness #(
+      .TABLE_BUCKET_BITS(10),
+      .MAX_CYCLES       (400_000)
+  ) h ();
+
+  `include "dv/top/tests/hd_ref_test.svh"
+
+  // Offers a register read and a frame in the block's first cycle out of
+  // reset; the harness checkers flag either one not accepted at once, and
+  // the frame must leave on the bypass path because the block is disabled
+  task automatic run();
+    bit [31:0] id;
+    hd_ref_pkt pkt = new();
+    cfg = new();
+    sb = new(h.test);
+    pkt.src = 128'(32'h0A0D_0001);
+    pkt.dst = 128'(32'h0A0D_0002);
+    pkt.sport = 16'd1;
+    pkt.dport = 16'd2;
+    pkt.payload = ref_filler(100);
+
+    for (int round = 0; round < 3; round++) begin
+      h.reset_dut(4 + round);
+      fork
+        h.csr_read(CSR_ID, id);
+        put(pkt.build());
+      join
+      if (id != HD_ID_VALUE) sb.error($sformatf("ID %08x after reset %0d", id, round));
+      settle(500);
+      if (round < 2) begin
+        if (h.tx_frames.size() != 1 || h.tx_frames[0].data != pkt.build()) begin
+          sb.error($sformatf(
+                   "reset %0d: %0d frames left, expected the one sent", round, h.tx_frames.size()));
+        end
+        h.tx_frames.delete();
+        h.rx_frames.delete();
+      end
+    end
+
+    cfg.enable = 1'b0;
+    model = new(cfg, null);
+    ref_check(1'b1, 1'b0);
+    ref_finish();
+  endtask
+
+  initial run();
+endmodule
