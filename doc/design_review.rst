@@ -1,0 +1,319 @@
+.. =============================================================================
+.. design_review.rst: review findings, fixes and covering tests
+.. =============================================================================
+
+=============================
+Hiddenite-DPI Design Review
+=============================
+
+1 Reviewed design
+=================
+
+The plan of the block was reviewed ahead of its design work. The review had
+the requirements and the plan only, and it tried to break the plan by working
+concrete cases through it step by step: operations that meet on the same
+state, full queues, errors and resets in mid-operation. It also recomputed the
+bandwidth, capacity and buffer budgets. A finding was kept only when a failing
+case showed it.
+
+Every fix now stands in the Hiddenite-DPI Architecture or the Hiddenite-DPI
+Interface specification. A later change of the architecture is reviewed in the
+same way, and its findings are added to this table.
+
+2 Handling of findings
+======================
+
+A finding is closed when its fix is in the architecture or the specification
+and a registered test or run covers its failing case. A finding without a full
+fix is a listed weakness of the specification and also appears in the known
+issues. The column "covered by" names a test as registered with ``make test``
+(``make test T=<name>``) or a make target. Where the covering test does not
+exist yet, the row says "not yet covered" and why. The top-level tests
+(``top_*``) run the whole block against the reference model. A test that
+fails on a listed weakness is registered as a known issue.
+
+The context ownership protocol was also checked with two Murphi models
+(``make model``), before and beside its RTL. The pipeline model broke the first
+lookup pipeline in three ways, and the fixes are part of rules R1 and R3. Each
+counterexample is a directed case of ``cmgr_model_cases``.
+
+The severities used in the table are defined below.
+
+============= =================================================================
+Severity      Meaning
+============= =================================================================
+critical      a budget that the plan could not meet at the required load
+high          a missed scan, corrupted state or hang that traffic can cause
+serious       a stall of every flow under attack load
+medium        a wrong result after a rare event (port reuse, a memory error)
+departure     a figure of the requirements that the design changes
+============= =================================================================
+
+3 Findings
+==========
+
+Each finding is listed below with its failing case, severity, fix and the test
+or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 8 28 20
+
+   * - Finding
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - DR-1 Rejoin during an insert or a delete
+     - The first write-back of a new UDP flow is an insert. A second packet
+       rejoins the draining cell, and its write-back, still without a slot,
+       inserts the key again, so lookups find the older of two records. After
+       a delete, a rejoined packet can reuse a slot that another flow's insert
+       has just taken.
+     - high
+     - A write-back that changes slot ownership returns its result to the
+       cell before the next write-back starts (R3, R4). A cell rejoined after
+       a delete inserts normally, and an insert that finds its own key
+       overwrites it.
+     - ``make model`` (ownership), ``ftab_insdel``, ``bind_writeback``,
+       ``top_rejoin``, ``top_rejoin_span`` (a late frame in every cycle
+       around the key-line write of an insert and of a delete, checked to
+       fall on both sides of it).
+   * - DR-2 Superseded write-back and a lookup in flight
+     - Write-back W1 waits for the write port while a pure ACK rejoins,
+       finishes and releases, and W2 queues behind W1. Acceptance of W1 at
+       count zero removes the cell, so the next read misses W2. A lookup can
+       also match a cell that is released and removed in the next cycle, and
+       then join a free cell.
+     - high
+     - A released bit per cell, set by every reference return, lets only a
+       write-back issued after the last return remove the cell (R3).
+       Removals are forwarded to lookups in flight, and a matched cell is
+       pinned until its lookup commits (R1).
+     - ``cmgr_superseded_wb``, ``cmgr_last_reference``,
+       ``cmgr_model_cases``, ``make model`` (lookup_pipe and ownership),
+       ``top_wb_throttle`` (the HBM write port closed for 200 to 600 cycles
+       while pure ACKs rejoin). The formal proof of ownership is not yet
+       covered, because the formal target is not built.
+   * - DR-3 Changed retransmission below the scan point
+     - A harmless segment whose TTL expires one hop past the block is scanned
+       and forwarded, then dies. A retransmission of the same range carries a
+       pattern and lies below the scan point, so it is forwarded without scan
+       or compare and the receiver accepts it.
+     - high, open
+     - A minimum TTL and hop limit (MIN_TTL, error class TTL) stops such
+       first copies before they reach a context. Bytes below the scan point
+       are not compared yet, so the remaining case is a listed weakness until
+       the retained copy of DR-16 is built.
+     - ``parse_rate`` and ``parse_stall`` (frames below MIN_TTL take class
+       TTL). ``top_retransmit`` shows the remaining weakness and is
+       registered as a known issue.
+   * - DR-4 Slot-addressed wheel entries and evictions after a relocation
+     - A relocation moves flow F from slot A to B and puts G in A. F's wheel
+       entry reads A, finds G's timer field and drops itself, so F never
+       expires. An eviction by slot A evicts G instead of F.
+     - high
+     - Wheel entries and tasks carry the slot and the flow ID. Relocation
+       moves only flows that are not resident and hold no segments, and
+       re-arms the moved flow's entry. A holder leaves its bucket when its
+       eviction is issued, and teardown, a refused insert and untracking
+       release held frames first.
+     - ``ftab_task`` (a task whose flow ID no longer matches the slot is not
+       injected), ``ftab_reloc``. Relocation beside aging and eviction is not
+       yet covered, because the timer wheel and the segment store are not
+       built.
+   * - DR-5 Port reuse against an old record
+     - An abandoned connection leaves its record in HBM. The 5-tuple is
+       reused, the handshake completes in the half-open table, and the ACK
+       finds both contexts. The old record wins, so the new connection is
+       checked against old sequence numbers.
+     - medium
+     - A frame that completes the half-open handshake makes the half-open
+       context win. The old record ends with one flow-end record (reason
+       reuse), and the new context takes its slot. Any other frame keeps the
+       HBM record and raises a half-open-lost alert.
+     - ``ftab_reuse``
+   * - DR-6 Expiry racing a packet
+     - An expiry task queued behind a packet of its flow finds the flow
+       active and does nothing, and its wheel entry is used up, so the flow
+       never expires again. In the other order the teardown frees the slot
+       while a rejoined packet still uses it.
+     - high
+     - The wheel entry stays until the expiry task reports back and is
+       re-armed when the flow was active. R4 covers the rejoin.
+     - ``bind_writeback`` (expiry outcomes). The race is not yet covered,
+       because the timer wheel is not built.
+   * - DR-7 One fast flow stalls the stream
+     - A 10 Gb/s flow of 1,500 B frames needs 3.4 us of lane time for every
+       1.23 us of arrivals. Its tasks fill its engine's queue, the next
+       append blocks, and lookup, parsing and ingress stop for every flow.
+     - high
+     - A cell holds at most 16 references, and a frame over the cap is
+       dropped and counted (R9). The task queue holds 16 tasks for each cell,
+       so it never fills.
+     - ``cmgr_rules`` (the 17th reference is dropped), ``top_fast_flow``
+       (one flow far above its lane beside other traffic, no ingress stall,
+       other flows unharmed), ``top_page_share`` (four 10 Gb/s flows of
+       9,000 B frames, DR-18).
+   * - DR-8 HBM write error leaves a stale record
+     - A write-back gets an error response after its cell has left. Reads no
+       longer match it in the write queue, and the next lookup loads the old
+       record with an OKAY response.
+     - medium
+     - A poisoned-address table is checked like the write queue, and a match
+       takes the read-error path. Failed segment writes count as skipped
+       ranges, and relocation moves are issued one response at a time.
+     - ``mem_error``, ``mem_random_error``, ``ftab_lookup`` (a poisoned line
+       gives an untracked context), ``top_mem_errors`` (a failed state-line
+       write after the cell has left, poisoned reads and a read error
+       response). Errors during relocation are not yet
+       covered, because no test injects them. Errors of segment writes are
+       not yet covered, because the segment store is not built.
+   * - DR-9 SYN on an existing flow opens a fresh context
+     - A spoofed SYN for an established flow that is not resident misses the
+       directory and the half-open table and gets a fresh context without an
+       HBM read. The flow's next data frames join that cell and are handled
+       as data before a handshake.
+     - high
+     - The first frame other than a SYN or SYN-ACK that joins such a cell
+       reads HBM and waits for it (R6). The rule of DR-5 decides which
+       context wins.
+     - ``cmgr_rules`` (the first ACK after a SYN rereads), ``ftab_reread``,
+       ``ftab_reuse``. The spoofed SYN at the top level is not yet covered,
+       because its top-level test is not written yet.
+   * - DR-10 Use case 3 overruns HBM
+     - At 64 B frames with 40% held, a 256 B chunk write and read per held
+       frame plus 128 B write-backs need 34.3 GB/s of writes and 35.4 GB/s of
+       reads against 27.2 GB/s each way. The frame store fills in about
+       74 us.
+     - critical
+     - Chunks are written and read only for the beats a frame uses. A record
+       is a key line written at insert and a state line written at each
+       write-back. Overlaps are compared in ``hd_pbuf`` at read-back, and a
+       held segment is dropped when the segment write share is spent. Writes
+       fall to 13.3 GB/s and reads to 24.6 GB/s.
+     - ``bind_writeback`` (a write-back of a flow with a slot is one 64 B
+       state-line write). The use case 3 test is not yet covered, because
+       the segment store is not built.
+   * - DR-11 Table capacity and reads at 4M flows
+     - With single-slot choices, 4M flows in 8M slots leave 21% or more of
+       the flows in their second choice, inserts fail 2.2% of the time even
+       with four moves, and a lookup needs 1.41 reads (26.9 GB/s). Tags held
+       until context delivery need 70 at 400 ns even at 1M flows.
+     - critical
+     - Two hash choices of two-slot buckets, with an on-chip 4-bit
+       fingerprint per slot, so a lookup reads only the matching candidates
+       under one tag (about 1.09 reads). No relocation hint is kept, and a
+       tag is freed when its data enters the delivery buffer.
+     - ``ftab_fill`` (a scaled table filled to load 0.5, printing refused
+       inserts and reads per lookup), ``top_line_rate`` (1M flows, prints
+       the peak outstanding reads; it fails at 64 B frames, as listed in the
+       known issues).
+   * - DR-12 Host ring overload under attack
+     - Repeated conflicting overlaps at 59.5 Mpps produce 7.6 GB/s of 128 B
+       alerts, above the 6.8 GB/s host port. Evictions and hits at attack
+       density also exceed it, and the backpressure stalls every flow.
+     - serious
+     - Alerts pass a rate limiter that counts the suppressed ones. No
+       eviction starts when the holder table is full and the largest holder
+       has fewer than 64 chunks. Hits are written as per-task blocks of
+       4-byte entries. Hits, evictions and flow-end records stay lossless,
+       and the specification states the supported hit density.
+     - ``host_limiter``, ``host_rings``. The alert storm and the hit density
+       at line rate are not yet covered, because their top-level tests are
+       not written yet.
+   * - DR-13 Read-back drains the frame store
+     - At 9,000 B line rate about 1,120 pages are in use. A filled hole
+       releases up to 1 MB through one lane, and read-back limited only by
+       free pages takes the other 925 pages, so ingress stalls. One eviction
+       at a time frees chunks 12 times slower than an attack fills them.
+     - serious
+     - 1,130 pages are kept for ingress, read-back runs two frames ahead of
+       the lane, and up to 12 read-backs and evictions run at once.
+     - Not yet covered, because read-back and the segment store are not
+       built.
+   * - DR-14 Frame store size
+     - 128 KB holds 512 pages, but use case 1 at 9,000 B frames keeps about
+       1,120 pages resident while they are scanned.
+     - departure
+     - ``hd_pbuf`` holds 512 KB in 2,048 pages. The requirements' 128 KB is
+       a sizing, not a target, and the throughput target stands.
+     - ``pbuf_exhaust`` (all 2,048 pages fill before ingress is held),
+       ``pbuf_rate``, ``top_jumbo_pages`` (100.0 Gb/s of 9,000 B frames with
+       no stall and a peak of 1,134 pages on a scaled table),
+       ``top_line_rate``.
+   * - DR-15 In-order segment over three held frames
+     - The scan point is 1000, and frames of 100 B are held at 1100, 1200 and
+       1300. A legal retransmission of 1000 to 1399 must wait until all three
+       are read back for comparison. Read-back runs only two frames ahead of
+       the lane and the lane can't start before the comparison, so the
+       segment waits forever. Reading every overlapped frame at once would
+       need up to 99 pages per flow, so twelve such flows need 1,188 pages
+       against the 918 left beside the ingress reserve, and reassembly stops.
+     - high
+     - The segment is compared with one overlapped held frame at a time. The
+       frame is read back, compared and its pages freed, and it is read again
+       when the lane reaches it (Hiddenite-DPI Architecture, section 7).
+     - Not yet covered, because the segment store is not built. The rule is
+       in the architecture, and the case is planned in the Hiddenite-DPI
+       Verification plan, section 5.
+   * - DR-16 Changed retransmission after a PAWS discard
+     - Both ends use TCP timestamps. The first copy of a range carries an old
+       timestamp, is scanned and forwarded, and is discarded by the receiver
+       under PAWS. A second copy with a current timestamp carries a pattern
+       and lies wholly below the scan point, so it reaches the receiver
+       unscanned.
+     - high
+     - Forwarded payload is kept in an HBM ring until it is acknowledged, and
+       bytes below the scan point are compared with it. A difference, or a
+       copy no longer kept, drops the frame with an alert (Hiddenite-DPI
+       Architecture, sections 7 and 10).
+     - ``top_retransmit``, registered as a known issue until the retained
+       copy is built. The PAWS case is planned in the Hiddenite-DPI
+       Verification plan, section 5.
+   * - DR-17 RST ahead of the data
+     - The scan point and the receiver's next byte are 1000. An RST at 2000,
+       inside the window, tore the flow down and freed its slot. A receiver
+       that follows RFC 5961 ignores it and keeps the connection, so the data
+       1000 to 1999 found no record and took the untracked verdict, unscanned
+       when that verdict is forward.
+     - high
+     - An RST tears the flow down only when its sequence number equals the
+       scan point of its direction. Any other RST is forwarded and leaves the
+       flow's state alone (Hiddenite-DPI Interface, sections 3.5 and 7).
+     - ``engine_rst_ahead``, ``top_rst_ahead``
+   * - DR-18 Fast flows filling the frame store
+     - A 9,000 B frame takes 36 pages, so 16 references let one flow hold
+       576 pages. Four flows of such frames at 10 Gb/s each outrun their
+       lanes, reach the cap and want 2,304 pages together. The store runs
+       out, ingress stalls and benign frames are lost upstream.
+     - serious
+     - Besides the reference cap, a flow's queued pages are limited to one
+       eighth of the pages now free, and its frames above the share are
+       dropped and counted (Hiddenite-DPI Architecture, rule R9).
+     - ``cmgr_page_limit``, ``top_page_share``
+   * - DR-19 New connections during a SYN flood
+     - At 120 Mpps of random SYNs an entry of the half-open table lasts about
+       273 us. A client with a 20 ms round trip loses its entry before its
+       ACK, so the connection is untracked and, with the forward verdict,
+       never scanned.
+     - high
+     - Entries still in SYN_SENT are replaced before answered ones, and an
+       entry lost before the SYN-ACK is rebuilt from the SYN-ACK with the
+       initiator's window scale taken as 14 (Hiddenite-DPI Architecture,
+       section 5.3).
+     - ``ftab_flood`` (an answered entry outlives twelve SYNs in its set; it
+       fails on the previous replacement rule), ``engine_synack``. No
+       top-level flood test has been written.
+   * - DR-20 Stale automaton state after a reload
+     - Flow F is idle in HBM in state 700 of image A. After a load of image
+       B, state 700 means that three bytes of another pattern were seen, so
+       F's next byte can report a hit that never occurred, or F follows
+       rows of A that B doesn't use.
+     - high
+     - The state line holds the load number under which it was saved. A
+       task on a context with another number restarts both directions at the
+       root (Hiddenite-DPI Interface, sections 4.2 and 10.2). The number has
+       8 bits, and the sweep that would stop it from aliasing after 256 loads
+       waits for the timer wheel, which is a listed known issue.
+     - ``engine_reload``, ``top_reload``, ``host_loader``
