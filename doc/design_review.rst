@@ -78,7 +78,9 @@ or run that covers it.
      - ``make model`` (ownership), ``ftab_insdel``, ``bind_writeback``,
        ``top_rejoin``, ``top_rejoin_span`` (a late frame in every cycle
        around the key-line write of an insert and of a delete, checked to
-       fall on both sides of it).
+       fall on both sides of it). In Verilator the sweeps of
+       ``top_rejoin_span`` don't reach across the write, which is a listed
+       known issue, so the race is shown in the simulator only.
    * - DR-2 Superseded write-back and a lookup in flight
      - Write-back W1 waits for the write port while a pure ACK rejoins,
        finishes and releases, and W2 queues behind W1. Acceptance of W1 at

@@ -133,12 +133,13 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in their
        join queue and the memory interface's context port. The IMIX and
        9,000 B phases of the same test take 101.1 and 100.0 Gb/s without a
        stall.
-   * - ``top_page_share``
-     - The run before the last change of the reference model's counter
-       relations failed only on the relation of lookups to cell hits and
-       misses, which left out frames dropped at their page share. Ingress
-       did not stall and every benign frame left. The line is removed when a
-       run with the corrected relation passes.
+   * - ``top_rejoin_span``
+     - Passes in the simulator. In Verilator all 280 frames of each sweep
+       arrive before the key-line write that the test watches on the HBM
+       port, so the test's own check that its sweeps reach across the write
+       fails and the race of DR-1 is not shown there. No record or counter
+       differs from the model. The cause, in the test's placement or in the
+       Verilator build of the block, is not found.
 
 5 Targets missed or not yet measured
 ====================================

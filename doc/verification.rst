@@ -228,51 +228,42 @@ frames or fewer (the 9,000 B phase is 150 frames, about 110 us).
 3.2 Status
 ----------
 
-The table below gives the result of each test in the simulator on the RTL of
-the last run (``make test T=<test>``). Verilator runs of the top-level tests
-take about 4 minutes to elaborate and longer to compile, and only the tests
-marked were run in it.
+The table below gives the result of each top-level test in both simulators
+on the RTL as committed, from one run of ``make lint test elab``. The unit
+tests passed in both simulators in the same run.
 
-==================== ============ ==================================================================
-Test                 Result       Finding
-==================== ============ ==================================================================
-ref_selftest         pass         both simulators
+==================== ==================== ===================================================
+Test                 Result               Finding
+==================== ==================== ===================================================
+ref_selftest         pass
+env_selftest         pass
 top_smoke            pass
 top_random           pass
-top_malformed        fail         every class counter matches; UNTRACKED stays 0 for TCP frames
-                                  without a record (18 expected, section 8.2)
+top_malformed        pass
 top_corners          pass
 top_reset_access     pass
 top_reset            pass
-top_rejoin           fail         flow-end records after the late ACKs differ from the model
+top_rejoin           pass
 top_slow_writeback   pass
-top_fast_flow        fail         no ingress stall and no loss on other flows, but a state line
-                                  written into the other slot of its bucket (flow records
-                                  corrupted under load)
-top_mem_errors       fail         a read of a poisoned line gives error reason 1 instead of 3 and
-                                  is counted in MEM_ERRORS (sections 5.3 and 8.2)
-top_split            fail         every hit, frame and counter matches; a future segment gives an
-                                  eviction record instead of a gap alert (section 3.5, rule 5)
-top_line_rate        known issue  ingress stalls about 5,000 cycles when every 64 B frame reads its
-                                  context from HBM (96.7 Gb/s taken)
-top_retransmit       known issue  no conflict alert, and the changed copy leaves unscanned
-top_rst_ahead        pass         both simulators
-top_reload           pass         both simulators
-top_page_share       known issue  no ingress stall, every benign frame out as the model says, 108
-                                  of 160 fast frames dropped above the page share
-                                  (PAGE_LIMIT_DROPS 108), peak 1,120 pages; fails only the model's
-                                  relation CELL_HITS + CELL_MISSES = LOOKUPS, which leaves out
-                                  frames dropped at lookup (simulator only)
-top_wb_throttle      pass         the simulator, Verilator not run
-top_jumbo_pages      pass         both simulators; 100.0 Gb/s taken, no ingress stall, peak 1,134
-                                  pages
-top_rejoin_span      pass         the simulator, Verilator not run; of each sweep's 280 frames,
-                                  109 arrived before the insert's key-line write and 194 before
-                                  the delete's
-==================== ============ ==================================================================
-
-The last six tests of the table ran with TEST_TIMEOUT raised to 2,400 s,
-because the shared machine ran them several times slower than an idle one.
+top_fast_flow        pass
+top_mem_errors       pass
+top_split            pass
+top_rst_ahead        pass
+top_reload           pass
+top_page_share       pass                 108 of 160 fast frames dropped at the page share,
+                                          no ingress stall, peak 1,120 pages
+top_wb_throttle      pass
+top_jumbo_pages      pass                 100.0 Gb/s taken, no ingress stall, peak 1,134
+                                          pages
+top_rejoin_span      simulator pass,      in Verilator every frame of both sweeps arrives
+                     Verilator known      before the key-line write (280 of 280), so the
+                     issue                test's reach check fails there
+top_line_rate        fail, known issue    64 B frames that all read their context from HBM:
+                                          96.7 Gb/s taken, 5,131 stall cycles; IMIX and
+                                          9,000 B pass
+top_retransmit       fail, known issue    no conflict alert, and the changed copy leaves
+                                          unscanned
+==================== ==================== ===================================================
 
 3.3 Review findings
 -------------------

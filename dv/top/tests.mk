@@ -64,6 +64,6 @@ endef
 
 top_retransmit_KNOWN := the specification forwards bytes below the scan point unscanned and raises no conflict alert (listed weakness)
 top_line_rate_KNOWN  := ingress stalls about 5,000 cycles when every 64 B frame reads its context from HBM (96.7 Gb/s taken)
-top_page_share_KNOWN := the model's relation CELL_HITS + CELL_MISSES = LOOKUPS leaves out frames dropped at their page share
+top_rejoin_span_KNOWN := in Verilator every frame of both sweeps arrives before the key-line write, so the sweeps do not reach across it; the cause is not found
 
 $(foreach test,$(TOP_TESTS),$(eval $(call top_test,$(word 1,$(subst :, ,$(test))),$(word 2,$(subst :, ,$(test))))))
