@@ -180,10 +180,11 @@ measured. None has been rewritten or waived.
        corner cases, reset, a fast flow and the page share), but no test
        runs a use case at its stated load.
    * - CI time
-     - The aim of ten minutes for ``make lint test elab`` is missed. The
+     - The aim of ten minutes for ``make lint test elab`` is missed. One run
+       of the CI script on a fresh clone took 59 minutes on 8 cores. The
        top-level tests build the block once per table size in Verilator and
-       once per test in the simulator, and the run takes several times the
-       aim.
+       once per test in the simulator, and the Verilator builds compile each
+       of the 20 engines separately.
    * - Coverage
      - The coverage target (90% of lines and branches, and the test plan's
        cover points) is not built.
