@@ -304,9 +304,12 @@ holds 256K chunks of 256 bytes (64 MB). The timer region holds the timer
 wheel's entry blocks. The base addresses must be 256-byte aligned and the
 regions must not overlap.
 
-The parameter TABLE_BUCKET_BITS of ``hd_top`` (default 22) sets the number of
-buckets to 2^TABLE_BUCKET_BITS. Bucket1 and bucket2 then take that many low
-bits of the flow ID and of T. Tests use a scaled table; a chip uses 22.
+The register TABLE_BUCKETS (reset value 22) sets the number of buckets in use
+to 2^TABLE_BUCKETS, from 2^10 to 2^22, and a smaller table takes less HBM and
+clears faster. Bucket1 and bucket2 then take that many low bits of the flow ID
+and of T. Software writes TABLE_BUCKETS while CTRL.ENABLE is clear and before
+a table clear. A change at any other time leaves the table's contents
+undefined until the next table clear.
 
 4.2 Record format
 -----------------
@@ -628,6 +631,7 @@ Offset Name               Access Reset        Description
 0x090  TABLE_BASE_LO/HI   RW     0            HBM table region base (bits [39:0])
 0x098  SEGMENT_BASE_LO/HI RW     0            HBM segment region base
 0x0A0  TIMER_BASE_LO/HI   RW     0            HBM timer region base
+0x0A8  TABLE_BUCKETS      RW     22           log2 of the table's buckets (10 to 22)
 0x0B0  HIT_BASE_LO/HI     RW     0            hit ring base in host memory (64-bit)
 0x0B8  HIT_SIZE           RW     0            log2 of the hit ring size in bytes (12 to 30)
 0x0BC  HIT_PROD_LO/HI     RW     0            host address the producer offset is written to

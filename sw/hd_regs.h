@@ -44,6 +44,7 @@
 #define HD_REG_SEGMENT_BASE_HI  0x09Cu
 #define HD_REG_TIMER_BASE_LO    0x0A0u
 #define HD_REG_TIMER_BASE_HI    0x0A4u
+#define HD_REG_TABLE_BUCKETS    0x0A8u
 #define HD_REG_HIT_BASE_LO      0x0B0u
 #define HD_REG_HIT_BASE_HI      0x0B4u
 #define HD_REG_HIT_SIZE         0x0B8u

@@ -16,6 +16,7 @@ rtl/common/hd_wb_done_if.sv
 rtl/common/hd_snap_if.sv
 rtl/common/hd_ftab_wb_if.sv
 rtl/common/hd_slot_task_if.sv
+rtl/common/hd_slot_note_if.sv
 rtl/common/hd_ctl_done_if.sv
 rtl/common/hd_mem_if.sv
 rtl/common/hd_hit_if.sv

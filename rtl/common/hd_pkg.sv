@@ -34,6 +34,7 @@ package hd_pkg;
 
   localparam int BUCKET_BITS = 22;
   localparam int BUCKETS = 1 << BUCKET_BITS;
+  localparam int TABLE_BUCKET_BITS_MIN = 10;
   localparam int SLOTS_PER_BUCKET = 2;
   localparam int SLOTS = BUCKETS * SLOTS_PER_BUCKET;
   localparam int RECORD_BYTES = 128;
@@ -508,6 +509,20 @@ package hd_pkg;
     logic                flow_active;
   } hd_ctl_done_t;
 
+  // Slot ownership changes, from the flow table to the timer wheel
+  typedef enum logic [1:0] {
+    NOTE_INSERT = 2'd0,
+    NOTE_MOVE   = 2'd1,
+    NOTE_REMOVE = 2'd2
+  } hd_slot_note_e;
+
+  typedef struct packed {
+    hd_slot_note_e        kind;
+    logic [FLOW_ID_W-1:0] flow_id;
+    logic [SLOT_W-1:0]    slot;
+    logic [SLOT_W-1:0]    old_slot;
+  } hd_slot_note_t;
+
   // ---------------------------------------------------------------------------
   // Memory requests
   // ---------------------------------------------------------------------------
@@ -650,6 +665,8 @@ package hd_pkg;
     logic [HBM_ADDR_W-1:0]     table_base;
     logic [HBM_ADDR_W-1:0]     segment_base;
     logic [HBM_ADDR_W-1:0]     timer_base;
+    // log2 of the buckets in use, TABLE_BUCKET_BITS_MIN to BUCKET_BITS
+    logic [4:0]                table_bucket_bits;
   } hd_cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -683,6 +700,7 @@ package hd_pkg;
   localparam logic [CSR_ADDR_W-1:0] CSR_SEGMENT_BASE_HI = 12'h09C;
   localparam logic [CSR_ADDR_W-1:0] CSR_TIMER_BASE_LO = 12'h0A0;
   localparam logic [CSR_ADDR_W-1:0] CSR_TIMER_BASE_HI = 12'h0A4;
+  localparam logic [CSR_ADDR_W-1:0] CSR_TABLE_BUCKETS = 12'h0A8;
   localparam logic [CSR_ADDR_W-1:0] CSR_HIT_BASE_LO = 12'h0B0;
   localparam logic [CSR_ADDR_W-1:0] CSR_HIT_BASE_HI = 12'h0B4;
   localparam logic [CSR_ADDR_W-1:0] CSR_HIT_SIZE = 12'h0B8;

@@ -83,6 +83,7 @@ module hd_host_csr
   logic [  HBM_ADDR_W-1:0]       table_base;
   logic [  HBM_ADDR_W-1:0]       segment_base;
   logic [  HBM_ADDR_W-1:0]       timer_base;
+  logic [                4:0]       table_bucket_bits;
 
   // ---------------------------------------------------------------------------
   // Write channel
@@ -145,6 +146,13 @@ module hd_host_csr
     return (old & ~mask) | (data & mask);
   endfunction
 
+  // Table size writes saturate to the supported range
+  function automatic logic [4:0] bucket_bits_of(logic [31:0] data);
+    if (data < 32'(TABLE_BUCKET_BITS_MIN)) return 5'(TABLE_BUCKET_BITS_MIN);
+    if (data > 32'(BUCKET_BITS)) return 5'(BUCKET_BITS);
+    return data[4:0];
+  endfunction
+
   logic        write_ctrl;
   logic [31:0] ctrl_written;
   logic [ 4:0] clear_bits;
@@ -190,6 +198,7 @@ module hd_host_csr
       table_base        <= '0;
       segment_base      <= '0;
       timer_base        <= '0;
+      table_bucket_bits <= 5'(BUCKET_BITS);
       ring_base         <= '0;
       ring_size_log2    <= '0;
       ring_prod_address <= '0;
@@ -228,6 +237,7 @@ module hd_host_csr
         CSR_TIMER_BASE_LO: timer_base[31:0] <= merge(timer_base[31:0], write_data, write_mask);
         CSR_TIMER_BASE_HI:
         timer_base[39:32] <= 8'(merge(32'(timer_base[39:32]), write_data, write_mask));
+        CSR_TABLE_BUCKETS: table_bucket_bits <= bucket_bits_of(merge(32'(table_bucket_bits), write_data, write_mask));
         CSR_HIT_BASE_LO: ring_base[0][31:0] <= merge(ring_base[0][31:0], write_data, write_mask);
         CSR_HIT_BASE_HI: ring_base[0][63:32] <= merge(ring_base[0][63:32], write_data, write_mask);
         CSR_HIT_SIZE:
@@ -436,6 +446,7 @@ module hd_host_csr
       CSR_SEGMENT_BASE_HI: read_data = 32'(segment_base[39:32]);
       CSR_TIMER_BASE_LO: read_data = timer_base[31:0];
       CSR_TIMER_BASE_HI: read_data = 32'(timer_base[39:32]);
+      CSR_TABLE_BUCKETS: read_data = 32'(table_bucket_bits);
       CSR_HIT_BASE_LO: read_data = ring_base[0][31:0];
       CSR_HIT_BASE_HI: read_data = ring_base[0][63:32];
       CSR_HIT_SIZE: read_data = 32'(ring_size_log2[0]);
@@ -525,6 +536,7 @@ module hd_host_csr
     cfg.table_base          = table_base;
     cfg.segment_base        = segment_base;
     cfg.timer_base          = timer_base;
+    cfg.table_bucket_bits   = table_bucket_bits;
   end
 
 
