@@ -265,10 +265,54 @@ compared with one held frame at a time: the frame is read back, compared and
 its pages freed, and it is read again when the lane reaches it, so a segment
 that overlaps up to 64 held frames needs at most one read-back at a time and
 can't deadlock the frame store. Bytes already forwarded below the scan point
-are compared with a retained copy kept in an HBM ring until the receiver
-acknowledges them; a retransmission whose bytes differ, or whose copy is no
-longer retained, is dropped with an alert. This closes the evasion in which
-the receiver discards a first copy that the block scanned (section 10).
+are compared with a retained copy (section 7.1). This closes the evasion in
+which the receiver discards a first copy that the block scanned (section 10).
+
+7.1 Retained copy
+-----------------
+
+The retained copy is part of the segment store and is not built yet. Its
+design is settled as follows. Every TCP payload byte forwarded at or above
+the scan point is also written to the retained store, a region of 4 KB pages
+in HBM (1M pages by default, the size a register), and kept until the other
+direction acknowledges it. A direction's retained span therefore runs from the
+peer's acknowledgement point to the scan point.
+
+A direction with a non-empty span owns a retainer, a page table of 256
+entries in HBM. Stream byte s lies in the page of entry (s / 4096) mod 256, at
+offset s mod 4096, so a byte is found by arithmetic and never by a walk. The
+state line holds, per direction, the retainer number, the acknowledgement
+point and the page that holds the scan point, so an append at the scan point
+reads nothing from HBM. Only a segment that crosses into a new page allocates
+one and writes its entry, and only a comparison reads the page table and then
+the data. Pages and retainers come from on-chip bitmap allocators like the
+chunk allocator. A page is freed when the acknowledgement point passes its
+end, and a retainer when its span is empty or the flow ends.
+
+The bytes of a segment below the scan point are handled by their place
+relative to the acknowledgement point, as the table below gives.
+
+============================================ ====================================================
+Bytes                                        Action
+============================================ ====================================================
+at or above the acknowledgement point        read from the retained store and compared; equal
+                                             bytes are forwarded, a difference raises a conflict
+                                             alert and the segment is dropped
+wholly below the acknowledgement point       forwarded with the payload removed, lengths and
+                                             checksums rewritten by ``hd_egress``, counted
+acknowledgement above the other direction's  dropped and counted, moves nothing
+scan point
+============================================ ====================================================
+
+The span is bounded by RETAIN_WINDOW, at most 255 pages counted in pages
+touched, so two live pages never share a page-table entry. An in-order segment
+that would take the span past it, or that finds no free page or retainer, is
+dropped and counted, and ingress never waits for the store. Bytes
+unacknowledged for longer than RETAIN_AGE are released by ``hd_age`` through a
+control task, with one event for the direction, and later retransmissions of
+them are stripped like acknowledged ones. Retained-store reads take the
+segment share of ``hd_mem``, and when comparisons back up past that share,
+further segments below the scan point are dropped and counted.
 
 8 Scanning and verdict
 ======================
@@ -302,7 +346,15 @@ HBM reads at 64 B frames, every packet a miss   128 B x 1.09 per packet,        
 HBM writes, same traffic                        one 64 B line per packet,       use case 1 test
                                                 9.5 GB/s of 27.2
 outstanding context reads                       about 48 at 275 ns mean,        use case 1 test
-                                                within 64 tags
+                                                within 64 tags freed at data
+                                                arrival
+slot-changing writes                            half-open writes and move-free  flow table unit test
+                                                inserts one per two cycles;
+                                                120 Mpps of SYNs take 56%
+retained store writes                           one masked beat per 64 B frame  derived
+                                                with payload, no read
+HBM reads at 64 B frames with TCP payload       context reads only, 324M beats  use case 1 test
+                                                of 425M per second
 cells in use at 64 B frames                     about 105 of 320                derived
 scan                                            40 lanes x 3.4 Gb/s = 136 Gb/s  derived
 frame store at 9,000 B frames                   about 1,120 pages resident      use case 1 test (PAGES)
@@ -325,5 +377,5 @@ Bytes below the scan point are not yet compared with what was forwarded. A
 first copy that the receiver discards (an expired TTL one hop on, a PAWS
 timestamp reject) and a changed retransmission of the same range reach the
 receiver with the second copy unscanned. The minimum TTL policy removes the
-TTL case. The retained-copy comparison of section 7 closes the rest and is
+TTL case. The retained-copy comparison of section 7.1 closes the rest and is
 part of the segment store, which is not built.

@@ -20,6 +20,13 @@ Every fix now stands in the Hiddenite-DPI Architecture or the Hiddenite-DPI
 Interface specification. A later change of the architecture is reviewed in the
 same way, and its findings are added to this table.
 
+The architecture was changed after the first build: contexts are delivered in
+completion order with tags freed at data arrival, slot-changing write-backs
+are pipelined, an in-order segment is compared with one held frame at a time,
+an RST acts only at the scan point, and forwarded TCP payload is retained
+until it is acknowledged. The changed parts were reviewed in the same way, and
+DR-21 to DR-25 are that review's findings.
+
 2 Handling of findings
 ======================
 
@@ -319,3 +326,67 @@ or run that covers it.
        8 bits, and the sweep that would stop it from aliasing after 256 loads
        waits for the timer wheel, which is a listed known issue.
      - ``engine_reload``, ``top_reload``, ``host_loader``
+   * - DR-21 Two live pages in one page-table entry
+     - With a 1 MB window the acknowledgement point sits 100 bytes into
+       stream page k. A segment carries the scan point into page k + 256,
+       which maps to the same page-table entry as page k. The entry is
+       overwritten and page k is orphaned, so a retransmission near the
+       acknowledgement point is compared with the wrong page and dropped on
+       every retry, and the freed page is still in use.
+     - high
+     - The retained span is bounded in pages touched (RETAIN_WINDOW, at most
+       255 pages), so two live pages never share an entry (Hiddenite-DPI
+       Architecture, section 7.1).
+     - Not yet covered. The retained copy is not built. The planned test
+       fills the window to its last page with the acknowledgement point
+       inside a page and then retransmits at the acknowledgement point.
+   * - DR-22 Lost acknowledgement and a dropped retransmission
+     - A client's last segment is acknowledged, the acknowledgement passes
+       the block and the page is freed, and the acknowledgement is then lost
+       downstream. The client's timeout retransmission lies wholly below the
+       acknowledgement point and is dropped, so the server never sends a
+       duplicate acknowledgement and the connection hangs.
+     - high
+     - Such a segment is forwarded with its payload removed and its lengths
+       and checksums rewritten, so it draws the acknowledgement without
+       letting an unscanned byte through. A keep-alive probe is handled the
+       same way.
+     - Not yet covered. The retained copy and the payload removal are not
+       built. The planned top-level test checks the stripped frame and its
+       checksums, and a keep-alive probe.
+   * - DR-23 Retained store exhausted by unacknowledged directions
+     - Many connections whose receivers never acknowledge hold one page each.
+       The store stays at its watermark, and a most-pages victim rule evicts
+       benign bulk flows, whose next retransmission after a downstream loss
+       is then lost for good. Line rate with an acknowledgement delay of
+       80 ms alone fills 1 GB.
+     - high
+     - The store is sized as line rate times 320 ms (4 GB by default). Bytes
+       unacknowledged past RETAIN_AGE are released through the timer wheel
+       with one event per direction, and a segment that finds no page is
+       dropped and counted instead of evicting another flow.
+     - Not yet covered. The retained copy is not built. The planned test runs
+       never-acknowledging directions beside benign bulk flows.
+   * - DR-24 Page-table reads outrun the HBM read budget
+     - With only the retainer number in the state line, every retained write
+       first reads its page-table line. At 64 B frames that adds 148.8M reads
+       per second to 324M beats of context reads, above the 425M beats the
+       port carries, and use case 1 stalls.
+     - high
+     - The state line holds each direction's current page, so an append reads
+       nothing and only a page crossing writes an entry. No ordinary packet
+       makes an extra read.
+     - Not yet covered. The retained copy is not built. ``top_line_rate``
+       prints the HBM read and write beats per second of 64 B TCP frames with
+       payload, which today include no retained-store traffic.
+   * - DR-25 Load-number rewrite overwrites a newer write-back
+     - After a reload the wheel reads flow X's record under the old number.
+       Before the read returns, a segment carrying the first half of a
+       pattern is scanned from the root and written back under the new
+       number. The wheel then writes the root state over it, and the second
+       half of the pattern is missed.
+     - high
+     - The wheel's rewrite of a stale load number is a control task through
+       the context manager, ordered with write-backs like an expiry
+       (Hiddenite-DPI Architecture, section 10).
+     - ``top_reload_race``
