@@ -43,10 +43,14 @@ RTL does not contain yet are listed below.
        frame at a time (Hiddenite-DPI Architecture, section 7, and DR-15 of
        the design review) is part of the segment store and not built. The
        case is planned in the Hiddenite-DPI Verification plan, section 5.
-   * - Retained-copy comparison
-     - Forwarded payload is not kept in HBM, so bytes below the scan point
-       are not compared with what was forwarded (DR-16). Section 3 gives the
-       effect.
+   * - Retained copy
+     - The retained store of the Hiddenite-DPI Architecture, section 7.1, is
+       not built. Forwarded payload is not kept in HBM, so bytes below the
+       scan point are not compared with what was forwarded (DR-16), a
+       segment wholly below the acknowledgement point is not stripped of its
+       payload (DR-22), and there are no RETAIN_WINDOW or RETAIN_AGE
+       registers. DR-21 to DR-24 are not covered by any test. Section 3 gives
+       the effect.
    * - Timer wheel and idle expiry
      - ``hd_age`` writes flow-end records for FIN and RST teardown only.
        Nothing issues expiry tasks, so an idle flow stays in HBM until a FIN
