@@ -90,3 +90,4 @@ report_worst_slack -max -digits 1 > $out_dir/timing.rpt
 report_tns -max -digits 1 >> $out_dir/timing.rpt
 report_checks -path_count 10 -format end >> $out_dir/timing.rpt
 report_checks -path_count 3 -digits 1 >> $out_dir/timing.rpt
+report_checks -path_count 2000 -slack_max 0 -format end > $out_dir/failing.rpt

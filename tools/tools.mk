@@ -60,14 +60,19 @@ ELAB_LINT = $(call checked,gatesyn lint --top $1 $(ELAB_FLAGS) $(foreach box,$4,
 # -----------------------------------------------------------------------------
 # Simulation
 # -----------------------------------------------------------------------------
-# Every test runs in each simulator named here. A simulator S provides
-# $(call SIM_BUILD.S,TEST,DIR,LOG,PART) and $(call SIM_RUN.S,TEST,DIR,LOG); both
-# append to LOG and return the simulator's exit status. They read the test's
-# variables as $($1_TOP), $($1_FLISTS) and so on. A simulator named in
-# SIM_PARTS also provides $(call SIM_PART.S,TEST,DIR,LOG), which builds the
-# design part of TEST into DIR, and SIM_BUILD.S then gets that DIR as PART.
-SIMULATORS := poppy verilator
-SIM_PARTS  := verilator
+# A test runs in the simulator of its _SIM, or in SIM_DEFAULT, which is
+# Verilator because line and branch coverage come from it. A simulator S
+# provides $(call SIM_BUILD.S,TEST,DIR,LOG,PART) and $(call
+# SIM_RUN.S,TEST,DIR,LOG); both append to LOG and return the simulator's exit
+# status. They read the test's variables as $($1_TOP), $($1_FLISTS) and so on.
+# A simulator named in SIM_PARTS also provides $(call SIM_PART.S,TEST,DIR,LOG),
+# which builds the design part of TEST into DIR, and SIM_BUILD.S then gets that
+# DIR as PART. SIM_EVENT is the simulator that a test names in its _SIM when it
+# cannot run in Verilator.
+SIMULATORS  := poppy verilator
+SIM_DEFAULT := verilator
+SIM_EVENT   := poppy
+SIM_PARTS   := verilator
 
 # Poppy compiles and runs in one step, four-state, with the DUT in two states
 # from a random start.
@@ -79,35 +84,40 @@ SIM_RUN.poppy = timeout -k 10 $(TEST_TIMEOUT) poppy sim $(SIM_POPPY_FLAGS) \
   --two-state=random:$($1_SEED) --two-state-module $($1_DUT) >> $3 2>&1
 
 # Verilator builds a binary through make, which shares this build's job slots.
-# ccache keeps its runtime objects between tests when it is installed. The
-# generated code of a unit runs to megabytes, so it is compiled at -O1, and the
-# code that runs once at -O0, which takes about a quarter of the time of the
-# default -Os.
+# ccache keeps its runtime objects between tests when it is installed. A test
+# is compiled as one file, without the two precompiled headers of a split
+# build, and a unit test, which runs for seconds, at -O0. A prebuilt part is
+# split for parallel compilation, with the code that runs once at -O0, which
+# takes about a quarter of the time of the default -Os.
 SIM_VERILATOR_FLAGS = --timing --assert --x-assign unique --x-initial unique \
   -Wno-fatal --timescale 1ns/1ps
-SIM_VERILATOR_MAKE  := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
-  $(if $(shell command -v ccache),OBJCACHE=ccache CCACHE_DIR=$(abspath $(BUILD)/ccache))
+SIM_VERILATOR_CACHE := $(if $(shell command -v ccache),OBJCACHE=ccache CCACHE_DIR=$(abspath $(BUILD)/ccache))
+SIM_VERILATOR_MAKE  := VM_PARALLEL_BUILDS=0 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 $(SIM_VERILATOR_CACHE)
+SIM_VERILATOR_TB_MAKE   := VM_PARALLEL_BUILDS=0 OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 $(SIM_VERILATOR_CACHE)
+SIM_VERILATOR_PART_MAKE := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 $(SIM_VERILATOR_CACHE)
 
 SIM_BUILD.verilator = verilator --main --exe $(SIM_VERILATOR_FLAGS) --top-module $($1_TOP) --Mdir $2 -o sim \
   $(if $4,-Werror-USERFATAL $4/part.sv $(abspath $4)/lib$($1_PART).a $(call flist_args,$($1_TB_FLISTS)),\
   $(call flist_args,$($1_FLISTS))) $($1_SRCS) >> $3 2>&1 \
-  && $(MAKE) -s -C $2 -f V$($1_TOP).mk $(SIM_VERILATOR_MAKE) >> $3 2>&1
+  && $(MAKE) -s -C $2 -f V$($1_TOP).mk $(if $4,$(SIM_VERILATOR_TB_MAKE),$(SIM_VERILATOR_MAKE)) >> $3 2>&1
 SIM_RUN.verilator = timeout -k 10 $(TEST_TIMEOUT) $2/sim +verilator+rand+reset+2 \
   +verilator+seed+$($1_SEED) >> $3 2>&1
 
 # A part is verilated once as a library with its parameters fixed, behind a
 # generated wrapper module of its own name that calls it at each input change
-# and clock edge. The wrapper gets the part's parameters back, and a check that
-# stops the build of a test that sets them otherwise. The library holds its own
-# state, so the random start of every register still follows the test's seed.
+# and clock edge. The wrapper of a part with parameters gets them back, and a
+# check that stops the build of a test that sets them otherwise. The library
+# holds its own state, so the random start of every register still follows
+# the test's seed.
 SIM_PART.verilator = verilator --cc $(SIM_VERILATOR_FLAGS) --top-module $($1_PART) \
   $(addprefix -G,$($1_PART_PARAMS)) --lib-create $($1_PART) --Mdir $2 \
   $(call flist_args,$($1_PART_FLISTS)) >> $3 2>&1 \
-  && $(MAKE) -s -C $2 -f V$($1_PART).mk $(SIM_VERILATOR_MAKE) lib$($1_PART).a >> $3 2>&1 \
+  && $(MAKE) -s -C $2 -f V$($1_PART).mk $(SIM_VERILATOR_PART_MAKE) lib$($1_PART).a >> $3 2>&1 \
   && { $(call verilator_part_wrapper,$($1_PART),$($1_PART_PARAMS),$2); }
 
 # $(call verilator_part_wrapper,MODULE,PARAMS,DIR): DIR/part.sv from DIR/MODULE.sv
-verilator_part_wrapper = declared=; differs=; \
+verilator_part_wrapper = $(if $(strip $2),$(call verilator_part_parameters,$1,$2,$3),cp $3/$1.sv $3/part.sv)
+verilator_part_parameters = declared=; differs=; \
   for param in $2; do \
     declared="$${declared:+$$declared, }parameter $${param%%=*} = $${param\#*=}"; \
     differs="$${differs:+$$differs || }$${param%%=*} != $${param\#*=}"; \
@@ -147,3 +157,58 @@ MODEL_CFLAGS := -O2 -mcx16
 MODEL_RUN = { rumur --output $2/checker.c $1 \
   && cc $(MODEL_CFLAGS) -o $2/checker $2/checker.c -lpthread \
   && timeout -k 10 $(MODEL_TIMEOUT) $2/checker; } > $3 2>&1
+
+# -----------------------------------------------------------------------------
+# Mutants: Poppy
+# -----------------------------------------------------------------------------
+# Mutants run in Poppy alone. It compiled and ran each unit test in 1 to 27 s,
+# where Verilator took 84 s for parse_rate and 337 s for engine_inorder, build
+# and run, on a shared machine. The status file tells a refused source from a
+# run: its first word is "refused" or "ran".
+MUTANT_TIMEOUT ?= 180
+
+# $(call MUTANT_RUN,TEST,TREE,LOG,STATUS): run TEST in the tree TREE; LOG and
+# STATUS are absolute
+MUTANT_RUN = cd $2 && timeout -k 10 $(MUTANT_TIMEOUT) poppy sim $(SIM_POPPY_FLAGS) --status $4 \
+  $(call flist_args,$($1_FLISTS)) $($1_SRCS) --top $($1_TOP) --seed $($1_SEED) \
+  --two-state=random:$($1_SEED) --two-state-module $($1_DUT) >> $3 2>&1
+
+# $(call MUTANT_BUILT,STATUS) and $(call MUTANT_REFUSED,STATUS)
+MUTANT_BUILT   = grep -q '^ran' $1
+MUTANT_REFUSED = grep -q '^refused' $1
+
+# -----------------------------------------------------------------------------
+# Mutant equivalence: gatesyn and eqcheck
+# -----------------------------------------------------------------------------
+# The unchanged unit is written as the reference and the mutant's copy is
+# synthesized with its stages kept as hints. eqcheck then asks, in mode
+# replace with an x of the reference free, whether the mutant can stand for
+# the unit after two cycles of rst_n low. Only exit 0 proves it. eqcheck refuses inputs in its working
+# folder, so they lie in work/ below it.
+MUTANT_EQUIV_LIBS    = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
+MUTANT_EQUIV_THREADS ?= 4
+MUTANT_EQUIV_WALL    ?= 900
+
+# $(call MUTANT_EQUIV,TOP,LISTS,UNCHANGED_TREE,MUTANT_TREE,DIR): log in DIR/equiv.log
+MUTANT_EQUIV = test -d $(ASAP7_LIB_DIR) || { echo "no ASAP7 libraries under FLOW_HOME"; false; }; \
+  rm -rf $5 && mkdir -p $5/work && dir=$$(cd $5 && pwd -P) \
+  && (cd $3 && gatesyn ref --top $1 $(addprefix --lib ,$(MUTANT_EQUIV_LIBS)) -o $$dir/work/ref.v \
+    $(call flist_args,$2)) > $5/equiv.log 2>&1 \
+  && (cd $4 && gatesyn --top $1 $(addprefix --lib ,$(MUTANT_EQUIV_LIBS)) --threads $(MUTANT_EQUIV_THREADS) \
+    $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') --same-polarity --stages $$dir/work/st \
+    -o $$dir/work/net.v $(call flist_args,$2)) >> $5/equiv.log 2>&1 \
+  && { echo "input_paths:"; \
+    echo "  - ['work/ref.v', 'work/ref.v.boxes']"; \
+    echo "  - ['work/net.v', 'work/ref.v.boxes']"; \
+    echo "verilog_design1_top: '$1'"; \
+    echo "verilog_design2_top: '$1'"; \
+    echo "liberty_files: [$$(printf "'%s', " $(MUTANT_EQUIV_LIBS) | sed 's/, $$//')]"; \
+    echo "mode: replace"; \
+    echo "golden_x: free"; \
+    echo "coarse_cells: true"; \
+    echo "clock: ['clk']"; \
+    echo "reset: {rst_n: 0}"; \
+    echo "reset_cycles: 2"; \
+    echo "hints: ['work/st']"; \
+    echo "budget_wall_s: $(MUTANT_EQUIV_WALL)"; } > $5/job.yaml \
+  && (cd $5 && eqcheck --config job.yaml) >> $5/equiv.log 2>&1
