@@ -79,9 +79,24 @@ SIM_PARTS   := verilator
 SIM_POPPY_FLAGS = --timescale 1ns/1ps --threads 1 --build-threads 1
 
 SIM_BUILD.poppy = true
-SIM_RUN.poppy = timeout -k 10 $(TEST_TIMEOUT) poppy sim $(SIM_POPPY_FLAGS) \
+SIM_RUN.poppy = $(call poppy_slot,$2) timeout -k 10 $(TEST_TIMEOUT) poppy sim $(SIM_POPPY_FLAGS) \
   $(call flist_args,$($1_FLISTS)) $($1_SRCS) --top $($1_TOP) --seed $($1_SEED) \
   --two-state=random:$($1_SEED) --two-state-module $($1_DUT) >> $3 2>&1
+
+# A run of the whole block takes up to 3.4 GB, so at most POPPY_SLOTS runs
+# share the machine at once. Each run holds the lock of a free slot file until
+# its shell ends.
+POPPY_SLOTS ?= 5
+
+# $(call poppy_slot,DIR): wait for a free slot
+poppy_slot = slot=; while [ -z "$$slot" ]; do \
+  for number in $$(seq 1 $(POPPY_SLOTS)); do \
+    exec {lock}> $(dir $(abspath $1))poppy-slot.$$number; \
+    if flock -n $$lock; then slot=$$number; break; fi; \
+    exec {lock}>&-; \
+  done; \
+  [ -n "$$slot" ] || sleep 2; \
+done;
 
 # Verilator builds a binary through make, which shares this build's job slots.
 # ccache keeps its runtime objects between tests when it is installed. A test
