@@ -7,11 +7,18 @@
 // data, so one entry can move every cycle. A push that finds the RAM empty
 // and no read in flight goes straight to the stage. in_ready is a register
 // and is high during reset.
+//
+// With PAIRED set, two entries share a RAM word. An even entry waits in a
+// holding register and is written with its odd partner. A narrow FIFO on
+// register files then needs no write mask, which the pointer would otherwise
+// drive on every macro bit.
 module hd_fifo_ram #(
     parameter  int WIDTH         = 32,
     parameter  int DEPTH         = 1024,
+    parameter  bit PAIRED        = 1'b0,
     localparam int COUNT_WIDTH   = $clog2(DEPTH + 1),
-    localparam int POINTER_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    localparam int RING          = PAIRED ? DEPTH + DEPTH % 2 : DEPTH,
+    localparam int POINTER_WIDTH = (RING > 1) ? $clog2(RING) : 1
 ) (
     input  logic                   clk,
     input  logic                   rst_n,
@@ -24,7 +31,7 @@ module hd_fifo_ram #(
     output logic [COUNT_WIDTH-1:0] count
 );
 
-  localparam logic [POINTER_WIDTH-1:0] LAST = POINTER_WIDTH'(DEPTH - 1);
+  localparam logic [POINTER_WIDTH-1:0] LAST = POINTER_WIDTH'(RING - 1);
 
   logic                     push;
   logic                     pop;
@@ -106,18 +113,86 @@ module hd_fifo_ram #(
   // Storage
   // ---------------------------------------------------------------------------
 
-  // A write never hits the entry being read, because a push needs a free entry
-  hd_ram_1r1w #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
-  ) u_ram (
-      .clk          (clk),
-      .write_enable (ram_write),
-      .write_address(write_pointer),
-      .write_data   (in_data),
-      .read_enable  (ram_read),
-      .read_address (read_pointer),
-      .read_data    (ram_read_data)
-  );
+  if (PAIRED) begin : g_paired
+    localparam int WORDS = RING / 2;
+    localparam int WORD_WIDTH = (WORDS > 1) ? $clog2(WORDS) : 1;
+
+    logic [     WIDTH-1:0] held;
+    logic                  held_read;
+    logic                  held_read_q;
+    logic                  odd_read_q;
+    logic                  word_write;
+    logic [WORD_WIDTH-1:0] write_word;
+    logic [WORD_WIDTH-1:0] read_word;
+    logic [   2*WIDTH-1:0] word_read_data;
+
+    if (WORDS > 1) begin : g_words
+      assign write_word = write_pointer[POINTER_WIDTH-1:1];
+      assign read_word  = read_pointer[POINTER_WIDTH-1:1];
+    end else begin : g_one_word
+      assign write_word = '0;
+      assign read_word  = '0;
+    end
+
+    // The entry read is still held when it is the only one left and the write
+    // pointer sits on its partner.
+    assign word_write = ram_write && write_pointer[0];
+    assign held_read  = (ram_count == COUNT_WIDTH'(1)) && write_pointer[0];
+
+    always_ff @(posedge clk) begin
+      if (ram_write && !write_pointer[0]) begin
+        held <= in_data;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        held_read_q <= 1'b0;
+        odd_read_q  <= 1'b0;
+      end else if (ram_read) begin
+        held_read_q <= held_read;
+        odd_read_q  <= read_pointer[0];
+      end
+    end
+
+    // A word write can meet a read of its own word only for the even entry,
+    // which is then taken from the holding register
+    hd_ram_1r1w #(
+        .WIDTH(2 * WIDTH),
+        .DEPTH(WORDS)
+    ) u_ram (
+        .clk          (clk),
+        .write_enable (word_write),
+        .write_address(write_word),
+        .write_data   ({in_data, held}),
+        .read_enable  (ram_read),
+        .read_address (read_word),
+        .read_data    (word_read_data)
+    );
+
+    always_comb begin
+      if (held_read_q) begin
+        ram_read_data = held;
+      end else if (odd_read_q) begin
+        ram_read_data = word_read_data[2*WIDTH-1:WIDTH];
+      end else begin
+        ram_read_data = word_read_data[WIDTH-1:0];
+      end
+    end
+  end else begin : g_single
+    // A write never hits the entry being read, because a push needs a free entry
+    hd_ram_1r1w #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_ram (
+        .clk          (clk),
+        .write_enable (ram_write),
+        .write_address(write_pointer),
+        .write_data   (in_data),
+        .read_enable  (ram_read),
+        .read_address (read_pointer),
+        .read_data    (ram_read_data)
+    );
+  end
 
 endmodule

@@ -4,17 +4,16 @@
 
 module hd_engine
   import hd_pkg::*;
-#(
-    parameter int ENGINE_INDEX = 0
-) (
-    input logic                 clk,
-    input logic                 rst_n,
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic    [ENGINE_W-1:0] engine_index,
     // The engine takes its policy fields and timeouts only
     /* verilator lint_off UNUSEDSIGNAL */
-    input hd_cfg_t              cfg,
+    input hd_cfg_t                cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic    [TIME_W-1:0] time_ns,
-    input logic    [LOAD_W-1:0] load_number,
+    input logic    [  TIME_W-1:0] time_ns,
+    input logic    [  LOAD_W-1:0] load_number,
 
     // Tasks and contexts
     hd_task_if.dst    task_in,
@@ -91,7 +90,21 @@ module hd_engine
     now <= time_ns;
   end
 
-  assign task_push = task_in.valid && (task_in.task_entry.engine == ENGINE_W'(ENGINE_INDEX));
+  // The load number is registered at each engine because it fans out to all
+  // of them. It arrives two cycles after the loader's busy falls, and a lane
+  // compares it two cycles after dispatch at the earliest, so a task
+  // dispatched once the load has ended still sees the new number.
+  logic [LOAD_W-1:0] load_number_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_number_q <= '0;
+    end else begin
+      load_number_q <= load_number;
+    end
+  end
+
+  assign task_push = task_in.valid && (task_in.task_entry.engine == engine_index);
   assign task_cell = task_in.task_entry.cell_index;
   assign task_entry = '{
           kind: task_in.task_entry.kind,
@@ -99,12 +112,12 @@ module hd_engine
           reread: task_in.task_entry.reread
       };
 
-  assign dlv_take = dlv_in.valid && (dlv_in.dlv.engine == ENGINE_W'(ENGINE_INDEX));
+  assign dlv_take = dlv_in.valid && (dlv_in.dlv.engine == engine_index);
   assign dlv_cell = dlv_in.dlv.cell_index;
   assign dlv_reread = dlv_in.dlv.source inside {CTX_REREAD_FOUND, CTX_REREAD_NONE};
   assign dlv_stash_write = dlv_take && (dlv_in.dlv.source == CTX_REREAD_FOUND);
 
-  assign done_take = wb_done_in.valid && (wb_done_in.done.engine == ENGINE_W'(ENGINE_INDEX));
+  assign done_take = wb_done_in.valid && (wb_done_in.done.engine == engine_index);
   assign done_cell = wb_done_in.done.cell_index;
 
   // ---------------------------------------------------------------------------
@@ -754,17 +767,16 @@ module hd_engine
     assign stash_slot_valid_of[lane] = stash_slot_valid[lane_cell[lane]];
     assign stash_slot_of[lane] = stash_slot[lane_cell[lane]];
 
-    hd_engine_lane #(
-        .ENGINE_INDEX(ENGINE_INDEX)
-    ) u_lane (
+    hd_engine_lane u_lane (
         .clk                (clk),
         .rst_n              (rst_n),
+        .engine_index       (engine_index),
         .timeout_established(cfg.timeout_established),
         .timeout_closing    (cfg.timeout_closing),
         .timeout_closed     (cfg.timeout_closed),
         .timeout_udp        (cfg.timeout_udp),
         .now                (now),
-        .load_number        (load_number),
+        .load_number        (load_number_q),
         .disp_valid         (disp_valid[lane]),
         .disp_cell          (dispatch_cell),
         .disp_kind          (pop_entry.kind),
@@ -888,11 +900,10 @@ module hd_engine
   // Hit blocks
   // ---------------------------------------------------------------------------
 
-  hd_engine_hit #(
-      .ENGINE_INDEX(ENGINE_INDEX)
-  ) u_hit (
+  hd_engine_hit u_hit (
       .clk               (clk),
       .rst_n             (rst_n),
+      .engine_index      (engine_index),
       .flush_valid       (flush_valid),
       .flush_count       (flush_count),
       .flush_continuation(flush_continuation),

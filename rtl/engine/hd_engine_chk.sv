@@ -5,11 +5,11 @@
 module hd_engine_chk
   import hd_pkg::*;
 #(
-    parameter int ENGINE_INDEX = 0,
     localparam int COUNT_W = $clog2(TASKS_PER_CELL + 1)
 ) (
-    input logic clk,
-    input logic rst_n,
+    input logic                clk,
+    input logic                rst_n,
+    input logic [ENGINE_W-1:0] engine_index,
 
     // Ports
     input logic                          cpl_valid,
@@ -70,9 +70,9 @@ module hd_engine_chk
   a_frame_hold :
   assert property (frame_req_valid && !frame_req_ready |=> frame_req_valid && $stable(frame_req));
   a_cpl_engine :
-  assert property (cpl_valid |-> cpl.engine == ENGINE_W'(ENGINE_INDEX));
+  assert property (cpl_valid |-> cpl.engine == engine_index);
   a_snap_engine :
-  assert property (snap_req_valid |-> snap_req_engine == ENGINE_W'(ENGINE_INDEX));
+  assert property (snap_req_valid |-> snap_req_engine == engine_index);
 
   // No ready while in reset
   a_snap_reset :
@@ -107,11 +107,10 @@ module hd_engine_chk
 
 endmodule
 
-bind hd_engine hd_engine_chk #(
-    .ENGINE_INDEX(ENGINE_INDEX)
-) u_engine_chk (
+bind hd_engine hd_engine_chk u_engine_chk (
     .clk               (clk),
     .rst_n             (rst_n),
+    .engine_index      (engine_index),
     .cpl_valid         (cpl_out.valid),
     .cpl_ready         (cpl_out.ready),
     .cpl               (cpl_out.cpl),

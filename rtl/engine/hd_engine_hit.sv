@@ -7,12 +7,12 @@
 module hd_engine_hit
   import hd_pkg::*;
 #(
-    parameter  int ENGINE_INDEX = 0,
-    localparam int HIT_COUNT_W  = $clog2(HIT_BLOCK_MAX + 1),
-    localparam int HIT_WORD_W   = $clog2(HIT_BLOCK_MAX / (HOST_DATA_W / 32))
+    localparam int HIT_COUNT_W = $clog2(HIT_BLOCK_MAX + 1),
+    localparam int HIT_WORD_W  = $clog2(HIT_BLOCK_MAX / (HOST_DATA_W / 32))
 ) (
-    input logic clk,
-    input logic rst_n,
+    input logic                clk,
+    input logic                rst_n,
+    input logic [ENGINE_W-1:0] engine_index,
 
     // Lane buffers
     input  logic [     LANES-1:0]                  flush_valid,
@@ -63,7 +63,7 @@ module hd_engine_hit
           entries: 16'(count),
           dir: header_dir[lane],
           flags: {7'd0, flush_continuation[lane]},
-          engine: 16'(ENGINE_INDEX),
+          engine: 16'(engine_index),
           slot: header_slot[lane],
           flow_id: header_flow_id[lane],
           base_offset: header_base_offset[lane],

@@ -8,17 +8,17 @@
 module hd_engine_lane
   import hd_pkg::*;
 #(
-    parameter  int ENGINE_INDEX   = 0,
     localparam int RECORD_INDEX_W = CELL_W + 1
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic [      31:0] timeout_established,
-    input logic [      31:0] timeout_closing,
-    input logic [      31:0] timeout_closed,
-    input logic [      31:0] timeout_udp,
-    input logic [TIME_W-1:0] now,
-    input logic [LOAD_W-1:0] load_number,
+    input logic                clk,
+    input logic                rst_n,
+    input logic [ENGINE_W-1:0] engine_index,
+    input logic [        31:0] timeout_established,
+    input logic [        31:0] timeout_closing,
+    input logic [        31:0] timeout_closed,
+    input logic [        31:0] timeout_udp,
+    input logic [  TIME_W-1:0] now,
+    input logic [  LOAD_W-1:0] load_number,
 
     // Dispatch
     input  logic                         disp_valid,
@@ -119,6 +119,9 @@ module hd_engine_lane
     output logic stat_held_drop
 );
 
+  // Idle time in halves
+  localparam int TIME_HALF_W = TIME_W / 2;
+
   typedef enum logic [3:0] {
     LANE_IDLE,
     LANE_FETCH,
@@ -132,7 +135,8 @@ module hd_engine_lane
     LANE_CONTROL_ELAPSED,
     LANE_CONTROL_COMPARE,
     LANE_WRITE,
-    LANE_COMPLETE
+    LANE_COMPLETE,
+    LANE_REUSE
   } lane_state_e;
 
   lane_state_e                  state;
@@ -165,7 +169,6 @@ module hd_engine_lane
   logic          [   LEN_W-1:0] job_length;
   hd_verdict_e                  job_floor;
   logic                         job_drop;
-  logic          [  TIME_W-1:0] elapsed;
   logic                         flow_active;
   hd_verdict_e                  frame_verdict;
 
@@ -198,17 +201,40 @@ module hd_engine_lane
   // Expiry
   // ---------------------------------------------------------------------------
 
-  logic [31:0] timeout;
-  logic        expired;
+  // The idle time is taken in two halves. Both high-half differences, with
+  // and without the borrow, are registered beside the low half, so the
+  // comparison cycle only picks one and holds no subtraction.
+  logic [           31:0] timeout;
+  logic [  TIME_HALF_W:0] elapsed_low;
+  logic [TIME_HALF_W-1:0] elapsed_high_no_borrow;
+  logic [TIME_HALF_W-1:0] elapsed_high_borrow;
+  logic [TIME_HALF_W-1:0] elapsed_high;
+  logic [TIME_HALF_W-1:0] now_low;
+  logic [TIME_HALF_W-1:0] now_high;
+  logic [TIME_HALF_W-1:0] last_low;
+  logic [TIME_HALF_W-1:0] last_high;
+  logic                   expired;
 
-  assign expired = elapsed >= TIME_W'(timeout);
+  assign now_low = now[TIME_HALF_W-1:0];
+  assign now_high = now[TIME_W-1:TIME_HALF_W];
+  assign last_low = record.state_line.last_time[TIME_HALF_W-1:0];
+  assign last_high = record.state_line.last_time[TIME_W-1:TIME_HALF_W];
+  assign elapsed_high = elapsed_low[TIME_HALF_W] ? elapsed_high_borrow : elapsed_high_no_borrow;
+
+  // Timeouts count units of 1,024 ns
+  logic [TIME_W-1:0] timeout_ns;
+
+  assign timeout_ns = {22'd0, timeout, 10'd0};
+  assign expired = (elapsed_high > timeout_ns[TIME_W-1:TIME_HALF_W]) ||
+      ((elapsed_high == timeout_ns[TIME_W-1:TIME_HALF_W]) &&
+       (elapsed_low[TIME_HALF_W-1:0] >= timeout_ns[TIME_HALF_W-1:0]));
 
   always_comb begin
     case (record.state_line.state)
+      FLOW_ESTABLISHED:            timeout = timeout_established;
       FLOW_UDP:                    timeout = timeout_udp;
       FLOW_FIN_WAIT, FLOW_CLOSING: timeout = timeout_closing;
-      FLOW_CLOSED:                 timeout = timeout_closed;
-      default:                     timeout = timeout_established;
+      default:                     timeout = timeout_closed;
     endcase
   end
 
@@ -257,6 +283,36 @@ module hd_engine_lane
   end
 
   assign alert_code = half_open_lost ? ALERT_HALF_OPEN_LOST : ALERT_SYN_DATA;
+
+  // Flow-end record of the record that a completed handshake replaces
+  /* verilator lint_off UNUSEDSIGNAL */
+  hd_record_t   old_record;
+  /* verilator lint_on UNUSEDSIGNAL */
+  hd_event_t    reuse_event;
+  hd_end_body_t reuse_body;
+
+  assign old_record = record_read_data;
+
+  always_comb begin
+    reuse_body                = '0;
+    reuse_body.key            = old_record.key_line.key;
+    reuse_body.first_time     = old_record.key_line.created;
+    reuse_body.last_time      = old_record.state_line.last_time;
+    reuse_body.dir0.packets   = old_record.state_line.dir0.packets;
+    reuse_body.dir0.bytes     = 64'(old_record.state_line.dir0.bytes);
+    reuse_body.dir0.tcp_flags = old_record.state_line.dir0.tcp_flags;
+    reuse_body.dir1.packets   = old_record.state_line.dir1.packets;
+    reuse_body.dir1.bytes     = 64'(old_record.state_line.dir1.bytes);
+    reuse_body.dir1.tcp_flags = old_record.state_line.dir1.tcp_flags;
+
+    reuse_event               = '0;
+    reuse_event.hdr.kind      = EVENT_FLOW_END;
+    reuse_event.hdr.reason    = END_REUSE;
+    reuse_event.hdr.slot      = slot_word;
+    reuse_event.hdr.flow_id   = old_record.key_line.flow_id;
+    reuse_event.hdr.time_ns   = now;
+    reuse_event.body          = reuse_body;
+  end
   assign half_open_lost = state == LANE_STASH;
 
   // ---------------------------------------------------------------------------
@@ -322,8 +378,21 @@ module hd_engine_lane
           record_have      <= 1'b0;
           if (stash_found && !completes_handshake) begin
             state <= LANE_STASH;
+          end else if (stash_found) begin
+            state <= LANE_REUSE;
           end else begin
             state <= LANE_TCP_REQUEST;
+          end
+        end
+
+        // The old record of a reused slot ends with a flow-end record
+        LANE_REUSE: begin
+          if (record_read && record_read_grant) begin
+            record_requested <= 1'b1;
+          end
+          if (record_read_valid) begin
+            event_valid <= 1'b1;
+            state       <= LANE_TCP_REQUEST;
           end
         end
 
@@ -403,7 +472,7 @@ module hd_engine_lane
     end
 
     // A context saved under another automaton image restarts at the root
-    if (record_read_valid) begin
+    if (record_read_valid && state != LANE_REUSE) begin
       record <= record_read_data;
       record.state_line.load_number <= load_number;
       if (record_read_data.state_line.load_number != load_number) begin
@@ -422,6 +491,8 @@ module hd_engine_lane
     // An event is loaded only while none is pending
     if (state == LANE_STASH && record_read_valid) begin
       event_rec <= alert_event;
+    end else if (state == LANE_REUSE && record_read_valid) begin
+      event_rec <= reuse_event;
     end else if (tcp_result) begin
       event_rec <= tcp_gap ? gap_event : alert_event;
     end
@@ -450,7 +521,9 @@ module hd_engine_lane
     end
 
     if (state == LANE_CONTROL_ELAPSED) begin
-      elapsed <= now - record.state_line.last_time;
+      elapsed_low            <= {1'b0, now_low} - {1'b0, last_low};
+      elapsed_high_no_borrow <= now_high - last_high;
+      elapsed_high_borrow    <= now_high + ~last_high;
     end
 
     if (state == LANE_CONTROL_COMPARE) begin
@@ -466,8 +539,8 @@ module hd_engine_lane
   // Requests
   // ---------------------------------------------------------------------------
 
-  assign record_read = ((state == LANE_FETCH) || (state == LANE_STASH)) && !record_requested;
-  assign record_read_index = {state == LANE_STASH, cell_index};
+  assign record_read = (state inside {LANE_FETCH, LANE_STASH, LANE_REUSE}) && !record_requested;
+  assign record_read_index = {state inside {LANE_STASH, LANE_REUSE}, cell_index};
   assign record_write = (state == LANE_WRITE) && !event_valid;
   assign record_write_data = record;
 
@@ -500,7 +573,7 @@ module hd_engine_lane
 
   assign cpl_valid = state == LANE_COMPLETE;
   assign cpl = '{
-          engine: ENGINE_W'(ENGINE_INDEX),
+          engine: engine_index,
           cell_index: cell_index,
           kind: kind,
           handle: handle,

@@ -57,8 +57,8 @@ module hd_tcp
   // Stage 0: input register
   // ---------------------------------------------------------------------------
 
-  // The lane choice and its operand mux get a cycle of their own, so the
-  // three-operand adds below start from flops
+  // The lane choice and its operand mux get this cycle, with the sums that
+  // need no flow state, so each add of stage 1 starts from flops
   logic                        s0_valid;
   logic                        s0_lane;
   hd_state_line_t              s0_line;
@@ -67,7 +67,9 @@ module hd_tcp
   logic           [       7:0] s0_flags;
   logic           [ SEQ_W-1:0] s0_seq;
   logic           [ SEQ_W-1:0] s0_ack;
-  logic           [      15:0] s0_window;
+  logic           [ SEQ_W-1:0] s0_data_seq;
+  logic           [ SEQ_W-1:0] s0_data_end;
+  logic           [ SEQ_W-1:0] s0_window_scaled;
   logic                        s0_wscale_valid;
   logic           [       3:0] s0_wscale;
   logic           [ LEN_W-1:0] s0_payload_len;
@@ -81,20 +83,29 @@ module hd_tcp
     end
   end
 
+  // Segment sums and scaled window
+  logic       in_syn;
+  logic [3:0] in_wscale;
+
+  assign in_syn = in_is_tcp && in_tcp.flags[TCP_SYN];
+  assign in_wscale = in_dir ? in_line.dir1.wscale : in_line.dir0.wscale;
+
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      s0_lane         <= in_lane;
-      s0_line         <= in_line;
-      s0_is_tcp       <= in_is_tcp;
-      s0_dir          <= in_dir;
-      s0_flags        <= in_is_tcp ? in_tcp.flags : '0;
-      s0_seq          <= in_tcp.seq;
-      s0_ack          <= in_tcp.ack;
-      s0_window       <= in_tcp.window;
-      s0_wscale_valid <= in_tcp.wscale_valid;
-      s0_wscale       <= in_tcp.wscale;
-      s0_payload_len  <= in_payload_len;
-      s0_timestamp    <= in_timestamp;
+      s0_lane          <= in_lane;
+      s0_line          <= in_line;
+      s0_is_tcp        <= in_is_tcp;
+      s0_dir           <= in_dir;
+      s0_flags         <= in_is_tcp ? in_tcp.flags : '0;
+      s0_seq           <= in_tcp.seq;
+      s0_ack           <= in_tcp.ack;
+      s0_data_seq      <= in_tcp.seq + SEQ_W'(in_syn);
+      s0_data_end      <= in_tcp.seq + SEQ_W'(in_syn) + SEQ_W'(in_payload_len);
+      s0_window_scaled <= SEQ_W'(in_tcp.window) << (in_syn ? 4'd0 : in_wscale);
+      s0_wscale_valid  <= in_tcp.wscale_valid;
+      s0_wscale        <= in_tcp.wscale;
+      s0_payload_len   <= in_payload_len;
+      s0_timestamp     <= in_timestamp;
     end
   end
 
@@ -104,17 +115,11 @@ module hd_tcp
 
   hd_dir_state_t             sender;
   hd_dir_state_t             receiver;
-  logic                      syn;
   logic          [SEQ_W-1:0] length32;
-  logic          [SEQ_W-1:0] data_seq;
-  logic          [      3:0] window_scale;
 
-  assign sender = s0_dir ? s0_line.dir1 : s0_line.dir0;
+  assign sender   = s0_dir ? s0_line.dir1 : s0_line.dir0;
   assign receiver = s0_dir ? s0_line.dir0 : s0_line.dir1;
-  assign syn = s0_flags[TCP_SYN];
   assign length32 = SEQ_W'(s0_payload_len);
-  assign data_seq = s0_seq + SEQ_W'(syn);
-  assign window_scale = syn ? 4'd0 : sender.wscale;
 
   logic                        s1_valid;
   logic                        s1_lane;
@@ -168,12 +173,12 @@ module hd_tcp
       s1_wscale        <= s0_wscale;
       s1_length        <= s0_payload_len;
       s1_timestamp     <= s0_timestamp;
-      s1_data_end      <= data_seq + length32;
-      s1_start_diff    <= data_seq - sender.next_seq;
-      s1_end_diff      <= data_seq + length32 - sender.next_seq;
-      s1_end_diff_fin  <= data_seq + length32 + ONE - sender.next_seq;
-      s1_window_diff   <= data_seq + length32 - sender.window_edge;
-      s1_new_edge      <= s0_ack + (SEQ_W'(s0_window) << window_scale);
+      s1_data_end      <= s0_data_end;
+      s1_start_diff    <= s0_data_seq - sender.next_seq;
+      s1_end_diff      <= s0_data_end - sender.next_seq;
+      s1_end_diff_fin  <= s0_data_end + ONE - sender.next_seq;
+      s1_window_diff   <= s0_data_end - sender.window_edge;
+      s1_new_edge      <= s0_ack + s0_window_scaled;
       s1_ack_minus_one <= s0_ack - ONE;
       s1_udp_end       <= sender.next_seq + length32;
       s1_old_offset    <= sender.next_seq + ~sender.isn;
@@ -219,6 +224,8 @@ module hd_tcp
   logic                       retransmit;
   logic                       frame_untracked;
   logic                       held_drop;
+  logic                       rst_off_scan;
+  logic                       expired;
 
   assign flag_syn = s1_flags[TCP_SYN];
   assign flag_ack = s1_flags[TCP_ACK];
@@ -232,6 +239,8 @@ module hd_tcp
   assign below_window = s1_start_diff[SEQ_W-1:SEQ_W-2] == 2'b10;
   assign untracked = (s1_line.state == FLOW_UNTRACKED) || s1_line.flags.untracked;
   assign closed = s1_line.state == FLOW_CLOSED;
+  assign expired = closed && !s1_line.dir0.flags.rst_seen && !s1_line.dir1.flags.rst_seen &&
+      !(s1_line.dir0.flags.fin_acked && s1_line.dir1.flags.fin_acked);
 
   always_comb begin
     next_sender           = s1_sender;
@@ -251,6 +260,7 @@ module hd_tcp
     retransmit            = 1'b0;
     frame_untracked       = 1'b0;
     held_drop             = 1'b0;
+    rst_off_scan          = 1'b0;
 
     // Accounting
     next_sender.packets   = s1_packets;
@@ -260,8 +270,11 @@ module hd_tcp
     if (untracked) begin
       frame_untracked = 1'b1;
       floor           = untracked_verdict;
+    end else if (expired) begin
+      // A frame that joins the cell after its expiry is kept in the counts
+      // and last time, so the flow-end record holds it
     end else if (closed) begin
-      // Frames after the teardown leave the closed context as it was
+      // Frames after a FIN or RST teardown leave the closed context as it was
       next_sender = s1_sender;
     end else if (!s1_is_tcp) begin
       // UDP stream in arrival order
@@ -332,6 +345,8 @@ module hd_tcp
       if (s1_start_diff == '0) begin
         next_state                 = FLOW_CLOSED;
         next_sender.flags.rst_seen = 1'b1;
+      end else begin
+        rst_off_scan = 1'b1;
       end
     end else begin
       // Data against the scan point
@@ -450,7 +465,8 @@ module hd_tcp
       s2_held_drop <= held_drop;
       s2_line.state <= next_state;
       s2_line.flags <= next_flags;
-      if (!drop && !closed) begin
+      // An RST off the scan point is counted but is not activity
+      if (!drop && (!closed || expired) && !rst_off_scan) begin
         s2_line.last_time <= s1_timestamp;
       end
     end

@@ -31,6 +31,7 @@ module hd_host
     // Automaton load
     hd_load_if.src              load_out,
     output logic   [LOAD_W-1:0] load_number,
+    input  logic   [LOAD_W-1:0] load_floor,
 
     // Records
     hd_hit_if.dst   hit   [      ENGINES],
@@ -109,6 +110,7 @@ module hd_host
       .load_done        (load_done),
       .load_error       (load_error),
       .load_number      (load_number),
+      .load_floor       (load_floor),
       .err_hbm_read     (err_hbm_read),
       .err_hbm_write    (err_hbm_write),
       .err_poisoned     (err_poisoned),

@@ -36,6 +36,8 @@ module hd_host_chk
     input logic                    load_buffer_ready,
     input logic      [ENGINES-1:0] hit_in_valid,
     input logic                    hit_grant_valid,
+    input logic                    hit_active,
+    input logic      [ENGINES-1:0] hit_owner,
     input logic                    ring_hit_fire,
     input logic                    ring_hit_last,
     input logic                    ring_block_end,
@@ -139,6 +141,10 @@ module hd_host_chk
   assert property (@(posedge clk) disable iff (!rst_n) hit_in_valid != '0 |-> hit_grant_valid)
   else $error("hit arbiter idle with a requester");
 
+  a_hit_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) hit_active |-> $onehot(hit_owner))
+  else $error("hit block without exactly one owner");
+
   a_hit_block_end :
   assert property (@(posedge clk) disable iff (!rst_n)
       ring_hit_fire |-> ring_hit_last == ring_block_end)
@@ -170,8 +176,10 @@ bind hd_host hd_host_chk u_chk (
     .arlen            (host.arlen),
     .load_fill        (u_load.r_fire),
     .load_buffer_ready(u_load.buffer_ready),
-    .hit_in_valid     (hit_valid),
+    .hit_in_valid     (u_hit.request),
     .hit_grant_valid  (u_hit.grant_valid),
+    .hit_active       (u_hit.active),
+    .hit_owner        (u_hit.owner),
     .ring_hit_fire    (merged_hit_valid && merged_hit_ready),
     .ring_hit_last    (u_ring.hit_last),
     .ring_block_end   (u_ring.w_index == u_ring.write_beats - 1'b1),

@@ -140,25 +140,39 @@ module hd_host_count
   // Adder pipeline
   // ---------------------------------------------------------------------------
 
-  logic [   ROWS-1:0][63:0] value;
-  logic                     low_valid;
-  logic [INDEX_W-1:0]       low_index;
-  logic [       32:0]       low_sum;
-  logic [       31:0]       low_high;
+  logic [     ROWS-1:0][63:0] value;
+  logic                       read_valid;
+  logic [  INDEX_W-1:0]       read_index_q;
+  logic [         63:0]       read_old;
+  logic [PENDING_W-1:0]       read_pending;
+  logic                       low_valid;
+  logic [  INDEX_W-1:0]       low_index;
+  logic [         32:0]       low_sum;
+  logic [         31:0]       low_high;
 
-  // Low half with its carry
+  // The counter and its pending sum are read in a cycle of their own. A
+  // counter comes round again only after a whole sweep, long after its write.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      low_valid <= 1'b0;
+      read_valid <= 1'b0;
+      low_valid  <= 1'b0;
     end else begin
-      low_valid <= 1'b1;
+      read_valid <= 1'b1;
+      low_valid  <= read_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    low_index <= sweep;
-    low_sum   <= {1'b0, value[sweep][31:0]} + 33'(sweep_pending);
-    low_high  <= value[sweep][63:32];
+    read_index_q <= sweep;
+    read_old     <= value[sweep];
+    read_pending <= sweep_pending;
+  end
+
+  // Low half with its carry
+  always_ff @(posedge clk) begin
+    low_index <= read_index_q;
+    low_sum   <= {1'b0, read_old[31:0]} + 33'(read_pending);
+    low_high  <= read_old[63:32];
   end
 
   // High half and write

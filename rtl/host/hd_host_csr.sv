@@ -30,6 +30,7 @@ module hd_host_csr
     input  logic                   load_done,
     input  logic                   load_error,
     output logic [     LOAD_W-1:0] load_number,
+    input  logic [     LOAD_W-1:0] load_floor,
 
     // Errors
     input logic err_hbm_read,
@@ -97,20 +98,28 @@ module hd_host_csr
 
   logic                          aw_full;
   logic                          w_full;
+  logic                          aw_full_next;
+  logic                          w_full_next;
 
-  // Address and data are taken on their own, so each is accepted whenever
-  // its holding register is empty, including the first cycle after reset
-  assign csr.awready = rst_n && !aw_full;
-  assign csr.wready = rst_n && !w_full;
+  // Address and data are taken on their own. Each ready is a register that
+  // is set while its holding register stays empty, so it is low in reset and
+  // rises one cycle after reset ends; an access offered in the first cycle
+  // out of reset is held by the master and taken at the next edge.
   assign write = aw_full && w_full && !csr.bvalid;
+  assign aw_full_next = (aw_full && !write) || (csr.awvalid && csr.awready);
+  assign w_full_next = (w_full && !write) || (csr.wvalid && csr.wready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      aw_full <= 1'b0;
-      w_full  <= 1'b0;
+      aw_full     <= 1'b0;
+      w_full      <= 1'b0;
+      csr.awready <= 1'b0;
+      csr.wready  <= 1'b0;
     end else begin
-      aw_full <= (aw_full && !write) || (csr.awvalid && csr.awready);
-      w_full  <= (w_full && !write) || (csr.wvalid && csr.wready);
+      aw_full     <= aw_full_next;
+      w_full      <= w_full_next;
+      csr.awready <= !aw_full_next;
+      csr.wready  <= !w_full_next;
     end
   end
 
@@ -164,7 +173,9 @@ module hd_host_csr
   // Start pulses
   logic load_accept;
 
-  assign load_accept = write_ctrl && ctrl_written[CTRL_LOAD_START] && drained && !load_busy;
+  // A load whose number would equal the floor could make a stored number alias
+  assign load_accept = write_ctrl && ctrl_written[CTRL_LOAD_START] && drained && !load_busy &&
+      (load_number + 1'b1 != load_floor);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -395,18 +406,25 @@ module hd_host_csr
   logic [COUNTER_INDEX_W-1:0] latch_index;
   logic                       latch_valid;
 
-  assign csr.arready = rst_n && !read_pending && !csr.rvalid;
+  logic                       read_take;
+  logic                       rvalid_next;
+
+  // The read ready is a register like the write readies
+  assign read_take = csr.arvalid && csr.arready;
+  assign rvalid_next = read_pending || (csr.rvalid && !csr.rready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_pending <= 1'b0;
+      csr.arready  <= 1'b0;
     end else begin
-      read_pending <= csr.arvalid && csr.arready;
+      read_pending <= read_take;
+      csr.arready  <= !read_take && !rvalid_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (csr.arvalid && csr.arready) begin
+    if (read_take) begin
       read_address <= {csr.araddr[CSR_ADDR_W-1:2], 2'b00};
     end
   end
@@ -422,8 +440,8 @@ module hd_host_csr
       CSR_VERSION: read_data = HD_VERSION_VALUE;
       CSR_CTRL: read_data = 32'({ctrl_pause, ctrl_enable});
       CSR_STATUS:
-      read_data = 32'({load_number, 3'b000, load_refused, load_done_flag, load_busy, clear_busy,
-                       drained});
+      read_data = 32'({load_floor, load_number, 3'b000, load_refused, load_done_flag, load_busy,
+                       clear_busy, drained});
       CSR_ERR_STATUS: read_data = 32'(err_status);
       CSR_IRQ_STATUS: read_data = 32'(irq_status);
       CSR_IRQ_ENABLE: read_data = 32'(irq_enable);

@@ -89,8 +89,8 @@ module hd_host_evt
 
   // Header of the picked reason
   always_comb begin
-    error_rec             = '0;
-    error_rec.hdr.kind    = EVENT_ERROR;
+    error_rec          = '0;
+    error_rec.hdr.kind = EVENT_ERROR;
     case (error_pick)
       2'd0:    error_rec.hdr.reason = MEMERR_HBM_READ;
       2'd1:    error_rec.hdr.reason = MEMERR_HBM_WRITE;
@@ -148,20 +148,37 @@ module hd_host_evt
   // Alert limiter
   // ---------------------------------------------------------------------------
 
-  logic [TIME_W-1:0] window_start;
-  logic [TIME_W-1:0] window_elapsed;
-  logic              window_over;
-  logic [       1:0] window_settle;
-  logic              window_restart;
-  logic [      16:0] window_alerts;
-  logic [      31:0] suppressed;
-  logic              is_alert;
-  logic              alert_pass;
+  localparam int TIME_HALF_W = TIME_W / 2;
 
-  // The elapsed time takes two stages, so a restart waits for them to settle
+  logic [     TIME_W-1:0] window_start;
+  logic [  TIME_HALF_W:0] elapsed_low;
+  logic [TIME_HALF_W-1:0] elapsed_now_high;
+  logic [TIME_HALF_W-1:0] elapsed_start_high;
+  logic [TIME_HALF_W-1:0] elapsed_high;
+  logic [TIME_HALF_W-1:0] now_low;
+  logic [TIME_HALF_W-1:0] start_low;
+  logic                   window_over;
+  logic [            1:0] window_settle;
+  logic                   window_restart;
+  logic [           16:0] window_alerts;
+  logic [           31:0] suppressed;
+  logic                   is_alert;
+  logic                   alert_pass;
+
+  // The elapsed time takes two stages, the low half with its borrow and then
+  // the high half beside the compare, so a restart waits for them to settle.
+  // The window is shorter than 2^32 ns.
+  assign now_low = time_ns[TIME_HALF_W-1:0];
+  assign start_low = window_start[TIME_HALF_W-1:0];
+  assign elapsed_high = elapsed_now_high - elapsed_start_high -
+      TIME_HALF_W'(elapsed_low[TIME_HALF_W]);
+
   always_ff @(posedge clk) begin
-    window_elapsed <= time_ns - window_start;
-    window_over    <= window_elapsed >= WINDOW_NS;
+    elapsed_low <= {1'b0, now_low} - {1'b0, start_low};
+    elapsed_now_high <= time_ns[TIME_W-1:TIME_HALF_W];
+    elapsed_start_high <= window_start[TIME_W-1:TIME_HALF_W];
+    window_over        <= (elapsed_high != '0) ||
+        (elapsed_low[TIME_HALF_W-1:0] >= WINDOW_NS[TIME_HALF_W-1:0]);
   end
 
   assign window_restart = window_over && (window_settle == '0);

@@ -29,42 +29,52 @@ module hd_host_hit
   // Owner of the block in progress
   // ---------------------------------------------------------------------------
 
+  // The engine of the next block is picked and registered while the current
+  // block runs, so the data select comes from a register and the arbitration
+  // over every engine stays out of the data path. A block of two beats or
+  // more follows the one before it with no idle cycle.
   logic [ENGINES-1:0] grant;
   logic               grant_valid;
-  logic               locked;
+  logic [ENGINES-1:0] request;
+  logic               active;
+  logic               started;
   logic [ENGINES-1:0] owner;
-  logic [ENGINES-1:0] select;
+  logic               next_valid;
+  logic [ENGINES-1:0] next_owner;
+  logic               pick;
+  logic               switch_owner;
   logic               slice_ready;
   logic               beat_fire;
-  logic               start_fire;
   logic               beat_last;
 
-  // The one-hot grant drives the data select
+  // The one-hot grant is registered whole
   /* verilator lint_off UNUSEDSIGNAL */
   logic [  ARB_W-1:0] grant_index;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign request = in_valid & ~(active ? owner : '0);
 
   hd_arb_rr #(
       .N(ENGINES)
   ) u_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (in_valid),
-      .advance    (start_fire),
+      .request    (request),
+      .advance    (pick),
       .grant      (grant),
       .grant_index(grant_index),
       .grant_valid(grant_valid)
   );
 
-  assign select = locked ? owner : grant;
-  assign beat_fire = rst_n && slice_ready && ((in_valid & select) != '0);
-  assign start_fire = beat_fire && !locked;
-  assign in_ready = (rst_n && slice_ready) ? select : '0;
+  assign pick = !next_valid && grant_valid;
+  assign beat_fire = active && slice_ready && ((in_valid & owner) != '0);
+  assign switch_owner = next_valid && (!active || (beat_fire && beat_last));
+  assign in_ready = (rst_n && slice_ready && active) ? owner : '0;
 
   always_comb begin
     beat_last = 1'b0;
     for (int engine = 0; engine < ENGINES; engine++) begin
-      if (select[engine]) begin
+      if (owner[engine]) begin
         beat_last = beat_last | in_last[engine];
       end
     end
@@ -72,15 +82,31 @@ module hd_host_hit
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      locked <= 1'b0;
-    end else if (beat_fire) begin
-      locked <= !beat_last;
+      active     <= 1'b0;
+      started    <= 1'b0;
+      next_valid <= 1'b0;
+    end else begin
+      if (switch_owner) begin
+        active  <= 1'b1;
+        started <= 1'b0;
+      end else if (beat_fire) begin
+        active  <= !beat_last;
+        started <= !beat_last;
+      end
+      if (switch_owner) begin
+        next_valid <= 1'b0;
+      end else if (pick) begin
+        next_valid <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (start_fire) begin
-      owner <= grant;
+    if (switch_owner) begin
+      owner <= next_owner;
+    end
+    if (pick) begin
+      next_owner <= grant;
     end
   end
 
@@ -94,7 +120,7 @@ module hd_host_hit
   always_comb begin
     beat_data = '0;
     for (int engine = 0; engine < ENGINES; engine++) begin
-      if (select[engine]) begin
+      if (owner[engine]) begin
         beat_data = beat_data | in_data[engine];
       end
     end
@@ -107,7 +133,7 @@ module hd_host_hit
       .rst_n    (rst_n),
       .in_valid (beat_fire),
       .in_ready (slice_ready),
-      .in_data  ({!locked, beat_last, beat_data}),
+      .in_data  ({!started, beat_last, beat_data}),
       .out_valid(out_valid),
       .out_ready(out_ready),
       .out_data (slice_out)

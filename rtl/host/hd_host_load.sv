@@ -311,7 +311,35 @@ module hd_host_load
     end
   end
 
-  // Issue pointer
+  // Issue pointer. Section addresses are registered from the image address,
+  // which holds during a load, one for every code of the section type, and a
+  // burst step adds into the low 12 bits with the page number incremented
+  // beside it, so no long carry follows the burst choice.
+  localparam int SECTION_CODES = 1 << $bits(section_e);
+
+  logic [ HOST_ADDR_W-1:0] section_address    [SECTION_CODES];
+  logic [ HOST_ADDR_W-1:0] section_offset_wide[SECTION_CODES];
+  logic [ HOST_ADDR_W-1:0] issue_step;
+  logic [            12:0] step_low;
+  logic [HOST_ADDR_W-13:0] next_page;
+
+  always_comb begin
+    for (int section = 0; section < SECTION_CODES; section++) begin
+      section_offset_wide[section] = HOST_ADDR_W'(section_offset(section_e'(section)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int section = 0; section < SECTION_CODES; section++) begin
+      section_address[section] <= image_address + section_offset_wide[section];
+    end
+  end
+
+  assign step_low = {1'b0, issue_address[11:0]} + 13'({burst, 4'b0000});
+  assign next_page = issue_address[HOST_ADDR_W-1:12] + 1'b1;
+  assign issue_step = step_low[12] ? {next_page, step_low[11:0]} :
+      {issue_address[HOST_ADDR_W-1:12], step_low[11:0]};
+
   always_ff @(posedge clk) begin
     if (state == S_IDLE) begin
       issue_section <= SEC_HEADER;
@@ -324,12 +352,10 @@ module hd_host_load
     end else if (ar_fire && state == S_RUN) begin
       if (issue_left == burst) begin
         issue_section <= next_section(issue_section, entries);
-        issue_address <= image_address + HOST_ADDR_W'(section_offset(
-            next_section(issue_section, entries)
-        ));
+        issue_address <= section_address[next_section(issue_section, entries)];
         issue_left <= section_beats(next_section(issue_section, entries), states, entries);
       end else begin
-        issue_address <= issue_address + HOST_ADDR_W'({burst, 4'b0000});
+        issue_address <= issue_step;
         issue_left    <= issue_left - burst;
       end
     end else if (ar_fire) begin

@@ -90,10 +90,12 @@ module hd_host_ring
 
   assign waiting = {event_valid, hit_valid && hit_first};
 
-  always_comb begin
+  // Sizes and masks are registered from the size registers, which software
+  // sets before it enables the block
+  always_ff @(posedge clk) begin
     for (int ring = 0; ring < 2; ring++) begin
-      size[ring] = 32'd1 << ring_size_log2[ring];
-      mask[ring] = size[ring] - 32'd1;
+      size[ring] <= 32'd1 << ring_size_log2[ring];
+      mask[ring] <= (32'd1 << ring_size_log2[ring]) - 32'd1;
     end
   end
 
@@ -222,14 +224,18 @@ module hd_host_ring
     end
   end
 
-  // Room in three stages: used and end room, then free and need, then compare
+  // Room in three stages: used and end room, then free and need, then
+  // compare. The first address of the record is formed beside them.
+  logic [HOST_ADDR_W-1:0] start_address;
+
   always_ff @(posedge clk) begin
-    configured <= ring_size_log2[ring] >= 5'(MIN_SIZE_LOG2);
-    used       <= (prod[ring] - ring_cons[ring]) & mask[ring];
-    room       <= size[ring] - prod[ring];
-    free       <= size[ring] - used;
-    need_pad   <= length > room;
-    need       <= (length > room) ? room + length : {length[30:0], 1'b0};
+    start_address <= {ring_base[ring][HOST_ADDR_W-1:4], 4'b0000} + HOST_ADDR_W'(prod[ring]);
+    configured    <= ring_size_log2[ring] >= 5'(MIN_SIZE_LOG2);
+    used          <= (prod[ring] - ring_cons[ring]) & mask[ring];
+    room          <= size[ring] - prod[ring];
+    free          <= size[ring] - used;
+    need_pad      <= length > room;
+    need          <= (length > room) ? room + length : {length[30:0], 1'b0};
   end
 
   // ---------------------------------------------------------------------------
@@ -247,6 +253,17 @@ module hd_host_ring
   logic [RECORD_BEATS_W-1:0] length_head;
   logic                      prod_aw_sent;
   logic                      prod_w_sent;
+
+  // A burst step adds into the low 12 bits, with the page number incremented
+  // beside it, so no long carry follows the burst choice
+  logic [              12:0] step_low;
+  logic [  HOST_ADDR_W-13:0] next_page;
+  logic [   HOST_ADDR_W-1:0] aw_step;
+
+  assign step_low = {1'b0, aw_address[11:0]} + 13'({aw_burst, 4'b0000});
+  assign next_page = aw_address[HOST_ADDR_W-1:12] + 1'b1;
+  assign aw_step = step_low[12] ? {next_page, step_low[11:0]} :
+      {aw_address[HOST_ADDR_W-1:12], step_low[11:0]};
 
   assign aw_start = (state == S_FIT) && fits;
   assign aw_page_left = 9'(PAGE_BEATS) - 9'(aw_address[11:4]);
@@ -278,10 +295,10 @@ module hd_host_ring
 
   always_ff @(posedge clk) begin
     if (aw_start) begin
-      aw_address <= {ring_base[ring][HOST_ADDR_W-1:4], 4'b0000} + HOST_ADDR_W'(prod[ring]);
+      aw_address <= start_address;
       aw_left    <= need_pad ? pad_beats : beats;
     end else if (aw_fire && state == S_WRITE) begin
-      aw_address <= aw_address + HOST_ADDR_W'({aw_burst, 4'b0000});
+      aw_address <= aw_step;
       aw_left    <= aw_left - aw_burst;
     end
   end

@@ -332,14 +332,32 @@ module hd_mem_wq
   // Entries
   // ---------------------------------------------------------------------------
 
+  // A pin release is registered before it reaches the pin counts, because it
+  // comes late from the read data path. The entry stays pinned one cycle
+  // longer, which only delays its freeing.
+  logic               release_valid;
+  logic [ENTRY_W-1:0] release_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_valid <= 1'b0;
+    end else begin
+      release_valid <= pin_release;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    release_entry <= pin_release_entry;
+  end
+
   always_comb begin
     response_now = '0;
     release_now  = '0;
     if (b0_valid) begin
       response_now[b0_entry] = 1'b1;
     end
-    if (pin_release) begin
-      release_now[pin_release_entry] = 1'b1;
+    if (release_valid) begin
+      release_now[release_entry] = 1'b1;
     end
   end
 

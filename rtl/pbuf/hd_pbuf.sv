@@ -5,9 +5,10 @@
 // Frames are written in 256-byte pages of four beats, chained in write order,
 // and the frame handle is its first page. The store is 16 single-port banks.
 // A read takes its bank in the cycle after it is accepted, and the egress read
-// wins over an engine read of the same bank, which waits. Ingress beats pass
-// through the write queue and take the banks left over, so no read or write
-// port is stalled by another in normal operation.
+// wins over an engine read of the same bank, which waits. The engine request
+// that wins arbitration is registered first and accepted from the register.
+// Ingress beats pass through the write queue and take the banks left over, so
+// no read or write port is stalled by another in normal operation.
 //
 // Ingress may take every page. The rule that keeps 1,130 pages for ingress
 // binds read-back of held segments, which this store does not serve yet.
@@ -86,15 +87,19 @@ module hd_pbuf
   logic [BEAT_W-1:0] write_beat;
   logic [PAGE_W-1:0] write_page;
   logic              open_page;
+  logic              write_ready;
   logic              accept;
   logic              take;
   logic [PAGE_W-1:0] beat_page;
 
-  // A beat that opens a page needs the head page
+  // A beat that opens a page needs the head page. Only the ready port sees
+  // the reset, to keep it out of the page and queue logic; a beat taken in
+  // reset changes no state that the reset sets.
   assign open_page = write_beat == '0;
-  assign frame_wr.ready = rst_n && queue_room && (!open_page || head_valid);
+  assign write_ready = queue_room && (!open_page || head_valid);
+  assign frame_wr.ready = rst_n && write_ready;
   assign frame_wr.handle = head_page;
-  assign accept = frame_wr.valid && frame_wr.ready;
+  assign accept = frame_wr.valid && write_ready;
   assign take = accept && open_page;
   assign beat_page = open_page ? head_page : write_page;
 
@@ -211,10 +216,17 @@ module hd_pbuf
   logic                            egress_accept;
   logic [  BANK_W-1:0]             egress_bank;
   logic [ ENGINES-1:0]             engine_grant;
+  logic [ENGINE_W-1:0]             grant_index;
+  logic                            grant_valid;
+  logic [  PAGE_W-1:0]             grant_page;
+  logic [  BEAT_W-1:0]             grant_beat;
+  logic                            slice_ready;
+  logic                            grant_take;
+  logic                            engine_valid;
   logic [ENGINE_W-1:0]             engine_index;
-  logic                            engine_any;
   logic [  PAGE_W-1:0]             engine_page;
   logic [  BEAT_W-1:0]             engine_beat;
+  logic [  BANK_W-1:0]             engine_bank;
   logic                            engine_accept;
 
   // A read of a beat still in the write queue waits for it
@@ -228,26 +240,43 @@ module hd_pbuf
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (frame_req_valid),
-      .advance    (engine_accept),
+      .advance    (grant_take),
       .grant      (engine_grant),
-      .grant_index(engine_index),
-      .grant_valid(engine_any)
+      .grant_index(grant_index),
+      .grant_valid(grant_valid)
   );
 
   // One-hot select, so no index passes the last engine
   always_comb begin
-    engine_page = '0;
-    engine_beat = '0;
+    grant_page = '0;
+    grant_beat = '0;
     for (int engine = 0; engine < ENGINES; engine++) begin
-      engine_page |= engine_grant[engine] ? frame_req_page[engine] : '0;
-      engine_beat |= engine_grant[engine] ? frame_req_beat[engine] : '0;
+      grant_page |= engine_grant[engine] ? frame_req_page[engine] : '0;
+      grant_beat |= engine_grant[engine] ? frame_req_beat[engine] : '0;
     end
   end
-  assign engine_accept = rst_n && engine_any && !query_hit[QUERY_ENGINE] &&
-      !(egress_accept && bank_of(
-      engine_page[BANK_W-1:0], engine_beat
-  ) == egress_bank);
-  assign frame_req_ready = engine_accept ? engine_grant : '0;
+
+  assign grant_take = rst_n && grant_valid && slice_ready;
+  assign frame_req_ready = grant_take ? engine_grant : '0;
+
+  // The granted request is registered before the write queue lookup and the
+  // bank check, so the arbiter and the lookup are in separate cycles
+  hd_reg_slice #(
+      .WIDTH(ENGINE_W + PAGE_W + BEAT_W)
+  ) u_engine_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (grant_take),
+      .in_ready (slice_ready),
+      .in_data  ({grant_index, grant_page, grant_beat}),
+      .out_valid(engine_valid),
+      .out_ready(engine_accept),
+      .out_data ({engine_index, engine_page, engine_beat})
+  );
+
+  assign engine_bank = bank_of(engine_page[BANK_W-1:0], engine_beat);
+  assign engine_accept = engine_valid && !query_hit[QUERY_ENGINE] &&
+      !(egress_accept && engine_bank == egress_bank);
 
   assign query_page[QUERY_EGRESS] = frame_rd_egress.req_page;
   assign query_beat[QUERY_EGRESS] = frame_rd_egress.req_beat;
@@ -258,10 +287,29 @@ module hd_pbuf
   // Chain tables for the readers
   // ---------------------------------------------------------------------------
 
-  // A chain entry reaches the tables up to two cycles after the beat that
-  // opens the next page, so a read in that window takes it from the pipeline
-  logic [1:0]             forward_valid;
-  logic [1:0][PAGE_W-1:0] forward_next;
+  // The tables are written a cycle after the allocator's list, from a
+  // register of their own, so the link register that the forwarding reads
+  // does not also drive the table macros. A chain entry reaches the tables up
+  // to three cycles after the beat that opens the next page, so a read in
+  // that window takes it from the pipeline.
+  logic                          table_write;
+  logic [PAGE_W-1:0]             table_page;
+  logic [PAGE_W-1:0]             table_next;
+  logic [       1:0]             forward_valid;
+  logic [       1:0][PAGE_W-1:0] forward_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_write <= 1'b0;
+    end else begin
+      table_write <= link_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    table_page <= link_page;
+    table_next <= link_entry.next;
+  end
 
   always_comb begin
     for (int query = 0; query < 2; query++) begin
@@ -270,9 +318,11 @@ module hd_pbuf
         forward_next[query] = head_page;
       end else if (pending_valid && !pending_entry.last && pending_page == query_page[query]) begin
         forward_next[query] = pending_entry.next;
+      end else if (link_write && !link_entry.last && link_page == query_page[query]) begin
+        forward_next[query] = link_entry.next;
       end else begin
-        forward_valid[query] = link_write && !link_entry.last && link_page == query_page[query];
-        forward_next[query]  = link_entry.next;
+        forward_valid[query] = table_write && table_page == query_page[query];
+        forward_next[query]  = table_next;
       end
     end
   end
@@ -285,9 +335,9 @@ module hd_pbuf
       .DEPTH(PAGES)
   ) u_links (
       .clk           (clk),
-      .write_enable  (link_write),
-      .write_address (link_page),
-      .write_data    (link_entry.next),
+      .write_enable  (table_write),
+      .write_address (table_page),
+      .write_data    (table_next),
       .read_enable_a (egress_accept),
       .read_address_a(frame_rd_egress.req_page),
       .read_data_a   (egress_link),
@@ -374,7 +424,9 @@ module hd_pbuf
   logic        [                      BANKS-1:0]             busy;
   logic        [                            1:0]             issue_valid;
   logic        [                            1:0][BANK_W-1:0] issue_bank;
-  logic        [                            1:0][ ROW_W-1:0] issue_row;
+  logic        [                      BANKS-1:0]             bank_write;
+  logic        [                      BANKS-1:0]             bank_write_first;
+  logic        [                      BANKS-1:0][ ROW_W-1:0] bank_write_row;
   logic        [                            1:0][DATA_W-1:0] issue_data;
   pbuf_write_t                                               push_entry;
 
@@ -383,33 +435,32 @@ module hd_pbuf
   hd_pbuf_wq #(
       .DEPTH(WRITE_QUEUE_DEPTH)
   ) u_write_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push       (accept),
-      .push_entry (push_entry),
-      .room       (queue_room),
-      .busy       (busy),
-      .issue_valid(issue_valid),
-      .issue_bank (issue_bank),
-      .issue_row  (issue_row),
-      .issue_data (issue_data),
-      .query_page (query_page),
-      .query_beat (query_beat),
-      .query_hit  (query_hit),
-      .count      (queue_count)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .push            (accept),
+      .push_entry      (push_entry),
+      .room            (queue_room),
+      .read_take       ({engine_accept, egress_accept}),
+      .read_take_bank  ({engine_bank, egress_bank}),
+      .issue_valid     (issue_valid),
+      .issue_bank      (issue_bank),
+      .bank_write      (bank_write),
+      .bank_write_first(bank_write_first),
+      .bank_write_row  (bank_write_row),
+      .issue_data      (issue_data),
+      .query_page      (query_page),
+      .query_beat      (query_beat),
+      .query_hit       (query_hit),
+      .count           (queue_count)
   );
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     logic             egress_here;
     logic             engine_here;
-    logic             write0_here;
-    logic             write1_here;
     logic [ROW_W-1:0] row;
 
     assign egress_here = egress_read && egress_read_bank == BANK_W'(bank);
     assign engine_here = engine_read && engine_read_bank == BANK_W'(bank);
-    assign write0_here = issue_valid[0] && issue_bank[0] == BANK_W'(bank);
-    assign write1_here = issue_valid[1] && issue_bank[1] == BANK_W'(bank);
     assign busy[bank]  = egress_here || engine_here;
 
     always_comb begin
@@ -417,10 +468,8 @@ module hd_pbuf
         row = egress_read_row;
       end else if (engine_here) begin
         row = engine_read_row;
-      end else if (write0_here) begin
-        row = issue_row[0];
       end else begin
-        row = issue_row[1];
+        row = bank_write_row[bank];
       end
     end
 
@@ -429,10 +478,10 @@ module hd_pbuf
         .DEPTH(BANK_ROWS)
     ) u_ram (
         .clk       (clk),
-        .enable    (egress_here || engine_here || write0_here || write1_here),
-        .write     (write0_here || write1_here),
+        .enable    (egress_here || engine_here || bank_write[bank]),
+        .write     (bank_write[bank]),
         .address   (row),
-        .write_data(write0_here ? issue_data[0] : issue_data[1]),
+        .write_data(bank_write_first[bank] ? issue_data[0] : issue_data[1]),
         .read_data (bank_data[bank])
     );
   end

@@ -45,26 +45,48 @@ module hd_pbuf_alloc
 
   logic [COUNT_W-1:0] fresh;
   logic               fresh_left;
-  logic               refill;
+  logic               source_valid;
+  logic [ PAGE_W-1:0] source_page;
+  logic               spare_valid;
+  logic [ PAGE_W-1:0] spare_page;
+  logic               fill;
+  logic               head_load;
   logic               list_valid;
   logic               list_pop;
   logic [ PAGE_W-1:0] list_page;
 
+  // A spare register behind the head takes the next page whenever it is
+  // empty, so the list is popped from registers alone and not from take
   assign fresh_left = !fresh[PAGE_W];
-  assign refill = !head_valid || take;
-  assign list_pop = refill && !fresh_left && list_valid;
+  assign source_valid = fresh_left || list_valid;
+  assign source_page = fresh_left ? fresh[PAGE_W-1:0] : list_page;
+  assign fill = source_valid && !spare_valid;
+  assign list_pop = fill && !fresh_left;
+  assign head_load = !head_valid || take;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      head_valid <= 1'b1;
-      head_page  <= '0;
-      fresh      <= COUNT_W'(1);
-    end else if (refill) begin
-      head_valid <= fresh_left || list_valid;
-      head_page  <= fresh_left ? fresh[PAGE_W-1:0] : list_page;
-      if (fresh_left) begin
+      head_valid  <= 1'b1;
+      head_page   <= '0;
+      spare_valid <= 1'b0;
+      fresh       <= COUNT_W'(1);
+    end else begin
+      if (head_load) begin
+        head_valid  <= spare_valid || fill;
+        head_page   <= spare_valid ? spare_page : source_page;
+        spare_valid <= 1'b0;
+      end else if (fill) begin
+        spare_valid <= 1'b1;
+      end
+      if (fill && fresh_left) begin
         fresh <= fresh + 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!head_load && fill) begin
+      spare_page <= source_page;
     end
   end
 
@@ -94,8 +116,10 @@ module hd_pbuf_alloc
       .grant_valid(free_any)
   );
 
-  assign start = rst_n && !chain_more && free_any;
-  assign free_ready = start ? free_grant : '0;
+  // Only the ready port sees the reset. A walk started in reset changes no
+  // state that the reset sets.
+  assign start = !chain_more && free_any;
+  assign free_ready = (rst_n && start) ? free_grant : '0;
   assign walk_valid = chain_more || start;
   assign walk_page = chain_more ? chain_read.next : free_handle[free_index];
 

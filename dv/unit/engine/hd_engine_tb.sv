@@ -57,11 +57,10 @@ module hd_engine_tb
   logic              stat_held_drop;
   logic [       1:0] stat_hits;
 
-  hd_engine #(
-      .ENGINE_INDEX(ENGINE)
-  ) dut (
+  hd_engine dut (
       .clk               (clk),
       .rst_n             (rst_n),
+      .engine_index      (ENGINE_W'(ENGINE)),
       .cfg               (cfg),
       .time_ns           (time_ns),
       .load_number       (load_number),
@@ -307,6 +306,7 @@ module hd_engine_tb
   int          expect_held = 0;
   int          expect_untracked = 0;
   int          expect_events = 0;
+  int          expect_reuse_ends = 0;
   hd_alert_e   expect_alerts        [    $];
   int          max_pattern = 0;
 
@@ -836,6 +836,10 @@ module hd_engine_tb
     // Every expected alert is an alert record of its reason, in any order
     foreach (events[i]) begin
       int found[$];
+      if (events[i].hdr.kind == EVENT_FLOW_END && events[i].hdr.reason == 8'(END_REUSE)) begin
+        expect_reuse_ends--;
+        continue;
+      end
       if (events[i].hdr.kind != EVENT_ALERT) begin
         $display("ERROR: ", "event %0d is of kind %0d, not an alert", i, events[i].hdr.kind);
         errors++;
@@ -848,6 +852,10 @@ module hd_engine_tb
       end else begin
         want.delete(found[0]);
       end
+    end
+    if (expect_reuse_ends != 0) begin
+      $display("ERROR: ", "reuse flow-end records: %0d missing", expect_reuse_ends);
+      errors++;
     end
   endfunction
 
@@ -1236,7 +1244,7 @@ module hd_engine_tb
     expect_order[flow_cell].push_back(18);
     send_task(flow_cell, TASK_RELEASE, 18);
     wait_quiet();
-    time_ns = time_ns + 64'(cfg.timeout_established) + 64'd10;
+    time_ns = time_ns + 64'(cfg.timeout_established) * 64'd1024 + 64'd10;
     expect_cpl[1000000+19] = '{
         flow_cell: flow_cell,
         verdict: VERDICT_FORWARD,
@@ -1264,6 +1272,8 @@ module hd_engine_tb
     send_segment(8, 1, 32'h900, 32'h101, 8'h12, none, 1, 65535, 1, handle);
     send_segment(8, 0, 32'h101, 32'h901, 8'h10, none, 0, 65535, 1, handle);
     model_rec[8].state_line.flags.reread_done = 1'b1;
+    expect_events++;
+    expect_reuse_ends++;
     send_task(8, TASK_PACKET, handle, 1);
     // Cell 10: the ACK does not complete it, so the table's record wins
     model_start(10, base_record(10));
@@ -1298,10 +1308,36 @@ module hd_engine_tb
                rsp.slot_valid);
       errors++;
     end
-    if (events.size() != 1 || events[0].hdr.kind != EVENT_ALERT ||
-        events[0].hdr.reason != ALERT_HALF_OPEN_LOST) begin
-      $display("ERROR: ", "expected one half-open-lost alert");
+    // Cell 8 ends the table's old record with a reuse record, cell 10 raises the alert
+    if (events.size() != 2) begin
+      $display("ERROR: ", "expected a reuse record and a half-open-lost alert, got %0d events",
+               events.size());
       errors++;
+    end
+    foreach (events[i]) begin
+      if (events[i].hdr.kind == EVENT_FLOW_END) begin
+        hd_end_body_t body;
+        body = hd_end_body_t'(events[i].body);
+        if (events[i].hdr.reason != 8'(END_REUSE) || events[i].hdr.slot != 32'd1234) begin
+          $display("ERROR: ", "flow-end record reason %0d slot %0d, expected reuse of slot 1234",
+                   events[i].hdr.reason, events[i].hdr.slot);
+          errors++;
+        end
+        // The record ends the table's old flow, so it carries that flow's counts
+        if (body.dir0.tcp_flags != other_rec.state_line.dir0.tcp_flags ||
+            body.dir1.tcp_flags != other_rec.state_line.dir1.tcp_flags ||
+            body.dir0.packets != 32'(other_rec.state_line.dir0.packets) ||
+            body.dir1.packets != 32'(other_rec.state_line.dir1.packets)) begin
+          $display("ERROR: ", "reuse record flags %h/%h packets %0d/%0d, expected the old flow's",
+                   body.dir0.tcp_flags, body.dir1.tcp_flags, body.dir0.packets,
+                   body.dir1.packets);
+          errors++;
+        end
+      end
+      if (events[i].hdr.kind == EVENT_ALERT && events[i].hdr.reason != ALERT_HALF_OPEN_LOST) begin
+        $display("ERROR: ", "alert reason %0d, expected half-open lost", events[i].hdr.reason);
+        errors++;
+      end
     end
     check_record(8);
     check_record(10);

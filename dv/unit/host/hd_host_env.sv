@@ -35,6 +35,7 @@ module hd_host_env #(
   logic                  err_poisoned = 1'b0;
   logic                  irq;
   logic     [LOAD_W-1:0] load_number;
+  logic     [LOAD_W-1:0] load_floor = '0;
   int                    errors = 0;
 
   always #1 clk = ~clk;
@@ -79,6 +80,7 @@ module hd_host_env #(
       .err_poisoned (err_poisoned),
       .load_out     (load_bus),
       .load_number  (load_number),
+      .load_floor   (load_floor),
       .hit          (hit_bus),
       .events       (event_bus),
       .irq          (irq)

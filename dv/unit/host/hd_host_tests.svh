@@ -99,11 +99,20 @@ task automatic run_regs();
   csr_expect(CSR_COUNTERS + 12'd8, 32'h0, "counter after write");
 
   // Unmapped addresses read zero and take writes silently
-  unmapped = '{12'h024, 12'h02C, 12'h0A8, 12'h0C8, 12'h108, 12'h3FC, 12'h5F8, 12'hFFC};
+  unmapped = '{12'h024, 12'h02C, 12'h0AC, 12'h0C8, 12'h108, 12'h3FC, 12'h5F8, 12'hFFC};
   foreach (unmapped[index]) begin
     csr_write(unmapped[index], 32'hFFFF_FFFF);
     csr_expect(unmapped[index], 32'h0, "unmapped");
   end
+
+  // TABLE_BUCKETS saturates to its range
+  csr_expect(CSR_TABLE_BUCKETS, 32'(BUCKET_BITS), "TABLE_BUCKETS reset");
+  csr_write(CSR_TABLE_BUCKETS, 32'd12);
+  csr_expect(CSR_TABLE_BUCKETS, 32'd12, "TABLE_BUCKETS in range");
+  csr_write(CSR_TABLE_BUCKETS, 32'd3);
+  csr_expect(CSR_TABLE_BUCKETS, 32'(TABLE_BUCKET_BITS_MIN), "TABLE_BUCKETS below range");
+  csr_write(CSR_TABLE_BUCKETS, 32'hFFFF_FFFF);
+  csr_expect(CSR_TABLE_BUCKETS, 32'(BUCKET_BITS), "TABLE_BUCKETS above range");
 
   // Control: ENABLE and PAUSE hold, TABLE_CLEAR pulses and reads zero
   fork
@@ -207,8 +216,9 @@ task automatic regs_split_channels();
   csr_expect(CSR_TIMEOUT_CLOSED, 32'hCAFE_0002, "second of two queued writes");
 endtask
 
-// No port takes a transfer during reset, and the register slave takes a
-// write and a read offered in the first cycle after reset
+// No port takes a transfer during reset. The register slave's readies are
+// registers, so a write and a read offered in the first cycle after reset
+// are held by the master and taken at the second edge.
 task automatic regs_reset_access();
   logic [31:0] data;
   @(negedge clk);
@@ -230,15 +240,19 @@ task automatic regs_reset_access();
   // The next edge is the first one with reset released
   rst_n = 1'b1;
   @(posedge clk);
-  if (!csr_bus.awready || !csr_bus.wready || !csr_bus.arready) begin
-    fail("register slave not ready in the first cycle after reset");
+  if (csr_bus.awready || csr_bus.wready || csr_bus.arready) begin
+    fail("register slave ready in the first cycle after reset, not from a register");
   end
   if (!host_bus.rready || !host_bus.bready) begin
     fail("host master not ready in the first cycle after reset");
   end
   @(negedge clk);
+  if (!csr_bus.awready || !csr_bus.wready || !csr_bus.arready) begin
+    fail("register slave not ready in the second cycle after reset");
+  end
+  @(negedge clk);
   if (csr_bus.awready || csr_bus.wready || csr_bus.arready) begin
-    fail("first-cycle transfers not taken");
+    fail("first-cycle transfers not taken at the second edge");
   end
   csr_bus.awvalid = 1'b0;
   csr_bus.wvalid  = 1'b0;
@@ -274,10 +288,10 @@ task automatic run_counters();
     next.cell_miss = $urandom_range(1);
     next.ref_cap_drop = $urandom_range(1);
     next.page_limit_drop = $urandom_range(1);
-    next.untracked = $urandom_range(1);
-    next.out_of_window = $urandom_range(1);
-    next.retransmit = $urandom_range(1);
-    next.held_drop = $urandom_range(1);
+    next.untracked = 5'($urandom_range(ENGINES));
+    next.out_of_window = 5'($urandom_range(ENGINES));
+    next.retransmit = 5'($urandom_range(ENGINES));
+    next.held_drop = 5'($urandom_range(ENGINES));
     next.insert = $urandom_range(1);
     next.remove = $urandom_range(1);
     next.table_full = $urandom_range(1);
@@ -874,7 +888,9 @@ task automatic run_loader();
   host_ready_pct = 100;
   read_gap_pct   = 0;
   build_image(IMAGE, 1, 0, expected);
+  // The floor is kept one ahead of the new number, as the sweep would move it
   for (int load = 2; load <= 257; load++) begin
+    load_floor = 8'(load + 1);
     csr_write(CSR_CTRL, 32'h8);
     wait_load(20);
     csr_read(CSR_STATUS, data);
@@ -885,4 +901,14 @@ task automatic run_loader();
     end
   end
   csr_expect(CSR_ERR_STATUS, 32'h0, "ERR_STATUS after the small loads");
+
+  // A load whose new number would equal the floor is refused
+  load_floor = load_number + 8'd1;
+  csr_write(CSR_CTRL, 32'h8);
+  repeat (20) @(posedge clk);
+  csr_read(CSR_STATUS, data);
+  if (!data[STATUS_LOAD_REFUSED] || data[STATUS_LOAD_BUSY] || load_number != 8'd1 ||
+      data[23:16] != load_floor) begin
+    fail($sformatf("STATUS %h and load number %0d with the floor next", data, load_number));
+  end
 endtask
