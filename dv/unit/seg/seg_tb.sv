@@ -1,0 +1,1350 @@
+// =============================================================================
+// seg_tb.sv: segment store testbench with its own reference model
+// =============================================================================
+
+// Each engine model plays hd_tcp for its flows: it keeps the scan points,
+// sends holds for segments above them and advances for in-order ones, and
+// scans what is delivered. The reference keeps every flow's runs as ordered
+// lists of frames by the rules of the specification, predicts each outcome,
+// each delivery and each skipped range, and checks that every stream byte is
+// scanned once, in order, or lies in an announced range. The frame store,
+// HBM and flow table are behavioural models.
+module seg_tb
+  import hd_pkg::*;
+#(
+    parameter string TEST        = "seg_basic",
+    parameter int    MODE        = 0,
+    parameter int    HOLDER_BITS = 8,
+    parameter int    CHUNK_BITS  = 12,
+    parameter int    WATERMARK   = 64,
+    parameter int    ENGINES_USED = 4,
+    parameter int    FLOWS       = 8,
+    parameter int    STREAM      = 20000,
+    parameter int    SEGMENT_MAX = 1460,
+    parameter int    ORDER       = 0,
+    parameter bit    STRESS      = 1'b0,
+    parameter int    ERROR_PCT   = 0,
+    parameter int    MIN_EVICTIONS = 0,
+    parameter int    MAX_CYCLES  = 300000
+);
+
+  localparam int MODE_TRAFFIC = 0;
+  localparam int MODE_HOLES = 1;
+  localparam int MODE_BYTES = 2;
+  localparam int MODE_TABLE = 3;
+  localparam int MODE_RESET = 4;
+  localparam int MODE_OVERLAP = 5;
+
+  localparam int ORDER_RANDOM = 0;
+  localparam int ORDER_REVERSE = 1;
+  localparam int ORDER_WINDOW = 2;
+
+  localparam int HOLDER_COUNT = 1 << HOLDER_BITS;
+  localparam int CHUNK_COUNT = 1 << CHUNK_BITS;
+  localparam int MODEL_PAGES = 2048;
+  localparam int MODEL_RESERVE = 64;
+  localparam int REPORT_LIMIT = 30;
+  localparam int HEADER = 54;
+  localparam int CHUNK_LINES_TB = CHUNK_BYTES / LINE_BYTES;
+  localparam int FRAME_CHUNKS = (MAX_FRAME_BYTES + CHUNK_BYTES - 1) / CHUNK_BYTES;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  int errors = 0;
+  longint cycle = 0;
+  always @(posedge clk) cycle++;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= REPORT_LIMIT) $display("ERROR %0t: %s", $time, message);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+
+  hd_seg_hold_if hold[ENGINES] ();
+  hd_seg_flow_if flow[ENGINES] ();
+  hd_seg_dlv_if deliver[ENGINES] ();
+  hd_frame_rd_if frame_rd ();
+  hd_seg_pbuf_if pbuf_wr ();
+  hd_page_free_if page_free ();
+  hd_mem_if mem ();
+  hd_slot_task_if slot_task ();
+  hd_ctl_done_if ctl_done ();
+  hd_event_if events ();
+  hd_seg_stat_t stats;
+  logic [CHUNK_W:0] chunks_free;
+  logic [TIME_W-1:0] time_ns;
+
+  assign time_ns = TIME_W'(cycle);
+
+  hd_seg #(
+      .HOLDER_BITS(HOLDER_BITS),
+      .CHUNK_BITS (CHUNK_BITS),
+      .WATERMARK  (WATERMARK)
+  ) u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .segment_base(HBM_ADDR_W'(40'h10_0000_0000 >> 4)),
+      .time_ns     (time_ns),
+      .hold        (hold),
+      .flow        (flow),
+      .deliver     (deliver),
+      .frame_rd    (frame_rd),
+      .pbuf_wr     (pbuf_wr),
+      .page_free   (page_free),
+      .mem         (mem),
+      .slot_task   (slot_task),
+      .ctl_done    (ctl_done),
+      .events      (events),
+      .stats       (stats),
+      .chunks_free (chunks_free)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Flows and the reference model
+  // ---------------------------------------------------------------------------
+
+  class frame_c;
+    int id;
+    int flow;
+    int dir;
+    int offset;
+    int length;
+    int frame_len;
+    int chunks;
+    byte unsigned bytes[];
+  endclass
+
+  // A run as the specification defines it: frames in chain order, start and
+  // furthest end in stream offsets, start of the last frame
+  class run_c;
+    int dir;
+    int start;
+    int reach;
+    int last_start;
+    int chunks;
+    int ids[$];
+  endclass
+
+  class flow_c;
+    int index;
+    int engine;
+    int cell_index;
+    logic [FLOW_ID_W-1:0] flow_id;
+    logic [SLOT_W-1:0] slot;
+    logic [SEQ_W-1:0] isn[2];
+    byte unsigned data[2][];
+    bit covered[2][];
+    int point[2];
+    bit holder_valid;
+    logic [HOLDER_W-1:0] holder;
+    run_c runs[$];
+    int pending[$];
+    int segment_dir[$];
+    int segment_offset[$];
+    int segment_length[$];
+    bit gone;
+  endclass
+
+  flow_c flows[$];
+  frame_c frames[int];
+  int next_frame_id = 1;
+  int holders_in_use = 0;
+  longint held_count = 0;
+  int outcomes = 0;
+  longint drop_count[hd_hold_status_e];
+  longint evictions_seen = 0;
+  longint events_seen = 0;
+  longint skipped_bytes = 0;
+  longint scanned_bytes = 0;
+  longint error_frames = 0;
+  int peak_evictions = 0;
+  int peak_readbacks = 0;
+
+  function automatic int model_chunks(flow_c f);
+    int total = 0;
+    foreach (f.runs[r]) total += f.runs[r].chunks;
+    return total;
+  endfunction
+
+  // Chunks of runs taken for read-back whose frames are not delivered yet
+  int reading_chunks = 0;
+
+  function automatic int model_chunks_all();
+    int total = reading_chunks;
+    foreach (flows[i]) total += model_chunks(flows[i]);
+    return total;
+  endfunction
+
+  function automatic int backlog_chunks();
+    int total = 0;
+    foreach (copy_lines[i]) total += (copy_lines[i] + CHUNK_LINES_TB - 1) / CHUNK_LINES_TB;
+    return total;
+  endfunction
+
+  // Outcome of a hold by the rules; SHARE and TABLE depend on timing and are
+  // judged apart
+  function automatic hd_hold_status_e model_hold(flow_c f, int dir, int offset, int length,
+                                                 output int touched[$]);
+    int held = 0;
+    int count = 0;
+    touched = {};
+    foreach (f.runs[r]) held += f.runs[r].reach - f.runs[r].start;
+    foreach (f.runs[r]) begin
+      if (f.runs[r].dir == dir && !(offset + length < f.runs[r].start) &&
+          !(offset > f.runs[r].reach)) begin
+        touched.push_back(r);
+      end
+    end
+    count = touched.size();
+    if (count > 2) return HOLD_UNCHECKED;
+    foreach (touched[t]) begin
+      run_c run = f.runs[touched[t]];
+      if (run.ids.size() > MAX_HELD_FRAMES && offset + length > run.start && offset < run.reach)
+        return HOLD_UNCHECKED;
+    end
+    if (count == 1) begin
+      run_c run = f.runs[touched[0]];
+      if (!(offset < run.start) && !(offset >= run.last_start)) return HOLD_UNCHECKED;
+    end
+    if (count == 2) begin
+      if (!(offset >= f.runs[touched[0]].last_start) || !(offset < f.runs[touched[1]].start))
+        return HOLD_UNCHECKED;
+    end
+    if (count == 0 && f.runs.size() == HOLDER_RUNS) return HOLD_HOLES;
+    if (held + length > MAX_HELD_BYTES) return HOLD_BYTES;
+    return HOLD_HELD;
+  endfunction
+
+  function automatic void model_place(flow_c f, frame_c fr, int touched[$]);
+    if (touched.size() == 0) begin
+      run_c run = new;
+      int position = 0;
+      run.dir = fr.dir;
+      run.start = fr.offset;
+      run.reach = fr.offset + fr.length;
+      run.last_start = fr.offset;
+      run.chunks = fr.chunks;
+      run.ids.push_back(fr.id);
+      foreach (f.runs[r]) begin
+        if (f.runs[r].dir < fr.dir || (f.runs[r].dir == fr.dir && f.runs[r].start < fr.offset))
+          position = r + 1;
+      end
+      f.runs.insert(position, run);
+    end else if (touched.size() == 2) begin
+      run_c first = f.runs[touched[0]];
+      run_c second = f.runs[touched[1]];
+      first.ids.push_back(fr.id);
+      foreach (second.ids[i]) first.ids.push_back(second.ids[i]);
+      first.reach = (second.reach > fr.offset + fr.length) ? second.reach : fr.offset + fr.length;
+      first.last_start = second.last_start;
+      first.chunks += second.chunks + fr.chunks;
+      f.runs.delete(touched[1]);
+    end else begin
+      run_c run = f.runs[touched[0]];
+      if (fr.offset < run.start) begin
+        run.ids.push_front(fr.id);
+        run.start = fr.offset;
+      end else begin
+        run.ids.push_back(fr.id);
+        run.last_start = fr.offset;
+      end
+      if (fr.offset + fr.length > run.reach) run.reach = fr.offset + fr.length;
+      run.chunks += fr.chunks;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Frame store model
+  // ---------------------------------------------------------------------------
+
+  byte unsigned page_data[MODEL_PAGES][PAGE_BYTES];
+  int page_next[MODEL_PAGES];
+  bit page_used[MODEL_PAGES];
+  int page_pool[$];
+  int frame_len_of[MODEL_PAGES];
+  int reserved = 0;
+  int store_frames = 0;
+
+  int spare_page;
+
+  // One page is set aside as the next read-back frame's handle
+  function automatic void store_reset();
+    page_pool = {};
+    for (int page = 0; page < MODEL_PAGES; page++) begin
+      page_pool.push_back(page);
+      page_used[page] = 1'b0;
+    end
+    reserved = 0;
+    store_frames = 0;
+    spare_page = page_pool.pop_front();
+  endfunction
+
+  function automatic int store_alloc();
+    int page;
+    if (page_pool.size() == 0) begin
+      $display("ERROR frame store model out of pages");
+      $fatal(1, "model out of pages");
+    end
+    page = page_pool.pop_front();
+    page_used[page] = 1'b1;
+    return page;
+  endfunction
+
+  function automatic int store_frame(byte unsigned bytes[], int given = -1);
+    int pages = (bytes.size() + PAGE_BYTES - 1) / PAGE_BYTES;
+    int first = (given >= 0) ? given : store_alloc();
+    int page = first;
+    page_used[first] = 1'b1;
+    for (int index = 0; index < pages; index++) begin
+      if (index > 0) begin
+        int next = store_alloc();
+        page_next[page] = next;
+        page = next;
+      end
+      for (int b = 0; b < PAGE_BYTES; b++) begin
+        int at = index * PAGE_BYTES + b;
+        page_data[page][b] = (at < bytes.size()) ? bytes[at] : 8'h00;
+      end
+    end
+    frame_len_of[first] = bytes.size();
+    store_frames++;
+    return first;
+  endfunction
+
+  function automatic void store_free(int handle, string who);
+    int pages = (frame_len_of[handle] + PAGE_BYTES - 1) / PAGE_BYTES;
+    int page = handle;
+    for (int index = 0; index < pages; index++) begin
+      if (!page_used[page]) fail($sformatf("%s frees page %0d, which is free", who, page));
+      page_used[page] = 1'b0;
+      page_pool.push_back(page);
+      page = page_next[page];
+    end
+    store_frames--;
+  endfunction
+
+  function automatic byte unsigned store_byte(int handle, int at);
+    int page = handle;
+    for (int index = 0; index < at / PAGE_BYTES; index++) page = page_next[page];
+    return page_data[page][at%PAGE_BYTES];
+  endfunction
+
+  // Frame reads, two cycles, in order
+  typedef struct {
+    longint due;
+    logic [DATA_W-1:0] data;
+    logic [PAGE_W-1:0] next;
+  } read_rsp_t;
+  read_rsp_t read_queue[$];
+
+  always @(posedge clk) begin
+    frame_rd.rsp_valid <= 1'b0;
+    if (!rst_n) begin
+      read_queue = {};
+      frame_rd.req_ready <= 1'b0;
+    end else begin
+      if (frame_rd.req_valid && frame_rd.req_ready) begin
+        read_rsp_t entry;
+        automatic int page = int'(frame_rd.req_page);
+        if (!page_used[page]) fail($sformatf("copy reads page %0d, which is free", page));
+        for (int b = 0; b < BEAT_BYTES; b++) begin
+          entry.data[8*b+:8] = page_data[page][int'(frame_rd.req_beat)*BEAT_BYTES+b];
+        end
+        entry.next = PAGE_W'(page_next[page]);
+        entry.due = cycle + 2;
+        read_queue.push_back(entry);
+      end
+      if (read_queue.size() > 0 && read_queue[0].due <= cycle) begin
+        frame_rd.rsp_valid <= 1'b1;
+        frame_rd.rsp_data <= read_queue[0].data;
+        frame_rd.rsp_next_page <= read_queue[0].next;
+        void'(read_queue.pop_front());
+      end
+      frame_rd.req_ready <= ($urandom_range(99) < 85);
+    end
+  end
+
+  // Frees from the store, and read-back writes into it
+  int write_handle = -1;
+  int write_page = 0;
+  int write_at = 0;
+  byte unsigned write_bytes[$];
+  int written_frames[int];
+  hd_desc_t written_desc[int];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      page_free.ready <= 1'b0;
+      pbuf_wr.res_ready <= 1'b0;
+      pbuf_wr.wr_ready <= 1'b0;
+      write_handle = -1;
+    end else begin
+      if (page_free.valid && page_free.ready) begin
+        store_free(int'(page_free.handle), "the store");
+      end
+      page_free.ready <= ($urandom_range(99) < 80);
+
+      if (pbuf_wr.res_valid && pbuf_wr.res_ready) begin
+        reserved += int'(pbuf_wr.res_pages);
+      end
+      pbuf_wr.res_ready <= 1'b0;
+      if (pbuf_wr.res_valid && !pbuf_wr.res_ready &&
+          page_pool.size() - reserved - int'(pbuf_wr.res_pages) >= MODEL_RESERVE) begin
+        pbuf_wr.res_ready <= 1'b1;
+      end
+
+      if (pbuf_wr.wr_valid && pbuf_wr.wr_ready) begin
+        if (pbuf_wr.wr_first) begin
+          write_bytes = {};
+          write_handle = spare_page;
+          if (int'(pbuf_wr.wr_handle) != spare_page) fail("read-back handle is not the next page");
+          spare_page = store_alloc();
+        end
+        for (int b = 0; b < int'(pbuf_wr.wr_bytes); b++) write_bytes.push_back(pbuf_wr.wr_data[8*b+:8]);
+        if (pbuf_wr.wr_last) begin
+          byte unsigned copy[];
+          int handle;
+          copy = new[write_bytes.size()];
+          foreach (write_bytes[i]) copy[i] = write_bytes[i];
+          reserved -= (copy.size() + PAGE_BYTES - 1) / PAGE_BYTES;
+          handle = store_frame(copy, write_handle);
+          written_desc[handle] = pbuf_wr.wr_desc;
+          write_handle = -1;
+        end
+      end
+      pbuf_wr.wr_ready <= ($urandom_range(99) < 85);
+    end
+  end
+
+  always @(posedge clk) pbuf_wr.wr_handle <= HANDLE_W'(spare_page);
+
+  // ---------------------------------------------------------------------------
+  // HBM model: reads answered out of order after 20 to 120 cycles
+  // ---------------------------------------------------------------------------
+
+  // Lines each held frame's copy has still to write, oldest first. A hold may
+  // be refused for the write share while COPY_BACKLOG copies are behind.
+  localparam int COPY_BACKLOG = 8;
+  localparam int PACE = 3;
+  longint next_hold = 0;
+  int copy_lines[$];
+  logic [LINE_W-1:0] hbm[longint];
+  bit poisoned[longint];
+  // The next line written after a marked hold is poisoned
+  bit poison_next = 1'b0;
+  typedef struct {
+    longint due;
+    hd_mem_rsp_t rsp;
+  } mem_rsp_t;
+  mem_rsp_t mem_queue[$];
+  longint mem_reads = 0;
+  longint mem_writes = 0;
+
+  always @(posedge clk) begin
+    mem.rsp_valid <= 1'b0;
+    if (!rst_n) begin
+      mem_queue = {};
+      copy_lines = {};
+      mem.req_ready <= 1'b0;
+    end else begin
+      if (mem.req_valid && mem.req_ready) begin
+        automatic longint line = longint'(mem.req.line);
+        if (mem.req.write) begin
+          mem_rsp_t entry;
+          automatic logic [LINE_W-1:0] old = hbm.exists(line) ? hbm[line] : '0;
+          for (int b = 0; b < LINE_BYTES; b++) begin
+            if (mem.req.strobe[b]) old[8*b+:8] = mem.req.data[8*b+:8];
+          end
+          hbm[line] = old;
+          mem_writes++;
+          if (copy_lines.size() > 0) begin
+            copy_lines[0]--;
+            if (copy_lines[0] == 0) void'(copy_lines.pop_front());
+          end
+          if (poisoned.exists(line)) poisoned.delete(line);
+          if (poison_next) begin
+            poisoned[line] = 1'b1;
+            poison_next = 1'b0;
+          end
+          entry.due = cycle + $urandom_range(60, 10);
+          entry.rsp = '0;
+          entry.rsp.write = 1'b1;
+          entry.rsp.tag = mem.req.tag;
+          entry.rsp.last = 1'b1;
+          mem_queue.push_back(entry);
+        end else begin
+          automatic longint due = cycle + $urandom_range(120, 20);
+          mem_reads++;
+          for (int index = 0; index <= int'(mem.req.lines_minus_one); index++) begin
+            mem_rsp_t entry;
+            entry.due = due + index;
+            entry.rsp = '0;
+            entry.rsp.tag = mem.req.tag;
+            entry.rsp.index = 2'(index);
+            entry.rsp.last = index == int'(mem.req.lines_minus_one);
+            entry.rsp.data = hbm.exists(line + index) ? hbm[line+index] : '0;
+            entry.rsp.error = poisoned.exists(line + index);
+            mem_queue.push_back(entry);
+          end
+        end
+      end
+      begin
+        automatic int pick = -1;
+        foreach (mem_queue[i]) begin
+          if (mem_queue[i].due <= cycle && (pick < 0 || mem_queue[i].due < mem_queue[pick].due))
+            pick = i;
+        end
+        if (pick >= 0) begin
+          mem.rsp_valid <= 1'b1;
+          mem.rsp <= mem_queue[pick].rsp;
+          mem_queue.delete(pick);
+        end
+      end
+      mem.req_ready <= ($urandom_range(99) < 75);
+    end
+  end
+
+
+  // ---------------------------------------------------------------------------
+  // Flow table model and events
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int flow;
+    int tag;
+  } evict_task_t;
+  evict_task_t evict_queue[ENGINES][$];
+  int done_queue[$];
+  int victim_class_slack = 1;
+
+  always @(posedge clk) begin
+    ctl_done.valid <= 1'b0;
+    if (!rst_n) begin
+      slot_task.ready <= 1'b0;
+      done_queue = {};
+    end else begin
+      if (slot_task.valid && slot_task.ready) begin
+        automatic int found = -1;
+        foreach (flows[i]) begin
+          if (!flows[i].gone && flows[i].slot == slot_task.req.slot &&
+              flows[i].flow_id == slot_task.req.flow_id) found = i;
+        end
+        if (slot_task.req.kind != TASK_EVICT) fail("task by slot of another kind");
+        if (found < 0) begin
+          done_queue.push_back(-1 - int'(slot_task.req.tag));
+        end else begin
+          evict_task_t entry;
+          automatic int largest = 0;
+          automatic int victim = model_chunks(flows[found]) / 64;
+          foreach (flows[i]) if (model_chunks(flows[i]) / 64 > largest) largest = model_chunks(flows[i]) / 64;
+          if (victim + victim_class_slack < largest) begin
+            fail($sformatf("victim flow %0d holds %0d chunks, the largest class is %0d", found,
+                           model_chunks(flows[found]), largest));
+          end
+          entry.flow = found;
+          entry.tag = int'(slot_task.req.tag);
+          evict_queue[flows[found].engine].push_back(entry);
+          done_queue.push_back(int'(slot_task.req.tag));
+        end
+      end
+      if (done_queue.size() > 0) begin
+        automatic int tag = done_queue.pop_front();
+        ctl_done.valid <= 1'b1;
+        ctl_done.done <= '{kind: TASK_EVICT, tag: HANDLE_W'((tag < 0) ? -1 - tag : tag),
+                           found: tag >= 0, flow_active: tag >= 0};
+      end
+      slot_task.ready <= ($urandom_range(99) < 70);
+      if (int'(u_dut.evictions_active) > peak_evictions) peak_evictions = int'(u_dut.evictions_active);
+      if (int'(u_dut.busy_slots) > peak_readbacks) peak_readbacks = int'(u_dut.busy_slots);
+    end
+  end
+
+  // Expected skipped ranges of each flow's eviction events
+  hd_skip_range_t expected_ranges[int][$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      events.ready <= 1'b0;
+    end else begin
+      if (events.valid && events.ready) begin
+        automatic hd_evict_body_t body = hd_evict_body_t'(events.event_rec.body);
+        automatic int found = -1;
+        events_seen++;
+        if (events.event_rec.hdr.kind != EVENT_EVICTION) fail("event of another kind");
+        foreach (flows[i]) if (flows[i].flow_id == events.event_rec.hdr.flow_id) found = i;
+        if (found < 0 || !expected_ranges.exists(found) || expected_ranges[found].size() == 0) begin
+          fail($sformatf("eviction event for flow ID %h that expects none",
+                         events.event_rec.hdr.flow_id));
+        end else begin
+          automatic hd_skip_range_t want[$];
+          automatic int index = 0;
+          for (int r = 0; r < HOLDER_RUNS; r++) begin
+            if (body.ranges[r].valid) want.push_back(body.ranges[r]);
+          end
+          // Ranges of one event were queued together, ending with a marker
+          while (expected_ranges[found].size() > 0 && expected_ranges[found][0].spare != 6'h3F) begin
+            automatic hd_skip_range_t range = expected_ranges[found].pop_front();
+            if (index >= want.size() || want[index].start_seq != range.start_seq ||
+                want[index].length != range.length || want[index].dir != range.dir) begin
+              fail($sformatf("flow %0d event range %0d differs from the model", found, index));
+            end
+            index++;
+          end
+          if (index != want.size()) fail($sformatf("flow %0d event has %0d ranges, model %0d",
+                                                  found, want.size(), index));
+          if (expected_ranges[found].size() > 0) void'(expected_ranges[found].pop_front());
+        end
+      end
+      events.ready <= ($urandom_range(99) < 60);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Engine models
+  // ---------------------------------------------------------------------------
+
+  hd_dlv_t delivered[ENGINES][$];
+  int credit_queue[ENGINES][$];
+
+  // Engine ports as arrays, so tasks can index them
+  logic                           hold_valid        [ENGINES];
+  hd_hold_req_t                   hold_req          [ENGINES];
+  logic             [ENGINES-1:0] hold_ready;
+  logic             [ENGINES-1:0] hold_rsp_valid;
+  hd_hold_rsp_t                   hold_rsp          [ENGINES];
+  logic                           flow_valid        [ENGINES];
+  hd_seg_flow_req_t               flow_req          [ENGINES];
+  logic             [ENGINES-1:0] flow_ready;
+  logic             [ENGINES-1:0] flow_rsp_valid;
+  hd_seg_flow_rsp_t               flow_rsp          [ENGINES];
+
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
+    initial begin
+      hold_req[engine] = '0;
+      flow_req[engine] = '0;
+      hold_valid[engine] = 1'b0;
+      flow_valid[engine] = 1'b0;
+      deliver[engine].credit = 1'b0;
+      deliver[engine].credit_cell = '0;
+    end
+
+    assign hold[engine].req_valid = hold_valid[engine];
+    assign hold[engine].req = hold_req[engine];
+    assign hold_ready[engine] = hold[engine].req_ready;
+    assign hold_rsp_valid[engine] = hold[engine].rsp_valid;
+    assign hold_rsp[engine] = hold[engine].rsp;
+    assign flow[engine].req_valid = flow_valid[engine];
+    assign flow[engine].req = flow_req[engine];
+    assign flow_ready[engine] = flow[engine].req_ready;
+    assign flow_rsp_valid[engine] = flow[engine].rsp_valid;
+    assign flow_rsp[engine] = flow[engine].rsp;
+
+    always @(posedge clk) begin
+      deliver[engine].credit <= 1'b0;
+      if (!rst_n) begin
+        delivered[engine] = {};
+        credit_queue[engine] = {};
+      end else begin
+        if (deliver[engine].valid) delivered[engine].push_back(deliver[engine].dlv);
+        if (credit_queue[engine].size() > 0 && $urandom_range(99) < 50) begin
+          deliver[engine].credit <= 1'b1;
+          deliver[engine].credit_cell <= CELL_W'(credit_queue[engine].pop_front());
+        end
+      end
+    end
+  end
+
+  function automatic logic [SEQ_W-1:0] seq_of(flow_c f, int dir, int offset);
+    return f.isn[dir] + SEQ_W'(offset);
+  endfunction
+
+  function automatic void mark_bytes(flow_c f, int dir, int from, int to, bit scanned);
+    for (int at = from; at < to; at++) begin
+      if (f.covered[dir][at]) fail($sformatf("flow %0d dir %0d byte %0d reached twice", f.index, dir, at));
+      f.covered[dir][at] = 1'b1;
+    end
+    if (scanned) scanned_bytes += to - from;
+    else skipped_bytes += to - from;
+  endfunction
+
+  // Delivery of one frame or range, checked against the model's next frame
+  task automatic take_delivery(int engine, flow_c f, output hd_dlv_t item);
+    while (delivered[engine].size() == 0) @(posedge clk);
+    item = delivered[engine].pop_front();
+    if (item.cell_index != CELL_W'(f.cell_index)) fail($sformatf("delivery for cell %0d, expected %0d",
+                                                           item.cell_index, f.cell_index));
+  endtask
+
+  task automatic take_frame(int engine, flow_c f, int id);
+    hd_dlv_t item;
+    frame_c fr = frames[id];
+    int skip;
+    take_delivery(engine, f, item);
+    skip = f.point[fr.dir] - fr.offset;
+    if (skip < 0) skip = 0;
+    if (skip > fr.length) skip = fr.length;
+    if (item.seq != seq_of(f, fr.dir, fr.offset) || item.dir != 1'(fr.dir) ||
+        item.length != SEQ_W'(fr.length)) begin
+      fail($sformatf("flow %0d: delivery %s seq %h len %0d, model frame %0d seq %h len %0d",
+                     f.index, item.kind.name(), item.seq, item.length, id,
+                     seq_of(f, fr.dir, fr.offset), fr.length));
+      return;
+    end
+    if (fr.offset > f.point[fr.dir]) fail($sformatf("flow %0d frame %0d delivered above the scan point",
+                                                    f.index, id));
+    if (item.kind == DLV_SKIP) begin
+      error_frames++;
+      if (ERROR_PCT == 0) fail($sformatf("flow %0d frame %0d skipped with no read error", f.index, id));
+      if (fr.offset + fr.length > f.point[fr.dir]) begin
+        mark_bytes(f, fr.dir, f.point[fr.dir], fr.offset + fr.length, 1'b0);
+        f.point[fr.dir] = fr.offset + fr.length;
+      end
+    end else if (item.kind == DLV_FRAME) begin
+      int handle = int'(item.handle);
+      if (int'(item.skip) != skip) fail($sformatf("flow %0d frame %0d skip %0d, model %0d",
+                                                  f.index, id, item.skip, skip));
+      if (!page_used[handle]) fail("delivered frame is not in the store");
+      else begin
+        if (frame_len_of[handle] != fr.frame_len) fail($sformatf("frame %0d comes back %0d bytes long",
+                                                                 id, frame_len_of[handle]));
+        for (int at = 0; at < fr.frame_len; at++) begin
+          if (store_byte(handle, at) != fr.bytes[at]) begin
+            fail($sformatf("frame %0d byte %0d differs after read-back", id, at));
+            break;
+          end
+        end
+        if (written_desc[handle].tcp.seq != item.seq) fail("read-back descriptor seq differs");
+        store_free(handle, "egress");
+      end
+      if (fr.offset + fr.length > f.point[fr.dir]) begin
+        for (int at = f.point[fr.dir]; at < fr.offset + fr.length; at++) begin
+          if (fr.bytes[HEADER+at-fr.offset] != f.data[fr.dir][at]) begin
+            fail($sformatf("flow %0d byte %0d scanned from a frame that differs", f.index, at));
+            break;
+          end
+        end
+        mark_bytes(f, fr.dir, f.point[fr.dir], fr.offset + fr.length, 1'b1);
+        f.point[fr.dir] = fr.offset + fr.length;
+      end
+      credit_queue[engine].push_back(f.cell_index);
+    end else begin
+      fail($sformatf("flow %0d: END where frame %0d was due", f.index, id));
+    end
+    reading_chunks -= fr.chunks;
+    frames.delete(id);
+  endtask
+
+  task automatic take_gap(int engine, flow_c f, int dir, int to);
+    hd_dlv_t item;
+    take_delivery(engine, f, item);
+    if (item.kind != DLV_SKIP || item.dir != 1'(dir) || item.seq != seq_of(f, dir, f.point[dir]) ||
+        item.length != SEQ_W'(to - f.point[dir])) begin
+      fail($sformatf("flow %0d: %s seq %h len %0d where the gap %0d..%0d was due", f.index,
+                     item.kind.name(), item.seq, item.length, f.point[dir], to));
+    end
+    mark_bytes(f, dir, f.point[dir], to, 1'b0);
+    f.point[dir] = to;
+  endtask
+
+  task automatic take_end(int engine, flow_c f, bit holding);
+    hd_dlv_t item;
+    take_delivery(engine, f, item);
+    if (item.kind != DLV_END) fail($sformatf("flow %0d: %s where END was due", f.index, item.kind.name()));
+    else if (item.holding != holding) fail($sformatf("flow %0d: END holding %0d, model %0d",
+                                                     f.index, item.holding, holding));
+  endtask
+
+  task automatic send_flow(int engine, hd_seg_flow_req_t request, output hd_seg_flow_rsp_t response);
+    flow_req[engine] <= request;
+    flow_valid[engine] <= 1'b1;
+    do @(posedge clk); while (!flow_ready[engine]);
+    flow_valid[engine] <= 1'b0;
+    do @(posedge clk); while (!flow_rsp_valid[engine]);
+    response = flow_rsp[engine];
+  endtask
+
+  // Eviction run by the flow's own engine, as the task by slot would
+  task automatic run_eviction(int engine, flow_c f, int tag);
+    hd_seg_flow_req_t request = '0;
+    hd_seg_flow_rsp_t response;
+    bit expect_runs = f.holder_valid && f.runs.size() > 0;
+    request.op = SEGOP_EVICT;
+    request.cell_index = CELL_W'(f.cell_index);
+    request.holder_valid = f.holder_valid;
+    request.holder = f.holder;
+    request.flow_id = f.flow_id;
+    request.tag = EVICT_W'(tag);
+    request.seq = seq_of(f, 0, f.point[0]);
+    request.end_seq = seq_of(f, 1, f.point[1]);
+    send_flow(engine, request, response);
+    if (response.cell_index != CELL_W'(f.cell_index)) fail("eviction response for another cell");
+    if (!expect_runs) begin
+      if (response.status != SEGRSP_DONE) fail($sformatf("flow %0d holds nothing, eviction %s",
+                                                          f.index, response.status.name()));
+      return;
+    end
+    if (response.status != SEGRSP_RUN) begin
+      fail($sformatf("flow %0d eviction answered %s", f.index, response.status.name()));
+      return;
+    end
+    evictions_seen++;
+    begin
+      int point[2] = '{f.point[0], f.point[1]};
+      foreach (f.runs[r]) begin
+        if (f.runs[r].start > point[f.runs[r].dir]) begin
+          hd_skip_range_t range = '0;
+          range.valid = 1'b1;
+          range.dir = 1'(f.runs[r].dir);
+          range.length = 24'(f.runs[r].start - point[f.runs[r].dir]);
+          range.start_seq = seq_of(f, f.runs[r].dir, point[f.runs[r].dir]);
+          expected_ranges[f.index].push_back(range);
+        end
+        point[f.runs[r].dir] = f.runs[r].reach;
+      end
+      begin
+        hd_skip_range_t marker = '0;
+        marker.spare = 6'h3F;
+        expected_ranges[f.index].push_back(marker);
+      end
+    end
+    foreach (f.runs[r]) reading_chunks += f.runs[r].chunks;
+    while (f.runs.size() > 0) begin
+      run_c run = f.runs.pop_front();
+      if (run.start > f.point[run.dir]) take_gap(engine, f, run.dir, run.start);
+      foreach (run.ids[i]) take_frame(engine, f, run.ids[i]);
+    end
+    take_end(engine, f, 1'b0);
+    f.holder_valid = 1'b0;
+    holders_in_use--;
+  endtask
+
+  // One segment of a flow, by the sequencer's rules
+  task automatic run_segment(int engine, flow_c f, int dir, int offset, int length, output bit done);
+    int end_offset = offset + length;
+    done = 1'b1;
+    if (end_offset <= f.point[dir]) return;
+    if (offset <= f.point[dir]) begin
+      hd_seg_flow_req_t request = '0;
+      hd_seg_flow_rsp_t response;
+      int taken = 0;
+      mark_bytes(f, dir, f.point[dir], end_offset, 1'b1);
+      f.point[dir] = end_offset;
+      if (!f.holder_valid) return;
+      request.op = SEGOP_ADVANCE;
+      request.cell_index = CELL_W'(f.cell_index);
+      request.holder_valid = 1'b1;
+      request.holder = f.holder;
+      request.flow_id = f.flow_id;
+      request.dir = 1'(dir);
+      request.seq = seq_of(f, dir, offset);
+      request.end_seq = seq_of(f, dir, end_offset);
+      send_flow(engine, request, response);
+      foreach (f.runs[r]) if (f.runs[r].dir == dir && f.runs[r].start <= end_offset) taken++;
+      if (taken == 0) begin
+        if (response.status != SEGRSP_NONE) fail($sformatf("flow %0d advance %s, model NONE",
+                                                            f.index, response.status.name()));
+        return;
+      end
+      if (response.status != SEGRSP_RUN) begin
+        fail($sformatf("flow %0d advance %s, model RUN", f.index, response.status.name()));
+        return;
+      end
+      begin
+        run_c taken_runs[$];
+        for (int r = 0; r < f.runs.size(); r++) begin
+          if (f.runs[r].dir == dir && f.runs[r].start <= end_offset) begin
+            reading_chunks += f.runs[r].chunks;
+            taken_runs.push_back(f.runs[r]);
+            f.runs.delete(r);
+            r--;
+          end
+        end
+        if (response.holding != (f.runs.size() > 0)) fail($sformatf(
+            "flow %0d advance holding %0d, model %0d", f.index, response.holding, f.runs.size() > 0));
+        foreach (taken_runs[r]) foreach (taken_runs[r].ids[i]) take_frame(engine, f, taken_runs[r].ids[i]);
+        take_end(engine, f, f.runs.size() > 0);
+        if (f.runs.size() == 0) begin
+          f.holder_valid = 1'b0;
+          holders_in_use--;
+        end
+      end
+    end else begin
+      frame_c fr = new;
+      hd_hold_req_t request = '0;
+      hd_hold_rsp_t response;
+      hd_hold_status_e expected;
+      int touched[$];
+      int handle;
+      fr.id = next_frame_id++;
+      fr.flow = f.index;
+      fr.dir = dir;
+      fr.offset = offset;
+      fr.length = length;
+      fr.frame_len = HEADER + length;
+      fr.chunks = (fr.frame_len + CHUNK_BYTES - 1) / CHUNK_BYTES;
+      fr.bytes = new[fr.frame_len];
+      foreach (fr.bytes[b]) fr.bytes[b] = 8'($urandom);
+      for (int b = 0; b < 4; b++) fr.bytes[b] = 8'(fr.id >> (8 * b));
+      for (int b = 0; b < length; b++) fr.bytes[HEADER+b] = f.data[dir][offset+b];
+      handle = store_frame(fr.bytes);
+      request.cell_index = CELL_W'(f.cell_index);
+      request.holder_valid = f.holder_valid;
+      request.holder = f.holder;
+      request.slot_valid = 1'b1;
+      request.slot = f.slot;
+      request.flow_id = f.flow_id;
+      request.dir = 1'(dir);
+      request.scan_point = seq_of(f, dir, f.point[dir]);
+      request.seq = seq_of(f, dir, offset);
+      request.length = LEN_W'(length);
+      request.handle = HANDLE_W'(handle);
+      request.frame_len = LEN_W'(fr.frame_len);
+      request.payload_offset = 8'(HEADER);
+      request.tcp_flags = 8'h10;
+      request.timestamp = TIME_W'(cycle);
+      // Holds are paced like ingress, one frame's beats after the last, and
+      // wait while the copies are behind
+      while (copy_lines.size() >= PACE || cycle < next_hold) @(posedge clk);
+      next_hold = cycle + (fr.frame_len + BEAT_BYTES - 1) / BEAT_BYTES + 1;
+      expected = model_hold(f, dir, offset, length, touched);
+      hold_req[engine] <= request;
+      hold_valid[engine] <= 1'b1;
+      do @(posedge clk); while (!hold_ready[engine]);
+      hold_valid[engine] <= 1'b0;
+      do @(posedge clk); while (!hold_rsp_valid[engine]);
+      response = hold_rsp[engine];
+      if (response.cell_index != CELL_W'(f.cell_index)) fail("hold response for another cell");
+      if (response.status == HOLD_SHARE || response.status == HOLD_TABLE) begin
+        // Only a store short of chunks or holders may refuse this way
+        // The store keeps a largest frame's chunks spare beyond the frame and
+        // the queued copies; its free count is never below the model's
+        bit short_chunks = (CHUNK_COUNT - model_chunks_all()) <
+            backlog_chunks() + fr.chunks + FRAME_CHUNKS + 4;
+        bit short_holders = !f.holder_valid && holders_in_use >= HOLDER_COUNT;
+        bit copies_behind = copy_lines.size() >= COPY_BACKLOG;
+        if (expected == HOLD_HELD && !((STRESS && (short_chunks || short_holders)) ||
+                                       (response.status == HOLD_SHARE && copies_behind))) begin
+          fail($sformatf("flow %0d hold %s with %0d chunks and %0d holders in use (free %0d)",
+                         f.index, response.status.name(), model_chunks_all(), holders_in_use,
+                         chunks_free));
+        end
+        if (response.status == HOLD_TABLE && f.holder_valid) fail("TABLE for a flow with a holder");
+      end else if (response.status != expected) begin
+        fail($sformatf("flow %0d hold at %0d+%0d: %s, model %s", f.index, offset, length,
+                       response.status.name(), expected.name()));
+      end
+      outcomes++;
+      if (drop_count.exists(response.status)) drop_count[response.status]++;
+      else drop_count[response.status] = 1;
+      if (response.status == HOLD_HELD) begin
+        if (f.holder_valid && response.holder != f.holder) fail("holder changed on a hold");
+        if (!f.holder_valid) holders_in_use++;
+        f.holder_valid = 1'b1;
+        f.holder = response.holder;
+        frames[fr.id] = fr;
+        copy_lines.push_back((fr.frame_len + LINE_BYTES - 1) / LINE_BYTES);
+        model_place(f, fr, touched);
+        held_count++;
+        if (ERROR_PCT > 0 && $urandom_range(99) < ERROR_PCT) poison_next = 1'b1;
+      end else begin
+        store_free(handle, "egress");
+        done = 1'b0;
+      end
+    end
+  endtask
+
+
+  // Engine process: its flows' segments in the test's order, evictions first
+  bit stop_engines = 1'b0;
+  int engines_busy = 0;
+
+  int engine_generation = 0;
+
+  task automatic engine_main(int engine);
+    int generation = engine_generation;
+    flow_c mine[$];
+    foreach (flows[i]) if (flows[i].engine == engine && !flows[i].gone) mine.push_back(flows[i]);
+    forever begin
+      bit work = 1'b0;
+      if (stop_engines || generation != engine_generation) return;
+      if (evict_queue[engine].size() > 0) begin
+        evict_task_t task_entry = evict_queue[engine].pop_front();
+        engines_busy++;
+        run_eviction(engine, flows[task_entry.flow], task_entry.tag);
+        engines_busy--;
+        work = 1'b1;
+      end else begin
+        int order[$];
+        foreach (mine[i]) if (mine[i].pending.size() > 0) order.push_back(i);
+        if (order.size() > 0) begin
+          flow_c f = mine[order[$urandom_range(order.size() - 1)]];
+          int index = f.pending.pop_front();
+          bit done;
+          engines_busy++;
+          run_segment(engine, f, f.segment_dir[index], f.segment_offset[index],
+                      f.segment_length[index], done);
+          engines_busy--;
+          if (!done) f.pending.push_back(index);
+          work = 1'b1;
+        end
+      end
+      if (!work) @(posedge clk);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Flows and segment orders
+  // ---------------------------------------------------------------------------
+
+  function automatic void make_flows(int count, int length, int first_index);
+    for (int i = 0; i < count; i++) begin
+      flow_c f = new;
+      int engines = (ENGINES_USED < ENGINES) ? ENGINES_USED : ENGINES;
+      f.index = first_index + i;
+      f.engine = f.index % engines;
+      f.cell_index = (f.index / engines) % CELLS;
+      f.flow_id = $urandom;
+      f.slot = SLOT_W'($urandom);
+      for (int dir = 0; dir < 2; dir++) begin
+        // Every other flow starts within a few kilobytes of the wrap
+        f.isn[dir] = (f.index % 2 == 0) ? SEQ_W'(32'hFFFF_FFFF - $urandom_range(8000)) : $urandom;
+        f.data[dir] = new[length];
+        f.covered[dir] = new[length];
+        foreach (f.data[dir][b]) f.data[dir][b] = 8'($urandom);
+        f.point[dir] = 0;
+      end
+      flows.push_back(f);
+    end
+  endfunction
+
+  // Cut both directions into segments and order them
+  function automatic void cut_segments(flow_c f, int length, int order, int segment_max);
+    int cut[$];
+    for (int dir = 0; dir < 2; dir++) begin
+      int at = 0;
+      int dir_cut[$];
+      while (at < length) begin
+        int size = $urandom_range(segment_max, 1);
+        if (at + size > length) size = length - at;
+        f.segment_dir.push_back(dir);
+        f.segment_offset.push_back(at);
+        f.segment_length.push_back(size);
+        dir_cut.push_back(f.segment_dir.size() - 1);
+        at += size;
+      end
+      if (order == ORDER_REVERSE) dir_cut.reverse();
+      else if (order == ORDER_RANDOM) dir_cut.shuffle();
+      else begin
+        // Reordered within windows of six segments
+        for (int w = 0; w < dir_cut.size(); w += 6) begin
+          int last = (w + 5 < dir_cut.size()) ? w + 5 : dir_cut.size() - 1;
+          for (int k = last; k > w; k--) begin
+            int j = $urandom_range(k, w);
+            int t = dir_cut[k];
+            dir_cut[k] = dir_cut[j];
+            dir_cut[j] = t;
+          end
+        end
+      end
+      foreach (dir_cut[i]) cut.push_back(dir_cut[i]);
+    end
+    // Interleave the two directions
+    while (cut.size() > 0) begin
+      int pick = $urandom_range(1);
+      int index = -1;
+      foreach (cut[i]) if (f.segment_dir[cut[i]] == pick) begin index = i; break; end
+      if (index < 0) index = 0;
+      f.pending.push_back(cut[index]);
+      cut.delete(index);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Checks at the end
+  // ---------------------------------------------------------------------------
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic check_streams();
+    foreach (flows[i]) begin
+      if (flows[i].gone) continue;
+      for (int dir = 0; dir < 2; dir++) begin
+        int missing = 0;
+        foreach (flows[i].covered[dir][b]) if (!flows[i].covered[dir][b]) missing++;
+        if (missing > 0) fail($sformatf("flow %0d dir %0d: %0d bytes neither scanned nor announced",
+                                        i, dir, missing));
+      end
+      if (flows[i].runs.size() > 0) fail($sformatf("flow %0d still holds %0d runs", i,
+                                                   flows[i].runs.size()));
+    end
+  endtask
+
+  task automatic check_idle();
+    wait_cycles(400);
+    if (int'(chunks_free) != CHUNK_COUNT) fail($sformatf("%0d of %0d chunks free at the end",
+                                                         chunks_free, CHUNK_COUNT));
+    if (store_frames != 0) fail($sformatf("%0d frames left in the store", store_frames));
+    if (frames.size() != 0) fail($sformatf("%0d held frames never came back", frames.size()));
+    foreach (expected_ranges[i]) if (expected_ranges[i].size() > 0)
+      fail($sformatf("flow %0d: eviction event missing", i));
+  endtask
+
+  task automatic run_engines();
+    stop_engines = 1'b0;
+    engine_generation++;
+    for (int engine = 0; engine < ENGINES_USED; engine++) begin
+      fork
+        automatic int e = engine;
+        engine_main(e);
+      join_none
+    end
+  endtask
+
+  task automatic wait_drained();
+    bit busy;
+    do begin
+      wait_cycles(50);
+      busy = 1'b0;
+      foreach (flows[i]) if (!flows[i].gone && flows[i].pending.size() > 0) busy = 1'b1;
+      for (int e = 0; e < ENGINES; e++) if (evict_queue[e].size() > 0) busy = 1'b1;
+      if (engines_busy != 0) busy = 1'b1;
+    end while (busy);
+  endtask
+
+  // Flows whose holdings the test left behind are released as at teardown
+  task automatic release_all();
+    foreach (flows[i]) begin
+      flow_c f = flows[i];
+      if (f.gone || !f.holder_valid) continue;
+      begin
+        hd_seg_flow_req_t request = '0;
+        hd_seg_flow_rsp_t response;
+        int point[2] = '{f.point[0], f.point[1]};
+        request.op = SEGOP_RELEASE;
+        request.cell_index = CELL_W'(f.cell_index);
+        request.holder_valid = 1'b1;
+        request.holder = f.holder;
+        request.flow_id = f.flow_id;
+        request.seq = seq_of(f, 0, f.point[0]);
+        request.end_seq = seq_of(f, 1, f.point[1]);
+        foreach (f.runs[r]) begin
+          if (f.runs[r].start > point[f.runs[r].dir]) begin
+            hd_skip_range_t range = '0;
+            range.valid = 1'b1;
+            range.dir = 1'(f.runs[r].dir);
+            range.length = 24'(f.runs[r].start - point[f.runs[r].dir]);
+            range.start_seq = seq_of(f, f.runs[r].dir, point[f.runs[r].dir]);
+            expected_ranges[f.index].push_back(range);
+          end
+          point[f.runs[r].dir] = f.runs[r].reach;
+        end
+        begin
+          hd_skip_range_t marker = '0;
+          marker.spare = 6'h3F;
+          expected_ranges[f.index].push_back(marker);
+        end
+        send_flow(f.engine, request, response);
+        if (response.status != SEGRSP_RUN) fail($sformatf("release of flow %0d answered %s", i,
+                                                          response.status.name()));
+        foreach (f.runs[r]) reading_chunks += f.runs[r].chunks;
+        while (f.runs.size() > 0) begin
+          run_c run = f.runs.pop_front();
+          if (run.start > f.point[run.dir]) take_gap(f.engine, f, run.dir, run.start);
+          foreach (run.ids[k]) take_frame(f.engine, f, run.ids[k]);
+        end
+        take_end(f.engine, f, 1'b0);
+        f.holder_valid = 1'b0;
+        holders_in_use--;
+        // The rest of the stream is not sent again, so it counts as skipped
+        for (int dir = 0; dir < 2; dir++) begin
+          foreach (f.covered[dir][b]) if (!f.covered[dir][b]) f.covered[dir][b] = 1'b1;
+        end
+        f.pending = {};
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenario
+  // ---------------------------------------------------------------------------
+
+  function automatic void add_segment(flow_c f, int dir, int offset, int length);
+    f.segment_dir.push_back(dir);
+    f.segment_offset.push_back(offset);
+    f.segment_length.push_back(length);
+    f.pending.push_back(f.segment_dir.size() - 1);
+  endfunction
+
+  task automatic report();
+    $display("%s: %0d held, %0d evictions, %0d events, peak %0d evictions and %0d read-backs",
+             TEST, held_count, evictions_seen, events_seen, peak_evictions, peak_readbacks);
+    $display("%s: %0d bytes scanned, %0d announced skipped, %0d frames skipped on read errors",
+             TEST, scanned_bytes, skipped_bytes, error_frames);
+    foreach (drop_count[status]) $display("%s: outcome %s x %0d", TEST, status.name(), drop_count[status]);
+  endtask
+
+  initial begin
+    store_reset();
+    fork
+      begin
+        wait_cycles(MAX_CYCLES);
+        report();
+        foreach (flows[i]) $display("state: flow %0d engine %0d cell %0d point %0d/%0d runs %0d pending %0d holder %0d/%0d",
+          i, flows[i].engine, flows[i].cell_index, flows[i].point[0], flows[i].point[1], flows[i].runs.size(),
+          flows[i].pending.size(), flows[i].holder_valid, flows[i].holder);
+        $display("state: walk %0d busy %0d ring_busy %h head %0d tail %0d queue_valid %0d out_valid %0d",
+          u_dut.u_read.walk, u_dut.busy_slots, u_dut.u_read.ring_busy, u_dut.u_read.ring_head,
+          u_dut.u_read.ring_tail, u_dut.u_read.queue_valid, u_dut.u_read.out_valid);
+        $display("state: copy active %0d held %0d inflight %0d buf %0d left %0d known %0d link %0d frame_valid %0d write_open %0d wleft %0d mem_valid %0d alloc %0d free_valid %0d free_count %0d queued %0d copied %0d promised %0d",
+          u_dut.u_copy.read_active, u_dut.u_copy.request_held, u_dut.u_copy.inflight, u_dut.u_copy.buffer_count,
+          u_dut.u_copy.cursor_left, u_dut.u_copy.page_known, u_dut.u_copy.link_valid, u_dut.u_copy.frame_valid,
+          u_dut.u_copy.write_open, u_dut.u_copy.write_left, u_dut.u_copy.mem_valid, u_dut.u_copy.alloc_valid,
+          u_dut.u_copy.free_valid, u_dut.u_copy.free_count, u_dut.u_copy.frames_queued, u_dut.copied, u_dut.u_hold.promised);
+        for (int k = 0; k < 12; k++) $display("state: slot %0d active %0d state %0d deliver %0d eng %0d cell %0d ahead %0d und %0d run %0d frame %0d last %0d",
+          k, u_dut.u_read.slots[k].active, u_dut.u_read.slots[k].state, u_dut.u_read.slots[k].deliver,
+          u_dut.u_read.slots[k].engine, u_dut.u_read.slots[k].cell_index, u_dut.u_read.slots[k].ahead,
+          u_dut.u_read.slots[k].undelivered, u_dut.u_read.slots[k].run_index, u_dut.u_read.slots[k].frame, u_dut.u_read.slots[k].last);
+        $display("RESULT: FAIL %s watchdog", TEST);
+        $finish;
+      end
+    join_none
+
+    wait_cycles(8);
+    rst_n = 1'b1;
+    // The allocator and classes sweep their RAMs after reset
+    wait_cycles(4 * (1 << (HOLDER_BITS + 1)) + CHUNK_COUNT / 64 + 300);
+
+    case (MODE)
+      MODE_HOLES: begin
+        // Nine disjoint segments above the scan point, then the rest in order
+        make_flows(FLOWS, STREAM, 0);
+        foreach (flows[i]) begin
+          for (int k = 9; k >= 1; k--) add_segment(flows[i], 0, 2000 * k, 500);
+          for (int at = 0; at < STREAM; at += 500) add_segment(flows[i], 0, at, 500);
+          for (int at = 0; at < STREAM; at += 1000) add_segment(flows[i], 1, at, 1000);
+        end
+        run_engines();
+        wait_drained();
+        if (!drop_count.exists(HOLD_HOLES) || drop_count[HOLD_HOLES] < FLOWS) begin
+          fail("the ninth hole was not refused");
+        end
+      end
+      MODE_BYTES: begin
+        // Segments above a hole until the flow passes 1 MB
+        make_flows(FLOWS, STREAM, 0);
+        foreach (flows[i]) begin
+          for (int at = 1460; at < STREAM; at += 1460) begin
+            add_segment(flows[i], 0, at, (at + 1460 <= STREAM) ? 1460 : STREAM - at);
+          end
+          add_segment(flows[i], 0, 0, 1460);
+          add_segment(flows[i], 1, 0, STREAM);
+        end
+        run_engines();
+        wait_drained();
+        if (!drop_count.exists(HOLD_BYTES)) fail("the 1 MB limit never refused a segment");
+      end
+      MODE_TABLE: begin
+        // More flows than holders, each with one small hole
+        make_flows(FLOWS, STREAM, 0);
+        foreach (flows[i]) begin
+          add_segment(flows[i], 0, 100, STREAM - 100);
+        end
+        run_engines();
+        wait (outcomes >= FLOWS);
+        foreach (flows[i]) begin
+          add_segment(flows[i], 0, 0, 100);
+          add_segment(flows[i], 1, 0, STREAM);
+        end
+        wait_drained();
+        if (!drop_count.exists(HOLD_TABLE)) fail("a full holder table never refused a segment");
+      end
+      MODE_OVERLAP: begin
+        // Held segments that overlap each other: in front, behind, inside,
+        // filling a hole between two runs, and across three runs
+        make_flows(FLOWS, STREAM, 0);
+        foreach (flows[i]) begin
+          add_segment(flows[i], 0, 3000, 1000);
+          add_segment(flows[i], 0, 2500, 1000);
+          add_segment(flows[i], 0, 3800, 700);
+          add_segment(flows[i], 0, 3100, 200);
+          add_segment(flows[i], 0, 6000, 500);
+          add_segment(flows[i], 0, 4400, 1700);
+          add_segment(flows[i], 0, 8000, 400);
+          add_segment(flows[i], 0, 9000, 400);
+          add_segment(flows[i], 0, 7900, 1600);
+          add_segment(flows[i], 0, 0, 2600);
+          add_segment(flows[i], 0, 2600, STREAM - 2600);
+          add_segment(flows[i], 1, 0, STREAM);
+        end
+        run_engines();
+        wait_drained();
+        if (!drop_count.exists(HOLD_UNCHECKED)) fail("no overlap was refused as unchecked");
+      end
+      MODE_RESET: begin
+        // Traffic, a reset with segments held, then traffic on new flows
+        make_flows(FLOWS, STREAM, 0);
+        foreach (flows[i]) cut_segments(flows[i], STREAM, ORDER, SEGMENT_MAX);
+        run_engines();
+        wait (frames.size() >= 3 * FLOWS);
+        stop_engines = 1'b1;
+        wait (engines_busy == 0);
+        @(posedge clk);
+        wait_cycles(5);
+        if (frames.size() == 0) fail("no segment held when the reset came");
+        $display("%s: reset with %0d frames held and %0d copies behind", TEST, frames.size(),
+                 copy_lines.size());
+        rst_n <= 1'b0;
+        wait_cycles(10);
+        foreach (flows[i]) flows[i].gone = 1'b1;
+        frames.delete();
+        expected_ranges.delete();
+        reading_chunks = 0;
+        holders_in_use = 0;
+        store_reset();
+        poisoned.delete();
+        rst_n <= 1'b1;
+        // A hold in the first cycle after reset is taken
+        begin
+          automatic hd_hold_req_t request = '0;
+          hold_req[0] <= request;
+          hold_valid[0] <= 1'b1;
+          @(posedge clk);
+          if (!hold_ready[0]) fail("no hold taken in the first cycle after reset");
+          hold_valid[0] <= 1'b0;
+          do @(posedge clk); while (!hold_rsp_valid[0]);
+          if (hold_rsp[0].status == HOLD_HELD) fail("a hold held during the reset sweep");
+        end
+        wait_cycles(4 * (1 << (HOLDER_BITS + 1)) + CHUNK_COUNT / 64 + 300);
+        make_flows(FLOWS, STREAM, FLOWS);
+        foreach (flows[i]) if (!flows[i].gone) cut_segments(flows[i], STREAM, ORDER, SEGMENT_MAX);
+        run_engines();
+        wait_drained();
+      end
+      default: begin
+        make_flows(FLOWS, STREAM, 0);
+        foreach (flows[i]) cut_segments(flows[i], STREAM, ORDER, SEGMENT_MAX);
+        run_engines();
+        wait_drained();
+      end
+    endcase
+
+    stop_engines = 1'b1;
+    if (peak_evictions < MIN_EVICTIONS) fail($sformatf("at most %0d evictions ran at once, %0d wanted",
+                                                       peak_evictions, MIN_EVICTIONS));
+    release_all();
+    check_streams();
+    check_idle();
+    report();
+    if (errors == 0) $display("RESULT: PASS %s", TEST);
+    else $display("RESULT: FAIL %s %0d errors", TEST, errors);
+    $finish;
+  end
+
+endmodule

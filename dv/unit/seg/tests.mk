@@ -1,0 +1,32 @@
+# =============================================================================
+# tests.mk: segment store unit tests
+# =============================================================================
+
+SEG_FLISTS := rtl/common/common.f rtl/common/prims.f rtl/common/macros.f rtl/seg/seg.f \
+  rtl/common/prims_chk.f rtl/seg/seg_chk.f
+SEG_TB     := dv/unit/seg/seg_tb.sv
+
+# test name, seed
+SEG_TESTS := \
+  seg_reverse:41 \
+  seg_random:42 \
+  seg_holes:43 \
+  seg_bytes:44 \
+  seg_watermark:45 \
+  seg_evict12:46 \
+  seg_table:47 \
+  seg_errors:48 \
+  seg_reset:49 \
+  seg_overlap:50
+
+define seg_test
+TESTS      += $1
+$1_TOP     := tb_$1
+$1_FLISTS  := $(SEG_FLISTS)
+$1_SRCS    := $(SEG_TB) dv/unit/seg/tb_$1.sv
+$1_DUT     := hd_seg
+$1_SEED    := $2
+$1_KNOWN   := $(SEG_KNOWN_$1)
+endef
+
+$(foreach test,$(SEG_TESTS),$(eval $(call seg_test,$(word 1,$(subst :, ,$(test))),$(word 2,$(subst :, ,$(test))))))

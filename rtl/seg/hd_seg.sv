@@ -1,0 +1,596 @@
+// =============================================================================
+// hd_seg.sv: segment store
+// =============================================================================
+
+module hd_seg
+  import hd_pkg::*;
+  import hd_seg_pkg::*;
+#(
+    parameter int HOLDER_BITS = HOLDER_W,
+    parameter int CHUNK_BITS  = CHUNK_W,
+    parameter int WATERMARK   = (1 << CHUNK_BITS) / 16
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    // The region is line aligned
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                 [HBM_ADDR_W-1:0] segment_base,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                 [    TIME_W-1:0] time_ns,
+           hd_seg_hold_if.store                   hold        [ENGINES],
+           hd_seg_flow_if.store                   flow        [ENGINES],
+           hd_seg_dlv_if.store                    deliver     [ENGINES],
+           hd_frame_rd_if.client                  frame_rd,
+           hd_seg_pbuf_if.seg                     pbuf_wr,
+           hd_page_free_if.src                    page_free,
+           hd_mem_if.client                       mem,
+           hd_slot_task_if.src                    slot_task,
+           hd_ctl_done_if.dst                     ctl_done,
+           hd_event_if.src                        events,
+    output hd_seg_stat_t                          stats,
+    output logic                 [     CHUNK_W:0] chunks_free
+);
+
+  localparam int CHUNK_COUNT = 1 << CHUNK_BITS;
+  localparam int QUEUE_DEPTH = 16;
+  localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  // Room for every op in the holder pipeline and the one being accepted
+  localparam int ROOM = QUEUE_DEPTH - 6;
+
+  logic [HBM_LINE_ADDR_W-1:0] segment_line;
+  assign segment_line = segment_base[HBM_ADDR_W-1:6];
+
+  // ---------------------------------------------------------------------------
+  // Engine ports as vectors
+  // ---------------------------------------------------------------------------
+
+  logic             [ENGINES-1:0]             hold_valid;
+  logic             [ENGINES-1:0]             hold_ready;
+  hd_hold_req_t     [ENGINES-1:0]             hold_req;
+  logic             [ENGINES-1:0]             hold_rsp_valid;
+  hd_hold_rsp_t                               hold_rsp;
+  logic             [ENGINES-1:0]             flow_valid;
+  logic             [ENGINES-1:0]             flow_ready;
+  hd_seg_flow_req_t [ENGINES-1:0]             flow_req;
+  logic             [ENGINES-1:0]             flow_rsp_valid;
+  hd_seg_flow_rsp_t                           flow_rsp;
+  logic             [ENGINES-1:0]             dlv_valid;
+  hd_dlv_t                                    dlv;
+  logic             [ENGINES-1:0]             credit;
+  logic             [ENGINES-1:0][CELL_W-1:0] credit_cell;
+
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
+    assign hold_valid[engine] = hold[engine].req_valid;
+    assign hold_req[engine] = hold[engine].req;
+    assign hold[engine].req_ready = hold_ready[engine];
+    assign hold[engine].rsp_valid = hold_rsp_valid[engine];
+    assign hold[engine].rsp = hold_rsp;
+
+    assign flow_valid[engine] = flow[engine].req_valid;
+    assign flow_req[engine] = flow[engine].req;
+    assign flow[engine].req_ready = flow_ready[engine];
+    assign flow[engine].rsp_valid = flow_rsp_valid[engine];
+    assign flow[engine].rsp = flow_rsp;
+
+    assign deliver[engine].valid = dlv_valid[engine];
+    assign deliver[engine].dlv = dlv;
+    assign credit[engine] = deliver[engine].credit;
+    assign credit_cell[engine] = deliver[engine].credit_cell;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Chunk allocator and holder classes
+  // ---------------------------------------------------------------------------
+
+  logic               alloc_valid;
+  logic [CHUNK_W-1:0] alloc_chunk;
+  logic [  CHUNK_W:0] allocator_free;
+  logic               first_valid;
+  logic [CHUNK_W-1:0] first_chunk;
+  logic               first_fill;
+  logic [        2:0] first_count;
+  logic               hold_take;
+  logic               copy_take;
+  logic               chunk_free_valid;
+  logic               chunk_free_ready;
+  logic [CHUNK_W-1:0] chunk_free;
+  logic               chunks_ready;
+
+  hd_seg_chunks #(
+      .CHUNK_BITS(CHUNK_BITS)
+  ) u_chunks (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ready      (chunks_ready),
+      .alloc_valid(alloc_valid),
+      .alloc_chunk(alloc_chunk),
+      .alloc_take (first_fill || copy_take),
+      .free_valid (chunk_free_valid),
+      .free_ready (chunk_free_ready),
+      .free_chunk (chunk_free),
+      .free_count (allocator_free)
+  );
+
+  // First chunks of held frames wait in a small queue, so the allocator's
+  // refill of a few cycles every 64 chunks refuses no hold
+  assign first_fill = alloc_valid && chunks_ready && first_count < 3'd4;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  hd_fifo #(
+      .WIDTH(CHUNK_W),
+      .DEPTH(4)
+  ) u_first (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (first_fill),
+      .in_ready (),
+      .in_data  (alloc_chunk),
+      .out_valid(first_valid),
+      .out_ready(hold_take),
+      .out_data (first_chunk),
+      .count    (first_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign chunks_free = allocator_free + (CHUNK_W + 1)'(first_count);
+
+  logic                           move_valid;
+  // Read by the checker; the room check keeps the queue from filling
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                           move_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  seg_move_t                      move;
+  logic      [               4:0] move_count;
+  logic                           find_request;
+  logic                           find_valid;
+  logic      [      HOLDER_W-1:0] find_holder;
+  logic                           any_holder;
+  logic      [HOLDER_CLASS_W-1:0] largest_class;
+  logic                           classes_ready;
+
+  hd_seg_classes #(
+      .HOLDER_BITS(HOLDER_BITS)
+  ) u_classes (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ready        (classes_ready),
+      .move_valid   (move_valid),
+      .move_ready   (move_ready),
+      .move         (move),
+      .move_count   (move_count),
+      .find_request (find_request),
+      .find_valid   (find_valid),
+      .find_holder  (find_holder),
+      .any_holder   (any_holder),
+      .largest_class(largest_class)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Holder pipeline
+  // ---------------------------------------------------------------------------
+
+  logic                                             internal_valid;
+  logic                                             internal_ready;
+  seg_op_t                                          internal_op;
+  logic         [      EVICTIONS-1:0][HOLDER_W-1:0] victim_holder;
+  logic                                             copy_valid;
+  seg_copy_t                                        copy_job;
+  logic                                             read_valid;
+  seg_read_t                                        read_job;
+  logic                                             record_write;
+  logic         [        CHUNK_W-1:0]               record_chunk;
+  seg_frame_t                                       record;
+  logic                                             next_write;
+  logic         [        CHUNK_W-1:0]               next_chunk;
+  logic         [        CHUNK_W-1:0]               next_frame;
+  logic                                             event_valid;
+  hd_event_t                                        event_rec;
+  logic                                             mark_done;
+  logic                                             mark_ok;
+  logic         [        EVICT_W-1:0]               mark_tag;
+  logic                                             mark_slot_valid;
+  logic         [         SLOT_W-1:0]               mark_slot;
+  logic         [      FLOW_ID_W-1:0]               mark_flow_id;
+  logic         [HOLDER_CHUNKS_W-1:0]               mark_chunks;
+  logic                                             evict_done;
+  logic         [        EVICT_W-1:0]               evict_done_tag;
+  logic                                             holders_full;
+  logic                                             copy_room;
+  logic                                             move_room;
+  logic                                             read_room;
+  logic                                             event_room;
+  logic         [  QUEUE_COUNT_W-1:0]               copy_count;
+  logic         [  QUEUE_COUNT_W-1:0]               read_count;
+  logic         [  QUEUE_COUNT_W-1:0]               event_count;
+  hd_seg_stat_t                                     hold_stats;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_room  <= 1'b0;
+      move_room  <= 1'b0;
+      read_room  <= 1'b0;
+      event_room <= 1'b0;
+    end else begin
+      copy_room  <= copy_count <= QUEUE_COUNT_W'(ROOM - 1);
+      move_room  <= 32'(move_count) <= ROOM - 1;
+      read_room  <= read_count <= QUEUE_COUNT_W'(ROOM - 1);
+      event_room <= event_count <= QUEUE_COUNT_W'(ROOM - 1);
+    end
+  end
+
+  hd_seg_hold #(
+      .HOLDER_BITS(HOLDER_BITS)
+  ) u_hold (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .time_ns        (time_ns),
+      .hold_valid     (hold_valid),
+      .hold_ready     (hold_ready),
+      .hold_req       (hold_req),
+      .hold_rsp_valid (hold_rsp_valid),
+      .hold_rsp       (hold_rsp),
+      .flow_valid     (flow_valid),
+      .flow_ready     (flow_ready),
+      .flow_req       (flow_req),
+      .flow_rsp_valid (flow_rsp_valid),
+      .flow_rsp       (flow_rsp),
+      .internal_valid (internal_valid),
+      .internal_ready (internal_ready),
+      .internal_op    (internal_op),
+      .victim_holder  (victim_holder),
+      .alloc_valid    (first_valid && classes_ready),
+      .alloc_chunk    (first_chunk),
+      .alloc_take     (hold_take),
+      .free_count     (allocator_free),
+      .copy_take      (copy_take),
+      .copy_room      (copy_room),
+      .move_room      (move_room),
+      .read_room      (read_room),
+      .event_room     (event_room),
+      .copy_valid     (copy_valid),
+      .copy_job       (copy_job),
+      .move_valid     (move_valid),
+      .move           (move),
+      .read_valid     (read_valid),
+      .read_job       (read_job),
+      .record_write   (record_write),
+      .record_chunk   (record_chunk),
+      .record         (record),
+      .next_write     (next_write),
+      .next_chunk     (next_chunk),
+      .next_frame     (next_frame),
+      .event_valid    (event_valid),
+      .event_rec      (event_rec),
+      .mark_done      (mark_done),
+      .mark_ok        (mark_ok),
+      .mark_tag       (mark_tag),
+      .mark_slot_valid(mark_slot_valid),
+      .mark_slot      (mark_slot),
+      .mark_flow_id   (mark_flow_id),
+      .mark_chunks    (mark_chunks),
+      .evict_done     (evict_done),
+      .evict_done_tag (evict_done_tag),
+      .holders_full   (holders_full),
+      .stats          (hold_stats)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Frame records and links
+  // ---------------------------------------------------------------------------
+
+  logic                     record_read;
+  logic       [CHUNK_W-1:0] record_read_chunk;
+  seg_frame_t               record_read_data;
+  logic       [CHUNK_W-1:0] next_read_data;
+  logic                     link_write;
+  logic       [CHUNK_W-1:0] link_chunk;
+  logic       [CHUNK_W-1:0] link_next;
+  logic                     link_read;
+  logic       [CHUNK_W-1:0] link_read_chunk;
+  logic       [CHUNK_W-1:0] link_read_data;
+
+  hd_ram_1r1w #(
+      .WIDTH($bits(seg_frame_t)),
+      .DEPTH(CHUNK_COUNT)
+  ) u_records (
+      .clk          (clk),
+      .write_enable (record_write),
+      .write_address(record_chunk[CHUNK_BITS-1:0]),
+      .write_data   (record),
+      .read_enable  (record_read),
+      .read_address (record_read_chunk[CHUNK_BITS-1:0]),
+      .read_data    (record_read_data)
+  );
+
+  hd_ram_1r1w #(
+      .WIDTH(CHUNK_W),
+      .DEPTH(CHUNK_COUNT)
+  ) u_next (
+      .clk          (clk),
+      .write_enable (next_write),
+      .write_address(next_chunk[CHUNK_BITS-1:0]),
+      .write_data   (next_frame),
+      .read_enable  (record_read),
+      .read_address (record_read_chunk[CHUNK_BITS-1:0]),
+      .read_data    (next_read_data)
+  );
+
+  hd_ram_1r1w #(
+      .WIDTH(CHUNK_W),
+      .DEPTH(CHUNK_COUNT)
+  ) u_links (
+      .clk          (clk),
+      .write_enable (link_write),
+      .write_address(link_chunk[CHUNK_BITS-1:0]),
+      .write_data   (link_next),
+      .read_enable  (link_read),
+      .read_address (link_read_chunk[CHUNK_BITS-1:0]),
+      .read_data    (link_read_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Copy
+  // ---------------------------------------------------------------------------
+
+  logic                         copy_job_valid;
+  logic                         copy_job_ready;
+  seg_copy_t                    copy_head;
+  logic        [COPY_SEQ_W-1:0] copied;
+  logic                         copy_free_valid;
+  logic                         copy_free_ready;
+  logic        [  HANDLE_W-1:0] copy_free_handle;
+  logic                         copy_mem_valid;
+  logic                         copy_mem_ready;
+  hd_mem_req_t                  copy_mem_req;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  hd_fifo #(
+      .WIDTH($bits(seg_copy_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_copy_jobs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (copy_valid),
+      .in_ready (),
+      .in_data  (copy_job),
+      .out_valid(copy_job_valid),
+      .out_ready(copy_job_ready),
+      .out_data (copy_head),
+      .count    (copy_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  hd_seg_copy u_copy (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .segment_line      (segment_line),
+      .job_valid         (copy_job_valid),
+      .job_ready         (copy_job_ready),
+      .job               (copy_head),
+      .read_valid        (frame_rd.req_valid),
+      .read_ready        (frame_rd.req_ready),
+      .read_page         (frame_rd.req_page),
+      .read_beat         (frame_rd.req_beat),
+      .read_rsp_valid    (frame_rd.rsp_valid),
+      .read_rsp_data     (frame_rd.rsp_data),
+      .read_rsp_next_page(frame_rd.rsp_next_page),
+      .free_valid        (copy_free_valid),
+      .free_ready        (copy_free_ready),
+      .free_handle       (copy_free_handle),
+      .alloc_valid       (alloc_valid && !first_fill),
+      .alloc_chunk       (alloc_chunk),
+      .alloc_take        (copy_take),
+      .link_write        (link_write),
+      .link_chunk        (link_chunk),
+      .link_next         (link_next),
+      .mem_valid         (copy_mem_valid),
+      .mem_ready         (copy_mem_ready),
+      .mem_req           (copy_mem_req),
+      .copied            (copied)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read-back
+  // ---------------------------------------------------------------------------
+
+  logic                                  read_job_valid;
+  logic                                  read_job_ready;
+  seg_read_t                             read_head;
+  logic                                  read_mem_valid;
+  logic                                  read_mem_ready;
+  hd_mem_req_t                           read_mem_req;
+  logic                                  read_free_valid;
+  logic                                  read_free_ready;
+  logic        [           HANDLE_W-1:0] read_free_handle;
+  logic                                  read_error;
+  // Read by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [$clog2(READBACKS+1)-1:0] busy_slots;
+  logic        [              EVICT_W:0] evictions_active;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  hd_fifo_ram #(
+      .WIDTH($bits(seg_read_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_read_jobs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (read_valid),
+      .in_ready (),
+      .in_data  (read_job),
+      .out_valid(read_job_valid),
+      .out_ready(read_job_ready),
+      .out_data (read_head),
+      .count    (read_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  hd_seg_read u_read (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .segment_line    (segment_line),
+      .job_valid       (read_job_valid),
+      .job_ready       (read_job_ready),
+      .job             (read_head),
+      .record_read     (record_read),
+      .record_chunk    (record_read_chunk),
+      .record          (record_read_data),
+      .next_frame      (next_read_data),
+      .link_read       (link_read),
+      .link_chunk      (link_read_chunk),
+      .link_next       (link_read_data),
+      .copied          (copied),
+      .reserve_valid   (pbuf_wr.res_valid),
+      .reserve_ready   (pbuf_wr.res_ready),
+      .reserve_pages   (pbuf_wr.res_pages),
+      .write_valid     (pbuf_wr.wr_valid),
+      .write_ready     (pbuf_wr.wr_ready),
+      .write_data      (pbuf_wr.wr_data),
+      .write_first     (pbuf_wr.wr_first),
+      .write_last      (pbuf_wr.wr_last),
+      .write_bytes     (pbuf_wr.wr_bytes),
+      .write_desc      (pbuf_wr.wr_desc),
+      .write_handle    (pbuf_wr.wr_handle),
+      .page_free_valid (read_free_valid),
+      .page_free_ready (read_free_ready),
+      .page_free_handle(read_free_handle),
+      .mem_valid       (read_mem_valid),
+      .mem_ready       (read_mem_ready),
+      .mem_req         (read_mem_req),
+      .rsp_valid       (mem.rsp_valid && !mem.rsp.write),
+      .rsp             (mem.rsp),
+      .free_valid      (chunk_free_valid),
+      .free_ready      (chunk_free_ready),
+      .free_chunk      (chunk_free),
+      .dlv_valid       (dlv_valid),
+      .dlv             (dlv),
+      .credit          (credit),
+      .credit_cell     (credit_cell),
+      .read_error      (read_error),
+      .busy_slots      (busy_slots)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Eviction
+  // ---------------------------------------------------------------------------
+
+  hd_seg_evict #(
+      .WATERMARK(WATERMARK)
+  ) u_evict (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .free_count     (chunks_free),
+      .holders_full   (holders_full),
+      .find_request   (find_request),
+      .find_valid     (find_valid),
+      .find_holder    (find_holder),
+      .any_holder     (any_holder),
+      .largest_class  (largest_class),
+      .op_valid       (internal_valid),
+      .op_ready       (internal_ready),
+      .op             (internal_op),
+      .victim_holder  (victim_holder),
+      .mark_done      (mark_done),
+      .mark_ok        (mark_ok),
+      .mark_tag       (mark_tag),
+      .mark_slot_valid(mark_slot_valid),
+      .mark_slot      (mark_slot),
+      .mark_flow_id   (mark_flow_id),
+      .mark_chunks    (mark_chunks),
+      .evict_done     (evict_done),
+      .evict_done_tag (evict_done_tag),
+      .task_valid     (slot_task.valid),
+      .task_ready     (slot_task.ready),
+      .task_req       (slot_task.req),
+      .done_valid     (ctl_done.valid),
+      .done           (ctl_done.done),
+      .active         (evictions_active)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  hd_fifo_ram #(
+      .WIDTH($bits(hd_event_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_events (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (event_valid),
+      .in_ready (),
+      .in_data  (event_rec),
+      .out_valid(events.valid),
+      .out_ready(events.ready),
+      .out_data (events.event_rec),
+      .count    (event_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ---------------------------------------------------------------------------
+  // Shared ports, held until accepted
+  // ---------------------------------------------------------------------------
+
+  // Memory: copy writes and read-back reads take turns, and a stalled
+  // request keeps the port
+  logic mem_locked;
+  logic mem_held_read;
+  logic mem_last_read;
+  logic mem_read_now;
+
+  assign mem_read_now = mem_locked ? mem_held_read :
+      (read_mem_valid && (!copy_mem_valid || !mem_last_read));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mem_locked    <= 1'b0;
+      mem_held_read <= 1'b0;
+      mem_last_read <= 1'b0;
+    end else begin
+      mem_locked    <= mem.req_valid && !mem.req_ready;
+      mem_held_read <= mem_read_now;
+      if (mem.req_valid && mem.req_ready) begin
+        mem_last_read <= mem_read_now;
+      end
+    end
+  end
+
+  assign mem.req_valid = mem_read_now ? read_mem_valid : copy_mem_valid;
+  assign mem.req = mem_read_now ? read_mem_req : copy_mem_req;
+  assign read_mem_ready = mem_read_now && mem.req_ready;
+  assign copy_mem_ready = !mem_read_now && mem.req_ready;
+  assign mem.rsp_ready = 1'b1;
+
+  // Page free: the copy's frees first
+  logic free_locked;
+  logic free_pick_read;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_locked    <= 1'b0;
+      free_pick_read <= 1'b0;
+    end else begin
+      free_locked    <= page_free.valid && !page_free.ready;
+      free_pick_read <= free_locked ? free_pick_read : !copy_free_valid;
+    end
+  end
+
+  logic free_read_now;
+  assign free_read_now = free_locked ? free_pick_read : !copy_free_valid;
+  assign page_free.valid = free_read_now ? read_free_valid : copy_free_valid;
+  assign page_free.handle = free_read_now ? read_free_handle : copy_free_handle;
+  assign copy_free_ready = !free_read_now && page_free.ready;
+  assign read_free_ready = free_read_now && page_free.ready;
+
+  // ---------------------------------------------------------------------------
+  // Statistics
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    stats            = hold_stats;
+    stats.copy_error = read_error;
+  end
+
+endmodule

@@ -1,0 +1,302 @@
+// =============================================================================
+// hd_seg_chunks.sv: chunk allocator, two-level bitmap
+// =============================================================================
+
+// A set bit is a free chunk. Words of 64 chunks sit in a RAM with one summary
+// flop per word. Allocation takes bits from one word checked out into flops,
+// so back-to-back allocations never touch the RAM. A checkout writes the word
+// to zero, and frees to the checked-out word go to the flops. The RAM is set
+// to all free by a sweep after reset.
+module hd_seg_chunks
+  import hd_pkg::*;
+  import hd_seg_pkg::*;
+#(
+    parameter int CHUNK_BITS = CHUNK_W
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    output logic               ready,
+    // Allocation
+    output logic               alloc_valid,
+    output logic [CHUNK_W-1:0] alloc_chunk,
+    input  logic               alloc_take,
+    // Free
+    input  logic               free_valid,
+    output logic               free_ready,
+    input  logic [CHUNK_W-1:0] free_chunk,
+    // Level
+    output logic [  CHUNK_W:0] free_count
+);
+
+  localparam int WORD_SHIFT = $clog2(WORD_BITS);
+  localparam int WORD_INDEX_W = CHUNK_BITS - WORD_SHIFT;
+  localparam int WORDS = 1 << WORD_INDEX_W;
+  localparam int GROUP_SIZE = (WORDS < WORD_BITS) ? WORDS : WORD_BITS;
+  localparam int GROUPS = WORDS / GROUP_SIZE;
+  localparam int GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+  localparam int MEMBER_W = (GROUP_SIZE > 1) ? $clog2(GROUP_SIZE) : 1;
+  localparam logic [CHUNK_W:0] TOTAL = (CHUNK_W + 1)'(1 << CHUNK_BITS);
+
+  // ---------------------------------------------------------------------------
+  // Reset sweep
+  // ---------------------------------------------------------------------------
+
+  logic                    sweep_active;
+  logic [WORD_INDEX_W-1:0] sweep_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_active <= 1'b1;
+      sweep_word   <= '0;
+    end else if (sweep_active) begin
+      sweep_word <= sweep_word + 1'b1;
+      if (sweep_word == WORD_INDEX_W'(WORDS - 1)) begin
+        sweep_active <= 1'b0;
+      end
+    end
+  end
+
+  assign ready = !sweep_active;
+
+  // ---------------------------------------------------------------------------
+  // Summary and word search
+  // ---------------------------------------------------------------------------
+
+  logic [       WORDS-1:0] summary;
+  logic [      GROUPS-1:0] group_any;
+  logic [     GROUP_W-1:0] group_pick;
+  logic                    group_found;
+  logic                    group_valid;
+  logic [     GROUP_W-1:0] group_index;
+  logic [  GROUP_SIZE-1:0] member_bits;
+  logic [    MEMBER_W-1:0] member_pick;
+  logic                    member_found;
+  logic [WORD_INDEX_W-1:0] candidate;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      group_any <= '0;
+    end else begin
+      for (int group = 0; group < GROUPS; group++) begin
+        group_any[group] <= |summary[group*GROUP_SIZE+:GROUP_SIZE];
+      end
+    end
+  end
+
+  hd_prio_enc #(
+      .N(GROUPS)
+  ) u_group (
+      .request(group_any),
+      .index  (group_pick),
+      .found  (group_found)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      group_valid <= 1'b0;
+    end else begin
+      group_valid <= group_found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    group_index <= group_pick;
+  end
+
+  assign member_bits = summary[32'(group_index)*GROUP_SIZE+:GROUP_SIZE];
+
+  hd_prio_enc #(
+      .N(GROUP_SIZE)
+  ) u_member (
+      .request(member_bits),
+      .index  (member_pick),
+      .found  (member_found)
+  );
+
+  logic [WORD_INDEX_W-1:0] member_word;
+  logic                    candidate_valid;
+
+  if (GROUPS > 1) begin : g_two_level
+    assign member_word = {group_index, member_pick};
+  end else begin : g_one_level
+    assign member_word = WORD_INDEX_W'(member_pick);
+  end
+
+  // The candidate is a cycle old, so it is checked against the summary again
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      candidate_valid <= 1'b0;
+    end else begin
+      candidate_valid <= group_valid && member_found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    candidate <= member_word;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checked-out word
+  // ---------------------------------------------------------------------------
+
+  logic                    cache_valid;
+  logic [WORD_INDEX_W-1:0] cache_word;
+  logic [   WORD_BITS-1:0] cache_bits;
+  logic [  WORD_SHIFT-1:0] cache_pick;
+  logic                    cache_found;
+  logic                    checkout_busy;
+  logic                    checkout_issue;
+  logic                    take;
+  logic                    free_take;
+  logic                    free_to_cache;
+  logic [WORD_INDEX_W-1:0] free_word;
+  logic [  WORD_SHIFT-1:0] free_bit;
+
+  hd_prio_enc #(
+      .N(WORD_BITS)
+  ) u_cache (
+      .request(cache_bits),
+      .index  (cache_pick),
+      .found  (cache_found)
+  );
+
+  assign alloc_valid = cache_valid && cache_found;
+  assign alloc_chunk = CHUNK_W'({cache_word, cache_pick});
+  assign take = alloc_valid && alloc_take;
+
+  // The checkout waits for an empty cache, so one word is out at a time
+  assign checkout_issue = ready && !checkout_busy && !alloc_valid && candidate_valid &&
+      summary[candidate];
+
+  assign free_word = free_chunk[CHUNK_BITS-1:WORD_SHIFT];
+  assign free_bit = free_chunk[WORD_SHIFT-1:0];
+  assign free_ready = ready && !checkout_issue;
+  assign free_take = free_valid && free_ready;
+  assign free_to_cache = cache_valid && (free_word == cache_word);
+
+  // ---------------------------------------------------------------------------
+  // Word RAM, read-modify-write
+  // ---------------------------------------------------------------------------
+
+  logic                    op_valid;
+  logic                    op_checkout;
+  logic [WORD_INDEX_W-1:0] op_word;
+  logic [  WORD_SHIFT-1:0] op_bit;
+  logic                    last_valid;
+  logic [WORD_INDEX_W-1:0] last_word;
+  logic [   WORD_BITS-1:0] last_data;
+  logic [   WORD_BITS-1:0] read_data;
+  logic [   WORD_BITS-1:0] old_data;
+  logic [   WORD_BITS-1:0] new_data;
+  logic                    ram_write;
+  logic [WORD_INDEX_W-1:0] ram_write_word;
+  logic [   WORD_BITS-1:0] ram_write_data;
+  logic                    issue;
+  logic [WORD_INDEX_W-1:0] issue_word;
+
+  assign issue = checkout_issue || (free_take && !free_to_cache);
+  assign issue_word = checkout_issue ? candidate : free_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op_valid <= 1'b0;
+    end else begin
+      op_valid <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      op_checkout <= checkout_issue;
+      op_word     <= issue_word;
+      op_bit      <= free_bit;
+    end
+  end
+
+  // A read in the cycle of a write to its word returns the old word
+  assign old_data = (last_valid && last_word == op_word) ? last_data : read_data;
+  assign new_data = op_checkout ? '0 : (old_data | (WORD_BITS'(1) << op_bit));
+
+  assign ram_write = sweep_active || op_valid;
+  assign ram_write_word = sweep_active ? sweep_word : op_word;
+  assign ram_write_data = sweep_active ? '1 : new_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_valid <= 1'b0;
+    end else begin
+      last_valid <= op_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_word <= op_word;
+    last_data <= new_data;
+  end
+
+  hd_ram_1r1w #(
+      .WIDTH(WORD_BITS),
+      .DEPTH(WORDS)
+  ) u_words (
+      .clk          (clk),
+      .write_enable (ram_write),
+      .write_address(ram_write_word),
+      .write_data   (ram_write_data),
+      .read_enable  (issue),
+      .read_address (issue_word),
+      .read_data    (read_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Summary, cache and count
+  // ---------------------------------------------------------------------------
+
+  // The write-back of an operation comes before a checkout's clear of the
+  // same word, so the checked-out word never shows as free
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      summary <= '1;
+    end else begin
+      if (op_valid) begin
+        summary[op_word] <= new_data != '0;
+      end
+      if (checkout_issue) begin
+        summary[candidate] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      checkout_busy <= 1'b0;
+      cache_valid   <= 1'b0;
+    end else begin
+      checkout_busy <= checkout_issue;
+      if (op_valid && op_checkout) begin
+        cache_valid <= 1'b1;
+      end else if (take && (cache_bits & ~(WORD_BITS'(1) << cache_pick)) == '0 &&
+                   !(free_take && free_to_cache)) begin
+        cache_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_valid && op_checkout) begin
+      cache_word <= op_word;
+      cache_bits <= old_data;
+    end else begin
+      cache_bits <= (cache_bits & ~((take ? WORD_BITS'(1) : '0) << cache_pick)) |
+          ((free_take && free_to_cache ? WORD_BITS'(1) : '0) << free_bit);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_count <= TOTAL;
+    end else begin
+      free_count <= free_count + (CHUNK_W + 1)'(free_take) - (CHUNK_W + 1)'(take);
+    end
+  end
+
+endmodule

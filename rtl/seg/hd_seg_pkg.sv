@@ -1,0 +1,171 @@
+// =============================================================================
+// hd_seg_pkg.sv: segment store records and sizes
+// =============================================================================
+
+/* verilator lint_off UNUSEDPARAM */
+package hd_seg_pkg;
+  import hd_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+
+  localparam int RUNS = HOLDER_RUNS;
+  localparam int RUN_W = $clog2(RUNS);
+  localparam int RUN_LEN_W = 22;
+  localparam int HELD_BYTES_W = 21;
+  localparam int FRAMES_W = 7;
+  localparam int HOLDER_CHUNKS_W = CHUNK_W + 1;
+  localparam int CHUNK_LINES = CHUNK_BYTES / LINE_BYTES;
+  localparam int WORD_BITS = 64;
+  localparam int COPY_SEQ_W = 16;
+
+  // Holder classes of 64 chunks; the last class takes every larger holder
+  localparam int CLASS_CHUNKS = 64;
+  localparam int CLASS_SHIFT = $clog2(CLASS_CHUNKS);
+  localparam int HOLDER_CLASSES = MAX_HELD_BYTES / CHUNK_BYTES / CLASS_CHUNKS + 1;
+  localparam int HOLDER_CLASS_W = $clog2(HOLDER_CLASSES);
+
+  // Pipeline requesters: the engines' hold and flow ports, then internal ops
+  localparam int OP_SOURCES = 2 * ENGINES + 1;
+  localparam int OP_SOURCE_W = $clog2(OP_SOURCES);
+
+  // Chunks of the largest frame
+  localparam int FRAME_CHUNKS_MAX = (MAX_FRAME_BYTES + CHUNK_BYTES - 1) / CHUNK_BYTES;
+  localparam int FRAME_CHUNKS_W = $clog2(FRAME_CHUNKS_MAX + 1);
+
+  // ---------------------------------------------------------------------------
+  // Holder table
+  // ---------------------------------------------------------------------------
+
+  // A run is a chain of held frames sorted by sequence start. length spans
+  // from start to the furthest end of any of its frames, and last_offset is
+  // the start of its last frame relative to start.
+  typedef struct packed {
+    logic                       valid;
+    logic                       dir;
+    logic [SEQ_W-1:0]           start;
+    logic [RUN_LEN_W-1:0]       length;
+    logic [RUN_LEN_W-1:0]       last_offset;
+    logic [CHUNK_W-1:0]         first;
+    logic [CHUNK_W-1:0]         last;
+    logic [FRAMES_W-1:0]        frames;
+    logic [HOLDER_CHUNKS_W-1:0] chunks;
+  } seg_run_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic                 evicting;
+    logic                 slot_valid;
+    logic [SLOT_W-1:0]    slot;
+    logic [FLOW_ID_W-1:0] flow_id;
+    seg_run_t [RUNS-1:0]  runs;
+  } seg_holder_t;
+
+  // ---------------------------------------------------------------------------
+  // Frame records, indexed by the frame's first chunk
+  // ---------------------------------------------------------------------------
+
+  // next is the following frame of the run when the frame was placed in
+  // front of it. A frame that was last when placed finds its successor in the
+  // next-frame RAM instead.
+  typedef struct packed {
+    logic                  next_valid;
+    logic [CHUNK_W-1:0]    next;
+    logic [SEQ_W-1:0]      seq;
+    logic [LEN_W-1:0]      length;
+    logic                  fin;
+    logic                  dir;
+    logic [LEN_W-1:0]      frame_len;
+    logic [7:0]            payload_offset;
+    logic [7:0]            tcp_flags;
+    logic [TIME_W-1:0]     timestamp;
+    logic [COPY_SEQ_W-1:0] copy_seq;
+  } seg_frame_t;
+
+  // ---------------------------------------------------------------------------
+  // Internal jobs
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [2:0] {
+    OP_HOLD    = 3'd0,
+    OP_ADVANCE = 3'd1,
+    OP_EVICT   = 3'd2,
+    OP_RELEASE = 3'd3,
+    OP_MARK    = 3'd4,
+    OP_CLEANUP = 3'd5
+  } seg_op_e;
+
+  // One request in the holder pipeline
+  // holder is the entry the op works on. For an eviction it is the victim,
+  // and claimed tells whether the engine's context names the same holder.
+  typedef struct packed {
+    seg_op_e              op;
+    logic [ENGINE_W-1:0]  engine;
+    logic [CELL_W-1:0]    cell_index;
+    logic                 holder_valid;
+    logic [HOLDER_W-1:0]  holder;
+    logic                 claimed;
+    logic [EVICT_W-1:0]   tag;
+    logic                 slot_valid;
+    logic [SLOT_W-1:0]    slot;
+    logic [FLOW_ID_W-1:0] flow_id;
+    logic                 dir;
+    logic [SEQ_W-1:0]     scan_point;
+    logic [SEQ_W-1:0]     other_point;
+    logic [SEQ_W-1:0]     seq;
+    logic [LEN_W-1:0]     length;
+    logic                 fin;
+    logic [HANDLE_W-1:0]  handle;
+    logic [LEN_W-1:0]     frame_len;
+    logic [7:0]           payload_offset;
+    logic [7:0]           tcp_flags;
+    logic [TIME_W-1:0]    timestamp;
+  } seg_op_t;
+
+  typedef struct packed {
+    logic [CHUNK_W-1:0]  first;
+    logic [HANDLE_W-1:0] handle;
+    logic [LEN_W-1:0]    frame_len;
+  } seg_copy_t;
+
+  // A read-back job walks its runs in order, each from first to last frame.
+  // point0 and point1 are the scan points of the two directions; a run that
+  // starts above its direction's point is preceded by a skipped range. With
+  // deliver clear the frames are dropped and only their chunks freed.
+  typedef struct packed {
+    logic                deliver;
+    logic                holding;
+    logic [ENGINE_W-1:0] engine;
+    logic [CELL_W-1:0]   cell_index;
+    logic [SEQ_W-1:0]    point0;
+    logic [SEQ_W-1:0]    point1;
+    seg_run_t [RUNS-1:0] runs;
+  } seg_read_t;
+
+  // A holder leaves old_class and joins new_class, either of which may be none
+  typedef struct packed {
+    logic [HOLDER_W-1:0]       holder;
+    logic                      old_valid;
+    logic [HOLDER_CLASS_W-1:0] old_class;
+    logic                      new_valid;
+    logic [HOLDER_CLASS_W-1:0] new_class;
+  } seg_move_t;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [HOLDER_CLASS_W-1:0] class_of(logic [HOLDER_CHUNKS_W-1:0] chunks);
+    logic [HOLDER_CHUNKS_W-1:0] shifted;
+    shifted = chunks >> CLASS_SHIFT;
+    return (shifted >= HOLDER_CHUNKS_W'(HOLDER_CLASSES - 1)) ? HOLDER_CLASS_W'(HOLDER_CLASSES - 1) :
+        HOLDER_CLASS_W'(shifted);
+  endfunction
+
+  function automatic logic [FRAME_CHUNKS_W-1:0] chunks_of(logic [LEN_W-1:0] frame_len);
+    return FRAME_CHUNKS_W'((frame_len + LEN_W'(CHUNK_BYTES - 1)) >> $clog2(CHUNK_BYTES));
+  endfunction
+
+endpackage
+/* verilator lint_on UNUSEDPARAM */

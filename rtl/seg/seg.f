@@ -1,0 +1,8 @@
+rtl/seg/hd_seg_pkg.sv
+rtl/seg/hd_seg_chunks.sv
+rtl/seg/hd_seg_classes.sv
+rtl/seg/hd_seg_hold.sv
+rtl/seg/hd_seg_copy.sv
+rtl/seg/hd_seg_read.sv
+rtl/seg/hd_seg_evict.sv
+rtl/seg/hd_seg.sv

@@ -1,0 +1,1 @@
+rtl/seg/hd_seg_chk.sv
