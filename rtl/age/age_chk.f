@@ -1,1 +1,2 @@
 rtl/age/hd_age_chk.sv
+rtl/age/hd_age_wheel_chk.sv

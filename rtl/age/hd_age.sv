@@ -1,18 +1,37 @@
 // =============================================================================
-// hd_age.sv: teardown notices to flow-end records
+// hd_age.sv: timer wheel, expiry tasks and flow-end records
 // =============================================================================
 
 module hd_age
   import hd_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-    input logic [TIME_W-1:0] time_ns,
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic    [TIME_W-1:0] time_ns,
+    // the aging fields and the base addresses of the configuration are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hd_cfg_t              cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic    [LOAD_W-1:0] load_number,
 
-    hd_teardown_if.dst teardown,
-    hd_event_if.src    event_out,
+    // Table clear
+    input  logic clear_start,
+    output logic clear_busy,
 
-    output logic stat_flow_end
+    hd_teardown_if.dst  teardown,
+    hd_event_if.src     event_out,
+    hd_slot_note_if.dst slot_note,
+    hd_slot_task_if.src slot_task,
+    hd_ctl_done_if.dst  ctl_done_ftab,
+    hd_ctl_done_if.dst  ctl_done_bind,
+    hd_mem_if.client    mem,
+
+    output logic [LOAD_W-1:0] load_floor,
+
+    output logic stat_flow_end,
+    output logic stat_entry_lost,
+    output logic stat_expiry_task,
+    output logic stat_renumber_task
 );
 
   localparam logic [31:0] NO_SLOT = 32'hFFFF_FFFF;
@@ -94,5 +113,209 @@ module hd_age
       stat_flow_end <= take && reported;
     end
   end
+
+
+  // ---------------------------------------------------------------------------
+  // Timer wheel
+  // ---------------------------------------------------------------------------
+
+  localparam int VISITS = 32;
+  localparam int VISIT_W = $clog2(VISITS);
+
+  logic [HBM_LINE_ADDR_W-1:0] table_line_base;
+  logic [HBM_LINE_ADDR_W-1:0] timer_line_base;
+
+  assign table_line_base = cfg.table_base[HBM_ADDR_W-1:HBM_ADDR_W-HBM_LINE_ADDR_W];
+  assign timer_line_base = cfg.timer_base[HBM_ADDR_W-1:HBM_ADDR_W-HBM_LINE_ADDR_W];
+
+  logic            [       TICK_W-1:0] position;
+  logic            [       TIME_W-1:0] fire_time;
+  logic                                fire;
+  logic                                arm_valid;
+  logic                                arm_ready;
+  logic                                arm_drop;
+  logic            [       TICK_W-1:0] arm_base;
+  logic            [       TICK_W-1:0] arm_distance;
+  hd_timer_entry_t                     arm_entry;
+  logic                                entry_valid;
+  logic                                entry_ready;
+  hd_timer_entry_t                     entry;
+  logic            [       TICK_W-1:0] entry_tick;
+  logic                                write_valid;
+  logic                                write_ready;
+  logic            [TIMER_BLOCK_W-1:0] write_block;
+  logic            [              2:0] write_word;
+  logic                                write_link;
+  hd_timer_link_t                      write_link_data;
+  hd_timer_entry_t                     write_entry;
+  logic            [       TICK_W-1:0] write_tick;
+  logic                                push_valid;
+  logic                                push_ready;
+  logic            [TIMER_BLOCK_W-1:0] push_block;
+  hd_timer_link_t                      push_link;
+  logic                                walk_read_valid;
+  logic                                walk_read_ready;
+  logic            [TIMER_BLOCK_W-1:0] walk_read_block;
+  logic                                walk_rsp_valid;
+  logic                                chain_read_valid;
+  logic                                chain_read_ready;
+  logic            [TIMER_BLOCK_W-1:0] chain_read_block;
+  logic                                chain_rsp_valid;
+
+  hd_age_wheel u_wheel (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .time_ns         (time_ns),
+      .tick_ns         (cfg.tick_ns),
+      .clear           (clear_start),
+      .clear_busy      (clear_busy),
+      .position        (position),
+      .fire_time       (fire_time),
+      .fire            (fire),
+      .arm_valid       (arm_valid),
+      .arm_ready       (arm_ready),
+      .arm_drop        (arm_drop),
+      .arm_base        (arm_base),
+      .arm_distance    (arm_distance),
+      .arm_entry       (arm_entry),
+      .stat_lost       (stat_entry_lost),
+      .entry_valid     (entry_valid),
+      .entry_ready     (entry_ready),
+      .entry           (entry),
+      .entry_tick      (entry_tick),
+      .write_valid     (write_valid),
+      .write_ready     (write_ready),
+      .write_block     (write_block),
+      .write_word      (write_word),
+      .write_link      (write_link),
+      .write_link_data (write_link_data),
+      .write_entry     (write_entry),
+      .write_tick      (write_tick),
+      .push_valid      (push_valid),
+      .push_ready      (push_ready),
+      .push_block      (push_block),
+      .push_link       (push_link),
+      .walk_read_valid (walk_read_valid),
+      .walk_read_ready (walk_read_ready),
+      .walk_read_block (walk_read_block),
+      .walk_rsp_valid  (walk_rsp_valid),
+      .walk_rsp_data   (mem.rsp.data),
+      .chain_read_valid(chain_read_valid),
+      .chain_read_ready(chain_read_ready),
+      .chain_read_block(chain_read_block),
+      .chain_rsp_valid (chain_rsp_valid),
+      .chain_rsp_link  (mem.rsp.data[63:0])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Visits
+  // ---------------------------------------------------------------------------
+
+  logic                       read_valid;
+  logic                       read_ready;
+  logic [HBM_LINE_ADDR_W-1:0] read_line;
+  logic [        VISIT_W-1:0] read_visit;
+  logic                       record_rsp_valid;
+  logic [         VISITS-1:0] busy;
+
+  hd_age_visit #(
+      .VISITS(VISITS)
+  ) u_visit (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .time_ns           (time_ns),
+      .cfg               (cfg),
+      .table_line_base   (table_line_base),
+      .load_number       (load_number),
+      .clear             (clear_start),
+      .position          (position),
+      .fire_time         (fire_time),
+      .entry_valid       (entry_valid),
+      .entry_ready       (entry_ready),
+      .entry             (entry),
+      .entry_tick        (entry_tick),
+      .read_valid        (read_valid),
+      .read_ready        (read_ready),
+      .read_line         (read_line),
+      .read_visit        (read_visit),
+      .rsp_valid         (record_rsp_valid),
+      .rsp_visit         (mem.rsp.tag[VISIT_W-1:0]),
+      .rsp_index         (mem.rsp.index[0]),
+      .rsp_error         (mem.rsp.error),
+      .rsp_data          (mem.rsp.data),
+      .task_valid        (slot_task.valid),
+      .task_ready        (slot_task.ready),
+      .task_req          (slot_task.req),
+      .done_ftab_valid   (ctl_done_ftab.valid),
+      .done_ftab         (ctl_done_ftab.done),
+      .done_bind_valid   (ctl_done_bind.valid),
+      .done_bind         (ctl_done_bind.done),
+      .note_valid        (slot_note.valid),
+      .note_ready        (slot_note.ready),
+      .note              (slot_note.note),
+      .arm_valid         (arm_valid),
+      .arm_ready         (arm_ready),
+      .arm_drop          (arm_drop),
+      .arm_base          (arm_base),
+      .arm_distance      (arm_distance),
+      .arm_entry         (arm_entry),
+      .busy              (busy),
+      .stat_expiry_task  (stat_expiry_task),
+      .stat_renumber_task(stat_renumber_task)
+  );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  hd_age_sweep #(
+      .VISITS(VISITS)
+  ) u_sweep (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear_start),
+      .load_number(load_number),
+      .fire       (fire),
+      .busy       (busy),
+      .load_floor (load_floor),
+      .sweeping   ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ---------------------------------------------------------------------------
+  // Memory port
+  // ---------------------------------------------------------------------------
+
+  hd_age_mem #(
+      .VISIT_W(VISIT_W)
+  ) u_mem (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .table_line_base (table_line_base),
+      .timer_line_base (timer_line_base),
+      .write_valid     (write_valid),
+      .write_ready     (write_ready),
+      .write_block     (write_block),
+      .write_word      (write_word),
+      .write_link      (write_link),
+      .write_link_data (write_link_data),
+      .write_entry     (write_entry),
+      .write_tick      (write_tick),
+      .push_valid      (push_valid),
+      .push_ready      (push_ready),
+      .push_block      (push_block),
+      .push_link       (push_link),
+      .walk_read_valid (walk_read_valid),
+      .walk_read_ready (walk_read_ready),
+      .walk_read_block (walk_read_block),
+      .chain_read_valid(chain_read_valid),
+      .chain_read_ready(chain_read_ready),
+      .chain_read_block(chain_read_block),
+      .read_valid      (read_valid),
+      .read_ready      (read_ready),
+      .read_line       (read_line),
+      .read_visit      (read_visit),
+      .walk_rsp_valid  (walk_rsp_valid),
+      .chain_rsp_valid (chain_rsp_valid),
+      .record_rsp_valid(record_rsp_valid),
+      .mem             (mem)
+  );
 
 endmodule

@@ -1,20 +1,64 @@
 // =============================================================================
-// hd_age_chk.sv: handshake and record assertions for hd_age
+// hd_age_chk.sv: handshake, record and wheel assertions for hd_age
 // =============================================================================
 
 module hd_age_chk
   import hd_pkg::*;
 (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         notice_valid,
-    input logic         notice_ready,
-    input hd_teardown_t notice,
-    input logic         event_valid,
-    input logic         event_ready,
-    input hd_event_t    event_rec,
-    input logic         stat_flow_end
+    input logic          clk,
+    input logic          rst_n,
+    input logic          notice_valid,
+    input logic          notice_ready,
+    input hd_teardown_t  notice,
+    input logic          event_valid,
+    input logic          event_ready,
+    input hd_event_t     event_rec,
+    input logic          stat_flow_end,
+    input logic          note_valid,
+    input logic          note_ready,
+    input hd_slot_note_t note,
+    input logic          task_valid,
+    input logic          task_ready,
+    input hd_slot_task_t task_req,
+    input logic          mem_req_valid,
+    input logic          mem_req_ready,
+    input hd_mem_req_t   mem_req
 );
+
+  hd_hs_chk #(
+      .WIDTH($bits(hd_slot_note_t))
+  ) u_note_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(note_valid),
+      .ready(note_ready),
+      .data (note)
+  );
+
+  hd_hs_chk #(
+      .WIDTH($bits(hd_slot_task_t))
+  ) u_task_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(task_valid),
+      .ready(task_ready),
+      .data (task_req)
+  );
+
+  hd_hs_chk #(
+      .WIDTH($bits(hd_mem_req_t))
+  ) u_mem_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(mem_req_valid),
+      .ready(mem_req_ready),
+      .data (mem_req)
+  );
+
+  a_task_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      task_valid |-> task_req.kind inside {TASK_EXPIRY, TASK_RENUMBER})
+  else $error("task of a kind the wheel never sends");
 
   hd_hs_chk #(
       .WIDTH($bits(hd_teardown_t))
@@ -63,5 +107,14 @@ bind hd_age hd_age_chk u_chk (
     .event_valid  (event_out.valid),
     .event_ready  (event_out.ready),
     .event_rec    (event_out.event_rec),
-    .stat_flow_end(stat_flow_end)
+    .stat_flow_end(stat_flow_end),
+    .note_valid   (slot_note.valid),
+    .note_ready   (slot_note.ready),
+    .note         (slot_note.note),
+    .task_valid   (slot_task.valid),
+    .task_ready   (slot_task.ready),
+    .task_req     (slot_task.req),
+    .mem_req_valid(mem.req_valid),
+    .mem_req_ready(mem.req_ready),
+    .mem_req      (mem.req)
 );

@@ -25,3 +25,7 @@ rtl/common/hd_load_if.sv
 rtl/common/hd_axi_if.sv
 rtl/common/hd_axil_if.sv
 rtl/common/hd_teardown_if.sv
+rtl/common/hd_seg_hold_if.sv
+rtl/common/hd_seg_flow_if.sv
+rtl/common/hd_seg_dlv_if.sv
+rtl/common/hd_seg_pbuf_if.sv

@@ -54,6 +54,9 @@ package hd_pkg;
   localparam int EVICTIONS = 12;
 
   localparam int WHEEL_TICKS = 4096;
+  localparam int TIMER_BLOCK_W = 20;
+  localparam int TIMER_BLOCKS = 1 << TIMER_BLOCK_W;
+  localparam int TIMER_BLOCK_ENTRIES = 7;
 
   // ---------------------------------------------------------------------------
   // Widths
@@ -132,10 +135,11 @@ package hd_pkg;
   } hd_verdict_e;
 
   typedef enum logic [2:0] {
-    TASK_PACKET  = 3'd0,
-    TASK_EXPIRY  = 3'd1,
-    TASK_EVICT   = 3'd2,
-    TASK_RELEASE = 3'd3
+    TASK_PACKET   = 3'd0,
+    TASK_EXPIRY   = 3'd1,
+    TASK_EVICT    = 3'd2,
+    TASK_RELEASE  = 3'd3,
+    TASK_RENUMBER = 3'd4
   } hd_task_kind_e;
 
   typedef enum logic [3:0] {
@@ -523,6 +527,19 @@ package hd_pkg;
     logic [SLOT_W-1:0]    old_slot;
   } hd_slot_note_t;
 
+  // Timer region block: word 0 links the chain, words 1 to 7 hold entries
+  typedef struct packed {
+    logic [FLOW_ID_W-1:0]      flow_id;
+    logic [31-SLOT_W:0]        spare;
+    logic [SLOT_W-1:0]         slot;
+  } hd_timer_entry_t;
+
+  typedef struct packed {
+    logic                      next_valid;
+    logic [62-TIMER_BLOCK_W:0] spare;
+    logic [TIMER_BLOCK_W-1:0]  next;
+  } hd_timer_link_t;
+
   // ---------------------------------------------------------------------------
   // Memory requests
   // ---------------------------------------------------------------------------
@@ -801,7 +818,7 @@ package hd_pkg;
     logic                   cell_miss;
     logic                   ref_cap_drop;
     logic                   page_limit_drop;
-    logic                   untracked;
+    logic [4:0]             untracked;
     logic [4:0]             out_of_window;
     logic [4:0]             retransmit;
     logic [4:0]             held_drop;
@@ -812,10 +829,121 @@ package hd_pkg;
     logic                   hbm_read;
     logic                   hbm_write;
     logic [7:0]             hits;
-    logic                   flow_end;
+    logic [1:0]             flow_end;
     logic                   mem_error;
     logic [ERR_CLASSES-1:0] err_class;
   } hd_stat_t;
+
+  // ---------------------------------------------------------------------------
+  // Segment store
+  // ---------------------------------------------------------------------------
+
+  localparam int CHUNK_W = $clog2(CHUNKS);
+  localparam int EVICT_W = $clog2(EVICTIONS);
+
+  typedef enum logic [2:0] {
+    HOLD_HELD      = 3'd0,
+    HOLD_HOLES     = 3'd1,
+    HOLD_BYTES     = 3'd2,
+    HOLD_SHARE     = 3'd3,
+    HOLD_TABLE     = 3'd4,
+    HOLD_UNCHECKED = 3'd5
+  } hd_hold_status_e;
+
+  // Sequence range [seq, seq + length + fin) of a segment above the scan point
+  typedef struct packed {
+    logic [CELL_W-1:0]    cell_index;
+    logic                 holder_valid;
+    logic [HOLDER_W-1:0]  holder;
+    logic                 slot_valid;
+    logic [SLOT_W-1:0]    slot;
+    logic [FLOW_ID_W-1:0] flow_id;
+    logic                 dir;
+    logic [SEQ_W-1:0]     scan_point;
+    logic [SEQ_W-1:0]     seq;
+    logic [LEN_W-1:0]     length;
+    logic                 fin;
+    logic [HANDLE_W-1:0]  handle;
+    logic [LEN_W-1:0]     frame_len;
+    logic [7:0]           payload_offset;
+    logic [7:0]           tcp_flags;
+    logic [TIME_W-1:0]    timestamp;
+  } hd_hold_req_t;
+
+  typedef struct packed {
+    logic [CELL_W-1:0]   cell_index;
+    hd_hold_status_e     status;
+    logic [HOLDER_W-1:0] holder;
+  } hd_hold_rsp_t;
+
+  typedef enum logic [1:0] {
+    SEGOP_ADVANCE = 2'd0,
+    SEGOP_EVICT   = 2'd1,
+    SEGOP_RELEASE = 2'd2
+  } hd_seg_op_e;
+
+  // For EVICT and RELEASE, seq and end_seq carry the scan points of
+  // directions 0 and 1
+  typedef struct packed {
+    hd_seg_op_e           op;
+    logic [CELL_W-1:0]    cell_index;
+    logic                 holder_valid;
+    logic [HOLDER_W-1:0]  holder;
+    logic [FLOW_ID_W-1:0] flow_id;
+    logic [EVICT_W-1:0]   tag;
+    logic                 dir;
+    logic [SEQ_W-1:0]     seq;
+    logic [SEQ_W-1:0]     end_seq;
+    logic [HANDLE_W-1:0]  handle;
+    logic [7:0]           payload_offset;
+  } hd_seg_flow_req_t;
+
+  typedef enum logic [1:0] {
+    SEGRSP_NONE     = 2'd0,
+    SEGRSP_RUN      = 2'd1,
+    SEGRSP_CONFLICT = 2'd2,
+    SEGRSP_DONE     = 2'd3
+  } hd_seg_rsp_e;
+
+  // RUN is followed by deliveries up to END; holding tells whether the flow
+  // keeps its holder
+  typedef struct packed {
+    logic [CELL_W-1:0] cell_index;
+    hd_seg_rsp_e       status;
+    logic              holding;
+    logic [SEQ_W-1:0]  scan_end;
+  } hd_seg_flow_rsp_t;
+
+  typedef enum logic [1:0] {
+    DLV_FRAME = 2'd0,
+    DLV_SKIP  = 2'd1,
+    DLV_END   = 2'd2
+  } hd_dlv_kind_e;
+
+  // A frame's first skip bytes were already scanned. drop marks a frame
+  // whose bytes differed from an earlier arrival. holding on END tells the
+  // engine whether the flow still holds segments.
+  typedef struct packed {
+    hd_dlv_kind_e        kind;
+    logic [CELL_W-1:0]   cell_index;
+    logic                dir;
+    logic [HANDLE_W-1:0] handle;
+    logic [SEQ_W-1:0]    seq;
+    logic [SEQ_W-1:0]    length;
+    logic [LEN_W-1:0]    skip;
+    logic                drop;
+    logic                holding;
+  } hd_dlv_t;
+
+  // Counter increments of the segment store
+  typedef struct packed {
+    logic held;
+    logic held_drop;
+    logic unchecked;
+    logic conflict;
+    logic eviction;
+    logic copy_error;
+  } hd_seg_stat_t;
 
   // ---------------------------------------------------------------------------
   // Helpers

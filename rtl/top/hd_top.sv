@@ -4,9 +4,7 @@
 
 module hd_top
   import hd_pkg::*;
-#(
-    parameter int TABLE_BUCKET_BITS = BUCKET_BITS
-) (
+(
     input  logic              clk,
     input  logic              rst_n,
     input  logic [TIME_W-1:0] time_ns,
@@ -134,6 +132,7 @@ module hd_top
   hd_wb_done_if wb_done ();
   hd_ftab_wb_if ftab_wb ();
   hd_slot_task_if slot_task[2] ();
+  hd_slot_note_if slot_note ();
   hd_ctl_done_if ctl_done_ftab ();
   hd_ctl_done_if ctl_done_bind ();
   hd_teardown_if teardown ();
@@ -171,20 +170,15 @@ module hd_top
   // Parts not built yet
   // ---------------------------------------------------------------------------
 
-  // The timer wheel and the segment store are not built. Their task-by-slot
-  // requests, memory ports and page frees have no source yet, so the ports
-  // are held idle here, and both parts are listed as not built.
-  for (genvar source = 0; source < 2; source++) begin : g_slot_task_idle
-    assign slot_task[source].valid = 1'b0;
-    assign slot_task[source].req   = '0;
-  end
+  // The segment store is not built. Its task-by-slot requests, memory port
+  // and page frees have no source yet, so the ports are held idle here, and
+  // the part is listed as not built.
+  assign slot_task[1].valid = 1'b0;
+  assign slot_task[1].req   = '0;
 
   assign mem_seg.req_valid   = 1'b0;
   assign mem_seg.req         = '0;
   assign mem_seg.rsp_ready   = 1'b1;
-  assign mem_timer.req_valid = 1'b0;
-  assign mem_timer.req       = '0;
-  assign mem_timer.rsp_ready = 1'b1;
 
   assign page_free[1].valid  = 1'b0;
   assign page_free[1].handle = '0;
@@ -199,6 +193,9 @@ module hd_top
   logic                   bind_state_write;
   logic                   bind_teardown;
   logic                   ftab_untracked;
+  logic                   age_entry_lost;
+  logic                   age_expiry_task;
+  logic                   age_renumber_task;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
@@ -285,14 +282,14 @@ module hd_top
 
   logic clear_start;
   logic clear_busy;
+  logic ftab_clear_busy;
+  logic age_clear_busy;
   logic stat_insert;
   logic stat_remove;
   logic stat_table_full;
   logic stat_half_open_hit;
 
-  hd_ftab #(
-      .BUCKET_BITS_USED(TABLE_BUCKET_BITS)
-  ) u_ftab (
+  hd_ftab u_ftab (
       .clk               (clk),
       .rst_n             (rst_n),
       .cfg               (cfg),
@@ -305,8 +302,9 @@ module hd_top
       .mem_ctx           (mem_ctx),
       .mem_table         (mem_table),
       .event_out         (events[EVENT_FTAB]),
+      .slot_note         (slot_note),
       .clear_start       (clear_start),
-      .clear_busy        (clear_busy),
+      .clear_busy        (ftab_clear_busy),
       .stat_insert       (stat_insert),
       .stat_remove       (stat_remove),
       .stat_table_full   (stat_table_full),
@@ -355,11 +353,10 @@ module hd_top
   logic [ LOAD_W-1:0] load_number;
 
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
-    hd_engine #(
-        .ENGINE_INDEX(engine)
-    ) u_engine (
+    hd_engine u_engine (
         .clk               (clk),
         .rst_n             (rst_n),
+        .engine_index      (ENGINE_W'(engine)),
         .cfg               (cfg),
         .time_ns           (time_ns),
         .task_in           (task_bus),
@@ -435,14 +432,49 @@ module hd_top
 
   logic stat_flow_end;
 
+  // Reuse flow-end records come from the engines. The event merge takes one
+  // record a cycle, so one is counted a cycle.
+  logic [ENGINES-1:0] engine_flow_end_take;
+  logic               engine_flow_end;
+
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine_flow_end
+    assign engine_flow_end_take[engine] = events[engine].valid && events[engine].ready &&
+        (events[engine].event_rec.hdr.kind == EVENT_FLOW_END);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      engine_flow_end <= 1'b0;
+    end else begin
+      engine_flow_end <= engine_flow_end_take != '0;
+    end
+  end
+
+  logic [LOAD_W-1:0] load_floor;
+
   hd_age u_age (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .time_ns      (time_ns),
-      .teardown     (teardown),
-      .event_out    (events[EVENT_AGE]),
-      .stat_flow_end(stat_flow_end)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .time_ns           (time_ns),
+      .cfg               (cfg),
+      .load_number       (load_number),
+      .clear_start       (clear_start),
+      .clear_busy        (age_clear_busy),
+      .teardown          (teardown),
+      .event_out         (events[EVENT_AGE]),
+      .slot_note         (slot_note),
+      .slot_task         (slot_task[0]),
+      .ctl_done_ftab     (ctl_done_ftab),
+      .ctl_done_bind     (ctl_done_bind),
+      .mem               (mem_timer),
+      .load_floor        (load_floor),
+      .stat_flow_end     (stat_flow_end),
+      .stat_entry_lost   (age_entry_lost),
+      .stat_expiry_task  (age_expiry_task),
+      .stat_renumber_task(age_renumber_task)
   );
+
+  assign clear_busy = ftab_clear_busy || age_clear_busy;
 
   // ---------------------------------------------------------------------------
   // Host interface
@@ -477,6 +509,7 @@ module hd_top
       .err_poisoned (hbm_read_poisoned),
       .load_out     (automaton_load),
       .load_number  (load_number),
+      .load_floor   (load_floor),
       .hit          (hit),
       .events       (events),
       .irq          (irq)
@@ -509,19 +542,6 @@ module hd_top
     end
   end
 
-  // The counter takes one untracked frame a cycle, so the engine sum waits in
-  // a backlog. The manager takes at most one lookup every two cycles, so the
-  // backlog stays short.
-  logic [6:0] untracked_backlog;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      untracked_backlog <= '0;
-    end else begin
-      untracked_backlog <= untracked_backlog + 7'(sum_untracked) - 7'(untracked_backlog != '0);
-    end
-  end
-
   function automatic logic [7:0] total_hits(input logic [1:0] hits[ENGINES]);
     logic [7:0] total;
     total = '0;
@@ -545,7 +565,7 @@ module hd_top
     stat.cell_miss       = stat_cell_miss;
     stat.ref_cap_drop    = stat_ref_cap_drop;
     stat.page_limit_drop = stat_page_limit_drop;
-    stat.untracked       = untracked_backlog != '0;
+    stat.untracked       = sum_untracked;
     stat.out_of_window   = sum_out_of_window;
     stat.retransmit      = sum_retransmit;
     stat.held_drop       = sum_held_drop;
@@ -556,7 +576,7 @@ module hd_top
     stat.hbm_read        = stat_hbm_read;
     stat.hbm_write       = stat_hbm_write;
     stat.hits            = sum_hits;
-    stat.flow_end        = stat_flow_end;
+    stat.flow_end        = 2'(stat_flow_end) + 2'(engine_flow_end);
     stat.mem_error       = (hbm_read_error && !hbm_read_poisoned) || hbm_write_error;
     stat.err_class       = stat_err_class;
   end
@@ -566,7 +586,10 @@ module hd_top
   // ---------------------------------------------------------------------------
 
   // Every handshake output is forced low while rst_n is low, so no port
-  // accepts or offers a transfer in reset, from the first edge on.
+  // accepts or offers a transfer in reset, from the first edge on. The
+  // register slave's readies are taken straight from registers in hd_host
+  // instead, so they fall after the first edge in reset and rise one cycle
+  // after reset ends.
   assign s_axis_rx_tready   = rx_tready && rst_n;
   assign m_axis_tx_tvalid   = tx_tvalid && rst_n;
 
@@ -631,17 +654,17 @@ module hd_top
   assign host.rlast         = m_axi_host_rlast;
 
   assign csr.awvalid        = s_axil_csr_awvalid;
-  assign s_axil_csr_awready = csr.awready && rst_n;
+  assign s_axil_csr_awready = csr.awready;
   assign csr.awaddr         = s_axil_csr_awaddr;
   assign csr.wvalid         = s_axil_csr_wvalid;
-  assign s_axil_csr_wready  = csr.wready && rst_n;
+  assign s_axil_csr_wready  = csr.wready;
   assign csr.wdata          = s_axil_csr_wdata;
   assign csr.wstrb          = s_axil_csr_wstrb;
   assign s_axil_csr_bvalid  = csr.bvalid && rst_n;
   assign csr.bready         = s_axil_csr_bready;
   assign s_axil_csr_bresp   = csr.bresp;
   assign csr.arvalid        = s_axil_csr_arvalid;
-  assign s_axil_csr_arready = csr.arready && rst_n;
+  assign s_axil_csr_arready = csr.arready;
   assign csr.araddr         = s_axil_csr_araddr;
   assign s_axil_csr_rvalid  = csr.rvalid && rst_n;
   assign csr.rready         = s_axil_csr_rready;

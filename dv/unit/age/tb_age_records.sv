@@ -32,15 +32,59 @@ module tb_age_records;
 
   hd_teardown_if notice_bus ();
   hd_event_if event_bus ();
+  hd_slot_note_if slot_note ();
+  hd_slot_task_if slot_task ();
+  hd_ctl_done_if done_ftab ();
+  hd_ctl_done_if done_bind ();
+  hd_mem_if mem ();
+  hd_cfg_t              cfg;
+
+  // The wheel stays stopped and sees no notice, so it makes no request
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [LOAD_W-1:0] load_floor;
+  logic                 clear_busy;
+  logic                 stat_entry_lost;
+  logic                 stat_expiry_task;
+  logic                 stat_renumber_task;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cfg = '0;
+  assign slot_note.valid = 1'b0;
+  assign slot_note.note = '0;
+  assign slot_task.ready = 1'b0;
+  assign done_ftab.valid = 1'b0;
+  assign done_ftab.done = '0;
+  assign done_bind.valid = 1'b0;
+  assign done_bind.done = '0;
+  assign mem.req_ready = 1'b0;
+  assign mem.rsp_valid = 1'b0;
+  assign mem.rsp = '0;
 
   hd_age u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .time_ns      (time_ns),
-      .teardown     (notice_bus),
-      .event_out    (event_bus),
-      .stat_flow_end(stat_flow_end)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .time_ns           (time_ns),
+      .cfg               (cfg),
+      .load_number       ('0),
+      .clear_start       (1'b0),
+      .clear_busy        (clear_busy),
+      .teardown          (notice_bus),
+      .event_out         (event_bus),
+      .slot_note         (slot_note),
+      .slot_task         (slot_task),
+      .ctl_done_ftab     (done_ftab),
+      .ctl_done_bind     (done_bind),
+      .mem               (mem),
+      .load_floor        (load_floor),
+      .stat_flow_end     (stat_flow_end),
+      .stat_entry_lost   (stat_entry_lost),
+      .stat_expiry_task  (stat_expiry_task),
+      .stat_renumber_task(stat_renumber_task)
   );
+
+  always @(posedge clk) begin
+    if (rst_n && (mem.req_valid || slot_task.valid)) fail("request from a stopped wheel");
+  end
 
   task automatic fail(string message);
     errors++;

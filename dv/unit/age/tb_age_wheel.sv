@@ -1,0 +1,949 @@
+// =============================================================================
+// tb_age_wheel.sv: timer wheel, expiry and sweep against a flow model
+// =============================================================================
+
+// The testbench plays the flow table, the engines and the memory. It keeps
+// each flow's record in a line model of HBM, sends the slot notices of
+// inserts, moves and deletes, runs expiry and renumber tasks by the rule of
+// the specification and checks every task, flow-end record and load floor
+// against its own flow model.
+module tb_age_wheel #(
+    parameter string TEST = "age_wheel"
+);
+  import hd_pkg::*;
+
+  localparam int NS_PER_CYCLE = 10;
+  localparam int TICK = 2000;
+  localparam int SLOTS_USED = 2048;
+  localparam int FLOWS_MAX = 2048;
+  localparam longint WATCHDOG_CYCLES = 4_000_000;
+  // Time from a tick's fire to its expiry task: list walk, record read and
+  // the decision pipeline, with the memory model's latency
+  localparam longint VISIT_SLACK = 3000;
+  // A task may still find a flow that a packet touched this recently
+  localparam longint ACTIVE_WINDOW = 2000;
+  localparam logic [HBM_ADDR_W-1:0] TABLE_BASE = 40'h00_4000_0000;
+  localparam logic [HBM_ADDR_W-1:0] TIMER_BASE = 40'h80_0000_0000;
+
+  logic                 clk = 1'b0;
+  logic                 rst_n;
+  logic    [TIME_W-1:0] time_ns;
+  hd_cfg_t              cfg;
+  logic    [LOAD_W-1:0] load_number;
+  logic    [LOAD_W-1:0] load_floor;
+  logic                 clear_start;
+  logic                 clear_busy;
+  logic                 stat_flow_end;
+  logic                 stat_entry_lost;
+  logic                 stat_expiry_task;
+  logic                 stat_renumber_task;
+  longint               cycle = 0;
+  int                   errors = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("RESULT: FAIL %s watchdog", TEST);
+      $finish;
+    end
+  end
+
+  initial time_ns = 64'd1_000_000;
+  always @(posedge clk) time_ns <= time_ns + NS_PER_CYCLE;
+
+  hd_teardown_if teardown ();
+  hd_event_if event_bus ();
+  hd_slot_note_if slot_note ();
+  hd_slot_task_if slot_task ();
+  hd_ctl_done_if done_ftab ();
+  hd_ctl_done_if done_bind ();
+  hd_mem_if mem ();
+
+  hd_age u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .time_ns           (time_ns),
+      .cfg               (cfg),
+      .load_number       (load_number),
+      .clear_start       (clear_start),
+      .clear_busy        (clear_busy),
+      .teardown          (teardown),
+      .event_out         (event_bus),
+      .slot_note         (slot_note),
+      .slot_task         (slot_task),
+      .ctl_done_ftab     (done_ftab),
+      .ctl_done_bind     (done_bind),
+      .mem               (mem),
+      .load_floor        (load_floor),
+      .stat_flow_end     (stat_flow_end),
+      .stat_entry_lost   (stat_entry_lost),
+      .stat_expiry_task  (stat_expiry_task),
+      .stat_renumber_task(stat_renumber_task)
+  );
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors < 30) $display("ERROR %s: %s (cycle %0d, time %0d)", TEST, message, cycle, time_ns);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // HBM line model
+  // ---------------------------------------------------------------------------
+
+  logic [LINE_W-1:0] lines[longint];
+
+  function automatic logic [LINE_W-1:0] line_read(longint address);
+    if (lines.exists(address)) return lines[address];
+    return '0;
+  endfunction
+
+  function automatic void line_write(longint address, logic [LINE_W-1:0] data,
+                                     logic [LINE_BYTES-1:0] strobe);
+    logic [LINE_W-1:0] value;
+    value = line_read(address);
+    for (int index = 0; index < LINE_BYTES; index++) begin
+      if (strobe[index]) value[8*index+:8] = data[8*index+:8];
+    end
+    lines[address] = value;
+  endfunction
+
+  function automatic longint key_address(int slot);
+    return longint'(TABLE_BASE >> 6) + 2 * slot;
+  endfunction
+
+  typedef struct {
+    longint      due;
+    hd_mem_rsp_t rsp;
+  } pending_rsp_t;
+
+  pending_rsp_t responses         [$];
+  bit           race_moves = 1'b0;
+  int           races = 0;
+  int           timer_writes = 0;
+
+  // Reads take their data when accepted; lines of one read stay in order
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mem.req_ready <= 1'b0;
+      mem.rsp_valid <= 1'b0;
+      responses.delete();
+    end else begin
+      mem.req_ready <= $urandom_range(99) < 80;
+      if (mem.req_valid && mem.req_ready) begin
+        if (mem.req.write) begin
+          line_write(longint'(mem.req.line), mem.req.data, mem.req.strobe);
+          if (longint'(mem.req.line) < longint'(TIMER_BASE >> 6)) timer_writes++;
+        end else begin
+          longint due;
+          due = cycle + $urandom_range(4, 40);
+          for (int index = 0; index <= int'(mem.req.lines_minus_one); index++) begin
+            pending_rsp_t entry;
+            entry.due       = due + index;
+            entry.rsp       = '0;
+            entry.rsp.tag   = mem.req.tag;
+            entry.rsp.index = 2'(index);
+            entry.rsp.last  = index == int'(mem.req.lines_minus_one);
+            entry.rsp.data  = line_read(longint'(mem.req.line) + index);
+            responses.push_back(entry);
+          end
+          // The slot changes after the read took its data
+          if (race_moves && mem.req.lines_minus_one == 2'd1) begin
+            race_visit(int'((longint'(mem.req.line) - longint'(TABLE_BASE >> 6)) / 2));
+          end
+        end
+      end
+      if (mem.rsp_valid && mem.rsp_ready) mem.rsp_valid <= 1'b0;
+      if (!mem.rsp_valid || mem.rsp_ready) begin
+        // Oldest due response of a tag goes first; tags overtake each other
+        for (int index = 0; index < responses.size(); index++) begin
+          if (responses[index].due <= cycle) begin
+            mem.rsp       <= responses[index].rsp;
+            mem.rsp_valid <= 1'b1;
+            responses.delete(index);
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flow model
+  // ---------------------------------------------------------------------------
+
+  typedef enum int {
+    FLOW_IDLE_END,
+    FLOW_ACTIVE_THEN_IDLE,
+    FLOW_FIN_END,
+    FLOW_HALF_CLOSE
+  } plan_e;
+
+  typedef struct {
+    bit             live;
+    bit             ended;
+    int             slot;
+    logic [31:0]    flow_id;
+    hd_key_t        key;
+    hd_flow_state_e state;
+    longint         created;
+    longint         last_time;
+    longint         touched;
+    longint         active_until;
+    longint         next_packet;
+    int             moves_left;
+    longint         next_move;
+    plan_e          plan;
+    longint         end_at;
+    int             packets0;
+    int             packets1;
+    longint         bytes0;
+    longint         bytes1;
+    byte            flags0;
+    byte            flags1;
+    logic [7:0]     load;
+    longint         expiry_task_at;
+    longint         moved_at;
+    int             flow_ends;
+  } flow_t;
+
+  flow_t  flows             [ FLOWS_MAX];
+  int     flow_count = 0;
+  int     slot_owner        [SLOTS_USED];
+  longint slot_changed      [SLOTS_USED];
+  int     ended_count = 0;
+  int     expired_count = 0;
+  int     moved_count = 0;
+  int     stale_tasks = 0;
+  int     rearmed_count = 0;
+
+  function automatic longint timeout_ns(hd_flow_state_e state);
+    case (state)
+      FLOW_ESTABLISHED:            return longint'(cfg.timeout_established) * 1024;
+      FLOW_FIN_WAIT, FLOW_CLOSING: return longint'(cfg.timeout_closing) * 1024;
+      FLOW_UDP:                    return longint'(cfg.timeout_udp) * 1024;
+      default:                     return longint'(cfg.timeout_closed) * 1024;
+    endcase
+  endfunction
+
+  function automatic longint deadline_of(int flow);
+    return flows[flow].last_time + timeout_ns(flows[flow].state);
+  endfunction
+
+  // A flow is visited at the first tick after its deadline, after its last
+  // move (its new entry waits one tick) and after the wheel started
+  longint wheel_start = 0;
+
+  function automatic longint due_of(int flow);
+    longint due;
+    due = deadline_of(flow);
+    if (flows[flow].moved_at + TICK > due) due = flows[flow].moved_at + TICK;
+    if (wheel_start + TICK > due) due = wheel_start + TICK;
+    return due;
+  endfunction
+
+  function automatic hd_record_t record_of(int flow);
+    hd_record_t record;
+    record                                = '0;
+    record.key_line.flags[KEY_LINE_VALID] = 1'b1;
+    record.key_line.key                   = flows[flow].key;
+    record.key_line.flow_id               = flows[flow].flow_id;
+    record.key_line.created               = flows[flow].created;
+    record.state_line.state               = flows[flow].state;
+    record.state_line.last_time           = flows[flow].last_time;
+    record.state_line.load_number         = flows[flow].load;
+    record.state_line.dir0.packets        = flows[flow].packets0;
+    record.state_line.dir1.packets        = flows[flow].packets1;
+    record.state_line.dir0.bytes          = 40'(flows[flow].bytes0);
+    record.state_line.dir1.bytes          = 40'(flows[flow].bytes1);
+    record.state_line.dir0.tcp_flags      = flows[flow].flags0;
+    record.state_line.dir1.tcp_flags      = flows[flow].flags1;
+    return record;
+  endfunction
+
+  // The flow table writes bytes 2 to 63 of the key line and never the timer field
+  function automatic void write_record(int flow);
+    hd_record_t record;
+    record = record_of(flow);
+    line_write(key_address(flows[flow].slot), record.key_line, 64'hFFFF_FFFF_FFFF_FFFC);
+    line_write(key_address(flows[flow].slot) + 1, record.state_line, '1);
+  endfunction
+
+  function automatic void write_state(int flow);
+    hd_record_t record;
+    record = record_of(flow);
+    line_write(key_address(flows[flow].slot) + 1, record.state_line, '1);
+  endfunction
+
+  function automatic void clear_slot(int slot);
+    line_write(key_address(slot), '0, 64'h8000_0000_0000_0000);
+  endfunction
+
+  // Notices wait in a queue and go out one per handshake
+  hd_slot_note_t notes[$];
+
+  function automatic void note_push(hd_slot_note_e kind, int flow, int old_slot);
+    hd_slot_note_t note;
+    note.kind     = kind;
+    note.flow_id  = flows[flow].flow_id;
+    note.slot     = SLOT_W'(flows[flow].slot);
+    note.old_slot = SLOT_W'(old_slot);
+    notes.push_back(note);
+  endfunction
+
+  int free_slots[$];
+
+  function automatic int take_slot(int want = -1);
+    int index;
+    index = $urandom_range(free_slots.size() - 1);
+    foreach (free_slots[position]) if (free_slots[position] == want) index = position;
+    take_slot = free_slots[index];
+    free_slots.delete(index);
+  endfunction
+
+  function automatic void new_flow(plan_e plan, hd_flow_state_e state, int want_slot = -1);
+    int flow;
+    flow = flow_count++;
+    flows[flow].live = 1'b1;
+    flows[flow].ended = 1'b0;
+    flows[flow].active_until = 0;
+    flows[flow].next_packet = 0;
+    flows[flow].end_at = 0;
+    flows[flow].packets1 = 0;
+    flows[flow].bytes1 = 0;
+    flows[flow].flags1 = 0;
+    flows[flow].flow_ends = 0;
+    flows[flow].moved_at = 0;
+    flows[flow].plan = plan;
+    flows[flow].state = state;
+    flows[flow].slot = take_slot(want_slot);
+    flows[flow].flow_id = $urandom();
+    // A few flows share their flow ID with an earlier one
+    if (flow > 4 && $urandom_range(19) == 0) flows[flow].flow_id = flows[flow-3].flow_id;
+    for (int word = 0; word < $bits(hd_key_t) / 8; word++)
+    flows[flow].key[8*word+:8] = 8'($urandom());
+    flows[flow].created = time_ns;
+    flows[flow].last_time = time_ns;
+    flows[flow].touched = time_ns;
+    flows[flow].load = load_number;
+    flows[flow].packets0 = 1;
+    flows[flow].bytes0 = $urandom_range(1500);
+    flows[flow].flags0 = 8'($urandom());
+    flows[flow].expiry_task_at = -1;
+    if (plan == FLOW_ACTIVE_THEN_IDLE) begin
+      flows[flow].active_until = time_ns + 3 * timeout_ns(state) + $urandom_range(20 * TICK);
+      flows[flow].next_packet  = time_ns + $urandom_range(timeout_ns(state) / 2);
+    end
+    if (plan == FLOW_FIN_END || plan == FLOW_HALF_CLOSE) begin
+      flows[flow].end_at = time_ns + $urandom_range(timeout_ns(state) * 3 / 4);
+    end
+    flows[flow].moves_left = ($urandom_range(2) == 0) ? $urandom_range(1, 3) : 0;
+    flows[flow].next_move = time_ns + $urandom_range(timeout_ns(state));
+    slot_owner[flows[flow].slot] = flow;
+    slot_changed[flows[flow].slot] = time_ns;
+    write_record(flow);
+    note_push(NOTE_INSERT, flow, 0);
+  endfunction
+
+  // Flow-end records expected, in the order the notices went out
+  hd_teardown_t teardowns    [$];
+  int           teardown_flow[$];
+  int           record_flow  [$];
+
+  function automatic void end_flow(int flow, hd_end_reason_e reason);
+    hd_teardown_t notice;
+    notice.reason                  = reason;
+    notice.slot_valid              = 1'b1;
+    notice.slot                    = SLOT_W'(flows[flow].slot);
+    notice.record                  = record_of(flow);
+    flows[flow].live               = 1'b0;
+    flows[flow].ended              = 1'b1;
+    slot_owner[flows[flow].slot]   = -1;
+    slot_changed[flows[flow].slot] = time_ns;
+    clear_slot(flows[flow].slot);
+    note_push(NOTE_REMOVE, flow, 0);
+    free_slots.push_back(flows[flow].slot);
+    teardowns.push_back(notice);
+    teardown_flow.push_back(flow);
+    ended_count++;
+  endfunction
+
+  function automatic void move_flow(int flow);
+    int old_slot;
+    old_slot = flows[flow].slot;
+    flows[flow].slot = take_slot();
+    slot_owner[flows[flow].slot] = flow;
+    slot_owner[old_slot] = -1;
+    slot_changed[flows[flow].slot] = time_ns;
+    slot_changed[old_slot] = time_ns;
+    write_record(flow);
+    clear_slot(old_slot);
+    free_slots.push_back(old_slot);
+    note_push(NOTE_MOVE, flow, old_slot);
+    flows[flow].moved_at = time_ns;
+    moved_count++;
+  endfunction
+
+  function automatic void packet(int flow);
+    flows[flow].last_time = time_ns;
+    flows[flow].touched = time_ns;
+    flows[flow].load = load_number;
+    if ($urandom_range(1)) begin
+      flows[flow].packets1++;
+      flows[flow].bytes1 += $urandom_range(1500);
+      flows[flow].flags1 |= 8'($urandom());
+    end else begin
+      flows[flow].packets0++;
+      flows[flow].bytes0 += $urandom_range(1500);
+      flows[flow].flags0 |= 8'($urandom());
+    end
+    write_state(flow);
+  endfunction
+
+  // A flow moved away, and another inserted in its slot, while its record is
+  // being read by a visit
+  function automatic void race_visit(int slot);
+    int flow;
+    if (slot < 0 || slot >= SLOTS_USED || slot_owner[slot] < 0 || $urandom_range(5) != 0) return;
+    if (free_slots.size() < 2 || flow_count >= FLOWS_MAX) return;
+    flow = slot_owner[slot];
+    if (!flows[flow].live || flows[flow].moves_left == 0) return;
+    flows[flow].moves_left--;
+    move_flow(flow);
+    new_flow(FLOW_IDLE_END, FLOW_UDP, slot);
+    races++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Notice and teardown drivers
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_note.valid <= 1'b0;
+    end else begin
+      if (slot_note.valid && slot_note.ready) slot_note.valid <= 1'b0;
+      if ((!slot_note.valid || slot_note.ready) && notes.size() != 0 && $urandom_range(
+              3
+          ) != 0) begin
+        slot_note.note  <= notes.pop_front();
+        slot_note.valid <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      teardown.valid <= 1'b0;
+    end else begin
+      if (teardown.valid && teardown.ready) teardown.valid <= 1'b0;
+      if ((!teardown.valid || teardown.ready) && teardowns.size() != 0) begin
+        teardown.notice <= teardowns.pop_front();
+        teardown.valid  <= 1'b1;
+        record_flow.push_back(teardown_flow.pop_front());
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flow table and engine model for tasks
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    longint        due;
+    hd_slot_task_t req;
+  } task_entry_t;
+
+  task_entry_t tasks[$];
+
+  function automatic int flow_at(int slot, logic [31:0] flow_id);
+    hd_key_line_t key_line;
+    key_line = line_read(key_address(slot));
+    if (!key_line.flags[KEY_LINE_VALID] || key_line.flow_id != flow_id) return -1;
+    return slot_owner[slot];
+  endfunction
+
+  // Every task is checked when it is accepted
+  function automatic void check_task(hd_slot_task_t req);
+    int flow;
+    longint deadline;
+    if (int'(req.slot) >= SLOTS_USED) begin
+      fail($sformatf("task for slot %0d outside the table", req.slot));
+      return;
+    end
+    flow = flow_at(int'(req.slot), req.flow_id);
+    if (flow < 0) begin
+      // Only an entry whose slot changed while it was being visited may ask
+      if (time_ns - slot_changed[req.slot] > ACTIVE_WINDOW + 4 * TICK) begin
+        fail($sformatf("task for stale entry slot %0d flow %h", req.slot, req.flow_id));
+      end
+      stale_tasks++;
+      return;
+    end
+    if (req.kind == TASK_EXPIRY) begin
+      deadline = deadline_of(flow);
+      if (deadline > time_ns && time_ns - flows[flow].touched > ACTIVE_WINDOW) begin
+        fail($sformatf(
+             "expiry task for flow %0d, %0d ns before its deadline", flow, deadline - time_ns));
+      end
+      if (deadline <= time_ns && flows[flow].expiry_task_at < 0) begin
+        flows[flow].expiry_task_at = time_ns;
+      end
+      // A frame that arrives while the task is on its way keeps the flow
+      if (flows[flow].plan == FLOW_ACTIVE_THEN_IDLE && $urandom_range(2) == 0) begin
+        packet(flow);
+        flows[flow].expiry_task_at = -1;
+      end
+    end else if (req.kind == TASK_RENUMBER) begin
+      if (flows[flow].load == load_number && time_ns - flows[flow].touched > ACTIVE_WINDOW + 4 * TICK) begin
+        fail($sformatf("renumber task for flow %0d with the current load number", flow));
+      end
+    end else begin
+      fail($sformatf("task of kind %0d", req.kind));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_task.ready <= 1'b0;
+      done_ftab.valid <= 1'b0;
+      done_bind.valid <= 1'b0;
+      tasks.delete();
+    end else begin
+      slot_task.ready <= $urandom_range(99) < 70;
+      done_ftab.valid <= 1'b0;
+      done_bind.valid <= 1'b0;
+      if (slot_task.valid && slot_task.ready) begin
+        task_entry_t entry;
+        check_task(slot_task.req);
+        entry.due = cycle + $urandom_range(3, 60);
+        entry.req = slot_task.req;
+        tasks.push_back(entry);
+      end
+      if (tasks.size() != 0 && tasks[0].due <= cycle) begin
+        task_entry_t entry;
+        int flow;
+        entry = tasks.pop_front();
+        flow = (int'(entry.req.slot) < SLOTS_USED) ?
+            flow_at(int'(entry.req.slot), entry.req.flow_id) : -1;
+        if (flow < 0) begin
+          done_ftab.valid <= 1'b1;
+          done_ftab.done <= '{
+              kind: entry.req.kind,
+              tag: entry.req.tag,
+              found: 1'b0,
+              flow_active: 1'b0
+          };
+        end else begin
+          bit idle;
+          idle = entry.req.kind == TASK_EXPIRY && deadline_of(flow) <= time_ns;
+          done_bind.valid <= 1'b1;
+          done_bind.done <= '{
+              kind: entry.req.kind,
+              tag: entry.req.tag,
+              found: 1'b1,
+              flow_active: !idle
+          };
+          if (idle) begin
+            expired_count++;
+            end_flow(flow, END_EXPIRY);
+          end else begin
+            // The write-back of the task saves the current load number
+            flows[flow].load = load_number;
+            write_state(flow);
+            if (entry.req.kind == TASK_EXPIRY) rearmed_count++;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flow-end records
+  // ---------------------------------------------------------------------------
+
+  int records = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      event_bus.ready <= 1'b0;
+    end else begin
+      event_bus.ready <= $urandom_range(99) < 70;
+      if (event_bus.valid && event_bus.ready) begin
+        hd_end_body_t body;
+        int flow;
+        records++;
+        body = event_bus.event_rec.body;
+        if (record_flow.size() == 0) begin
+          fail("flow-end record without a notice");
+        end else begin
+          flow = record_flow.pop_front();
+          flows[flow].flow_ends++;
+          if (flows[flow].flow_ends > 1) fail($sformatf("flow %0d ended twice", flow));
+          if (event_bus.event_rec.hdr.kind != EVENT_FLOW_END ||
+              event_bus.event_rec.hdr.flow_id != flows[flow].flow_id ||
+              event_bus.event_rec.hdr.slot != 32'(flows[flow].slot) ||
+              body.key != flows[flow].key || body.first_time != flows[flow].created ||
+              body.last_time != flows[flow].last_time ||
+              body.dir0.packets != 32'(flows[flow].packets0) ||
+              body.dir1.packets != 32'(flows[flow].packets1) ||
+              body.dir0.bytes != 64'(flows[flow].bytes0) ||
+              body.dir1.bytes != 64'(flows[flow].bytes1) ||
+              body.dir0.tcp_flags != flows[flow].flags0 ||
+              body.dir1.tcp_flags != flows[flow].flags1) begin
+            fail($sformatf("flow-end record of flow %0d differs", flow));
+          end
+          if (event_bus.event_rec.hdr.reason == END_EXPIRY) begin
+            longint late;
+            late = longint'(event_bus.event_rec.hdr.time_ns) - due_of(flow);
+            if (longint'(event_bus.event_rec.hdr.time_ns) < deadline_of(
+                    flow
+                ) || late > TICK + VISIT_SLACK + 2000) begin
+              fail($sformatf("expiry record of flow %0d %0d ns after its deadline", flow, late));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Traffic
+  // ---------------------------------------------------------------------------
+
+  // Flows are stepped every 16 cycles; every live flow past its deadline by
+  // more than one tick and the visit time must have had its expiry task
+  task automatic step_flows(bit allow_moves);
+    for (int flow = 0; flow < flow_count; flow ++) begin
+      if (!flows[flow].live) continue;
+      if (flows[flow].plan == FLOW_ACTIVE_THEN_IDLE && time_ns < flows[flow].active_until &&
+          time_ns >= flows[flow].next_packet) begin
+        packet(flow);
+        flows[flow].next_packet = time_ns + $urandom_range(timeout_ns(flows[flow].state) * 9 / 10);
+      end
+      if (flows[flow].plan == FLOW_FIN_END && time_ns >= flows[flow].end_at) begin
+        end_flow(flow, END_FIN);
+        continue;
+      end
+      // A FIN moves the flow to the shorter closing timeout
+      if (flows[flow].plan == FLOW_HALF_CLOSE && flows[flow].state == FLOW_ESTABLISHED &&
+          time_ns >= flows[flow].end_at) begin
+        flows[flow].state = FLOW_FIN_WAIT;
+        packet(flow);
+      end
+      if (allow_moves && flows[flow].moves_left > 0 && time_ns >= flows[flow].next_move &&
+          free_slots.size() > 0) begin
+        move_flow(flow);
+        flows[flow].moves_left--;
+        flows[flow].next_move = time_ns + $urandom_range(timeout_ns(flows[flow].state));
+      end
+      if (flows[flow].expiry_task_at < 0 && due_of(flow) + TICK + VISIT_SLACK < time_ns) begin
+        fail($sformatf(
+             "flow %0d (slot %0d) not expired %0d ns after its deadline",
+             flow,
+             flows[flow].slot,
+             time_ns - deadline_of(
+                 flow
+             )
+             ));
+        flows[flow].expiry_task_at = time_ns;
+      end
+    end
+  endtask
+
+  function automatic int live_flows();
+    live_flows = 0;
+    for (int flow = 0; flow < flow_count; flow ++) live_flows += flows[flow].live;
+  endfunction
+
+  // Every flow is stopped by a reset or a clear without a record
+  function automatic void forget_flows();
+    for (int flow = 0; flow < flow_count; flow ++) begin
+      if (flows[flow].live) begin
+        flows[flow].live = 1'b0;
+        clear_slot(flows[flow].slot);
+        free_slots.push_back(flows[flow].slot);
+        slot_owner[flows[flow].slot]   = -1;
+        slot_changed[flows[flow].slot] = time_ns;
+      end
+    end
+    foreach (teardown_flow[index]) flows[teardown_flow[index]].ended = 1'b0;
+    notes.delete();
+    teardowns.delete();
+    teardown_flow.delete();
+  endfunction
+
+  task automatic run_traffic(int new_flows, int spacing_cycles, bit allow_moves);
+    int started = 0;
+    while (started < new_flows) begin
+      repeat (spacing_cycles) @(posedge clk);
+      case ($urandom_range(
+          9
+      ))
+        0, 1, 2: new_flow(FLOW_IDLE_END, $urandom_range(1) ? FLOW_UDP : FLOW_ESTABLISHED);
+        3, 4, 5: new_flow(FLOW_ACTIVE_THEN_IDLE, $urandom_range(1) ? FLOW_UDP : FLOW_ESTABLISHED);
+        6:       new_flow(FLOW_FIN_END, FLOW_ESTABLISHED);
+        7:       new_flow(FLOW_HALF_CLOSE, FLOW_ESTABLISHED);
+        8:       new_flow(FLOW_IDLE_END, FLOW_FIN_WAIT);
+        default: new_flow(FLOW_IDLE_END, FLOW_CLOSED);
+      endcase
+      started++;
+      step_flows(allow_moves);
+    end
+  endtask
+
+  task automatic drain(bit allow_moves);
+    while (live_flows() != 0 || teardowns.size() != 0 || record_flow.size() != 0) begin
+      repeat (16) @(posedge clk);
+      step_flows(allow_moves);
+    end
+  endtask
+
+  task automatic do_reset(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    forget_flows();
+    foreach (record_flow[index]) flows[record_flow[index]].ended = 1'b0;
+    record_flow.delete();
+    rst_n = 1'b1;
+    #0.2;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sweep check
+  // ---------------------------------------------------------------------------
+
+  logic [LOAD_W-1:0] floor_seen;
+  int                floor_changes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && !clear_start) begin
+      if (load_floor != floor_seen) begin
+        floor_changes++;
+        for (int flow = 0; flow < flow_count; flow ++) begin
+          if (flows[flow].live && flows[flow].load != load_floor) begin
+            fail(
+                $sformatf(
+                "floor %0d while flow %0d holds load number %0d", load_floor, flow, flows[flow].load
+                ));
+          end
+        end
+      end
+    end
+    floor_seen <= load_floor;
+  end
+
+  // Trace of one slot, for debugging
+  int trace_slot = -1;
+  initial void'($value$plusargs("trace_slot=%d", trace_slot));
+  int trace_tick = -1;
+  initial void'($value$plusargs("trace_tick=%d", trace_tick));
+  always @(posedge clk) begin
+    if (trace_tick >= 0 && u_dut.u_wheel.op_b_valid && int'(u_dut.u_wheel.op_b_tick) == trace_tick)
+      $display(
+          "%0d B detach %0d append %0d head %0d/%0d/%0d fwd %0d next %0d/%0d/%0d lost %0d",
+          cycle,
+          u_dut.u_wheel.op_b_detach,
+          u_dut.u_wheel.op_b_append,
+          u_dut.u_wheel.head.valid,
+          u_dut.u_wheel.head.block,
+          u_dut.u_wheel.head.fill,
+          u_dut.u_wheel.forward_valid && u_dut.u_wheel.forward_tick == u_dut.u_wheel.op_b_tick,
+          u_dut.u_wheel.head_next.valid,
+          u_dut.u_wheel.head_next.block,
+          u_dut.u_wheel.head_next.fill,
+          u_dut.u_wheel.lost
+      );
+    if (trace_tick >= 0 && u_dut.u_wheel.walk_rsp_valid && int'(u_dut.u_wheel.walk_tick) == trace_tick)
+      $display(
+          "%0d walk block %0d count %0d", cycle, u_dut.u_wheel.walk_block, u_dut.u_wheel.walk_count
+      );
+  end
+  always @(posedge clk) begin
+    if (trace_slot >= 0) begin
+      if (u_dut.u_wheel.arm_valid && u_dut.u_wheel.arm_ready && int'(u_dut.u_wheel.arm_entry.slot) == trace_slot)
+        $display(
+            "%0d arm drop %0d base %0d dist %0d pos %0d flow %h tick %0d",
+            cycle,
+            u_dut.u_wheel.arm_drop,
+            u_dut.u_wheel.arm_base,
+            u_dut.u_wheel.arm_distance,
+            u_dut.u_wheel.position,
+            u_dut.u_wheel.arm_entry.flow_id,
+            u_dut.u_wheel.op_a_tick
+        );
+      if (u_dut.u_wheel.entry_valid && u_dut.u_wheel.entry_ready && int'(u_dut.u_wheel.entry.slot) == trace_slot)
+        $display(
+            "%0d visit tick %0d flow %h",
+            cycle,
+            u_dut.u_wheel.entry_tick,
+            u_dut.u_wheel.entry.flow_id
+        );
+      if (slot_note.valid && slot_note.ready && (int'(slot_note.note.slot) == trace_slot || int'(slot_note.note.old_slot) == trace_slot))
+        $display("%0d note %0d flow %h", cycle, slot_note.note.kind, slot_note.note.flow_id);
+      if (slot_task.valid && slot_task.ready && int'(slot_task.req.slot) == trace_slot)
+        $display("%0d task %0d", cycle, slot_task.req.kind);
+      if (u_dut.u_visit.reach_out_valid && int'(u_dut.u_visit.visit_entry[u_dut.u_visit.reach_out.visit].slot) == trace_slot)
+        $display(
+            "%0d decide stale %0d exp %0d ren %0d ticks %0d dist %0d",
+            cycle,
+            u_dut.u_visit.reach_out.stale,
+            u_dut.u_visit.reach_out.expired,
+            u_dut.u_visit.reach_out.renumber,
+            u_dut.u_visit.reach_ticks,
+            u_dut.u_visit.disturbed[u_dut.u_visit.reach_out.visit]
+        );
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+
+  int lost = 0;
+  always @(posedge clk) if (rst_n && stat_entry_lost) lost++;
+
+  logic clear_busy_seen = 1'b1;
+  always @(posedge clk) begin
+    clear_busy_seen <= clear_busy;
+    if (clear_busy || !rst_n) wheel_start = 64'sd1 << 60;
+    else if (clear_busy_seen) wheel_start = time_ns;
+  end
+
+  task automatic phase_traffic();
+    race_moves = 1'b1;
+    run_traffic(400, 40, 1'b1);
+    drain(1'b1);
+    race_moves = 1'b0;
+    if (races == 0) fail("no slot changed during a visit");
+  endtask
+
+  // Reset with records, tasks and notices in flight, then a notice and a
+  // teardown in the first cycle after reset
+  task automatic phase_reset();
+    int first_flow;
+    run_traffic(120, 30, 1'b1);
+    do_reset(7);
+    if (!slot_note.ready) fail("slot notice refused in the first cycle after reset");
+    if (!teardown.ready) fail("teardown refused in the first cycle after reset");
+    new_flow(FLOW_IDLE_END, FLOW_UDP);
+    first_flow = flow_count - 1;
+    slot_note.note = notes.pop_front();
+    slot_note.valid = 1'b1;
+    teardown.notice = '0;
+    teardown.notice.reason = END_FIN;
+    teardown.valid = 1'b1;
+    @(posedge clk);
+    #0;
+    @(negedge clk);
+    slot_note.valid = 1'b0;
+    teardown.valid  = 1'b0;
+    while (clear_busy) @(negedge clk);
+    run_traffic(150, 30, 1'b1);
+    drain(1'b1);
+    if (flows[first_flow].expiry_task_at < 0) fail("flow noticed in the first cycle never expired");
+  endtask
+
+  task automatic phase_clear();
+    run_traffic(100, 30, 1'b1);
+    @(negedge clk);
+    forget_flows();
+    clear_start = 1'b1;
+    @(negedge clk);
+    clear_start = 1'b0;
+    if (!clear_busy) fail("clear not busy");
+    while (clear_busy) @(negedge clk);
+    run_traffic(100, 30, 1'b1);
+    drain(1'b1);
+  endtask
+
+  // Flows with timeouts past the wheel's span, then two loads
+  task automatic phase_sweep();
+    logic [LOAD_W-1:0] target;
+    cfg.timeout_established = 32'd12_000;
+    for (int index = 0; index < 150; index++) begin
+      new_flow(FLOW_IDLE_END, ($urandom_range(3) == 0) ? FLOW_UDP : FLOW_ESTABLISHED);
+      repeat (20) @(posedge clk);
+    end
+    for (int load = 0; load < 2; load++) begin
+      repeat ($urandom_range(200, 3000)) @(posedge clk);
+      load_number = load_number + 1'b1;
+      target = load_number;
+      while (load_floor != target) begin
+        repeat (16) @(posedge clk);
+        step_flows(1'b0);
+      end
+    end
+    repeat (2) @(posedge clk);
+    if (floor_changes != 2) fail($sformatf("%0d floor changes, expected 2", floor_changes));
+    drain(1'b0);
+  endtask
+
+  initial begin
+    void'($urandom(TEST == "age_wheel" ? 57 : 58));
+    for (int slot = 0; slot < SLOTS_USED; slot++) begin
+      free_slots.push_back(slot);
+      slot_owner[slot]   = -1;
+      slot_changed[slot] = 0;
+    end
+    cfg                     = '0;
+    cfg.table_base          = TABLE_BASE;
+    cfg.timer_base          = TIMER_BASE;
+    cfg.tick_ns             = TICK;
+    cfg.timeout_established = 32'd40;
+    cfg.timeout_closing     = 32'd12;
+    cfg.timeout_closed      = 32'd5;
+    cfg.timeout_udp         = 32'd20;
+    load_number             = '0;
+    clear_start             = 1'b0;
+    slot_note.valid         = 1'b0;
+    teardown.valid          = 1'b0;
+    slot_task.ready         = 1'b0;
+    rst_n                   = 1'b0;
+    repeat (6) @(negedge clk);
+    rst_n = 1'b1;
+    while (clear_busy) @(negedge clk);
+
+    if (TEST == "age_wheel") begin
+      phase_traffic();
+      phase_reset();
+      phase_clear();
+      if (moved_count == 0 || rearmed_count == 0 || expired_count == 0 || ended_count == expired_count) begin
+        fail($sformatf(
+             "stimulus thin: %0d moves, %0d re-arms, %0d expired of %0d ended",
+             moved_count,
+             rearmed_count,
+             expired_count,
+             ended_count
+             ));
+      end
+    end else begin
+      phase_sweep();
+    end
+
+    repeat (200) @(posedge clk);
+    if (lost != 0) fail($sformatf("%0d wheel entries lost", lost));
+    for (int flow = 0; flow < flow_count; flow ++) begin
+      if (flows[flow].ended && flows[flow].flow_ends != 1) begin
+        fail($sformatf("flow %0d has %0d flow-end records", flow, flows[flow].flow_ends));
+      end
+    end
+    $display(
+        "%s: %0d flows, %0d expired, %0d ended, %0d moves, %0d races, %0d re-arms, %0d stale tasks, %0d records",
+        TEST, flow_count, expired_count, ended_count, moved_count, races, rearmed_count,
+        stale_tasks, records);
+    if (errors == 0) begin
+      $display("RESULT: PASS %s", TEST);
+    end else begin
+      $display("RESULT: FAIL %s %0d errors", TEST, errors);
+    end
+    $finish;
+  end
+
+endmodule
+
+module tb_age_sweep;
+  tb_age_wheel #(.TEST("age_sweep")) u_tb ();
+endmodule

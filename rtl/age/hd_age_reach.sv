@@ -1,0 +1,136 @@
+// =============================================================================
+// hd_age_reach.sv: ticks from the current fire time to a deadline
+// =============================================================================
+
+// Computes n = ceil(delta / tick_ns), bounded to 1 to WHEEL_TICKS - 1, as a
+// restoring division against the shifted tick period, one quotient bit per
+// stage. The payload travels beside the quotient.
+module hd_age_reach #(
+    parameter int PAYLOAD_W = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic        [         31:0] tick_ns,
+    input logic                        in_valid,
+    input logic signed [         63:0] in_delta,
+    input logic        [PAYLOAD_W-1:0] in_payload,
+
+    output logic                      out_valid,
+    output logic [hd_pkg::TICK_W-1:0] out_ticks,
+    output logic [     PAYLOAD_W-1:0] out_payload
+);
+  import hd_pkg::*;
+
+  localparam int STAGES = TICK_W;
+  localparam int REST_W = 32 + TICK_W + 1;
+  localparam logic [TICK_W-1:0] TICKS_MAX = TICK_W'(WHEEL_TICKS - 1);
+
+  // ---------------------------------------------------------------------------
+  // Bounds
+  // ---------------------------------------------------------------------------
+
+  logic signed [64:0] tick_wide;
+  logic signed [64:0] span_wide;
+  logic               near;
+  logic               far;
+
+  assign tick_wide = 65'(tick_ns);
+  assign span_wide = 65'(tick_ns) <<< TICK_W;
+  assign near      = 65'(in_delta) <= tick_wide;
+  assign far       = 65'(in_delta) > span_wide;
+
+  logic                 head_valid;
+  logic                 head_fixed;
+  logic [   TICK_W-1:0] head_ticks;
+  logic [   REST_W-1:0] head_rest;
+  logic [PAYLOAD_W-1:0] head_payload;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid <= 1'b0;
+    end else begin
+      head_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    head_payload <= in_payload;
+    head_fixed   <= near || far;
+    head_ticks   <= near ? TICK_W'(1) : TICKS_MAX;
+    head_rest    <= REST_W'(in_delta - 64'sd1);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Quotient stages
+  // ---------------------------------------------------------------------------
+
+  logic [STAGES:0]                valid;
+  logic [STAGES:0]                fixed;
+  logic [STAGES:0][   TICK_W-1:0] quotient;
+  // The last remainder is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [STAGES:0][   REST_W-1:0] rest;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [STAGES:0][PAYLOAD_W-1:0] payload;
+
+  assign valid[0]    = head_valid;
+  assign fixed[0]    = head_fixed;
+  assign quotient[0] = head_fixed ? head_ticks : '0;
+  assign rest[0]     = head_rest;
+  assign payload[0]  = head_payload;
+
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
+    localparam int BIT = STAGES - 1 - stage;
+
+    logic [REST_W:0] step;
+    logic [REST_W:0] difference;
+
+    assign step       = (REST_W + 1)'(tick_ns) << BIT;
+    assign difference = {1'b0, rest[stage]} - step;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        valid[stage+1] <= 1'b0;
+      end else begin
+        valid[stage+1] <= valid[stage];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      fixed[stage+1]   <= fixed[stage];
+      payload[stage+1] <= payload[stage];
+      if (!fixed[stage] && !difference[REST_W]) begin
+        rest[stage+1]     <= difference[REST_W-1:0];
+        quotient[stage+1] <= quotient[stage] | (TICK_W'(1) << BIT);
+      end else begin
+        rest[stage+1]     <= rest[stage];
+        quotient[stage+1] <= quotient[stage];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Result
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= valid[STAGES];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_payload <= payload[STAGES];
+    if (fixed[STAGES]) begin
+      out_ticks <= quotient[STAGES];
+    end else if (quotient[STAGES] == TICKS_MAX) begin
+      out_ticks <= TICKS_MAX;
+    end else begin
+      out_ticks <= quotient[STAGES] + TICK_W'(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,502 @@
+// =============================================================================
+// hd_age_visit.sv: record visits, expiry tasks and wheel arms
+// =============================================================================
+
+// Each visit holds one wheel entry from its record read to its outcome. A
+// slot notice that touches a visit's slot marks the visit disturbed, and a
+// disturbed visit never arms, because the notice has armed the slot's new
+// owner. The mark is checked at the wheel's arm handshake, which serializes
+// visit arms with notice arms, so a stale timer field write always goes out
+// ahead of the new owner's.
+module hd_age_visit
+  import hd_pkg::*;
+#(
+    parameter  int VISITS  = 32,
+    localparam int VISIT_W = $clog2(VISITS)
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic    [         TIME_W-1:0] time_ns,
+    // only the timeouts and the tick period are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hd_cfg_t                       cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic    [HBM_LINE_ADDR_W-1:0] table_line_base,
+    input logic    [         LOAD_W-1:0] load_number,
+    input logic                          clear,
+
+    // Wheel
+    input logic [TICK_W-1:0] position,
+    input logic [TIME_W-1:0] fire_time,
+
+    // Entries of fired ticks
+    input  logic                         entry_valid,
+    output logic                         entry_ready,
+    input  hd_timer_entry_t              entry,
+    input  logic            [TICK_W-1:0] entry_tick,
+
+    // Record reads
+    output logic                       read_valid,
+    input  logic                       read_ready,
+    output logic [HBM_LINE_ADDR_W-1:0] read_line,
+    output logic [        VISIT_W-1:0] read_visit,
+    input  logic                       rsp_valid,
+    input  logic [        VISIT_W-1:0] rsp_visit,
+    input  logic                       rsp_index,
+    input  logic                       rsp_error,
+    input  logic [         LINE_W-1:0] rsp_data,
+
+    // Tasks by slot and their outcome
+    output logic          task_valid,
+    input  logic          task_ready,
+    output hd_slot_task_t task_req,
+    input  logic          done_ftab_valid,
+    input  hd_ctl_done_t  done_ftab,
+    input  logic          done_bind_valid,
+    input  hd_ctl_done_t  done_bind,
+
+    // Slot notices
+    input  logic          note_valid,
+    output logic          note_ready,
+    input  hd_slot_note_t note,
+
+    // Arms towards the wheel
+    output logic                         arm_valid,
+    input  logic                         arm_ready,
+    output logic                         arm_drop,
+    output logic            [TICK_W-1:0] arm_base,
+    output logic            [TICK_W-1:0] arm_distance,
+    output hd_timer_entry_t              arm_entry,
+
+    output logic [VISITS-1:0] busy,
+
+    output logic stat_expiry_task,
+    output logic stat_renumber_task
+);
+
+  // ---------------------------------------------------------------------------
+  // Visit table
+  // ---------------------------------------------------------------------------
+
+  logic            [ VISITS-1:0]             key_ok;
+  logic            [ VISITS-1:0]             disturbed;
+  logic            [ VISITS-1:0]             task_pending;
+  logic            [ VISITS-1:0]             task_wait;
+  logic            [ VISITS-1:0]             arm_pending;
+  hd_task_kind_e   [ VISITS-1:0]             task_kind;
+  hd_timer_entry_t [ VISITS-1:0]             visit_entry;
+  logic            [ VISITS-1:0][TICK_W-1:0] visit_tick;
+  logic            [ VISITS-1:0][TICK_W-1:0] visit_base;
+  logic            [ VISITS-1:0][TICK_W-1:0] visit_distance;
+
+  logic                                      free_found;
+  logic            [VISIT_W-1:0]             free_visit;
+  logic                                      start;
+
+  hd_prio_enc #(
+      .N(VISITS)
+  ) u_free (
+      .request(~busy),
+      .index  (free_visit),
+      .found  (free_found)
+  );
+
+  assign entry_ready = rst_n && !clear && free_found && (!read_valid || read_ready);
+  assign start = entry_valid && entry_ready;
+
+  // ---------------------------------------------------------------------------
+  // Record read
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid <= 1'b0;
+    end else if (start) begin
+      read_valid <= 1'b1;
+    end else if (read_ready) begin
+      read_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      read_line  <= table_line_base + HBM_LINE_ADDR_W'({entry.slot, 1'b0});
+      read_visit <= free_visit;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Key line check
+  // ---------------------------------------------------------------------------
+
+  // Only the identity and timer fields of the key line are checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  hd_key_line_t   key_line;
+  hd_state_line_t state_line;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           key_match;
+
+  assign key_line = rsp_data;
+  assign state_line = rsp_data;
+  assign key_match  = !rsp_error && key_line.flags[KEY_LINE_VALID] &&
+      (key_line.flow_id == visit_entry[rsp_visit].flow_id) && key_line.timer_valid &&
+      (key_line.timer_tick == visit_tick[rsp_visit]);
+
+  // ---------------------------------------------------------------------------
+  // Decision
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [VISIT_W-1:0] visit;
+    logic               stale;
+    logic               expired;
+    logic               renumber;
+    logic [TICK_W-1:0]  base;
+  } decision_t;
+
+  logic                         judge_valid;
+  logic           [VISIT_W-1:0] judge_visit;
+  logic                         judge_stale;
+  hd_flow_state_e               judge_state;
+  logic           [ TIME_W-1:0] judge_last;
+  logic           [ LOAD_W-1:0] judge_load;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      judge_valid <= 1'b0;
+    end else begin
+      judge_valid <= rsp_valid && rsp_index;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_valid && rsp_index) begin
+      judge_visit <= rsp_visit;
+      judge_stale <= rsp_error || !key_ok[rsp_visit];
+      judge_state <= state_line.state;
+      judge_last  <= state_line.last_time;
+      judge_load  <= state_line.load_number;
+    end
+  end
+
+  // Deadline
+  logic [       31:0] timeout;
+  logic               deadline_valid;
+  logic [VISIT_W-1:0] deadline_visit;
+  logic               deadline_stale;
+  logic               deadline_renumber;
+  logic               deadline_established;
+  logic [ TIME_W-1:0] deadline;
+
+  always_comb begin
+    case (judge_state)
+      FLOW_ESTABLISHED:            timeout = cfg.timeout_established;
+      FLOW_FIN_WAIT, FLOW_CLOSING: timeout = cfg.timeout_closing;
+      FLOW_UDP:                    timeout = cfg.timeout_udp;
+      default:                     timeout = cfg.timeout_closed;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      deadline_valid <= 1'b0;
+    end else begin
+      deadline_valid <= judge_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    deadline_visit    <= judge_visit;
+    deadline_stale    <= judge_stale;
+    deadline_renumber <= judge_load != load_number;
+    deadline_established <= judge_state == FLOW_ESTABLISHED;
+    deadline <= judge_last + {22'd0, timeout, 10'd0};
+  end
+
+  // Outcome and distance. An established flow comes back within the closing
+  // timeout, because a FIN can shorten its deadline to that without a visit.
+  logic                     span_valid;
+  decision_t                span;
+  logic                     span_established;
+  logic signed [      63:0] span_delta;
+  logic signed [      63:0] closing_span;
+  logic                     reach_in_valid;
+  logic signed [      63:0] reach_delta;
+  decision_t                reach_in;
+  logic                     reach_out_valid;
+  logic        [TICK_W-1:0] reach_ticks;
+  decision_t                reach_out;
+
+  assign closing_span = $signed({22'd0, cfg.timeout_closing, 10'd0});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      span_valid     <= 1'b0;
+      reach_in_valid <= 1'b0;
+    end else begin
+      span_valid     <= deadline_valid;
+      reach_in_valid <= span_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    span.visit       <= deadline_visit;
+    span.stale       <= deadline_stale;
+    span.expired     <= deadline <= time_ns;
+    span.renumber    <= deadline_renumber;
+    span.base        <= position;
+    span_established <= deadline_established;
+    span_delta       <= $signed(deadline - fire_time);
+  end
+
+  always_ff @(posedge clk) begin
+    reach_in <= span;
+    if (span_established && closing_span < span_delta) begin
+      reach_delta <= closing_span;
+    end else begin
+      reach_delta <= span_delta;
+    end
+  end
+
+  hd_age_reach #(
+      .PAYLOAD_W($bits(decision_t))
+  ) u_reach (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .tick_ns    (cfg.tick_ns),
+      .in_valid   (reach_in_valid),
+      .in_delta   (reach_delta),
+      .in_payload (reach_in),
+      .out_valid  (reach_out_valid),
+      .out_ticks  (reach_ticks),
+      .out_payload(reach_out)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Tasks
+  // ---------------------------------------------------------------------------
+
+  logic               task_found;
+  logic [VISIT_W-1:0] task_visit;
+  logic               task_load;
+
+  hd_prio_enc #(
+      .N(VISITS)
+  ) u_task (
+      .request(task_pending),
+      .index  (task_visit),
+      .found  (task_found)
+  );
+
+  assign task_load = task_found && (!task_valid || task_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      task_valid <= 1'b0;
+    end else if (task_load) begin
+      task_valid <= 1'b1;
+    end else if (task_ready) begin
+      task_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (task_load) begin
+      task_req <= '{
+          kind: task_kind[task_visit],
+          slot: visit_entry[task_visit].slot,
+          flow_id: visit_entry[task_visit].flow_id,
+          tag: HANDLE_W'(task_visit)
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stat_expiry_task   <= 1'b0;
+      stat_renumber_task <= 1'b0;
+    end else begin
+      stat_expiry_task   <= task_valid && task_ready && task_req.kind == TASK_EXPIRY;
+      stat_renumber_task <= task_valid && task_ready && task_req.kind == TASK_RENUMBER;
+    end
+  end
+
+  // Outcomes that belong to this unit's tasks
+  logic               done_a;
+  logic               done_b;
+  logic [VISIT_W-1:0] done_a_visit;
+  logic [VISIT_W-1:0] done_b_visit;
+
+  assign done_a = done_ftab_valid && (done_ftab.kind inside {TASK_EXPIRY, TASK_RENUMBER}) &&
+      (done_ftab.tag < HANDLE_W'(VISITS));
+  assign done_b = done_bind_valid && (done_bind.kind inside {TASK_EXPIRY, TASK_RENUMBER}) &&
+      (done_bind.tag < HANDLE_W'(VISITS));
+  assign done_a_visit = VISIT_W'(done_ftab.tag);
+  assign done_b_visit = VISIT_W'(done_bind.tag);
+
+  // ---------------------------------------------------------------------------
+  // Arms
+  // ---------------------------------------------------------------------------
+
+  // Notices wait in a FIFO; a removal only marks visits
+  logic            note_take;
+  logic            note_arm;
+  logic            queued_valid;
+  logic            queued_ready;
+  hd_timer_entry_t queued;
+  logic            note_fifo_ready;
+  hd_timer_entry_t note_entry;
+
+  assign note_ready = rst_n && note_fifo_ready;
+  assign note_entry = '{flow_id: note.flow_id, spare: '0, slot: note.slot};
+  assign note_take  = note_valid && note_ready;
+  assign note_arm   = note_take && !clear && note.kind inside {NOTE_INSERT, NOTE_MOVE};
+
+  hd_fifo #(
+      .WIDTH($bits(hd_timer_entry_t)),
+      .DEPTH(8)
+  ) u_notes (
+      .clk      (clk),
+      .rst_n    (rst_n && !clear),
+      .in_valid (note_arm),
+      .in_ready (note_fifo_ready),
+      .in_data  (note_entry),
+      .out_valid(queued_valid),
+      .out_ready(queued_ready),
+      .out_data (queued),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  logic               arm_found;
+  logic [VISIT_W-1:0] arm_visit;
+  logic               prefer_note;
+  logic               pick_note;
+  logic               arm_take;
+
+  hd_prio_enc #(
+      .N(VISITS)
+  ) u_arm (
+      .request(arm_pending),
+      .index  (arm_visit),
+      .found  (arm_found)
+  );
+
+  // Notices and visits take turns
+  assign pick_note = queued_valid && (prefer_note || !arm_found);
+  assign arm_valid = queued_valid || arm_found;
+  assign arm_take = arm_valid && arm_ready;
+  assign queued_ready = arm_ready && pick_note;
+
+  always_comb begin
+    if (pick_note) begin
+      arm_drop     = 1'b0;
+      arm_base     = position;
+      arm_distance = TICK_W'(1);
+      arm_entry    = queued;
+    end else begin
+      arm_drop     = disturbed[arm_visit];
+      arm_base     = visit_base[arm_visit];
+      arm_distance = visit_distance[arm_visit];
+      arm_entry    = visit_entry[arm_visit];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prefer_note <= 1'b0;
+    end else if (arm_take) begin
+      prefer_note <= !pick_note;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Visit state
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy         <= '0;
+      key_ok       <= '0;
+      disturbed    <= '0;
+      task_pending <= '0;
+      task_wait    <= '0;
+      arm_pending  <= '0;
+    end else begin
+      for (int visit = 0; visit < VISITS; visit++) begin
+        // Notices touching the slot
+        if (busy[visit] && note_take && (visit_entry[visit].slot == note.slot ||
+            (note.kind == NOTE_MOVE && visit_entry[visit].slot == note.old_slot))) begin
+          disturbed[visit] <= 1'b1;
+        end
+        if (clear) begin
+          disturbed[visit] <= busy[visit];
+        end
+
+        if (rsp_valid && !rsp_index && rsp_visit == VISIT_W'(visit)) begin
+          key_ok[visit] <= key_match;
+        end
+
+        // Outcome of the record
+        if (reach_out_valid && reach_out.visit == VISIT_W'(visit)) begin
+          if (reach_out.stale || disturbed[visit]) begin
+            busy[visit] <= 1'b0;
+          end else if (reach_out.expired || reach_out.renumber) begin
+            task_pending[visit] <= 1'b1;
+          end else begin
+            arm_pending[visit] <= 1'b1;
+          end
+        end
+
+        if (task_load && task_visit == VISIT_W'(visit)) begin
+          task_pending[visit] <= 1'b0;
+          task_wait[visit]    <= 1'b1;
+        end
+
+        // Outcome of the task: re-arm at the next tick while the flow lives
+        if ((done_a && done_a_visit == VISIT_W'(visit) && task_wait[visit]) ||
+            (done_b && done_b_visit == VISIT_W'(visit) && task_wait[visit])) begin
+          task_wait[visit] <= 1'b0;
+          if ((done_a && done_a_visit == VISIT_W'(visit)) ? done_ftab.found && done_ftab.flow_active :
+              done_bind.found && done_bind.flow_active) begin
+            arm_pending[visit] <= 1'b1;
+          end else begin
+            busy[visit] <= 1'b0;
+          end
+        end
+
+        if (arm_take && !pick_note && arm_visit == VISIT_W'(visit)) begin
+          arm_pending[visit] <= 1'b0;
+          busy[visit]        <= 1'b0;
+        end
+
+        if (start && free_visit == VISIT_W'(visit)) begin
+          busy[visit]      <= 1'b1;
+          disturbed[visit] <= 1'b0;
+          key_ok[visit]    <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int visit = 0; visit < VISITS; visit++) begin
+      if (start && free_visit == VISIT_W'(visit)) begin
+        visit_entry[visit] <= entry;
+        visit_tick[visit]  <= entry_tick;
+      end
+      if (reach_out_valid && reach_out.visit == VISIT_W'(visit)) begin
+        task_kind[visit]      <= reach_out.expired ? TASK_EXPIRY : TASK_RENUMBER;
+        visit_base[visit]     <= reach_out.base;
+        visit_distance[visit] <= reach_ticks;
+      end
+      if ((done_a && done_a_visit == VISIT_W'(visit)) ||
+          (done_b && done_b_visit == VISIT_W'(visit))) begin
+        visit_base[visit]     <= position;
+        visit_distance[visit] <= TICK_W'(1);
+      end
+    end
+  end
+
+endmodule

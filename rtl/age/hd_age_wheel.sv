@@ -1,0 +1,600 @@
+// =============================================================================
+// hd_age_wheel.sv: wheel position, tick lists and block pool
+// =============================================================================
+
+// Every change of a tick's list goes through one two-stage pipeline on the
+// head RAM: stage A reads the head, stage B writes it back. A head written by
+// stage B is forwarded to the op behind it, the only one that can have read
+// the old value.
+module hd_age_wheel
+  import hd_pkg::*;
+#(
+    parameter int RECYCLE_DEPTH = 512
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic [TIME_W-1:0] time_ns,
+    input  logic [      31:0] tick_ns,
+    input  logic              clear,
+    output logic              clear_busy,
+
+    // Position
+    output logic [TICK_W-1:0] position,
+    output logic [TIME_W-1:0] fire_time,
+    output logic              fire,
+
+    // Arm requests; drop consumes a request without writing it
+    input  logic                         arm_valid,
+    output logic                         arm_ready,
+    input  logic                         arm_drop,
+    input  logic            [TICK_W-1:0] arm_base,
+    input  logic            [TICK_W-1:0] arm_distance,
+    input  hd_timer_entry_t              arm_entry,
+    output logic                         stat_lost,
+
+    // Entries of fired ticks
+    output logic                         entry_valid,
+    input  logic                         entry_ready,
+    output hd_timer_entry_t              entry,
+    output logic            [TICK_W-1:0] entry_tick,
+
+    // Block and key line writes, in arm order
+    output logic                                write_valid,
+    input  logic                                write_ready,
+    output logic            [TIMER_BLOCK_W-1:0] write_block,
+    output logic            [              2:0] write_word,
+    output logic                                write_link,
+    output hd_timer_link_t                      write_link_data,
+    output hd_timer_entry_t                     write_entry,
+    output logic            [       TICK_W-1:0] write_tick,
+
+    // Chain pushes of freed blocks
+    output logic                               push_valid,
+    input  logic                               push_ready,
+    output logic           [TIMER_BLOCK_W-1:0] push_block,
+    output hd_timer_link_t                     push_link,
+
+    // Block reads: list walk and chain pop
+    output logic                               walk_read_valid,
+    input  logic                               walk_read_ready,
+    output logic           [TIMER_BLOCK_W-1:0] walk_read_block,
+    input  logic                               walk_rsp_valid,
+    input  logic           [       LINE_W-1:0] walk_rsp_data,
+    output logic                               chain_read_valid,
+    input  logic                               chain_read_ready,
+    output logic           [TIMER_BLOCK_W-1:0] chain_read_block,
+    input  logic                               chain_rsp_valid,
+    input  hd_timer_link_t                     chain_rsp_link
+);
+
+  localparam int HEAD_W = 1 + TIMER_BLOCK_W + 3;
+  localparam int SPARE_DEPTH = 4;
+  localparam int WRITE_DEPTH = 8;
+  localparam logic [2:0] FULL = 3'(TIMER_BLOCK_ENTRIES);
+
+  typedef struct packed {
+    logic                     valid;
+    logic [TIMER_BLOCK_W-1:0] block;
+    logic [2:0]               fill;
+  } head_t;
+
+  typedef struct packed {
+    logic                     link;
+    hd_timer_link_t           link_data;
+    logic [TIMER_BLOCK_W-1:0] block;
+    logic [2:0]               word;
+    hd_timer_entry_t          entry;
+    logic [TICK_W-1:0]        tick;
+  } write_t;
+
+  // ---------------------------------------------------------------------------
+  // Clear
+  // ---------------------------------------------------------------------------
+
+  // A reset clears the heads as a table clear does, so the wheel never walks
+  // a list left from before
+  logic              clearing;
+  logic [TICK_W-1:0] clear_index;
+  logic              walk_read_pending;
+  logic              walk_discard;
+  logic              chain_busy;
+  logic              chain_discard;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clearing    <= 1'b1;
+      clear_index <= '0;
+    end else if (clear) begin
+      clearing    <= 1'b1;
+      clear_index <= '0;
+    end else if (clearing) begin
+      clear_index <= clear_index + 1'b1;
+      if (clear_index == TICK_W'(WHEEL_TICKS - 1)) begin
+        clearing <= 1'b0;
+      end
+    end
+  end
+
+  // Reads issued before a clear are waited for and dropped
+  assign clear_busy = clearing || walk_discard || chain_discard;
+
+  // ---------------------------------------------------------------------------
+  // Position
+  // ---------------------------------------------------------------------------
+
+  logic              running;
+  logic              due;
+  logic [TIME_W-1:0] next_fire;
+  logic              walker_idle;
+  logic              op_a_detach;
+  logic              op_b_valid;
+  logic              op_b_detach;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      due <= 1'b0;
+    end else begin
+      due <= time_ns >= next_fire;
+    end
+  end
+
+  // The time base restarts when a clear ends, so the clear's own length
+  // never shows as late ticks
+  assign fire = running && due && walker_idle && !(op_b_valid && op_b_detach) && !clear_busy &&
+      !clear;
+  assign op_a_detach = fire;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      running   <= 1'b0;
+      position  <= '0;
+      fire_time <= '0;
+      next_fire <= '0;
+    end else if (tick_ns == '0 || clear_busy) begin
+      running <= 1'b0;
+    end else if (!running) begin
+      running   <= 1'b1;
+      fire_time <= time_ns;
+      next_fire <= time_ns + TIME_W'(tick_ns);
+    end else if (fire) begin
+      position  <= position + 1'b1;
+      fire_time <= next_fire;
+      next_fire <= next_fire + TIME_W'(tick_ns);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Block pool
+  // ---------------------------------------------------------------------------
+
+  logic                               spare_push;
+  logic           [TIMER_BLOCK_W-1:0] spare_in;
+  logic                               spare_valid;
+  logic                               spare_pop;
+  logic           [TIMER_BLOCK_W-1:0] spare;
+  logic           [              2:0] spare_count;
+  logic                               spare_room;
+  logic                               recycle_push;
+  logic                               recycle_ready;
+  logic           [TIMER_BLOCK_W-1:0] recycle_in;
+  logic                               recycle_valid;
+  logic                               recycle_pop;
+  logic           [TIMER_BLOCK_W-1:0] recycle_out;
+  logic                               chain_valid;
+  logic           [TIMER_BLOCK_W-1:0] chain_head;
+  logic                               chain_take;
+  logic           [  TIMER_BLOCK_W:0] bump;
+  logic                               bump_left;
+  logic                               from_bump;
+  logic                               pool_dry;
+  logic                               free_valid;
+  logic           [TIMER_BLOCK_W-1:0] free_block;
+  logic                               free_done;
+  // The spare bits of a link are not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  hd_timer_link_t                     chain_link;
+  hd_timer_link_t                     line_link;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  hd_fifo #(
+      .WIDTH(TIMER_BLOCK_W),
+      .DEPTH(SPARE_DEPTH)
+  ) u_spare (
+      .clk      (clk),
+      .rst_n    (rst_n && !clear),
+      .in_valid (spare_push),
+      .in_ready (),
+      .in_data  (spare_in),
+      .out_valid(spare_valid),
+      .out_ready(spare_pop),
+      .out_data (spare),
+      .count    (spare_count)
+  );
+
+  // Paired entries keep the write mask off the pointer
+  hd_fifo_ram #(
+      .WIDTH (TIMER_BLOCK_W),
+      .DEPTH (RECYCLE_DEPTH),
+      .PAIRED(1'b1)
+  ) u_recycle (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (recycle_push),
+      .in_ready (recycle_ready),
+      .in_data  (recycle_in),
+      .out_valid(recycle_valid),
+      .out_ready(recycle_pop),
+      .out_data (recycle_out),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Refill the spares from recycled blocks, then the chain, then unused blocks.
+  // Blocks recycled before a clear are drained and dropped during it.
+  assign bump_left = !bump[TIMER_BLOCK_W];
+  assign spare_room = (32'(spare_count) + 32'(chain_busy)) < SPARE_DEPTH;
+  assign recycle_pop = recycle_valid && (clearing || (spare_room && !chain_rsp_valid && !chain_discard));
+  assign chain_take = spare_room && !recycle_valid && chain_valid && !chain_busy && !clearing;
+  assign chain_read_block = chain_head;
+  assign chain_link = chain_rsp_link;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chain_read_valid <= 1'b0;
+    end else if (chain_take) begin
+      chain_read_valid <= 1'b1;
+    end else if (chain_read_ready) begin
+      chain_read_valid <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    spare_push = 1'b0;
+    from_bump  = 1'b0;
+    spare_in   = recycle_out;
+    if (clearing || chain_discard) begin
+      spare_push = 1'b0;
+    end else if (chain_rsp_valid) begin
+      spare_push = 1'b1;
+      spare_in   = chain_head;
+    end else if (recycle_valid && spare_room) begin
+      spare_push = 1'b1;
+    end else if (spare_room && !chain_valid && !chain_busy && bump_left) begin
+      spare_push = 1'b1;
+      from_bump  = 1'b1;
+      spare_in   = bump[TIMER_BLOCK_W-1:0];
+    end
+  end
+
+  // A freed block goes to the recycle FIFO, or to the head of the chain when
+  // that is full. The chain is left alone while a pop is reading its head.
+  assign recycle_push = free_valid && recycle_ready && !clearing;
+  assign push_block = free_block;
+  assign push_link = '{next_valid: chain_valid, spare: '0, next: chain_head};
+  assign push_valid = free_valid && !recycle_ready && !chain_busy && !chain_take && !clearing;
+  assign free_done = free_valid && (recycle_ready || (push_valid && push_ready));
+  assign recycle_in = free_block;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chain_valid   <= 1'b0;
+      chain_busy    <= 1'b0;
+      chain_discard <= 1'b0;
+      bump          <= '0;
+    end else begin
+      if (chain_take) begin
+        chain_busy <= 1'b1;
+      end else if (chain_rsp_valid) begin
+        chain_busy <= 1'b0;
+      end
+
+      if (clear) begin
+        chain_discard <= chain_busy;
+      end else if (chain_rsp_valid) begin
+        chain_discard <= 1'b0;
+      end
+
+      if (clear) begin
+        chain_valid <= 1'b0;
+      end else if (chain_rsp_valid && !chain_discard) begin
+        chain_valid <= chain_link.next_valid;
+      end else if (push_valid && push_ready) begin
+        chain_valid <= 1'b1;
+      end
+
+      if (clear) begin
+        bump <= '0;
+      end else if (from_bump) begin
+        bump <= bump + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chain_rsp_valid) begin
+      chain_head <= chain_link.next;
+    end else if (push_valid && push_ready) begin
+      chain_head <= free_block;
+    end
+  end
+
+  // With no source left the spares are not waited for, and an append that
+  // finds none is lost, so the walk that frees blocks never waits on an arm
+  assign pool_dry = !recycle_valid && !chain_valid && !chain_busy && !bump_left;
+
+  // ---------------------------------------------------------------------------
+  // Stage A: head read
+  // ---------------------------------------------------------------------------
+
+  logic              write_room;
+  logic              op_a_append;
+  logic [TICK_W-1:0] op_a_tick;
+  logic [TICK_W-1:0] behind;
+  logic [       3:0] write_count;
+
+  assign write_room = 32'(write_count) + 32'(op_b_valid) < WRITE_DEPTH;
+  assign arm_ready = rst_n && !clearing && !fire && write_room && (spare_count >= 3'd2 || pool_dry);
+  assign op_a_append = arm_valid && arm_ready && !arm_drop;
+
+  // An arm that the wheel has passed meanwhile goes to the next tick
+  assign behind = position - arm_base;
+  assign op_a_tick = op_a_detach ? position + 1'b1 :
+      (arm_distance > behind) ? arm_base + arm_distance : position + 1'b1;
+
+  logic               head_read;
+  logic  [TICK_W-1:0] head_read_tick;
+  logic  [HEAD_W-1:0] head_read_data;
+  logic               head_write;
+  logic  [TICK_W-1:0] head_write_tick;
+  head_t              head_write_data;
+
+  assign head_read      = op_a_detach || op_a_append;
+  assign head_read_tick = op_a_tick;
+
+  hd_ram_1r1w #(
+      .WIDTH(HEAD_W),
+      .DEPTH(WHEEL_TICKS)
+  ) u_heads (
+      .clk          (clk),
+      .write_enable (head_write),
+      .write_address(head_write_tick),
+      .write_data   (head_write_data),
+      .read_enable  (head_read),
+      .read_address (head_read_tick),
+      .read_data    (head_read_data)
+  );
+
+  logic                         op_b_append;
+  logic            [TICK_W-1:0] op_b_tick;
+  hd_timer_entry_t              op_b_entry;
+  logic                         forward_valid;
+  logic            [TICK_W-1:0] forward_tick;
+  head_t                        forward_head;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      op_b_valid <= 1'b0;
+    end else begin
+      op_b_valid <= head_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_read) begin
+      op_b_detach <= op_a_detach;
+      op_b_append <= op_a_append;
+      op_b_tick   <= op_a_tick;
+      op_b_entry  <= arm_entry;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage B: head update
+  // ---------------------------------------------------------------------------
+
+  head_t  head;
+  head_t  head_next;
+  logic   new_block;
+  logic   lost;
+  write_t write_in;
+
+  assign head = (forward_valid && forward_tick == op_b_tick) ? forward_head : head_t'(head_read_data);
+  assign new_block = !head.valid || head.fill == FULL;
+  assign lost = op_b_valid && op_b_append && new_block && !spare_valid;
+  assign spare_pop = op_b_valid && op_b_append && new_block && spare_valid;
+
+  always_comb begin
+    head_next          = head;
+    write_in           = '0;
+    write_in.entry     = op_b_entry;
+    write_in.tick      = op_b_tick;
+    write_in.link_data = '{next_valid: head.valid, spare: '0, next: head.block};
+    if (op_b_detach) begin
+      head_next = '0;
+    end else if (new_block) begin
+      head_next      = '{valid: 1'b1, block: spare, fill: 3'd1};
+      write_in.link  = 1'b1;
+      write_in.block = spare;
+      write_in.word  = 3'd1;
+    end else begin
+      head_next.fill = head.fill + 3'd1;
+      write_in.block = head.block;
+      write_in.word  = head.fill + 3'd1;
+    end
+  end
+
+  assign head_write      = clearing || (op_b_valid && !lost);
+  assign head_write_tick = clearing ? clear_index : op_b_tick;
+  assign head_write_data = clearing ? '0 : head_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      forward_valid <= 1'b0;
+    end else begin
+      forward_valid <= head_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    forward_tick <= head_write_tick;
+    forward_head <= head_write_data;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stat_lost <= 1'b0;
+    end else begin
+      stat_lost <= lost;
+    end
+  end
+
+  // Writes in arm order
+  logic   write_push;
+  write_t write_out;
+
+  assign write_push = op_b_valid && op_b_append && !lost;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  hd_fifo #(
+      .WIDTH($bits(write_t)),
+      .DEPTH(WRITE_DEPTH)
+  ) u_writes (
+      .clk      (clk),
+      .rst_n    (rst_n && !clear),
+      .in_valid (write_push),
+      .in_ready (),
+      .in_data  (write_in),
+      .out_valid(write_valid),
+      .out_ready(write_ready),
+      .out_data (write_out),
+      .count    (write_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign write_block     = write_out.block;
+  assign write_word      = write_out.word;
+  assign write_link      = write_out.link;
+  assign write_link_data = write_out.link_data;
+  assign write_entry     = write_out.entry;
+  assign write_tick      = write_out.tick;
+
+  // ---------------------------------------------------------------------------
+  // List walk
+  // ---------------------------------------------------------------------------
+
+  logic                     walk_active;
+  logic [TIMER_BLOCK_W-1:0] walk_block;
+  logic [              2:0] walk_count;
+  logic [       TICK_W-1:0] walk_tick;
+  logic                     line_valid;
+  logic [       LINE_W-1:0] line;
+  logic [              2:0] line_word;
+  logic                     line_last;
+  logic                     entry_push;
+  logic                     entry_room;
+  logic                     line_done;
+  logic                     walk_start;
+  logic [              3:0] walk_wait;
+  logic                     write_pop;
+
+  assign walk_start = op_b_valid && op_b_detach && head.valid;
+  assign write_pop  = write_valid && write_ready;
+
+  // A list is read only after every write queued ahead of its detach has
+  // gone out, so the read sees the entries appended last
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_wait <= '0;
+    end else if (walk_start) begin
+      walk_wait <= write_count - 4'(write_pop);
+    end else if (write_pop && walk_wait != '0) begin
+      walk_wait <= walk_wait - 1'b1;
+    end
+  end
+  assign walker_idle = !walk_active && !line_valid && !walk_read_pending;
+  assign walk_read_block = walk_block;
+  assign line_link = line[63:0];
+  assign line_last = line_word == walk_count;
+  assign entry_push = line_valid && !clearing && (!line_last || free_done) && entry_room;
+  assign line_done = line_valid && (clearing || (line_last && free_done && entry_room));
+  assign free_valid = line_valid && line_last && !clearing && entry_room;
+  assign free_block = walk_block;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_active       <= 1'b0;
+      walk_read_valid   <= 1'b0;
+      walk_read_pending <= 1'b0;
+      walk_discard      <= 1'b0;
+      line_valid        <= 1'b0;
+    end else begin
+      if (clear) begin
+        walk_discard <= walk_read_pending;
+      end else if (walk_rsp_valid) begin
+        walk_discard <= 1'b0;
+      end
+
+      if (walk_read_valid && walk_read_ready) begin
+        walk_read_valid <= 1'b0;
+      end
+      if (walk_rsp_valid) begin
+        walk_read_pending <= 1'b0;
+        line_valid        <= !clearing && !walk_discard && !clear;
+      end else if (line_done) begin
+        line_valid <= 1'b0;
+      end
+
+      if (walk_start) begin
+        walk_active <= 1'b1;
+      end else if (clearing || clear) begin
+        walk_active <= 1'b0;
+      end else if (walk_active && !walk_read_pending && !line_valid && walk_wait == '0) begin
+        walk_read_valid   <= 1'b1;
+        walk_read_pending <= 1'b1;
+      end else if (line_done) begin
+        walk_active <= line_link.next_valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_start) begin
+      walk_block <= head.block;
+      walk_count <= head.fill;
+      walk_tick  <= op_b_tick;
+    end else if (line_done) begin
+      walk_block <= line_link.next;
+      walk_count <= FULL;
+    end
+
+    if (walk_rsp_valid) begin
+      line      <= walk_rsp_data;
+      line_word <= 3'd1;
+    end else if (entry_push) begin
+      line_word <= line_word + 3'd1;
+    end
+  end
+
+  hd_timer_entry_t line_entry;
+
+  assign line_entry = line[64*line_word+:64];
+
+  hd_fifo #(
+      .WIDTH($bits(hd_timer_entry_t) + TICK_W),
+      .DEPTH(16)
+  ) u_entries (
+      .clk      (clk),
+      .rst_n    (rst_n && !clear),
+      .in_valid (entry_push),
+      .in_ready (entry_room),
+      .in_data  ({line_entry, walk_tick}),
+      .out_valid(entry_valid),
+      .out_ready(entry_ready),
+      .out_data ({entry, entry_tick}),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+endmodule
