@@ -203,6 +203,7 @@ module hd_cmgr_env #(
   int     key_pending         [   MAX_KEYS] [$];
   int     key_cell            [   MAX_KEYS];
   int     key_drops           [   MAX_KEYS];
+  bit     key_udp             [   MAX_KEYS];
 
   // Directory as the neighbours see it
   int     cell_owner          [DIR_ENTRIES];
@@ -311,7 +312,7 @@ module hd_cmgr_env #(
     request.bucket1           = BUCKET_BITS'(key * 7);
     request.bucket2           = BUCKET_BITS'(key * 13);
     request.fp                = FP_W'(key % 15 + 1);
-    request.is_tcp            = 1'b1;
+    request.is_tcp            = !key_udp[key];
     request.dir               = key[0];
     request.tcp_flags         = syn ? 8'h02 : 8'h10;
     request.seq               = 32'(handle);
@@ -759,6 +760,7 @@ module hd_cmgr_env #(
     for (int key = 0; key < MAX_KEYS; key++) begin
       key_cell[key]  = NONE;
       key_drops[key] = 0;
+      key_udp[key]   = 1'b0;
     end
     for (int engine = 0; engine < ENGINES; engine++) begin
       engine_load[engine] = 0;

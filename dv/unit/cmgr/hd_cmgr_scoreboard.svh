@@ -370,6 +370,21 @@ function automatic void observe_ctx_req();
          expected.key
          ));
   end
+  // Fields that the lookups of a key all carry alike
+  if (request.is_tcp != !key_udp[expected.key] || request.dir != expected.key[0]
+      || request.bucket1 != BUCKET_BITS'(expected.key * 7)
+      || request.bucket2 != BUCKET_BITS'(expected.key * 13)
+      || request.fp != FP_W'(expected.key % 15 + 1)) begin
+    fail($sformatf(
+         "context request for key %0d: is_tcp %0d dir %0d buckets %0h %0h fp %0h",
+         expected.key,
+         request.is_tcp,
+         request.dir,
+         request.bucket1,
+         request.bucket2,
+         request.fp
+         ));
+  end
   deliveries.push_back('{due: edge_count + 64'(pick(world_random, dlv_delay_min, dlv_delay_max)),
                        entry: INDEX_W'(entry), reread: request.reread});
 endfunction

@@ -556,6 +556,27 @@ endtask
 // -----------------------------------------------------------------------------
 // Selection
 // -----------------------------------------------------------------------------
+// -----------------------------------------------------------------------------
+// UDP flows beside TCP flows: each context request carries its flow's protocol
+// -----------------------------------------------------------------------------
+task automatic test_udp();
+  int handle;
+  int entry;
+  int baseline = allocations;
+
+  for (int key = 200; key < 208; key++) begin
+    key_udp[key] = key[1];
+  end
+  for (int round = 0; round < 3; round++) begin
+    for (int key = 200; key < 208; key++) begin
+      send(key, 1'b0, handle);
+      expect_task(handle, entry);
+    end
+    drain();
+  end
+  check_equal("allocations of eight flows in three rounds", allocations - baseline, 24);
+endtask
+
 task automatic run_test();
   case (TEST)
     "cmgr_rules":           test_rules();
@@ -565,6 +586,7 @@ task automatic run_test();
     "cmgr_full":            test_full_directory();
     "cmgr_model_cases":     test_model_cases();
     "cmgr_page_limit":      test_page_limit();
+    "cmgr_udp":             test_udp();
     "cmgr_random_dense":    run_random_test(6, 10);
     "cmgr_random_wide":     run_random_test(40, 40);
     default:                fail($sformatf("no test named %s", TEST));

@@ -15,6 +15,7 @@ CMGR_TESTS := \
   cmgr_full:15 \
   cmgr_model_cases:18 \
   cmgr_page_limit:19 \
+  cmgr_udp:20 \
   cmgr_random_dense:16 \
   cmgr_random_wide:17
 
