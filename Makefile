@@ -2,8 +2,8 @@
 # Makefile: lint, tests, elaboration, synthesis and protocol models
 # =============================================================================
 # Tool commands live in tools/tools.mk. Targets: lint, test (T=test or
-# UNIT=unit), elab, synth (TOP=module, FLIST='lists'), model and clean. Make
-# runs silent and on every core.
+# UNIT=unit, SIM=simulators), elab, mutants, synth (TOP=module, FLIST='lists'),
+# model and clean. Make runs silent and on every core.
 
 SHELL       := /bin/bash
 .SHELLFLAGS := -o pipefail -c
@@ -78,15 +78,15 @@ elab-%: FORCE
 # Tests
 # -----------------------------------------------------------------------------
 # Each tests.mk adds names to TESTS and sets <test>_TOP, _FLISTS, _SRCS, _DUT,
-# _SEED and _KNOWN, and for a shared design part _PART, _PART_PARAMS,
-# _PART_FLISTS and _TB_FLISTS (see dv/README.rst).
+# _SEED and _KNOWN, optionally _SIM, and for a shared design part _PART,
+# _PART_PARAMS, _PART_FLISTS and _TB_FLISTS (see dv/README.rst).
 TESTS :=
 define include_tests
 TESTS_BEFORE := $$(TESTS)
 include $1
 UNIT_TESTS.$(call unit_of,$1) := $$(filter-out $$(TESTS_BEFORE),$$(TESTS))
 endef
-$(foreach file,$(wildcard dv/unit/*/tests.mk dv/top/tests.mk),$(eval $(call include_tests,$(file))))
+$(foreach file,$(wildcard dv/top/tests.mk dv/unit/*/tests.mk),$(eval $(call include_tests,$(file))))
 
 $(if $(filter-out $(words $(TESTS)),$(words $(sort $(TESTS)))),$(error a test name is registered twice))
 $(foreach test,$(TESTS),$(foreach field,TOP FLISTS SRCS DUT SEED,\
@@ -95,7 +95,13 @@ $(foreach test,$(T),$(if $(filter $(test),$(TESTS)),,$(error no test named $(tes
 $(if $(UNIT),$(if $(UNIT_TESTS.$(UNIT)),,$(error no tests for unit $(UNIT))))
 
 SELECTED := $(or $(T),$(if $(UNIT),$(UNIT_TESTS.$(UNIT)),$(TESTS)))
-RESULTS  := $(foreach sim,$(SIMULATORS),$(SELECTED:%=$(BUILD)/test/$(sim)/%.result))
+
+# A test runs in the simulators of its _SIM, or SIM_DEFAULT. SIM on the
+# command line runs every selected test in the simulators it names instead.
+sims_of = $(or $(SIM),$($1_SIM),$(SIM_DEFAULT))
+$(foreach test,$(SELECTED),$(foreach sim,$(call sims_of,$(test)),$(if $(filter $(sim),$(SIMULATORS)),,\
+  $(error test $(test): no simulator named $(sim), only $(SIMULATORS)))))
+RESULTS := $(foreach test,$(SELECTED),$(foreach sim,$(call sims_of,$(test)),$(BUILD)/test/$(sim)/$(test).result))
 
 # A part is named after its module and parameters. A simulator in SIM_PARTS
 # builds it once, for the first selected test that uses it, before any of them.
@@ -106,52 +112,88 @@ part_dir  = $(if $(filter $1,$(SIM_PARTS)),$(if $(call part_name,$2),$(BUILD)/te
 
 $(foreach test,$(SELECTED),$(if $(call part_name,$(test)),$(if $(PART_TEST.$(call part_name,$(test))),,\
   $(eval PART_TEST.$(call part_name,$(test)) := $(test)))))
-$(foreach sim,$(filter $(SIMULATORS),$(SIM_PARTS)),$(foreach test,$(SELECTED),$(if $(call part_name,$(test)),\
-  $(eval $(BUILD)/test/$(sim)/$(test).result: $(BUILD)/test/$(sim)/$(call part_name,$(test)).part))))
+PARTS :=
+$(foreach result,$(RESULTS),$(if $(call part_dir,$(notdir $(patsubst %/,%,$(dir $(result)))),$(basename $(notdir $(result)))),\
+  $(eval PARTS += $(dir $(result))$(call part_name,$(basename $(notdir $(result)))).part)\
+  $(eval $(result): $(dir $(result))$(call part_name,$(basename $(notdir $(result)))).part)))
+PARTS := $(sort $(PARTS))
 
-# The part file holds "built" or the reason why not, which fails every test
-# that uses the part.
+# Parts and the tests that wait for them start first, because they take the
+# longest, and the other tests fill the remaining job slots meanwhile.
+RESULTS := $(foreach result,$(RESULTS),$(if $(call part_dir,$(notdir $(patsubst %/,%,$(dir $(result)))),$(basename $(notdir $(result)))),$(result))) \
+  $(foreach result,$(RESULTS),$(if $(call part_dir,$(notdir $(patsubst %/,%,$(dir $(result)))),$(basename $(notdir $(result)))),,$(result)))
+
+# $(call seconds_since,START): wall time from START (date +%s.%N) to now
+seconds_since = awk -v start=$1 -v end=$$(date +%s.%N) 'BEGIN { printf "%.1f", end - start }'
+
+# $(call processor_seconds,FILE): user and system time of the children, from
+# the output of the shell's times, which must run in the recipe's own shell
+processor_seconds = awk 'END { sub(/m/, " ", $$1); sub(/m/, " ", $$2); split($$1, user, " "); \
+  split($$2, kernel, " "); printf "%.1f", 60 * (user[1] + kernel[1]) + user[2] + kernel[2] }' $1
+
+# The part file holds "built" and the build's wall time, or the reason why
+# not, which fails every test that uses the part.
 $(BUILD)/test/%.part: FORCE
-	+dir=$(@D)/$(*F).part.obj; log=$(@D)/$(*F).part.log; \
+	+dir=$(@D)/$(*F).part.obj; log=$(@D)/$(*F).part.log; start=$$(date +%s.%N); \
 	mkdir -p $$dir; rm -f $$log $@; \
 	if ( $(call SIM_PART.$(*D),$(PART_TEST.$(*F)),$(@D)/$(*F).part.obj,$(@D)/$(*F).part.log) ); then \
-	  echo built > $@; \
+	  echo "built $$($(call seconds_since,$$start))" > $@; \
 	else \
 	  echo "part $(*F) failed to build ($$log)" > $@; \
-	fi
+	fi; \
+	times > $@.times; cpu=$$($(call processor_seconds,$@.times)); rm -f $@.times; \
+	echo "wall time: build $$($(call seconds_since,$$start)) s; processor time $$cpu s" >> $$log
 
 # A run passes when the simulator exits 0 and the last RESULT line of its log
-# is "RESULT: PASS <test>". The result file holds status, simulator, test and
-# reason; a test with a known issue is reported but does not fail the target.
+# is "RESULT: PASS <test>". The result file holds status, simulator, test,
+# wall time in seconds (build and run, not the shared part) and reason; a test
+# with a known issue is reported but does not fail the target.
 $(BUILD)/test/%.result: FORCE
-	+sim=$(*D); test=$(*F); dir=$(@D); log=$(@D)/$(*F).log; why=; \
+	+sim=$(*D); test=$(*F); dir=$(@D); log=$(@D)/$(*F).log; why=; start=$$(date +%s.%N); \
 	mkdir -p $$dir; rm -f $$log $@; \
 	part='$(call part_dir,$(*D),$(*F))'; \
-	[ -z "$$part" ] || [ "$$(cat $${part%.obj} 2> /dev/null)" = built ] \
+	[ -z "$$part" ] || [ "$$(cut -d' ' -f1 $${part%.obj} 2> /dev/null)" = built ] \
 	  || { why="$$(cat $${part%.obj} 2> /dev/null || echo "part $${part%.obj} not built")"; echo "$$why" > $$log; }; \
 	[ -n "$$why" ] || ( $(call SIM_BUILD.$(*D),$(*F),$(@D)/$(*F).obj,$(@D)/$(*F).log,$(call part_dir,$(*D),$(*F))) ) \
 	  || why="build failed"; \
+	built=$$($(call seconds_since,$$start)); ran=0.0; \
 	if [ -z "$$why" ]; then \
+	  ran_start=$$(date +%s.%N); \
 	  ( $(call SIM_RUN.$(*D),$(*F),$(@D)/$(*F).obj,$(@D)/$(*F).log) ); status=$$?; \
+	  ran=$$($(call seconds_since,$$ran_start)); \
 	  [ $$status -eq 0 ] || why="exit status $$status"; \
 	  [ $$status -ne 124 ] || why="timed out after $(TEST_TIMEOUT) s"; \
 	fi; \
 	last=$$(grep -a '^RESULT:' $$log | tail -n 1); \
 	[ -n "$$why" ] || [ "$$last" = "RESULT: PASS $$test" ] || why="$${last:-no RESULT line}"; \
+	total=$$($(call seconds_since,$$start)); \
+	times > $@.times; cpu=$$($(call processor_seconds,$@.times)); rm -f $@.times; \
+	echo "wall time: build $$built s, run $$ran s, total $$total s; processor time $$cpu s" >> $$log; \
 	result=$$([ -z "$$why" ] && echo PASS || echo FAIL); \
 	known='$(subst ',,$($(*F)_KNOWN))'; \
 	[ -z "$$known" ] || { result=KNOWN-$$result; why="$${why:+$$why; }known issue: $$known"; }; \
-	echo "$$result $$sim $$test$${why:+ ($$why)}" | tee $@
+	echo "$$result $$sim $$test $$total s$${why:+ ($$why)}" | tee $@
 
-test: $(RESULTS) | $(filter lint elab,$(MAKECMDGOALS))
+test: $(PARTS) $(RESULTS) | $(filter lint elab,$(MAKECMDGOALS))
 	results="$$(cat /dev/null $(RESULTS))"; \
 	passed=$$(grep -cE '^(KNOWN-)?PASS' <<< "$$results"); \
 	failed=$$(grep -c '^FAIL' <<< "$$results"); \
+	echo "slowest runs, wall time:"; \
+	{ awk '{ print $$4, $$2, $$3 }' <<< "$$results"; \
+	  for part in $(PARTS); do \
+	    read -r state seconds < $$part; \
+	    [ "$$state" != built ] || echo "$$seconds $$(basename $$(dirname $$part)) part:$$(basename $$part .part)"; \
+	  done; } | sort -k1,1gr | head -n 10 | awk '{ printf "  %8.1f s  %s %s\n", $$1, $$2, $$3 }'; \
 	grep -E '^(FAIL|KNOWN)' <<< "$$results" | sed 's/^/  /'; \
 	known=$$(grep -c '^KNOWN-FAIL' <<< "$$results"); \
 	[ $$known -eq 0 ] || echo "$$known runs of known issues failed and are not counted"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+-include dv/mutants/mutants.mk
 
 # -----------------------------------------------------------------------------
 # Synthesis and protocol models
