@@ -20,8 +20,18 @@ ref_selftest_DUT    := tb_ref_selftest
 ref_selftest_SEED   := 41
 ref_selftest_KNOWN  :=
 
-# test name and seed
+# test name and seed, the longest runs first
 TOP_TESTS := \
+  top_line_rate:62 \
+  top_syn_flood:76 \
+  top_reload_wrap:74 \
+  top_accounting:71 \
+  top_expiry_race:72 \
+  top_reload_race:73 \
+  top_page_share:66 \
+  top_jumbo_pages:68 \
+  top_new_flows:75 \
+  top_fast_flow:59 \
   top_smoke:51 \
   top_random:52 \
   top_malformed:53 \
@@ -30,23 +40,22 @@ TOP_TESTS := \
   top_reset:56 \
   top_rejoin:57 \
   top_slow_writeback:58 \
-  top_fast_flow:59 \
   top_mem_errors:60 \
   top_split:61 \
-  top_line_rate:62 \
   top_retransmit:63 \
   top_rst_ahead:64 \
   top_reload:65 \
-  top_page_share:66 \
   top_wb_throttle:67 \
-  top_jumbo_pages:68 \
-  top_rejoin_span:69
+  top_rejoin_span:69 \
+  top_malformed_policy:70
 
-# Tests that give the harness the same table size share one build of the
-# block in a simulator that takes prebuilt parts. A test whose size is not a
-# plain number in its source builds the block on its own.
-top_bucket_bits = $(firstword $(subst _,,$(shell sed -nE \
-  's/.*\.TABLE_BUCKET_BITS[[:space:]]*\([[:space:]]*([0-9_]+)[[:space:]]*\).*/\1/p' $1)))
+# Every test shares one build of the block in a simulator that takes prebuilt
+# parts. The table size is a register, which each test sets at start-up.
+# The top-level tests run in the event-driven simulator. Its build of the
+# whole block takes about a minute, while the cycle-based build generates the
+# engines' code once per instance and takes longer to compile than all these
+# tests take to run.
+TOP_SIM := $(SIM_EVENT)
 
 define top_test
 TESTS           += $1
@@ -55,15 +64,22 @@ $1_FLISTS       := $(TOP_FLISTS)
 $1_SRCS         := dv/top/tests/tb_$1.sv
 $1_DUT          := hd_top
 $1_SEED         := $2
-$1_BUCKET_BITS  := $(call top_bucket_bits,dv/top/tests/tb_$1.sv)
-$1_PART         := $$(if $$($1_BUCKET_BITS),hd_top)
-$1_PART_PARAMS  := TABLE_BUCKET_BITS=$$($1_BUCKET_BITS)
+$1_SIM          := $(TOP_SIM)
+$1_PART         := hd_top
 $1_PART_FLISTS  := $(TOP_RTL_LISTS) $(TOP_CHK_LISTS)
 $1_TB_FLISTS    := rtl/common/common.f dv/top/env/env.f dv/top/model/model.f
 endef
 
 top_retransmit_KNOWN := the specification forwards bytes below the scan point unscanned and raises no conflict alert (listed weakness)
-top_line_rate_KNOWN  := ingress stalls about 5,000 cycles when every 64 B frame reads its context from HBM (96.7 Gb/s taken)
-top_rejoin_span_KNOWN := in Verilator every frame of both sweeps arrives before the key-line write, so the sweeps do not reach across it; the cause is not found
+top_line_rate_KNOWN  := rewritten for 2^20 preloaded flows and not yet run to the end; the version with 2,048 flows stalled ingress about 5,000 cycles at 64 B frames
+top_rejoin_span_KNOWN := in Verilator every frame of both sweeps was counted before the key-line write; the testbench race behind it is fixed, and the test has not been rerun in Verilator since
+top_new_flows_KNOWN  := a new UDP flow in every 64 B frame stalls ingress (48.9 Gb/s taken, 46,933 stall cycles, no insert refused)
+top_accounting_KNOWN := expiry records come up to 1.8 us later than one tick plus 3 us at TICK_NS 16
+top_expiry_race_KNOWN := a packet that rejoins an expired cell after its write-back snapshot is counted in no flow-end record and starts no flow (DR-6)
+top_reload_wrap_KNOWN := not yet run to the end: from its own seed the register port is ready during reset, and a run from another seed did not finish in time
 
 $(foreach test,$(TOP_TESTS),$(eval $(call top_test,$(word 1,$(subst :, ,$(test))),$(word 2,$(subst :, ,$(test))))))
+
+# The fingerprint preload reaches into the block, which a prebuilt part hides
+top_line_rate_PART :=
+top_syn_flood_PART :=

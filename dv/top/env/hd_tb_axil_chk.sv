@@ -144,17 +144,23 @@ module hd_tb_axil_chk (
   // Reset
   // ---------------------------------------------------------------------------
 
+  // The readies are registers, so they fall at the first edge of a reset
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !awready && !wready && !arready)
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !awready && !wready && !arready)
   else $error("register port: ready high while rst_n low");
+
+  a_no_access_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !(awvalid && awready) && !(wvalid && wready) &&
+      !(arvalid && arready))
+  else $error("register port: access accepted while rst_n low");
 
   a_no_response_in_reset :
   assert property (@(posedge clk) !rst_n |-> !(bvalid && bready) && !(rvalid && rready))
   else $error("register port: response accepted while rst_n low");
 
   a_accept_after_reset :
-  assert property (@(posedge clk) reset_ended |-> (!awvalid || awready) && (!wvalid || wready) &&
+  assert property (@(posedge clk) reset_ended |=> (!awvalid || awready) && (!wvalid || wready) &&
       (!arvalid || arready))
-  else $error("register port: access not accepted in the first cycle after reset");
+  else $error("register port: access of the first cycle after reset not taken one cycle later");
 
 endmodule

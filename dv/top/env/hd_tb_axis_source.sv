@@ -19,9 +19,10 @@ module hd_tb_axis_source (
 );
   import hd_tb_pkg::*;
 
-  // One byte at 100 Gb/s, and the preamble and gap charged to every frame
+  // One byte at 100 Gb/s, and the FCS, preamble and gap charged to every
+  // frame, because frames arrive without their FCS
   localparam longint BYTE_PS = 80;
-  localparam int OVERHEAD_BYTES = 20;
+  localparam int OVERHEAD_BYTES = 24;
 
   hd_frame         pending [$];
   hd_frame         accepted[$];

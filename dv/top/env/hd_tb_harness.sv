@@ -8,8 +8,11 @@
 // variables below. LOOPBACK puts the environment's own wire-through in place
 // of the block for the environment self-test. The test name in result lines
 // is TEST_NAME, or else the name of the enclosing module without "tb_".
+//
+// The table size is set at run time by the test's start-up. A nonzero
+// TABLE_BUCKET_BITS is the only size that the start-up then accepts.
 module hd_tb_harness #(
-    parameter int     TABLE_BUCKET_BITS = 22,
+    parameter int     TABLE_BUCKET_BITS = 0,
     parameter longint MAX_CYCLES        = 2000000,
     parameter bit     LOOPBACK          = 1'b0,
     parameter string  TEST_NAME         = ""
@@ -185,9 +188,7 @@ module hd_tb_harness #(
   logic [  1:0] s_axil_csr_rresp;
 
   if (LOOPBACK) begin : g_loopback
-    hd_tb_loopback #(
-        .TABLE_BUCKET_BITS(TABLE_BUCKET_BITS)
-    ) u_dut (
+    hd_tb_loopback u_dut (
         .clk               (clk),
         .rst_n             (rst_n),
         .time_ns           (time_ns),
@@ -281,9 +282,7 @@ module hd_tb_harness #(
         .s_axil_csr_rresp  (s_axil_csr_rresp)
     );
   end else begin : g_block
-    hd_top #(
-        .TABLE_BUCKET_BITS(TABLE_BUCKET_BITS)
-    ) u_dut (
+    hd_top u_dut (
         .clk               (clk),
         .rst_n             (rst_n),
         .time_ns           (time_ns),
@@ -796,8 +795,10 @@ module hd_tb_harness #(
     u_source.push(f);
   endtask
 
+  // Returns once the last frame is in rx_frames. The falling-edge process
+  // above moves it there, and a test woken at the same edge may run first.
   task automatic wait_rx_idle();
-    while (!u_source.idle()) begin
+    while (!u_source.idle() || u_source.accepted.size() > 0) begin
       @(negedge clk);
     end
   endtask

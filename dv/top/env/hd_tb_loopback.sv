@@ -9,12 +9,7 @@
 // the frame's first byte. The memory ports are driven by AXI masters that the
 // self-test calls, and the register port holds sixteen scratch words, of which
 // bit 0 of word 5 drives irq.
-module hd_tb_loopback #(
-    /* verilator lint_off UNUSEDPARAM */
-    // The table has no meaning here; the parameter keeps the block's signature
-    parameter int TABLE_BUCKET_BITS = 22
-    /* verilator lint_on UNUSEDPARAM */
-) (
+module hd_tb_loopback (
     input  logic         clk,
     input  logic         rst_n,
     /* verilator lint_off UNUSEDSIGNAL */

@@ -205,12 +205,12 @@ module tb_env_selftest;
     h.rx_gap_pct   = 0;
   endtask
 
-  // Frames are offered at 100 Gb/s with 20 bytes of overhead each, so the
-  // first beats of n frames of L bytes are (n - 1) (L + 20) 0.08 ns apart
+  // Frames are offered at 100 Gb/s with 24 bytes of overhead each, so the
+  // first beats of n frames of L bytes are (n - 1) (L + 24) 0.08 ns apart
   task automatic phase_line_rate(int length, int count);
     int first = sent.size();
     longint stalls_before = h.rx_stall_cycles;
-    real expected_ns = real'(count - 1) * real'(length + 20) * 0.08;
+    real expected_ns = real'(count - 1) * real'(length + 24) * 0.08;
     real span_ns;
     hd_frame frame;
     h.rx_line_rate = 1'b1;

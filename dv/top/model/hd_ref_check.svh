@@ -322,6 +322,15 @@ class hd_ref_scoreboard;
     longint unsigned inserts_min = model.live_records();
     longint unsigned inserts_max = model.established_flows();
     if (with_hits) exact.push_back(CNT_HITS);
+    // Expiry and renumber tasks of the wheel are directory lookups too, and
+    // their number depends on timing, so frames only bound LOOKUPS from below
+    if (model.age != null) begin
+      exact = exact.find(x) with (x != CNT_LOOKUPS);
+      if (got[CNT_LOOKUPS] < model.counters[CNT_LOOKUPS]) begin
+        error($sformatf("counter CNT_LOOKUPS = %0d, at least %0d expected", got[CNT_LOOKUPS],
+                        model.counters[CNT_LOOKUPS]));
+      end
+    end
     foreach (exact[i]) begin
       if (got[exact[i]] != model.counters[exact[i]]) begin
         error($sformatf(
@@ -368,7 +377,10 @@ class hd_ref_scoreboard;
             inserts_min
             ));
     end
-    if (got[CNT_TABLE_FULL] != 0) error($sformatf("TABLE_FULL = %0d", got[CNT_TABLE_FULL]));
+    if (got[CNT_TABLE_FULL] != model.counters[CNT_TABLE_FULL]) begin
+      error($sformatf("TABLE_FULL = %0d, expected %0d", got[CNT_TABLE_FULL],
+                      model.counters[CNT_TABLE_FULL]));
+    end
     // Drops at the reference cap or above the page share can only be frames
     // whose outcome the model leaves open
     if (got[CNT_REF_CAP_DROPS] + got[CNT_PAGE_LIMIT_DROPS] > model.open_frames) begin

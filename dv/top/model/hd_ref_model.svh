@@ -152,6 +152,7 @@ class hd_ref_flow;
   bit             established;
   bit             closed;
   bit             unchecked;
+  bit             preloaded;
   hd_flow_state_e state;
   hd_verdict_e    verdict;
   longint         created;
@@ -223,6 +224,8 @@ endclass
 // Reference model
 // -----------------------------------------------------------------------------
 
+typedef class hd_ref_age;
+
 class hd_ref_model;
   hd_ref_cfg       cfg;
   hd_ref_automaton automaton;
@@ -238,6 +241,7 @@ class hd_ref_model;
   longint unsigned open_frames;
   longint unsigned open_bytes;
   string           log           [       $];
+  hd_ref_age       age;
 
   function new(hd_ref_cfg settings, hd_ref_automaton patterns);
     cfg = settings;
@@ -439,6 +443,7 @@ class hd_ref_model;
       flow_order.push_back(desc.key_text);
     end
     flow = flows[desc.key_text];
+    if (age != null) flow = age.before_frame(this, flow, desc, expect_frame.ts);
 
     // A frame after the teardown meets the closed cell or no record,
     // depending on residency, so its outcome is left open
@@ -635,15 +640,17 @@ class hd_ref_model;
   // Flow table expectations
   // ---------------------------------------------------------------------------
 
+  // Records written into HBM by the testbench were never inserted by the
+  // block, so they count in neither bound of INSERTS
   function longint unsigned live_records();
     longint unsigned total = 0;
-    foreach (flows[k]) if (flows[k].record) total++;
+    foreach (flows[k]) if (flows[k].record && !flows[k].preloaded) total++;
     return total;
   endfunction
 
   function longint unsigned established_flows();
     longint unsigned total = 0;
-    foreach (flows[k]) if (flows[k].established) total++;
+    foreach (flows[k]) if (flows[k].established && !flows[k].preloaded) total++;
     return total;
   endfunction
 

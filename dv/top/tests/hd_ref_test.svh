@@ -106,6 +106,20 @@ task automatic ref_start(int table_bucket_bits, bit enable = 1'b1);
   h.csr_write(CSR_ERR_DROP, {19'd0, cfg.err_drop});
   h.csr_write(CSR_POLICY, cfg.policy());
 
+  // Table size, read back so that the model and the block agree
+  if (h.TABLE_BUCKET_BITS != 0 && h.TABLE_BUCKET_BITS != table_bucket_bits) begin
+    sb.error($sformatf("table of 2^%0d buckets started, harness parameter gives 2^%0d",
+                       table_bucket_bits, h.TABLE_BUCKET_BITS));
+  end
+  h.csr_write(CSR_TABLE_BUCKETS, 32'(table_bucket_bits));
+  begin
+    bit [31:0] buckets;
+    h.csr_read(CSR_TABLE_BUCKETS, buckets);
+    if (buckets != 32'(table_bucket_bits)) begin
+      sb.error($sformatf("TABLE_BUCKETS reads %0d after a write of %0d", buckets, table_bucket_bits));
+    end
+  end
+
   h.csr_write(CSR_CTRL, 32'(1 << CTRL_TABLE_CLEAR));
   wait_status(STATUS_CLEAR_BUSY, 1'b0, 40_000_000, "table clear");
   sb.note($sformatf("table cleared at cycle %0d", h.cycles));

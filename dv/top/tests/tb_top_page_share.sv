@@ -5,10 +5,7 @@
 `timescale 1ns / 1ps
 
 module tb_top_page_share;
-  hd_tb_harness #(
-      .TABLE_BUCKET_BITS(12),
-      .MAX_CYCLES       (3_000_000)
-  ) h ();
+  hd_tb_harness #(.MAX_CYCLES(3_000_000)) h ();
 
   `include "dv/top/tests/hd_ref_test.svh"
 

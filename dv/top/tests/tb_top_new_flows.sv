@@ -1,0 +1,190 @@
+// =============================================================================
+// tb_top_new_flows.sv: a new UDP flow in every 64 B frame
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_top_new_flows;
+  hd_tb_harness #(
+      .MAX_CYCLES(20_000_000)
+  ) h ();
+
+  `include "dv/top/tests/hd_ref_test.svh"
+  `include "dv/top/tests/hd_hbm_monitor.svh"
+  import hd_ref_table_pkg::*;
+
+  localparam int TABLE_BUCKET_BITS = 16;
+  localparam int FLOWS = 10_000;
+  localparam int SECOND_LOOKS = 200;
+  localparam int RETRY_GAP_CYCLES = 40;
+  localparam real TARGET_GBPS = 100.0;
+  localparam real CLOCK_NS = 2.353;
+
+  hd_ref_pkt ends[FLOWS];
+
+  // ---------------------------------------------------------------------------
+  // Records found in HBM
+  // ---------------------------------------------------------------------------
+
+  // A flow has a record when one of its four candidate slots holds its key
+  // with the valid bit
+  task automatic has_record(hd_ref_flow flow, output bit found);
+    int slots[4] = '{
+        2 * flow.desc.bucket1,
+        2 * flow.desc.bucket1 + 1,
+        2 * flow.desc.bucket2,
+        2 * flow.desc.bucket2 + 1
+    };
+    found = 1'b0;
+    foreach (slots[s]) begin
+      bit [511:0] key_line;
+      bit same_key = 1'b1;
+      h.hbm_read_line(40'(slot_addr(slots[s])), key_line);
+      foreach (flow.desc.key[j]) begin
+        if (key_line[8*(KEY_LAST_BYTE-j)+:8] != flow.desc.key[j]) same_key = 1'b0;
+      end
+      if (key_line[8*KEY_VALID] && same_key) found = 1'b1;
+    end
+  endtask
+
+  // Table-full records leave the event ring walk for a check of their own:
+  // the flow IDs must be exactly those of the flows without a record
+  task automatic check_refusals(int refused[$], longint unsigned table_full);
+    int want[bit [31:0]];
+    hd_event_t others[$];
+    int events = 0;
+    foreach (refused[i]) want[model.flows[model.flow_order[refused[i]]].desc.flow_id]++;
+    foreach (sb.got_events[e]) begin
+      hd_event_t record = sb.got_events[e];
+      if (record.hdr.kind != EVENT_TABLE_FULL) begin
+        others.push_back(record);
+        continue;
+      end
+      events++;
+      if (!want.exists(record.hdr.flow_id) || want[record.hdr.flow_id] == 0) begin
+        sb.error($sformatf("table-full record for flow %08x, which has a record or none refused",
+                           record.hdr.flow_id));
+      end else begin
+        want[record.hdr.flow_id]--;
+      end
+      if (record.body != '0) sb.error($sformatf("table-full record body %0h", record.body));
+    end
+    foreach (want[id]) begin
+      if (want[id] != 0) sb.error($sformatf("flow %08x has no record and no table-full record", id));
+    end
+    if (events != refused.size() || table_full != longint'(refused.size())) begin
+      sb.error($sformatf("%0d flows without a record, %0d table-full records, TABLE_FULL %0d",
+                         refused.size(), events, table_full));
+    end
+    sb.got_events = others;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test
+  // ---------------------------------------------------------------------------
+
+  task automatic run();
+    longint stalls;
+    longint in_wire_bytes = 0;
+    real in_ns;
+    real in_gbps;
+    real resolution;
+    int refused[$];
+    int first_frames;
+    bit [31:0] err_status;
+
+    h.reset_dut();
+    ref_start(TABLE_BUCKET_BITS);
+
+    // Every frame opens a flow of its own
+    for (int n = 0; n < FLOWS; n++) begin
+      ends[n] = new();
+      ends[n].src = 128'(32'h0A00_0000 + 32'(n));
+      ends[n].dst = 128'({16'hAC10, 16'($urandom)});
+      ends[n].sport = 16'(1024 + n % 60000);
+      ends[n].dport = 16'd4791;
+    end
+    hbm_phase_start();
+    h.rx_line_rate = 1'b1;
+    foreach (ends[n]) begin
+      hd_ref_pkt pkt = ends[n].clone();
+      pkt.payload = ref_filler(18);
+      put(pkt.build());
+    end
+    wait_rx(400_000);
+    settle(3000);
+    h.rx_line_rate = 1'b0;
+    hbm_phase_stop();
+    stalls = h.rx_stall_cycles;
+    first_frames = h.rx_frames.size();
+    foreach (h.rx_frames[i]) in_wire_bytes += longint'(h.rx_frames[i].data.size()) + 24;
+    in_ns = real'(h.rx_frames[$].ts - h.rx_frames[0].ts) + 84.0 * 8.0 / TARGET_GBPS;
+    in_gbps = 8.0 * real'(in_wire_bytes) / in_ns;
+    resolution = TARGET_GBPS * 2.0 * CLOCK_NS / in_ns;
+
+    // Model, records and refusals of the line-rate pass
+    foreach (h.rx_frames[i]) void'(model.process(h.rx_frames[i]));
+    foreach (model.flow_order[i]) begin
+      bit found;
+      has_record(model.flows[model.flow_order[i]], found);
+      if (!found) refused.push_back(i);
+    end
+    drain_rings();
+    read_counters();
+    $display("%s: %0d new flows at %0.2f Gb/s, stall cycles %0d, peak outstanding context reads %0d",
+             h.test, first_frames, in_gbps, stalls, hbm_context_peak);
+    $display("%s: inserts %0d, refused %0d (TABLE_FULL %0d), HBM write beats %0d", h.test,
+             counters[CNT_INSERTS], refused.size(), counters[CNT_TABLE_FULL], hbm_write_beats);
+    if (stalls != 0) sb.error($sformatf("ingress stalled %0d cycles", stalls));
+    if (in_gbps < TARGET_GBPS - resolution) begin
+      sb.error($sformatf("%0.2f Gb/s taken, below the %0.0f Gb/s target", in_gbps, TARGET_GBPS));
+    end
+    if (counters[CNT_INSERTS] != longint'(FLOWS - refused.size())) begin
+      sb.error($sformatf("INSERTS %0d, but %0d flows have a record", counters[CNT_INSERTS],
+                         FLOWS - refused.size()));
+    end
+    check_refusals(refused, counters[CNT_TABLE_FULL]);
+    h.csr_read(CSR_ERR_STATUS, err_status);
+    if (err_status[3] != (refused.size() > 0)) begin
+      sb.error($sformatf("ERR_STATUS %08x with %0d refused inserts", err_status, refused.size()));
+    end
+
+    // A refused flow has no record, so its next frame after its cell has
+    // left starts the flow again (specification, section 4.4) and inserts
+    // it. Accepted flows' second frames find their records.
+    foreach (refused[i]) begin
+      ref_forget(model, model.flow_order[refused[i]]);
+      model.counters[CNT_TABLE_FULL]++;
+    end
+    foreach (refused[i]) begin
+      hd_ref_pkt pkt = ends[refused[i]].clone();
+      pkt.payload = ref_filler(18);
+      put(pkt.build());
+      h.wait_cycles(RETRY_GAP_CYCLES);
+    end
+    for (int k = 0; k < SECOND_LOOKS; k++) begin
+      hd_ref_pkt pkt = ends[$urandom_range(0, FLOWS - 1)].reply();
+      pkt.payload = ref_filler(18);
+      put(pkt.build());
+      h.wait_cycles(RETRY_GAP_CYCLES);
+    end
+    settle(3000);
+    for (int i = first_frames; i < h.rx_frames.size(); i++) void'(model.process(h.rx_frames[i]));
+    foreach (refused[i]) begin
+      bit found;
+      has_record(model.flows[model.flow_order[refused[i]]], found);
+      if (!found) begin
+        sb.error($sformatf("flow %08x refused at line rate has no record after its retry",
+                           model.flows[model.flow_order[refused[i]]].desc.flow_id));
+      end
+    end
+
+    ref_compare();
+    if (h.rx_stall_cycles != stalls) begin
+      sb.error($sformatf("ingress stalled %0d cycles in the retries", h.rx_stall_cycles - stalls));
+    end
+    ref_finish();
+  endtask
+
+  initial run();
+endmodule
