@@ -3,13 +3,12 @@
 // =============================================================================
 
 module hd_ftab #(
-    parameter int BUCKET_BITS_USED = hd_pkg::BUCKET_BITS,
-    parameter int HALF_SET_BITS    = $clog2(hd_pkg::HALF_OPEN_SETS),
-    parameter int SLOT_SOURCES     = 2
+    parameter int HALF_SET_BITS = $clog2(hd_pkg::HALF_OPEN_SETS),
+    parameter int SLOT_SOURCES  = 2
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
-    // only the table base of the configuration is used here
+    // only the table base, size and half-open timeout of the configuration are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  hd_pkg::hd_cfg_t         cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -22,6 +21,7 @@ module hd_ftab #(
            hd_mem_if.client         mem_ctx,
            hd_mem_if.client         mem_table,
            hd_event_if.src          event_out,
+           hd_slot_note_if.src      slot_note,
     input  logic                    clear_start,
     output logic                    clear_busy,
     output logic                    stat_insert,
@@ -33,9 +33,9 @@ module hd_ftab #(
   import hd_pkg::*;
   import hd_ftab_pkg::*;
 
-  localparam int BBU = BUCKET_BITS_USED;
+  localparam int BBU = BUCKET_BITS;
   localparam int LOCKS = 6;
-  localparam int META_W = TAG_W + FP_W + 2 * BBU + SLOT_W + 3;
+  localparam int META_W = LOOKUP_W + FP_W + 2 * BBU + SLOT_W + 3;
   localparam int FP_ID_W = META_W + 1;
   localparam int FP_ROW_W = BBU - 4;
   localparam int CLEAR_W = ((FP_ROW_W > HALF_SET_BITS) ? FP_ROW_W : HALF_SET_BITS) + 1;
@@ -44,6 +44,41 @@ module hd_ftab #(
   logic                       hold;
 
   assign table_line_base = cfg.table_base[HBM_ADDR_W-1:HBM_ADDR_W-HBM_LINE_ADDR_W];
+
+  // ---------------------------------------------------------------------------
+  // Table size
+  // ---------------------------------------------------------------------------
+
+  // The size register is clamped to its range, and the mask is registered
+  // because it feeds the request inputs.
+  logic [       4:0] bucket_bits;
+  logic [   BBU-1:0] bucket_mask;
+  logic [CLEAR_W-1:0] fp_rows_used;
+  hd_ctx_req_t       look_req;
+  hd_ftab_wb_t       wb_req;
+
+  always_comb begin
+    bucket_bits = cfg.table_bucket_bits;
+    if (bucket_bits < 5'(TABLE_BUCKET_BITS_MIN)) begin
+      bucket_bits = 5'(TABLE_BUCKET_BITS_MIN);
+    end else if (bucket_bits > 5'(BUCKET_BITS)) begin
+      bucket_bits = 5'(BUCKET_BITS);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bucket_mask  <= BBU'((64'd1 << bucket_bits) - 64'd1);
+    fp_rows_used <= CLEAR_W'(1) << (bucket_bits - 5'd4);
+  end
+
+  always_comb begin
+    look_req         = ctx_req.req;
+    look_req.bucket1 = ctx_req.req.bucket1 & bucket_mask;
+    look_req.bucket2 = ctx_req.req.bucket2 & bucket_mask;
+    wb_req           = wb.req;
+    wb_req.bucket1   = wb.req.bucket1 & bucket_mask;
+    wb_req.bucket2   = wb.req.bucket2 & bucket_mask;
+  end
 
   // ---------------------------------------------------------------------------
   // Internal nets
@@ -63,18 +98,23 @@ module hd_ftab #(
   logic                                          look_half_valid;
   logic                                          look_half_ready;
   logic                                          info_write;
-  logic             [        TAG_W-1:0]          info_tag;
+  logic             [     LOOKUP_W-1:0]          info_lookup;
   hd_ctx_req_t                                   info_req;
   logic                                          join_write;
-  logic             [        TAG_W-1:0]          join_tag;
+  logic             [     LOOKUP_W-1:0]          join_lookup;
   logic                                          join_half_hit;
   ftab_half_entry_t                              join_half_entry;
   ftab_token_e                                   join_token;
   logic                                          join_token_valid;
   logic             [              2:0]          join_reads;
-  logic             [              7:0]          join_order;
   logic                                          free_valid;
-  logic             [        TAG_W-1:0]          free_tag;
+  logic             [     LOOKUP_W-1:0]          free_lookup;
+  logic                                          issue_valid;
+  logic             [        TAG_W-1:0]          issue_tag;
+  logic             [     LOOKUP_W-1:0]          issue_lookup;
+  logic             [  CANDIDATE_W-1:0]          issue_candidate;
+  logic                                          tag_return;
+  logic             [        TAG_W-1:0]          tag_return_tag;
 
   // fingerprints
   logic                                          fp_read_valid;
@@ -101,12 +141,17 @@ module hd_ftab #(
   logic                                          half_result_valid;
   logic                                          half_result_hit;
   ftab_half_entry_t                              half_result_entry;
+  // An operation is seen by every later one from its acceptance, so the
+  // completions of the half-open table are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                          half_done_valid;
   ftab_half_req_e                                half_done_requester;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // write-back operations
   logic                                          op_idle;
   logic                                          op_fp_valid;
+  logic                                          op_fp_id;
   logic             [          BBU-1:0]          op_fp_a;
   logic             [          BBU-1:0]          op_fp_b;
   logic                                          op_mem_valid;
@@ -154,12 +199,11 @@ module hd_ftab #(
     CLEAR_SWEEP
   } clear_state_e;
 
-  localparam logic [CLEAR_W-1:0] FP_ROWS = CLEAR_W'(1) << FP_ROW_W;
   localparam logic [CLEAR_W-1:0] HALF_ROWS = CLEAR_W'(1) << HALF_SET_BITS;
-  localparam logic [CLEAR_W-1:0] CLEAR_ROWS = (FP_ROWS > HALF_ROWS) ? FP_ROWS : HALF_ROWS;
 
   clear_state_e               clear_state;
   logic         [CLEAR_W-1:0] clear_row;
+  logic         [CLEAR_W-1:0] clear_rows;
   logic                       clear_step;
   logic                       half_clear_valid;
 
@@ -178,8 +222,7 @@ module hd_ftab #(
   // ---------------------------------------------------------------------------
 
   hd_ftab_look #(
-      .BUCKET_BITS_USED(BBU),
-      .LOCKS           (LOCKS)
+      .LOCKS(LOCKS)
   ) u_look (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -188,7 +231,7 @@ module hd_ftab #(
       .idle             (look_idle),
       .req_valid        (ctx_req.valid),
       .req_ready        (ctx_req.ready),
-      .req              (ctx_req.req),
+      .req              (look_req),
       .lock_valid       (lock_valid),
       .lock_bucket      (lock_bucket),
       .query_bucket     (query_bucket),
@@ -208,45 +251,53 @@ module hd_ftab #(
       .half_result_hit  (half_result_hit),
       .half_result_entry(half_result_entry),
       .info_write       (info_write),
-      .info_tag         (info_tag),
+      .info_lookup      (info_lookup),
       .info_req         (info_req),
       .join_write       (join_write),
-      .join_tag         (join_tag),
+      .join_lookup      (join_lookup),
       .join_half_hit    (join_half_hit),
       .join_half_entry  (join_half_entry),
       .join_token       (join_token),
       .join_token_valid (join_token_valid),
       .join_reads       (join_reads),
-      .join_order       (join_order),
       .free_valid       (free_valid),
-      .free_tag         (free_tag),
+      .free_lookup      (free_lookup),
+      .issue_valid      (issue_valid),
+      .issue_tag        (issue_tag),
+      .issue_lookup     (issue_lookup),
+      .issue_candidate  (issue_candidate),
+      .tag_return       (tag_return),
+      .tag_return_tag   (tag_return_tag),
       .mem_req_valid    (mem_ctx.req_valid),
       .mem_req_ready    (mem_ctx.req_ready),
       .mem_req          (mem_ctx.req)
   );
 
-  hd_ftab_dlv #(
-      .BUCKET_BITS_USED(BBU)
-  ) u_dlv (
+  hd_ftab_dlv u_dlv (
       .clk               (clk),
       .rst_n             (rst_n),
       .table_line_base   (table_line_base),
       .info_write        (info_write),
-      .info_tag          (info_tag),
+      .info_lookup       (info_lookup),
       .info_req          (info_req),
       .join_write        (join_write),
-      .join_tag          (join_tag),
+      .join_lookup       (join_lookup),
       .join_half_hit     (join_half_hit),
       .join_half_entry   (join_half_entry),
       .join_token        (join_token),
       .join_token_valid  (join_token_valid),
       .join_reads        (join_reads),
-      .join_order        (join_order),
+      .issue_valid       (issue_valid),
+      .issue_tag         (issue_tag),
+      .issue_lookup      (issue_lookup),
+      .issue_candidate   (issue_candidate),
       .mem_rsp_valid     (mem_ctx.rsp_valid),
       .mem_rsp_ready     (mem_ctx.rsp_ready),
       .mem_rsp           (mem_ctx.rsp),
+      .tag_return        (tag_return),
+      .tag_return_tag    (tag_return_tag),
       .free_valid        (free_valid),
-      .free_tag          (free_tag),
+      .free_lookup       (free_lookup),
       .dlv_valid         (ctx_dlv.valid),
       .dlv               (ctx_dlv.dlv),
       .reuse_valid       (reuse_valid),
@@ -270,12 +321,11 @@ module hd_ftab #(
   assign fp_read_valid = op_fp_valid || look_fp_valid;
   assign fp_read_a = op_fp_valid ? op_fp_a : look_fp_a;
   assign fp_read_b = op_fp_valid ? op_fp_b : look_fp_b;
-  assign fp_read_id = op_fp_valid ? {1'b1, META_W'(0)} : {1'b0, look_fp_id};
+  assign fp_read_id = op_fp_valid ? {1'b1, META_W'(op_fp_id)} : {1'b0, look_fp_id};
   assign look_fp_ready = fp_read_ready && !op_fp_valid;
 
   hd_ftab_fp #(
-      .BUCKET_BITS_USED(BBU),
-      .ID_W            (FP_ID_W)
+      .ID_W(FP_ID_W)
   ) u_fp (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -333,6 +383,18 @@ module hd_ftab #(
   end
 
   assign look_half_ready = half_ready && !half_clear_valid && !op_half_valid && !drop_valid;
+
+  // The half-open sweep takes the time of the newest request
+  logic [TIME_W-1:0] half_time;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      half_time <= '0;
+    end else if (ctx_req.valid && ctx_req.ready) begin
+      half_time <= ctx_req.req.timestamp;
+    end
+  end
+
   assign drop_ready = half_ready && !half_clear_valid && !op_half_valid;
 
   hd_ftab_half #(
@@ -346,6 +408,8 @@ module hd_ftab #(
       .op_requester  (half_requester),
       .op_set        (half_set),
       .op_entry      (half_entry),
+      .sweep_time    (half_time),
+      .sweep_timeout (cfg.timeout_closed),
       .result_valid  (half_result_valid),
       .result_hit    (half_result_hit),
       .result_entry  (half_result_entry),
@@ -358,9 +422,8 @@ module hd_ftab #(
   // ---------------------------------------------------------------------------
 
   hd_ftab_op #(
-      .BUCKET_BITS_USED(BBU),
-      .HALF_SET_BITS   (HALF_SET_BITS),
-      .LOCKS           (LOCKS)
+      .HALF_SET_BITS(HALF_SET_BITS),
+      .LOCKS        (LOCKS)
   ) u_op (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -369,14 +432,16 @@ module hd_ftab #(
       .idle            (op_idle),
       .wb_valid        (wb.req_valid),
       .wb_ready        (wb.req_ready),
-      .wb_req          (wb.req),
+      .wb_req          (wb_req),
       .rsp_valid       (wb.rsp_valid),
       .rsp             (wb.rsp),
       .fp_read_valid   (op_fp_valid),
       .fp_read_ready   (fp_read_ready),
       .fp_read_bucket_a(op_fp_a),
       .fp_read_bucket_b(op_fp_b),
+      .fp_read_id      (op_fp_id),
       .fp_result_valid (fp_result_valid && fp_result_id[META_W]),
+      .fp_result_id    (fp_result_id[0]),
       .fp_result_a     (fp_result_a),
       .fp_result_b     (fp_result_b),
       .fp_write_valid  (fp_write_valid),
@@ -392,7 +457,6 @@ module hd_ftab #(
       .half_kind       (op_half_kind),
       .half_set        (op_half_set),
       .half_entry      (op_half_entry),
-      .half_done       (half_done_valid && (half_done_requester == HREQ_WBACK)),
       .lock_valid      (lock_valid),
       .lock_bucket     (lock_bucket),
       .query_bucket    (query_bucket),
@@ -400,6 +464,9 @@ module hd_ftab #(
       .resid_slot      (resid_slot),
       .resid_busy      (resid_busy),
       .cell_update     (op_cell_update),
+      .note_valid      (slot_note.valid),
+      .note_ready      (slot_note.ready),
+      .note            (slot_note.note),
       .event_valid     (op_event_valid),
       .event_ready     (op_event_ready),
       .event_rec       (op_event),
@@ -546,13 +613,14 @@ module hd_ftab #(
   assign hold = clear_state != CLEAR_IDLE;
   assign clear_busy = hold;
   assign half_clear_valid = (clear_state == CLEAR_SWEEP) && (clear_row < HALF_ROWS);
-  assign fp_clear_valid = (clear_state == CLEAR_SWEEP) && (clear_row < FP_ROWS) && clear_step;
+  assign fp_clear_valid = (clear_state == CLEAR_SWEEP) && (clear_row < fp_rows_used) && clear_step;
   assign clear_step = !half_clear_valid || half_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       clear_state <= CLEAR_IDLE;
       clear_row   <= '0;
+      clear_rows  <= '0;
     end else begin
       case (clear_state)
         CLEAR_IDLE: begin
@@ -561,7 +629,8 @@ module hd_ftab #(
           end
         end
         CLEAR_DRAIN: begin
-          clear_row <= '0;
+          clear_row  <= '0;
+          clear_rows <= (fp_rows_used > HALF_ROWS) ? fp_rows_used : HALF_ROWS;
           if (op_idle && task_idle && look_idle) begin
             clear_state <= CLEAR_SWEEP;
           end
@@ -569,7 +638,7 @@ module hd_ftab #(
         CLEAR_SWEEP: begin
           if (clear_step) begin
             clear_row <= clear_row + CLEAR_W'(1);
-            if (clear_row == CLEAR_ROWS - CLEAR_W'(1)) begin
+            if (clear_row == clear_rows - CLEAR_W'(1)) begin
               clear_state <= CLEAR_IDLE;
             end
           end

@@ -24,10 +24,17 @@ module hd_ftab_chk (
     input logic                                       wb_rsp_valid,
     input logic                                       clear_busy,
     input logic                [hd_pkg::CTX_TAGS-1:0] tag_free,
+    input logic                                       tag_return,
+    input logic                [   hd_pkg::TAG_W-1:0] tag_return_tag,
+    input logic        [hd_ftab_pkg::LOOKUPS-1:0]     lookup_free,
     input logic                                       free_valid,
-    input logic                [   hd_pkg::TAG_W-1:0] free_tag,
+    input logic        [hd_ftab_pkg::LOOKUP_W-1:0]    free_lookup,
     input logic                                       op_idle,
-    input logic                                       dlv_valid
+    input logic                                       dlv_valid,
+    input logic                                       decide_insert,
+    input logic                [                 7:0] history_span,
+    input logic                                       half_valid,
+    input logic                                       half_sweep
 );
 
   default clocking @(posedge clk);
@@ -50,12 +57,28 @@ module hd_ftab_chk (
   mem_ctx_reads :
   assert property (mem_ctx_valid |-> !mem_ctx_req.write && mem_ctx_req.lines_minus_one == 2'd1);
 
-  // A tag comes back only while it is out
+  // A tag or lookup index comes back only while it is out
   tag_free_once :
-  assert property (free_valid |-> !tag_free[free_tag]);
+  assert property (tag_return |-> !tag_free[tag_return_tag]);
+  lookup_free_once :
+  assert property (free_valid |-> !lookup_free[free_lookup]);
+
+  // At most one context read per tag on the port
+  logic [7:0] reads_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reads_out <= '0;
+    end else begin
+      reads_out <= reads_out + 8'(mem_ctx_valid && mem_ctx_ready) - 8'(tag_return);
+    end
+  end
+
+  reads_within_tags :
+  assert property (reads_out <= 8'(hd_pkg::CTX_TAGS));
 
   // One write-back response per accepted request, one delivery per context request
-  logic [1:0] wb_open;
+  logic [3:0] wb_open;
   logic [7:0] ctx_open;
 
   always_ff @(posedge clk) begin
@@ -63,21 +86,31 @@ module hd_ftab_chk (
       wb_open  <= '0;
       ctx_open <= '0;
     end else begin
-      wb_open  <= wb_open + 2'(wb_valid && wb_ready) - 2'(wb_rsp_valid);
+      wb_open  <= wb_open + 4'(wb_valid && wb_ready) - 4'(wb_rsp_valid);
       ctx_open <= ctx_open + 8'(ctx_req_valid && ctx_req_ready) - 8'(dlv_valid);
     end
   end
 
-  wb_one_open :
-  assert property (wb_open <= 2'd1);
+  // Front register, queue of four, work stage and an answer in its register
+  wb_open_bound :
+  assert property (wb_open <= 4'd7);
   wb_rsp_for_request :
-  assert property (wb_rsp_valid |-> wb_open == 2'd1);
+  assert property (wb_rsp_valid |-> wb_open != '0);
   dlv_for_request :
   assert property (dlv_valid |-> ctx_open != '0);
   wb_no_accept_in_clear :
   assert property (clear_busy |-> !(wb_valid && wb_ready));
   op_idle_for_rsp :
   assert property (wb_rsp_valid |=> op_idle || wb_open != '0);
+
+  // An insert decides with every fingerprint write since its read in the
+  // history of eight
+  history_covers :
+  assert property (decide_insert |-> history_span <= 8'd8);
+
+  // The half-open sweep only takes cycles without an operation
+  half_sweep_idle :
+  assert property (half_sweep |-> !half_valid);
 
   // No ready in reset
   reset_quiet :
@@ -107,8 +140,15 @@ bind hd_ftab hd_ftab_chk u_chk (
     .wb_rsp_valid   (wb.rsp_valid),
     .clear_busy     (clear_busy),
     .tag_free       (u_look.tag_free),
+    .tag_return     (tag_return),
+    .tag_return_tag (tag_return_tag),
+    .lookup_free    (u_look.lookup_free),
     .free_valid     (free_valid),
-    .free_tag       (free_tag),
+    .free_lookup    (free_lookup),
     .op_idle        (op_idle),
-    .dlv_valid      (ctx_dlv.valid)
+    .dlv_valid      (ctx_dlv.valid),
+    .decide_insert  (u_op.head_ready && u_op.head_insert),
+    .history_span   (u_op.write_count - u_op.head_stamp),
+    .half_valid     (half_valid),
+    .half_sweep     (u_half.sweep_issue)
 );

@@ -2,36 +2,42 @@
 // hd_ftab_dlv.sv: record compare, delivery buffer and context delivery
 // =============================================================================
 
-// Read lines are compared with the request key as they arrive, and only the
-// lines of the matching candidate are kept, in the delivery buffer at the
-// request's tag. A request ends as a token: at once when it read nothing, or
-// with the last line of its group. Tokens leave one per cycle, and the tag is
-// free again in the cycle its token leaves.
-module hd_ftab_dlv #(
-    parameter int BUCKET_BITS_USED = hd_pkg::BUCKET_BITS
-) (
+// Read lines come back in any order. The context tag of a line names its
+// lookup and candidate, the line is compared with the lookup's key, and only
+// the lines of the matching candidate are kept, in the delivery buffer at the
+// lookup's index. The tag is returned as its last line is stored. A lookup
+// ends as a token: at once when it read nothing, or with the last line of its
+// last read. Tokens leave one per cycle, and the lookup index is free again in
+// the cycle its token leaves.
+module hd_ftab_dlv (
     input  logic                                                        clk,
     input  logic                                                        rst_n,
     input  logic                          [hd_pkg::HBM_LINE_ADDR_W-1:0] table_line_base,
     // requests and join results
     input  logic                                                        info_write,
-    input  logic                          [          hd_pkg::TAG_W-1:0] info_tag,
+    input  logic                          [  hd_ftab_pkg::LOOKUP_W-1:0] info_lookup,
     input  hd_pkg::hd_ctx_req_t                                         info_req,
     input  logic                                                        join_write,
-    input  logic                          [          hd_pkg::TAG_W-1:0] join_tag,
+    input  logic                          [  hd_ftab_pkg::LOOKUP_W-1:0] join_lookup,
     input  logic                                                        join_half_hit,
     input  hd_ftab_pkg::ftab_half_entry_t                               join_half_entry,
     input  hd_ftab_pkg::ftab_token_e                                    join_token,
     input  logic                                                        join_token_valid,
     input  logic                          [                        2:0] join_reads,
-    input  logic                          [                        7:0] join_order,
+    // reads issued under a context tag
+    input  logic                                                        issue_valid,
+    input  logic                          [          hd_pkg::TAG_W-1:0] issue_tag,
+    input  logic                          [  hd_ftab_pkg::LOOKUP_W-1:0] issue_lookup,
+    input  logic                          [hd_ftab_pkg::CANDIDATE_W-1:0] issue_candidate,
     // context read responses
     input  logic                                                        mem_rsp_valid,
     output logic                                                        mem_rsp_ready,
     input  hd_pkg::hd_mem_rsp_t                                         mem_rsp,
-    // tag return
+    // tag and lookup return
+    output logic                                                        tag_return,
+    output logic                          [          hd_pkg::TAG_W-1:0] tag_return_tag,
     output logic                                                        free_valid,
-    output logic                          [          hd_pkg::TAG_W-1:0] free_tag,
+    output logic                          [  hd_ftab_pkg::LOOKUP_W-1:0] free_lookup,
     // delivery
     output logic                                                        dlv_valid,
     output hd_pkg::hd_ctx_dlv_t                                         dlv,
@@ -53,49 +59,49 @@ module hd_ftab_dlv #(
   import hd_pkg::*;
   import hd_ftab_pkg::*;
 
-  localparam int BBU = BUCKET_BITS_USED;
-  localparam int SIDE_DEPTH = 8;
+  localparam int BBU = BUCKET_BITS;
+  localparam int SIDE_DEPTH = 9;
   localparam int SIDE_COUNT_W = $clog2(SIDE_DEPTH + 1);
-  localparam int TOKEN_W = TAG_W + $bits(ftab_token_e);
+  localparam int TOKEN_W = LOOKUP_W + $bits(ftab_token_e);
 
   // Created time: bytes 2 to 9 of the key line
   localparam logic [LINE_BYTES-1:0] CREATED_STROBE = LINE_BYTES'(64'h3FC);
 
   // ---------------------------------------------------------------------------
-  // Per-tag request storage
+  // Per-lookup request storage
   // ---------------------------------------------------------------------------
 
-  logic                key_read;
-  logic    [TAG_W-1:0] key_read_tag;
-  hd_key_t             key_read_data;
+  logic                   key_read;
+  logic    [LOOKUP_W-1:0] key_read_lookup;
+  hd_key_t                key_read_data;
 
   hd_ram_1r1w #(
       .WIDTH($bits(hd_key_t)),
-      .DEPTH(CTX_TAGS)
+      .DEPTH(LOOKUPS)
   ) u_keys (
       .clk          (clk),
       .write_enable (info_write),
-      .write_address(info_tag),
+      .write_address(info_lookup),
       .write_data   (info_req.key),
       .read_enable  (key_read),
-      .read_address (key_read_tag),
+      .read_address (key_read_lookup),
       .read_data    (key_read_data)
   );
 
-  logic                    token_pop;
-  logic        [TAG_W-1:0] token_tag;
-  hd_ctx_req_t             info_data;
+  logic                       token_pop;
+  logic        [LOOKUP_W-1:0] token_lookup;
+  hd_ctx_req_t                info_data;
 
   hd_ram_1r1w #(
       .WIDTH($bits(hd_ctx_req_t)),
-      .DEPTH(CTX_TAGS)
+      .DEPTH(LOOKUPS)
   ) u_info (
       .clk          (clk),
       .write_enable (info_write),
-      .write_address(info_tag),
+      .write_address(info_lookup),
       .write_data   (info_req),
       .read_enable  (token_pop),
-      .read_address (token_tag),
+      .read_address (token_lookup),
       .read_data    (info_data)
   );
 
@@ -103,16 +109,30 @@ module hd_ftab_dlv #(
 
   hd_ram_1r1w #(
       .WIDTH(HALF_ENTRY_W + 1),
-      .DEPTH(CTX_TAGS)
+      .DEPTH(LOOKUPS)
   ) u_half (
       .clk          (clk),
       .write_enable (join_write),
-      .write_address(join_tag),
+      .write_address(join_lookup),
       .write_data   ({join_half_hit, join_half_entry}),
       .read_enable  (token_pop),
-      .read_address (token_tag),
+      .read_address (token_lookup),
       .read_data    (half_data)
   );
+
+  // ---------------------------------------------------------------------------
+  // Context tags: lookup and candidate of each read
+  // ---------------------------------------------------------------------------
+
+  logic [CTX_TAGS-1:0][   LOOKUP_W-1:0] tag_lookup;
+  logic [CTX_TAGS-1:0][CANDIDATE_W-1:0] tag_candidate;
+
+  always_ff @(posedge clk) begin
+    if (issue_valid) begin
+      tag_lookup[issue_tag]    <= issue_lookup;
+      tag_candidate[issue_tag] <= issue_candidate;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Response compare
@@ -120,20 +140,24 @@ module hd_ftab_dlv #(
 
   // Records are compared and copied by field, so parts of them go unused
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         stage1_valid;
-  hd_mem_rsp_t  stage1_rsp;
-  logic         stage2_valid;
-  hd_mem_rsp_t  stage2_rsp;
-  logic         stage2_match;
-  logic         stage3_valid;
-  hd_mem_rsp_t  stage3_rsp;
-  logic         stage3_match;
-  hd_key_line_t stage2_line;
+  logic                           stage1_valid;
+  hd_mem_rsp_t                    stage1_rsp;
+  logic                           stage2_valid;
+  hd_mem_rsp_t                    stage2_rsp;
+  logic                           stage2_match;
+  logic        [   LOOKUP_W-1:0] stage2_lookup;
+  logic        [CANDIDATE_W-1:0] stage2_candidate;
+  logic                           stage3_valid;
+  hd_mem_rsp_t                    stage3_rsp;
+  logic                           stage3_match;
+  logic        [   LOOKUP_W-1:0] stage3_lookup;
+  logic        [CANDIDATE_W-1:0] stage3_candidate;
+  hd_key_line_t                   stage2_line;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign mem_rsp_ready = rst_n;
   assign key_read = stage1_valid;
-  assign key_read_tag = stage1_rsp.tag;
+  assign key_read_lookup = tag_lookup[stage1_rsp.tag];
   assign stage2_line = stage2_rsp.data;
   assign stage2_match = (stage2_line.key == key_read_data) && stage2_line.flags[KEY_LINE_VALID];
 
@@ -150,26 +174,29 @@ module hd_ftab_dlv #(
   end
 
   always_ff @(posedge clk) begin
-    stage1_rsp   <= mem_rsp;
-    stage2_rsp   <= stage1_rsp;
-    stage3_rsp   <= stage2_rsp;
-    stage3_match <= stage2_match;
+    stage1_rsp       <= mem_rsp;
+    stage2_rsp       <= stage1_rsp;
+    stage2_lookup    <= key_read_lookup;
+    stage2_candidate <= tag_candidate[stage1_rsp.tag];
+    stage3_rsp       <= stage2_rsp;
+    stage3_match     <= stage2_match;
+    stage3_lookup    <= stage2_lookup;
+    stage3_candidate <= stage2_candidate;
   end
 
-  // Per-tag group state
-  logic [CTX_TAGS-1:0]      key_pending;
-  logic [CTX_TAGS-1:0]      found;
-  logic [CTX_TAGS-1:0]      read_error;
-  logic [CTX_TAGS-1:0][1:0] found_read;
-  logic [CTX_TAGS-1:0][2:0] reads_done;
-  logic [CTX_TAGS-1:0][2:0] reads_total;
-  logic [CTX_TAGS-1:0][7:0] read_order;
-  logic [   TAG_W-1:0]      tag3;
-  logic                     key_line3;
-  logic                     state_line3;
-  logic                     group_done;
-  logic                     stage_key_write;
-  logic                     stage_state_write;
+  // Key match per tag, group state per lookup
+  logic [CTX_TAGS-1:0]                  key_pending;
+  logic [ LOOKUPS-1:0]                  found;
+  logic [ LOOKUPS-1:0]                  read_error;
+  logic [ LOOKUPS-1:0][CANDIDATE_W-1:0] found_candidate;
+  logic [ LOOKUPS-1:0][            2:0] reads_done;
+  logic [ LOOKUPS-1:0][            2:0] reads_total;
+  logic [    TAG_W-1:0]                 tag3;
+  logic                                 key_line3;
+  logic                                 state_line3;
+  logic                                 group_done;
+  logic                                 stage_key_write;
+  logic                                 stage_state_write;
 
   assign tag3 = stage3_rsp.tag;
   assign key_line3 = stage3_valid && (stage3_rsp.index == 2'd0);
@@ -177,23 +204,25 @@ module hd_ftab_dlv #(
   assign stage_key_write = key_line3 && stage3_match;
   assign stage_state_write = state_line3 && key_pending[tag3];
   assign group_done = stage3_valid && stage3_rsp.last &&
-      ((reads_done[tag3] + 3'd1) == reads_total[tag3]);
+      ((reads_done[stage3_lookup] + 3'd1) == reads_total[stage3_lookup]);
+  assign tag_return = stage3_valid && stage3_rsp.last;
+  assign tag_return_tag = tag3;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       found      <= '0;
       read_error <= '0;
     end else begin
-      for (int tag = 0; tag < CTX_TAGS; tag++) begin
-        if (join_write && (join_tag == TAG_W'(tag))) begin
-          found[tag]      <= 1'b0;
-          read_error[tag] <= 1'b0;
-        end else if (stage3_valid && (tag3 == TAG_W'(tag))) begin
+      for (int lookup = 0; lookup < LOOKUPS; lookup++) begin
+        if (join_write && (join_lookup == LOOKUP_W'(lookup))) begin
+          found[lookup]      <= 1'b0;
+          read_error[lookup] <= 1'b0;
+        end else if (stage3_valid && (stage3_lookup == LOOKUP_W'(lookup))) begin
           if (stage_state_write) begin
-            found[tag] <= 1'b1;
+            found[lookup] <= 1'b1;
           end
           if (stage3_rsp.error) begin
-            read_error[tag] <= 1'b1;
+            read_error[lookup] <= 1'b1;
           end
         end
       end
@@ -201,23 +230,25 @@ module hd_ftab_dlv #(
   end
 
   always_ff @(posedge clk) begin
-    for (int tag = 0; tag < CTX_TAGS; tag++) begin
-      if (join_write && (join_tag == TAG_W'(tag))) begin
-        reads_done[tag]  <= '0;
-        reads_total[tag] <= join_reads;
-        read_order[tag]  <= join_order;
-        key_pending[tag] <= 1'b0;
-      end else if (stage3_valid && (tag3 == TAG_W'(tag))) begin
-        if (key_line3) begin
-          key_pending[tag] <= stage3_match;
-        end
+    for (int lookup = 0; lookup < LOOKUPS; lookup++) begin
+      if (join_write && (join_lookup == LOOKUP_W'(lookup))) begin
+        reads_done[lookup]  <= '0;
+        reads_total[lookup] <= join_reads;
+      end else if (stage3_valid && (stage3_lookup == LOOKUP_W'(lookup))) begin
         if (stage_state_write) begin
-          found_read[tag] <= reads_done[tag][1:0];
+          found_candidate[lookup] <= stage3_candidate;
         end
         if (stage3_rsp.last) begin
-          reads_done[tag] <= reads_done[tag] + 3'd1;
+          reads_done[lookup] <= reads_done[lookup] + 3'd1;
         end
       end
+    end
+  end
+
+  // A read's key line always comes just ahead of its state line
+  always_ff @(posedge clk) begin
+    if (key_line3) begin
+      key_pending[tag3] <= stage3_match;
     end
   end
 
@@ -230,27 +261,27 @@ module hd_ftab_dlv #(
 
   hd_ram_1r1w #(
       .WIDTH(LINE_W),
-      .DEPTH(CTX_TAGS)
+      .DEPTH(LOOKUPS)
   ) u_key_lines (
       .clk          (clk),
       .write_enable (stage_key_write),
-      .write_address(tag3),
+      .write_address(stage3_lookup),
       .write_data   (stage3_rsp.data),
       .read_enable  (token_pop),
-      .read_address (token_tag),
+      .read_address (token_lookup),
       .read_data    (buffer_key_line)
   );
 
   hd_ram_1r1w #(
       .WIDTH(LINE_W),
-      .DEPTH(CTX_TAGS)
+      .DEPTH(LOOKUPS)
   ) u_state_lines (
       .clk          (clk),
       .write_enable (stage_state_write),
-      .write_address(tag3),
+      .write_address(stage3_lookup),
       .write_data   (stage3_rsp.data),
       .read_enable  (token_pop),
-      .read_address (token_tag),
+      .read_address (token_lookup),
       .read_data    (buffer_state_line)
   );
 
@@ -261,18 +292,21 @@ module hd_ftab_dlv #(
   logic                           direct_valid;
   logic        [     TOKEN_W-1:0] direct_token;
   logic                           done_valid;
-  logic        [       TAG_W-1:0] done_tag;
+  logic        [    LOOKUP_W-1:0] done_lookup;
   logic                           take_done;
   logic                           prefer_done;
+  logic                           queue_pop;
+  logic        [    LOOKUP_W-1:0] queue_lookup;
+  ftab_token_e                    queue_kind;
   logic                           side_room;
   logic        [SIDE_COUNT_W-1:0] reuse_count;
   logic        [SIDE_COUNT_W-1:0] drop_count;
   logic        [SIDE_COUNT_W-1:0] event_count;
   ftab_token_e                    token_kind;
 
-  hd_fifo #(
+  hd_fifo_ram #(
       .WIDTH(TOKEN_W),
-      .DEPTH(CTX_TAGS)
+      .DEPTH(LOOKUPS)
   ) u_direct (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -280,18 +314,18 @@ module hd_ftab_dlv #(
       /* verilator lint_off PINCONNECTEMPTY */
       .in_ready (),
       /* verilator lint_on PINCONNECTEMPTY */
-      .in_data  ({join_tag, join_token}),
+      .in_data  ({join_lookup, join_token}),
       .out_valid(direct_valid),
-      .out_ready(token_pop && !take_done),
+      .out_ready(queue_pop && !take_done),
       .out_data (direct_token),
       /* verilator lint_off PINCONNECTEMPTY */
       .count    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  hd_fifo #(
-      .WIDTH(TAG_W),
-      .DEPTH(CTX_TAGS)
+  hd_fifo_ram #(
+      .WIDTH(LOOKUP_W),
+      .DEPTH(LOOKUPS)
   ) u_done (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -299,43 +333,60 @@ module hd_ftab_dlv #(
       /* verilator lint_off PINCONNECTEMPTY */
       .in_ready (),
       /* verilator lint_on PINCONNECTEMPTY */
-      .in_data  (tag3),
+      .in_data  (stage3_lookup),
       .out_valid(done_valid),
-      .out_ready(token_pop && take_done),
-      .out_data (done_tag),
+      .out_ready(queue_pop && take_done),
+      .out_data (done_lookup),
       /* verilator lint_off PINCONNECTEMPTY */
       .count    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Three tokens can be past the room check, so each side queue keeps four free
-  assign side_room = (reuse_count <= SIDE_COUNT_W'(SIDE_DEPTH - 4)) &&
-      (drop_count <= SIDE_COUNT_W'(SIDE_DEPTH - 4)) &&
-      (event_count <= SIDE_COUNT_W'(SIDE_DEPTH - 4));
+  // Four tokens can be past the room check, so each side queue keeps five free
+  assign side_room = (reuse_count <= SIDE_COUNT_W'(SIDE_DEPTH - 5)) &&
+      (drop_count <= SIDE_COUNT_W'(SIDE_DEPTH - 5)) &&
+      (event_count <= SIDE_COUNT_W'(SIDE_DEPTH - 5));
   assign take_done = done_valid && (prefer_done || !direct_valid);
-  assign token_pop = (done_valid || direct_valid) && side_room;
-  assign token_tag = take_done ? done_tag : direct_token[TOKEN_W-1-:TAG_W];
-  assign token_kind = take_done ? TOKEN_HBM : ftab_token_e'(direct_token[$bits(ftab_token_e)-1:0]);
-  assign free_valid = token_pop;
-  assign free_tag = token_tag;
+  assign queue_pop = (done_valid || direct_valid) && side_room;
+  assign queue_lookup = take_done ? done_lookup : direct_token[TOKEN_W-1-:LOOKUP_W];
+  assign queue_kind = take_done ? TOKEN_HBM : ftab_token_e'(direct_token[$bits(ftab_token_e)-1:0]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       prefer_done <= 1'b0;
-    end else if (token_pop) begin
+    end else if (queue_pop) begin
       prefer_done <= !take_done;
     end
   end
+
+  // The popped token is registered before it frees its lookup and reads the
+  // per-lookup state, because the queue choice would otherwise drive every
+  // one of those selects.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      token_pop <= 1'b0;
+    end else begin
+      token_pop <= queue_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    token_lookup <= queue_lookup;
+    token_kind   <= queue_kind;
+  end
+
+  assign free_valid  = token_pop;
+  assign free_lookup = token_lookup;
 
   // ---------------------------------------------------------------------------
   // Delivery stage 1: per-tag state
   // ---------------------------------------------------------------------------
 
-  logic              d1_valid;
-  ftab_token_e       d1_kind;
-  logic              d1_found;
-  logic              d1_error;
-  logic        [1:0] d1_candidate;
+  logic                         d1_valid;
+  ftab_token_e                  d1_kind;
+  logic                         d1_found;
+  logic                         d1_error;
+  logic        [CANDIDATE_W-1:0] d1_candidate;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -348,9 +399,9 @@ module hd_ftab_dlv #(
   always_ff @(posedge clk) begin
     if (token_pop) begin
       d1_kind      <= token_kind;
-      d1_found     <= found[token_tag];
-      d1_error     <= read_error[token_tag];
-      d1_candidate <= read_order[token_tag][2*found_read[token_tag]+:2];
+      d1_found     <= found[token_lookup];
+      d1_error     <= read_error[token_lookup];
+      d1_candidate <= found_candidate[token_lookup];
     end
   end
 
@@ -372,15 +423,12 @@ module hd_ftab_dlv #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign {half_hit, half_entry} = half_data;
-  assign fresh_line = fresh_key_line(info_data, BBU);
+  assign fresh_line = fresh_key_line(info_data);
 
   always_comb begin
     found_bucket = d1_candidate[1] ? info_data.bucket2[BBU-1:0] : info_data.bucket1[BBU-1:0];
     found_slot = '0;
     found_slot[BBU:0] = {found_bucket, d1_candidate[0]};
-    if (info_data.slot_valid) begin
-      found_slot = info_data.slot;
-    end
   end
 
   // The packet completes the handshake when it acknowledges the responder's

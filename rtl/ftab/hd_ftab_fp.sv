@@ -7,17 +7,17 @@
 // read_ready is low in the second. A read in the cycle of a write to the same
 // row returns the old fingerprints.
 module hd_ftab_fp #(
-    parameter  int BUCKET_BITS_USED = hd_pkg::BUCKET_BITS,
     parameter  int ID_W             = 8,
-    localparam int ROW_W            = BUCKET_BITS_USED - 4,
-    localparam int SLOT_USED_W      = BUCKET_BITS_USED + 1
+    localparam int BUCKET_W    = hd_pkg::BUCKET_BITS,
+    localparam int ROW_W            = BUCKET_W - 4,
+    localparam int SLOT_USED_W      = BUCKET_W + 1
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
     input  logic                        read_valid,
     output logic                        read_ready,
-    input  logic [BUCKET_BITS_USED-1:0] read_bucket_a,
-    input  logic [BUCKET_BITS_USED-1:0] read_bucket_b,
+    input  logic [BUCKET_W-1:0] read_bucket_a,
+    input  logic [BUCKET_W-1:0] read_bucket_b,
     input  logic [            ID_W-1:0] read_id,
     output logic                        result_valid,
     output logic [                 7:0] result_fp_a,
@@ -43,9 +43,9 @@ module hd_ftab_fp #(
     logic             bank;
   } bucket_place_t;
 
-  function automatic bucket_place_t place_of(logic [BUCKET_BITS_USED-1:0] bucket);
+  function automatic bucket_place_t place_of(logic [BUCKET_W-1:0] bucket);
     bucket_place_t place;
-    place.row  = bucket[BUCKET_BITS_USED-1:4];
+    place.row  = bucket[BUCKET_W-1:4];
     place.lane = bucket[3:1];
     place.bank = bucket[0];
     return place;

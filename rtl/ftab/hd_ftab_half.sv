@@ -3,26 +3,35 @@
 // =============================================================================
 
 // Every operation reads its set, compares the four keys and, for a write,
-// delete or clear, writes the whole set back three cycles later. An operation
-// on a set that an older one is still going to write waits at the input, so
-// each one sees the writes of those before it.
+// delete or clear, writes the whole set back five cycles later. An operation
+// on a set that an older one is still going to write waits at the input, or
+// takes the new set of a write that reaches the RAM in its read cycle, so each
+// one sees the writes of those before it.
+//
+// In cycles without an operation a sweep reads the next set and clears the
+// ways whose last time is older than the half-open timeout. An operation on a
+// set that a sweep is still going to write is never held back. It cancels the
+// sweep instead, so a way written after the sweep read its set is never
+// cleared on stale data, and that set waits for the next pass.
 module hd_ftab_half #(
     parameter  int SET_BITS = 13,
     localparam int SETS     = 1 << SET_BITS
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  logic                                         op_valid,
-    output logic                                         op_ready,
-    input  hd_ftab_pkg::ftab_half_op_e                   op_kind,
-    input  hd_ftab_pkg::ftab_half_req_e                  op_requester,
-    input  logic                          [SET_BITS-1:0] op_set,
-    input  hd_ftab_pkg::ftab_half_entry_t                op_entry,
-    output logic                                         result_valid,
-    output logic                                         result_hit,
-    output hd_ftab_pkg::ftab_half_entry_t                result_entry,
-    output logic                                         done_valid,
-    output hd_ftab_pkg::ftab_half_req_e                  done_requester
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  logic                                               op_valid,
+    output logic                                               op_ready,
+    input  hd_ftab_pkg::ftab_half_op_e                         op_kind,
+    input  hd_ftab_pkg::ftab_half_req_e                        op_requester,
+    input  logic                          [      SET_BITS-1:0] op_set,
+    input  hd_ftab_pkg::ftab_half_entry_t                      op_entry,
+    input  logic                          [hd_pkg::TIME_W-1:0] sweep_time,
+    input  logic                          [              31:0] sweep_timeout,
+    output logic                                               result_valid,
+    output logic                                               result_hit,
+    output hd_ftab_pkg::ftab_half_entry_t                      result_entry,
+    output logic                                               done_valid,
+    output hd_ftab_pkg::ftab_half_req_e                        done_requester
 );
   import hd_pkg::*;
   import hd_ftab_pkg::*;
@@ -43,15 +52,25 @@ module hd_ftab_half #(
   // Input and hazard check
   // ---------------------------------------------------------------------------
 
-  logic     stage1_valid;
-  logic     stage2_valid;
-  logic     stage3_valid;
-  half_op_t stage1_op;
-  half_op_t stage2_op;
-  half_op_t stage3_op;
-  half_op_t input_op;
-  logic     accept;
-  logic     hazard;
+  logic                    stage0_valid;
+  logic                    stage1_valid;
+  logic                    stage2_valid;
+  logic                    stage3_valid;
+  half_op_t                stage0_op;
+  half_op_t                stage1_op;
+  half_op_t                stage2_op;
+  half_op_t                stage3_op;
+  half_op_t                input_op;
+  logic                    accept;
+  logic                    hazard;
+  logic     [SET_BITS-1:0] sweep_set;
+  logic                    sweep_hazard;
+  logic                    sweep_issue;
+  logic                    stage0_sweep;
+  logic                    stage1_sweep;
+  logic                    stage2_sweep;
+  logic                    stage3_sweep;
+  logic                    stage3_cancel;
 
   // Only the kind and set of an operation matter here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -62,50 +81,184 @@ module hd_ftab_half #(
 
   assign input_op.kind = op_kind;
   assign input_op.requester = op_requester;
-  assign input_op.set = op_set;
+  assign input_op.set = op_valid ? op_set : sweep_set;
   assign input_op.entry = op_entry;
 
+  // An older write in stage 3 reaches the RAM in the cycle of the read, so
+  // its set is forwarded instead of waited for
   assign hazard = writes_set(
+      stage0_valid, stage0_op, op_set
+  ) || writes_set(
       stage1_valid, stage1_op, op_set
   ) || writes_set(
       stage2_valid, stage2_op, op_set
-  ) || writes_set(
-      stage3_valid, stage3_op, op_set
   );
   assign op_ready = rst_n && !hazard;
   assign accept = op_valid && op_ready;
+
+  // ---------------------------------------------------------------------------
+  // Sweep threshold and issue
+  // ---------------------------------------------------------------------------
+
+  localparam int HALF_W = TIME_W / 2;
+  localparam int TIMEOUT_SHIFT = 10;
+
+  logic [TIME_W-1:0] timeout_ns;
+  logic [  HALF_W:0] threshold_low;
+  logic [HALF_W-1:0] time_high;
+  logic [HALF_W-1:0] timeout_high;
+  logic              timeout_enable;
+  logic [TIME_W-1:0] threshold;
+  logic              sweep_armed;
+  logic [  HALF_W:0] threshold_high;
+
+
+  assign timeout_ns = TIME_W'(sweep_timeout) << TIMEOUT_SHIFT;
+
+  // Threshold subtract in two halves
+  always_ff @(posedge clk) begin
+    threshold_low  <= {1'b0, sweep_time[HALF_W-1:0]} - {1'b0, timeout_ns[HALF_W-1:0]};
+    time_high      <= sweep_time[TIME_W-1:HALF_W];
+    timeout_high   <= timeout_ns[TIME_W-1:HALF_W];
+    timeout_enable <= sweep_timeout != '0;
+  end
+
+  assign threshold_high = {1'b0, time_high} - {1'b0, timeout_high} - (HALF_W + 1)'(threshold_low[HALF_W]);
+
+  // A time still below the timeout leaves the sweep off
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_armed <= 1'b0;
+    end else begin
+      sweep_armed <= timeout_enable && !threshold_high[HALF_W];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    threshold <= {threshold_high[HALF_W-1:0], threshold_low[HALF_W-1:0]};
+  end
+
+  assign sweep_hazard = writes_set(
+      stage0_valid, stage0_op, sweep_set
+  ) || writes_set(
+      stage1_valid, stage1_op, sweep_set
+  ) || writes_set(
+      stage2_valid, stage2_op, sweep_set
+  ) || writes_set(
+      stage3_valid, stage3_op, sweep_set
+  );
+  assign sweep_issue = rst_n && sweep_armed && !op_valid && !sweep_hazard;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_set <= '0;
+    end else if (sweep_issue) begin
+      sweep_set <= sweep_set + SET_BITS'(1);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Pipeline
   // ---------------------------------------------------------------------------
 
   half_row_t            read_row;
+  half_row_t            forward_row;
+  logic                 forward_hit;
   half_row_t            stage2_row;
   half_row_t            stage3_row;
   logic      [WAYS-1:0] stage3_match;
   logic      [WAYS-1:0] match;
 
+  // The operation is registered before the read, and the new set before the
+  // write, because the set address, read enable and row reach thousands of
+  // macro pins. Stage 0 holds its operation without an enable to keep the
+  // acceptance off those registers.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      stage0_valid <= 1'b0;
       stage1_valid <= 1'b0;
       stage2_valid <= 1'b0;
       stage3_valid <= 1'b0;
     end else begin
-      stage1_valid <= accept;
+      stage0_valid <= accept;
+      stage1_valid <= stage0_valid;
       stage2_valid <= stage1_valid;
       stage3_valid <= stage2_valid;
     end
   end
 
+  // Sweeps cancelled by a later operation on their set
   always_ff @(posedge clk) begin
-    if (accept) begin
-      stage1_op <= input_op;
+    if (!rst_n) begin
+      stage0_sweep <= 1'b0;
+      stage1_sweep <= 1'b0;
+      stage2_sweep <= 1'b0;
+      stage3_sweep <= 1'b0;
+    end else begin
+      stage0_sweep <= sweep_issue;
+      stage1_sweep <= stage0_sweep && !(accept && (op_set == stage0_op.set));
+      stage2_sweep <= stage1_sweep && !(accept && (op_set == stage1_op.set));
+      stage3_sweep <= stage2_sweep && !(accept && (op_set == stage2_op.set));
     end
+  end
+
+  assign stage3_cancel = accept && (op_set == stage3_op.set);
+
+  always_ff @(posedge clk) begin
+    stage0_op    <= input_op;
+    stage1_op    <= stage0_op;
     stage2_op    <= stage1_op;
-    stage2_row   <= read_row;
+    stage2_row   <= forward_hit ? forward_row : read_row;
     stage3_op    <= stage2_op;
     stage3_row   <= stage2_row;
     stage3_match <= match;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Expiry
+  // ---------------------------------------------------------------------------
+
+  // The threshold minus the creation time is split into halves here, and the
+  // last step against the idle time is left to the next stage.
+  logic [WAYS-1:0][HALF_W:0] low_diff;
+  logic [WAYS-1:0]           high_greater;
+  logic [WAYS-1:0]           high_equal;
+  logic [WAYS-1:0]           high_next;
+  logic [WAYS-1:0][HALF_W:0] stage3_low_diff;
+  logic [WAYS-1:0]           stage3_high_greater;
+  logic [WAYS-1:0]           stage3_high_equal;
+  logic [WAYS-1:0]           stage3_high_next;
+  logic [WAYS-1:0]           expired;
+
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      low_diff[way] = {1'b0, threshold[HALF_W-1:0]} - {1'b0, stage2_row[way].created[HALF_W-1:0]};
+      high_greater[way] = threshold[TIME_W-1:HALF_W] > stage2_row[way].created[TIME_W-1:HALF_W];
+      high_equal[way] = threshold[TIME_W-1:HALF_W] == stage2_row[way].created[TIME_W-1:HALF_W];
+      high_next[way] = (threshold[TIME_W-1:HALF_W] - stage2_row[way].created[TIME_W-1:HALF_W])
+          == HALF_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage3_low_diff     <= low_diff;
+    stage3_high_greater <= high_greater;
+    stage3_high_equal   <= high_equal;
+    stage3_high_next    <= high_next;
+  end
+
+  // Expired when the threshold less the creation time exceeds the idle time
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      logic borrow;
+      logic high_positive;
+      logic high_zero;
+      borrow = stage3_low_diff[way][HALF_W];
+      high_positive = stage3_high_greater[way] && !(stage3_high_next[way] && borrow);
+      high_zero = (stage3_high_equal[way] && !borrow) || (stage3_high_next[way] && borrow);
+      expired[way] = stage3_row[way].valid && (high_positive || (high_zero &&
+          (stage3_low_diff[way][HALF_W-1:0] > stage3_row[way].idle)));
+    end
   end
 
   // Key compare
@@ -207,34 +360,43 @@ module hd_ftab_half #(
   always_comb begin
     new_row      = stage3_row;
     write_enable = 1'b0;
-    case (stage3_op.kind)
-      HALF_WRITE: begin
-        write_enable = stage3_valid;
-        for (int way = 0; way < WAYS; way++) begin
-          if (2'(way) == target_way) begin
-            new_row[way]       = stage3_op.entry;
-            new_row[way].valid = 1'b1;
-            new_row[way].rank  = 2'd0;
-          end else if (stage3_row[way].rank < stage3_row[target_way].rank) begin
-            new_row[way].rank = stage3_row[way].rank + 2'd1;
+    if (stage3_sweep) begin
+      write_enable = !stage3_cancel && (expired != '0);
+      for (int way = 0; way < WAYS; way++) begin
+        if (expired[way]) begin
+          new_row[way].valid = 1'b0;
+        end
+      end
+    end else begin
+      case (stage3_op.kind)
+        HALF_WRITE: begin
+          write_enable = stage3_valid;
+          for (int way = 0; way < WAYS; way++) begin
+            if (2'(way) == target_way) begin
+              new_row[way]       = stage3_op.entry;
+              new_row[way].valid = 1'b1;
+              new_row[way].rank  = 2'd0;
+            end else if (stage3_row[way].rank < stage3_row[target_way].rank) begin
+              new_row[way].rank = stage3_row[way].rank + 2'd1;
+            end
           end
         end
-      end
-      HALF_DELETE: begin
-        write_enable = stage3_valid && hit;
-        new_row[hit_way].valid = 1'b0;
-      end
-      HALF_CLEAR: begin
-        write_enable = stage3_valid;
-        for (int way = 0; way < WAYS; way++) begin
-          new_row[way]      = '0;
-          new_row[way].rank = 2'(way);
+        HALF_DELETE: begin
+          write_enable = stage3_valid && hit;
+          new_row[hit_way].valid = 1'b0;
         end
-      end
-      default: begin
-        write_enable = 1'b0;
-      end
-    endcase
+        HALF_CLEAR: begin
+          write_enable = stage3_valid;
+          for (int way = 0; way < WAYS; way++) begin
+            new_row[way]      = '0;
+            new_row[way].rank = 2'(way);
+          end
+        end
+        default: begin
+          write_enable = 1'b0;
+        end
+      endcase
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -261,16 +423,46 @@ module hd_ftab_half #(
   // Storage
   // ---------------------------------------------------------------------------
 
+  logic                     write_valid;
+  logic      [SET_BITS-1:0] write_set;
+  half_row_t                write_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_valid <= 1'b0;
+    end else begin
+      write_valid <= write_enable;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_set <= stage3_op.set;
+    write_row <= new_row;
+  end
+
+  // Forwarding of the write made in the cycle of the read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      forward_hit <= 1'b0;
+    end else begin
+      forward_hit <= write_valid && (write_set == stage0_op.set);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    forward_row <= write_row;
+  end
+
   hd_ram_1r1w #(
       .WIDTH(ROW_W),
       .DEPTH(SETS)
   ) u_sets (
       .clk          (clk),
-      .write_enable (write_enable),
-      .write_address(stage3_op.set),
-      .write_data   (new_row),
-      .read_enable  (accept),
-      .read_address (op_set),
+      .write_enable (write_valid),
+      .write_address(write_set),
+      .write_data   (write_row),
+      .read_enable  (stage0_valid || stage0_sweep),
+      .read_address (stage0_op.set),
       .read_data    (read_row)
   );
 

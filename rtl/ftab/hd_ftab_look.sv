@@ -2,90 +2,92 @@
 // hd_ftab_look.sv: context request front end and read issue
 // =============================================================================
 
-// A request takes a context tag, reads the fingerprints of its two buckets and
-// its half-open set, and then either becomes a delivery token at once or
-// issues one two-line read per matching candidate under its tag.
+// A request takes a lookup index, reads the fingerprints of its two buckets
+// and its half-open set, and then either becomes a delivery token at once or
+// queues one two-line read per matching candidate. Each read takes its own
+// context tag at issue, so a tag is held only while HBM serves it.
 module hd_ftab_look #(
-    parameter  int BUCKET_BITS_USED = hd_pkg::BUCKET_BITS,
-    parameter  int LOCKS            = 6,
-    localparam int BBU              = BUCKET_BITS_USED,
-    localparam int META_W           = hd_pkg::TAG_W + hd_pkg::FP_W + 2 * BBU + hd_pkg::SLOT_W + 3
+    parameter  int LOCKS  = 6,
+    localparam int BBU    = hd_pkg::BUCKET_BITS,
+    localparam int META_W = hd_ftab_pkg::LOOKUP_W + hd_pkg::FP_W + 2 * BBU + hd_pkg::SLOT_W + 3
 ) (
-    input  logic                                                                 clk,
-    input  logic                                                                 rst_n,
-    input  logic                          [hd_pkg::HBM_LINE_ADDR_W-1:0]          table_line_base,
-    input  logic                                                                 hold,
-    output logic                                                                 idle,
+    input  logic                                                                    clk,
+    input  logic                                                                    rst_n,
+    input  logic                          [   hd_pkg::HBM_LINE_ADDR_W-1:0]          table_line_base,
+    input  logic                                                                    hold,
+    output logic                                                                    idle,
     // context requests
-    input  logic                                                                 req_valid,
-    output logic                                                                 req_ready,
-    input  hd_pkg::hd_ctx_req_t                                                  req,
+    input  logic                                                                    req_valid,
+    output logic                                                                    req_ready,
+    input  hd_pkg::hd_ctx_req_t                                                     req,
     // buckets held by a relocation
-    input  logic                          [                  LOCKS-1:0]          lock_valid,
-    input  logic                          [                  LOCKS-1:0][BBU-1:0] lock_bucket,
+    input  logic                          [                     LOCKS-1:0]          lock_valid,
+    input  logic                          [                     LOCKS-1:0][BBU-1:0] lock_bucket,
     // in-flight bucket query
-    input  logic                          [                    BBU-1:0]          query_bucket,
-    output logic                                                                 query_busy,
+    input  logic                          [                       BBU-1:0]          query_bucket,
+    output logic                                                                    query_busy,
     // fingerprints
-    output logic                                                                 fp_read_valid,
-    input  logic                                                                 fp_read_ready,
-    output logic                          [                    BBU-1:0]          fp_read_bucket_a,
-    output logic                          [                    BBU-1:0]          fp_read_bucket_b,
-    output logic                          [                 META_W-1:0]          fp_read_id,
-    input  logic                                                                 fp_result_valid,
-    input  logic                          [                        7:0]          fp_result_a,
-    input  logic                          [                        7:0]          fp_result_b,
-    input  logic                          [                 META_W-1:0]          fp_result_id,
+    output logic                                                                    fp_read_valid,
+    input  logic                                                                    fp_read_ready,
+    output logic                          [                       BBU-1:0]          fp_read_bucket_a,
+    output logic                          [                       BBU-1:0]          fp_read_bucket_b,
+    output logic                          [                    META_W-1:0]          fp_read_id,
+    input  logic                                                                    fp_result_valid,
+    input  logic                          [                           7:0]          fp_result_a,
+    input  logic                          [                           7:0]          fp_result_b,
+    input  logic                          [                    META_W-1:0]          fp_result_id,
     // half-open table
-    output logic                                                                 half_valid,
-    input  logic                                                                 half_ready,
-    input  logic                                                                 half_result_valid,
-    input  logic                                                                 half_result_hit,
-    input  hd_ftab_pkg::ftab_half_entry_t                                        half_result_entry,
+    output logic                                                                    half_valid,
+    input  logic                                                                    half_ready,
+    input  logic                                                                    half_result_valid,
+    input  logic                                                                    half_result_hit,
+    input  hd_ftab_pkg::ftab_half_entry_t                                           half_result_entry,
     // to the delivery side
-    output logic                                                                 info_write,
-    output logic                          [          hd_pkg::TAG_W-1:0]          info_tag,
-    output hd_pkg::hd_ctx_req_t                                                  info_req,
-    output logic                                                                 join_write,
-    output logic                          [          hd_pkg::TAG_W-1:0]          join_tag,
-    output logic                                                                 join_half_hit,
-    output hd_ftab_pkg::ftab_half_entry_t                                        join_half_entry,
-    output hd_ftab_pkg::ftab_token_e                                             join_token,
-    output logic                                                                 join_token_valid,
-    output logic                          [                        2:0]          join_reads,
-    output logic                          [                        7:0]          join_order,
-    input  logic                                                                 free_valid,
-    input  logic                          [          hd_pkg::TAG_W-1:0]          free_tag,
+    output logic                                                                    info_write,
+    output logic                          [      hd_ftab_pkg::LOOKUP_W-1:0]          info_lookup,
+    output hd_pkg::hd_ctx_req_t                                                     info_req,
+    output logic                                                                    join_write,
+    output logic                          [      hd_ftab_pkg::LOOKUP_W-1:0]          join_lookup,
+    output logic                                                                    join_half_hit,
+    output hd_ftab_pkg::ftab_half_entry_t                                           join_half_entry,
+    output hd_ftab_pkg::ftab_token_e                                                join_token,
+    output logic                                                                    join_token_valid,
+    output logic                          [                           2:0]          join_reads,
+    input  logic                                                                    free_valid,
+    input  logic                          [      hd_ftab_pkg::LOOKUP_W-1:0]          free_lookup,
+    // context tags
+    output logic                                                                    issue_valid,
+    output logic                          [             hd_pkg::TAG_W-1:0]          issue_tag,
+    output logic                          [      hd_ftab_pkg::LOOKUP_W-1:0]          issue_lookup,
+    output logic                          [   hd_ftab_pkg::CANDIDATE_W-1:0]          issue_candidate,
+    input  logic                                                                    tag_return,
+    input  logic                          [             hd_pkg::TAG_W-1:0]          tag_return_tag,
     // context reads
-    output logic                                                                 mem_req_valid,
-    input  logic                                                                 mem_req_ready,
-    output hd_pkg::hd_mem_req_t                                                  mem_req
+    output logic                                                                    mem_req_valid,
+    input  logic                                                                    mem_req_ready,
+    output hd_pkg::hd_mem_req_t                                                     mem_req
 );
   import hd_pkg::*;
   import hd_ftab_pkg::*;
 
   localparam int JOIN_DEPTH = 8;
-  localparam int GROUP_DEPTH = 8;
-  localparam int CANDIDATES = 4;
 
   typedef struct packed {
-    logic [TAG_W-1:0]  tag;
-    logic [FP_W-1:0]   fp;
-    logic [BBU-1:0]    bucket1;
-    logic [BBU-1:0]    bucket2;
-    logic              slot_valid;
-    logic [SLOT_W-1:0] slot;
-    logic              reread;
-    logic              handshake;
+    logic [LOOKUP_W-1:0] lookup;
+    logic [FP_W-1:0]     fp;
+    logic [BBU-1:0]      bucket1;
+    logic [BBU-1:0]      bucket2;
+    logic                slot_valid;
+    logic [SLOT_W-1:0]   slot;
+    logic                reread;
+    logic                handshake;
   } meta_t;
 
   typedef struct packed {
-    logic [TAG_W-1:0]      tag;
+    logic [LOOKUP_W-1:0]   lookup;
     logic [CANDIDATES-1:0] mask;
     logic [BBU-1:0]        bucket1;
     logic [BBU-1:0]        bucket2;
-    logic                  slot_valid;
-    logic [SLOT_W-1:0]     slot;
   } group_t;
 
   // ---------------------------------------------------------------------------
@@ -114,30 +116,25 @@ module hd_ftab_look #(
   );
 
   // ---------------------------------------------------------------------------
-  // Admission: locks, tags and join credit
+  // Admission: locks, lookup index and join credit
   // ---------------------------------------------------------------------------
 
   logic  [     BBU-1:0] bucket1;
   logic  [     BBU-1:0] bucket2;
   logic                 locked;
-  logic  [CTX_TAGS-1:0] tag_free;
-  logic  [   TAG_W-1:0] next_tag;
-  logic                 tag_available;
+  logic  [ LOOKUPS-1:0] lookup_free;
+  logic  [LOOKUP_W-1:0] next_lookup;
+  logic                 lookup_available;
   logic  [         3:0] join_pending;
   logic                 join_room;
   logic                 accept;
   logic                 join_pop;
   meta_t                meta_in;
 
-  always_comb begin
-    if (slice_req.slot_valid) begin
-      bucket1 = slice_req.slot[BBU:1];
-      bucket2 = slice_req.slot[BBU:1];
-    end else begin
-      bucket1 = slice_req.bucket1[BBU-1:0];
-      bucket2 = slice_req.bucket2[BBU-1:0];
-    end
-  end
+  // A lookup by slot searches all candidates of its key too, so it finds a
+  // record that a relocation moved after the task read it
+  assign bucket1 = slice_req.bucket1[BBU-1:0];
+  assign bucket2 = slice_req.bucket2[BBU-1:0];
 
   always_comb begin
     locked = 1'b0;
@@ -149,21 +146,54 @@ module hd_ftab_look #(
     end
   end
 
+  // The next free index is registered. Two choices are made ahead, with and
+  // without the index offered now, so an acceptance only picks between them.
+  logic [ LOOKUPS-1:0] lookup_others;
+  logic [LOOKUP_W-1:0] lookup_first;
+  logic [LOOKUP_W-1:0] lookup_second;
+  logic                lookup_first_found;
+  logic                lookup_second_found;
+
+  always_comb begin
+    lookup_others = lookup_free;
+    lookup_others[next_lookup] = 1'b0;
+  end
+
   hd_prio_enc #(
-      .N(CTX_TAGS)
-  ) u_tag (
-      .request(tag_free),
-      .index  (next_tag),
-      .found  (tag_available)
+      .N(LOOKUPS)
+  ) u_lookup_first (
+      .request(lookup_free),
+      .index  (lookup_first),
+      .found  (lookup_first_found)
   );
 
+  hd_prio_enc #(
+      .N(LOOKUPS)
+  ) u_lookup_second (
+      .request(lookup_others),
+      .index  (lookup_second),
+      .found  (lookup_second_found)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_lookup      <= '0;
+      lookup_available <= 1'b0;
+    end else begin
+      next_lookup      <= accept ? lookup_second : lookup_first;
+      lookup_available <= accept ? lookup_second_found : lookup_first_found;
+    end
+  end
+
   assign join_room = join_pending < 4'(JOIN_DEPTH);
-  assign fp_read_valid = slice_valid && !hold && !locked && tag_available && join_room && half_ready;
-  assign half_valid = slice_valid && !hold && !locked && tag_available && join_room && fp_read_ready;
+  assign fp_read_valid = slice_valid && !hold && !locked && lookup_available && join_room &&
+      half_ready;
+  assign half_valid = slice_valid && !hold && !locked && lookup_available && join_room &&
+      fp_read_ready;
   assign accept = fp_read_valid && fp_read_ready;
   assign slice_ready = accept;
 
-  assign meta_in.tag = next_tag;
+  assign meta_in.lookup = next_lookup;
   assign meta_in.fp = slice_req.fp;
   assign meta_in.bucket1 = bucket1;
   assign meta_in.bucket2 = bucket2;
@@ -176,27 +206,27 @@ module hd_ftab_look #(
   assign fp_read_bucket_b = bucket2;
   assign fp_read_id = meta_in;
   assign info_write = accept;
-  assign info_tag = next_tag;
+  assign info_lookup = next_lookup;
   assign info_req = slice_req;
 
   // ---------------------------------------------------------------------------
-  // Tags in flight and their buckets
+  // Lookups in flight and their buckets
   // ---------------------------------------------------------------------------
 
-  logic [CTX_TAGS-1:0]          inflight_bucket_hit;
-  logic [CTX_TAGS-1:0][BBU-1:0] inflight_bucket1;
-  logic [CTX_TAGS-1:0][BBU-1:0] inflight_bucket2;
-  logic [     BBU-1:0]          query_bucket_q;
+  logic [LOOKUPS-1:0]          inflight_bucket_hit;
+  logic [LOOKUPS-1:0][BBU-1:0] inflight_bucket1;
+  logic [LOOKUPS-1:0][BBU-1:0] inflight_bucket2;
+  logic [    BBU-1:0]          query_bucket_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tag_free <= '1;
+      lookup_free <= '1;
     end else begin
-      for (int tag = 0; tag < CTX_TAGS; tag++) begin
-        if (accept && (next_tag == TAG_W'(tag))) begin
-          tag_free[tag] <= 1'b0;
-        end else if (free_valid && (free_tag == TAG_W'(tag))) begin
-          tag_free[tag] <= 1'b1;
+      for (int lookup = 0; lookup < LOOKUPS; lookup++) begin
+        if (accept && (next_lookup == LOOKUP_W'(lookup))) begin
+          lookup_free[lookup] <= 1'b0;
+        end else if (free_valid && (free_lookup == LOOKUP_W'(lookup))) begin
+          lookup_free[lookup] <= 1'b1;
         end
       end
     end
@@ -204,17 +234,18 @@ module hd_ftab_look #(
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      inflight_bucket1[next_tag] <= bucket1;
-      inflight_bucket2[next_tag] <= bucket2;
+      inflight_bucket1[next_lookup] <= bucket1;
+      inflight_bucket2[next_lookup] <= bucket2;
     end
   end
 
-  // Query in two stages: per-tag compare, then the reduction
+  // Query in two stages: per-lookup compare, then the reduction
   always_ff @(posedge clk) begin
     query_bucket_q <= query_bucket;
-    for (int tag = 0; tag < CTX_TAGS; tag++) begin
-      inflight_bucket_hit[tag] <= !tag_free[tag] &&
-          ((inflight_bucket1[tag] == query_bucket_q) || (inflight_bucket2[tag] == query_bucket_q));
+    for (int lookup = 0; lookup < LOOKUPS; lookup++) begin
+      inflight_bucket_hit[lookup] <= !lookup_free[lookup] &&
+          ((inflight_bucket1[lookup] == query_bucket_q) ||
+           (inflight_bucket2[lookup] == query_bucket_q));
     end
     query_busy <= |inflight_bucket_hit;
   end
@@ -227,8 +258,6 @@ module hd_ftab_look #(
   logic  [   META_W+15:0] fp_fifo_data;
   logic                   half_fifo_valid;
   logic  [HALF_ENTRY_W:0] half_fifo_data;
-  logic  [           3:0] group_count;
-  logic                   group_room;
   meta_t                  join_meta;
   logic  [           7:0] join_fp_a;
   logic  [           7:0] join_fp_b;
@@ -272,8 +301,8 @@ module hd_ftab_look #(
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign group_room = group_count <= 4'(GROUP_DEPTH - 2);
-  assign join_pop = fp_fifo_valid && half_fifo_valid && group_room;
+  // The group queue holds a place for every lookup, so the join never waits
+  assign join_pop = fp_fifo_valid && half_fifo_valid;
   assign {join_meta, join_fp_a, join_fp_b} = fp_fifo_data;
   assign join_hit = half_fifo_data[HALF_ENTRY_W] && !join_meta.slot_valid && !join_meta.reread;
 
@@ -286,11 +315,23 @@ module hd_ftab_look #(
   end
 
   // Candidate match: slots 2*b1, 2*b1+1, 2*b2, 2*b2+1
-  logic [CANDIDATES-1:0] candidate_match;
-  logic [CANDIDATES-1:0] read_mask;
+  logic [CANDIDATES-1:0]           candidate_match;
+  logic [CANDIDATES-1:0]           slot_mask;
+  logic [CANDIDATES-1:0]           read_mask;
   logic [CANDIDATES-1:0][FP_W-1:0] candidate_fp;
 
   assign candidate_fp = {join_fp_b, join_fp_a};
+
+  // The slot of a lookup by slot is read even when its fingerprint changed,
+  // so the lookup always ends with a read
+  always_comb begin
+    slot_mask = '0;
+    if (join_meta.slot[BBU:1] == join_meta.bucket2) begin
+      slot_mask[{1'b1, join_meta.slot[0]}] = 1'b1;
+    end else begin
+      slot_mask[{1'b0, join_meta.slot[0]}] = 1'b1;
+    end
+  end
 
   always_comb begin
     for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
@@ -300,28 +341,13 @@ module hd_ftab_look #(
       candidate_match[3:2] = 2'b00;
     end
     if (join_meta.slot_valid) begin
-      read_mask = 4'b0001;
+      read_mask = candidate_match | slot_mask;
     end else if (join_meta.handshake && !join_meta.reread) begin
       read_mask = '0;
     end else begin
       read_mask = candidate_match;
     end
   end
-
-  // Read order of a group: candidate indices, lowest first, two bits each
-  function automatic logic [7:0] order_of(logic [CANDIDATES-1:0] mask);
-    logic [7:0] order;
-    int position;
-    order = '0;
-    position = 0;
-    for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
-      if (mask[candidate]) begin
-        order[2*position+:2] = 2'(candidate);
-        position = position + 1;
-      end
-    end
-    return order;
-  endfunction
 
   function automatic logic [2:0] count_of(logic [CANDIDATES-1:0] mask);
     return 3'(mask[0]) + 3'(mask[1]) + 3'(mask[2]) + 3'(mask[3]);
@@ -344,11 +370,10 @@ module hd_ftab_look #(
 
   always_ff @(posedge clk) begin
     if (join_pop) begin
-      join_tag        <= join_meta.tag;
+      join_lookup     <= join_meta.lookup;
       join_half_hit   <= join_hit;
       join_half_entry <= half_fifo_data[HALF_ENTRY_W-1:0];
       join_reads      <= count_of(read_mask);
-      join_order      <= order_of(read_mask);
       if (join_meta.reread) begin
         join_token <= TOKEN_NONE;
       end else if (join_hit) begin
@@ -356,12 +381,71 @@ module hd_ftab_look #(
       end else begin
         join_token <= TOKEN_FRESH;
       end
-      group_in.tag        <= join_meta.tag;
+      group_in.lookup     <= join_meta.lookup;
       group_in.mask       <= read_mask;
       group_in.bucket1    <= join_meta.bucket1;
       group_in.bucket2    <= join_meta.bucket2;
-      group_in.slot_valid <= join_meta.slot_valid;
-      group_in.slot       <= join_meta.slot;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Context tags
+  // ---------------------------------------------------------------------------
+
+  logic [CTX_TAGS-1:0] tag_free;
+  logic [   TAG_W-1:0] next_tag;
+  logic                tag_available;
+  logic                load;
+
+  // Registered like the next lookup index
+  logic [CTX_TAGS-1:0] tag_others;
+  logic [   TAG_W-1:0] tag_first;
+  logic [   TAG_W-1:0] tag_second;
+  logic                tag_first_found;
+  logic                tag_second_found;
+
+  always_comb begin
+    tag_others = tag_free;
+    tag_others[next_tag] = 1'b0;
+  end
+
+  hd_prio_enc #(
+      .N(CTX_TAGS)
+  ) u_tag_first (
+      .request(tag_free),
+      .index  (tag_first),
+      .found  (tag_first_found)
+  );
+
+  hd_prio_enc #(
+      .N(CTX_TAGS)
+  ) u_tag_second (
+      .request(tag_others),
+      .index  (tag_second),
+      .found  (tag_second_found)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_tag      <= '0;
+      tag_available <= 1'b0;
+    end else begin
+      next_tag      <= load ? tag_second : tag_first;
+      tag_available <= load ? tag_second_found : tag_first_found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_free <= '1;
+    end else begin
+      for (int tag = 0; tag < CTX_TAGS; tag++) begin
+        if (load && (next_tag == TAG_W'(tag))) begin
+          tag_free[tag] <= 1'b0;
+        end else if (tag_return && (tag_return_tag == TAG_W'(tag))) begin
+          tag_free[tag] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -369,27 +453,30 @@ module hd_ftab_look #(
   // Read issue
   // ---------------------------------------------------------------------------
 
-  logic                    group_valid;
-  group_t                  group_head;
-  logic                    group_pop;
-  logic   [CANDIDATES-1:0] remaining;
-  logic   [CANDIDATES-1:0] remaining_now;
-  logic                    started;
-  logic   [           1:0] pick;
-  logic   [CANDIDATES-1:0] remaining_after;
-  logic   [    SLOT_W-1:0] pick_slot;
-  logic                    load;
+  logic                     group_valid;
+  group_t                   group_head;
+  logic                     group_pop;
+  logic   [ CANDIDATES-1:0] remaining;
+  logic   [ CANDIDATES-1:0] remaining_now;
+  logic                     started;
+  logic   [CANDIDATE_W-1:0] pick;
+  logic   [ CANDIDATES-1:0] remaining_after;
+  logic   [     SLOT_W-1:0] pick_slot;
 
-  hd_fifo #(
+  // Each group is a lookup, and lookups are limited to LOOKUPS
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                             group_in_ready;
+  logic   [$clog2(LOOKUPS + 1)-1:0] group_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hd_fifo_ram #(
       .WIDTH($bits(group_t)),
-      .DEPTH(GROUP_DEPTH)
+      .DEPTH(LOOKUPS)
   ) u_groups (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (group_push),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .in_ready (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .in_ready (group_in_ready),
       .in_data  (group_in),
       .out_valid(group_valid),
       .out_ready(group_pop),
@@ -412,15 +499,11 @@ module hd_ftab_look #(
   always_comb begin
     remaining_after = remaining_now;
     remaining_after[pick] = 1'b0;
-    if (group_head.slot_valid) begin
-      pick_slot = group_head.slot;
-    end else begin
-      pick_slot = '0;
-      pick_slot[BBU:0] = {pick[1] ? group_head.bucket2 : group_head.bucket1, pick[0]};
-    end
+    pick_slot = '0;
+    pick_slot[BBU:0] = {pick[1] ? group_head.bucket2 : group_head.bucket1, pick[0]};
   end
 
-  assign load = group_valid && (!mem_req_valid || mem_req_ready);
+  assign load = group_valid && tag_available && (!mem_req_valid || mem_req_ready);
   assign group_pop = load && (remaining_after == '0);
 
   always_ff @(posedge clk) begin
@@ -443,13 +526,18 @@ module hd_ftab_look #(
       mem_req.write           <= 1'b0;
       mem_req.line            <= table_line_base + HBM_LINE_ADDR_W'({pick_slot, 1'b0});
       mem_req.lines_minus_one <= 2'd1;
-      mem_req.tag             <= group_head.tag;
-      mem_req.group_last      <= remaining_after == '0;
+      mem_req.tag             <= next_tag;
+      mem_req.group_last      <= 1'b1;
       mem_req.strobe          <= '0;
       mem_req.data            <= '0;
     end
   end
 
-  assign idle = !slice_valid && (tag_free == '1);
+  assign issue_valid = load;
+  assign issue_tag = next_tag;
+  assign issue_lookup = group_head.lookup;
+  assign issue_candidate = pick;
+
+  assign idle = !slice_valid && (lookup_free == '1) && (tag_free == '1);
 
 endmodule

@@ -1,19 +1,18 @@
 // =============================================================================
-// hd_ftab_op.sv: slot-changing write-backs and relocation
+// hd_ftab_op.sv: slot-changing write-back pipeline
 // =============================================================================
 
-// Write-backs run one at a time. An insert reads the fingerprints of its two
-// buckets, reads the key line of every candidate with its own fingerprint,
-// and takes its own record, a free slot or, failing both, a relocation chain
-// of up to four moves. The chain is searched forwards and moved from its far
-// end, one move per write response, while its buckets are locked against new
-// lookups. The state line is written ahead of the key line, and the
-// fingerprint changes with the key line.
+// Write-backs are taken one every two cycles and answered in order. An insert
+// reads its fingerprints as it enters the queue. At the head, writes made
+// since that read are applied from a short history, and the insert takes a
+// free candidate slot that no insert ahead of it has taken. An insert whose
+// candidates hold its own fingerprint, or that finds no free slot, is handed
+// to hd_ftab_slow once the pipeline behind the head has drained, and the
+// fingerprints of the inserts queued behind it are read again afterwards.
 module hd_ftab_op #(
-    parameter  int BUCKET_BITS_USED = hd_pkg::BUCKET_BITS,
-    parameter  int HALF_SET_BITS    = 13,
-    parameter  int LOCKS            = 6,
-    localparam int BBU              = BUCKET_BITS_USED
+    parameter  int HALF_SET_BITS = 13,
+    parameter  int LOCKS         = 6,
+    localparam int BBU           = hd_pkg::BUCKET_BITS
 ) (
     input  logic                                                                 clk,
     input  logic                                                                 rst_n,
@@ -31,7 +30,9 @@ module hd_ftab_op #(
     input  logic                                                                 fp_read_ready,
     output logic                          [                    BBU-1:0]          fp_read_bucket_a,
     output logic                          [                    BBU-1:0]          fp_read_bucket_b,
+    output logic                                                                 fp_read_id,
     input  logic                                                                 fp_result_valid,
+    input  logic                                                                 fp_result_id,
     input  logic                          [                        7:0]          fp_result_a,
     input  logic                          [                        7:0]          fp_result_b,
     output logic                                                                 fp_write_valid,
@@ -49,7 +50,6 @@ module hd_ftab_op #(
     output hd_ftab_pkg::ftab_half_op_e                                           half_kind,
     output logic                          [          HALF_SET_BITS-1:0]          half_set,
     output hd_ftab_pkg::ftab_half_entry_t                                        half_entry,
-    input  logic                                                                 half_done,
     // relocation locks and residency
     output logic                          [                  LOCKS-1:0]          lock_valid,
     output logic                          [                  LOCKS-1:0][BBU-1:0] lock_bucket,
@@ -59,6 +59,10 @@ module hd_ftab_op #(
     input  logic                                                                 resid_busy,
     // result per cell
     output logic                                                                 cell_update,
+    // slot notices
+    output logic                                                                 note_valid,
+    input  logic                                                                 note_ready,
+    output hd_pkg::hd_slot_note_t                                                note,
     // table full
     output logic                                                                 event_valid,
     input  logic                                                                 event_ready,
@@ -71,63 +75,18 @@ module hd_ftab_op #(
   import hd_pkg::*;
   import hd_ftab_pkg::*;
 
-  localparam int CANDIDATES = 4;
-  localparam int QUERY_WAIT = 5;
-  localparam logic [3:0] TAG_WRITE = 4'h0;
-  localparam logic [3:0] TAG_VICTIM = 4'h4;
-  localparam logic [BBU-1:0] NO_BUCKET = '0;
+  localparam int QUEUE = 4;
+  localparam int COUNT_W = $clog2(QUEUE + 1);
+  localparam int HISTORY = 8;
+  localparam int STAMP_W = 8;
+  localparam int NOTE_DEPTH = 8;
+  localparam int NOTE_COUNT_W = $clog2(NOTE_DEPTH + 1);
+  localparam int SLOW_NOTES = 5;
 
-  typedef enum logic [4:0] {
-    S_IDLE,
-    S_HALF,
-    S_HALF_WAIT,
-    S_DELETE,
-    S_FP_READ,
-    S_FP_WAIT,
-    S_OWN_READ,
-    S_OWN_WAIT,
-    S_DECIDE,
-    S_WRITE_STATE,
-    S_WRITE_KEY,
-    S_REL_DRAIN,
-    S_REL_RESID,
-    S_REL_READ,
-    S_REL_READ_WAIT,
-    S_REL_CHECK,
-    S_REL_FP_READ,
-    S_REL_FP_WAIT,
-    S_MOVE_LOAD_STATE,
-    S_MOVE_STATE,
-    S_MOVE_KEY,
-    S_MOVE_WAIT,
-    S_FULL,
-    S_RSP
-  } state_e;
-
-  state_e                   state;
-  hd_ftab_wb_t              op;
-  hd_key_line_t             op_key_line;
-  logic           [BBU-1:0] op_bucket1;
-  logic           [BBU-1:0] op_bucket2;
-  hd_key_hashes_t           op_hashes;
-  logic                     accept;
-
-  assign op_bucket1 = op.bucket1[BBU-1:0];
-  assign op_bucket2 = op.bucket2[BBU-1:0];
-
-  always_comb begin
-    op_hashes                         = '0;
-    op_hashes.fp                      = op.fp;
-    op_hashes.bucket1                 = BUCKET_BITS'(op_bucket1);
-    op_hashes.bucket2                 = BUCKET_BITS'(op_bucket2);
-    op_key_line                       = op.record.key_line;
-    op_key_line.flags[KEY_LINE_VALID] = 1'b1;
-    op_key_line.hashes                = op_hashes;
-  end
-
-  assign wb_ready = rst_n && (state == S_IDLE) && !hold;
-  assign accept = wb_valid && wb_ready;
-  assign idle = (state == S_IDLE) && !mem_req_valid;
+  typedef struct packed {
+    hd_ftab_wb_t        op;
+    logic [STAMP_W-1:0] stamp;
+  } queued_t;
 
   function automatic logic [SLOT_W-1:0] slot_of(logic [BBU-1:0] bucket, logic bit_index);
     logic [SLOT_W-1:0] slot;
@@ -136,588 +95,643 @@ module hd_ftab_op #(
     return slot;
   endfunction
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [BBU-1:0] bucket_of(logic [SLOT_W-1:0] slot);
-    return slot[BBU:1];
+  function automatic logic [CANDIDATES-1:0] lowest(logic [CANDIDATES-1:0] mask);
+    return mask & (~mask + CANDIDATES'(1));
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [1:0] index_of(logic [3:0] one_hot);
     return {one_hot[3] || one_hot[2], one_hot[3] || one_hot[1]};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
-  // Registers of the operation
+  // Shared nets
   // ---------------------------------------------------------------------------
 
-  logic [CANDIDATES-1:0]             own_mask;
-  logic [CANDIDATES-1:0]             free_mask;
-  logic [           2:0]             own_waiting;
-  logic                              own_found;
-  logic [    SLOT_W-1:0]             own_slot;
-  logic [    SLOT_W-1:0]             target;
-  logic                              full;
-  logic [           1:0]             own_read_index;
-  logic                              own_issue;
-  logic [CANDIDATES-1:0][SLOT_W-1:0] candidate_slot;
+  logic                    slow_busy;
+  logic                    slow_start;
+  logic                    slow_done;
+  logic                    slow_idle;
+  logic [     COUNT_W-1:0] stale_count;
+  logic [     COUNT_W-1:0] queued_inserts;
+  logic [     STAMP_W-1:0] write_count;
+  logic                    fast_fp_write;
+  logic [           BBU:0] fast_fp_slot;
+  logic [        FP_W-1:0] fast_fp;
+  logic [NOTE_COUNT_W-1:0] note_count;
+  logic                    note_room;
+  logic                    note_room_slow;
+  logic                    fp_read_ready_fast;
+  logic                    reread_issue;
+  logic [     STAMP_W-1:0] reread_stamp;
 
-  // Relocation
-  logic [           2:0]             depth;
-  logic [CANDIDATES-1:0][SLOT_W-1:0] path_slot;
-  logic [CANDIDATES-1:0][  FP_W-1:0] path_fp;
-  logic [    SLOT_W-1:0]             free_slot;
-  logic [CANDIDATES-1:0][SLOT_W-1:0] try_slot;
-  logic [           2:0]             try_count;
-  logic [           2:0]             try_index;
-  logic [           2:0]             try_start;
-  logic [    SLOT_W-1:0]             victim;
-  logic [           2:0]             wait_count;
-  logic [           1:0]             line_count;
-  logic [           2:0]             move;
-  logic [       BBU-1:0]             alternate;
-  logic                              move_error;
-  logic [          15:0]             lfsr;
+  // ---------------------------------------------------------------------------
+  // Front register: fingerprint read of an insert
+  // ---------------------------------------------------------------------------
 
-  assign candidate_slot[0] = slot_of(op_bucket1, 1'b0);
-  assign candidate_slot[1] = slot_of(op_bucket1, 1'b1);
-  assign candidate_slot[2] = slot_of(op_bucket2, 1'b0);
-  assign candidate_slot[3] = slot_of(op_bucket2, 1'b1);
+  logic        front_valid;
+  hd_ftab_wb_t front;
+  logic        front_insert;
+  logic        front_go;
+  logic        front_move;
+  logic        front_fp_read;
+  logic        taken_last;
+  logic        queue_ready;
+  queued_t     queue_in;
 
-  // Victim record store, two lines per step
-  logic              record_write;
-  logic [       2:0] record_write_address;
-  logic              record_read;
-  logic [       2:0] record_read_address;
-  logic [LINE_W-1:0] record_data;
+  // After a relocation the queued inserts read again, and new reads wait
+  assign front_insert = front.op == WB_INSERT;
+  assign front_go = front_valid && queue_ready && !slow_busy && !slow_start &&
+      (stale_count == '0);
+  assign front_fp_read = front_go && front_insert;
+  assign front_move = front_go && (!front_insert || fp_read_ready_fast);
 
-  hd_ram_1r1w #(
-      .WIDTH(LINE_W),
-      .DEPTH(2 * CANDIDATES)
-  ) u_records (
-      .clk          (clk),
-      .write_enable (record_write),
-      .write_address(record_write_address),
-      .write_data   (mem_rsp.data),
-      .read_enable  (record_read),
-      .read_address (record_read_address),
-      .read_data    (record_data)
-  );
+  // One write-back every two cycles, so lookups keep half the fingerprint port
+  assign wb_ready = rst_n && !hold && !taken_last && (!front_valid || front_move);
 
-  // Responses of this unit's reads and of the move writes
-  logic           read_rsp;
-  logic           move_rsp;
-  hd_key_line_t   rsp_key_line;
-  // Of the victim's lines only validity, holder and hashes are checked
-  /* verilator lint_off UNUSEDSIGNAL */
-  hd_state_line_t rsp_state_line;
-
-  assign read_rsp = mem_rsp_valid && !mem_rsp.write;
-  assign move_rsp = mem_rsp_valid && mem_rsp.write && mem_rsp.tag[3];
-  assign rsp_key_line = mem_rsp.data;
-  assign rsp_state_line = mem_rsp.data;
-  assign record_write = read_rsp && (state == S_REL_READ_WAIT);
-  assign record_write_address = {depth[1:0], mem_rsp.index[0]};
-
-  // Victim checks, on the registered key and state lines
-  hd_key_line_t             victim_key_line;
-  logic                     victim_holding;
-  logic                     victim_valid;
-  hd_key_hashes_t           victim_hashes;
-  logic                     victim_in_path;
-  logic           [BBU-1:0] victim_bucket;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign victim_hashes = victim_key_line.hashes;
-  assign victim_bucket = bucket_of(victim);
-
-  always_comb begin
-    victim_in_path = 1'b0;
-    for (int step = 0; step < CANDIDATES; step++) begin
-      if ((3'(step) < depth) && (path_slot[step] == victim)) begin
-        victim_in_path = 1'b1;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      front_valid <= 1'b0;
+      taken_last  <= 1'b0;
+    end else begin
+      taken_last <= wb_valid && wb_ready;
+      if (wb_valid && wb_ready) begin
+        front_valid <= 1'b1;
+      end else if (front_move) begin
+        front_valid <= 1'b0;
       end
     end
   end
 
-  logic victim_movable;
-  assign victim_movable = victim_valid && !victim_holding && !victim_in_path &&
-      (victim_hashes.bucket1[BBU-1:0] != victim_hashes.bucket2[BBU-1:0]) &&
-      ((victim_hashes.bucket1[BBU-1:0] == victim_bucket) ||
-       (victim_hashes.bucket2[BBU-1:0] == victim_bucket));
+  always_ff @(posedge clk) begin
+    if (wb_valid && wb_ready) begin
+      front <= wb_req;
+    end
+  end
 
-  // Free slot of the alternate bucket
-  logic [1:0] alternate_free;
-  assign alternate_free = {fp_result_a[7:4] == '0, fp_result_a[3:0] == '0};
+  assign queue_in.op    = front;
+  assign queue_in.stamp = write_count;
 
   // ---------------------------------------------------------------------------
-  // Control
+  // Queue and fingerprint results
   // ---------------------------------------------------------------------------
 
-  logic key_fire;
-  logic mem_fire;
+  logic               head_valid;
+  queued_t            head;
+  logic               head_pop;
 
-  assign mem_fire = mem_req_valid && mem_req_ready;
-  assign key_fire = mem_fire && (state == S_WRITE_KEY || state == S_MOVE_KEY);
+  // Inserts are counted apart, so the queue's own count is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [COUNT_W-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic               result_valid;
+  logic [       15:0] result;
+  logic               result_pop;
 
-  function automatic logic [CANDIDATES-1:0] lowest(logic [CANDIDATES-1:0] mask);
-    return mask & (~mask + CANDIDATES'(1));
-  endfunction
+  // One result per queued insert at most
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               result_in_ready;
+  logic [COUNT_W-1:0] result_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
+  hd_fifo #(
+      .WIDTH($bits(queued_t)),
+      .DEPTH(QUEUE)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (front_move),
+      .in_ready (queue_ready),
+      .in_data  (queue_in),
+      .out_valid(head_valid),
+      .out_ready(head_pop),
+      .out_data (head),
+      .count    (queue_count)
+  );
+
+  hd_fifo #(
+      .WIDTH(16),
+      .DEPTH(QUEUE + 1)
+  ) u_results (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fp_result_valid && !fp_result_id),
+      .in_ready (result_in_ready),
+      .in_data  ({fp_result_a, fp_result_b}),
+      .out_valid(result_valid),
+      .out_ready(result_pop),
+      .out_data (result),
+      .count    (result_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Fingerprint write history
+  // ---------------------------------------------------------------------------
+
+  logic [HISTORY-1:0][STAMP_W-1:0] history_index;
+  logic [HISTORY-1:0][ SLOT_W-1:0] history_slot;
+  logic [HISTORY-1:0][   FP_W-1:0] history_fp;
+  logic [HISTORY-1:0]              history_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state           <= S_IDLE;
-      mem_req_valid   <= 1'b0;
-      fp_read_valid   <= 1'b0;
-      half_valid      <= 1'b0;
-      event_valid     <= 1'b0;
-      lock_valid      <= '0;
-      rsp_valid       <= 1'b0;
-      cell_update     <= 1'b0;
-      stat_insert     <= 1'b0;
-      stat_remove     <= 1'b0;
-      stat_table_full <= 1'b0;
-      lfsr            <= 16'hACE1;
+      write_count   <= '0;
+      history_valid <= '0;
+    end else if (fast_fp_write) begin
+      write_count   <= write_count + STAMP_W'(1);
+      history_valid <= {history_valid[HISTORY-2:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fast_fp_write) begin
+      history_index <= {history_index[HISTORY-2:0], write_count};
+      history_slot  <= {history_slot[HISTORY-2:0], SLOT_W'(fast_fp_slot)};
+      history_fp    <= {history_fp[HISTORY-2:0], fast_fp};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decision at the head of the queue
+  // ---------------------------------------------------------------------------
+
+  logic                                 head_insert;
+  logic                                 head_stale;
+  logic [COUNT_W-1:0]                   drop_count;
+  logic                                 reread_pending;
+  logic                                 head_ready;
+  logic [STAMP_W-1:0]                   head_stamp;
+  logic [BBU-1:0]                       head_bucket1;
+  logic [BBU-1:0]                       head_bucket2;
+  logic [CANDIDATES-1:0][SLOT_W-1:0]    candidate_slot;
+  logic [CANDIDATES-1:0][  FP_W-1:0]    candidate_fp;
+  logic [CANDIDATES-1:0]                own_mask;
+  logic [CANDIDATES-1:0]                free_mask;
+  logic                                 head_fast;
+  logic [SLOT_W-1:0]                    head_target;
+  logic                                 work_free;
+  logic                                 work_load;
+  logic                                 stale_drop;
+
+  // An insert in the work stage has its slot but not yet its fingerprint
+  logic                                 work_valid;
+  hd_ftab_wb_t                          work;
+  logic [SLOT_W-1:0]                    work_target;
+  logic                                 work_reserves;
+
+  assign head_bucket1 = head.op.bucket1[BBU-1:0];
+  assign head_bucket2 = head.op.bucket2[BBU-1:0];
+  assign head_insert = head_valid && (head.op.op == WB_INSERT);
+  assign head_stale = head_insert && (stale_count != '0);
+  assign head_stamp = reread_pending ? reread_stamp : head.stamp;
+
+  assign candidate_slot[0] = slot_of(head_bucket1, 1'b0);
+  assign candidate_slot[1] = slot_of(head_bucket1, 1'b1);
+  assign candidate_slot[2] = slot_of(head_bucket2, 1'b0);
+  assign candidate_slot[3] = slot_of(head_bucket2, 1'b1);
+
+  // The results read before a relocation are dropped, and each stale insert
+  // then reads again at the head
+  assign stale_drop = result_valid && (drop_count != '0);
+  assign reread_issue = head_stale && (drop_count == '0) && !reread_pending && !slow_busy &&
+      fp_read_ready_fast;
+
+  always_ff @(posedge clk) begin
+    if (reread_issue) begin
+      reread_stamp <= write_count;
+    end
+  end
+
+  // Fingerprints as of now: the read, then every write at or after its stamp,
+  // oldest first
+  always_comb begin
+    candidate_fp = {result[7:4], result[3:0], result[15:12], result[11:8]};
+    for (int entry = HISTORY - 1; entry >= 0; entry--) begin
+      if (history_valid[entry] &&
+          ((history_index[entry] - head_stamp) < STAMP_W'(HISTORY))) begin
+        for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
+          if (history_slot[entry] == candidate_slot[candidate]) begin
+            candidate_fp[candidate] = history_fp[entry];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
+      own_mask[candidate]  = candidate_fp[candidate] == head.op.fp;
+      free_mask[candidate] = (candidate_fp[candidate] == '0) &&
+          !(work_reserves && (work_target == candidate_slot[candidate]));
+    end
+    if (head_bucket1 == head_bucket2) begin
+      own_mask[3:2]  = 2'b00;
+      free_mask[3:2] = 2'b00;
+    end
+  end
+
+  assign head_fast = (own_mask == '0) && (free_mask != '0);
+  assign head_target = candidate_slot[index_of(lowest(free_mask))];
+  assign head_ready = head_valid && !slow_busy &&
+      (!head_insert || (result_valid && (!head_stale || reread_pending)));
+
+  // The work stage takes an operation in the cycle its predecessor finishes
+  always_comb begin
+    work_load  = 1'b0;
+    slow_start = 1'b0;
+    if (head_ready) begin
+      if (!head_insert || head_fast) begin
+        work_load = work_free;
+      end else begin
+        slow_start = !work_valid && note_room_slow;
+      end
+    end
+  end
+
+  assign head_pop = work_load || slow_start;
+  assign result_pop = (head_pop && head_insert) || stale_drop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_count     <= '0;
+      reread_pending <= 1'b0;
+      stale_count    <= '0;
+      queued_inserts <= '0;
+      slow_busy      <= 1'b0;
     end else begin
-      rsp_valid       <= 1'b0;
-      cell_update     <= 1'b0;
-      stat_insert     <= 1'b0;
-      stat_remove     <= 1'b0;
-      stat_table_full <= 1'b0;
-      if (mem_fire) begin
-        mem_req_valid <= 1'b0;
+      if (head_pop) begin
+        reread_pending <= 1'b0;
+      end else if (reread_issue) begin
+        reread_pending <= 1'b1;
       end
-      if (fp_read_valid && fp_read_ready) begin
-        fp_read_valid <= 1'b0;
+      queued_inserts <= queued_inserts + COUNT_W'(front_move && front_insert) -
+          COUNT_W'(head_pop && head_insert);
+      // Behind a stale head every insert is stale and has dropped its result
+      if (slow_start) begin
+        slow_busy   <= 1'b1;
+        stale_count <= queued_inserts - COUNT_W'(1);
+        drop_count  <= head_stale ? '0 : queued_inserts - COUNT_W'(1);
+      end else begin
+        if (stale_drop) begin
+          drop_count <= drop_count - COUNT_W'(1);
+        end
+        if (slow_done) begin
+          slow_busy <= 1'b0;
+        end
+        if (head_pop && head_stale) begin
+          stale_count <= stale_count - COUNT_W'(1);
+        end
       end
-      if (half_valid && half_ready) begin
-        half_valid <= 1'b0;
-      end
-      if (event_valid && event_ready) begin
-        event_valid <= 1'b0;
-      end
+    end
+  end
 
-      case (state)
-        S_IDLE: begin
-          if (accept) begin
-            full <= 1'b0;
-            case (wb_req.op)
-              WB_INSERT: begin
-                fp_read_valid <= 1'b1;
-                state         <= S_FP_READ;
-              end
-              WB_DELETE: begin
-                if (wb_req.slot_valid) begin
-                  mem_req_valid <= 1'b1;
-                  state         <= S_DELETE;
-                end else begin
-                  state <= S_RSP;
-                end
-              end
-              WB_HALF_OPEN, WB_HALF_OPEN_DEL: begin
-                half_valid <= 1'b1;
-                state      <= S_HALF;
-              end
-              default: begin
-                state <= S_RSP;
-              end
-            endcase
-          end
-        end
+  // ---------------------------------------------------------------------------
+  // Work stage: table writes, half-open operation and answer
+  // ---------------------------------------------------------------------------
 
-        // Half-open write, or removal after an insert
-        S_HALF: begin
-          if (half_valid && half_ready) begin
-            state <= S_HALF_WAIT;
-          end
-        end
-        S_HALF_WAIT: begin
-          if (half_done) begin
-            state <= S_RSP;
-          end
-        end
+  typedef enum logic [1:0] {
+    WORK_STATE,
+    WORK_KEY,
+    WORK_DONE
+  } work_step_e;
 
-        S_DELETE: begin
-          if (mem_fire) begin
-            state <= S_RSP;
-          end
-        end
+  work_step_e work_step;
+  logic       work_half_done;
+  logic       work_half_fire;
+  logic       work_has_write;
+  logic       work_note;
+  logic       work_mem_valid;
+  logic       work_mem_fire;
+  logic       work_half_valid;
+  logic       work_finish;
+  logic       work_inserted;
+  logic       work_removed;
 
-        // Insert: fingerprints of both buckets
-        S_FP_READ: begin
-          if (fp_read_valid && fp_read_ready) begin
-            state <= S_FP_WAIT;
-          end
-        end
-        S_FP_WAIT: begin
-          if (fp_result_valid) begin
-            own_mask[0]  <= fp_result_a[3:0] == op.fp;
-            own_mask[1]  <= fp_result_a[7:4] == op.fp;
-            own_mask[2]  <= (fp_result_b[3:0] == op.fp) && (op_bucket1 != op_bucket2);
-            own_mask[3]  <= (fp_result_b[7:4] == op.fp) && (op_bucket1 != op_bucket2);
-            free_mask[0] <= fp_result_a[3:0] == '0;
-            free_mask[1] <= fp_result_a[7:4] == '0;
-            free_mask[2] <= (fp_result_b[3:0] == '0) && (op_bucket1 != op_bucket2);
-            free_mask[3] <= (fp_result_b[7:4] == '0) && (op_bucket1 != op_bucket2);
-            state        <= S_OWN_READ;
-          end
-        end
+  assign work_has_write = (work.op == WB_INSERT) || ((work.op == WB_DELETE) && work.slot_valid);
+  assign work_reserves = work_valid && (work.op == WB_INSERT);
 
-        // Key lines of candidates with the insert's own fingerprint
-        S_OWN_READ: begin
-          if (own_issue) begin
-            mem_req_valid <= 1'b1;
-            own_mask      <= own_mask & ~lowest(own_mask);
-          end else if (!mem_req_valid || mem_fire) begin
-            state <= S_OWN_WAIT;
-          end
-        end
-        S_OWN_WAIT: begin
-          if (own_waiting == '0) begin
-            state <= S_DECIDE;
-          end
-        end
+  // The key line or the delete changes the fingerprint and makes a notice.
+  // An insert is answered once its key line and its half-open removal are
+  // both taken.
+  assign work_note = ((work.op == WB_INSERT) && (work_step == WORK_KEY)) ||
+      (work.op == WB_DELETE);
+  assign work_mem_valid = work_valid && work_has_write && (!work_note || note_room) &&
+      !((work.op == WB_INSERT) && (work_step == WORK_DONE));
+  assign work_mem_fire = work_mem_valid && mem_req_ready;
+  assign work_half_valid = work_valid && !work_half_done &&
+      ((work.op == WB_INSERT) || (work.op == WB_HALF_OPEN) || (work.op == WB_HALF_OPEN_DEL));
+  assign work_half_fire = work_half_valid && half_ready;
 
-        S_DECIDE: begin
-          if (own_found) begin
-            target <= own_slot;
-            state <= S_WRITE_STATE;
-            mem_req_valid <= 1'b1;
-          end else if (free_mask != '0) begin
-            target <= candidate_slot[index_of(lowest(free_mask))];
-            state <= S_WRITE_STATE;
-            mem_req_valid <= 1'b1;
-          end else begin
-            lock_valid     <= 6'b000011;
-            lock_bucket[0] <= op_bucket1;
-            lock_bucket[1] <= op_bucket2;
-            depth          <= '0;
-            try_slot       <= candidate_slot;
-            try_count      <= 3'd4;
-            try_start      <= {1'b0, lfsr[1:0]};
-            try_index      <= '0;
-            lfsr           <= {lfsr[14:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
-            state          <= S_REL_DRAIN;
-            wait_count     <= '0;
-          end
+  always_comb begin
+    work_finish = 1'b0;
+    if (work_valid) begin
+      case (work.op)
+        WB_INSERT: begin
+          work_finish = ((work_step == WORK_DONE) || ((work_step == WORK_KEY) && work_mem_fire)) &&
+              (work_half_done || work_half_fire);
         end
-
-        // Record of the insert: state line, then key line
-        S_WRITE_STATE: begin
-          if (mem_fire) begin
-            mem_req_valid <= 1'b1;
-            state         <= S_WRITE_KEY;
-          end
+        WB_DELETE: begin
+          work_finish = !work.slot_valid || work_mem_fire;
         end
-        S_WRITE_KEY: begin
-          if (mem_fire) begin
-            lock_valid <= '0;
-            half_valid <= 1'b1;
-            state      <= S_HALF;
-          end
+        WB_HALF_OPEN, WB_HALF_OPEN_DEL: begin
+          work_finish = work_half_fire;
         end
-
-        // Relocation: wait for lookups already reading the victim's bucket
-        S_REL_DRAIN: begin
-          wait_count <= wait_count + 3'd1;
-          if (wait_count == 3'(QUERY_WAIT)) begin
-            wait_count <= '0;
-            if (!query_busy) begin
-              state <= S_REL_RESID;
-            end
-          end
-        end
-        S_REL_RESID: begin
-          wait_count <= wait_count + 3'd1;
-          if (wait_count == 3'(QUERY_WAIT)) begin
-            wait_count <= '0;
-            if (resid_busy) begin
-              state <= S_REL_CHECK;
-              victim_valid <= 1'b0;
-            end else begin
-              mem_req_valid <= 1'b1;
-              state         <= S_REL_READ;
-            end
-          end
-        end
-        S_REL_READ: begin
-          if (mem_fire) begin
-            state <= S_REL_READ_WAIT;
-          end
-        end
-        S_REL_READ_WAIT: begin
-          if (read_rsp) begin
-            if (mem_rsp.index == 2'd0) begin
-              victim_key_line <= rsp_key_line;
-              victim_valid    <= rsp_key_line.flags[KEY_LINE_VALID] && !mem_rsp.error;
-            end else begin
-              victim_holding <= rsp_state_line.holder_valid || mem_rsp.error;
-            end
-            if (mem_rsp.last) begin
-              state <= S_REL_CHECK;
-            end
-          end
-        end
-        S_REL_CHECK: begin
-          if (victim_movable) begin
-            path_slot[depth[1:0]] <= victim;
-            path_fp[depth[1:0]] <= victim_hashes.fp;
-            alternate <= (victim_hashes.bucket1[BBU-1:0] == victim_bucket) ?
-                victim_hashes.bucket2[BBU-1:0] : victim_hashes.bucket1[BBU-1:0];
-            fp_read_valid <= 1'b1;
-            state <= S_REL_FP_READ;
-          end else if ((try_index + 3'd1) < try_count) begin
-            try_index  <= try_index + 3'd1;
-            wait_count <= '0;
-            state      <= S_REL_DRAIN;
-          end else begin
-            state <= S_FULL;
-          end
-        end
-        S_REL_FP_READ: begin
-          if (fp_read_valid && fp_read_ready) begin
-            state <= S_REL_FP_WAIT;
-          end
-        end
-        S_REL_FP_WAIT: begin
-          if (fp_result_valid) begin
-            lock_valid[2+depth[1:0]]  <= 1'b1;
-            lock_bucket[2+depth[1:0]] <= alternate;
-            if (alternate_free != '0) begin
-              free_slot <= slot_of(alternate, !alternate_free[0]);
-              depth     <= depth + 3'd1;
-              move      <= depth;
-              state     <= S_MOVE_LOAD_STATE;
-            end else if (depth != 3'(CANDIDATES - 1)) begin
-              depth       <= depth + 3'd1;
-              try_slot[0] <= slot_of(alternate, 1'b0);
-              try_slot[1] <= slot_of(alternate, 1'b1);
-              try_count   <= 3'd2;
-              try_start   <= {2'b00, lfsr[0]};
-              try_index   <= '0;
-              lfsr        <= {lfsr[14:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
-              wait_count  <= '0;
-              state       <= S_REL_DRAIN;
-            end else begin
-              state <= S_FULL;
-            end
-          end
-        end
-
-        // Moves from the far end: state line, key line, both responses
-        S_MOVE_LOAD_STATE: begin
-          mem_req_valid <= 1'b1;
-          line_count    <= '0;
-          move_error    <= 1'b0;
-          state         <= S_MOVE_STATE;
-        end
-        S_MOVE_STATE: begin
-          line_count <= line_count + 2'(move_rsp);
-          move_error <= move_error || (move_rsp && mem_rsp.error);
-          if (mem_fire) begin
-            mem_req_valid <= 1'b1;
-            state         <= S_MOVE_KEY;
-          end
-        end
-        S_MOVE_KEY: begin
-          line_count <= line_count + 2'(move_rsp);
-          move_error <= move_error || (move_rsp && mem_rsp.error);
-          if (mem_fire) begin
-            state <= S_MOVE_WAIT;
-          end
-        end
-        S_MOVE_WAIT: begin
-          line_count <= line_count + 2'(move_rsp);
-          move_error <= move_error || (move_rsp && mem_rsp.error);
-          if ((line_count + 2'(move_rsp)) == 2'd2) begin
-            if (move_error || (move_rsp && mem_rsp.error)) begin
-              state <= S_FULL;
-            end else if (move == '0) begin
-              target        <= path_slot[0];
-              mem_req_valid <= 1'b1;
-              state         <= S_WRITE_STATE;
-            end else begin
-              move  <= move - 3'd1;
-              state <= S_MOVE_LOAD_STATE;
-            end
-          end
-        end
-
-        // No place: event, then the refusal
-        S_FULL: begin
-          lock_valid <= '0;
-          if (!event_valid) begin
-            event_valid <= 1'b1;
-            full        <= 1'b1;
-          end else if (event_ready) begin
-            state <= S_RSP;
-          end
-        end
-
-        S_RSP: begin
-          rsp_valid       <= 1'b1;
-          cell_update     <= 1'b1;
-          stat_insert     <= (op.op == WB_INSERT) && !full;
-          stat_remove     <= (op.op == WB_DELETE) && op.slot_valid;
-          stat_table_full <= full;
-          state           <= S_IDLE;
-        end
-
         default: begin
-          state <= S_IDLE;
+          work_finish = 1'b1;
         end
       endcase
     end
   end
 
-  // Own-key reads and compare on the table port's read responses
-  assign own_issue = (state == S_OWN_READ) && (!mem_req_valid || mem_fire) && (own_mask != '0);
+  assign work_free = !work_valid || work_finish;
 
   always_ff @(posedge clk) begin
-    if (own_issue) begin
-      own_read_index <= index_of(lowest(own_mask));
-    end
-    if (state == S_FP_WAIT) begin
-      own_waiting <= '0;
+    if (!rst_n) begin
+      work_valid <= 1'b0;
+      work_step  <= WORK_STATE;
     end else begin
-      own_waiting <= own_waiting + 3'(own_issue) - 3'(read_rsp);
-    end
-    if (state == S_FP_WAIT) begin
-      own_found <= 1'b0;
-    end else if ((state == S_OWN_READ || state == S_OWN_WAIT) && read_rsp && !mem_rsp.error &&
-        rsp_key_line.flags[KEY_LINE_VALID] && (rsp_key_line.key == op.record.key_line.key)) begin
-      own_found <= 1'b1;
-      own_slot  <= candidate_slot[mem_rsp.tag[1:0]];
+      if (work_load) begin
+        work_valid <= 1'b1;
+        work_step  <= WORK_STATE;
+      end else if (work_finish) begin
+        work_valid <= 1'b0;
+      end else if ((work.op == WB_INSERT) && work_mem_fire) begin
+        work_step <= (work_step == WORK_STATE) ? WORK_KEY : WORK_DONE;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (accept) begin
-      op <= wb_req;
+    if (work_load) begin
+      work           <= head.op;
+      work_target    <= head_target;
+      work_half_done <= 1'b0;
+    end else if (work_half_fire) begin
+      work_half_done <= 1'b1;
     end
   end
 
-  // Victim of the current try
-  logic [1:0] try_pick;
-  assign try_pick = 2'(try_start + try_index) & ((try_count == 3'd4) ? 2'd3 : 2'd1);
+  assign work_inserted = work_finish && (work.op == WB_INSERT);
+  assign work_removed = work_finish && (work.op == WB_DELETE) && work.slot_valid;
+
+  // Fingerprint write of the work stage
+  always_comb begin
+    fast_fp_write = work_mem_fire && work_note;
+    fast_fp_slot  = work_target[BBU:0];
+    fast_fp       = work.fp;
+    if (work.op == WB_DELETE) begin
+      fast_fp_slot = work.slot[BBU:0];
+      fast_fp      = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Relocation and own-key inserts
+  // ---------------------------------------------------------------------------
+
+  logic                      slow_fp_read_valid;
+  logic [BBU-1:0]            slow_fp_a;
+  logic [BBU-1:0]            slow_fp_b;
+  logic                      slow_fp_write_valid;
+  logic [BBU:0]              slow_fp_write_slot;
+  logic [FP_W-1:0]           slow_fp_write_fp;
+  logic                      slow_mem_valid;
+  hd_mem_req_t               slow_mem_req;
+  logic                      slow_half_valid;
+  logic [HALF_SET_BITS-1:0]  slow_half_set;
+  hd_key_t                   slow_half_key;
+  logic                      slow_note_valid;
+  hd_slot_note_t             slow_note;
+  logic                      slow_slot_valid;
+  logic                      slow_full;
+  logic [SLOT_W-1:0]         slow_slot;
+  logic [ENGINE_W-1:0]       slow_engine;
+  logic [CELL_W-1:0]         slow_cell;
 
   always_ff @(posedge clk) begin
-    victim <= try_slot[try_pick];
-  end
-
-  // ---------------------------------------------------------------------------
-  // Requests
-  // ---------------------------------------------------------------------------
-
-  logic [SLOT_W-1:0] move_target;
-  assign move_target = (move == (depth - 3'd1)) ? free_slot : path_slot[move[1:0]+2'd1];
-
-  assign record_read = (state == S_MOVE_LOAD_STATE) || (mem_fire && state == S_MOVE_STATE);
-  assign record_read_address = {move[1:0], state == S_MOVE_LOAD_STATE};
-
-  always_comb begin
-    mem_req            = '0;
-    mem_req.group_last = 1'b1;
-    mem_req.tag        = {TAG_GROUP_WBACK, TAG_WRITE};
-    case (state)
-      S_DELETE: begin
-        mem_req.write  = 1'b1;
-        mem_req.line   = table_line_base + HBM_LINE_ADDR_W'({op.slot, 1'b0});
-        mem_req.strobe = LINE_BYTES'(1) << (LINE_BYTES - 1);
-      end
-      S_OWN_READ, S_OWN_WAIT: begin
-        mem_req.line = table_line_base + HBM_LINE_ADDR_W'({candidate_slot[own_read_index], 1'b0});
-        mem_req.tag  = {TAG_GROUP_WBACK, 2'b00, own_read_index};
-      end
-      S_WRITE_STATE: begin
-        mem_req.write  = 1'b1;
-        mem_req.line   = table_line_base + HBM_LINE_ADDR_W'({target, 1'b1});
-        mem_req.strobe = '1;
-        mem_req.data   = op.record.state_line;
-      end
-      S_WRITE_KEY: begin
-        mem_req.write  = 1'b1;
-        mem_req.line   = table_line_base + HBM_LINE_ADDR_W'({target, 1'b0});
-        mem_req.strobe = '1;
-        mem_req.data   = op_key_line;
-      end
-      S_REL_READ, S_REL_READ_WAIT: begin
-        mem_req.line            = table_line_base + HBM_LINE_ADDR_W'({victim, 1'b0});
-        mem_req.lines_minus_one = 2'd1;
-        mem_req.tag             = {TAG_GROUP_WBACK, TAG_VICTIM};
-      end
-      S_MOVE_STATE: begin
-        mem_req.write  = 1'b1;
-        mem_req.line   = table_line_base + HBM_LINE_ADDR_W'({move_target, 1'b1});
-        mem_req.strobe = '1;
-        mem_req.data   = record_data;
-        mem_req.tag    = {TAG_GROUP_WBACK, 1'b1, move};
-      end
-      S_MOVE_KEY, S_MOVE_WAIT: begin
-        mem_req.write  = 1'b1;
-        mem_req.line   = table_line_base + HBM_LINE_ADDR_W'({move_target, 1'b0});
-        mem_req.strobe = '1;
-        mem_req.data   = record_data;
-        mem_req.tag    = {TAG_GROUP_WBACK, 1'b1, move};
-      end
-      default: begin
-        mem_req.write = 1'b0;
-      end
-    endcase
-  end
-
-  // Fingerprints: both buckets of the insert, or the alternate bucket
-  assign fp_read_bucket_a = (state == S_REL_FP_READ) ? alternate : op_bucket1;
-  assign fp_read_bucket_b = (state == S_REL_FP_READ) ? alternate : op_bucket2;
-
-  // A fingerprint changes with its key line
-  always_comb begin
-    fp_write_valid = key_fire;
-    fp_write_slot  = '0;
-    fp_write_fp    = '0;
-    if (state == S_WRITE_KEY) begin
-      fp_write_slot = target[BBU:0];
-      fp_write_fp   = op.fp;
-    end else if (state == S_MOVE_KEY) begin
-      fp_write_slot = move_target[BBU:0];
-      fp_write_fp   = path_fp[move[1:0]];
-    end
-    if (mem_fire && (state == S_DELETE)) begin
-      fp_write_valid = 1'b1;
-      fp_write_slot  = op.slot[BBU:0];
-      fp_write_fp    = '0;
+    if (slow_start) begin
+      slow_engine <= head.op.engine;
+      slow_cell   <= head.op.cell_index;
     end
   end
 
-  // Half-open operation of the write-back
-  always_comb begin
-    half_entry = half_entry_of(op.record);
-    half_set   = op.record.key_line.flow_id[HALF_SET_BITS-1:0];
-    half_kind  = (op.op == WB_HALF_OPEN) ? HALF_WRITE : HALF_DELETE;
-  end
-
-  assign query_bucket = (state == S_REL_DRAIN) ? bucket_of(victim) : NO_BUCKET;
-  assign resid_slot   = victim;
+  hd_ftab_slow #(
+      .HALF_SET_BITS(HALF_SET_BITS),
+      .LOCKS        (LOCKS)
+  ) u_slow (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .table_line_base (table_line_base),
+      .idle            (slow_idle),
+      .start           (slow_start),
+      .start_op        (head.op),
+      .done            (slow_done),
+      .done_slot_valid (slow_slot_valid),
+      .done_full       (slow_full),
+      .done_slot       (slow_slot),
+      .fp_read_valid   (slow_fp_read_valid),
+      .fp_read_ready   (fp_read_ready),
+      .fp_read_bucket_a(slow_fp_a),
+      .fp_read_bucket_b(slow_fp_b),
+      .fp_result_valid (fp_result_valid && fp_result_id),
+      .fp_result_a     (fp_result_a),
+      .fp_result_b     (fp_result_b),
+      .fp_write_valid  (slow_fp_write_valid),
+      .fp_write_slot   (slow_fp_write_slot),
+      .fp_write_fp     (slow_fp_write_fp),
+      .mem_req_valid   (slow_mem_valid),
+      .mem_req_ready   (mem_req_ready && slow_busy),
+      .mem_req         (slow_mem_req),
+      .mem_rsp_valid   (mem_rsp_valid),
+      .mem_rsp         (mem_rsp),
+      .half_valid      (slow_half_valid),
+      .half_ready      (half_ready && slow_busy),
+      .half_set        (slow_half_set),
+      .half_key        (slow_half_key),
+      .lock_valid      (lock_valid),
+      .lock_bucket     (lock_bucket),
+      .query_bucket    (query_bucket),
+      .query_busy      (query_busy),
+      .resid_slot      (resid_slot),
+      .resid_busy      (resid_busy),
+      .note_valid      (slow_note_valid),
+      .note            (slow_note),
+      .event_valid     (event_valid),
+      .event_ready     (event_ready),
+      .event_rec       (event_rec),
+      .stat_table_full (stat_table_full)
+  );
 
   // ---------------------------------------------------------------------------
-  // Response and event
+  // Shared ports: the work stage and hd_ftab_slow never overlap
   // ---------------------------------------------------------------------------
 
+  // Fingerprint reads: hd_ftab_slow, a re-read at the head, then the front.
+  // The read ID tells the results of hd_ftab_slow apart.
+  assign fp_read_ready_fast = fp_read_ready && !slow_busy;
+
   always_comb begin
-    rsp.engine     = op.engine;
-    rsp.cell_index = op.cell_index;
-    rsp.table_full = full;
-    rsp.slot_valid = (op.op == WB_INSERT) && !full;
-    rsp.slot       = target;
-    if (op.op != WB_INSERT) begin
-      rsp.slot = '0;
+    fp_read_valid    = front_fp_read;
+    fp_read_bucket_a = front.bucket1[BBU-1:0];
+    fp_read_bucket_b = front.bucket2[BBU-1:0];
+    fp_read_id       = 1'b0;
+    if (slow_busy) begin
+      fp_read_valid    = slow_fp_read_valid;
+      fp_read_bucket_a = slow_fp_a;
+      fp_read_bucket_b = slow_fp_b;
+      fp_read_id       = 1'b1;
+    end else if (head_stale && (drop_count == '0) && !reread_pending) begin
+      fp_read_valid    = 1'b1;
+      fp_read_bucket_a = head_bucket1;
+      fp_read_bucket_b = head_bucket2;
     end
-
-    event_rec             = '0;
-    event_rec.hdr.kind    = EVENT_TABLE_FULL;
-    event_rec.hdr.count   = 32'd1;
-    event_rec.hdr.flow_id = op.record.key_line.flow_id;
-    event_rec.hdr.time_ns = op.record.state_line.last_time;
   end
+
+  always_comb begin
+    fp_write_valid = slow_fp_write_valid || fast_fp_write;
+    fp_write_slot  = slow_fp_write_valid ? slow_fp_write_slot : fast_fp_slot;
+    fp_write_fp    = slow_fp_write_valid ? slow_fp_write_fp : fast_fp;
+  end
+
+  // Table writes of the work stage
+  hd_mem_req_t work_mem_req;
+
+  always_comb begin
+    work_mem_req            = '0;
+    work_mem_req.write      = 1'b1;
+    work_mem_req.group_last = 1'b1;
+    work_mem_req.tag        = {TAG_GROUP_WBACK, 4'h0};
+    work_mem_req.strobe     = '1;
+    if (work.op == WB_DELETE) begin
+      work_mem_req.line   = table_line_base + HBM_LINE_ADDR_W'({work.slot, 1'b0});
+      work_mem_req.strobe = LINE_BYTES'(1) << (LINE_BYTES - 1);
+    end else if (work_step == WORK_STATE) begin
+      work_mem_req.line = table_line_base + HBM_LINE_ADDR_W'({work_target, 1'b1});
+      work_mem_req.data = work.record.state_line;
+    end else begin
+      work_mem_req.line = table_line_base + HBM_LINE_ADDR_W'({work_target, 1'b0});
+      work_mem_req.data = key_line_of(work);
+      work_mem_req.strobe = KEY_LINE_STROBE;
+    end
+  end
+
+  // The key line takes the request's hashes and record only
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic hd_key_line_t key_line_of(hd_ftab_wb_t request);
+    hd_key_line_t   line;
+    hd_key_hashes_t hashes;
+    hashes                     = '0;
+    hashes.fp                  = request.fp;
+    hashes.bucket1             = request.bucket1;
+    hashes.bucket2             = request.bucket2;
+    line                       = request.record.key_line;
+    line.flags[KEY_LINE_VALID] = 1'b1;
+    line.hashes                = hashes;
+    return line;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign mem_req_valid = slow_busy ? slow_mem_valid : work_mem_valid;
+  assign mem_req = slow_busy ? slow_mem_req : work_mem_req;
+
+  // Half-open operations
+  always_comb begin
+    half_valid = work_half_valid;
+    half_kind  = (work.op == WB_HALF_OPEN) ? HALF_WRITE : HALF_DELETE;
+    half_set   = work.record.key_line.flow_id[HALF_SET_BITS-1:0];
+    half_entry = half_entry_of(work.record);
+    if (work.op != WB_HALF_OPEN) begin
+      half_entry     = '0;
+      half_entry.key = work.record.key_line.key;
+    end
+    if (slow_busy) begin
+      half_valid     = slow_half_valid;
+      half_kind      = HALF_DELETE;
+      half_set       = slow_half_set;
+      half_entry     = '0;
+      half_entry.key = slow_half_key;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot notices
+  // ---------------------------------------------------------------------------
+
+  logic          note_push;
+  hd_slot_note_t note_in;
+
+  // Room is checked before every write that makes a notice, and an
+  // insert that may relocate starts only with room for all of its notices
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          note_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    note_push        = slow_note_valid || fast_fp_write;
+    note_in          = slow_note;
+    if (!slow_note_valid) begin
+      note_in          = '0;
+      note_in.kind     = (work.op == WB_DELETE) ? NOTE_REMOVE : NOTE_INSERT;
+      note_in.flow_id  = work.record.key_line.flow_id;
+      note_in.slot     = (work.op == WB_DELETE) ? work.slot : work_target;
+      note_in.old_slot = '0;
+    end
+  end
+
+  hd_fifo #(
+      .WIDTH($bits(hd_slot_note_t)),
+      .DEPTH(NOTE_DEPTH)
+  ) u_notes (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (note_push),
+      .in_ready (note_in_ready),
+      .in_data  (note_in),
+      .out_valid(note_valid),
+      .out_ready(note_ready),
+      .out_data (note),
+      .count    (note_count)
+  );
+
+  // A notice may still be in the push register, so one place is kept spare
+  assign note_room = note_count < NOTE_COUNT_W'(NOTE_DEPTH - 1);
+  assign note_room_slow = note_count <= NOTE_COUNT_W'(NOTE_DEPTH - SLOW_NOTES - 1);
+
+  // ---------------------------------------------------------------------------
+  // Answers
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid   <= 1'b0;
+      cell_update <= 1'b0;
+      stat_insert <= 1'b0;
+      stat_remove <= 1'b0;
+    end else begin
+      rsp_valid   <= work_finish || slow_done;
+      cell_update <= work_finish || slow_done;
+      stat_insert <= work_inserted || (slow_done && slow_slot_valid);
+      stat_remove <= work_removed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slow_done) begin
+      rsp.engine     <= slow_engine;
+      rsp.cell_index <= slow_cell;
+      rsp.slot_valid <= slow_slot_valid;
+      rsp.slot       <= slow_slot;
+      rsp.table_full <= slow_full;
+    end else if (work_finish) begin
+      rsp.engine     <= work.engine;
+      rsp.cell_index <= work.cell_index;
+      rsp.slot_valid <= work.op == WB_INSERT;
+      rsp.slot       <= (work.op == WB_INSERT) ? work_target : '0;
+      rsp.table_full <= 1'b0;
+    end
+  end
+
+  assign idle = !front_valid && !head_valid && !work_valid && !slow_busy && slow_idle;
 
 endmodule

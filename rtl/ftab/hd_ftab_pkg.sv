@@ -70,10 +70,20 @@ package hd_ftab_pkg;
   // Memory tags of the table port
   // ---------------------------------------------------------------------------
 
+  // A lookup holds its index from acceptance to delivery, and each candidate
+  // read holds a context tag from issue until its last line is stored
+  localparam int LOOKUPS = 128;
+  localparam int LOOKUP_W = $clog2(LOOKUPS);
+  localparam int CANDIDATES = 4;
+  localparam int CANDIDATE_W = $clog2(CANDIDATES);
+
   localparam int TASK_TAGS = 8;
   localparam logic [1:0] TAG_GROUP_TASK = 2'd0;
   localparam logic [1:0] TAG_GROUP_WBACK = 2'd1;
   localparam logic [1:0] TAG_GROUP_REUSE = 2'd2;
+
+  // Key-line writes leave bytes 0 and 1, the timer field of hd_age, alone
+  localparam logic [LINE_BYTES-1:0] KEY_LINE_STROBE = ~LINE_BYTES'(3);
 
   // ---------------------------------------------------------------------------
   // Conversions
@@ -137,16 +147,15 @@ package hd_ftab_pkg;
     return result;
   endfunction
 
-  // A fresh key line: valid, key, flow ID, hashes and creation time
-  function automatic hd_key_line_t fresh_key_line(hd_ctx_req_t req, int bucket_bits_used);
+  // A fresh key line: valid, key, flow ID, hashes and creation time. The
+  // buckets arrive masked to the table size.
+  function automatic hd_key_line_t fresh_key_line(hd_ctx_req_t req);
     hd_key_line_t line;
     hd_key_hashes_t hashes;
-    logic [BUCKET_BITS-1:0] mask;
-    mask                       = BUCKET_BITS'((64'd1 << bucket_bits_used) - 64'd1);
     hashes.spare               = '0;
     hashes.fp                  = req.fp;
-    hashes.bucket1             = req.bucket1 & mask;
-    hashes.bucket2             = req.bucket2 & mask;
+    hashes.bucket1             = req.bucket1;
+    hashes.bucket2             = req.bucket2;
     line                       = '0;
     line.flags[KEY_LINE_VALID] = 1'b1;
     line.hashes                = hashes;

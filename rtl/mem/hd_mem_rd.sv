@@ -351,6 +351,7 @@ module hd_mem_rd
   logic                                                 d0_error;
   logic                                                 d0_poisoned;
   logic           [LINE_INDEX_W-1:0]                    d0_index;
+  logic           [LINE_INDEX_W-1:0]                    d0_buffer_index;
   logic                                                 d0_last;
 
   // The slot picked last cycle takes its credits now, and the pick of this
@@ -369,39 +370,10 @@ module hd_mem_rd
     end
   end
 
-  // The context client reads a group of candidates under one tag and tells
-  // them apart by their order, so its reads are delivered in lookup order
-  logic                            ctx_order_valid;
-  logic [         READ_SLOT_W-1:0] ctx_order_head;
-  logic                            ctx_order_pop;
-
-  // Every context read holds a slot of its pool, so the FIFO never fills
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                            ctx_order_in_ready;
-  logic [$clog2(POOL_SLOTS+1)-1:0] ctx_order_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  hd_fifo #(
-      .WIDTH(READ_SLOT_W),
-      .DEPTH(POOL_SLOTS)
-  ) u_ctx_order (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (lookup_valid && (lookup.client == CLIENT_CTX)),
-      .in_ready (ctx_order_in_ready),
-      .in_data  (lookup.slot),
-      .out_valid(ctx_order_valid),
-      .out_ready(ctx_order_pop),
-      .out_data (ctx_order_head),
-      .count    (ctx_order_count)
-  );
-
-  assign ctx_order_pop = d0_take && pick_valid && (slot_client[pick_index] == CLIENT_CTX);
-
+  // Every client tells its reads apart by tag, so finished slots are
+  // delivered in any order
   for (genvar s = 0; s < READ_SLOTS; s++) begin : g_pick_request
-    assign pick_request[s] = slot_done[s] && credit_for[slot_client[s]][slot_lines[s]] &&
-        ((slot_client[s] != CLIENT_CTX) ||
-         (ctx_order_valid && (ctx_order_head == READ_SLOT_W'(s))));
+    assign pick_request[s] = slot_done[s] && credit_for[slot_client[s]][slot_lines[s]];
   end
 
   hd_arb_rr #(
@@ -416,7 +388,6 @@ module hd_mem_rd
       .grant_valid(pick_valid)
   );
 
-  assign d0_last = d0_index == d0_lines;
   assign d0_take = !d0_valid || d0_last;
 
   always_ff @(posedge clk) begin
@@ -427,6 +398,10 @@ module hd_mem_rd
     end
   end
 
+  // The last-line flag is a register of its own, and the hits and entries
+  // shift down a line per cycle, so the index drives only the buffer
+  // address. A copy of the index feeds the buffer macros, to keep their load
+  // off the delivery control.
   always_ff @(posedge clk) begin
     if (d0_take) begin
       if (pick_valid) begin
@@ -439,10 +414,16 @@ module hd_mem_rd
         d0_need_hbm <= slot_need_hbm[pick_index];
         d0_error    <= slot_error[pick_index];
         d0_poisoned <= slot_poisoned[pick_index];
+        d0_last     <= slot_lines[pick_index] == '0;
       end
-      d0_index <= '0;
+      d0_index        <= '0;
+      d0_buffer_index <= '0;
     end else begin
-      d0_index <= d0_index + 1'b1;
+      d0_index        <= d0_index + 1'b1;
+      d0_buffer_index <= d0_buffer_index + 1'b1;
+      d0_hit          <= d0_hit >> 1;
+      d0_entry        <= d0_entry >> ENTRY_W;
+      d0_last         <= (d0_index + 1'b1) == d0_lines;
     end
   end
 
@@ -477,9 +458,9 @@ module hd_mem_rd
   end
 
   assign buffer_read         = d0_valid && d0_need_hbm;
-  assign buffer_read_address = {d0_slot, d0_index};
-  assign pin_release         = d0_valid && d0_hit[d0_index];
-  assign pin_release_entry   = d0_entry[d0_index];
+  assign buffer_read_address = {d0_slot, d0_buffer_index};
+  assign pin_release         = d0_valid && d0_hit[0];
+  assign pin_release_entry   = d0_entry[0];
   assign read_error          = d0_valid && (d0_index == '0) && d0_error;
   assign read_poisoned       = d0_valid && (d0_index == '0) && d0_poisoned;
 
@@ -507,7 +488,7 @@ module hd_mem_rd
       d1_index  <= d0_index;
       d1_last   <= d0_last;
       d1_error  <= d0_error;
-      d1_hit    <= d0_hit[d0_index];
+      d1_hit    <= d0_hit[0];
     end
   end
 

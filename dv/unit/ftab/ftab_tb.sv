@@ -34,6 +34,7 @@ module ftab_tb #(
   hd_mem_if mem_ctx ();
   hd_mem_if mem_table ();
   hd_event_if event_out ();
+  hd_slot_note_if slot_note ();
   logic clear_start;
   logic clear_busy;
   logic stat_insert;
@@ -42,31 +43,64 @@ module ftab_tb #(
   logic stat_half_open_hit;
   logic stat_untracked;
 
-  hd_ftab #(
-      .BUCKET_BITS_USED(BBU),
-      .HALF_SET_BITS   (HALF_SET_BITS),
-      .SLOT_SOURCES    (2)
+  // hd_ftab behind flat ports, so the tests can share a prebuilt part
+  ftab_flat #(
+      .HALF_SET_BITS(HALF_SET_BITS)
   ) dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .cfg               (cfg),
-      .ctx_req           (ctx_req),
-      .ctx_dlv           (ctx_dlv),
-      .wb                (wb),
-      .slot_task         (slot_task),
-      .control           (control),
-      .ctl_done          (ctl_done),
-      .mem_ctx           (mem_ctx),
-      .mem_table         (mem_table),
-      .event_out         (event_out),
-      .clear_start       (clear_start),
-      .clear_busy        (clear_busy),
-      .stat_insert       (stat_insert),
-      .stat_remove       (stat_remove),
-      .stat_table_full   (stat_table_full),
-      .stat_half_open_hit(stat_half_open_hit),
-      .stat_untracked    (stat_untracked)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg                (cfg),
+      .ctx_req_valid      (ctx_req.valid),
+      .ctx_req_ready      (ctx_req.ready),
+      .ctx_req            (ctx_req.req),
+      .ctx_dlv_valid      (ctx_dlv.valid),
+      .ctx_dlv            (ctx_dlv.dlv),
+      .wb_req_valid       (wb.req_valid),
+      .wb_req_ready       (wb.req_ready),
+      .wb_req             (wb.req),
+      .wb_rsp_valid       (wb.rsp_valid),
+      .wb_rsp             (wb.rsp),
+      .task0_valid        (slot_task[0].valid),
+      .task0_ready        (slot_task[0].ready),
+      .task0_req          (slot_task[0].req),
+      .task1_valid        (slot_task[1].valid),
+      .task1_ready        (slot_task[1].ready),
+      .task1_req          (slot_task[1].req),
+      .control_valid      (control.valid),
+      .control_ready      (control.ready),
+      .control_req        (control.req),
+      .ctl_done_valid     (ctl_done.valid),
+      .ctl_done           (ctl_done.done),
+      .ctx_mem_req_valid  (mem_ctx.req_valid),
+      .ctx_mem_req_ready  (mem_ctx.req_ready),
+      .ctx_mem_req        (mem_ctx.req),
+      .ctx_mem_rsp_valid  (mem_ctx.rsp_valid),
+      .ctx_mem_rsp_ready  (mem_ctx.rsp_ready),
+      .ctx_mem_rsp        (mem_ctx.rsp),
+      .table_mem_req_valid(mem_table.req_valid),
+      .table_mem_req_ready(mem_table.req_ready),
+      .table_mem_req      (mem_table.req),
+      .table_mem_rsp_valid(mem_table.rsp_valid),
+      .table_mem_rsp_ready(mem_table.rsp_ready),
+      .table_mem_rsp      (mem_table.rsp),
+      .event_valid        (event_out.valid),
+      .event_ready        (event_out.ready),
+      .event_rec          (event_out.event_rec),
+      .note_valid         (slot_note.valid),
+      .note_ready         (slot_note.ready),
+      .note               (slot_note.note),
+      .clear_start        (clear_start),
+      .clear_busy         (clear_busy),
+      .stat_insert        (stat_insert),
+      .stat_remove        (stat_remove),
+      .stat_table_full    (stat_table_full),
+      .stat_half_open_hit (stat_half_open_hit),
+      .stat_untracked     (stat_untracked)
   );
+
+`ifdef FTAB_PRELOAD
+  hd_tb_preload preload (.clk(clk));
+`endif
 
   ftab_hbm #(
       .SEED(SEED)
@@ -145,6 +179,7 @@ module ftab_tb #(
     flow.in_table = 1'b0;
     flow.slot = '0;
     flows.push_back(flow);
+    flow_of_id[flow.flow_id] = flows.size() - 1;
     return flows.size() - 1;
   endfunction
 
@@ -158,6 +193,45 @@ module ftab_tb #(
     record.state_line = hbm.peek(TABLE_LINE_BASE + 2 * longint'(slot) + 1);
     return record;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Slot notices
+  // ---------------------------------------------------------------------------
+
+  logic [31:0] note_slot_flow[logic [SLOT_W-1:0]];
+  int          flow_of_id    [logic [31:0]];
+  int          moves_seen = 0;
+  int          moved_flows   [$];
+
+  always @(posedge clk) begin
+    slot_note.ready <= $urandom_range(9) != 0;
+    if (rst_n && slot_note.valid && slot_note.ready) begin
+      case (slot_note.note.kind)
+        NOTE_INSERT: begin
+          note_slot_flow[slot_note.note.slot] = slot_note.note.flow_id;
+        end
+        NOTE_MOVE: begin
+          moves_seen++;
+          if (!note_slot_flow.exists(slot_note.note.old_slot) ||
+              (note_slot_flow[slot_note.note.old_slot] != slot_note.note.flow_id)) begin
+            fail($sformatf("move notice: flow %h was not in slot %0d", slot_note.note.flow_id,
+                           slot_note.note.old_slot));
+          end
+          note_slot_flow[slot_note.note.slot] = slot_note.note.flow_id;
+          if (flow_of_id.exists(slot_note.note.flow_id)) begin
+            flows[flow_of_id[slot_note.note.flow_id]].slot = slot_note.note.slot;
+            moved_flows.push_back(flow_of_id[slot_note.note.flow_id]);
+          end
+        end
+        NOTE_REMOVE: begin
+          note_slot_flow.delete(slot_note.note.slot);
+        end
+        default: begin
+          fail("notice of unknown kind");
+        end
+      endcase
+    end
+  end
 
   // Every flow of the model is in exactly one of its candidate slots
   function automatic void check_table();
@@ -184,6 +258,11 @@ module ftab_tb #(
       if (flows[index].in_table && (copies != 1)) begin
         fail($sformatf("flow %0d: %0d copies in the table", index, copies));
       end
+      if (flows[index].in_table && (copies == 1) &&
+          (!note_slot_flow.exists(flows[index].slot) ||
+           (note_slot_flow[flows[index].slot] != flows[index].flow_id))) begin
+        fail($sformatf("flow %0d: notices do not place it in slot %0d", index, flows[index].slot));
+      end
       if (!flows[index].in_table && (copies != 0)) begin
         fail($sformatf("flow %0d: removed but found %0d copies", index, copies));
       end
@@ -204,7 +283,16 @@ module ftab_tb #(
     clear_start = 1'b0;
     cfg = '0;
     cfg.table_base = HBM_ADDR_W'(TABLE_LINE_BASE << 6);
+    cfg.table_bucket_bits = 5'(BBU);
   end
+
+  // Hashes come in at full width, and the design keeps only the bits in use
+  function automatic logic [BUCKET_BITS-1:0] full_bucket(logic [BBU-1:0] bucket);
+    logic [BUCKET_BITS-1:0] wide;
+    wide = BUCKET_BITS'($urandom);
+    wide[BBU-1:0] = bucket;
+    return wide;
+  endfunction
 
   logic          task_valid[2] = '{1'b0, 1'b0};
   hd_slot_task_t task_req  [2] = '{'0, '0};
@@ -240,6 +328,7 @@ module ftab_tb #(
     clear_start = 1'b0;
     @(negedge clk);
     while (clear_busy) @(negedge clk);
+    note_slot_flow.delete();
   endtask
 
   task automatic write_back(hd_wb_op_e op, int index, output hd_ftab_wb_rsp_t rsp,
@@ -251,8 +340,8 @@ module ftab_tb #(
     request.cell_index = 4'd7;
     request.slot_valid = flows[index].in_table;
     request.slot = flows[index].slot;
-    request.bucket1 = BUCKET_BITS'(flows[index].bucket1);
-    request.bucket2 = BUCKET_BITS'(flows[index].bucket2);
+    request.bucket1 = full_bucket(flows[index].bucket1);
+    request.bucket2 = full_bucket(flows[index].bucket2);
     request.fp = flows[index].fp;
     request.record = use_override ? record_override : flows[index].record;
     @(negedge clk);
@@ -292,8 +381,10 @@ module ftab_tb #(
     end
   endtask
 
-  // One context request; the delivery for its cell is returned
+  // One context request; the delivery for its cell is returned. A nonzero
+  // request time replaces the default timestamp.
   int next_cell = 0;
+  logic [TIME_W-1:0] request_time = '0;
 
   task automatic request(int index, output hd_ctx_dlv_t dlv, input logic [7:0] flags = 8'h10,
                          input logic [31:0] seq = 0, input logic [31:0] ack = 0,
@@ -307,15 +398,15 @@ module ftab_tb #(
     req.reread = reread;
     req.key = flows[index].key;
     req.flow_id = flows[index].flow_id;
-    req.bucket1 = BUCKET_BITS'(flows[index].bucket1);
-    req.bucket2 = BUCKET_BITS'(flows[index].bucket2);
+    req.bucket1 = full_bucket(flows[index].bucket1);
+    req.bucket2 = full_bucket(flows[index].bucket2);
     req.fp = flows[index].fp;
     req.is_tcp = flows[index].key.protocol == PROTO_TCP;
     req.dir = dir;
     req.tcp_flags = flags;
     req.seq = seq;
     req.ack = ack;
-    req.timestamp = 64'h1234_0000 + 64'(index);
+    req.timestamp = (request_time != '0) ? request_time : 64'h1234_0000 + 64'(index);
     req.slot_valid = by_slot;
     req.slot = flows[index].slot;
     delivered.delete({req.engine, req.cell_index});
@@ -493,9 +584,15 @@ module ftab_tb #(
   task automatic test_reloc();
     bit ok;
     int bucket1, bucket2, flow;
+    int moved = 0;
     longint writes_before;
+    logic [SLOT_W-1:0] old_slot[int];
+    hd_ctx_dlv_t dlv;
     build_tree(4, bucket1, bucket2);
     flow = new_flow(1'b0, bucket1, bucket2);
+    for (int index = 0; index < flows.size(); index++) begin
+      if (flows[index].in_table) old_slot[index] = flows[index].slot;
+    end
     writes_before = hbm.table_writes;
     insert(flow, ok);
     if (!ok) fail("relocation insert refused");
@@ -509,6 +606,21 @@ module ftab_tb #(
     for (int index = 0; index < flows.size(); index++) begin
       expect_found(index);
     end
+    // A control task that read a slot before its flow moved finds the record
+    foreach (old_slot[index]) begin
+      logic [SLOT_W-1:0] new_slot = flows[index].slot;
+      if (new_slot == old_slot[index]) continue;
+      moved++;
+      flows[index].slot = old_slot[index];
+      request(index, dlv, 8'h10, 0, 0, 0, 1'b1);
+      flows[index].slot = new_slot;
+      if ((dlv.source != CTX_FROM_HBM) || !dlv.slot_valid || (dlv.slot != new_slot) ||
+          (dlv.record != flows[index].record)) begin
+        fail($sformatf("task lookup of flow %0d by its old slot: %s slot %0d", index,
+                       dlv.source.name(), dlv.slot));
+      end
+    end
+    if (moved != 4) fail($sformatf("%0d flows moved, expected 4", moved));
   endtask
 
   task automatic test_full();
@@ -758,6 +870,537 @@ module ftab_tb #(
     if (present_reads < 1.0) fail("present keys read less than once");
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Lookup rate with reordered 150 to 400 ns reads
+  // ---------------------------------------------------------------------------
+
+  // At 425 MHz: 148.8 Mpps is 0.350 lookups per cycle, 150 ns is 64 cycles
+  // and 400 ns is 170 cycles
+  localparam int PACKET_RATE_NUM = 1488;
+  localparam int PACKET_RATE_DEN = 4250;
+  localparam int LATENCY_150NS = 64;
+  localparam int LATENCY_400NS = 170;
+
+  bit             rate_running = 1'b0;
+  int             rate_expect       [int];
+  longint         rate_accepted = 0;
+  longint         rate_delivered = 0;
+  longint         rate_stalls = 0;
+  longint         rate_reads_out = 0;
+  longint         rate_reads_peak = 0;
+  longint         rate_lookups_peak = 0;
+  longint         rate_last_delivery = 0;
+  longint         rate_first_accept = 0;
+  longint         rate_last_accept = 0;
+
+  // Variables of an always block are static, so they are assigned, not
+  // initialized
+  always @(posedge clk) begin : rate_monitor
+    longint reads_out;
+    int     cell_number;
+    int     flow;
+    if (rst_n && rate_running) begin
+      reads_out = rate_reads_out;
+      if (ctx_req.valid && ctx_req.ready) begin
+        if (rate_first_accept == 0) rate_first_accept = hbm.cycle;
+        rate_last_accept = hbm.cycle;
+        rate_accepted++;
+      end
+      if (ctx_req.valid && !ctx_req.ready) rate_stalls++;
+      if (mem_ctx.req_valid && mem_ctx.req_ready) reads_out++;
+      if (mem_ctx.rsp_valid && mem_ctx.rsp_ready && mem_ctx.rsp.last) reads_out--;
+      rate_reads_out = reads_out;
+      if (reads_out > rate_reads_peak) rate_reads_peak = reads_out;
+      if (rate_accepted - rate_delivered > rate_lookups_peak) begin
+        rate_lookups_peak = rate_accepted - rate_delivered;
+      end
+      if (ctx_dlv.valid) begin
+        cell_number = {ctx_dlv.dlv.engine, ctx_dlv.dlv.cell_index};
+        rate_delivered++;
+        rate_last_delivery = hbm.cycle;
+        if (!rate_expect.exists(cell_number)) begin
+          fail("rate: delivery for a cell with no request");
+        end else begin
+          flow = rate_expect[cell_number];
+          rate_expect.delete(cell_number);
+          if (flows[flow].in_table) begin
+            if ((ctx_dlv.dlv.source != CTX_FROM_HBM) || !ctx_dlv.dlv.slot_valid ||
+                (ctx_dlv.dlv.slot != flows[flow].slot) ||
+                (ctx_dlv.dlv.record != flows[flow].record)) begin
+              fail($sformatf("rate: flow %0d delivered wrong (%s)", flow,
+                             ctx_dlv.dlv.source.name()));
+            end
+          end else if ((ctx_dlv.dlv.source != CTX_FRESH) ||
+                       (ctx_dlv.dlv.record.key_line.key != flows[flow].key)) begin
+            fail($sformatf("rate: absent flow %0d delivered %s", flow,
+                           ctx_dlv.dlv.source.name()));
+          end
+        end
+      end
+    end
+  end
+
+  // Offers count lookups of the given flows at rate_num / rate_den per cycle.
+  // An offer that can't be taken waits, and the wait is an ingress stall.
+  task automatic stream(int first, int flow_count, int count, int rate_num, int rate_den,
+                        output real rate, output real accept_rate, output longint stalls);
+    int     issued = 0;
+    int     backlog = 0;
+    int     credit = 0;
+    int     cell_number = 0;
+    longint start;
+    longint accepted_before = rate_accepted;
+    longint delivered_before = rate_delivered;
+    longint stalls_before = rate_stalls;
+    start = hbm.cycle;
+    rate_first_accept = 0;
+    while ((rate_accepted - accepted_before) < count) begin
+      @(negedge clk);
+      credit += rate_num;
+      if (credit >= rate_den) begin
+        credit -= rate_den;
+        backlog++;
+      end
+      if (ctx_req.valid && ((rate_accepted - accepted_before) == issued)) begin
+        ctx_req.valid = 1'b0;
+      end
+      if (!ctx_req.valid && (backlog > 0) && (issued < count)) begin
+        hd_ctx_req_t req;
+        int flow = first + $urandom_range(flow_count - 1);
+        req = '0;
+        req.engine = ENGINE_W'(cell_number / CELLS);
+        req.cell_index = CELL_W'(cell_number % CELLS);
+        cell_number = (cell_number + 1) % (ENGINES * CELLS);
+        req.key = flows[flow].key;
+        req.flow_id = flows[flow].flow_id;
+        req.bucket1 = full_bucket(flows[flow].bucket1);
+        req.bucket2 = full_bucket(flows[flow].bucket2);
+        req.fp = flows[flow].fp;
+        req.tcp_flags = 8'h10;
+        req.timestamp = 64'(hbm.cycle);
+        rate_expect[{req.engine, req.cell_index}] = flow;
+        ctx_req.valid = 1'b1;
+        ctx_req.req = req;
+        issued++;
+        backlog--;
+      end
+    end
+    @(negedge clk);
+    ctx_req.valid = 1'b0;
+    while ((rate_delivered - delivered_before) < count) @(posedge clk);
+    rate = real'(count) / real'(rate_last_delivery - start);
+    accept_rate = real'(count - 1) / real'(rate_last_accept - rate_first_accept);
+    stalls = rate_stalls - stalls_before;
+  endtask
+
+  task automatic test_rate();
+    bit     ok;
+    int     present = 256;
+    int     absent = 512;
+    real    rate;
+    real    accept_rate;
+    longint stalls;
+    longint reads;
+    real    reads_per_lookup;
+    for (int index = 0; index < present; index++) begin
+      void'(new_flow(1'b0));
+      insert(index, ok);
+      if (!ok) fail("rate: insert refused");
+    end
+    for (int index = 0; index < absent; index++) begin
+      void'(new_flow(1'b0));
+    end
+    hbm.latency_min = LATENCY_150NS;
+    hbm.latency_max = LATENCY_400NS;
+    hbm.ready_percent = 100;
+    rate_running = 1'b1;
+
+    // Use case 1: every packet a miss of a present flow at 148.8 Mpps
+    reads = hbm.ctx_reads;
+    stream(0, present, 4000, PACKET_RATE_NUM, PACKET_RATE_DEN, rate, accept_rate, stalls);
+    reads_per_lookup = real'(hbm.ctx_reads - reads) / 4000.0;
+    $display("RATE: present keys at 148.8 Mpps: %0.3f lookups per cycle, %0d stall cycles",
+             rate, stalls);
+    $display("RATE: %0.3f reads per lookup, peak %0d reads and %0d lookups out",
+             reads_per_lookup, rate_reads_peak, rate_lookups_peak);
+    if (stalls != 0) fail($sformatf("rate: %0d ingress stall cycles at 148.8 Mpps", stalls));
+    if (rate_reads_peak > CTX_TAGS) fail("rate: more context reads out than tags");
+
+    // Lookup capacity: one every two cycles for keys not in the table
+    rate_reads_peak = 0;
+    rate_lookups_peak = 0;
+    stream(present, absent, 4000, 1, 2, rate, accept_rate, stalls);
+    $display("RATE: absent keys at one per two cycles: %0.3f taken per cycle, %0d stall cycles",
+             accept_rate, stalls);
+    if ((accept_rate < 0.499) || (stalls != 0)) begin
+      fail($sformatf("rate: %0.3f lookups taken per cycle for absent keys", accept_rate));
+    end
+
+    // Present keys offered at one per two cycles, measured only: each takes
+    // two response lines, and the read port returns one line per cycle
+    rate_reads_peak = 0;
+    rate_lookups_peak = 0;
+    stream(0, present, 4000, 1, 2, rate, accept_rate, stalls);
+    $display("RATE: present keys at one per two cycles: %0.3f taken per cycle", accept_rate);
+    $display("RATE: peak %0d reads and %0d lookups out", rate_reads_peak, rate_lookups_peak);
+    rate_running = 1'b0;
+    check_table();
+  endtask
+
+
+  // ---------------------------------------------------------------------------
+  // Fingerprint preload
+  // ---------------------------------------------------------------------------
+
+`ifdef FTAB_PRELOAD
+  task automatic test_preload();
+    bit ok;
+    bit used[logic [SLOT_W-1:0]];
+    int count = 300;
+    int extra;
+    for (int index = 0; index < count; index++) begin
+      logic [SLOT_W-1:0] slots[4];
+      int flow = new_flow(index % 2);
+      slots[0] = {flows[flow].bucket1, 1'b0};
+      slots[1] = {flows[flow].bucket1, 1'b1};
+      slots[2] = {flows[flow].bucket2, 1'b0};
+      slots[3] = {flows[flow].bucket2, 1'b1};
+      for (int candidate = 0; candidate < 4; candidate++) begin
+        if (!used.exists(slots[candidate])) begin
+          used[slots[candidate]] = 1'b1;
+          flows[flow].in_table = 1'b1;
+          flows[flow].slot = slots[candidate];
+          hbm.poke(TABLE_LINE_BASE + 2 * longint'(slots[candidate]), flows[flow].record.key_line);
+          hbm.poke(TABLE_LINE_BASE + 2 * longint'(slots[candidate]) + 1,
+                   flows[flow].record.state_line);
+          preload.mark(slots[candidate], flows[flow].fp);
+          note_slot_flow[slots[candidate]] = flows[flow].flow_id;
+          break;
+        end
+      end
+    end
+    preload.load();
+    for (int flow = 0; flow < count; flow++) begin
+      if (flows[flow].in_table) expect_found(flow);
+    end
+    // Preloaded slots count as taken: an insert never lands on one
+    for (int index = 0; index < 100; index++) begin
+      extra = new_flow(1'b0);
+      insert(extra, ok);
+      if (ok && used.exists(flows[extra].slot)) begin
+        fail($sformatf("insert %0d took preloaded slot %0d", extra, flows[extra].slot));
+      end
+      if (ok) used[flows[extra].slot] = 1'b1;
+    end
+    check_table();
+  endtask
+`else
+  task automatic test_preload();
+    fail("the preload test builds with FTAB_PRELOAD");
+  endtask
+`endif
+
+
+  // ---------------------------------------------------------------------------
+  // Streamed inserts with lookups and moves beside them
+  // ---------------------------------------------------------------------------
+
+  bit     wb_streaming = 1'b0;
+  int     wb_outstanding[$];
+  longint wb_accepts = 0;
+  longint wb_first_accept = 0;
+  longint wb_last_accept = 0;
+  int     wb_refused = 0;
+
+  always @(posedge clk) begin : stream_monitor
+    int flow;
+    if (rst_n && wb_streaming) begin
+      if (wb.req_valid && wb.req_ready) begin
+        if (wb_accepts == 0) wb_first_accept = hbm.cycle;
+        wb_last_accept = hbm.cycle;
+        wb_accepts++;
+      end
+      if (wb.rsp_valid) begin
+        if (wb_outstanding.size() == 0) begin
+          fail("stream: answer with no write-back");
+        end else begin
+          flow = wb_outstanding.pop_front();
+          if ((wb.rsp.engine != ENGINE_W'(flow % ENGINES)) ||
+              (wb.rsp.cell_index != CELL_W'(flow % CELLS))) begin
+            fail($sformatf("stream: answer out of order for flow %0d", flow));
+          end
+          if (wb.rsp.slot_valid && !wb.rsp.table_full) begin
+            if (!is_candidate(flow, wb.rsp.slot)) fail("stream: slot is not a candidate");
+            flows[flow].in_table = 1'b1;
+            flows[flow].slot = wb.rsp.slot;
+          end else begin
+            wb_refused++;
+          end
+        end
+      end
+    end
+  end
+
+  // Inserts of flows first .. first + count - 1, offered back to back
+  task automatic stream_inserts(int first, int count);
+    int issued = 0;
+    longint accepted_before = wb_accepts;
+    while ((wb_accepts - accepted_before) < count) begin
+      @(negedge clk);
+      if (wb.req_valid && ((wb_accepts - accepted_before) == issued)) wb.req_valid = 1'b0;
+      if (!wb.req_valid && (issued < count)) begin
+        hd_ftab_wb_t request;
+        int flow = first + issued;
+        request = '0;
+        request.op = WB_INSERT;
+        request.engine = ENGINE_W'(flow % ENGINES);
+        request.cell_index = CELL_W'(flow % CELLS);
+        request.bucket1 = full_bucket(flows[flow].bucket1);
+        request.bucket2 = full_bucket(flows[flow].bucket2);
+        request.fp = flows[flow].fp;
+        request.record = flows[flow].record;
+        wb_outstanding.push_back(flow);
+        wb.req = request;
+        wb.req_valid = 1'b1;
+        issued++;
+      end
+    end
+    @(negedge clk);
+    wb.req_valid = 1'b0;
+    while (wb_outstanding.size() != 0) @(posedge clk);
+  endtask
+
+  // Lookups of flows already answered, moved flows first
+  bit probing = 1'b0;
+  int probes = 0;
+
+  task automatic probe_loop(int last_flow);
+    int cell_number = 0;
+    while (probing) begin
+      int flow = -1;
+      @(negedge clk);
+      if (moved_flows.size() != 0) begin
+        flow = moved_flows.pop_front();
+      end else begin
+        for (int attempt = 0; attempt < 8; attempt++) begin
+          int pick = $urandom_range(last_flow);
+          if (flows[pick].in_table) begin
+            flow = pick;
+            break;
+          end
+        end
+      end
+      if ((flow >= 0) && flows[flow].in_table) begin
+        hd_ctx_req_t req;
+        req = '0;
+        req.engine = ENGINE_W'(cell_number / CELLS);
+        req.cell_index = CELL_W'(cell_number % CELLS);
+        cell_number = (cell_number + 1) % (ENGINES * CELLS);
+        req.key = flows[flow].key;
+        req.flow_id = flows[flow].flow_id;
+        req.bucket1 = full_bucket(flows[flow].bucket1);
+        req.bucket2 = full_bucket(flows[flow].bucket2);
+        req.fp = flows[flow].fp;
+        req.tcp_flags = 8'h10;
+        rate_expect[{req.engine, req.cell_index}] = flow;
+        ctx_req.req = req;
+        ctx_req.valid = 1'b1;
+        probes++;
+        @(posedge clk);
+        while (!ctx_req.ready) @(posedge clk);
+        @(negedge clk);
+        ctx_req.valid = 1'b0;
+      end
+      repeat (2) @(negedge clk);
+    end
+  endtask
+
+  task automatic test_stream();
+    int  first;
+    int  count;
+    int  moves_before;
+    real rate;
+
+    // Move-free inserts: candidates hold neither the insert's fingerprint nor
+    // less than one free slot, so every insert is placed at once
+    wb_streaming = 1'b1;
+    hbm.ready_percent = 100;
+    first = flows.size();
+    count = 400;
+    for (int index = 0; index < count; index++) begin
+      void'(new_flow(1'b0, 2 * index, 2 * index + 1));
+    end
+    stream_inserts(first, count);
+    rate = real'(count) / real'(wb_last_accept - wb_first_accept + 2);
+    $display("STREAM: %0d move-free inserts at %0.3f per cycle, %0d refused", count, rate,
+             wb_refused);
+    hbm.ready_percent = 80;
+    if (rate < 0.499) fail($sformatf("stream: %0.3f move-free inserts per cycle", rate));
+    if (wb_refused != 0) fail("stream: move-free insert refused");
+    check_table();
+
+    // Fill to load 0.5 with random flows while lookups run beside the moves
+    // The clear forgets the fingerprints, and the model forgets the records
+    table_clear();
+    hbm.lines.delete();
+    for (int index = 0; index < flows.size(); index++) flows[index].in_table = 1'b0;
+    first = flows.size();
+    count = 1 << BBU;
+    for (int index = 0; index < count; index++) void'(new_flow(index % 2));
+    moves_before = moves_seen;
+    rate_running = 1'b1;
+    probing = 1'b1;
+    fork
+      probe_loop(first + count - 1);
+    join_none
+    wb_accepts = 0;
+    stream_inserts(first, count);
+    probing = 1'b0;
+    wait_cycles(2000);
+    rate_running = 1'b0;
+    rate = real'(count) / real'(wb_last_accept - wb_first_accept + 2);
+    $display("STREAM: %0d inserts to load 0.5 at %0.3f per cycle, %0d moves, %0d refused", count,
+             rate, moves_seen - moves_before, wb_refused);
+    $display("STREAM: %0d lookups beside the inserts", probes);
+    if ((moves_seen - moves_before) == 0) fail("stream: no relocation took place");
+    if (rate_expect.size() != 0) fail("stream: lookups not delivered");
+    wb_streaming = 1'b0;
+    check_table();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Half-open aging
+  // ---------------------------------------------------------------------------
+
+`ifdef FTAB_HALFAGE
+  localparam int AGE_TIMEOUT = 100;
+  localparam logic [TIME_W-1:0] AGE_NOW = 64'h1_0000_0000 + 64'd200_000;
+  localparam logic [TIME_W-1:0] AGE_THRESHOLD = AGE_NOW - 64'(AGE_TIMEOUT) * 64'd1024;
+  localparam int AGE_RACE_SET = 20;
+
+  // Refreshes of the race set seen in the cycle the sweep reads that set, and
+  // cycles the sweep held off the set behind a write still in flight
+  int race_reads = 0;
+  int race_holds = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && (TEST == "halfage")) begin
+      if (dut.u_ftab.u_half.stage0_sweep &&
+          (dut.u_ftab.u_half.stage0_op.set == HALF_SET_BITS'(AGE_RACE_SET)) &&
+          dut.u_ftab.u_half.accept && (dut.u_ftab.u_half.op_kind == HALF_WRITE) &&
+          (dut.u_ftab.u_half.op_set == HALF_SET_BITS'(AGE_RACE_SET))) begin
+        race_reads++;
+      end
+      if (dut.u_ftab.u_half.sweep_armed && !dut.u_ftab.u_half.op_valid &&
+          dut.u_ftab.u_half.sweep_hazard &&
+          (dut.u_ftab.u_half.sweep_set == HALF_SET_BITS'(AGE_RACE_SET))) begin
+        race_holds++;
+      end
+    end
+  end
+
+  function automatic hd_record_t aged_record(int index, logic [TIME_W-1:0] created,
+                                             logic [TIME_W-1:0] last_time);
+    hd_record_t record = handshake_record(index, $urandom, $urandom);
+    record.key_line.created = created;
+    record.state_line.last_time = last_time;
+    return record;
+  endfunction
+
+  task automatic test_halfage();
+    int                      set_of     [8] = '{5, 9, 5, 5, 9, 5, 9, 9};
+    bit                      expires    [8] = '{1, 1, 0, 0, 1, 1, 0, 0};
+    logic       [TIME_W-1:0] created    [8];
+    logic       [TIME_W-1:0] last       [8];
+    int                      aged       [8];
+    hd_record_t              records    [8];
+    int                      clock_flow;
+    int                      race_flow;
+    int                      stale_flow;
+    hd_record_t              race_old;
+    hd_record_t              race_fresh;
+    hd_record_t              stale;
+
+    // Last times on both sides of the threshold, across the 32-bit boundary
+    created[0] = 64'h1_0000_0000 - 64'd3000;
+    last[0]    = 64'h1_0000_0000 + 64'd1000;
+    created[1] = 64'h1_0000_0000 + 64'd50_000;
+    last[1]    = AGE_THRESHOLD - 64'd1;
+    created[2] = 64'h1_0000_0000 + 64'd50_000;
+    last[2]    = AGE_THRESHOLD;
+    created[3] = 64'h1_0000_0000 - 64'd3000;
+    last[3]    = AGE_NOW - 64'd10;
+    created[4] = 64'd1000;
+    last[4]    = 64'd6000;
+    created[5] = 64'h1_0000_0000 - 64'd10;
+    last[5]    = created[5] + 64'd50_000;
+    created[6] = 64'h1_0000_0000 - 64'd10;
+    last[6]    = AGE_THRESHOLD;
+    created[7] = AGE_NOW - 64'd5;
+    last[7]    = AGE_NOW;
+    for (int index = 0; index < 8; index++) begin
+      aged[index] = new_flow(1'b1, -1, -1, -1, set_of[index] + index * (1 << HALF_SET_BITS));
+      records[index] = aged_record(aged[index], created[index], last[index]);
+      half_open(aged[index], records[index]);
+    end
+    clock_flow = new_flow(1'b1, -1, -1, -1, 33);
+
+    // A timeout of zero keeps every entry
+    cfg.timeout_closed = '0;
+    request_time = AGE_NOW;
+    expect_fresh(clock_flow, 8'h02);
+    wait_cycles(300);
+    for (int index = 0; index < 8; index++) expect_half(aged[index], records[index]);
+
+    // Exactly the entries older than the timeout go
+    cfg.timeout_closed = 32'(AGE_TIMEOUT);
+    wait_cycles(300);
+    for (int index = 0; index < 8; index++) begin
+      if (expires[index]) begin
+        expect_fresh(aged[index], 8'h02);
+      end else begin
+        expect_half(aged[index], records[index]);
+      end
+    end
+
+    // Refreshes at every phase of the sweep, including the cycle it reads the
+    // set, keep the entry, and a stale neighbour still goes. The stale copies
+    // are written just after the sweep has passed the set, so they are still
+    // there when the refresh meets the sweep.
+    race_flow  = new_flow(1'b1, -1, -1, -1, AGE_RACE_SET + 64);
+    stale_flow = new_flow(1'b1, -1, -1, -1, AGE_RACE_SET + 128);
+    race_old   = aged_record(race_flow, 64'd100, 64'd200);
+    race_fresh = aged_record(race_flow, AGE_NOW - 64'd100, AGE_NOW - 64'd20);
+    stale      = aged_record(stale_flow, 64'd100, 64'd300);
+    for (int delay = 0; delay < 48; delay++) begin
+      @(posedge clk);
+      while (dut.u_ftab.u_half.sweep_set != HALF_SET_BITS'(AGE_RACE_SET + 1)) @(posedge clk);
+      half_open(race_flow, race_old);
+      half_open(stale_flow, stale);
+      @(posedge clk);
+      while (dut.u_ftab.u_half.sweep_set != HALF_SET_BITS'(AGE_RACE_SET - 24)) @(posedge clk);
+      wait_cycles(delay);
+      half_open(race_flow, race_fresh);
+      expect_half(race_flow, race_fresh);
+    end
+    wait_cycles(300);
+    expect_fresh(stale_flow, 8'h02);
+    expect_half(race_flow, race_fresh);
+    $display("halfage: %0d refreshes in the sweep read cycle, %0d cycles held", race_reads,
+             race_holds);
+    if (race_reads == 0) fail("no refresh met the sweep read of its set");
+    if (race_holds == 0) fail("the sweep was never held behind a refresh");
+    request_time = '0;
+    cfg.timeout_closed = '0;
+    check_table();
+  endtask
+`else
+  task automatic test_halfage();
+    fail("the half-open aging test builds with FTAB_HALFAGE");
+  endtask
+`endif
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -781,6 +1424,10 @@ module ftab_tb #(
       "task":    test_task();
       "clear":   test_clear();
       "fill":    test_fill();
+      "rate":    test_rate();
+      "preload": test_preload();
+      "stream":  test_stream();
+      "halfage": test_halfage();
       default:   fail({"unknown test ", TEST});
     endcase
     wait_cycles(50);

@@ -2,15 +2,36 @@
 # tests.mk: flow table unit tests
 # =============================================================================
 
-FTAB_TESTS := lookup collide insdel reloc full half flood reuse reread task clear fill
-FTAB_SRCS  := dv/unit/ftab/ftab_hbm.sv dv/unit/ftab/ftab_tb.sv
+# The tests share one build of hd_ftab, behind the flat ports of ftab_flat, in
+# a simulator that takes prebuilt parts. The preload and half-open aging tests
+# reach into the design and build the unit with themselves.
+FTAB_TESTS := lookup collide insdel reloc full half flood reuse reread task clear fill rate stream
+FTAB_SRCS  := rtl/ftab/hd_ftab_pkg.sv dv/unit/ftab/ftab_hbm.sv dv/unit/ftab/ftab_tb.sv
 
 define ftab_test
-TESTS          += ftab_$1
-ftab_$1_TOP    := ftab_$1
-ftab_$1_FLISTS := $$(RTL.ftab) $$(MACROS_F) $$(CHK.ftab)
-ftab_$1_SRCS   := $$(FTAB_SRCS) dv/unit/ftab/ftab_$1.sv
-ftab_$1_DUT    := hd_ftab
-ftab_$1_SEED   := 1
+TESTS              += ftab_$1
+ftab_$1_TOP        := ftab_$1
+ftab_$1_FLISTS     := $$(RTL.ftab) $$(MACROS_F) $$(CHK.ftab) dv/unit/ftab/ftab.f
+ftab_$1_SRCS       := $$(FTAB_SRCS) dv/unit/ftab/ftab_$1.sv
+ftab_$1_DUT        := hd_ftab
+ftab_$1_SEED       := 1
+ftab_$1_PART       := ftab_flat
+ftab_$1_PART_PARAMS := HALF_SET_BITS=6
+ftab_$1_PART_FLISTS := $$(RTL.ftab) $$(MACROS_F) $$(CHK.ftab) dv/unit/ftab/ftab.f
+ftab_$1_TB_FLISTS  := rtl/common/common.f
 endef
 $(foreach test,$(FTAB_TESTS),$(eval $(call ftab_test,$(test))))
+
+TESTS             += ftab_preload
+ftab_preload_TOP    := ftab_preload
+ftab_preload_FLISTS := $(RTL.ftab) $(MACROS_F) $(CHK.ftab) dv/unit/ftab/ftab.f
+ftab_preload_SRCS   := dv/unit/ftab/ftab_preload.sv $(FTAB_SRCS) dv/top/env/hd_tb_preload.sv
+ftab_preload_DUT    := hd_ftab
+ftab_preload_SEED   := 1
+
+TESTS               += ftab_halfage
+ftab_halfage_TOP    := ftab_halfage
+ftab_halfage_FLISTS := $(RTL.ftab) $(MACROS_F) $(CHK.ftab) dv/unit/ftab/ftab.f
+ftab_halfage_SRCS   := dv/unit/ftab/ftab_halfage.sv $(FTAB_SRCS)
+ftab_halfage_DUT    := hd_ftab
+ftab_halfage_SEED   := 1

@@ -134,6 +134,10 @@ module tb_mem_env #(
   int            read_poisoned_pulses;
   int            write_error_pulses;
 
+  // Context reads by line, for the delivery order check
+  longint        ctx_done_cycle          [longint];
+  longint        ctx_accept_cycle        [longint];
+
   // Grant order for the share check
   int            write_grants            [CLIENTS];
   int            read_grants             [CLIENTS];
@@ -337,6 +341,10 @@ module tb_mem_env #(
       reads[client][tag].done = 1'b1;
       reads[client][tag].busy = 1'b0;
       reads[client][tag].done_cycle = cycle;
+      if (client == CLIENT_CTX) begin
+        ctx_done_cycle[reads[client][tag].line] = cycle;
+        ctx_accept_cycle[reads[client][tag].line] = reads[client][tag].accept_cycle;
+      end
     end
   endfunction
 
@@ -1048,6 +1056,44 @@ module tb_mem_env #(
     end
   endtask
 
+
+  // Context reads are delivered as they complete: a read never waits for one
+  // accepted before it, so each tag is held for about its own latency
+  task automatic test_ctx_order();
+    int     count = 2000;
+    int     tag;
+    int     inversions = 0;
+    real    hold = 0.0;
+    longint first_accept;
+    longint last_done;
+    for (int index = 0; index < count; index++) begin
+      send_read(CLIENT_CTX, 4 * longint'(index), 2, 0, tag);
+    end
+    wait_idle();
+    first_accept = ctx_accept_cycle[0];
+    last_done = 0;
+    for (int index = 0; index < count; index++) begin
+      longint line = 4 * longint'(index);
+      if (!ctx_done_cycle.exists(line)) begin
+        fail($sformatf("context read %0d not delivered", index));
+        continue;
+      end
+      hold += real'(ctx_done_cycle[line] - ctx_accept_cycle[line]);
+      if (ctx_done_cycle[line] > last_done) last_done = ctx_done_cycle[line];
+      if ((index > 0) && (ctx_done_cycle[line] < ctx_done_cycle[line-4])) inversions++;
+    end
+    hold = hold / real'(count);
+    $display("ctx order: %0d reads, %0d delivered before the read accepted ahead of them",
+             count, inversions);
+    $display("ctx order: mean hold %0.1f cycles for %0d to %0d of latency, %0.3f reads per cycle",
+             hold, u_slave.min_latency, u_slave.max_latency,
+             real'(count) / real'(last_done - first_accept));
+    if (inversions < count / 10) fail("context reads delivered in acceptance order");
+    if (hold > real'(u_slave.min_latency + u_slave.max_latency) / 2.0 + 40.0) begin
+      fail($sformatf("mean hold of %0.1f cycles is above the mean latency", hold));
+    end
+  endtask
+
   task automatic run_test();
     case (TEST)
       TEST_FORWARD:      test_forward();
@@ -1057,6 +1103,7 @@ module tb_mem_env #(
       TEST_SHARE:        test_share();
       TEST_BACKPRESSURE: test_backpressure();
       TEST_RANDOM_ERROR: test_random(1'b1);
+      TEST_CTX_ORDER:    test_ctx_order();
       default:           test_random(1'b0);
     endcase
   endtask

@@ -22,6 +22,7 @@ package tb_mem_pkg;
   localparam int TEST_BACKPRESSURE = 5;
   localparam int TEST_RANDOM = 6;
   localparam int TEST_RANDOM_ERROR = 7;
+  localparam int TEST_CTX_ORDER = 8;
 
   typedef logic [LINE_W-1:0] line_t;
 
@@ -34,6 +35,7 @@ package tb_mem_pkg;
       TEST_SHARE:        return "mem_share";
       TEST_BACKPRESSURE: return "mem_backpressure";
       TEST_RANDOM_ERROR: return "mem_random_error";
+      TEST_CTX_ORDER:    return "mem_ctx_order";
       default:           return "mem_random";
     endcase
   endfunction

@@ -1,0 +1,1 @@
+dv/unit/ftab/ftab_flat.sv
