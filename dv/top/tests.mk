@@ -71,7 +71,6 @@ $1_TB_FLISTS    := rtl/common/common.f dv/top/env/env.f dv/top/model/model.f
 endef
 
 top_retransmit_KNOWN := the specification forwards bytes below the scan point unscanned and raises no conflict alert (listed weakness)
-top_line_rate_KNOWN  := rewritten for 2^20 preloaded flows and not yet run to the end; the version with 2,048 flows stalled ingress about 5,000 cycles at 64 B frames
 top_rejoin_span_KNOWN := in Verilator every frame of both sweeps was counted before the key-line write; the testbench race behind it is fixed, and the test has not been rerun in Verilator since
 top_new_flows_KNOWN  := a new UDP flow in every 64 B frame stalls ingress (48.9 Gb/s taken, 46,933 stall cycles, no insert refused)
 top_accounting_KNOWN := expiry records come up to 1.8 us later than one tick plus 3 us at TICK_NS 16
