@@ -45,7 +45,7 @@ hd_mem      HBM master, arbitration, write queue, poison       write queue, pois
 hd_engine   16 cells, task queue, hd_tcp, two hd_scan lanes    cells, 256 tasks, automaton
 hd_bind     completion merge, release, reference, write-back   write-back table
 hd_egress   release order, verdict, transmit, page free        release queues
-hd_age      flow-end records (timer wheel not built)           none yet
+hd_age      timer wheel, expiry tasks, sweep, flow-end records wheel heads (4,096 x 24), free blocks
 hd_host     registers, counters, interrupt, loader, rings      ring state
 =========== ================================================== =====================================
 
@@ -193,7 +193,17 @@ candidate buckets: bucket1 from the flow ID and bucket2 from a Toeplitz hash
 under a host secret, so an attacker can't choose keys that collide in both.
 A 4-bit fingerprint per slot, kept on chip, lets a lookup read only the
 candidates that can hold its key, about 1.09 reads for a present key and 0.13
-for an absent one, all under one context tag.
+for an absent one. The number of buckets in use is set by TABLE_BUCKETS, and
+the fingerprint RAM is sized for the largest table.
+
+A lookup holds one of 128 lookup entries from acceptance to delivery, which
+keep its request, key, half-open result and the lines it has matched. Each
+candidate read takes one of 64 context tags when it is issued and returns it
+when its last line enters the delivery buffer. The tag names the lookup and
+the candidate, so lines are matched to their lookup in whatever order HBM
+returns them, and contexts are delivered in the order their reads complete.
+A lookup by slot (a control task) searches every candidate of its key, so it
+finds a record that a relocation moved after the task read it.
 
 5.2 Insert and relocation
 -------------------------
@@ -207,6 +217,17 @@ raises a table-full event, and the flow is untracked. Records are never
 evicted to make room. Fingerprints change in the cycle the matching write
 enters the write queue.
 
+Slot-changing write-backs are taken one every two cycles and answered in
+arrival order. An insert reads its fingerprints as it is queued, and at the
+head of the queue the fingerprint writes made since that read are applied
+from a history of the last eight, so it never takes a slot that an insert
+ahead of it took. Half-open writes, deletes and inserts that find a free slot
+and no candidate with their own fingerprint then take one write stage each,
+two cycles for an insert. An insert whose candidates hold its own
+fingerprint (it must read their key lines) or that must relocate runs alone
+in ``hd_ftab_slow`` after the stage has drained, and the queued inserts behind
+it read their fingerprints again.
+
 5.3 Half-open flows
 -------------------
 
@@ -217,7 +238,9 @@ context without any HBM read. A context reaching ESTABLISHED is inserted into
 HBM at its write-back. When a frame finds both a half-open context and an HBM
 record, the half-open context wins only if the frame completes its handshake;
 the old record then ends with a reuse record. Otherwise the HBM record wins
-and the half-open entry is dropped with an alert.
+and the half-open entry is dropped with an alert. Entries idle longer than
+the closed timeout are cleared by a sweep that reads one set in every cycle
+the table's port is otherwise idle.
 
 A flood of random SYNs replaces an entry of a loaded set within a few hundred
 microseconds, far less than a distant client's round trip. Unanswered entries
@@ -228,6 +251,60 @@ initiator's window scale is then unknown and is taken as 14 when the SYN-ACK
 carries the option. The initiator's windows bound the responder's data, so
 the window check can't drop that data for a window the initiator really
 gave.
+
+5.4 Slot notices
+----------------
+
+``hd_ftab`` reports every change of slot ownership to ``hd_age`` on its
+``slot_note`` port (``hd_slot_note_if``), in the order the changes become
+visible, which is the cycle the key line or delete enters the write queue.
+The notices are listed in the table below. A notice is held until taken, and
+the write that makes it waits for room in an eight-entry queue.
+
+=========== ======================= ==================================================
+Kind        Fields                  Sent when
+=========== ======================= ==================================================
+NOTE_INSERT flow_id, slot           an insert's key line is written, including one
+                                    that overwrites its own record
+NOTE_MOVE   flow_id, slot, old_slot a relocation writes the moved flow's key line at
+                                    its new slot
+NOTE_REMOVE flow_id, slot           a delete clears the slot
+=========== ======================= ==================================================
+
+5.5 Timer wheel
+---------------
+
+``hd_age`` keeps the head of each tick's list on chip (block, fill count and
+valid bit) and the entries in blocks of the timer region. Every change of a
+list goes through one two-stage pipeline on the head RAM, which reads a head
+in its first stage and writes it back in its second, so appends and the
+detach of a firing tick never need a search. The head written last is
+forwarded to the op behind it. An append writes one entry word of the head
+block, or a new block with its link to the old head, and then the flow's
+timer field, both with byte strobes, and these writes leave in append order.
+A firing tick's chain is read one block at a time, only after every write
+queued ahead of its detach has gone out, and each block is freed once read.
+Free blocks come from an on-chip recycle queue of 512, then from a chain in
+HBM linked through word 0, then from blocks never used since the clear.
+
+A visit holds one of 32 visit registers from its record read to its outcome.
+The outcome is computed in a pipeline of 17 stages: deadline, the earlier of
+deadline and closing span, then the tick distance as a restoring division by
+the tick period with one quotient bit per stage, so no divider sits on a
+signal and one visit leaves per cycle. Tasks by slot and re-arms are picked
+from the visit registers by priority encoders.
+
+Ownership is kept without locks. Each slot notice marks every visit of its
+slot, and a marked visit never arms. Visit arms and notice arms meet at the
+head pipeline's handshake, where the mark is checked, so a visit that read a
+slot before its owner changed either writes its timer field ahead of the new
+owner's, which then overwrites it, or is dropped. A notice is taken only after
+the write that made it has entered the memory queue, so a visit read issued
+after the notice sees the new owner.
+
+A sweep starts at every change of the load number. It waits for the visits
+in progress to finish, for 4,097 ticks to fire and for the visits in progress
+then to finish, and then sets the load floor that the loader checks.
 
 6 Memory interface
 ==================
@@ -241,6 +318,12 @@ bus together. A write error response poisons its line address, so a later read
 can't return the stale record. The read takes the error path and the flow is
 untracked until the line is written successfully.
 
+A read holds a slot of its pool from acceptance until its last line is
+delivered. Finished slots are delivered in any order, because every client
+tells its reads apart by tag, so a context read waits only for its own HBM
+latency. The flow table keeps at most 64 context reads outstanding, which is
+within the 64 slots of the context pool.
+
 7 Reassembly
 ============
 
@@ -251,8 +334,9 @@ the scan point is a retransmission and is forwarded. A segment above the scan
 point is to be held in the segment store (256K chunks of 256 bytes in HBM,
 with an on-chip holder table of 16K flows of up to eight runs, at most eight
 holes and 1 MB per flow, eviction of the largest holder with exactly one
-event, and read-back two frames ahead of the lane). The segment store is not
-built. Until it is, a segment above the scan point is forwarded unscanned,
+event, and read-back two frames ahead of the lane). The segment store is
+built as a unit (section 7.2) but not connected. Until it is, a segment above
+the scan point is forwarded unscanned,
 the skipped range is announced in a gap alert, and the scan point moves past
 it with the automaton returned to the root, the same treatment an eviction
 gives a gap.
@@ -313,6 +397,166 @@ control task, with one event for the direction, and later retransmissions of
 them are stripped like acknowledged ones. Retained-store reads take the
 segment share of ``hd_mem``, and when comparisons back up past that share,
 further segments below the scan point are dropped and counted.
+
+7.2 Segment store boundary
+--------------------------
+
+The segment store ``hd_seg`` holds the segments that arrive above the scan
+point, reads them back when the scan point reaches them, and evicts the
+largest holder when the segment region runs low. It is built as its own unit
+and is not yet connected in ``hd_top``, so the interim rule of section 7
+still applies at the top level. Its ports are listed in the table below. Each
+port marked per engine is an array of 20 interfaces, one for each engine's
+``hd_tcp``.
+
+================ ========================= ============ =========================================
+Port             Interface                 Peer         Use
+================ ========================= ============ =========================================
+hold             hd_seg_hold_if.store      hd_tcp       hold request and its outcome, per engine
+flow             hd_seg_flow_if.store      hd_tcp       scan-point advance, eviction and release
+                                                        of a holding flow, per engine
+deliver          hd_seg_dlv_if.store       engine lane  read-back frames, skipped ranges and the
+                                                        end of a run, per engine
+frame_rd         hd_frame_rd_if.client     hd_pbuf      frame beats for the copy and the compare
+pbuf_wr          hd_seg_pbuf_if.seg        hd_pbuf      page reservation and frame write for the
+                                                        read-back
+page_free        hd_page_free_if.src       hd_pbuf      second page-free port
+mem              hd_mem_if.client          hd_mem       segment port (chunk writes, read-back)
+slot_task        hd_slot_task_if.src       hd_ftab      second task-by-slot port
+ctl_done         hd_ctl_done_if.dst        hd_ftab      outcome of those tasks
+events           hd_event_if.src           hd_host      eviction events
+segment_base     input                     hd_host      SEGMENT_BASE register
+time_ns          input                     top port     time of eviction events
+stats            output                    hd_top       counter increments
+================ ========================= ============ =========================================
+
+The segment region is ``segment_base`` plus 256 B per chunk, so chunk c
+starts at line (segment_base / 64) + 4c. A held frame takes its chunks in
+frame order and writes only the beats that its frame length uses, with the
+byte strobes of the last beat. The frame's record (sequence number, payload
+length and offset, frame length, TCP flags and arrival time) and the chunk
+chain are kept on chip, indexed by the frame's first chunk. A read-back
+reads a frame only after the last write of its copy has been accepted by
+``hd_mem``.
+
+Holding
+~~~~~~~
+
+A hold request carries the cell, the holder index from the state line (or
+none), the slot and flow ID, the direction, its scan point, the segment's
+sequence range, its FIN bit and the frame handle and record. Every sequence
+number is compared as its offset from that scan point, so the rules hold
+across the 2^32 wrap. Requests are taken at one per cycle from all engines
+together, and the outcome returns to the asking engine, always accepted,
+five cycles after acceptance. Every response names its cell. The outcomes
+are listed in the table below. A held frame leaves the engine's ownership at once. The
+engine completes its task without a frame, and the store frees the frame's
+pages after the copy. The engine raises the unchecked-overlap alert itself,
+because it holds the key.
+
+================= ============================================================
+Outcome           Condition
+================= ============================================================
+HELD              placed in a run; the response gives the holder index
+HOLES             the segment would make a ninth run of the flow
+BYTES             the flow's held payload would pass 1 MB
+SHARE             fewer free chunks than the frame needs plus the chunks
+                  promised to queued copies plus one largest frame (38
+                  chunks), or 10 frames waiting for their copy (the segment
+                  write share exhausted)
+TABLE             a new holder is needed, the holder table is full and the
+                  largest holder has fewer than 64 chunks
+UNCHECKED         the segment starts inside a run (after its first frame's
+                  start and before its last frame's start), touches more than
+                  two runs, or overlaps a run of more than 64 frames
+================= ============================================================
+
+Runs of a flow are kept sorted by their start offset, eight at most over
+both directions, so the number of runs is the number of holes. A segment
+joins a run when it touches or overlaps it and starts before the run's first
+frame (it becomes the first frame) or at or after its last frame's start (it
+becomes the last frame). A segment that reaches both neighboring runs joins
+them into one run. Otherwise it opens a new run. A dropped segment changes no
+state, and its frame stays with the engine.
+
+Read-back and overlap
+~~~~~~~~~~~~~~~~~~~~~
+
+An engine sends at most one hold or flow request per flow at a time and
+waits for its response, and for END after a RUN, before the next. An engine
+sends an advance request when a flow with a holder takes an in-order
+segment. The request gives the direction, the segment's range and
+its frame handle. When no run of the direction starts at or below the
+segment's end, the answer is NONE. When the segment overlaps a run, its bytes
+are to be compared with one held frame at a time: the frame is read back,
+compared in the frame store and its pages freed, then the next one. A
+difference answers CONFLICT, and the engine drops the in-order segment with
+a conflict alert and leaves the flow unchanged. Otherwise the answer is RUN.
+The segment is scanned to its end, which is equivalent to scanning the held
+copy because the bytes were found equal. Every run that starts at or below
+the segment's end leaves the holder and is read back.
+
+After RUN the run's frames are written back into the frame store and
+delivered to the cell in sequence order on the deliver port, at most two
+frames ahead of the lane. The lane returns a credit for every frame it has
+finished, naming the cell. A delivered frame carries its new handle, its
+range and the number of leading bytes already scanned, which the scanner
+skips. Two held frames that overlap are both in the frame store before the
+first is scanned, and their common bytes are compared. A difference drops
+the later-arrived frame with a conflict alert. An END delivery follows the
+last frame, and its holding bit tells whether the flow keeps its holder. A
+chunk is freed once its data has arrived. At most 12 jobs are read back at
+once, and a reservation that would leave fewer than 1,130 free pages in the
+frame store waits.
+
+Eviction and release
+~~~~~~~~~~~~~~~~~~~~
+
+Chunks are allocated from an on-chip bitmap of 256K bits with one summary
+bit per 64-chunk word, by priority encoders. Holders are kept in 65 classes
+by chunk count (64 chunks to a class) with a bitmap of non-empty classes.
+When free chunks plus the chunks of the evictions in progress fall below
+the watermark (a parameter, 1/16 of the region by default), the first holder
+of the highest non-empty class is taken as the victim, leaves its class and gets a task by
+slot of kind EVICT with the eviction's index (0 to 11) as tag. The engine
+that runs the task sends an eviction request with the holder from its
+context, or none, and the scan points of both directions. The store then delivers, for each direction in sequence order, a
+skipped range for every gap followed by the frames of the run above it, and
+END. The lane returns the direction's automaton to the root at each skipped
+range and moves the scan point over it. Exactly one eviction event is raised,
+with up to eight skipped ranges. A teardown, a refused insert and an
+untracked flow that still holds segments send a release request, handled the
+same way. A task whose flow is gone, or a context whose holder differs,
+frees the holder's chunks and frames without delivery and still raises the
+one event.
+
+A failed chunk write or read-back turns the frame's range into a skipped
+range announced like an eviction gap. The store never stalls ingress. A
+hold waits only for the arbiter and for an op in flight on its holder, a
+few cycles, and a hold that finds no room is answered SHARE.
+
+The on-chip storage at full size is given in the table below. The frame
+records exceed the 1.6 MB that section 9 allows for the holders, mainly
+because each record keeps the 64-bit arrival time and the descriptor fields
+that the read-back writes into the frame store.
+
+======================== ============================== ==========
+Store                    Shape                          Size
+======================== ============================== ==========
+holder table             16K x 1,178 bits               2.4 MB
+frame records            256K x 177 bits                5.8 MB
+chunk links, next frames 2 x 256K x 18 bits             1.2 MB
+chunk bitmap             4,096 x 64 bits, 4,096 flops   32 KB
+holder classes           128 x 256 x 64 bits            256 KB
+======================== ============================== ==========
+
+The unit has a testbench of its own with a reference model. The comparison
+of overlapping bytes is not built. An advance that overlaps a run is
+answered RUN without the comparison, and a read-back never drops a
+later-arrived frame, so CONFLICT is never given and the drop bit of a
+delivery is always clear. ``hd_pbuf`` has no reservation or write port for
+read-back yet, and ``hd_tcp``, ``hd_engine``, ``hd_bind`` and ``hd_top`` do
+not use the unit, so the interim rule of section 7 applies at the top level.
 
 8 Scanning and verdict
 ======================

@@ -86,8 +86,9 @@ or run that covers it.
        ``top_rejoin``, ``top_rejoin_span`` (a late frame in every cycle
        around the key-line write of an insert and of a delete, checked to
        fall on both sides of it). In Verilator the sweeps of
-       ``top_rejoin_span`` don't reach across the write, which is a listed
-       known issue, so the race is shown in the simulator only.
+       ``top_rejoin_span`` were counted on one side of the write because of
+       a testbench race, now fixed but not yet rerun there, so the race is
+       shown in the simulator only.
    * - DR-2 Superseded write-back and a lookup in flight
      - Write-back W1 waits for the write port while a pure ACK rejoins,
        finishes and releases, and W2 queues behind W1. Acceptance of W1 at
@@ -128,9 +129,10 @@ or run that covers it.
        eviction is issued, and teardown, a refused insert and untracking
        release held frames first.
      - ``ftab_task`` (a task whose flow ID no longer matches the slot is not
-       injected), ``ftab_reloc``. Relocation beside aging and eviction is not
-       yet covered, because the timer wheel and the segment store are not
-       built.
+       injected), ``ftab_reloc``, ``top_expiry_race`` (flows moved while the
+       wheel visits and expires their neighbours, each expiring once at its
+       deadline). Eviction beside relocation is not yet covered, because the
+       segment store is not built.
    * - DR-5 Port reuse against an old record
      - An abandoned connection leaves its record in HBM. The 5-tuple is
        reused, the handshake completes in the half-open table, and the ACK
@@ -150,8 +152,9 @@ or run that covers it.
      - high
      - The wheel entry stays until the expiry task reports back and is
        re-armed when the flow was active. R4 covers the rejoin.
-     - ``bind_writeback`` (expiry outcomes). The race is not yet covered,
-       because the timer wheel is not built.
+     - ``bind_writeback`` (expiry outcomes), ``top_expiry_race`` (a packet
+       in every cycle from the expiry task's read of the key line to 639
+       cycles after it, each counted once).
    * - DR-7 One fast flow stalls the stream
      - A 10 Gb/s flow of 1,500 B frames needs 3.4 us of lane time for every
        1.23 us of arrivals. Its tasks fill its engine's queue, the next
@@ -312,8 +315,8 @@ or run that covers it.
        initiator's window scale taken as 14 (Hiddenite-DPI Architecture,
        section 5.3).
      - ``ftab_flood`` (an answered entry outlives twelve SYNs in its set; it
-       fails on the previous replacement rule), ``engine_synack``. No
-       top-level flood test has been written.
+       fails on the previous replacement rule), ``engine_synack``,
+       ``top_syn_flood`` (connections opened during 120 Mpps of SYNs).
    * - DR-20 Stale automaton state after a reload
      - Flow F is idle in HBM in state 700 of image A. After a load of image
        B, state 700 means that three bytes of another pattern were seen, so
@@ -389,4 +392,5 @@ or run that covers it.
      - The wheel's rewrite of a stale load number is a control task through
        the context manager, ordered with write-backs like an expiry
        (Hiddenite-DPI Architecture, section 10).
-     - ``top_reload_race``
+     - ``top_reload_race`` (a segment in every eighth cycle after the
+       visit's read), ``top_reload_wrap`` (257 loads beside an idle flow)

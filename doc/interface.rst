@@ -264,7 +264,7 @@ so they wrap at 2^32. The rules, applied to the segment's sequence range
 4. Retransmission. A segment that ends at or below the scan point is
    forwarded without scanning and counted.
 5. Above the scan point. Such a segment is a future segment. Until the
-   segment store is built, it is forwarded without scanning, the bytes from
+   segment store is connected, it is forwarded without scanning, the bytes from
    the scan point to the segment's end are announced as a skipped range in a
    gap alert, the scan point moves to its end and the direction's automaton
    state returns to the root. This is listed in the known issues.
@@ -441,6 +441,13 @@ of it take POLICY.UNTRACKED_VERDICT until it ends. A CLOSED context is
 deleted: its slot's fingerprint and key line valid bit are cleared. Records
 are never evicted to make room.
 
+A half-open entry whose last time is older than TIMEOUT_CLOSED (section 7.2)
+is removed, without a flow-end record. The table is swept one set per cycle
+in which no lookup or write uses it, so a pass over the 8K sets takes 8K free
+cycles. The current time of the sweep is the timestamp of the newest context
+request. A set written or looked up while the sweep is reading it keeps its
+entries until the next pass. A TIMEOUT_CLOSED of 0 turns the sweep off.
+
 5 Host records
 ==============
 
@@ -570,21 +577,156 @@ Offset    Size        Content
 
 Until the first load completes, the scanners report no hits.
 
-7 Teardown and accounting
-=========================
+7 Teardown, aging and accounting
+================================
+
+7.1 Flow-end records
+--------------------
 
 An RST at the scan point of its direction (section 3.5), or a FIN in each
 direction followed by the acknowledgement of the second FIN, makes the flow
-CLOSED. At its write-back the record is
-deleted and exactly one flow-end record is written with the key, slot,
-reason, first and last time, and per direction the packets, payload bytes
-and TCP flags. Idle expiry by the timer wheel produces the same record with
-reason expiry, and the DR-5 reuse case with reason reuse. Half-open flows
-produce no flow-end record.
+CLOSED. At its write-back the record is deleted and exactly one flow-end
+record is written (section 5.3). Idle expiry (section 7.2) produces the same
+record with reason expiry, and a reuse (section 4.4) with reason reuse, for
+the old record. A flow gets exactly one flow-end record, whichever of these
+comes first. Half-open flows produce no flow-end record. An RST that is not
+at the scan point leaves the record in place, and the record is then removed
+by idle expiry.
 
-The idle timeouts per flow state are TIMEOUT_EST (ESTABLISHED), TIMEOUT_CLOSING
-(FIN_WAIT and CLOSING), TIMEOUT_CLOSED (CLOSED and the half-open states) and
-TIMEOUT_UDP, each in units of 1,024 ns.
+The fields of a flow-end record are taken from the flow's record as listed
+in the table below.
+
+=============== =================================================================
+Field           Value
+=============== =================================================================
+reason          1 FIN, 2 RST, 3 expiry, 4 reuse
+slot            the slot the record occupied, or 0xFFFFFFFF for a flow never inserted
+flow ID, key    the key line
+first time      created, the timestamp of the flow's first frame
+last time       the timestamp of the flow's last frame, not counting an RST off the scan point
+counts          per direction the packets, payload bytes and OR of the TCP flags
+time            the value of ``time_ns`` when the record is formed
+=============== =================================================================
+
+7.2 Timer wheel
+---------------
+
+The timer wheel has 4,096 ticks. Its position P advances by one tick every
+TICK_NS nanoseconds of ``time_ns``, and every advance fires the new tick. A
+TICK_NS of 0 stops the wheel, and the first advance after TICK_NS becomes
+nonzero comes TICK_NS after the write. A tick fires only after the list of
+the previous tick has been read out. A late tick fires as soon as that
+happens, and the ticks after it keep their times, so a backlog delays ticks
+and never skips one. A change of TICK_NS between nonzero values takes effect
+after the next advance.
+
+Every flow in HBM has one live wheel entry, which holds its slot and flow ID
+and sits in the list of one tick. The key line's timer field (bytes 0 and 1)
+names that tick and is written by the wheel alone. An insert or a move of a
+record (a relocation) places an entry for the flow in the list of tick P + 1
+and writes its timer field. The entry at the old slot is left in place and is
+dropped when it fires.
+
+When a tick fires, every entry of its list is visited: the record of its slot
+is read (both lines). The outcomes are given in the table below, in order of
+precedence. The deadline of a flow is its last time plus 1,024 times the
+timeout of its state.
+
+====================================================== ===========================================
+Record found                                           Outcome
+====================================================== ===========================================
+key line not valid, another flow ID, timer field not   stale, the entry is dropped
+valid or naming another tick
+the slot changed owner (insert, move or delete) while  the entry is dropped, because the change
+the entry was being visited                            placed the new owner's entry
+deadline at or before the visit's time                 expiry task, and the entry waits for its result
+load number not the current one (section 7.4)          renumber task, and the entry waits for its result
+otherwise                                              the entry is placed at the tick of the
+                                                       deadline and the timer field rewritten
+====================================================== ===========================================
+
+The tick of a deadline D is P + n, where n is the smallest whole number for
+which the fire time of tick P + n is at or after D, bounded to 1 to 4,095.
+The fire time of P + n is the fire time of P plus n TICK_NS. A flow whose
+timeout is longer than 4,095 ticks is visited and placed again every 4,095
+ticks. An ESTABLISHED flow is placed by the earlier of its deadline and the
+fire time of P plus 1,024 TIMEOUT_CLOSING, because a FIN can move it to the
+closing timeout without a visit.
+
+The timeouts of the flow states are given in the table below, in units of
+1,024 ns.
+
+==================================== ================
+Flow state                           Timeout register
+==================================== ================
+ESTABLISHED                          TIMEOUT_EST
+FIN_WAIT, CLOSING                    TIMEOUT_CLOSING
+CLOSED, NEW, SYN_SENT, SYN_RCVD      TIMEOUT_CLOSED
+UDP                                  TIMEOUT_UDP
+==================================== ================
+
+An expiry or renumber task reads the record's key line again and checks its
+flow ID. It then takes the flow's cell like a frame and runs in lookup
+order, after every frame of the flow that was looked up before it. An expiry task compares the cell's own context with
+its deadline at the task's time. A flow idle past its deadline becomes
+CLOSED, its record is deleted at its write-back and a flow-end record with
+reason expiry is written. A frame that runs in the cell after the expiry and
+before that write-back's snapshot is counted in this record. A flow found active, and a renumber task, leave the
+flow's state alone, and the write-back saves the current load number. After
+an active flow's task, or a renumber task, the entry is placed at tick P + 1,
+where the next visit places it by its deadline. A task that finds the flow
+gone drops the entry.
+
+A flow idle past its deadline is therefore given its expiry task at the first
+tick whose fire time is at or after the deadline, and its flow-end record's
+time lies within one tick of the deadline, plus the time to read the tick's
+list and run the task, as long as no tick is late. A flow that is moved, or
+whose task found it active, waits for tick P + 1 instead, so it is given its
+task within one tick of the later of its deadline and the move.
+
+7.3 Timer region
+----------------
+
+The timer region is 64 MB of 1M blocks of one 64-byte line. Block b is at
+TIMER_BASE + 64 b. Each tick's list is a chain of blocks, with the block
+filled last at its head. Word 0 of a block (bytes 0 to 7) holds the next
+block of the chain in bits [19:0] and a valid bit in bit 63. Words 1 to 7
+hold entries: the slot in bits [22:0] and the flow ID in bits [63:32]. The
+head block holds entries 1 to k, where k is kept on chip, and every other
+block of the chain is full. A block is written with byte strobes, one entry
+at a time, and is read once, when its tick fires, and then freed. Free blocks
+are kept on chip, spilled to a chain through word 0 when they exceed the
+on-chip list, and blocks never used since the last table clear are taken in
+address order. An entry that finds no free block is lost, and its flow is
+then never visited.
+
+A table clear (CTRL.TABLE_CLEAR) empties every list of the wheel and the
+block pool in 4,096 cycles, and STATUS.CLEAR_BUSY stays set until that is
+done. It writes nothing in the timer region. A reset starts the same clear.
+The clear sets the wheel position to 0 and the load floor (section 7.4) to
+the current load number, and the wheel's first tick fires TICK_NS after the
+clear ends. Visits and notices in progress are dropped, and notices taken
+during the clear are placed when it ends.
+
+7.4 Load numbers
+----------------
+
+Every load starts a sweep of the wheel that brings every record to the new
+load number. The sweep first waits for the visits in progress at its start
+to finish, then for 4,097 ticks to fire, and then for the visits in progress
+at that point to finish. Every record was then visited after the load, and
+each visit that found an older number sent a task that saved the current one
+(section 7.2). The number of the sweep then becomes the load floor, the
+oldest load number that a record in HBM can hold. A load that completes
+during a sweep starts the sweep again for its own number, and the floor
+stays. A reset and a table clear set the floor to the current load number.
+
+The loader refuses a load whose new number would equal the floor: when
+STATUS.LOAD_NUMBER plus one equals the floor modulo 256, CTRL.LOAD_START sets
+STATUS.LOAD_REFUSED and does nothing. STATUS.LOAD_FLOOR shows the floor.
+Because a sweep needs the wheel running, 255 loads in a row with TICK_NS at 0
+make the next one refused. The half-open table is aged by its own sweep
+(section 4.5).
 
 8 Registers
 ===========
@@ -605,7 +747,7 @@ Offset Name               Access Reset        Description
                                               [3] LOAD_START (W1S)
 0x00C  STATUS             RO     0x00000001   [0] DRAINED, [1] CLEAR_BUSY, [2] LOAD_BUSY,
                                               [3] LOAD_DONE, [4] LOAD_REFUSED,
-                                              [15:8] LOAD_NUMBER
+                                              [15:8] LOAD_NUMBER, [23:16] LOAD_FLOOR
 0x010  ERR_STATUS         W1C    0x00000000   [0] HBM read error, [1] HBM write error, [2] host
                                               error, [3] table full, [4] loader error
 0x014  IRQ_STATUS         W1C    0x00000000   [0] hit ring, [1] event ring, [2] error
@@ -622,11 +764,11 @@ Offset Name               Access Reset        Description
                                               [6] DISABLED_DROP; reset value sets
                                               UNTRACKED_VERDICT to mirror
 0x040  TOEPLITZ_KEY0..11  RW     0x00000000   384-bit secret, word 0 first
-0x070  TIMEOUT_EST        RW     0x00000000   section 7
-0x074  TIMEOUT_CLOSING    RW     0x00000000   section 7
-0x078  TIMEOUT_CLOSED     RW     0x00000000   section 7
-0x07C  TIMEOUT_UDP        RW     0x00000000   section 7
-0x080  TICK_NS            RW     0x00000000   wheel tick period in ns, 0 stops the wheel
+0x070  TIMEOUT_EST        RW     0x00000000   idle timeout, section 7.2
+0x074  TIMEOUT_CLOSING    RW     0x00000000   idle timeout, section 7.2
+0x078  TIMEOUT_CLOSED     RW     0x00000000   idle timeout, section 7.2
+0x07C  TIMEOUT_UDP        RW     0x00000000   idle timeout, section 7.2
+0x080  TICK_NS            RW     0x00000000   wheel tick period in ns, 0 stops the wheel (7.2)
 0x084  ALERT_RATE         RW     0x0000FFFF   alerts per millisecond that pass the limiter
 0x090  TABLE_BASE_LO/HI   RW     0            HBM table region base (bits [39:0])
 0x098  SEGMENT_BASE_LO/HI RW     0            HBM segment region base
@@ -708,15 +850,16 @@ first such record. The error bit is set whenever an ERR_STATUS bit is newly set.
 
 After reset, software writes the base registers, the secret and the policies,
 sets CTRL.TABLE_CLEAR and waits for STATUS.CLEAR_BUSY to fall. A table clear
-empties every fingerprint, the half-open table and the timer wheel, so every
-slot reads as free. It then loads an automaton and sets CTRL.ENABLE.
+empties every fingerprint, the half-open table and the timer wheel (section
+7.3), so every slot reads as free. It then loads an automaton and sets CTRL.ENABLE.
 
 10.2 Loader
 -----------
 
 The loader writes the automaton into all 20 engines at once. It starts on
 CTRL.LOAD_START only while STATUS.DRAINED is set; otherwise it sets
-STATUS.LOAD_REFUSED and does nothing. Software drains the block by setting
+STATUS.LOAD_REFUSED and does nothing, and it also refuses by the load floor
+(section 7.4). Software drains the block by setting
 CTRL.PAUSE, which stops admission of frames and control tasks (ingress stalls
 once the lookup queue fills), and polling STATUS.DRAINED, which is set when no
 context is resident, no task is queued and no write-back is in progress.
@@ -730,10 +873,9 @@ write-back saves the current load number in the state line, and a fresh
 context takes it too. When a task starts on a context whose saved number
 differs from the current one, the automaton state of both directions returns
 to the root before the frame is scanned, so a pattern that spans the load is
-not found. Because the number wraps after 256 loads, a flow that stays in HBM
-across exactly a multiple of 256 loads resumes in its old state. This is
-listed in the known issues until the timer wheel's sweep rewrites idle
-records.
+not found. The number wraps after 256 loads, and the wheel's sweep and the
+loader's refusal (section 7.4) keep a saved number from ever matching a later
+load.
 
 11 Errors and policy
 ====================
@@ -768,9 +910,12 @@ exceed the share. A flow's only frame is therefore never dropped by the share.
 ========
 
 A reset clears all on-chip state and drops every frame and record in flight.
-No port accepts a transfer while ``rst_n`` is low: tready, awready, wready,
-arready of the slaves and every valid of the masters are low. Every port
-accepts a transfer in the first cycle after reset ends. HBM contents survive a
+No port accepts a transfer while ``rst_n`` is low: tready of the ingress
+stream and every valid of the masters are low, and awready, wready and arready
+of the register slave are registers that are low from the first clock edge of
+the reset on. The stream and master ports accept a transfer in the first cycle
+after reset ends. The register slave takes an access presented in that cycle
+one cycle later. HBM contents survive a
 reset, but the fingerprints, the half-open table, the holders and the wheel
 are gone, so software runs a table clear before it sets CTRL.ENABLE. The AXI
 slaves attached to the block are reset with it. The block has one clock and
@@ -795,13 +940,18 @@ write-back and read of one slot         the read returns the write-back's line o
                                         before that
 two write-backs of one cell             the second starts only after the first's result is
                                         returned to the cell
-two inserts into one bucket             slot-changing write-backs run one at a time in arrival
-                                        order, so the second sees the first's slot taken and
-                                        takes another, relocates or fails
+two inserts into one bucket             slot-changing write-backs take effect and are answered
+                                        in arrival order, so the second sees the first's slot
+                                        taken and takes another, relocates or fails
 relocation and lookup                   lookups of the moved flow's buckets wait until the
                                         move is visible
 expiry and packet of one flow           both run in the cell in lookup order; an expiry that
                                         finds the flow active re-arms its wheel entry
+wheel visit and insert, move or delete  the visited entry is dropped and the new owner's entry,
+of its slot                             placed by the change, is the live one; the new owner's
+                                        timer field is written after any write of the visit
+expiry task and relocation of its flow  the task finds the flow by its key; the entry at the
+                                        new slot is the live one
 two writes to one HBM line              issued in acceptance order, never together
 loader and traffic                      the loader starts only when drained
 delete and insert of one slot           the insert may take the freed slot once the delete is

@@ -11,10 +11,11 @@ Hiddenite-DPI Known Issues
 
 The whole packet path is built, from ``hd_parse`` through the context
 manager, flow table, memory interface, engines and binder to ``hd_egress``,
-together with ``hd_host`` and the flow-end records of ``hd_age``. The units
-are connected in ``hd_top``, and the top-level tests run frames, registers,
-HBM and the host rings end to end against the reference model. Reassembly of
-out-of-order segments and aging are not built yet. Work may land with the
+together with ``hd_host`` and ``hd_age`` (timer wheel, idle expiry, load
+number sweep and flow-end records). The units are connected in ``hd_top``,
+and the top-level tests run frames, registers, HBM and the host rings end to
+end against the reference model. Reassembly of out-of-order segments is not
+built yet. Work may land with the
 issues below open. A release has every feature and no known data corruption
 or hang.
 
@@ -31,18 +32,22 @@ RTL does not contain yet are listed below.
    * - Feature
      - State and effect
    * - Segment store
-     - Segments above the scan point are not held, and there is no read-back,
-       overlap comparison, chunk allocator, holder table or eviction. The
-       interim rule of the specification (section 3.5) forwards such a
-       segment unscanned, announces the skipped range in a gap alert, moves
-       the scan point to its end and returns the automaton to the root. A
-       pattern in or across the skipped range is missed, and segments that
-       arrive reversed are not reassembled.
+     - ``hd_seg`` is built and passes its unit tests, but it is not
+       connected. ``hd_pbuf`` has no reservation or write port for
+       read-back, ``hd_tcp`` and ``hd_engine`` send no holds or advances and
+       do not scan delivered frames, ``hd_bind`` has no completion for a
+       read-back frame, and ``hd_top`` still ties off the segment port of
+       ``hd_mem``, the second task-by-slot port and the second page-free
+       port. The interim rule of the specification (section 3.5) therefore
+       still applies: a segment above the scan point is forwarded unscanned
+       with a gap alert, and a pattern in or across it is missed.
    * - One-at-a-time overlap comparison
-     - The rule that compares an in-order segment with one overlapped held
-       frame at a time (Hiddenite-DPI Architecture, section 7, and DR-15 of
-       the design review) is part of the segment store and not built. The
-       case is planned in the Hiddenite-DPI Verification plan, section 5.
+     - The comparison of overlapping bytes in the frame store (DR-15) is not
+       built in ``hd_seg``. An advance that overlaps a run is answered RUN
+       without comparing, and overlapping held frames are read back with the
+       later copy's bytes skipped but not compared, so a conflicting copy is
+       forwarded without a conflict alert. The case is planned in the
+       Hiddenite-DPI Verification plan, section 5.
    * - Retained copy
      - The retained store of the Hiddenite-DPI Architecture, section 7.1, is
        not built. Forwarded payload is not kept in HBM, so bytes below the
@@ -51,19 +56,6 @@ RTL does not contain yet are listed below.
        payload (DR-22), and there are no RETAIN_WINDOW or RETAIN_AGE
        registers. DR-21 to DR-24 are not covered by any test. Section 3 gives
        the effect.
-   * - Timer wheel and idle expiry
-     - ``hd_age`` writes flow-end records for FIN and RST teardown only.
-       Nothing issues expiry tasks, so an idle flow stays in HBM until a FIN
-       or RST ends it. TICK_NS and the TIMEOUT registers have no effect, and
-       the timer region of HBM is not used or cleared.
-   * - Load-number sweep
-     - The sweep that would rewrite every record's load number before the
-       8-bit number wraps belongs to the timer wheel and is not built
-       (section 3).
-   * - Wheel entry after a relocation
-     - Relocation moves only flows that are not resident and hold no
-       segments, as the design review requires (DR-4). It does not re-arm the
-       moved flow's wheel entry, because there is no wheel yet.
    * - Table rebuild after reset
      - The on-chip fingerprints and the half-open table are not rebuilt from
        the records in HBM after a reset. Software must clear the table, so
@@ -90,20 +82,19 @@ parts named in their rows are built or a fix is found.
        raised. A nonzero MIN_TTL removes the TTL case, but its reset value of
        0 leaves the check off. The PAWS case has no defence yet, and
        ``top_retransmit`` fails on it.
-   * - Load number wrap
-     - A flow that stays in HBM across exactly a multiple of 256 automaton
-       loads resumes in the automaton state it was saved in, because its
-       saved load number equals the current one again.
    * - Load number of half-open contexts
      - A half-open entry does not hold the load number, so a context taken
        from the half-open table comes back with number 0. It restarts at the
        root unless the current number is also 0, which only matters for a
-       state reached by scanning data carried on a SYN.
+       state reached by scanning data carried on a SYN. The wheel's sweep
+       visits records in HBM only, so the load floor does not cover the
+       half-open table.
    * - RST away from the scan point
      - An RST that is not exactly at the scan point is forwarded and the flow
        stays ESTABLISHED (DR-17). A receiver that accepts any in-window RST
-       drops its connection while the record stays, and without idle expiry
-       the record is never removed.
+       drops its connection while the record stays, until idle expiry removes
+       it after TIMEOUT_EST (``age_wheel`` checks the expiry of idle
+       ESTABLISHED records).
    * - Page share
      - The share bounds flows that outrun their lane, not many flows. The
        first frame of a cell is never dropped by it, so many flows of one
@@ -112,6 +103,27 @@ parts named in their rows are built or a fix is found.
        free pages fall below 608 and the second jumbo frame of a flow within
        its lane can be dropped. A flow keeps the pages it was granted while
        the store was emptier.
+   * - Segment store size
+     - At full size the holder table, frame records and links of ``hd_seg``
+       take about 9.7 MB on chip against the 1.6 MB of the budget, mostly in
+       the frame records (Hiddenite-DPI Architecture, section 7.2).
+   * - Segment store victim
+     - Holders sit in classes of 64 chunks, so the victim is a holder of the
+       largest class, not always the single largest holder. Victims are
+       found and marked one at a time, and an eviction counts its chunks as
+       free from its mark, so fewer evictions may start than the deficit
+       needs until earlier ones finish.
+   * - Segment store limits
+     - The 1 MB limit counts each run's span plus the new segment's length,
+       so overlapping copies count more than once. A segment that touches
+       more than two runs, or a run of more than 64 frames, is refused as
+       unchecked even where its overlap spans 64 frames or fewer. A skipped
+       range over 16 MB is reported with a saturated length in the event.
+   * - Segment store read-back rate
+     - One walker serves the 12 read-back slots at two cycles per chunk and
+       one frame at a time, and the writer into the frame store takes one
+       frame at a time. No rate was measured. The copy reads a frame's next
+       page only after the response to the page's first beat.
 
 4 Failing tests
 ===============
@@ -129,21 +141,58 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in their
      - The changed retransmission below the scan point of section 3 is
        forwarded unscanned with no conflict alert.
    * - ``top_line_rate``
-     - At 64 B frames that all read their context from HBM, ingress stalls
-       about 5,000 cycles and 96.7 to 97.2 Gb/s is taken. ``hd_ftab`` runs
-       out of its 64 context tags, because a tag is held over the whole HBM
-       latency of 150 to 400 ns and not only its mean. A trial with 128 tags
-       took 104.2 Gb/s but still stalled 1,176 cycles, at the flow table's
-       join queue and the memory interface's context port. The IMIX and
-       9,000 B phases of the same test take 101.1 and 100.0 Gb/s without a
-       stall.
+     - The test was rewritten to preload 2^20 flows at TABLE_BUCKETS 22 and
+       has not run to the end yet. It builds the whole block on its own, for
+       the fingerprint preload, and that build did not finish in Verilator
+       in the time available. Reduced copies of the test, run by hand in
+       the simulator with 2^15 and 2^17 flows, passed every phase, which is
+       not the use case and gives no figure for it. The earlier version,
+       with 2,048 flows inserted by traffic and frames offered 5% above line
+       rate, stalled ingress about 5,000 cycles at 64 B frames.
+   * - ``top_new_flows``
+     - A new UDP flow in every 64 B frame stalls ingress: 48.9 Gb/s is
+       taken with 46,933 stall cycles over 10,000 frames, in the simulator.
+       Every flow is inserted and none refused. The same test with 600 flows
+       passes, so the inserts fall behind once their queues fill.
    * - ``top_rejoin_span``
      - Passes in the simulator. In Verilator all 280 frames of each sweep
-       arrive before the key-line write that the test watches on the HBM
-       port, so the test's own check that its sweeps reach across the write
-       fails and the race of DR-1 is not shown there. No record or counter
-       differs from the model. The cause, in the test's placement or in the
-       Verilator build of the block, is not found.
+       were counted before the key-line write that the test watches on the
+       HBM port, so the test's check that its sweeps reach across the write
+       failed. The cause was a race in the testbench. The harness moves
+       accepted frames into ``rx_frames`` at the falling edge, and
+       ``wait_rx_idle`` returned at that same edge, before that process
+       ran. When the write had already happened, the test's wait for it
+       ended at once, and Verilator went on to read the last frame of
+       ``rx_frames`` before the late frame was added, so the flow's first
+       frame was placed instead. The test passed in the simulator, so there
+       that process ran first. The harness now waits until the frame is in
+       ``rx_frames``. A probe of the harness, run by hand and not kept, read
+       a stale frame after every wait before the change in both simulators
+       and after none since. The test stays listed until it has passed in
+       Verilator, which has not been run since the change.
+   * - ``top_accounting``
+     - Run in Verilator against the block with the timer wheel from seed 3,
+       because from its own seed the block's register port was ready during
+       reset and the harness stopped the run. Ten of 37 expiry records are
+       formed later than one tick (16 ns) plus 3 us after the deadline, by
+       up to 1.8 us. The requirement of use case 5 is one tick. A run in
+       the simulator from seed 3 still shows 8 such late records, and no
+       other error.
+   * - ``top_expiry_race``
+     - Run in Verilator from seed 3, for the reason given for
+       ``top_accounting``. A run in the simulator from its own seed shows
+       17 UDP frames, offered 205 to 366 cycles after the expiry task's
+       key-line read, that are counted in no flow-end record and start no
+       flow (DR-6). By the code, such a frame rejoins the draining cell
+       after the write-back's snapshot and runs on the closed context, and
+       the cell's second write-back of a closed context writes nothing. The
+       relocation phase (DR-4) did not run, because at the reset before it
+       the register port was again ready during reset and the harness
+       stopped the run.
+   * - ``top_reload_wrap``
+     - Not yet run to the end. From its own seed the block's register port
+       was ready during reset and the harness stopped the run, and a run
+       from seed 73 had not finished its 257 loads in time.
 
 5 Targets missed or not yet measured
 ====================================
@@ -158,37 +207,50 @@ measured. None has been rewritten or waived.
    * - Target
      - State
    * - Use case 1 at 64 B frames
-     - Missed: 96.7 to 97.2 Gb/s with about 5,000 stall cycles against
-       100 Gb/s with none (``make test T=top_line_rate``). Section 4 gives the
-       cause. Two designs were tried, 64 tags and 128 tags, and the best
-       figure is 104.2 Gb/s taken with 1,176 stall cycles.
+     - Not measured with 1M preloaded flows (section 4). The earlier version
+       of ``top_line_rate`` took 96.7 to 97.2 Gb/s with about 5,000 stall
+       cycles, with 2,048 flows and 60 B frames offered at 156 Mpps, 5% above
+       line rate, because the testbench charged 20 bytes of overhead per
+       frame instead of 24. Two designs were tried then, 64 tags and 128
+       tags, and the best figure was 104.2 Gb/s taken with 1,176 stall
+       cycles.
    * - Timing of the full design
-     - ``make synth`` has not been run on ``hd_top``, so 425 MHz at the
-       ASAP7 slow corner is not shown for the whole block. Synthesis of
-       ``hd_ftab``, ``hd_egress`` and ``hd_host`` on their own has given no
-       figure yet.
+     - ``make synth TOP=hd_top`` was run once and stopped when the machine
+       ran out of memory, about five minutes in, with synthesis at about 7 GB.
+       No figure came out, so 425 MHz at the ASAP7 slow corner is not shown
+       for the whole block.
    * - Timing of the units
-     - Before repair, with ideal clocks, ``hd_engine`` misses the clock by
-       32.7 ps (total -98.5 ps) on three paths: the 64-bit idle time
-       ``now - last_time`` of a lane (-32.7 ps), the window difference of
-       ``hd_tcp`` stage 1 (-20.4 ps) and its new window edge (-9.9 ps)
-       (``make synth TOP=hd_engine``). ``hd_pbuf`` misses by 529.4 ps from
-       an engine read request through the arbiter and write-queue lookup
-       (``make synth TOP=hd_pbuf``), and ``hd_mem`` and ``hd_bind`` by 838 ps
-       and 6 ps. The estimate after repair meets the clock for each of them,
-       with 52 ps, 0 ps, 38 ps and 96 ps to spare. ``hd_cmgr`` meets it
-       before repair with 232.1 ps to spare (``make synth TOP=hd_cmgr``). No
-       unit has been routed, so the slack is not known at either corner.
+     - Before repair, with ideal clocks, ``hd_mem`` misses the clock by
+       81.9 ps (``make synth TOP=hd_mem``). Its failing paths run from the
+       write queue's merge stage through the settling check of a failed
+       write to the line registers of the poison table. ``hd_ftab`` misses
+       by 589.1 ps (``make synth TOP=hd_ftab``, about 5 minutes) from the
+       write-back queue through the fingerprint read choice and the lookup
+       acceptance to the bucket registers of the lookups in flight.
+       ``hd_engine`` misses by 201.6 ps (``make synth TOP=hd_engine``) in
+       the TCP stage, from the direction register through the sequence
+       differences of stage 1. ``hd_pbuf``, ``hd_bind``, ``hd_egress`` and
+       ``hd_host`` meet the clock before repair with 77, 47, 408 and 39 ps
+       to spare, each by ``make synth TOP=<unit>``. No unit has been
+       routed, so the slack is not known at either corner.
    * - Use cases 2 to 6
-     - Not run. The top-level tests cover parts of them (malformed input,
-       corner cases, reset, a fast flow and the page share), but no test
-       runs a use case at its stated load.
+     - Not run, except use case 4 (``top_syn_flood``), whose state is given
+       in section 7. The top-level tests cover parts of the others
+       (malformed input, corner cases, reset, a fast flow and the page
+       share), but no test runs them at their stated load.
    * - CI time
-     - The aim of ten minutes for ``make lint test elab`` is missed. One run
-       of the CI script on a fresh clone took 59 minutes on 8 cores. The
-       top-level tests build the block once per table size in Verilator and
-       once per test in the simulator, and the Verilator builds compile each
-       of the 20 engines separately.
+     - The aim of ten minutes for ``make lint test elab`` is not shown to be
+       met. Each test now runs once, in Verilator, and every top-level test
+       links one build of the block, which is the longest step. Verilating
+       the block took 228 s of processor time and wrote 190 MB of C++, of
+       which about 100 MB are the engines' update functions, written once
+       per instance and compiled 20 times (``tools/README.rst``, section 4).
+       In one run of ``make lint test elab`` on 8 cores of a machine shared
+       at a load of 30 to 44, lint passed and 75 unit tests took 3,372 s of
+       processor time (45 s a test, nearly all of it compiling). The run was
+       stopped after 77 minutes with 65 of the block's 195 C++ files
+       compiled, before any top-level test or ``make elab`` had run, so no
+       top-level test time and no total are known.
    * - Coverage
      - The coverage target (90% of lines and branches, and the test plan's
        cover points) is not built.
@@ -198,7 +260,12 @@ measured. None has been rewritten or waived.
        The Murphi models of ``make model`` check the protocol but are no
        substitute.
    * - Mutants
-     - The mutant target and its table of 30 one-line faults are not built.
+     - ``make mutants`` fails. Of the 30 drawn faults, 25 are killed and two
+       survivors are waived (M01 and M16) after their proofs of equivalence
+       gave no answer. Three rows are not judged, because their tests fail
+       on the unchanged RTL: M08 and M11 (``host_loader``) and M21
+       (``engine_reread``). The tests of M15 and M21 were changed after the
+       first run, in which both survived.
    * - Place and route
      - ``make pnr`` is not built. No unit has been placed and routed, proved
        equal to its RTL, or simulated as a netlist from an unknown state.
@@ -226,6 +293,32 @@ expect, or from the specification as it stands.
    * - Repeated TCP options
      - When an option appears twice, the last one is used. A window scale
        above 14 is taken as 14.
+   * - Wheel block pool
+     - The timer region holds 1M blocks of seven entries. Stale entries (a
+       moved or deleted flow's old entry) take room until their tick fires.
+       An entry that finds no free block is lost, and its flow is never
+       expired or swept. The loss is seen only on ``hd_age``'s
+       ``stat_entry_lost`` output, which no counter takes.
+   * - Timer region errors
+     - A read error on a block loses the rest of that tick's list, and on a
+       free-chain block it loses the chain, so those flows are not visited
+       again. A record read error drops the entry. ``hd_age`` ignores write
+       responses, and a failed timer write is seen only in ERR_STATUS.
+   * - Wheel visit rate
+     - A tick's list is read one block at a time, seven entries per HBM read
+       latency, and 32 visits are in flight. A list longer than one tick can
+       take makes the later ticks late, which is allowed but delays expiry.
+       The visit rate has no test at the top level.
+   * - Extra visits
+     - An insert or a move places the entry at the next tick, and an
+       ESTABLISHED flow comes back within TIMEOUT_CLOSING, so both cost
+       record reads beyond one per timeout. A renumber task is sent to a flow
+       that a frame has already renumbered when the visit read the older
+       number.
+   * - Notices at a table clear
+     - A notice taken in the cycle of CTRL.TABLE_CLEAR, and notices waiting in
+       ``hd_age``'s queue then, are dropped, so software must stop traffic
+       before a clear, as the start-up sequence does.
    * - Half-open judgement in flow-end records
      - The state line has no bit that records a completed handshake. For a
        flow that was never inserted, ``hd_age`` takes an ACK seen in each
@@ -240,18 +333,29 @@ expect, or from the specification as it stands.
    * - Ring and image alignment
      - A ring must be at least 4 KB. LOAD_ADDR must be 16-byte aligned, and an
        image with a wrong magic ends the load with the loader error bit.
-   * - Slot-changing write-backs one at a time
-     - ``hd_ftab`` runs inserts, deletes and half-open writes one at a time,
-       about 10 cycles per insert, and a relocation holds the others back.
-       Traffic made only of new flows is not taken at line rate.
+   * - Own-key inserts and relocation one at a time
+     - Half-open writes, deletes and inserts that find a free slot are taken
+       one every two cycles, but an insert whose candidates hold its own
+       fingerprint (it must read their key lines) or that must relocate runs
+       alone in ``hd_ftab_slow`` while the write-backs behind it wait. Moves
+       of several inserts at once and the refusal of an insert that can't be
+       queued are not built, and there is no refused-insert counter. Answers
+       stay in arrival order, because ``hd_bind_wb`` matches them by order.
+       At load 0.5 about one insert in eight reads key lines, so a flood of
+       new flows into a loaded table is not taken at line rate.
+       ``make test T=ftab_stream`` takes move-free inserts at 0.500 per cycle
+       but fills a table of 2,048 slots to load 0.5 at only 0.094 per cycle.
+   * - Fingerprint port under a flood of new flows
+     - Lookups and inserts share the fingerprint read port, and a read of two
+       buckets in one bank takes two cycles. A lookup and an insert for every
+       frame at 148.8 Mpps need about 1.05 port cycles per cycle, so such a
+       flood is limited to about 95% of line rate even when no insert reads
+       key lines. This follows from the port's schedule and is not measured.
    * - Relocation search
      - A relocation follows one random path of up to four moves instead of
-       searching every path, which left 2 of 4,096 inserts refused at load 0.5
-       (``make test T=ftab_fill``).
-   * - Relocation beside control tasks
-     - A control task whose lookup is already on its way to ``hd_cmgr`` is
-       not seen by the residency check, so a move in that window makes the
-       task find ``CTX_UNTRACKED`` instead of the moved record.
+       searching every path, so it can refuse an insert that a full search
+       would place. ``make test T=ftab_fill`` refused 0 of 4,096 inserts at
+       load 0.5, and ``ftab_stream`` 2 of 1,024 with lookups beside them.
    * - Half-open table size and limits
      - A half-open entry takes 704 bits, so the table needs 2.75 MB against
        the 2 MB budget. A handshake that lasts over 4.29 s or carries over
@@ -260,10 +364,6 @@ expect, or from the specification as it stands.
      - Lookups injected for control tasks carry time stamp 0 and direction 0.
    * - Full-size table clear
      - A table clear at full size takes about 256K cycles (0.6 ms).
-   * - Context tag release
-     - A context tag is freed when its delivery leaves the delivery buffer,
-       not when its last line enters it, which holds tags a few cycles longer
-       than the budget assumes.
    * - Write queue corner cases
      - Two masked writes that together fill a line still read HBM. A
        successful masked write clears the line's poison even if other bytes
@@ -296,21 +396,16 @@ expect, or from the specification as it stands.
        WINDOW_CHECK set, an RST outside the window is dropped and counted as
        out of window, like any segment. Stream offsets wrap after 2^44 bytes
        of a direction.
-   * - Reuse flow-end record
-     - When the half-open context wins an R6 reread inside an engine, no
-       flow-end record with reason reuse is written for the old record,
-       because the engine has no path to request it.
    * - Register slave ready after reset
-     - The AXI4-Lite ready outputs are the reset input ANDed with internal
-       state, so they are not taken straight from a register. The reset rule
-       (an access in the first cycle after reset is taken) needs that path.
-   * - Load number fan-out
-     - The load number goes from ``hd_host`` to the 20 engines without a
-       register stage on the way, which is a timing risk in the layout.
-   * - Untracked counter
-     - The statistics record carries one untracked pulse per cycle, so the
-       engines' untracked frames wait in a short backlog in ``hd_top`` before
-       they are counted.
+     - The AXI4-Lite ready outputs come straight from registers. They are low
+       in the first cycle after reset, so an access offered in that cycle is
+       held by the master and taken one cycle later. At the first edge of a
+       reset they still hold their value from before it, so an access offered
+       at that edge can be taken and is then lost with the reset. The
+       specification's reset section reads as acceptance in the first cycle,
+       and the top-level register checker asserts that, so ``top_reset_access``
+       fails in Verilator at the first edge of reset (ready high while
+       ``rst_n`` is low).
    * - Poisoned-read flag
      - ``hd_host`` takes a poisoned read and an HBM read error alike
        (reason 1), so its poisoned input and the package's poisoned reason
@@ -347,5 +442,14 @@ The points below are known not to be checked, or checked only in part.
        are known, and an RST on a direction whose ISN is unknown is left open
        by the specification.
    * - SYN flood
-     - The half-open replacement rule is covered by the flow table's unit
-       test ``ftab_flood``. No top-level test floods the block with SYNs.
+     - ``top_syn_flood`` runs use case 4 with 98,340 SYNs (12 in every
+       half-open set but one) and 100,000 preloaded flows. It builds the
+       whole block on its own for the preload, and it has not run to the end
+       in either simulator in the time available. A copy reduced by hand to
+       20,000 preloaded flows and 8 SYNs per set passed in the simulator.
+   * - Full-size tests
+     - ``top_line_rate`` and ``top_syn_flood`` reach into the fingerprint RAM
+       for the preload, so each builds the whole block in Verilator instead
+       of sharing the prebuilt part. At TABLE_BUCKETS 22 the table clear and
+       the preload take about 262,000 cycles each before any traffic, more
+       than the traffic of all four phases of ``top_line_rate``.

@@ -36,11 +36,14 @@ an engine can scan a 9,000 B frame for thousands of cycles without a port
 transfer. Every wait has a limit, so a block that stops taking frames fails
 the test with a reason.
 
-Every test runs in the simulator and in Verilator with assertions on, from
-random initial state on a fixed seed, with the protocol checkers of the
-harness bound to every port and the design's own bound checkers. The flow
-table is scaled with TABLE_BUCKET_BITS (10 to 12) to keep table clears
-short, and the line-rate test runs at the full 22 bits.
+Every test runs once in ``make test`` with assertions on, from random initial
+state on a fixed seed, with the protocol checkers of the harness bound to
+every port and the design's own bound checkers. It runs in Verilator, which
+also measures coverage, unless section 3.4 names the simulator instead. Each
+test writes the table size to TABLE_BUCKETS before its table clear, 10 to 12
+bits to keep the clear short and 22 bits where a test needs the full table,
+and the reference model takes the same size. All top-level tests share one
+build of the block.
 
 Expected values never come from the design. The model itself is checked by
 its self-test against values computed independently (section 2.3).
@@ -61,7 +64,7 @@ Parser                       Ethernet, two tags, IPv4 with options, IPv6 with ex
                              headers, TCP and UDP; error classes in the precedence of
                              section 3.1; canonical key under FIELD_MASK; flow ID (zlib
                              crc32); Toeplitz hash; buckets and fingerprint for
-                             TABLE_BUCKET_BITS
+                             TABLE_BUCKETS
 Automaton builder            Aho-Corasick over byte classes from a pattern list; the
                              loader image of section 6.2; byte-by-byte scan with all
                              outputs of a state
@@ -71,6 +74,10 @@ Flow model                   contexts by canonical key; TCP handshake, sequencin
                              verdict folding; untracked frames; teardown by FIN and RST
 Records                      key line and state line of section 4.2, hit blocks of
                              section 5.2, alert and flow-end records of section 5.3
+Aging                        expiry of a record at the first tick at or after its deadline
+                             (section 7.2), the flow-end record and its time window, a new
+                             flow under the same key after an expiry, and the records that a
+                             completed load sweep renumbers (section 7.4)
 Counters                     every counter of section 8.2 that follows from the frames
 Scoreboards                  egress per flow, hit blocks as multisets per block, events as
                              a multiset, counters, HBM records by candidate slot
@@ -97,6 +104,19 @@ given, and a test that meets one of them says so in its failure report.
   so its outcome is not checked.
 * A TCP data offset below 5 and an IPv4 IHL below 5 take 20 bytes for the
   truncation check.
+* The model does not follow the wheel's position. A frame before a flow's
+  deadline keeps the flow, and a frame later than the deadline plus one tick
+  and 3 us meets a new flow. A frame in between, or the end of a run there,
+  is an open outcome, which the aging tests avoid and report as an error.
+* A flow-end record is formed no earlier than the deadline (expiry) or the
+  last frame (teardown), and no later than one tick and 3 us after it. The
+  3 us cover the reads of the visit and the task and the write-back.
+* Expiry and renumber tasks are directory lookups, and their number depends
+  on timing, so with the wheel running LOOKUPS is checked against the frames
+  as a lower bound.
+* The wheel's visit of a record is recognised on the HBM port as a read of
+  the record's address with read ID source 3, and the expiry or renumber
+  task's read of the key line as the next read of it with source 1.
 
 2.3 Model self-test
 -------------------
@@ -167,13 +187,45 @@ top_mem_errors       DR-8: a failed state-line write (poisoned line, two poisone
 top_split            use case 2: the generated TCP flows with each literal cut at every
                      byte position across 2 to 4 segments, interleaved with each other
                      and with 100 UDP flows, some with their data reversed
-top_line_rate        use case 1 and DR-14 at TABLE_BUCKET_BITS 22: 2,048 UDP flows
-                     inserted by traffic, then 3,000 frames of 64 B (every frame a
-                     context miss), 1,500 IMIX frames and 150 frames of 9,000 B at
-                     100 Gb/s; prints the rate taken on ingress (wire bytes with FCS,
-                     preamble and gap over the arrival span) in Gb/s and Mpps, the
-                     egress rate, peak outstanding reads and peak pages, and fails on any
-                     ingress stall, any loss, or a taken rate below 99 Gb/s
+top_line_rate        use case 1 and DR-14 at TABLE_BUCKETS 22: 2^20 flows (UDP and TCP, one
+                     in eight with a mirror verdict) preloaded, both lines of each record
+                     written into the HBM model and its fingerprint set through the
+                     testbench preload; then 8,000 UDP frames of 64 B, 3,000 IMIX frames,
+                     150 frames of 9,000 B and 6,000 TCP frames of 64 B with payload at
+                     100 Gb/s, each frame of a flow not seen before, so every frame reads
+                     its context from HBM (150 to 400 ns, reordered by ID); prints per
+                     phase the rate taken on ingress, stall cycles, the peak of context
+                     reads outstanding (AR to last R with source 0 in the ID), peak pages
+                     and HBM read and write beats per second; fails on any ingress stall,
+                     any loss, a rate below 100 Gb/s (to two clock periods of the arrival
+                     span), more than 64 context reads outstanding, a lookup that joins a
+                     resident cell, and in the TCP phase on any read other than context
+                     reads or more than 2.18 context read beats per frame
+top_new_flows        10,000 UDP flows of one 64 B frame each at 100 Gb/s, every frame a
+                     new flow, TABLE_BUCKETS 16; fails on any ingress stall or a rate below
+                     100 Gb/s; every flow left without a record must have one table-full
+                     record with its flow ID and one count of TABLE_FULL, INSERTS must
+                     count the others and ERR_STATUS bit 3 must show a refusal; each
+                     refused flow is sent again after its cell has left, starts anew
+                     (section 4.4 of the specification) and must then be inserted, and
+                     200 second frames of other flows must find their records
+top_syn_flood        use case 4 and DR-19 at TABLE_BUCKETS 18 with WINDOW_CHECK set:
+                     100,000 established TCP flows preloaded as in top_line_rate (one in
+                     eight mirror, one in sixteen drop), 2,000 of them sending 64 B data
+                     with literals, beside 120 Mpps of SYNs from random sources, each
+                     source port chosen so that every half-open set but one takes 12
+                     SYNs in a random order per round (three turnovers); real
+                     connections: two whose SYN-only entry is pushed out before the
+                     SYN-ACK (with and without the scale option), one answered entry
+                     that sees 12 SYNs in its set before the final ACK, and four
+                     answered handshakes in one set whose oldest is pushed out by one
+                     SYN; the model keeps a half-open table of its own; fails on an
+                     ingress stall, a table write to any line but the state lines of the
+                     flows with traffic and the candidate slots of the completed
+                     connections, a record of a flow without traffic that changed, a
+                     deletion or eviction, and any difference from the model (the
+                     rebuilt and answered connections inserted and scanned, the pushed
+                     out one untracked)
 top_retransmit       DR-3 to the requirement: a retransmission below the scan point with
                      changed bytes (TCP timestamps on both ends, the first copy with an
                      old timestamp) must raise a conflicting-overlap alert and must not
@@ -204,7 +256,7 @@ top_wb_throttle      DR-2: 12 TCP connections (IPv4 and IPv6, with and without w
                      followed after 0 to 400 cycles by one or two pure ACKs of its flow,
                      so ACKs rejoin cells whose write-back waits for the write port;
                      the state lines must hold the latest packets, flags and window edges
-top_jumbo_pages      DR-14 at TABLE_BUCKET_BITS 12: 96 UDP flows inserted by 60 B
+top_jumbo_pages      DR-14 at TABLE_BUCKETS 12: 96 UDP flows inserted by 60 B
                      frames, then 160 frames of 9,000 B at 100 Gb/s, one flow after
                      the other so that none has two frames in flight; prints peak pages
                      and the rate taken, and fails on any ingress stall or loss, a peak
@@ -213,17 +265,72 @@ top_rejoin_span      DR-1 measured: the sweeps of top_rejoin in steps of one cyc
                      279) for the insert and the delete, each placed against the write
                      of the flow's key line on the HBM port; each sweep must have
                      frames on both sides of that write
+top_malformed_policy use case 6 under both settings of every ERR_DROP bit: the next
+                     client frame of three TCP connections and two UDP flows (IPv4 and
+                     IPv6, tags, an extension header) sent 23 or 24 times, each copy
+                     broken once or twice (runts, truncation in the L4 header, IPv4
+                     options and an extension, lengths, frames over 9,728 bytes, IP and
+                     L4 checksums, headers ending past byte 255, chains of three
+                     extensions, non-IP, fragments, other protocols, land, TTL), first
+                     with the odd classes dropped and then the even ones, beside the
+                     servers' data; header ends at byte 254 (a flow frame) and 258; a
+                     SYN and a UDP frame with bad checksums on unseen tuples; then the
+                     intact frames complete the literals (IPv4 UDP checksum 0 is
+                     valid), and a FIN, a drop literal and an RST end the connections.
+                     Frames come from ``dv/tests/gen_policy_cases.py``, whose parser
+                     reference gives the class of every frame, checked against the
+                     model's
+top_accounting       use case 5 with TICK_NS 16 (a wheel turn is 65,536 ns): established
+                     connections (timeout 71,680 ns, longer than 4,095 ticks),
+                     half-closed and closing ones (5,120 ns), FIN and RST teardowns,
+                     RSTs away from the scan point, UDP flows (8,192 ns), UDP flows kept
+                     alive to 42 us, flows started again after their expiry (UDP and a
+                     new handshake), a segment of an expired connection (untracked), UDP
+                     flows whose deadlines fall across the wrap, and a connection still
+                     in HBM at the end; every flow-end record must match the model, its
+                     time must lie within one tick plus 3 us of the deadline (of the last
+                     frame for a teardown), and every live record must hold a valid timer
+                     field
+top_expiry_race      DR-6 and DR-4: 640 UDP flows, each meeting one packet from the other
+                     end 0 to 639 cycles after the expiry task's read of its key line
+                     (read ID source 1, after the wheel's read of the record), one cycle
+                     apart, and 100 more placed from 40 cycles before the deadline; every
+                     packet must be counted once, in the record that ends the flow or in a
+                     record of its own, no record may be formed before its deadline, and
+                     both outcomes must occur. Then 210 UDP flows with both buckets in 128
+                     buckets (load 0.59), the second group inserted while the first
+                     expires; at least one flow must be seen in a second slot, and every
+                     flow must expire as the model says. The deadlines are closer than the
+                     wheel visits them, so record times are not held to one tick here
+top_reload_race      DR-25: 64 connections, each visited by the wheel after a reload while
+                     still active, so that the visit sends a renumber task; the first half
+                     of a literal races it 0 to 504 cycles after the visit's read, in
+                     steps of 8, and the second half must then hit
+top_reload_wrap      DR-20 and DR-25: 257 loads of a one-literal image with one UDP flow
+                     idle in HBM holding four bytes of the literal, TICK_NS 16; exactly
+                     the load whose number would reach STATUS.LOAD_FLOOR is refused, the
+                     loads go on once the sweep ends, and after the last sweep the flow's
+                     last two bytes must not complete the literal
 ==================== ==========================================================================
 
 The page share test keeps its benign frames at 9,000 B, the size that needs
 the most pages, so the run is short in frames (400) but long in time, about
 290 us of arrivals and the scan of the fast flows' queued frames after them.
 
-Use case 1 asks for 1M preloaded flows. Fingerprints are on chip, are cleared
-by the table clear and cannot be preloaded, so records written into HBM by
-back door would never be found. The test therefore inserts its flows by
-traffic, and keeps 2,048 of them so that each phase runs in a few thousand
-frames or fewer (the 9,000 B phase is 150 frames, about 110 us).
+Use case 1 asks for 1M preloaded flows. ``top_line_rate`` and
+``top_syn_flood`` write both lines of each record into the HBM model from the
+record layout of section 4.2 of the specification, and set the fingerprints
+on chip with the testbench preload (``hd_tb_preload``) after the table clear.
+The preload reaches into the fingerprint RAM, so these two tests build the
+block with themselves instead of sharing the prebuilt one. The model starts
+each flow that carries traffic from its preloaded context, and the key of its
+first frame is checked against the preloaded one. At full size the table
+clear takes about 262,000 cycles, and the preload, which writes one row of 16
+fingerprints per bank and cycle, about as many for 1M flows. Both take longer
+than the traffic.
+
+Line-rate traffic is paced with 24 bytes of FCS, preamble and gap per frame,
+because frames arrive without their FCS, so 60 B frames arrive at 148.8 Mpps.
 
 3.2 Status
 ----------
@@ -258,12 +365,21 @@ top_jumbo_pages      pass                 100.0 Gb/s taken, no ingress stall, pe
 top_rejoin_span      simulator pass,      in Verilator every frame of both sweeps arrives
                      Verilator known      before the key-line write (280 of 280), so the
                      issue                test's reach check fails there
-top_line_rate        fail, known issue    64 B frames that all read their context from HBM:
-                                          96.7 Gb/s taken, 5,131 stall cycles; IMIX and
-                                          9,000 B pass
+top_line_rate        not run to the end,  rewritten for 2^20 preloaded flows; its build of
+                     known issue          the whole block did not finish in Verilator in
+                                          the time available
+top_new_flows        fail, known issue    48.9 Gb/s taken and 46,933 stall cycles over
+                                          10,000 new flows; every flow inserted, none
+                                          refused
+top_syn_flood        not run to the end   not finished in the time available
 top_retransmit       fail, known issue    no conflict alert, and the changed copy leaves
                                           unscanned
 ==================== ==================== ===================================================
+
+The rows of ``top_line_rate``, ``top_new_flows`` and ``top_syn_flood`` do not
+come from that run. ``top_new_flows`` was run once with ``make test
+T=top_new_flows`` in the simulator on the working tree, because a build of
+the whole block in Verilator did not finish in the time available.
 
 3.3 Review findings
 -------------------
@@ -286,6 +402,12 @@ DR-2     top_wb_throttle      pure ACKs sent while the write port is closed for 
                               ``top_slow_writeback`` stretches the memory's answers but leaves
                               the write port open, so its write-backs are accepted at once and
                               it does not show this finding
+DR-4     top_expiry_race      flows relocated inside a small region of buckets while the wheel
+                              visits and expires their neighbours; every moved flow must still
+                              expire once, at its deadline
+DR-6     top_expiry_race      a packet of the flow in every cycle from the expiry task's read of
+                              the key line to 639 cycles after it; the packet is counted once,
+                              either in the live flow or in a new one
 DR-7     top_fast_flow,       a flow several times faster than its lane beside line-rate
          top_page_share       traffic, no ingress stall, every other flow unharmed and the
                               flow's loss equal to its drop count; ``top_page_share`` does the
@@ -296,7 +418,72 @@ DR-8     top_mem_errors       a failed state-line write after the cell has left,
 DR-14    top_jumbo_pages,     9,000 B frames at 100 Gb/s, no ingress stall or loss and the
          top_line_rate        peak of PAGES; ``top_line_rate`` runs the same phase at the full
                               table after its 64 B and IMIX phases
+DR-19    top_syn_flood        connections opened during a flood of 120 Mpps: an entry pushed
+                              out before the SYN-ACK is rebuilt from it (scale taken as 14 or
+                              0), an answered entry outlives 12 SYNs in its set, and each such
+                              connection is inserted at its ACK and scanned; in a set of four
+                              answered handshakes one SYN pushes out only the oldest, whose
+                              ACK is then untracked
+DR-25    top_reload_race,     the first half of a literal in every eighth cycle after the wheel's
+         top_reload_wrap      read of a record with an older load number; the second half must
+                              hit, and 257 loads must not let an idle flow resume its old state
 ======== ==================== ================================================================
+
+3.4 Simulators
+--------------
+
+Each test runs once in ``make test``, in the simulator named by its ``_SIM``
+variable (``dv/README.rst``). Verilator is the default, because line and
+branch coverage are to be measured there, and a test runs in the simulator
+only when it can't run in Verilator. The assignment is given in the table
+below.
+
+================================== =========== ===================================
+Tests                              Runs in     Reason
+================================== =========== ===================================
+unit tests (``dv/unit``)           Verilator
+ref_selftest, env_selftest         Verilator
+top-level tests                    Verilator
+================================== =========== ===================================
+
+No test needs the simulator at present. ``make test T=<test> SIM=<simulator>``
+runs a test in another simulator by hand.
+
+3.5 Segment store unit tests
+----------------------------
+
+The segment store is tested alone, because it is not connected at the top
+level yet. Its testbench plays the 20 sequencers, the frame store, HBM (reads
+answered out of order after 20 to 120 cycles, ready 75% of cycles) and the
+flow table. Its reference model keeps each flow's runs as ordered lists of
+frames by the rules of the specification, and predicts every hold outcome,
+every delivery with its skip count, every skipped range and every eviction
+event. Every stream byte must be scanned once and in order or lie in an
+announced range, every frame must come back byte for byte, and at the end
+every chunk and page must be free. Every other flow starts within 8,000 bytes
+of the 2^32 wrap. SHARE and TABLE are accepted only where the model's own
+count of free chunks, queued copies or holders allows them. The tests are
+listed in the table below.
+
+==================== ==========================================================================
+Test                 Stimulus and checks
+==================== ==========================================================================
+seg_reverse          8 flows, both directions, segments in reverse order
+seg_random           8 flows, segments in random order, holes past the limit retried
+seg_holes            nine disjoint holds per flow, the ninth answered HOLES, then filled
+seg_bytes            one flow held past 1 MB, BYTES answered, then read back in order
+seg_watermark        24 flows in a 512-chunk region with the watermark at 200 chunks,
+                     at least one eviction, victim within one class of the largest
+seg_evict12          60 flows in a 4,096-chunk region with the watermark at 3,800, 12
+                     evictions at once, one event each with the model's ranges
+seg_table            80 flows and 64 holders, holders under 64 chunks, TABLE answered
+seg_errors           a poisoned HBM line in about one held frame in five, each such
+                     frame comes back as a skipped range
+seg_reset            reset with segments held, a hold in the first cycle after reset,
+                     then new flows
+seg_overlap          holds in front of, behind and inside runs, a join of two runs and
+                     a segment across three runs
+==================== ==========================================================================
 
 4 Cover points
 ==============
@@ -337,7 +524,7 @@ The cases below belong to parts that are not built yet, or to a top-level
 test that is not written yet. Each is written down here so that its test is
 ready when the part lands. The half-open replacement and rebuild rules of
 section 5.3 are built and covered by the unit tests ``ftab_flood`` and
-``engine_synack``, and only the top-level flood is planned.
+``engine_synack``, and at the top level by ``top_syn_flood``.
 
 5.1 Segment over three held frames
 ----------------------------------
@@ -372,43 +559,132 @@ The equal copy is forwarded and counted as a retransmission. The changed copy
 after the acknowledgement, no longer retained, is dropped with an alert.
 ``top_retransmit`` takes these expectations when the retained copy is built.
 
-5.3 New connections during a SYN flood
---------------------------------------
-
-Stimulus: SYNs from random sources at line rate fill the half-open sets of a
-group of real connections. The real connections run their handshakes and
-data in the flood: some complete before their set turns over, some have
-answered entries (SYN-ACK seen) when the flood reaches their set, and some
-lose their SYN-only entry before the SYN-ACK arrives, with and without a
-window-scale option on the SYN-ACK.
-
-Expected: in a full set the oldest SYN-only entry (SYN_SENT) is replaced,
-and only a set of answered handshakes (SYN_RCVD) loses its oldest entry, so
-every connection whose SYN-ACK was seen in a set that still holds a SYN-only
-entry completes its handshake and is inserted into HBM. A run with a set
-filled by answered handshakes alone checks that its oldest one is the one
-lost, and that the model decides the outcome of that connection's ACK from
-the lookup rules of the specification (section 4.4). A connection whose entry was lost is
-rebuilt from its SYN-ACK (the initiator's ISN is the acknowledgement minus
-one, and its window scale is 14 when the SYN-ACK carries the option, else 0),
-its data passes the window check and is scanned, and its record is inserted
-at ESTABLISHED. No flood SYN reaches HBM, ingress never stalls, and every
-real connection's hits match the model.
-
 6 Not yet covered
 =================
 
 The items below have no top-level test yet:
 
-* use case 3 (adversarial reassembly) and use case 4 (SYN flood), which need
-  the segment store and a long run (sections 5.1 to 5.3 give their directed
-  cases),
-* use case 5 (flow accounting with idle expiry), because the wheel is not
-  built; FIN and RST flow-end records are checked,
-* DR-4, DR-5, DR-6, DR-9 to DR-13,
+* use case 3 (adversarial reassembly), which needs the segment store and a
+  long run (sections 5.1 and 5.2 give its directed cases),
+* DR-5, DR-9 to DR-13,
+* the timeout of the states CLOSED, NEW, SYN_SENT and SYN_RCVD, which no
+  record in HBM holds at a wheel visit, because a CLOSED record is deleted at
+  its write-back and half-open flows stay on chip (``top_accounting`` sets it
+  to three units, so that a flow given it by mistake would expire early),
 * the window check outside RST handling, SYN with data, ring wrap with pad
   records, table full and relocation, the alert rate limiter, interrupts, and
   the loader's refusal and error,
-* a flow that stays in HBM across exactly a multiple of 256 loads, which
-  resumes in its old state until the timer wheel's sweep is built,
 * the tshark reconstruction of the benign streams named in the requirements.
+
+7 Mutants
+=========
+
+7.1 Flow
+--------
+
+The unit tests are checked against planted faults. The mutant table
+``dv/mutants/mutants.tsv`` holds one row for each fault, with the file and
+line, the old and the new text, the unit test that must catch it, the kind
+of line (control or datapath), the operator and a note. The faults are
+deliberate test bugs. Each is applied to a copy of the RTL in
+``build/mutants/<id>``, and no product file or switch of the design holds
+one.
+
+``make mutants`` first runs each test named in the table on an unchanged
+copy and then each row's test on its mutant's copy, all in the simulator,
+which built and ran a unit test in 1 to 27 s where Verilator took 84 s and
+more. ``UNIT=<unit>`` runs the rows of one unit. The CI script calls
+``make mutants``, so a unit's rows run in CI from the landing in which its
+own tests pass, and the rows do not wait for the top level. Each row ends
+with one of the outcomes in the table below.
+
+=============== ================================================================
+Outcome         Meaning
+=============== ================================================================
+killed          the mutant built and its test failed by an assertion, a
+                mismatch or the testbench's cycle watchdog
+survived        the test passed
+equivalent      a survivor whose note records a proof of equivalence
+not-proved      such a survivor whose proof, rerun, failed or gave no answer
+no-build        the simulator refused the changed source
+line-gone       the old text is no longer in its file
+timeout         no end within 180 s of wall-clock time
+no-baseline     the test fails on the unchanged copy, so the row is not judged
+=============== ================================================================
+
+The target passes when every row is killed, proved equivalent or waived. At
+most two rows may be waived, each with its reason in the table. A build
+error or a wall-clock time-out is never a kill. A row that does not build or
+has lost its line fails the target until ``make mutants-prune`` moves it to
+the table's list of rows that left, and a later ``make mutants-draw`` only
+adds rows.
+
+A proof synthesizes the mutant's unit and compares it with the unchanged RTL
+in the equivalence checker (``make mutants-equiv ID=<id>``). It takes
+several minutes per unit, so ``make mutants`` accepts a recorded proof
+without rerunning it, and ``MUTANT_PROVE=1`` reruns every one.
+
+7.2 Draw
+--------
+
+``dv/mutants/mutants.py`` draws the lines. It keeps the lines of
+``rtl/<unit>/*.sv`` that can carry a fault, without checkers, comments,
+declarations, ports, instances, generate loops and lines that repeat in
+their file. ``shuf`` orders them once from a fixed random source, and the
+first 15 control lines and the first 15 datapath lines in that order are
+taken. The table's header gives the rule for control lines and the list of
+operators. The test of a row is the quickest unit test of its unit that runs
+the line, from a map of files and words to tests written from the tests.
+
+The first draw took its 30 lines from ``hd_parse``, ``hd_pbuf``,
+``hd_cmgr``, ``hd_mem``, ``hd_engine``, ``hd_bind``, ``hd_egress`` and
+``hd_host``. ``hd_ftab``, ``hd_age`` and the memory read path
+(``hd_mem_rd``) were being rebuilt and were left out. The table was
+committed before any of its mutants ran.
+
+7.3 Results
+-----------
+
+The table below gives the outcome of each unit's rows in one run of
+``make mutants`` on the working RTL after the draw, with the changes of the
+notes and the new test below. The run took 2 min 37 s at ``-j4`` on a shared
+machine.
+
+========== ====== ====== ====== ==========================================
+Unit       Rows   Killed Waived Not judged
+========== ====== ====== ====== ==========================================
+hd_parse   7      7      0      0
+hd_pbuf    3      3      0      0
+hd_cmgr    3      2      1      0
+hd_mem     1      1      0      0
+hd_engine  9      8      0      1 (M21, ``engine_reread`` fails unchanged)
+hd_bind    1      1      0      0
+hd_egress  1      1      0      0
+hd_host    5      2      1      2 (M08 and M11, ``host_loader`` fails
+                                unchanged)
+Total      30     25     2      3
+========== ====== ====== ====== ==========================================
+
+In the first run, 23 rows were killed and five survived. Each survivor was
+then handled as the list below gives.
+
+* M02 (``hd_cmgr``, the protocol flag of the context request stuck at TCP)
+  survived ``cmgr_rules``, whose lookups are all TCP. The new test
+  ``cmgr_udp`` mixes UDP and TCP flows, and the context request check now
+  also compares the protocol flag, direction, buckets and fingerprint.
+* M15 (``hd_host``, the record count of the interrupt coalescing) survived
+  ``host_rings`` and is killed by ``host_irq``, which checks the count. The
+  row's test was changed to it.
+* M21 (``hd_engine``, the flags of the port-reuse flow-end record) survived
+  ``engine_inorder``, which never reuses a port. Its test was changed to
+  ``engine_reread``, whose stash case reaches the record, but that test
+  fails on the unchanged RTL, where the record is new, so the row is not
+  judged yet.
+* M01 (``hd_cmgr``, the delivery pulse of the directory stuck at one) and
+  M16 (``hd_host``, the first-beat flag of the hit merge) are waived, each
+  with its reason in the table. Their proofs of equivalence gave no answer
+  within 900 s.
+
+M08 and M11 are not judged because ``host_loader`` fails on the unchanged
+RTL. The target therefore fails until ``host_loader`` and ``engine_reread``
+pass again.
