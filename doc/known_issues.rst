@@ -140,15 +140,6 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in their
    * - ``top_retransmit``
      - The changed retransmission below the scan point of section 3 is
        forwarded unscanned with no conflict alert.
-   * - ``top_line_rate``
-     - The test was rewritten to preload 2^20 flows at TABLE_BUCKETS 22 and
-       has not run to the end yet. It builds the whole block on its own, for
-       the fingerprint preload, and that build did not finish in Verilator
-       in the time available. Reduced copies of the test, run by hand in
-       the simulator with 2^15 and 2^17 flows, passed every phase, which is
-       not the use case and gives no figure for it. The earlier version,
-       with 2,048 flows inserted by traffic and frames offered 5% above line
-       rate, stalled ingress about 5,000 cycles at 64 B frames.
    * - ``top_new_flows``
      - A new UDP flow in every 64 B frame stalls ingress: 48.9 Gb/s is
        taken with 46,933 stall cycles over 10,000 frames, in the simulator.
@@ -206,19 +197,25 @@ measured. None has been rewritten or waived.
 
    * - Target
      - State
-   * - Use case 1 at 64 B frames
-     - Not measured with 1M preloaded flows (section 4). The earlier version
-       of ``top_line_rate`` took 96.7 to 97.2 Gb/s with about 5,000 stall
-       cycles, with 2,048 flows and 60 B frames offered at 156 Mpps, 5% above
-       line rate, because the testbench charged 20 bytes of overhead per
-       frame instead of 24. Two designs were tried then, 64 tags and 128
-       tags, and the best figure was 104.2 Gb/s taken with 1,176 stall
-       cycles.
+   * - Use case 1 at 2^20 flows
+     - ``top_line_rate`` preloads 2^17 flows in a table of 2^19 buckets, not
+       the use case's 2^20. Every frame is still a context miss, and all four
+       phases take 100.0 Gb/s with no stall cycle and at most 54 context reads
+       outstanding (``make test T=top_line_rate``). A table of 2^20 flows needs
+       TABLE_BUCKETS 22, whose clear alone takes about 256K cycles, and the
+       simulator runs the whole block at a few hundred cycles a second, so
+       the full size has not been run.
+   * - Use case 4 at 100,000 flows
+     - ``top_syn_flood`` keeps 20,000 established flows beside the flood
+       instead of 100,000, for the same reason.
    * - Timing of the full design
-     - ``make synth TOP=hd_top`` was run once and stopped when the machine
-       ran out of memory, about five minutes in, with synthesis at about 7 GB.
-       No figure came out, so 425 MHz at the ASAP7 slow corner is not shown
-       for the whole block.
+     - ``make synth TOP=hd_top`` was tried twice and gave no figure. The first
+       run stopped when the machine, shared with other jobs, ran out of
+       memory at about 7 GB. The second ran for 11 minutes, reached 15.6 GB
+       in the mapping step, and was stopped to free the machine for the CI
+       run. About 20% of its gates came from RAM wrappers built of
+       registers and 18% from the read multiplexers of such wrappers, so
+       425 MHz at the ASAP7 slow corner is not shown for the whole block.
    * - Timing of the units
      - Before repair, with ideal clocks, ``hd_mem`` misses the clock by
        81.9 ps (``make synth TOP=hd_mem``). Its failing paths run from the
@@ -231,7 +228,14 @@ measured. None has been rewritten or waived.
        the TCP stage, from the direction register through the sequence
        differences of stage 1. ``hd_pbuf``, ``hd_bind``, ``hd_egress`` and
        ``hd_host`` meet the clock before repair with 77, 47, 408 and 39 ps
-       to spare, each by ``make synth TOP=<unit>``. No unit has been
+       to spare, each by ``make synth TOP=<unit>``. ``hd_age`` misses by
+       469 ps (``make synth TOP=hd_age``) from a visit's pending arm through
+       the arm tick adder to the wheel's operation register, and ``hd_seg``
+       by 1,169 ps (``make synth TOP=hd_seg FLIST='rtl/common/common.f
+       rtl/common/prims.f rtl/seg/seg.f'``) in its read-back job queue, with
+       further paths in the chunk allocator (-708 ps) and from the holder
+       arbiter to the holder RAM (-643 ps). These are the figures after two
+       rounds of fixes in the RTL. No unit has been
        routed, so the slack is not known at either corner.
    * - Use cases 2 to 6
      - Not run, except use case 4 (``top_syn_flood``), whose state is given
@@ -260,12 +264,13 @@ measured. None has been rewritten or waived.
        The Murphi models of ``make model`` check the protocol but are no
        substitute.
    * - Mutants
-     - ``make mutants`` fails. Of the 30 drawn faults, 25 are killed and two
-       survivors are waived (M01 and M16) after their proofs of equivalence
-       gave no answer. Three rows are not judged, because their tests fail
-       on the unchanged RTL: M08 and M11 (``host_loader``) and M21
-       (``engine_reread``). The tests of M15 and M21 were changed after the
-       first run, in which both survived.
+     - ``make mutants`` kills 28 of the 30 drawn faults, and the two
+       survivors, M01 and M16, are waived with their reasons after their
+       proofs of equivalence gave no answer in 900 s. The tests of M15 and
+       M21 were changed after the first run, in which both survived. The draw
+       left out ``hd_ftab``, ``hd_age``, ``hd_seg`` and ``hd_mem_rd``,
+       whose RTL was being rebuilt, so those units have no share of the
+       table yet.
    * - Place and route
      - ``make pnr`` is not built. No unit has been placed and routed, proved
        equal to its RTL, or simulated as a netlist from an unknown state.
@@ -398,14 +403,21 @@ expect, or from the specification as it stands.
        of a direction.
    * - Register slave ready after reset
      - The AXI4-Lite ready outputs come straight from registers. They are low
-       in the first cycle after reset, so an access offered in that cycle is
-       held by the master and taken one cycle later. At the first edge of a
-       reset they still hold their value from before it, so an access offered
-       at that edge can be taken and is then lost with the reset. The
-       specification's reset section reads as acceptance in the first cycle,
-       and the top-level register checker asserts that, so ``top_reset_access``
-       fails in Verilator at the first edge of reset (ready high while
-       ``rst_n`` is low).
+       from the first clock edge of a reset and in the first cycle after it,
+       so an access offered in that cycle is held by the master and taken one
+       cycle later, as the specification's reset section states. At the
+       first edge of a reset they still hold their value from before it, so
+       an access offered at that very edge could be taken and lost with the
+       reset. A master in reset offers none.
+   * - Half-open sweep time
+     - ``hd_ftab`` has no time input, so the sweep of the half-open table
+       takes the time stamp of the newest context request. With no traffic
+       nothing ages, and entries age by the traffic's time stamps rather than
+       ``time_ns``.
+   * - Long segment store files
+     - ``hd_seg_hold.sv`` and ``hd_seg_read.sv`` hold about 950 and 750
+       lines, past the split of about 600 lines of logic that the house style
+       sets.
    * - Poisoned-read flag
      - ``hd_host`` takes a poisoned read and an HBM read error alike
        (reason 1), so its poisoned input and the package's poisoned reason
@@ -423,8 +435,11 @@ The points below are known not to be checked, or checked only in part.
    * - Gap
      - State
    * - Top-level tests in Verilator
-     - During development most top-level tests were run in the simulator
-       only. Each runs in Verilator in ``make test``.
+     - The top-level tests run in the event-driven simulator only, because the
+       cycle-based build of the whole block did not finish in an hour on a
+       shared machine (``tools/README.rst``). Line and branch coverage, which
+       will come from Verilator, has no top-level share until that build is
+       shortened, for example by an engine with flat ports compiled once.
    * - Constants shared with the design
      - The reference model takes the event and hit record layouts, enum
        values and counter indices from ``hd_pkg``. Its self-test pins the
@@ -442,14 +457,11 @@ The points below are known not to be checked, or checked only in part.
        are known, and an RST on a direction whose ISN is unknown is left open
        by the specification.
    * - SYN flood
-     - ``top_syn_flood`` runs use case 4 with 98,340 SYNs (12 in every
-       half-open set but one) and 100,000 preloaded flows. It builds the
-       whole block on its own for the preload, and it has not run to the end
-       in either simulator in the time available. A copy reduced by hand to
-       20,000 preloaded flows and 8 SYNs per set passed in the simulator.
+     - ``top_syn_flood`` runs use case 4 with 20,000 preloaded flows and 12
+       SYNs in every half-open set but one, not 100,000 flows (section 5).
    * - Full-size tests
      - ``top_line_rate`` and ``top_syn_flood`` reach into the fingerprint RAM
-       for the preload, so each builds the whole block in Verilator instead
-       of sharing the prebuilt part. At TABLE_BUCKETS 22 the table clear and
-       the preload take about 262,000 cycles each before any traffic, more
-       than the traffic of all four phases of ``top_line_rate``.
+       for the preload, so they can't use a prebuilt block. At TABLE_BUCKETS
+       22 the table clear and the preload take about 262,000 cycles each
+       before any traffic, more than the traffic of all four phases of
+       ``top_line_rate``, which is why both run at reduced sizes.

@@ -443,11 +443,14 @@ Tests                              Runs in     Reason
 ================================== =========== ===================================
 unit tests (``dv/unit``)           Verilator
 ref_selftest, env_selftest         Verilator
-top-level tests                    Verilator
+top-level tests (``dv/top/tests``) simulator   the Verilator build of the whole
+                                               block did not finish in an hour
 ================================== =========== ===================================
 
-No test needs the simulator at present. ``make test T=<test> SIM=<simulator>``
-runs a test in another simulator by hand.
+The simulator builds the whole block in about a minute for each test, and at
+most five such runs share the machine at once, because each takes up to
+3.4 GB. ``make test T=<test> SIM=<simulator>`` runs a test in another
+simulator by hand.
 
 3.5 Segment store unit tests
 ----------------------------
