@@ -141,49 +141,23 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in their
      - The changed retransmission below the scan point of section 3 is
        forwarded unscanned with no conflict alert.
    * - ``top_new_flows``
-     - A new UDP flow in every 64 B frame stalls ingress: 48.9 Gb/s is
-       taken with 46,933 stall cycles over 10,000 frames, in the simulator.
+     - A new UDP flow in every 64 B frame stalls ingress: 49.0 Gb/s is
+       taken with 46,899 stall cycles over 10,000 frames
+       (``make test T=top_new_flows``).
        Every flow is inserted and none refused. The same test with 600 flows
        passes, so the inserts fall behind once their queues fill.
-   * - ``top_rejoin_span``
-     - Passes in the simulator. In Verilator all 280 frames of each sweep
-       were counted before the key-line write that the test watches on the
-       HBM port, so the test's check that its sweeps reach across the write
-       failed. The cause was a race in the testbench. The harness moves
-       accepted frames into ``rx_frames`` at the falling edge, and
-       ``wait_rx_idle`` returned at that same edge, before that process
-       ran. When the write had already happened, the test's wait for it
-       ended at once, and Verilator went on to read the last frame of
-       ``rx_frames`` before the late frame was added, so the flow's first
-       frame was placed instead. The test passed in the simulator, so there
-       that process ran first. The harness now waits until the frame is in
-       ``rx_frames``. A probe of the harness, run by hand and not kept, read
-       a stale frame after every wait before the change in both simulators
-       and after none since. The test stays listed until it has passed in
-       Verilator, which has not been run since the change.
    * - ``top_accounting``
-     - Run in Verilator against the block with the timer wheel from seed 3,
-       because from its own seed the block's register port was ready during
-       reset and the harness stopped the run. Ten of 37 expiry records are
-       formed later than one tick (16 ns) plus 3 us after the deadline, by
-       up to 1.8 us. The requirement of use case 5 is one tick. A run in
-       the simulator from seed 3 still shows 8 such late records, and no
-       other error.
+     - Seven of the expiry records are formed later than one tick (16 ns)
+       plus 3 us after the deadline, by up to 0.5 us. The requirement of
+       use case 5 is one tick. No other record differs from the model.
    * - ``top_expiry_race``
-     - Run in Verilator from seed 3, for the reason given for
-       ``top_accounting``. A run in the simulator from its own seed shows
-       17 UDP frames, offered 205 to 366 cycles after the expiry task's
-       key-line read, that are counted in no flow-end record and start no
-       flow (DR-6). By the code, such a frame rejoins the draining cell
-       after the write-back's snapshot and runs on the closed context, and
-       the cell's second write-back of a closed context writes nothing. The
-       relocation phase (DR-4) did not run, because at the reset before it
-       the register port was again ready during reset and the harness
-       stopped the run.
-   * - ``top_reload_wrap``
-     - Not yet run to the end. From its own seed the block's register port
-       was ready during reset and the harness stopped the run, and a run
-       from seed 73 had not finished its 257 loads in time.
+     - 17 UDP frames, offered 205 to 366 cycles after the expiry task's
+       key-line read, are counted in no flow-end record and start no flow
+       (DR-6). By the code, such a frame rejoins the draining cell after the
+       write-back's snapshot and runs on the closed context, and the cell's
+       second write-back of a closed context writes nothing. The relocation
+       phase beside the wheel (DR-4) moved 20 of 210 flows and showed no
+       error.
 
 5 Targets missed or not yet measured
 ====================================

@@ -22,32 +22,32 @@ ref_selftest_KNOWN  :=
 
 # test name and seed, the longest runs first
 TOP_TESTS := \
+  top_reload_race:73 \
+  top_fast_flow:59 \
+  top_rejoin:57 \
   top_line_rate:62 \
   top_syn_flood:76 \
+  top_rejoin_span:69 \
   top_reload_wrap:74 \
-  top_accounting:71 \
-  top_expiry_race:72 \
-  top_reload_race:73 \
-  top_page_share:66 \
-  top_jumbo_pages:68 \
   top_new_flows:75 \
-  top_fast_flow:59 \
-  top_smoke:51 \
   top_random:52 \
-  top_malformed:53 \
-  top_corners:54 \
-  top_reset_access:55 \
-  top_reset:56 \
-  top_rejoin:57 \
   top_slow_writeback:58 \
+  top_page_share:66 \
+  top_reset:56 \
+  top_expiry_race:72 \
+  top_jumbo_pages:68 \
+  top_accounting:71 \
+  top_corners:54 \
   top_mem_errors:60 \
+  top_wb_throttle:67 \
   top_split:61 \
   top_retransmit:63 \
+  top_smoke:51 \
   top_rst_ahead:64 \
+  top_malformed_policy:70 \
   top_reload:65 \
-  top_wb_throttle:67 \
-  top_rejoin_span:69 \
-  top_malformed_policy:70
+  top_malformed:53 \
+  top_reset_access:55
 
 # Every test shares one build of the block in a simulator that takes prebuilt
 # parts. The table size is a register, which each test sets at start-up.
@@ -71,11 +71,9 @@ $1_TB_FLISTS    := rtl/common/common.f dv/top/env/env.f dv/top/model/model.f
 endef
 
 top_retransmit_KNOWN := the specification forwards bytes below the scan point unscanned and raises no conflict alert (listed weakness)
-top_rejoin_span_KNOWN := in Verilator every frame of both sweeps was counted before the key-line write; the testbench race behind it is fixed, and the test has not been rerun in Verilator since
-top_new_flows_KNOWN  := a new UDP flow in every 64 B frame stalls ingress (48.9 Gb/s taken, 46,933 stall cycles, no insert refused)
+top_new_flows_KNOWN  := a new UDP flow in every 64 B frame stalls ingress (49.0 Gb/s taken, 46,899 stall cycles, no insert refused)
 top_accounting_KNOWN := expiry records come up to 1.8 us later than one tick plus 3 us at TICK_NS 16
 top_expiry_race_KNOWN := a packet that rejoins an expired cell after its write-back snapshot is counted in no flow-end record and starts no flow (DR-6)
-top_reload_wrap_KNOWN := not yet run to the end: from its own seed the register port is ready during reset, and a run from another seed did not finish in time
 
 $(foreach test,$(TOP_TESTS),$(eval $(call top_test,$(word 1,$(subst :, ,$(test))),$(word 2,$(subst :, ,$(test))))))
 
