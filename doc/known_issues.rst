@@ -148,7 +148,7 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in their
        passes, so the inserts fall behind once their queues fill.
    * - ``top_accounting``
      - Seven of the expiry records are formed later than one tick (16 ns)
-       plus 3 us after the deadline, by up to 0.5 us. The requirement of
+       plus 3 us after the deadline, by up to 1.5 us. The requirement of
        use case 5 is one tick. No other record differs from the model.
    * - ``top_expiry_race``
      - 17 UDP frames, offered 205 to 366 cycles after the expiry task's

@@ -72,7 +72,7 @@ endef
 
 top_retransmit_KNOWN := the specification forwards bytes below the scan point unscanned and raises no conflict alert (listed weakness)
 top_new_flows_KNOWN  := a new UDP flow in every 64 B frame stalls ingress (49.0 Gb/s taken, 46,899 stall cycles, no insert refused)
-top_accounting_KNOWN := expiry records come up to 1.8 us later than one tick plus 3 us at TICK_NS 16
+top_accounting_KNOWN := seven expiry records come up to 1.5 us later than one tick plus 3 us at TICK_NS 16
 top_expiry_race_KNOWN := a packet that rejoins an expired cell after its write-back snapshot is counted in no flow-end record and starts no flow (DR-6)
 
 $(foreach test,$(TOP_TESTS),$(eval $(call top_test,$(word 1,$(subst :, ,$(test))),$(word 2,$(subst :, ,$(test))))))
