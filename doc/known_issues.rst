@@ -217,18 +217,17 @@ measured. None has been rewritten or waived.
        (malformed input, corner cases, reset, a fast flow and the page
        share), but no test runs them at their stated load.
    * - CI time
-     - The aim of ten minutes for ``make lint test elab`` is not shown to be
-       met. Each test now runs once, in Verilator, and every top-level test
-       links one build of the block, which is the longest step. Verilating
-       the block took 228 s of processor time and wrote 190 MB of C++, of
-       which about 100 MB are the engines' update functions, written once
-       per instance and compiled 20 times (``tools/README.rst``, section 4).
-       In one run of ``make lint test elab`` on 8 cores of a machine shared
-       at a load of 30 to 44, lint passed and 75 unit tests took 3,372 s of
-       processor time (45 s a test, nearly all of it compiling). The run was
-       stopped after 77 minutes with 65 of the block's 195 C++ files
-       compiled, before any top-level test or ``make elab`` had run, so no
-       top-level test time and no total are known.
+     - Missed. Two runs of ``.ci/run`` on fresh clones with 8 cores took
+       1,270 and 1,272 s, against 20 minutes, and ``make lint test elab``
+       took 20.5 and 20.7 minutes, against the aim of ten. The top-level
+       tests, in the simulator with at most five at once, take about 13 of
+       those minutes, and the unit tests in Verilator most of the rest. This
+       is the second attempt: the first shared one build of the block per
+       table size and took 59 minutes. A machine with 2 cores would take
+       about four times as long, near CI's limit of 120 minutes. Compiling
+       the engine once in Verilator, which would let the top-level tests run
+       there from one build, needs an engine with flat ports, because
+       Verilator refuses modports at a hierarchical block's boundary.
    * - Coverage
      - The coverage target (90% of lines and branches, and the test plan's
        cover points) is not built.

@@ -335,9 +335,9 @@ because frames arrive without their FCS, so 60 B frames arrive at 148.8 Mpps.
 3.2 Status
 ----------
 
-The table below gives the result of each top-level test in both simulators
-on the RTL as committed, from one run of ``make lint test elab``. The unit
-tests passed in both simulators in the same run.
+The table below gives the result of each top-level test and the two
+self-tests from one run of the CI script on a fresh clone, with 8 cores. The
+unit tests and the mutants passed in the same run.
 
 ==================== ==================== ===================================================
 Test                 Result               Finding
@@ -347,39 +347,40 @@ env_selftest         pass
 top_smoke            pass
 top_random           pass
 top_malformed        pass
+top_malformed_policy pass                 every error class forwarded and dropped by its
+                                          policy bit
 top_corners          pass
 top_reset_access     pass
 top_reset            pass
 top_rejoin           pass
+top_rejoin_span      pass                 insert sweep with frames on both sides of the
+                                          key-line write
 top_slow_writeback   pass
 top_fast_flow        pass
 top_mem_errors       pass
 top_split            pass
 top_rst_ahead        pass
 top_reload           pass
-top_page_share       pass                 108 of 160 fast frames dropped at the page share,
-                                          no ingress stall, peak 1,120 pages
+top_reload_race      pass
+top_reload_wrap      pass                 257 loads with one flow idle in HBM
+top_page_share       pass                 105 of 160 fast frames dropped at the page share,
+                                          no ingress stall, peak 1,119 pages
 top_wb_throttle      pass
-top_jumbo_pages      pass                 100.0 Gb/s taken, no ingress stall, peak 1,134
+top_jumbo_pages      pass                 100.0 Gb/s taken, no ingress stall, peak 1,133
                                           pages
-top_rejoin_span      simulator pass,      in Verilator every frame of both sweeps arrives
-                     Verilator known      before the key-line write (280 of 280), so the
-                     issue                test's reach check fails there
-top_line_rate        not run to the end,  rewritten for 2^20 preloaded flows; its build of
-                     known issue          the whole block did not finish in Verilator in
-                                          the time available
-top_new_flows        fail, known issue    48.9 Gb/s taken and 46,933 stall cycles over
-                                          10,000 new flows; every flow inserted, none
-                                          refused
-top_syn_flood        not run to the end   not finished in the time available
+top_line_rate        pass                 2^17 preloaded flows, 100.0 Gb/s in every phase,
+                                          no stall, peak 54 context reads
+top_syn_flood        pass                 20,000 preloaded flows, SYNs at 119.9 Mpps, 12
+                                          writes in every half-open set, no stall
+top_new_flows        fail, known issue    49.0 Gb/s taken and 46,899 stall cycles over
+                                          10,000 new flows
+top_accounting       fail, known issue    seven expiry records late by up to 1.5 us
+                                          beyond one tick plus 3 us
+top_expiry_race      fail, known issue    17 frames after an expiry's snapshot counted
+                                          nowhere (DR-6)
 top_retransmit       fail, known issue    no conflict alert, and the changed copy leaves
                                           unscanned
 ==================== ==================== ===================================================
-
-The rows of ``top_line_rate``, ``top_new_flows`` and ``top_syn_flood`` do not
-come from that run. ``top_new_flows`` was run once with ``make test
-T=top_new_flows`` in the simulator on the working tree, because a build of
-the whole block in Verilator did not finish in the time available.
 
 3.3 Review findings
 -------------------
