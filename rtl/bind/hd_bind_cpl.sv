@@ -110,7 +110,7 @@ module hd_bind_cpl
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign release_valid = head_valid && head.has_frame;
-  assign release_rel = '{handle: head.handle, verdict: head.verdict};
+  assign release_rel = '{handle: head.handle, verdict: head.verdict, strip: head.strip};
   assign head_pop = head_valid && (!head.has_frame || release_ready);
 
   // ---------------------------------------------------------------------------
@@ -124,9 +124,9 @@ module hd_bind_cpl
       expire_valid    <= 1'b0;
       stat_completion <= 1'b0;
     end else begin
-      ref_valid       <= head_pop;
-      ctl_valid       <= head_pop && (head.kind != TASK_PACKET);
-      expire_valid    <= head_pop && (head.kind == TASK_EXPIRY) && !head.flow_active;
+      ref_valid       <= head_pop && !head.readback;
+      ctl_valid       <= head_pop && !head.readback && (head.kind != TASK_PACKET);
+      expire_valid    <= head_pop && !head.readback && (head.kind == TASK_EXPIRY) && !head.flow_active;
       stat_completion <= head_pop;
     end
   end

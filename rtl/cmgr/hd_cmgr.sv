@@ -429,6 +429,7 @@ module hd_cmgr
   assign drop_push = stage_commit && commit_drop;
   assign drop_entry.handle = decide_req.handle;
   assign drop_entry.verdict = VERDICT_DROP;
+  assign drop_entry.strip = 1'b0;
 
   hd_fifo #(
       .WIDTH($bits(hd_release_t)),

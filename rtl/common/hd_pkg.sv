@@ -429,6 +429,8 @@ package hd_pkg;
     logic                alloc;
   } hd_task_t;
 
+  // A read-back frame from the segment store completes with readback set. It
+  // releases its frame but holds no cell reference and has no control outcome.
   typedef struct packed {
     logic [ENGINE_W-1:0] engine;
     logic [CELL_W-1:0]   cell_index;
@@ -437,11 +439,16 @@ package hd_pkg;
     logic                has_frame;
     hd_verdict_e         verdict;
     logic                flow_active;
+    logic                readback;
+    logic                strip;
   } hd_cpl_t;
 
+  // strip forwards the frame with its TCP payload removed, and its IP and TCP
+  // lengths and checksums rewritten
   typedef struct packed {
     logic [HANDLE_W-1:0] handle;
     hd_verdict_e         verdict;
+    logic                strip;
   } hd_release_t;
 
   typedef struct packed {

@@ -579,7 +579,9 @@ module hd_engine_lane
           handle: handle,
           has_frame: packet,
           verdict: frame_verdict,
-          flow_active: flow_active
+          flow_active: flow_active,
+          readback: 1'b0,
+          strip: 1'b0
       };
 
   assign stat_out_of_window = tcp_result && tcp_drop;

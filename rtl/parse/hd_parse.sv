@@ -322,6 +322,7 @@ module hd_parse
     desc_wr.desc.timestamp      <= j1_frame.timestamp;
     stat_rx_bytes               <= j1_frame.frame_len;
     bypass_entry.handle         <= j1_frame.handle;
+    bypass_entry.strip          <= 1'b0;
     if (error != ERR_NONE) begin
       bypass_entry.verdict <= drop_classes[error] ? VERDICT_DROP : VERDICT_FORWARD;
     end else begin
