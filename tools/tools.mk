@@ -60,33 +60,37 @@ ELAB_LINT = $(call checked,gatesyn lint --top $1 $(ELAB_FLAGS) $(foreach box,$4,
 # -----------------------------------------------------------------------------
 # Simulation
 # -----------------------------------------------------------------------------
-# A test runs in the simulator of its _SIM, or in SIM_DEFAULT, which is
-# Verilator because line and branch coverage come from it. A simulator S
+# A test runs in the simulator of its _SIM, or in SIM_DEFAULT. A simulator S
 # provides $(call SIM_BUILD.S,TEST,DIR,LOG,PART) and $(call
 # SIM_RUN.S,TEST,DIR,LOG); both append to LOG and return the simulator's exit
 # status. They read the test's variables as $($1_TOP), $($1_FLISTS) and so on.
 # A simulator named in SIM_PARTS also provides $(call SIM_PART.S,TEST,DIR,LOG),
 # which builds the design part of TEST into DIR, and SIM_BUILD.S then gets that
-# DIR as PART. SIM_EVENT is the simulator that a test names in its _SIM when it
-# cannot run in Verilator.
+# DIR as PART. SIM_EVENT is the event-driven simulator and SIM_CYCLE the
+# cycle-based one, for a test that names either in its _SIM.
 SIMULATORS  := poppy verilator
-SIM_DEFAULT := verilator
+SIM_DEFAULT := poppy
 SIM_EVENT   := poppy
+SIM_CYCLE   := verilator
 SIM_PARTS   := verilator
 
 # Poppy compiles and runs in one step, four-state, with the DUT in two states
-# from a random start.
+# from a random start. Poppy builds and runs a unit test in 1 to 70 s, where
+# Verilator spent 20 to 100 s on the build alone.
 SIM_POPPY_FLAGS = --timescale 1ns/1ps --threads 1 --build-threads 1
 
 SIM_BUILD.poppy = true
-SIM_RUN.poppy = $(call poppy_slot,$2) timeout -k 10 $(TEST_TIMEOUT) poppy sim $(SIM_POPPY_FLAGS) \
+SIM_RUN.poppy = $(if $(filter $($1_DUT),$(SLOT_DUTS)),$(call poppy_slot,$2)) \
+  timeout -k 10 $(TEST_TIMEOUT) poppy sim $(SIM_POPPY_FLAGS) \
   $(call flist_args,$($1_FLISTS)) $($1_SRCS) --top $($1_TOP) --seed $($1_SEED) \
   --two-state=random:$($1_SEED) --two-state-module $($1_DUT) >> $3 2>&1
 
-# A run of the whole block takes up to 3.4 GB, so at most POPPY_SLOTS runs
-# share the machine at once. Each run holds the lock of a free slot file until
-# its shell ends.
+# A run of a DUT in SLOT_DUTS (the whole block) takes up to 3.4 GB, so at most
+# POPPY_SLOTS such runs share the machine at once. Each run holds the lock of
+# a free slot file until its shell ends, and the Makefile chains the runs by
+# SIM_SLOTS.poppy. Unit tests take no slot.
 POPPY_SLOTS ?= 5
+SIM_SLOTS.poppy = $(POPPY_SLOTS)
 
 # $(call poppy_slot,DIR): wait for a free slot
 poppy_slot = slot=; while [ -z "$$slot" ]; do \
