@@ -96,6 +96,10 @@ $(if $(UNIT),$(if $(UNIT_TESTS.$(UNIT)),,$(error no tests for unit $(UNIT))))
 
 SELECTED := $(or $(T),$(if $(UNIT),$(UNIT_TESTS.$(UNIT)),$(TESTS)))
 
+# A run of the whole block takes up to 3.4 GB, so the simulator limits how
+# many runs of these DUTs share the machine at once
+SLOT_DUTS := hd_top
+
 # A test runs in the simulators of its _SIM, or SIM_DEFAULT. SIM on the
 # command line runs every selected test in the simulators it names instead.
 sims_of = $(or $(SIM),$($1_SIM),$(SIM_DEFAULT))
@@ -122,6 +126,17 @@ PARTS := $(sort $(PARTS))
 # longest, and the other tests fill the remaining job slots meanwhile.
 RESULTS := $(foreach result,$(RESULTS),$(if $(call part_dir,$(notdir $(patsubst %/,%,$(dir $(result)))),$(basename $(notdir $(result)))),$(result))) \
   $(foreach result,$(RESULTS),$(if $(call part_dir,$(notdir $(patsubst %/,%,$(dir $(result)))),$(basename $(notdir $(result)))),,$(result)))
+
+# A run of a DUT in SLOT_DUTS waits for one of the simulator's SIM_SLOTS.<sim>
+# slots. Such runs form as many chains as there are slots, each run after the
+# one that many places before it, so that no run waits for a slot while
+# holding a job that a unit test could take.
+slot_runs = $(foreach result,$(RESULTS),$(if $(filter $1/,$(dir $(result))),\
+  $(if $(filter $($(basename $(notdir $(result)))_DUT),$(SLOT_DUTS)),$(result))))
+slot_chain = $(foreach pair,$(join $(addsuffix :|,$(wordlist $(shell echo $$(($2 + 1))),$(words $1),$1)),$1),\
+  $(if $(findstring :|,$(pair)),$(eval $(subst :|,: | ,$(pair)))))
+$(foreach sim,$(SIMULATORS),$(if $(SIM_SLOTS.$(sim)),\
+  $(call slot_chain,$(call slot_runs,$(BUILD)/test/$(sim)),$(SIM_SLOTS.$(sim)))))
 
 # $(call seconds_since,START): wall time from START (date +%s.%N) to now
 seconds_since = awk -v start=$1 -v end=$$(date +%s.%N) 'BEGIN { printf "%.1f", end - start }'
