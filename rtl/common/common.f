@@ -29,3 +29,5 @@ rtl/common/hd_seg_hold_if.sv
 rtl/common/hd_seg_flow_if.sv
 rtl/common/hd_seg_dlv_if.sv
 rtl/common/hd_seg_pbuf_if.sv
+rtl/common/hd_ret_req_if.sv
+rtl/common/hd_ret_age_if.sv

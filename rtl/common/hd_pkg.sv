@@ -178,7 +178,8 @@ package hd_pkg;
     EVENT_EVICTION   = 8'd2,
     EVENT_TABLE_FULL = 8'd3,
     EVENT_FLOW_END   = 8'd4,
-    EVENT_ERROR      = 8'd5
+    EVENT_ERROR      = 8'd5,
+    EVENT_RELEASE    = 8'd6
   } hd_event_type_e;
 
   typedef enum logic [7:0] {
@@ -477,6 +478,9 @@ package hd_pkg;
     hd_record_t        record;
   } hd_snapshot_t;
 
+  // Binder's tag of a flow-table operation, echoed in its answer
+  localparam int WB_ID_W = 4;
+
   typedef struct packed {
     hd_wb_op_e              op;
     logic [ENGINE_W-1:0]    engine;
@@ -487,6 +491,7 @@ package hd_pkg;
     logic [BUCKET_BITS-1:0] bucket2;
     logic [FP_W-1:0]        fp;
     hd_record_t             record;
+    logic [WB_ID_W-1:0]     id;
   } hd_ftab_wb_t;
 
   typedef struct packed {
@@ -495,6 +500,7 @@ package hd_pkg;
     logic                slot_valid;
     logic [SLOT_W-1:0]   slot;
     logic                table_full;
+    logic [WB_ID_W-1:0]  id;
   } hd_ftab_wb_rsp_t;
 
   // Teardown notice from the binder to the timer and accounting unit
@@ -805,10 +811,17 @@ package hd_pkg;
     CNT_EVT_RING_STALL   = 6'd27,
     CNT_MEM_ERRORS       = 6'd28,
     CNT_PAGE_LIMIT_DROPS = 6'd29,
-    CNT_ERR_BASE         = 6'd32
+    CNT_HELD_SEGMENTS    = 6'd30,
+    CNT_UNCHECKED        = 6'd31,
+    CNT_ERR_BASE         = 6'd32,
+    CNT_CONFLICTS        = 6'd45,
+    CNT_SEGMENT_ERRORS   = 6'd46,
+    CNT_REFUSED_INSERTS  = 6'd47
   } hd_counter_e;
 
-  localparam int COUNTERS = 32 + ERR_CLASSES;
+  // The segment store's two counters and the refused inserts follow the
+  // error classes
+  localparam int COUNTERS = 32 + ERR_CLASSES + 3;
 
   // Increments gathered at the top level each cycle; the engine events are
   // sums over the 20 engines
@@ -832,6 +845,7 @@ package hd_pkg;
     logic                   insert;
     logic                   remove;
     logic                   table_full;
+    logic                   refused_insert;
     logic                   half_open_hit;
     logic                   hbm_read;
     logic                   hbm_write;
@@ -951,6 +965,86 @@ package hd_pkg;
     logic eviction;
     logic copy_error;
   } hd_seg_stat_t;
+
+  // ---------------------------------------------------------------------------
+  // Retained store
+  // ---------------------------------------------------------------------------
+
+  localparam int RET_PAGE_BITS = 20;
+  localparam int RET_PAGE_W = RET_PAGE_BITS;
+  localparam int RET_PAGE_BYTES = 4096;
+  localparam int RET_PAGE_SHIFT = $clog2(RET_PAGE_BYTES);
+  localparam int RET_ENTRIES = 256;
+  localparam int RET_ENTRY_W = $clog2(RET_ENTRIES);
+  localparam int RET_WINDOW_MAX = RET_ENTRIES - 1;
+  localparam int RET_WINDOW_W = RET_ENTRY_W;
+  localparam int RET_DIST_W = 20;
+  localparam int RET_TICK_W = 8;
+  localparam int RET_COMPARES = 16;
+  localparam int RET_EVENT_REASON_AGE = 1;
+
+  typedef enum logic [1:0] {
+    RET_APPEND  = 2'd0,
+    RET_COMPARE = 2'd1,
+    RET_ACK     = 2'd2,
+    RET_RELEASE = 2'd3
+  } hd_ret_op_e;
+
+  typedef enum logic [2:0] {
+    RET_DONE   = 3'd0,
+    RET_EQUAL  = 3'd1,
+    RET_DIFFER = 3'd2,
+    RET_WINDOW = 3'd3,
+    RET_FULL   = 3'd4,
+    RET_BUSY   = 3'd5,
+    RET_ERROR  = 3'd6
+  } hd_ret_outcome_e;
+
+  // The span of a direction as the state line holds it. The acknowledgement
+  // point is scan_point - ack_distance.
+  typedef struct packed {
+    logic [RET_PAGE_W-1:0] retainer;
+    logic [RET_PAGE_W-1:0] scan_page;
+    logic [SEQ_W-1:0]      scan_point;
+    logic [RET_DIST_W-1:0] ack_distance;
+  } hd_ret_span_t;
+
+  // seq and length give the appended or compared bytes, or for RET_ACK the
+  // new acknowledgement point in seq. offset is the frame byte of seq.
+  typedef struct packed {
+    logic [CELL_W-1:0]   cell_index;
+    hd_ret_op_e          op;
+    hd_ret_span_t        span;
+    logic [SEQ_W-1:0]    seq;
+    logic [LEN_W-1:0]    length;
+    logic [HANDLE_W-1:0] handle;
+    logic [LEN_W-1:0]    offset;
+  } hd_ret_req_t;
+
+  typedef struct packed {
+    logic [CELL_W-1:0]     cell_index;
+    hd_ret_outcome_e       outcome;
+    logic [RET_PAGE_W-1:0] retainer;
+    logic [RET_PAGE_W-1:0] scan_page;
+    logic [RET_DIST_W-1:0] ack_distance;
+  } hd_ret_rsp_t;
+
+  // Release of a direction aged out by RETAIN_AGE, after its context let go
+  typedef struct packed {
+    logic [SLOT_W-1:0]    slot;
+    logic [FLOW_ID_W-1:0] flow_id;
+    logic                 dir;
+    hd_ret_span_t         span;
+  } hd_ret_age_t;
+
+  typedef struct packed {
+    logic window_drop;
+    logic full_drop;
+    logic busy_drop;
+    logic conflict;
+    logic release_event;
+    logic mem_error;
+  } hd_ret_stat_t;
 
   // ---------------------------------------------------------------------------
   // Helpers
