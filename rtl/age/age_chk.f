@@ -1,2 +1,4 @@
 rtl/age/hd_age_chk.sv
 rtl/age/hd_age_wheel_chk.sv
+rtl/age/hd_age_walk_chk.sv
+rtl/age/hd_age_mem_chk.sv

@@ -121,6 +121,8 @@ module hd_age
 
   localparam int VISITS = 32;
   localparam int VISIT_W = $clog2(VISITS);
+  localparam int WALKS = 8;
+  localparam int WALK_W = $clog2(WALKS);
 
   logic [HBM_LINE_ADDR_W-1:0] table_line_base;
   logic [HBM_LINE_ADDR_W-1:0] timer_line_base;
@@ -141,6 +143,8 @@ module hd_age
   logic                                entry_ready;
   hd_timer_entry_t                     entry;
   logic            [       TICK_W-1:0] entry_tick;
+  logic            [              4:0] entry_count;
+  logic            [        WALKS-1:0] walking;
   logic                                write_valid;
   logic                                write_ready;
   logic            [TIMER_BLOCK_W-1:0] write_block;
@@ -156,13 +160,16 @@ module hd_age
   logic                                walk_read_valid;
   logic                                walk_read_ready;
   logic            [TIMER_BLOCK_W-1:0] walk_read_block;
+  logic            [       WALK_W-1:0] walk_read_walk;
   logic                                walk_rsp_valid;
   logic                                chain_read_valid;
   logic                                chain_read_ready;
   logic            [TIMER_BLOCK_W-1:0] chain_read_block;
   logic                                chain_rsp_valid;
 
-  hd_age_wheel u_wheel (
+  hd_age_wheel #(
+      .WALKS(WALKS)
+  ) u_wheel (
       .clk             (clk),
       .rst_n           (rst_n),
       .time_ns         (time_ns),
@@ -183,6 +190,8 @@ module hd_age
       .entry_ready     (entry_ready),
       .entry           (entry),
       .entry_tick      (entry_tick),
+      .entry_count     (entry_count),
+      .walking         (walking),
       .write_valid     (write_valid),
       .write_ready     (write_ready),
       .write_block     (write_block),
@@ -198,7 +207,9 @@ module hd_age
       .walk_read_valid (walk_read_valid),
       .walk_read_ready (walk_read_ready),
       .walk_read_block (walk_read_block),
+      .walk_read_walk  (walk_read_walk),
       .walk_rsp_valid  (walk_rsp_valid),
+      .walk_rsp_walk   (mem.rsp.tag[WALK_W-1:0]),
       .walk_rsp_data   (mem.rsp.data),
       .chain_read_valid(chain_read_valid),
       .chain_read_ready(chain_read_ready),
@@ -266,13 +277,17 @@ module hd_age
 
   /* verilator lint_off PINCONNECTEMPTY */
   hd_age_sweep #(
-      .VISITS(VISITS)
+      .VISITS(VISITS),
+      .WALKS (WALKS)
   ) u_sweep (
       .clk        (clk),
       .rst_n      (rst_n),
       .clear      (clear_start),
       .load_number(load_number),
       .fire       (fire),
+      .walking    (walking),
+      .entry_count(entry_count),
+      .entry_take (entry_valid && entry_ready),
       .busy       (busy),
       .load_floor (load_floor),
       .sweeping   ()
@@ -284,10 +299,12 @@ module hd_age
   // ---------------------------------------------------------------------------
 
   hd_age_mem #(
-      .VISIT_W(VISIT_W)
+      .VISIT_W(VISIT_W),
+      .WALK_W (WALK_W)
   ) u_mem (
       .clk             (clk),
       .rst_n           (rst_n),
+      .clear           (clear_start),
       .table_line_base (table_line_base),
       .timer_line_base (timer_line_base),
       .write_valid     (write_valid),
@@ -305,6 +322,7 @@ module hd_age
       .walk_read_valid (walk_read_valid),
       .walk_read_ready (walk_read_ready),
       .walk_read_block (walk_read_block),
+      .walk_read_walk  (walk_read_walk),
       .chain_read_valid(chain_read_valid),
       .chain_read_ready(chain_read_ready),
       .chain_read_block(chain_read_block),

@@ -8,10 +8,12 @@
 module hd_age_mem
   import hd_pkg::*;
 #(
-    parameter int VISIT_W = 5
+    parameter int VISIT_W = 5,
+    parameter int WALK_W  = 3
 ) (
     input logic                       clk,
     input logic                       rst_n,
+    input logic                       clear,
     input logic [HBM_LINE_ADDR_W-1:0] table_line_base,
     input logic [HBM_LINE_ADDR_W-1:0] timer_line_base,
 
@@ -35,6 +37,7 @@ module hd_age_mem
     input  logic                       walk_read_valid,
     output logic                       walk_read_ready,
     input  logic [  TIMER_BLOCK_W-1:0] walk_read_block,
+    input  logic [         WALK_W-1:0] walk_read_walk,
     input  logic                       chain_read_valid,
     output logic                       chain_read_ready,
     input  logic [  TIMER_BLOCK_W-1:0] chain_read_block,
@@ -61,6 +64,10 @@ module hd_age_mem
   localparam logic [TAG_W-1:0] TAG_WALK = TAG_W'(0);
   localparam logic [TAG_W-1:0] TAG_CHAIN = TAG_W'(1) << (TAG_W - 2);
   localparam logic [TAG_W-1:0] TAG_RECORD = TAG_W'(1) << (TAG_W - 1);
+
+  if (WALK_W > TAG_W - 2 || VISIT_W > TAG_W - 1) begin : g_tag_check
+    $error("walk and visit numbers must fit below the tag's source bits");
+  end
 
   // ---------------------------------------------------------------------------
   // Requests
@@ -120,7 +127,7 @@ module hd_age_mem
     candidate[SRC_PUSH].strobe[WORD_BYTES-1:0] = '1;
 
     candidate[SRC_WALK].line = timer_line_base + HBM_LINE_ADDR_W'(walk_read_block);
-    candidate[SRC_WALK].tag = TAG_WALK;
+    candidate[SRC_WALK].tag = TAG_WALK | TAG_W'(walk_read_walk);
     candidate[SRC_WALK].group_last = 1'b1;
 
     candidate[SRC_CHAIN].line = timer_line_base + HBM_LINE_ADDR_W'(chain_read_block);
@@ -152,7 +159,11 @@ module hd_age_mem
       end else if (mem.req_ready) begin
         mem.req_valid <= 1'b0;
       end
-      if (load && grant[SRC_ARM]) begin
+      // A clear empties the write queue, which may drop an arm between its
+      // two writes, so the next arm must start again with its block write
+      if (clear) begin
+        key_phase <= 1'b0;
+      end else if (load && grant[SRC_ARM]) begin
         key_phase <= !key_phase;
       end
     end

@@ -9,7 +9,9 @@
 module hd_age_wheel
   import hd_pkg::*;
 #(
-    parameter int RECYCLE_DEPTH = 512
+    parameter  int RECYCLE_DEPTH = 512,
+    parameter  int WALKS         = 8,
+    localparam int WALK_W        = $clog2(WALKS)
 ) (
     input  logic              clk,
     input  logic              rst_n,
@@ -37,6 +39,8 @@ module hd_age_wheel
     input  logic                         entry_ready,
     output hd_timer_entry_t              entry,
     output logic            [TICK_W-1:0] entry_tick,
+    output logic            [       4:0] entry_count,
+    output logic            [ WALKS-1:0] walking,
 
     // Block and key line writes, in arm order
     output logic                                write_valid,
@@ -58,7 +62,9 @@ module hd_age_wheel
     output logic                               walk_read_valid,
     input  logic                               walk_read_ready,
     output logic           [TIMER_BLOCK_W-1:0] walk_read_block,
+    output logic           [       WALK_W-1:0] walk_read_walk,
     input  logic                               walk_rsp_valid,
+    input  logic           [       WALK_W-1:0] walk_rsp_walk,
     input  logic           [       LINE_W-1:0] walk_rsp_data,
     output logic                               chain_read_valid,
     input  logic                               chain_read_ready,
@@ -95,7 +101,6 @@ module hd_age_wheel
   // a list left from before
   logic              clearing;
   logic [TICK_W-1:0] clear_index;
-  logic              walk_read_pending;
   logic              walk_discard;
   logic              chain_busy;
   logic              chain_discard;
@@ -125,7 +130,7 @@ module hd_age_wheel
   logic              running;
   logic              due;
   logic [TIME_W-1:0] next_fire;
-  logic              walker_idle;
+  logic              walk_room;
   logic              op_a_detach;
   logic              op_b_valid;
   logic              op_b_detach;
@@ -140,7 +145,7 @@ module hd_age_wheel
 
   // The time base restarts when a clear ends, so the clear's own length
   // never shows as late ticks
-  assign fire = running && due && walker_idle && !(op_b_valid && op_b_detach) && !clear_busy &&
+  assign fire = running && due && walk_room && !(op_b_valid && op_b_detach) && !clear_busy &&
       !clear;
   assign op_a_detach = fire;
 
@@ -193,7 +198,6 @@ module hd_age_wheel
   // The spare bits of a link are not read
   /* verilator lint_off UNUSEDSIGNAL */
   hd_timer_link_t                     chain_link;
-  hd_timer_link_t                     line_link;
   /* verilator lint_on UNUSEDSIGNAL */
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -480,121 +484,46 @@ module hd_age_wheel
   assign write_tick      = write_out.tick;
 
   // ---------------------------------------------------------------------------
-  // List walk
+  // List walks
   // ---------------------------------------------------------------------------
 
-  logic                     walk_active;
-  logic [TIMER_BLOCK_W-1:0] walk_block;
-  logic [              2:0] walk_count;
-  logic [       TICK_W-1:0] walk_tick;
-  logic                     line_valid;
-  logic [       LINE_W-1:0] line;
-  logic [              2:0] line_word;
-  logic                     line_last;
-  logic                     entry_push;
-  logic                     entry_room;
-  logic                     line_done;
-  logic                     walk_start;
-  logic [              3:0] walk_wait;
-  logic                     write_pop;
+  logic walk_start;
+  logic write_pop;
 
   assign walk_start = op_b_valid && op_b_detach && head.valid;
   assign write_pop  = write_valid && write_ready;
 
-  // A list is read only after every write queued ahead of its detach has
-  // gone out, so the read sees the entries appended last
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      walk_wait <= '0;
-    end else if (walk_start) begin
-      walk_wait <= write_count - 4'(write_pop);
-    end else if (write_pop && walk_wait != '0) begin
-      walk_wait <= walk_wait - 1'b1;
-    end
-  end
-  assign walker_idle = !walk_active && !line_valid && !walk_read_pending;
-  assign walk_read_block = walk_block;
-  assign line_link = line[63:0];
-  assign line_last = line_word == walk_count;
-  assign entry_push = line_valid && !clearing && (!line_last || free_done) && entry_room;
-  assign line_done = line_valid && (clearing || (line_last && free_done && entry_room));
-  assign free_valid = line_valid && line_last && !clearing && entry_room;
-  assign free_block = walk_block;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      walk_active       <= 1'b0;
-      walk_read_valid   <= 1'b0;
-      walk_read_pending <= 1'b0;
-      walk_discard      <= 1'b0;
-      line_valid        <= 1'b0;
-    end else begin
-      if (clear) begin
-        walk_discard <= walk_read_pending;
-      end else if (walk_rsp_valid) begin
-        walk_discard <= 1'b0;
-      end
-
-      if (walk_read_valid && walk_read_ready) begin
-        walk_read_valid <= 1'b0;
-      end
-      if (walk_rsp_valid) begin
-        walk_read_pending <= 1'b0;
-        line_valid        <= !clearing && !walk_discard && !clear;
-      end else if (line_done) begin
-        line_valid <= 1'b0;
-      end
-
-      if (walk_start) begin
-        walk_active <= 1'b1;
-      end else if (clearing || clear) begin
-        walk_active <= 1'b0;
-      end else if (walk_active && !walk_read_pending && !line_valid && walk_wait == '0) begin
-        walk_read_valid   <= 1'b1;
-        walk_read_pending <= 1'b1;
-      end else if (line_done) begin
-        walk_active <= line_link.next_valid;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (walk_start) begin
-      walk_block <= head.block;
-      walk_count <= head.fill;
-      walk_tick  <= op_b_tick;
-    end else if (line_done) begin
-      walk_block <= line_link.next;
-      walk_count <= FULL;
-    end
-
-    if (walk_rsp_valid) begin
-      line      <= walk_rsp_data;
-      line_word <= 3'd1;
-    end else if (entry_push) begin
-      line_word <= line_word + 3'd1;
-    end
-  end
-
-  hd_timer_entry_t line_entry;
-
-  assign line_entry = line[64*line_word+:64];
-
-  hd_fifo #(
-      .WIDTH($bits(hd_timer_entry_t) + TICK_W),
-      .DEPTH(16)
-  ) u_entries (
-      .clk      (clk),
-      .rst_n    (rst_n && !clear),
-      .in_valid (entry_push),
-      .in_ready (entry_room),
-      .in_data  ({line_entry, walk_tick}),
-      .out_valid(entry_valid),
-      .out_ready(entry_ready),
-      .out_data ({entry, entry_tick}),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+  hd_age_walk #(
+      .WALKS(WALKS)
+  ) u_walk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .clearing   (clearing),
+      .start      (walk_start),
+      .start_block(head.block),
+      .start_fill (head.fill),
+      .start_tick (op_b_tick),
+      .room       (walk_room),
+      .write_count(write_count),
+      .write_pop  (write_pop),
+      .read_valid (walk_read_valid),
+      .read_ready (walk_read_ready),
+      .read_block (walk_read_block),
+      .read_walk  (walk_read_walk),
+      .rsp_valid  (walk_rsp_valid),
+      .rsp_walk   (walk_rsp_walk),
+      .rsp_data   (walk_rsp_data),
+      .discarding (walk_discard),
+      .free_valid (free_valid),
+      .free_block (free_block),
+      .free_done  (free_done),
+      .entry_valid(entry_valid),
+      .entry_ready(entry_ready),
+      .entry      (entry),
+      .entry_tick (entry_tick),
+      .entry_count(entry_count),
+      .walking    (walking)
   );
 
 endmodule

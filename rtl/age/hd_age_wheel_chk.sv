@@ -12,12 +12,9 @@ module hd_age_wheel_chk
     input logic              op_a_detach,
     input logic [TICK_W-1:0] op_a_tick,
     input logic [TICK_W-1:0] position,
-    input logic              walk_read_valid,
-    input logic [       3:0] walk_wait,
-    input logic              line_valid,
-    input logic              walk_read_pending,
     input logic              fire,
-    input logic              walker_idle
+    input logic              walk_room,
+    input logic              walk_start
 );
 
   // An entry never joins the list that fired last, which is being walked
@@ -33,32 +30,25 @@ module hd_age_wheel_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(op_a_append && op_a_detach))
   else $error("append and detach in one cycle");
 
-  a_fire_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) fire |-> walker_idle && !clearing)
-  else $error("tick fired during a walk or a clear");
+  a_fire_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> walk_room && !clearing)
+  else $error("tick fired with no free walk or during a clear");
 
-  a_walk_single :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_read_pending |-> !line_valid)
-  else $error("block read issued with a line still held");
-
-  a_walk_after_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(walk_read_valid) |-> walk_wait == '0)
-  else $error("list read before its appended entries were written");
+  a_walk_room :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_start |-> walk_room)
+  else $error("list detached with no free walk");
 
 endmodule
 
 bind hd_age_wheel hd_age_wheel_chk u_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .clearing         (clearing),
-    .op_a_append      (op_a_append),
-    .op_a_detach      (op_a_detach),
-    .op_a_tick        (op_a_tick),
-    .position         (position),
-    .walk_read_valid  (walk_read_valid),
-    .walk_wait        (walk_wait),
-    .line_valid       (line_valid),
-    .walk_read_pending(walk_read_pending),
-    .fire             (fire),
-    .walker_idle      (walker_idle)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .clearing   (clearing),
+    .op_a_append(op_a_append),
+    .op_a_detach(op_a_detach),
+    .op_a_tick  (op_a_tick),
+    .position   (position),
+    .fire       (fire),
+    .walk_room  (walk_room),
+    .walk_start (walk_start)
 );

@@ -119,6 +119,7 @@ module tb_age_wheel #(
   } pending_rsp_t;
 
   pending_rsp_t responses         [$];
+  bit           mem_hold = 1'b0;
   bit           race_moves = 1'b0;
   int           races = 0;
   int           timer_writes = 0;
@@ -130,7 +131,7 @@ module tb_age_wheel #(
       mem.rsp_valid <= 1'b0;
       responses.delete();
     end else begin
-      mem.req_ready <= $urandom_range(99) < 80;
+      mem.req_ready <= ($urandom_range(99) < 80) && !mem_hold;
       if (mem.req_valid && mem.req_ready) begin
         if (mem.req.write) begin
           line_write(longint'(mem.req.line), mem.req.data, mem.req.strobe);
@@ -756,9 +757,14 @@ module tb_age_wheel #(
           u_dut.u_wheel.head_next.fill,
           u_dut.u_wheel.lost
       );
-    if (trace_tick >= 0 && u_dut.u_wheel.walk_rsp_valid && int'(u_dut.u_wheel.walk_tick) == trace_tick)
+    if (trace_tick >= 0 && u_dut.u_wheel.u_walk.line_valid && u_dut.u_wheel.u_walk.line_done &&
+        int'(u_dut.u_wheel.u_walk.line.tick) == trace_tick)
       $display(
-          "%0d walk block %0d count %0d", cycle, u_dut.u_wheel.walk_block, u_dut.u_wheel.walk_count
+          "%0d walk %0d block %0d count %0d",
+          cycle,
+          u_dut.u_wheel.u_walk.line.walk,
+          u_dut.u_wheel.u_walk.line.block,
+          u_dut.u_wheel.u_walk.line.fill
       );
   end
   always @(posedge clk) begin
@@ -848,11 +854,21 @@ module tb_age_wheel #(
 
   task automatic phase_clear();
     run_traffic(100, 30, 1'b1);
+
+    // The memory is held so that the clear comes between an arm's block write
+    // and its timer field write, where the write queue it empties drops half
+    // an arm
     @(negedge clk);
+    mem_hold = 1'b1;
+    for (int wait_cycles = 0; wait_cycles < 4000 && !u_dut.u_mem.key_phase; wait_cycles++) begin
+      @(negedge clk);
+    end
+    if (!u_dut.u_mem.key_phase) fail("no arm between its two writes before the clear");
     forget_flows();
     clear_start = 1'b1;
     @(negedge clk);
     clear_start = 1'b0;
+    mem_hold = 1'b0;
     if (!clear_busy) fail("clear not busy");
     while (clear_busy) @(negedge clk);
     run_traffic(100, 30, 1'b1);

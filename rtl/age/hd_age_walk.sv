@@ -1,0 +1,317 @@
+// =============================================================================
+// hd_age_walk.sv: concurrent walks of fired tick lists
+// =============================================================================
+
+// A list is a chain of blocks whose links are known only once each block is
+// read, so one walk takes a memory latency per block. Up to WALKS fired lists
+// are walked at once to keep the wheel on time, and their blocks land in one
+// line queue whose room is reserved when each read goes out.
+module hd_age_walk
+  import hd_pkg::*;
+#(
+    parameter  int WALKS   = 8,
+    localparam int WALK_W  = $clog2(WALKS),
+    localparam int ENTRY_Q = 16,
+    localparam int COUNT_W = $clog2(ENTRY_Q + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic clearing,
+
+    // Detached lists
+    input  logic                     start,
+    input  logic [TIMER_BLOCK_W-1:0] start_block,
+    input  logic [              2:0] start_fill,
+    input  logic [       TICK_W-1:0] start_tick,
+    output logic                     room,
+
+    // Arm writes still queued
+    input logic [3:0] write_count,
+    input logic       write_pop,
+
+    // Block reads
+    output logic                     read_valid,
+    input  logic                     read_ready,
+    output logic [TIMER_BLOCK_W-1:0] read_block,
+    output logic [       WALK_W-1:0] read_walk,
+    input  logic                     rsp_valid,
+    input  logic [       WALK_W-1:0] rsp_walk,
+    input  logic [       LINE_W-1:0] rsp_data,
+    output logic                     discarding,
+
+    // Freed blocks
+    output logic                     free_valid,
+    output logic [TIMER_BLOCK_W-1:0] free_block,
+    input  logic                     free_done,
+
+    // Entries of fired ticks
+    output logic                          entry_valid,
+    input  logic                          entry_ready,
+    output hd_timer_entry_t               entry,
+    output logic            [ TICK_W-1:0] entry_tick,
+    output logic            [COUNT_W-1:0] entry_count,
+
+    output logic [WALKS-1:0] walking
+);
+
+  localparam logic [2:0] FULL = 3'(TIMER_BLOCK_ENTRIES);
+  localparam int LINES = WALKS;
+  localparam int LINE_COUNT_W = $clog2(LINES + 1);
+
+  typedef struct packed {
+    logic [LINE_W-1:0]        data;
+    logic [TIMER_BLOCK_W-1:0] block;
+    logic [2:0]               fill;
+    logic [TICK_W-1:0]        tick;
+    logic [WALK_W-1:0]        walk;
+    logic                     last;
+  } line_t;
+
+  // ---------------------------------------------------------------------------
+  // Walk table
+  // ---------------------------------------------------------------------------
+
+  logic [ WALKS-1:0]                    active;
+  logic [ WALKS-1:0]                    need;
+  logic [ WALKS-1:0]                    pending;
+  logic [ WALKS-1:0]                    discard;
+  logic [ WALKS-1:0][TIMER_BLOCK_W-1:0] block;
+  logic [ WALKS-1:0][              2:0] fill;
+  logic [ WALKS-1:0][       TICK_W-1:0] tick;
+  logic [ WALKS-1:0][              3:0] writes_ahead;
+
+  logic                                 free_found;
+  logic [WALK_W-1:0]                    free_walk;
+
+  hd_prio_enc #(
+      .N(WALKS)
+  ) u_free (
+      .request(~(active | pending)),
+      .index  (free_walk),
+      .found  (free_found)
+  );
+
+  assign room       = free_found;
+  assign walking    = active;
+  assign discarding = discard != '0;
+
+  // ---------------------------------------------------------------------------
+  // Block reads
+  // ---------------------------------------------------------------------------
+
+  logic [       WALKS-1:0] read_wanted;
+  logic                    pick_found;
+  logic [      WALK_W-1:0] pick_walk;
+  logic                    issue;
+  logic [LINE_COUNT_W-1:0] in_flight;
+  logic [LINE_COUNT_W-1:0] line_count;
+  logic                    line_room;
+
+  always_comb begin
+    for (int walk = 0; walk < WALKS; walk++) begin
+      read_wanted[walk] = need[walk] && !pending[walk] && writes_ahead[walk] == '0;
+    end
+  end
+
+  hd_prio_enc #(
+      .N(WALKS)
+  ) u_pick (
+      .request(read_wanted),
+      .index  (pick_walk),
+      .found  (pick_found)
+  );
+
+  assign line_room = 32'(in_flight) + 32'(line_count) < LINES;
+  assign issue = pick_found && line_room && (!read_valid || read_ready) && !clearing && !clear;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid <= 1'b0;
+    end else if (issue) begin
+      read_valid <= 1'b1;
+    end else if (read_ready) begin
+      read_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      read_block <= block[pick_walk];
+      read_walk  <= pick_walk;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+    end else begin
+      in_flight <= in_flight + LINE_COUNT_W'(issue) - LINE_COUNT_W'(rsp_valid);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Responses
+  // ---------------------------------------------------------------------------
+
+  // The spare bits of a link are not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  hd_timer_link_t rsp_link;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           rsp_keep;
+  line_t          line_in;
+
+  assign rsp_link = rsp_data[63:0];
+  assign rsp_keep = rsp_valid && !discard[rsp_walk] && !clearing && !clear;
+
+  always_comb begin
+    line_in.data  = rsp_data;
+    line_in.block = block[rsp_walk];
+    line_in.fill  = fill[rsp_walk];
+    line_in.tick  = tick[rsp_walk];
+    line_in.walk  = rsp_walk;
+    line_in.last  = !rsp_link.next_valid;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Walk state
+  // ---------------------------------------------------------------------------
+
+  logic  line_valid;
+  logic  line_done;
+  line_t line;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active  <= '0;
+      need    <= '0;
+      pending <= '0;
+      discard <= '0;
+    end else begin
+      for (int walk = 0; walk < WALKS; walk++) begin
+        if (start && free_walk == WALK_W'(walk)) begin
+          active[walk] <= 1'b1;
+          need[walk]   <= 1'b1;
+        end
+
+        if (issue && pick_walk == WALK_W'(walk)) begin
+          need[walk]    <= 1'b0;
+          pending[walk] <= 1'b1;
+        end
+
+        if (rsp_valid && rsp_walk == WALK_W'(walk)) begin
+          pending[walk] <= 1'b0;
+          discard[walk] <= 1'b0;
+          if (rsp_keep && rsp_link.next_valid) begin
+            need[walk] <= 1'b1;
+          end
+        end
+
+        if (line_done && !clearing && line.last && line.walk == WALK_W'(walk)) begin
+          active[walk] <= 1'b0;
+        end
+
+        // Reads in flight at a clear are waited for and dropped
+        if (clear) begin
+          active[walk]  <= 1'b0;
+          need[walk]    <= 1'b0;
+          discard[walk] <= pending[walk];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int walk = 0; walk < WALKS; walk++) begin
+      if (start && free_walk == WALK_W'(walk)) begin
+        block[walk] <= start_block;
+        fill[walk]  <= start_fill;
+        tick[walk]  <= start_tick;
+      end else if (rsp_keep && rsp_walk == WALK_W'(walk)) begin
+        block[walk] <= rsp_link.next;
+        fill[walk]  <= FULL;
+      end
+    end
+  end
+
+  // A list is read only after every write queued ahead of its detach has
+  // gone out, so the read sees the entries appended last
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writes_ahead <= '0;
+    end else begin
+      for (int walk = 0; walk < WALKS; walk++) begin
+        if (start && free_walk == WALK_W'(walk)) begin
+          writes_ahead[walk] <= write_count - 4'(write_pop);
+        end else if (write_pop && writes_ahead[walk] != '0) begin
+          writes_ahead[walk] <= writes_ahead[walk] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Line queue
+  // ---------------------------------------------------------------------------
+
+  // Room is reserved by line_room, so the queue never refuses a response
+  /* verilator lint_off PINCONNECTEMPTY */
+  hd_fifo_ram #(
+      .WIDTH($bits(line_t)),
+      .DEPTH(LINES)
+  ) u_lines (
+      .clk      (clk),
+      .rst_n    (rst_n && !clear),
+      .in_valid (rsp_keep),
+      .in_ready (),
+      .in_data  (line_in),
+      .out_valid(line_valid),
+      .out_ready(line_done),
+      .out_data (line),
+      .count    (line_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ---------------------------------------------------------------------------
+  // Entries
+  // ---------------------------------------------------------------------------
+
+  logic [2:0] line_word;
+  logic       line_last;
+  logic       entry_push;
+  logic       entry_room;
+
+  assign line_last  = line_word == line.fill;
+  assign entry_push = line_valid && !clearing && (!line_last || free_done) && entry_room;
+  assign line_done  = line_valid && (clearing || (line_last && free_done && entry_room));
+  assign free_valid = line_valid && line_last && !clearing && entry_room;
+  assign free_block = line.block;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || line_done) begin
+      line_word <= 3'd1;
+    end else if (entry_push) begin
+      line_word <= line_word + 3'd1;
+    end
+  end
+
+  hd_timer_entry_t line_entry;
+
+  assign line_entry = line.data[64*line_word+:64];
+
+  hd_fifo #(
+      .WIDTH($bits(hd_timer_entry_t) + TICK_W),
+      .DEPTH(ENTRY_Q)
+  ) u_entries (
+      .clk      (clk),
+      .rst_n    (rst_n && !clear),
+      .in_valid (entry_push),
+      .in_ready (entry_room),
+      .in_data  ({line_entry, line.tick}),
+      .out_valid(entry_valid),
+      .out_ready(entry_ready),
+      .out_data ({entry, entry_tick}),
+      .count    (entry_count)
+  );
+
+endmodule

@@ -1,0 +1,51 @@
+// =============================================================================
+// hd_age_walk_chk.sv: list walk assertions
+// =============================================================================
+
+module hd_age_walk_chk
+  import hd_pkg::*;
+#(
+    parameter int WALKS = 8,
+    parameter int WALK_W = 3,
+    parameter int LINE_COUNT_W = 4
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    start,
+    input logic                    room,
+    input logic                    rsp_valid,
+    input logic                    rsp_keep,
+    input logic [      WALK_W-1:0] rsp_walk,
+    input logic [       WALKS-1:0] pending,
+    input logic [LINE_COUNT_W-1:0] line_count
+);
+
+  a_start_room :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> room)
+  else $error("walk started with none free");
+
+  a_rsp_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> pending[rsp_walk])
+  else $error("block response for a walk with no read in flight");
+
+  a_line_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_keep |-> 32'(line_count) < WALKS)
+  else $error("block response with the line queue full");
+
+endmodule
+
+bind hd_age_walk hd_age_walk_chk #(
+    .WALKS       (WALKS),
+    .WALK_W      (WALK_W),
+    .LINE_COUNT_W(LINE_COUNT_W)
+) u_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .start     (start),
+    .room      (room),
+    .rsp_valid (rsp_valid),
+    .rsp_keep  (rsp_keep),
+    .rsp_walk  (rsp_walk),
+    .pending   (pending),
+    .line_count(line_count)
+);
