@@ -160,6 +160,7 @@ module hd_mem
   logic                                                      ticket_done_phase;
   logic                                                      ticket_done_error;
 
+  logic                                                      poison_load;
   logic                                                      poison_insert;
   logic           [HBM_LINE_ADDR_W-1:0]                      poison_insert_line;
   logic                                                      poison_room;
@@ -208,6 +209,7 @@ module hd_mem
       .ticket_done_entry  (ticket_done_entry),
       .ticket_done_phase  (ticket_done_phase),
       .ticket_done_error  (ticket_done_error),
+      .poison_load        (poison_load),
       .poison_insert      (poison_insert),
       .poison_insert_line (poison_insert_line),
       .poison_room        (poison_room),
@@ -248,6 +250,7 @@ module hd_mem
   hd_mem_poison u_poison (
       .clk         (clk),
       .rst_n       (rst_n),
+      .load        (poison_load),
       .insert      (poison_insert),
       .insert_line (poison_insert_line),
       .room        (poison_room),

@@ -6,66 +6,72 @@ module hd_mem_chk
   import hd_pkg::*;
   import hd_mem_pkg::*;
 (
-    input logic                                                 clk,
-    input logic                                                 rst_n,
+    input logic                                                     clk,
+    input logic                                                     rst_n,
     // AXI master
-    input logic                                                 awvalid,
-    input logic                                                 awready,
-    input logic          [   HBM_ID_W-1:0]                      awid,
-    input logic          [ HBM_ADDR_W-1:0]                      awaddr,
-    input logic          [            7:0]                      awlen,
-    input logic          [            2:0]                      awsize,
-    input logic          [            1:0]                      awburst,
-    input logic                                                 wvalid,
-    input logic                                                 wready,
-    input logic          [     LINE_W-1:0]                      wdata,
-    input logic          [ LINE_BYTES-1:0]                      wstrb,
-    input logic                                                 wlast,
-    input logic                                                 bready,
-    input logic                                                 arvalid,
-    input logic                                                 arready,
-    input logic          [   HBM_ID_W-1:0]                      arid,
-    input logic          [ HBM_ADDR_W-1:0]                      araddr,
-    input logic          [            7:0]                      arlen,
-    input logic          [            2:0]                      arsize,
-    input logic          [            1:0]                      arburst,
-    input logic                                                 rready,
+    input logic                                                     awvalid,
+    input logic                                                     awready,
+    input logic          [       HBM_ID_W-1:0]                      awid,
+    input logic          [     HBM_ADDR_W-1:0]                      awaddr,
+    input logic          [                7:0]                      awlen,
+    input logic          [                2:0]                      awsize,
+    input logic          [                1:0]                      awburst,
+    input logic                                                     wvalid,
+    input logic                                                     wready,
+    input logic          [         LINE_W-1:0]                      wdata,
+    input logic          [     LINE_BYTES-1:0]                      wstrb,
+    input logic                                                     wlast,
+    input logic                                                     bready,
+    input logic                                                     arvalid,
+    input logic                                                     arready,
+    input logic          [       HBM_ID_W-1:0]                      arid,
+    input logic          [     HBM_ADDR_W-1:0]                      araddr,
+    input logic          [                7:0]                      arlen,
+    input logic          [                2:0]                      arsize,
+    input logic          [                1:0]                      arburst,
+    input logic                                                     rready,
     // Client ports
-    input logic          [    CLIENTS-1:0]                      req_valid,
-    input hd_mem_req_t   [    CLIENTS-1:0]                      req,
-    input logic          [    CLIENTS-1:0]                      req_ready,
-    input logic          [    CLIENTS-1:0]                      rsp_valid,
-    input logic          [    CLIENTS-1:0]                      rsp_ready,
-    input hd_mem_rsp_t   [    CLIENTS-1:0]                      rsp,
+    input logic          [        CLIENTS-1:0]                      req_valid,
+    input hd_mem_req_t   [        CLIENTS-1:0]                      req,
+    input logic          [        CLIENTS-1:0]                      req_ready,
+    input logic          [        CLIENTS-1:0]                      rsp_valid,
+    input logic          [        CLIENTS-1:0]                      rsp_ready,
+    input hd_mem_rsp_t   [        CLIENTS-1:0]                      rsp,
     // Write queue
-    input hd_mem_entry_e [    ENTRIES-1:0]                      entry_state,
-    input logic          [    ENTRIES-1:0][          PIN_W-1:0] entry_pins,
-    input logic          [    ENTRIES-1:0][HBM_LINE_ADDR_W-1:0] entry_line,
-    input logic          [    ENTRIES-1:0]                      pin_add,
-    input logic                                                 pin_release,
-    input logic          [    ENTRY_W-1:0]                      pin_release_entry,
-    input logic                                                 w1_valid,
-    input logic          [    ENTRIES-1:0]                      w1_cam_hit,
-    input logic                                                 w1_same_as_w2,
-    input logic                                                 w1_free_found,
-    input logic                                                 b0_valid,
-    input logic          [    ENTRY_W-1:0]                      b0_entry,
-    input logic                                                 w2_valid,
-    input logic          [    ENTRIES-1:0]                      w2_target_onehot,
+    input hd_mem_entry_e [        ENTRIES-1:0]                      entry_state,
+    input logic          [        ENTRIES-1:0][          PIN_W-1:0] entry_pins,
+    input logic          [        ENTRIES-1:0][HBM_LINE_ADDR_W-1:0] entry_line,
+    input logic          [        ENTRIES-1:0]                      pin_add,
+    input logic                                                     pin_release,
+    input logic          [        ENTRY_W-1:0]                      pin_release_entry,
+    input logic                                                     w1_valid,
+    input logic          [        ENTRIES-1:0]                      w1_cam_hit,
+    input logic                                                     w1_same_as_w2,
+    input logic                                                     w1_free_found,
+    input logic                                                     b0_valid,
+    input logic          [        ENTRY_W-1:0]                      b0_entry,
+    input logic                                                     w2_valid,
+    input logic          [        ENTRIES-1:0]                      w2_target_onehot,
+    input logic                                                     issue_fire,
+    input logic          [HBM_LINE_ADDR_W-1:0]                      issue_line,
+    input logic          [     READ_SLOTS-1:0]                      read_busy,
+    input logic          [     READ_SLOTS-1:0][HBM_LINE_ADDR_W-1:0] read_first,
+    input logic          [     READ_SLOTS-1:0][                1:0] read_lines,
+    input logic          [     READ_SLOTS-1:0][      MAX_LINES-1:0] read_miss,
     // Reads
-    input logic                                                 lookup_valid,
-    input logic          [READ_SLOT_W-1:0]                      lookup_slot,
-    input logic                                                 ar_fifo_push,
-    input logic                                                 ar_fifo_in_ready,
-    input logic          [    CLIENTS-1:0]                      read_push,
-    input logic          [    CLIENTS-1:0]                      read_fifo_ready,
-    input logic          [    CLIENTS-1:0]                      write_push,
-    input logic          [    CLIENTS-1:0]                      write_fifo_ready,
-    input logic                                                 rb_valid,
-    input logic          [READ_SLOT_W-1:0]                      rb_slot,
-    input logic          [ READ_SLOTS-1:0]                      slot_free,
-    input logic                                                 ticket_write,
-    input logic                                                 ticket_space
+    input logic                                                     lookup_valid,
+    input logic          [    READ_SLOT_W-1:0]                      lookup_slot,
+    input logic                                                     ar_fifo_push,
+    input logic                                                     ar_fifo_in_ready,
+    input logic          [        CLIENTS-1:0]                      read_push,
+    input logic          [        CLIENTS-1:0]                      read_fifo_ready,
+    input logic          [        CLIENTS-1:0]                      write_push,
+    input logic          [        CLIENTS-1:0]                      write_fifo_ready,
+    input logic                                                     rb_valid,
+    input logic          [    READ_SLOT_W-1:0]                      rb_slot,
+    input logic          [     READ_SLOTS-1:0]                      slot_free,
+    input logic                                                     ticket_write,
+    input logic                                                     ticket_space
 );
 
   // ---------------------------------------------------------------------------
@@ -168,6 +174,23 @@ module hd_mem_chk
   a_w2_target :
   assert property (@(posedge clk) disable iff (!rst_n) w2_valid |-> $onehot(w2_target_onehot))
   else $error("write without exactly one target entry");
+
+  a_w2_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !w2_valid |-> w2_target_onehot == '0)
+  else $error("entry merged without a write");
+
+  // Coverage by plain distance, apart from the block compare of the design
+  for (genvar s = 0; s < READ_SLOTS; s++) begin : g_read_order
+    logic [HBM_LINE_ADDR_W-1:0] distance;
+
+    assign distance = issue_line - read_first[s];
+
+    a_write_behind_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        issue_fire && read_busy[s] && (distance <= HBM_LINE_ADDR_W'(read_lines[s])) |->
+        !read_miss[s][distance[LINE_INDEX_W-1:0]])
+    else $error("write to line %0h issued while read slot %0d waits for it", issue_line, s);
+  end
 
   a_b_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -272,6 +295,12 @@ bind hd_mem hd_mem_chk u_chk (
     .b0_entry(u_wq.b0_entry),
     .w2_valid(u_wq.w2_valid),
     .w2_target_onehot(u_wq.w2_target_onehot),
+    .issue_fire(u_wq.issue_fire),
+    .issue_line(u_wq.p1_line),
+    .read_busy(hbm_busy),
+    .read_first(hbm_first),
+    .read_lines(hbm_lines),
+    .read_miss(hbm_miss),
     .lookup_valid(lookup_valid),
     .lookup_slot(lookup.slot),
     .ar_fifo_push(u_rd.u_ar_fifo.in_valid),

@@ -11,6 +11,7 @@ module hd_mem_poison
 (
     input  logic                                            clk,
     input  logic                                            rst_n,
+    input  logic                                            load,
     input  logic                                            insert,
     input  logic [HBM_LINE_ADDR_W-1:0]                      insert_line,
     output logic                                            room,
@@ -47,8 +48,11 @@ module hd_mem_poison
     end
   end
 
+  // A failed response loads its line into the free slot before the settling
+  // check decides on the insert, because that decision is too late for the
+  // enables of every line register. A line in a free slot is never compared.
   always_ff @(posedge clk) begin
-    if (insert) begin
+    if (load && room) begin
       entry_line[insert_index] <= insert_line;
     end
   end

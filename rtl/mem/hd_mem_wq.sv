@@ -32,6 +32,7 @@ module hd_mem_wq
     output logic                                                      ticket_done_phase,
     output logic                                                      ticket_done_error,
     // Poisoned table
+    output logic                                                      poison_load,
     output logic                                                      poison_insert,
     output logic           [HBM_LINE_ADDR_W-1:0]                      poison_insert_line,
     input  logic                                                      poison_room,
@@ -119,6 +120,7 @@ module hd_mem_wq
   logic                                                    w1_poison_hit;
 
   logic                                                    w2_valid;
+  logic                                                    w2_new;
   hd_mem_write_t                                           w2;
   logic          [      TICKET_W-1:0]                      w2_ticket;
   logic                                                    w2_hit;
@@ -176,11 +178,17 @@ module hd_mem_wq
       .found  (w1_poison_hit)
   );
 
+  // The hit vector and the new-entry flag are registered already qualified by
+  // the valid, so that merge_now decodes straight from registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      w2_valid <= 1'b0;
+      w2_valid      <= 1'b0;
+      w2_new        <= 1'b0;
+      w2_hit_onehot <= '0;
     end else begin
-      w2_valid <= w1_valid;
+      w2_valid      <= w1_valid;
+      w2_new        <= w1_valid && !w1_same_as_w2 && !(|w1_cam_hit);
+      w2_hit_onehot <= (w1_same_as_w2 ? w2_target_onehot : w1_cam_hit) & {ENTRIES{w1_valid}};
     end
   end
 
@@ -189,7 +197,6 @@ module hd_mem_wq
       w2              <= w1;
       w2_ticket       <= ticket_free_index;
       w2_hit          <= w1_same_as_w2 || (|w1_cam_hit);
-      w2_hit_onehot   <= w1_same_as_w2 ? w2_target_onehot : w1_cam_hit;
       w2_alloc        <= w1_free_index;
       w2_full         <= &w1.strobe;
       w2_poison_hit   <= w1_poison_hit;
@@ -201,7 +208,7 @@ module hd_mem_wq
   always_comb begin
     w2_alloc_onehot = '0;
     w2_hit_index    = '0;
-    if (w2_valid && !w2_hit) begin
+    if (w2_new) begin
       w2_alloc_onehot[w2_alloc] = 1'b1;
     end
     for (int e = 0; e < ENTRIES; e++) begin
@@ -211,7 +218,7 @@ module hd_mem_wq
     end
   end
 
-  assign w2_target_onehot   = w2_hit ? (w2_hit_onehot & {ENTRIES{w2_valid}}) : w2_alloc_onehot;
+  assign w2_target_onehot   = w2_hit_onehot | w2_alloc_onehot;
   assign w2_target          = w2_hit ? w2_hit_index : w2_alloc;
   assign merge_now          = w2_target_onehot;
   assign alloc_now          = w2_alloc_onehot;
@@ -309,13 +316,16 @@ module hd_mem_wq
   assign b0_entry = b0_id[ENTRY_W-1:0];
   assign b0_ok = !b0_resp[1];
   assign b0_flight = state[b0_entry] == ENTRY_FLIGHT;
-  assign b0_merge = merge_now[b0_entry];
+  // Compare the target index, because a 128-way pick from merge_now is too
+  // slow ahead of the poisoned table
+  assign b0_merge = w2_valid && (w2_target == b0_entry);
   assign b0_poisoned = poisoned[b0_entry];
 
   // A failure settles when no newer data will rewrite the line
   assign b0_settles = b0_valid && !b0_ok && b0_flight && !b0_merge && !b0_poisoned;
   assign b0_hold = b0_settles && !poison_room;
 
+  assign poison_load = b0_valid && !b0_ok;
   assign poison_insert = b0_settles && poison_room;
   assign poison_insert_line = line[b0_entry];
   assign poison_clear = b0_valid && b0_ok && b0_poisoned;
@@ -545,12 +555,8 @@ module hd_mem_wq
 
   assign p0_fire = p0_found && issue_room;
 
-  always_comb begin
-    p0_line = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      p0_line = p0_line | (line[e] & {HBM_LINE_ADDR_W{p0_onehot[e]}});
-    end
-  end
+  // Select by index, because the grant vector is one decode later
+  assign p0_line = line[p0_index];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

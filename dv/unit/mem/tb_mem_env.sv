@@ -342,7 +342,7 @@ module tb_mem_env #(
       reads[client][tag].busy = 1'b0;
       reads[client][tag].done_cycle = cycle;
       if (client == CLIENT_CTX) begin
-        ctx_done_cycle[reads[client][tag].line] = cycle;
+        ctx_done_cycle[reads[client][tag].line]   = cycle;
         ctx_accept_cycle[reads[client][tag].line] = reads[client][tag].accept_cycle;
       end
     end
@@ -511,6 +511,23 @@ module tb_mem_env #(
     if (rst_n && read_poisoned) read_poisoned_pulses++;
     if (rst_n && read_poisoned && !read_error) fail("poisoned read without a read error");
     if (rst_n && write_error) write_error_pulses++;
+  end
+
+  // A failed write whose entry takes a newer write in its response cycle is
+  // rewritten, so it must be neither poisoned nor held
+  int merged_failures;
+  bit merged_failure_seen;
+  int poisoned_before;
+
+  always @(posedge clk) begin
+    if (rst_n && merged_failure_seen && int'(poisoned_count) > poisoned_before) begin
+      fail("failed write poisoned although a newer write merged in its response cycle");
+    end
+    merged_failure_seen = rst_n && u_dut.u_wq.b0_valid && u_dut.u_wq.b0_resp[1] &&
+        (u_dut.u_wq.state[u_dut.u_wq.b0_entry] == hd_mem_pkg::ENTRY_FLIGHT) &&
+        u_dut.u_wq.merge_now[u_dut.u_wq.b0_entry] && (u_dut.u_wq.held_count == '0);
+    poisoned_before = int'(poisoned_count);
+    if (merged_failure_seen) merged_failures++;
   end
 
   // ---------------------------------------------------------------------------
@@ -838,6 +855,30 @@ module tb_mem_env #(
     expect_value("write error pulses", write_error_pulses, MANY + 1);
     expect_value("read error pulses", read_error_pulses, MANY + 2);
     expect_value("poisoned read pulses", read_poisoned_pulses, MANY + 1);
+
+    // Failed writes met by a rewrite near their response, one offset per line
+    u_slave.min_latency   = 64;
+    u_slave.max_latency   = 64;
+    u_slave.ready_percent = 100;
+    u_slave.valid_percent = 100;
+    for (int offset = 0; offset < 40; offset++) begin
+      int writes_before;
+      line = 64'h7000 + 4 * offset;
+      u_slave.fail_writes(line, 1);
+      writes_before = hbm_writes;
+      send_write(CLIENT_WB, line, random_line(), '1, -1, tag);
+      while (hbm_writes == writes_before) @(posedge clk);
+      wait_cycles(44 + offset);
+      send_write(CLIENT_TABLE, line, random_line(), '1, -1, tag);
+      wait_idle();
+    end
+    $display("failed writes merged in their response cycle: %0d", merged_failures);
+    if (merged_failures == 0) fail("no failed write met a merge in its response cycle");
+    expect_value("poisoned lines after the late rewrites", poisoned_count, 0);
+    u_slave.min_latency   = 64;
+    u_slave.max_latency   = 170;
+    u_slave.ready_percent = 85;
+    u_slave.valid_percent = 90;
     check_final_memory();
   endtask
 
@@ -1083,8 +1124,8 @@ module tb_mem_env #(
       if ((index > 0) && (ctx_done_cycle[line] < ctx_done_cycle[line-4])) inversions++;
     end
     hold = hold / real'(count);
-    $display("ctx order: %0d reads, %0d delivered before the read accepted ahead of them",
-             count, inversions);
+    $display("ctx order: %0d reads, %0d delivered before the read accepted ahead of them", count,
+             inversions);
     $display("ctx order: mean hold %0.1f cycles for %0d to %0d of latency, %0.3f reads per cycle",
              hold, u_slave.min_latency, u_slave.max_latency,
              real'(count) / real'(last_done - first_accept));
@@ -1092,6 +1133,47 @@ module tb_mem_env #(
     if (hold > real'(u_slave.min_latency + u_slave.max_latency) / 2.0 + 40.0) begin
       fail($sformatf("mean hold of %0.1f cycles is above the mean latency", hold));
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // mem_reset: a reset leaves no read slot waiting for HBM
+  // ---------------------------------------------------------------------------
+
+  // The read path keeps the address of its last accepted read through a
+  // reset, so a write to that line right after the reset must not wait for
+  // a read that no longer exists
+  task automatic test_reset();
+    longint line;
+    line_t  data;
+    int     read_tag;
+    int     write_tag;
+    longint start;
+    int     bound;
+
+    line = 64'h2400;
+    send_read(CLIENT_CTX, line, 1, 0, read_tag);
+    wait_read(CLIENT_CTX, read_tag);
+    wait_idle();
+
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    bound = 2 * u_slave.max_latency + 200;
+    data  = random_line();
+    send_write(CLIENT_WB, line, data, '1, 0, write_tag);
+    start = cycle;
+    while (!writes[CLIENT_WB][write_tag].done && cycle - start < longint'(bound)) begin
+      @(posedge clk);
+    end
+    if (!writes[CLIENT_WB][write_tag].done) begin
+      fail($sformatf("write to line %0h not done %0d cycles after the reset", line, bound));
+      finish();
+    end
+
+    wait_idle();
+    check_final_memory();
   endtask
 
   task automatic run_test();
@@ -1104,6 +1186,7 @@ module tb_mem_env #(
       TEST_BACKPRESSURE: test_backpressure();
       TEST_RANDOM_ERROR: test_random(1'b1);
       TEST_CTX_ORDER:    test_ctx_order();
+      TEST_RESET:        test_reset();
       default:           test_random(1'b0);
     endcase
   endtask

@@ -23,6 +23,7 @@ package tb_mem_pkg;
   localparam int TEST_RANDOM = 6;
   localparam int TEST_RANDOM_ERROR = 7;
   localparam int TEST_CTX_ORDER = 8;
+  localparam int TEST_RESET = 9;
 
   typedef logic [LINE_W-1:0] line_t;
 
@@ -36,6 +37,7 @@ package tb_mem_pkg;
       TEST_BACKPRESSURE: return "mem_backpressure";
       TEST_RANDOM_ERROR: return "mem_random_error";
       TEST_CTX_ORDER:    return "mem_ctx_order";
+      TEST_RESET:        return "mem_reset";
       default:           return "mem_random";
     endcase
   endfunction
