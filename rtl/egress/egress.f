@@ -1,1 +1,2 @@
+rtl/egress/hd_egress_strip.sv
 rtl/egress/hd_egress.sv

@@ -50,7 +50,15 @@ module hd_egress
   typedef struct packed {
     logic [HANDLE_W-1:0] handle;
     logic                mirror;
+    logic                strip;
   } pending_t;
+
+  typedef struct packed {
+    logic             strip;
+    logic             ipv6;
+    logic [7:0]       offset;
+    logic [LEN_W-1:0] payload;
+  } strip_t;
 
   typedef struct packed {
     logic [HANDLE_W-1:0] handle;
@@ -58,6 +66,7 @@ module hd_egress
     logic [TIME_W-1:0]   timestamp;
     logic [LEN_W-1:0]    frame_len;
     logic [BEATS_W-1:0]  beats;
+    strip_t              strip;
   } frame_t;
 
   // The response to a link beat names the next page of its frame
@@ -68,6 +77,8 @@ module hd_egress
     logic                mirror;
     logic [TIME_W-1:0]   timestamp;
     logic [LEN_W-1:0]    frame_len;
+    logic [BEATS_W-1:0]  index;
+    strip_t              strip;
   } beat_tag_t;
 
   typedef struct packed {
@@ -76,6 +87,8 @@ module hd_egress
     logic                 last;
     logic [TX_USER_W-1:0] user;
     logic [LEN_W-1:0]     frame_len;
+    logic [BEATS_W-1:0]   index;
+    strip_t               strip;
   } tx_beat_t;
 
   // ---------------------------------------------------------------------------
@@ -175,7 +188,11 @@ module hd_egress
   assign desc_credit = (FRAME_COUNT_W + 1)'(pending_count) + (FRAME_COUNT_W + 1)'(frame_count) <
       (FRAME_COUNT_W + 1)'(FRAME_DEPTH);
 
-  assign pending_in = '{handle: sel_rel.handle, mirror: sel_rel.verdict == VERDICT_MIRROR};
+  assign pending_in = '{
+          handle: sel_rel.handle,
+          mirror: sel_rel.verdict == VERDICT_MIRROR,
+          strip: sel_rel.strip
+      };
 
   hd_fifo #(
       .WIDTH($bits(pending_t)),
@@ -201,7 +218,13 @@ module hd_egress
           mirror: pending_out.mirror,
           timestamp: desc_rd.rsp_desc.timestamp,
           frame_len: desc_rd.rsp_desc.frame_len,
-          beats: frame_beats
+          beats: frame_beats,
+          strip: '{
+              strip: pending_out.strip && desc_rd.rsp_desc.is_tcp,
+              ipv6: desc_rd.rsp_desc.is_ipv6,
+              offset: desc_rd.rsp_desc.payload_offset,
+              payload: desc_rd.rsp_desc.payload_len
+          }
       };
 
   hd_fifo #(
@@ -322,7 +345,9 @@ module hd_egress
           handle: source_frame.handle,
           mirror: source_frame.mirror,
           timestamp: source_frame.timestamp,
-          frame_len: source_frame.frame_len
+          frame_len: source_frame.frame_len,
+          index: source_frame.beats - source_left,
+          strip: source_frame.strip
       };
       cursor_page <= source_page;
       cursor_beat <= source_beat + 1'b1;
@@ -379,8 +404,13 @@ module hd_egress
           keep: tag_out.last ? last_keep : '1,
           last: tag_out.last,
           user: {tag_out.mirror, tag_out.timestamp},
-          frame_len: tag_out.frame_len
+          frame_len: tag_out.frame_len,
+          index: tag_out.index,
+          strip: tag_out.strip
       };
+
+  logic             beat_pop;
+  logic [LEN_W-1:0] tx_frame_len;
 
   hd_fifo #(
       .WIDTH($bits(tx_beat_t)),
@@ -392,16 +422,40 @@ module hd_egress
       .in_ready (beat_room),
       .in_data  (beat_in),
       .out_valid(beat_valid),
-      .out_ready(tx_tready),
+      .out_ready(beat_pop),
       .out_data (beat_out),
       .count    (beat_count)
   );
 
-  assign tx_tvalid = rst_n && beat_valid;
-  assign tx_tdata  = beat_out.data;
-  assign tx_tkeep  = beat_out.keep;
-  assign tx_tlast  = beat_out.last;
-  assign tx_tuser  = beat_out.user;
+  // ---------------------------------------------------------------------------
+  // Payload removal
+  // ---------------------------------------------------------------------------
+
+  hd_egress_strip #(
+      .BEATS_W(BEATS_W)
+  ) u_strip (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .in_valid         (beat_valid),
+      .in_ready         (beat_pop),
+      .in_data          (beat_out.data),
+      .in_keep          (beat_out.keep),
+      .in_last          (beat_out.last),
+      .in_user          (beat_out.user),
+      .in_frame_len     (beat_out.frame_len),
+      .in_strip         (beat_out.strip.strip),
+      .in_index         (beat_out.index),
+      .in_ipv6          (beat_out.strip.ipv6),
+      .in_payload_offset(beat_out.strip.offset),
+      .in_payload_len   (beat_out.strip.payload),
+      .tx_tvalid        (tx_tvalid),
+      .tx_tready        (tx_tready),
+      .tx_tdata         (tx_tdata),
+      .tx_tkeep         (tx_tkeep),
+      .tx_tlast         (tx_tlast),
+      .tx_tuser         (tx_tuser),
+      .tx_frame_len     (tx_frame_len)
+  );
 
   // ---------------------------------------------------------------------------
   // Page free
@@ -505,7 +559,7 @@ module hd_egress
 
   always_ff @(posedge clk) begin
     if (tx_end) begin
-      stat_tx_bytes <= beat_out.frame_len;
+      stat_tx_bytes <= tx_frame_len;
     end
   end
 

@@ -5,57 +5,61 @@
 module hd_egress_chk
   import hd_pkg::*;
 #(
-    parameter int FRAME_DEPTH = 8,
-    parameter int BEAT_DEPTH  = 8,
-    parameter int DONE_DEPTH  = 8
+    parameter  int FRAME_DEPTH   = 8,
+    parameter  int BEAT_DEPTH    = 8,
+    parameter  int DONE_DEPTH    = 8,
+    localparam int INPUTS        = 3,
+    localparam int FRAME_COUNT_W = $clog2(FRAME_DEPTH + 1),
+    localparam int BEAT_COUNT_W  = $clog2(BEAT_DEPTH + 1),
+    localparam int DONE_COUNT_W  = $clog2(DONE_DEPTH + 1)
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic        [          2:0] rel_valid,
-    input logic        [          2:0] rel_ready,
-    input hd_release_t [          2:0] rel_data,
-    input logic                        desc_valid,
-    input logic                        desc_ready,
-    input logic        [ HANDLE_W-1:0] desc_handle,
-    input logic                        desc_rsp_valid,
-    input logic        [ HANDLE_W-1:0] desc_rsp_handle,
-    input logic        [    LEN_W-1:0] desc_rsp_len,
-    input logic                        pending_valid,
-    input logic        [ HANDLE_W-1:0] pending_handle,
-    input logic                        frame_valid,
-    input logic                        frame_ready,
-    input logic        [   PAGE_W-1:0] frame_page,
-    input logic        [   BEAT_W-1:0] frame_beat,
-    input logic                        frame_rsp_valid,
-    input logic                        tag_valid,
-    input logic                        free_valid,
-    input logic                        free_ready,
-    input logic        [ HANDLE_W-1:0] free_handle,
-    input logic                        tx_tvalid,
-    input logic                        tx_tready,
-    input logic        [   DATA_W-1:0] tx_tdata,
-    input logic        [   KEEP_W-1:0] tx_tkeep,
-    input logic                        tx_tlast,
-    input logic        [TX_USER_W-1:0] tx_tuser,
-    input logic                        pending_room,
-    input logic                        frame_room,
-    input logic                        tag_room,
-    input logic                        beat_room,
-    input logic                        done_room,
-    input logic                        done_push,
-    input logic        [          4:0] pending_count,
-    input logic        [          4:0] frame_count,
-    input logic        [          4:0] inflight,
-    input logic        [          4:0] beat_count,
-    input logic        [          4:0] done_inflight,
-    input logic        [          4:0] done_count
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic        [       INPUTS-1:0] rel_valid,
+    input logic        [       INPUTS-1:0] rel_ready,
+    input hd_release_t [       INPUTS-1:0] rel_data,
+    input logic                            desc_valid,
+    input logic                            desc_ready,
+    input logic        [     HANDLE_W-1:0] desc_handle,
+    input logic                            desc_rsp_valid,
+    input logic        [     HANDLE_W-1:0] desc_rsp_handle,
+    input logic        [        LEN_W-1:0] desc_rsp_len,
+    input logic                            pending_valid,
+    input logic        [     HANDLE_W-1:0] pending_handle,
+    input logic                            frame_valid,
+    input logic                            frame_ready,
+    input logic        [       PAGE_W-1:0] frame_page,
+    input logic        [       BEAT_W-1:0] frame_beat,
+    input logic                            frame_rsp_valid,
+    input logic                            tag_valid,
+    input logic                            free_valid,
+    input logic                            free_ready,
+    input logic        [     HANDLE_W-1:0] free_handle,
+    input logic                            tx_tvalid,
+    input logic                            tx_tready,
+    input logic        [       DATA_W-1:0] tx_tdata,
+    input logic        [       KEEP_W-1:0] tx_tkeep,
+    input logic                            tx_tlast,
+    input logic        [    TX_USER_W-1:0] tx_tuser,
+    input logic                            pending_room,
+    input logic                            frame_room,
+    input logic                            tag_room,
+    input logic                            beat_room,
+    input logic                            done_room,
+    input logic                            done_push,
+    input logic        [FRAME_COUNT_W-1:0] pending_count,
+    input logic        [FRAME_COUNT_W-1:0] frame_count,
+    input logic        [ BEAT_COUNT_W-1:0] inflight,
+    input logic        [ BEAT_COUNT_W-1:0] beat_count,
+    input logic        [ DONE_COUNT_W-1:0] done_inflight,
+    input logic        [ DONE_COUNT_W-1:0] done_count
 );
 
   // ---------------------------------------------------------------------------
   // Handshakes
   // ---------------------------------------------------------------------------
 
-  for (genvar index = 0; index < 3; index++) begin : g_release
+  for (genvar index = 0; index < INPUTS; index++) begin : g_release
     hd_hs_chk #(
         .WIDTH($bits(hd_release_t))
     ) u_release_hs (
@@ -155,15 +159,20 @@ module hd_egress_chk
 
   a_frame_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pending_count + frame_count <= 5'(FRAME_DEPTH))
+      (FRAME_COUNT_W + 1)'(pending_count) + (FRAME_COUNT_W + 1)'(frame_count) <=
+      (FRAME_COUNT_W + 1)'(FRAME_DEPTH))
   else $error("descriptor credit overrun");
 
   a_beat_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) inflight + beat_count <= 5'(BEAT_DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) 
+      (BEAT_COUNT_W + 1)'(inflight) + (BEAT_COUNT_W + 1)'(beat_count) <=
+      (BEAT_COUNT_W + 1)'(BEAT_DEPTH))
   else $error("beat credit overrun");
 
   a_done_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) done_inflight + done_count <= 5'(DONE_DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) 
+      (DONE_COUNT_W + 1)'(done_inflight) + (DONE_COUNT_W + 1)'(done_count) <=
+      (DONE_COUNT_W + 1)'(DONE_DEPTH))
   else $error("free credit overrun");
 
   // ---------------------------------------------------------------------------
@@ -237,10 +246,10 @@ bind hd_egress hd_egress_chk #(
     .beat_room      (beat_room),
     .done_room      (done_room),
     .done_push      (frame_rd.rsp_valid && tag_out.last),
-    .pending_count  (5'(pending_count)),
-    .frame_count    (5'(frame_count)),
-    .inflight       (5'(inflight)),
-    .beat_count     (5'(beat_count)),
-    .done_inflight  (5'(done_inflight)),
-    .done_count     (5'(done_count))
+    .pending_count  (pending_count),
+    .frame_count    (frame_count),
+    .inflight       (inflight),
+    .beat_count     (beat_count),
+    .done_inflight  (done_inflight),
+    .done_count     (done_count)
 );
