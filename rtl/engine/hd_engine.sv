@@ -33,6 +33,11 @@ module hd_engine
     // Automaton image
     hd_load_if.dst load_in,
 
+    // Segment store
+    hd_seg_hold_if.tcp seg_hold,
+    hd_seg_flow_if.tcp seg_flow,
+    hd_seg_dlv_if.lane seg_dlv,
+
     // Status and counters
     output logic       idle,
     output logic       stat_out_of_window,
@@ -45,7 +50,6 @@ module hd_engine
   localparam int COUNT_W = $clog2(TASKS_PER_CELL + 1);
   localparam int POINTER_W = $clog2(TASKS_PER_CELL);
   localparam int RECORD_INDEX_W = CELL_W + 1;
-  localparam int RECORDS = 2 * CELLS;
   localparam int LIST_INDEX_W = $clog2(OUTPUT_LIST_ENTRIES);
   localparam int LIST_COUNT_W = $clog2(PATTERNS + 1);
   localparam int TRANS_W = STATE_W + 1;
@@ -53,8 +57,6 @@ module hd_engine
   localparam int INFO_W = LIST_INDEX_W + LIST_COUNT_W;
   localparam int HIT_COUNT_W = $clog2(HIT_BLOCK_MAX + 1);
   localparam int HIT_WORD_W = $clog2(HIT_BLOCK_MAX / (HOST_DATA_W / 32));
-  localparam int FRAME_TRACK_DEPTH = 16;
-  localparam int DESC_TRACK_DEPTH = 4;
 
   typedef struct packed {
     hd_task_kind_e       kind;
@@ -124,76 +126,92 @@ module hd_engine
   // Lane signals
   // ---------------------------------------------------------------------------
 
-  logic           [ LANES-1:0]                     lane_idle;
-  logic           [ LANES-1:0][        CELL_W-1:0] lane_cell;
-  logic           [ LANES-1:0]                     disp_valid;
-  logic           [ LANES-1:0]                     lane_stash_clear;
-  logic           [ LANES-1:0]                     lane_slot_write;
-  logic           [ LANES-1:0]                     lane_slot_write_valid;
-  logic           [ LANES-1:0][        SLOT_W-1:0] lane_slot_write_slot;
-  logic           [ LANES-1:0]                     cell_slot_valid_of;
-  logic           [ LANES-1:0][        SLOT_W-1:0] cell_slot_of;
-  logic           [ LANES-1:0]                     stash_found_of;
-  logic           [ LANES-1:0]                     stash_slot_valid_of;
-  logic           [ LANES-1:0][        SLOT_W-1:0] stash_slot_of;
+  logic             [ LANES-1:0]                     lane_idle;
+  logic             [ LANES-1:0][        CELL_W-1:0] lane_cell;
+  logic             [ LANES-1:0]                     disp_valid;
+  logic             [ LANES-1:0]                     lane_stash_clear;
+  logic             [ LANES-1:0]                     lane_slot_write;
+  logic             [ LANES-1:0]                     lane_slot_write_valid;
+  logic             [ LANES-1:0][        SLOT_W-1:0] lane_slot_write_slot;
+  logic             [ LANES-1:0]                     cell_slot_valid_of;
+  logic             [ LANES-1:0][        SLOT_W-1:0] cell_slot_of;
+  logic             [ LANES-1:0]                     stash_found_of;
+  logic             [ LANES-1:0]                     stash_slot_valid_of;
+  logic             [ LANES-1:0][        SLOT_W-1:0] stash_slot_of;
 
-  logic           [ LANES-1:0]                     record_read;
-  logic           [ LANES-1:0][RECORD_INDEX_W-1:0] record_read_index;
-  logic           [ LANES-1:0]                     record_read_grant;
-  logic           [ LANES-1:0]                     record_read_valid;
-  logic           [ LANES-1:0]                     record_write;
-  hd_record_t     [ LANES-1:0]                     record_write_data;
-  logic           [ LANES-1:0]                     record_write_grant;
+  logic             [ LANES-1:0]                     record_read;
+  logic             [ LANES-1:0][RECORD_INDEX_W-1:0] record_read_index;
+  logic             [ LANES-1:0]                     record_read_grant;
+  logic             [ LANES-1:0]                     record_read_valid;
+  logic             [ LANES-1:0]                     record_write;
+  hd_record_t       [ LANES-1:0]                     record_write_data;
+  logic             [ LANES-1:0]                     record_write_grant;
 
-  logic           [ LANES-1:0]                     desc_req_valid;
-  logic           [ LANES-1:0]                     desc_req_ready;
-  logic           [ LANES-1:0][      HANDLE_W-1:0] desc_req_handle;
-  logic           [ LANES-1:0]                     desc_rsp_valid;
+  logic             [ LANES-1:0]                     desc_req_valid;
+  logic             [ LANES-1:0]                     desc_req_ready;
+  logic             [ LANES-1:0][      HANDLE_W-1:0] desc_req_handle;
+  logic             [ LANES-1:0]                     desc_rsp_valid;
 
-  logic           [ LANES-1:0]                     tcp_request;
-  logic           [ LANES-1:0]                     tcp_grant;
-  logic           [ LANES-1:0]                     tcp_done;
-  hd_state_line_t [ LANES-1:0]                     tcp_line;
-  logic           [ LANES-1:0]                     tcp_is_tcp;
-  logic           [ LANES-1:0]                     tcp_dir;
-  hd_tcp_hdr_t    [ LANES-1:0]                     tcp_header;
-  logic           [ LANES-1:0][         LEN_W-1:0] tcp_payload_len;
-  logic           [ LANES-1:0][        TIME_W-1:0] tcp_timestamp;
+  logic             [ LANES-1:0]                     tcp_request;
+  logic             [ LANES-1:0]                     tcp_grant;
+  logic             [ LANES-1:0]                     tcp_readback;
+  logic             [ LANES-1:0]                     tcp_skip;
+  logic             [ LANES-1:0]                     tcp_done;
+  hd_state_line_t   [ LANES-1:0]                     tcp_line;
+  logic             [ LANES-1:0]                     tcp_is_tcp;
+  logic             [ LANES-1:0]                     tcp_dir;
+  hd_tcp_hdr_t      [ LANES-1:0]                     tcp_header;
+  logic             [ LANES-1:0][         LEN_W-1:0] tcp_payload_len;
+  logic             [ LANES-1:0][        TIME_W-1:0] tcp_timestamp;
 
-  logic           [ LANES-1:0]                     scan_start;
-  logic           [ LANES-1:0][        PAGE_W-1:0] scan_page;
-  logic           [ LANES-1:0][         LEN_W-1:0] scan_byte;
-  logic           [ LANES-1:0][         LEN_W-1:0] scan_length;
-  logic           [ LANES-1:0][       STATE_W-1:0] scan_state;
-  logic           [ LANES-1:0]                     scan_done;
-  logic           [ LANES-1:0][       STATE_W-1:0] scan_final_state;
-  hd_verdict_e    [ LANES-1:0]                     scan_verdict;
-  logic           [ LANES-1:0]                     scan_hit;
+  logic             [ LANES-1:0]                     scan_start;
+  logic             [ LANES-1:0][        PAGE_W-1:0] scan_page;
+  logic             [ LANES-1:0][         LEN_W-1:0] scan_byte;
+  logic             [ LANES-1:0][         LEN_W-1:0] scan_length;
+  logic             [ LANES-1:0][       STATE_W-1:0] scan_state;
+  logic             [ LANES-1:0]                     scan_done;
+  logic             [ LANES-1:0][       STATE_W-1:0] scan_final_state;
+  hd_verdict_e      [ LANES-1:0]                     scan_verdict;
+  logic             [ LANES-1:0]                     scan_hit;
 
-  logic           [ LANES-1:0][               7:0] header_dir;
-  logic           [ LANES-1:0][              31:0] header_slot;
-  logic           [ LANES-1:0][     FLOW_ID_W-1:0] header_flow_id;
-  logic           [ LANES-1:0][              63:0] header_base_offset;
-  logic           [ LANES-1:0][        TIME_W-1:0] header_timestamp;
+  logic             [ LANES-1:0][               7:0] header_dir;
+  logic             [ LANES-1:0][              31:0] header_slot;
+  logic             [ LANES-1:0][     FLOW_ID_W-1:0] header_flow_id;
+  logic             [ LANES-1:0][              63:0] header_base_offset;
+  logic             [ LANES-1:0][        TIME_W-1:0] header_timestamp;
 
-  logic           [ LANES-1:0]                     event_valid;
-  logic           [ LANES-1:0]                     event_ready;
-  hd_event_t      [ LANES-1:0]                     event_rec;
-  logic           [ LANES-1:0]                     cpl_valid;
-  logic           [ LANES-1:0]                     cpl_ready;
-  hd_cpl_t        [ LANES-1:0]                     cpl;
-  logic           [ LANES-1:0]                     lane_out_of_window;
-  logic           [ LANES-1:0]                     lane_retransmit;
-  logic           [ LANES-1:0]                     lane_held_drop;
+  logic             [ LANES-1:0]                     event_valid;
+  logic             [ LANES-1:0]                     event_ready;
+  hd_event_t        [ LANES-1:0]                     event_rec;
+  logic             [ LANES-1:0]                     cpl_valid;
+  logic             [ LANES-1:0]                     cpl_ready;
+  hd_cpl_t          [ LANES-1:0]                     cpl;
+  logic             [ LANES-1:0]                     lane_out_of_window;
+  logic             [ LANES-1:0]                     lane_retransmit;
+  logic             [ LANES-1:0]                     lane_held_drop;
+
+  logic             [ LANES-1:0]                     hold_valid;
+  logic             [ LANES-1:0]                     hold_grant;
+  hd_hold_req_t     [ LANES-1:0]                     hold_req;
+  logic             [ LANES-1:0]                     hold_rsp_valid;
+  hd_hold_rsp_t                                      hold_rsp;
+  logic             [ LANES-1:0]                     flow_valid;
+  logic             [ LANES-1:0]                     flow_grant;
+  hd_seg_flow_req_t [ LANES-1:0]                     flow_req;
+  logic             [ LANES-1:0]                     flow_rsp_valid;
+  hd_seg_flow_rsp_t                                  flow_rsp;
+  logic             [ LANES-1:0]                     seg_dlv_valid;
+  hd_dlv_t          [ LANES-1:0]                     seg_dlv_head;
+  logic             [ LANES-1:0]                     seg_dlv_pop;
 
   // ---------------------------------------------------------------------------
   // Task queue
   // ---------------------------------------------------------------------------
 
-  logic           [ CELLS-1:0][       COUNT_W-1:0] queue_count;
-  logic                                            pop;
-  logic           [CELL_W-1:0]                     pop_cell;
-  queue_entry_t                                    pop_entry;
+  logic             [ CELLS-1:0][       COUNT_W-1:0] queue_count;
+  logic                                              pop;
+  logic             [CELL_W-1:0]                     pop_cell;
+  queue_entry_t                                      pop_entry;
 
   hd_engine_queue #(
       .ENTRY_W($bits(queue_entry_t))
@@ -216,7 +234,6 @@ module hd_engine
   logic [ CELLS-1:0]                loaded;
   logic [ CELLS-1:0]                slot_valid;
   logic [ CELLS-1:0][   SLOT_W-1:0] slot;
-  logic [ CELLS-1:0]                slot_dirty;
   logic [ CELLS-1:0]                stash_valid;
   logic [ CELLS-1:0]                stash_found;
   logic [ CELLS-1:0]                stash_slot_valid;
@@ -226,116 +243,54 @@ module hd_engine
   logic [ CELLS-1:0]                busy;
   logic                             snap_take;
   logic [CELL_W-1:0]                snap_cell;
+  logic                             snap_ended;
+  logic [CELL_W-1:0]                snap_ended_cell;
+  logic [ CELLS-1:0]                ended;
+  logic [ LANES-1:0]                lane_hold;
+  logic [ LANES-1:0]                lane_fresh;
+  logic [ LANES-1:0]                cell_ended_of;
 
-  logic [ CELLS-1:0]                task_here;
-  logic [ CELLS-1:0]                pop_here;
-  logic [ CELLS-1:0]                done_here;
-  logic [ CELLS-1:0]                dlv_here;
-  logic [ CELLS-1:0]                snap_here;
-  logic [ CELLS-1:0]                clear_here;
-  logic [ CELLS-1:0]                lane_slot_here;
-  logic [ CELLS-1:0]                lane_slot_valid_here;
-  logic [ CELLS-1:0][   SLOT_W-1:0] lane_slot_value;
-
-  always_comb begin
-    for (int index = 0; index < CELLS; index++) begin
-      task_here[index] = task_push && (task_cell == CELL_W'(index));
-      pop_here[index] = pop && (pop_cell == CELL_W'(index));
-      done_here[index] = done_take && (done_cell == CELL_W'(index));
-      dlv_here[index] = dlv_take && (dlv_cell == CELL_W'(index));
-      snap_here[index] = snap_take && (snap_cell == CELL_W'(index));
-      clear_here[index] = 1'b0;
-      lane_slot_here[index] = 1'b0;
-      lane_slot_valid_here[index] = 1'b0;
-      lane_slot_value[index] = '0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (lane_stash_clear[lane] && lane_cell[lane] == CELL_W'(index)) begin
-          clear_here[index] = 1'b1;
-        end
-        if (lane_slot_write[lane] && lane_cell[lane] == CELL_W'(index)) begin
-          lane_slot_here[index]       = 1'b1;
-          lane_slot_valid_here[index] = lane_slot_write_valid[lane];
-          lane_slot_value[index]      = lane_slot_write_slot[lane];
-        end
-      end
-    end
-  end
-
-  // A task that opened its cell ends the previous residency, so the cell
-  // waits for the new context. The delivery always comes after this task.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      loaded        <= '0;
-      slot_valid    <= '0;
-      slot_dirty    <= '0;
-      stash_valid   <= '0;
-      stash_found   <= '0;
-      reread_queued <= '0;
-      reread_ahead  <= '0;
-    end else begin
-      for (int index = 0; index < CELLS; index++) begin
-        // Contexts
-        if (dlv_here[index]) begin
-          if (dlv_reread) begin
-            stash_valid[index] <= 1'b1;
-            stash_found[index] <= dlv_in.dlv.source == CTX_REREAD_FOUND;
-          end else begin
-            loaded[index]     <= 1'b1;
-            slot_valid[index] <= dlv_in.dlv.slot_valid;
-            slot_dirty[index] <= 1'b0;
-          end
-        end
-
-        // Reread ordering
-        if (task_here[index] && task_entry.reread) begin
-          reread_queued[index] <= 1'b1;
-          reread_ahead[index]  <= POINTER_W'(queue_count[index] - COUNT_W'(pop_here[index]));
-        end else if (pop_here[index] && reread_ahead[index] != '0) begin
-          reread_ahead[index] <= reread_ahead[index] - 1'b1;
-        end
-        if (clear_here[index]) begin
-          stash_valid[index]   <= 1'b0;
-          reread_queued[index] <= 1'b0;
-        end
-
-        // Slot owner; a reread result is newer than a write-back result that
-        // was based on an earlier snapshot
-        if (lane_slot_here[index]) begin
-          slot_valid[index] <= lane_slot_valid_here[index];
-          slot_dirty[index] <= 1'b1;
-        end else if (done_here[index] && !slot_dirty[index]) begin
-          slot_valid[index] <= wb_done_in.done.slot_valid;
-        end
-
-        // Retirement
-        if (task_here[index] && task_in.task_entry.alloc) begin
-          loaded[index]        <= 1'b0;
-          stash_valid[index]   <= 1'b0;
-          reread_queued[index] <= 1'b0;
-        end
-        if (snap_here[index]) begin
-          slot_dirty[index] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Slot values beside their valid bits
-  always_ff @(posedge clk) begin
-    for (int index = 0; index < CELLS; index++) begin
-      if (dlv_here[index] && dlv_reread) begin
-        stash_slot_valid[index] <= dlv_in.dlv.slot_valid;
-        stash_slot[index]       <= dlv_in.dlv.slot;
-      end
-      if (dlv_here[index] && !dlv_reread) begin
-        slot[index] <= dlv_in.dlv.slot;
-      end else if (lane_slot_here[index]) begin
-        slot[index] <= lane_slot_value[index];
-      end else if (done_here[index] && !slot_dirty[index]) begin
-        slot[index] <= wb_done_in.done.slot;
-      end
-    end
-  end
+  hd_engine_cells u_cells (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .task_push            (task_push),
+      .task_cell            (task_cell),
+      .task_reread          (task_entry.reread),
+      .task_alloc           (task_in.task_entry.alloc),
+      .pop                  (pop),
+      .pop_cell             (pop_cell),
+      .queue_count          (queue_count),
+      .dlv_take             (dlv_take),
+      .dlv_cell             (dlv_cell),
+      .dlv_reread           (dlv_reread),
+      .dlv_found            (dlv_in.dlv.source == CTX_REREAD_FOUND),
+      .dlv_slot_valid       (dlv_in.dlv.slot_valid),
+      .dlv_slot             (dlv_in.dlv.slot),
+      .done_take            (done_take),
+      .done_cell            (done_cell),
+      .done_slot_valid      (wb_done_in.done.slot_valid),
+      .done_slot            (wb_done_in.done.slot),
+      .snap_take            (snap_take),
+      .snap_cell            (snap_cell),
+      .snap_ended           (snap_ended),
+      .snap_ended_cell      (snap_ended_cell),
+      .lane_cell            (lane_cell),
+      .lane_stash_clear     (lane_stash_clear),
+      .lane_slot_write      (lane_slot_write),
+      .lane_slot_write_valid(lane_slot_write_valid),
+      .lane_slot_write_slot (lane_slot_write_slot),
+      .lane_fresh           (lane_fresh),
+      .loaded               (loaded),
+      .ended                (ended),
+      .slot_valid           (slot_valid),
+      .slot                 (slot),
+      .stash_valid          (stash_valid),
+      .stash_found          (stash_found),
+      .stash_slot_valid     (stash_slot_valid),
+      .stash_slot           (stash_slot),
+      .reread_queued        (reread_queued),
+      .reread_ahead         (reread_ahead)
+  );
 
   // ---------------------------------------------------------------------------
   // Scheduler
@@ -411,171 +366,38 @@ module hd_engine
   // Cell records
   // ---------------------------------------------------------------------------
 
-  // Entries 0 to 15 hold the cells, 16 to 31 the record that a reread found
-  // in the table, until its task decides which context wins
-  logic                            record_write_enable;
-  logic       [RECORD_INDEX_W-1:0] record_write_address;
-  hd_record_t                      record_write_value;
-  logic                            record_read_enable;
-  logic       [RECORD_INDEX_W-1:0] record_read_address;
-  hd_record_t                      record_read_data;
-  logic                            snap_read_q;
-  logic       [         LANES-1:0] lane_read_q;
+  hd_record_t record_read_data;
 
-  always_comb begin
-    record_write_grant   = '0;
-    record_write_enable  = 1'b0;
-    record_write_address = {1'b0, dlv_cell};
-    record_write_value   = dlv_in.dlv.record;
-    if (dlv_take && !(dlv_in.dlv.source == CTX_REREAD_NONE)) begin
-      record_write_enable  = 1'b1;
-      record_write_address = {dlv_stash_write, dlv_cell};
-    end else if (record_write[0]) begin
-      record_write_enable   = 1'b1;
-      record_write_grant[0] = 1'b1;
-      record_write_address  = {1'b0, lane_cell[0]};
-      record_write_value    = record_write_data[0];
-    end else if (record_write[1]) begin
-      record_write_enable   = 1'b1;
-      record_write_grant[1] = 1'b1;
-      record_write_address  = {1'b0, lane_cell[1]};
-      record_write_value    = record_write_data[1];
-    end
-  end
-
-  assign snap_take = snap.req_valid && ready_q;
-  assign snap_cell = snap.req_cell;
-  assign snap.req_ready = ready_q;
-
-  always_comb begin
-    record_read_grant   = '0;
-    record_read_enable  = 1'b1;
-    record_read_address = {1'b0, snap_cell};
-    if (snap_take) begin
-      record_read_address = {1'b0, snap_cell};
-    end else if (record_read[0]) begin
-      record_read_grant[0] = 1'b1;
-      record_read_address  = record_read_index[0];
-    end else if (record_read[1]) begin
-      record_read_grant[1] = 1'b1;
-      record_read_address  = record_read_index[1];
-    end else begin
-      record_read_enable = 1'b0;
-    end
-  end
-
-  hd_ram_1r1w #(
-      .WIDTH(RECORD_W),
-      .DEPTH(RECORDS)
-  ) u_records (
-      .clk          (clk),
-      .write_enable (record_write_enable),
-      .write_address(record_write_address),
-      .write_data   (record_write_value),
-      .read_enable  (record_read_enable),
-      .read_address (record_read_address),
-      .read_data    (record_read_data)
+  hd_engine_records u_records (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ready             (ready_q),
+      .dlv_take          (dlv_take),
+      .dlv_reread_none   (dlv_in.dlv.source == CTX_REREAD_NONE),
+      .dlv_stash_write   (dlv_stash_write),
+      .dlv_cell          (dlv_cell),
+      .dlv_record        (dlv_in.dlv.record),
+      .lane_cell         (lane_cell),
+      .record_read       (record_read),
+      .record_read_index (record_read_index),
+      .record_read_grant (record_read_grant),
+      .record_read_valid (record_read_valid),
+      .record_read_data  (record_read_data),
+      .record_write      (record_write),
+      .record_write_data (record_write_data),
+      .record_write_grant(record_write_grant),
+      .cell_slot_valid   (slot_valid),
+      .cell_slot         (slot),
+      .lane_hold         (lane_hold),
+      .snap_take         (snap_take),
+      .snap_cell         (snap_cell),
+      .snap_ended        (snap_ended),
+      .snap_ended_cell   (snap_ended_cell),
+      .snap              (snap)
   );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      snap_read_q <= 1'b0;
-      lane_read_q <= '0;
-    end else begin
-      snap_read_q <= snap_take;
-      lane_read_q <= record_read_grant;
-    end
-  end
-
-  assign record_read_valid = lane_read_q;
-
   // ---------------------------------------------------------------------------
-  // Snapshot
-  // ---------------------------------------------------------------------------
-
-  logic              snap_slot_valid_q;
-  logic [SLOT_W-1:0] snap_slot_q;
-
-  always_ff @(posedge clk) begin
-    if (snap_take) begin
-      snap_slot_valid_q <= slot_valid[snap_cell];
-      snap_slot_q       <= slot[snap_cell];
-    end
-    if (snap_read_q) begin
-      snap.rsp <= '{
-          slot_valid: snap_slot_valid_q,
-          slot: snap_slot_q,
-          holding: 1'b0,
-          record: record_read_data
-      };
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      snap.rsp_valid <= 1'b0;
-    end else begin
-      snap.rsp_valid <= snap_read_q;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Descriptor port
-  // ---------------------------------------------------------------------------
-
-  logic desc_pick;
-  logic desc_in_ready;
-  logic desc_track_lane;
-  logic desc_last;
-
-  assign desc_pick = (desc_req_valid[0] && desc_req_valid[1]) ? !desc_last : desc_req_valid[1];
-  assign desc_req_ready[0] = desc_in_ready && !desc_pick;
-  assign desc_req_ready[1] = desc_in_ready && desc_pick;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      desc_last <= 1'b1;
-    end else if (desc_req_valid != '0 && desc_in_ready) begin
-      desc_last <= desc_pick;
-    end
-  end
-
-  hd_reg_slice #(
-      .WIDTH(HANDLE_W)
-  ) u_desc_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (desc_req_valid != '0),
-      .in_ready (desc_in_ready),
-      .in_data  (desc_req_handle[desc_pick]),
-      .out_valid(desc_rd.req_valid),
-      .out_ready(desc_rd.req_ready),
-      .out_data (desc_rd.req_handle)
-  );
-
-  // One request per lane is outstanding, so the tracking FIFO never fills
-  /* verilator lint_off PINCONNECTEMPTY */
-  hd_fifo #(
-      .WIDTH(1),
-      .DEPTH(DESC_TRACK_DEPTH)
-  ) u_desc_track (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid ((desc_req_valid != '0) && desc_in_ready),
-      .in_ready (),
-      .in_data  (desc_pick),
-      .out_valid(),
-      .out_ready(desc_rd.rsp_valid),
-      .out_data (desc_track_lane),
-      .count    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign desc_rsp_valid[0] = desc_rd.rsp_valid && !desc_track_lane;
-  assign desc_rsp_valid[1] = desc_rd.rsp_valid && desc_track_lane;
-
-  // ---------------------------------------------------------------------------
-  // Frame port
+  // Frame store ports
   // ---------------------------------------------------------------------------
 
   logic [LANES-1:0]             frame_req_valid;
@@ -583,57 +405,22 @@ module hd_engine
   logic [LANES-1:0][PAGE_W-1:0] frame_req_page;
   logic [LANES-1:0][BEAT_W-1:0] frame_req_beat;
   logic [LANES-1:0]             frame_rsp_valid;
-  logic                         frame_pick;
-  logic                         frame_in_ready;
-  logic                         frame_track_lane;
-  logic                         frame_last;
 
-  assign frame_pick = (frame_req_valid[0] && frame_req_valid[1]) ? !frame_last : frame_req_valid[1];
-  assign frame_req_ready[0] = frame_in_ready && !frame_pick;
-  assign frame_req_ready[1] = frame_in_ready && frame_pick;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      frame_last <= 1'b1;
-    end else if (frame_req_valid != '0 && frame_in_ready) begin
-      frame_last <= frame_pick;
-    end
-  end
-
-  hd_reg_slice #(
-      .WIDTH(PAGE_W + BEAT_W)
-  ) u_frame_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (frame_req_valid != '0),
-      .in_ready (frame_in_ready),
-      .in_data  ({frame_req_page[frame_pick], frame_req_beat[frame_pick]}),
-      .out_valid(frame_rd.req_valid),
-      .out_ready(frame_rd.req_ready),
-      .out_data ({frame_rd.req_page, frame_rd.req_beat})
+  hd_engine_ports u_ports (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .desc_req_valid (desc_req_valid),
+      .desc_req_ready (desc_req_ready),
+      .desc_req_handle(desc_req_handle),
+      .desc_rsp_valid (desc_rsp_valid),
+      .desc_rd        (desc_rd),
+      .frame_req_valid(frame_req_valid),
+      .frame_req_ready(frame_req_ready),
+      .frame_req_page (frame_req_page),
+      .frame_req_beat (frame_req_beat),
+      .frame_rsp_valid(frame_rsp_valid),
+      .frame_rd       (frame_rd)
   );
-
-  // Each lane's beat credits bound its requests in flight, so the tracking
-  // FIFO never fills
-  /* verilator lint_off PINCONNECTEMPTY */
-  hd_fifo #(
-      .WIDTH(1),
-      .DEPTH(FRAME_TRACK_DEPTH)
-  ) u_frame_track (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid ((frame_req_valid != '0) && frame_in_ready),
-      .in_ready (),
-      .in_data  (frame_pick),
-      .out_valid(),
-      .out_ready(frame_rd.rsp_valid),
-      .out_data (frame_track_lane),
-      .count    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign frame_rsp_valid[0] = frame_rd.rsp_valid && !frame_track_lane;
-  assign frame_rsp_valid[1] = frame_rd.rsp_valid && frame_track_lane;
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -651,12 +438,10 @@ module hd_engine
   hd_verdict_e                tcp_out_floor;
   logic                       tcp_out_drop;
   logic                       tcp_out_syn_data;
-  logic                       tcp_out_gap;
-  logic           [SEQ_W-1:0] tcp_out_gap_seq;
-  logic           [SEQ_W-1:0] tcp_out_gap_length;
+  logic                       tcp_out_hold;
+  logic                       tcp_out_in_order;
   logic                       tcp_out_retransmit;
   logic                       tcp_out_untracked;
-  logic                       tcp_out_held_drop;
 
   assign tcp_pick = (tcp_request[0] && tcp_request[1]) ? !tcp_last : tcp_request[1];
   assign tcp_grant[0] = tcp_request[0] && !tcp_pick;
@@ -678,6 +463,8 @@ module hd_engine
       .syn_data_verdict (cfg.syn_data_verdict),
       .in_valid         (tcp_request != '0),
       .in_lane          (tcp_pick),
+      .in_readback      (tcp_readback[tcp_pick]),
+      .in_skip          (tcp_skip[tcp_pick]),
       .in_line          (tcp_line[tcp_pick]),
       .in_is_tcp        (tcp_is_tcp[tcp_pick]),
       .in_dir           (tcp_dir[tcp_pick]),
@@ -694,12 +481,10 @@ module hd_engine
       .out_floor        (tcp_out_floor),
       .out_drop         (tcp_out_drop),
       .out_syn_data     (tcp_out_syn_data),
-      .out_gap          (tcp_out_gap),
-      .out_gap_seq      (tcp_out_gap_seq),
-      .out_gap_length   (tcp_out_gap_length),
+      .out_hold         (tcp_out_hold),
+      .out_in_order     (tcp_out_in_order),
       .out_retransmit   (tcp_out_retransmit),
-      .out_untracked    (tcp_out_untracked),
-      .out_held_drop    (tcp_out_held_drop)
+      .out_untracked    (tcp_out_untracked)
   );
 
   assign tcp_done[0] = tcp_out_valid && !tcp_out_lane;
@@ -762,6 +547,7 @@ module hd_engine
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     assign cell_slot_valid_of[lane] = slot_valid[lane_cell[lane]];
+    assign cell_ended_of[lane] = ended[lane_cell[lane]];
     assign cell_slot_of[lane] = slot[lane_cell[lane]];
     assign stash_found_of[lane] = stash_found[lane_cell[lane]];
     assign stash_slot_valid_of[lane] = stash_slot_valid[lane_cell[lane]];
@@ -786,6 +572,7 @@ module hd_engine
         .cell_index         (lane_cell[lane]),
         .cell_slot_valid    (cell_slot_valid_of[lane]),
         .cell_slot          (cell_slot_of[lane]),
+        .cell_ended         (cell_ended_of[lane]),
         .stash_found        (stash_found_of[lane]),
         .stash_slot_valid   (stash_slot_valid_of[lane]),
         .stash_slot         (stash_slot_of[lane]),
@@ -801,6 +588,8 @@ module hd_engine
         .record_write       (record_write[lane]),
         .record_write_data  (record_write_data[lane]),
         .record_write_grant (record_write_grant[lane]),
+        .record_hold        (lane_hold[lane]),
+        .fresh              (lane_fresh[lane]),
         .desc_req_valid     (desc_req_valid[lane]),
         .desc_req_ready     (desc_req_ready[lane]),
         .desc_req_handle    (desc_req_handle[lane]),
@@ -808,6 +597,8 @@ module hd_engine
         .desc_rsp           (desc_rd.rsp_desc),
         .tcp_request        (tcp_request[lane]),
         .tcp_grant          (tcp_grant[lane]),
+        .tcp_readback       (tcp_readback[lane]),
+        .tcp_skip           (tcp_skip[lane]),
         .tcp_line           (tcp_line[lane]),
         .tcp_is_tcp         (tcp_is_tcp[lane]),
         .tcp_dir            (tcp_dir[lane]),
@@ -823,11 +614,22 @@ module hd_engine
         .tcp_floor          (tcp_out_floor),
         .tcp_drop           (tcp_out_drop),
         .tcp_syn_data       (tcp_out_syn_data),
-        .tcp_gap            (tcp_out_gap),
-        .tcp_gap_seq        (tcp_out_gap_seq),
-        .tcp_gap_length     (tcp_out_gap_length),
+        .tcp_hold           (tcp_out_hold),
+        .tcp_in_order       (tcp_out_in_order),
         .tcp_retransmit     (tcp_out_retransmit),
-        .tcp_held_drop      (tcp_out_held_drop),
+        .hold_valid         (hold_valid[lane]),
+        .hold_grant         (hold_grant[lane]),
+        .hold_req           (hold_req[lane]),
+        .hold_rsp_valid     (hold_rsp_valid[lane]),
+        .hold_rsp           (hold_rsp),
+        .flow_valid         (flow_valid[lane]),
+        .flow_grant         (flow_grant[lane]),
+        .flow_req           (flow_req[lane]),
+        .flow_rsp_valid     (flow_rsp_valid[lane]),
+        .flow_rsp           (flow_rsp),
+        .dlv_valid          (seg_dlv_valid[lane]),
+        .dlv                (seg_dlv_head[lane]),
+        .dlv_pop            (seg_dlv_pop[lane]),
         .scan_start         (scan_start[lane]),
         .scan_page          (scan_page[lane]),
         .scan_byte          (scan_byte[lane]),
@@ -969,6 +771,36 @@ module hd_engine
   end
 
   // ---------------------------------------------------------------------------
+  // Segment store
+  // ---------------------------------------------------------------------------
+
+  // A finished read-back frame is credited as its completion leaves
+  hd_engine_store u_store (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lane_idle     (lane_idle),
+      .lane_cell     (lane_cell),
+      .hold_valid    (hold_valid),
+      .hold_grant    (hold_grant),
+      .hold_req      (hold_req),
+      .hold_rsp_valid(hold_rsp_valid),
+      .hold_rsp      (hold_rsp),
+      .flow_valid    (flow_valid),
+      .flow_grant    (flow_grant),
+      .flow_req      (flow_req),
+      .flow_rsp_valid(flow_rsp_valid),
+      .flow_rsp      (flow_rsp),
+      .dlv_valid     (seg_dlv_valid),
+      .dlv           (seg_dlv_head),
+      .dlv_pop       (seg_dlv_pop),
+      .credit        (cpl_out.valid && cpl_out.ready && cpl_out.cpl.readback),
+      .credit_cell   (cpl_out.cpl.cell_index),
+      .seg_hold      (seg_hold),
+      .seg_flow      (seg_flow),
+      .seg_dlv       (seg_dlv)
+  );
+
+  // ---------------------------------------------------------------------------
   // Counters
   // ---------------------------------------------------------------------------
 
@@ -977,5 +809,6 @@ module hd_engine
   assign stat_untracked = tcp_out_valid && tcp_out_untracked;
   assign stat_held_drop = lane_held_drop != '0;
   assign stat_hits = 2'(scan_hit[0]) + 2'(scan_hit[1]);
+
 
 endmodule

@@ -46,7 +46,22 @@ module hd_engine_chk
     input logic [ LANES-1:0]              record_write,
     input logic [ LANES-1:0]              record_write_grant,
     input logic [ LANES-1:0]              walk_push,
-    input logic [ LANES-1:0]              walk_ready
+    input logic [ LANES-1:0]              walk_ready,
+
+    // Segment store
+    input logic                         seg_hold_valid,
+    input logic                         seg_hold_ready,
+    input hd_hold_req_t                 seg_hold_req,
+    input logic                         seg_flow_valid,
+    input logic                         seg_flow_ready,
+    input hd_seg_flow_req_t             seg_flow_req,
+    input logic                         hold_rsp_q,
+    input logic             [LANES-1:0] hold_rsp_valid,
+    input logic                         flow_rsp_q,
+    input logic             [LANES-1:0] flow_rsp_valid,
+    input logic                         seg_dlv_q,
+    input logic             [LANES-1:0] seg_dlv_push,
+    input logic             [LANES-1:0] seg_dlv_room
 );
 
   default clocking @(posedge clk);
@@ -103,7 +118,26 @@ module hd_engine_chk
     assert property (record_write_grant[lane] |-> record_write[lane]);
     a_walk_room :
     assert property (walk_push[lane] |-> walk_ready[lane]);
+    a_seg_delivery_room :
+    assert property (seg_dlv_push[lane] |-> seg_dlv_room[lane]);
   end
+
+  // ---------------------------------------------------------------------------
+  // Segment store
+  // ---------------------------------------------------------------------------
+
+  a_seg_hold_hold :
+  assert property (seg_hold_valid && !seg_hold_ready |=> seg_hold_valid && $stable(seg_hold_req));
+  a_seg_flow_hold :
+  assert property (seg_flow_valid && !seg_flow_ready |=> seg_flow_valid && $stable(seg_flow_req));
+
+  // Responses and deliveries name a cell that a lane is working on
+  a_seg_hold_owner :
+  assert property (hold_rsp_q |-> hold_rsp_valid != '0);
+  a_seg_flow_owner :
+  assert property (flow_rsp_q |-> flow_rsp_valid != '0);
+  a_seg_delivery_owner :
+  assert property (seg_dlv_q |-> seg_dlv_push != '0);
 
 endmodule
 
@@ -143,5 +177,18 @@ bind hd_engine hd_engine_chk u_engine_chk (
     .record_write      (record_write),
     .record_write_grant(record_write_grant),
     .walk_push         ({g_lane[1].u_scan.walk_push, g_lane[0].u_scan.walk_push}),
-    .walk_ready        ({g_lane[1].u_scan.u_walk.in_ready, g_lane[0].u_scan.u_walk.in_ready})
+    .walk_ready        ({g_lane[1].u_scan.u_walk.in_ready, g_lane[0].u_scan.u_walk.in_ready}),
+    .seg_hold_valid    (seg_hold.req_valid),
+    .seg_hold_ready    (seg_hold.req_ready),
+    .seg_hold_req      (seg_hold.req),
+    .seg_flow_valid    (seg_flow.req_valid),
+    .seg_flow_ready    (seg_flow.req_ready),
+    .seg_flow_req      (seg_flow.req),
+    .hold_rsp_q        (u_store.hold_rsp_q),
+    .hold_rsp_valid    (u_store.hold_rsp_valid),
+    .flow_rsp_q        (u_store.flow_rsp_q),
+    .flow_rsp_valid    (u_store.flow_rsp_valid),
+    .seg_dlv_q         (u_store.dlv_q_valid),
+    .seg_dlv_push      (u_store.dlv_push),
+    .seg_dlv_room      (u_store.dlv_room)
 );

@@ -2,9 +2,10 @@
 // hd_engine_lane.sv: task control of one lane
 // =============================================================================
 
-// A lane runs one task at a time. It holds a working copy of the cell_index record
+// A lane runs one task at a time. It holds a working copy of the cell's record
 // and writes it back whole before the completion, so a snapshot sees either
-// the record before the task or after it.
+// the record before the task or after it. A task that opens a read-back run
+// keeps the lane, and with it the cell's reference, until the run's END.
 module hd_engine_lane
   import hd_pkg::*;
 #(
@@ -32,6 +33,7 @@ module hd_engine_lane
     // Cell slot and reread result
     input  logic              cell_slot_valid,
     input  logic [SLOT_W-1:0] cell_slot,
+    input  logic              cell_ended,
     input  logic              stash_found,
     input  logic              stash_slot_valid,
     input  logic [SLOT_W-1:0] stash_slot,
@@ -49,6 +51,8 @@ module hd_engine_lane
     output logic                            record_write,
     output hd_record_t                      record_write_data,
     input  logic                            record_write_grant,
+    output logic                            record_hold,
+    output logic                            fresh,
 
     // Descriptor
     output logic                    desc_req_valid,
@@ -63,6 +67,8 @@ module hd_engine_lane
     // Sequencer request
     output logic                        tcp_request,
     input  logic                        tcp_grant,
+    output logic                        tcp_readback,
+    output logic                        tcp_skip,
     output hd_state_line_t              tcp_line,
     output logic                        tcp_is_tcp,
     output logic                        tcp_dir,
@@ -80,11 +86,32 @@ module hd_engine_lane
     input hd_verdict_e                tcp_floor,
     input logic                       tcp_drop,
     input logic                       tcp_syn_data,
-    input logic                       tcp_gap,
-    input logic           [SEQ_W-1:0] tcp_gap_seq,
-    input logic           [SEQ_W-1:0] tcp_gap_length,
+    input logic                       tcp_hold,
+    input logic                       tcp_in_order,
     input logic                       tcp_retransmit,
-    input logic                       tcp_held_drop,
+
+    // Segment store requests and responses; the cell was matched upstream
+    output logic             hold_valid,
+    input  logic             hold_grant,
+    output hd_hold_req_t     hold_req,
+    input  logic             hold_rsp_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hd_hold_rsp_t     hold_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic             flow_valid,
+    input  logic             flow_grant,
+    output hd_seg_flow_req_t flow_req,
+    input  logic             flow_rsp_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hd_seg_flow_rsp_t flow_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Deliveries for this lane's cell
+    input  logic    dlv_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hd_dlv_t dlv,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic    dlv_pop,
 
     // Scanner
     output logic                      scan_start,
@@ -122,58 +149,132 @@ module hd_engine_lane
   // Idle time in halves
   localparam int TIME_HALF_W = TIME_W / 2;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     LANE_IDLE,
     LANE_FETCH,
     LANE_RESOLVE,
     LANE_STASH,
+    LANE_REUSE,
     LANE_TCP_REQUEST,
     LANE_TCP_WAIT,
+    LANE_HOLD_REQUEST,
+    LANE_HOLD_WAIT,
+    LANE_FLOW_REQUEST,
+    LANE_FLOW_WAIT,
     LANE_SCAN_START,
     LANE_SCAN_WAIT,
-    LANE_FINISH,
+    LANE_VERDICT,
+    LANE_DELIVER,
+    LANE_READBACK_DESC,
+    LANE_READBACK_DROP,
+    LANE_READBACK_VERDICT,
+    LANE_READBACK_COMPLETE,
+    LANE_CLOSE_CHECK,
     LANE_CONTROL_ELAPSED,
     LANE_CONTROL_COMPARE,
     LANE_WRITE,
-    LANE_COMPLETE,
-    LANE_REUSE
+    LANE_COMPLETE
   } lane_state_e;
 
-  lane_state_e                  state;
+  lane_state_e                   state;
 
   // ---------------------------------------------------------------------------
   // Task registers
   // ---------------------------------------------------------------------------
 
-  hd_task_kind_e                kind;
-  logic          [HANDLE_W-1:0] handle;
-  logic                         reread;
-  logic                         packet;
-  hd_record_t                   record;
+  hd_task_kind_e                 kind;
+  logic           [HANDLE_W-1:0] handle;
+  logic                          reread;
+  logic                          packet;
+  hd_record_t                    record;
 
-  logic                         record_requested;
-  logic                         record_have;
-  logic                         desc_requested;
-  logic                         desc_have;
+  logic                          record_requested;
+  logic                          record_have;
+  logic                          desc_requested;
+  logic                          desc_have;
 
   // Descriptor fields that the task uses
-  logic                         desc_dir;
-  logic                         desc_is_tcp;
-  hd_tcp_hdr_t                  desc_tcp;
-  logic          [         7:0] desc_payload_offset;
-  logic          [   LEN_W-1:0] desc_payload_len;
-  logic          [  TIME_W-1:0] desc_timestamp;
+  logic                          desc_dir;
+  logic                          desc_is_tcp;
+  hd_tcp_hdr_t                   desc_tcp;
+  logic           [         7:0] desc_payload_offset;
+  logic           [   LEN_W-1:0] desc_payload_len;
+  logic           [   LEN_W-1:0] desc_frame_len;
+  logic           [  TIME_W-1:0] desc_timestamp;
 
   // Sequencer result kept for the scan and the completion
-  logic          [   LEN_W-1:0] job_skip;
-  logic          [   LEN_W-1:0] job_length;
-  hd_verdict_e                  job_floor;
-  logic                         job_drop;
-  logic                         flow_active;
-  hd_verdict_e                  frame_verdict;
+  hd_state_line_t                job_line;
+  logic           [   LEN_W-1:0] job_skip;
+  logic           [   LEN_W-1:0] job_length;
+  hd_verdict_e                   job_floor;
+  logic                          job_drop;
+  logic                          job_held;
+  logic                          flow_active;
+  hd_verdict_e                   frame_verdict;
+
+  // Segment store run
+  hd_seg_op_e                    flow_op;
+  logic                          run_pending;
+  logic                          delivering;
+  logic                          delivery_skip;
+  logic                          released;
+  logic           [HANDLE_W-1:0] readback_handle;
+  hd_verdict_e                   readback_verdict;
 
   assign packet = kind == TASK_PACKET;
   assign idle   = state == LANE_IDLE;
+
+  // ---------------------------------------------------------------------------
+  // Frames after a teardown snapshot
+  // ---------------------------------------------------------------------------
+
+  // Closed by an expiry rather than by FIN or RST, as the sequencer tells it
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic closed_by_expiry(hd_state_line_t line);
+    return line.state == FLOW_CLOSED && !line.dir0.flags.rst_seen &&
+        !line.dir1.flags.rst_seen && !(line.dir0.flags.fin_acked && line.dir1.flags.fin_acked);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A frame that finds its cell ended came after the expired context was
+  // taken for the flow-end record, so it starts a new flow of its own. From
+  // its record read to its write, a frame on an expired context holds off
+  // the cell's snapshot, which would otherwise miss it.
+  logic record_owned;
+  logic record_fetched;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state == LANE_IDLE) begin
+      record_owned   <= 1'b0;
+      record_fetched <= 1'b0;
+    end else begin
+      if (state == LANE_FETCH && record_read && record_read_grant) begin
+        record_owned <= 1'b1;
+      end else if (state == LANE_WRITE && record_write_grant) begin
+        record_owned <= 1'b0;
+      end
+      if (state == LANE_FETCH && record_read_valid) begin
+        record_fetched <= 1'b1;
+      end
+    end
+  end
+
+  logic record_expired;
+
+  assign record_expired = closed_by_expiry(record.state_line);
+  assign record_hold    = packet && record_owned && (!record_fetched || record_expired);
+
+  hd_state_line_t fresh_line;
+
+  always_comb begin
+    fresh_line             = '0;
+    fresh_line.state       = FLOW_NEW;
+    fresh_line.load_number = load_number;
+    if (!desc_is_tcp) begin
+      fresh_line.dir0.isn = '1;
+      fresh_line.dir1.isn = '1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Half-open resolution
@@ -242,78 +343,37 @@ module hd_engine_lane
   // Events
   // ---------------------------------------------------------------------------
 
-  logic           [31:0] slot_word;
-  hd_event_t             alert_event;
-  hd_event_t             gap_event;
-  hd_alert_body_t        alert_body;
-  hd_alert_body_t        gap_body;
-  hd_alert_e             alert_code;
-  logic                  half_open_lost;
+  logic      [31:0] slot_word;
+  hd_event_t        alert_event;
+  hd_event_t        reuse_event;
+  hd_alert_e        alert_code;
 
   assign slot_word = cell_slot_valid ? 32'(cell_slot) : 32'hFFFF_FFFF;
 
   always_comb begin
-    alert_body              = '0;
-    alert_body.key          = record.key_line.key;
-    alert_body.dir          = 8'(desc_dir);
-    alert_body.seq          = desc_tcp.seq;
-    alert_body.length       = SEQ_W'(desc_payload_len);
-
-    alert_event             = '0;
-    alert_event.hdr.kind    = EVENT_ALERT;
-    alert_event.hdr.reason  = alert_code;
-    alert_event.hdr.slot    = slot_word;
-    alert_event.hdr.flow_id = record.key_line.flow_id;
-    alert_event.hdr.time_ns = desc_timestamp;
-    alert_event.body        = alert_body;
-
-    gap_body                = '0;
-    gap_body.key            = record.key_line.key;
-    gap_body.dir            = 8'(desc_dir);
-    gap_body.seq            = tcp_gap_seq;
-    gap_body.length         = tcp_gap_length;
-
-    gap_event               = '0;
-    gap_event.hdr.kind      = EVENT_ALERT;
-    gap_event.hdr.reason    = ALERT_GAP;
-    gap_event.hdr.slot      = slot_word;
-    gap_event.hdr.flow_id   = record.key_line.flow_id;
-    gap_event.hdr.time_ns   = desc_timestamp;
-    gap_event.body          = gap_body;
+    case (state)
+      LANE_STASH:         alert_code = ALERT_HALF_OPEN_LOST;
+      LANE_HOLD_WAIT:     alert_code = ALERT_UNCHECKED;
+      LANE_FLOW_WAIT:     alert_code = ALERT_CONFLICT;
+      LANE_READBACK_DROP: alert_code = ALERT_CONFLICT;
+      default:            alert_code = ALERT_SYN_DATA;
+    endcase
   end
 
-  assign alert_code = half_open_lost ? ALERT_HALF_OPEN_LOST : ALERT_SYN_DATA;
-
-  // Flow-end record of the record that a completed handshake replaces
-  /* verilator lint_off UNUSEDSIGNAL */
-  hd_record_t   old_record;
-  /* verilator lint_on UNUSEDSIGNAL */
-  hd_event_t    reuse_event;
-  hd_end_body_t reuse_body;
-
-  assign old_record = record_read_data;
-
-  always_comb begin
-    reuse_body                = '0;
-    reuse_body.key            = old_record.key_line.key;
-    reuse_body.first_time     = old_record.key_line.created;
-    reuse_body.last_time      = old_record.state_line.last_time;
-    reuse_body.dir0.packets   = old_record.state_line.dir0.packets;
-    reuse_body.dir0.bytes     = 64'(old_record.state_line.dir0.bytes);
-    reuse_body.dir0.tcp_flags = old_record.state_line.dir0.tcp_flags;
-    reuse_body.dir1.packets   = old_record.state_line.dir1.packets;
-    reuse_body.dir1.bytes     = 64'(old_record.state_line.dir1.bytes);
-    reuse_body.dir1.tcp_flags = old_record.state_line.dir1.tcp_flags;
-
-    reuse_event               = '0;
-    reuse_event.hdr.kind      = EVENT_FLOW_END;
-    reuse_event.hdr.reason    = END_REUSE;
-    reuse_event.hdr.slot      = slot_word;
-    reuse_event.hdr.flow_id   = old_record.key_line.flow_id;
-    reuse_event.hdr.time_ns   = now;
-    reuse_event.body          = reuse_body;
-  end
-  assign half_open_lost = state == LANE_STASH;
+  hd_engine_event u_event (
+      .alert_code (alert_code),
+      .key        (record.key_line.key),
+      .flow_id    (record.key_line.flow_id),
+      .slot_word  (slot_word),
+      .dir        (desc_dir),
+      .seq        (desc_tcp.seq),
+      .length     (desc_payload_len),
+      .timestamp  (desc_timestamp),
+      .old_record (record_read_data),
+      .now        (now),
+      .alert_event(alert_event),
+      .reuse_event(reuse_event)
+  );
 
   // ---------------------------------------------------------------------------
   // Control
@@ -321,9 +381,23 @@ module hd_engine_lane
 
   logic tcp_result;
   logic fetch_complete;
+  logic hold_result;
+  logic flow_result;
+  logic hold_refused;
+  logic needs_release;
 
   assign tcp_result = (state == LANE_TCP_WAIT) && tcp_done;
   assign fetch_complete = record_have && (desc_have || !packet);
+  assign fresh = state == LANE_FETCH && fetch_complete && packet && !reread && cell_ended &&
+      record_expired;
+  assign hold_result = (state == LANE_HOLD_WAIT) && hold_rsp_valid;
+  assign flow_result = (state == LANE_FLOW_WAIT) && flow_rsp_valid;
+  assign hold_refused = hold_rsp.status inside {HOLD_HOLES, HOLD_BYTES, HOLD_SHARE, HOLD_TABLE};
+
+  // A flow that ends or loses its record while it holds segments returns them
+  assign needs_release = !released && record.state_line.holder_valid &&
+      ((record.state_line.state inside {FLOW_CLOSED, FLOW_UNTRACKED}) ||
+       record.state_line.flags.untracked);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -333,6 +407,9 @@ module hd_engine_lane
       desc_requested   <= 1'b0;
       desc_have        <= 1'b0;
       event_valid      <= 1'b0;
+      run_pending      <= 1'b0;
+      delivering       <= 1'b0;
+      released         <= 1'b0;
     end else begin
       if (event_valid && event_ready) begin
         event_valid <= 1'b0;
@@ -346,6 +423,9 @@ module hd_engine_lane
             record_have      <= 1'b0;
             desc_requested   <= 1'b0;
             desc_have        <= 1'b0;
+            run_pending      <= 1'b0;
+            delivering       <= 1'b0;
+            released         <= 1'b0;
           end
         end
 
@@ -414,8 +494,61 @@ module hd_engine_lane
 
         LANE_TCP_WAIT: begin
           if (tcp_done) begin
-            event_valid <= tcp_syn_data || tcp_gap;
-            state       <= (tcp_scan && !tcp_drop) ? LANE_SCAN_START : LANE_FINISH;
+            if (delivering) begin
+              state <= delivery_skip ? LANE_DELIVER :
+                  tcp_scan ? LANE_SCAN_START : LANE_READBACK_VERDICT;
+            end else begin
+              event_valid <= tcp_syn_data;
+              if (tcp_hold && !tcp_drop) begin
+                state <= LANE_HOLD_REQUEST;
+              end else if (tcp_in_order && !tcp_drop && tcp_out_line.holder_valid) begin
+                flow_op <= SEGOP_ADVANCE;
+                state   <= LANE_FLOW_REQUEST;
+              end else begin
+                state <= (tcp_scan && !tcp_drop) ? LANE_SCAN_START : LANE_VERDICT;
+              end
+            end
+          end
+        end
+
+        LANE_HOLD_REQUEST: begin
+          if (hold_grant) begin
+            state <= LANE_HOLD_WAIT;
+          end
+        end
+
+        LANE_HOLD_WAIT: begin
+          if (hold_rsp_valid) begin
+            if (hold_rsp.status == HOLD_UNCHECKED) begin
+              event_valid <= 1'b1;
+            end
+            state <= LANE_VERDICT;
+          end
+        end
+
+        LANE_FLOW_REQUEST: begin
+          if (flow_grant) begin
+            state <= LANE_FLOW_WAIT;
+          end
+        end
+
+        // An advance scans its own segment before the run; an eviction or
+        // release goes straight to the deliveries
+        LANE_FLOW_WAIT: begin
+          if (flow_rsp_valid) begin
+            if (flow_op == SEGOP_ADVANCE) begin
+              if (flow_rsp.status == SEGRSP_CONFLICT) begin
+                event_valid <= 1'b1;
+              end
+              run_pending <= flow_rsp.status == SEGRSP_RUN;
+              state <= (job_length != '0 && flow_rsp.status != SEGRSP_CONFLICT) ?
+                  LANE_SCAN_START : LANE_VERDICT;
+            end else if (flow_rsp.status == SEGRSP_RUN) begin
+              delivering <= 1'b1;
+              state      <= LANE_DELIVER;
+            end else begin
+              state <= LANE_CLOSE_CHECK;
+            end
           end
         end
 
@@ -423,15 +556,75 @@ module hd_engine_lane
 
         LANE_SCAN_WAIT: begin
           if (scan_done) begin
-            state <= LANE_FINISH;
+            state <= delivering ? LANE_READBACK_VERDICT : LANE_VERDICT;
           end
         end
 
-        LANE_FINISH: state <= LANE_WRITE;
+        LANE_VERDICT: begin
+          run_pending <= 1'b0;
+          delivering  <= run_pending;
+          state       <= run_pending ? LANE_DELIVER : LANE_CLOSE_CHECK;
+        end
+
+        // Deliveries in the order the store sent them, up to END
+        LANE_DELIVER: begin
+          if (dlv_valid && !event_valid) begin
+            case (dlv.kind)
+              DLV_FRAME: begin
+                desc_requested <= 1'b0;
+                state          <= dlv.drop ? LANE_READBACK_DROP : LANE_READBACK_DESC;
+              end
+              DLV_SKIP: state <= LANE_TCP_REQUEST;
+              default: begin
+                delivering <= 1'b0;
+                state      <= LANE_CLOSE_CHECK;
+              end
+            endcase
+          end
+        end
+
+        LANE_READBACK_DESC: begin
+          if (desc_req_valid && desc_req_ready) begin
+            desc_requested <= 1'b1;
+          end
+          if (desc_rsp_valid) begin
+            state <= LANE_TCP_REQUEST;
+          end
+        end
+
+        LANE_READBACK_DROP: begin
+          event_valid <= 1'b1;
+          state       <= LANE_READBACK_COMPLETE;
+        end
+
+        LANE_READBACK_VERDICT: state <= LANE_READBACK_COMPLETE;
+
+        LANE_READBACK_COMPLETE: begin
+          if (cpl_ready) begin
+            state <= LANE_DELIVER;
+          end
+        end
+
+        LANE_CLOSE_CHECK: begin
+          if (needs_release) begin
+            released <= 1'b1;
+            flow_op  <= SEGOP_RELEASE;
+            state    <= LANE_FLOW_REQUEST;
+          end else begin
+            state <= LANE_WRITE;
+          end
+        end
 
         LANE_CONTROL_ELAPSED: state <= LANE_CONTROL_COMPARE;
 
-        LANE_CONTROL_COMPARE: state <= LANE_WRITE;
+        LANE_CONTROL_COMPARE: begin
+          if (kind == TASK_EVICT) begin
+            flow_op <= SEGOP_EVICT;
+            state   <= LANE_FLOW_REQUEST;
+          end else begin
+            state <= LANE_CLOSE_CHECK;
+          end
+        end
 
         LANE_WRITE: begin
           if (record_write_grant) begin
@@ -454,12 +647,17 @@ module hd_engine_lane
   // Datapath
   // ---------------------------------------------------------------------------
 
+  logic deliver_take;
+
+  assign deliver_take = (state == LANE_DELIVER) && dlv_valid && !event_valid;
+
   always_ff @(posedge clk) begin
     if (state == LANE_IDLE && disp_valid) begin
       cell_index <= disp_cell;
       kind <= disp_kind;
       handle <= disp_handle;
       reread <= disp_reread;
+      job_held <= 1'b0;
     end
 
     if (desc_rsp_valid) begin
@@ -468,7 +666,22 @@ module hd_engine_lane
       desc_tcp            <= desc_rsp.tcp;
       desc_payload_offset <= desc_rsp.payload_offset;
       desc_payload_len    <= desc_rsp.payload_len;
+      desc_frame_len      <= desc_rsp.frame_len;
       desc_timestamp      <= desc_rsp.timestamp;
+    end
+
+    // A skipped range goes to the sequencer as a segment at the range's end,
+    // which its seq carries here. A dropped frame keeps its range for the
+    // conflict alert.
+    if (deliver_take) begin
+      delivery_skip    <= dlv.kind == DLV_SKIP;
+      readback_handle  <= dlv.handle;
+      desc_dir         <= dlv.dir;
+      desc_is_tcp      <= 1'b1;
+      desc_tcp         <= '0;
+      desc_tcp.seq     <= dlv.seq;
+      desc_payload_len <= (dlv.kind == DLV_SKIP) ? '0 : LEN_W'(dlv.length);
+      desc_timestamp   <= now;
     end
 
     // A context saved under another automaton image restarts at the root
@@ -488,22 +701,62 @@ module hd_engine_lane
       record.state_line.flags.reread_done <= 1'b1;
     end
 
+    if (fresh) begin
+      record.key_line.created <= desc_timestamp;
+      record.state_line       <= fresh_line;
+    end
+
     // An event is loaded only while none is pending
     if (state == LANE_STASH && record_read_valid) begin
       event_rec <= alert_event;
     end else if (state == LANE_REUSE && record_read_valid) begin
       event_rec <= reuse_event;
-    end else if (tcp_result) begin
-      event_rec <= tcp_gap ? gap_event : alert_event;
+    end else if ((tcp_result && !delivering && tcp_syn_data) ||
+                 (hold_result && hold_rsp.status == HOLD_UNCHECKED) ||
+                 (flow_result && flow_op == SEGOP_ADVANCE && flow_rsp.status == SEGRSP_CONFLICT) ||
+                 state == LANE_READBACK_DROP) begin
+      event_rec <= alert_event;
     end
 
+    // The sequencer's line is taken at once unless the store must answer
+    // first; a refused hold or a conflict leaves the record as it was
     if (tcp_result) begin
-      record.state_line  <= tcp_out_line;
+      job_line           <= tcp_out_line;
       job_skip           <= tcp_scan_skip;
-      job_length         <= tcp_scan_length;
+      job_length         <= tcp_scan ? tcp_scan_length : '0;
       job_floor          <= tcp_floor;
       job_drop           <= tcp_drop;
       header_base_offset <= tcp_base_offset;
+      if (delivering || !((tcp_hold || (tcp_in_order && tcp_out_line.holder_valid)) && !tcp_drop))
+      begin
+        record.state_line <= tcp_out_line;
+      end
+    end
+
+    if (hold_result) begin
+      if (hold_rsp.status == HOLD_HELD) begin
+        record.state_line              <= job_line;
+        record.state_line.holder_valid <= 1'b1;
+        record.state_line.holder       <= hold_rsp.holder;
+        job_held                       <= 1'b1;
+      end else begin
+        job_drop <= 1'b1;
+      end
+    end
+
+    if (flow_result) begin
+      if (flow_op == SEGOP_ADVANCE) begin
+        if (flow_rsp.status == SEGRSP_CONFLICT) begin
+          job_drop <= 1'b1;
+        end else begin
+          record.state_line              <= job_line;
+          record.state_line.holder_valid <= flow_rsp.holding;
+        end
+      end else if (flow_rsp.status != SEGRSP_RUN) begin
+        // An eviction of another holder answers holding for a context that
+        // may have none
+        record.state_line.holder_valid <= record.state_line.holder_valid && flow_rsp.holding;
+      end
     end
 
     if (state == LANE_SCAN_WAIT && scan_done) begin
@@ -515,9 +768,23 @@ module hd_engine_lane
       end
     end
 
-    if (state == LANE_FINISH) begin
+    // END tells whether the flow keeps its holder
+    if (deliver_take && dlv.kind == DLV_END) begin
+      record.state_line.holder_valid <= dlv.holding;
+    end
+
+    if (state == LANE_VERDICT) begin
       frame_verdict <= job_drop ? VERDICT_DROP : verdict_max(record.state_line.verdict, job_floor);
-      flow_active   <= record.state_line.state != FLOW_CLOSED;
+    end
+
+    if (state == LANE_CLOSE_CHECK && packet) begin
+      flow_active <= record.state_line.state != FLOW_CLOSED;
+    end
+
+    if (state == LANE_READBACK_DROP) begin
+      readback_verdict <= VERDICT_DROP;
+    end else if (state == LANE_READBACK_VERDICT) begin
+      readback_verdict <= record.state_line.verdict;
     end
 
     if (state == LANE_CONTROL_ELAPSED) begin
@@ -539,13 +806,17 @@ module hd_engine_lane
   // Requests
   // ---------------------------------------------------------------------------
 
+  logic readback_desc;
+
+  assign readback_desc = state == LANE_READBACK_DESC;
+
   assign record_read = (state inside {LANE_FETCH, LANE_STASH, LANE_REUSE}) && !record_requested;
   assign record_read_index = {state inside {LANE_STASH, LANE_REUSE}, cell_index};
   assign record_write = (state == LANE_WRITE) && !event_valid;
   assign record_write_data = record;
 
-  assign desc_req_valid = (state == LANE_FETCH) && packet && !desc_requested;
-  assign desc_req_handle = handle;
+  assign desc_req_valid = ((state == LANE_FETCH && packet) || readback_desc) && !desc_requested;
+  assign desc_req_handle = readback_desc ? readback_handle : handle;
 
   assign stash_clear = state == LANE_RESOLVE;
   assign slot_write = (state == LANE_RESOLVE) && stash_found;
@@ -553,6 +824,8 @@ module hd_engine_lane
   assign slot_write_slot = stash_slot;
 
   assign tcp_request = state == LANE_TCP_REQUEST && !event_valid;
+  assign tcp_readback = delivering && !delivery_skip;
+  assign tcp_skip = delivering && delivery_skip;
   assign tcp_line = record.state_line;
   assign tcp_is_tcp = desc_is_tcp;
   assign tcp_dir = desc_dir;
@@ -561,7 +834,7 @@ module hd_engine_lane
   assign tcp_timestamp = desc_timestamp;
 
   assign scan_start = state == LANE_SCAN_START;
-  assign scan_page = PAGE_W'(handle);
+  assign scan_page = PAGE_W'(delivering ? readback_handle : handle);
   assign scan_byte = LEN_W'(desc_payload_offset) + job_skip;
   assign scan_length = job_length;
   assign scan_state = desc_dir ? record.state_line.dir1.astate : record.state_line.dir0.astate;
@@ -571,21 +844,88 @@ module hd_engine_lane
   assign header_flow_id = record.key_line.flow_id;
   assign header_timestamp = desc_timestamp;
 
-  assign cpl_valid = state == LANE_COMPLETE;
-  assign cpl = '{
-          engine: engine_index,
+  // Segment store
+  logic [SEQ_W-1:0] scan_point;
+
+  assign scan_point = desc_dir ? record.state_line.dir1.next_seq : record.state_line.dir0.next_seq;
+
+  assign hold_valid = state == LANE_HOLD_REQUEST;
+  assign hold_req = '{
           cell_index: cell_index,
-          kind: kind,
+          holder_valid: record.state_line.holder_valid,
+          holder: record.state_line.holder,
+          slot_valid: cell_slot_valid,
+          slot: cell_slot,
+          flow_id: record.key_line.flow_id,
+          dir: desc_dir,
+          scan_point: scan_point,
+          seq: desc_tcp.seq,
+          length: desc_payload_len,
+          fin: desc_tcp.flags[TCP_FIN],
           handle: handle,
-          has_frame: packet,
-          verdict: frame_verdict,
-          flow_active: flow_active,
-          readback: 1'b0,
-          strip: 1'b0
+          frame_len: desc_frame_len,
+          payload_offset: desc_payload_offset,
+          tcp_flags: desc_tcp.flags,
+          timestamp: desc_timestamp
       };
 
-  assign stat_out_of_window = tcp_result && tcp_drop;
-  assign stat_retransmit = tcp_result && tcp_retransmit;
-  assign stat_held_drop = tcp_result && tcp_held_drop;
+  // An advance gives the segment's payload range; its FIN is not compared
+  logic [SEQ_W-1:0] advance_end;
+
+  assign advance_end = desc_tcp.seq + SEQ_W'(desc_payload_len);
+
+  assign flow_valid  = state == LANE_FLOW_REQUEST;
+  always_comb begin
+    flow_req              = '0;
+    flow_req.op           = flow_op;
+    flow_req.cell_index   = cell_index;
+    flow_req.holder_valid = record.state_line.holder_valid;
+    flow_req.holder       = record.state_line.holder;
+    flow_req.flow_id      = record.key_line.flow_id;
+    flow_req.tag          = EVICT_W'(handle);
+    flow_req.dir          = desc_dir;
+    flow_req.handle       = handle;
+    flow_req.seq          = record.state_line.dir0.next_seq;
+    flow_req.end_seq      = record.state_line.dir1.next_seq;
+    if (flow_op == SEGOP_ADVANCE) begin
+      flow_req.seq            = desc_tcp.seq;
+      flow_req.end_seq        = advance_end;
+      flow_req.payload_offset = desc_payload_offset;
+    end
+  end
+
+  assign dlv_pop = deliver_take;
+
+  // Completions; the task's own waits for its run to end
+  logic readback_complete;
+
+  assign readback_complete = state == LANE_READBACK_COMPLETE;
+
+  assign cpl_valid = (state == LANE_COMPLETE) || readback_complete;
+  always_comb begin
+    cpl = '{
+        engine: engine_index,
+        cell_index: cell_index,
+        kind: kind,
+        handle: handle,
+        has_frame: packet && !job_held,
+        verdict: frame_verdict,
+        flow_active: flow_active,
+        readback: 1'b0,
+        strip: 1'b0
+    };
+    if (readback_complete) begin
+      cpl.kind        = TASK_PACKET;
+      cpl.handle      = readback_handle;
+      cpl.has_frame   = 1'b1;
+      cpl.verdict     = readback_verdict;
+      cpl.flow_active = record.state_line.state != FLOW_CLOSED;
+      cpl.readback    = 1'b1;
+    end
+  end
+
+  assign stat_out_of_window = tcp_result && !delivering && tcp_drop;
+  assign stat_retransmit = tcp_result && !delivering && tcp_retransmit;
+  assign stat_held_drop = hold_result && hold_refused;
 
 endmodule

@@ -3,10 +3,10 @@
 // =============================================================================
 
 // Four stages, one segment accepted every cycle: input register, sequence
-// arithmetic, classification and state update, stream offset wrap. The sender's direction
-// state is S and the other direction's is R. A segment wholly above the scan
-// point is not held yet. It is forwarded unscanned, the skipped range is
-// announced and the scan point moves to its end with the automaton at the root.
+// arithmetic, classification and state update, stream offset wrap. The
+// sender's direction state is S and the other direction's is R. A read-back
+// frame and a skipped range from the segment store only move the scan point,
+// so they bypass the window, acknowledgement and accounting rules.
 module hd_tcp
   import hd_pkg::*;
 (
@@ -21,6 +21,8 @@ module hd_tcp
     // Segment and flow state
     input logic                        in_valid,
     input logic                        in_lane,
+    input logic                        in_readback,
+    input logic                        in_skip,
     input hd_state_line_t              in_line,
     input logic                        in_is_tcp,
     input logic                        in_dir,
@@ -42,12 +44,10 @@ module hd_tcp
     output hd_verdict_e                out_floor,
     output logic                       out_drop,
     output logic                       out_syn_data,
-    output logic                       out_gap,
-    output logic           [SEQ_W-1:0] out_gap_seq,
-    output logic           [SEQ_W-1:0] out_gap_length,
+    output logic                       out_hold,
+    output logic                       out_in_order,
     output logic                       out_retransmit,
-    output logic                       out_untracked,
-    output logic                       out_held_drop
+    output logic                       out_untracked
 );
 
   localparam logic [SEQ_W-1:0] ONE = SEQ_W'(1);
@@ -61,6 +61,8 @@ module hd_tcp
   // need no flow state, so each add of stage 1 starts from flops
   logic                        s0_valid;
   logic                        s0_lane;
+  logic                        s0_readback;
+  logic                        s0_skip;
   hd_state_line_t              s0_line;
   logic                        s0_is_tcp;
   logic                        s0_dir;
@@ -87,12 +89,14 @@ module hd_tcp
   logic       in_syn;
   logic [3:0] in_wscale;
 
-  assign in_syn = in_is_tcp && in_tcp.flags[TCP_SYN];
+  assign in_syn = in_is_tcp && in_tcp.flags[TCP_SYN] && !in_readback && !in_skip;
   assign in_wscale = in_dir ? in_line.dir1.wscale : in_line.dir0.wscale;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
       s0_lane          <= in_lane;
+      s0_readback      <= in_readback;
+      s0_skip          <= in_skip;
       s0_line          <= in_line;
       s0_is_tcp        <= in_is_tcp;
       s0_dir           <= in_dir;
@@ -123,6 +127,8 @@ module hd_tcp
 
   logic                        s1_valid;
   logic                        s1_lane;
+  logic                        s1_readback;
+  logic                        s1_skip;
   hd_state_line_t              s1_line;
   hd_dir_state_t               s1_sender;
   hd_dir_state_t               s1_receiver;
@@ -161,6 +167,8 @@ module hd_tcp
   always_ff @(posedge clk) begin
     if (s0_valid) begin
       s1_lane          <= s0_lane;
+      s1_readback      <= s0_readback;
+      s1_skip          <= s0_skip;
       s1_line          <= s0_line;
       s1_sender        <= sender;
       s1_receiver      <= receiver;
@@ -220,10 +228,10 @@ module hd_tcp
   hd_verdict_e                floor;
   logic                       drop;
   logic                       syn_data;
-  logic                       gap;
+  logic                       hold;
+  logic                       in_order;
   logic                       retransmit;
   logic                       frame_untracked;
-  logic                       held_drop;
   logic                       rst_off_scan;
   logic                       expired;
 
@@ -243,31 +251,65 @@ module hd_tcp
       !(s1_line.dir0.flags.fin_acked && s1_line.dir1.flags.fin_acked);
 
   always_comb begin
-    next_sender           = s1_sender;
-    next_receiver         = s1_receiver;
-    next_state            = s1_line.state;
-    next_flags            = s1_line.flags;
-    scan                  = 1'b0;
-    scan_skip             = '0;
-    scan_length           = '0;
-    moved                 = 1'b0;
-    advance               = '0;
-    fresh_isn             = 1'b0;
-    floor                 = VERDICT_FORWARD;
-    drop                  = 1'b0;
-    syn_data              = 1'b0;
-    gap                   = 1'b0;
-    retransmit            = 1'b0;
-    frame_untracked       = 1'b0;
-    held_drop             = 1'b0;
-    rst_off_scan          = 1'b0;
+    next_sender     = s1_sender;
+    next_receiver   = s1_receiver;
+    next_state      = s1_line.state;
+    next_flags      = s1_line.flags;
+    scan            = 1'b0;
+    scan_skip       = '0;
+    scan_length     = '0;
+    moved           = 1'b0;
+    advance         = '0;
+    fresh_isn       = 1'b0;
+    floor           = VERDICT_FORWARD;
+    drop            = 1'b0;
+    syn_data        = 1'b0;
+    hold            = 1'b0;
+    in_order        = 1'b0;
+    retransmit      = 1'b0;
+    frame_untracked = 1'b0;
+    rst_off_scan    = 1'b0;
 
     // Accounting
-    next_sender.packets   = s1_packets;
-    next_sender.bytes     = s1_bytes;
-    next_sender.tcp_flags = s1_sender.tcp_flags | s1_flags;
+    if (!s1_readback && !s1_skip) begin
+      next_sender.packets   = s1_packets;
+      next_sender.bytes     = s1_bytes;
+      next_sender.tcp_flags = s1_sender.tcp_flags | s1_flags;
+    end
 
-    if (untracked) begin
+    if (s1_skip) begin
+      // Skipped range: the scan point moves to its end, the automaton to the root
+      if (start_above) begin
+        moved                = 1'b1;
+        advance              = s1_start_diff;
+        next_sender.next_seq = s1_seq;
+        next_sender.astate   = '0;
+      end
+    end else if (s1_readback) begin
+      // Read-back frame: its bytes past the scan point, then its FIN
+      if (has_data && end_above && !start_above) begin
+        scan                 = 1'b1;
+        scan_skip            = LEN_W'(-s1_start_diff);
+        scan_length          = LEN_W'(s1_end_diff);
+        moved                = 1'b1;
+        advance              = s1_end_diff;
+        next_sender.next_seq = s1_data_end;
+      end
+      if (flag_fin && !s1_sender.flags.fin_seen && !end_below && !start_above) begin
+        next_sender.flags.fin_seen = 1'b1;
+        next_sender.next_seq       = s1_data_end + ONE;
+        moved                      = 1'b1;
+        advance                    = s1_end_diff_fin;
+      end
+      if (next_state inside {FLOW_ESTABLISHED, FLOW_FIN_WAIT, FLOW_CLOSING}) begin
+        if (next_sender.flags.fin_seen && next_receiver.flags.fin_seen) begin
+          next_state = (next_sender.flags.fin_acked && next_receiver.flags.fin_acked) ?
+              FLOW_CLOSED : FLOW_CLOSING;
+        end else if (next_sender.flags.fin_seen || next_receiver.flags.fin_seen) begin
+          next_state = FLOW_FIN_WAIT;
+        end
+      end
+    end else if (untracked) begin
       frame_untracked = 1'b1;
       floor           = untracked_verdict;
     end else if (expired) begin
@@ -349,37 +391,32 @@ module hd_tcp
         rst_off_scan = 1'b1;
       end
     end else begin
-      // Data against the scan point
-      if (has_data) begin
+      // Data against the scan point; a segment above it goes to the store
+      // with its FIN, which takes effect only when the segment is read back
+      if ((has_data && start_above) ||
+          (!has_data && flag_fin && !s1_sender.flags.fin_seen && end_above)) begin
+        hold = 1'b1;
+      end else if (has_data) begin
         if (!end_above) begin
           retransmit = 1'b1;
-        end else if (!start_above) begin
+        end else begin
           scan                 = 1'b1;
+          in_order             = 1'b1;
           scan_skip            = LEN_W'(-s1_start_diff);
           scan_length          = LEN_W'(s1_end_diff);
           moved                = 1'b1;
           advance              = s1_end_diff;
           next_sender.next_seq = s1_data_end;
-        end else begin
-          held_drop            = 1'b1;
-          gap                  = 1'b1;
-          moved                = 1'b1;
-          advance              = s1_end_diff;
-          next_sender.next_seq = s1_data_end;
-          next_sender.astate   = '0;
         end
       end
 
       // FIN in order, after the segment's data
-      if (flag_fin && !s1_sender.flags.fin_seen && !end_below) begin
+      if (flag_fin && !s1_sender.flags.fin_seen && !end_below && !start_above) begin
         next_sender.flags.fin_seen = 1'b1;
         next_sender.next_seq       = s1_data_end + ONE;
+        in_order                   = 1'b1;
         moved                      = 1'b1;
         advance                    = s1_end_diff_fin;
-        if (!has_data && end_above) begin
-          gap                = 1'b1;
-          next_sender.astate = '0;
-        end
       end
 
       // Acknowledgement
@@ -423,12 +460,10 @@ module hd_tcp
   hd_verdict_e                 s2_floor;
   logic                        s2_drop;
   logic                        s2_syn_data;
-  logic                        s2_gap;
-  logic           [ SEQ_W-1:0] s2_gap_seq;
-  logic           [ SEQ_W-1:0] s2_gap_length;
+  logic                        s2_hold;
+  logic                        s2_in_order;
   logic                        s2_retransmit;
   logic                        s2_untracked;
-  logic                        s2_held_drop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -457,16 +492,14 @@ module hd_tcp
       s2_floor <= floor;
       s2_drop <= drop;
       s2_syn_data <= syn_data;
-      s2_gap <= gap;
-      s2_gap_seq <= s1_sender.next_seq;
-      s2_gap_length <= s1_end_diff;
+      s2_hold <= hold;
+      s2_in_order <= in_order;
       s2_retransmit <= retransmit;
       s2_untracked <= frame_untracked;
-      s2_held_drop <= held_drop;
       s2_line.state <= next_state;
       s2_line.flags <= next_flags;
       // An RST off the scan point is counted but is not activity
-      if (!drop && (!closed || expired) && !rst_off_scan) begin
+      if (!drop && (!closed || expired) && !rst_off_scan && !s1_readback && !s1_skip) begin
         s2_line.last_time <= s1_timestamp;
       end
     end
@@ -509,12 +542,10 @@ module hd_tcp
       out_floor       <= s2_floor;
       out_drop        <= s2_drop;
       out_syn_data    <= s2_syn_data;
-      out_gap         <= s2_gap;
-      out_gap_seq     <= s2_gap_seq;
-      out_gap_length  <= s2_gap_length;
+      out_hold        <= s2_hold;
+      out_in_order    <= s2_in_order;
       out_retransmit  <= s2_retransmit;
       out_untracked   <= s2_untracked;
-      out_held_drop   <= s2_held_drop;
     end
   end
 

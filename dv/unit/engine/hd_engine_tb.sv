@@ -3,8 +3,9 @@
 // =============================================================================
 
 // The testbench plays the context manager (tasks), the flow table (context
-// deliveries), the frame store (descriptors and frames) and the binder
-// (completions, snapshots, write-back results). Expected values come from a
+// deliveries), the frame store (descriptors and frames), the binder
+// (completions, snapshots, write-back results) and the segment store
+// (answers scripted by each test). Expected values come from a
 // TCP model written from the specification, an automaton built here from the
 // pattern list, and a plain byte-stream scanner.
 module hd_engine_tb
@@ -48,6 +49,9 @@ module hd_engine_tb
   hd_hit_if hit_bus ();
   hd_event_if event_bus ();
   hd_load_if load_bus ();
+  hd_seg_hold_if hold_bus ();
+  hd_seg_flow_if flow_bus ();
+  hd_seg_dlv_if seg_dlv_bus ();
 
   logic              idle;
   logic [LOAD_W-1:0] load_number;
@@ -74,6 +78,9 @@ module hd_engine_tb
       .hit_out           (hit_bus),
       .event_out         (event_bus),
       .load_in           (load_bus),
+      .seg_hold          (hold_bus),
+      .seg_flow          (flow_bus),
+      .seg_dlv           (seg_dlv_bus),
       .idle              (idle),
       .stat_out_of_window(stat_out_of_window),
       .stat_retransmit   (stat_retransmit),
@@ -295,19 +302,19 @@ module hd_engine_tb
   } expect_cpl_t;
 
   // Model state of each cell's flow
-  hd_record_t  model_rec            [CELLS];
-  byte         window               [CELLS] [2] [$];
-  longint      stream_off           [CELLS] [2];
-  hit_t        expect_hits          [CELLS] [$];
-  expect_cpl_t expect_cpl           [int];
-  int          expect_order         [CELLS] [$];
+  hd_record_t  model_rec             [CELLS];
+  byte         window                [CELLS] [2] [$];
+  longint      stream_off            [CELLS] [2];
+  hit_t        expect_hits           [CELLS] [$];
+  expect_cpl_t expect_cpl            [int];
+  int          expect_order          [CELLS] [$];
   int          expect_oow = 0;
   int          expect_retx = 0;
   int          expect_held = 0;
   int          expect_untracked = 0;
   int          expect_events = 0;
   int          expect_reuse_ends = 0;
-  hd_alert_e   expect_alerts        [    $];
+  hd_alert_e   expect_alerts         [    $];
   int          max_pattern = 0;
 
   function automatic longint offset_of(hd_dir_state_t d);
@@ -359,6 +366,61 @@ module hd_engine_tb
     end
     model_rec[flow_cell].state_line.load_number = load_number;
   endfunction
+
+  // A test scripts the store's answers per cell, in request order. Both the
+  // model and the responder take them from the same script.
+  class dlv_item;
+    hd_dlv_kind_e        kind;
+    bit                  dir;
+    logic         [31:0] seq;
+    int                  length;
+    byte                 payload [$];
+    bit                  fin;
+    bit                  drop;
+    bit                  holding;
+    int                  skip;
+  endclass
+
+  class flow_item;
+    hd_seg_rsp_e status;
+    bit          holding;
+    dlv_item     deliveries[$];
+  endclass
+
+  class hold_item;
+    hd_hold_status_e status;
+    int              holder;
+  endclass
+
+  typedef struct {
+    bit          holder_valid;
+    int          holder;
+    logic [31:0] scan_point;
+    logic [31:0] seq;
+    int          length;
+    bit          fin;
+    int          dir;
+  } hold_req_t;
+
+  typedef struct {
+    hd_seg_op_e  op;
+    bit          holder_valid;
+    int          holder;
+    int          tag;
+    int          dir;
+    logic [31:0] seq;
+    logic [31:0] end_seq;
+  } flow_req_t;
+
+  hold_item    model_hold_plan[CELLS][$];
+  hold_item    store_hold_plan[CELLS][$];
+  flow_item    model_flow_plan[CELLS][$];
+  flow_item    store_flow_plan[CELLS][$];
+  hold_req_t   expect_hold_req[CELLS][$];
+  flow_req_t   expect_flow_req[CELLS][$];
+  hd_verdict_e expect_readback[CELLS][$];
+  bit          model_held;
+  flow_item    model_run;
 
   // One segment against the specification's sequencing rules
   function automatic hd_verdict_e model_segment(int flow_cell, hd_desc_t desc, byte payload[$]);
@@ -449,34 +511,56 @@ module hd_engine_tb
       int start = sdiff(dseq, s.next_seq);
       int stop = sdiff(dseq + len, s.next_seq);
       longint old_off = offset_of(s);
-      if (len != 0) begin
-        if (stop <= 0) begin
-          expect_retx++;
-        end else if (start <= 0) begin
-          for (int i = -start; i < len; i++) scan_bytes.push_back(payload[i]);
-          s.next_seq = dseq + len;
+      bit in_order = 0;
+      bit fin_now = 0;
+      if ((len != 0 && start > 0) || (len == 0 && f[TCP_FIN] && !s.flags.fin_seen && stop > 0)) begin
+        // Above the scan point: the store's scripted answer decides
+        hold_item plan = next_hold(flow_cell);
+        expect_hold_req[flow_cell].push_back(
+            '{holder_valid: line.holder_valid, holder: line.holder, scan_point: s.next_seq,
+            seq: desc.tcp.seq, length: len, fin: f[TCP_FIN], dir: dir});
+        if (plan.status == HOLD_HELD) begin
+          line.holder_valid = 1;
+          line.holder = HOLDER_W'(plan.holder);
+          model_held = 1;
+        end else if (plan.status == HOLD_UNCHECKED) begin
+          expect_events++;
+          expect_alerts.push_back(ALERT_UNCHECKED);
+          return VERDICT_DROP;
         end else begin
           expect_held++;
-          expect_events++;
-          expect_alerts.push_back(ALERT_GAP);
-          window[flow_cell][dir].delete();
-          stream_off[flow_cell][dir] += stop;
+          return VERDICT_DROP;
+        end
+      end else if (len != 0) begin
+        if (stop <= 0) begin
+          expect_retx++;
+        end else begin
+          for (int i = -start; i < len; i++) scan_bytes.push_back(payload[i]);
           s.next_seq = dseq + len;
-          s.astate   = 0;
+          in_order   = 1;
         end
       end
-      if (f[TCP_FIN] && !s.flags.fin_seen && stop >= 0) begin
-        if (len == 0 && stop > 0) begin
-          expect_events++;
-          expect_alerts.push_back(ALERT_GAP);
-          window[flow_cell][dir].delete();
-          stream_off[flow_cell][dir] += stop;
-          s.astate = 0;
-        end
+      if (f[TCP_FIN] && !s.flags.fin_seen && stop >= 0 && !model_held) begin
         s.flags.fin_seen = 1;
         s.next_seq = dseq + len + 1;
-        stream_off[flow_cell][dir] += 1;
+        in_order = 1;
+        fin_now = 1;
       end
+      // An in-order segment of a flow with a holder asks the store first
+      if (in_order && line.holder_valid) begin
+        flow_item plan = next_flow(flow_cell, SEGOP_ADVANCE);
+        expect_flow_req[flow_cell].push_back('{op: SEGOP_ADVANCE, holder_valid: 1'b1,
+                                             holder: line.holder, tag: 0, dir: dir,
+                                             seq: desc.tcp.seq, end_seq: desc.tcp.seq + len});
+        if (plan.status == SEGRSP_CONFLICT) begin
+          expect_events++;
+          expect_alerts.push_back(ALERT_CONFLICT);
+          return VERDICT_DROP;
+        end
+        line.holder_valid = plan.holding;
+        if (plan.status == SEGRSP_RUN) model_run = plan;
+      end
+      if (fin_now) stream_off[flow_cell][dir] += 1;
       if (32'(s.next_seq - s.isn - 32'd1) < 32'(old_off)) s.wrap++;
       if (f[TCP_ACK]) begin
         // The last acknowledgement sets the other direction's window edge
@@ -509,6 +593,179 @@ module hd_engine_tb
     line.last_time = desc.timestamp;
     model_rec[flow_cell].state_line = line;
     return (line.verdict > floor) ? line.verdict : floor;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Segment store plans
+  // ---------------------------------------------------------------------------
+
+  function automatic void plan_hold(int flow_cell, hd_hold_status_e status, int holder = 0);
+    hold_item item = new();
+    item.status = status;
+    item.holder = holder;
+    model_hold_plan[flow_cell].push_back(item);
+    store_hold_plan[flow_cell].push_back(item);
+  endfunction
+
+  function automatic flow_item plan_flow(int flow_cell, hd_seg_rsp_e status, bit holding);
+    flow_item item = new();
+    item.status  = status;
+    item.holding = holding;
+    model_flow_plan[flow_cell].push_back(item);
+    store_flow_plan[flow_cell].push_back(item);
+    return item;
+  endfunction
+
+  function automatic void plan_frame(flow_item run, bit dir, logic [31:0] seq, byte payload[$],
+                                     int skip, bit drop = 0, bit fin = 0);
+    dlv_item item = new();
+    item.kind = DLV_FRAME;
+    item.dir = dir;
+    item.seq = seq;
+    item.length = payload.size() + fin;
+    item.payload = payload;
+    item.fin = fin;
+    item.drop = drop;
+    item.skip = skip;
+    run.deliveries.push_back(item);
+  endfunction
+
+  function automatic void plan_skip(flow_item run, bit dir, logic [31:0] seq, int length);
+    dlv_item item = new();
+    item.kind = DLV_SKIP;
+    item.dir = dir;
+    item.seq = seq;
+    item.length = length;
+    run.deliveries.push_back(item);
+  endfunction
+
+  function automatic void plan_end(flow_item run, bit holding);
+    dlv_item item = new();
+    item.kind = DLV_END;
+    item.holding = holding;
+    run.deliveries.push_back(item);
+  endfunction
+
+  // Unscripted holds are refused for room, unscripted advances find nothing
+  function automatic hold_item next_hold(int flow_cell);
+    hold_item item;
+    if (model_hold_plan[flow_cell].size() != 0) return model_hold_plan[flow_cell].pop_front();
+    item = new();
+    item.status = HOLD_SHARE;
+    store_hold_plan[flow_cell].push_back(item);
+    return item;
+  endfunction
+
+  function automatic flow_item next_flow(int flow_cell, hd_seg_op_e op);
+    flow_item item;
+    if (model_flow_plan[flow_cell].size() != 0) return model_flow_plan[flow_cell].pop_front();
+    item = new();
+    item.status = (op == SEGOP_ADVANCE) ? SEGRSP_NONE : SEGRSP_DONE;
+    item.holding = op == SEGOP_ADVANCE;
+    store_flow_plan[flow_cell].push_back(item);
+    return item;
+  endfunction
+
+  function automatic void model_wrap(ref hd_dir_state_t d, input longint old_off);
+    if (32'(d.next_seq - d.isn - 32'd1) < 32'(old_off)) d.wrap++;
+  endfunction
+
+  // The run's deliveries in order: frames scanned past the scan point, skipped
+  // ranges moving it with the automaton at the root, END giving the holder
+  function automatic void model_deliveries(int flow_cell, flow_item run);
+    foreach (run.deliveries[k]) begin
+      dlv_item item = run.deliveries[k];
+      hd_state_line_t line = model_rec[flow_cell].state_line;
+      hd_dir_state_t s = item.dir ? line.dir1 : line.dir0;
+      hd_dir_state_t r = item.dir ? line.dir0 : line.dir1;
+      longint old_off = offset_of(s);
+      int len = item.payload.size();
+      int start = sdiff(item.seq, s.next_seq);
+      int stop = sdiff(item.seq + len, s.next_seq);
+      case (item.kind)
+        DLV_FRAME: begin
+          if (item.drop) begin
+            expect_events++;
+            expect_alerts.push_back(ALERT_CONFLICT);
+            expect_readback[flow_cell].push_back(VERDICT_DROP);
+            continue;
+          end
+          if (len != 0 && stop > 0 && start <= 0) begin
+            byte bytes[$];
+            hd_verdict_e scanned;
+            for (int i = -start; i < len; i++) bytes.push_back(item.payload[i]);
+            scanned = model_scan(flow_cell, item.dir, bytes);
+            if (scanned > line.verdict) line.verdict = scanned;
+            s.next_seq = item.seq + len;
+          end
+          if (item.fin && !s.flags.fin_seen && stop >= 0 && start <= 0) begin
+            s.flags.fin_seen = 1;
+            s.next_seq = item.seq + len + 1;
+            stream_off[flow_cell][item.dir] += 1;
+          end
+          if (line.state inside {FLOW_ESTABLISHED, FLOW_FIN_WAIT, FLOW_CLOSING}) begin
+            if (s.flags.fin_seen && r.flags.fin_seen) begin
+              line.state = (s.flags.fin_acked && r.flags.fin_acked) ? FLOW_CLOSED : FLOW_CLOSING;
+            end else if (s.flags.fin_seen || r.flags.fin_seen) begin
+              line.state = FLOW_FIN_WAIT;
+            end
+          end
+          expect_readback[flow_cell].push_back(line.verdict);
+        end
+        DLV_SKIP: begin
+          int gap = sdiff(item.seq + item.length, s.next_seq);
+          if (gap > 0) begin
+            window[flow_cell][item.dir].delete();
+            stream_off[flow_cell][item.dir] += gap;
+            s.next_seq = item.seq + item.length;
+            s.astate   = 0;
+          end
+        end
+        default: line.holder_valid = item.holding;
+      endcase
+      model_wrap(s, old_off);
+      if (item.dir) begin
+        line.dir1 = s;
+        line.dir0 = r;
+      end else begin
+        line.dir0 = s;
+        line.dir1 = r;
+      end
+      model_rec[flow_cell].state_line = line;
+    end
+  endfunction
+
+  // A flow that ends while it holds segments releases them
+  function automatic void model_release_check(int flow_cell);
+    hd_state_line_t line = model_rec[flow_cell].state_line;
+    if (line.holder_valid && (line.state inside {FLOW_CLOSED, FLOW_UNTRACKED} ||
+                              line.flags.untracked)) begin
+      flow_item plan = next_flow(flow_cell, SEGOP_RELEASE);
+      expect_flow_req[flow_cell].push_back('{op: SEGOP_RELEASE, holder_valid: 1'b1,
+                                           holder: line.holder, tag: 0, dir: 0,
+                                           seq: line.dir0.next_seq, end_seq: line.dir1.next_seq});
+      if (plan.status == SEGRSP_RUN) begin
+        model_deliveries(flow_cell, plan);
+      end else begin
+        model_rec[flow_cell].state_line.holder_valid = plan.holding;
+      end
+    end
+  endfunction
+
+  // An eviction task sends the holder from its context and both scan points
+  function automatic void model_evict(int flow_cell, int tag);
+    hd_state_line_t line = model_rec[flow_cell].state_line;
+    flow_item plan = next_flow(flow_cell, SEGOP_EVICT);
+    model_task_start(flow_cell);
+    expect_flow_req[flow_cell].push_back('{op: SEGOP_EVICT, holder_valid: line.holder_valid,
+                                         holder: line.holder, tag: tag, dir: 0,
+                                         seq: line.dir0.next_seq, end_seq: line.dir1.next_seq});
+    if (plan.status == SEGRSP_RUN) begin
+      model_deliveries(flow_cell, plan);
+    end else begin
+      model_rec[flow_cell].state_line.holder_valid = line.holder_valid && plan.holding;
+    end
+    model_release_check(flow_cell);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -546,18 +803,24 @@ module hd_engine_tb
 
   // Like the manager, the first task of a residency opens the cell and the
   // context is delivered after it
-  bit          cell_open     [CELLS];
-  bit          dlv_waiting   [CELLS];
-  hd_ctx_src_e dlv_source    [CELLS];
-  hd_record_t  dlv_record    [CELLS];
-  bit          dlv_slot_valid[CELLS];
-  int          dlv_slot      [CELLS];
-  bit          delivered     [CELLS];
+  bit          cell_open         [CELLS];
+  bit          dlv_waiting       [CELLS];
+  hd_ctx_src_e dlv_source        [CELLS];
+  hd_record_t  dlv_record        [CELLS];
+  bit          dlv_slot_valid    [CELLS];
+  int          dlv_slot          [CELLS];
+  bit          delivered         [CELLS];
+
+  bit          task_bus_busy = 0;
+  bit          dlv_bus_busy = 0;
 
   task automatic send_task(int flow_cell, hd_task_kind_e kind, int handle, bit reread = 0,
                            int engine = ENGINE);
     bit alloc = (engine == ENGINE) && !cell_open[flow_cell];
     if (alloc) cell_open[flow_cell] = 1;
+    // Threads that drive the bus in the same cycle take turns
+    while (task_bus_busy) @(posedge clk);
+    task_bus_busy = 1;
     @(negedge clk);
     task_bus.valid = 1'b1;
     task_bus.task_entry = '{
@@ -570,6 +833,7 @@ module hd_engine_tb
     };
     @(posedge clk);
     task_bus.valid <= 1'b0;
+    task_bus_busy = 0;
     if (alloc && dlv_waiting[flow_cell]) begin
       dlv_waiting[flow_cell] = 0;
       repeat ($urandom_range(0, 40)) @(posedge clk);
@@ -598,6 +862,8 @@ module hd_engine_tb
 
   task automatic drive_delivery(int flow_cell, hd_ctx_src_e source, hd_record_t rec, bit slot_valid,
                                 int slot);
+    while (dlv_bus_busy) @(posedge clk);
+    dlv_bus_busy = 1;
     @(negedge clk);
     dlv_bus.valid = 1'b1;
     dlv_bus.dlv = '{
@@ -610,6 +876,7 @@ module hd_engine_tb
     };
     @(posedge clk);
     dlv_bus.valid <= 1'b0;
+    dlv_bus_busy = 0;
     delivered[flow_cell] = 1;
   endtask
 
@@ -638,11 +905,17 @@ module hd_engine_tb
     next_time += 100;
     handle = store_frame(desc, payload);
     if (model) begin
+      hd_verdict_e verdict;
+      model_held = 0;
+      model_run  = null;
+      verdict    = model_segment(flow_cell, desc, payload);
+      if (model_run != null) model_deliveries(flow_cell, model_run);
+      model_release_check(flow_cell);
       expect_cpl[handle] = '{
           flow_cell: flow_cell,
-          verdict: model_segment(flow_cell, desc, payload),
+          verdict: verdict,
           active: model_rec[flow_cell].state_line.state != FLOW_CLOSED,
-          has_frame: 1
+          has_frame: !model_held
       };
     end
     expect_order[flow_cell].push_back(handle);
@@ -654,6 +927,7 @@ module hd_engine_tb
   // ---------------------------------------------------------------------------
 
   int                completed = 0;
+  int                readback_done     [    $];
   int                got_oow = 0;
   int                got_retx = 0;
   int                got_held = 0;
@@ -681,7 +955,27 @@ module hd_engine_tb
         $display("ERROR: ", "completion for engine %0d", c.engine);
         errors++;
       end
-      if (c.kind == TASK_PACKET) begin
+      if (c.readback) begin
+        if (c.kind != TASK_PACKET || !c.has_frame || c.strip ||
+            expect_readback[c.cell_index].size() == 0) begin
+          $display("ERROR: ", "unexpected read-back completion %p", c);
+          errors++;
+        end else begin
+          automatic hd_verdict_e want = expect_readback[c.cell_index].pop_front();
+          if (c.verdict != want) begin
+            $display("ERROR: ", "read-back handle %0d: verdict %s, expected %s", h,
+                     c.verdict.name(), want.name());
+            errors++;
+          end
+          // The task that started the run completes after it
+          if (expect_order[c.cell_index].size() == 0) begin
+            $display("ERROR: ", "read-back completion after its task, cell %0d", c.cell_index);
+            errors++;
+          end
+        end
+        readback_done.push_back(h);
+        free_frame(h);
+      end else if (c.kind == TASK_PACKET) begin
         if (!expect_cpl.exists(h)) begin
           $display("ERROR: ", "unexpected completion handle %0d", h);
           errors++;
@@ -694,11 +988,13 @@ module hd_engine_tb
           end else begin
             void'(expect_order[c.cell_index].pop_front());
           end
-          if (c.verdict != expect_cpl[h].verdict || !c.has_frame ||
+          if ((expect_cpl[h].has_frame && c.verdict != expect_cpl[h].verdict) ||
+              c.has_frame != expect_cpl[h].has_frame || c.strip ||
               c.cell_index != CELL_W'(expect_cpl[h].flow_cell)) begin
-            $display("ERROR: ", "handle %0d: verdict %s cell %0d, expected %s cell %0d", h,
-                     c.verdict.name(), c.cell_index, expect_cpl[h].verdict.name(),
-                     expect_cpl[h].flow_cell);
+            $display("ERROR: ",
+                     "handle %0d: verdict %s frame %0b cell %0d, expected %s %0b cell %0d", h,
+                     c.verdict.name(), c.has_frame, c.cell_index, expect_cpl[h].verdict.name(),
+                     expect_cpl[h].has_frame, expect_cpl[h].flow_cell);
             errors++;
           end
           expect_cpl.delete(h);
@@ -709,7 +1005,7 @@ module hd_engine_tb
           $display("ERROR: ", "unexpected control completion tag %0d: %p", h, c);
           errors++;
         end else begin
-          if (c.flow_active != expect_cpl[1000000+h].active || c.has_frame) begin
+          if (c.flow_active != expect_cpl[1000000+h].active || c.has_frame || c.strip) begin
             $display("ERROR: ", "control tag %0d: active %0b, expected %0b", h, c.flow_active,
                      expect_cpl[1000000+h].active);
             errors++;
@@ -751,6 +1047,215 @@ module hd_engine_tb
       end
     end
   end
+
+
+  // ---------------------------------------------------------------------------
+  // Segment store responder
+  // ---------------------------------------------------------------------------
+
+  // Answers five to twelve cycles after a request, in request order. After a
+  // RUN answer the cell's deliveries follow, at most two frames ahead of the
+  // engine's credits.
+  typedef struct {
+    longint       due;
+    hd_hold_rsp_t rsp;
+  } hold_due_t;
+  typedef struct {
+    longint           due;
+    hd_seg_flow_rsp_t rsp;
+    flow_item         plan;
+    int               flow_cell;
+  } flow_due_t;
+
+  hold_due_t hold_due          [    $];
+  flow_due_t flow_due          [    $];
+  dlv_item   dlv_pending       [CELLS] [$];
+  int        frames_ahead      [CELLS];
+  int        max_ahead = 0;
+  int        hold_requests = 0;
+  int        flow_requests = 0;
+  int        credits = 0;
+
+  function automatic void check_hold_req(hd_hold_req_t q);
+    int flow_cell = q.cell_index;
+    hold_req_t want;
+    if (expect_hold_req[flow_cell].size() == 0) begin
+      $display("ERROR: ",
+               "unexpected hold request: cell %0d dir %0d scan point %h seq %h length %0d",
+               q.cell_index, q.dir, q.scan_point, q.seq, q.length);
+      errors++;
+      return;
+    end
+    want = expect_hold_req[flow_cell].pop_front();
+    if (q.holder_valid != want.holder_valid || (want.holder_valid && q.holder != HOLDER_W'(want.holder))
+        || q.scan_point != want.scan_point || q.seq != want.seq || q.length != LEN_W'(want.length)
+        || q.fin != want.fin || q.dir != want.dir[0] || q.flow_id != (32'hF000_0000 | 32'(flow_cell))
+        || descs[q.handle].tcp.seq != q.seq || q.frame_len != descs[q.handle].frame_len
+        || q.payload_offset != descs[q.handle].payload_offset) begin
+      $display("ERROR: ", "hold request cell %0d: %p, expected %p", flow_cell, q, want);
+      errors++;
+    end
+  endfunction
+
+  function automatic void check_flow_req(hd_seg_flow_req_t q);
+    int flow_cell = q.cell_index;
+    flow_req_t want;
+    if (expect_flow_req[flow_cell].size() == 0) begin
+      $display("ERROR: ", "unexpected flow request %p", q);
+      errors++;
+      return;
+    end
+    want = expect_flow_req[flow_cell].pop_front();
+    if (q.op != want.op || q.holder_valid != want.holder_valid ||
+        (want.holder_valid && q.holder != HOLDER_W'(want.holder)) || q.seq != want.seq ||
+        q.end_seq != want.end_seq || q.flow_id != (32'hF000_0000 | 32'(flow_cell)) ||
+        (q.op == SEGOP_EVICT && q.tag != EVICT_W'(want.tag)) ||
+        (q.op == SEGOP_ADVANCE && (q.dir != want.dir[0] || descs[q.handle].tcp.seq != q.seq ||
+                                   q.payload_offset != descs[q.handle].payload_offset))) begin
+      $display("ERROR: ", "flow request cell %0d: %p, expected %p", flow_cell, q, want);
+      errors++;
+    end
+  endfunction
+
+  // A delivered frame is written into the frame store under a new handle
+  function automatic int store_readback(dlv_item item);
+    hd_desc_t desc = '0;
+    desc.is_tcp = 1'b1;
+    desc.dir = item.dir;
+    desc.tcp.seq = item.seq;
+    desc.tcp.flags = item.fin ? 8'h11 : 8'h10;
+    desc.payload_offset = 8'(HEADER_BYTES);
+    desc.payload_len = LEN_W'(item.payload.size());
+    desc.frame_len = LEN_W'(HEADER_BYTES + item.payload.size());
+    desc.timestamp = 64'(next_time);
+    return store_frame(desc, item.payload);
+  endfunction
+
+  always @(posedge clk) begin
+    hold_bus.req_ready <= rst_n && ($urandom_range(0, 3) != 0);
+    flow_bus.req_ready <= rst_n && ($urandom_range(0, 3) != 0);
+    hold_bus.rsp_valid <= 1'b0;
+    flow_bus.rsp_valid <= 1'b0;
+    seg_dlv_bus.valid  <= 1'b0;
+
+    if (rst_n && hold_bus.req_valid && hold_bus.req_ready) begin
+      automatic hd_hold_req_t q = hold_bus.req;
+      automatic hd_hold_rsp_t rsp = '0;
+      hold_requests++;
+      check_hold_req(q);
+      rsp.cell_index = q.cell_index;
+      if (store_hold_plan[q.cell_index].size() == 0) begin
+        $display("ERROR: ", "hold request without a plan, cell %0d", q.cell_index);
+        errors++;
+        rsp.status = HOLD_SHARE;
+      end else begin
+        automatic hold_item plan = store_hold_plan[q.cell_index].pop_front();
+        rsp.status = plan.status;
+        rsp.holder = HOLDER_W'(plan.holder);
+      end
+      hold_due.push_back('{due: cycle + $urandom_range(5, 12), rsp: rsp});
+    end
+
+    if (rst_n && flow_bus.req_valid && flow_bus.req_ready) begin
+      automatic hd_seg_flow_req_t q = flow_bus.req;
+      automatic flow_due_t d;
+      flow_requests++;
+      check_flow_req(q);
+      d.due = cycle + $urandom_range(5, 12);
+      d.flow_cell = q.cell_index;
+      d.rsp = '0;
+      d.rsp.cell_index = q.cell_index;
+      d.rsp.scan_end = q.end_seq;
+      if (store_flow_plan[q.cell_index].size() == 0) begin
+        $display("ERROR: ", "flow request without a plan, cell %0d", q.cell_index);
+        errors++;
+        d.plan = null;
+        d.rsp.status = SEGRSP_NONE;
+      end else begin
+        d.plan = store_flow_plan[q.cell_index].pop_front();
+        d.rsp.status = d.plan.status;
+        d.rsp.holding = d.plan.holding;
+      end
+      if (flow_due.size() != 0 && flow_due[$].due > d.due) d.due = flow_due[$].due;
+      flow_due.push_back(d);
+    end
+
+    if (hold_due.size() != 0 && hold_due[0].due <= cycle) begin
+      automatic hold_due_t d = hold_due.pop_front();
+      hold_bus.rsp_valid <= 1'b1;
+      hold_bus.rsp       <= d.rsp;
+    end
+
+    if (flow_due.size() != 0 && flow_due[0].due <= cycle) begin
+      automatic flow_due_t d = flow_due.pop_front();
+      flow_bus.rsp_valid <= 1'b1;
+      flow_bus.rsp       <= d.rsp;
+      if (d.plan != null && d.plan.status == SEGRSP_RUN) begin
+        foreach (d.plan.deliveries[k]) dlv_pending[d.flow_cell].push_back(d.plan.deliveries[k]);
+      end
+    end
+
+    // Credits name the flow_cell of a finished frame
+    if (rst_n && seg_dlv_bus.credit) begin
+      automatic int flow_cell = seg_dlv_bus.credit_cell;
+      credits++;
+      if (frames_ahead[flow_cell] == 0) begin
+        $display("ERROR: ", "credit for cell %0d with no frame out", flow_cell);
+        errors++;
+      end else begin
+        frames_ahead[flow_cell]--;
+      end
+    end
+
+    // One delivery a cycle, some cycles none
+    if (rst_n && $urandom_range(0, 2) != 0) begin
+      for (int flow_cell = 0; flow_cell < CELLS; flow_cell++) begin
+        if (dlv_pending[flow_cell].size() != 0 &&
+            (dlv_pending[flow_cell][0].kind != DLV_FRAME || frames_ahead[flow_cell] < 2)) begin
+          automatic dlv_item item = dlv_pending[flow_cell].pop_front();
+          automatic hd_dlv_t out = '0;
+          out.kind = item.kind;
+          out.cell_index = CELL_W'(flow_cell);
+          out.dir = item.dir;
+          out.seq = item.seq;
+          out.length = SEQ_W'(item.length);
+          out.skip = LEN_W'(item.skip);
+          out.drop = item.drop;
+          out.holding = item.kind == DLV_END ? item.holding : 1'b1;
+          if (item.kind == DLV_FRAME) begin
+            out.handle = HANDLE_W'(store_readback(item));
+            frames_ahead[flow_cell]++;
+            if (frames_ahead[flow_cell] > max_ahead) max_ahead = frames_ahead[flow_cell];
+          end
+          seg_dlv_bus.valid <= 1'b1;
+          seg_dlv_bus.dlv   <= out;
+          break;
+        end
+      end
+    end
+  end
+
+  // Every script used up, every request answered, every frame credited
+  function automatic void check_store();
+    for (int flow_cell = 0; flow_cell < CELLS; flow_cell++) begin
+      if (store_hold_plan[flow_cell].size() != 0 || store_flow_plan[flow_cell].size() != 0 ||
+          expect_hold_req[flow_cell].size() != 0 || expect_flow_req[flow_cell].size() != 0 ||
+          dlv_pending[flow_cell].size() != 0 || frames_ahead[flow_cell] != 0 ||
+          expect_readback[flow_cell].size() != 0) begin
+        $display("ERROR: ", "cell %0d store left: holds %0d/%0d flows %0d/%0d deliveries %0d",
+                 flow_cell, store_hold_plan[flow_cell].size(), expect_hold_req[flow_cell].size(),
+                 store_flow_plan[flow_cell].size(), expect_flow_req[flow_cell].size(),
+                 dlv_pending[flow_cell].size());
+        $display("ERROR: ", "cell %0d frames ahead %0d, read-back completions missing %0d",
+                 flow_cell, frames_ahead[flow_cell], expect_readback[flow_cell].size());
+        errors++;
+      end
+    end
+    if (hold_due.size() != 0 || flow_due.size() != 0) begin
+      $display("ERROR: ", "store answers still due");
+      errors++;
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Checks
@@ -883,6 +1388,10 @@ module hd_engine_tb
       lengths.push_back(n);
       at += n;
     end
+  endfunction
+
+  function automatic void place(ref byte stream[$], input int at, input string text);
+    for (int i = 0; i < text.len(); i++) stream[at+i] = byte'(text[i]);
   endfunction
 
   function automatic void slice(byte stream[$], int from, int count, ref byte part[$]);
@@ -1258,6 +1767,137 @@ module hd_engine_tb
     check_record(flow_cell);
   endtask
 
+  // An expired context goes to its teardown snapshot. A frame that runs
+  // before the snapshot is counted in the closed context, and one that runs
+  // after it starts a new flow with only its own counts. Frames offered at
+  // each cycle around the snapshot must land in exactly one of the two.
+  task automatic expire_cell(int flow_cell, int tag);
+    hd_record_t rec;
+    rec = established_record(flow_cell, 32'h100 * flow_cell, 32'h900 * flow_cell);
+    rec.state_line.last_time = time_ns;
+    model_start(flow_cell, rec);
+    deliver(flow_cell, CTX_FROM_HBM, rec, 1, 40 + flow_cell);
+    time_ns = time_ns + 64'(cfg.timeout_established) * 64'd1024 + 64'd10;
+    expect_cpl[1000000+tag] = '{
+        flow_cell: flow_cell,
+        verdict: VERDICT_FORWARD,
+        active: 0,
+        has_frame: 0
+    };
+    expect_order[flow_cell].push_back(tag);
+    send_task(flow_cell, TASK_EXPIRY, tag);
+    wait_quiet();
+  endtask
+
+  task automatic rejoin_frame(int flow_cell, bit dir, output int handle, output longint stamp);
+    byte payload[$];
+    append_random(payload, 24);
+    stamp = longint'(next_time);
+    send_segment(flow_cell, dir, dir ? 32'h900 * flow_cell + 1 : 32'h100 * flow_cell + 1, 0, 8'h10,
+                 payload, 0, 65535, 0, handle);
+    expect_cpl[handle] = '{
+        flow_cell: flow_cell,
+        verdict: VERDICT_FORWARD,
+        active: 1,
+        has_frame: 1
+    };
+  endtask
+
+  function automatic bit counts_only(hd_record_t rec, bit dir, longint stamp);
+    hd_dir_state_t own = dir ? rec.state_line.dir1 : rec.state_line.dir0;
+    hd_dir_state_t other = dir ? rec.state_line.dir0 : rec.state_line.dir1;
+    return rec.state_line.state != FLOW_CLOSED && own.packets == 1 && other.packets == 0 &&
+        rec.key_line.created == 64'(stamp) && rec.state_line.last_time == 64'(stamp);
+  endfunction
+
+  task automatic scenario_expiry_rejoin();
+    hd_snapshot_t first;
+    hd_snapshot_t second;
+    int           handle;
+    longint       stamp;
+    int           counted = 0;
+    int           restarted = 0;
+    int           held = 0;
+    bit           fresh_after;
+
+    // Before the snapshot: counted in the closed context
+    expire_cell(5, 21);
+    rejoin_frame(5, 1'b0, handle, stamp);
+    send_task(5, TASK_PACKET, handle);
+    wait_quiet();
+    snapshot(5, first);
+    if (first.record.state_line.state != FLOW_CLOSED ||
+        first.record.state_line.dir0.packets != 1 ||
+        first.record.state_line.last_time != 64'(stamp)) begin
+      $display("ERROR: ", "frame before the snapshot not in the closed context %p",
+               first.record.state_line);
+      errors++;
+    end
+
+    // After the snapshot: a new flow of its own, untracked because its
+    // first frame is no SYN
+    rejoin_frame(5, 1'b1, handle, stamp);
+    expect_untracked++;
+    send_task(5, TASK_PACKET, handle);
+    wait_quiet();
+    snapshot(5, second);
+    if (!counts_only(second.record, 1'b1, stamp)) begin
+      $display("ERROR: ", "frame after the snapshot did not start a new flow %p",
+               second.record.state_line);
+      errors++;
+    end
+
+    // Frames offered 0 to 15 cycles ahead of the snapshot request
+    for (int delay = 0; delay < 16; delay++) begin
+      int flow_cell = 8 + delay % 8;
+      end_residency(flow_cell);
+      expire_cell(flow_cell, 100 + delay);
+      rejoin_frame(flow_cell, 1'b1, handle, stamp);
+      fork
+        send_task(flow_cell, TASK_PACKET, handle);
+        begin
+          repeat (delay) @(posedge clk);
+          fork
+            snapshot(flow_cell, first);
+            begin
+              @(posedge clk);
+              while (snap_bus.req_valid) begin
+                held += int'(!snap_bus.req_ready);
+                @(posedge clk);
+              end
+            end
+          join
+        end
+      join
+      wait_quiet();
+      snapshot(flow_cell, second);
+      fresh_after = counts_only(second.record, 1'b1, stamp);
+      if (first.record.state_line.dir1.packets == 1) begin
+        counted++;
+        if (second.record !== first.record) begin
+          $display("ERROR: ", "delay %0d: frame counted at the snapshot, then the context changed",
+                   delay);
+          errors++;
+        end
+      end else if (first.record.state_line.state == FLOW_CLOSED &&
+                   first.record.state_line.dir1.packets == 0 && fresh_after) begin
+        restarted++;
+        expect_untracked++;
+      end else begin
+        $display("ERROR: ",
+                 "delay %0d: frame not counted exactly once\n  at the snapshot %p\n  after %p",
+                 delay, first.record.state_line, second.record.state_line);
+        errors++;
+      end
+    end
+    $display("%0d frames in the closed context, %0d in a new flow, %0d cycles of held snapshots",
+             counted, restarted, held);
+    if (counted == 0 || restarted == 0 || held == 0) begin
+      $display("ERROR: ", "the frames did not cross the snapshot");
+      errors++;
+    end
+  endtask
+
   task automatic scenario_reread();
     int handle;
     byte none[$];
@@ -1329,8 +1969,7 @@ module hd_engine_tb
             body.dir0.packets != 32'(other_rec.state_line.dir0.packets) ||
             body.dir1.packets != 32'(other_rec.state_line.dir1.packets)) begin
           $display("ERROR: ", "reuse record flags %h/%h packets %0d/%0d, expected the old flow's",
-                   body.dir0.tcp_flags, body.dir1.tcp_flags, body.dir0.packets,
-                   body.dir1.packets);
+                   body.dir0.tcp_flags, body.dir1.tcp_flags, body.dir0.packets, body.dir1.packets);
           errors++;
         end
       end
@@ -1522,18 +2161,21 @@ module hd_engine_tb
     send_segment(flow_cell, 0, a + 1, b + 1, 8'h18, part, 1, 100, 1, handle);
     send_segment(flow_cell, 0, a + 601, b + 1, 8'h18, part, 1, 100, 1, handle);
     oow = expect_oow;
-    // Responder data ending 200,100 bytes on: inside 100 << 14 only
+    // Responder data ending 200,100 bytes on: inside 100 << 14 only, so it
+    // goes to the segment store
     part.delete();
     append_random(part, 500, "attackevil");
     send_segment(flow_cell, 1, b + 1, a + 601, 8'h18, part, 1, 65535, 1, handle);
     part.delete();
     append_random(part, 100, "attackevil");
+    plan_hold(flow_cell, HOLD_HELD, 4);
     send_segment(flow_cell, 1, b + 1 + 200000, a + 601, 8'h18, part, 1, 65535, 1, handle);
     wait_quiet();
     snapshot(flow_cell, rsp);
     if (rsp.record.state_line.state != FLOW_ESTABLISHED ||
         rsp.record.state_line.dir0.wscale != 4'd14 || rsp.record.state_line.dir1.wscale != 4'd7 ||
-        rsp.record.state_line.dir1.next_seq != b + 1 + 200100 || oow != 1 || expect_oow != 1) begin
+        rsp.record.state_line.dir1.next_seq != b + 501 || !rsp.record.state_line.holder_valid ||
+        oow != 1 || expect_oow != 1) begin
       $display("ERROR: ", "rebuilt initiator: state %s, scales %0d/%0d, responder scan point %h",
                rsp.record.state_line.state.name(), rsp.record.state_line.dir0.wscale,
                rsp.record.state_line.dir1.wscale, rsp.record.state_line.dir1.next_seq);
@@ -1544,21 +2186,221 @@ module hd_engine_tb
     check_record(flow_cell);
   endtask
 
+
+  // Direction 1 holds a bare FIN and the data before it, and reads both back
+  // across the 2^32 wrap. A later hold of direction 0 is released when the
+  // flow expires.
+  task automatic store_fin_expiry();
+    int flow_cell = 10;
+    int handle;
+    byte part[$];
+    byte none[$];
+    flow_item run;
+    hd_record_t rec;
+    logic [31:0] p = 32'h0000_1001;
+    logic [31:0] q = 32'hFFFF_FFF1;
+    rec = established_record(flow_cell, 32'h0000_1000, 32'hFFFF_FFF0);
+    rec.state_line.last_time = time_ns;
+    model_start(flow_cell, rec);
+    deliver(flow_cell, CTX_FROM_HBM, rec, 1, 91);
+
+    plan_hold(flow_cell, HOLD_HELD, 2);
+    send_segment(flow_cell, 1, q + 50, p, 8'h11, none, 1, 65535, 1, handle);
+    plan_hold(flow_cell, HOLD_HELD, 2);
+    append_text(part, "xxxxxxxxxxxxxxxxxxxxxxxxxxxxxxxx");
+    part = part[0:29];
+    place(part, 0, "ck");
+    place(part, 26, "evil");
+    send_segment(flow_cell, 1, q + 20, p, 8'h18, part, 1, 65535, 1, handle);
+
+    run = plan_flow(flow_cell, SEGRSP_RUN, 0);
+    plan_frame(run, 1, q + 20, part, 0);
+    plan_frame(run, 1, q + 50, none, 0, 0, 1);
+    plan_end(run, 0);
+    part.delete();
+    append_text(part, "xxxxxxxxxxxxxxxxxxxxxxxxxxxxxxxx");
+    part = part[0:19];
+    place(part, 16, "atta");
+    send_segment(flow_cell, 1, q, p, 8'h18, part, 1, 65535, 1, handle);
+    wait_quiet();
+    if (model_rec[flow_cell].state_line.state != FLOW_FIN_WAIT) begin
+      $display("ERROR: ", "model state %s after the read-back FIN",
+               model_rec[flow_cell].state_line.state.name());
+      errors++;
+    end
+
+    plan_hold(flow_cell, HOLD_HELD, 6);
+    part.delete();
+    append_text(part, "xxxxxxxx");
+    send_segment(flow_cell, 0, p + 100, q + 51, 8'h18, part, 1, 65535, 1, handle);
+    wait_quiet();
+
+    // Expiry closes the flow, which then gives its holder back
+    time_ns = time_ns + 64'(cfg.timeout_closing) * 64'd1024 + 64'd10;
+    void'(plan_flow(flow_cell, SEGRSP_DONE, 0));
+    model_rec[flow_cell].state_line.state = FLOW_CLOSED;
+    model_release_check(flow_cell);
+    expect_cpl[1000000+21] = '{
+        flow_cell: flow_cell,
+        verdict: VERDICT_FORWARD,
+        active: 0,
+        has_frame: 0
+    };
+    expect_order[flow_cell].push_back(21);
+    send_task(flow_cell, TASK_EXPIRY, 21);
+    wait_quiet();
+    check_hits(flow_cell);
+    check_record(flow_cell);
+  endtask
+
+  // Holds, advances, read-back runs, an eviction and a release on one flow
+  // whose sequence numbers and stream offsets both wrap during the run
+  task automatic scenario_store();
+    int flow_cell = 9;
+    int handle;
+    byte stream[$];
+    byte part[$];
+    byte none[$];
+    flow_item run;
+    hd_record_t rec;
+    logic [31:0] p = 32'hFFFF_FF80;
+    logic [31:0] q = 32'h5000_0001;
+    rec = established_record(flow_cell, p + 32'd299, 32'h5000_0000);
+    rec.state_line.dir0.next_seq = p;
+    rec.state_line.dir0.wrap = WRAP_W'(2);
+    rec.state_line.dir0.window_edge = p + 32'd65535;
+    model_start(flow_cell, rec);
+    deliver(flow_cell, CTX_FROM_HBM, rec, 1, 90);
+    // Patterns across the in-order segment and the first read-back frame,
+    // across two overlapping frames, and split by a skipped range (no hit)
+    append_random(stream, 600, "xyz");
+    place(stream, 40, "evil");
+    place(stream, 147, "attack");
+    place(stream, 228, "evil");
+    place(stream, 278, "ki");
+    place(stream, 300, "ll");
+    place(stream, 410, "cat");
+    place(stream, 520, "kill");
+
+    slice(stream, 0, 100, part);
+    send_segment(flow_cell, 0, p, q, 8'h18, part, 1, 65535, 1, handle);
+
+    // Held, then each refusal, then an overlap the store can't check
+    plan_hold(flow_cell, HOLD_HELD, 5);
+    slice(stream, 150, 80, part);
+    send_segment(flow_cell, 0, p + 150, q, 8'h18, part, 1, 65535, 1, handle);
+    plan_hold(flow_cell, HOLD_HOLES);
+    plan_hold(flow_cell, HOLD_BYTES);
+    plan_hold(flow_cell, HOLD_SHARE);
+    plan_hold(flow_cell, HOLD_TABLE);
+    slice(stream, 300, 40, part);
+    repeat (4) send_segment(flow_cell, 0, p + 300, q, 8'h18, part, 1, 65535, 1, handle);
+    plan_hold(flow_cell, HOLD_UNCHECKED);
+    slice(stream, 160, 40, part);
+    send_segment(flow_cell, 0, p + 160, q, 8'h18, part, 1, 65535, 1, handle);
+
+    // In order with a holder: nothing to read, then a conflict
+    void'(plan_flow(flow_cell, SEGRSP_NONE, 1));
+    slice(stream, 100, 30, part);
+    send_segment(flow_cell, 0, p + 100, q, 8'h18, part, 1, 65535, 1, handle);
+    void'(plan_flow(flow_cell, SEGRSP_CONFLICT, 1));
+    slice(stream, 130, 20, part);
+    send_segment(flow_cell, 0, p + 130, q, 8'h18, part, 1, 65535, 1, handle);
+
+    // The same segment again opens a run: overlapping frames, a frame
+    // dropped for a conflict, a skipped range and a pattern across frames
+    run = plan_flow(flow_cell, SEGRSP_RUN, 1);
+    slice(stream, 150, 80, part);
+    plan_frame(run, 0, p + 150, part, 0);
+    slice(stream, 200, 60, part);
+    plan_frame(run, 0, p + 200, part, 30);
+    slice(stream, 240, 30, part);
+    plan_frame(run, 0, p + 240, part, 20, 1);
+    slice(stream, 260, 20, part);
+    plan_frame(run, 0, p + 260, part, 0);
+    plan_skip(run, 0, p + 280, 20);
+    slice(stream, 300, 60, part);
+    plan_frame(run, 0, p + 300, part, 0);
+    plan_end(run, 1);
+    slice(stream, 130, 20, part);
+    send_segment(flow_cell, 0, p + 130, q, 8'h18, part, 1, 65535, 1, handle);
+    wait_quiet();
+
+    // Eviction: both directions' gaps, one frame, the holder given up
+    run = plan_flow(flow_cell, SEGRSP_RUN, 1);
+    plan_skip(run, 0, p + 360, 40);
+    slice(stream, 400, 50, part);
+    plan_frame(run, 0, p + 400, part, 0);
+    plan_skip(run, 1, q, 100);
+    plan_end(run, 0);
+    model_evict(flow_cell, 3);
+    expect_cpl[1000000+3] = '{
+        flow_cell: flow_cell,
+        verdict: VERDICT_FORWARD,
+        active: 1,
+        has_frame: 0
+    };
+    expect_order[flow_cell].push_back(3);
+    send_task(flow_cell, TASK_EVICT, 3);
+    wait_quiet();
+
+    // An eviction of another flow's holder leaves this context without one
+    void'(plan_flow(flow_cell, SEGRSP_DONE, 1));
+    model_evict(flow_cell, 5);
+    expect_cpl[1000000+5] = '{
+        flow_cell: flow_cell,
+        verdict: VERDICT_FORWARD,
+        active: 1,
+        has_frame: 0
+    };
+    expect_order[flow_cell].push_back(5);
+    send_task(flow_cell, TASK_EVICT, 5);
+    wait_quiet();
+
+    // A new hold, then an RST at the scan point releases it
+    plan_hold(flow_cell, HOLD_HELD, 9);
+    slice(stream, 500, 40, part);
+    send_segment(flow_cell, 0, p + 500, q + 100, 8'h18, part, 1, 65535, 1, handle);
+    run = plan_flow(flow_cell, SEGRSP_RUN, 0);
+    plan_skip(run, 0, p + 450, 50);
+    plan_frame(run, 0, p + 500, part, 0);
+    plan_end(run, 0);
+    send_segment(flow_cell, 0, p + 450, q + 100, 8'h04, none, 1, 65535, 1, handle);
+    wait_quiet();
+
+    store_fin_expiry();
+    $display("store: %0d holds, %0d flow requests, %0d credits, %0d read-back completions",
+             hold_requests, flow_requests, credits, readback_done.size());
+
+    if (max_ahead != 2) begin
+      $display("ERROR: ", "deliveries reached %0d frames ahead, expected 2", max_ahead);
+      errors++;
+    end
+    if (model_rec[flow_cell].state_line.dir0.wrap != WRAP_W'(3)) begin
+      $display("ERROR: ", "model stream offset did not wrap");
+      errors++;
+    end
+    check_hits(flow_cell);
+    check_record(flow_cell);
+  endtask
+
   task automatic run_scenario();
     case (TEST)
-      "inorder":    scenario_inorder();
-      "retransmit": scenario_retransmit();
-      "window":     scenario_window();
-      "rst":        scenario_rst();
-      "lanes":      scenario_lanes();
-      "order":      scenario_order();
-      "snapshot":   scenario_snapshot();
-      "wrap":       scenario_wrap();
-      "control":    scenario_control();
-      "reread":     scenario_reread();
-      "rst_ahead":  scenario_rst_ahead();
-      "reload":     scenario_reload();
-      "synack":     scenario_synack();
+      "inorder":       scenario_inorder();
+      "retransmit":    scenario_retransmit();
+      "window":        scenario_window();
+      "rst":           scenario_rst();
+      "lanes":         scenario_lanes();
+      "order":         scenario_order();
+      "snapshot":      scenario_snapshot();
+      "wrap":          scenario_wrap();
+      "control":       scenario_control();
+      "reread":        scenario_reread();
+      "rst_ahead":     scenario_rst_ahead();
+      "reload":        scenario_reload();
+      "synack":        scenario_synack();
+      "store":         scenario_store();
+      "expiry_rejoin": scenario_expiry_rejoin();
       default: begin
         $display("ERROR: ", "unknown scenario %s", TEST);
         errors++;
@@ -1583,6 +2425,9 @@ module hd_engine_tb
     done_bus.valid = 1'b0;
     snap_bus.req_valid = 1'b0;
     load_bus.valid = 1'b0;
+    hold_bus.rsp = '0;
+    flow_bus.rsp = '0;
+    seg_dlv_bus.dlv = '0;
     for (int c = 0; c < CELLS; c++) begin
       flow_key[c] = '0;
       flow_key[c].ip_version = 8'd4;
@@ -1612,6 +2457,7 @@ module hd_engine_tb
     run_scenario();
     wait_quiet();
     check_counters();
+    check_store();
 
     if (errors == 0) begin
       $display("RESULT: PASS engine_%s", TEST);
