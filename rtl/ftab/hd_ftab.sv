@@ -27,6 +27,7 @@ module hd_ftab #(
     output logic                    stat_insert,
     output logic                    stat_remove,
     output logic                    stat_table_full,
+    output logic                    stat_refused_insert,
     output logic                    stat_half_open_hit,
     output logic                    stat_untracked
 );
@@ -472,7 +473,8 @@ module hd_ftab #(
       .event_rec       (op_event),
       .stat_insert     (stat_insert),
       .stat_remove     (stat_remove),
-      .stat_table_full (stat_table_full)
+      .stat_table_full (stat_table_full),
+      .stat_refused    (stat_refused_insert)
   );
 
   hd_ftab_resid u_resid (

@@ -78,7 +78,7 @@ module hd_ftab_chk (
   assert property (reads_out <= 8'(hd_pkg::CTX_TAGS));
 
   // One write-back response per accepted request, one delivery per context request
-  logic [3:0] wb_open;
+  logic [4:0] wb_open;
   logic [7:0] ctx_open;
 
   always_ff @(posedge clk) begin
@@ -86,14 +86,15 @@ module hd_ftab_chk (
       wb_open  <= '0;
       ctx_open <= '0;
     end else begin
-      wb_open  <= wb_open + 4'(wb_valid && wb_ready) - 4'(wb_rsp_valid);
+      wb_open  <= wb_open + 5'(wb_valid && wb_ready) - 5'(wb_rsp_valid);
       ctx_open <= ctx_open + 8'(ctx_req_valid && ctx_req_ready) - 8'(dlv_valid);
     end
   end
 
-  // Front register, queue of four, work stage and an answer in its register
+  // Front register, four refusals, the queue, twelve operations past the head
+  // and an answer in its register
   wb_open_bound :
-  assert property (wb_open <= 4'd7);
+  assert property (wb_open <= 5'd22);
   wb_rsp_for_request :
   assert property (wb_rsp_valid |-> wb_open != '0);
   dlv_for_request :
@@ -104,9 +105,9 @@ module hd_ftab_chk (
   assert property (wb_rsp_valid |=> op_idle || wb_open != '0);
 
   // An insert decides with every fingerprint write since its read in the
-  // history of eight
+  // history of sixteen
   history_covers :
-  assert property (decide_insert |-> history_span <= 8'd8);
+  assert property (decide_insert |-> history_span <= 8'd16);
 
   // The half-open sweep only takes cycles without an operation
   half_sweep_idle :

@@ -1,41 +1,44 @@
 // =============================================================================
-// hd_ftab_fp.sv: on-chip slot fingerprints in two banks
+// hd_ftab_fp.sv: on-chip slot fingerprints in four read units
 // =============================================================================
 
 // A row holds the fingerprints of eight buckets, and even and odd buckets sit
-// in separate banks. A read of two buckets in one bank takes two cycles, and
-// read_ready is low in the second. A read in the cycle of a write to the same
-// row returns the old fingerprints.
+// in separate banks. Each bank keeps its even and odd rows in separate halves,
+// so the four halves read in parallel. A read of two buckets in different
+// rows of one half takes two cycles, and read_ready is low in the second. A
+// read in the cycle of a write to the same row returns the old fingerprints.
 module hd_ftab_fp #(
-    parameter  int ID_W             = 8,
+    parameter  int ID_W        = 8,
     localparam int BUCKET_W    = hd_pkg::BUCKET_BITS,
-    localparam int ROW_W            = BUCKET_W - 4,
-    localparam int SLOT_USED_W      = BUCKET_W + 1
+    localparam int ROW_W       = BUCKET_W - 4,
+    localparam int SLOT_USED_W = BUCKET_W + 1
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        read_valid,
-    output logic                        read_ready,
-    input  logic [BUCKET_W-1:0] read_bucket_a,
-    input  logic [BUCKET_W-1:0] read_bucket_b,
-    input  logic [            ID_W-1:0] read_id,
-    output logic                        result_valid,
-    output logic [                 7:0] result_fp_a,
-    output logic [                 7:0] result_fp_b,
-    output logic [            ID_W-1:0] result_id,
-    input  logic                        write_valid,
-    input  logic [     SLOT_USED_W-1:0] write_slot,
-    input  logic [    hd_pkg::FP_W-1:0] write_fp,
-    input  logic                        clear_valid,
-    input  logic [           ROW_W-1:0] clear_row
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    read_valid,
+    output logic                    read_ready,
+    input  logic [    BUCKET_W-1:0] read_bucket_a,
+    input  logic [    BUCKET_W-1:0] read_bucket_b,
+    input  logic [        ID_W-1:0] read_id,
+    output logic                    result_valid,
+    output logic [             7:0] result_fp_a,
+    output logic [             7:0] result_fp_b,
+    output logic [        ID_W-1:0] result_id,
+    input  logic                    write_valid,
+    input  logic [ SLOT_USED_W-1:0] write_slot,
+    input  logic [hd_pkg::FP_W-1:0] write_fp,
+    input  logic                    clear_valid,
+    input  logic [       ROW_W-1:0] clear_row
 );
   import hd_pkg::*;
 
   localparam int BANKS = 2;
+  localparam int HALVES = 2;
+  localparam int UNITS = BANKS * HALVES;
   localparam int ROW_BUCKETS = 8;
   localparam int ROW_SLOTS = 2 * ROW_BUCKETS;
   localparam int ROW_BITS = ROW_SLOTS * FP_W;
-  localparam int ROWS = 1 << ROW_W;
+  localparam int HALF_ROWS = 1 << (ROW_W - 1);
 
   typedef struct packed {
     logic [ROW_W-1:0] row;
@@ -51,6 +54,13 @@ module hd_ftab_fp #(
     return place;
   endfunction
 
+  // Read unit of a place: its bank and the parity of its row
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [1:0] unit_of(bucket_place_t place);
+    return {place.bank, place.row[0]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ---------------------------------------------------------------------------
   // Read scheduling
   // ---------------------------------------------------------------------------
@@ -59,16 +69,15 @@ module hd_ftab_fp #(
   bucket_place_t                place_b;
   logic                         accept;
   logic                         conflict;
-  logic                         same_bucket;
 
   // The second read needs only the row and bank of its bucket
   /* verilator lint_off UNUSEDSIGNAL */
   logic                         second_pending;
   bucket_place_t                pending_place;
 
-  logic                         bank_read      [BANKS];
-  logic          [   ROW_W-1:0] bank_row       [BANKS];
-  logic          [ROW_BITS-1:0] bank_data      [BANKS];
+  logic                         unit_read      [UNITS];
+  logic          [   ROW_W-2:0] unit_row       [UNITS];
+  logic          [ROW_BITS-1:0] unit_data      [UNITS];
 
   logic                         result_next;
   logic                         capture_next;
@@ -76,31 +85,30 @@ module hd_ftab_fp #(
   bucket_place_t                result_a;
   bucket_place_t                result_b;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                         result_same;
   logic          [         7:0] held_a;
   logic          [    ID_W-1:0] request_id;
 
-  assign place_a     = place_of(read_bucket_a);
-  assign place_b     = place_of(read_bucket_b);
-  assign same_bucket = read_bucket_a == read_bucket_b;
-  assign conflict    = (place_a.bank == place_b.bank) && !same_bucket;
-  assign read_ready  = rst_n && !second_pending;
-  assign accept      = read_valid && read_ready;
+  // Two buckets in one row of one unit share a read
+  assign place_a    = place_of(read_bucket_a);
+  assign place_b    = place_of(read_bucket_b);
+  assign conflict   = (unit_of(place_a) == unit_of(place_b)) && (place_a.row != place_b.row);
+  assign read_ready = rst_n && !second_pending;
+  assign accept     = read_valid && read_ready;
 
   always_comb begin
-    for (int bank = 0; bank < BANKS; bank++) begin
-      bank_read[bank] = 1'b0;
-      bank_row[bank]  = '0;
+    for (int unit = 0; unit < UNITS; unit++) begin
+      unit_read[unit] = 1'b0;
+      unit_row[unit]  = '0;
     end
     if (second_pending) begin
-      bank_read[pending_place.bank] = 1'b1;
-      bank_row[pending_place.bank]  = pending_place.row;
+      unit_read[unit_of(pending_place)] = 1'b1;
+      unit_row[unit_of(pending_place)]  = pending_place.row[ROW_W-1:1];
     end else if (accept) begin
-      bank_read[place_a.bank] = 1'b1;
-      bank_row[place_a.bank]  = place_a.row;
-      if (!conflict && !same_bucket) begin
-        bank_read[place_b.bank] = 1'b1;
-        bank_row[place_b.bank]  = place_b.row;
+      unit_read[unit_of(place_a)] = 1'b1;
+      unit_row[unit_of(place_a)]  = place_a.row[ROW_W-1:1];
+      if (!conflict) begin
+        unit_read[unit_of(place_b)] = 1'b1;
+        unit_row[unit_of(place_b)]  = place_b.row[ROW_W-1:1];
       end
     end
   end
@@ -126,7 +134,6 @@ module hd_ftab_fp #(
       pending_place <= place_b;
       result_a      <= place_a;
       result_b      <= place_b;
-      result_same   <= same_bucket;
       use_held      <= conflict;
       request_id    <= read_id;
     end
@@ -143,8 +150,8 @@ module hd_ftab_fp #(
   logic [7:0] lane_a_now;
   logic [7:0] lane_b_now;
 
-  assign lane_a_now = lane_of(bank_data[result_a.bank], result_a.lane);
-  assign lane_b_now = lane_of(bank_data[result_b.bank], result_b.lane);
+  assign lane_a_now = lane_of(unit_data[unit_of(result_a)], result_a.lane);
+  assign lane_b_now = lane_of(unit_data[unit_of(result_b)], result_b.lane);
 
   always_ff @(posedge clk) begin
     if (capture_next) begin
@@ -152,7 +159,7 @@ module hd_ftab_fp #(
     end
     if (result_next) begin
       result_fp_a <= use_held ? (capture_next ? lane_a_now : held_a) : lane_a_now;
-      result_fp_b <= result_same ? lane_a_now : lane_b_now;
+      result_fp_b <= lane_b_now;
       result_id   <= request_id;
     end
   end
@@ -186,21 +193,25 @@ module hd_ftab_fp #(
       end
     end
 
-    hd_ram_array #(
-        .WIDTH      (ROW_BITS),
-        .DEPTH      (ROWS),
-        .MASK_WIDTH (ROW_SLOTS),
-        .SINGLE_PORT(1'b0)
-    ) u_bank (
-        .clk          (clk),
-        .write_enable (write_enable),
-        .write_address(write_row),
-        .write_data   (write_data),
-        .write_mask   (write_mask),
-        .read_enable  (bank_read[bank]),
-        .read_address (bank_row[bank]),
-        .read_data    (bank_data[bank])
-    );
+    for (genvar half = 0; half < HALVES; half++) begin : g_half
+      localparam int UNIT = HALVES * bank + half;
+
+      hd_ram_array #(
+          .WIDTH      (ROW_BITS),
+          .DEPTH      (HALF_ROWS),
+          .MASK_WIDTH (ROW_SLOTS),
+          .SINGLE_PORT(1'b0)
+      ) u_half (
+          .clk          (clk),
+          .write_enable (write_enable && (write_row[0] == 1'(half))),
+          .write_address(write_row[ROW_W-1:1]),
+          .write_data   (write_data),
+          .write_mask   (write_mask),
+          .read_enable  (unit_read[UNIT]),
+          .read_address (unit_row[UNIT]),
+          .read_data    (unit_data[UNIT])
+      );
+    end
   end
 
 endmodule

@@ -2,13 +2,15 @@
 // hd_ftab_op.sv: slot-changing write-back pipeline
 // =============================================================================
 
-// Write-backs are taken one every two cycles and answered in order. An insert
-// reads its fingerprints as it enters the queue. At the head, writes made
-// since that read are applied from a short history, and the insert takes a
-// free candidate slot that no insert ahead of it has taken. An insert whose
-// candidates hold its own fingerprint, or that finds no free slot, is handed
-// to hd_ftab_slow once the pipeline behind the head has drained, and the
-// fingerprints of the inserts queued behind it are read again afterwards.
+// Write-backs are taken one every two cycles and answered by ID as they
+// finish. An insert reads its fingerprints as it enters the queue, or is
+// refused when the queue stays full. At the head, writes made since that read
+// are applied from a short history, and the insert takes a free candidate slot
+// that no insert ahead of it has taken or holds. An insert whose candidates
+// hold its own fingerprint reads their key lines in hd_ftab_own while the
+// queue goes on. One that finds no free slot is handed to hd_ftab_slow once
+// the stages behind the head have drained, and the inserts queued behind it
+// read their fingerprints again at the head.
 module hd_ftab_op #(
     parameter  int HALF_SET_BITS = 13,
     parameter  int LOCKS         = 6,
@@ -70,18 +72,24 @@ module hd_ftab_op #(
     // statistics
     output logic                                                                 stat_insert,
     output logic                                                                 stat_remove,
-    output logic                                                                 stat_table_full
+    output logic                                                                 stat_table_full,
+    output logic                                                                 stat_refused
 );
   import hd_pkg::*;
   import hd_ftab_pkg::*;
 
   localparam int QUEUE = 4;
   localparam int COUNT_W = $clog2(QUEUE + 1);
-  localparam int HISTORY = 8;
+  localparam int HISTORY = 16;
   localparam int STAMP_W = 8;
   localparam int NOTE_DEPTH = 8;
   localparam int NOTE_COUNT_W = $clog2(NOTE_DEPTH + 1);
   localparam int SLOW_NOTES = 5;
+  localparam int REFUSE_WAIT = 3;
+  localparam int ANSWERS = 12;
+  localparam int ANSWER_W = $clog2(ANSWERS);
+  localparam int REFUSALS = 4;
+  localparam int OWN_ENTRIES = 8;
 
   typedef struct packed {
     hd_ftab_wb_t        op;
@@ -109,56 +117,77 @@ module hd_ftab_op #(
   // Shared nets
   // ---------------------------------------------------------------------------
 
-  logic                    slow_busy;
-  logic                    slow_start;
-  logic                    slow_done;
-  logic                    slow_idle;
-  logic [     COUNT_W-1:0] stale_count;
-  logic [     COUNT_W-1:0] queued_inserts;
-  logic [     STAMP_W-1:0] write_count;
-  logic                    fast_fp_write;
-  logic [           BBU:0] fast_fp_slot;
-  logic [        FP_W-1:0] fast_fp;
-  logic [NOTE_COUNT_W-1:0] note_count;
-  logic                    note_room;
-  logic                    note_room_slow;
-  logic                    fp_read_ready_fast;
-  logic                    reread_issue;
-  logic [     STAMP_W-1:0] reread_stamp;
+  logic                           slow_busy;
+  logic                           slow_start;
+  logic                           slow_done;
+  logic                           slow_idle;
+  logic        [     COUNT_W-1:0] stale_count;
+  logic        [     COUNT_W-1:0] queued_inserts;
+  logic        [     STAMP_W-1:0] write_count;
+  logic                           fast_fp_write;
+  logic        [           BBU:0] fast_fp_slot;
+  logic        [        FP_W-1:0] fast_fp;
+  logic        [NOTE_COUNT_W-1:0] note_count;
+  logic                           note_room;
+  logic                           note_room_slow;
+  logic                           fp_read_ready_fast;
+  logic                           reread_issue;
+  logic        [     STAMP_W-1:0] reread_stamp;
+  logic                           finish_room;
 
   // ---------------------------------------------------------------------------
-  // Front register: fingerprint read of an insert
+  // Front register: fingerprint read or refusal of an insert
   // ---------------------------------------------------------------------------
 
-  logic        front_valid;
-  hd_ftab_wb_t front;
-  logic        front_insert;
-  logic        front_go;
-  logic        front_move;
-  logic        front_fp_read;
-  logic        taken_last;
-  logic        queue_ready;
-  queued_t     queue_in;
+  logic                           front_valid;
+  hd_ftab_wb_t                    front;
+  logic                           front_insert;
+  logic                           front_stale;
+  logic                           front_room;
+  logic                           front_fp_read;
+  logic                           front_move;
+  logic                           front_stale_in;
+  logic                           front_refuse;
+  logic        [             1:0] full_wait;
+  logic                           taken_last;
+  logic                           queue_ready;
+  logic                           refusal_ready;
+  queued_t                        queue_in;
 
-  // After a relocation the queued inserts read again, and new reads wait
+  // While hd_ftab_slow runs, or inserts queued before it have not yet read
+  // again, a read now could miss its writes. Such an insert is queued unread
+  // and reads at the head.
   assign front_insert = front.op == WB_INSERT;
-  assign front_go = front_valid && queue_ready && !slow_busy && !slow_start &&
-      (stale_count == '0);
-  assign front_fp_read = front_go && front_insert;
-  assign front_move = front_go && (!front_insert || fp_read_ready_fast);
+  assign front_stale = slow_busy || slow_start || (stale_count != '0);
+  assign front_room = front_valid && queue_ready;
+  assign front_fp_read = front_room && front_insert && !front_stale;
+  assign front_move = front_room && (!front_insert || front_stale || fp_read_ready_fast);
+  assign front_stale_in = front_move && front_insert && front_stale;
+
+  // An insert is refused when the queue is full behind hd_ftab_slow, or has
+  // been full for REFUSE_WAIT cycles. The short wait rides out the jitter of
+  // the work stage, which is fully loaded at one insert every two cycles.
+  assign front_refuse = front_valid && front_insert && !queue_ready && refusal_ready &&
+      (slow_busy || (full_wait == 2'(REFUSE_WAIT)));
 
   // One write-back every two cycles, so lookups keep half the fingerprint port
-  assign wb_ready = rst_n && !hold && !taken_last && (!front_valid || front_move);
+  assign wb_ready = rst_n && !hold && !taken_last && (!front_valid || front_move || front_refuse);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       front_valid <= 1'b0;
+      full_wait   <= '0;
       taken_last  <= 1'b0;
     end else begin
       taken_last <= wb_valid && wb_ready;
+      if (queue_ready) begin
+        full_wait <= '0;
+      end else if (full_wait != 2'(REFUSE_WAIT)) begin
+        full_wait <= full_wait + 2'd1;
+      end
       if (wb_valid && wb_ready) begin
         front_valid <= 1'b1;
-      end else if (front_move) begin
+      end else if (front_move || front_refuse) begin
         front_valid <= 1'b0;
       end
     end
@@ -173,26 +202,27 @@ module hd_ftab_op #(
   assign queue_in.op    = front;
   assign queue_in.stamp = write_count;
 
+
   // ---------------------------------------------------------------------------
   // Queue and fingerprint results
   // ---------------------------------------------------------------------------
 
-  logic               head_valid;
-  queued_t            head;
-  logic               head_pop;
+  logic                  head_valid;
+  queued_t               head;
+  logic                  head_pop;
 
   // Inserts are counted apart, so the queue's own count is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [COUNT_W-1:0] queue_count;
+  logic    [COUNT_W-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic               result_valid;
-  logic [       15:0] result;
-  logic               result_pop;
+  logic                  result_valid;
+  logic    [       15:0] result;
+  logic                  result_pop;
 
   // One result per queued insert at most
   /* verilator lint_off UNUSEDSIGNAL */
-  logic               result_in_ready;
-  logic [COUNT_W-1:0] result_count;
+  logic                  result_in_ready;
+  logic    [COUNT_W-1:0] result_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   hd_fifo #(
@@ -256,29 +286,40 @@ module hd_ftab_op #(
   // Decision at the head of the queue
   // ---------------------------------------------------------------------------
 
-  logic                                 head_insert;
-  logic                                 head_stale;
-  logic [COUNT_W-1:0]                   drop_count;
-  logic                                 reread_pending;
-  logic                                 head_ready;
-  logic [STAMP_W-1:0]                   head_stamp;
-  logic [BBU-1:0]                       head_bucket1;
-  logic [BBU-1:0]                       head_bucket2;
-  logic [CANDIDATES-1:0][SLOT_W-1:0]    candidate_slot;
-  logic [CANDIDATES-1:0][  FP_W-1:0]    candidate_fp;
-  logic [CANDIDATES-1:0]                own_mask;
-  logic [CANDIDATES-1:0]                free_mask;
-  logic                                 head_fast;
-  logic [SLOT_W-1:0]                    head_target;
-  logic                                 work_free;
-  logic                                 work_load;
-  logic                                 stale_drop;
+  logic                                      head_insert;
+  logic                                      head_stale;
+  logic        [    COUNT_W-1:0]             drop_count;
+  logic                                      reread_pending;
+  logic                                      head_ready;
+  logic        [    STAMP_W-1:0]             head_stamp;
+  logic        [        BBU-1:0]             head_bucket1;
+  logic        [        BBU-1:0]             head_bucket2;
+  logic        [ CANDIDATES-1:0][SLOT_W-1:0] candidate_slot;
+  logic        [ CANDIDATES-1:0][  FP_W-1:0] candidate_fp;
+  logic        [ CANDIDATES-1:0]             own_mask;
+  logic        [ CANDIDATES-1:0]             free_mask;
+  logic                                      head_fast;
+  logic                                      head_own;
+  logic                                      own_load;
+  logic                                      own_load_ready;
+  logic                                      own_empty;
+  logic        [OWN_ENTRIES-1:0]             own_held_valid;
+  logic        [OWN_ENTRIES-1:0][SLOT_W-1:0] own_held_slot;
+  logic                                      own_done_valid;
+  logic                                      own_take;
+  logic                                      own_port;
+  hd_ftab_wb_t                               own_done_op;
+  logic        [     SLOT_W-1:0]             own_done_slot;
+  logic        [     SLOT_W-1:0]             head_target;
+  logic                                      work_free;
+  logic                                      work_load;
+  logic                                      stale_drop;
 
   // An insert in the work stage has its slot but not yet its fingerprint
-  logic                                 work_valid;
-  hd_ftab_wb_t                          work;
-  logic [SLOT_W-1:0]                    work_target;
-  logic                                 work_reserves;
+  logic                                      work_valid;
+  hd_ftab_wb_t                               work;
+  logic        [     SLOT_W-1:0]             work_target;
+  logic                                      work_reserves;
 
   assign head_bucket1 = head.op.bucket1[BBU-1:0];
   assign head_bucket2 = head.op.bucket2[BBU-1:0];
@@ -308,8 +349,7 @@ module hd_ftab_op #(
   always_comb begin
     candidate_fp = {result[7:4], result[3:0], result[15:12], result[11:8]};
     for (int entry = HISTORY - 1; entry >= 0; entry--) begin
-      if (history_valid[entry] &&
-          ((history_index[entry] - head_stamp) < STAMP_W'(HISTORY))) begin
+      if (history_valid[entry] && ((history_index[entry] - head_stamp) < STAMP_W'(HISTORY))) begin
         for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
           if (history_slot[entry] == candidate_slot[candidate]) begin
             candidate_fp[candidate] = history_fp[entry];
@@ -321,9 +361,14 @@ module hd_ftab_op #(
 
   always_comb begin
     for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
-      own_mask[candidate]  = candidate_fp[candidate] == head.op.fp;
+      own_mask[candidate] = candidate_fp[candidate] == head.op.fp;
       free_mask[candidate] = (candidate_fp[candidate] == '0) &&
           !(work_reserves && (work_target == candidate_slot[candidate]));
+      for (int entry = 0; entry < OWN_ENTRIES; entry++) begin
+        if (own_held_valid[entry] && (own_held_slot[entry] == candidate_slot[candidate])) begin
+          free_mask[candidate] = 1'b0;
+        end
+      end
     end
     if (head_bucket1 == head_bucket2) begin
       own_mask[3:2]  = 2'b00;
@@ -331,25 +376,38 @@ module hd_ftab_op #(
     end
   end
 
+  // An insert with its own fingerprint among the candidates and a free slot
+  // reads those key lines in hd_ftab_own, holding the free slot meanwhile.
+  // Relocation in hd_ftab_slow starts only with hd_ftab_own empty, so no
+  // slot it moves into or out of is held.
   assign head_fast = (own_mask == '0) && (free_mask != '0);
+  assign head_own = (own_mask != '0) && (free_mask != '0);
   assign head_target = candidate_slot[index_of(lowest(free_mask))];
-  assign head_ready = head_valid && !slow_busy &&
+  assign head_ready = head_valid && !slow_busy && finish_room &&
       (!head_insert || (result_valid && (!head_stale || reread_pending)));
 
-  // The work stage takes an operation in the cycle its predecessor finishes
+  // The work stage takes an operation in the cycle its predecessor finishes,
+  // a decided own-key insert ahead of the head
   always_comb begin
     work_load  = 1'b0;
+    own_take   = 1'b0;
+    own_load   = 1'b0;
     slow_start = 1'b0;
+    if (own_done_valid) begin
+      own_take = work_free;
+    end
     if (head_ready) begin
       if (!head_insert || head_fast) begin
-        work_load = work_free;
+        work_load = work_free && !own_done_valid;
+      end else if (head_own) begin
+        own_load = own_load_ready;
       end else begin
-        slow_start = !work_valid && note_room_slow;
+        slow_start = !work_valid && own_empty && note_room_slow;
       end
     end
   end
 
-  assign head_pop = work_load || slow_start;
+  assign head_pop   = work_load || own_load || slow_start;
   assign result_pop = (head_pop && head_insert) || stale_drop;
 
   always_ff @(posedge clk) begin
@@ -367,10 +425,10 @@ module hd_ftab_op #(
       end
       queued_inserts <= queued_inserts + COUNT_W'(front_move && front_insert) -
           COUNT_W'(head_pop && head_insert);
-      // Behind a stale head every insert is stale and has dropped its result
+      // Behind a stale head every insert is stale and holds no result
       if (slow_start) begin
         slow_busy   <= 1'b1;
-        stale_count <= queued_inserts - COUNT_W'(1);
+        stale_count <= queued_inserts - COUNT_W'(1) + COUNT_W'(front_stale_in);
         drop_count  <= head_stale ? '0 : queued_inserts - COUNT_W'(1);
       end else begin
         if (stale_drop) begin
@@ -379,9 +437,7 @@ module hd_ftab_op #(
         if (slow_done) begin
           slow_busy <= 1'b0;
         end
-        if (head_pop && head_stale) begin
-          stale_count <= stale_count - COUNT_W'(1);
-        end
+        stale_count <= stale_count + COUNT_W'(front_stale_in) - COUNT_W'(head_pop && head_stale);
       end
     end
   end
@@ -414,11 +470,10 @@ module hd_ftab_op #(
   // The key line or the delete changes the fingerprint and makes a notice.
   // An insert is answered once its key line and its half-open removal are
   // both taken.
-  assign work_note = ((work.op == WB_INSERT) && (work_step == WORK_KEY)) ||
-      (work.op == WB_DELETE);
+  assign work_note = ((work.op == WB_INSERT) && (work_step == WORK_KEY)) || (work.op == WB_DELETE);
   assign work_mem_valid = work_valid && work_has_write && (!work_note || note_room) &&
       !((work.op == WB_INSERT) && (work_step == WORK_DONE));
-  assign work_mem_fire = work_mem_valid && mem_req_ready;
+  assign work_mem_fire = work_mem_valid && mem_req_ready && !own_port;
   assign work_half_valid = work_valid && !work_half_done &&
       ((work.op == WB_INSERT) || (work.op == WB_HALF_OPEN) || (work.op == WB_HALF_OPEN_DEL));
   assign work_half_fire = work_half_valid && half_ready;
@@ -451,7 +506,7 @@ module hd_ftab_op #(
       work_valid <= 1'b0;
       work_step  <= WORK_STATE;
     end else begin
-      if (work_load) begin
+      if (work_load || own_take) begin
         work_valid <= 1'b1;
         work_step  <= WORK_STATE;
       end else if (work_finish) begin
@@ -463,7 +518,11 @@ module hd_ftab_op #(
   end
 
   always_ff @(posedge clk) begin
-    if (work_load) begin
+    if (own_take) begin
+      work           <= own_done_op;
+      work_target    <= own_done_slot;
+      work_half_done <= 1'b0;
+    end else if (work_load) begin
       work           <= head.op;
       work_target    <= head_target;
       work_half_done <= 1'b0;
@@ -473,7 +532,7 @@ module hd_ftab_op #(
   end
 
   assign work_inserted = work_finish && (work.op == WB_INSERT);
-  assign work_removed = work_finish && (work.op == WB_DELETE) && work.slot_valid;
+  assign work_removed  = work_finish && (work.op == WB_DELETE) && work.slot_valid;
 
   // Fingerprint write of the work stage
   always_comb begin
@@ -490,31 +549,22 @@ module hd_ftab_op #(
   // Relocation and own-key inserts
   // ---------------------------------------------------------------------------
 
-  logic                      slow_fp_read_valid;
-  logic [BBU-1:0]            slow_fp_a;
-  logic [BBU-1:0]            slow_fp_b;
-  logic                      slow_fp_write_valid;
-  logic [BBU:0]              slow_fp_write_slot;
-  logic [FP_W-1:0]           slow_fp_write_fp;
-  logic                      slow_mem_valid;
-  hd_mem_req_t               slow_mem_req;
-  logic                      slow_half_valid;
-  logic [HALF_SET_BITS-1:0]  slow_half_set;
-  hd_key_t                   slow_half_key;
-  logic                      slow_note_valid;
-  hd_slot_note_t             slow_note;
-  logic                      slow_slot_valid;
-  logic                      slow_full;
-  logic [SLOT_W-1:0]         slow_slot;
-  logic [ENGINE_W-1:0]       slow_engine;
-  logic [CELL_W-1:0]         slow_cell;
-
-  always_ff @(posedge clk) begin
-    if (slow_start) begin
-      slow_engine <= head.op.engine;
-      slow_cell   <= head.op.cell_index;
-    end
-  end
+  logic                              slow_fp_read_valid;
+  logic          [          BBU-1:0] slow_fp_a;
+  logic          [          BBU-1:0] slow_fp_b;
+  logic                              slow_fp_write_valid;
+  logic          [            BBU:0] slow_fp_write_slot;
+  logic          [         FP_W-1:0] slow_fp_write_fp;
+  logic                              slow_mem_valid;
+  hd_mem_req_t                       slow_mem_req;
+  logic                              slow_half_valid;
+  logic          [HALF_SET_BITS-1:0] slow_half_set;
+  hd_key_t                           slow_half_key;
+  logic                              slow_note_valid;
+  hd_slot_note_t                     slow_note;
+  logic                              slow_slot_valid;
+  logic                              slow_full;
+  logic          [       SLOT_W-1:0] slow_slot;
 
   hd_ftab_slow #(
       .HALF_SET_BITS(HALF_SET_BITS),
@@ -563,6 +613,55 @@ module hd_ftab_op #(
       .stat_table_full (stat_table_full)
   );
 
+
+  // ---------------------------------------------------------------------------
+  // Own-key inserts
+  // ---------------------------------------------------------------------------
+
+  logic        own_read_valid;
+  logic        own_read_ready;
+  hd_mem_req_t own_read_req;
+  logic        own_locked;
+
+  hd_ftab_own #(
+      .ENTRIES(OWN_ENTRIES)
+  ) u_own (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .table_line_base(table_line_base),
+      .empty          (own_empty),
+      .load_ready     (own_load_ready),
+      .load           (own_load),
+      .load_op        (head.op),
+      .load_own       (own_mask),
+      .load_slots     (candidate_slot),
+      .load_free      (head_target),
+      .held_valid     (own_held_valid),
+      .held_slot      (own_held_slot),
+      .read_valid     (own_read_valid),
+      .read_ready     (own_read_ready),
+      .read_req       (own_read_req),
+      .rsp_valid      (mem_rsp_valid && !mem_rsp.write && !slow_busy),
+      .rsp            (mem_rsp),
+      .done_valid     (own_done_valid),
+      .done_take      (own_take),
+      .done_op        (own_done_op),
+      .done_slot      (own_done_slot)
+  );
+
+  // The work stage's writes go first, but a read on the port stays there
+  // until it is taken
+  assign own_port = own_locked || !work_mem_valid;
+  assign own_read_ready = mem_req_ready && own_port && !slow_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      own_locked <= 1'b0;
+    end else begin
+      own_locked <= !slow_busy && own_port && own_read_valid && !mem_req_ready;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Shared ports: the work stage and hd_ftab_slow never overlap
   // ---------------------------------------------------------------------------
@@ -610,8 +709,8 @@ module hd_ftab_op #(
       work_mem_req.line = table_line_base + HBM_LINE_ADDR_W'({work_target, 1'b1});
       work_mem_req.data = work.record.state_line;
     end else begin
-      work_mem_req.line = table_line_base + HBM_LINE_ADDR_W'({work_target, 1'b0});
-      work_mem_req.data = key_line_of(work);
+      work_mem_req.line   = table_line_base + HBM_LINE_ADDR_W'({work_target, 1'b0});
+      work_mem_req.data   = key_line_of(work);
       work_mem_req.strobe = KEY_LINE_STROBE;
     end
   end
@@ -632,8 +731,17 @@ module hd_ftab_op #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign mem_req_valid = slow_busy ? slow_mem_valid : work_mem_valid;
-  assign mem_req = slow_busy ? slow_mem_req : work_mem_req;
+  always_comb begin
+    mem_req_valid = work_mem_valid;
+    mem_req       = work_mem_req;
+    if (slow_busy) begin
+      mem_req_valid = slow_mem_valid;
+      mem_req       = slow_mem_req;
+    end else if (own_port) begin
+      mem_req_valid = own_read_valid;
+      mem_req       = own_read_req;
+    end
+  end
 
   // Half-open operations
   always_comb begin
@@ -668,8 +776,8 @@ module hd_ftab_op #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    note_push        = slow_note_valid || fast_fp_write;
-    note_in          = slow_note;
+    note_push = slow_note_valid || fast_fp_write;
+    note_in   = slow_note;
     if (!slow_note_valid) begin
       note_in          = '0;
       note_in.kind     = (work.op == WB_DELETE) ? NOTE_REMOVE : NOTE_INSERT;
@@ -702,36 +810,127 @@ module hd_ftab_op #(
   // Answers
   // ---------------------------------------------------------------------------
 
+  typedef struct packed {
+    logic [ENGINE_W-1:0] engine;
+    logic [CELL_W-1:0]   cell_index;
+    logic [WB_ID_W-1:0]  id;
+    logic                slot_valid;
+    logic [SLOT_W-1:0]   slot;
+    logic                table_full;
+  } answer_t;
+
+  // A refused insert is answered from the front, every other write-back when
+  // its stage finishes, so answers leave in any order and the binder matches
+  // them by ID. An operation leaves the head only with a place kept for its
+  // answer.
+  answer_t                refusal_in;
+  answer_t                refusal;
+  logic                   refusal_valid;
+  answer_t                finish_in;
+  answer_t                finish;
+  logic                   finish_valid;
+  logic                   finish_any;
+  logic    [  ANSWER_W:0] finish_open;
+  logic    [ENGINE_W-1:0] slow_engine;
+  logic    [  CELL_W-1:0] slow_cell;
+  logic    [ WB_ID_W-1:0] slow_id;
+
+  always_ff @(posedge clk) begin
+    if (slow_start) begin
+      slow_engine <= head.op.engine;
+      slow_cell   <= head.op.cell_index;
+      slow_id     <= head.op.id;
+    end
+  end
+
+  always_comb begin
+    refusal_in            = '0;
+    refusal_in.engine     = front.engine;
+    refusal_in.cell_index = front.cell_index;
+    refusal_in.id         = front.id;
+    refusal_in.table_full = 1'b1;
+  end
+
+  assign finish_any = work_finish || slow_done;
+
+  always_comb begin
+    finish_in.engine     = work.engine;
+    finish_in.cell_index = work.cell_index;
+    finish_in.id         = work.id;
+    finish_in.slot_valid = work.op == WB_INSERT;
+    finish_in.slot       = (work.op == WB_INSERT) ? work_target : '0;
+    finish_in.table_full = 1'b0;
+    if (slow_done) begin
+      finish_in.engine     = slow_engine;
+      finish_in.cell_index = slow_cell;
+      finish_in.id         = slow_id;
+      finish_in.slot_valid = slow_slot_valid;
+      finish_in.slot       = slow_slot;
+      finish_in.table_full = slow_full;
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  hd_fifo #(
+      .WIDTH($bits(answer_t)),
+      .DEPTH(REFUSALS)
+  ) u_refusals (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (front_refuse),
+      .in_ready (refusal_ready),
+      .in_data  (refusal_in),
+      .out_valid(refusal_valid),
+      .out_ready(refusal_valid && !finish_valid),
+      .out_data (refusal),
+      .count    ()
+  );
+
+  hd_fifo #(
+      .WIDTH($bits(answer_t)),
+      .DEPTH(ANSWERS)
+  ) u_finished (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (finish_any),
+      .in_ready (),
+      .in_data  (finish_in),
+      .out_valid(finish_valid),
+      .out_ready(finish_valid),
+      .out_data (finish),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign finish_room = finish_open < (ANSWER_W + 1)'(ANSWERS);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rsp_valid   <= 1'b0;
-      cell_update <= 1'b0;
-      stat_insert <= 1'b0;
-      stat_remove <= 1'b0;
+      finish_open  <= '0;
+      rsp_valid    <= 1'b0;
+      cell_update  <= 1'b0;
+      stat_insert  <= 1'b0;
+      stat_remove  <= 1'b0;
+      stat_refused <= 1'b0;
     end else begin
-      rsp_valid   <= work_finish || slow_done;
-      cell_update <= work_finish || slow_done;
-      stat_insert <= work_inserted || (slow_done && slow_slot_valid);
-      stat_remove <= work_removed;
+      finish_open  <= finish_open + (ANSWER_W + 1)'(head_pop) - (ANSWER_W + 1)'(finish_valid);
+      rsp_valid    <= finish_valid || refusal_valid;
+      cell_update  <= finish_valid || refusal_valid;
+      stat_insert  <= work_inserted || (slow_done && slow_slot_valid);
+      stat_remove  <= work_removed;
+      stat_refused <= front_refuse;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (slow_done) begin
-      rsp.engine     <= slow_engine;
-      rsp.cell_index <= slow_cell;
-      rsp.slot_valid <= slow_slot_valid;
-      rsp.slot       <= slow_slot;
-      rsp.table_full <= slow_full;
-    end else if (work_finish) begin
-      rsp.engine     <= work.engine;
-      rsp.cell_index <= work.cell_index;
-      rsp.slot_valid <= work.op == WB_INSERT;
-      rsp.slot       <= (work.op == WB_INSERT) ? work_target : '0;
-      rsp.table_full <= 1'b0;
+    if (finish_valid) begin
+      {rsp.engine, rsp.cell_index, rsp.id, rsp.slot_valid, rsp.slot, rsp.table_full} <= finish;
+    end else begin
+      {rsp.engine, rsp.cell_index, rsp.id, rsp.slot_valid, rsp.slot, rsp.table_full} <= refusal;
     end
   end
 
-  assign idle = !front_valid && !head_valid && !work_valid && !slow_busy && slow_idle;
+  assign idle = !front_valid && !head_valid && !work_valid && !slow_busy && slow_idle &&
+      own_empty && !refusal_valid && (finish_open == '0);
 
 endmodule
