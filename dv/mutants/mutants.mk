@@ -112,7 +112,7 @@ mutants-equiv: $(MUTANT_DIR)/base/tree.stamp
 
 mutants-draw:
 	$(MUTANT_SCRIPT) draw $(MUTANT_TABLE) --count $(MUTANT_DRAW_COUNT) --work $(MUTANT_DIR) \
-	  --units $(MUTANT_DRAW_UNITS) --exclude $(MUTANT_DRAW_EXCLUDE)
+	  --units $(MUTANT_DRAW_UNITS) --exclude $(foreach pattern,$(MUTANT_DRAW_EXCLUDE),'$(pattern)')
 
 mutants-prune:
 	$(MUTANT_SCRIPT) prune $(MUTANT_TABLE) $(MUTANT_DIR)

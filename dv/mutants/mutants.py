@@ -371,6 +371,9 @@ TESTS = {
     "rtl/mem/hd_mem_wrsp.sv": "mem_error",
     "rtl/mem/hd_mem_arb.sv": "mem_share",
     "rtl/mem/hd_mem_wq.sv": "mem_merge",
+    "rtl/age/": "age_sweep",
+    "rtl/ftab/": "ftab_insdel",
+    "rtl/seg/": "seg_random",
 }
 WORDS = {
     "rtl/parse/": [("mask", "parse_mask"), ("ready", "parse_stall"), ("stall", "parse_stall")],
@@ -383,6 +386,12 @@ WORDS = {
                     ("rst", "engine_rst"), ("idle", "engine_control"), ("expir", "engine_control"),
                     ("control", "engine_control"), ("ctl", "engine_control"), ("now", "engine_control")],
     "rtl/bind/": [("ready", "bind_throttle")],
+    "rtl/mem/hd_mem_rd.sv": [("err", "mem_error"), ("poison", "mem_error"), ("pool", "mem_share")],
+    "rtl/age/hd_age.sv": [("record", "age_records")],
+    "rtl/ftab/": [("reloc", "ftab_reloc"), ("move", "ftab_reloc"), ("half", "ftab_half"),
+                  ("task", "ftab_task"), ("clear", "ftab_clear")],
+    "rtl/seg/": [("evict", "seg_evict12"), ("err", "seg_errors"), ("poison", "seg_errors"),
+                 ("cmp", "seg_compare12"), ("compare", "seg_compare12")],
     "rtl/host/": [("limit", "host_limiter"), ("alert", "host_limiter"), ("irq", "host_irq"),
                   ("coal", "host_irq"), ("stat", "host_counters"), ("count", "host_counters")],
 }

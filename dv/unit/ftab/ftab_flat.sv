@@ -54,6 +54,7 @@ module ftab_flat
     output logic            stat_insert,
     output logic            stat_remove,
     output logic            stat_table_full,
+    output logic            stat_refused_insert,
     output logic            stat_half_open_hit,
     output logic            stat_untracked
 );
@@ -136,6 +137,7 @@ module ftab_flat
       .stat_insert       (stat_insert),
       .stat_remove       (stat_remove),
       .stat_table_full   (stat_table_full),
+      .stat_refused_insert(stat_refused_insert),
       .stat_half_open_hit(stat_half_open_hit),
       .stat_untracked    (stat_untracked)
   );

@@ -40,6 +40,7 @@ module ftab_tb #(
   logic stat_insert;
   logic stat_remove;
   logic stat_table_full;
+  logic stat_refused_insert;
   logic stat_half_open_hit;
   logic stat_untracked;
 
@@ -94,6 +95,7 @@ module ftab_tb #(
       .stat_insert        (stat_insert),
       .stat_remove        (stat_remove),
       .stat_table_full    (stat_table_full),
+      .stat_refused_insert(stat_refused_insert),
       .stat_half_open_hit (stat_half_open_hit),
       .stat_untracked     (stat_untracked)
   );
@@ -621,6 +623,7 @@ module ftab_tb #(
       end
     end
     if (moved != 4) fail($sformatf("%0d flows moved, expected 4", moved));
+    reloc_beside_lookups();
   endtask
 
   task automatic test_full();
@@ -815,6 +818,100 @@ module ftab_tb #(
     insert(flow, ok);
     request(flow, dlv, 8'h10, 0, 0, 0, 1'b1);
     if (dlv.source != CTX_FROM_HBM || dlv.record != flows[flow].record) fail("slot request");
+    task_burst();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tasks in flight together
+  // ---------------------------------------------------------------------------
+
+  // Both sources offer tasks back to back, so several key line reads are out
+  // at once and every outcome must come back under its own tag.
+  localparam int BURST_TASKS = 16;
+
+  task automatic task_issue(int source, hd_slot_task_t requests[$]);
+    foreach (requests[position]) begin
+      @(negedge clk);
+      task_valid[source] = 1'b1;
+      task_req[source]   = requests[position];
+      @(posedge clk);
+      while (!task_ready[source]) @(posedge clk);
+    end
+    @(negedge clk);
+    task_valid[source] = 1'b0;
+  endtask
+
+  task automatic task_burst();
+    bit ok;
+    int task_flow[int];
+    bit task_stale[int];
+    int found_count[int];
+    int refused_count[int];
+    hd_lookup_t found_lookup[int];
+    hd_slot_task_t requests[2][$];
+    int start_flow = flows.size();
+    int seen = 0;
+
+    for (int index = 0; index < BURST_TASKS; index++) begin
+      int flow = new_flow(1'b1);
+      insert(flow, ok);
+      if (!ok) fail("task burst: insert refused");
+    end
+
+    for (int index = 0; index < BURST_TASKS; index++) begin
+      hd_slot_task_t request_value;
+      int flow = start_flow + index;
+      int tag = 64 + index;
+      request_value         = '0;
+      request_value.kind    = TASK_EXPIRY;
+      request_value.slot    = flows[flow].slot;
+      request_value.flow_id = flows[flow].flow_id ^ ((index % 5 == 4) ? 32'h100 : 32'h0);
+      request_value.tag     = HANDLE_W'(tag);
+      task_flow[tag]        = flow;
+      task_stale[tag]       = (index % 5 == 4);
+      requests[index%2].push_back(request_value);
+    end
+
+    fork
+      task_issue(0, requests[0]);
+      task_issue(1, requests[1]);
+      begin
+        repeat (4000) begin
+          @(posedge clk);
+          if (control.valid && control.ready) begin
+            found_count[int'(control.req.handle)]++;
+            found_lookup[int'(control.req.handle)] = control.req;
+            seen++;
+          end
+          if (ctl_done.valid) begin
+            refused_count[int'(ctl_done.done.tag)]++;
+            seen++;
+          end
+          if (seen >= BURST_TASKS) break;
+        end
+      end
+    join
+
+    if (seen != BURST_TASKS) begin
+      fail($sformatf("task burst: %0d outcomes for %0d tasks", seen, BURST_TASKS));
+    end
+    foreach (task_flow[tag]) begin
+      int flow = task_flow[tag];
+      int found_seen = found_count.exists(tag) ? found_count[tag] : 0;
+      int refused_seen = refused_count.exists(tag) ? refused_count[tag] : 0;
+      if ((found_seen != int'(!task_stale[tag])) || (refused_seen != int'(task_stale[tag]))) begin
+        fail($sformatf(
+             "task burst: tag %0d found %0d times and refused %0d times",
+             tag,
+             found_seen,
+             refused_seen
+             ));
+      end else if (!task_stale[tag] && ((found_lookup[tag].key != flows[flow].key) ||
+                   (found_lookup[tag].slot != flows[flow].slot) ||
+                   (found_lookup[tag].flow_id != flows[flow].flow_id))) begin
+        fail($sformatf("task burst: tag %0d carries the wrong flow", tag));
+      end
+    end
   endtask
 
   task automatic test_clear();
@@ -1048,6 +1145,71 @@ module ftab_tb #(
     check_table();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Relocation beside a lookup stream
+  // ---------------------------------------------------------------------------
+
+  // A relocation waits only for lookups that read its victim's bucket. The
+  // stream here reads buckets 880 and up, and the move is in buckets 800 to
+  // 805, so the insert must finish while the stream is still running.
+  localparam int STREAM_BUCKET = 880;
+  localparam int MOVE_BUCKET = 800;
+
+  task automatic reloc_beside_lookups();
+    bit     ok;
+    bit     stream_done = 1'b0;
+    int     first_absent;
+    int     flow;
+    longint insert_start;
+    longint insert_cycles = 0;
+    real    rate;
+    real    accept_rate;
+    longint stalls;
+
+    // Two full buckets, each flow with a free alternate
+    for (int bucket = 0; bucket < 2; bucket++) begin
+      for (int way = 0; way < 2; way++) begin
+        flow = new_flow(1'b0, MOVE_BUCKET + bucket, MOVE_BUCKET + 2 + 2 * bucket + way);
+        insert(flow, ok);
+        if (!ok || (flows[flow].slot[BBU:1] != BBU'(MOVE_BUCKET + bucket))) begin
+          fail("stream relocation: flow not in its home bucket");
+        end
+      end
+    end
+    flow = new_flow(1'b0, MOVE_BUCKET, MOVE_BUCKET + 1);
+
+    first_absent = flows.size();
+    for (int index = 0; index < 64; index++) begin
+      void'(new_flow(1'b0, STREAM_BUCKET + index, STREAM_BUCKET + 64 + index));
+    end
+
+    rate_running = 1'b1;
+    fork
+      begin
+        stream(first_absent, 64, 3000, 1, 2, rate, accept_rate, stalls);
+        stream_done = 1'b1;
+      end
+      begin
+        wait_cycles(200);
+        insert_start = hbm.cycle;
+        insert(flow, ok);
+        insert_cycles = hbm.cycle - insert_start;
+        if (!ok) fail("stream relocation: insert refused");
+        if (stream_done) begin
+          fail($sformatf(
+               "stream relocation: insert held %0d cycles until the stream ended", insert_cycles));
+        end
+      end
+    join
+    rate_running = 1'b0;
+    $display("RELOC: insert with one move beside a lookup stream took %0d cycles", insert_cycles);
+
+    check_table();
+    for (int index = 0; index < first_absent; index++) begin
+      if (flows[index].in_table) expect_found(index);
+    end
+  endtask
+
 
   // ---------------------------------------------------------------------------
   // Fingerprint preload
@@ -1112,10 +1274,18 @@ module ftab_tb #(
   longint wb_first_accept = 0;
   longint wb_last_accept = 0;
   int     wb_refused = 0;
+  int     refused_flows[$];
+  longint refused_pulses = 0;
+  longint full_pulses = 0;
+  longint insert_pulses = 0;
 
   always @(posedge clk) begin : stream_monitor
     int flow;
+    int match[$];
     if (rst_n && wb_streaming) begin
+      if (stat_refused_insert) refused_pulses++;
+      if (stat_table_full) full_pulses++;
+      if (stat_insert) insert_pulses++;
       if (wb.req_valid && wb.req_ready) begin
         if (wb_accepts == 0) wb_first_accept = hbm.cycle;
         wb_last_accept = hbm.cycle;
@@ -1125,10 +1295,19 @@ module ftab_tb #(
         if (wb_outstanding.size() == 0) begin
           fail("stream: answer with no write-back");
         end else begin
-          flow = wb_outstanding.pop_front();
-          if ((wb.rsp.engine != ENGINE_W'(flow % ENGINES)) ||
-              (wb.rsp.cell_index != CELL_W'(flow % CELLS))) begin
-            fail($sformatf("stream: answer out of order for flow %0d", flow));
+          match = wb_outstanding.find_first_index(waiting) with (
+              id_of_flow[waiting] == int'(wb.rsp.id));
+          if (match.size() == 0) begin
+            fail($sformatf("stream: answer with ID %0d, which no write-back holds", wb.rsp.id));
+            flow = wb_outstanding.pop_front();
+          end else begin
+            flow = wb_outstanding[match[0]];
+            wb_outstanding.delete(match[0]);
+            id_busy[wb.rsp.id] = 1'b0;
+            if ((wb.rsp.engine != ENGINE_W'(flow % ENGINES)) ||
+                (wb.rsp.cell_index != CELL_W'(flow % CELLS))) begin
+              fail($sformatf("stream: answer with ID %0d names another cell", wb.rsp.id));
+            end
           end
           if (wb.rsp.slot_valid && !wb.rsp.table_full) begin
             if (!is_candidate(flow, wb.rsp.slot)) fail("stream: slot is not a candidate");
@@ -1136,6 +1315,7 @@ module ftab_tb #(
             flows[flow].slot = wb.rsp.slot;
           end else begin
             wb_refused++;
+            refused_flows.push_back(flow);
           end
         end
       end
@@ -1143,13 +1323,29 @@ module ftab_tb #(
   end
 
   // Inserts of flows first .. first + count - 1, offered back to back
-  task automatic stream_inserts(int first, int count);
+  // Answers come in any order and name their write-back by ID. Each
+  // write-back holds a free ID until answered, as in the binder.
+  bit id_busy   [1 << WB_ID_W];
+  int id_of_flow[int];
+
+  // Offers are paced at rate_num / rate_den per cycle, or back to back
+  task automatic stream_inserts(int first, int count, int rate_num = 1, int rate_den = 1);
     int issued = 0;
+    int credit = 0;
+    int backlog = 0;
+    int free_ids[$];
     longint accepted_before = wb_accepts;
     while ((wb_accepts - accepted_before) < count) begin
       @(negedge clk);
+      credit += rate_num;
+      if (credit >= rate_den) begin
+        credit -= rate_den;
+        backlog++;
+      end
       if (wb.req_valid && ((wb_accepts - accepted_before) == issued)) wb.req_valid = 1'b0;
-      if (!wb.req_valid && (issued < count)) begin
+      free_ids = id_busy.find_first_index(busy) with (!busy);
+      if (!wb.req_valid && (issued < count) && (free_ids.size() != 0) && (backlog > 0)) begin
+        backlog--;
         hd_ftab_wb_t request;
         int flow = first + issued;
         request = '0;
@@ -1160,6 +1356,9 @@ module ftab_tb #(
         request.bucket2 = full_bucket(flows[flow].bucket2);
         request.fp = flows[flow].fp;
         request.record = flows[flow].record;
+        request.id = WB_ID_W'(free_ids[0]);
+        id_busy[free_ids[0]] = 1'b1;
+        id_of_flow[flow] = free_ids[0];
         wb_outstanding.push_back(flow);
         wb.req = request;
         wb.req_valid = 1'b1;
@@ -1267,6 +1466,222 @@ module ftab_tb #(
     if (rate_expect.size() != 0) fail("stream: lookups not delivered");
     wb_streaming = 1'b0;
     check_table();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Inserts at one every two cycles: refusals, own-key inserts and moves
+  // ---------------------------------------------------------------------------
+
+  int events_before = 0;
+
+  function automatic void clear_counts();
+    events_before = events.size();
+    wb_accepts = 0;
+    wb_refused = 0;
+    refused_flows.delete();
+    refused_pulses = 0;
+    full_pulses = 0;
+    insert_pulses = 0;
+  endfunction
+
+  // Refused flows that found no place, by their table-full events
+  int full_flows[$];
+
+  // Every refused answer is one refused-insert or one table-full pulse, each
+  // table-full pulse has one event naming a refused flow, and every placed
+  // answer is one insert pulse
+  task automatic check_refusals(string phase, int count);
+    int refused_set[int];
+    full_flows.delete();
+    foreach (refused_flows[index]) refused_set[refused_flows[index]] = 1;
+    for (int index = events_before; index < events.size(); index++) begin
+      int flow = flow_of_id.exists(events[index].hdr.flow_id) ?
+          flow_of_id[events[index].hdr.flow_id] : -1;
+      if (events[index].hdr.kind != EVENT_TABLE_FULL) begin
+        fail($sformatf("%s: event of kind %0d", phase, events[index].hdr.kind));
+      end else if (!refused_set.exists(flow)) begin
+        fail($sformatf("%s: table-full event for flow %h, which was not refused", phase,
+                       events[index].hdr.flow_id));
+      end else begin
+        full_flows.push_back(flow);
+      end
+    end
+    if ((refused_pulses + full_pulses) != longint'(wb_refused) ||
+        (full_pulses != longint'(full_flows.size()))) begin
+      fail($sformatf("%s: %0d refused answers, %0d refused-insert and %0d table-full pulses, %0d events",
+                     phase, wb_refused, refused_pulses, full_pulses, full_flows.size()));
+    end
+    if (insert_pulses != longint'(count - wb_refused)) begin
+      fail($sformatf("%s: %0d insert pulses for %0d placed inserts", phase, insert_pulses,
+                     count - wb_refused));
+    end
+  endtask
+
+  // A flow refused for a full queue is unrecorded, and its next insert,
+  // offered alone, places it
+  task automatic retry_refused(string phase);
+    bit ok;
+    int retries[$];
+    foreach (refused_flows[index]) begin
+      int found[$] = full_flows.find_first_index(flow) with (flow == refused_flows[index]);
+      if (found.size() == 0) retries.push_back(refused_flows[index]);
+    end
+    wb_streaming = 1'b0;
+    foreach (retries[index]) begin
+      insert(retries[index], ok);
+      if (!ok) fail($sformatf("%s: flow %0d refused again when retried alone", phase, retries[index]));
+    end
+    check_table();
+  endtask
+
+  task automatic test_refuse();
+    int  first;
+    int  count = 300;
+    real rate;
+
+    // The table port takes a write in one cycle of four, so the move-free
+    // inserts back up and the queue fills
+    first = flows.size();
+    for (int index = 0; index < count; index++) begin
+      void'(new_flow(1'b0, 2 * index, 2 * index + 1));
+    end
+    clear_counts();
+    wb_streaming = 1'b1;
+    hbm.ready_percent = 25;
+    stream_inserts(first, count);
+    rate = real'(count) / real'(wb_last_accept - wb_first_accept + 2);
+    $display("REFUSE: %0d move-free inserts taken at %0.3f per cycle, %0d placed, %0d refused",
+             count, rate, count - wb_refused, wb_refused);
+    if (rate < real'(PACKET_RATE_NUM) / real'(PACKET_RATE_DEN)) begin
+      fail($sformatf("refuse: write-backs taken at %0.3f per cycle, below 148.8 Mpps", rate));
+    end
+    if (wb_refused == 0) fail("refuse: no insert was refused, so the case was not reached");
+    check_refusals("refuse", count);
+    wait_cycles(200);
+    check_table();
+
+    hbm.ready_percent = 100;
+    retry_refused("refuse");
+    $display("REFUSE: %0d refused flows placed when retried", refused_flows.size());
+  endtask
+
+  // Own-key inserts: one insert in eight finds a flow with its own
+  // fingerprint in bucket1, as at load 0.5, and must read that key line before
+  // it is placed. The others find empty buckets.
+  task automatic own_key_burst(int count);
+    bit  ok;
+    int  first;
+    real rate;
+    for (int index = 0; index < count; index += 8) begin
+      void'(new_flow(1'b0, 2 * index, 2 * index + 1, 5));
+      insert(flows.size() - 1, ok);
+      if (!ok) fail("burst: resident flow refused");
+    end
+    first = flows.size();
+    for (int index = 0; index < count; index++) begin
+      void'(new_flow(1'b0, 2 * index, 2 * index + 1, (index % 8 == 0) ? 5 : 6));
+    end
+    clear_counts();
+    wb_streaming = 1'b1;
+    stream_inserts(first, count, PACKET_RATE_NUM, PACKET_RATE_DEN);
+    rate = real'(count) / real'(wb_last_accept - wb_first_accept + 2);
+    $display("BURST: %0d inserts at 148.8 Mpps, %0d of them own-key, taken at %0.3f per cycle, %0d refused",
+             count, (count + 7) / 8, rate, wb_refused);
+    check_refusals("burst own-key", count);
+    if (wb_refused != 0) fail($sformatf("burst: %0d inserts refused beside own-key reads", wb_refused));
+    wait_cycles(200);
+    check_table();
+    retry_refused("burst own-key");
+  endtask
+
+  // The same mix back to back, measured only: the table port carries two
+  // writes per insert, so the key-line reads don't fit beside inserts at one
+  // every two cycles
+  task automatic own_key_fast(int count);
+    bit  ok;
+    int  first;
+    int  base = 2 * count;
+    real rate;
+    for (int index = 0; index < count; index += 8) begin
+      void'(new_flow(1'b0, base + 2 * index, base + 2 * index + 1, 5));
+      insert(flows.size() - 1, ok);
+      if (!ok) fail("burst: resident flow refused");
+    end
+    first = flows.size();
+    for (int index = 0; index < count; index++) begin
+      void'(new_flow(1'b0, base + 2 * index, base + 2 * index + 1, (index % 8 == 0) ? 5 : 6));
+    end
+    clear_counts();
+    wb_streaming = 1'b1;
+    stream_inserts(first, count);
+    rate = real'(count) / real'(wb_last_accept - wb_first_accept + 2);
+    $display("BURST: %0d inserts back to back, %0d of them own-key, taken at %0.3f per cycle, %0d refused",
+             count, (count + 7) / 8, rate, wb_refused);
+    check_refusals("burst own-key back to back", count);
+    wait_cycles(200);
+    check_table();
+    retry_refused("burst own-key back to back");
+  endtask
+
+  // Moves: both buckets of each new flow are full of flows whose other
+  // bucket is empty, so every insert moves one flow. Lookups of the moved
+  // flows run beside.
+  task automatic move_burst(int count);
+    bit  ok;
+    int  first;
+    int  moves_before;
+    real rate;
+    for (int index = 0; index < count; index++) begin
+      for (int way = 0; way < 2; way++) begin
+        void'(new_flow(1'b0, 4 * index, 4 * index + 2, 7));
+        insert(flows.size() - 1, ok);
+        if (!ok) fail("burst: resident flow refused");
+        void'(new_flow(1'b0, 4 * index + 1, 4 * index + 3, 7));
+        insert(flows.size() - 1, ok);
+        if (!ok) fail("burst: resident flow refused");
+      end
+    end
+    first = flows.size();
+    for (int index = 0; index < count; index++) begin
+      void'(new_flow(1'b0, 4 * index, 4 * index + 1, 3));
+    end
+    clear_counts();
+    moves_before = moves_seen;
+    rate_running = 1'b1;
+    probing = 1'b1;
+    fork
+      probe_loop(first - 1);
+    join_none
+    wb_streaming = 1'b1;
+    stream_inserts(first, count);
+    probing = 1'b0;
+    wait_cycles(2000);
+    rate_running = 1'b0;
+    rate = real'(count) / real'(wb_last_accept - wb_first_accept + 2);
+    $display("BURST: %0d inserts with one move each taken at %0.3f per cycle, %0d moves, %0d refused",
+             count, rate, moves_seen - moves_before, wb_refused);
+    $display("BURST: %0d refused for a full queue, %0d found no place beside lookups that hold the victims",
+             refused_pulses, full_pulses);
+    $display("BURST: %0d lookups beside the moves", probes);
+    if (rate < 0.499) fail($sformatf("burst: write-backs with moves taken at %0.3f per cycle", rate));
+    check_refusals("burst moves", count);
+    if (refused_pulses != 0) begin
+      fail($sformatf("burst: %0d inserts with moves refused for a full queue", refused_pulses));
+    end
+    if (rate_expect.size() != 0) fail("burst: lookups not delivered");
+    check_table();
+  endtask
+
+  task automatic test_burst();
+    hbm.latency_min = LATENCY_150NS;
+    hbm.latency_max = LATENCY_400NS;
+    hbm.ready_percent = 100;
+    own_key_burst(200);
+    own_key_fast(200);
+    table_clear();
+    hbm.lines.delete();
+    for (int index = 0; index < flows.size(); index++) flows[index].in_table = 1'b0;
+    move_burst(100);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1427,6 +1842,8 @@ module ftab_tb #(
       "rate":    test_rate();
       "preload": test_preload();
       "stream":  test_stream();
+      "refuse":  test_refuse();
+      "burst":   test_burst();
       "halfage": test_halfage();
       default:   fail({"unknown test ", TEST});
     endcase

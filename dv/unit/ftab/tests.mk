@@ -5,7 +5,7 @@
 # The tests share one build of hd_ftab, behind the flat ports of ftab_flat, in
 # a simulator that takes prebuilt parts. The preload and half-open aging tests
 # reach into the design and build the unit with themselves.
-FTAB_TESTS := lookup collide insdel reloc full half flood reuse reread task clear fill rate stream
+FTAB_TESTS := lookup collide insdel reloc full half flood reuse reread task clear fill rate stream refuse burst
 FTAB_SRCS  := rtl/ftab/hd_ftab_pkg.sv dv/unit/ftab/ftab_hbm.sv dv/unit/ftab/ftab_tb.sv
 
 define ftab_test
@@ -35,3 +35,6 @@ ftab_halfage_FLISTS := $(RTL.ftab) $(MACROS_F) $(CHK.ftab) dv/unit/ftab/ftab.f
 ftab_halfage_SRCS   := dv/unit/ftab/ftab_halfage.sv $(FTAB_SRCS)
 ftab_halfage_DUT    := hd_ftab
 ftab_halfage_SEED   := 1
+
+ftab_burst_KNOWN := relocations run one at a time in hd_ftab_slow, so inserts that each move one flow, offered at one every two cycles, are refused for a full queue (95 of 100)
+ftab_stream_KNOWN := the half-open removal of an insert waits in the write stage behind one from the same set less than five cycles earlier (hd_ftab_half set hazard), so 400 move-free inserts at one every two cycles reach only 0.499 per cycle
