@@ -28,14 +28,15 @@ module hd_seg
            hd_ctl_done_if.dst                     ctl_done,
            hd_event_if.src                        events,
     output hd_seg_stat_t                          stats,
-    output logic                 [     CHUNK_W:0] chunks_free
+    output logic                 [     CHUNK_W:0] chunks_free,
+    output logic                                  ready
 );
 
   localparam int CHUNK_COUNT = 1 << CHUNK_BITS;
   localparam int QUEUE_DEPTH = 16;
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   // Room for every op in the holder pipeline and the one being accepted
-  localparam int ROOM = QUEUE_DEPTH - 6;
+  localparam int ROOM = QUEUE_DEPTH - 7;
 
   logic [HBM_LINE_ADDR_W-1:0] segment_line;
   assign segment_line = segment_base[HBM_ADDR_W-1:6];
@@ -203,6 +204,9 @@ module hd_seg
   logic         [  QUEUE_COUNT_W-1:0]               read_count;
   logic         [  QUEUE_COUNT_W-1:0]               event_count;
   hd_seg_stat_t                                     hold_stats;
+  logic                                             result_head_valid;
+  logic                                             result_pop;
+  seg_op_t                                          result_head;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -238,6 +242,9 @@ module hd_seg
       .internal_ready (internal_ready),
       .internal_op    (internal_op),
       .victim_holder  (victim_holder),
+      .result_valid   (result_head_valid),
+      .result_ready   (result_pop),
+      .result_op      (result_head),
       .alloc_valid    (first_valid && classes_ready),
       .alloc_chunk    (first_chunk),
       .alloc_take     (hold_take),
@@ -342,6 +349,11 @@ module hd_seg
   logic                         copy_mem_valid;
   logic                         copy_mem_ready;
   hd_mem_req_t                  copy_mem_req;
+  logic                         copy_read_valid;
+  logic                         copy_read_ready;
+  logic        [    PAGE_W-1:0] copy_read_page;
+  logic        [    BEAT_W-1:0] copy_read_beat;
+  logic                         copy_rsp_valid;
 
   /* verilator lint_off PINCONNECTEMPTY */
   hd_fifo #(
@@ -367,11 +379,11 @@ module hd_seg
       .job_valid         (copy_job_valid),
       .job_ready         (copy_job_ready),
       .job               (copy_head),
-      .read_valid        (frame_rd.req_valid),
-      .read_ready        (frame_rd.req_ready),
-      .read_page         (frame_rd.req_page),
-      .read_beat         (frame_rd.req_beat),
-      .read_rsp_valid    (frame_rd.rsp_valid),
+      .read_valid        (copy_read_valid),
+      .read_ready        (copy_read_ready),
+      .read_page         (copy_read_page),
+      .read_beat         (copy_read_beat),
+      .read_rsp_valid    (copy_rsp_valid),
       .read_rsp_data     (frame_rd.rsp_data),
       .read_rsp_next_page(frame_rd.rsp_next_page),
       .free_valid        (copy_free_valid),
@@ -426,6 +438,28 @@ module hd_seg
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  logic                             ring_room;
+  logic           [READ_RING_W-1:0] ring_tail;
+  logic                             issue;
+  seg_ring_meta_t                   issue_meta;
+  logic                             frame_queued;
+  seg_queued_t                      queue_entry;
+  logic                             writer_deliver;
+  logic                             writer_skip;
+  logic           [READ_SLOT_W-1:0] writer_slot;
+  logic                             ring_free_valid;
+  logic           [    CHUNK_W-1:0] ring_free_chunk;
+  logic                             ring_free_pop;
+  logic                             walker_wants;
+  logic           [   ENGINE_W-1:0] walker_engine;
+  hd_dlv_t                          walker_dlv;
+  logic                             compared;
+  logic           [READ_SLOT_W-1:0] compared_slot;
+  logic                             compared_differs;
+  logic                             result_valid;
+  logic                             result_ready;
+  seg_op_t                          result_op;
+
   hd_seg_read u_read (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -444,6 +478,57 @@ module hd_seg
       .reserve_valid   (pbuf_wr.res_valid),
       .reserve_ready   (pbuf_wr.res_ready),
       .reserve_pages   (pbuf_wr.res_pages),
+      .mem_valid       (read_mem_valid),
+      .mem_ready       (read_mem_ready),
+      .mem_req         (read_mem_req),
+      .ring_room       (ring_room),
+      .ring_tail       (ring_tail),
+      .issue           (issue),
+      .issue_meta      (issue_meta),
+      .frame_queued    (frame_queued),
+      .queue_entry     (queue_entry),
+      .writer_deliver  (writer_deliver),
+      .writer_skip     (writer_skip),
+      .writer_slot     (writer_slot),
+      .ring_free_valid (ring_free_valid),
+      .ring_free_chunk (ring_free_chunk),
+      .ring_free_pop   (ring_free_pop),
+      .free_valid      (chunk_free_valid),
+      .free_ready      (chunk_free_ready),
+      .free_chunk      (chunk_free),
+      .walker_wants    (walker_wants),
+      .walker_engine   (walker_engine),
+      .walker_dlv      (walker_dlv),
+      .credit          (credit),
+      .credit_cell     (credit_cell),
+      .compared        (compared),
+      .compared_slot   (compared_slot),
+      .compared_differs(compared_differs),
+      .result_valid    (result_valid),
+      .result_ready    (result_ready),
+      .result_op       (result_op),
+      .busy_slots      (busy_slots)
+  );
+
+  logic     compare_valid;
+  logic     compare_ready;
+  seg_cmp_t compare_job;
+
+  hd_seg_write u_write (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .time_ns         (time_ns),
+      .ring_room       (ring_room),
+      .ring_tail       (ring_tail),
+      .issue           (issue),
+      .issue_meta      (issue_meta),
+      .frame_queued    (frame_queued),
+      .queue_entry     (queue_entry),
+      .rsp_valid       (mem.rsp_valid && !mem.rsp.write),
+      .rsp             (mem.rsp),
+      .ring_free_valid (ring_free_valid),
+      .ring_free_chunk (ring_free_chunk),
+      .ring_free_pop   (ring_free_pop),
       .write_valid     (pbuf_wr.wr_valid),
       .write_ready     (pbuf_wr.wr_ready),
       .write_data      (pbuf_wr.wr_data),
@@ -455,21 +540,72 @@ module hd_seg
       .page_free_valid (read_free_valid),
       .page_free_ready (read_free_ready),
       .page_free_handle(read_free_handle),
-      .mem_valid       (read_mem_valid),
-      .mem_ready       (read_mem_ready),
-      .mem_req         (read_mem_req),
-      .rsp_valid       (mem.rsp_valid && !mem.rsp.write),
-      .rsp             (mem.rsp),
-      .free_valid      (chunk_free_valid),
-      .free_ready      (chunk_free_ready),
-      .free_chunk      (chunk_free),
+      .writer_deliver  (writer_deliver),
+      .writer_skip     (writer_skip),
+      .writer_slot     (writer_slot),
+      .walker_wants    (walker_wants),
+      .walker_engine   (walker_engine),
+      .walker_dlv      (walker_dlv),
       .dlv_valid       (dlv_valid),
       .dlv             (dlv),
-      .credit          (credit),
-      .credit_cell     (credit_cell),
-      .read_error      (read_error),
-      .busy_slots      (busy_slots)
+      .compare_valid   (compare_valid),
+      .compare_ready   (compare_ready),
+      .compare_job     (compare_job),
+      .read_error      (read_error)
   );
+
+  // ---------------------------------------------------------------------------
+  // Comparison
+  // ---------------------------------------------------------------------------
+
+  logic                compare_read_valid;
+  logic                compare_read_ready;
+  logic [  PAGE_W-1:0] compare_read_page;
+  logic [  BEAT_W-1:0] compare_read_beat;
+  logic                compare_rsp_valid;
+  logic                compare_free_valid;
+  logic                compare_free_ready;
+  logic [HANDLE_W-1:0] compare_free_handle;
+
+  hd_seg_cmp u_cmp (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .job_valid    (compare_valid),
+      .job_ready    (compare_ready),
+      .job          (compare_job),
+      .read_valid   (compare_read_valid),
+      .read_ready   (compare_read_ready),
+      .read_page    (compare_read_page),
+      .read_beat    (compare_read_beat),
+      .rsp_valid    (compare_rsp_valid),
+      .rsp_data     (frame_rd.rsp_data),
+      .rsp_next_page(frame_rd.rsp_next_page),
+      .free_valid   (compare_free_valid),
+      .free_ready   (compare_free_ready),
+      .free_handle  (compare_free_handle),
+      .done         (compared),
+      .done_slot    (compared_slot),
+      .done_differs (compared_differs)
+  );
+
+  // Outcomes wait here for the holder pipeline, which lets no more compares
+  // wait than the queue holds
+  /* verilator lint_off PINCONNECTEMPTY */
+  hd_fifo_ram #(
+      .WIDTH($bits(seg_op_t)),
+      .DEPTH(COMPARE_QUEUE)
+  ) u_results (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (result_valid),
+      .in_ready (result_ready),
+      .in_data  (result_op),
+      .out_valid(result_head_valid),
+      .out_ready(result_pop),
+      .out_data (result_head),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------
   // Eviction
@@ -563,26 +699,95 @@ module hd_seg
   assign copy_mem_ready = !mem_read_now && mem.req_ready;
   assign mem.rsp_ready = 1'b1;
 
-  // Page free: the copy's frees first
-  logic free_locked;
-  logic free_pick_read;
+  // Page free: the copy's frees first, then the writer's, then the
+  // comparison's
+  logic [2:0] free_request;
+  logic [2:0] free_grant;
+  logic [2:0] free_held;
+  logic       free_locked;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      free_locked    <= 1'b0;
-      free_pick_read <= 1'b0;
+  assign free_request = {compare_free_valid, read_free_valid, copy_free_valid};
+
+  always_comb begin
+    if (free_locked) begin
+      free_grant = free_held;
+    end else if (copy_free_valid) begin
+      free_grant = 3'b001;
+    end else if (read_free_valid) begin
+      free_grant = 3'b010;
     end else begin
-      free_locked    <= page_free.valid && !page_free.ready;
-      free_pick_read <= free_locked ? free_pick_read : !copy_free_valid;
+      free_grant = {compare_free_valid, 2'b00};
     end
   end
 
-  logic free_read_now;
-  assign free_read_now = free_locked ? free_pick_read : !copy_free_valid;
-  assign page_free.valid = free_read_now ? read_free_valid : copy_free_valid;
-  assign page_free.handle = free_read_now ? read_free_handle : copy_free_handle;
-  assign copy_free_ready = !free_read_now && page_free.ready;
-  assign read_free_ready = free_read_now && page_free.ready;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_locked <= 1'b0;
+      free_held   <= '0;
+    end else begin
+      free_locked <= page_free.valid && !page_free.ready;
+      free_held   <= free_grant;
+    end
+  end
+
+  assign page_free.valid = (free_grant & free_request) != '0;
+  assign page_free.handle = free_grant[0] ? copy_free_handle :
+      (free_grant[1] ? read_free_handle : compare_free_handle);
+  assign copy_free_ready = free_grant[0] && page_free.ready;
+  assign read_free_ready = free_grant[1] && page_free.ready;
+  assign compare_free_ready = free_grant[2] && page_free.ready;
+
+  // Frame reads: the copy and the comparison take turns, a stalled request
+  // keeps the port, and responses return in order to their source
+  logic read_locked;
+  logic read_held_compare;
+  logic read_last_compare;
+  logic read_compare_now;
+  logic read_rsp_compare;
+
+  assign read_compare_now = read_locked ? read_held_compare :
+      (compare_read_valid && (!copy_read_valid || !read_last_compare));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_locked       <= 1'b0;
+      read_held_compare <= 1'b0;
+      read_last_compare <= 1'b0;
+    end else begin
+      read_locked       <= frame_rd.req_valid && !frame_rd.req_ready;
+      read_held_compare <= read_compare_now;
+      if (frame_rd.req_valid && frame_rd.req_ready) begin
+        read_last_compare <= read_compare_now;
+      end
+    end
+  end
+
+  assign frame_rd.req_valid = read_compare_now ? compare_read_valid : copy_read_valid;
+  assign frame_rd.req_page = read_compare_now ? compare_read_page : copy_read_page;
+  assign frame_rd.req_beat = read_compare_now ? compare_read_beat : copy_read_beat;
+  assign compare_read_ready = read_compare_now && frame_rd.req_ready;
+  assign copy_read_ready = !read_compare_now && frame_rd.req_ready;
+
+  // The copy keeps at most six reads in flight and the comparison one
+  /* verilator lint_off PINCONNECTEMPTY */
+  hd_fifo #(
+      .WIDTH(1),
+      .DEPTH(8)
+  ) u_read_tags (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (frame_rd.req_valid && frame_rd.req_ready),
+      .in_ready (),
+      .in_data  (read_compare_now),
+      .out_valid(),
+      .out_ready(frame_rd.rsp_valid),
+      .out_data (read_rsp_compare),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign copy_rsp_valid = frame_rd.rsp_valid && !read_rsp_compare;
+  assign compare_rsp_valid = frame_rd.rsp_valid && read_rsp_compare;
 
   // ---------------------------------------------------------------------------
   // Statistics
@@ -591,6 +796,20 @@ module hd_seg
   always_comb begin
     stats            = hold_stats;
     stats.copy_error = read_error;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Start-up
+  // ---------------------------------------------------------------------------
+
+  // Holds are answered SHARE until the allocator and the holder classes have
+  // cleared their tables after reset, so the block reports itself busy
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready <= 1'b0;
+    end else begin
+      ready <= chunks_ready && classes_ready;
+    end
   end
 
 endmodule

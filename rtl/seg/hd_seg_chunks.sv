@@ -122,7 +122,12 @@ module hd_seg_chunks
     assign member_word = WORD_INDEX_W'(member_pick);
   end
 
-  // The candidate is a cycle old, so it is checked against the summary again
+  // The candidate is a cycle old. Its summary bit was set when it was
+  // picked, so it is stale only if that cycle's write-back or checkout
+  // cleared it. The stale bit is registered with the candidate, which keeps
+  // a read of the whole summary off the checkout and the RAM address.
+  logic candidate_stale;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       candidate_valid <= 1'b0;
@@ -166,7 +171,7 @@ module hd_seg_chunks
 
   // The checkout waits for an empty cache, so one word is out at a time
   assign checkout_issue = ready && !checkout_busy && !alloc_valid && candidate_valid &&
-      summary[candidate];
+      !candidate_stale;
 
   assign free_word = free_chunk[CHUNK_BITS-1:WORD_SHIFT];
   assign free_bit = free_chunk[WORD_SHIFT-1:0];
@@ -250,6 +255,11 @@ module hd_seg_chunks
   // ---------------------------------------------------------------------------
   // Summary, cache and count
   // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    candidate_stale <= (checkout_issue && candidate == member_word) ||
+        (op_valid && op_word == member_word && new_data == '0);
+  end
 
   // The write-back of an operation comes before a checkout's clear of the
   // same word, so the checked-out word never shows as free

@@ -7,6 +7,10 @@
 // is a clear and a set, one RAM operation a cycle. The victim is a holder of
 // the highest non-empty class. Its search runs while no update is in flight
 // and holds updates off for two cycles, so it needs no forwarding.
+//
+// A word counts only while its summary bit is set, so reset clears the
+// summary rows alone and the word RAM is never swept. This keeps the start-up
+// to one cycle per class instead of one per word.
 module hd_seg_classes
   import hd_pkg::*;
   import hd_seg_pkg::*;
@@ -41,8 +45,8 @@ module hd_seg_classes
   // Reset sweep
   // ---------------------------------------------------------------------------
 
-  logic                   sweep_active;
-  logic [WORD_ADDR_W-1:0] sweep_address;
+  logic                      sweep_active;
+  logic [HOLDER_CLASS_W-1:0] sweep_address;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -127,10 +131,6 @@ module hd_seg_classes
   logic [HOLDER_CLASS_W-1:0] u1_class;
   logic [        WORD_W-1:0] u1_word;
   logic [         BIT_W-1:0] u1_bit;
-  logic                      u2_valid;
-  logic [HOLDER_CLASS_W-1:0] u2_class;
-  logic [        WORD_W-1:0] u2_word;
-  logic                      u2_value;
   logic [        WORD_W-1:0] issue_word;
 
   assign issue_word = WORD_W'(head.holder >> BIT_W);
@@ -162,6 +162,7 @@ module hd_seg_classes
   logic                      word_last_valid;
   logic [   WORD_ADDR_W-1:0] word_last_address;
   logic [     WORD_BITS-1:0] word_last_data;
+  logic [     WORD_BITS-1:0] word_stored;
   logic [     WORD_BITS-1:0] word_old;
   logic [     WORD_BITS-1:0] word_new;
   logic [   WORD_ADDR_W-1:0] u1_address;
@@ -176,9 +177,23 @@ module hd_seg_classes
   logic [        WORD_W-1:0] row_pick;
   logic                      row_found;
 
+  // Summary RAM ports
+  logic                       row_read;
+  logic [ HOLDER_CLASS_W-1:0] row_read_address;
+  logic [WORDS_PER_CLASS-1:0] row_read_data;
+  logic                       row_write;
+  logic [ HOLDER_CLASS_W-1:0] row_write_address;
+  logic [WORDS_PER_CLASS-1:0] row_write_data;
+  logic                       row_last_valid;
+  logic [ HOLDER_CLASS_W-1:0] row_last_address;
+  logic [WORDS_PER_CLASS-1:0] row_last_data;
+  logic [WORDS_PER_CLASS-1:0] row_old;
+  logic [WORDS_PER_CLASS-1:0] row_new;
+
   assign u1_address = {u1_class, u1_word};
-  assign word_old = (word_last_valid && word_last_address == u1_address) ? word_last_data :
+  assign word_stored = (word_last_valid && word_last_address == u1_address) ? word_last_data :
       word_read_data;
+  assign word_old = row_old[u1_word] ? word_stored : '0;
   assign bit_was = word_old[u1_bit];
   assign word_new = u1_set ? (word_old | (WORD_BITS'(1) << u1_bit)) :
       (word_old & ~(WORD_BITS'(1) << u1_bit));
@@ -186,9 +201,9 @@ module hd_seg_classes
 
   assign word_read = issue || find_s1;
   assign word_read_address = find_s1 ? {find_class, row_pick} : {issue_class, issue_word};
-  assign word_write = sweep_active || u1_valid;
-  assign word_write_address = sweep_active ? sweep_address : u1_address;
-  assign word_write_data = sweep_active ? '0 : word_new;
+  assign word_write = u1_valid;
+  assign word_write_address = u1_address;
+  assign word_write_data = word_new;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -216,57 +231,29 @@ module hd_seg_classes
       .read_data    (word_read_data)
   );
 
-  // Summary RAM, written one cycle after the word
-  logic                       row_read;
-  logic [ HOLDER_CLASS_W-1:0] row_read_address;
-  logic [WORDS_PER_CLASS-1:0] row_read_data;
-  logic                       row_write;
-  logic [ HOLDER_CLASS_W-1:0] row_write_address;
-  logic [WORDS_PER_CLASS-1:0] row_write_data;
-  logic                       row_last_valid;
-  logic [ HOLDER_CLASS_W-1:0] row_last_address;
-  logic [WORDS_PER_CLASS-1:0] row_last_data;
-  logic [WORDS_PER_CLASS-1:0] row_old;
-  logic [WORDS_PER_CLASS-1:0] row_new;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      u2_valid <= 1'b0;
-    end else begin
-      u2_valid <= summary_change;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (summary_change) begin
-      u2_class <= u1_class;
-      u2_word  <= u1_word;
-      u2_value <= word_new != '0;
-    end
-  end
-
-  assign row_old = (row_last_valid && row_last_address == u2_class) ? row_last_data : row_read_data;
+  // Summary RAM, read with the word and written in the same cycle
+  assign row_old = (row_last_valid && row_last_address == u1_class) ? row_last_data : row_read_data;
   always_comb begin
     row_new          = row_old;
-    row_new[u2_word] = u2_value;
+    row_new[u1_word] = word_new != '0;
   end
 
-  assign row_read = summary_change || find_s0;
-  assign row_read_address = find_s0 ? largest_class : u1_class;
-  assign row_write = (sweep_active && sweep_address < WORD_ADDR_W'(ROWS)) || u2_valid;
-  assign row_write_address = sweep_active ? HOLDER_CLASS_W'(sweep_address) : u2_class;
+  assign row_read = issue || find_s0;
+  assign row_read_address = find_s0 ? largest_class : issue_class;
+  assign row_write = sweep_active || summary_change;
+  assign row_write_address = sweep_active ? sweep_address : u1_class;
   assign row_write_data = sweep_active ? '0 : row_new;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       row_last_valid <= 1'b0;
     end else begin
-      row_last_valid <= u2_valid;
+      row_last_valid <= summary_change;
     end
   end
 
   always_ff @(posedge clk) begin
-    row_last_address <= u2_class;
+    row_last_address <= u1_class;
     row_last_data    <= row_new;
   end
 
@@ -328,7 +315,7 @@ module hd_seg_classes
   logic             bit_found;
   logic             find_s2;
 
-  assign pipeline_idle = !u1_valid && !u2_valid && !row_last_valid && !word_last_valid;
+  assign pipeline_idle = !u1_valid && !row_last_valid && !word_last_valid;
   assign issue_allowed = ready && !find_s0 && !find_s1 && !(find_request && any_holder &&
       pipeline_idle && !find_s2);
 

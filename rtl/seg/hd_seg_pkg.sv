@@ -19,6 +19,8 @@ package hd_seg_pkg;
   localparam int CHUNK_LINES = CHUNK_BYTES / LINE_BYTES;
   localparam int WORD_BITS = 64;
   localparam int COPY_SEQ_W = 16;
+  // Arrival times keep their low 40 bits, about 18 minutes of nanoseconds
+  localparam int ARRIVAL_W = 40;
 
   // Holder classes of 64 chunks; the last class takes every larger holder
   localparam int CLASS_CHUNKS = 64;
@@ -26,8 +28,9 @@ package hd_seg_pkg;
   localparam int HOLDER_CLASSES = MAX_HELD_BYTES / CHUNK_BYTES / CLASS_CHUNKS + 1;
   localparam int HOLDER_CLASS_W = $clog2(HOLDER_CLASSES);
 
-  // Pipeline requesters: the engines' hold and flow ports, then internal ops
-  localparam int OP_SOURCES = 2 * ENGINES + 1;
+  // Pipeline requesters: the engines' hold and flow ports, the eviction
+  // control, then the outcomes of comparisons
+  localparam int OP_SOURCES = 2 * ENGINES + 2;
   localparam int OP_SOURCE_W = $clog2(OP_SOURCES);
 
   // Chunks of the largest frame
@@ -79,7 +82,7 @@ package hd_seg_pkg;
     logic [LEN_W-1:0]      frame_len;
     logic [7:0]            payload_offset;
     logic [7:0]            tcp_flags;
-    logic [TIME_W-1:0]     timestamp;
+    logic [ARRIVAL_W-1:0]  arrival;
     logic [COPY_SEQ_W-1:0] copy_seq;
   } seg_frame_t;
 
@@ -93,7 +96,9 @@ package hd_seg_pkg;
     OP_EVICT   = 3'd2,
     OP_RELEASE = 3'd3,
     OP_MARK    = 3'd4,
-    OP_CLEANUP = 3'd5
+    OP_CLEANUP = 3'd5,
+    OP_RESUME  = 3'd6,
+    OP_REFUSE  = 3'd7
   } seg_op_e;
 
   // One request in the holder pipeline
@@ -123,25 +128,108 @@ package hd_seg_pkg;
     logic [TIME_W-1:0]    timestamp;
   } seg_op_t;
 
+  // An op with its entry and comparisons, from S2 of the holder pipeline
+  typedef struct packed {
+    seg_op_t                    op;
+    seg_holder_t                entry;
+    logic                       owned;
+    logic [SEQ_W-1:0]           start;
+    logic [SEQ_W-1:0]           span;
+    logic [RUNS-1:0][SEQ_W-1:0] run_start;
+    logic [RUNS-1:0][SEQ_W-1:0] run_last;
+    logic [RUNS-1:0][SEQ_W-1:0] reach;
+    logic [RUNS-1:0][SEQ_W-1:0] gap_length;
+    logic [FRAME_CHUNKS_W-1:0]  frame_chunks;
+    logic [HOLDER_CHUNKS_W-1:0] chunks;
+    logic [SEQ_W-1:0]           held;
+    logic [RUNS-1:0]            valid_run;
+    logic [RUNS-1:0]            earlier;
+    logic [RUNS-1:0]            touch;
+    logic [RUNS-1:0]            front;
+    logic [RUNS-1:0]            back;
+    logic [RUNS-1:0]            crowded;
+    logic [RUNS-1:0]            ready;
+    logic [RUNS-1:0]            overlap;
+  } seg_judge_t;
+
   typedef struct packed {
     logic [CHUNK_W-1:0]  first;
     logic [HANDLE_W-1:0] handle;
     logic [LEN_W-1:0]    frame_len;
   } seg_copy_t;
 
+  // What the read-back needs of a run
+  typedef struct packed {
+    logic               valid;
+    logic               dir;
+    logic [SEQ_W-1:0]   start;
+    logic [CHUNK_W-1:0] first;
+    logic [CHUNK_W-1:0] last;
+  } seg_read_run_t;
+
   // A read-back job walks its runs in order, each from first to last frame.
   // point0 and point1 are the scan points of the two directions; a run that
   // starts above its direction's point is preceded by a skipped range. With
   // deliver clear the frames are dropped and only their chunks freed.
+  // A compare job reads back, one at a time, the frames that start below
+  // the in-order segment's end (point1, from its start point0) and keeps
+  // their chunks; handle and payload_offset are the segment's own frame.
   typedef struct packed {
-    logic                deliver;
-    logic                holding;
-    logic [ENGINE_W-1:0] engine;
-    logic [CELL_W-1:0]   cell_index;
-    logic [SEQ_W-1:0]    point0;
-    logic [SEQ_W-1:0]    point1;
-    seg_run_t [RUNS-1:0] runs;
+    logic                     deliver;
+    logic                     compare;
+    logic                     holding;
+    logic [ENGINE_W-1:0]      engine;
+    logic [CELL_W-1:0]        cell_index;
+    logic [HOLDER_W-1:0]      holder;
+    logic [FLOW_ID_W-1:0]     flow_id;
+    logic [HANDLE_W-1:0]      handle;
+    logic [7:0]               payload_offset;
+    logic [SEQ_W-1:0]         point0;
+    logic [SEQ_W-1:0]         point1;
+    seg_read_run_t [RUNS-1:0] runs;
   } seg_read_t;
+
+  // Outcomes of comparisons waiting for the holder pipeline
+  localparam int COMPARE_QUEUE = 32;
+
+  // Read-back ring of 32 chunks, and a frame waiting for the writer
+  localparam int READ_RING = 32;
+  localparam int READ_RING_W = $clog2(READ_RING);
+  localparam int READ_SLOT_W = $clog2(READBACKS);
+
+  typedef struct packed {
+    logic [CHUNK_W-1:0] chunk;
+    logic [2:0]         lines;
+    logic               first;
+    logic               last;
+    logic               keep;
+  } seg_ring_meta_t;
+
+  typedef struct packed {
+    logic [READ_SLOT_W-1:0] slot;
+    logic [ENGINE_W-1:0]    engine;
+    logic [CELL_W-1:0]      cell_index;
+    logic [LEN_W-1:0]       skip;
+    logic                   compare;
+    logic [HANDLE_W-1:0]    segment_handle;
+    logic [7:0]             segment_offset;
+    logic [SEQ_W-1:0]       segment_seq;
+    logic [SEQ_W-1:0]       segment_end;
+    seg_frame_t             record;
+  } seg_queued_t;
+
+  // One held frame, read back, against the in-order segment
+  typedef struct packed {
+    logic [READ_SLOT_W-1:0] slot;
+    logic [HANDLE_W-1:0]    segment_handle;
+    logic [7:0]             segment_offset;
+    logic [SEQ_W-1:0]       segment_seq;
+    logic [SEQ_W-1:0]       segment_end;
+    logic [HANDLE_W-1:0]    held_handle;
+    logic [7:0]             held_offset;
+    logic [SEQ_W-1:0]       held_seq;
+    logic [LEN_W-1:0]       held_length;
+  } seg_cmp_t;
 
   // A holder leaves old_class and joins new_class, either of which may be none
   typedef struct packed {

@@ -5,75 +5,76 @@
 // Up to 12 jobs run at once, each in its own slot. One walker serves the
 // slots in turn: it reads a run, announces the gap in front of it, reads a
 // frame's record, reserves its pages and issues one HBM read per chunk, two
-// cycles a chunk. Read data lands in a ring of 32 chunks under the ring
-// position as tag, and the writer drains the ring in order into the frame
-// store, one frame at a time. A slot keeps at most two frames ahead of its
-// lane. A chunk is freed when its data has arrived, never earlier, so a
-// later copy can't take it while its read is in flight.
+// cycles a chunk. Read data lands in the ring of hd_seg_write under the
+// ring position as tag. A slot keeps at most two frames ahead of its lane.
+// A compare slot keeps one frame ahead of the comparison, keeps the chunks
+// and stops at the first frame that starts at or above the segment's end.
 module hd_seg_read
   import hd_pkg::*;
   import hd_seg_pkg::*;
 (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
-    input  logic        [    HBM_LINE_ADDR_W-1:0]             segment_line,
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+    input  logic           [    HBM_LINE_ADDR_W-1:0]             segment_line,
     // Jobs
-    input  logic                                              job_valid,
-    output logic                                              job_ready,
-    input  seg_read_t                                         job,
+    input  logic                                                 job_valid,
+    output logic                                                 job_ready,
+    input  seg_read_t                                            job,
     // Frame records and links
-    output logic                                              record_read,
-    output logic        [            CHUNK_W-1:0]             record_chunk,
-    input  seg_frame_t                                        record,
-    input  logic        [            CHUNK_W-1:0]             next_frame,
-    output logic                                              link_read,
-    output logic        [            CHUNK_W-1:0]             link_chunk,
-    input  logic        [            CHUNK_W-1:0]             link_next,
-    input  logic        [         COPY_SEQ_W-1:0]             copied,
-    // Frame store
-    output logic                                              reserve_valid,
-    input  logic                                              reserve_ready,
-    output logic        [               PAGE_W:0]             reserve_pages,
-    output logic                                              write_valid,
-    input  logic                                              write_ready,
-    output logic        [             DATA_W-1:0]             write_data,
-    output logic                                              write_first,
-    output logic                                              write_last,
-    output logic        [                    6:0]             write_bytes,
-    output hd_desc_t                                          write_desc,
-    input  logic        [           HANDLE_W-1:0]             write_handle,
-    output logic                                              page_free_valid,
-    input  logic                                              page_free_ready,
-    output logic        [           HANDLE_W-1:0]             page_free_handle,
+    output logic                                                 record_read,
+    output logic           [            CHUNK_W-1:0]             record_chunk,
+    input  seg_frame_t                                           record,
+    input  logic           [            CHUNK_W-1:0]             next_frame,
+    output logic                                                 link_read,
+    output logic           [            CHUNK_W-1:0]             link_chunk,
+    input  logic           [            CHUNK_W-1:0]             link_next,
+    input  logic           [         COPY_SEQ_W-1:0]             copied,
+    // Frame store reservation
+    output logic                                                 reserve_valid,
+    input  logic                                                 reserve_ready,
+    output logic           [               PAGE_W:0]             reserve_pages,
     // Memory reads
-    output logic                                              mem_valid,
-    input  logic                                              mem_ready,
-    output hd_mem_req_t                                       mem_req,
-    input  logic                                              rsp_valid,
-    // Only read responses come here, and a chunk counts its own lines
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  hd_mem_rsp_t                                       rsp,
-    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                                 mem_valid,
+    input  logic                                                 mem_ready,
+    output hd_mem_req_t                                          mem_req,
+    // Ring and writer
+    input  logic                                                 ring_room,
+    input  logic           [        READ_RING_W-1:0]             ring_tail,
+    output logic                                                 issue,
+    output seg_ring_meta_t                                       issue_meta,
+    output logic                                                 frame_queued,
+    output seg_queued_t                                          queue_entry,
+    input  logic                                                 writer_deliver,
+    input  logic                                                 writer_skip,
+    input  logic           [        READ_SLOT_W-1:0]             writer_slot,
+    input  logic                                                 ring_free_valid,
+    input  logic           [            CHUNK_W-1:0]             ring_free_chunk,
+    output logic                                                 ring_free_pop,
     // Chunk free
-    output logic                                              free_valid,
-    input  logic                                              free_ready,
-    output logic        [            CHUNK_W-1:0]             free_chunk,
-    // Engines
-    output logic        [            ENGINES-1:0]             dlv_valid,
-    output hd_dlv_t                                           dlv,
-    input  logic        [            ENGINES-1:0]             credit,
-    input  logic        [            ENGINES-1:0][CELL_W-1:0] credit_cell,
-    output logic                                              read_error,
-    output logic        [$clog2(READBACKS+1)-1:0]             busy_slots
+    output logic                                                 free_valid,
+    input  logic                                                 free_ready,
+    output logic           [            CHUNK_W-1:0]             free_chunk,
+    // Skips and ends, behind the writer's frames
+    output logic                                                 walker_wants,
+    output logic           [           ENGINE_W-1:0]             walker_engine,
+    output hd_dlv_t                                              walker_dlv,
+    input  logic           [            ENGINES-1:0]             credit,
+    input  logic           [            ENGINES-1:0][CELL_W-1:0] credit_cell,
+    // Comparisons
+    input  logic                                                 compared,
+    input  logic           [        READ_SLOT_W-1:0]             compared_slot,
+    input  logic                                                 compared_differs,
+    output logic                                                 result_valid,
+    input  logic                                                 result_ready,
+    output seg_op_t                                              result_op,
+    output logic           [$clog2(READBACKS+1)-1:0]             busy_slots
 );
 
   localparam int READ_SLOTS = READBACKS;
-  localparam int SLOT_INDEX_W = $clog2(READ_SLOTS);
+  localparam int SLOT_INDEX_W = READ_SLOT_W;
   localparam int JOB_ROWS = 1 << SLOT_INDEX_W;
-  localparam int RING = 32;
-  localparam int RING_W = $clog2(RING);
+  localparam int RING_W = READ_RING_W;
   localparam int LINE_SEL_W = $clog2(CHUNK_LINES);
-  localparam int FRAME_QUEUE = RING;
 
   // ---------------------------------------------------------------------------
   // Slots
@@ -86,20 +87,26 @@ module hd_seg_read
   } slot_state_e;
 
   typedef struct packed {
-    logic                active;
-    slot_state_e         state;
-    logic                deliver;
-    logic                holding;
-    logic [ENGINE_W-1:0] engine;
-    logic [CELL_W-1:0]   cell_index;
-    logic [SEQ_W-1:0]    point0;
-    logic [SEQ_W-1:0]    point1;
-    logic [RUN_W:0]      run_index;
-    logic                dir;
-    logic [CHUNK_W-1:0]  frame;
-    logic [CHUNK_W-1:0]  last;
-    logic [1:0]          ahead;
-    logic [RING_W:0]     undelivered;
+    logic                 active;
+    slot_state_e          state;
+    logic                 deliver;
+    logic                 compare;
+    logic                 conflict;
+    logic                 holding;
+    logic [ENGINE_W-1:0]  engine;
+    logic [CELL_W-1:0]    cell_index;
+    logic [HOLDER_W-1:0]  holder;
+    logic [FLOW_ID_W-1:0] flow_id;
+    logic [HANDLE_W-1:0]  handle;
+    logic [7:0]           payload_offset;
+    logic [SEQ_W-1:0]     point0;
+    logic [SEQ_W-1:0]     point1;
+    logic [RUN_W:0]       run_index;
+    logic                 dir;
+    logic [CHUNK_W-1:0]   frame;
+    logic [CHUNK_W-1:0]   last;
+    logic [1:0]           ahead;
+    logic [RING_W:0]      undelivered;
   } slot_t;
 
   localparam int ENGINE_CODES = 1 << ENGINE_W;
@@ -156,12 +163,12 @@ module hd_seg_read
   assign job_ready = job_slot_valid;
 
   // Runs of every job, read by the walker one row at a time
-  logic                        job_row_read;
-  logic     [SLOT_INDEX_W-1:0] job_row_address;
-  seg_run_t [        RUNS-1:0] job_row;
+  logic                             job_row_read;
+  logic          [SLOT_INDEX_W-1:0] job_row_address;
+  seg_read_run_t [        RUNS-1:0] job_row;
 
   hd_ram_1r1w #(
-      .WIDTH(RUNS * $bits(seg_run_t)),
+      .WIDTH(RUNS * $bits(seg_read_run_t)),
       .DEPTH(JOB_ROWS)
   ) u_jobs (
       .clk          (clk),
@@ -177,52 +184,61 @@ module hd_seg_read
   // Walker
   // ---------------------------------------------------------------------------
 
-  typedef enum logic [2:0] {
-    WALK_PICK  = 3'd0,
-    WALK_RUN   = 3'd1,
-    WALK_SKIP  = 3'd2,
-    WALK_REC   = 3'd3,
-    WALK_RES   = 3'd4,
-    WALK_CHUNK = 3'd5,
-    WALK_LINK  = 3'd6,
-    WALK_END   = 3'd7
+  typedef enum logic [3:0] {
+    WALK_PICK  = 4'd0,
+    WALK_FETCH = 4'd1,
+    WALK_RUN   = 4'd2,
+    WALK_SKIP  = 4'd3,
+    WALK_REC   = 4'd4,
+    WALK_RES   = 4'd5,
+    WALK_CHUNK = 4'd6,
+    WALK_LINK  = 4'd7,
+    WALK_END   = 4'd8
   } walk_e;
 
-  walk_e                           walk;
-  logic       [    READ_SLOTS-1:0] runnable;
-  logic       [  SLOT_INDEX_W-1:0] pick_index;
-  logic                            pick_valid;
-  logic       [  SLOT_INDEX_W-1:0] current;
+  walk_e                              walk;
+  logic          [    READ_SLOTS-1:0] runnable;
+  logic          [  SLOT_INDEX_W-1:0] pick_index;
+  logic                               pick_valid;
+  logic          [  SLOT_INDEX_W-1:0] current;
   // The walker uses the grant index; a slot's state, its run and record
   // are read in part at each step
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [    READ_SLOTS-1:0] pick;
-  slot_t                           walked;
-  seg_run_t                        run;
-  seg_frame_t                      frame_record;
+  logic          [    READ_SLOTS-1:0] pick;
+  slot_t                              walked;
+  seg_read_run_t                      run;
+  seg_frame_t                         frame_record;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [       CHUNK_W-1:0] frame_next;
-  logic       [       CHUNK_W-1:0] chunk;
-  logic       [FRAME_CHUNKS_W-1:0] chunks_left;
-  logic       [               2:0] tail_lines;
-  logic                            frame_start;
-  logic                            walk_free;
-  logic                            chunk_fire;
-  logic                            frame_done;
-  logic                            skip_grant;
-  logic                            end_grant;
-  logic       [         SEQ_W-1:0] point;
-  logic       [         SEQ_W-1:0] gap;
-  logic                            copy_ready;
+  logic          [       CHUNK_W-1:0] frame_next;
+  logic          [       CHUNK_W-1:0] chunk;
+  logic          [FRAME_CHUNKS_W-1:0] chunks_left;
+  logic          [               2:0] tail_lines;
+  logic                               frame_start;
+  logic                               walk_free;
+  logic                               chunk_fire;
+  logic                               frame_done;
+  logic                               skip_grant;
+  logic                               end_grant;
+  logic                               end_done;
+  logic                               chunk_first;
+  logic          [         SEQ_W-1:0] point;
+  logic          [         SEQ_W-1:0] gap;
+  logic                               copy_ready;
 
   for (genvar slot = 0; slot < READ_SLOTS; slot++) begin : g_runnable
     always_comb begin
       runnable[slot] = 1'b0;
       if (slots[slot].active) begin
         case (slots[slot].state)
-          SLOT_RUN:   runnable[slot] = 1'b1;
-          SLOT_FRAME: runnable[slot] = !slots[slot].deliver || slots[slot].ahead < 2'd2;
-          default:    runnable[slot] = slots[slot].undelivered == '0;
+          SLOT_RUN: runnable[slot] = 1'b1;
+          SLOT_FRAME: begin
+            runnable[slot] = !slots[slot].deliver ||
+                slots[slot].ahead < (slots[slot].compare ? 2'd1 : 2'd2);
+          end
+          default: begin
+            runnable[slot] = slots[slot].undelivered == '0 &&
+                (!slots[slot].compare || slots[slot].ahead == '0);
+          end
         endcase
       end
     end
@@ -245,15 +261,23 @@ module hd_seg_read
   assign run = job_row[walked.run_index[RUN_W-1:0]];
   assign gap = run.start - (run.dir ? walked.point1 : walked.point0);
 
-  assign job_row_read = walk == WALK_PICK && pick_valid && slot_row[pick_index].state == SLOT_RUN;
-  assign job_row_address = pick_index;
-  assign record_read = walk == WALK_PICK && pick_valid && slot_row[pick_index].state == SLOT_FRAME;
-  assign record_chunk = slot_row[pick_index].frame;
+  // The picked slot is registered before its run or record is read
+  assign job_row_read = walk == WALK_FETCH && walked.state == SLOT_RUN;
+  assign job_row_address = current;
+  assign record_read = walk == WALK_FETCH && walked.state == SLOT_FRAME;
+  assign record_chunk = walked.frame;
 
   // A frame is read once all its writes are in the memory queue
   assign copy_ready = $signed(copied - record.copy_seq) > 0;
 
-  assign frame_start = walk == WALK_REC && copy_ready;
+  // A compare slot passes over the rest of a run from its first frame at or
+  // above the segment's end, and over every frame after a difference
+  logic compare_pass;
+  assign compare_pass = walk == WALK_REC && walked.compare && (walked.conflict || $signed(
+      record.seq - walked.point1
+  ) >= 0);
+
+  assign frame_start = walk == WALK_REC && copy_ready && !compare_pass;
   assign chunk_fire = walk == WALK_CHUNK && (walked.deliver ? (mem_valid && mem_ready) : walk_free);
   assign frame_done = chunk_fire && chunks_left == FRAME_CHUNKS_W'(1);
 
@@ -264,17 +288,16 @@ module hd_seg_read
       case (walk)
         WALK_PICK: begin
           if (pick_valid) begin
-            case (slot_row[pick_index].state)
-              SLOT_RUN:   walk <= WALK_RUN;
-              SLOT_FRAME: walk <= WALK_REC;
-              default:    walk <= WALK_END;
-            endcase
+            walk <= (slot_row[pick_index].state == SLOT_FINISH) ? WALK_END : WALK_FETCH;
           end
+        end
+        WALK_FETCH: begin
+          walk <= (walked.state == SLOT_RUN) ? WALK_RUN : WALK_REC;
         end
         WALK_RUN: begin
           if (walked.run_index == (RUN_W + 1)'(RUNS) || !run.valid) begin
             walk <= WALK_PICK;
-          end else if (walked.deliver && $signed(gap) > 0) begin
+          end else if (walked.deliver && !walked.compare && $signed(gap) > 0) begin
             // A gap is announced only after the frames before it
             walk <= (walked.undelivered == '0) ? WALK_SKIP : WALK_PICK;
           end else begin
@@ -287,7 +310,7 @@ module hd_seg_read
           end
         end
         WALK_REC: begin
-          if (!copy_ready) begin
+          if (!copy_ready || compare_pass) begin
             walk <= WALK_PICK;
           end else begin
             walk <= walked.deliver ? WALK_RES : WALK_CHUNK;
@@ -307,7 +330,7 @@ module hd_seg_read
           walk <= WALK_CHUNK;
         end
         default: begin
-          if (!walked.deliver || end_grant) begin
+          if (end_done) begin
             walk <= WALK_PICK;
           end
         end
@@ -348,7 +371,6 @@ module hd_seg_read
   logic [SEQ_W-1:0] behind;
   logic [SEQ_W-1:0] frame_span;
   logic [LEN_W-1:0] skip;
-  logic             frame_queued;
 
   assign frame_queued = frame_start && walked.deliver;
   assign frame_span = SEQ_W'(record.length) + SEQ_W'(record.fin);
@@ -364,17 +386,35 @@ module hd_seg_read
     end
   end
 
+  assign queue_entry = '{
+          slot: current,
+          engine: walked.engine,
+          cell_index: walked.cell_index,
+          skip: skip,
+          compare: walked.compare,
+          segment_handle: walked.handle,
+          segment_offset: walked.payload_offset,
+          segment_seq: walked.point0,
+          segment_end: walked.point1,
+          record: record
+      };
+
   // ---------------------------------------------------------------------------
   // Slot updates
   // ---------------------------------------------------------------------------
 
   logic [READ_SLOTS-1:0] credited;
   logic [READ_SLOTS-1:0] delivered;
-  logic                  writer_skip;
+  logic [READ_SLOTS-1:0] differs;
 
+  // A compare slot's frames come back from the comparison, never the lane
   for (genvar slot = 0; slot < READ_SLOTS; slot++) begin : g_credit
-    assign credited[slot] = slots[slot].active && credit_row[slots[slot].engine] &&
-        credit_cell_row[slots[slot].engine] == slots[slot].cell_index;
+    assign credited[slot] = slots[slot].active && (slots[slot].compare ?
+        (compared && 32'(compared_slot) == slot) :
+        (credit_row[slots[slot].engine] &&
+         credit_cell_row[slots[slot].engine] == slots[slot].cell_index));
+    assign differs[slot] = compared && compared_differs && 32'(compared_slot) == slot;
+    assign delivered[slot] = writer_deliver && 32'(writer_slot) == slot;
   end
 
   always_ff @(posedge clk) begin
@@ -389,6 +429,9 @@ module hd_seg_read
             2'(frame_queued && 32'(current) == slot);
         slots[slot].undelivered <= slots[slot].undelivered - (RING_W + 1)'(delivered[slot]) +
             (RING_W + 1)'(frame_queued && 32'(current) == slot);
+        if (differs[slot]) begin
+          slots[slot].conflict <= 1'b1;
+        end
       end
 
       if (job_valid && job_ready) begin
@@ -396,9 +439,15 @@ module hd_seg_read
             active: 1'b1,
             state: SLOT_RUN,
             deliver: job.deliver,
+            compare: job.compare,
+            conflict: 1'b0,
             holding: job.holding,
             engine: job.engine,
             cell_index: job.cell_index,
+            holder: job.holder,
+            flow_id: job.flow_id,
+            handle: job.handle,
+            payload_offset: job.payload_offset,
             point0: job.point0,
             point1: job.point1,
             run_index: '0,
@@ -414,7 +463,7 @@ module hd_seg_read
         WALK_RUN: begin
           if (walked.run_index == (RUN_W + 1)'(RUNS) || !run.valid) begin
             slots[current].state <= SLOT_FINISH;
-          end else if (!walked.deliver || $signed(gap) <= 0) begin
+          end else if (!walked.deliver || walked.compare || $signed(gap) <= 0) begin
             slots[current].state <= SLOT_FRAME;
             slots[current].dir   <= run.dir;
             slots[current].frame <= run.first;
@@ -434,6 +483,12 @@ module hd_seg_read
             end
           end
         end
+        WALK_REC: begin
+          if (compare_pass) begin
+            slots[current].state <= walked.conflict ? SLOT_FINISH : SLOT_RUN;
+            slots[current].run_index <= walked.run_index + 1'b1;
+          end
+        end
         WALK_CHUNK: begin
           if (frame_done) begin
             if (walked.frame == walked.last) begin
@@ -442,7 +497,7 @@ module hd_seg_read
             end else begin
               slots[current].frame <= frame_next;
             end
-            if ($signed(frame_end - point) > 0) begin
+            if (!walked.compare && $signed(frame_end - point) > 0) begin
               if (walked.dir) begin
                 slots[current].point1 <= frame_end;
               end else begin
@@ -452,7 +507,7 @@ module hd_seg_read
           end
         end
         WALK_END: begin
-          if (!walked.deliver || end_grant) begin
+          if (end_done) begin
             slots[current].active <= 1'b0;
           end
         end
@@ -465,13 +520,6 @@ module hd_seg_read
   // ---------------------------------------------------------------------------
   // Reservation, reads and clean-up frees
   // ---------------------------------------------------------------------------
-
-  logic [RING_W-1:0] ring_tail;
-  logic [RING_W-1:0] ring_head;
-  logic [  RING-1:0] ring_busy;
-  logic              ring_room;
-
-  assign ring_room = !ring_busy[ring_tail];
 
   assign reserve_valid = walk == WALK_RES;
   assign reserve_pages = (PAGE_W + 1)'(chunks_of(frame_record.frame_len));
@@ -487,44 +535,6 @@ module hd_seg_read
           data: '0
       };
 
-  // Clean-up frees wait behind the ring's frees
-  logic ring_free_valid;
-  logic [CHUNK_W-1:0] ring_free_chunk;
-  logic ring_free_pop;
-
-  assign walk_free = !ring_free_valid && free_ready && walk == WALK_CHUNK && !walked.deliver;
-  assign free_valid = ring_free_valid || (walk == WALK_CHUNK && !walked.deliver);
-  assign free_chunk = ring_free_valid ? ring_free_chunk : chunk;
-  assign ring_free_pop = ring_free_valid && free_ready;
-
-  // ---------------------------------------------------------------------------
-  // Ring
-  // ---------------------------------------------------------------------------
-
-  typedef struct packed {
-    logic [CHUNK_W-1:0] chunk;
-    logic [2:0]         lines;
-    logic               first;
-    logic               last;
-  } ring_meta_t;
-
-  ring_meta_t [       RING-1:0]                  ring_meta;
-  logic       [       RING-1:0][CHUNK_LINES-1:0] arrived;
-  logic       [       RING-1:0]                  ring_error;
-  logic                                          chunk_first;
-  logic       [     RING_W-1:0]                  rsp_entry;
-  logic       [CHUNK_LINES-1:0]                  arrived_after;
-  logic                                          entry_complete;
-
-  assign rsp_entry = rsp.tag[RING_W-1:0];
-  always_comb begin
-    arrived_after = arrived[rsp_entry];
-    arrived_after[rsp.index] = 1'b1;
-  end
-  assign entry_complete = rsp_valid && (32'(ring_meta[rsp_entry].lines) == 32'($countones(
-      arrived_after
-  )));
-
   always_ff @(posedge clk) begin
     if (frame_start) begin
       chunk_first <= 1'b1;
@@ -533,267 +543,34 @@ module hd_seg_read
     end
   end
 
-  logic ring_pop;
-  logic [LINE_SEL_W-1:0] ring_line;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ring_tail <= '0;
-      ring_busy <= '0;
-    end else begin
-      if (mem_valid && mem_ready) begin
-        ring_tail <= ring_tail + 1'b1;
-        ring_busy[ring_tail] <= 1'b1;
-      end
-      if (ring_pop) begin
-        ring_busy[ring_head] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (mem_valid && mem_ready) begin
-      ring_meta[ring_tail] <= '{
+  assign issue = mem_valid && mem_ready;
+  assign issue_meta = '{
           chunk: chunk,
           lines: (chunks_left == FRAME_CHUNKS_W'(1)) ? tail_lines : 3'd4,
           first: chunk_first,
-          last: chunks_left == FRAME_CHUNKS_W'(1)
-      };
-      arrived[ring_tail] <= '0;
-      ring_error[ring_tail] <= 1'b0;
-    end
-    if (rsp_valid) begin
-      arrived[rsp_entry][rsp.index] <= 1'b1;
-      if (rsp.error) begin
-        ring_error[rsp_entry] <= 1'b1;
-      end
-    end
-  end
-
-  assign read_error = rsp_valid && rsp.error;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  hd_fifo #(
-      .WIDTH(CHUNK_W),
-      .DEPTH(RING)
-  ) u_ring_free (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (entry_complete),
-      .in_ready (),
-      .in_data  (ring_meta[rsp_entry].chunk),
-      .out_valid(ring_free_valid),
-      .out_ready(ring_free_pop),
-      .out_data (ring_free_chunk),
-      .count    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  logic                         data_write;
-  logic [RING_W+LINE_SEL_W-1:0] data_write_address;
-  logic                         data_read;
-  logic [RING_W+LINE_SEL_W-1:0] data_read_address;
-  logic [           DATA_W-1:0] data_read_data;
-
-  assign data_write = rsp_valid;
-  assign data_write_address = {rsp_entry, rsp.index[LINE_SEL_W-1:0]};
-
-  hd_ram_1r1w #(
-      .WIDTH(DATA_W),
-      .DEPTH(RING * CHUNK_LINES)
-  ) u_ring (
-      .clk          (clk),
-      .write_enable (data_write),
-      .write_address(data_write_address),
-      .write_data   (rsp.data),
-      .read_enable  (data_read),
-      .read_address (data_read_address),
-      .read_data    (data_read_data)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Frame queue
-  // ---------------------------------------------------------------------------
-
-  typedef struct packed {
-    logic [SLOT_INDEX_W-1:0] slot;
-    logic [ENGINE_W-1:0]     engine;
-    logic [CELL_W-1:0]       cell_index;
-    logic [LEN_W-1:0]        skip;
-    seg_frame_t              record;
-  } frame_entry_t;
-
-  logic         queue_valid;
-  logic         queue_pop;
-  frame_entry_t queue_head;
-  frame_entry_t queue_entry;
-
-  assign queue_entry = '{
-          slot: current,
-          engine: walked.engine,
-          cell_index: walked.cell_index,
-          skip: skip,
-          record: record
+          last: chunks_left == FRAME_CHUNKS_W'(1),
+          keep: walked.compare
       };
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  hd_fifo_ram #(
-      .WIDTH($bits(frame_entry_t)),
-      .DEPTH(FRAME_QUEUE)
-  ) u_frames (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (frame_queued),
-      .in_ready (),
-      .in_data  (queue_entry),
-      .out_valid(queue_valid),
-      .out_ready(queue_pop),
-      .out_data (queue_head),
-      .count    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  // Clean-up frees wait behind the ring's frees
+  assign walk_free = !ring_free_valid && free_ready && walk == WALK_CHUNK && !walked.deliver;
+  assign free_valid = ring_free_valid || (walk == WALK_CHUNK && !walked.deliver);
+  assign free_chunk = ring_free_valid ? ring_free_chunk : chunk;
+  assign ring_free_pop = ring_free_valid && free_ready;
 
   // ---------------------------------------------------------------------------
-  // Writer
+  // Skips, ends and outcomes
   // ---------------------------------------------------------------------------
 
-  typedef struct packed {
-    logic first;
-    logic last;
-    logic error;
-  } beat_flags_t;
-
-  logic                     pending;
-  beat_flags_t              pending_flags;
-  logic        [       1:0] out_count;
-  logic                     out_valid;
-  logic        [DATA_W-1:0] out_data;
-  beat_flags_t              out_flags;
-  logic                     out_pop;
-  logic                     frame_error;
-  logic                     line_last;
-  beat_flags_t              read_flags;
-
-  assign line_last = 32'(ring_line) == 32'(ring_meta[ring_head].lines) - 1;
-  assign data_read = ring_busy[ring_head] && arrived[ring_head][ring_line] &&
-      (3'(out_count) + 3'(pending) < 3'd2);
-  assign data_read_address = {ring_head, ring_line};
-  assign ring_pop = data_read && line_last;
-  assign read_flags = '{
-          first: ring_meta[ring_head].first && ring_line == '0,
-          last: ring_meta[ring_head].last && line_last,
-          error: frame_error || ring_error[ring_head]
-      };
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ring_head   <= '0;
-      ring_line   <= '0;
-      pending     <= 1'b0;
-      frame_error <= 1'b0;
-    end else begin
-      pending <= data_read;
-      if (data_read) begin
-        ring_line <= line_last ? '0 : ring_line + 1'b1;
-        if (line_last) begin
-          ring_head   <= ring_head + 1'b1;
-          frame_error <= ring_meta[ring_head].last ? 1'b0 : (frame_error || ring_error[ring_head]);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (data_read) begin
-      pending_flags <= read_flags;
-    end
-  end
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  hd_fifo #(
-      .WIDTH(DATA_W + $bits(beat_flags_t)),
-      .DEPTH(2)
-  ) u_out (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (pending),
-      .in_ready (),
-      .in_data  ({data_read_data, pending_flags}),
-      .out_valid(out_valid),
-      .out_ready(out_pop),
-      .out_data ({out_data, out_flags}),
-      .count    (out_count)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // The frame store write
-  logic [HANDLE_W-1:0] handle;
-  logic [HANDLE_W-1:0] frame_handle;
-  logic                writer_deliver;
-  logic [         6:0] tail_bytes;
-
-  assign tail_bytes = (queue_head.record.frame_len[5:0] == '0) ? 7'd64 :
-      {1'b0, queue_head.record.frame_len[5:0]};
-  assign write_valid = out_valid && queue_valid && !(out_flags.last && page_free_valid &&
-      !page_free_ready);
-  assign write_data = out_data;
-  assign write_first = out_flags.first;
-  assign write_last = out_flags.last;
-  assign write_bytes = out_flags.last ? tail_bytes : 7'd64;
-  assign out_pop = write_valid && write_ready;
-  assign frame_handle = out_flags.first ? write_handle : handle;
-
-  always_comb begin
-    write_desc = '0;
-    write_desc.is_tcp = 1'b1;
-    write_desc.dir = queue_head.record.dir;
-    write_desc.tcp.seq = queue_head.record.seq;
-    write_desc.tcp.flags = queue_head.record.tcp_flags;
-    write_desc.payload_offset = queue_head.record.payload_offset;
-    write_desc.payload_len = queue_head.record.length;
-    write_desc.frame_len = queue_head.record.frame_len;
-    write_desc.timestamp = queue_head.record.timestamp;
-  end
-
-  always_ff @(posedge clk) begin
-    if (out_pop && out_flags.first) begin
-      handle <= write_handle;
-    end
-  end
-
-  assign writer_deliver = out_pop && out_flags.last;
-  assign writer_skip = out_flags.error;
-  assign queue_pop = writer_deliver;
-
-  // A frame that met a read error is announced as a skipped range, and its
-  // pages are freed here since no lane will see it
-  /* verilator lint_off PINCONNECTEMPTY */
-  hd_fifo #(
-      .WIDTH(HANDLE_W),
-      .DEPTH(2)
-  ) u_page_free (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (writer_deliver && writer_skip),
-      .in_ready (),
-      .in_data  (frame_handle),
-      .out_valid(page_free_valid),
-      .out_ready(page_free_ready),
-      .out_data (page_free_handle),
-      .count    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // ---------------------------------------------------------------------------
-  // Deliveries, the writer first
-  // ---------------------------------------------------------------------------
-
-  logic walker_wants;
-  hd_dlv_t walker_dlv;
-
-  assign walker_wants = (walk == WALK_SKIP) || (walk == WALK_END && walked.deliver);
+  // The writer's frames go first
+  assign walker_wants = (walk == WALK_SKIP) ||
+      (walk == WALK_END && walked.deliver && !walked.compare);
+  assign walker_engine = walked.engine;
   assign skip_grant = walk == WALK_SKIP && !writer_deliver;
-  assign end_grant = walk == WALK_END && walked.deliver && !writer_deliver;
+  assign end_grant = walk == WALK_END && walked.deliver && !walked.compare && !writer_deliver;
+  assign result_valid = walk == WALK_END && walked.compare;
+  assign end_done = walk == WALK_END &&
+      (walked.compare ? result_ready : (!walked.deliver || end_grant));
 
   always_comb begin
     walker_dlv = '0;
@@ -809,27 +586,20 @@ module hd_seg_read
     end
   end
 
+  // The outcome goes back through the holder pipeline as the advance again
   always_comb begin
-    dlv_valid = '0;
-    dlv = walker_dlv;
-    if (writer_deliver) begin
-      dlv_valid[queue_head.engine] = 1'b1;
-      dlv.kind = writer_skip ? DLV_SKIP : DLV_FRAME;
-      dlv.cell_index = queue_head.cell_index;
-      dlv.dir = queue_head.record.dir;
-      dlv.handle = frame_handle;
-      dlv.seq = queue_head.record.seq;
-      dlv.length = SEQ_W'(queue_head.record.length) + SEQ_W'(queue_head.record.fin);
-      dlv.skip = queue_head.skip;
-      dlv.drop = 1'b0;
-      dlv.holding = 1'b1;
-    end else if (walker_wants) begin
-      dlv_valid[walked.engine] = 1'b1;
-    end
-  end
-
-  for (genvar slot = 0; slot < READ_SLOTS; slot++) begin : g_delivered
-    assign delivered[slot] = writer_deliver && 32'(queue_head.slot) == slot;
+    result_op              = '0;
+    result_op.op           = walked.conflict ? OP_REFUSE : OP_RESUME;
+    result_op.engine       = walked.engine;
+    result_op.cell_index   = walked.cell_index;
+    result_op.holder_valid = 1'b1;
+    result_op.holder       = walked.holder;
+    result_op.flow_id      = walked.flow_id;
+    result_op.dir          = walked.dir;
+    result_op.handle       = walked.handle;
+    result_op.scan_point   = walked.point0;
+    result_op.other_point  = walked.point0;
+    result_op.seq          = walked.point1;
   end
 
 endmodule

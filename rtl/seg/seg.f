@@ -1,8 +1,11 @@
 rtl/seg/hd_seg_pkg.sv
 rtl/seg/hd_seg_chunks.sv
 rtl/seg/hd_seg_classes.sv
+rtl/seg/hd_seg_commit.sv
 rtl/seg/hd_seg_hold.sv
 rtl/seg/hd_seg_copy.sv
 rtl/seg/hd_seg_read.sv
+rtl/seg/hd_seg_write.sv
+rtl/seg/hd_seg_cmp.sv
 rtl/seg/hd_seg_evict.sv
 rtl/seg/hd_seg.sv

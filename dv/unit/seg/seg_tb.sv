@@ -25,6 +25,9 @@ module seg_tb
     parameter bit    STRESS      = 1'b0,
     parameter int    ERROR_PCT   = 0,
     parameter int    MIN_EVICTIONS = 0,
+    parameter int    HELD_FRAMES = 3,
+    parameter int    HELD_LENGTH = 100,
+    parameter int    MIN_COMPARES = 0,
     parameter int    MAX_CYCLES  = 300000
 );
 
@@ -34,6 +37,9 @@ module seg_tb
   localparam int MODE_TABLE = 3;
   localparam int MODE_RESET = 4;
   localparam int MODE_OVERLAP = 5;
+  localparam int MODE_COMPARE = 6;
+  localparam int MODE_PAIR = 7;
+  localparam int MODE_COMPARE_RESET = 8;
 
   localparam int ORDER_RANDOM = 0;
   localparam int ORDER_REVERSE = 1;
@@ -79,7 +85,9 @@ module seg_tb
   logic [CHUNK_W:0] chunks_free;
   logic [TIME_W-1:0] time_ns;
 
-  assign time_ns = TIME_W'(cycle);
+  // Time starts just below 2^40 ns, so the store's 40-bit arrival times wrap
+  localparam longint TIME_BASE = (64'd1 << 40) - 64'd150000;
+  assign time_ns = TIME_W'(cycle) + TIME_W'(TIME_BASE);
 
   hd_seg #(
       .HOLDER_BITS(HOLDER_BITS),
@@ -116,6 +124,8 @@ module seg_tb
     int length;
     int frame_len;
     int chunks;
+    bit drop;
+    logic [TIME_W-1:0] arrival;
     byte unsigned bytes[];
   endclass
 
@@ -148,6 +158,10 @@ module seg_tb
     int segment_offset[$];
     int segment_length[$];
     bit gone;
+    // Stream offset of direction 0 changed in the next in-order segment that
+    // carries it, and start of a held frame whose 50th byte is changed
+    int corrupt_advance = -1;
+    int corrupt_hold = -1;
   endclass
 
   flow_c flows[$];
@@ -164,6 +178,21 @@ module seg_tb
   longint error_frames = 0;
   int peak_evictions = 0;
   int peak_readbacks = 0;
+  longint compares_expected = 0;
+  longint conflicts_seen = 0;
+  longint drops_seen = 0;
+  // Set while a reset abandons the engines' requests
+  bit halted = 1'b0;
+  longint compares_seen = 0;
+  int peak_compares = 0;
+
+  // Frames compared, and compares waiting at once, seen inside the store
+  always @(posedge clk) begin
+    if (rst_n && u_dut.compared) compares_seen++;
+    if (rst_n && int'(u_dut.u_hold.u_commit.compares) > peak_compares) begin
+      peak_compares = int'(u_dut.u_hold.u_commit.compares);
+    end
+  end
 
   function automatic int model_chunks(flow_c f);
     int total = 0;
@@ -218,6 +247,42 @@ module seg_tb
     if (count == 0 && f.runs.size() == HOLDER_RUNS) return HOLD_HOLES;
     if (held + length > MAX_HELD_BYTES) return HOLD_BYTES;
     return HOLD_HELD;
+  endfunction
+
+  // A held frame whose bytes differ from an earlier-arrived held frame that
+  // it overlaps is to be dropped at read-back
+  function automatic bit model_drop(flow_c f, frame_c fr, int touched[$]);
+    foreach (touched[t]) begin
+      foreach (f.runs[touched[t]].ids[i]) begin
+        frame_c other = frames[f.runs[touched[t]].ids[i]];
+        int from = (other.offset > fr.offset) ? other.offset : fr.offset;
+        int to = (other.offset + other.length < fr.offset + fr.length) ?
+            other.offset + other.length : fr.offset + fr.length;
+        for (int at = from; at < to; at++) begin
+          if (other.bytes[HEADER+at-other.offset] != fr.bytes[HEADER+at-fr.offset]) return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // An in-order segment differs when a byte of it differs from a held frame
+  // that starts below its end
+  function automatic bit model_differs(flow_c f, int dir, int offset, byte unsigned segment[]);
+    int end_offset = offset + segment.size();
+    foreach (f.runs[r]) begin
+      if (f.runs[r].dir != dir || f.runs[r].start >= end_offset) continue;
+      foreach (f.runs[r].ids[i]) begin
+        frame_c fr = frames[f.runs[r].ids[i]];
+        int to = (fr.offset + fr.length < end_offset) ? fr.offset + fr.length : end_offset;
+        if (fr.offset >= end_offset) break;
+        compares_expected++;
+        for (int at = fr.offset; at < to; at++) begin
+          if (fr.bytes[HEADER+at-fr.offset] != segment[at-offset]) return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic void model_place(flow_c f, frame_c fr, int touched[$]);
@@ -419,9 +484,9 @@ module seg_tb
       end
       pbuf_wr.wr_ready <= ($urandom_range(99) < 85);
     end
+    // Set here, after this edge's allocation, so no other process races it
+    pbuf_wr.wr_handle <= HANDLE_W'(spare_page);
   end
-
-  always @(posedge clk) pbuf_wr.wr_handle <= HANDLE_W'(spare_page);
 
   // ---------------------------------------------------------------------------
   // HBM model: reads answered out of order after 20 to 120 cycles
@@ -674,7 +739,11 @@ module seg_tb
 
   // Delivery of one frame or range, checked against the model's next frame
   task automatic take_delivery(int engine, flow_c f, output hd_dlv_t item);
-    while (delivered[engine].size() == 0) @(posedge clk);
+    while (delivered[engine].size() == 0 && !halted) @(posedge clk);
+    if (halted) begin
+      item = '0;
+      return;
+    end
     item = delivered[engine].pop_front();
     if (item.cell_index != CELL_W'(f.cell_index)) fail($sformatf("delivery for cell %0d, expected %0d",
                                                            item.cell_index, f.cell_index));
@@ -685,6 +754,7 @@ module seg_tb
     frame_c fr = frames[id];
     int skip;
     take_delivery(engine, f, item);
+    if (halted) return;
     skip = f.point[fr.dir] - fr.offset;
     if (skip < 0) skip = 0;
     if (skip > fr.length) skip = fr.length;
@@ -704,6 +774,13 @@ module seg_tb
         mark_bytes(f, fr.dir, f.point[fr.dir], fr.offset + fr.length, 1'b0);
         f.point[fr.dir] = fr.offset + fr.length;
       end
+    end else if (item.kind == DLV_FRAME && (item.drop || fr.drop)) begin
+      // A dropped frame is freed unscanned and moves nothing
+      if (item.drop != fr.drop) fail($sformatf("flow %0d frame %0d drop %0d, model %0d", f.index, id,
+                                               item.drop, fr.drop));
+      if (item.drop) drops_seen++;
+      if (page_used[int'(item.handle)]) store_free(int'(item.handle), "egress");
+      credit_queue[engine].push_back(f.cell_index);
     end else if (item.kind == DLV_FRAME) begin
       int handle = int'(item.handle);
       if (int'(item.skip) != skip) fail($sformatf("flow %0d frame %0d skip %0d, model %0d",
@@ -719,6 +796,10 @@ module seg_tb
           end
         end
         if (written_desc[handle].tcp.seq != item.seq) fail("read-back descriptor seq differs");
+        if (written_desc[handle].timestamp != fr.arrival) begin
+          fail($sformatf("frame %0d comes back with time %0h, held at %0h", id,
+                         written_desc[handle].timestamp, fr.arrival));
+        end
         store_free(handle, "egress");
       end
       if (fr.offset + fr.length > f.point[fr.dir]) begin
@@ -742,6 +823,7 @@ module seg_tb
   task automatic take_gap(int engine, flow_c f, int dir, int to);
     hd_dlv_t item;
     take_delivery(engine, f, item);
+    if (halted) return;
     if (item.kind != DLV_SKIP || item.dir != 1'(dir) || item.seq != seq_of(f, dir, f.point[dir]) ||
         item.length != SEQ_W'(to - f.point[dir])) begin
       fail($sformatf("flow %0d: %s seq %h len %0d where the gap %0d..%0d was due", f.index,
@@ -754,6 +836,7 @@ module seg_tb
   task automatic take_end(int engine, flow_c f, bit holding);
     hd_dlv_t item;
     take_delivery(engine, f, item);
+    if (halted) return;
     if (item.kind != DLV_END) fail($sformatf("flow %0d: %s where END was due", f.index, item.kind.name()));
     else if (item.holding != holding) fail($sformatf("flow %0d: END holding %0d, model %0d",
                                                      f.index, item.holding, holding));
@@ -762,9 +845,9 @@ module seg_tb
   task automatic send_flow(int engine, hd_seg_flow_req_t request, output hd_seg_flow_rsp_t response);
     flow_req[engine] <= request;
     flow_valid[engine] <= 1'b1;
-    do @(posedge clk); while (!flow_ready[engine]);
+    do @(posedge clk); while (!flow_ready[engine] && !halted);
     flow_valid[engine] <= 1'b0;
-    do @(posedge clk); while (!flow_rsp_valid[engine]);
+    if (!halted) do @(posedge clk); while (!flow_rsp_valid[engine] && !halted);
     response = flow_rsp[engine];
   endtask
 
@@ -832,9 +915,26 @@ module seg_tb
       hd_seg_flow_req_t request = '0;
       hd_seg_flow_rsp_t response;
       int taken = 0;
-      mark_bytes(f, dir, f.point[dir], end_offset, 1'b1);
-      f.point[dir] = end_offset;
-      if (!f.holder_valid) return;
+      int handle;
+      bit differs;
+      byte unsigned segment[];
+      byte unsigned frame_bytes[];
+      if (!f.holder_valid) begin
+        mark_bytes(f, dir, f.point[dir], end_offset, 1'b1);
+        f.point[dir] = end_offset;
+        return;
+      end
+      // The segment's own frame is in the store while the store compares
+      segment = new[length];
+      foreach (segment[b]) segment[b] = f.data[dir][offset+b];
+      if (dir == 0 && f.corrupt_advance >= offset && f.corrupt_advance < end_offset) begin
+        segment[f.corrupt_advance-offset] ^= 8'h5A;
+        f.corrupt_advance = -1;
+      end
+      frame_bytes = new[HEADER + length];
+      foreach (frame_bytes[b]) frame_bytes[b] = (b < HEADER) ? 8'($urandom) : segment[b-HEADER];
+      handle = store_frame(frame_bytes);
+      differs = model_differs(f, dir, offset, segment);
       request.op = SEGOP_ADVANCE;
       request.cell_index = CELL_W'(f.cell_index);
       request.holder_valid = 1'b1;
@@ -843,8 +943,24 @@ module seg_tb
       request.dir = 1'(dir);
       request.seq = seq_of(f, dir, offset);
       request.end_seq = seq_of(f, dir, end_offset);
+      request.handle = HANDLE_W'(handle);
+      request.payload_offset = 8'(HEADER);
       send_flow(engine, request, response);
+      if (halted) return;
+      store_free(handle, "egress");
       foreach (f.runs[r]) if (f.runs[r].dir == dir && f.runs[r].start <= end_offset) taken++;
+      if (differs) begin
+        // The segment is dropped and sent again unchanged; the flow keeps
+        // its runs
+        if (response.status != SEGRSP_CONFLICT) fail($sformatf("flow %0d advance %s, model CONFLICT",
+                                                                f.index, response.status.name()));
+        else if (!response.holding) fail($sformatf("flow %0d CONFLICT without its holder", f.index));
+        conflicts_seen++;
+        done = 1'b0;
+        return;
+      end
+      mark_bytes(f, dir, f.point[dir], end_offset, 1'b1);
+      f.point[dir] = end_offset;
       if (taken == 0) begin
         if (response.status != SEGRSP_NONE) fail($sformatf("flow %0d advance %s, model NONE",
                                                             f.index, response.status.name()));
@@ -868,6 +984,7 @@ module seg_tb
             "flow %0d advance holding %0d, model %0d", f.index, response.holding, f.runs.size() > 0));
         foreach (taken_runs[r]) foreach (taken_runs[r].ids[i]) take_frame(engine, f, taken_runs[r].ids[i]);
         take_end(engine, f, f.runs.size() > 0);
+        if (halted) return;
         if (f.runs.size() == 0) begin
           f.holder_valid = 1'b0;
           holders_in_use--;
@@ -891,6 +1008,10 @@ module seg_tb
       foreach (fr.bytes[b]) fr.bytes[b] = 8'($urandom);
       for (int b = 0; b < 4; b++) fr.bytes[b] = 8'(fr.id >> (8 * b));
       for (int b = 0; b < length; b++) fr.bytes[HEADER+b] = f.data[dir][offset+b];
+      if (dir == 0 && f.corrupt_hold == offset && length > 50) begin
+        fr.bytes[HEADER+50] ^= 8'hA5;
+        f.corrupt_hold = -1;
+      end
       handle = store_frame(fr.bytes);
       request.cell_index = CELL_W'(f.cell_index);
       request.holder_valid = f.holder_valid;
@@ -906,7 +1027,8 @@ module seg_tb
       request.frame_len = LEN_W'(fr.frame_len);
       request.payload_offset = 8'(HEADER);
       request.tcp_flags = 8'h10;
-      request.timestamp = TIME_W'(cycle);
+      request.timestamp = time_ns;
+      fr.arrival = time_ns;
       // Holds are paced like ingress, one frame's beats after the last, and
       // wait while the copies are behind
       while (copy_lines.size() >= PACE || cycle < next_hold) @(posedge clk);
@@ -914,9 +1036,10 @@ module seg_tb
       expected = model_hold(f, dir, offset, length, touched);
       hold_req[engine] <= request;
       hold_valid[engine] <= 1'b1;
-      do @(posedge clk); while (!hold_ready[engine]);
+      do @(posedge clk); while (!hold_ready[engine] && !halted);
       hold_valid[engine] <= 1'b0;
-      do @(posedge clk); while (!hold_rsp_valid[engine]);
+      if (!halted) do @(posedge clk); while (!hold_rsp_valid[engine] && !halted);
+      if (halted) return;
       response = hold_rsp[engine];
       if (response.cell_index != CELL_W'(f.cell_index)) fail("hold response for another cell");
       if (response.status == HOLD_SHARE || response.status == HOLD_TABLE) begin
@@ -948,6 +1071,7 @@ module seg_tb
         f.holder = response.holder;
         frames[fr.id] = fr;
         copy_lines.push_back((fr.frame_len + LINE_BYTES - 1) / LINE_BYTES);
+        fr.drop = model_drop(f, fr, touched);
         model_place(f, fr, touched);
         held_count++;
         if (ERROR_PCT > 0 && $urandom_range(99) < ERROR_PCT) poison_next = 1'b1;
@@ -971,7 +1095,7 @@ module seg_tb
     foreach (flows[i]) if (flows[i].engine == engine && !flows[i].gone) mine.push_back(flows[i]);
     forever begin
       bit work = 1'b0;
-      if (stop_engines || generation != engine_generation) return;
+      if (stop_engines || halted || generation != engine_generation) return;
       if (evict_queue[engine].size() > 0) begin
         evict_task_t task_entry = evict_queue[engine].pop_front();
         engines_busy++;
@@ -1187,6 +1311,8 @@ module seg_tb
              TEST, held_count, evictions_seen, events_seen, peak_evictions, peak_readbacks);
     $display("%s: %0d bytes scanned, %0d announced skipped, %0d frames skipped on read errors",
              TEST, scanned_bytes, skipped_bytes, error_frames);
+    $display("%s: %0d frames compared (model %0d), %0d conflicts, %0d drops, peak %0d compares",
+             TEST, compares_seen, compares_expected, conflicts_seen, drops_seen, peak_compares);
     foreach (drop_count[status]) $display("%s: outcome %s x %0d", TEST, status.name(), drop_count[status]);
   endtask
 
@@ -1200,13 +1326,13 @@ module seg_tb
           i, flows[i].engine, flows[i].cell_index, flows[i].point[0], flows[i].point[1], flows[i].runs.size(),
           flows[i].pending.size(), flows[i].holder_valid, flows[i].holder);
         $display("state: walk %0d busy %0d ring_busy %h head %0d tail %0d queue_valid %0d out_valid %0d",
-          u_dut.u_read.walk, u_dut.busy_slots, u_dut.u_read.ring_busy, u_dut.u_read.ring_head,
-          u_dut.u_read.ring_tail, u_dut.u_read.queue_valid, u_dut.u_read.out_valid);
+          u_dut.u_read.walk, u_dut.busy_slots, u_dut.u_write.ring_busy, u_dut.u_write.ring_head,
+          u_dut.u_write.ring_tail, u_dut.u_write.queue_valid, u_dut.u_write.out_valid);
         $display("state: copy active %0d held %0d inflight %0d buf %0d left %0d known %0d link %0d frame_valid %0d write_open %0d wleft %0d mem_valid %0d alloc %0d free_valid %0d free_count %0d queued %0d copied %0d promised %0d",
           u_dut.u_copy.read_active, u_dut.u_copy.request_held, u_dut.u_copy.inflight, u_dut.u_copy.buffer_count,
           u_dut.u_copy.cursor_left, u_dut.u_copy.page_known, u_dut.u_copy.link_valid, u_dut.u_copy.frame_valid,
           u_dut.u_copy.write_open, u_dut.u_copy.write_left, u_dut.u_copy.mem_valid, u_dut.u_copy.alloc_valid,
-          u_dut.u_copy.free_valid, u_dut.u_copy.free_count, u_dut.u_copy.frames_queued, u_dut.copied, u_dut.u_hold.promised);
+          u_dut.u_copy.free_valid, u_dut.u_copy.free_count, u_dut.u_copy.frames_queued, u_dut.copied, u_dut.u_hold.u_commit.promised);
         for (int k = 0; k < 12; k++) $display("state: slot %0d active %0d state %0d deliver %0d eng %0d cell %0d ahead %0d und %0d run %0d frame %0d last %0d",
           k, u_dut.u_read.slots[k].active, u_dut.u_read.slots[k].state, u_dut.u_read.slots[k].deliver,
           u_dut.u_read.slots[k].engine, u_dut.u_read.slots[k].cell_index, u_dut.u_read.slots[k].ahead,
@@ -1287,6 +1413,91 @@ module seg_tb
         wait_drained();
         if (!drop_count.exists(HOLD_UNCHECKED)) fail("no overlap was refused as unchecked");
       end
+      MODE_COMPARE: begin
+        // Held frames of HELD_LENGTH bytes from 1100 on, then a segment from
+        // the scan point at 1000 over all of them, changed in every other
+        // flow inside one held frame, then the rest in order
+        automatic int run_end = 1100 + HELD_FRAMES * HELD_LENGTH;
+        automatic int length = run_end + 600;
+        make_flows(FLOWS, length, 0);
+        foreach (flows[i]) begin
+          add_segment(flows[i], 0, 0, 1000);
+          for (int k = 0; k < HELD_FRAMES; k++) add_segment(flows[i], 0, 1100 + k * HELD_LENGTH, HELD_LENGTH);
+        end
+        run_engines();
+        wait (held_count >= FLOWS * HELD_FRAMES);
+        foreach (flows[i]) begin
+          if (i % 2 == 1) begin
+            flows[i].corrupt_advance = 1100 + ((i / 2) % HELD_FRAMES) * HELD_LENGTH + (i * 7) % HELD_LENGTH;
+          end
+          add_segment(flows[i], 0, 1000, run_end - 1000);
+          add_segment(flows[i], 0, run_end, length - run_end);
+          add_segment(flows[i], 1, 0, length);
+        end
+        wait_drained();
+        if (conflicts_seen != FLOWS / 2) fail($sformatf("%0d conflicts, %0d flows changed", conflicts_seen,
+                                                         FLOWS / 2));
+      end
+      MODE_PAIR: begin
+        // Two held frames that overlap by 100 bytes, the later one changed
+        // in every other flow, then the segment that reaches them
+        make_flows(FLOWS, 3000, 0);
+        foreach (flows[i]) begin
+          if (i % 2 == 1) flows[i].corrupt_hold = 1200;
+          add_segment(flows[i], 0, 0, 1000);
+          add_segment(flows[i], 0, 1100, 200);
+          add_segment(flows[i], 0, 1200, 200);
+        end
+        run_engines();
+        wait (held_count >= 2 * FLOWS);
+        foreach (flows[i]) begin
+          add_segment(flows[i], 0, 1000, 100);
+          add_segment(flows[i], 0, 1200, 200);
+          add_segment(flows[i], 0, 1400, 1600);
+          add_segment(flows[i], 1, 0, 3000);
+        end
+        wait_drained();
+        if (drops_seen != FLOWS / 2) fail($sformatf("%0d frames dropped, %0d changed", drops_seen,
+                                                     FLOWS / 2));
+      end
+      MODE_COMPARE_RESET: begin
+        // Reset while a comparison is in flight, then traffic on new flows
+        automatic int run_end = 1100 + HELD_FRAMES * HELD_LENGTH;
+        make_flows(FLOWS, run_end + 600, 0);
+        foreach (flows[i]) begin
+          add_segment(flows[i], 0, 0, 1000);
+          for (int k = 0; k < HELD_FRAMES; k++) add_segment(flows[i], 0, 1100 + k * HELD_LENGTH, HELD_LENGTH);
+        end
+        run_engines();
+        wait (held_count >= FLOWS * HELD_FRAMES);
+        foreach (flows[i]) add_segment(flows[i], 0, 1000, run_end - 1000);
+        wait (u_dut.u_cmp.state != 2'd0 && compares_seen > 2);
+        $display("%s: reset with %0d frames compared, compare state %0d", TEST, compares_seen,
+                 u_dut.u_cmp.state);
+        halted = 1'b1;
+        rst_n <= 1'b0;
+        wait (engines_busy == 0);
+        wait_cycles(10);
+        foreach (flows[i]) flows[i].gone = 1'b1;
+        for (int e = 0; e < ENGINES; e++) begin
+          hold_valid[e] <= 1'b0;
+          flow_valid[e] <= 1'b0;
+        end
+        frames.delete();
+        expected_ranges.delete();
+        reading_chunks = 0;
+        holders_in_use = 0;
+        copy_lines = {};
+        store_reset();
+        poisoned.delete();
+        halted = 1'b0;
+        rst_n <= 1'b1;
+        wait_cycles(4 * (1 << (HOLDER_BITS + 1)) + CHUNK_COUNT / 64 + 300);
+        make_flows(FLOWS, STREAM, FLOWS);
+        foreach (flows[i]) if (!flows[i].gone) cut_segments(flows[i], STREAM, ORDER, SEGMENT_MAX);
+        run_engines();
+        wait_drained();
+      end
       MODE_RESET: begin
         // Traffic, a reset with segments held, then traffic on new flows
         make_flows(FLOWS, STREAM, 0);
@@ -1338,6 +1549,11 @@ module seg_tb
     stop_engines = 1'b1;
     if (peak_evictions < MIN_EVICTIONS) fail($sformatf("at most %0d evictions ran at once, %0d wanted",
                                                        peak_evictions, MIN_EVICTIONS));
+    if (peak_compares < MIN_COMPARES) fail($sformatf("at most %0d compares waited at once, %0d wanted",
+                                                     peak_compares, MIN_COMPARES));
+    if (MODE != MODE_COMPARE_RESET && compares_seen != compares_expected) begin
+      fail($sformatf("%0d frames compared, model %0d", compares_seen, compares_expected));
+    end
     release_all();
     check_streams();
     check_idle();

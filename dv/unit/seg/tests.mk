@@ -6,6 +6,8 @@ SEG_FLISTS := rtl/common/common.f rtl/common/prims.f rtl/common/macros.f rtl/seg
   rtl/common/prims_chk.f rtl/seg/seg_chk.f
 SEG_TB     := dv/unit/seg/seg_tb.sv
 
+SEG_KNOWN_seg_pair := the comparison of two overlapping held frames is not built, so the changed later-arrived frame comes back without its drop bit
+
 # test name, seed
 SEG_TESTS := \
   seg_reverse:41 \
@@ -17,7 +19,13 @@ SEG_TESTS := \
   seg_table:47 \
   seg_errors:48 \
   seg_reset:49 \
-  seg_overlap:50
+  seg_overlap:50 \
+  seg_compare1:51 \
+  seg_compare3:52 \
+  seg_compare64:53 \
+  seg_compare12:54 \
+  seg_pair:55 \
+  seg_compare_reset:56
 
 define seg_test
 TESTS      += $1
@@ -30,3 +38,11 @@ $1_KNOWN   := $(SEG_KNOWN_$1)
 endef
 
 $(foreach test,$(SEG_TESTS),$(eval $(call seg_test,$(word 1,$(subst :, ,$(test))),$(word 2,$(subst :, ,$(test))))))
+
+# The allocator alone, two levels of summary (four groups of 64 words)
+TESTS               += seg_chunks
+seg_chunks_TOP      := tb_seg_chunks
+seg_chunks_FLISTS   := $(SEG_FLISTS)
+seg_chunks_SRCS     := dv/unit/seg/tb_seg_chunks.sv
+seg_chunks_DUT      := hd_seg_chunks
+seg_chunks_SEED     := 57

@@ -1,0 +1,215 @@
+// =============================================================================
+// tb_seg_chunks.sv: chunk allocator test against a free-set model
+// =============================================================================
+
+module tb_seg_chunks
+  import hd_pkg::*;
+#(
+    parameter int CHUNK_BITS = 14,
+    parameter int SEED       = 57
+);
+
+  localparam int TOTAL = 1 << CHUNK_BITS;
+  localparam int WORD_BITS = 64;
+  localparam int WORDS = TOTAL / WORD_BITS;
+  localparam int GROUP_SIZE = (WORDS < WORD_BITS) ? WORDS : WORD_BITS;
+  localparam int GROUPS = WORDS / GROUP_SIZE;
+  localparam int OFFER_LIMIT = 64;
+  localparam int CHURN_CYCLES = 20000;
+  localparam int WATCHDOG = 2_000_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+
+  logic               ready;
+  logic               alloc_valid;
+  logic [CHUNK_W-1:0] alloc_chunk;
+  logic               alloc_take = 1'b0;
+  logic               free_valid = 1'b0;
+  logic               free_ready;
+  logic [CHUNK_W-1:0] free_chunk = '0;
+  logic [  CHUNK_W:0] free_count;
+
+  hd_seg_chunks #(
+      .CHUNK_BITS(CHUNK_BITS)
+  ) u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ready      (ready),
+      .alloc_valid(alloc_valid),
+      .alloc_chunk(alloc_chunk),
+      .alloc_take (alloc_take),
+      .free_valid (free_valid),
+      .free_ready (free_ready),
+      .free_chunk (free_chunk),
+      .free_count (free_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Model
+  // ---------------------------------------------------------------------------
+
+  bit allocated[TOTAL];
+  int used = 0;
+  int errors = 0;
+  int taken_count = 0;
+  int freed_count = 0;
+
+  function automatic void fail(string message);
+    if (errors < 20) $display("ERROR %0t: %s", $time, message);
+    errors++;
+  endfunction
+
+  // The count is registered, so it is compared before this edge's handshakes
+  always @(posedge clk) begin
+    if (rst_n && ready) begin
+      if (free_count != (CHUNK_W + 1)'(TOTAL - used)) begin
+        fail($sformatf("free count %0d, model %0d", free_count, TOTAL - used));
+      end
+      if (alloc_valid && alloc_take) begin
+        if (int'(alloc_chunk) >= TOTAL) begin
+          fail($sformatf("chunk %0d offered, outside the store", alloc_chunk));
+        end else if (allocated[alloc_chunk]) begin
+          fail($sformatf("chunk %0d offered while allocated", alloc_chunk));
+        end else begin
+          allocated[alloc_chunk] = 1'b1;
+          used++;
+        end
+        taken_count++;
+      end
+      if (free_valid && free_ready) begin
+        allocated[free_chunk] = 1'b0;
+        used--;
+        freed_count++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------------
+
+  task automatic free_one(int chunk);
+    @(negedge clk);
+    free_valid = 1'b1;
+    free_chunk = CHUNK_W'(chunk);
+    @(posedge clk);
+    while (!free_ready) @(posedge clk);
+    @(negedge clk);
+    free_valid = 1'b0;
+  endtask
+
+  // Takes every offer until the store is full, and fails if a free chunk is
+  // not offered within the limit
+  task automatic fill(string phase);
+    int idle = 0;
+    alloc_take = 1'b1;
+    while (used < TOTAL) begin
+      @(posedge clk);
+      idle = alloc_valid ? 0 : idle + 1;
+      if (idle > OFFER_LIMIT) begin
+        fail($sformatf(
+             "%s: %0d chunks free and none offered for %0d cycles", phase, TOTAL - used, idle));
+        break;
+      end
+    end
+    repeat (8) @(posedge clk);
+    if (alloc_valid) fail($sformatf("%s: chunk %0d offered from a full store", phase, alloc_chunk));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+
+  // A free into the last word of a group, at each spacing after a free into
+  // the same group, while the store is otherwise full
+  task automatic group_edges();
+    for (int group = 0; group < GROUPS; group++) begin
+      int first_word = group * GROUP_SIZE;
+      int last_word = first_word + GROUP_SIZE - 1;
+      for (int spacing = 0; spacing < 16; spacing++) begin
+        free_one(first_word * WORD_BITS + spacing);
+        fill("group edge, first free");
+        fork
+          free_one((first_word + 1) * WORD_BITS + spacing);
+          begin
+            repeat (spacing) @(posedge clk);
+            free_one(last_word * WORD_BITS + spacing);
+          end
+        join
+        fill($sformatf("group %0d edge, spacing %0d", group, spacing));
+      end
+    end
+  endtask
+
+  // Random takes and frees around a half-full store
+  task automatic churn();
+    for (int step = 0; step < CHURN_CYCLES; step++) begin
+      @(negedge clk);
+      alloc_take = ($urandom_range(99) < 50);
+      if (free_valid && !allocated[free_chunk]) free_valid = 1'b0;
+      if (!free_valid && ($urandom_range(99) < 50)) begin
+        int chunk = $urandom_range(TOTAL - 1);
+        if (allocated[chunk]) begin
+          free_valid = 1'b1;
+          free_chunk = CHUNK_W'(chunk);
+        end
+      end
+    end
+    @(negedge clk);
+    while (free_valid && allocated[free_chunk]) @(negedge clk);
+    free_valid = 1'b0;
+    alloc_take = 1'b0;
+  endtask
+
+  // Every chunk back, then every chunk offered once more
+  task automatic drain_and_refill();
+    alloc_take = 1'b0;
+    for (int chunk = 0; chunk < TOTAL; chunk++) begin
+      if (allocated[chunk]) free_one(chunk);
+    end
+    repeat (8) @(posedge clk);
+    if (used != 0) fail($sformatf("%0d chunks still allocated after the drain", used));
+    fill("refill");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    process::self().srandom(SEED);
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    while (!ready) @(posedge clk);
+    if (free_count != (CHUNK_W + 1)'(TOTAL)) fail("free count after the sweep");
+
+    fill("first fill");
+    group_edges();
+    drain_and_refill();
+    alloc_take = 1'b0;
+    for (int chunk = 0; chunk < TOTAL; chunk += 2) free_one(chunk);
+    churn();
+    drain_and_refill();
+
+    $display("CHUNKS: %0d taken, %0d freed, %0d groups of %0d words", taken_count, freed_count,
+             GROUPS, GROUP_SIZE);
+    repeat (10) @(posedge clk);
+    if (errors == 0) $display("RESULT: PASS seg_chunks");
+    else $display("RESULT: FAIL seg_chunks %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $display("RESULT: FAIL seg_chunks watchdog after %0d cycles", WATCHDOG);
+    $finish;
+  end
+
+endmodule
