@@ -10,8 +10,13 @@
 // Ingress beats pass through the write queue and take the banks left over, so
 // no read or write port is stalled by another in normal operation.
 //
-// Ingress may take every page. The rule that keeps 1,130 pages for ingress
-// binds read-back of held segments, which this store does not serve yet.
+// Read-back frames of the segment store go through the same queue and pages
+// as ingress. They never stall ingress: a read-back beat is taken only in a
+// cycle in which the parser offers none and the queue is at most half full,
+// and a reservation is granted only while it leaves INGRESS_RESERVE_PAGES
+// free. Ingress may still take every page, so a reserved frame can wait for
+// a page. The segment store reads frames as one more client of the engine
+// read arbiter, so each of its reads takes an engine read slot.
 module hd_pbuf
   import hd_pkg::*;
   import hd_pbuf_pkg::*;
@@ -27,10 +32,17 @@ module hd_pbuf
            hd_frame_rd_if.store               frame_rd_egress,
            hd_frame_rd_if.store               frame_rd_engine[   ENGINES],
            hd_page_free_if.dst                page_free      [FREE_PORTS],
+           hd_seg_pbuf_if.pbuf                seg_wr,
+           hd_frame_rd_if.store               frame_rd_seg,
     output logic                [COUNT_W-1:0] pages_in_use,
     output logic                [COUNT_W-1:0] pages_free,
     output logic                [COUNT_W-1:0] pages_peak
 );
+
+  // The segment store is the last reader of the engine arbiter
+  localparam int READERS = ENGINES + 1;
+  localparam int READER_SEG = ENGINES;
+  localparam int READER_W = $clog2(READERS);
 
   // ---------------------------------------------------------------------------
   // Interface arrays as vectors
@@ -42,11 +54,11 @@ module hd_pbuf
   logic     [   ENGINES-1:0]               desc_rsp_valid;
   logic     [  HANDLE_W-1:0]               desc_rsp_handle;
   hd_desc_t                                desc_rsp_desc;
-  logic     [   ENGINES-1:0]               frame_req_valid;
-  logic     [   ENGINES-1:0][  PAGE_W-1:0] frame_req_page;
-  logic     [   ENGINES-1:0][  BEAT_W-1:0] frame_req_beat;
-  logic     [   ENGINES-1:0]               frame_req_ready;
-  logic     [   ENGINES-1:0]               frame_rsp_valid;
+  logic     [   READERS-1:0]               frame_req_valid;
+  logic     [   READERS-1:0][  PAGE_W-1:0] frame_req_page;
+  logic     [   READERS-1:0][  BEAT_W-1:0] frame_req_beat;
+  logic     [   READERS-1:0]               frame_req_ready;
+  logic     [   READERS-1:0]               frame_rsp_valid;
   logic     [    DATA_W-1:0]               frame_rsp_data;
   logic     [    PAGE_W-1:0]               frame_rsp_next;
   logic     [FREE_PORTS-1:0]               free_valid;
@@ -70,6 +82,14 @@ module hd_pbuf
     assign frame_rd_engine[engine].rsp_next_page = frame_rsp_next;
   end
 
+  assign frame_req_valid[READER_SEG] = frame_rd_seg.req_valid;
+  assign frame_req_page[READER_SEG] = frame_rd_seg.req_page;
+  assign frame_req_beat[READER_SEG] = frame_rd_seg.req_beat;
+  assign frame_rd_seg.req_ready = frame_req_ready[READER_SEG];
+  assign frame_rd_seg.rsp_valid = frame_rsp_valid[READER_SEG];
+  assign frame_rd_seg.rsp_data = frame_rsp_data;
+  assign frame_rd_seg.rsp_next_page = frame_rsp_next;
+
   for (genvar port = 0; port < FREE_PORTS; port++) begin : g_free
     assign free_valid[port] = page_free[port].valid;
     assign free_handle[port] = page_free[port].handle;
@@ -80,17 +100,19 @@ module hd_pbuf
   // Ingress
   // ---------------------------------------------------------------------------
 
-  logic              head_valid;
-  logic [PAGE_W-1:0] head_page;
-  logic              queue_room;
-  logic              in_frame;
-  logic [BEAT_W-1:0] write_beat;
-  logic [PAGE_W-1:0] write_page;
-  logic              open_page;
-  logic              write_ready;
-  logic              accept;
-  logic              take;
-  logic [PAGE_W-1:0] beat_page;
+  localparam int QUEUE_COUNT_W = $clog2(WRITE_QUEUE_DEPTH + 1);
+
+  logic                     head_valid;
+  logic [       PAGE_W-1:0] head_page;
+  logic                     queue_room;
+  logic [QUEUE_COUNT_W-1:0] queue_count;
+  logic                     pending_valid;
+  logic                     in_frame;
+  logic [       BEAT_W-1:0] write_beat;
+  logic [       PAGE_W-1:0] write_page;
+  logic                     open_page;
+  logic                     write_ready;
+  logic                     ingress_accept;
 
   // A beat that opens a page needs the head page. Only the ready port sees
   // the reset, to keep it out of the page and queue logic; a beat taken in
@@ -99,48 +121,152 @@ module hd_pbuf
   assign write_ready = queue_room && (!open_page || head_valid);
   assign frame_wr.ready = rst_n && write_ready;
   assign frame_wr.handle = head_page;
-  assign accept = frame_wr.valid && write_ready;
-  assign take = accept && open_page;
-  assign beat_page = open_page ? head_page : write_page;
+  assign ingress_accept = frame_wr.valid && write_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_frame   <= 1'b0;
       write_beat <= '0;
-    end else if (accept) begin
+    end else if (ingress_accept) begin
       in_frame   <= !frame_wr.last;
       write_beat <= frame_wr.last ? '0 : write_beat + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (accept) begin
-      write_page <= beat_page;
+    if (ingress_accept) begin
+      write_page <= open_page ? head_page : write_page;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Read-back reservation
+  // ---------------------------------------------------------------------------
+
+  localparam int RESERVE_W = COUNT_W + 2;
+
+  logic                 reserve_accept;
+  logic [  COUNT_W-1:0] reserved;
+  logic [RESERVE_W-1:0] pages_needed;
+  logic                 back_take;
+
+  // Pages promised to read-back are not yet taken, so they count as used
+  assign pages_needed = RESERVE_W'(reserved) + RESERVE_W'(seg_wr.res_pages) +
+      RESERVE_W'(INGRESS_RESERVE_PAGES);
+  assign seg_wr.res_ready = rst_n && RESERVE_W'(pages_free) >= pages_needed;
+  assign reserve_accept = seg_wr.res_valid && seg_wr.res_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserved <= '0;
+    end else begin
+      reserved <= reserved + (reserve_accept ? COUNT_W'(seg_wr.res_pages) : '0) -
+          COUNT_W'(back_take);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read-back writes
+  // ---------------------------------------------------------------------------
+
+  logic                back_in_frame;
+  logic [  BEAT_W-1:0] back_beat;
+  logic [  PAGE_W-1:0] back_page;
+  logic [HANDLE_W-1:0] back_handle;
+  logic                back_open;
+  logic                back_links_two;
+  logic                ingress_links_two;
+  logic                back_room;
+  logic                back_ready;
+  logic                back_accept;
+  logic                back_desc;
+  logic [HANDLE_W-1:0] back_last_handle;
+
+  // The read-back writes only in a cycle in which the parser offers no beat,
+  // and only while the write queue is at most half full, so ingress never
+  // finds the queue taken by it. Its last beat also waits for a cycle without
+  // a parser descriptor, because the descriptor store has one write port.
+  //
+  // A read-back beat waits while the pending chain entry is held. One that
+  // makes two entries also waits while the next ingress beat could make two
+  // of its own (it would open a page inside a frame). One pending entry then
+  // always suffices.
+  assign back_open = back_beat == '0;
+  assign back_links_two = back_open && back_in_frame && seg_wr.wr_last;
+  assign ingress_links_two = in_frame && open_page;
+  assign back_room = queue_count <= QUEUE_COUNT_W'(WRITE_QUEUE_DEPTH / 2);
+  assign back_ready = rst_n && !frame_wr.valid && back_room && (!back_open || head_valid) &&
+      !pending_valid && !(back_links_two && ingress_links_two) &&
+      !(seg_wr.wr_last && desc_wr.valid);
+  assign seg_wr.wr_ready = back_ready;
+  assign seg_wr.wr_handle = head_page;
+  assign back_accept = seg_wr.wr_valid && back_ready;
+  assign back_take = back_accept && back_open;
+  assign back_desc = back_accept && seg_wr.wr_last;
+  assign back_last_handle = back_in_frame ? back_handle : head_page;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      back_in_frame <= 1'b0;
+      back_beat     <= '0;
+    end else if (back_accept) begin
+      back_in_frame <= !seg_wr.wr_last;
+      back_beat     <= seg_wr.wr_last ? '0 : back_beat + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (back_accept) begin
+      back_page <= back_open ? head_page : back_page;
+    end
+    if (back_accept && !back_in_frame) begin
+      back_handle <= head_page;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beat of this cycle
+  // ---------------------------------------------------------------------------
+
+  logic              accept;
+  logic              take;
+  logic [PAGE_W-1:0] beat_page;
+  logic [BEAT_W-1:0] beat_index;
+  logic [PAGE_W-1:0] chain_page;
+  logic              chain_open;
+  logic              beat_last;
+
+  assign accept = ingress_accept || back_accept;
+  assign take = (ingress_accept && open_page) || back_take;
+  assign beat_page = back_accept ? (back_open ? head_page : back_page) :
+      (open_page ? head_page : write_page);
+  assign beat_index = back_accept ? back_beat : write_beat;
+  assign chain_page = back_accept ? back_page : write_page;
+  assign chain_open = back_accept ? back_in_frame : in_frame;
+  assign beat_last = back_accept ? seg_wr.wr_last : frame_wr.last;
 
   // ---------------------------------------------------------------------------
   // Chain entries
   // ---------------------------------------------------------------------------
 
   // A beat can both open a page and end its frame, which makes two entries in
-  // one cycle. The second waits in the pending register. It is always written
-  // before the next frame needs the slot, because the next frame's first beat
-  // makes no entry unless that frame is a single beat, and a single beat makes
-  // one entry only.
+  // one cycle. The second waits in the pending register. For ingress alone it
+  // is always written before the next frame needs the slot, because the next
+  // frame's first beat makes no entry unless that frame is a single beat, and
+  // a single beat makes one entry only. The read-back keeps to the same rule
+  // through its ready.
   logic                    chain_new;
   logic                    mark_new;
   pbuf_link_t              chain_entry;
   pbuf_link_t              mark_entry;
-  logic                    pending_valid;
   logic       [PAGE_W-1:0] pending_page;
   pbuf_link_t              pending_entry;
   logic                    link_write;
   logic       [PAGE_W-1:0] link_page;
   pbuf_link_t              link_entry;
 
-  assign chain_new = take && in_frame;
-  assign mark_new = accept && frame_wr.last;
+  assign chain_new = take && chain_open;
+  assign mark_new = accept && beat_last;
   assign chain_entry = '{last: 1'b0, next: head_page};
   assign mark_entry = '{last: 1'b1, next: '0};
 
@@ -159,14 +285,14 @@ module hd_pbuf
       link_page  <= pending_page;
       link_entry <= pending_entry;
     end else if (chain_new) begin
-      link_page  <= write_page;
+      link_page  <= chain_page;
       link_entry <= chain_entry;
     end else begin
       link_page  <= beat_page;
       link_entry <= mark_entry;
     end
     if (pending_valid ? chain_new : (chain_new && mark_new)) begin
-      pending_page  <= pending_valid ? write_page : beat_page;
+      pending_page  <= pending_valid ? chain_page : beat_page;
       pending_entry <= pending_valid ? chain_entry : mark_entry;
     end else if (pending_valid && mark_new) begin
       pending_page  <= beat_page;
@@ -215,15 +341,15 @@ module hd_pbuf
   logic [         1:0][BEAT_W-1:0] query_beat;
   logic                            egress_accept;
   logic [  BANK_W-1:0]             egress_bank;
-  logic [ ENGINES-1:0]             engine_grant;
-  logic [ENGINE_W-1:0]             grant_index;
+  logic [ READERS-1:0]             engine_grant;
+  logic [READER_W-1:0]             grant_index;
   logic                            grant_valid;
   logic [  PAGE_W-1:0]             grant_page;
   logic [  BEAT_W-1:0]             grant_beat;
   logic                            slice_ready;
   logic                            grant_take;
   logic                            engine_valid;
-  logic [ENGINE_W-1:0]             engine_index;
+  logic [READER_W-1:0]             engine_index;
   logic [  PAGE_W-1:0]             engine_page;
   logic [  BEAT_W-1:0]             engine_beat;
   logic [  BANK_W-1:0]             engine_bank;
@@ -235,7 +361,7 @@ module hd_pbuf
   assign egress_bank = bank_of(frame_rd_egress.req_page[BANK_W-1:0], frame_rd_egress.req_beat);
 
   hd_arb_rr #(
-      .N(ENGINES)
+      .N(READERS)
   ) u_frame_arb (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -250,9 +376,9 @@ module hd_pbuf
   always_comb begin
     grant_page = '0;
     grant_beat = '0;
-    for (int engine = 0; engine < ENGINES; engine++) begin
-      grant_page |= engine_grant[engine] ? frame_req_page[engine] : '0;
-      grant_beat |= engine_grant[engine] ? frame_req_beat[engine] : '0;
+    for (int reader = 0; reader < READERS; reader++) begin
+      grant_page |= engine_grant[reader] ? frame_req_page[reader] : '0;
+      grant_beat |= engine_grant[reader] ? frame_req_beat[reader] : '0;
     end
   end
 
@@ -262,7 +388,7 @@ module hd_pbuf
   // The granted request is registered before the write queue lookup and the
   // bank check, so the arbiter and the lookup are in separate cycles
   hd_reg_slice #(
-      .WIDTH(ENGINE_W + PAGE_W + BEAT_W)
+      .WIDTH(READER_W + PAGE_W + BEAT_W)
   ) u_engine_slice (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -314,7 +440,7 @@ module hd_pbuf
   always_comb begin
     for (int query = 0; query < 2; query++) begin
       forward_valid[query] = 1'b1;
-      if (chain_new && write_page == query_page[query]) begin
+      if (chain_new && chain_page == query_page[query]) begin
         forward_next[query] = head_page;
       end else if (pending_valid && !pending_entry.last && pending_page == query_page[query]) begin
         forward_next[query] = pending_entry.next;
@@ -395,8 +521,8 @@ module hd_pbuf
       .rsp_next_page(frame_rsp_next)
   );
 
-  // The engine index follows its request down the pipeline
-  logic [ENGINE_W-1:0] engine_owner[3];
+  // The reader index follows its request down the pipeline
+  logic [READER_W-1:0] engine_owner[3];
 
   always_ff @(posedge clk) begin
     if (engine_accept) begin
@@ -407,8 +533,8 @@ module hd_pbuf
   end
 
   always_comb begin
-    for (int engine = 0; engine < ENGINES; engine++) begin
-      frame_rsp_valid[engine] = engine_rsp_any && engine_owner[2] == ENGINE_W'(engine);
+    for (int reader = 0; reader < READERS; reader++) begin
+      frame_rsp_valid[reader] = engine_rsp_any && engine_owner[2] == READER_W'(reader);
     end
   end
 
@@ -416,21 +542,20 @@ module hd_pbuf
   // Banks
   // ---------------------------------------------------------------------------
 
-  // Write queue occupancy is read by the checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [$clog2(WRITE_QUEUE_DEPTH+1)-1:0]             queue_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [BANKS-1:0]             busy;
+  logic        [      1:0]             issue_valid;
+  logic        [      1:0][BANK_W-1:0] issue_bank;
+  logic        [BANKS-1:0]             bank_write;
+  logic        [BANKS-1:0]             bank_write_first;
+  logic        [BANKS-1:0][ ROW_W-1:0] bank_write_row;
+  logic        [      1:0][DATA_W-1:0] issue_data;
+  pbuf_write_t                         push_entry;
 
-  logic        [                      BANKS-1:0]             busy;
-  logic        [                            1:0]             issue_valid;
-  logic        [                            1:0][BANK_W-1:0] issue_bank;
-  logic        [                      BANKS-1:0]             bank_write;
-  logic        [                      BANKS-1:0]             bank_write_first;
-  logic        [                      BANKS-1:0][ ROW_W-1:0] bank_write_row;
-  logic        [                            1:0][DATA_W-1:0] issue_data;
-  pbuf_write_t                                               push_entry;
-
-  assign push_entry = '{page: beat_page, beat: write_beat, data: frame_wr.data};
+  assign push_entry = '{
+          page: beat_page,
+          beat: beat_index,
+          data: back_accept ? seg_wr.wr_data : frame_wr.data
+      };
 
   hd_pbuf_wq #(
       .DEPTH(WRITE_QUEUE_DEPTH)
@@ -493,9 +618,9 @@ module hd_pbuf
   hd_pbuf_desc u_desc (
       .clk              (clk),
       .rst_n            (rst_n),
-      .write_valid      (desc_wr.valid),
-      .write_handle     (desc_wr.handle),
-      .write_desc       (desc_wr.desc),
+      .write_valid      (desc_wr.valid || back_desc),
+      .write_handle     (back_desc ? back_last_handle : desc_wr.handle),
+      .write_desc       (back_desc ? seg_wr.wr_desc : desc_wr.desc),
       .egress_req_valid (desc_rd_egress.req_valid),
       .egress_req_handle(desc_rd_egress.req_handle),
       .egress_req_ready (desc_rd_egress.req_ready),

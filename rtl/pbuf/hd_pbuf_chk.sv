@@ -20,6 +20,7 @@ module hd_pbuf_chk
     input logic                          frame_last,
     input logic [       6:0]             frame_bytes,
     input logic                          in_frame,
+    input logic                          ingress_accept,
     input logic                          accept,
     input logic                          take,
     input logic [PAGE_W-1:0]             head_page,
@@ -34,6 +35,21 @@ module hd_pbuf_chk
     input logic                          chain_new,
     input logic                          mark_new,
 
+    // Read-back
+    input logic               res_valid,
+    input logic               res_ready,
+    input logic [   PAGE_W:0] res_pages,
+    input logic               back_valid,
+    input logic               back_ready,
+    input logic [ DATA_W-1:0] back_data,
+    input logic               back_first,
+    input logic               back_last,
+    input logic [        6:0] back_bytes,
+    input logic               back_in_frame,
+    input logic               back_accept,
+    input logic               back_take,
+    input logic [COUNT_W-1:0] reserved,
+
     // Readers
     input logic                              desc_egress_valid,
     input logic                              desc_egress_ready,
@@ -46,11 +62,11 @@ module hd_pbuf_chk
     input logic                              frame_egress_ready,
     input logic [  PAGE_W-1:0]               frame_egress_page,
     input logic [  BEAT_W-1:0]               frame_egress_beat,
-    input logic [ ENGINES-1:0]               frame_engine_valid,
-    input logic [ ENGINES-1:0]               frame_engine_ready,
-    input logic [ ENGINES-1:0][  PAGE_W-1:0] frame_engine_page,
-    input logic [ ENGINES-1:0][  BEAT_W-1:0] frame_engine_beat,
-    input logic [ ENGINES-1:0]               frame_engine_rsp,
+    input logic [   ENGINES:0]               frame_engine_valid,
+    input logic [   ENGINES:0]               frame_engine_ready,
+    input logic [   ENGINES:0][  PAGE_W-1:0] frame_engine_page,
+    input logic [   ENGINES:0][  BEAT_W-1:0] frame_engine_beat,
+    input logic [   ENGINES:0]               frame_engine_rsp,
     input logic                              egress_read,
     input logic [  BANK_W-1:0]               egress_read_bank,
     input logic                              engine_read,
@@ -112,7 +128,10 @@ module hd_pbuf_chk
         .ready(desc_engine_ready[engine]),
         .data (desc_engine_handle[engine])
     );
+  end
 
+  // The segment store reads as the last engine
+  for (genvar engine = 0; engine <= ENGINES; engine++) begin : g_reader
     hd_hs_chk #(
         .WIDTH(PAGE_W + BEAT_W)
     ) u_frame_hs (
@@ -123,6 +142,26 @@ module hd_pbuf_chk
         .data ({frame_engine_page[engine], frame_engine_beat[engine]})
     );
   end
+
+  hd_hs_chk #(
+      .WIDTH(PAGE_W + 1)
+  ) u_reserve_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(res_valid),
+      .ready(res_ready),
+      .data (res_pages)
+  );
+
+  hd_hs_chk #(
+      .WIDTH(DATA_W + 9)
+  ) u_back_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(back_valid),
+      .ready(back_ready),
+      .data ({back_data, back_first, back_last, back_bytes})
+  );
 
   for (genvar port = 0; port < FREE_PORTS; port++) begin : g_free
     hd_hs_chk #(
@@ -139,7 +178,7 @@ module hd_pbuf_chk
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !frame_ready && !desc_egress_ready &&
       desc_engine_ready == '0 && !frame_egress_ready && frame_engine_ready == '0 &&
-      free_ready == '0)
+      free_ready == '0 && !res_ready && !back_ready)
   else $error("a ready is high in reset");
 
   // ---------------------------------------------------------------------------
@@ -147,14 +186,42 @@ module hd_pbuf_chk
   // ---------------------------------------------------------------------------
 
   a_first_marks_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> frame_first == !in_frame)
+  assert property (@(posedge clk) disable iff (!rst_n) ingress_accept |-> frame_first == !in_frame)
   else $error("first beat flag disagrees with the frame in progress");
 
   a_beat_bytes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept |-> frame_bytes >= 7'd1 && frame_bytes <= 7'(BEAT_BYTES) &&
+      ingress_accept |-> frame_bytes >= 7'd1 && frame_bytes <= 7'(BEAT_BYTES) &&
       (frame_last || frame_bytes == 7'(BEAT_BYTES)))
   else $error("beat byte count %0d out of range", frame_bytes);
+
+  // ---------------------------------------------------------------------------
+  // Read-back
+  // ---------------------------------------------------------------------------
+
+  a_back_after_ingress :
+  assert property (@(posedge clk) disable iff (!rst_n) back_accept |-> !frame_valid)
+  else $error("read-back beat taken beside an ingress beat");
+
+  a_back_first :
+  assert property (@(posedge clk) disable iff (!rst_n) back_accept |-> back_first == !back_in_frame)
+  else $error("read-back first flag disagrees with the frame in progress");
+
+  a_back_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      back_accept |-> back_bytes >= 7'd1 && back_bytes <= 7'(BEAT_BYTES) &&
+      (back_last || back_bytes == 7'(BEAT_BYTES)))
+  else $error("read-back beat byte count %0d out of range", back_bytes);
+
+  a_back_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) back_take |-> reserved != '0)
+  else $error("read-back takes a page it did not reserve");
+
+  a_reserve_keeps_ingress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res_ready |->
+      int'(pages_free) - int'(reserved) - int'(res_pages) >= INGRESS_RESERVE_PAGES)
+  else $error("reservation of %0d pages leaves fewer than the ingress reserve", res_pages);
 
   a_one_pending_link :
   assert property (@(posedge clk) disable iff (!rst_n) pending_valid |-> !(chain_new && mark_new))
@@ -246,9 +313,10 @@ module hd_pbuf_chk
       if (frame_egress_valid && frame_egress_ready) begin
         check_read(frame_egress_page, frame_egress_beat, "egress");
       end
-      for (int engine = 0; engine < ENGINES; engine++) begin
+      for (int engine = 0; engine <= ENGINES; engine++) begin
         if (frame_engine_valid[engine] && frame_engine_ready[engine]) begin
-          check_read(frame_engine_page[engine], frame_engine_beat[engine], "engine");
+          check_read(frame_engine_page[engine], frame_engine_beat[engine],
+                     engine == ENGINES ? "segment store" : "engine");
         end
       end
 
@@ -287,11 +355,12 @@ bind hd_pbuf hd_pbuf_chk u_chk (
     .frame_last        (frame_wr.last),
     .frame_bytes       (frame_wr.bytes),
     .in_frame          (in_frame),
+    .ingress_accept    (ingress_accept),
     .accept            (accept),
     .take              (take),
     .head_page         (head_page),
     .beat_page         (beat_page),
-    .write_beat        (write_beat),
+    .write_beat        (beat_index),
     .pending_valid     (pending_valid),
     .queue_count       (5'(queue_count)),
     .queue_depth       (5'(WRITE_QUEUE_DEPTH)),
@@ -300,6 +369,19 @@ bind hd_pbuf hd_pbuf_chk u_chk (
     .busy              (busy),
     .chain_new         (chain_new),
     .mark_new          (mark_new),
+    .res_valid         (seg_wr.res_valid),
+    .res_ready         (seg_wr.res_ready),
+    .res_pages         (seg_wr.res_pages),
+    .back_valid        (seg_wr.wr_valid),
+    .back_ready        (seg_wr.wr_ready),
+    .back_data         (seg_wr.wr_data),
+    .back_first        (seg_wr.wr_first),
+    .back_last         (seg_wr.wr_last),
+    .back_bytes        (seg_wr.wr_bytes),
+    .back_in_frame     (back_in_frame),
+    .back_accept       (back_accept),
+    .back_take         (back_take),
+    .reserved          (reserved),
     .desc_egress_valid (desc_rd_egress.req_valid),
     .desc_egress_ready (desc_rd_egress.req_ready),
     .desc_egress_handle(desc_rd_egress.req_handle),

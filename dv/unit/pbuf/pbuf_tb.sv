@@ -8,7 +8,9 @@
 // request per cycle, following the chain from its own responses. Each engine
 // model reads the frames given to it at one beat per 32 cycles, the rate of
 // two lanes at one byte per cycle. A frame is freed once both are done with
-// it, on a random free port.
+// it, on a random free port. The read-back model reserves pages, writes frames
+// as the segment store does, reads each one back through the store's own read
+// port and then releases it like an ingress frame.
 module pbuf_tb
   import hd_pkg::*;
 #(
@@ -17,6 +19,8 @@ module pbuf_tb
     parameter int    FRAMES      = 3000,
     parameter int    STALL_PCT   = 20,
     parameter int    RELEASE_GAP = 0,
+    parameter int    BACK_FRAMES = 0,
+    parameter int    EDGE_PCT    = 0,
     parameter int    MAX_CYCLES  = 400000
 );
 
@@ -24,6 +28,8 @@ module pbuf_tb
   localparam int MODE_RATE = 1;
   localparam int MODE_EXHAUST = 2;
   localparam int MODE_DESC = 3;
+  localparam int MODE_LINE = 4;
+  localparam int MODE_RESERVE = 5;
 
   localparam int OPEN_FRAMES = 4;
   localparam int ENGINE_PERIOD = BEAT_BYTES / LANES;
@@ -31,6 +37,11 @@ module pbuf_tb
   localparam int MAX_IDS = 65536;
   localparam int RATE_WARMUP = 3000;
   localparam int RATE_WINDOW = 20000;
+  localparam int BACK_BASE = 40000;
+  localparam int BACK_AHEAD = 4;
+  // Bytes of a 100 Gb/s stream per cycle at 425 MHz
+  localparam real LINE_BYTES_PER_CYCLE = 100.0e9 / 8.0 / 425.0e6;
+  localparam int WIRE_OVERHEAD = 20;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -60,6 +71,8 @@ module pbuf_tb
   hd_frame_rd_if frame_egress ();
   hd_frame_rd_if frame_engine[ENGINES] ();
   hd_page_free_if page_free[2] ();
+  hd_seg_pbuf_if seg_wr ();
+  hd_frame_rd_if frame_seg ();
 
   logic [PAGE_W:0] pages_in_use;
   logic [PAGE_W:0] pages_free;
@@ -75,6 +88,8 @@ module pbuf_tb
       .frame_rd_egress(frame_egress),
       .frame_rd_engine(frame_engine),
       .page_free      (page_free),
+      .seg_wr         (seg_wr),
+      .frame_rd_seg   (frame_seg),
       .pages_in_use   (pages_in_use),
       .pages_free     (pages_free),
       .pages_peak     (pages_peak)
@@ -86,6 +101,7 @@ module pbuf_tb
 
   int                    frame_beats         [MAX_IDS];
   int                    engine_beats        [MAX_IDS];
+  int                    last_bytes          [MAX_IDS];
   logic   [HANDLE_W-1:0] frame_handle        [MAX_IDS];
   bit                    egress_done         [MAX_IDS];
   bit                    engine_done         [MAX_IDS];
@@ -105,8 +121,11 @@ module pbuf_tb
     end
   endfunction
 
+  // A frame of 4k + 1 beats ends on the first beat of a page, which makes two
+  // chain entries in one cycle
   function automatic int random_beats();
     int pick = $urandom_range(99);
+    if ($urandom_range(99) < EDGE_PCT) return BEATS_PER_PAGE * $urandom_range(4, 1) + 1;
     if (pick < 30) return 1;
     if (pick < 60) return $urandom_range(8, 2);
     if (pick < 92) return $urandom_range(24, 9);
@@ -122,6 +141,12 @@ module pbuf_tb
   bit write_active = 1'b0;
   longint ingress_refused = 0;
   longint ingress_beats = 0;
+  real line_start = 0.0;
+  int ingress_desc[$];
+
+  function automatic bit full_rate();
+    return MODE == MODE_RATE || MODE == MODE_LINE;
+  endfunction
 
   initial begin
     frame_wr.valid = 1'b0;
@@ -142,6 +167,7 @@ module pbuf_tb
         if (write_beat == 0) frame_handle[write_id] = frame_wr.handle;
         write_beat++;
         if (write_beat == frame_beats[write_id]) begin
+          if (BACK_FRAMES != 0) ingress_desc.push_back(write_id);
           released.push_back(write_id);
           released_at.push_back(cycle + RELEASE_GAP);
           frames_written++;
@@ -151,22 +177,28 @@ module pbuf_tb
         end
       end
       if (!frame_wr.valid || frame_wr.ready) begin
-        if (!write_active && write_id < FRAMES && !ingress_hold) begin
+        // On the line, a frame starts no earlier than the wire time of the
+        // frame before it
+        if (!write_active && write_id < FRAMES && !ingress_hold &&
+            (MODE != MODE_LINE || real'(cycle) >= line_start)) begin
           frame_beats[write_id] = random_beats();
-          engine_beats[write_id] = (MODE == MODE_RATE) ? (frame_beats[write_id] * 13 + 19) / 20 :
+          last_bytes[write_id] = $urandom_range(BEAT_BYTES, 1);
+          line_start = real'(cycle) + real'(BEAT_BYTES * (frame_beats[write_id] - 1) +
+                                            last_bytes[write_id] + WIRE_OVERHEAD) /
+              LINE_BYTES_PER_CYCLE;
+          engine_beats[write_id] = full_rate() ? (frame_beats[write_id] * 13 + 19) / 20 :
               $urandom_range(frame_beats[write_id], 1);
           egress_done[write_id] = 1'b0;
           engine_done[write_id] = 1'b0;
           write_active = 1'b1;
         end
-        if (write_active && (MODE == MODE_RATE || $urandom_range(99) >= STALL_PCT)) begin
+        if (write_active && (full_rate() || $urandom_range(99) >= STALL_PCT)) begin
           frame_wr.valid <= 1'b1;
           frame_wr.data <= beat_data(write_id, write_beat);
           frame_wr.first <= write_beat == 0;
           frame_wr.last <= write_beat == frame_beats[write_id] - 1;
-          frame_wr.bytes <= (write_beat == frame_beats[write_id] - 1) ? 7'($urandom_range(
-              BEAT_BYTES, 1
-          )) : 7'(BEAT_BYTES);
+          frame_wr.bytes <= (write_beat == frame_beats[write_id] - 1) ?
+              7'(last_bytes[write_id]) : 7'(BEAT_BYTES);
         end else begin
           frame_wr.valid <= 1'b0;
         end
@@ -259,7 +291,7 @@ module pbuf_tb
               (open_beat[slot] % BEATS_PER_PAGE != 0 || open_beat[slot] == 0 || open_known[slot]))
             chosen = slot;
         end
-        if (chosen >= 0 && (MODE == MODE_RATE || $urandom_range(99) >= STALL_PCT)) begin
+        if (chosen >= 0 && (full_rate() || $urandom_range(99) >= STALL_PCT)) begin
           int id;
           int beat;
           id   = open_id[chosen];
@@ -368,7 +400,7 @@ module pbuf_tb
         end
         if (engine_busy[engine] && !engine_wait[engine] && !engine_req_valid[engine] &&
             engine_token[engine] >= ENGINE_PERIOD &&
-            (MODE == MODE_RATE || $urandom_range(
+            (full_rate() || $urandom_range(
                 99
             ) >= STALL_PCT)) begin
           engine_req_valid[engine] <= 1'b1;
@@ -468,6 +500,8 @@ module pbuf_tb
   logic     [HANDLE_W-1:0]               desc_rsp_handle       [ENGINES];
   hd_desc_t                              desc_rsp_desc         [ENGINES];
   bit                                    desc_active = 1'b0;
+  logic     [HANDLE_W-1:0]               desc_check            [      $];
+  longint                                desc_checked = 0;
   int                                    desc_known_count = 0;
   longint                                desc_egress_reads = 0;
   longint                                desc_engine_reads = 0;
@@ -556,30 +590,227 @@ module pbuf_tb
         desc_model[desc_wr.handle] = desc_wr.desc;
         if (!desc_known[desc_wr.handle]) desc_known_count++;
         desc_known[desc_wr.handle] = 1'b1;
+        if (BACK_FRAMES != 0) desc_check.push_back(desc_wr.handle);
       end
 
-      // Next requests: a write to a fresh or known handle, and reads of
-      // handles written before this cycle
-      handle = HANDLE_W'($urandom_range(PAGES - 1));
-      desc_wr.valid  <= desc_active && $urandom_range(99) < 50;
-      desc_wr.handle <= handle;
-      desc_wr.desc   <= random_desc();
-      if (desc_active && desc_known_count != 0) begin
-        desc_egress.req_valid  <= 1'b1;
-        desc_egress.req_handle <= known_handle();
-        for (int engine = 0; engine < ENGINES; engine++) begin
-          if (!desc_req_valid[engine] || desc_req_ready[engine]) begin
-            desc_req_valid[engine]  <= 1'b1;
-            desc_req_handle[engine] <= known_handle();
-          end
+      // Beside read-back, each ingress frame gets its descriptor a little
+      // after its last beat, as from the parser, and every descriptor
+      // written is read back once on the egress port
+      if (!desc_active && BACK_FRAMES != 0) begin
+        if (ingress_desc.size() != 0 && $urandom_range(99) < 60) begin
+          desc_wr.valid  <= 1'b1;
+          desc_wr.handle <= frame_handle[ingress_desc.pop_front()];
+          desc_wr.desc   <= random_desc();
+        end else begin
+          desc_wr.valid <= 1'b0;
+        end
+        if (desc_check.size() != 0) begin
+          desc_checked++;
+          desc_egress.req_valid  <= 1'b1;
+          desc_egress.req_handle <= desc_check.pop_front();
+        end else begin
+          desc_egress.req_valid <= 1'b0;
         end
       end else begin
-        desc_egress.req_valid <= 1'b0;
+
+        // Next requests: a write to a fresh or known handle, and reads of
+        // handles written before this cycle
+        handle = HANDLE_W'($urandom_range(PAGES - 1));
+        desc_wr.valid  <= desc_active && $urandom_range(99) < 50;
+        desc_wr.handle <= handle;
+        desc_wr.desc   <= random_desc();
+        if (desc_active && desc_known_count != 0) begin
+          desc_egress.req_valid  <= 1'b1;
+          desc_egress.req_handle <= known_handle();
+          for (int engine = 0; engine < ENGINES; engine++) begin
+            if (!desc_req_valid[engine] || desc_req_ready[engine]) begin
+              desc_req_valid[engine]  <= 1'b1;
+              desc_req_handle[engine] <= known_handle();
+            end
+          end
+        end else begin
+          desc_egress.req_valid <= 1'b0;
+        end
       end
     end else begin
       desc_wr.valid <= 1'b0;
       desc_egress.req_valid <= 1'b0;
       desc_req_valid <= '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read-back model
+  // ---------------------------------------------------------------------------
+
+  int                  back_reserve_id = BACK_BASE;
+  int                  back_reserved_ids           [$];
+  int                  back_reserved_pages = 0;
+  int                  back_write_id;
+  int                  back_write_beat = 0;
+  bit                  back_writing = 1'b0;
+  int                  back_read_ids               [$];
+  int                  back_read_id;
+  int                  back_read_beat = 0;
+  bit                  back_reading = 1'b0;
+  bit                  back_read_wait = 1'b0;
+  logic   [PAGE_W-1:0] back_read_page;
+  int                  back_frames_read = 0;
+  bit                  back_hold = 1'b0;
+  longint              back_beats = 0;
+  longint              back_reserve_waits = 0;
+  longint              back_reserves = 0;
+
+  function automatic int pages_of(int beats);
+    return (beats + BEATS_PER_PAGE - 1) / BEATS_PER_PAGE;
+  endfunction
+
+  function automatic int back_headroom(int pages);
+    return int'(pages_free) - back_reserved_pages - pages;
+  endfunction
+
+  initial begin
+    seg_wr.res_valid = 1'b0;
+    seg_wr.wr_valid = 1'b0;
+    frame_seg.req_valid = 1'b0;
+  end
+
+  // Reservations run up to BACK_AHEAD frames ahead of the writes
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seg_wr.res_valid <= 1'b0;
+    end else begin
+      if (seg_wr.res_valid) begin
+        int pages;
+        pages = int'(seg_wr.res_pages);
+        if (seg_wr.res_ready) begin
+          if (back_headroom(pages) < INGRESS_RESERVE_PAGES) begin
+            fail($sformatf(
+                 "reservation of %0d pages granted with %0d free and %0d reserved",
+                 pages,
+                 pages_free,
+                 back_reserved_pages
+                 ));
+          end
+          back_reserves++;
+          back_reserved_pages += pages;
+          back_reserved_ids.push_back(back_reserve_id);
+          back_reserve_id++;
+        end else begin
+          back_reserve_waits++;
+          if (back_headroom(pages) >= INGRESS_RESERVE_PAGES) begin
+            fail($sformatf(
+                 "reservation of %0d pages refused with %0d free and %0d reserved",
+                 pages,
+                 pages_free,
+                 back_reserved_pages
+                 ));
+          end
+        end
+      end
+      if (!seg_wr.res_valid || seg_wr.res_ready) begin
+        if (back_reserve_id + int'(seg_wr.res_valid && seg_wr.res_ready) < BACK_BASE + BACK_FRAMES &&
+            back_reserved_ids.size() < BACK_AHEAD && !back_hold) begin
+          int id;
+          id = back_reserve_id;
+          frame_beats[id] = random_beats();
+          last_bytes[id] = $urandom_range(BEAT_BYTES, 1);
+          engine_beats[id] = $urandom_range(frame_beats[id], 1);
+          egress_done[id] = 1'b0;
+          engine_done[id] = 1'b0;
+          seg_wr.res_valid <= 1'b1;
+          seg_wr.res_pages <= (PAGE_W + 1)'(pages_of(frame_beats[id]));
+        end else begin
+          seg_wr.res_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Frame writes in reservation order
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seg_wr.wr_valid <= 1'b0;
+      back_writing = 1'b0;
+    end else begin
+      if (seg_wr.wr_valid && seg_wr.wr_ready) begin
+        back_beats++;
+        if (back_write_beat == 0) frame_handle[back_write_id] = seg_wr.wr_handle;
+        if (back_write_beat % BEATS_PER_PAGE == 0) back_reserved_pages--;
+        back_write_beat++;
+        if (seg_wr.wr_last) begin
+          desc_model[frame_handle[back_write_id]] = seg_wr.wr_desc;
+          desc_check.push_back(frame_handle[back_write_id]);
+          back_read_ids.push_back(back_write_id);
+          back_writing = 1'b0;
+        end
+      end
+      if (!seg_wr.wr_valid || seg_wr.wr_ready) begin
+        if (!back_writing && back_reserved_ids.size() != 0) begin
+          back_write_id = back_reserved_ids.pop_front();
+          back_write_beat = 0;
+          back_writing = 1'b1;
+        end
+        if (back_writing && (full_rate() || $urandom_range(99) >= STALL_PCT)) begin
+          int id;
+          bit last;
+          id   = back_write_id;
+          last = back_write_beat == frame_beats[id] - 1;
+          seg_wr.wr_valid <= 1'b1;
+          seg_wr.wr_data  <= beat_data(id, back_write_beat);
+          seg_wr.wr_first <= back_write_beat == 0;
+          seg_wr.wr_last  <= last;
+          seg_wr.wr_bytes <= last ? 7'(last_bytes[id]) : 7'(BEAT_BYTES);
+          seg_wr.wr_desc  <= random_desc();
+        end else begin
+          seg_wr.wr_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Each written frame is read back in full on the store's port, one beat
+  // at a time, and then released to egress and the engines
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frame_seg.req_valid <= 1'b0;
+      back_reading   = 1'b0;
+      back_read_wait = 1'b0;
+    end else begin
+      if (frame_seg.req_valid && frame_seg.req_ready) begin
+        frame_seg.req_valid <= 1'b0;
+        back_read_wait = 1'b1;
+      end
+      if (frame_seg.rsp_valid) begin
+        if (!back_read_wait) begin
+          fail("read-back response without request");
+        end else if (frame_seg.rsp_data !== beat_data(back_read_id, back_read_beat)) begin
+          fail($sformatf("read-back data of frame %0d beat %0d", back_read_id, back_read_beat));
+        end
+        back_read_wait = 1'b0;
+        if (back_read_beat % BEATS_PER_PAGE == BEATS_PER_PAGE - 1) begin
+          back_read_page = frame_seg.rsp_next_page;
+        end
+        back_read_beat++;
+        if (back_read_beat == frame_beats[back_read_id]) begin
+          back_reading = 1'b0;
+          back_frames_read++;
+          released.push_back(back_read_id);
+          released_at.push_back(cycle + RELEASE_GAP);
+          frames_written++;
+        end
+      end
+      if (!back_reading && back_read_ids.size() != 0) begin
+        back_read_id   = back_read_ids.pop_front();
+        back_read_beat = 0;
+        back_read_page = frame_handle[back_read_id];
+        back_reading   = 1'b1;
+      end
+      if (back_reading && !back_read_wait && !frame_seg.req_valid) begin
+        frame_seg.req_valid <= 1'b1;
+        frame_seg.req_page  <= back_read_page;
+        frame_seg.req_beat  <= BEAT_W'(back_read_beat % BEATS_PER_PAGE);
+      end
     end
   end
 
@@ -631,15 +862,16 @@ module pbuf_tb
     join_none
 
     ingress_hold = (MODE == MODE_DESC);
-    egress_hold = (MODE == MODE_EXHAUST);
-    free_hold = (MODE == MODE_EXHAUST);
+    egress_hold = (MODE == MODE_EXHAUST || MODE == MODE_RESERVE);
+    free_hold = (MODE == MODE_EXHAUST || MODE == MODE_RESERVE);
+    back_hold = (MODE == MODE_RESERVE);
     wait_cycles(8);
     rst_n = 1'b1;
 
     case (MODE)
       MODE_RATE: begin
         longint start_ingress, start_ingress_refused, start_egress, start_egress_refused;
-        longint start_engine, start_engine_waits;
+        longint start_engine, start_engine_waits, start_back;
         wait_cycles(RATE_WARMUP);
         start_ingress = ingress_beats;
         start_ingress_refused = ingress_refused;
@@ -647,6 +879,7 @@ module pbuf_tb
         start_egress_refused = egress_refused;
         start_engine = engine_beats_read;
         start_engine_waits = engine_waits;
+        start_back = back_beats;
         wait_cycles(RATE_WINDOW);
         window_ingress = ingress_beats - start_ingress;
         window_ingress_refused = ingress_refused - start_ingress_refused;
@@ -669,7 +902,16 @@ module pbuf_tb
         // store's doing, so only refusals count against it
         if (window_egress_refused != 0) fail("egress refused below one beat per cycle");
         if (window_engine * 1000 < RATE_WINDOW * 620) fail("engines below 0.62 beats per cycle");
+        // Ingress offers a beat in every cycle of the window, so a read-back
+        // beat there would have taken an ingress cycle
+        if (BACK_FRAMES != 0) begin
+          $display("RATE read-back %0d beats in the window, %0d reservations",
+                   back_beats - start_back, back_reserves);
+          if (back_beats != start_back) fail("read-back beat taken while ingress offered one");
+          if (back_reserves == 0) fail("no read-back reservation was made");
+        end
         ingress_hold = 1'b1;
+        wait (back_frames_read == BACK_FRAMES);
         wait (released.size() == 0 && frames_freed == frames_written);
         finish_check();
       end
@@ -708,9 +950,50 @@ module pbuf_tb
           if (desc_engine_expect[engine].size() != 0) fail("engine descriptor answer missing");
         end
       end
-      default: begin
-        wait (write_id == FRAMES && frames_freed == frames_written);
+      MODE_LINE: begin
+        longint back_beats_beside;
+        wait (write_id == FRAMES);
+        back_beats_beside = back_beats;
+        $display("LINE ingress %0d beats in %0d cycles (%0.4f per cycle), %0d refused cycles",
+                 ingress_beats, cycle, real'(ingress_beats) / real'(cycle), ingress_refused);
+        $display("LINE read-back %0d beats beside ingress (%0.4f per cycle), write queue peak %0d",
+                 back_beats_beside, real'(back_beats_beside) / real'(cycle), queue_peak);
+        if (ingress_refused != 0) fail("ingress refused beside read-back writes");
+        if (back_beats_beside == 0) fail("no read-back beat written beside ingress");
+        wait (back_frames_read == BACK_FRAMES && frames_freed == frames_written);
         finish_check();
+        if (desc_check.size() != 0) fail("descriptors left unread");
+        $display("LINE %0d read-back frames, %0d descriptors checked", back_frames_read,
+                 desc_checked);
+      end
+      MODE_RESERVE: begin
+        int held;
+        held = 0;
+        while (held < 64) begin
+          @(posedge clk);
+          held = (frame_wr.valid && !frame_wr.ready) ? held + 1 : 0;
+        end
+        back_hold = 1'b0;
+        wait_cycles(500);
+        $display("RESERVE %0d pages free, %0d reservations granted, %0d cycles waited", pages_free,
+                 back_reserves, back_reserve_waits);
+        if (back_reserves != 0) fail("reservation granted below the ingress reserve");
+        if (back_reserve_waits < 400) fail("reservation did not wait below the ingress reserve");
+        egress_hold = 1'b0;
+        free_hold   = 1'b0;
+        wait (write_id == FRAMES && back_frames_read == BACK_FRAMES && frames_freed == frames_written);
+        finish_check();
+        $display("RESERVE %0d read-back frames after %0d waiting cycles", back_frames_read,
+                 back_reserve_waits);
+      end
+      default: begin
+        wait (write_id == FRAMES && back_frames_read == BACK_FRAMES && frames_freed == frames_written);
+        finish_check();
+        if (BACK_FRAMES != 0) begin
+          if (desc_check.size() != 0) fail("descriptors left unread");
+          $display("TRAFFIC %0d read-back frames, %0d descriptors checked", back_frames_read,
+                   desc_checked);
+        end
         $display("TRAFFIC %0d frames, pages peak %0d, write queue peak %0d", frames_written,
                  pages_peak, queue_peak);
       end

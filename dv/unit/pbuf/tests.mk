@@ -11,7 +11,11 @@ PBUF_TESTS := \
   pbuf_traffic:31 \
   pbuf_rate:32 \
   pbuf_exhaust:33 \
-  pbuf_desc:34
+  pbuf_desc:34 \
+  pbuf_back_traffic:35 \
+  pbuf_back_line:36 \
+  pbuf_back_reserve:37 \
+  pbuf_back_rate:38
 
 define pbuf_test
 TESTS      += $1
