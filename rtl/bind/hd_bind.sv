@@ -6,7 +6,9 @@ module hd_bind
   import hd_pkg::*;
 #(
     parameter int MERGE_DEPTH = 4,
-    parameter int WB_ENTRIES  = 8
+    // An insert holds its entry over the flow table's queue, reads and
+    // writes, so 16 entries keep up with 0.35 write-backs per cycle
+    parameter int WB_ENTRIES  = 16
 ) (
     input logic    clk,
     input logic    rst_n,

@@ -5,7 +5,7 @@
 module hd_bind_chk
   import hd_pkg::*;
 #(
-    parameter int WB_ENTRIES = 8
+    parameter int WB_ENTRIES = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,6 +22,7 @@ module hd_bind_chk
     input logic                        head_pop,
     input logic                        head_has_frame,
     input hd_task_kind_e               head_kind,
+    input logic                        head_readback,
 
     // Write-back ports
     input logic                           cmd_valid,
@@ -55,12 +56,10 @@ module hd_bind_chk
     input logic                  mem_queue_ready,
     input logic                  table_queue_ready,
     input logic                  notice_queue_ready,
-    input logic                  answer_queue_ready,
     input logic                  decide_to_mem,
     input logic                  decide_to_table,
     input logic                  decide_to_age,
-    input logic                  table_fire,
-    input logic                  answer_valid,
+    input logic                  answer_waited,
     input logic [WB_ENTRIES-1:0] busy,
     input logic [WB_ENTRIES-1:0] result_ready,
     input logic [  ENGINE_W-1:0] answer_engine,
@@ -171,10 +170,15 @@ module hd_bind_chk
 
   a_ctl_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_pop |=> ref_valid && (ctl_valid == ($past(
+      head_pop && !head_readback |=> ref_valid && (ctl_valid == ($past(
       head_kind
   ) != TASK_PACKET)))
   else $error("control outcome does not follow the completion kind");
+
+  a_readback_no_ref :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_pop && head_readback |=> !ref_valid && !ctl_valid)
+  else $error("read-back completion returned a reference or a control outcome");
 
   // ---------------------------------------------------------------------------
   // Write-back entries
@@ -191,15 +195,14 @@ module hd_bind_chk
   a_queues_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       (!request_fire || waiting_ready) && (!decide_to_mem || mem_queue_ready) &&
-      (!decide_to_table || table_queue_ready) && (!decide_to_age || notice_queue_ready) &&
-      (!table_fire || answer_queue_ready))
+      (!decide_to_table || table_queue_ready) && (!decide_to_age || notice_queue_ready))
   else $error("entry queue refused a push");
 
   a_ftab_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ftab_rsp_valid |-> answer_valid && ftab_rsp.engine == answer_engine &&
+      ftab_rsp_valid |-> answer_waited && ftab_rsp.engine == answer_engine &&
       ftab_rsp.cell_index == answer_cell)
-  else $error("flow table answer does not match the oldest operation");
+  else $error("flow table answer names no operation in flight, or another cell");
 
   a_result_busy :
   assert property (@(posedge clk) disable iff (!rst_n) (result_ready & ~busy) == '0)
@@ -232,6 +235,7 @@ bind hd_bind hd_bind_chk #(
     .head_pop          (u_cpl.head_pop),
     .head_has_frame    (u_cpl.head.has_frame),
     .head_kind         (u_cpl.head.kind),
+    .head_readback     (u_cpl.head.readback),
     .cmd_valid         (wb_cmd.valid),
     .cmd_ready         (wb_cmd.ready),
     .cmd               (wb_cmd.cmd),
@@ -258,12 +262,10 @@ bind hd_bind hd_bind_chk #(
     .mem_queue_ready   (u_wb.mem_queue_ready),
     .table_queue_ready (u_wb.table_queue_ready),
     .notice_queue_ready(u_wb.notice_queue_ready),
-    .answer_queue_ready(u_wb.answer_queue_ready),
     .decide_to_mem     (u_wb.decide_to_mem),
     .decide_to_table   (u_wb.decide_to_table),
     .decide_to_age     (u_wb.decide_to_age),
-    .table_fire        (u_wb.table_fire),
-    .answer_valid      (u_wb.answer_valid),
+    .answer_waited     (u_wb.table_sent[u_wb.answer_id]),
     .busy              (u_wb.busy),
     .result_ready      (u_wb.result_ready),
     .answer_engine     (u_wb.entry[u_wb.answer_id].engine),

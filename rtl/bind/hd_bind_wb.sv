@@ -9,7 +9,7 @@
 module hd_bind_wb
   import hd_pkg::*;
 #(
-    parameter int ENTRIES = 8,
+    parameter int ENTRIES = 16,
     localparam int ID_W = $clog2(ENTRIES)
 ) (
     input logic                       clk,
@@ -82,6 +82,11 @@ module hd_bind_wb
   // ---------------------------------------------------------------------------
   // Entries
   // ---------------------------------------------------------------------------
+
+  // The flow table echoes an entry number of WB_ID_W bits
+  if (ID_W > WB_ID_W) begin : g_bad_entries
+    $error("hd_bind_wb: ENTRIES needs more than WB_ID_W bits");
+  end
 
   entry_t     [ENTRIES-1:0]             entry;
   hd_record_t [ENTRIES-1:0]             record;
@@ -325,21 +330,20 @@ module hd_bind_wb
   // Work queues
   // ---------------------------------------------------------------------------
 
-  logic            mem_head_valid;
-  logic [ID_W-1:0] mem_head;
-  logic            mem_fire;
-  logic            mem_queue_ready;
-  logic            table_head_valid;
-  logic [ID_W-1:0] table_head;
-  logic            table_fire;
-  logic            table_queue_ready;
-  logic            notice_head_valid;
-  logic [ID_W-1:0] notice_head;
-  logic            notice_fire;
-  logic            notice_queue_ready;
-  logic            answer_valid;
-  logic [ID_W-1:0] answer_id;
-  logic            answer_queue_ready;
+  logic               mem_head_valid;
+  logic [   ID_W-1:0] mem_head;
+  logic               mem_fire;
+  logic               mem_queue_ready;
+  logic               table_head_valid;
+  logic [   ID_W-1:0] table_head;
+  logic               table_fire;
+  logic               table_queue_ready;
+  logic               notice_head_valid;
+  logic [   ID_W-1:0] notice_head;
+  logic               notice_fire;
+  logic               notice_queue_ready;
+  logic [ENTRIES-1:0] table_sent;
+  logic [   ID_W-1:0] answer_id;
 
   assign mem_fire    = mem_req_valid && mem_req_ready;
   assign table_fire  = ftab_req_valid && ftab_req_ready;
@@ -392,22 +396,26 @@ module hd_bind_wb
       .count    ()
   );
 
-  // Operations sent to the flow table, answered in the same order
-  hd_fifo #(
-      .WIDTH(ID_W),
-      .DEPTH(ENTRIES)
-  ) u_answer_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (table_fire),
-      .in_ready (answer_queue_ready),
-      .in_data  (table_head),
-      .out_valid(answer_valid),
-      .out_ready(ftab_rsp_valid),
-      .out_data (answer_id),
-      .count    ()
-  );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // The flow table may answer out of order, because a refused insert is
+  // answered at once. Each answer names its entry, and the checker tracks
+  // which entries wait for one.
+  assign answer_id = ID_W'(ftab_rsp.id);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_sent <= '0;
+    end else begin
+      for (int id = 0; id < ENTRIES; id++) begin
+        if (table_fire && table_head == ID_W'(id)) begin
+          table_sent[id] <= 1'b1;
+        end else if (ftab_rsp_valid && answer_id == ID_W'(id)) begin
+          table_sent[id] <= 1'b0;
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // State-line write
@@ -450,6 +458,7 @@ module hd_bind_wb
     ftab_req.bucket2    = table_hashes.bucket2;
     ftab_req.fp         = table_hashes.fp;
     ftab_req.record     = record[table_head];
+    ftab_req.id         = WB_ID_W'(table_head);
   end
 
   // ---------------------------------------------------------------------------

@@ -78,6 +78,8 @@ module hd_bind_env #(
   int ftab_pct = 100;
   int teardown_pct = 100;
   int ftab_delay_max = 4;
+  // Answer a random waiting operation instead of the oldest
+  int ftab_reorder_pct = 0;
   int errors = 0;
 
   typedef struct {
@@ -206,18 +208,23 @@ module hd_bind_env #(
       ftab_bus.req_ready <= $urandom_range(99) < ftab_pct;
       teardown_bus.ready <= $urandom_range(99) < teardown_pct;
 
-      // Flow table answers in order after a random delay
+      // Flow table answers after a random delay, in order unless told otherwise
       ftab_bus.rsp_valid <= 1'b0;
       if (ftab_pending.size() > 0) begin
         if (ftab_wait == 0) begin
           hd_ftab_wb_t op;
           hd_ftab_wb_rsp_t rsp;
           int answer;
-          op = ftab_pending.pop_front();
+          int pick;
+          pick = ($urandom_range(99) < ftab_reorder_pct) ? $urandom_range(ftab_pending.size() - 1) :
+              0;
+          op = ftab_pending[pick];
+          ftab_pending.delete(pick);
           answer = (ftab_answer.size() > 0) ? ftab_answer.pop_front() : derived_answer(op.record);
           rsp = '0;
           rsp.engine = op.engine;
           rsp.cell_index = op.cell_index;
+          rsp.id = op.id;
           if (op.op == WB_INSERT) begin
             rsp.table_full = answer < 0;
             rsp.slot_valid = answer >= 0;
@@ -370,6 +377,7 @@ module hd_bind_env #(
       "bind_order": run_order();
       "bind_writeback": run_writeback();
       "bind_throttle": run_throttle();
+      "bind_readback": run_readback();
       default: fail("unknown test");
     endcase
     repeat (20) @(posedge clk);

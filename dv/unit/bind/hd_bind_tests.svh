@@ -129,7 +129,7 @@ typedef struct {
 } issue_t;
 
 issue_t issued[$];
-bit     cell_ended[ENGINES][CELLS];
+bit cell_ended[ENGINES][CELLS];
 
 function automatic logic [HBM_LINE_ADDR_W-1:0] state_line_of(int slot);
   logic [HBM_ADDR_W-1:0] address;
@@ -457,6 +457,7 @@ task automatic run_throttle();
   ftab_pct = 30;
   teardown_pct = 40;
   ftab_delay_max = 12;
+  ftab_reorder_pct = 50;
 
   while ((issued_count < WRITEBACKS || done_seen < done_log.size() || in_flight.size() > 0) &&
          waited < 60000) begin
@@ -501,4 +502,163 @@ task automatic run_throttle();
   end
   repeat (40) @(posedge clk);
   check_writebacks();
+endtask
+
+// ---------------------------------------------------------------------------
+// Read-back completions
+// ---------------------------------------------------------------------------
+
+// A read-back completion releases its frame, with its strip bit, in engine
+// order, and returns no reference and no control outcome
+task automatic run_readback();
+  localparam int PER_ENGINE = 40;
+  hd_cpl_t sent          [int];
+  int      owner         [int];
+  int      order         [int];
+  int      next_release  [ENGINES];
+  int      next_ref      [ENGINES];
+  int      next_ctl      [ENGINES];
+  hd_cpl_t expected_refs [ENGINES] [$];
+  hd_cpl_t expected_ctls [ENGINES] [$];
+  int      frames = 0;
+  int      refs = 0;
+  int      readbacks = 0;
+  int      handle = 0;
+  int      waited = 0;
+
+  cpl_pct = 70;
+  release_pct = 40;
+  for (int engine = 0; engine < ENGINES; engine++) begin
+    next_release[engine] = 0;
+    next_ref[engine] = 0;
+    next_ctl[engine] = 0;
+    for (int index = 0; index < PER_ENGINE; index++) begin
+      hd_cpl_t entry;
+      entry = '0;
+      entry.engine = ENGINE_W'(engine);
+      entry.cell_index = CELL_W'($urandom_range(CELLS - 1));
+      entry.handle = HANDLE_W'(handle);
+      entry.verdict = hd_verdict_e'($urandom_range(2));
+      entry.flow_active = $urandom_range(1);
+      entry.strip = $urandom_range(3) == 0;
+      if ($urandom_range(2) == 0) begin
+        // Read-back frames come from the tasks that take held segments
+        case ($urandom_range(
+            2
+        ))
+          0: entry.kind = TASK_EVICT;
+          1: entry.kind = TASK_RELEASE;
+          default: entry.kind = TASK_PACKET;
+        endcase
+        entry.readback = 1'b1;
+        entry.has_frame = 1'b1;
+        entry.strip = 1'b0;
+        readbacks++;
+      end else begin
+        case ($urandom_range(
+            9
+        ))
+          0: entry.kind = TASK_EXPIRY;
+          1: entry.kind = TASK_EVICT;
+          default: entry.kind = TASK_PACKET;
+        endcase
+        entry.has_frame = (entry.kind == TASK_PACKET) && ($urandom_range(7) != 0);
+        expected_refs[engine].push_back(entry);
+        if (entry.kind != TASK_PACKET) expected_ctls[engine].push_back(entry);
+        refs++;
+      end
+      if (entry.has_frame) frames++;
+      sent[handle]  = entry;
+      owner[handle] = engine;
+      order[handle] = index;
+      handle++;
+      cpl_queue[engine].push_back(entry);
+    end
+  end
+
+  while ((ref_log.size() < refs || release_log.size() < frames) && waited < 40000) begin
+    @(posedge clk);
+    waited++;
+  end
+  repeat (20) @(posedge clk);
+  $display("READBACK %0d completions, %0d read-back, %0d releases, %0d references",
+           ENGINES * PER_ENGINE, readbacks, release_log.size(), ref_log.size());
+
+  // Releases: every frame once, in its engine's order, with verdict and strip
+  if (release_log.size() != frames) begin
+    fail($sformatf("%0d releases, expected %0d", release_log.size(), frames));
+  end
+  foreach (release_log[index]) begin
+    int key;
+    int engine;
+    key = int'(release_log[index].rel.handle);
+    if (!sent.exists(key) || !sent[key].has_frame) begin
+      fail($sformatf("release of unknown handle %0d", key));
+      continue;
+    end
+    engine = owner[key];
+    if (order[key] < next_release[engine]) begin
+      fail($sformatf("handle %0d released out of engine %0d order", key, engine));
+    end
+    next_release[engine] = order[key] + 1;
+    if (release_log[index].rel.verdict != sent[key].verdict ||
+        release_log[index].rel.strip != sent[key].strip) begin
+      fail($sformatf(
+           "release of handle %0d carries verdict %0d strip %0d",
+           key,
+           release_log[index].rel.verdict,
+           release_log[index].rel.strip
+           ));
+    end
+  end
+
+  // References: only the completions that are not read-back, in order
+  if (ref_log.size() != refs) begin
+    fail($sformatf("%0d references, expected %0d", ref_log.size(), refs));
+  end
+  foreach (ref_log[index]) begin
+    int engine;
+    hd_cpl_t entry;
+    engine = int'(ref_log[index].cell_ref.engine);
+    if (engine >= ENGINES || expected_refs[engine].size() == 0) begin
+      fail($sformatf("reference %0d from engine %0d unexpected", index, engine));
+      continue;
+    end
+    entry = expected_refs[engine].pop_front();
+    if (ref_log[index].cell_ref.cell_index != entry.cell_index) begin
+      fail($sformatf(
+           "engine %0d reference for cell %0d, expected %0d",
+           engine,
+           ref_log[index].cell_ref.cell_index,
+           entry.cell_index
+           ));
+    end
+  end
+
+  // Control outcomes: only the control tasks that are not read-back
+  foreach (ctl_log[index]) begin
+    int key;
+    int engine;
+    hd_cpl_t entry;
+    key = int'(ctl_log[index].tag);
+    if (!sent.exists(key) || sent[key].readback) begin
+      fail($sformatf("control outcome for handle %0d of a read-back completion", key));
+      continue;
+    end
+    engine = owner[key];
+    if (expected_ctls[engine].size() == 0 || expected_ctls[engine][0].handle != HANDLE_W'(key)) begin
+      fail($sformatf("control outcome for handle %0d out of order", key));
+      continue;
+    end
+    entry = expected_ctls[engine].pop_front();
+    if (ctl_log[index].kind != entry.kind || ctl_log[index].flow_active != entry.flow_active) begin
+      fail($sformatf("control outcome for handle %0d differs", key));
+    end
+  end
+  for (int engine = 0; engine < ENGINES; engine++) begin
+    if (expected_ctls[engine].size() != 0) begin
+      fail($sformatf(
+           "engine %0d: %0d control outcomes missing", engine, expected_ctls[engine].size()));
+    end
+  end
 endtask

@@ -10,7 +10,8 @@ BIND_ENV    := dv/unit/bind/hd_bind_env.sv
 BIND_TESTS := \
   bind_order:31 \
   bind_writeback:32 \
-  bind_throttle:33
+  bind_throttle:33 \
+  bind_readback:34
 
 define bind_test
 TESTS      += $1
