@@ -186,11 +186,16 @@ enum hd_counter {
   HD_CNT_EVT_RING_STALL   = 27,
   HD_CNT_MEM_ERRORS       = 28,
   HD_CNT_PAGE_LIMIT_DROPS = 29,
-  HD_CNT_ERR_BASE         = 32
+  HD_CNT_HELD_SEGMENTS    = 30,
+  HD_CNT_UNCHECKED        = 31,
+  HD_CNT_ERR_BASE         = 32,
+  HD_CNT_CONFLICTS        = 45,
+  HD_CNT_SEGMENT_ERRORS   = 46,
+  HD_CNT_REFUSED_INSERTS  = 47
 };
 
 #define HD_CNT_ERR(n)           (HD_CNT_ERR_BASE + (n))
-#define HD_COUNTERS             45u
+#define HD_COUNTERS             48u
 
 // -----------------------------------------------------------------------------
 // Hit ring

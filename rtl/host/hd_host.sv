@@ -23,15 +23,16 @@ module hd_host
     input  logic    [15:0] pages_in_use,
 
     // Counters and errors
-    input hd_stat_t stat,
-    input logic     err_hbm_read,
-    input logic     err_hbm_write,
-    input logic     err_poisoned,
+    input hd_stat_t     stat,
+    input hd_seg_stat_t seg_stat,
+    input logic         err_hbm_read,
+    input logic         err_hbm_write,
+    input logic         err_poisoned,
 
     // Automaton load
-    hd_load_if.src              load_out,
-    output logic   [LOAD_W-1:0] load_number,
-    input  logic   [LOAD_W-1:0] load_floor,
+           hd_load_if.src              load_out,
+    output logic          [LOAD_W-1:0] load_number,
+    input  logic          [LOAD_W-1:0] load_floor,
 
     // Records
     hd_hit_if.dst   hit   [      ENGINES],
@@ -138,6 +139,7 @@ module hd_host
       .clk          (clk),
       .rst_n        (rst_n),
       .stat         (stat),
+      .seg_stat     (seg_stat),
       .alert        (stat_alert),
       .alert_dropped(stat_alert_dropped),
       .eviction     (stat_eviction),

@@ -14,13 +14,14 @@ module hd_host_count
     input logic rst_n,
 
     // Increments
-    input hd_stat_t stat,
-    input logic     alert,
-    input logic     alert_dropped,
-    input logic     eviction,
-    input logic     hit_stall,
-    input logic     event_stall,
-    input logic     host_error,
+    input hd_stat_t     stat,
+    input hd_seg_stat_t seg_stat,
+    input logic         alert,
+    input logic         alert_dropped,
+    input logic         eviction,
+    input logic         hit_stall,
+    input logic         event_stall,
+    input logic         host_error,
 
     // Read port
     input  logic [INDEX_W-1:0] read_index,
@@ -37,17 +38,23 @@ module hd_host_count
   // Increments per counter
   // ---------------------------------------------------------------------------
 
-  hd_stat_t stat_q;
-  logic     alert_q;
-  logic     alert_dropped_q;
-  logic     eviction_q;
-  logic     hit_stall_q;
-  logic     event_stall_q;
-  logic     host_error_q;
+  hd_stat_t     stat_q;
+  // Evictions are counted from the event records, which are lossless, and
+  // refused holds by the engines that asked for them
+  /* verilator lint_off UNUSEDSIGNAL */
+  hd_seg_stat_t seg_stat_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         alert_q;
+  logic         alert_dropped_q;
+  logic         eviction_q;
+  logic         hit_stall_q;
+  logic         event_stall_q;
+  logic         host_error_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stat_q          <= '0;
+      seg_stat_q      <= '0;
       alert_q         <= 1'b0;
       alert_dropped_q <= 1'b0;
       eviction_q      <= 1'b0;
@@ -56,6 +63,7 @@ module hd_host_count
       host_error_q    <= 1'b0;
     end else begin
       stat_q          <= stat;
+      seg_stat_q      <= seg_stat;
       alert_q         <= alert;
       alert_dropped_q <= alert_dropped;
       eviction_q      <= eviction;
@@ -87,6 +95,7 @@ module hd_host_count
     increment[CNT_INSERTS]          = LEN_W'(stat_q.insert);
     increment[CNT_DELETES]          = LEN_W'(stat_q.remove);
     increment[CNT_TABLE_FULL]       = LEN_W'(stat_q.table_full);
+    increment[CNT_REFUSED_INSERTS]  = LEN_W'(stat_q.refused_insert);
     increment[CNT_HALF_OPEN_HITS]   = LEN_W'(stat_q.half_open_hit);
     increment[CNT_HBM_READS]        = LEN_W'(stat_q.hbm_read);
     increment[CNT_HBM_WRITES]       = LEN_W'(stat_q.hbm_write);
@@ -99,6 +108,10 @@ module hd_host_count
     increment[CNT_EVT_RING_STALL]   = LEN_W'(event_stall_q);
     increment[CNT_MEM_ERRORS]       = LEN_W'(stat_q.mem_error) + LEN_W'(host_error_q);
     increment[CNT_PAGE_LIMIT_DROPS] = LEN_W'(stat_q.page_limit_drop);
+    increment[CNT_HELD_SEGMENTS]    = LEN_W'(seg_stat_q.held);
+    increment[CNT_UNCHECKED]        = LEN_W'(seg_stat_q.unchecked);
+    increment[CNT_CONFLICTS]        = LEN_W'(seg_stat_q.conflict);
+    increment[CNT_SEGMENT_ERRORS]   = LEN_W'(seg_stat_q.copy_error);
     for (int class_index = 1; class_index < ERR_CLASSES; class_index++) begin
       increment[32'(CNT_ERR_BASE)+class_index] = LEN_W'(stat_q.err_class[class_index]);
     end

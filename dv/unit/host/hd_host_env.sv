@@ -19,24 +19,25 @@ module hd_host_env #(
   // Clock, reset and the unit
   // ---------------------------------------------------------------------------
 
-  logic                  clk = 1'b0;
-  logic                  rst_n;
-  longint                cycle = 0;
-  longint                time_skip = 0;
-  logic     [TIME_W-1:0] time_ns;
-  hd_cfg_t               cfg;
-  logic                  drained = 1'b1;
-  logic                  clear_busy = 1'b0;
-  logic                  clear_start;
-  logic     [      15:0] pages_in_use = '0;
-  hd_stat_t              stat = '0;
-  logic                  err_hbm_read = 1'b0;
-  logic                  err_hbm_write = 1'b0;
-  logic                  err_poisoned = 1'b0;
-  logic                  irq;
-  logic     [LOAD_W-1:0] load_number;
-  logic     [LOAD_W-1:0] load_floor = '0;
-  int                    errors = 0;
+  logic                      clk = 1'b0;
+  logic                      rst_n;
+  longint                    cycle = 0;
+  longint                    time_skip = 0;
+  logic         [TIME_W-1:0] time_ns;
+  hd_cfg_t                   cfg;
+  logic                      drained = 1'b1;
+  logic                      clear_busy = 1'b0;
+  logic                      clear_start;
+  logic         [      15:0] pages_in_use = '0;
+  hd_stat_t                  stat = '0;
+  hd_seg_stat_t              seg_stat = '0;
+  logic                      err_hbm_read = 1'b0;
+  logic                      err_hbm_write = 1'b0;
+  logic                      err_poisoned = 1'b0;
+  logic                      irq;
+  logic         [LOAD_W-1:0] load_number;
+  logic         [LOAD_W-1:0] load_floor = '0;
+  int                        errors = 0;
 
   always #1 clk = ~clk;
 
@@ -75,6 +76,7 @@ module hd_host_env #(
       .clear_start  (clear_start),
       .pages_in_use (pages_in_use),
       .stat         (stat),
+      .seg_stat     (seg_stat),
       .err_hbm_read (err_hbm_read),
       .err_hbm_write(err_hbm_write),
       .err_poisoned (err_poisoned),
@@ -401,6 +403,7 @@ module hd_host_env #(
       "host_loader": run_loader();
       "host_rings": run_rings();
       "host_limiter": run_limiter();
+      "host_segment": run_segment();
       default: fail("unknown test");
     endcase
     repeat (20) @(posedge clk);

@@ -295,6 +295,7 @@ task automatic run_counters();
     next.insert = $urandom_range(1);
     next.remove = $urandom_range(1);
     next.table_full = $urandom_range(1);
+    next.refused_insert = $urandom_range(1);
     next.half_open_hit = $urandom_range(1);
     next.hbm_read = $urandom_range(1);
     next.hbm_write = $urandom_range(1);
@@ -322,6 +323,7 @@ task automatic run_counters();
     expected[15] += next.insert;
     expected[16] += next.remove;
     expected[17] += next.table_full;
+    expected[CNT_REFUSED_INSERTS] += next.refused_insert;
     expected[18] += next.half_open_hit;
     expected[19] += next.hbm_read;
     expected[20] += next.hbm_write;
@@ -678,8 +680,8 @@ task automatic run_irq();
   if (records.size() != 2) fail($sformatf("%0d records for two poisoned reads", records.size()));
   foreach (records[index]) begin
     if (records[index][0] != EVENT_ERROR || records[index][1] != MEMERR_HBM_READ) begin
-      fail($sformatf("poisoned read gives kind %0d reason %0d", records[index][0],
-                     records[index][1]));
+      fail($sformatf("poisoned read gives kind %0d reason %0d", records[index][0], records[index][1]
+           ));
     end
   end
   if (event_expected.size() != 0 || hits_left() != 0) fail("records missing");
@@ -911,4 +913,148 @@ task automatic run_loader();
       data[23:16] != load_floor) begin
     fail($sformatf("STATUS %h and load number %0d with the floor next", data, load_number));
   end
+endtask
+
+// ---------------------------------------------------------------------------
+// Segment store counters and eviction records
+// ---------------------------------------------------------------------------
+
+// An eviction record as the segment store raises it: reason, freed chunks,
+// slot and up to eight skipped ranges
+task automatic send_eviction(int source, int ranges, output hd_event_t record);
+  hd_evict_body_t body;
+  bytes_t data;
+  int reasons[3] = '{2, 3, 5};
+  record = '0;
+  record.hdr.kind = EVENT_EVICTION;
+  record.hdr.reason = 8'(reasons[$urandom_range(2)]);
+  record.hdr.count = $urandom_range(4096);
+  record.hdr.slot = ($urandom_range(3) == 0) ? 32'hFFFF_FFFF : 32'($urandom_range(1 << 23));
+  record.hdr.flow_id = $urandom();
+  record.hdr.time_ns = {$urandom(), $urandom()};
+  body = '0;
+  for (int index = 0; index < ranges; index++) begin
+    body.ranges[index].valid = 1'b1;
+    body.ranges[index].dir = 1'($urandom_range(1));
+    body.ranges[index].length = 24'($urandom_range(1 << 20, 1));
+    body.ranges[index].start_seq = $urandom();
+  end
+  record.body = body;
+  event_queue[source].push_back(record);
+
+  // Bytes as software reads them: the header, then from byte 24 eight
+  // ranges of start sequence (4), length (3) and a byte with the direction
+  // in bit 6 and the valid mark in bit 7, then zeros to 128 bytes
+  data.push_back(8'(EVENT_EVICTION));
+  data.push_back(record.hdr.reason);
+  for (int index = 0; index < 2; index++) data.push_back(record.hdr.flags[8*index+:8]);
+  for (int index = 0; index < 4; index++) data.push_back(record.hdr.count[8*index+:8]);
+  for (int index = 0; index < 4; index++) data.push_back(record.hdr.slot[8*index+:8]);
+  for (int index = 0; index < 4; index++) data.push_back(record.hdr.flow_id[8*index+:8]);
+  for (int index = 0; index < 8; index++) data.push_back(record.hdr.time_ns[8*index+:8]);
+  for (int index = 0; index < HOLDER_RUNS; index++) begin
+    logic [31:0] start;
+    logic [23:0] length;
+    bit valid;
+    bit dir;
+    valid  = index < ranges;
+    start  = valid ? body.ranges[index].start_seq : '0;
+    length = valid ? body.ranges[index].length : '0;
+    dir    = valid && body.ranges[index].dir;
+    for (int lane = 0; lane < 4; lane++) data.push_back(start[8*lane+:8]);
+    for (int lane = 0; lane < 3; lane++) data.push_back(length[8*lane+:8]);
+    data.push_back({valid, dir, 6'd0});
+  end
+  while (data.size() < 128) data.push_back(8'd0);
+  event_expected.push_back(data);
+endtask
+
+task automatic run_segment();
+  longint unsigned held = 0;
+  longint unsigned held_drops = 0;
+  longint unsigned unchecked = 0;
+  longint unsigned conflicts = 0;
+  longint unsigned seg_errors = 0;
+  int evictions = 0;
+  int waited = 0;
+  bytes_t records[$];
+  logic [63:0] value;
+  hd_event_t record;
+
+  // Counters: the store's pulses beside the engines' held drops. The store's
+  // own held-drop and eviction pulses count nowhere, because the engines and
+  // the event records count the same events.
+  for (int step = 0; step < 2000; step++) begin
+    hd_stat_t next;
+    hd_seg_stat_t next_seg;
+    next = '0;
+    next.held_drop = 5'($urandom_range(ENGINES));
+    next_seg = '0;
+    next_seg.held = $urandom_range(1);
+    next_seg.held_drop = $urandom_range(1);
+    next_seg.unchecked = $urandom_range(3) == 0;
+    next_seg.conflict = $urandom_range(3) == 0;
+    next_seg.eviction = $urandom_range(1);
+    next_seg.copy_error = $urandom_range(7) == 0;
+    @(negedge clk);
+    stat = next;
+    seg_stat = next_seg;
+    held += next_seg.held;
+    held_drops += next.held_drop;
+    unchecked += next_seg.unchecked;
+    conflicts += next_seg.conflict;
+    seg_errors += next_seg.copy_error;
+  end
+  @(negedge clk);
+  stat = '0;
+  seg_stat = '0;
+  wait_cycles(200);
+  counter_read(CNT_HELD_SEGMENTS, value);
+  if (value != held) fail($sformatf("HELD_SEGMENTS %0d, expected %0d", value, held));
+  counter_read(CNT_HELD_DROPS, value);
+  if (value != held_drops) fail($sformatf("HELD_DROPS %0d, expected %0d", value, held_drops));
+  counter_read(CNT_UNCHECKED, value);
+  if (value != unchecked) fail($sformatf("UNCHECKED %0d, expected %0d", value, unchecked));
+  counter_read(CNT_CONFLICTS, value);
+  if (value != conflicts) fail($sformatf("CONFLICTS %0d, expected %0d", value, conflicts));
+  counter_read(CNT_SEGMENT_ERRORS, value);
+  if (value != seg_errors) fail($sformatf("SEGMENT_ERRORS %0d, expected %0d", value, seg_errors));
+  // The store's eviction pulses alone move no counter, the records do
+  counter_read(CNT_EVICTIONS, value);
+  if (value != 0) fail($sformatf("EVICTIONS %0d before any eviction record", value));
+
+  // Eviction records from the last source, beside flow-end records from the
+  // others, through a ring that fills and stalls every source
+  host_ready_pct = 60;
+  source_pct = 70;
+  rings_setup();
+  for (int index = 0; index < 60; index++) begin
+    if ($urandom_range(1) == 0) begin
+      send_eviction(EVENT_SOURCES - 1, $urandom_range(HOLDER_RUNS), record);
+      evictions++;
+    end else begin
+      send_event($urandom_range(EVENT_SOURCES - 2), EVENT_FLOW_END);
+    end
+  end
+  wait_cycles(3000);
+  ring_read(1, records);
+  check_events(records);
+  while (event_expected.size() > 0 && waited < 200) begin
+    wait_cycles($urandom_range(50, 400));
+    ring_read(1, records);
+    check_events(records);
+    waited++;
+  end
+  if (event_expected.size() != 0) begin
+    fail($sformatf("%0d event records never reached the ring", event_expected.size()));
+  end
+  wait_cycles(200);
+  counter_read(CNT_EVICTIONS, value);
+  if (value != longint'(evictions)) begin
+    fail($sformatf("EVICTIONS %0d, expected %0d", value, evictions));
+  end
+  counter_read(CNT_EVT_RING_STALL, value);
+  if (value == 0) fail("the event ring never stalled its sources");
+  $display("%s: %0d eviction records among %0d events, counters checked", TEST, evictions,
+           ring_records[1]);
 endtask

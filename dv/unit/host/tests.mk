@@ -13,7 +13,8 @@ HOST_TESTS := \
   host_irq:53 \
   host_loader:54 \
   host_rings:55 \
-  host_limiter:56
+  host_limiter:56 \
+  host_segment:57
 
 define host_test
 TESTS      += $1
