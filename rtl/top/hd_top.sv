@@ -108,10 +108,12 @@ module hd_top
     output logic [           1:0] s_axil_csr_rresp
 );
 
-  // Event ring sources: one per engine, then the flow table and the ager
+  // Event ring sources: one per engine, then the flow table, the ager and
+  // the segment store
   localparam int EVENT_FTAB = ENGINES;
   localparam int EVENT_AGE = ENGINES + 1;
-  localparam int EVENT_SOURCES = ENGINES + 2;
+  localparam int EVENT_SEG = ENGINES + 2;
+  localparam int EVENT_SOURCES = ENGINES + 3;
 
   // ---------------------------------------------------------------------------
   // Interfaces
@@ -146,6 +148,11 @@ module hd_top
   hd_frame_rd_if frame_rd_egress ();
   hd_frame_rd_if frame_rd_engine[ENGINES] ();
   hd_page_free_if page_free[2] ();
+  hd_frame_rd_if frame_rd_seg ();
+  hd_seg_pbuf_if seg_wr ();
+  hd_seg_hold_if seg_hold[ENGINES] ();
+  hd_seg_flow_if seg_flow[ENGINES] ();
+  hd_seg_dlv_if seg_dlv[ENGINES] ();
   hd_cpl_if completion[ENGINES] ();
   hd_snap_if snap[ENGINES] ();
   hd_hit_if hit[ENGINES] ();
@@ -163,50 +170,37 @@ module hd_top
   ) host ();
   hd_axil_if csr ();
 
-  hd_cfg_t  cfg;
-  hd_stat_t stat;
+  hd_cfg_t                    cfg;
+  hd_stat_t                   stat;
 
   // ---------------------------------------------------------------------------
-  // Parts not built yet
+  // Measurement outputs
   // ---------------------------------------------------------------------------
 
-  // The segment store is not built. Its task-by-slot requests, memory port
-  // and page frees have no source yet, so the ports are held idle here, and
-  // the part is listed as not built.
-  assign slot_task[1].valid = 1'b0;
-  assign slot_task[1].req   = '0;
-
-  assign mem_seg.req_valid   = 1'b0;
-  assign mem_seg.req         = '0;
-  assign mem_seg.rsp_ready   = 1'b1;
-
-  assign page_free[1].valid  = 1'b0;
-  assign page_free[1].handle = '0;
-
-  // Measurement outputs of the units that no block counter takes; the unit
-  // tests read them
+  // No block counter takes these. The unit tests read them.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [       PAGE_W:0] pages_peak;
-  logic [            7:0] mem_poisoned_count;
-  logic [            7:0] mem_reads_outstanding;
-  logic                   bind_completion;
-  logic                   bind_state_write;
-  logic                   bind_teardown;
-  logic                   ftab_untracked;
-  logic                   age_entry_lost;
-  logic                   age_expiry_task;
-  logic                   age_renumber_task;
+  logic     [       PAGE_W:0] pages_peak;
+  logic     [            7:0] mem_poisoned_count;
+  logic     [            7:0] mem_reads_outstanding;
+  logic                       bind_completion;
+  logic                       bind_state_write;
+  logic                       bind_teardown;
+  logic                       ftab_untracked;
+  logic                       age_entry_lost;
+  logic                       age_expiry_task;
+  logic                       age_renumber_task;
+  logic     [      CHUNK_W:0] seg_chunks_free;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Parse and frame store
   // ---------------------------------------------------------------------------
 
-  logic                   rx_tready;
-  logic                   stat_rx_frame;
-  logic [      LEN_W-1:0] stat_rx_bytes;
-  logic                   stat_bypass_frame;
-  logic [ERR_CLASSES-1:0] stat_err_class;
+  logic                       rx_tready;
+  logic                       stat_rx_frame;
+  logic     [      LEN_W-1:0] stat_rx_bytes;
+  logic                       stat_bypass_frame;
+  logic     [ERR_CLASSES-1:0] stat_err_class;
 
   hd_parse u_parse (
       .clk              (clk),
@@ -241,6 +235,8 @@ module hd_top
       .frame_rd_egress(frame_rd_egress),
       .frame_rd_engine(frame_rd_engine),
       .page_free      (page_free),
+      .seg_wr         (seg_wr),
+      .frame_rd_seg   (frame_rd_seg),
       .pages_in_use   (pages_in_use),
       .pages_free     (pages_free),
       .pages_peak     (pages_peak)
@@ -287,29 +283,31 @@ module hd_top
   logic stat_insert;
   logic stat_remove;
   logic stat_table_full;
+  logic stat_refused_insert;
   logic stat_half_open_hit;
 
   hd_ftab u_ftab (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .cfg               (cfg),
-      .ctx_req           (ctx_req),
-      .ctx_dlv           (ctx_dlv),
-      .wb                (ftab_wb),
-      .slot_task         (slot_task),
-      .control           (control),
-      .ctl_done          (ctl_done_ftab),
-      .mem_ctx           (mem_ctx),
-      .mem_table         (mem_table),
-      .event_out         (events[EVENT_FTAB]),
-      .slot_note         (slot_note),
-      .clear_start       (clear_start),
-      .clear_busy        (ftab_clear_busy),
-      .stat_insert       (stat_insert),
-      .stat_remove       (stat_remove),
-      .stat_table_full   (stat_table_full),
-      .stat_half_open_hit(stat_half_open_hit),
-      .stat_untracked    (ftab_untracked)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg                (cfg),
+      .ctx_req            (ctx_req),
+      .ctx_dlv            (ctx_dlv),
+      .wb                 (ftab_wb),
+      .slot_task          (slot_task),
+      .control            (control),
+      .ctl_done           (ctl_done_ftab),
+      .mem_ctx            (mem_ctx),
+      .mem_table          (mem_table),
+      .event_out          (events[EVENT_FTAB]),
+      .slot_note          (slot_note),
+      .clear_start        (clear_start),
+      .clear_busy         (ftab_clear_busy),
+      .stat_insert        (stat_insert),
+      .stat_remove        (stat_remove),
+      .stat_table_full    (stat_table_full),
+      .stat_refused_insert(stat_refused_insert),
+      .stat_half_open_hit (stat_half_open_hit),
+      .stat_untracked     (ftab_untracked)
   );
 
   // ---------------------------------------------------------------------------
@@ -370,6 +368,9 @@ module hd_top
         .event_out         (events[engine]),
         .load_in           (automaton_load),
         .load_number       (load_number),
+        .seg_hold          (seg_hold[engine]),
+        .seg_flow          (seg_flow[engine]),
+        .seg_dlv           (seg_dlv[engine]),
         .idle              (engine_idle[engine]),
         .stat_out_of_window(engine_out_of_window[engine]),
         .stat_retransmit   (engine_retransmit[engine]),
@@ -378,6 +379,33 @@ module hd_top
         .stat_hits         (engine_hits[engine])
     );
   end
+
+  // ---------------------------------------------------------------------------
+  // Segment store
+  // ---------------------------------------------------------------------------
+
+  hd_seg_stat_t seg_stats;
+  logic         seg_ready;
+
+  hd_seg u_seg (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .segment_base(cfg.segment_base),
+      .time_ns     (time_ns),
+      .hold        (seg_hold),
+      .flow        (seg_flow),
+      .deliver     (seg_dlv),
+      .frame_rd    (frame_rd_seg),
+      .pbuf_wr     (seg_wr),
+      .page_free   (page_free[1]),
+      .mem         (mem_seg),
+      .slot_task   (slot_task[1]),
+      .ctl_done    (ctl_done_ftab),
+      .events      (events[EVENT_SEG]),
+      .stats       (seg_stats),
+      .chunks_free (seg_chunks_free),
+      .ready       (seg_ready)
+  );
 
   // ---------------------------------------------------------------------------
   // Binder, egress and flow-end records
@@ -430,7 +458,7 @@ module hd_top
       .stat_mirror_frame(stat_mirror_frame)
   );
 
-  logic stat_flow_end;
+  logic               stat_flow_end;
 
   // Reuse flow-end records come from the engines. The event merge takes one
   // record a cycle, so one is counted a cycle.
@@ -474,7 +502,9 @@ module hd_top
       .stat_renumber_task(age_renumber_task)
   );
 
-  assign clear_busy = ftab_clear_busy || age_clear_busy;
+  // The segment store's start-up after reset counts as a table clear, so
+  // software that waits for CLEAR_BUSY to fall also waits for the store
+  assign clear_busy = ftab_clear_busy || age_clear_busy || !seg_ready;
 
   // ---------------------------------------------------------------------------
   // Host interface
@@ -504,6 +534,7 @@ module hd_top
       .clear_start  (clear_start),
       .pages_in_use (16'(pages_in_use)),
       .stat         (stat),
+      .seg_stat     (seg_stats),
       .err_hbm_read (hbm_read_error),
       .err_hbm_write(hbm_write_error),
       .err_poisoned (hbm_read_poisoned),
@@ -572,6 +603,7 @@ module hd_top
     stat.insert          = stat_insert;
     stat.remove          = stat_remove;
     stat.table_full      = stat_table_full;
+    stat.refused_insert  = stat_refused_insert;
     stat.half_open_hit   = stat_half_open_hit;
     stat.hbm_read        = stat_hbm_read;
     stat.hbm_write       = stat_hbm_write;
