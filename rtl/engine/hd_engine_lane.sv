@@ -751,11 +751,17 @@ module hd_engine_lane
         end else begin
           record.state_line              <= job_line;
           record.state_line.holder_valid <= flow_rsp.holding;
+          if (!flow_rsp.holding) begin
+            record.state_line.holder <= '0;
+          end
         end
       end else if (flow_rsp.status != SEGRSP_RUN) begin
         // An eviction of another holder answers holding for a context that
         // may have none
         record.state_line.holder_valid <= record.state_line.holder_valid && flow_rsp.holding;
+        if (!(record.state_line.holder_valid && flow_rsp.holding)) begin
+          record.state_line.holder <= '0;
+        end
       end
     end
 
@@ -771,6 +777,9 @@ module hd_engine_lane
     // END tells whether the flow keeps its holder
     if (deliver_take && dlv.kind == DLV_END) begin
       record.state_line.holder_valid <= dlv.holding;
+      if (!dlv.holding) begin
+        record.state_line.holder <= '0;
+      end
     end
 
     if (state == LANE_VERDICT) begin
