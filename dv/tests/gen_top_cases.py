@@ -12,7 +12,8 @@ self-test compares against them.
 Writes into dv/tests/cases/:
   top_patterns.txt  "P <hex> <action>" per pattern, in pattern ID order
   top_split.txt     TCP flows with every literal cut across 2 to 4 segments,
-                    in order, interleaved, and a few with reversed data
+                    in order, interleaved, and a few with reversed data, which
+                    the segment store holds until the first segment arrives
   top_collide.txt   two UDP flows whose 41-byte keys have equal crc32
 Frame lines are "F <hex>". Expectation lines: "X <frame> <flow id> <toeplitz>
 <dir>" per frame, "H <flow id> <dir> <offset> <pattern>" per hit and
@@ -120,12 +121,13 @@ class Matcher:
 
 
 class Stream:
-    """One direction: scan point, ISN and automaton state."""
+    """One direction: scan point, ISN, automaton state and held segments."""
 
     def __init__(self, isn):
         self.isn = isn
         self.next = (isn + 1) & 0xFFFFFFFF
         self.state = 0
+        self.held = []
 
 
 def signed(value):
@@ -133,24 +135,38 @@ def signed(value):
     return value - (1 << 32) if value & 0x80000000 else value
 
 
-def apply_segment(stream, matcher, seq, payload, flow_id, direction, hits, gaps):
+def scan_from(stream, matcher, seq, payload, flow_id, direction, hits):
+    """Scan the bytes of payload at and above the scan point."""
     end = (seq + len(payload)) & 0xFFFFFFFF
-    if not payload:
+    skip = signed(stream.next - seq)
+    base = (stream.next - stream.isn - 1) & 0xFFFFFFFF
+    for i in range(skip, len(payload)):
+        stream.state, found = matcher.step(stream.state, payload[i])
+        for pattern in found:
+            hits.append((flow_id, direction, base + i - skip, pattern))
+    stream.next = end
+
+
+def apply_segment(stream, matcher, seq, payload, flow_id, direction, hits, gaps):
+    """A segment above the scan point is held and scanned once the scan
+    point reaches it, in sequence order; the cases never overlap, fill more
+    than eight holes or reach the store's limits, so no gap is announced."""
+    end = (seq + len(payload)) & 0xFFFFFFFF
+    if not payload or signed(end - stream.next) <= 0:
         return
-    if signed(seq - stream.next) <= 0 < signed(end - stream.next):
-        base = (stream.next - stream.isn - 1) & 0xFFFFFFFF
-        for i in range((stream.next - seq) & 0xFFFFFFFF, len(payload)):
-            stream.state, found = matcher.step(stream.state, payload[i])
-            for pattern in found:
-                offset = base + i - ((stream.next - seq) & 0xFFFFFFFF)
-                hits.append((flow_id, direction, offset, pattern))
-        stream.next = end
-    elif signed(end - stream.next) <= 0:
+    if signed(seq - stream.next) > 0:
+        stream.held.append((seq, payload))
         return
-    else:
-        gaps.append((flow_id, direction, stream.next, (end - stream.next) & 0xFFFFFFFF))
-        stream.next = end
-        stream.state = 0
+    scan_from(stream, matcher, seq, payload, flow_id, direction, hits)
+    while True:
+        ready = [h for h in stream.held if signed(h[0] - stream.next) <= 0]
+        if not ready:
+            break
+        ready.sort(key=lambda h: signed(h[0] - stream.next))
+        held_seq, held_payload = ready[0]
+        stream.held.remove(ready[0])
+        if signed(held_seq + len(held_payload) - stream.next) > 0:
+            scan_from(stream, matcher, held_seq, held_payload, flow_id, direction, hits)
 
 
 # -----------------------------------------------------------------------------

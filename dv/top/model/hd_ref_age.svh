@@ -53,7 +53,9 @@ class hd_ref_age;
   endfunction
 
   function void expire(hd_ref_model model, hd_ref_flow flow);
-    int index = model.events.size();
+    int index;
+    model.seg.teardown(model, flow, -1);
+    index = model.events.size();
     flow.end_reason = END_EXPIRY;
     model.add_flow_end(flow);
     earliest[index] = deadline(flow);

@@ -53,11 +53,12 @@ class hd_ref_scoreboard;
   endfunction
 
   // Every sent frame must leave once, unchanged, with its mirror flag and
-  // timestamp, in arrival order within its flow; no other frame may leave.
-  // Frames marked any_outcome may leave or not, in their place.
+  // timestamp, in completion order within its flow (arrival order, except
+  // that a held frame completes when it is delivered); no other frame may
+  // leave. Frames marked any_outcome may leave or not, in their place.
   function void check_egress(hd_ref_model model, hd_frame tx_frames[$], int first_id = 0);
     hd_ref_expect by_id[int];
-    int last_id[string];
+    hd_ref_expect last_sent[string];
     int seen[int];
     foreach (model.expects[i]) by_id[model.expects[i].id] = model.expects[i];
     foreach (tx_frames[i]) begin
@@ -103,10 +104,11 @@ class hd_ref_scoreboard;
               want.mirror
               ));
       end
-      if (last_id.exists(want.flow) && last_id[want.flow] > out.id) begin
-        error($sformatf("frame %0d left after frame %0d of its flow", out.id, last_id[want.flow]));
+      if (last_sent.exists(want.flow) && last_sent[want.flow].order > want.order) begin
+        error($sformatf("frame %0d%s left after frame %0d of its flow", out.id,
+                        want.note == "" ? "" : {" (", want.note, ")"}, last_sent[want.flow].id));
       end
-      last_id[want.flow] = out.id;
+      last_sent[want.flow] = want;
     end
     foreach (model.expects[i]) begin
       hd_ref_expect want = model.expects[i];
@@ -218,10 +220,20 @@ class hd_ref_scoreboard;
   endfunction
 
   // Time and slot are not compared; every other header field and the body
-  // are, as a multiset
+  // are, as a multiset. The specification gives no order of an eviction's
+  // ranges, so they are sorted.
   static function string event_text(hd_event_t value);
     value.hdr.time_ns = '0;
     value.hdr.slot = '0;
+    if (value.hdr.kind == EVENT_EVICTION) begin
+      hd_evict_body_t body = hd_evict_body_t'(value.body);
+      hd_skip_range_t ranges[$];
+      for (int i = 0; i < HOLDER_RUNS; i++) if (body.ranges[i].valid) ranges.push_back(body.ranges[i]);
+      ranges.sort() with ({item.dir, item.start_seq, item.length});
+      body.ranges = '0;
+      foreach (ranges[i]) body.ranges[i] = ranges[i];
+      value.body = EVENT_BODY_W'(body);
+    end
     return $sformatf(
         "kind %0d reason %0d flags %0h count %0d flow %08x body %0h",
         value.hdr.kind,
@@ -266,6 +278,8 @@ class hd_ref_scoreboard;
     int want[string];
     int extra[string];
     string unmatched[$];
+    foreach (model.seg.errors[i]) error(model.seg.errors[i]);
+    foreach (model.seg.notes[i]) note({"model: ", model.seg.notes[i]});
     foreach (model.events[i]) want[event_text(model.events[i])]++;
     foreach (got_events[i]) begin
       string key;
@@ -313,7 +327,10 @@ class hd_ref_scoreboard;
         CNT_RETRANSMIT,
         CNT_OUT_OF_WINDOW,
         CNT_FLOW_ENDS,
-        CNT_ALERTS
+        CNT_ALERTS,
+        CNT_EVICTIONS,
+        CNT_UNCHECKED,
+        CNT_CONFLICTS
     };
     // Frames whose outcome is left open may add to these
     hd_counter_e ranged[$] = '{
@@ -322,6 +339,25 @@ class hd_ref_scoreboard;
     longint unsigned inserts_min = model.live_records();
     longint unsigned inserts_max = model.established_flows();
     if (with_hits) exact.push_back(CNT_HITS);
+    // A frame still held at the end may instead have been refused by the
+    // block where the test leaves refusals open
+    if (!model.seg.refusals_open) begin
+      exact.push_back(CNT_HELD_DROPS);
+      exact.push_back(CNT_HELD_SEGMENTS);
+    end else if (got[CNT_HELD_SEGMENTS] > model.counters[CNT_HELD_SEGMENTS] ||
+                 got[CNT_HELD_SEGMENTS] + longint'(model.seg.frames_still_held(model)) <
+                 model.counters[CNT_HELD_SEGMENTS]) begin
+      error($sformatf("counter CNT_HELD_SEGMENTS = %0d, expected %0d (-%0d still held)",
+                      got[CNT_HELD_SEGMENTS], model.counters[CNT_HELD_SEGMENTS],
+                      model.seg.frames_still_held(model)));
+    end
+    if (model.seg.refusals_open && (got[CNT_HELD_DROPS] < model.counters[CNT_HELD_DROPS] ||
+        got[CNT_HELD_DROPS] > model.counters[CNT_HELD_DROPS] +
+        longint'(model.seg.frames_still_held(model)))) begin
+      error($sformatf("counter CNT_HELD_DROPS = %0d, expected %0d (+%0d still held)",
+                      got[CNT_HELD_DROPS], model.counters[CNT_HELD_DROPS],
+                      model.seg.frames_still_held(model)));
+    end
     // Expiry and renumber tasks of the wheel are directory lookups too, and
     // their number depends on timing, so frames only bound LOOKUPS from below
     if (model.age != null) begin

@@ -91,6 +91,9 @@ endfunction
 // Records of the model
 // -----------------------------------------------------------------------------
 
+typedef class hd_ref_run;
+typedef class hd_ref_seg;
+
 class hd_ref_dir;
   bit [31:0] next_seq;
   bit [31:0] isn;
@@ -107,6 +110,7 @@ class hd_ref_dir;
   bit        fin_seen;
   bit        isn_valid;
   bit [31:0] fin_seq;
+  bytes_t    scanned;
 
   // Stream offset of the byte at sequence number seq
   function bit [63:0] offset_of(bit [31:0] seq);
@@ -162,6 +166,7 @@ class hd_ref_flow;
   int             end_event;
   int             load;
   hd_ref_dir      dirs        [2];
+  hd_ref_run      runs        [$];
 
   function new(hd_ref_desc first_desc);
     desc = first_desc;
@@ -200,6 +205,8 @@ class hd_ref_expect;
   bit     send;
   bit     mirror;
   bit     any_outcome;
+  bit     held;
+  int     order;
   bytes_t data;
   longint ts;
   string  note;
@@ -225,6 +232,7 @@ endclass
 // -----------------------------------------------------------------------------
 
 typedef class hd_ref_age;
+typedef class hd_ref_retain;
 
 class hd_ref_model;
   hd_ref_cfg       cfg;
@@ -242,10 +250,14 @@ class hd_ref_model;
   longint unsigned open_bytes;
   string           log           [       $];
   hd_ref_age       age;
+  hd_ref_retain    retain;
+  hd_ref_seg       seg;
+  int              completions;
 
   function new(hd_ref_cfg settings, hd_ref_automaton patterns);
     cfg = settings;
     automaton = patterns;
+    seg = new();
     loaded = (automaton != null);
     load_number = loaded ? 1 : 0;
   endfunction
@@ -337,6 +349,7 @@ class hd_ref_model;
     hd_ref_block block;
     int hits[$];
     if (!loaded || first >= payload.size()) return;
+    for (int i = first; i < payload.size(); i++) flow.dirs[dir].scanned.push_back(payload[i]);
     for (int i = first; i < payload.size(); i++) begin
       flow.dirs[dir].astate = automaton.step(flow.dirs[dir].astate, payload[i], hits);
       foreach (hits[h]) begin
@@ -368,9 +381,9 @@ class hd_ref_model;
     hd_ref_desc   desc = ref_parse(frame.data, cfg);
     hd_verdict_e  verdict;
 
-    expect_frame.id   = frame.id;
-    expect_frame.ts   = longint'(frame.ts);
-    expect_frame.data = frame.data;
+    expect_frame.id    = frame.id;
+    expect_frame.ts    = longint'(frame.ts);
+    expect_frame.data  = frame.data;
     count(CNT_RX_FRAMES);
     count(CNT_RX_BYTES, 64'(frame.data.size()));
 
@@ -390,20 +403,34 @@ class hd_ref_model;
       verdict = flow_frame(desc, expect_frame);
     end
 
+    expects.push_back(expect_frame);
+    if (!expect_frame.held) settle_frame(expect_frame, verdict, -1);
+    return expect_frame;
+  endfunction
+
+  // Egress outcome and counts of a frame at its completion. A held frame
+  // completes when it is delivered, and order gives its place in its flow's
+  // egress (a negative order takes the next place).
+  function void settle_frame(hd_ref_expect expect_frame, hd_verdict_e verdict, int order);
+    expect_frame.held   = 1'b0;
+    if (order < 0) begin
+      expect_frame.order = completions;
+      completions++;
+    end else begin
+      expect_frame.order = order;
+    end
     expect_frame.send   = (verdict != VERDICT_DROP);
     expect_frame.mirror = (verdict == VERDICT_MIRROR);
     if (expect_frame.any_outcome) begin
       open_frames++;
-      open_bytes += 64'(frame.data.size());
+      open_bytes += 64'(expect_frame.data.size());
     end else if (expect_frame.send) begin
       count(CNT_TX_FRAMES);
-      count(CNT_TX_BYTES, 64'(frame.data.size()));
+      count(CNT_TX_BYTES, 64'(expect_frame.data.size()));
       if (expect_frame.mirror) count(CNT_MIRROR_FRAMES);
     end else begin
       count(CNT_DROP_FRAMES);
     end
-    expects.push_back(expect_frame);
-    return expect_frame;
   endfunction
 
   // A flow frame whose context read failed: it is untracked and leaves
@@ -415,6 +442,8 @@ class hd_ref_model;
     expect_frame.data = frame.data;
     expect_frame.flow = ref_parse(frame.data, cfg).key_text;
     expect_frame.note = "context read failed";
+    expect_frame.order = completions;
+    completions++;
     count(CNT_RX_FRAMES);
     count(CNT_RX_BYTES, 64'(frame.data.size()));
     count(CNT_LOOKUPS);
@@ -444,6 +473,7 @@ class hd_ref_model;
     end
     flow = flows[desc.key_text];
     if (age != null) flow = age.before_frame(this, flow, desc, expect_frame.ts);
+    seg.place_evictions(this, flow, expect_frame.ts, -1);
 
     // A frame after the teardown meets the closed cell or no record,
     // depending on residency, so its outcome is left open
@@ -504,7 +534,12 @@ class hd_ref_model;
     bit fin = desc.flags[TCP_FIN];
     bit rst = desc.flags[TCP_RST];
     int length = desc.payload_len;
+    bit refused = 1'b0;
     hd_verdict_e frame_verdict;
+    bit [31:0] packets_before;
+    bit [39:0] bytes_before;
+    bit [7:0] flags_before;
+    longint last_time_before;
 
     // Window check against the direction's scan point and edge
     if (cfg.window_check && side.isn_valid && other.isn_valid) begin
@@ -520,6 +555,13 @@ class hd_ref_model;
       end
     end
 
+    // Retained copy, only when a test creates it
+    if (retain != null && !retain.admit(this, flow, desc, expect_frame)) return VERDICT_DROP;
+
+    packets_before = side.packets;
+    bytes_before = side.bytes;
+    flags_before = side.tcp_flags;
+    last_time_before = flow.last_time;
     side.packets++;
     side.bytes += 40'(length);
     side.tcp_flags |= desc.flags;
@@ -583,21 +625,37 @@ class hd_ref_model;
         side.rst_seen = 1'b1;
         flow.state = FLOW_CLOSED;
         flow.end_reason = END_RST;
-      end else if (side.isn_valid && length > 0) begin
+      end else if (side.isn_valid && (length > 0 || (fin && seq_diff(desc.seq, side.next_seq) > 0)))
+          begin
         bit [31:0] seq_end = desc.seq + 32'(length);
-        if (seq_diff(desc.seq, side.next_seq) <= 0 && seq_diff(seq_end, side.next_seq) > 0) begin
-          int first = int'(side.next_seq - desc.seq);
-          scan(flow, dir, desc.payload, first, side.offset_of(side.next_seq), expect_frame.ts);
-          side.advance(int'(seq_end - side.next_seq));
-        end else if (seq_diff(seq_end, side.next_seq) <= 0) begin
+        if (length > 0 && seq_diff(desc.seq, side.next_seq) <= 0 &&
+            seq_diff(seq_end, side.next_seq) > 0) begin
+          // In order: compared with the held frames it overlaps, then
+          // scanned, and the runs it reaches are read back behind it
+          if (seg.compare(this, flow, dir, desc)) begin
+            int first = int'(side.next_seq - desc.seq);
+            scan(flow, dir, desc.payload, first, side.offset_of(side.next_seq), expect_frame.ts);
+            side.advance(int'(seq_end - side.next_seq));
+            seg.advance(this, flow, dir);
+          end else begin
+            refused = 1'b1;
+            expect_frame.note = "conflict with held bytes";
+          end
+        end else if (length > 0 && seq_diff(seq_end, side.next_seq) <= 0) begin
           count(CNT_RETRANSMIT);
           expect_frame.note = "retransmission";
-        end else begin
-          add_alert(flow, ALERT_GAP, dir, side.next_seq, seq_end - side.next_seq);
-          side.advance(int'(seq_end - side.next_seq));
-          side.astate = 0;
-          expect_frame.note = "gap";
+        end else if (!seg.hold(this, flow, dir, desc, expect_frame)) begin
+          refused = 1'b1;
         end
+      end
+
+      // A refused or conflicting segment changes no state, counts included
+      if (refused) begin
+        side.packets = packets_before;
+        side.bytes = bytes_before;
+        side.tcp_flags = flags_before;
+        flow.last_time = last_time_before;
+        return VERDICT_DROP;
       end
 
       if (fin && side.isn_valid && desc.seq + 32'(length) == side.next_seq && !side.fin_seen) begin
@@ -627,7 +685,12 @@ class hd_ref_model;
       end
     end
 
+    // Held frames are read back before the teardown's own frame completes
     if (flow.state == FLOW_CLOSED) begin
+      if (seg.holding(flow)) begin
+        seg.teardown(this, flow, -1);
+        frame_verdict = flow.verdict;
+      end
       flow.closed = 1'b1;
       if (flow.established) add_flow_end(flow);
       flow.record = 1'b0;

@@ -16,8 +16,10 @@ package hd_ref_pkg;
   `include "dv/top/model/hd_ref_parse.svh"
   `include "dv/top/model/hd_ref_automaton.svh"
   `include "dv/top/model/hd_ref_model.svh"
+  `include "dv/top/model/hd_ref_seg.svh"
   `include "dv/top/model/hd_ref_check.svh"
   `include "dv/top/model/hd_ref_age.svh"
+  `include "dv/top/model/hd_ref_retain.svh"
   `include "dv/top/model/hd_ref_traffic.svh"
   /* verilator lint_on UNDRIVEN */
   /* verilator lint_on UNUSEDSIGNAL */

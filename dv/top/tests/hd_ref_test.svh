@@ -15,6 +15,7 @@ import hd_ref_pkg::*;
 localparam bit [39:0] TABLE_BASE = 40'h00_4000_0000;
 localparam bit [39:0] SEGMENT_BASE = 40'h00_8000_0000;
 localparam bit [39:0] TIMER_BASE = 40'h00_9000_0000;
+localparam bit [39:0] RETAIN_BASE = 40'h00_A000_0000;
 localparam bit [63:0] HOST_AREA = 64'h0000_0001_0000_0000;
 localparam int RING_LOG2 = 20;
 localparam string PATTERN_FILE = "dv/tests/cases/top_patterns.txt";
@@ -94,6 +95,7 @@ task automatic ref_start(int table_bucket_bits, bit enable = 1'b1);
   csr_write64(CSR_TABLE_BASE_LO, 64'(TABLE_BASE));
   csr_write64(CSR_SEGMENT_BASE_LO, 64'(SEGMENT_BASE));
   csr_write64(CSR_TIMER_BASE_LO, 64'(TIMER_BASE));
+  csr_write64(CSR_RETAIN_BASE_LO, 64'(RETAIN_BASE));
   csr_write64(CSR_HIT_BASE_LO, hit_base());
   h.csr_write(CSR_HIT_SIZE, RING_LOG2);
   csr_write64(CSR_HIT_PROD_LO, hit_prod());
@@ -262,7 +264,7 @@ task automatic drain_rings();
       evt_cons = 0;
       continue;
     end
-    if (data[0] > 8'd5) begin
+    if (data[0] > 8'd6) begin
       sb.error($sformatf("event ring offset %0d: kind %0d, walk stopped", evt_cons, data[0]));
       break;
     end

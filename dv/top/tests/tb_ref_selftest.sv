@@ -131,6 +131,202 @@ module tb_ref_selftest;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
+  // Segment store against hand-worked cases
+  // ---------------------------------------------------------------------------
+
+  function automatic hd_ref_conn seg_conn(int number);
+    hd_ref_pkt  ends = new();
+    hd_ref_conn conn;
+    ends.src = 128'(32'h0AC0_0000 + number);
+    ends.dst = 128'(32'h0AC1_0001);
+    ends.sport = 16'(33000 + number);
+    ends.dport = 16'd80;
+    conn = new(ends, 32'hFFFF_FFF0, 32'h0100_0000);
+    return conn;
+  endfunction
+
+  function automatic hd_ref_expect seg_send(hd_ref_model model, bytes_t data);
+    hd_frame frame = make_frame(data, model.expects.size());
+    frame.ts = 5000 + 64'(model.expects.size()) * 100;
+    return model.process(frame);
+  endfunction
+
+  // Hits as "pattern@offset", sorted
+  function automatic string seg_hits(hd_ref_model model);
+    string hits[$];
+    string text = "";
+    foreach (model.blocks[b]) begin
+      foreach (model.blocks[b].pattern[i]) begin
+        hits.push_back($sformatf(
+                       "%0d@%0d",
+                       model.blocks[b].pattern[i],
+                       model.blocks[b].base + 64'(model.blocks[b].offset[i])
+                       ));
+      end
+    end
+    hits.sort();
+    foreach (hits[i]) text = {text, " ", hits[i]};
+    return text;
+  endfunction
+
+  function automatic int seg_events(hd_ref_model model, hd_event_type_e kind, int reason = -1);
+    int total = 0;
+    foreach (model.events[e]) begin
+      if (model.events[e].hdr.kind == kind && (reason < 0 || int'(model.events[e].hdr.reason) == reason))
+        total++;
+    end
+    return total;
+  endfunction
+
+  // Client stream 0 to 599 with "attack" at 195 (ends at 200) and at 395
+  task automatic check_segment_store(hd_ref_automaton automaton);
+    hd_ref_cfg cfg = new();
+    hd_ref_model model;
+    hd_ref_conn conn;
+    hd_ref_expect sent[$];
+    bytes_t data = ref_filler(600);
+    bytes_t literal = automaton.patterns[0];
+    bytes_t changed;
+    hd_evict_body_t body;
+    foreach (literal[k]) data[195+k] = literal[k];
+    foreach (literal[k]) data[395+k] = literal[k];
+
+    // Reversed segments are held and scanned once in sequence order, and
+    // the fill completes after the last of them
+    model = new(cfg, automaton);
+    conn  = seg_conn(1);
+    void'(seg_send(model, conn.syn()));
+    void'(seg_send(model, conn.syn_ack()));
+    void'(seg_send(model, conn.ack()));
+    sent.delete();
+    for (int start = 400; start >= 0; start -= 200) begin
+      sent.push_back(seg_send(model, conn.data_at(0, data[start:start+200-1], start)));
+    end
+    check(seg_hits(model) == " 0@200 0@400 1@200 1@400", {"held segments, hits", seg_hits(model)});
+    check(sent[1].order < sent[0].order && sent[0].order < sent[2].order,
+          "held frames complete in sequence order, then the fill");
+    check(sent[0].send && sent[1].send && sent[2].send, "held frames sent");
+    check(model.counters[CNT_HELD_DROPS] == 0 && seg_events(model, EVENT_ALERT) == 0,
+          "no drop or alert for held segments");
+
+    // An in-order segment whose bytes differ from a held frame is dropped
+    // with one conflict alert; the true fill then reads the frame back
+    model = new(cfg, automaton);
+    conn  = seg_conn(2);
+    void'(seg_send(model, conn.syn()));
+    void'(seg_send(model, conn.syn_ack()));
+    void'(seg_send(model, conn.ack()));
+    sent.delete();
+    sent.push_back(seg_send(model, conn.data_at(0, data[150:249], 150)));
+    changed = data[0:199];
+    changed[160] ^= 8'h01;
+    sent.push_back(seg_send(model, conn.data_at(0, changed, 0)));
+    sent.push_back(seg_send(model, conn.data_at(0, data[0:199], 0)));
+    check(!sent[1].send && sent[0].send && sent[2].send, "changed fill dropped, others sent");
+    check(seg_events(model, EVENT_ALERT, ALERT_CONFLICT) == 1, "one conflict alert");
+    check(seg_hits(model) == " 0@200 1@200", {"conflict case, hits", seg_hits(model)});
+
+    // Nine disjoint holds: the ninth is refused, and a segment starting
+    // inside a run of three is refused with an unchecked-overlap alert
+    model = new(cfg, automaton);
+    conn  = seg_conn(3);
+    void'(seg_send(model, conn.syn()));
+    void'(seg_send(model, conn.syn_ack()));
+    void'(seg_send(model, conn.ack()));
+    for (int hole = 0; hole < 9; hole++)
+      void'(seg_send(model, conn.data_at(0, data[0:9], 20 * hole + 10)));
+    check(model.counters[CNT_HELD_DROPS] == 1, "ninth hole refused");
+    model = new(cfg, automaton);
+    conn  = seg_conn(4);
+    void'(seg_send(model, conn.syn()));
+    void'(seg_send(model, conn.syn_ack()));
+    void'(seg_send(model, conn.ack()));
+    for (int start = 100; start < 400; start += 100)
+      void'(seg_send(model, conn.data_at(0, data[start:start+100-1], start)));
+    sent.delete();
+    sent.push_back(seg_send(model, conn.data_at(0, data[150:249], 150)));
+    check(!sent[0].send && model.counters[CNT_HELD_DROPS] == 0 && seg_events(
+          model, EVENT_ALERT, ALERT_UNCHECKED) == 1, "unchecked overlap refused");
+
+    // An RST at the scan point releases both runs: one eviction event with
+    // the ranges 10..99 and 200..299, the automaton back at the root, and
+    // the held literal at 395 reported at its own offset. The first four
+    // bytes of "attack" end the scanned bytes and its last two start the
+    // first run, so a release that kept the automaton state would hit at 101.
+    for (int k = 0; k < 4; k++) data[6+k] = literal[k];
+    data[100] = literal[4];
+    data[101] = literal[5];
+    model = new(cfg, automaton);
+    conn  = seg_conn(5);
+    void'(seg_send(model, conn.syn()));
+    void'(seg_send(model, conn.syn_ack()));
+    void'(seg_send(model, conn.ack()));
+    void'(seg_send(model, conn.data_at(0, data[0:9], 0)));
+    void'(seg_send(model, conn.data_at(0, data[100:199], 100)));
+    void'(seg_send(model, conn.data_at(0, data[300:499], 300)));
+    void'(seg_send(model, conn.segment(0, 8'h04, '{}, conn.client_isn + 1 + 10, 0)));
+    check(seg_events(model, EVENT_EVICTION) == 1 && model.counters[CNT_EVICTIONS] == 1,
+          "one eviction event for the release");
+    // Reason 3 (release), and two chunks freed: frames of 154 B and 254 B
+    foreach (model.events[e]) begin
+      if (model.events[e].hdr.kind == EVENT_EVICTION) begin
+        body = hd_evict_body_t'(model.events[e].body);
+        check(model.events[e].hdr.reason == 8'd3 && model.events[e].hdr.count == 32'd2 &&
+              model.events[e].hdr.flags == 16'd0, "release record reason, count and flags");
+      end
+    end
+    check(
+        body.ranges[0].valid && body.ranges[0].start_seq == conn.client_isn + 11 &&
+          body.ranges[0].length == 90 && body.ranges[1].valid &&
+          body.ranges[1].start_seq == conn.client_isn + 201 && body.ranges[1].length == 100 &&
+          !body.ranges[2].valid,
+        "release ranges");
+    check(seg_hits(model) == " 0@400 1@400", {"release, hits", seg_hits(model)});
+
+    // The same holder evicted by the block: placed from the event's ranges
+    model = new(cfg, automaton);
+    conn  = seg_conn(6);
+    begin
+      hd_event_t eviction = '0;
+      body = '0;
+      body.ranges[0] = '{
+          valid: 1'b1,
+          dir: 1'b0,
+          spare: '0,
+          length: 24'd90,
+          start_seq: conn.client_isn + 11
+      };
+      body.ranges[1] = '{
+          valid: 1'b1,
+          dir: 1'b0,
+          spare: '0,
+          length: 24'd100,
+          start_seq: conn.client_isn + 201
+      };
+      eviction.hdr.kind = EVENT_EVICTION;
+      eviction.hdr.time_ns = 64'd5900;
+      eviction.body = EVENT_BODY_W'(body);
+      void'(seg_send(model, conn.syn()));
+      eviction.hdr.flow_id = ref_parse(model.expects[0].data, cfg).flow_id;
+      model.seg.add_pending(eviction);
+      void'(seg_send(model, conn.syn_ack()));
+      void'(seg_send(model, conn.ack()));
+      void'(seg_send(model, conn.data_at(0, data[0:9], 0)));
+      void'(seg_send(model, conn.data_at(0, data[100:199], 100)));
+      void'(seg_send(model, conn.data_at(0, data[300:499], 300)));
+      void'(seg_send(model, conn.data_at(0, data[500:599], 500)));
+      model.seg.finish(model);
+      check(
+          model.seg.evictions_matched == 1 && model.seg.errors.size() == 0 &&
+            model.counters[CNT_EVICTIONS] == 1,
+          "block eviction placed");
+      check(seg_hits(model) == " 0@400 1@400", {"eviction, hits", seg_hits(model)});
+      check(model.flows[model.flow_order[0]].dirs[0].next_seq == conn.client_isn + 601,
+            "scan point after the eviction");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Image against the automaton it was written from
   // ---------------------------------------------------------------------------
 
@@ -305,8 +501,15 @@ module tb_ref_selftest;
   function automatic void check_field(bytes_t data, int at, int count, longint unsigned want,
                                       string what);
     check(le_field(data, at, count) == want, $sformatf(
-          "%s at bytes %0d to %0d: %0h, expected %0h", what, at, at + count - 1, le_field(
-          data, at, count), want));
+          "%s at bytes %0d to %0d: %0h, expected %0h",
+          what,
+          at,
+          at + count - 1,
+          le_field(
+              data, at, count
+          ),
+          want
+          ));
   endfunction
 
   task automatic check_layouts();
@@ -366,7 +569,7 @@ module tb_ref_selftest;
 
     model.add_alert(flow, ALERT_GAP, 1, 32'h6162_6364, 32'h7172_7374);
     value = model.events[1];
-    data = event_bytes(value);
+    data  = event_bytes(value);
     check_field(data, 0, 1, 1, "alert kind");
     check_field(data, 1, 1, 5, "gap alert reason");
     check_field(data, 2, 2, 1, "alert direction flag");
@@ -408,6 +611,8 @@ module tb_ref_selftest;
     check_image(automaton);
     check_case("dv/tests/cases/top_split.txt", automaton);
     check_case("dv/tests/cases/top_collide.txt", automaton);
+    check_case("dv/tests/cases/top_reasm_cut.txt", automaton);
+    check_segment_store(automaton);
     check_parse_cases("parse_main");
     check_parse_cases("parse_mask");
     check_classes();

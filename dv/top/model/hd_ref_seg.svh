@@ -1,0 +1,499 @@
+// =============================================================================
+// hd_ref_seg.svh: held segments, read-back, overlap and eviction
+// =============================================================================
+
+localparam int     SEG_CHUNK_BYTES     = 256;
+localparam int     SEG_HOLDER_RUNS     = 8;
+localparam longint SEG_FLOW_BYTES      = 1 << 20;
+localparam int     SEG_OVERLAP_FRAMES  = 64;
+localparam int     SEG_CLASS_CHUNKS    = 64;
+localparam longint SEG_EVICT_WINDOW_NS = 3000;
+localparam int     SEG_REASON_EVICT    = 2;
+localparam int     SEG_REASON_RELEASE  = 3;
+
+typedef enum int {
+  HOLD_HELD,
+  HOLD_HOLES,
+  HOLD_BYTES,
+  HOLD_REFUSED,
+  HOLD_UNCHECKED
+} hd_ref_hold_e;
+
+// -----------------------------------------------------------------------------
+// Held frames and runs
+// -----------------------------------------------------------------------------
+
+class hd_ref_held;
+  hd_ref_expect        expect_frame;
+  int                  dir;
+  bit           [31:0] seq;
+  bytes_t              payload;
+  int                  frame_bytes;
+  bit                  fin;
+
+  function int length();
+    return payload.size();
+  endfunction
+
+  function int chunks();
+    return (frame_bytes + SEG_CHUNK_BYTES - 1) / SEG_CHUNK_BYTES;
+  endfunction
+endclass
+
+// Frames in run order: a frame joins at the front or the back only, so the
+// starts never decrease along the list
+class hd_ref_run;
+  int         dir;
+  hd_ref_held frames[$];
+
+  // Offsets relative to the direction's scan point
+  function int first_start(bit [31:0] scan_point);
+    return int'(seq_diff(frames[0].seq, scan_point));
+  endfunction
+
+  function int last_start(bit [31:0] scan_point);
+    return int'(seq_diff(frames[$].seq, scan_point));
+  endfunction
+
+  function int finish(bit [31:0] scan_point);
+    int last = first_start(scan_point);
+    foreach (frames[i]) begin
+      int frame_end = int'(seq_diff(frames[i].seq, scan_point)) + frames[i].length();
+      if (frame_end > last) last = frame_end;
+    end
+    return last;
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Segment store model
+// -----------------------------------------------------------------------------
+
+class hd_ref_seg;
+  // Frames refused at hold time although the rules held them (SHARE or
+  // TABLE, taken from the block's egress)
+  bit        refused_ids[int];
+  bit        refusals_open;
+  int        refusals;
+
+  // Eviction events written by the block, by flow ID, still to be placed
+  hd_event_t pending[bit            [31:0]][$];
+  int        evictions_matched;
+  int        releases;
+  int        peak_chunks;
+  int        held_frames;
+  string     notes             [$];
+  string     errors            [$];
+
+  function int flow_chunks(hd_ref_flow flow);
+    int total = 0;
+    foreach (flow.runs[r])
+    foreach (flow.runs[r].frames[f]) total += flow.runs[r].frames[f].chunks();
+    return total;
+  endfunction
+
+  function longint flow_bytes(hd_ref_flow flow);
+    longint total = 0;
+    foreach (flow.runs[r])
+    foreach (flow.runs[r].frames[f]) total += longint'(flow.runs[r].frames[f].length());
+    return total;
+  endfunction
+
+  function int total_chunks(hd_ref_model model);
+    int total = 0;
+    foreach (model.flows[k]) total += flow_chunks(model.flows[k]);
+    return total;
+  endfunction
+
+  function bit holding(hd_ref_flow flow);
+    return flow.runs.size() > 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Hold
+  // ---------------------------------------------------------------------------
+
+  // A segment above the scan point. Returns 1 when it is held, which keeps
+  // the frame's egress open until it is delivered.
+  function bit hold(hd_ref_model model, hd_ref_flow flow, int dir, hd_ref_desc desc,
+                    hd_ref_expect expect_frame);
+    bit [31:0] scan_point = flow.dirs[dir].next_seq;
+    int start = int'(seq_diff(desc.seq, scan_point));
+    int finish = start + desc.payload_len;
+    int touched[$];
+    hd_ref_run run;
+    hd_ref_held frame = new();
+
+    foreach (flow.runs[r]) begin
+      hd_ref_run other = flow.runs[r];
+      if (other.dir != dir) continue;
+      if (start <= other.finish(scan_point) && finish >= other.first_start(scan_point)) begin
+        touched.push_back(r);
+      end
+    end
+
+    // Overlap the store can't compare one frame at a time
+    if (touched.size() > 2) return refuse(model, flow, dir, desc, expect_frame, HOLD_UNCHECKED);
+    foreach (touched[t]) begin
+      hd_ref_run other = flow.runs[touched[t]];
+      bit overlaps = start < other.finish(scan_point) && finish > other.first_start(scan_point);
+      if (start > other.first_start(scan_point) && start < other.last_start(scan_point)) begin
+        return refuse(model, flow, dir, desc, expect_frame, HOLD_UNCHECKED);
+      end
+      if (overlaps && other.frames.size() > SEG_OVERLAP_FRAMES) begin
+        return refuse(model, flow, dir, desc, expect_frame, HOLD_UNCHECKED);
+      end
+    end
+
+    if (touched.size() == 0 && flow.runs.size() == SEG_HOLDER_RUNS) begin
+      return refuse(model, flow, dir, desc, expect_frame, HOLD_HOLES);
+    end
+    if (flow_bytes(flow) + longint'(desc.payload_len) > SEG_FLOW_BYTES) begin
+      return refuse(model, flow, dir, desc, expect_frame, HOLD_BYTES);
+    end
+    if (refused_ids.exists(expect_frame.id)) begin
+      return refuse(model, flow, dir, desc, expect_frame, HOLD_REFUSED);
+    end
+
+    // Place the frame
+    frame.expect_frame = expect_frame;
+    frame.dir = dir;
+    frame.seq = desc.seq;
+    frame.payload = desc.payload;
+    frame.frame_bytes = desc.frame_len;
+    frame.fin = desc.flags[TCP_FIN];
+    expect_frame.held = 1'b1;
+    expect_frame.note = "held";
+    held_frames++;
+    model.count(CNT_HELD_SEGMENTS);
+
+    if (touched.size() == 0) begin
+      int at = 0;
+      run = new();
+      run.dir = dir;
+      run.frames.push_back(frame);
+      while (at < flow.runs.size() &&
+             (flow.runs[at].dir < dir ||
+              (flow.runs[at].dir == dir && flow.runs[at].first_start(
+          scan_point
+      ) < start))) begin
+        at++;
+      end
+      flow.runs.insert(at, run);
+    end else begin
+      run = flow.runs[touched[0]];
+      if (start >= run.last_start(scan_point)) run.frames.push_back(frame);
+      else run.frames.push_front(frame);
+      if (touched.size() == 2) begin
+        hd_ref_run upper = flow.runs[touched[1]];
+        foreach (upper.frames[f]) run.frames.push_back(upper.frames[f]);
+        flow.runs.delete(touched[1]);
+      end
+    end
+    begin
+      int chunks_now = total_chunks(model);
+      if (chunks_now > peak_chunks) peak_chunks = chunks_now;
+    end
+    return 1'b1;
+  endfunction
+
+  function bit refuse(hd_ref_model model, hd_ref_flow flow, int dir, hd_ref_desc desc,
+                      hd_ref_expect expect_frame, hd_ref_hold_e outcome);
+    if (outcome == HOLD_UNCHECKED) begin
+      model.add_alert(flow, ALERT_UNCHECKED, dir, desc.seq, 32'(desc.payload_len));
+      model.count(CNT_UNCHECKED);
+    end else begin
+      model.count(CNT_HELD_DROPS);
+    end
+    if (outcome == HOLD_REFUSED) refusals++;
+    expect_frame.note = $sformatf("not held (%s)", outcome.name());
+    return 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // In-order segment over held frames
+  // ---------------------------------------------------------------------------
+
+  // Compares the in-order segment with every held frame that it overlaps;
+  // returns 0 when a byte differs, and the segment is then dropped
+  function bit compare(hd_ref_model model, hd_ref_flow flow, int dir, hd_ref_desc desc);
+    bit [31:0] scan_point = flow.dirs[dir].next_seq;
+    int start = int'(seq_diff(desc.seq, scan_point));
+    int finish = start + desc.payload_len;
+    if (!holding(flow)) return 1'b1;
+    foreach (flow.runs[r]) begin
+      if (flow.runs[r].dir != dir) continue;
+      foreach (flow.runs[r].frames[f]) begin
+        hd_ref_held held = flow.runs[r].frames[f];
+        int held_start = int'(seq_diff(held.seq, scan_point));
+        int low = (held_start > start) ? held_start : start;
+        int high = (held_start + held.length() < finish) ? held_start + held.length() : finish;
+        for (int x = low; x < high; x++) begin
+          if (desc.payload[x-start] != held.payload[x-held_start]) begin
+            model.add_alert(flow, ALERT_CONFLICT, dir, desc.seq, 32'(desc.payload_len));
+            model.count(CNT_CONFLICTS);
+            return 1'b0;
+          end
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // After the scan point moved: every run of the direction that now starts
+  // at or below it is read back and delivered in sequence order
+  function void advance(hd_ref_model model, hd_ref_flow flow, int dir);
+    if (!holding(flow)) return;
+    forever begin
+      int found = -1;
+      foreach (flow.runs[r]) begin
+        if (found < 0 && flow.runs[r].dir == dir && flow.runs[r].first_start(
+                flow.dirs[dir].next_seq
+            ) <= 0) begin
+          found = r;
+        end
+      end
+      if (found < 0) break;
+      begin
+        hd_ref_run run = flow.runs[found];
+        flow.runs.delete(found);
+        deliver_run(model, flow, run, -1);
+      end
+    end
+  endfunction
+
+  // Overlapping neighbours in the run are compared before either is
+  // scanned, and the later-arrived one of a differing pair is dropped
+  function void deliver_run(hd_ref_model model, hd_ref_flow flow, hd_ref_run run, int order);
+    hd_ref_held frames[$] = run.frames;
+    int i = 0;
+    while (i + 1 < frames.size()) begin
+      hd_ref_held first = frames[i];
+      hd_ref_held second = frames[i+1];
+      int offset = int'(seq_diff(second.seq, first.seq));
+      bit differ = 1'b0;
+      for (int x = offset; x < first.length() && x - offset < second.length(); x++) begin
+        if (first.payload[x] != second.payload[x-offset]) differ = 1'b1;
+      end
+      if (differ) begin
+        int later = (first.expect_frame.id > second.expect_frame.id) ? i : i + 1;
+        hd_ref_held dropped = frames[later];
+        model.add_alert(flow, ALERT_CONFLICT, dropped.dir, dropped.seq, 32'(dropped.length()));
+        model.count(CNT_CONFLICTS);
+        dropped.expect_frame.note = "held, conflict at read-back";
+        model.settle_frame(dropped.expect_frame, VERDICT_DROP, order);
+        frames.delete(later);
+        if (i > 0) i--;
+      end else begin
+        i++;
+      end
+    end
+    foreach (frames[f]) deliver(model, flow, frames[f], order);
+  endfunction
+
+  function void deliver(hd_ref_model model, hd_ref_flow flow, hd_ref_held frame, int order);
+    hd_ref_dir side = flow.dirs[frame.dir];
+    int start = int'(seq_diff(frame.seq, side.next_seq));
+    int finish = start + frame.length();
+    if (start > 0) begin
+      // Only a conflict drop inside a run leaves a hole here; the model
+      // skips it like a gap so that the run can still be checked
+      notes.push_back($sformatf(
+                      "flow %08x dir %0d: hole of %0d bytes inside a run after a drop",
+                      flow.desc.flow_id,
+                      frame.dir,
+                      start
+                      ));
+      side.advance(start);
+      side.astate = 0;
+      start = 0;
+      finish = frame.length();
+    end
+    if (finish > 0) begin
+      model.scan(flow, frame.dir, frame.payload, -start, side.offset_of(side.next_seq),
+                 frame.expect_frame.ts);
+      side.advance(finish);
+    end
+    if (frame.fin && !side.fin_seen && finish >= 0) begin
+      side.fin_seen = 1'b1;
+      side.fin_seq  = side.next_seq;
+      side.next_seq += 1;
+    end
+    frame.expect_frame.note = "held, delivered";
+    model.settle_frame(frame.expect_frame, flow.verdict, order);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Release and eviction
+  // ---------------------------------------------------------------------------
+
+  // Skipped ranges that a release of the flow would announce now: per
+  // direction in sequence order, from the scan point to each run and
+  // between runs
+  function void skip_ranges(hd_ref_flow flow, ref hd_skip_range_t ranges[$]);
+    ranges.delete();
+    if (!holding(flow)) return;
+    for (int dir = 0; dir < 2; dir++) begin
+      bit [31:0] point = flow.dirs[dir].next_seq;
+      foreach (flow.runs[r]) begin
+        hd_ref_run run = flow.runs[r];
+        int gap;
+        if (run.dir != dir) continue;
+        gap = run.first_start(point);
+        if (gap > 0) begin
+          hd_skip_range_t range = '0;
+          range.valid = 1'b1;
+          range.dir = 1'(dir);
+          range.length = 24'(gap);
+          range.start_seq = point;
+          ranges.push_back(range);
+        end
+        point = point + 32'(run.finish(point));
+      end
+    end
+  endfunction
+
+  function hd_event_t evict_event(hd_ref_flow flow, hd_skip_range_t ranges[$], int reason,
+                                  int chunks);
+    hd_event_t event_record = '0;
+    hd_evict_body_t body = '0;
+    event_record.hdr.kind = EVENT_EVICTION;
+    event_record.hdr.reason = 8'(reason);
+    event_record.hdr.count = 32'(chunks);
+    event_record.hdr.flow_id = flow.desc.flow_id;
+    foreach (ranges[i]) if (i < HOLDER_RUNS) body.ranges[i] = ranges[i];
+    event_record.body = EVENT_BODY_W'(body);
+    return event_record;
+  endfunction
+
+  // Delivers every run after its skipped range, returns the direction's
+  // automaton to the root at each skip and raises the one event
+  function void release_flow(hd_ref_model model, hd_ref_flow flow, int order, int reason);
+    hd_skip_range_t ranges[$];
+    hd_ref_run held_runs[$];
+    int chunks = flow_chunks(flow);
+    if (!holding(flow)) return;
+    skip_ranges(flow, ranges);
+    held_runs = flow.runs;
+    flow.runs.delete();
+    for (int dir = 0; dir < 2; dir++) begin
+      foreach (held_runs[r]) begin
+        hd_ref_dir side = flow.dirs[dir];
+        int gap;
+        if (held_runs[r].dir != dir) continue;
+        gap = held_runs[r].first_start(side.next_seq);
+        if (gap > 0) begin
+          side.advance(gap);
+          side.astate = 0;
+        end
+        deliver_run(model, flow, held_runs[r], order);
+      end
+    end
+    model.events.push_back(evict_event(flow, ranges, reason, chunks));
+    model.count(CNT_EVICTIONS);
+  endfunction
+
+  // A teardown of a flow that still holds segments
+  function void teardown(hd_ref_model model, hd_ref_flow flow, int order);
+    if (!holding(flow)) return;
+    release_flow(model, flow, order, SEG_REASON_RELEASE);
+    releases++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Evictions decided by the block
+  // ---------------------------------------------------------------------------
+
+  function void add_pending(hd_event_t event_record);
+    pending[event_record.hdr.flow_id].push_back(event_record);
+  endfunction
+
+  static function string ranges_text(hd_skip_range_t ranges[$]);
+    string text = "";
+    foreach (ranges[i]) begin
+      text = {
+        text, $sformatf(" %0d:%08x+%0d", ranges[i].dir, ranges[i].start_seq, ranges[i].length)
+      };
+    end
+    return text;
+  endfunction
+
+  static function void event_ranges(hd_event_t event_record, ref hd_skip_range_t ranges[$]);
+    hd_evict_body_t body = hd_evict_body_t'(event_record.body);
+    ranges.delete();
+    for (int i = 0; i < HOLDER_RUNS; i++)
+    if (body.ranges[i].valid) ranges.push_back(body.ranges[i]);
+  endfunction
+
+  // Called before each frame of a holding flow (frame_ts) and at the end of
+  // the run (frame_ts < 0). An eviction is placed before the first frame
+  // that arrived later than SEG_EVICT_WINDOW_NS before its event, or at the
+  // end, and only where the model's own release would announce exactly the
+  // event's ranges.
+
+  function void place_evictions(hd_ref_model model, hd_ref_flow flow, longint frame_ts, int order);
+    bit [31:0] flow_id = flow.desc.flow_id;
+    if (!pending.exists(flow_id) || !holding(flow)) return;
+    foreach (pending[flow_id][e]) begin
+      hd_skip_range_t want[$];
+      hd_skip_range_t have[$];
+      longint event_ns = longint'(pending[flow_id][e].hdr.time_ns);
+      if (frame_ts >= 0 && frame_ts < event_ns - SEG_EVICT_WINDOW_NS) continue;
+      event_ranges(pending[flow_id][e], want);
+      skip_ranges(flow, have);
+      if (ranges_text(want) == ranges_text(have)) begin
+        check_victim(model, flow);
+        pending[flow_id].delete(e);
+        release_flow(model, flow, order, SEG_REASON_EVICT);
+        evictions_matched++;
+        return;
+      end
+    end
+  endfunction
+
+  // The victim holds at least as many chunks as any other holder, within
+  // one class of 64 chunks
+  function void check_victim(hd_ref_model model, hd_ref_flow flow);
+    int mine = flow_chunks(flow);
+    foreach (model.flows[k]) begin
+      int theirs = flow_chunks(model.flows[k]);
+      if (theirs / SEG_CLASS_CHUNKS > mine / SEG_CLASS_CHUNKS + 1) begin
+        errors.push_back($sformatf(
+                         "eviction of flow %08x with %0d chunks while flow %08x held %0d",
+                         flow.desc.flow_id,
+                         mine,
+                         model.flows[k].desc.flow_id,
+                         theirs
+                         ));
+      end
+    end
+  endfunction
+
+  // Evictions still pending at the end are placed there or reported
+  function void finish(hd_ref_model model);
+    foreach (model.flow_order[i]) begin
+      hd_ref_flow flow = model.flows[model.flow_order[i]];
+      place_evictions(model, flow, -1, -1);
+    end
+    foreach (pending[flow_id]) begin
+      foreach (pending[flow_id][e]) begin
+        hd_skip_range_t ranges[$];
+        event_ranges(pending[flow_id][e], ranges);
+        errors.push_back($sformatf(
+                         "eviction of flow %08x (ranges%s) fits no state of the flow",
+                         flow_id,
+                         ranges_text(
+                             ranges
+                         )
+                         ));
+      end
+    end
+  endfunction
+
+  function int frames_still_held(hd_ref_model model);
+    int total = 0;
+    foreach (model.flows[k])
+    foreach (model.flows[k].runs[r]) total += model.flows[k].runs[r].frames.size();
+    return total;
+  endfunction
+endclass

@@ -1,0 +1,34 @@
+// =============================================================================
+// tb_top_reasm_cut.sv: literals cut at every byte, held and read back
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_top_reasm_cut;
+  hd_tb_harness #(.MAX_CYCLES(3_000_000)) h ();
+
+  `include "dv/top/tests/hd_ref_test.svh"
+  `include "dv/top/tests/hd_reasm_test.svh"
+
+  localparam string CASE_FILE = "dv/tests/cases/top_reasm_cut.txt";
+
+  task automatic run();
+    bytes_t frames[$];
+    string lines[$];
+    bit benign[bit [31:0]];
+    h.reset_dut();
+    h.tx_ready_pct = 90;
+    ref_start(12);
+
+    if (!read_case_file(CASE_FILE, frames, lines)) sb.error({"cannot read ", CASE_FILE});
+    case_flows(lines, "B", benign);
+    foreach (frames[i]) put(frames[i]);
+
+    settle(4000);
+    reasm_check(lines);
+    check_capture(benign);
+    ref_finish();
+  endtask
+
+  initial run();
+endmodule
