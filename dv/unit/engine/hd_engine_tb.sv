@@ -558,6 +558,7 @@ module hd_engine_tb
           return VERDICT_DROP;
         end
         line.holder_valid = plan.holding;
+        if (!plan.holding) line.holder = '0;
         if (plan.status == SEGRSP_RUN) model_run = plan;
       end
       if (fin_now) stream_off[flow_cell][dir] += 1;
@@ -721,7 +722,10 @@ module hd_engine_tb
             s.astate   = 0;
           end
         end
-        default: line.holder_valid = item.holding;
+        default: begin
+          line.holder_valid = item.holding;
+          if (!item.holding) line.holder = '0;
+        end
       endcase
       model_wrap(s, old_off);
       if (item.dir) begin
@@ -748,6 +752,7 @@ module hd_engine_tb
         model_deliveries(flow_cell, plan);
       end else begin
         model_rec[flow_cell].state_line.holder_valid = plan.holding;
+        if (!plan.holding) model_rec[flow_cell].state_line.holder = '0;
       end
     end
   endfunction
@@ -764,6 +769,7 @@ module hd_engine_tb
       model_deliveries(flow_cell, plan);
     end else begin
       model_rec[flow_cell].state_line.holder_valid = line.holder_valid && plan.holding;
+      if (!(line.holder_valid && plan.holding)) model_rec[flow_cell].state_line.holder = '0;
     end
     model_release_check(flow_cell);
   endfunction
