@@ -86,6 +86,8 @@ module hd_ftab_op #(
   localparam int NOTE_COUNT_W = $clog2(NOTE_DEPTH + 1);
   localparam int SLOW_NOTES = 5;
   localparam int REFUSE_WAIT = 3;
+  localparam int RELOCATION_WAIT = 1023;
+  localparam int REFUSE_WAIT_W = $clog2(RELOCATION_WAIT + 1);
   localparam int ANSWERS = 12;
   localparam int ANSWER_W = $clog2(ANSWERS);
   localparam int REFUSALS = 4;
@@ -148,7 +150,7 @@ module hd_ftab_op #(
   logic                           front_move;
   logic                           front_stale_in;
   logic                           front_refuse;
-  logic        [             1:0] full_wait;
+  logic        [REFUSE_WAIT_W-1:0] full_wait;
   logic                           taken_last;
   logic                           queue_ready;
   logic                           refusal_ready;
@@ -164,11 +166,14 @@ module hd_ftab_op #(
   assign front_move = front_room && (!front_insert || front_stale || fp_read_ready_fast);
   assign front_stale_in = front_move && front_insert && front_stale;
 
-  // An insert is refused when the queue is full behind hd_ftab_slow, or has
-  // been full for REFUSE_WAIT cycles. The short wait rides out the jitter of
-  // the work stage, which is fully loaded at one insert every two cycles.
+  // An insert is refused once the queue has been full for REFUSE_WAIT
+  // cycles, which rides out the jitter of the work stage at one insert every
+  // two cycles. Behind a relocation the wait is RELOCATION_WAIT, longer than
+  // four moves take, so that a single relocation under light load refuses
+  // nothing.
   assign front_refuse = front_valid && front_insert && !queue_ready && refusal_ready &&
-      (slow_busy || (full_wait == 2'(REFUSE_WAIT)));
+      (slow_busy ? (full_wait == REFUSE_WAIT_W'(RELOCATION_WAIT)) :
+                   (full_wait >= REFUSE_WAIT_W'(REFUSE_WAIT)));
 
   // One write-back every two cycles, so lookups keep half the fingerprint port
   assign wb_ready = rst_n && !hold && !taken_last && (!front_valid || front_move || front_refuse);
@@ -182,8 +187,8 @@ module hd_ftab_op #(
       taken_last <= wb_valid && wb_ready;
       if (queue_ready) begin
         full_wait <= '0;
-      end else if (full_wait != 2'(REFUSE_WAIT)) begin
-        full_wait <= full_wait + 2'd1;
+      end else if (full_wait != REFUSE_WAIT_W'(RELOCATION_WAIT)) begin
+        full_wait <= full_wait + 1'b1;
       end
       if (wb_valid && wb_ready) begin
         front_valid <= 1'b1;

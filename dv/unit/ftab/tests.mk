@@ -36,5 +36,5 @@ ftab_halfage_SRCS   := dv/unit/ftab/ftab_halfage.sv $(FTAB_SRCS)
 ftab_halfage_DUT    := hd_ftab
 ftab_halfage_SEED   := 1
 
-ftab_burst_KNOWN := relocations run one at a time in hd_ftab_slow, so inserts that each move one flow, offered at one every two cycles, are refused for a full queue (95 of 100)
+ftab_burst_KNOWN := relocations run one at a time in hd_ftab_slow, so 100 inserts that each move one flow, offered at one every two cycles, are taken at 0.014 per cycle and 72 are refused for a full queue
 ftab_stream_KNOWN := the half-open removal of an insert waits in the write stage behind one from the same set less than five cycles earlier (hd_ftab_half set hazard), so 400 move-free inserts at one every two cycles reach only 0.499 per cycle
