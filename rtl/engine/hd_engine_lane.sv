@@ -774,12 +774,15 @@ module hd_engine_lane
       end
     end
 
-    // END tells whether the flow keeps its holder
+    // END tells whether the flow keeps its holder. The task's own frame
+    // completes after the run, so it takes the verdict that the read-back
+    // scans left on the flow.
     if (deliver_take && dlv.kind == DLV_END) begin
       record.state_line.holder_valid <= dlv.holding;
       if (!dlv.holding) begin
         record.state_line.holder <= '0;
       end
+      frame_verdict <= verdict_max(frame_verdict, record.state_line.verdict);
     end
 
     if (state == LANE_VERDICT) begin

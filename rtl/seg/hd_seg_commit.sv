@@ -36,8 +36,6 @@ module hd_seg_commit
     output logic                                                 alloc_take,
     input  logic             [          CHUNK_W:0]               free_count,
     input  logic                                                 copy_take,
-    input  logic                                                 copy_room,
-    input  logic                                                 move_room,
     // Outputs
     output logic                                                 copy_valid,
     output seg_copy_t                                            copy_job,
@@ -173,8 +171,10 @@ module hd_seg_commit
 
   assign touch_next = touch_first + 1'b1;
   assign fresh = !s3.op.holder_valid || !s3.owned;
-  assign share_short = !copy_room || !move_room ||
-      free_count < (CHUNK_W + 1)'(promised) + (CHUNK_W + 1)'(s3.frame_chunks) + FRAME_SLACK;
+  // Holds are issued only with copy and move room, and the room leaves a
+  // place for every op in flight, so the queues are not checked again here
+  assign share_short = free_count < (CHUNK_W + 1)'(promised) + (CHUNK_W + 1)'(s3.frame_chunks) +
+      FRAME_SLACK;
 
   always_comb begin
     status            = HOLD_HELD;

@@ -204,18 +204,22 @@ module hd_seg_hold
   assign source_op[2*ENGINES]   = internal_op;
   assign source_op[2*ENGINES+1] = result_op;
 
-  // Ops other than holds wait for room, and an engine's advance also for a
-  // free compare place; a hold that finds no room is refused
+  // Every op waits for room in the queues it fills, and an engine's advance
+  // also for a free compare place. A hold waits for copy room rather than
+  // being refused, because a burst of holds outruns the copies from the
+  // frame store and would otherwise drop benign segments as SHARE.
   logic flow_room;
   logic engine_room;
   logic compare_room;
+  logic hold_room;
   assign flow_room = read_room && event_room && move_room;
   assign engine_room = flow_room && compare_room;
+  assign hold_room = copy_room && move_room;
   assign request = {
     result_valid && flow_room,
     internal_valid && flow_room,
     flow_full & {ENGINES{engine_room}},
-    hold_full
+    hold_full & {ENGINES{hold_room}}
   };
 
   // ---------------------------------------------------------------------------
@@ -569,8 +573,6 @@ module hd_seg_hold
       .alloc_take         (alloc_take),
       .free_count         (free_count),
       .copy_take          (copy_take),
-      .copy_room          (copy_room),
-      .move_room          (move_room),
       .copy_valid         (copy_valid),
       .copy_job           (copy_job),
       .move_valid         (move_valid),

@@ -420,6 +420,7 @@ module hd_engine_tb
   flow_req_t   expect_flow_req[CELLS][$];
   hd_verdict_e expect_readback[CELLS][$];
   bit          model_held;
+  bit          model_delivered;
   flow_item    model_run;
 
   // One segment against the specification's sequencing rules
@@ -674,6 +675,7 @@ module hd_engine_tb
   // The run's deliveries in order: frames scanned past the scan point, skipped
   // ranges moving it with the automaton at the root, END giving the holder
   function automatic void model_deliveries(int flow_cell, flow_item run);
+    model_delivered = 1'b1;
     foreach (run.deliveries[k]) begin
       dlv_item item = run.deliveries[k];
       hd_state_line_t line = model_rec[flow_cell].state_line;
@@ -912,11 +914,15 @@ module hd_engine_tb
     handle = store_frame(desc, payload);
     if (model) begin
       hd_verdict_e verdict;
-      model_held = 0;
-      model_run  = null;
-      verdict    = model_segment(flow_cell, desc, payload);
+      model_held      = 0;
+      model_run       = null;
+      model_delivered = 0;
+      verdict         = model_segment(flow_cell, desc, payload);
       if (model_run != null) model_deliveries(flow_cell, model_run);
       model_release_check(flow_cell);
+
+      // A frame that started reads completes after them with the flow's verdict
+      if (model_delivered) verdict = verdict_max(verdict, model_rec[flow_cell].state_line.verdict);
       expect_cpl[handle] = '{
           flow_cell: flow_cell,
           verdict: verdict,
