@@ -24,8 +24,14 @@ ref_selftest_KNOWN  :=
 # longest first, so that the longest runs start first; tests not yet
 # measured stand at the end
 TOP_TESTS := \
+  top_reasm_attack:82 \
   top_line_rate:62 \
   top_syn_flood:76 \
+  top_reasm_fill:84 \
+  top_reasm_cut:81 \
+  top_reasm_directed:83 \
+  top_ret_flood:90 \
+  top_ret_stale:80 \
   top_rejoin_span:69 \
   top_reload_wrap:74 \
   top_slow_writeback:58 \
@@ -52,13 +58,7 @@ TOP_TESTS := \
   top_reset_access:55 \
   top_ret_legit:77 \
   top_ret_forged:78 \
-  top_ret_window:79 \
-  top_ret_stale:80 \
-  top_ret_flood:90 \
-  top_reasm_cut:81 \
-  top_reasm_attack:82 \
-  top_reasm_directed:83 \
-  top_reasm_fill:84
+  top_ret_window:79
 
 # Every test shares one build of the block in a simulator that takes prebuilt
 # parts. The table size is a register, which each test sets at start-up.
@@ -83,18 +83,17 @@ endef
 
 top_retransmit_KNOWN := the retained copy is not connected, so the changed copy below the scan point leaves unscanned without a conflict alert and the copy below the acknowledgement point leaves with its payload
 top_ret_legit_KNOWN  := the retained copy is not connected, so resends and keep-alive probes below the acknowledgement point leave with their payload and STRIPPED stays 0
-top_ret_forged_KNOWN := the retained copy is not connected (an acknowledgement above the scan point passes, changed resends leave), and even as specified a changed resend across the acknowledgement point leaves its changed bytes below that point unscanned
+top_ret_forged_KNOWN := the retained copy is not connected, so an acknowledgement above the scan point passes and changed resends leave
 top_ret_window_KNOWN := the retained copy is not connected, so segments past RETAIN_WINDOW leave and changed resends at the acknowledgement point leave without a conflict alert
 top_ret_flood_KNOWN  := the retained copy is not connected, so changed 64 B resends leave and no resend is refused as busy
 top_ret_stale_KNOWN  := the retained copy is not connected, so no segment is refused for want of a page, released bytes leave with their payload and no release record is written
-top_new_flows_KNOWN  := a new UDP flow in every 64 B frame stalls ingress (49.0 Gb/s taken, 46,899 stall cycles, no insert refused)
-top_accounting_KNOWN := seven expiry records come up to 1.5 us later than one tick plus 3 us at TICK_NS 16
-top_expiry_race_KNOWN := a packet that rejoins an expired cell after its write-back snapshot is counted in no flow-end record and starts no flow (DR-6)
-top_split_KNOWN          := the six reversed flows' held segments are refused at the top level (HELD_SEGMENTS 0), so their frames never leave and their hits are missing
-top_reasm_cut_KNOWN      := every segment above the scan point is refused at the top level (HELD_SEGMENTS 0, HELD_DROPS 261), and 72 inserts are refused (REFUSED_INSERTS), which the model does not follow, so cut flows lose frames, hits and verdicts
+top_new_flows_KNOWN  := the model has no rule for refused inserts and expects table-full records for the 4,323 inserts refused at line rate (100.00 Gb/s taken, no stall cycle)
+top_expiry_race_KNOWN := in the relocation phase 23 of 210 flows are refused inserts (REFUSED_INSERTS 22, TABLE_FULL 1) and end in no flow-end record; the DR-6 race phase passes
+top_jumbo_pages_KNOWN    := with a three-cycle refusal wait the flow table refused 19 inserts behind relocations and their flows lost their first frame's context (hit offsets and state lines differ from the model); the longer wait behind a relocation is not yet measured here
+top_split_KNOWN          := read-back frames of held segments leave with other verdicts and mirror flags than the model gives (frames 342 and 472 sent, not dropped; frame 370 without its mirror flag)
+top_reasm_cut_KNOWN      := hits in read-back frames are lost (HITS 110 against 258) and read-back frames leave with other verdicts and mirror flags than the model gives
 top_reasm_attack_KNOWN   := every segment above the scan point is refused at the top level (HELD_SEGMENTS 0, HELD_DROPS 420), so none of the model's 28 conflict and 28 unchecked-overlap alerts is raised, and 55 inserts are refused (REFUSED_INSERTS), which the model does not follow
-top_reasm_directed_KNOWN := every segment above the scan point is refused at the top level (HELD_DROPS 69, HELD_SEGMENTS 0), so no held frame is read back and no conflict alert or release record is written, and the egress strip checker fires 125 times
-top_reasm_fill_KNOWN     := the three held 4,000 B frames are refused at the top level (HELD_DROPS 3, HELD_SEGMENTS 0), so they never leave and their hits are missing
+top_reasm_directed_KNOWN := held frames read back by the store never leave, a flow's state line misses two packets, and the egress payload checker fires
 
 $(foreach test,$(TOP_TESTS),$(eval $(call top_test,$(word 1,$(subst :, ,$(test))),$(word 2,$(subst :, ,$(test))))))
 
