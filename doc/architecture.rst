@@ -135,7 +135,10 @@ R6
    half-open rule of section 5.3 decides which context wins.
 R7
    A task's update of a cell is written in one cycle, so a write-back snapshot
-   sees a cell either before or after every task.
+   sees a cell either before or after every task. A snapshot waits while a
+   lane holds a context closed by expiry, and a frame on a cell ended by its
+   teardown snapshot starts a new flow, so it is counted in exactly one
+   flow-end record.
 R8
    A reference returns only after its completion has entered the egress
    order, so a later residency of the flow in another engine can't overtake
@@ -217,16 +220,40 @@ raises a table-full event, and the flow is untracked. Records are never
 evicted to make room. Fingerprints change in the cycle the matching write
 enters the write queue.
 
-Slot-changing write-backs are taken one every two cycles and answered in
-arrival order. An insert reads its fingerprints as it is queued, and at the
-head of the queue the fingerprint writes made since that read are applied
-from a history of the last eight, so it never takes a slot that an insert
-ahead of it took. Half-open writes, deletes and inserts that find a free slot
-and no candidate with their own fingerprint then take one write stage each,
-two cycles for an insert. An insert whose candidates hold its own
-fingerprint (it must read their key lines) or that must relocate runs alone
-in ``hd_ftab_slow`` after the stage has drained, and the queued inserts behind
-it read their fingerprints again.
+Slot-changing write-backs are taken one every two cycles. Each carries the
+binder's ID, and its answer returns the ID, so answers leave in the order
+the operations finish. An insert reads its fingerprints as it enters a queue
+of four, and at the head of the queue the fingerprint writes made since that
+read are applied from a history of the last sixteen, so it never takes a
+slot that an insert ahead of it took or holds. Half-open writes, deletes and
+inserts that find a free slot and no candidate with their own fingerprint
+then take the write stage, two cycles for an insert.
+
+An insert whose candidates hold its own fingerprint and that has a free
+candidate goes to ``hd_ftab_own``, which has eight places. It holds that free
+slot while the key lines of the matching candidates are read, one read per
+bucket on the table port, and the operations behind it go on. When the reads
+are back it takes the write stage ahead of the queue, with the slot of its
+own record if a key line holds its key, or else with the held slot. An insert
+that must relocate runs alone in ``hd_ftab_slow``, which starts only after
+the write stage and ``hd_ftab_own`` are empty, so no slot that it moves is
+held. Inserts queued while it runs are queued without a fingerprint read and
+read again at the head.
+
+An insert is refused when the queue has been full for three cycles, or for
+1,023 cycles while ``hd_ftab_slow`` runs. It is answered at once as an insert
+that found no place, but it raises no event and is counted in
+REFUSED_INSERTS. The short wait rides out single-cycle hazards of the write
+stage, which is fully loaded at one insert every two cycles. The long wait
+outlasts one relocation, because a refused insert loses its flow's context,
+and with a wait of three cycles a single relocation under 9,000 B frames
+refused 19 inserts in ``top_jumbo_pages``. Behind a relocation the
+write-back port therefore waits up to 1,023 cycles.
+
+The fingerprints are kept in two banks by bucket parity, and each bank in two
+halves by row parity. A lookup or an insert reads its two buckets in one
+cycle unless both fall in different rows of one half (one read in four), and
+then in two.
 
 5.3 Half-open flows
 -------------------
@@ -282,10 +309,26 @@ detach of a firing tick never need a search. The head written last is
 forwarded to the op behind it. An append writes one entry word of the head
 block, or a new block with its link to the old head, and then the flow's
 timer field, both with byte strobes, and these writes leave in append order.
-A firing tick's chain is read one block at a time, only after every write
-queued ahead of its detach has gone out, and each block is freed once read.
-Free blocks come from an on-chip recycle queue of 512, then from a chain in
-HBM linked through word 0, then from blocks never used since the clear.
+A firing tick's chain is read block by block, only after every write queued
+ahead of its detach has gone out, and each block is freed once read. Free
+blocks come from an on-chip recycle queue of 512, then from a chain in HBM
+linked through word 0, then from blocks never used since the clear.
+
+Each block of a chain costs one memory latency, because its link is known
+only when it arrives. Up to eight chains are therefore walked at once, and
+a tick fires whenever a walk register is free rather than when the last walk
+has ended. Walked one at a time, the chains left expiries later than one
+tick past the deadline in ``age_wheel`` (lists of six blocks at a tick of
+2 us) and in ``top_accounting`` (one block per tick at TICK_NS 16). A block
+read carries its walk number in its tag and lands in a line queue of eight,
+whose place is reserved when the read is issued, so a response is never
+refused. The line queue and the entry queue behind it serve the walks in
+arrival order, since the entries of different ticks are independent.
+
+A table clear empties the queue of block and timer field writes, which can
+drop an arm between its two writes. The pair then restarts, so the first arm
+after the clear writes its block, because a reused block left with an older
+link would be walked into a foreign chain.
 
 A visit holds one of 32 visit registers from its record read to its outcome.
 The outcome is computed in a pipeline of 17 stages: deadline, the earlier of
@@ -303,8 +346,10 @@ the write that made it has entered the memory queue, so a visit read issued
 after the notice sees the new owner.
 
 A sweep starts at every change of the load number. It waits for the visits
-in progress to finish, for 4,097 ticks to fire and for the visits in progress
-then to finish, and then sets the load floor that the loader checks.
+in progress to finish and for 4,097 ticks to fire. It then waits for the
+walks still in progress, for the entries they queued to start their visits
+and for those visits to finish, and then sets the load floor that the loader
+checks.
 
 6 Memory interface
 ==================
@@ -334,12 +379,12 @@ the scan point is a retransmission and is forwarded. A segment above the scan
 point is to be held in the segment store (256K chunks of 256 bytes in HBM,
 with an on-chip holder table of 16K flows of up to eight runs, at most eight
 holes and 1 MB per flow, eviction of the largest holder with exactly one
-event, and read-back two frames ahead of the lane). The segment store is
-built as a unit (section 7.2) but not connected. Until it is, a segment above
-the scan point is forwarded unscanned,
-the skipped range is announced in a gap alert, and the scan point moves past
-it with the automaton returned to the root, the same treatment an eviction
-gives a gap.
+event, and read-back two frames ahead of the lane). The engine offers such a
+segment to the store and completes its task without the frame once it is
+held, or drops the frame when the store refuses it. An in-order segment of a
+flow with a holder is offered to the store before it is scanned. When the
+store answers RUN, the lane keeps the task, and with it the cell's
+reference, until the END delivery, and scans the read-back frames between.
 
 The rules for the segment store, settled ahead of its RTL, are these. On
 overlap the first-arrived data wins. Overlapping bytes are compared when both
@@ -355,48 +400,320 @@ which the receiver discards a first copy that the block scanned (section 10).
 7.1 Retained copy
 -----------------
 
-The retained copy is part of the segment store and is not built yet. Its
-design is settled as follows. Every TCP payload byte forwarded at or above
-the scan point is also written to the retained store, a region of 4 KB pages
-in HBM (1M pages by default, the size a register), and kept until the other
-direction acknowledges it. A direction's retained span therefore runs from the
-peer's acknowledgement point to the scan point.
+Every TCP payload byte forwarded at or above the scan point is also written
+to the retained store, a region of 4 KB pages in HBM, and kept until the
+other direction acknowledges it. The acknowledgement point of a direction is
+the highest acknowledgement number carried by an accepted segment of the
+other direction. It only moves forward and never passes the direction's scan
+point, and the bytes between it and the scan point form the direction's
+retained span. The rules of this section are settled. The retained store is
+built as the unit ``hd_ret``, and ``hd_egress`` removes payloads as the
+Hiddenite-DPI Interface specification gives in section 3.7. The engine side
+that applies the rules is not built, so they don't hold at the top level yet.
 
-A direction with a non-empty span owns a retainer, a page table of 256
-entries in HBM. Stream byte s lies in the page of entry (s / 4096) mod 256, at
-offset s mod 4096, so a byte is found by arithmetic and never by a walk. The
-state line holds, per direction, the retainer number, the acknowledgement
-point and the page that holds the scan point, so an append at the scan point
-reads nothing from HBM. Only a segment that crosses into a new page allocates
-one and writes its entry, and only a comparison reads the page table and then
-the data. Pages and retainers come from on-chip bitmap allocators like the
-chunk allocator. A page is freed when the acknowledgement point passes its
-end, and a retainer when its span is empty or the flow ends.
+Byte classes
+~~~~~~~~~~~~
 
-The bytes of a segment below the scan point are handled by their place
-relative to the acknowledgement point, as the table below gives.
+A segment that carries ACK is checked first. When the other direction's ISN
+is known and the acknowledgement lies above that direction's scan point, the
+segment acknowledges bytes that were never forwarded. It is dropped, counted
+in ACK_AHEAD_DROPS and changes no state. A segment that is dropped by any
+rule moves nothing, its acknowledgement included. The acknowledgement of a
+segment that is forwarded, whole or stripped, moves the acknowledgement
+point when it lies above it.
 
-============================================ ====================================================
-Bytes                                        Action
-============================================ ====================================================
-at or above the acknowledgement point        read from the retained store and compared; equal
-                                             bytes are forwarded, a difference raises a conflict
-                                             alert and the segment is dropped
-wholly below the acknowledgement point       forwarded with the payload removed, lengths and
-                                             checksums rewritten by ``hd_egress``, counted
-acknowledgement above the other direction's  dropped and counted, moves nothing
-scan point
-============================================ ====================================================
+The bytes of a segment below its direction's scan point are then treated as
+the table below gives. The first row that matches applies. A stripped
+segment is forwarded with its payload removed (Interface specification,
+section 3.7), and STRIPPED counts the segments that lost at least one byte.
+A segment with no payload is forwarded unchanged. A stripped segment changes
+no state of its own direction.
 
-The span is bounded by RETAIN_WINDOW, at most 255 pages counted in pages
-touched, so two live pages never share a page-table entry. An in-order segment
-that would take the span past it, or that finds no free page or retainer, is
-dropped and counted, and ingress never waits for the store. Bytes
-unacknowledged for longer than RETAIN_AGE are released by ``hd_age`` through a
-control task, with one event for the direction, and later retransmissions of
-them are stripped like acknowledged ones. Retained-store reads take the
-segment share of ``hd_mem``, and when comparisons back up past that share,
-further segments below the scan point are dropped and counted.
+============================================== ===============================================
+Segment                                        Action
+============================================== ===============================================
+one byte, seq equal to the scan point minus    stripped without comparison (keep-alive probe),
+one                                            counted in STRIPPED
+starts below the acknowledgement point         stripped without comparison, counted in
+                                               STRIPPED
+starts at or above the acknowledgement point   its bytes below the scan point are compared with
+                                               the retained copy (table below)
+============================================== ===============================================
+
+A segment that starts below the acknowledgement point and ends above it is
+stripped too, so that no byte that the copy can't check leaves, even after a
+forged acknowledgement. A legitimate retransmission of that kind draws an
+acknowledgement from the receiver, after which the sender's next
+retransmission starts at or above the point and is compared.
+
+The outcomes of a comparison are given in the table below. A conflict alert
+carries the segment's own sequence number and payload length.
+
+====================================== ========================================================
+Comparison                             Action
+====================================== ========================================================
+every byte equal                       the segment goes on as if not compared (an in-order
+                                       segment is then scanned from the scan point)
+a byte differs                         conflict alert, segment dropped, counted in
+                                       RETAIN_CONFLICTS, no state change
+16 comparisons already in progress     segment dropped, counted in RETAIN_BUSY_DROPS, no
+                                       state change
+HBM read error                         forwarded, compared range announced in a gap alert,
+                                       counted in MEM_ERRORS
+====================================== ========================================================
+
+The bytes of an in-order segment from the scan point on are appended to the
+span. The span is bounded by RETAIN_WINDOW, counted in pages touched: the
+pages of 4,096 sequence numbers from the one holding the acknowledgement
+point to the one holding the segment's last byte, (((end - 1) >> 12) -
+(ack >> 12)) mod 2^20 + 1. Because RETAIN_WINDOW is at most 255, two live
+pages never share a page-table entry. An in-order segment that would pass
+RETAIN_WINDOW is dropped and counted in RETAIN_WINDOW_DROPS, and one that
+needs a page or a retainer when none is free is dropped and counted in
+RETAIN_FULL_DROPS. Neither changes any state, and the sender retransmits.
+Ingress never waits for the store. Of RETAIN_PAGES pages and retainers,
+RETAIN_PAGES - 1 are usable, because page 0 and retainer 0 are never used.
+
+Held segments are retained when the lane delivers them at read-back, not
+when they arrive, and their bytes are appended like in-order bytes. A
+read-back frame is always delivered. When its bytes would take the span
+past RETAIN_WINDOW, the acknowledgement point first moves up by whole pages,
+just far enough for the frame to fit, and the pages below it are freed.
+Each such move is counted in RETAIN_SLIDES, and later retransmissions below
+the moved point are stripped.
+
+A direction whose span is not empty is released when its acknowledgement
+point has not moved for RETAIN_AGE x 16 wheel ticks. The state line keeps
+bits [11:4] of the wheel position at which the point last moved or the span
+became non-empty, and a visit releases the direction when the current bits
+[11:4] less that value, modulo 256, are at least RETAIN_AGE. The release
+therefore comes between 16 RETAIN_AGE - 15 and 16 RETAIN_AGE ticks after
+the point last moved, later only by the wheel's own backlog, because the
+wheel places the flow's entry no later than that tick. The visit releases
+each aged direction through a control task: its acknowledgement point moves
+to its scan point, its pages and retainer are freed and exactly one release
+record is written for it, counted in RETAIN_RELEASES. Later retransmissions
+of its bytes are stripped. A flow's spans are freed without a record when
+its record is deleted.
+
+State line
+~~~~~~~~~~
+
+The state line holds, per direction, the retainer, the page that holds the
+scan point and the distance from the acknowledgement point to the scan
+point, so an append reads nothing from HBM. These fields and the age tick
+take 136 bits, which the 512-bit line could not hold as it stood. Room is
+made by three changes: the window edge is replaced by the advertised window
+(the edge is the acknowledgement point plus the window shifted by its
+scale), the byte count is not stored because the stream offset of the scan
+point gives it, and the last time is kept in units of 1,024 ns. The layout
+that the engine side will take is given in the table below. The RTL's
+``hd_state_line_t`` still has the layout of the Interface specification,
+section 4.2.
+
+=========== ===================================================================
+Bits        Field
+=========== ===================================================================
+219:0       direction 0 block
+439:220     direction 1 block
+447:440     load number
+487:448     last time, bits [49:10] of the timestamp in ns
+511:488     holder, flags, verdict and state, as in section 4.2 of the
+            Interface specification
+=========== ===================================================================
+
+The per-direction block of 220 bits is given in the table below.
+
+=========== ===================================================================
+Bits        Field
+=========== ===================================================================
+31:0        next sequence number (the scan point)
+63:32       ISN
+75:64       stream offset wrap count
+87:76       automaton state
+103:88      window, the other direction's last advertised window
+107:104     window scale
+139:108     packets
+147:140     TCP flags seen
+151:148     ISN valid, FIN seen, FIN acknowledged, RST seen (bit 148)
+171:152     retainer, 0 for none
+191:172     retained page that holds the last byte below the scan point, 0 for
+            none
+211:192     acknowledgement distance, the scan point minus the acknowledgement
+            point
+219:212     acknowledgement tick, bits [11:4] of the wheel position when the
+            acknowledgement point last moved or the span became non-empty
+=========== ===================================================================
+
+A direction's byte count in flow-end records becomes the stream offset of
+its scan point, less one once its FIN has taken effect. The last time of a
+flow-end record becomes the latest time, at or before the record's own
+time, whose bits [49:10] equal the stored field.
+
+Store layout and registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The region at RETAIN_BASE (4 KB aligned) holds RETAIN_PAGES pages of 4 KB,
+followed by one retainer of 1 KB for each page. Page p is at RETAIN_BASE +
+4,096 p and retainer r at RETAIN_BASE + 4,096 RETAIN_PAGES + 1,024 r. A
+retainer is a page table of 256 entries of 4 bytes. Entry e holds the page
+of the sequence numbers whose bits [19:12] equal e in bits [19:0], with bit
+31 set when valid, so a byte is found by arithmetic and never by a walk.
+Page 0 and retainer 0 are never used, so 0 in a state-line field means none.
+
+The registers planned for the register map are listed in the table below.
+They are inputs of ``hd_ret`` and not yet in ``hd_host``.
+
+====== ================== ====== ============ ===================================================
+Offset Name               Access Reset        Description
+====== ================== ====== ============ ===================================================
+0x110  RETAIN_BASE_LO/HI  RW     0            HBM retained-store base, 4 KB aligned
+0x118  RETAIN_PAGES       RW     0x00100000   [20:0] pages, 256 to 2^20; written while
+                                              CTRL.ENABLE is clear, before a table clear
+0x11C  RETAIN_WINDOW      RW     0x000000FF   [7:0] span limit in pages touched, 1 to 255; 0
+                                              acts as 1
+0x120  RETAIN_AGE         RW     0x00000000   [7:0] release age in units of 16 wheel ticks,
+                                              0 = no release by age
+====== ================== ====== ============ ===================================================
+
+The planned counters are listed in the table below.
+
+===== =================== ============================================================
+Index Name                Counts
+===== =================== ============================================================
+48    RETAIN_WINDOW_DROPS in-order segments dropped at the RETAIN_WINDOW limit
+49    RETAIN_FULL_DROPS   in-order segments dropped for want of a page or a retainer
+50    RETAIN_BUSY_DROPS   segments dropped with 16 comparisons in progress
+51    ACK_AHEAD_DROPS     segments dropped for an acknowledgement above the other
+                          direction's scan point
+52    STRIPPED            segments forwarded with their payload removed
+53    RETAIN_CONFLICTS    segments dropped because they differ from the retained copy
+54    RETAIN_RELEASES     release records written
+55    RETAIN_SLIDES       acknowledgement points moved up for a read-back frame
+===== =================== ============================================================
+
+A release record is an event record of kind 6 and reason 1. Bit 0 of its
+flags is the direction, and its body holds, from byte 24, the
+acknowledgement point before the release (4 bytes), the scan point (4 bytes)
+and the number of pages freed (2 bytes).
+
+Retained store unit
+~~~~~~~~~~~~~~~~~~~
+
+The ports of ``hd_ret`` are listed in the table below. Each engine has its
+own request port, and requests are taken at one per cycle from all engines
+and the age port together.
+
+================ ========================= ============ =========================================
+Port             Interface                 Peer         Use
+================ ========================= ============ =========================================
+req              hd_ret_req_if.store       hd_tcp       append, compare, acknowledgement and
+                                                        release, per engine
+age              hd_ret_age_if.store       hd_age       release of a direction aged out, after
+                                                        its control task let go of the span
+frame_rd         hd_frame_rd_if.client     hd_pbuf      frame bytes for appends and comparisons
+mem              hd_mem_if.client          hd_ret_mem   pages and page tables
+events           hd_event_if.src           hd_host      release records
+retain_base,     inputs                    hd_host      RETAIN_BASE, RETAIN_PAGES, RETAIN_WINDOW
+retain_pages,
+retain_window
+clear            input                     hd_host      table clear, which frees every page and
+                                                        retainer
+stats            output                    hd_top       counter increments
+================ ========================= ============ =========================================
+
+A request carries the cell, the operation, the direction's span fields and,
+for an append or a comparison, the sequence range and the frame handle with
+the frame offset of its first byte. An acknowledgement carries the new
+acknowledgement point. Every response names its cell and gives one of the
+outcomes of the table below. Responses of one engine can return out of
+request order, at most one in a cycle. An engine sends one request of a
+flow at a time and keeps the frame in the frame store until the response.
+
+=========== ======================================================================
+Outcome     Meaning
+=========== ======================================================================
+DONE        appended, acknowledged or released; the response gives the new
+            retainer, scan page and acknowledgement distance
+EQUAL       the compared bytes equal the retained copy
+DIFFER      a compared byte differs from the retained copy
+WINDOW      the append would take the span past RETAIN_WINDOW pages
+FULL        the append needs more pages than the page pool holds, or a retainer
+            when none is free
+BUSY        16 comparisons are queued or in progress
+ERROR       an HBM read of the comparison ended in an error, or a page-table
+            entry it needed was not valid
+=========== ======================================================================
+
+A request passes an intake register and a decision stage. The decision
+answers WINDOW, FULL and BUSY at once, answers an acknowledgement that frees
+no page, and takes an append's pages and retainer, so requests are decided
+at one per cycle. Appends then go to a write side and the other requests to
+a read side, each with its own job queue. Requests wait after reset and
+after a table clear until both allocators have swept their bitmaps and the
+page pool is full. A table clear must come while no request is in progress,
+as the start-up procedure of the Interface specification, section 10.1, has
+it.
+
+Pages and retainers come from two allocators of the design of the chunk
+allocator: a bitmap of 64-bit words in on-chip RAM, a summary flop per word
+and a flop per group of 64 words, searched by priority encoders. At 1M
+pages each bitmap is 16,384 words, and the two take 256 KB. A pool of 16
+pages and one of 4 retainers are kept filled from the allocators, one a
+cycle each, so one append can take up to five pages at once and a request
+never waits while an allocator checks out its next word.
+
+The write side streams appends without a gap between frames. It reads each
+frame from the first beat that holds payload, or from beat 0 when the
+payload passes the frame's first page, because only beat 0 of a page
+returns the next page. It writes the page-table entry of each new page, then
+the payload as masked lines, one a cycle. It answers DONE once the last
+write of the append is accepted by ``hd_mem``, so a later comparison reads
+the new bytes. ``ret_rate`` measures 0.37 appends per cycle for payloads of
+1 to 10 bytes from 20 engines, against 0.35 needed at 148.8 Mpps.
+
+The read side has four readers, and jobs go to the first idle one. Each
+reader runs one job at a time with eight of the unit's 32 read tags, so
+comparisons and frees of different flows overlap their HBM reads. A
+comparison reads the page-table entries of its pages other than the scan
+page, then streams its data lines through the reader's ring of eight tags
+and compares them with the frame's bytes, so it takes two HBM round trips
+plus its lines. An acknowledgement that frees
+pages, or a release, walks the freed pages one a cycle, reading a
+page-table line only when the walk enters it, and answers after the walk.
+Its answer waits for those reads, because a later append may write the same
+entries. A freed span's retainer is freed after its pages. The write side and the readers share the frame read port beat by beat in
+turn, and each response goes back to the one that asked. The readers'
+responses, frees and release records leave one of each a cycle.
+
+``hd_ret_mem`` shares the segment port of ``hd_mem`` between ``hd_seg`` and
+``hd_ret``. It alternates between them, keeps a stalled request on the port
+until it is taken, and steers each response by the top bit of its tag, which
+is clear for ``hd_seg`` and set for ``hd_ret``.
+
+Payload removal
+~~~~~~~~~~~~~~~
+
+``hd_egress`` strips a frame released with its strip bit set. Every frame
+crosses one pipeline of nine stages as a unit: an ordinary beat is a unit of
+its own, and a stripped frame is the unit of its header beats, up to four,
+while its payload beats are read and dropped. The TCP checksum is summed
+afresh over the pseudo-header and the TCP header, so no payload byte is
+needed, and the IPv4 checksum is updated for the new total length. All
+stages move together, so frames keep their order at one unit a cycle, and every beat takes nine cycles more to leave. A stage holds at most two adder levels. ``egress_strip_rate`` measures
+0.54 stripped frames of 64 to 128 B a cycle against the 0.35 of 148.8 Mpps.
+The checksums of every stripped frame are checked by the testbench's own
+reference and, in ``egress_strip``, by Scapy.
+
+State
+~~~~~
+
+``hd_ret`` and ``hd_ret_mem`` have a testbench of their own with a
+reference model. The engine side is not built: ``hd_tcp`` sends no request,
+``hd_age`` neither ages spans nor drives the age port, ``hd_host`` has none
+of the registers or counters above, and ``hd_top`` instantiates neither ``hd_ret`` nor ``hd_ret_mem``, so
+``hd_seg`` keeps the segment port to itself. Bytes below the scan point are therefore forwarded unchecked at
+the top level, and no frame is stripped.
 
 7.2 Segment store boundary
 --------------------------
@@ -404,16 +721,15 @@ further segments below the scan point are dropped and counted.
 The segment store ``hd_seg`` holds the segments that arrive above the scan
 point, reads them back when the scan point reaches them, and evicts the
 largest holder when the segment region runs low. It is built as its own unit
-and is not yet connected in ``hd_top``, so the interim rule of section 7
-still applies at the top level. Its ports are listed in the table below. Each
-port marked per engine is an array of 20 interfaces, one for each engine's
-``hd_tcp``.
+and connected in ``hd_top``. Its ports are listed in the table
+below. Each port marked per engine is an array of 20 interfaces, one for each
+engine.
 
 ================ ========================= ============ =========================================
 Port             Interface                 Peer         Use
 ================ ========================= ============ =========================================
-hold             hd_seg_hold_if.store      hd_tcp       hold request and its outcome, per engine
-flow             hd_seg_flow_if.store      hd_tcp       scan-point advance, eviction and release
+hold             hd_seg_hold_if.store      engine lane  hold request and its outcome, per engine
+flow             hd_seg_flow_if.store      engine lane  scan-point advance, eviction and release
                                                         of a holding flow, per engine
 deliver          hd_seg_dlv_if.store       engine lane  read-back frames, skipped ranges and the
                                                         end of a run, per engine
@@ -446,9 +762,12 @@ A hold request carries the cell, the holder index from the state line (or
 none), the slot and flow ID, the direction, its scan point, the segment's
 sequence range, its FIN bit and the frame handle and record. Every sequence
 number is compared as its offset from that scan point, so the rules hold
-across the 2^32 wrap. Requests are taken at one per cycle from all engines
-together, and the outcome returns to the asking engine, always accepted,
-five cycles after acceptance. Every response names its cell. The outcomes
+across the 2^32 wrap. Each engine port holds one request in a register and
+is ready again once the holder pipeline has taken it, and the pipeline takes
+one request per cycle from all engines together. The outcome returns to the
+asking engine, always accepted, six cycles after the pipeline takes the
+request, so at least seven cycles after the port accepts it. Every response
+names its cell. The outcomes
 are listed in the table below. A held frame leaves the engine's ownership at once. The
 engine completes its task without a frame, and the store frees the frame's
 pages after the copy. The engine raises the unchecked-overlap alert itself,
@@ -462,7 +781,7 @@ HOLES             the segment would make a ninth run of the flow
 BYTES             the flow's held payload would pass 1 MB
 SHARE             fewer free chunks than the frame needs plus the chunks
                   promised to queued copies plus one largest frame (38
-                  chunks), or 10 frames waiting for their copy (the segment
+                  chunks), or 9 frames waiting for their copy (the segment
                   write share exhausted)
 TABLE             a new holder is needed, the holder table is full and the
                   largest holder has fewer than 64 chunks
@@ -485,29 +804,47 @@ Read-back and overlap
 An engine sends at most one hold or flow request per flow at a time and
 waits for its response, and for END after a RUN, before the next. An engine
 sends an advance request when a flow with a holder takes an in-order
-segment. The request gives the direction, the segment's range and
-its frame handle. When no run of the direction starts at or below the
-segment's end, the answer is NONE. When the segment overlaps a run, its bytes
-are to be compared with one held frame at a time: the frame is read back,
-compared in the frame store and its pages freed, then the next one. A
-difference answers CONFLICT, and the engine drops the in-order segment with
-a conflict alert and leaves the flow unchanged. Otherwise the answer is RUN.
-The segment is scanned to its end, which is equivalent to scanning the held
-copy because the bytes were found equal. Every run that starts at or below
-the segment's end leaves the holder and is read back.
+segment. The request gives the direction, the segment's range, its frame
+handle and its payload offset. The frame must stay in the frame store until
+the response, because the store reads its bytes. When no run of the
+direction starts at or below the segment's end, the answer is NONE. When
+runs start at or below the end but none below it, the answer is RUN at once.
+
+When a run starts below the segment's end, the held frames that start below
+the end are compared with the segment one at a time, in sequence order.
+Each is read back into the frame store as for a delivery but keeps its
+chunks. The comparison then reads both frames through the frame read port,
+64 bytes at a time, and frees the read-back's pages before the next frame is
+read back. The first difference ends the comparison, and the answer is
+CONFLICT. The engine drops the in-order segment with a conflict alert and
+leaves the flow unchanged, and the holder keeps its runs. When every
+compared byte is equal, the answer is RUN. The segment is scanned to its
+end, which is equivalent to scanning the held copies because their bytes
+were found equal, and every run that starts at or below the segment's end
+leaves the holder and is read back again.
+
+A comparing flow holds at most one read-back in the frame store, so a
+segment over 64 held frames needs no more pages than one over a single
+frame, and its reservation waits behind the 1,130-page reserve like any
+other. The answer goes back through the holder pipeline as a second pass of
+the advance, which takes the runs or answers CONFLICT. The holder entry is
+not locked in between. Its engine waits for the answer, so only an eviction
+mark can reach the entry, and a mark leaves its runs alone. Advances are
+taken while fewer than 25 comparisons wait for their answer, and a further
+advance waits at its port.
 
 After RUN the run's frames are written back into the frame store and
 delivered to the cell in sequence order on the deliver port, at most two
 frames ahead of the lane. The lane returns a credit for every frame it has
 finished, naming the cell. A delivered frame carries its new handle, its
 range and the number of leading bytes already scanned, which the scanner
-skips. Two held frames that overlap are both in the frame store before the
-first is scanned, and their common bytes are compared. A difference drops
-the later-arrived frame with a conflict alert. An END delivery follows the
-last frame, and its holding bit tells whether the flow keeps its holder. A
-chunk is freed once its data has arrived. At most 12 jobs are read back at
-once, and a reservation that would leave fewer than 1,130 free pages in the
-frame store waits.
+skips. Two held frames that overlap are to be both in the frame store before
+the first is scanned, with their common bytes compared and the later-arrived
+frame dropped on a difference. That comparison is not built. An END delivery
+follows the last frame, and its holding bit tells whether the flow keeps its
+holder. A chunk is freed once its data has arrived. At most 12 jobs are read
+back at once, comparisons included, and a reservation that would leave fewer
+than 1,130 free pages in the frame store waits.
 
 Eviction and release
 ~~~~~~~~~~~~~~~~~~~~
@@ -532,31 +869,74 @@ one event.
 
 A failed chunk write or read-back turns the frame's range into a skipped
 range announced like an eviction gap. The store never stalls ingress. A
-hold waits only for the arbiter and for an op in flight on its holder, a
-few cycles, and a hold that finds no room is answered SHARE.
+hold waits for the arbiter, for an op in flight on its holder and for room
+in the copy and move queues, and a hold that finds too few free chunks is
+answered SHARE.
 
-The on-chip storage at full size is given in the table below. The frame
-records exceed the 1.6 MB that section 9 allows for the holders, mainly
-because each record keeps the 64-bit arrival time and the descriptor fields
-that the read-back writes into the frame store.
+The on-chip storage at full size is given in the table below. A frame
+record keeps the low 40 bits of the arrival time, and the read-back rebuilds
+the upper bits from the present time, so a frame held longer than 2^40 ns
+(about 18 minutes) comes back with a time that is wrong by a multiple of
+2^40 ns. The store still takes 8.9 MB against the 1.6 MB that section 9
+allows for the holders. The frame records keep the descriptor fields that the
+read-back writes into the frame store, and the holder table keeps eight runs
+of 140 bits for every holder.
 
 ======================== ============================== ==========
 Store                    Shape                          Size
 ======================== ============================== ==========
 holder table             16K x 1,178 bits               2.4 MB
-frame records            256K x 177 bits                5.8 MB
+frame records            256K x 153 bits                5.0 MB
 chunk links, next frames 2 x 256K x 18 bits             1.2 MB
 chunk bitmap             4,096 x 64 bits, 4,096 flops   32 KB
 holder classes           128 x 256 x 64 bits            256 KB
 ======================== ============================== ==========
 
+Synthesis of the whole unit at the slow corner missed the clock by 1,169 ps
+before repair (``make synth TOP=hd_seg FLIST='rtl/common/common.f
+rtl/common/prims.f rtl/seg/seg.f'``), in the read-back job queue, the chunk
+allocator and the path from the holder arbiter to the holder RAM. The job
+queue now carries only the run fields that the read-back uses, the arbiter
+and the read-back walker register their choice before the RAM read, the
+allocator no longer reads its summary at checkout, and the engine ports
+have a request register each. Two later runs of the same target were
+stopped by the machine's out-of-memory killer at about 5.5 GB, so the
+figure after these changes is known only for the modules, each synthesized
+alone by ``make synth TOP=<module>`` with the same file lists. The table
+below gives their worst slack before repair. A module's ports carry a fifth
+of the period as input and output delay, so a path that starts at a port
+fed by a register inside the unit is shown with about 470 ps too little
+slack.
+
+================= =========== ==========================================================
+Module            Worst slack Worst path
+================= =========== ==========================================================
+hd_seg_hold       -121.7 ps   from the port ``read_room`` to the registered op; every
+                              path between registers meets the clock
+hd_seg_commit     +41.5 ps    from the port ``alloc_valid`` to the recycled holder queue
+hd_seg_read       -18.8 ps    from the walked slot to the slot registers
+hd_seg_write      +362.0 ps
+hd_seg_cmp        +284.2 ps
+hd_seg_chunks     -29.1 ps    from the cached word through the checkout to the
+                              operation's word register
+hd_seg_classes    -146.8 ps   from the word RAM read to the class counts
+hd_seg_copy       +62.7 ps
+hd_seg_evict      +97.5 ps
+================= =========== ==========================================================
+
+The paths of ``hd_seg`` itself (the frame record and link RAMs, the
+read-back job queue and the shared ports) are not covered by these runs.
+
 The unit has a testbench of its own with a reference model. The comparison
-of overlapping bytes is not built. An advance that overlaps a run is
-answered RUN without the comparison, and a read-back never drops a
-later-arrived frame, so CONFLICT is never given and the drop bit of a
-delivery is always clear. ``hd_pbuf`` has no reservation or write port for
-read-back yet, and ``hd_tcp``, ``hd_engine``, ``hd_bind`` and ``hd_top`` do
-not use the unit, so the interim rule of section 7 applies at the top level.
+of two overlapping held frames is not built, so a read-back never drops a
+later-arrived frame and the drop bit of a delivery is always clear.
+``hd_tcp`` and ``hd_engine`` use the hold, flow and deliver ports, and their
+unit test plays the store with a scripted responder
+(``make test T=engine_store``). ``hd_pbuf`` takes read-back frames into
+reserved pages, and ``hd_top`` keeps STATUS.CLEAR_BUSY set after reset until
+the store is ready, about 4,100 cycles. A flow whose insert is refused while
+it holds segments is not released, because ``hd_seg`` has no release input
+from ``hd_bind``.
 
 8 Scanning and verdict
 ======================

@@ -152,9 +152,12 @@ or run that covers it.
      - high
      - The wheel entry stays until the expiry task reports back and is
        re-armed when the flow was active. R4 covers the rejoin.
-     - ``bind_writeback`` (expiry outcomes), ``top_expiry_race`` (a packet
-       in every cycle from the expiry task's read of the key line to 639
-       cycles after it, each counted once).
+     - ``bind_writeback`` (expiry outcomes), ``engine_expiry_rejoin`` (a
+       frame on a cell ended by its teardown snapshot starts a new flow),
+       ``top_expiry_race`` (a packet in every cycle from the expiry task's
+       read of the key line to 639 cycles after it, each counted once; its
+       race phase passes, and the test fails on refused inserts in its
+       relocation phase).
    * - DR-7 One fast flow stalls the stream
      - A 10 Gb/s flow of 1,500 B frames needs 3.4 us of lane time for every
        1.23 us of arrivals. Its tasks fill its engine's queue, the next
@@ -242,8 +245,9 @@ or run that covers it.
      - serious
      - 1,130 pages are kept for ingress, read-back runs two frames ahead of
        the lane, and up to 12 read-backs and evictions run at once.
-     - Not yet covered, because read-back and the segment store are not
-       built.
+     - ``pbuf_back_reserve`` (a reservation waits below the 1,130-page
+       reserve), ``top_reasm_fill`` (three held 4,000 B frames filled beside
+       9,000 B frames, scaled down from 1 MB).
    * - DR-14 Frame store size
      - 128 KB holds 512 pages, but use case 1 at 9,000 B frames keeps about
        1,120 pages resident while they are scanned.
@@ -266,9 +270,10 @@ or run that covers it.
      - The segment is compared with one overlapped held frame at a time. The
        frame is read back, compared and its pages freed, and it is read again
        when the lane reaches it (Hiddenite-DPI Architecture, section 7).
-     - Not yet covered, because the segment store is not built. The rule is
-       in the architecture, and the case is planned in the Hiddenite-DPI
-       Verification plan, section 5.
+     - ``seg_compare3``, ``seg_compare64`` and ``seg_compare12`` (twelve
+       flows at once) at the unit level, and ``top_reasm_directed`` at the top
+       level, which fails on other points (Hiddenite-DPI Known Issues,
+       section 4).
    * - DR-16 Changed retransmission after a PAWS discard
      - Both ends use TCP timestamps. The first copy of a range carries an old
        timestamp, is scanned and forwarded, and is discarded by the receiver
@@ -276,10 +281,12 @@ or run that covers it.
        and lies wholly below the scan point, so it reaches the receiver
        unscanned.
      - high
-     - Forwarded payload is kept in an HBM ring until it is acknowledged, and
-       bytes below the scan point are compared with it. A difference, or a
-       copy no longer kept, drops the frame with an alert (Hiddenite-DPI
-       Architecture, sections 7 and 10).
+     - Forwarded payload is kept in the retained store until it is
+       acknowledged, and bytes below the scan point and at or above the
+       acknowledgement point are compared with it. A difference drops the
+       frame with a conflict alert. A copy wholly below the acknowledgement
+       point is forwarded with its payload removed (DR-22, Hiddenite-DPI
+       Architecture, section 7.1).
      - ``top_retransmit``, registered as a known issue until the retained
        copy is built. The PAWS case is planned in the Hiddenite-DPI
        Verification plan, section 5.
@@ -340,9 +347,12 @@ or run that covers it.
      - The retained span is bounded in pages touched (RETAIN_WINDOW, at most
        255 pages), so two live pages never share an entry (Hiddenite-DPI
        Architecture, section 7.1).
-     - Not yet covered. The retained copy is not built. The planned test
-       fills the window to its last page with the acknowledgement point
-       inside a page and then retransmits at the acknowledgement point.
+     - ``top_ret_window`` (the acknowledgement point inside a page, the
+       span filled to its last page across the 2^32 wrap, then a fifth page
+       refused and resends at the acknowledgement point compared), at a
+       RETAIN_WINDOW of 4 pages. The entry reuse at 256 pages is not
+       simulated, because a full window takes about 1 MB through one lane.
+       Registered as a known issue until the retained copy is connected.
    * - DR-22 Lost acknowledgement and a dropped retransmission
      - A client's last segment is acknowledged, the acknowledgement passes
        the block and the page is freed, and the acknowledgement is then lost
@@ -354,9 +364,11 @@ or run that covers it.
        and checksums rewritten, so it draws the acknowledgement without
        letting an unscanned byte through. A keep-alive probe is handled the
        same way.
-     - Not yet covered. The retained copy and the payload removal are not
-       built. The planned top-level test checks the stripped frame and its
-       checksums, and a keep-alive probe.
+     - ``top_ret_legit`` (timeout resends below the acknowledgement point
+       in IPv4 and IPv6, keep-alive probes with and without a byte, each
+       stripped frame checked by Scapy from a capture of the run) and
+       ``top_retransmit``. Both are registered as known issues until the
+       retained copy is connected.
    * - DR-23 Retained store exhausted by unacknowledged directions
      - Many connections whose receivers never acknowledge hold one page each.
        The store stays at its watermark, and a most-pages victim rule evicts
@@ -368,8 +380,11 @@ or run that covers it.
        unacknowledged past RETAIN_AGE are released through the timer wheel
        with one event per direction, and a segment that finds no page is
        dropped and counted instead of evicting another flow.
-     - Not yet covered. The retained copy is not built. The planned test runs
-       never-acknowledging directions beside benign bulk flows.
+     - ``top_ret_stale`` (246 never-acknowledged spans and four benign bulk
+       flows in a store of 256 pages, seven more spans refused for want of a
+       page, one release record per stale span after RETAIN_AGE and none for
+       a benign one). Registered as a known issue until the retained copy is
+       connected.
    * - DR-24 Page-table reads outrun the HBM read budget
      - With only the retainer number in the state line, every retained write
        first reads its page-table line. At 64 B frames that adds 148.8M reads
@@ -379,9 +394,12 @@ or run that covers it.
      - The state line holds each direction's current page, so an append reads
        nothing and only a page crossing writes an entry. No ordinary packet
        makes an extra read.
-     - Not yet covered. The retained copy is not built. ``top_line_rate``
-       prints the HBM read and write beats per second of 64 B TCP frames with
-       payload, which today include no retained-store traffic.
+     - ``top_line_rate`` fails its TCP phase of 64 B frames with payload on
+       any HBM read other than a context read, so an append that read a
+       page table would fail it. ``top_ret_flood`` adds a flood of compared
+       64 B retransmissions to use case 1 and fails when context reads lag
+       the arrivals. Neither shows the finding until the retained copy is
+       connected, and ``top_ret_flood`` is registered as a known issue.
    * - DR-25 Load-number rewrite overwrites a newer write-back
      - After a reload the wheel reads flow X's record under the old number.
        Before the read returns, a segment carrying the first half of a

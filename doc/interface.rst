@@ -263,13 +263,30 @@ so they wrap at 2^32. The rules, applied to the segment's sequence range
    point moves to its end.
 4. Retransmission. A segment that ends at or below the scan point is
    forwarded without scanning and counted.
-5. Above the scan point. Such a segment is a future segment. Until the
-   segment store is connected, it is forwarded without scanning, the bytes from
-   the scan point to the segment's end are announced as a skipped range in a
-   gap alert, the scan point moves to its end and the direction's automaton
-   state returns to the root. This is listed in the known issues.
+5. Above the scan point. A segment with payload that starts above the scan
+   point, or a FIN without payload above it, is offered to the segment store
+   with its FIN. A held segment is forwarded only when it is read back. Its
+   task completes without releasing the frame, the state line takes the
+   holder index, and the scan point stays. A segment that the store refuses for its holes, bytes, share or
+   holder table is dropped and counted in HELD_DROPS. One whose overlap the
+   store can't check is dropped with an unchecked-overlap alert. Neither
+   changes any state.
 6. FIN takes effect when the scan point passes it. SYN and FIN each take one
    sequence number.
+
+An in-order segment of a flow that holds segments is offered to the store
+before it is scanned. When its bytes differ from held bytes, it is dropped
+with a conflict alert and changes no state. Otherwise it is scanned, and the
+held frames that the scan point reaches are read back and scanned in sequence
+order, each from the scan point on, with the same automaton state. Each
+read-back frame is forwarded with the flow's verdict after its own scan, and
+one whose bytes differed from an earlier arrival is dropped with a conflict
+alert. A skipped range moves the scan point to its end and returns the
+direction's automaton to the root without an alert of its own. The frame of
+the segment that started the reads completes after the last read-back frame.
+An eviction of the flow's held segments is delivered in the same way. A flow
+that is torn down or becomes untracked while it holds segments has them read
+back the same way before its task completes.
 
 A SYN or SYN-ACK that carries payload raises a SYN-data alert and takes the
 verdict in POLICY.SYN_DATA_VERDICT for that frame.
@@ -290,6 +307,33 @@ direction's stream. For TCP, offset 0 is the byte after the ISN. For UDP,
 offset 0 is the first payload byte that the flow's context saw. Offsets are
 64 bits: the context keeps a 12-bit wrap count that counts passes of the
 32-bit offset through zero, so an offset wraps after 2^44 bytes.
+
+3.7 Payload removal
+-------------------
+
+A frame whose release carries the strip bit is sent with its TCP payload
+removed. The bit is set by the retained-copy rules of the Hiddenite-DPI
+Architecture, section 7.1, which the engines don't apply yet, so no frame is
+stripped at the top level today. A stripped segment is sent with the sequence number, acknowledgement number,
+flags, window and options that it arrived with. Its frame ends after the TCP
+header and is padded with zero bytes to 60 bytes when shorter. Let P be the
+L4 payload length of the frame (the IP length less the headers, so Ethernet
+padding is not payload). The fields of the table below are rewritten.
+
+=================== =============================================================
+Field               New value
+=================== =============================================================
+IPv4 total length   old value minus P
+IPv4 checksum       recomputed for the new total length
+IPv6 payload length old value minus P
+TCP checksum        recomputed over the pseudo-header with the new TCP length
+                    and the TCP header alone
+=================== =============================================================
+
+Every checksum is the one a sender computes, so it equals a recomputation by
+any TCP/IP stack. VLAN tags and IPv6 extension headers are kept unchanged.
+The strip applies only to TCP frames. A frame whose descriptor is not TCP is
+sent unchanged.
 
 4 Flow table
 ============
@@ -351,7 +395,7 @@ Bits        Field
 415:208     direction 1 block
 423:416     load number, STATUS.LOAD_NUMBER at the last write-back (section 10.2)
 487:424     last time, the timestamp of the last frame in ns
-501:488     holder index of the flow's held segments
+501:488     holder index of the flow's held segments, zero when not valid
 502         holder valid
 503         spare, zero
 504         reread done
@@ -441,6 +485,14 @@ of it take POLICY.UNTRACKED_VERDICT until it ends. A CLOSED context is
 deleted: its slot's fingerprint and key line valid bit are cleared. Records
 are never evicted to make room.
 
+Write-backs that change slots are taken at one every two cycles. An insert
+that finds the insert queue full for three cycles is refused, or for 1,023
+cycles while a relocation runs, so that one relocation under light load
+refuses nothing. It is answered like an insert that found no place, so its
+flow stays without a record, but it raises no event and is counted in
+REFUSED_INSERTS instead of TABLE_FULL. The next write-back of the flow's
+context inserts it again.
+
 A half-open entry whose last time is older than TIMEOUT_CLOSED (section 7.2)
 is removed, without a flow-end record. The table is swept one set per cycle
 in which no lookup or write uses it, so a pass over the 8K sets takes 8K free
@@ -516,8 +568,7 @@ Bytes   Field
 ======= =============================================================
 
 Alert reasons: 1 conflicting overlap, 2 unchecked overlap, 3 SYN with data,
-4 half-open context lost, 5 gap (bytes skipped by the interim rule of
-section 3.5). An alert's body holds, from byte 24, the sequence length (4
+4 half-open context lost. Reason 5 is reserved. An alert's body holds, from byte 24, the sequence length (4
 bytes), the sequence number (4 bytes), the direction (1 byte) and the key
 (41 bytes).
 
@@ -527,9 +578,14 @@ TCP flags 1, bytes 8, packets 4, from the lowest address up as
 spare[23:0], flags, bytes, packets in a little-endian 128-bit field), the
 last time (8), the first time (8) and the key (41).
 
-An eviction body holds, from byte 24, eight skipped ranges of 8 bytes each:
-start sequence (4), length (3) and a byte whose bit 6 is the direction and
-bit 7 marks the range valid.
+The segment store raises exactly one eviction record each time it gives up
+the held segments of a flow. The reason is 2 when the flow was chosen as the
+largest holder below the watermark, 3 when the flow was released (teardown,
+refused insert or untracked flow) and 5 when the task found the flow gone, in
+which case nothing was delivered. The count field gives the chunks freed, and
+the flags are zero. An eviction body holds, from byte 24, eight skipped ranges
+of 8 bytes each: start sequence (4), length (3) and a byte whose bit 6 is the
+direction and bit 7 marks the range valid. Unused ranges are zero.
 
 Table-full and error records have the header only. Error reasons: 1 HBM read
 error (also a read of a poisoned address), 2 HBM write error, 4 host error.
@@ -789,6 +845,10 @@ Offset Name               Access Reset        Description
 A register pair _LO/_HI holds bits [31:0] and [63:32] at consecutive
 offsets.
 
+STATUS.CLEAR_BUSY is also set after reset until the segment store has cleared
+its chunk bitmap and holder classes, about 4,100 cycles, because a segment
+offered before then would be refused.
+
 8.2 Counters
 ------------
 
@@ -815,7 +875,8 @@ Index Name              Counts
 11    UNTRACKED         frames of untracked flows
 12    OUT_OF_WINDOW     segments outside the window
 13    RETRANSMIT        retransmissions below the scan point
-14    HELD_DROPS        segments dropped instead of held
+14    HELD_DROPS        segments dropped instead of held (hold answered HOLES, BYTES,
+                        SHARE or TABLE)
 15    INSERTS           records inserted
 16    DELETES           records deleted
 17    TABLE_FULL        inserts that found no place
@@ -825,13 +886,18 @@ Index Name              Counts
 21    HITS              hit entries written
 22    ALERTS            alerts raised
 23    ALERTS_DROPPED    alerts suppressed by the rate limiter
-24    EVICTIONS         evictions
+24    EVICTIONS         eviction records written, for every reason
 25    FLOW_ENDS         flow-end records
 26    HIT_RING_STALL    cycles a hit block waited for ring space
 27    EVT_RING_STALL    cycles an event waited for ring space
 28    MEM_ERRORS        HBM and host error responses
 29    PAGE_LIMIT_DROPS  frames dropped above their cell's page share
+30    HELD_SEGMENTS     segments placed in the segment store
+31    UNCHECKED         segments answered UNCHECKED by the segment store
 32+n  ERR_n             frames of error class n (n = 1 to 12)
+45    CONFLICTS         overlaps whose bytes differed from an earlier arrival
+46    SEGMENT_ERRORS    HBM error responses to read-backs of held segments
+47    REFUSED_INSERTS   inserts refused because the insert queue was full
 ===== ================= ============================================================
 
 9 Interrupt
@@ -892,6 +958,7 @@ segment outside the window                      dropped when WINDOW_CHECK, no st
 frame at its cell's reference cap (16)          dropped, counted
 frame above its cell's page share               dropped, counted
 table full at insert                            event, flow untracked
+insert queue full                               refused, counted, flow without a record
 hit ring or event ring full                     backpressure, stall counter
 HBM write error response                        address poisoned, ERR_STATUS, interrupt
 HBM read error or read of a poisoned address    flow untracked, error event, ERR_STATUS
@@ -940,9 +1007,10 @@ write-back and read of one slot         the read returns the write-back's line o
                                         before that
 two write-backs of one cell             the second starts only after the first's result is
                                         returned to the cell
-two inserts into one bucket             slot-changing write-backs take effect and are answered
-                                        in arrival order, so the second sees the first's slot
-                                        taken and takes another, relocates or fails
+two inserts into one bucket             a free slot goes to the first insert that reaches the
+                                        head of the queue and is held until written, so the
+                                        second sees it taken and takes another, relocates or
+                                        fails
 relocation and lookup                   lookups of the moved flow's buckets wait until the
                                         move is visible
 expiry and packet of one flow           both run in the cell in lookup order; an expiry that

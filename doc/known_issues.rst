@@ -14,8 +14,10 @@ manager, flow table, memory interface, engines and binder to ``hd_egress``,
 together with ``hd_host`` and ``hd_age`` (timer wheel, idle expiry, load
 number sweep and flow-end records). The units are connected in ``hd_top``,
 and the top-level tests run frames, registers, HBM and the host rings end to
-end against the reference model. Reassembly of out-of-order segments is not
-built yet. Work may land with the
+end against the reference model. The segment store is connected and holds
+and reads back out-of-order segments, but its top-level tests still fail
+(section 4). The retained store is built as a unit and not connected. Work
+may land with the
 issues below open. A release has every feature and no known data corruption
 or hang.
 
@@ -31,31 +33,38 @@ RTL does not contain yet are listed below.
 
    * - Feature
      - State and effect
-   * - Segment store
-     - ``hd_seg`` is built and passes its unit tests, but it is not
-       connected. ``hd_pbuf`` has no reservation or write port for
-       read-back, ``hd_tcp`` and ``hd_engine`` send no holds or advances and
-       do not scan delivered frames, ``hd_bind`` has no completion for a
-       read-back frame, and ``hd_top`` still ties off the segment port of
-       ``hd_mem``, the second task-by-slot port and the second page-free
-       port. The interim rule of the specification (section 3.5) therefore
-       still applies: a segment above the scan point is forwarded unscanned
-       with a gap alert, and a pattern in or across it is missed.
-   * - One-at-a-time overlap comparison
-     - The comparison of overlapping bytes in the frame store (DR-15) is not
-       built in ``hd_seg``. An advance that overlaps a run is answered RUN
-       without comparing, and overlapping held frames are read back with the
-       later copy's bytes skipped but not compared, so a conflicting copy is
-       forwarded without a conflict alert. The case is planned in the
-       Hiddenite-DPI Verification plan, section 5.
+   * - Segment store at the top level
+     - ``hd_seg`` is connected to the engines, the frame store, the memory
+       interface, the flow table and the host. Segments above the scan point
+       are held and read back, but the reassembly tests and ``top_split``
+       fail on the verdicts of read-back frames, read-back frames that never
+       leave and hits lost in them (section 4). A flow whose insert is
+       refused while it holds segments is not released, because no lane
+       task exists for it and ``hd_seg`` has no release input from
+       ``hd_bind``, so its chunks and frames stay allocated until the table
+       is cleared.
+   * - Comparison of two held frames
+     - An in-order segment is compared with each held frame it overlaps
+       (DR-15), but two overlapping held frames are not compared with each
+       other, so a changed later-arrived held frame is read back without its
+       drop bit and scanned (``seg_pair``).
    * - Retained copy
-     - The retained store of the Hiddenite-DPI Architecture, section 7.1, is
-       not built. Forwarded payload is not kept in HBM, so bytes below the
-       scan point are not compared with what was forwarded (DR-16), a
-       segment wholly below the acknowledgement point is not stripped of its
-       payload (DR-22), and there are no RETAIN_WINDOW or RETAIN_AGE
-       registers. DR-21 to DR-24 are not covered by any test. Section 3 gives
-       the effect.
+     - ``hd_ret`` (page and retainer allocators, page tables in HBM,
+       appends, comparisons, frees at acknowledgement, release) and its
+       memory arbiter are built and pass their unit tests, and ``hd_egress``
+       removes the payload of a frame released with the strip bit. Not
+       built: the engine side (requests from ``hd_tcp``, the byte classes of
+       the Hiddenite-DPI Architecture, section 7.1, the acknowledgement
+       check and the strip bit), the state-line layout of that section, the
+       RETAIN_* registers, counters 48 to 55 and the release record in
+       ``hd_host``, the RETAIN_AGE release in ``hd_age``, and the placing of
+       ``hd_ret`` in ``hd_top``. Bytes below the scan point are therefore
+       forwarded unchecked (section 3), and the retained-copy tests fail.
+   * - Moves of several inserts at once
+     - Relocation runs alone in ``hd_ftab_slow`` after the write stage and
+       the own-key reads have drained, so moves of several inserts at once
+       are not built. Inserts that arrive meanwhile are refused once the
+       queue of four has stayed full for three cycles (section 6).
    * - Table rebuild after reset
      - The on-chip fingerprints and the half-open table are not rebuilt from
        the records in HBM after a reset. Software must clear the table, so
@@ -105,8 +114,26 @@ parts named in their rows are built or a fix is found.
        the store was emptier.
    * - Segment store size
      - At full size the holder table, frame records and links of ``hd_seg``
-       take about 9.7 MB on chip against the 1.6 MB of the budget, mostly in
+       take about 8.9 MB on chip against the 1.6 MB of the budget, mostly in
        the frame records (Hiddenite-DPI Architecture, section 7.2).
+   * - Refused holds
+     - A segment that the store refuses (holes, bytes, share, table) or that
+       conflicts changes no state at all, so its acknowledgement, window and
+       FIN are lost with it.
+   * - Holder entry during a comparison
+     - The holder entry is not locked while an in-order segment is compared
+       with held frames. This is correct only because an engine sends one
+       request per flow at a time, and only an eviction mark can reach the
+       entry meanwhile.
+   * - Held frame time stamps
+     - A held frame keeps the low 40 bits of its arrival time, so a frame
+       held longer than 2^40 ns (about 18 minutes) comes back with a time
+       off by a multiple of 2^40 ns.
+   * - Read-back and ingress
+     - Read-back beats are written into the frame store only in cycles in
+       which the parser offers no beat, and a reserved frame can also wait
+       for pages that ingress takes, so while ingress offers a beat every
+       cycle the read-back waits.
    * - Segment store victim
      - Holders sit in classes of 64 chunks, so the victim is a holder of the
        largest class, not always the single largest holder. Victims are
@@ -137,27 +164,52 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in their
 
    * - Test
      - Reason
-   * - ``top_retransmit``
-     - The changed retransmission below the scan point of section 3 is
-       forwarded unscanned with no conflict alert.
+   * - ``top_retransmit``, ``top_ret_legit``, ``top_ret_forged``,
+       ``top_ret_window``, ``top_ret_stale``, ``top_ret_flood``
+     - The retained copy is not connected (section 2), so changed copies
+       below the scan point leave unscanned and without a conflict alert,
+       copies below the acknowledgement point keep their payload, nothing is
+       refused for the window, a page or a busy store, and no release record
+       is written. Each test's reason in ``dv/top/tests.mk`` names what it
+       saw.
+   * - ``top_split``
+     - Held segments are now read back, but read-back frames leave with
+       other verdicts and mirror flags than the model gives (frames 342 and
+       472 are sent where the model drops them, frame 370 lacks its mirror
+       flag).
+   * - ``top_reasm_cut``
+     - Use case 2. Hits in read-back frames are lost (HITS 110 against the
+       model's 258), and read-back frames leave with other verdicts and
+       mirror flags than the model gives. The tshark stream follow and the
+       crc32 flow IDs agree with the model.
+   * - ``top_reasm_attack``
+     - Use case 3, scaled down to 177 connections. It fails as
+       ``top_reasm_cut`` does. No eviction is reached (section 5).
+   * - ``top_reasm_directed``
+     - Held frames read back by the store never leave, a flow's state line
+       misses two packets, and the payload-removal checker of ``hd_egress``
+       fires on the read-back frames.
    * - ``top_new_flows``
-     - A new UDP flow in every 64 B frame stalls ingress: 49.0 Gb/s is
-       taken with 46,899 stall cycles over 10,000 frames
-       (``make test T=top_new_flows``).
-       Every flow is inserted and none refused. The same test with 600 flows
-       passes, so the inserts fall behind once their queues fill.
-   * - ``top_accounting``
-     - Seven of the expiry records are formed later than one tick (16 ns)
-       plus 3 us after the deadline, by up to 1.5 us. The requirement of
-       use case 5 is one tick. No other record differs from the model.
+     - The block takes 100.00 Gb/s of new UDP flows with no stall cycle,
+       refusing inserts at line rate, and every refused flow is inserted on
+       its retry (``make test T=top_new_flows``). The model has no rule for
+       refused inserts and expects table-full records for them.
    * - ``top_expiry_race``
-     - 17 UDP frames, offered 205 to 366 cycles after the expiry task's
-       key-line read, are counted in no flow-end record and start no flow
-       (DR-6). By the code, such a frame rejoins the draining cell after the
-       write-back's snapshot and runs on the closed context, and the cell's
-       second write-back of a closed context writes nothing. The relocation
-       phase beside the wheel (DR-4) moved 20 of 210 flows and showed no
-       error.
+     - The DR-6 race phase passes. In the relocation phase 23 of 210 flows
+       are refused inserts and end in no flow-end record, which the model
+       does not follow.
+   * - ``ftab_burst``
+     - Relocations run one at a time, so 100 inserts that each move one
+       flow, offered at one every two cycles, are taken at 0.014 per cycle
+       and 72 of them are refused for a full queue.
+   * - ``ftab_stream``
+     - The half-open removal of an insert waits in the write stage behind
+       one from the same set less than five cycles earlier (a hazard of
+       ``hd_ftab_half``), so 400 move-free inserts at one every two cycles
+       reach 0.499 per cycle against the test's 0.5.
+   * - ``seg_pair``
+     - The comparison of two overlapping held frames is not built
+       (section 2).
 
 5 Targets missed or not yet measured
 ====================================
@@ -192,30 +244,36 @@ measured. None has been rewritten or waived.
        425 MHz at the ASAP7 slow corner is not shown for the whole block.
    * - Timing of the units
      - Before repair, with ideal clocks, ``hd_mem`` misses the clock by
-       81.9 ps (``make synth TOP=hd_mem``). Its failing paths run from the
-       write queue's merge stage through the settling check of a failed
-       write to the line registers of the poison table. ``hd_ftab`` misses
-       by 589.1 ps (``make synth TOP=hd_ftab``, about 5 minutes) from the
-       write-back queue through the fingerprint read choice and the lookup
-       acceptance to the bucket registers of the lookups in flight.
-       ``hd_engine`` misses by 201.6 ps (``make synth TOP=hd_engine``) in
-       the TCP stage, from the direction register through the sequence
-       differences of stage 1. ``hd_pbuf``, ``hd_bind``, ``hd_egress`` and
-       ``hd_host`` meet the clock before repair with 77, 47, 408 and 39 ps
-       to spare, each by ``make synth TOP=<unit>``. ``hd_age`` misses by
-       469 ps (``make synth TOP=hd_age``) from a visit's pending arm through
-       the arm tick adder to the wheel's operation register, and ``hd_seg``
-       by 1,169 ps (``make synth TOP=hd_seg FLIST='rtl/common/common.f
-       rtl/common/prims.f rtl/seg/seg.f'``) in its read-back job queue, with
-       further paths in the chunk allocator (-708 ps) and from the holder
-       arbiter to the holder RAM (-643 ps). These are the figures after two
-       rounds of fixes in the RTL. No unit has been
-       routed, so the slack is not known at either corner.
+       49.9 ps (``make synth TOP=hd_mem``). Its seven failing endpoints are
+       the previous-block register of the write issue stage, reached from the
+       128-entry issue arbiter through the line select and a block decrement.
+       A decrement formed in every entry removed them, but the read delivery
+       pick then missed by 119.0 ps, so it was not kept. ``hd_ftab`` missed
+       by 589.1 ps and ``hd_age`` by 469 ps before this tree's changes to
+       them, and neither was synthesized again. ``hd_engine`` met the clock
+       with 3.6 ps to spare before its expiry-rejoin change
+       (``make synth TOP=hd_engine``). ``hd_parse`` meets it with 128.1 ps,
+       ``hd_cmgr`` with 246.8 ps, ``hd_ret`` with 61.6 ps and ``hd_egress``
+       with 134.6 ps, each by ``make synth TOP=<unit>`` with the unit's file
+       lists where the README gives them. ``hd_seg`` missed by 1,169 ps
+       before its timing changes, and the two later runs of the whole unit
+       ran out of memory on the shared machine. Synthesized alone, its
+       modules ``hd_seg_hold`` (-121.7 ps, every failing path from the
+       ``read_room`` input), ``hd_seg_classes`` (-146.8 ps, before the reset
+       change), ``hd_seg_chunks`` (-29.1 ps) and ``hd_seg_read`` (-18.8 ps)
+       miss, and the paths between them are not measured. No unit has been
+       routed, so the slack is not known at either corner. Slack before
+       repair moves with unrelated changes in a unit, so every figure holds
+       only for the tree it was taken from.
    * - Use cases 2 to 6
-     - Not run, except use case 4 (``top_syn_flood``), whose state is given
-       in section 7. The top-level tests cover parts of the others
-       (malformed input, corner cases, reset, a fast flow and the page
-       share), but no test runs them at their stated load.
+     - Use case 2 runs as ``top_reasm_cut`` and use case 3 as
+       ``top_reasm_attack``, both failing (section 4). Use case 3 runs 177
+       connections instead of 10,000 and holds no region near its
+       watermark, because the simulator can't fill 256K chunks in the time
+       of a test, so eviction is not reached at the top level. Use case 4
+       runs as ``top_syn_flood`` with 20,000 established flows instead of
+       100,000. Use case 5 runs as ``top_accounting`` and use case 6 as
+       ``top_malformed_policy``, both passing.
    * - CI time
      - Missed. Two runs of ``.ci/run`` on fresh clones with 8 cores took
        1,270 and 1,272 s, against 20 minutes, and ``make lint test elab``
@@ -237,13 +295,12 @@ measured. None has been rewritten or waived.
        The Murphi models of ``make model`` check the protocol but are no
        substitute.
    * - Mutants
-     - ``make mutants`` kills 28 of the 30 drawn faults, and the two
-       survivors, M01 and M16, are waived with their reasons after their
-       proofs of equivalence gave no answer in 900 s. The tests of M15 and
-       M21 were changed after the first run, in which both survived. The draw
-       left out ``hd_ftab``, ``hd_age``, ``hd_seg`` and ``hd_mem_rd``,
-       whose RTL was being rebuilt, so those units have no share of the
-       table yet.
+     - Two waived rows, M01 and M16, keep their reasons after their proofs
+       of equivalence gave no answer in 900 s. Every other row of the table
+       is killed by ``make mutants``, after new or changed tests for M35,
+       M38, M39 and M40, which survived their first run (Hiddenite-DPI
+       Verification plan, section 7). ``hd_ret`` has no share of the table
+       yet.
    * - Place and route
      - ``make pnr`` is not built. No unit has been placed and routed, proved
        equal to its RTL, or simulated as a netlist from an unknown state.
@@ -283,10 +340,9 @@ expect, or from the specification as it stands.
        again. A record read error drops the entry. ``hd_age`` ignores write
        responses, and a failed timer write is seen only in ERR_STATUS.
    * - Wheel visit rate
-     - A tick's list is read one block at a time, seven entries per HBM read
-       latency, and 32 visits are in flight. A list longer than one tick can
-       take makes the later ticks late, which is allowed but delays expiry.
-       The visit rate has no test at the top level.
+     - Up to eight tick lists are walked at once, each one block at a time,
+       seven entries per HBM read latency, and 32 visits are in flight. A
+       tick whose lists take longer than that makes later ticks late.
    * - Extra visits
      - An insert or a move places the entry at the next tick, and an
        ESTABLISHED flow comes back within TIMEOUT_CLOSING, so both cost
@@ -311,29 +367,30 @@ expect, or from the specification as it stands.
    * - Ring and image alignment
      - A ring must be at least 4 KB. LOAD_ADDR must be 16-byte aligned, and an
        image with a wrong magic ends the load with the loader error bit.
-   * - Own-key inserts and relocation one at a time
-     - Half-open writes, deletes and inserts that find a free slot are taken
-       one every two cycles, but an insert whose candidates hold its own
-       fingerprint (it must read their key lines) or that must relocate runs
-       alone in ``hd_ftab_slow`` while the write-backs behind it wait. Moves
-       of several inserts at once and the refusal of an insert that can't be
-       queued are not built, and there is no refused-insert counter. Answers
-       stay in arrival order, because ``hd_bind_wb`` matches them by order.
-       At load 0.5 about one insert in eight reads key lines, so a flood of
-       new flows into a loaded table is not taken at line rate.
-       ``make test T=ftab_stream`` takes move-free inserts at 0.500 per cycle
-       but fills a table of 2,048 slots to load 0.5 at only 0.094 per cycle.
+   * - Relocation one at a time
+     - An insert whose candidates hold its own fingerprint reads their key
+       lines in ``hd_ftab_own`` (eight places) beside the write stage, and
+       answers return by ID as operations finish. Relocation still runs
+       alone in ``hd_ftab_slow`` after the write stage and ``hd_ftab_own``
+       have drained, and inserts arriving meanwhile are refused once the
+       queue of four has stayed full for three cycles. ``make test
+       T=ftab_burst`` places all 200 inserts of a one-in-eight own-key mix at
+       148.8 Mpps, but refuses 95 of 100 inserts that each move one flow at
+       one every two cycles. At 100 Gb/s of new flows ``top_new_flows``
+       refuses 4,323 of 10,000 inserts, mostly because the write stage waits
+       for room in ``hd_age``'s slot-notice intake. Refused inserts raise no
+       event and do not set an ERR_STATUS bit.
    * - Fingerprint port under a flood of new flows
-     - Lookups and inserts share the fingerprint read port, and a read of two
-       buckets in one bank takes two cycles. A lookup and an insert for every
-       frame at 148.8 Mpps need about 1.05 port cycles per cycle, so such a
-       flood is limited to about 95% of line rate even when no insert reads
-       key lines. This follows from the port's schedule and is not measured.
+     - Each fingerprint bank is split in halves by row parity, so a read of
+       two buckets takes two cycles only when they fall in different rows of
+       one half (one in four). A lookup and an insert per frame at
+       148.8 Mpps need about 0.88 port cycles per cycle. This follows from
+       the schedule and is not measured on its own.
    * - Relocation search
      - A relocation follows one random path of up to four moves instead of
        searching every path, so it can refuse an insert that a full search
-       would place. ``make test T=ftab_fill`` refused 0 of 4,096 inserts at
-       load 0.5, and ``ftab_stream`` 2 of 1,024 with lookups beside them.
+       would place. ``make test T=ftab_fill`` refused 1 of 4,096 inserts at
+       load 0.5.
    * - Half-open table size and limits
      - A half-open entry takes 704 bits, so the table needs 2.75 MB against
        the 2 MB budget. A handshake that lasts over 4.29 s or carries over
@@ -365,10 +422,8 @@ expect, or from the specification as it stands.
      - ``hd_cmgr`` marks every cell opened by a SYN or SYN-ACK miss for the
        HBM read of R6, including cells whose context came from the half-open
        table.
-   * - Engine interim rule and sequencer choices
-     - A spoofed in-window segment far above the scan point moves the scan
-       point past real data under the interim rule, and that data is then
-       forwarded unscanned as a retransmission. Data from a direction whose
+   * - Sequencer choices
+     - Data from a direction whose
        handshake was not seen is forwarded unscanned. The window check of a
        direction starts only once the other direction's ISN is known. With
        WINDOW_CHECK set, an RST outside the window is dropped and counted as
@@ -387,10 +442,18 @@ expect, or from the specification as it stands.
        takes the time stamp of the newest context request. With no traffic
        nothing ages, and entries age by the traffic's time stamps rather than
        ``time_ns``.
-   * - Long segment store files
-     - ``hd_seg_hold.sv`` and ``hd_seg_read.sv`` hold about 950 and 750
-       lines, past the split of about 600 lines of logic that the house style
-       sets.
+   * - Long files
+     - ``hd_seg.sv`` holds about 800 lines and ``hd_engine_lane.sv`` about
+       700, mostly port lists and instance wiring, and ``hd_ret.sv`` 626
+       lines of code, around the split of about 600 lines of logic that the
+       house style sets.
+   * - Retained store corner cases
+     - In ``hd_ret`` a page-table line lost to an HBM read error during a
+       free walk leaks its pages until the next table clear. A table clear
+       must come with no request in progress; the checker asserts it but
+       can't see a job already inside the writer. Each of the two allocators
+       keeps a summary of 16,384 flops with a per-word write decode, about
+       two thirds of the unit's 580,000 gates.
    * - Poisoned-read flag
      - ``hd_host`` takes a poisoned read and an HBM read error alike
        (reason 1), so its poisoned input and the package's poisoned reason
@@ -413,6 +476,21 @@ The points below are known not to be checked, or checked only in part.
        shared machine (``tools/README.rst``). Line and branch coverage, which
        will come from Verilator, has no top-level share until that build is
        shortened, for example by an engine with flat ports compiled once.
+   * - Refused inserts in the model
+     - The reference model has no rule for refused inserts. A test in which
+       the block refuses one fails on that flow's records, as
+       ``top_new_flows`` and ``top_expiry_race`` do.
+   * - Retained-copy model
+     - The model of the retained copy was written before the specification
+       settled that a segment straddling the acknowledgement point is
+       stripped whole and that a dropped segment's acknowledgement moves
+       nothing, and it is not yet checked against those rules. It runs only
+       in the retained-copy tests.
+   * - Eviction at the top level
+     - No top-level test fills the segment region to its watermark, so
+       eviction, a full holder table and a teardown that meets an eviction
+       are checked only by the unit tests of ``hd_seg`` and by the model's
+       self-test.
    * - Constants shared with the design
      - The reference model takes the event and hit record layouts, enum
        values and counter indices from ``hd_pkg``. Its self-test pins the

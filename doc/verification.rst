@@ -16,8 +16,10 @@ without reading the RTL. A test drives frames and register accesses into
 block accepted, with their arrival times, and compares every observable
 result with the model's:
 
-* egress frames per flow, in arrival order within the flow, unchanged, with
-  timestamp and mirror flag, and exactly the frames the model sends,
+* egress frames per flow, in the order the model completes them within the
+  flow (arrival order, except that held frames leave when they are read
+  back), unchanged, with timestamp and mirror flag, and exactly the frames
+  the model sends,
 * hit blocks in the hit ring and records in the event ring, found by walking
   each ring from the consumer offset to the producer offset that the block
   wrote, with CONS advanced by register write,
@@ -38,12 +40,12 @@ the test with a reason.
 
 Every test runs once in ``make test`` with assertions on, from random initial
 state on a fixed seed, with the protocol checkers of the harness bound to
-every port and the design's own bound checkers. It runs in Verilator, which
-also measures coverage, unless section 3.4 names the simulator instead. Each
+every port and the design's own bound checkers. It runs in the event-driven
+simulator unless section 3.4 names Verilator for it. Each
 test writes the table size to TABLE_BUCKETS before its table clear, 10 to 12
 bits to keep the clear short and 22 bits where a test needs the full table,
-and the reference model takes the same size. All top-level tests share one
-build of the block.
+and the reference model takes the same size. The simulator builds the block
+for each test, in about 8 s.
 
 Expected values never come from the design. The model itself is checked by
 its self-test against values computed independently (section 2.3).
@@ -69,18 +71,33 @@ Automaton builder            Aho-Corasick over byte classes from a pattern list;
                              loader image of section 6.2; byte-by-byte scan with all
                              outputs of a state
 Flow model                   contexts by canonical key; TCP handshake, sequencing rules
-                             1 to 6 of section 3.5 with the interim rule for future
-                             segments; UDP streams; stream offsets with wrap count;
-                             verdict folding; untracked frames; teardown by FIN and RST
+                             1 to 6 of section 3.5; UDP streams; stream offsets with wrap
+                             count; verdict folding; untracked frames; teardown by FIN
+                             and RST
+Segment store                runs of held frames per flow (Hiddenite-DPI Architecture,
+                             sections 7 and 7.2); the outcomes HELD, HOLES, BYTES and
+                             UNCHECKED; comparison of an in-order segment with every held
+                             frame it overlaps; read-back in sequence order behind the
+                             segment that reaches a run, with the neighbours of a run
+                             compared and the later-arrived one of a differing pair
+                             dropped; release of a holding flow at teardown with one
+                             eviction event; evictions and refusals that the block decides
+                             (section 2.2)
 Records                      key line and state line of section 4.2, hit blocks of
                              section 5.2, alert and flow-end records of section 5.3
 Aging                        expiry of a record at the first tick at or after its deadline
                              (section 7.2), the flow-end record and its time window, a new
                              flow under the same key after an expiry, and the records that a
                              completed load sweep renumbers (section 7.4)
+Retained copy                acknowledgement point and span of each direction, the
+                             acknowledgement check, the strip rows and byte comparison of
+                             section 3.7, RETAIN_WINDOW by its page formula, the store's
+                             free pages, release by RETAIN_AGE with its record, and the
+                             payload removal of section 3.8; only in tests that create it
 Counters                     every counter of section 8.2 that follows from the frames
-Scoreboards                  egress per flow, hit blocks as multisets per block, events as
-                             a multiset, counters, HBM records by candidate slot
+Scoreboards                  egress per flow in completion order, hit blocks as multisets
+                             per block, events as a multiset, counters, HBM records by
+                             candidate slot
 Frame builder and traffic    IPv4 and IPv6, tags, TCP options, checksums; TCP connections
                              with ISN control; random flow mixes and frame-size profiles
 ============================ ===============================================================
@@ -117,6 +134,59 @@ given, and a test that meets one of them says so in its failure report.
 * The wheel's visit of a record is recognised on the HBM port as a read of
   the record's address with read ID source 3, and the expiry or renumber
   task's read of the key line as the next read of it with source 1.
+* A flow's frames are compared in completion order. A held frame completes
+  when it is read back, and the frame that started the reads, or the
+  teardown that released them, completes after the last of them with the
+  flow's verdict after their scans. A frame still held at the end of a run
+  must not leave.
+* A segment that starts exactly at the start of a run's first frame joins
+  the run as its first frame.
+* A refused insert depends on timing, so the model does not release a
+  holding flow for it, and such a release record fails the test as
+  unexpected. No reassembly test refuses an insert.
+* A conflict alert carries the sequence number and payload length of the
+  frame that is dropped, the in-order segment or the later-arrived held
+  frame.
+* An unchecked overlap is not counted in HELD_DROPS.
+* The specification gives no order of an eviction record's skipped ranges,
+  so they are compared as a sorted set. Its count, the chunks freed, is the
+  sum over the held frames of the frame length rounded up to 256 B.
+* Which flow is evicted, and when, depends on timing. Each eviction record
+  of reason 2 that the block writes is placed in the model before the first frame of
+  its flow that arrived later than 3 us before the event's time, or at the
+  end of the run, and only at a point where the model's own release of the
+  flow would announce exactly the event's ranges. The model's stream then
+  skips exactly those ranges, with the automaton at the root after each. The
+  victim must hold at least as many chunks as any other holder, within one
+  class of 64 chunks. An event that fits no state of its flow fails the
+  test.
+* SHARE and TABLE refusals depend on the write share and the holder table,
+  which the model does not follow. Where a test leaves refusals open
+  (``top_reasm_attack``), a frame that the model held and delivered but that
+  never left is taken as refused at its hold, and the model is run again
+  with that outcome. HELD_DROPS is then checked between the model's count
+  and that count plus the frames still held at the end. Every other test
+  allows no refusal.
+* When a conflict at read-back drops the earlier frame of a pair in
+  sequence order, the run is left with a hole that the Hiddenite-DPI
+  Architecture does not settle. The model then skips the hole as a gap and
+  reports it in the log, and the tests avoid the case.
+* The retained copy starts a direction's span empty at its scan point. A
+  segment that the retained copy drops (acknowledgement above the scan
+  point, a difference, RETAIN_WINDOW or no free page) changes no state: its
+  packet and byte counts are not kept and its own acknowledgement moves
+  nothing.
+* A segment of at most one byte at the scan point minus one is stripped and
+  counted in STRIPPED even when it has no payload, and its frame then leaves
+  unchanged.
+* A conflict alert of the retained copy carries the segment's own sequence
+  number and payload length.
+* The store has RETAIN_PAGES less one usable pages, because page 0 is never
+  used. A span holds the pages that it touches and none when empty.
+* A release by RETAIN_AGE may come from 16 ticks before the span's age of
+  16 x RETAIN_AGE ticks, because the age is kept in units of 16 ticks, to one
+  tick and 3 us after it. A frame of the flow in between, or the end of a run
+  there, is an open outcome, which the tests avoid and report as an error.
 
 2.3 Model self-test
 -------------------
@@ -128,8 +198,16 @@ given, and a test that meets one of them says so in its failure report.
 * flow ID, Toeplitz hash and direction of every generated frame against the
   generator ``dv/tests/gen_top_cases.py``, which computes them with Python's
   zlib and its own Toeplitz and key code,
-* every hit and gap alert of the generated flows against the generator's own
-  byte-level Aho-Corasick scan with the sequencing rules of section 3.5,
+* every hit and gap alert of the generated flows (``top_split`` and
+  ``top_reasm_cut``) against the generator's own byte-level Aho-Corasick
+  scan, which holds segments above the scan point and scans them once the
+  scan point reaches them,
+* hand-worked segment store cases: reversed segments scanned once and sent
+  in sequence order before the fill, a fill whose bytes differ from a held
+  frame, the ninth
+  hole, a segment starting inside a run, a release at teardown with its two
+  skipped ranges, and an eviction placed from a block event with the scan
+  point after it,
 * 20,000 scan steps of the loader image (decoded from its bytes) against the
   model's automaton,
 * error class, key, buckets and fingerprint of every frame of the parser
@@ -226,11 +304,11 @@ top_syn_flood        use case 4 and DR-19 at TABLE_BUCKETS 18 with WINDOW_CHECK 
                      deletion or eviction, and any difference from the model (the
                      rebuilt and answered connections inserted and scanned, the pushed
                      out one untracked)
-top_retransmit       DR-3 to the requirement: a retransmission below the scan point with
-                     changed bytes (TCP timestamps on both ends, the first copy with an
-                     old timestamp) must raise a conflicting-overlap alert and must not
-                     leave unscanned; a known issue, because the specification forwards
-                     it unscanned
+top_retransmit       DR-3 and DR-16: TCP timestamps on both ends; a first copy of bytes
+                     1000 to 1099 with an old timestamp is scanned and forwarded, then a
+                     copy with a drop literal must be dropped with a conflicting-overlap
+                     alert, an equal copy must leave, and a changed copy sent after the
+                     receiver's acknowledgement must leave stripped (checked by Scapy)
 top_rst_ahead        an established connection with WINDOW_CHECK set and its record in
                      HBM; an RST at scan point S + 1000, then the data S to S + 999 in
                      two segments with a mirror literal split across them, RSTs below
@@ -311,6 +389,73 @@ top_reload_wrap      DR-20 and DR-25: 257 loads of a one-literal image with one 
                      the load whose number would reach STATUS.LOAD_FLOOR is refused, the
                      loads go on once the sweep ends, and after the last sweep the flow's
                      last two bytes must not complete the literal
+top_reasm_cut        use case 2: every literal cut at every byte position across 2 to 4
+                     segments, each cut sent in order, reversed and shuffled (162 TCP
+                     connections, every fifth stream from 3 bytes below 2^32), interleaved
+                     with 500 UDP flows, from ``dv/tests/gen_reasm_cases.py``; every hit
+                     must also equal the generator's, and the streams must equal tshark's
+top_reasm_attack     use case 3 at 100 Gb/s: 93 benign TCP connections with literals beside
+                     84 attack connections, 40% of the offered bytes; the attack flows hold
+                     holes open (nine holes each, the ninth refused), send held frames and
+                     in-order fills whose bytes differ from the held ones (conflicts before
+                     and at read-back) and segments starting inside a run (unchecked
+                     overlap), every fourth from 150 bytes below 2^32; refusals of the
+                     write share are taken from the block (section 2.2); prints the attack
+                     share, evictions, peak held chunks and refusals; fails on an ingress
+                     stall, a benign frame not held or lost, any difference from the model,
+                     a benign hit that differs from the generator's, or a benign stream
+                     that differs from tshark's
+top_reasm_directed   a segment that fills a hole and overlaps the bytes below the scan point
+                     and a held frame, one that joins two held runs, and the same fill with
+                     a changed byte (conflict, then the true fill); DR-15: twelve
+                     connections hold frames at 100, 200 and 300 before any of them gets
+                     its segment over 0 to 399 with a literal across the first held frame,
+                     then three more whose first fill changes a byte inside each held frame
+                     in turn; nine
+                     holes with one segment over all of them; a segment starting inside a
+                     run of three; an RST at the scan point of a flow holding runs in both
+                     directions, which must give one eviction event with three ranges
+top_reasm_fill       DR-13 scaled: three held frames of 4,000 B filled while 40 frames of
+                     9,000 B from other flows arrive at 100 Gb/s; fails on any ingress
+                     stall, a peak above 2,048 pages or any difference from the model
+top_ret_legit        DR-22 and legitimate TCP against the retained copy: a fast
+                     retransmission of the oldest unacknowledged segment, a selective
+                     resend of the 12th of 16 segments in flight, a spurious resend across
+                     the acknowledgement point, timeout resends below it (IPv4 with
+                     timestamps, IPv6 with a tag and an extension header), keep-alive
+                     probes with and without a byte, zero-window probes and sequence
+                     numbers across 2^32; each stripped frame that leaves goes into a
+                     capture with its ingress frame, and ``dv/tests/check_capture.py``
+                     checks with Scapy that only the payload is gone and that the lengths
+                     and checksums are right
+top_ret_forged       a forged acknowledgement of every forwarded byte, then a changed
+                     resend below it (must leave stripped); a forged acknowledgement above
+                     the scan point (dropped, so the bytes above the true acknowledgement
+                     point are still compared and a changed copy is dropped); a changed
+                     resend across the acknowledgement point; apart from the model, no
+                     payload byte may leave that differs from the first copy of its offset
+top_ret_window       DR-21 at RETAIN_WINDOW 4: the acknowledgement point 100 bytes into a
+                     page and the span filled to the last byte of its fourth page across
+                     the 2^32 wrap; a one-byte segment and a segment across the page end
+                     are dropped, resends at the acknowledgement point are compared (the
+                     changed one dropped with an alert), and after an acknowledgement past
+                     the first page the refused segment fits and the next page is refused
+top_ret_stale        DR-23 with RETAIN_PAGES 256, RETAIN_AGE 8 and TICK_NS 512: 246
+                     connections each leave a 300-byte segment unacknowledged beside four
+                     benign bulk flows (IPv4 and IPv6) with resends before their
+                     acknowledgements, then seven more stale connections meet the full
+                     store one at a time and a benign resend still finds its copy; after
+                     the latest release time each stale span of the first phase must have
+                     exactly one release record and no benign span any, resends of
+                     released bytes leave stripped and the refused segments find pages
+top_ret_flood        use case 1 at 64 B frames (1,500 preloaded UDP flows at TABLE_BUCKETS
+                     12, each frame a context miss) with a 64 B resend of one of 64 attack
+                     connections between every two frames, half of them with one byte
+                     changed; prints the context read beats per frame and fails on an
+                     ingress stall, more than 64 context reads outstanding, a context
+                     read that ends over 2 us after the last arrival, a changed copy that
+                     leaves, a refused resend counted neither as busy, at the reference
+                     cap nor as a conflict, and a flood with no busy drop
 ==================== ==========================================================================
 
 The page share test keeps its benign frames at 9,000 B, the size that needs
@@ -331,6 +476,36 @@ than the traffic.
 
 Line-rate traffic is paced with 24 bytes of FCS, preamble and gap per frame,
 because frames arrive without their FCS, so 60 B frames arrive at 148.8 Mpps.
+
+Three tests of the retained copy are scaled down. ``top_ret_window`` shows the
+window rule at 4 pages, because the full window of 255 pages needs about 1 MB
+through one lane, over a million cycles, so the reuse of a page-table entry at
+256 pages is not simulated. ``top_ret_stale`` uses the smallest store (256
+pages) so that a few hundred connections fill it. ``top_ret_flood`` sends
+3,000 frames over a table of 2^12 buckets, where use case 1 asks for 1M flows.
+The flood's busy drops depend on timing, so a resend that did not leave is
+taken as refused without a state change, and its conflict alerts are checked
+by count.
+
+The reassembly tests write the accepted ingress frames to a capture in
+``build/capture`` and run ``dv/tests/check_streams.py`` on it. tshark's TCP
+stream follow reconstructs every stream of the capture, and each direction
+of the benign connections must equal the bytes that the model scanned. The
+script also recomputes with zlib's crc32 every flow ID that the block wrote
+in a hit block, an event or a record's key line, from the key in the record
+or from the keys of the captured frames. A missing tshark or Scapy fails the
+test. Streams with a conflict, an unchecked overlap or a release are left
+out of the stream comparison, because tshark keeps the later copy of
+differing bytes where the block keeps the first.
+
+Use case 3 names 10,000 flows with holes held open. The whole block
+simulates at about 200 to 400 cycles per second, so ``top_reasm_attack``
+runs 177 connections of 1,379 frames and keeps the attack share at 40%. The
+segment region of 256K chunks can't reach the eviction watermark in that
+time, so the test sees no eviction of the watermark, and the only eviction
+events at the top level are releases at teardown. DR-13 names a 1 MB hole
+fill, which one lane scans in 2.5 ms at one byte per cycle, over an hour of
+simulation, so ``top_reasm_fill`` holds 12 KB.
 
 3.2 Status
 ----------
@@ -378,9 +553,29 @@ top_accounting       fail, known issue    seven expiry records late by up to 1.5
                                           beyond one tick plus 3 us
 top_expiry_race      fail, known issue    17 frames after an expiry's snapshot counted
                                           nowhere (DR-6)
-top_retransmit       fail, known issue    no conflict alert, and the changed copy leaves
-                                          unscanned
+top_retransmit       fail, known issue    no conflict alert, the changed copy leaves
+                                          unscanned, and the copy below the acknowledgement
+                                          point leaves with its 100 payload bytes
+top_ret_legit        fail, known issue    the 8 resends and probes below the acknowledgement
+                                          point leave with their payload (Scapy finds the
+                                          payload and the old lengths), STRIPPED 0 of 10
+top_ret_forged       fail, known issue    the acknowledgement above the scan point and the
+                                          changed resend above the acknowledgement point
+                                          leave, 21 changed bytes leave unscanned
+top_ret_window       fail, known issue    the 3 segments past RETAIN_WINDOW leave, and the 2
+                                          changed resends leave without an alert
+top_ret_stale        fail, known issue    no release record for the 251 stale spans, the 2
+                                          segments refused for want of a page leave, and
+                                          released bytes leave with their payload
+top_ret_flood        fail, known issue    the 750 changed copies leave and no resend is
+                                          refused; 148.9 Mpps taken without a stall, peak
+                                          59 context reads, the last 458 ns after the
+                                          last arrival
 ==================== ==================== ===================================================
+
+The tests of the retained copy were run once each, alone, on the committed
+block, in which the retained copy is not connected, and have not yet been
+part of a CI run.
 
 3.3 Review findings
 -------------------
@@ -425,6 +620,20 @@ DR-19    top_syn_flood        connections opened during a flood of 120 Mpps: an 
                               connection is inserted at its ACK and scanned; in a set of four
                               answered handshakes one SYN pushes out only the oldest, whose
                               ACK is then untracked
+DR-21    top_ret_window       the span filled to its last page with the acknowledgement point
+                              inside a page, then a resend at the acknowledgement point that
+                              must find its copy; at RETAIN_WINDOW 4, so the entry reuse at
+                              256 pages is not simulated
+DR-22    top_ret_legit,       timeout resends wholly below the acknowledgement point and
+         top_retransmit       keep-alive probes leave stripped, with lengths and checksums
+                              checked by Scapy
+DR-23    top_ret_stale        never-acknowledged spans fill the store beside benign bulk flows;
+                              the benign resends find their copies, a span that finds no page
+                              is refused rather than evicting another, and each stale span is
+                              released once after RETAIN_AGE
+DR-24    top_ret_flood,       context reads keep up with use case 1 while compared
+         top_line_rate        retransmissions flood the store; ``top_line_rate`` fails its TCP
+                              phase on any read other than a context read
 DR-25    top_reload_race,     the first half of a literal in every eighth cycle after the wheel's
          top_reload_wrap      read of a record with an older load number; the second half must
                               hit, and 257 loads must not let an idle flow resume its old state
@@ -433,39 +642,82 @@ DR-25    top_reload_race,     the first half of a literal in every eighth cycle 
 3.4 Simulators
 --------------
 
-Each test runs once in ``make test``, in the simulator named by its ``_SIM``
-variable (``dv/README.rst``). Verilator is the default, because line and
-branch coverage are to be measured there, and a test runs in the simulator
-only when it can't run in Verilator. The assignment is given in the table
-below.
+Each test runs once in ``make test``, in the event-driven simulator unless
+its ``_SIM`` variable names another (``dv/README.rst``). In the simulator
+the 91 unit tests and self-tests took 8.6 minutes of processor time in all,
+none over 51 s, where in Verilator all 92 had taken 54 minutes, most of it
+in the builds (23 s of Verilator and 32 s of the C++ compiler for
+``cmgr_rules``). Line and branch coverage are to be measured in Verilator,
+which the simulator does not replace, so every testbench must still build
+there (``make test SIM=verilator``). A test that must stay in Verilator
+names ``$(SIM_CYCLE)`` in its ``_SIM``, with the reason in this section, and
+no test does so at present.
 
-================================== =========== ===================================
-Tests                              Runs in     Reason
-================================== =========== ===================================
-unit tests (``dv/unit``)           Verilator
-ref_selftest, env_selftest         Verilator
-top-level tests (``dv/top/tests``) simulator   the Verilator build of the whole
-                                               block did not finish in an hour
-================================== =========== ===================================
+A run of the whole block takes up to 3.4 GB and a unit test under 0.7 GB
+(``ftab_fill``), so at most five whole-block runs share the machine at once,
+with room for a unit test on each remaining core of an 8-core, 23 GB
+machine. These runs wait in as many chains as there are places, so a waiting
+run holds no make job and the unit tests run beside them. The block compiles
+in about 8 s, and the rest of each top-level run is simulation.
+``TOP_TESTS`` in ``dv/top/tests.mk`` lists the top-level tests by the
+processor time of the last full run, longest first, so that the longest runs
+start first. Tests not yet measured stand at the end of the list.
 
-The simulator builds the whole block in about a minute for each test, and at
-most five such runs share the machine at once, because each takes up to
-3.4 GB. ``make test T=<test> SIM=<simulator>`` runs a test in another
-simulator by hand.
+The processor time of ``make lint test elab`` is given by part in the table
+below. The earlier run was the CI script on a fresh clone with every unit
+test in Verilator, on 8 cores with five whole-block runs at once, and took
+20.7 minutes. The later run was the CI script on a fresh clone, on a machine
+shared with other builds, with two whole-block runs at once. Its top-level
+tests did not finish, so their earlier figure stands in its total. Lint and
+elaboration were timed there alone (``make lint elab``), and the earlier run
+gives them only as the rest of its total.
+
+============================== ============ ============
+Part                           Earlier run  Later run
+============================== ============ ============
+top-level tests                97.2 min     (97.2 min)
+unit tests and self-tests      58.0 min     9.9 min
+lint, elaboration and the rest 3.2 min      7.8 min
+total                          158.4 min    114.9 min
+============================== ============ ============
+
+At the later total, 8 cores would take about 14 minutes, against the aim of
+ten, and 2 cores about 57 minutes. The longest top-level test
+(``top_line_rate``, 10 minutes of processor time) bounds the run from below.
+The top-level tests of reassembly and the retained copy are in neither
+figure.
+
+The run lengths of ``top_page_share``, ``top_reset`` and
+``top_slow_writeback`` were kept. Halving the rounds of ``top_page_share``
+still dropped fast-flow frames at the page share (48 of 80), but its
+processor time did not fall (299 s against 277 s, on a loaded machine),
+because most of its run is not in the rounds. In ``top_reset`` and
+``top_slow_writeback`` the length sets how often the targeted case occurs (a
+reset at each depth, a flow that returns while its write-back is in flight),
+and neither test counts that case, so a shorter run could not be shown to
+keep it.
 
 3.5 Segment store unit tests
 ----------------------------
 
-The segment store is tested alone, because it is not connected at the top
-level yet. Its testbench plays the 20 sequencers, the frame store, HBM (reads
+The segment store is tested alone as well as at the top level, because the
+top level can't reach most of its limits in simulation time. Its testbench plays the 20 sequencers, the frame store, HBM (reads
 answered out of order after 20 to 120 cycles, ready 75% of cycles) and the
 flow table. Its reference model keeps each flow's runs as ordered lists of
 frames by the rules of the specification, and predicts every hold outcome,
 every delivery with its skip count, every skipped range and every eviction
-event. Every stream byte must be scanned once and in order or lie in an
-announced range, every frame must come back byte for byte, and at the end
-every chunk and page must be free. Every other flow starts within 8,000 bytes
-of the 2^32 wrap. SHARE and TABLE are accepted only where the model's own
+event. It also predicts the answer to every advance, CONFLICT when a byte of
+the in-order segment differs from a held frame that starts below its end, and
+the number of held frames compared, which the testbench counts at the
+comparison's outcome inside the store. The segment's own frame is placed in
+the frame store model for the advance and freed after the answer. A segment
+answered CONFLICT is sent again unchanged and must then be answered RUN. Every
+stream byte must be scanned once and in order or lie in an announced range,
+every frame must come back byte for byte, and at the end every chunk and page
+must be free. Every other flow starts within 8,000 bytes of the 2^32 wrap, and
+the time starts 150,000 ns below 2^40, so the 40-bit arrival times of the
+frame records wrap during a test and every read-back descriptor must carry the
+hold's full time. SHARE and TABLE are accepted only where the model's own
 count of free chunks, queued copies or holders allows them. The tests are
 listed in the table below.
 
@@ -487,6 +739,17 @@ seg_reset            reset with segments held, a hold in the first cycle after r
                      then new flows
 seg_overlap          holds in front of, behind and inside runs, a join of two runs and
                      a segment across three runs
+seg_compare1         4 flows, one held frame of 100 B above the scan point at 1000, then a
+                     segment from 1000 over it, changed inside it in every other flow
+seg_compare3         as seg_compare1 with 6 flows and three held frames at 1100, 1200 and
+                     1300, the changed byte in a different frame per flow
+seg_compare64        as seg_compare1 with 2 flows and 64 held frames in one run
+seg_compare12        12 flows on 12 engines with 8 held frames each, their segments sent
+                     together, at least 12 comparisons waiting at once
+seg_pair             4 flows, two held frames overlapping by 100 B, the later-arrived one
+                     changed in every other flow and expected back with its drop bit set
+seg_compare_reset    12 flows with 16 held frames each, reset while a frame is compared,
+                     then traffic on new flows
 ==================== ==========================================================================
 
 4 Cover points
@@ -512,7 +775,8 @@ Hits                  one hit, several outputs of one state, a literal across 2,
                       segments, a block of more than 64 hits
 Rings                 pad record at the ring end on both rings, ring full with backpressure
 Table                 insert, delete, insert finding its own key, relocation, table full
-Memory                read error, write error, poisoned read, poison cleared by a write
+Memory                read error, write error, poisoned read, poison cleared by a write, a
+                      failed write that a newer write meets in its response cycle
 Cells                 frame in the cycle of the last release, rejoin of a draining cell,
                       rejoin while the write-back waits for the write port, reference cap
                       reached, page share reached
@@ -524,28 +788,24 @@ Reset                 reset with frames in flight, access in the first cycle aft
 5 Planned cases
 ===============
 
-The cases below belong to parts that are not built yet, or to a top-level
-test that is not written yet. Each is written down here so that its test is
-ready when the part lands. The half-open replacement and rebuild rules of
+The cases below belong to parts that are not built yet, to a top-level test
+that is not written yet, or to a state that a top-level run can't reach.
+Each is written down here so that its test is ready when the part lands. The half-open replacement and rebuild rules of
 section 5.3 are built and covered by the unit tests ``ftab_flood`` and
 ``engine_synack``, and at the top level by ``top_syn_flood``.
 
-5.1 Segment over three held frames
-----------------------------------
+5.1 Teardown meeting an eviction
+--------------------------------
 
-Stimulus: a connection with its scan point at 1000 receives frames of 100 B
-at 1100, 1200 and 1300, which are held, and then a legal retransmission of
-1000 to 1399. A second run changes one byte of the retransmission inside each
-held frame's range in turn.
+Stimulus: a flow holding runs in both directions is chosen as the victim of
+an eviction of the watermark, and an RST at its scan point arrives while the
+eviction task waits in the flow's cell.
 
-Expected: the retransmission is compared with one overlapped held frame at a
-time (the frame is read back, compared and its pages freed, and read again
-when the lane reaches it), so the flow never waits for more than one
-read-back. Every byte from 1000 to 1399 is scanned once and in order, a
-literal that crosses from the retransmission into the held frames is
-reported once, and the frame store returns to no pages in use. A changed byte
-raises one conflicting-overlap alert and the later copy is dropped, first
-arrival winning. Twelve such flows at once must leave ingress running.
+Expected: the flow's held frames are delivered once and one eviction event
+is written for the flow, with the ranges from the scan point of the first
+of the two to be handled. The segment region can't be filled to the
+watermark in a top-level run, so this case needs a block built with a
+smaller region or watermark.
 
 5.2 Changed retransmission after a PAWS discard
 -----------------------------------------------
@@ -560,17 +820,19 @@ sent after the receiver's acknowledgement of the range has passed the block.
 Expected: the changed copy is compared with the retained copy, raises a
 conflicting-overlap alert and is dropped, and it is never forwarded unscanned.
 The equal copy is forwarded and counted as a retransmission. The changed copy
-after the acknowledgement, no longer retained, is dropped with an alert.
-``top_retransmit`` takes these expectations when the retained copy is built.
+after the acknowledgement is no longer retained and leaves with its payload
+removed (Hiddenite-DPI Interface, section 3.7). ``top_retransmit`` checks these
+expectations and fails until the retained copy is connected.
 
 6 Not yet covered
 =================
 
 The items below have no top-level test yet:
 
-* use case 3 (adversarial reassembly), which needs the segment store and a
-  long run (sections 5.1 and 5.2 give its directed cases),
-* DR-5, DR-9 to DR-13,
+* use case 3 at its stated size of 10,000 flows with eviction at the
+  watermark (``top_reasm_attack`` runs 177 connections and never reaches
+  the watermark),
+* DR-5, DR-9 to DR-12,
 * the timeout of the states CLOSED, NEW, SYN_SENT and SYN_RCVD, which no
   record in HBM holds at a wheel visit, because a CLOSED record is deleted at
   its write-back and half-open flows stay on chip (``top_accounting`` sets it
@@ -578,7 +840,8 @@ The items below have no top-level test yet:
 * the window check outside RST handling, SYN with data, ring wrap with pad
   records, table full and relocation, the alert rate limiter, interrupts, and
   the loader's refusal and error,
-* the tshark reconstruction of the benign streams named in the requirements.
+* a teardown that meets an eviction on one holding flow (planned case
+  5.1).
 
 7 Mutants
 =========
@@ -646,31 +909,112 @@ The first draw took its 30 lines from ``hd_parse``, ``hd_pbuf``,
 (``hd_mem_rd``) were being rebuilt and were left out. The table was
 committed before any of its mutants ran.
 
+The second draw took six lines from ``hd_age`` and ``hd_mem_rd``, once their
+own tests passed, with the command below. Its exclusion leaves every file of
+``rtl/mem`` out but ``hd_mem_rd.sv``, whose lines the first draw did not
+see. It took three control and three datapath lines from 506 candidates, and
+the rows were written to the table before any of them ran.
+
+.. code-block:: sh
+
+   make mutants-draw MUTANT_DRAW_UNITS='age mem' MUTANT_DRAW_COUNT=6 \
+     MUTANT_DRAW_EXCLUDE='rtl/mem/hd_mem(?!_rd\.sv).*'
+
+A row of ``hd_age`` runs ``age_sweep``, the quicker of the two wheel tests,
+or ``age_records`` for a line of ``hd_age.sv`` about records.
+
+The third draw took six lines from ``hd_ftab`` and ``hd_seg`` once their own
+tests passed, with ``make mutants-draw MUTANT_DRAW_UNITS='ftab seg'
+MUTANT_DRAW_COUNT=6 MUTANT_DRAW_EXCLUDE=``, three control and three datapath
+lines from 2,064 candidates. A row of ``hd_ftab`` runs ``ftab_insdel`` and
+one of ``hd_seg`` runs ``seg_random``, unless a word of the line names a
+narrower test in the script's map.
+
 7.3 Results
 -----------
 
 The table below gives the outcome of each unit's rows in one run of
-``make mutants`` on the working RTL after the draw, with the changes of the
-notes and the new test below. The run took 2 min 37 s at ``-j4`` on a shared
-machine.
+``make mutants`` after the second draw, on the committed RTL with the new
+test ``mem_reset``. The run took 4 min 17 s at ``-j3`` on a shared machine.
 
-========== ====== ====== ====== ==========================================
-Unit       Rows   Killed Waived Not judged
-========== ====== ====== ====== ==========================================
-hd_parse   7      7      0      0
-hd_pbuf    3      3      0      0
-hd_cmgr    3      2      1      0
-hd_mem     1      1      0      0
-hd_engine  9      8      0      1 (M21, ``engine_reread`` fails unchanged)
-hd_bind    1      1      0      0
-hd_egress  1      1      0      0
-hd_host    5      2      1      2 (M08 and M11, ``host_loader`` fails
-                                unchanged)
-Total      30     25     2      3
-========== ====== ====== ====== ==========================================
+========== ====== ====== ======
+Unit       Rows   Killed Waived
+========== ====== ====== ======
+hd_parse   7      7      0
+hd_pbuf    3      3      0
+hd_cmgr    3      2      1
+hd_mem     3      3      0
+hd_engine  9      9      0
+hd_bind    1      1      0
+hd_egress  1      1      0
+hd_host    5      4      1
+hd_age     4      4      0
+Total      36     34     2
+========== ====== ====== ======
 
-In the first run, 23 rows were killed and five survived. Each survivor was
-then handled as the list below gives.
+After that run, the wheel's list walk moved from ``hd_age_wheel`` to the new
+``hd_age_walk`` and was rewritten, so the line of M33 is gone and the row has
+left the table (``make mutants-prune``). The split of ``hd_engine`` moved the
+lines of M21 and M28 to ``hd_engine_event.sv`` and ``hd_engine_records.sv``,
+where M28's source is now the port ``dlv_record``. Their rows follow the
+lines, and every ``hd_engine`` row was killed again on the split RTL
+(``make mutants UNIT=engine``). ``make mutants UNIT=age`` killed the other
+three rows of ``hd_age`` on the new wheel.
+
+The rows of the third draw ran on the working RTL with the outcome in the
+table below. The second run was made after the new tests and test changes
+listed below (``make mutants UNIT=ftab`` and ``make mutants UNIT=seg``).
+
+=========== ====== =========== ============ ==========================
+Unit        Rows   First run   Second run   Survivors of the first run
+=========== ====== =========== ============ ==========================
+hd_ftab     2      0 killed    2 killed     M38, M40
+hd_seg      4      3 killed    4 killed     M39
+=========== ====== =========== ============ ==========================
+
+M41 (``hd_seg_classes``, bit 0 of the found holder stuck at one) and M42
+(``hd_seg_chunks``, bit 0 of the group index stuck at one) survived
+``seg_random``. M41 is killed only by ``seg_evict12``, and its row's test
+was changed to it. M42 was first killed only by the cycle watchdog of
+``seg_bytes``, after 155 s of a 180 s limit, and a later run on a loaded
+machine passed that limit, which counts as no kill. Its row's test is now
+``seg_chunks``, which drives the chunk allocator alone and fails in about a
+second on the mutant because the even groups are never offered. M38, M39 and M40
+survived every test of their unit and are now killed as the list below
+gives.
+
+* M38 (``hd_ftab_look``, the in-flight compare of the second bucket turned
+  to not-equal) marks a relocation's victim bucket busy while any lookup of
+  another bucket is in flight, so a move waits for the whole lookup stream to
+  end. ``ftab_insdel`` runs no relocation. ``ftab_reloc`` now also inserts a
+  flow that needs one move while lookups of other buckets are offered at one
+  every two cycles for 6,000 cycles, and requires the insert to finish before
+  the stream ends. It took 184 cycles on the product and 6,005 on the mutant.
+  The row's test was changed to ``ftab_reloc``.
+* M40 (``hd_ftab_task``, the entry loop started at 1) never marks task entry
+  0 busy, so every task takes entry 0 and a later task overwrites an earlier
+  one still in flight. ``ftab_task`` now also offers 16 tasks back to back
+  on both sources, every fifth with a stale flow ID, and requires exactly one
+  outcome per tag, found with the key, slot and flow ID of its own flow or
+  refused when stale. The mutant fails it with 16 errors.
+* M39 (``hd_seg_chunks``, the candidate valid as group valid or member
+  found, not and) makes a checkout of the group's last word in the two
+  cycles after a checkout empties the group. When that word has no free
+  chunk, the cache then holds an empty word, and a free to it in the cycle
+  after the next checkout is overwritten by the checked-out word and lost.
+  No ``hd_seg`` test frees at that cycle. The new test ``seg_chunks`` runs
+  the allocator alone with 16,384 chunks in four groups against a model of
+  the free set. It fills the store. Then, for each group and each spacing
+  from 0 to 15 cycles, it frees and takes back a chunk of the group's first
+  word and frees a chunk of the second word and, after the spacing, one of
+  the last word. It then runs random takes and frees for 20,000 cycles and
+  drains and refills the store. Every free chunk must be offered within 64
+  cycles and never twice, and the free count must match the model. The
+  mutant loses the chunk at a spacing of 5 cycles. The row's test was
+  changed to ``seg_chunks``.
+
+In the first run of each draw, the rows in the list below survived and were
+handled as it gives.
 
 * M02 (``hd_cmgr``, the protocol flag of the context request stuck at TCP)
   survived ``cmgr_rules``, whose lookups are all TCP. The new test
@@ -681,14 +1025,16 @@ then handled as the list below gives.
   row's test was changed to it.
 * M21 (``hd_engine``, the flags of the port-reuse flow-end record) survived
   ``engine_inorder``, which never reuses a port. Its test was changed to
-  ``engine_reread``, whose stash case reaches the record, but that test
-  fails on the unchanged RTL, where the record is new, so the row is not
-  judged yet.
+  ``engine_reread``, whose stash case reaches the record.
 * M01 (``hd_cmgr``, the delivery pulse of the directory stuck at one) and
   M16 (``hd_host``, the first-beat flag of the hit merge) are waived, each
   with its reason in the table. Their proofs of equivalence gave no answer
   within 900 s.
-
-M08 and M11 are not judged because ``host_loader`` fails on the unchanged
-RTL. The target therefore fails until ``host_loader`` and ``engine_reread``
-pass again.
+* M35 (``hd_mem_rd``, the valid flag of the recorded read set during reset)
+  survived ``mem_forward``, which resets the unit only once, before any
+  traffic. With the fault, the first cycle after a reset marks the slot of
+  the last read before it as waiting for HBM, and a later write to that
+  line is held until a read of the same pool reuses the slot. The new test
+  ``mem_reset`` reads a line, resets the unit when it is idle and requires a
+  write to that line to complete within twice the longest HBM latency and
+  200 cycles. It kills the row.
