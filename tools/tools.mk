@@ -85,11 +85,16 @@ SIM_RUN.poppy = $(if $(filter $($1_DUT),$(SLOT_DUTS)),$(call poppy_slot,$2)) \
   $(call flist_args,$($1_FLISTS)) $($1_SRCS) --top $($1_TOP) --seed $($1_SEED) \
   --two-state=random:$($1_SEED) --two-state-module $($1_DUT) >> $3 2>&1
 
-# A run of a DUT in SLOT_DUTS (the whole block) takes up to 3.4 GB, so at most
-# POPPY_SLOTS such runs share the machine at once. Each run holds the lock of
-# a free slot file until its shell ends, and the Makefile chains the runs by
-# SIM_SLOTS.poppy. Unit tests take no slot.
-POPPY_SLOTS ?= 5
+# A run of a DUT in SLOT_DUTS (the whole block) takes up to 5.2 GB since the
+# segment store joined it, and five at once ran the 23 GB machine out of
+# memory. POPPY_SLOTS takes one slot per 6 GB of the memory available when
+# make starts, less 3 GB for the unit tests and lint beside them, at least
+# one and at most five. Each run holds the lock of a free slot file until its
+# shell ends, and the Makefile chains the runs by SIM_SLOTS.poppy. Unit tests
+# take no slot.
+POPPY_MEMORY_KB ?= 6000000
+POPPY_SLOTS ?= $(shell awk -v per=$(POPPY_MEMORY_KB) '/^MemAvailable:/ { \
+  n = int(($$2 - 3000000) / per); print (n < 1) ? 1 : (n > 5 ? 5 : n) }' /proc/meminfo)
 SIM_SLOTS.poppy = $(POPPY_SLOTS)
 
 # $(call poppy_slot,DIR): wait for a free slot
