@@ -36,9 +36,10 @@ RTL does not contain yet are listed below.
    * - Segment store at the top level
      - ``hd_seg`` is connected to the engines, the frame store, the memory
        interface, the flow table and the host. Segments above the scan point
-       are held and read back, but the reassembly tests and ``top_split``
-       fail on the verdicts of read-back frames, read-back frames that never
-       leave and hits lost in them (section 4). A flow whose insert is
+       are held and read back, and ``top_split``, ``top_reasm_fill`` and
+       ``top_reasm_directed`` pass. Use cases 2 and 3 fail, mostly on
+       refused inserts and on the comparison of two held frames (section 4).
+       A flow whose insert is
        refused while it holds segments is not released, because no lane
        task exists for it and ``hd_seg`` has no release input from
        ``hd_bind``, so its chunks and frames stay allocated until the table
@@ -129,6 +130,10 @@ parts named in their rows are built or a fix is found.
      - A held frame keeps the low 40 bits of its arrival time, so a frame
        held longer than 2^40 ns (about 18 minutes) comes back with a time
        off by a multiple of 2^40 ns.
+   * - Holds behind the copy queue
+     - A hold waits for room in the store's copy and move queues instead of
+       being refused, so a long burst of holds backs up into the engine
+       lanes. Its effect on throughput is not measured.
    * - Read-back and ingress
      - Read-back beats are written into the frame store only in cycles in
        which the parser offers no beat, and a reserved frame can also wait
@@ -172,23 +177,30 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in their
        refused for the window, a page or a busy store, and no release record
        is written. Each test's reason in ``dv/top/tests.mk`` names what it
        saw.
-   * - ``top_split``
-     - Held segments are now read back, but read-back frames leave with
-       other verdicts and mirror flags than the model gives (frames 342 and
-       472 are sent where the model drops them, frame 370 lacks its mirror
-       flag).
    * - ``top_reasm_cut``
-     - Use case 2. Hits in read-back frames are lost (HITS 110 against the
-       model's 258), and read-back frames leave with other verdicts and
-       mirror flags than the model gives. The tshark stream follow and the
-       crc32 flow IDs agree with the model.
+     - Use case 2. The flow table refuses 219 inserts under this load, which
+       the model does not follow, and the refused flows' held frames never
+       leave, so frames, verdicts, mirror flags and hits (193 against the
+       model's 258) differ. The tshark stream follow and the crc32 flow IDs
+       agree with the model.
    * - ``top_reasm_attack``
-     - Use case 3, scaled down to 177 connections. It fails as
-       ``top_reasm_cut`` does. No eviction is reached (section 5).
+     - Use case 3, scaled down to 177 connections. Two differing held frames
+       are not compared (section 2), so 19 later-arrived held frames leave
+       without a conflict alert, 9 in-order segments that differ from held
+       bytes leave, and 55 refused inserts are not followed by the model.
+       Benign hits (248 of 248) and the 186 benign stream directions that
+       tshark follows agree with the model. No eviction is reached
+       (section 5).
    * - ``top_reasm_directed``
-     - Held frames read back by the store never leave, a flow's state line
-       misses two packets, and the payload-removal checker of ``hd_egress``
-       fires on the read-back frames.
+     - Passes, but its run in the last CI run took 2,098 s after the
+       simulator restarted it at a slower level, close to the 2,400 s limit
+       of a test, so it stays registered until its run time is steady.
+   * - ``top_jumbo_pages``
+     - With a refusal wait of three cycles behind a relocation, the flow
+       table refused 19 inserts and their flows lost their first frame's
+       context, so hit offsets and state lines differed from the model. The
+       wait behind a relocation is now 1,023 cycles, and the test's result
+       with it is given by the CI run, not yet by this list.
    * - ``top_new_flows``
      - The block takes 100.00 Gb/s of new UDP flows with no stall cycle,
        refusing inserts at line rate, and every refused flow is inserted on
@@ -275,17 +287,19 @@ measured. None has been rewritten or waived.
        100,000. Use case 5 runs as ``top_accounting`` and use case 6 as
        ``top_malformed_policy``, both passing.
    * - CI time
-     - Missed. Two runs of ``.ci/run`` on fresh clones with 8 cores took
-       1,270 and 1,272 s, against 20 minutes, and ``make lint test elab``
-       took 20.5 and 20.7 minutes, against the aim of ten. The top-level
-       tests, in the simulator with at most five at once, take about 13 of
-       those minutes, and the unit tests in Verilator most of the rest. This
-       is the second attempt: the first shared one build of the block per
-       table size and took 59 minutes. A machine with 2 cores would take
-       about four times as long, near CI's limit of 120 minutes. Compiling
-       the engine once in Verilator, which would let the top-level tests run
-       there from one build, needs an engine with flat ports, because
-       Verilator refuses modports at a hierarchical block's boundary.
+     - Missed. The last run of ``.ci/run`` on a fresh clone with 8 cores
+       started at 02:54 and had not finished 80 minutes later. Since the
+       segment store joined the block a whole-block run takes up to 5.2 GB,
+       and five at once ran the 23 GB machine out of memory, so the runs
+       now take one slot per 6 GB available (three here). The slots form
+       fixed chains of runs, so one run that the simulator restarted at a
+       slower level (``top_reasm_directed``, 2,098 s) left the last eight
+       tests of its chain to run one after another while the other slots
+       stood idle. Unit tests now run in the event-driven simulator, which
+       cut their processor time from 58 to about 10 minutes. The ten-minute
+       aim for ``make lint test elab`` and the 20-minute aim for the whole
+       script are missed, and a machine with 2 cores is expected to come
+       near CI's limit of 120 minutes.
    * - Coverage
      - The coverage target (90% of lines and branches, and the test plan's
        cover points) is not built.

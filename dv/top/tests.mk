@@ -90,10 +90,9 @@ top_ret_stale_KNOWN  := the retained copy is not connected, so no segment is ref
 top_new_flows_KNOWN  := the model has no rule for refused inserts and expects table-full records for the 4,323 inserts refused at line rate (100.00 Gb/s taken, no stall cycle)
 top_expiry_race_KNOWN := in the relocation phase 23 of 210 flows are refused inserts (REFUSED_INSERTS 22, TABLE_FULL 1) and end in no flow-end record; the DR-6 race phase passes
 top_jumbo_pages_KNOWN    := with a three-cycle refusal wait the flow table refused 19 inserts behind relocations and their flows lost their first frame's context (hit offsets and state lines differ from the model); the longer wait behind a relocation is not yet measured here
-top_split_KNOWN          := read-back frames of held segments leave with other verdicts and mirror flags than the model gives (frames 342 and 472 sent, not dropped; frame 370 without its mirror flag)
-top_reasm_cut_KNOWN      := hits in read-back frames are lost (HITS 110 against 258) and read-back frames leave with other verdicts and mirror flags than the model gives
-top_reasm_attack_KNOWN   := every segment above the scan point is refused at the top level (HELD_SEGMENTS 0, HELD_DROPS 420), so none of the model's 28 conflict and 28 unchecked-overlap alerts is raised, and 55 inserts are refused (REFUSED_INSERTS), which the model does not follow
-top_reasm_directed_KNOWN := held frames read back by the store never leave, a flow's state line misses two packets, and the egress payload checker fires
+top_reasm_cut_KNOWN      := the flow table refuses 219 inserts under this load (REFUSED_INSERTS), which the model does not follow, and the refused flows' held frames never leave, so frames, verdicts, mirror flags and hits (193 against 258) differ from the model
+top_reasm_attack_KNOWN   := two differing held frames are not compared, so 19 later-arrived held frames leave without a conflict alert; 9 in-order segments that differ from held bytes leave; 55 refused inserts are not followed by the model (benign hits 248 of 248 and 186 of 186 tshark streams agree)
+top_reasm_directed_KNOWN := passes, but its run in CI took 2,098 s after the simulator restarted it at a slower level, close to the 2,400 s limit of a test
 
 $(foreach test,$(TOP_TESTS),$(eval $(call top_test,$(word 1,$(subst :, ,$(test))),$(word 2,$(subst :, ,$(test))))))
 
