@@ -203,8 +203,9 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in their
        with it is given by the CI run, not yet by this list.
    * - ``top_new_flows``
      - The block takes 100.00 Gb/s of new UDP flows with no stall cycle,
-       refusing inserts at line rate, and every refused flow is inserted on
-       its retry (``make test T=top_new_flows``). The model has no rule for
+       refusing 4,323 of 10,000 inserts at line rate, and every refused flow
+       is inserted on its retry (``make test T=top_new_flows``, in the last
+       CI run). The model has no rule for
        refused inserts and expects table-full records for them.
    * - ``top_expiry_race``
      - The DR-6 race phase passes. In the relocation phase 23 of 210 flows
