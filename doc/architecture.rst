@@ -245,10 +245,10 @@ An insert is refused when the queue has been full for three cycles, or for
 that found no place, but it raises no event and is counted in
 REFUSED_INSERTS. The short wait rides out single-cycle hazards of the write
 stage, which is fully loaded at one insert every two cycles. The long wait
-outlasts one relocation, because a refused insert loses its flow's context,
-and with a wait of three cycles a single relocation under 9,000 B frames
-refused 19 inserts in ``top_jumbo_pages``. Behind a relocation the
-write-back port therefore waits up to 1,023 cycles.
+outlasts one relocation, because a refused insert loses its flow's context.
+Behind a relocation the write-back port therefore waits up to 1,023 cycles.
+The queue also stays full for three cycles without a relocation under light
+load: ``top_jumbo_pages`` refuses 19 inserts with either wait.
 
 The fingerprints are kept in two banks by bucket parity, and each bank in two
 halves by row parity. A lookup or an insert reads its two buckets in one

@@ -196,11 +196,12 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in their
        simulator restarted it at a slower level, close to the 2,400 s limit
        of a test, so it stays registered until its run time is steady.
    * - ``top_jumbo_pages``
-     - With a refusal wait of three cycles behind a relocation, the flow
-       table refused 19 inserts and their flows lost their first frame's
-       context, so hit offsets and state lines differed from the model. The
-       wait behind a relocation is now 1,023 cycles, and the test's result
-       with it is given by the CI run, not yet by this list.
+     - The flow table refuses 19 inserts while 9,000 B frames arrive at
+       line rate, although no relocation holds its queue, so the three-cycle
+       wait is reached under light load. The refused flows lose their first
+       frame's context, and hit offsets and state lines differ from the
+       model. The cause of the full queue is not found. It passed before
+       inserts could be refused.
    * - ``top_new_flows``
      - The block takes 100.00 Gb/s of new UDP flows with no stall cycle,
        refusing 4,323 of 10,000 inserts at line rate, and every refused flow
