@@ -290,7 +290,9 @@ measured. None has been rewritten or waived.
        ``top_malformed_policy``, both passing.
    * - CI time
      - Missed. The last run of ``.ci/run`` on a fresh clone with 8 cores
-       started at 02:54 and had not finished 80 minutes later. Since the
+       and an empty HOME passed in about 70 minutes: ``make lint test elab``
+       took 69.1 minutes (142 runs passed, 0 failed, 14 known issues) and
+       ``make mutants`` 50 s. Since the
        segment store joined the block a whole-block run takes up to 5.2 GB,
        and five at once ran the 23 GB machine out of memory, so the runs
        now take one slot per 6 GB available (three here). The slots form
