@@ -59,6 +59,11 @@
 #define HD_REG_EVT_CONS         0x0E4u
 #define HD_REG_LOAD_ADDR_LO     0x100u
 #define HD_REG_LOAD_ADDR_HI     0x104u
+#define HD_REG_RETAIN_BASE_LO   0x110u
+#define HD_REG_RETAIN_BASE_HI   0x114u
+#define HD_REG_RETAIN_PAGES     0x118u
+#define HD_REG_RETAIN_WINDOW    0x11Cu
+#define HD_REG_RETAIN_AGE       0x120u
 #define HD_REG_COUNTER_LO(n)    (0x400u + 8u * (n))
 #define HD_REG_COUNTER_HI(n)    (0x404u + 8u * (n))
 
@@ -128,6 +133,17 @@
 #define HD_VERDICT_MIRROR       1u
 #define HD_VERDICT_DROP         2u
 
+// Retained store: a 4 KB aligned base, 256 to 2^20 pages of 4 KB followed by
+// one 1 KB retainer per page, a window of 1 to 255 pages touched (0 acts as
+// 1) and a release age in units of 16 wheel ticks (0 = no release by age)
+#define HD_RETAIN_PAGE_BYTES     4096u
+#define HD_RETAIN_RETAINER_BYTES 1024u
+#define HD_RETAIN_PAGES_MIN      256u
+#define HD_RETAIN_PAGES_MAX      (1u << 20)
+#define HD_RETAIN_WINDOW_MAX     255u
+#define HD_RETAIN_REGION_BYTES(pages) \
+  ((uint64_t)(pages) * (HD_RETAIN_PAGE_BYTES + HD_RETAIN_RETAINER_BYTES))
+
 // HIT_SIZE and EVT_SIZE hold log2 of the ring size in bytes
 #define HD_RING_SIZE_LOG2_MIN   12u
 #define HD_RING_SIZE_LOG2_MAX   30u
@@ -156,46 +172,54 @@ enum hd_err_class {
 // -----------------------------------------------------------------------------
 
 enum hd_counter {
-  HD_CNT_RX_FRAMES        = 0,
-  HD_CNT_RX_BYTES         = 1,
-  HD_CNT_TX_FRAMES        = 2,
-  HD_CNT_TX_BYTES         = 3,
-  HD_CNT_DROP_FRAMES      = 4,
-  HD_CNT_MIRROR_FRAMES    = 5,
-  HD_CNT_BYPASS_FRAMES    = 6,
-  HD_CNT_LOOKUPS          = 7,
-  HD_CNT_CELL_HITS        = 8,
-  HD_CNT_CELL_MISSES      = 9,
-  HD_CNT_REF_CAP_DROPS    = 10,
-  HD_CNT_UNTRACKED        = 11,
-  HD_CNT_OUT_OF_WINDOW    = 12,
-  HD_CNT_RETRANSMIT       = 13,
-  HD_CNT_HELD_DROPS       = 14,
-  HD_CNT_INSERTS          = 15,
-  HD_CNT_DELETES          = 16,
-  HD_CNT_TABLE_FULL       = 17,
-  HD_CNT_HALF_OPEN_HITS   = 18,
-  HD_CNT_HBM_READS        = 19,
-  HD_CNT_HBM_WRITES       = 20,
-  HD_CNT_HITS             = 21,
-  HD_CNT_ALERTS           = 22,
-  HD_CNT_ALERTS_DROPPED   = 23,
-  HD_CNT_EVICTIONS        = 24,
-  HD_CNT_FLOW_ENDS        = 25,
-  HD_CNT_HIT_RING_STALL   = 26,
-  HD_CNT_EVT_RING_STALL   = 27,
-  HD_CNT_MEM_ERRORS       = 28,
-  HD_CNT_PAGE_LIMIT_DROPS = 29,
-  HD_CNT_HELD_SEGMENTS    = 30,
-  HD_CNT_UNCHECKED        = 31,
-  HD_CNT_ERR_BASE         = 32,
-  HD_CNT_CONFLICTS        = 45,
-  HD_CNT_SEGMENT_ERRORS   = 46,
-  HD_CNT_REFUSED_INSERTS  = 47
+  HD_CNT_RX_FRAMES           = 0,
+  HD_CNT_RX_BYTES            = 1,
+  HD_CNT_TX_FRAMES           = 2,
+  HD_CNT_TX_BYTES            = 3,
+  HD_CNT_DROP_FRAMES         = 4,
+  HD_CNT_MIRROR_FRAMES       = 5,
+  HD_CNT_BYPASS_FRAMES       = 6,
+  HD_CNT_LOOKUPS             = 7,
+  HD_CNT_CELL_HITS           = 8,
+  HD_CNT_CELL_MISSES         = 9,
+  HD_CNT_REF_CAP_DROPS       = 10,
+  HD_CNT_UNTRACKED           = 11,
+  HD_CNT_OUT_OF_WINDOW       = 12,
+  HD_CNT_RETRANSMIT          = 13,
+  HD_CNT_HELD_DROPS          = 14,
+  HD_CNT_INSERTS             = 15,
+  HD_CNT_DELETES             = 16,
+  HD_CNT_TABLE_FULL          = 17,
+  HD_CNT_HALF_OPEN_HITS      = 18,
+  HD_CNT_HBM_READS           = 19,
+  HD_CNT_HBM_WRITES          = 20,
+  HD_CNT_HITS                = 21,
+  HD_CNT_ALERTS              = 22,
+  HD_CNT_ALERTS_DROPPED      = 23,
+  HD_CNT_EVICTIONS           = 24,
+  HD_CNT_FLOW_ENDS           = 25,
+  HD_CNT_HIT_RING_STALL      = 26,
+  HD_CNT_EVT_RING_STALL      = 27,
+  HD_CNT_MEM_ERRORS          = 28,
+  HD_CNT_PAGE_LIMIT_DROPS    = 29,
+  HD_CNT_HELD_SEGMENTS       = 30,
+  HD_CNT_UNCHECKED           = 31,
+  HD_CNT_ERR_BASE            = 32,
+  HD_CNT_CONFLICTS           = 45,
+  HD_CNT_SEGMENT_ERRORS      = 46,
+  HD_CNT_REFUSED_INSERTS     = 47,
+  HD_CNT_RETAIN_WINDOW_DROPS = 48,
+  HD_CNT_RETAIN_FULL_DROPS   = 49,
+  HD_CNT_RETAIN_BUSY_DROPS   = 50,
+  HD_CNT_ACK_AHEAD_DROPS     = 51,
+  HD_CNT_STRIPPED            = 52,
+  HD_CNT_RETAIN_CONFLICTS    = 53,
+  HD_CNT_RETAIN_RELEASES     = 54,
+  HD_CNT_RETAIN_SLIDES       = 55
 };
 
 #define HD_CNT_ERR(n)           (HD_CNT_ERR_BASE + (n))
-#define HD_COUNTERS             48u
+#define HD_COUNTERS             56u
 
 // -----------------------------------------------------------------------------
 // Hit ring
@@ -240,7 +264,8 @@ enum hd_event_kind {
   HD_EVENT_EVICTION   = 2,
   HD_EVENT_TABLE_FULL = 3,
   HD_EVENT_FLOW_END   = 4,
-  HD_EVENT_ERROR      = 5
+  HD_EVENT_ERROR      = 5,
+  HD_EVENT_RELEASE    = 6
 };
 
 enum hd_alert_reason {
@@ -256,6 +281,10 @@ enum hd_end_reason {
   HD_END_RST    = 2,
   HD_END_EXPIRY = 3,
   HD_END_REUSE  = 4
+};
+
+enum hd_release_reason {
+  HD_RELEASE_AGE = 1
 };
 
 enum hd_error_reason {
@@ -320,12 +349,20 @@ struct HD_PACKED hd_evict_body {
   uint8_t              spare[40];
 };
 
+struct HD_PACKED hd_release_body {
+  uint32_t ack_point;
+  uint32_t scan_point;
+  uint16_t pages_freed;
+  uint8_t  spare[94];
+};
+
 struct HD_PACKED hd_event {
   struct hd_event_header header;
   union HD_PACKED {
     struct hd_end_body   end;
     struct hd_alert_body alert;
     struct hd_evict_body evict;
+    struct hd_release_body release;
     uint8_t              raw[HD_EVENT_BYTES - 24];
   } body;
 };
@@ -335,6 +372,7 @@ _Static_assert(sizeof(struct hd_end_body) == 104, "flow-end body is 104 bytes");
 _Static_assert(sizeof(struct hd_alert_body) == 104, "alert body is 104 bytes");
 _Static_assert(sizeof(struct hd_skip_range) == 8, "skipped range is 8 bytes");
 _Static_assert(sizeof(struct hd_evict_body) == 104, "eviction body is 104 bytes");
+_Static_assert(sizeof(struct hd_release_body) == 104, "release body is 104 bytes");
 _Static_assert(sizeof(struct hd_event) == HD_EVENT_BYTES, "event record is 128 bytes");
 
 // -----------------------------------------------------------------------------

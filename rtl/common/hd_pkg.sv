@@ -139,7 +139,8 @@ package hd_pkg;
     TASK_EXPIRY   = 3'd1,
     TASK_EVICT    = 3'd2,
     TASK_RELEASE  = 3'd3,
-    TASK_RENUMBER = 3'd4
+    TASK_RENUMBER = 3'd4,
+    TASK_RET_AGE  = 3'd5
   } hd_task_kind_e;
 
   typedef enum logic [3:0] {
@@ -356,7 +357,39 @@ package hd_pkg;
 
   localparam int KEY_LINE_VALID = 0;
 
+  // Retained store sizes, ahead of the state line and configuration
+  localparam int RET_PAGE_BITS = 20;
+  localparam int RET_PAGE_W = RET_PAGE_BITS;
+  localparam int RET_PAGE_BYTES = 4096;
+  localparam int RET_PAGE_SHIFT = $clog2(RET_PAGE_BYTES);
+  localparam int RET_ENTRIES = 256;
+  localparam int RET_ENTRY_W = $clog2(RET_ENTRIES);
+  localparam int RET_WINDOW_MAX = RET_ENTRIES - 1;
+  localparam int RET_WINDOW_W = RET_ENTRY_W;
+  localparam int RET_DIST_W = 20;
+  localparam int RET_TICK_W = 8;
+  localparam int RET_COMPARES = 16;
+  localparam int RET_EVENT_REASON_AGE = 1;
+
+  // The span of a direction as the state line holds it. The acknowledgement
+  // point is scan_point - ack_distance.
+  typedef struct packed {
+    logic [RET_PAGE_W-1:0] retainer;
+    logic [RET_PAGE_W-1:0] scan_page;
+    logic [SEQ_W-1:0]      scan_point;
+    logic [RET_DIST_W-1:0] ack_distance;
+  } hd_ret_span_t;
+
+  // Spans that a RETAIN_AGE control task let go of, by direction
+  typedef struct packed {
+    logic [1:0]         released;
+    hd_ret_span_t [1:0] span;
+  } hd_ret_done_t;
+
   localparam int WRAP_W = 12;
+  // The state line keeps the timestamp in units of 1,024 ns
+  localparam int LAST_TIME_W = 40;
+  localparam int LAST_TIME_SHIFT = 10;
 
   typedef struct packed {
     logic isn_valid;
@@ -365,17 +398,22 @@ package hd_pkg;
     logic rst_seen;
   } hd_dir_flags_t;
 
+  // The window edge is the acknowledgement point, next_seq - ack_distance,
+  // plus window shifted by the other direction's scale
   typedef struct packed {
-    hd_dir_flags_t      flags;
-    logic [7:0]         tcp_flags;
-    logic [39:0]        bytes;
-    logic [31:0]        packets;
-    logic [3:0]         wscale;
-    logic [SEQ_W-1:0]   window_edge;
-    logic [STATE_W-1:0] astate;
-    logic [WRAP_W-1:0]  wrap;
-    logic [SEQ_W-1:0]   isn;
-    logic [SEQ_W-1:0]   next_seq;
+    logic [RET_TICK_W-1:0] ack_tick;
+    logic [RET_DIST_W-1:0] ack_distance;
+    logic [RET_PAGE_W-1:0] scan_page;
+    logic [RET_PAGE_W-1:0] retainer;
+    hd_dir_flags_t         flags;
+    logic [7:0]            tcp_flags;
+    logic [31:0]           packets;
+    logic [3:0]            wscale;
+    logic [15:0]           window;
+    logic [STATE_W-1:0]    astate;
+    logic [WRAP_W-1:0]     wrap;
+    logic [SEQ_W-1:0]      isn;
+    logic [SEQ_W-1:0]      next_seq;
   } hd_dir_state_t;
 
   typedef struct packed {
@@ -386,15 +424,15 @@ package hd_pkg;
 
   // State line, written at every write-back
   typedef struct packed {
-    hd_flow_state_e      state;
-    hd_verdict_e         verdict;
-    hd_flow_flags_t      flags;
-    logic                holder_valid;
-    logic [HOLDER_W-1:0] holder;
-    logic [TIME_W-1:0]   last_time;
-    logic [LOAD_W-1:0]   load_number;
-    hd_dir_state_t       dir1;
-    hd_dir_state_t       dir0;
+    hd_flow_state_e         state;
+    hd_verdict_e            verdict;
+    hd_flow_flags_t         flags;
+    logic                   holder_valid;
+    logic [HOLDER_W-1:0]    holder;
+    logic [LAST_TIME_W-1:0] last_time;
+    logic [LOAD_W-1:0]      load_number;
+    hd_dir_state_t          dir1;
+    hd_dir_state_t          dir0;
   } hd_state_line_t;
 
   typedef struct packed {
@@ -442,6 +480,7 @@ package hd_pkg;
     logic                flow_active;
     logic                readback;
     logic                strip;
+    hd_ret_done_t        ret;
   } hd_cpl_t;
 
   // strip forwards the frame with its TCP payload removed, and its IP and TCP
@@ -524,6 +563,7 @@ package hd_pkg;
     logic [HANDLE_W-1:0] tag;
     logic                found;
     logic                flow_active;
+    hd_ret_done_t        ret;
   } hd_ctl_done_t;
 
   // Slot ownership changes, from the flow table to the timer wheel
@@ -542,9 +582,9 @@ package hd_pkg;
 
   // Timer region block: word 0 links the chain, words 1 to 7 hold entries
   typedef struct packed {
-    logic [FLOW_ID_W-1:0]      flow_id;
-    logic [31-SLOT_W:0]        spare;
-    logic [SLOT_W-1:0]         slot;
+    logic [FLOW_ID_W-1:0] flow_id;
+    logic [31-SLOT_W:0]   spare;
+    logic [SLOT_W-1:0]    slot;
   } hd_timer_entry_t;
 
   typedef struct packed {
@@ -697,6 +737,10 @@ package hd_pkg;
     logic [HBM_ADDR_W-1:0]     timer_base;
     // log2 of the buckets in use, TABLE_BUCKET_BITS_MIN to BUCKET_BITS
     logic [4:0]                table_bucket_bits;
+    logic [HBM_ADDR_W-1:0]     retain_base;
+    logic [RET_PAGE_W:0]       retain_pages;
+    logic [RET_WINDOW_W-1:0]   retain_window;
+    logic [RET_TICK_W-1:0]     retain_age;
   } hd_cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -745,6 +789,11 @@ package hd_pkg;
   localparam logic [CSR_ADDR_W-1:0] CSR_EVT_CONS = 12'h0E4;
   localparam logic [CSR_ADDR_W-1:0] CSR_LOAD_ADDR_LO = 12'h100;
   localparam logic [CSR_ADDR_W-1:0] CSR_LOAD_ADDR_HI = 12'h104;
+  localparam logic [CSR_ADDR_W-1:0] CSR_RETAIN_BASE_LO = 12'h110;
+  localparam logic [CSR_ADDR_W-1:0] CSR_RETAIN_BASE_HI = 12'h114;
+  localparam logic [CSR_ADDR_W-1:0] CSR_RETAIN_PAGES = 12'h118;
+  localparam logic [CSR_ADDR_W-1:0] CSR_RETAIN_WINDOW = 12'h11C;
+  localparam logic [CSR_ADDR_W-1:0] CSR_RETAIN_AGE = 12'h120;
   localparam logic [CSR_ADDR_W-1:0] CSR_COUNTERS = 12'h400;
 
   localparam logic [31:0] HD_ID_VALUE = 32'h4844_5049;
@@ -816,12 +865,20 @@ package hd_pkg;
     CNT_ERR_BASE         = 6'd32,
     CNT_CONFLICTS        = 6'd45,
     CNT_SEGMENT_ERRORS   = 6'd46,
-    CNT_REFUSED_INSERTS  = 6'd47
+    CNT_REFUSED_INSERTS  = 6'd47,
+    CNT_RETAIN_WINDOW    = 6'd48,
+    CNT_RETAIN_FULL      = 6'd49,
+    CNT_RETAIN_BUSY      = 6'd50,
+    CNT_ACK_AHEAD        = 6'd51,
+    CNT_STRIPPED         = 6'd52,
+    CNT_RETAIN_CONFLICTS = 6'd53,
+    CNT_RETAIN_RELEASES  = 6'd54,
+    CNT_RETAIN_SLIDES    = 6'd55
   } hd_counter_e;
 
-  // The segment store's two counters and the refused inserts follow the
-  // error classes
-  localparam int COUNTERS = 32 + ERR_CLASSES + 3;
+  // The segment store's two counters, the refused inserts and the eight of
+  // the retained copy follow the error classes
+  localparam int COUNTERS = 32 + ERR_CLASSES + 3 + 8;
 
   // Increments gathered at the top level each cycle; the engine events are
   // sums over the 20 engines
@@ -853,6 +910,14 @@ package hd_pkg;
     logic [1:0]             flow_end;
     logic                   mem_error;
     logic [ERR_CLASSES-1:0] err_class;
+    logic [4:0]             retain_window_drop;
+    logic [4:0]             retain_full_drop;
+    logic                   retain_busy_drop;
+    logic [4:0]             ack_ahead_drop;
+    logic [4:0]             stripped;
+    logic                   retain_conflict;
+    logic                   retain_release;
+    logic [4:0]             retain_slide;
   } hd_stat_t;
 
   // ---------------------------------------------------------------------------
@@ -970,19 +1035,6 @@ package hd_pkg;
   // Retained store
   // ---------------------------------------------------------------------------
 
-  localparam int RET_PAGE_BITS = 20;
-  localparam int RET_PAGE_W = RET_PAGE_BITS;
-  localparam int RET_PAGE_BYTES = 4096;
-  localparam int RET_PAGE_SHIFT = $clog2(RET_PAGE_BYTES);
-  localparam int RET_ENTRIES = 256;
-  localparam int RET_ENTRY_W = $clog2(RET_ENTRIES);
-  localparam int RET_WINDOW_MAX = RET_ENTRIES - 1;
-  localparam int RET_WINDOW_W = RET_ENTRY_W;
-  localparam int RET_DIST_W = 20;
-  localparam int RET_TICK_W = 8;
-  localparam int RET_COMPARES = 16;
-  localparam int RET_EVENT_REASON_AGE = 1;
-
   typedef enum logic [1:0] {
     RET_APPEND  = 2'd0,
     RET_COMPARE = 2'd1,
@@ -999,15 +1051,6 @@ package hd_pkg;
     RET_BUSY   = 3'd5,
     RET_ERROR  = 3'd6
   } hd_ret_outcome_e;
-
-  // The span of a direction as the state line holds it. The acknowledgement
-  // point is scan_point - ack_distance.
-  typedef struct packed {
-    logic [RET_PAGE_W-1:0] retainer;
-    logic [RET_PAGE_W-1:0] scan_page;
-    logic [SEQ_W-1:0]      scan_point;
-    logic [RET_DIST_W-1:0] ack_distance;
-  } hd_ret_span_t;
 
   // seq and length give the appended or compared bytes, or for RET_ACK the
   // new acknowledgement point in seq. offset is the frame byte of seq.
@@ -1053,6 +1096,42 @@ package hd_pkg;
   function automatic hd_verdict_e verdict_max(hd_verdict_e a, hd_verdict_e b);
     return (a > b) ? a : b;
   endfunction
+
+  // The helpers below read only some fields of their arguments
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // Byte count of a direction: the stream offset of its scan point, less
+  // the FIN once it took effect. A UDP direction keeps its ISN at all ones.
+  function automatic logic [WRAP_W+SEQ_W-1:0] dir_bytes(hd_dir_state_t dir);
+    logic [WRAP_W+SEQ_W-1:0] offset;
+    offset = {dir.wrap, dir.next_seq + ~dir.isn};
+    if (!dir.flags.isn_valid && dir.isn != '1) begin
+      return '0;
+    end
+    return offset - (WRAP_W + SEQ_W)'(dir.flags.fin_seen);
+  endfunction
+
+  // Stored last time of a state line
+  function automatic logic [LAST_TIME_W-1:0] line_stamp(logic [TIME_W-1:0] time_ns);
+    return time_ns[LAST_TIME_SHIFT+:LAST_TIME_W];
+  endfunction
+
+  // Latest time at or before at_ns whose bits [49:10] equal the stored field
+  function automatic logic [TIME_W-1:0] line_time(logic [LAST_TIME_W-1:0] stored,
+                                                  logic [TIME_W-1:0] at_ns);
+    localparam int HIGH_W = TIME_W - LAST_TIME_W - LAST_TIME_SHIFT;
+    logic [HIGH_W-1:0] high;
+    high = at_ns[TIME_W-1-:HIGH_W];
+    if (stored == line_stamp(at_ns)) begin
+      return at_ns;
+    end
+    if (stored > line_stamp(at_ns)) begin
+      high = high - 1'b1;
+    end
+    return {high, stored, {LAST_TIME_SHIFT{1'b1}}};
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Signed 32-bit sequence difference a - b
   function automatic logic signed [SEQ_W-1:0] seq_diff(logic [SEQ_W-1:0] a, logic [SEQ_W-1:0] b);
