@@ -15,7 +15,7 @@ module hd_ftab #(
            hd_ctx_req_if.dst        ctx_req,
            hd_ctx_dlv_if.src        ctx_dlv,
            hd_ftab_wb_if.table_side wb,
-           hd_slot_task_if.dst      slot_task         [SLOT_SOURCES],
+           hd_slot_task_if.dst      slot_task          [SLOT_SOURCES],
            hd_lookup_if.src         control,
            hd_ctl_done_if.src       ctl_done,
            hd_mem_if.client         mem_ctx,
@@ -35,7 +35,7 @@ module hd_ftab #(
   import hd_ftab_pkg::*;
 
   localparam int BBU = BUCKET_BITS;
-  localparam int LOCKS = 6;
+  localparam int LOCKS = MOVER_LOCKS * MOVERS;
   localparam int META_W = LOOKUP_W + FP_W + 2 * BBU + SLOT_W + 3;
   localparam int FP_ID_W = META_W + 1;
   localparam int FP_ROW_W = BBU - 4;
@@ -52,11 +52,11 @@ module hd_ftab #(
 
   // The size register is clamped to its range, and the mask is registered
   // because it feeds the request inputs.
-  logic [       4:0] bucket_bits;
-  logic [   BBU-1:0] bucket_mask;
-  logic [CLEAR_W-1:0] fp_rows_used;
-  hd_ctx_req_t       look_req;
-  hd_ftab_wb_t       wb_req;
+  logic        [        4:0] bucket_bits;
+  logic        [    BBU-1:0] bucket_mask;
+  logic        [CLEAR_W-1:0] fp_rows_used;
+  hd_ctx_req_t               look_req;
+  hd_ftab_wb_t               wb_req;
 
   always_comb begin
     bucket_bits = cfg.table_bucket_bits;
@@ -152,7 +152,7 @@ module hd_ftab #(
   // write-back operations
   logic                                          op_idle;
   logic                                          op_fp_valid;
-  logic                                          op_fp_id;
+  logic             [   OP_FP_ID_W-1:0]          op_fp_id;
   logic             [          BBU-1:0]          op_fp_a;
   logic             [          BBU-1:0]          op_fp_b;
   logic                                          op_mem_valid;
@@ -442,7 +442,7 @@ module hd_ftab #(
       .fp_read_bucket_b(op_fp_b),
       .fp_read_id      (op_fp_id),
       .fp_result_valid (fp_result_valid && fp_result_id[META_W]),
-      .fp_result_id    (fp_result_id[0]),
+      .fp_result_id    (fp_result_id[OP_FP_ID_W-1:0]),
       .fp_result_a     (fp_result_a),
       .fp_result_b     (fp_result_b),
       .fp_write_valid  (fp_write_valid),
@@ -582,7 +582,8 @@ module hd_ftab #(
   assign reuse_ready = mem_table.req_ready && (table_source == TABLE_REUSE);
   assign task_mem_ready = mem_table.req_ready && (table_source == TABLE_TASK);
   assign mem_table.rsp_ready = rst_n;
-  assign table_rsp_op = mem_table.rsp.tag[TAG_W-1-:2] == TAG_GROUP_WBACK;
+  assign table_rsp_op = (mem_table.rsp.tag[TAG_W-1-:2] == TAG_GROUP_WBACK) ||
+      (mem_table.rsp.tag[TAG_W-1-:2] == TAG_GROUP_MOVER);
   assign table_rsp_task = mem_table.rsp.tag[TAG_W-1-:2] == TAG_GROUP_TASK;
 
   // ---------------------------------------------------------------------------

@@ -3,38 +3,40 @@
 // =============================================================================
 
 module hd_ftab_chk (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input logic                                       ctx_req_valid,
-    input logic                                       ctx_req_ready,
-    input logic                                       mem_ctx_valid,
-    input logic                                       mem_ctx_ready,
-    input hd_pkg::hd_mem_req_t                        mem_ctx_req,
-    input logic                                       mem_table_valid,
-    input logic                                       mem_table_ready,
-    input hd_pkg::hd_mem_req_t                        mem_table_req,
-    input logic                                       control_valid,
-    input logic                                       control_ready,
-    input hd_pkg::hd_lookup_t                         control_req,
-    input logic                                       event_valid,
-    input logic                                       event_ready,
-    input hd_pkg::hd_event_t                          event_rec,
-    input logic                                       wb_valid,
-    input logic                                       wb_ready,
-    input logic                                       wb_rsp_valid,
-    input logic                                       clear_busy,
-    input logic                [hd_pkg::CTX_TAGS-1:0] tag_free,
-    input logic                                       tag_return,
-    input logic                [   hd_pkg::TAG_W-1:0] tag_return_tag,
-    input logic        [hd_ftab_pkg::LOOKUPS-1:0]     lookup_free,
-    input logic                                       free_valid,
-    input logic        [hd_ftab_pkg::LOOKUP_W-1:0]    free_lookup,
-    input logic                                       op_idle,
-    input logic                                       dlv_valid,
-    input logic                                       decide_insert,
-    input logic                [                 7:0] history_span,
-    input logic                                       half_valid,
-    input logic                                       half_sweep
+    input logic clk,
+    input logic rst_n,
+    input logic ctx_req_valid,
+    input logic ctx_req_ready,
+    input logic mem_ctx_valid,
+    input logic mem_ctx_ready,
+    input hd_pkg::hd_mem_req_t mem_ctx_req,
+    input logic mem_table_valid,
+    input logic mem_table_ready,
+    input hd_pkg::hd_mem_req_t mem_table_req,
+    input logic control_valid,
+    input logic control_ready,
+    input hd_pkg::hd_lookup_t control_req,
+    input logic event_valid,
+    input logic event_ready,
+    input hd_pkg::hd_event_t event_rec,
+    input logic wb_valid,
+    input logic wb_ready,
+    input logic wb_rsp_valid,
+    input logic clear_busy,
+    input logic [hd_pkg::CTX_TAGS-1:0] tag_free,
+    input logic tag_return,
+    input logic [hd_pkg::TAG_W-1:0] tag_return_tag,
+    input logic [hd_ftab_pkg::LOOKUPS-1:0] lookup_free,
+    input logic free_valid,
+    input logic [hd_ftab_pkg::LOOKUP_W-1:0] free_lookup,
+    input logic op_idle,
+    input logic dlv_valid,
+    input logic decide_insert,
+    input logic [7:0] history_span,
+    input logic half_valid,
+    input logic half_sweep,
+    input logic [hd_ftab_pkg::MOVERS*hd_ftab_pkg::MOVER_LOCKS-1:0] lock_valid,
+    input logic [hd_ftab_pkg::MOVERS*hd_ftab_pkg::MOVER_LOCKS-1:0][hd_pkg::BUCKET_BITS-1:0] lock_bucket
 );
 
   default clocking @(posedge clk);
@@ -52,6 +54,27 @@ module hd_ftab_chk (
   assert property (control_valid && !control_ready |=> control_valid && $stable(control_req));
   event_hold :
   assert property (event_valid && !event_ready |=> event_valid && $stable(event_rec));
+
+  // No bucket is in the chains of two movers
+  localparam int LOCKS = hd_ftab_pkg::MOVERS * hd_ftab_pkg::MOVER_LOCKS;
+
+  logic lock_shared;
+
+  always_comb begin
+    lock_shared = 1'b0;
+    for (int first = 0; first < LOCKS; first++) begin
+      for (int second = 0; second < LOCKS; second++) begin
+        if ((first / hd_ftab_pkg::MOVER_LOCKS != second / hd_ftab_pkg::MOVER_LOCKS) &&
+            lock_valid[first] && lock_valid[second] &&
+            (lock_bucket[first] == lock_bucket[second])) begin
+          lock_shared = 1'b1;
+        end
+      end
+    end
+  end
+
+  movers_own_buckets :
+  assert property (!lock_shared);
 
   // The context port reads two-line records only
   mem_ctx_reads :
@@ -105,9 +128,9 @@ module hd_ftab_chk (
   assert property (wb_rsp_valid |=> op_idle || wb_open != '0);
 
   // An insert decides with every fingerprint write since its read in the
-  // history of sixteen
+  // history of 64
   history_covers :
-  assert property (decide_insert |-> history_span <= 8'd16);
+  assert property (decide_insert |-> history_span <= 8'd64);
 
   // The half-open sweep only takes cycles without an operation
   half_sweep_idle :
@@ -149,7 +172,9 @@ bind hd_ftab hd_ftab_chk u_chk (
     .op_idle        (op_idle),
     .dlv_valid      (ctx_dlv.valid),
     .decide_insert  (u_op.head_ready && u_op.head_insert),
-    .history_span   (u_op.write_count - u_op.head_stamp),
+    .history_span   (u_op.write_count - u_op.head.stamp),
     .half_valid     (half_valid),
-    .half_sweep     (u_half.sweep_issue)
+    .half_sweep     (u_half.sweep_issue),
+    .lock_valid     (lock_valid),
+    .lock_bucket    (lock_bucket)
 );

@@ -581,7 +581,7 @@ module hd_ftab_dlv (
     half_state.verdict           = d2_half.verdict;
     half_state.flags.untracked   = d2_half.untracked;
     half_state.flags.reread_done = d2_half.reread_done;
-    half_state.last_time         = d2_half_last;
+    half_state.last_time         = line_stamp(d2_half_last);
     half_state.dir1              = d2_half_dir1;
     half_state.dir0              = d2_half_dir0;
 
@@ -612,12 +612,12 @@ module hd_ftab_dlv (
     end_body                = '0;
     end_body.key            = d2_key_line.key;
     end_body.first_time     = d2_key_line.created;
-    end_body.last_time      = d2_state_line.last_time;
+    end_body.last_time      = line_time(d2_state_line.last_time, d2_info.timestamp);
     end_body.dir1.packets   = d2_state_line.dir1.packets;
-    end_body.dir1.bytes     = 64'(d2_state_line.dir1.bytes);
+    end_body.dir1.bytes     = 64'(dir_bytes(d2_state_line.dir1));
     end_body.dir1.tcp_flags = d2_state_line.dir1.tcp_flags;
     end_body.dir0.packets   = d2_state_line.dir0.packets;
-    end_body.dir0.bytes     = 64'(d2_state_line.dir0.bytes);
+    end_body.dir0.bytes     = 64'(dir_bytes(d2_state_line.dir0));
     end_body.dir0.tcp_flags = d2_state_line.dir0.tcp_flags;
 
     reuse_event             = '0;

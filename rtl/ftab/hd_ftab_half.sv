@@ -4,9 +4,9 @@
 
 // Every operation reads its set, compares the four keys and, for a write,
 // delete or clear, writes the whole set back five cycles later. An operation
-// on a set that an older one is still going to write waits at the input, or
-// takes the new set of a write that reaches the RAM in its read cycle, so each
-// one sees the writes of those before it.
+// on a set that an older one has not yet written takes the newer set from the
+// stage ahead of it or from the write register as it moves down the pipe, so
+// each one sees the writes of those before it without waiting.
 //
 // In cycles without an operation a sweep reads the next set and clears the
 // ways whose last time is older than the half-open timeout. An operation on a
@@ -49,7 +49,7 @@ module hd_ftab_half #(
   } half_op_t;
 
   // ---------------------------------------------------------------------------
-  // Input and hazard check
+  // Input
   // ---------------------------------------------------------------------------
 
   logic                    stage0_valid;
@@ -62,7 +62,6 @@ module hd_ftab_half #(
   half_op_t                stage3_op;
   half_op_t                input_op;
   logic                    accept;
-  logic                    hazard;
   logic     [SET_BITS-1:0] sweep_set;
   logic                    sweep_hazard;
   logic                    sweep_issue;
@@ -84,16 +83,7 @@ module hd_ftab_half #(
   assign input_op.set = op_valid ? op_set : sweep_set;
   assign input_op.entry = op_entry;
 
-  // An older write in stage 3 reaches the RAM in the cycle of the read, so
-  // its set is forwarded instead of waited for
-  assign hazard = writes_set(
-      stage0_valid, stage0_op, op_set
-  ) || writes_set(
-      stage1_valid, stage1_op, op_set
-  ) || writes_set(
-      stage2_valid, stage2_op, op_set
-  );
-  assign op_ready = rst_n && !hazard;
+  assign op_ready = rst_n;
   assign accept = op_valid && op_ready;
 
   // ---------------------------------------------------------------------------
@@ -161,13 +151,19 @@ module hd_ftab_half #(
   // Pipeline
   // ---------------------------------------------------------------------------
 
-  half_row_t            read_row;
-  half_row_t            forward_row;
-  logic                 forward_hit;
-  half_row_t            stage2_row;
-  half_row_t            stage3_row;
-  logic      [WAYS-1:0] stage3_match;
-  logic      [WAYS-1:0] match;
+  half_row_t                read_row;
+  half_row_t                forward_row;
+  logic                     forward_hit;
+  half_row_t                stage2_row;
+  half_row_t                stage3_row;
+  half_row_t                stage2_next;
+  half_row_t                stage3_next;
+  logic      [    WAYS-1:0] match;
+  logic                     write_enable;
+  half_row_t                new_row;
+  logic                     write_valid;
+  logic      [SET_BITS-1:0] write_set;
+  half_row_t                write_row;
 
   // The operation is registered before the read, and the new set before the
   // write, because the set address, read enable and row reach thousands of
@@ -204,14 +200,31 @@ module hd_ftab_half #(
 
   assign stage3_cancel = accept && (op_set == stage3_op.set);
 
+  // Row forwarding, newest write first. Stage 1 takes the write reaching
+  // the RAM in its own cycle or in the read cycle. Stage 2 takes the new set
+  // of stage 3 or the write reaching the RAM in its cycle.
+  always_comb begin
+    stage2_next = read_row;
+    if (write_valid && (write_set == stage1_op.set)) begin
+      stage2_next = write_row;
+    end else if (forward_hit) begin
+      stage2_next = forward_row;
+    end
+    stage3_next = stage2_row;
+    if (write_enable && (stage3_op.set == stage2_op.set)) begin
+      stage3_next = new_row;
+    end else if (write_valid && (write_set == stage2_op.set)) begin
+      stage3_next = write_row;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    stage0_op    <= input_op;
-    stage1_op    <= stage0_op;
-    stage2_op    <= stage1_op;
-    stage2_row   <= forward_hit ? forward_row : read_row;
-    stage3_op    <= stage2_op;
-    stage3_row   <= stage2_row;
-    stage3_match <= match;
+    stage0_op  <= input_op;
+    stage1_op  <= stage0_op;
+    stage2_op  <= stage1_op;
+    stage2_row <= stage2_next;
+    stage3_op  <= stage2_op;
+    stage3_row <= stage3_next;
   end
 
   // ---------------------------------------------------------------------------
@@ -261,10 +274,10 @@ module hd_ftab_half #(
     end
   end
 
-  // Key compare
+  // Key compare on the forwarded set
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      match[way] = stage2_row[way].valid && (stage2_row[way].key == stage2_op.entry.key);
+      match[way] = stage3_row[way].valid && (stage3_row[way].key == stage3_op.entry.key);
     end
   end
 
@@ -272,26 +285,24 @@ module hd_ftab_half #(
   // Way choice and new set
   // ---------------------------------------------------------------------------
 
-  logic      [     1:0] hit_way;
-  logic                 hit;
-  logic      [WAYS-1:0] free_ways;
-  logic      [     1:0] free_way;
-  logic                 free_found;
-  logic      [WAYS-1:0] oldest_ways;
-  logic      [     1:0] oldest_way;
-  logic                 oldest_found;
-  logic      [WAYS-1:0] syn_only_ways;
-  logic      [WAYS-1:0] victim_ways;
-  logic      [     1:0] victim_way;
-  logic                 victim_found;
-  logic      [     1:0] target_way;
-  half_row_t            new_row;
-  logic                 write_enable;
+  logic [     1:0] hit_way;
+  logic            hit;
+  logic [WAYS-1:0] free_ways;
+  logic [     1:0] free_way;
+  logic            free_found;
+  logic [WAYS-1:0] oldest_ways;
+  logic [     1:0] oldest_way;
+  logic            oldest_found;
+  logic [WAYS-1:0] syn_only_ways;
+  logic [WAYS-1:0] victim_ways;
+  logic [     1:0] victim_way;
+  logic            victim_found;
+  logic [     1:0] target_way;
 
   hd_prio_enc #(
       .N(WAYS)
   ) u_hit (
-      .request(stage3_match),
+      .request(match),
       .index  (hit_way),
       .found  (hit)
   );
@@ -383,7 +394,9 @@ module hd_ftab_half #(
         end
         HALF_DELETE: begin
           write_enable = stage3_valid && hit;
-          new_row[hit_way].valid = 1'b0;
+          if (hit) begin
+            new_row[hit_way].valid = 1'b0;
+          end
         end
         HALF_CLEAR: begin
           write_enable = stage3_valid;
@@ -422,10 +435,6 @@ module hd_ftab_half #(
   // ---------------------------------------------------------------------------
   // Storage
   // ---------------------------------------------------------------------------
-
-  logic                     write_valid;
-  logic      [SET_BITS-1:0] write_set;
-  half_row_t                write_row;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

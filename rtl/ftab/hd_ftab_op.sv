@@ -5,15 +5,14 @@
 // Write-backs are taken one every two cycles and answered by ID as they
 // finish. An insert reads its fingerprints as it enters the queue, or is
 // refused when the queue stays full. At the head, writes made since that read
-// are applied from a short history, and the insert takes a free candidate slot
+// are applied from the history, and the insert takes a free candidate slot
 // that no insert ahead of it has taken or holds. An insert whose candidates
-// hold its own fingerprint reads their key lines in hd_ftab_own while the
-// queue goes on. One that finds no free slot is handed to hd_ftab_slow once
-// the stages behind the head have drained, and the inserts queued behind it
-// read their fingerprints again at the head.
+// hold its own fingerprint reads their key lines in hd_ftab_own, and one that
+// finds no free slot is handed to a mover (hd_ftab_slow), while the queue
+// goes on. An operation on a bucket that a mover holds waits at the head.
 module hd_ftab_op #(
     parameter  int HALF_SET_BITS = 13,
-    parameter  int LOCKS         = 6,
+    parameter  int LOCKS         = hd_ftab_pkg::MOVER_LOCKS * hd_ftab_pkg::MOVERS,
     localparam int BBU           = hd_pkg::BUCKET_BITS
 ) (
     input  logic                                                                 clk,
@@ -32,9 +31,9 @@ module hd_ftab_op #(
     input  logic                                                                 fp_read_ready,
     output logic                          [                    BBU-1:0]          fp_read_bucket_a,
     output logic                          [                    BBU-1:0]          fp_read_bucket_b,
-    output logic                                                                 fp_read_id,
+    output logic                          [hd_ftab_pkg::OP_FP_ID_W-1:0]          fp_read_id,
     input  logic                                                                 fp_result_valid,
-    input  logic                                                                 fp_result_id,
+    input  logic                          [hd_ftab_pkg::OP_FP_ID_W-1:0]          fp_result_id,
     input  logic                          [                        7:0]          fp_result_a,
     input  logic                          [                        7:0]          fp_result_b,
     output logic                                                                 fp_write_valid,
@@ -78,13 +77,18 @@ module hd_ftab_op #(
   import hd_pkg::*;
   import hd_ftab_pkg::*;
 
-  localparam int QUEUE = 4;
+  localparam int QUEUE = 8;
   localparam int COUNT_W = $clog2(QUEUE + 1);
-  localparam int HISTORY = 16;
+  // Between an insert's read and its decision each operation ahead of it can
+  // write, one fingerprint for a plain or own-key insert or a delete and up to
+  // five for a relocation, as can those already in the work stage, the
+  // own-key places and the movers
+  localparam int HISTORY = 64;
   localparam int STAMP_W = 8;
-  localparam int NOTE_DEPTH = 8;
+  // The timer wheel arms one notice in several cycles after a burst, so the
+  // notices wait here rather than hold up the key-line writes
+  localparam int NOTE_DEPTH = 64;
   localparam int NOTE_COUNT_W = $clog2(NOTE_DEPTH + 1);
-  localparam int SLOW_NOTES = 5;
   localparam int REFUSE_WAIT = 3;
   localparam int RELOCATION_WAIT = 1023;
   localparam int REFUSE_WAIT_W = $clog2(RELOCATION_WAIT + 1);
@@ -105,75 +109,75 @@ module hd_ftab_op #(
     return slot;
   endfunction
 
-  function automatic logic [CANDIDATES-1:0] lowest(logic [CANDIDATES-1:0] mask);
-    return mask & (~mask + CANDIDATES'(1));
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [BBU-1:0] bucket_of(logic [SLOT_W-1:0] slot);
+    return slot[BBU:1];
   endfunction
 
-  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [1:0] index_of(logic [3:0] one_hot);
     return {one_hot[3] || one_hot[2], one_hot[3] || one_hot[1]};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  function automatic logic [CANDIDATES-1:0] lowest(logic [CANDIDATES-1:0] mask);
+    return mask & (~mask + CANDIDATES'(1));
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Shared nets
   // ---------------------------------------------------------------------------
 
-  logic                           slow_busy;
-  logic                           slow_start;
-  logic                           slow_done;
-  logic                           slow_idle;
-  logic        [     COUNT_W-1:0] stale_count;
-  logic        [     COUNT_W-1:0] queued_inserts;
-  logic        [     STAMP_W-1:0] write_count;
-  logic                           fast_fp_write;
-  logic        [           BBU:0] fast_fp_slot;
-  logic        [        FP_W-1:0] fast_fp;
-  logic        [NOTE_COUNT_W-1:0] note_count;
-  logic                           note_room;
-  logic                           note_room_slow;
-  logic                           fp_read_ready_fast;
-  logic                           reread_issue;
-  logic        [     STAMP_W-1:0] reread_stamp;
-  logic                           finish_room;
+  typedef enum logic [1:0] {
+    PORT_WORK,
+    PORT_OWN,
+    PORT_MOVER
+  } port_owner_e;
+
+  logic                            finish_room;
+  logic                            relocation_ahead;
+  logic        [      STAMP_W-1:0] write_count;
+  logic                            fast_fp_write;
+  logic        [            BBU:0] fast_fp_slot;
+  logic        [         FP_W-1:0] fast_fp;
+  logic                            history_write;
+  logic        [            BBU:0] history_slot_in;
+  logic        [         FP_W-1:0] history_fp_in;
+  logic        [ NOTE_COUNT_W-1:0] note_count;
+  logic                            note_room;
+  logic                            fp_read_ready_fast;
+  port_owner_e                     port_owner;
+
 
   // ---------------------------------------------------------------------------
   // Front register: fingerprint read or refusal of an insert
   // ---------------------------------------------------------------------------
 
-  logic                           front_valid;
-  hd_ftab_wb_t                    front;
-  logic                           front_insert;
-  logic                           front_stale;
-  logic                           front_room;
-  logic                           front_fp_read;
-  logic                           front_move;
-  logic                           front_stale_in;
-  logic                           front_refuse;
+  logic                            front_valid;
+  hd_ftab_wb_t                     front;
+  logic                            front_insert;
+  logic                            front_room;
+  logic                            front_fp_read;
+  logic                            front_move;
+  logic                            front_refuse;
   logic        [REFUSE_WAIT_W-1:0] full_wait;
-  logic                           taken_last;
-  logic                           queue_ready;
-  logic                           refusal_ready;
-  queued_t                        queue_in;
+  logic                            taken_last;
+  logic                            queue_ready;
+  logic                            refusal_ready;
+  queued_t                         queue_in;
 
-  // While hd_ftab_slow runs, or inserts queued before it have not yet read
-  // again, a read now could miss its writes. Such an insert is queued unread
-  // and reads at the head.
   assign front_insert = front.op == WB_INSERT;
-  assign front_stale = slow_busy || slow_start || (stale_count != '0);
   assign front_room = front_valid && queue_ready;
-  assign front_fp_read = front_room && front_insert && !front_stale;
-  assign front_move = front_room && (!front_insert || front_stale || fp_read_ready_fast);
-  assign front_stale_in = front_move && front_insert && front_stale;
+  assign front_fp_read = front_room && front_insert;
+  assign front_move = front_room && (!front_insert || fp_read_ready_fast);
 
   // An insert is refused once the queue has been full for REFUSE_WAIT
-  // cycles, which rides out the jitter of the work stage at one insert every
-  // two cycles. Behind a relocation the wait is RELOCATION_WAIT, longer than
-  // four moves take, so that a single relocation under light load refuses
-  // nothing.
+  // cycles, so the port keeps the packet rate even while it refuses. While
+  // the head waits for a mover or for a bucket that a mover holds, the wait is
+  // RELOCATION_WAIT, longer than four moves take, so that a relocation under
+  // light load refuses nothing.
   assign front_refuse = front_valid && front_insert && !queue_ready && refusal_ready &&
-      (slow_busy ? (full_wait == REFUSE_WAIT_W'(RELOCATION_WAIT)) :
-                   (full_wait >= REFUSE_WAIT_W'(REFUSE_WAIT)));
+      (relocation_ahead ? (full_wait == REFUSE_WAIT_W'(RELOCATION_WAIT)) :
+                          (full_wait >= REFUSE_WAIT_W'(REFUSE_WAIT)));
 
   // One write-back every two cycles, so lookups keep half the fingerprint port
   assign wb_ready = rst_n && !hold && !taken_last && (!front_valid || front_move || front_refuse);
@@ -207,7 +211,6 @@ module hd_ftab_op #(
   assign queue_in.op    = front;
   assign queue_in.stamp = write_count;
 
-
   // ---------------------------------------------------------------------------
   // Queue and fingerprint results
   // ---------------------------------------------------------------------------
@@ -216,7 +219,7 @@ module hd_ftab_op #(
   queued_t               head;
   logic                  head_pop;
 
-  // Inserts are counted apart, so the queue's own count is not needed
+  // Inserts are counted by their results, so the queue's own count is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic    [COUNT_W-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -251,7 +254,7 @@ module hd_ftab_op #(
   ) u_results (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (fp_result_valid && !fp_result_id),
+      .in_valid (fp_result_valid && (fp_result_id == '0)),
       .in_ready (result_in_ready),
       .in_data  ({fp_result_a, fp_result_b}),
       .out_valid(result_valid),
@@ -273,17 +276,17 @@ module hd_ftab_op #(
     if (!rst_n) begin
       write_count   <= '0;
       history_valid <= '0;
-    end else if (fast_fp_write) begin
+    end else if (history_write) begin
       write_count   <= write_count + STAMP_W'(1);
       history_valid <= {history_valid[HISTORY-2:0], 1'b1};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fast_fp_write) begin
+    if (history_write) begin
       history_index <= {history_index[HISTORY-2:0], write_count};
-      history_slot  <= {history_slot[HISTORY-2:0], SLOT_W'(fast_fp_slot)};
-      history_fp    <= {history_fp[HISTORY-2:0], fast_fp};
+      history_slot  <= {history_slot[HISTORY-2:0], SLOT_W'(history_slot_in)};
+      history_fp    <= {history_fp[HISTORY-2:0], history_fp_in};
     end
   end
 
@@ -291,70 +294,55 @@ module hd_ftab_op #(
   // Decision at the head of the queue
   // ---------------------------------------------------------------------------
 
-  logic                                      head_insert;
-  logic                                      head_stale;
-  logic        [    COUNT_W-1:0]             drop_count;
-  logic                                      reread_pending;
-  logic                                      head_ready;
-  logic        [    STAMP_W-1:0]             head_stamp;
-  logic        [        BBU-1:0]             head_bucket1;
-  logic        [        BBU-1:0]             head_bucket2;
-  logic        [ CANDIDATES-1:0][SLOT_W-1:0] candidate_slot;
-  logic        [ CANDIDATES-1:0][  FP_W-1:0] candidate_fp;
-  logic        [ CANDIDATES-1:0]             own_mask;
-  logic        [ CANDIDATES-1:0]             free_mask;
-  logic                                      head_fast;
-  logic                                      head_own;
-  logic                                      own_load;
-  logic                                      own_load_ready;
-  logic                                      own_empty;
-  logic        [OWN_ENTRIES-1:0]             own_held_valid;
-  logic        [OWN_ENTRIES-1:0][SLOT_W-1:0] own_held_slot;
-  logic                                      own_done_valid;
-  logic                                      own_take;
-  logic                                      own_port;
-  hd_ftab_wb_t                               own_done_op;
-  logic        [     SLOT_W-1:0]             own_done_slot;
-  logic        [     SLOT_W-1:0]             head_target;
-  logic                                      work_free;
-  logic                                      work_load;
-  logic                                      stale_drop;
+  logic                                                      head_insert;
+  logic                                                      head_ready;
+  logic                                                      head_locked;
+  logic        [        BBU-1:0]                             head_bucket1;
+  logic        [        BBU-1:0]                             head_bucket2;
+  logic        [ CANDIDATES-1:0][    SLOT_W-1:0]             candidate_slot;
+  logic        [ CANDIDATES-1:0][      FP_W-1:0]             candidate_fp;
+  logic        [ CANDIDATES-1:0]                             own_mask;
+  logic        [ CANDIDATES-1:0]                             free_mask;
+  logic                                                      head_fast;
+  logic                                                      head_own;
+  logic                                                      own_load;
+  logic                                                      own_load_ready;
+  logic                                                      own_empty;
+  logic        [OWN_ENTRIES-1:0]                             own_held_valid;
+  logic        [OWN_ENTRIES-1:0][    SLOT_W-1:0]             own_held_slot;
+  logic        [OWN_ENTRIES-1:0][CANDIDATES-1:0][SLOT_W-1:0] own_held_candidates;
+  logic                                                      own_done_valid;
+  logic                                                      own_take;
+  hd_ftab_wb_t                                               own_done_op;
+  logic        [     SLOT_W-1:0]                             own_done_slot;
+  logic        [     SLOT_W-1:0]                             head_target;
+  logic                                                      work_free;
+  logic                                                      work_load;
+  logic                                                      mover_start;
+  logic                                                      mover_free;
+
 
   // An insert in the work stage has its slot but not yet its fingerprint
-  logic                                      work_valid;
-  hd_ftab_wb_t                               work;
-  logic        [     SLOT_W-1:0]             work_target;
-  logic                                      work_reserves;
+  logic                                                      work_valid;
+  hd_ftab_wb_t                                               work;
+  logic        [     SLOT_W-1:0]                             work_target;
+  logic                                                      work_reserves;
 
   assign head_bucket1 = head.op.bucket1[BBU-1:0];
   assign head_bucket2 = head.op.bucket2[BBU-1:0];
   assign head_insert = head_valid && (head.op.op == WB_INSERT);
-  assign head_stale = head_insert && (stale_count != '0);
-  assign head_stamp = reread_pending ? reread_stamp : head.stamp;
 
   assign candidate_slot[0] = slot_of(head_bucket1, 1'b0);
   assign candidate_slot[1] = slot_of(head_bucket1, 1'b1);
   assign candidate_slot[2] = slot_of(head_bucket2, 1'b0);
   assign candidate_slot[3] = slot_of(head_bucket2, 1'b1);
 
-  // The results read before a relocation are dropped, and each stale insert
-  // then reads again at the head
-  assign stale_drop = result_valid && (drop_count != '0);
-  assign reread_issue = head_stale && (drop_count == '0) && !reread_pending && !slow_busy &&
-      fp_read_ready_fast;
-
-  always_ff @(posedge clk) begin
-    if (reread_issue) begin
-      reread_stamp <= write_count;
-    end
-  end
-
   // Fingerprints as of now: the read, then every write at or after its stamp,
   // oldest first
   always_comb begin
     candidate_fp = {result[7:4], result[3:0], result[15:12], result[11:8]};
     for (int entry = HISTORY - 1; entry >= 0; entry--) begin
-      if (history_valid[entry] && ((history_index[entry] - head_stamp) < STAMP_W'(HISTORY))) begin
+      if (history_valid[entry] && ((history_index[entry] - head.stamp) < STAMP_W'(HISTORY))) begin
         for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
           if (history_slot[entry] == candidate_slot[candidate]) begin
             candidate_fp[candidate] = history_fp[entry];
@@ -381,23 +369,40 @@ module hd_ftab_op #(
     end
   end
 
+  // Buckets held by a mover: an insert's candidates or a delete's slot
+  always_comb begin
+    head_locked = 1'b0;
+    for (int lock = 0; lock < LOCKS; lock++) begin
+      if (lock_valid[lock]) begin
+        if ((head.op.op == WB_INSERT) &&
+            ((lock_bucket[lock] == head_bucket1) || (lock_bucket[lock] == head_bucket2))) begin
+          head_locked = 1'b1;
+        end
+        if ((head.op.op == WB_DELETE) && head.op.slot_valid && (lock_bucket[lock] == bucket_of(
+                head.op.slot
+            ))) begin
+          head_locked = 1'b1;
+        end
+      end
+    end
+  end
+
+
+
   // An insert with its own fingerprint among the candidates and a free slot
-  // reads those key lines in hd_ftab_own, holding the free slot meanwhile.
-  // Relocation in hd_ftab_slow starts only with hd_ftab_own empty, so no
-  // slot it moves into or out of is held.
+  // reads those key lines in hd_ftab_own, holding the free slot meanwhile
   assign head_fast = (own_mask == '0) && (free_mask != '0);
   assign head_own = (own_mask != '0) && (free_mask != '0);
   assign head_target = candidate_slot[index_of(lowest(free_mask))];
-  assign head_ready = head_valid && !slow_busy && finish_room &&
-      (!head_insert || (result_valid && (!head_stale || reread_pending)));
+  assign head_ready = head_valid && !head_locked && finish_room && (!head_insert || result_valid);
 
   // The work stage takes an operation in the cycle its predecessor finishes,
   // a decided own-key insert ahead of the head
   always_comb begin
-    work_load  = 1'b0;
-    own_take   = 1'b0;
-    own_load   = 1'b0;
-    slow_start = 1'b0;
+    work_load   = 1'b0;
+    own_take    = 1'b0;
+    own_load    = 1'b0;
+    mover_start = 1'b0;
     if (own_done_valid) begin
       own_take = work_free;
     end
@@ -407,45 +412,16 @@ module hd_ftab_op #(
       end else if (head_own) begin
         own_load = own_load_ready;
       end else begin
-        slow_start = !work_valid && own_empty && note_room_slow;
+        mover_start = mover_free;
       end
     end
   end
 
-  assign head_pop   = work_load || own_load || slow_start;
-  assign result_pop = (head_pop && head_insert) || stale_drop;
+  assign head_pop = work_load || own_load || mover_start;
+  assign result_pop = head_pop && head_insert;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      drop_count     <= '0;
-      reread_pending <= 1'b0;
-      stale_count    <= '0;
-      queued_inserts <= '0;
-      slow_busy      <= 1'b0;
-    end else begin
-      if (head_pop) begin
-        reread_pending <= 1'b0;
-      end else if (reread_issue) begin
-        reread_pending <= 1'b1;
-      end
-      queued_inserts <= queued_inserts + COUNT_W'(front_move && front_insert) -
-          COUNT_W'(head_pop && head_insert);
-      // Behind a stale head every insert is stale and holds no result
-      if (slow_start) begin
-        slow_busy   <= 1'b1;
-        stale_count <= queued_inserts - COUNT_W'(1) + COUNT_W'(front_stale_in);
-        drop_count  <= head_stale ? '0 : queued_inserts - COUNT_W'(1);
-      end else begin
-        if (stale_drop) begin
-          drop_count <= drop_count - COUNT_W'(1);
-        end
-        if (slow_done) begin
-          slow_busy <= 1'b0;
-        end
-        stale_count <= stale_count + COUNT_W'(front_stale_in) - COUNT_W'(head_pop && head_stale);
-      end
-    end
-  end
+  assign relocation_ahead = head_valid && (head_locked ||
+      (head_insert && result_valid && !head_fast && !head_own));
 
   // ---------------------------------------------------------------------------
   // Work stage: table writes, half-open operation and answer
@@ -465,6 +441,7 @@ module hd_ftab_op #(
   logic       work_mem_valid;
   logic       work_mem_fire;
   logic       work_half_valid;
+  logic       work_half_ready;
   logic       work_finish;
   logic       work_inserted;
   logic       work_removed;
@@ -478,10 +455,10 @@ module hd_ftab_op #(
   assign work_note = ((work.op == WB_INSERT) && (work_step == WORK_KEY)) || (work.op == WB_DELETE);
   assign work_mem_valid = work_valid && work_has_write && (!work_note || note_room) &&
       !((work.op == WB_INSERT) && (work_step == WORK_DONE));
-  assign work_mem_fire = work_mem_valid && mem_req_ready && !own_port;
+  assign work_mem_fire = work_mem_valid && mem_req_ready && (port_owner == PORT_WORK);
   assign work_half_valid = work_valid && !work_half_done &&
       ((work.op == WB_INSERT) || (work.op == WB_HALF_OPEN) || (work.op == WB_HALF_OPEN_DEL));
-  assign work_half_fire = work_half_valid && half_ready;
+  assign work_half_fire = work_half_valid && work_half_ready;
 
   always_comb begin
     work_finish = 1'b0;
@@ -551,73 +528,109 @@ module hd_ftab_op #(
   end
 
   // ---------------------------------------------------------------------------
-  // Relocation and own-key inserts
+  // Movers
   // ---------------------------------------------------------------------------
 
-  logic                              slow_fp_read_valid;
-  logic          [          BBU-1:0] slow_fp_a;
-  logic          [          BBU-1:0] slow_fp_b;
-  logic                              slow_fp_write_valid;
-  logic          [            BBU:0] slow_fp_write_slot;
-  logic          [         FP_W-1:0] slow_fp_write_fp;
-  logic                              slow_mem_valid;
-  hd_mem_req_t                       slow_mem_req;
-  logic                              slow_half_valid;
-  logic          [HALF_SET_BITS-1:0] slow_half_set;
-  hd_key_t                           slow_half_key;
-  logic                              slow_note_valid;
-  hd_slot_note_t                     slow_note;
-  logic                              slow_slot_valid;
-  logic                              slow_full;
-  logic          [       SLOT_W-1:0] slow_slot;
+  localparam int BUSY = 1 + 2 * OWN_ENTRIES;
 
-  hd_ftab_slow #(
+  logic                                       mover_idle;
+  logic                                       mover_table_full;
+
+  logic                                       mover_done;
+  logic                                       mover_done_take;
+  // Of a mover's operation only the fields of the answer are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  hd_ftab_wb_t                                mover_done_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                       mover_slot_valid;
+  logic                                       mover_full;
+  logic          [       SLOT_W-1:0]          mover_slot;
+  logic          [         BUSY-1:0]          busy_valid;
+  logic          [         BUSY-1:0][BBU-1:0] busy_bucket;
+  logic                                       mover_fp_read_valid;
+  logic          [          BBU-1:0]          mover_fp_a;
+  logic          [          BBU-1:0]          mover_fp_b;
+  logic          [      MOVER_W-1:0]          mover_fp_index;
+  logic                                       mover_fp_write;
+  logic          [            BBU:0]          mover_fp_slot;
+  logic          [         FP_W-1:0]          mover_fp;
+  logic                                       mover_mem_valid;
+  logic                                       mover_mem_ready;
+  hd_mem_req_t                                mover_mem_req;
+  logic                                       mover_half_valid;
+  logic                                       mover_half_ready;
+  logic          [HALF_SET_BITS-1:0]          mover_half_set;
+  hd_key_t                                    mover_half_key;
+  logic                                       mover_note_valid;
+  hd_slot_note_t                              mover_note;
+
+  // Buckets that the work stage and the own-key places still work on
+  always_comb begin
+    busy_valid[0] = work_valid &&
+        ((work.op == WB_INSERT) || ((work.op == WB_DELETE) && work.slot_valid));
+    busy_bucket[0] = (work.op == WB_DELETE) ? bucket_of(work.slot) : bucket_of(work_target);
+    for (int entry = 0; entry < OWN_ENTRIES; entry++) begin
+      busy_valid[1+2*entry]  = own_held_valid[entry];
+      busy_bucket[1+2*entry] = bucket_of(own_held_candidates[entry][0]);
+      busy_valid[2+2*entry]  = own_held_valid[entry];
+      busy_bucket[2+2*entry] = bucket_of(own_held_candidates[entry][2]);
+    end
+  end
+
+  hd_ftab_movers #(
       .HALF_SET_BITS(HALF_SET_BITS),
-      .LOCKS        (LOCKS)
-  ) u_slow (
+      .BUSY         (BUSY)
+  ) u_movers (
       .clk             (clk),
       .rst_n           (rst_n),
       .table_line_base (table_line_base),
-      .idle            (slow_idle),
-      .start           (slow_start),
+      .idle            (mover_idle),
+      .start           (mover_start),
+      .start_ready     (mover_free),
       .start_op        (head.op),
-      .done            (slow_done),
-      .done_slot_valid (slow_slot_valid),
-      .done_full       (slow_full),
-      .done_slot       (slow_slot),
-      .fp_read_valid   (slow_fp_read_valid),
-      .fp_read_ready   (fp_read_ready),
-      .fp_read_bucket_a(slow_fp_a),
-      .fp_read_bucket_b(slow_fp_b),
-      .fp_result_valid (fp_result_valid && fp_result_id),
-      .fp_result_a     (fp_result_a),
-      .fp_result_b     (fp_result_b),
-      .fp_write_valid  (slow_fp_write_valid),
-      .fp_write_slot   (slow_fp_write_slot),
-      .fp_write_fp     (slow_fp_write_fp),
-      .mem_req_valid   (slow_mem_valid),
-      .mem_req_ready   (mem_req_ready && slow_busy),
-      .mem_req         (slow_mem_req),
-      .mem_rsp_valid   (mem_rsp_valid),
-      .mem_rsp         (mem_rsp),
-      .half_valid      (slow_half_valid),
-      .half_ready      (half_ready && slow_busy),
-      .half_set        (slow_half_set),
-      .half_key        (slow_half_key),
+      .done_valid      (mover_done),
+      .done_take       (mover_done_take),
+      .done_op         (mover_done_op),
+      .done_slot_valid (mover_slot_valid),
+      .done_full       (mover_full),
+      .done_slot       (mover_slot),
       .lock_valid      (lock_valid),
       .lock_bucket     (lock_bucket),
+      .busy_valid      (busy_valid),
+      .busy_bucket     (busy_bucket),
+      .fp_read_valid   (mover_fp_read_valid),
+      .fp_read_ready   (fp_read_ready),
+      .fp_read_bucket_a(mover_fp_a),
+      .fp_read_bucket_b(mover_fp_b),
+      .fp_read_mover   (mover_fp_index),
+      .fp_result_valid (fp_result_valid && fp_result_id[0]),
+      .fp_result_mover (fp_result_id[OP_FP_ID_W-1:1]),
+      .fp_result_a     (fp_result_a),
+      .fp_result_b     (fp_result_b),
+      .fp_write_valid  (mover_fp_write),
+      .fp_write_slot   (mover_fp_slot),
+      .fp_write_fp     (mover_fp),
+      .mem_req_valid   (mover_mem_valid),
+      .mem_req_ready   (mover_mem_ready),
+      .mem_req         (mover_mem_req),
+      .note_room       (note_room),
+      .mem_rsp_valid   (mem_rsp_valid && (mem_rsp.tag[TAG_W-1-:2] == TAG_GROUP_MOVER)),
+      .mem_rsp         (mem_rsp),
+      .half_valid      (mover_half_valid),
+      .half_ready      (mover_half_ready),
+      .half_set        (mover_half_set),
+      .half_key        (mover_half_key),
       .query_bucket    (query_bucket),
       .query_busy      (query_busy),
       .resid_slot      (resid_slot),
       .resid_busy      (resid_busy),
-      .note_valid      (slow_note_valid),
-      .note            (slow_note),
+      .note_valid      (mover_note_valid),
+      .note            (mover_note),
       .event_valid     (event_valid),
       .event_ready     (event_ready),
       .event_rec       (event_rec),
-      .stat_table_full (stat_table_full)
+      .stat_table_full (mover_table_full)
   );
-
 
   // ---------------------------------------------------------------------------
   // Own-key inserts
@@ -626,77 +639,66 @@ module hd_ftab_op #(
   logic        own_read_valid;
   logic        own_read_ready;
   hd_mem_req_t own_read_req;
-  logic        own_locked;
 
   hd_ftab_own #(
       .ENTRIES(OWN_ENTRIES)
   ) u_own (
-      .clk            (clk),
-      .rst_n          (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .table_line_base(table_line_base),
-      .empty          (own_empty),
-      .load_ready     (own_load_ready),
-      .load           (own_load),
-      .load_op        (head.op),
-      .load_own       (own_mask),
-      .load_slots     (candidate_slot),
-      .load_free      (head_target),
-      .held_valid     (own_held_valid),
-      .held_slot      (own_held_slot),
-      .read_valid     (own_read_valid),
-      .read_ready     (own_read_ready),
-      .read_req       (own_read_req),
-      .rsp_valid      (mem_rsp_valid && !mem_rsp.write && !slow_busy),
-      .rsp            (mem_rsp),
-      .done_valid     (own_done_valid),
-      .done_take      (own_take),
-      .done_op        (own_done_op),
-      .done_slot      (own_done_slot)
+      .empty(own_empty),
+      .load_ready(own_load_ready),
+      .load(own_load),
+      .load_op(head.op),
+      .load_own(own_mask),
+      .load_slots(candidate_slot),
+      .load_free(head_target),
+      .held_valid(own_held_valid),
+      .held_slot(own_held_slot),
+      .held_candidates(own_held_candidates),
+      .read_valid(own_read_valid),
+      .read_ready(own_read_ready),
+      .read_req(own_read_req),
+      .rsp_valid(mem_rsp_valid && !mem_rsp.write && (mem_rsp.tag[TAG_W-1-:2] == TAG_GROUP_WBACK)),
+      .rsp(mem_rsp),
+      .done_valid(own_done_valid),
+      .done_take(own_take),
+      .done_op(own_done_op),
+      .done_slot(own_done_slot)
   );
 
-  // The work stage's writes go first, but a read on the port stays there
-  // until it is taken
-  assign own_port = own_locked || !work_mem_valid;
-  assign own_read_ready = mem_req_ready && own_port && !slow_busy;
+  // ---------------------------------------------------------------------------
+  // Table port
+  // ---------------------------------------------------------------------------
+
+  // The work stage's writes go first, then own-key reads, then the movers. A
+  // request on the port keeps it until taken.
+  logic        port_held;
+  port_owner_e port_owner_held;
+  port_owner_e port_pick;
+
+  always_comb begin
+    port_pick = PORT_WORK;
+    if (!work_mem_valid && own_read_valid) begin
+      port_pick = PORT_OWN;
+    end else if (!work_mem_valid && mover_mem_valid) begin
+      port_pick = PORT_MOVER;
+    end
+  end
+
+  assign port_owner = port_held ? port_owner_held : port_pick;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      own_locked <= 1'b0;
+      port_held <= 1'b0;
     end else begin
-      own_locked <= !slow_busy && own_port && own_read_valid && !mem_req_ready;
+      port_held <= mem_req_valid && !mem_req_ready;
     end
+    port_owner_held <= port_owner;
   end
 
-  // ---------------------------------------------------------------------------
-  // Shared ports: the work stage and hd_ftab_slow never overlap
-  // ---------------------------------------------------------------------------
-
-  // Fingerprint reads: hd_ftab_slow, a re-read at the head, then the front.
-  // The read ID tells the results of hd_ftab_slow apart.
-  assign fp_read_ready_fast = fp_read_ready && !slow_busy;
-
-  always_comb begin
-    fp_read_valid    = front_fp_read;
-    fp_read_bucket_a = front.bucket1[BBU-1:0];
-    fp_read_bucket_b = front.bucket2[BBU-1:0];
-    fp_read_id       = 1'b0;
-    if (slow_busy) begin
-      fp_read_valid    = slow_fp_read_valid;
-      fp_read_bucket_a = slow_fp_a;
-      fp_read_bucket_b = slow_fp_b;
-      fp_read_id       = 1'b1;
-    end else if (head_stale && (drop_count == '0) && !reread_pending) begin
-      fp_read_valid    = 1'b1;
-      fp_read_bucket_a = head_bucket1;
-      fp_read_bucket_b = head_bucket2;
-    end
-  end
-
-  always_comb begin
-    fp_write_valid = slow_fp_write_valid || fast_fp_write;
-    fp_write_slot  = slow_fp_write_valid ? slow_fp_write_slot : fast_fp_slot;
-    fp_write_fp    = slow_fp_write_valid ? slow_fp_write_fp : fast_fp;
-  end
+  assign own_read_ready  = mem_req_ready && (port_owner == PORT_OWN);
+  assign mover_mem_ready = mem_req_ready && (port_owner == PORT_MOVER);
 
   // Table writes of the work stage
   hd_mem_req_t work_mem_req;
@@ -737,20 +739,74 @@ module hd_ftab_op #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    mem_req_valid = work_mem_valid;
-    mem_req       = work_mem_req;
-    if (slow_busy) begin
-      mem_req_valid = slow_mem_valid;
-      mem_req       = slow_mem_req;
-    end else if (own_port) begin
-      mem_req_valid = own_read_valid;
-      mem_req       = own_read_req;
+    case (port_owner)
+      PORT_OWN: begin
+        mem_req_valid = own_read_valid;
+        mem_req       = own_read_req;
+      end
+      PORT_MOVER: begin
+        mem_req_valid = mover_mem_valid;
+        mem_req       = mover_mem_req;
+      end
+      default: begin
+        mem_req_valid = work_mem_valid;
+        mem_req       = work_mem_req;
+      end
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fingerprint port
+  // ---------------------------------------------------------------------------
+
+  // Reads: a mover first, then the front. The read ID names the mover.
+  assign fp_read_ready_fast = fp_read_ready && !mover_fp_read_valid;
+
+  always_comb begin
+    fp_read_valid    = front_fp_read;
+    fp_read_bucket_a = front.bucket1[BBU-1:0];
+    fp_read_bucket_b = front.bucket2[BBU-1:0];
+    fp_read_id       = '0;
+    if (mover_fp_read_valid) begin
+      fp_read_valid    = 1'b1;
+      fp_read_bucket_a = mover_fp_a;
+      fp_read_bucket_b = mover_fp_b;
+      fp_read_id       = {mover_fp_index, 1'b1};
     end
   end
 
-  // Half-open operations
+  // Writes go with key lines and deletes, so one port owner writes at a time
+  assign history_write   = fast_fp_write || mover_fp_write;
+  assign history_slot_in = mover_fp_write ? mover_fp_slot : fast_fp_slot;
+  assign history_fp_in   = mover_fp_write ? mover_fp : fast_fp;
+
+  assign fp_write_valid  = history_write;
+  assign fp_write_slot   = history_slot_in;
+  assign fp_write_fp     = history_fp_in;
+
+  // ---------------------------------------------------------------------------
+  // Half-open port
+  // ---------------------------------------------------------------------------
+
+  logic half_held;
+  logic half_mover;
+  logic half_mover_held;
+
+  assign half_mover       = half_held ? half_mover_held : (!work_half_valid && mover_half_valid);
+  assign work_half_ready  = half_ready && !half_mover;
+  assign mover_half_ready = half_ready && half_mover;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      half_held <= 1'b0;
+    end else begin
+      half_held <= half_valid && !half_ready;
+    end
+    half_mover_held <= half_mover;
+  end
+
   always_comb begin
-    half_valid = work_half_valid;
+    half_valid = work_half_valid && !half_mover;
     half_kind  = (work.op == WB_HALF_OPEN) ? HALF_WRITE : HALF_DELETE;
     half_set   = work.record.key_line.flow_id[HALF_SET_BITS-1:0];
     half_entry = half_entry_of(work.record);
@@ -758,12 +814,12 @@ module hd_ftab_op #(
       half_entry     = '0;
       half_entry.key = work.record.key_line.key;
     end
-    if (slow_busy) begin
-      half_valid     = slow_half_valid;
+    if (half_mover) begin
+      half_valid     = mover_half_valid;
       half_kind      = HALF_DELETE;
-      half_set       = slow_half_set;
+      half_set       = mover_half_set;
       half_entry     = '0;
-      half_entry.key = slow_half_key;
+      half_entry.key = mover_half_key;
     end
   end
 
@@ -774,25 +830,25 @@ module hd_ftab_op #(
   logic          note_push;
   hd_slot_note_t note_in;
 
-  // Room is checked before every write that makes a notice, and an
-  // insert that may relocate starts only with room for all of its notices
+  // Room is checked before every write that makes a notice
   /* verilator lint_off UNUSEDSIGNAL */
   logic          note_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    note_push = slow_note_valid || fast_fp_write;
-    note_in   = slow_note;
-    if (!slow_note_valid) begin
-      note_in          = '0;
-      note_in.kind     = (work.op == WB_DELETE) ? NOTE_REMOVE : NOTE_INSERT;
-      note_in.flow_id  = work.record.key_line.flow_id;
-      note_in.slot     = (work.op == WB_DELETE) ? work.slot : work_target;
-      note_in.old_slot = '0;
+    note_push        = fast_fp_write;
+    note_in          = '0;
+    note_in.kind     = (work.op == WB_DELETE) ? NOTE_REMOVE : NOTE_INSERT;
+    note_in.flow_id  = work.record.key_line.flow_id;
+    note_in.slot     = (work.op == WB_DELETE) ? work.slot : work_target;
+    note_in.old_slot = '0;
+    if (mover_note_valid) begin
+      note_push = 1'b1;
+      note_in   = mover_note;
     end
   end
 
-  hd_fifo #(
+  hd_fifo_ram #(
       .WIDTH($bits(hd_slot_note_t)),
       .DEPTH(NOTE_DEPTH)
   ) u_notes (
@@ -809,7 +865,6 @@ module hd_ftab_op #(
 
   // A notice may still be in the push register, so one place is kept spare
   assign note_room = note_count < NOTE_COUNT_W'(NOTE_DEPTH - 1);
-  assign note_room_slow = note_count <= NOTE_COUNT_W'(NOTE_DEPTH - SLOW_NOTES - 1);
 
   // ---------------------------------------------------------------------------
   // Answers
@@ -825,28 +880,18 @@ module hd_ftab_op #(
   } answer_t;
 
   // A refused insert is answered from the front, every other write-back when
-  // its stage finishes, so answers leave in any order and the binder matches
-  // them by ID. An operation leaves the head only with a place kept for its
-  // answer.
-  answer_t                refusal_in;
-  answer_t                refusal;
-  logic                   refusal_valid;
-  answer_t                finish_in;
-  answer_t                finish;
-  logic                   finish_valid;
-  logic                   finish_any;
-  logic    [  ANSWER_W:0] finish_open;
-  logic    [ENGINE_W-1:0] slow_engine;
-  logic    [  CELL_W-1:0] slow_cell;
-  logic    [ WB_ID_W-1:0] slow_id;
+  // its stage or mover finishes, so answers leave in any order and the binder
+  // matches them by ID. An operation leaves the head only with a place kept
+  // for its answer.
+  answer_t              refusal_in;
+  answer_t              refusal;
+  logic                 refusal_valid;
+  answer_t              finish_in;
+  answer_t              finish;
+  logic                 finish_valid;
+  logic                 finish_any;
+  logic    [ANSWER_W:0] finish_open;
 
-  always_ff @(posedge clk) begin
-    if (slow_start) begin
-      slow_engine <= head.op.engine;
-      slow_cell   <= head.op.cell_index;
-      slow_id     <= head.op.id;
-    end
-  end
 
   always_comb begin
     refusal_in            = '0;
@@ -856,7 +901,10 @@ module hd_ftab_op #(
     refusal_in.table_full = 1'b1;
   end
 
-  assign finish_any = work_finish || slow_done;
+  // The work stage answers first, and a mover holds its answer until taken
+  assign mover_done_take = mover_done && !work_finish;
+
+  assign finish_any = work_finish || mover_done;
 
   always_comb begin
     finish_in.engine     = work.engine;
@@ -865,13 +913,13 @@ module hd_ftab_op #(
     finish_in.slot_valid = work.op == WB_INSERT;
     finish_in.slot       = (work.op == WB_INSERT) ? work_target : '0;
     finish_in.table_full = 1'b0;
-    if (slow_done) begin
-      finish_in.engine     = slow_engine;
-      finish_in.cell_index = slow_cell;
-      finish_in.id         = slow_id;
-      finish_in.slot_valid = slow_slot_valid;
-      finish_in.slot       = slow_slot;
-      finish_in.table_full = slow_full;
+    if (!work_finish) begin
+      finish_in.engine     = mover_done_op.engine;
+      finish_in.cell_index = mover_done_op.cell_index;
+      finish_in.id         = mover_done_op.id;
+      finish_in.slot_valid = mover_slot_valid;
+      finish_in.slot       = mover_slot;
+      finish_in.table_full = mover_full;
     end
   end
 
@@ -911,19 +959,21 @@ module hd_ftab_op #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      finish_open  <= '0;
-      rsp_valid    <= 1'b0;
-      cell_update  <= 1'b0;
-      stat_insert  <= 1'b0;
-      stat_remove  <= 1'b0;
-      stat_refused <= 1'b0;
+      finish_open     <= '0;
+      rsp_valid       <= 1'b0;
+      cell_update     <= 1'b0;
+      stat_insert     <= 1'b0;
+      stat_remove     <= 1'b0;
+      stat_table_full <= 1'b0;
+      stat_refused    <= 1'b0;
     end else begin
-      finish_open  <= finish_open + (ANSWER_W + 1)'(head_pop) - (ANSWER_W + 1)'(finish_valid);
-      rsp_valid    <= finish_valid || refusal_valid;
-      cell_update  <= finish_valid || refusal_valid;
-      stat_insert  <= work_inserted || (slow_done && slow_slot_valid);
-      stat_remove  <= work_removed;
-      stat_refused <= front_refuse;
+      finish_open     <= finish_open + (ANSWER_W + 1)'(head_pop) - (ANSWER_W + 1)'(finish_valid);
+      rsp_valid       <= finish_valid || refusal_valid;
+      cell_update     <= finish_valid || refusal_valid;
+      stat_insert     <= work_inserted || (mover_done_take && mover_slot_valid);
+      stat_remove     <= work_removed;
+      stat_table_full <= mover_table_full;
+      stat_refused    <= front_refuse;
     end
   end
 
@@ -935,7 +985,7 @@ module hd_ftab_op #(
     end
   end
 
-  assign idle = !front_valid && !head_valid && !work_valid && !slow_busy && slow_idle &&
+  assign idle = !front_valid && !head_valid && !work_valid && mover_idle &&
       own_empty && !refusal_valid && (finish_open == '0);
 
 endmodule

@@ -12,35 +12,37 @@ module hd_ftab_own #(
     parameter  int ENTRIES = 8,
     localparam int INDEX_W = $clog2(ENTRIES)
 ) (
-    input  logic                                                                  clk,
-    input  logic                                                                  rst_n,
-    input  logic                [hd_pkg::HBM_LINE_ADDR_W-1:0]                     table_line_base,
-    output logic                                                                  empty,
+    input logic clk,
+    input logic rst_n,
+    input logic [hd_pkg::HBM_LINE_ADDR_W-1:0] table_line_base,
+    output logic empty,
     // entry from the head of the queue
-    output logic                                                                  load_ready,
-    input  logic                                                                  load,
-    input  hd_pkg::hd_ftab_wb_t                                                   load_op,
-    input  logic                [hd_ftab_pkg::CANDIDATES-1:0]                     load_own,
-    input  logic                [hd_ftab_pkg::CANDIDATES-1:0][hd_pkg::SLOT_W-1:0] load_slots,
-    input  logic                [         hd_pkg::SLOT_W-1:0]                     load_free,
+    output logic load_ready,
+    input logic load,
+    input hd_pkg::hd_ftab_wb_t load_op,
+    input logic [hd_ftab_pkg::CANDIDATES-1:0] load_own,
+    input logic [hd_ftab_pkg::CANDIDATES-1:0][hd_pkg::SLOT_W-1:0] load_slots,
+    input logic [hd_pkg::SLOT_W-1:0] load_free,
     // slots held against other inserts
-    output logic                [                ENTRIES-1:0]                     held_valid,
-    output logic                [                ENTRIES-1:0][hd_pkg::SLOT_W-1:0] held_slot,
+    output logic [ENTRIES-1:0] held_valid,
+    output logic [ENTRIES-1:0][hd_pkg::SLOT_W-1:0] held_slot,
+    // candidates of each entry, which a relocation must not move meanwhile
+    output logic [ENTRIES-1:0][hd_ftab_pkg::CANDIDATES-1:0][hd_pkg::SLOT_W-1:0] held_candidates,
     // key-line reads on the table port
-    output logic                                                                  read_valid,
-    input  logic                                                                  read_ready,
-    output hd_pkg::hd_mem_req_t                                                   read_req,
-    input  logic                                                                  rsp_valid,
+    output logic read_valid,
+    input logic read_ready,
+    output hd_pkg::hd_mem_req_t read_req,
+    input logic rsp_valid,
     // a response names its entry and bucket by tag, and only the key line's
     // validity and key are compared
     /* verilator lint_off UNUSEDSIGNAL */
-    input  hd_pkg::hd_mem_rsp_t                                                   rsp,
+    input hd_pkg::hd_mem_rsp_t rsp,
     /* verilator lint_on UNUSEDSIGNAL */
     // decided inserts to the work stage
-    output logic                                                                  done_valid,
-    input  logic                                                                  done_take,
-    output hd_pkg::hd_ftab_wb_t                                                   done_op,
-    output logic                [         hd_pkg::SLOT_W-1:0]                     done_slot
+    output logic done_valid,
+    input logic done_take,
+    output hd_pkg::hd_ftab_wb_t done_op,
+    output logic [hd_pkg::SLOT_W-1:0] done_slot
 );
   import hd_pkg::*;
   import hd_ftab_pkg::*;
@@ -108,6 +110,7 @@ module hd_ftab_own #(
   assign load_ready = load_found;
   assign held_valid = valid;
   assign held_slot = free_slot;
+  assign held_candidates = slots;
 
   // ---------------------------------------------------------------------------
   // Reads

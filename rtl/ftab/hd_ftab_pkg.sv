@@ -81,6 +81,15 @@ package hd_ftab_pkg;
   localparam logic [1:0] TAG_GROUP_TASK = 2'd0;
   localparam logic [1:0] TAG_GROUP_WBACK = 2'd1;
   localparam logic [1:0] TAG_GROUP_REUSE = 2'd2;
+  localparam logic [1:0] TAG_GROUP_MOVER = 2'd3;
+
+  // Relocation: movers that run beside the write-back pipeline, each with
+  // the locks of its own chain. A mover's index takes one bit of its tags
+  // and of its fingerprint read ID.
+  localparam int MOVERS = 4;
+  localparam int MOVER_W = 2;
+  localparam int MOVER_LOCKS = 6;
+  localparam int OP_FP_ID_W = MOVER_W + 1;
 
   // Key-line writes leave bytes 0 and 1, the timer field of hd_age, alone
   localparam logic [LINE_BYTES-1:0] KEY_LINE_STROBE = ~LINE_BYTES'(3);
@@ -106,51 +115,53 @@ package hd_ftab_pkg;
     result.tcp_flags   = state.tcp_flags;
     result.isn         = state.isn;
     result.next_offset = 16'(state.next_seq - state.isn);
-    result.window_edge = state.window_edge;
+    result.window_edge = 32'(state.window);
     result.wscale      = state.wscale;
     result.astate      = state.astate;
     result.packets     = saturate8(state.packets);
-    result.bytes       = saturate16(state.bytes);
+    result.bytes       = saturate16(40'(dir_bytes(state)));
     return result;
   endfunction
 
-  // The idle time is the low 32 bits of last_time - created
+  // The idle time is the low 32 bits of last_time - created, taking the
+  // stored last time at the end of its 1,024 ns unit
   function automatic ftab_half_entry_t half_entry_of(hd_record_t record);
     ftab_half_entry_t result;
-    result.valid       = 1'b1;
-    result.rank        = 2'd0;
-    result.spare       = '0;
-    result.key         = record.key_line.key;
-    result.created     = record.key_line.created;
-    result.idle        = record.state_line.last_time[31:0] - record.key_line.created[31:0];
-    result.state       = record.state_line.state;
-    result.verdict     = record.state_line.verdict;
-    result.untracked   = record.state_line.flags.untracked;
+    result.valid = 1'b1;
+    result.rank = 2'd0;
+    result.spare = '0;
+    result.key = record.key_line.key;
+    result.created = record.key_line.created;
+    result.idle        = 32'({record.state_line.last_time, {LAST_TIME_SHIFT{1'b1}}}) -
+        record.key_line.created[31:0];
+    result.state = record.state_line.state;
+    result.verdict = record.state_line.verdict;
+    result.untracked = record.state_line.flags.untracked;
     result.reread_done = record.state_line.flags.reread_done;
-    result.dir1        = half_dir_of(record.state_line.dir1);
-    result.dir0        = half_dir_of(record.state_line.dir0);
+    result.dir1 = half_dir_of(record.state_line.dir1);
+    result.dir0 = half_dir_of(record.state_line.dir0);
     return result;
   endfunction
 
   function automatic hd_dir_state_t dir_state_of(ftab_half_dir_t half, logic [SEQ_W-1:0] next_seq);
     hd_dir_state_t result;
-    result.flags       = half.flags;
-    result.tcp_flags   = half.tcp_flags;
-    result.bytes       = 40'(half.bytes);
-    result.packets     = 32'(half.packets);
-    result.wscale      = half.wscale;
-    result.window_edge = half.window_edge;
-    result.astate      = half.astate;
-    result.wrap        = '0;
-    result.isn         = half.isn;
-    result.next_seq    = next_seq;
+    result           = '0;
+    result.flags     = half.flags;
+    result.tcp_flags = half.tcp_flags;
+    result.packets   = 32'(half.packets);
+    result.wscale    = half.wscale;
+    result.window    = half.window_edge[15:0];
+    result.astate    = half.astate;
+    result.wrap      = '0;
+    result.isn       = half.isn;
+    result.next_seq  = next_seq;
     return result;
   endfunction
 
   // A fresh key line: valid, key, flow ID, hashes and creation time. The
   // buckets arrive masked to the table size.
   function automatic hd_key_line_t fresh_key_line(hd_ctx_req_t req);
-    hd_key_line_t line;
+    hd_key_line_t   line;
     hd_key_hashes_t hashes;
     hashes.spare               = '0;
     hashes.fp                  = req.fp;

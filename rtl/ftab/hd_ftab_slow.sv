@@ -1,80 +1,99 @@
 // =============================================================================
-// hd_ftab_slow.sv: inserts with own-key reads or relocation
+// hd_ftab_slow.sv: relocating insert, one chain of moves
 // =============================================================================
 
-// The inserts that the write-back pipeline can't place at once run here, one
-// at a time, while the pipeline waits. An insert reads the fingerprints of its
-// two buckets, reads the key line of every candidate with its own
-// fingerprint, and takes its own record, a free slot or, failing both, a
-// relocation chain of up to four moves. The chain is searched forwards and
-// moved from its far end, one move per write response, while its buckets are
-// locked against new lookups. The state line is written ahead of the key
-// line, and the fingerprint changes with the key line.
+// One insert that the head found without a free slot runs here beside the
+// write-back pipeline. The insert's buckets are locked at the start, and each
+// alternate bucket is claimed before its fingerprints are read. No work begins
+// on a locked bucket until the work stage and the own-key entries have left
+// it. The chain is moved from its far end, one move per write response, and
+// the insert is written last.
 module hd_ftab_slow #(
-    parameter  int HALF_SET_BITS    = 13,
-    parameter  int LOCKS            = 6,
-    localparam int BBU              = hd_pkg::BUCKET_BITS
+    parameter  int HALF_SET_BITS = 13,
+    parameter  int MOVER         = 0,
+    localparam int LOCKS         = hd_ftab_pkg::MOVER_LOCKS,
+    localparam int ALL_LOCKS     = hd_ftab_pkg::MOVER_LOCKS * hd_ftab_pkg::MOVERS,
+    localparam int BBU           = hd_pkg::BUCKET_BITS
 ) (
-    input  logic                                                                 clk,
-    input  logic                                                                 rst_n,
-    input  logic                          [hd_pkg::HBM_LINE_ADDR_W-1:0]          table_line_base,
-    output logic                                                                 idle,
+    input  logic                                                         clk,
+    input  logic                                                         rst_n,
+    input  logic                  [hd_pkg::HBM_LINE_ADDR_W-1:0]          table_line_base,
+    output logic                                                         idle,
     // inserts
-    input  logic                                                                 start,
-    input  hd_pkg::hd_ftab_wb_t                                                  start_op,
-    output logic                                                                 done,
-    output logic                                                                 done_slot_valid,
-    output logic                                                                 done_full,
-    output logic                          [         hd_pkg::SLOT_W-1:0]          done_slot,
+    input  logic                                                         start,
+    input  hd_pkg::hd_ftab_wb_t                                          start_op,
+    output logic                                                         done,
+    input  logic                                                         done_take,
+    output hd_pkg::hd_ftab_wb_t                                          done_op,
+    output logic                                                         done_slot_valid,
+    output logic                                                         done_full,
+    output logic                  [         hd_pkg::SLOT_W-1:0]          done_slot,
     // fingerprints
-    output logic                                                                 fp_read_valid,
-    input  logic                                                                 fp_read_ready,
-    output logic                          [                    BBU-1:0]          fp_read_bucket_a,
-    output logic                          [                    BBU-1:0]          fp_read_bucket_b,
-    input  logic                                                                 fp_result_valid,
-    input  logic                          [                        7:0]          fp_result_a,
-    input  logic                          [                        7:0]          fp_result_b,
-    output logic                                                                 fp_write_valid,
-    output logic                          [                      BBU:0]          fp_write_slot,
-    output logic                          [           hd_pkg::FP_W-1:0]          fp_write_fp,
+    output logic                                                         fp_read_valid,
+    input  logic                                                         fp_read_ready,
+    output logic                  [                    BBU-1:0]          fp_read_bucket_a,
+    output logic                  [                    BBU-1:0]          fp_read_bucket_b,
+    input  logic                                                         fp_result_valid,
+    input  logic                  [                        7:0]          fp_result_a,
+    input  logic                  [                        7:0]          fp_result_b,
+    output logic                                                         fp_write_valid,
+    output logic                  [                      BBU:0]          fp_write_slot,
+    output logic                  [           hd_pkg::FP_W-1:0]          fp_write_fp,
     // table port
-    output logic                                                                 mem_req_valid,
-    input  logic                                                                 mem_req_ready,
-    output hd_pkg::hd_mem_req_t                                                  mem_req,
-    input  logic                                                                 mem_rsp_valid,
-    input  hd_pkg::hd_mem_rsp_t                                                  mem_rsp,
+    output logic                                                         mem_req_valid,
+    input  logic                                                         mem_req_ready,
+    output hd_pkg::hd_mem_req_t                                          mem_req,
+    input  logic                                                         mem_rsp_valid,
+    input  hd_pkg::hd_mem_rsp_t                                          mem_rsp,
     // half-open table
-    output logic                                                                 half_valid,
-    input  logic                                                                 half_ready,
-    output logic                          [          HALF_SET_BITS-1:0]          half_set,
-    output hd_pkg::hd_key_t                                                      half_key,
-    // relocation locks and residency
-    output logic                          [                  LOCKS-1:0]          lock_valid,
-    output logic                          [                  LOCKS-1:0][BBU-1:0] lock_bucket,
-    output logic                          [                    BBU-1:0]          query_bucket,
-    input  logic                                                                 query_busy,
-    output logic                          [         hd_pkg::SLOT_W-1:0]          resid_slot,
-    input  logic                                                                 resid_busy,
+    output logic                                                         half_valid,
+    input  logic                                                         half_ready,
+    output logic                  [          HALF_SET_BITS-1:0]          half_set,
+    output hd_pkg::hd_key_t                                              half_key,
+    // locks: this mover's, every mover's, the claim turn and the pipeline's
+    // use of this mover's buckets
+    output logic                  [                  LOCKS-1:0]          lock_valid,
+    output logic                  [                  LOCKS-1:0][BBU-1:0] lock_bucket,
+    input  logic                  [              ALL_LOCKS-1:0]          all_lock_valid,
+    input  logic                  [              ALL_LOCKS-1:0][BBU-1:0] all_lock_bucket,
+    output logic                                                         claiming,
+    input  logic                                                         claim_grant,
+    input  logic                                                         buckets_busy,
+    // lookups in flight and residency, shared by the movers in turn
+    output logic                                                         query_want,
+    input  logic                                                         query_grant,
+    output logic                  [                    BBU-1:0]          query_bucket,
+    input  logic                                                         query_busy,
+    output logic                  [         hd_pkg::SLOT_W-1:0]          resid_slot,
+    input  logic                                                         resid_busy,
     // slot notices
-    output logic                                                                 note_valid,
-    output hd_pkg::hd_slot_note_t                                                note,
+    output logic                                                         note_valid,
+    output hd_pkg::hd_slot_note_t                                        note,
+    output logic                                                         key_request,
     // table full
-    output logic                                                                 event_valid,
-    input  logic                                                                 event_ready,
-    output hd_pkg::hd_event_t                                                    event_rec,
+    output logic                                                         event_valid,
+    input  logic                                                         event_ready,
+    output hd_pkg::hd_event_t                                            event_rec,
     // statistics
-    output logic                                                                 stat_table_full
+    output logic                                                         stat_table_full
 );
   import hd_pkg::*;
   import hd_ftab_pkg::*;
 
   localparam int QUERY_WAIT = 5;
-  localparam logic [3:0] TAG_WRITE = 4'h0;
-  localparam logic [3:0] TAG_VICTIM = 4'h4;
+  localparam logic [MOVER_W-1:0] SELF = MOVER_W'(MOVER);
+
+  // Reads and move writes come back under the mover's own group and index.
+  // Key-line reads of candidates and the victim read never overlap, so they
+  // share the low tag bits. The insert's own writes go under the write-back
+  // group, whose write responses no one waits for.
+  localparam logic [TAG_W-1:0] TAG_WRITE = {TAG_GROUP_WBACK, (TAG_W - 2)'(0)};
+  localparam logic [TAG_W-MOVER_W-3:0] VICTIM = '0;
   localparam logic [BBU-1:0] NO_BUCKET = '0;
 
   typedef enum logic [4:0] {
     S_IDLE,
+    S_START_WAIT,
     S_HALF,
     S_FP_READ,
     S_FP_WAIT,
@@ -88,6 +107,7 @@ module hd_ftab_slow #(
     S_REL_READ,
     S_REL_READ_WAIT,
     S_REL_CHECK,
+    S_REL_LOCK_WAIT,
     S_REL_FP_READ,
     S_REL_FP_WAIT,
     S_MOVE_LOAD_STATE,
@@ -124,6 +144,8 @@ module hd_ftab_slow #(
 
   assign accept = start && (state == S_IDLE);
   assign idle = (state == S_IDLE) && !mem_req_valid;
+  assign claiming = state == S_REL_CHECK;
+  assign query_want = (state == S_REL_DRAIN) || (state == S_REL_RESID);
 
   function automatic logic [SLOT_W-1:0] slot_of(logic [BBU-1:0] bucket, logic bit_index);
     logic [SLOT_W-1:0] slot;
@@ -146,34 +168,34 @@ module hd_ftab_slow #(
   // Registers of the operation
   // ---------------------------------------------------------------------------
 
-  logic [CANDIDATES-1:0]             own_mask;
-  logic [CANDIDATES-1:0]             free_mask;
-  logic [           2:0]             own_waiting;
-  logic                              own_found;
-  logic [    SLOT_W-1:0]             own_slot;
-  logic [    SLOT_W-1:0]             target;
-  logic                              full;
-  logic [           1:0]             own_read_index;
-  logic                              own_issue;
-  logic [CANDIDATES-1:0][SLOT_W-1:0] candidate_slot;
+  logic [CANDIDATES-1:0]                own_mask;
+  logic [CANDIDATES-1:0]                free_mask;
+  logic [           2:0]                own_waiting;
+  logic                                 own_found;
+  logic [    SLOT_W-1:0]                own_slot;
+  logic [    SLOT_W-1:0]                target;
+  logic                                 full;
+  logic [           1:0]                own_read_index;
+  logic                                 own_issue;
+  logic [CANDIDATES-1:0][   SLOT_W-1:0] candidate_slot;
 
   // Relocation
-  logic [           2:0]             depth;
-  logic [CANDIDATES-1:0][SLOT_W-1:0] path_slot;
-  logic [CANDIDATES-1:0][  FP_W-1:0] path_fp;
+  logic [           2:0]                depth;
+  logic [CANDIDATES-1:0][   SLOT_W-1:0] path_slot;
+  logic [CANDIDATES-1:0][     FP_W-1:0] path_fp;
   logic [CANDIDATES-1:0][FLOW_ID_W-1:0] path_flow_id;
-  logic [    SLOT_W-1:0]             free_slot;
-  logic [CANDIDATES-1:0][SLOT_W-1:0] try_slot;
-  logic [           2:0]             try_count;
-  logic [           2:0]             try_index;
-  logic [           2:0]             try_start;
-  logic [    SLOT_W-1:0]             victim;
-  logic [           2:0]             wait_count;
-  logic [           1:0]             line_count;
-  logic [           2:0]             move;
-  logic [       BBU-1:0]             alternate;
-  logic                              move_error;
-  logic [          15:0]             lfsr;
+  logic [    SLOT_W-1:0]                free_slot;
+  logic [CANDIDATES-1:0][   SLOT_W-1:0] try_slot;
+  logic [           2:0]                try_count;
+  logic [           2:0]                try_index;
+  logic [           2:0]                try_start;
+  logic [    SLOT_W-1:0]                victim;
+  logic [           2:0]                wait_count;
+  logic [           1:0]                line_count;
+  logic [           2:0]                move;
+  logic [       BBU-1:0]                alternate;
+  logic                                 move_error;
+  logic [          15:0]                lfsr;
 
   assign candidate_slot[0] = slot_of(op_bucket1, 1'b0);
   assign candidate_slot[1] = slot_of(op_bucket1, 1'b1);
@@ -209,7 +231,7 @@ module hd_ftab_slow #(
   hd_state_line_t rsp_state_line;
 
   assign read_rsp = mem_rsp_valid && !mem_rsp.write;
-  assign move_rsp = mem_rsp_valid && mem_rsp.write && mem_rsp.tag[3];
+  assign move_rsp = mem_rsp_valid && mem_rsp.write;
   assign rsp_key_line = mem_rsp.data;
   assign rsp_state_line = mem_rsp.data;
   assign record_write = read_rsp && (state == S_REL_READ_WAIT);
@@ -236,8 +258,26 @@ module hd_ftab_slow #(
     end
   end
 
-  logic victim_movable;
+  // The victim's other bucket must not be in another mover's chain
+  logic [BBU-1:0] victim_alternate;
+  logic           alternate_foreign;
+  logic           victim_movable;
+
+  assign victim_alternate = (victim_hashes.bucket1[BBU-1:0] == victim_bucket) ?
+      victim_hashes.bucket2[BBU-1:0] : victim_hashes.bucket1[BBU-1:0];
+
+  always_comb begin
+    alternate_foreign = 1'b0;
+    for (int lock = 0; lock < ALL_LOCKS; lock++) begin
+      if ((lock / LOCKS != MOVER) && all_lock_valid[lock] &&
+          (all_lock_bucket[lock] == victim_alternate)) begin
+        alternate_foreign = 1'b1;
+      end
+    end
+  end
+
   assign victim_movable = victim_valid && !victim_holding && !victim_in_path &&
+      !alternate_foreign &&
       (victim_hashes.bucket1[BBU-1:0] != victim_hashes.bucket2[BBU-1:0]) &&
       ((victim_hashes.bucket1[BBU-1:0] == victim_bucket) ||
        (victim_hashes.bucket2[BBU-1:0] == victim_bucket));
@@ -263,18 +303,14 @@ module hd_ftab_slow #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state           <= S_IDLE;
-      mem_req_valid   <= 1'b0;
-      fp_read_valid   <= 1'b0;
-      half_valid      <= 1'b0;
-      event_valid     <= 1'b0;
-      lock_valid      <= '0;
-      done            <= 1'b0;
-      stat_table_full <= 1'b0;
-      lfsr            <= 16'hACE1;
+      state         <= S_IDLE;
+      mem_req_valid <= 1'b0;
+      fp_read_valid <= 1'b0;
+      half_valid    <= 1'b0;
+      event_valid   <= 1'b0;
+      lock_valid    <= '0;
+      lfsr          <= 16'hACE1 ^ 16'(MOVER * 16'h1357);
     end else begin
-      done            <= 1'b0;
-      stat_table_full <= 1'b0;
       if (mem_fire) begin
         mem_req_valid <= 1'b0;
       end
@@ -291,7 +327,18 @@ module hd_ftab_slow #(
       case (state)
         S_IDLE: begin
           if (accept) begin
-            full          <= 1'b0;
+            full           <= 1'b0;
+            lock_valid     <= LOCKS'(2'b11);
+            lock_bucket[0] <= start_op.bucket1[BBU-1:0];
+            lock_bucket[1] <= start_op.bucket2[BBU-1:0];
+            state          <= S_START_WAIT;
+          end
+        end
+
+        // Operations that the pipeline decided before the lock leave the
+        // buckets first. The lock is a cycle old when the check is made.
+        S_START_WAIT: begin
+          if (!buckets_busy) begin
             fp_read_valid <= 1'b1;
             state         <= S_FP_READ;
           end
@@ -349,17 +396,14 @@ module hd_ftab_slow #(
             state <= S_WRITE_STATE;
             mem_req_valid <= 1'b1;
           end else begin
-            lock_valid     <= 6'b000011;
-            lock_bucket[0] <= op_bucket1;
-            lock_bucket[1] <= op_bucket2;
-            depth          <= '0;
-            try_slot       <= candidate_slot;
-            try_count      <= 3'd4;
-            try_start      <= {1'b0, lfsr[1:0]};
-            try_index      <= '0;
-            lfsr           <= {lfsr[14:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
-            state          <= S_REL_DRAIN;
-            wait_count     <= '0;
+            depth      <= '0;
+            try_slot   <= candidate_slot;
+            try_count  <= 3'd4;
+            try_start  <= {1'b0, lfsr[1:0]};
+            try_index  <= '0;
+            lfsr       <= {lfsr[14:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
+            state      <= S_REL_DRAIN;
+            wait_count <= '0;
           end
         end
 
@@ -380,8 +424,8 @@ module hd_ftab_slow #(
 
         // Relocation: wait for lookups already reading the victim's bucket
         S_REL_DRAIN: begin
-          wait_count <= wait_count + 3'd1;
-          if (wait_count == 3'(QUERY_WAIT)) begin
+          wait_count <= query_grant ? wait_count + 3'd1 : '0;
+          if (query_grant && (wait_count == 3'(QUERY_WAIT))) begin
             wait_count <= '0;
             if (!query_busy) begin
               state <= S_REL_RESID;
@@ -419,21 +463,30 @@ module hd_ftab_slow #(
             end
           end
         end
+        // The claim of the alternate bucket is taken by one mover at a time
         S_REL_CHECK: begin
-          if (victim_movable) begin
-            path_slot[depth[1:0]] <= victim;
-            path_fp[depth[1:0]] <= victim_hashes.fp;
-            path_flow_id[depth[1:0]] <= victim_key_line.flow_id;
-            alternate <= (victim_hashes.bucket1[BBU-1:0] == victim_bucket) ?
-                victim_hashes.bucket2[BBU-1:0] : victim_hashes.bucket1[BBU-1:0];
-            fp_read_valid <= 1'b1;
-            state <= S_REL_FP_READ;
+          if (!claim_grant) begin
+            state <= S_REL_CHECK;
+          end else if (victim_movable) begin
+            path_slot[depth[1:0]]     <= victim;
+            path_fp[depth[1:0]]       <= victim_hashes.fp;
+            path_flow_id[depth[1:0]]  <= victim_key_line.flow_id;
+            alternate                 <= victim_alternate;
+            lock_valid[2+depth[1:0]]  <= 1'b1;
+            lock_bucket[2+depth[1:0]] <= victim_alternate;
+            state                     <= S_REL_LOCK_WAIT;
           end else if ((try_index + 3'd1) < try_count) begin
             try_index  <= try_index + 3'd1;
             wait_count <= '0;
             state      <= S_REL_DRAIN;
           end else begin
             state <= S_FULL;
+          end
+        end
+        S_REL_LOCK_WAIT: begin
+          if (!buckets_busy) begin
+            fp_read_valid <= 1'b1;
+            state         <= S_REL_FP_READ;
           end
         end
         S_REL_FP_READ: begin
@@ -443,8 +496,6 @@ module hd_ftab_slow #(
         end
         S_REL_FP_WAIT: begin
           if (fp_result_valid) begin
-            lock_valid[2+depth[1:0]]  <= 1'b1;
-            lock_bucket[2+depth[1:0]] <= alternate;
             if (alternate_free != '0) begin
               free_slot <= slot_of(alternate, !alternate_free[0]);
               depth     <= depth + 3'd1;
@@ -517,9 +568,9 @@ module hd_ftab_slow #(
         end
 
         S_RSP: begin
-          done            <= 1'b1;
-          stat_table_full <= full;
-          state           <= S_IDLE;
+          if (done_take) begin
+            state <= S_IDLE;
+          end
         end
 
         default: begin
@@ -577,11 +628,11 @@ module hd_ftab_slow #(
   always_comb begin
     mem_req            = '0;
     mem_req.group_last = 1'b1;
-    mem_req.tag        = {TAG_GROUP_WBACK, TAG_WRITE};
+    mem_req.tag        = TAG_WRITE;
     case (state)
       S_OWN_READ, S_OWN_WAIT: begin
         mem_req.line = table_line_base + HBM_LINE_ADDR_W'({candidate_slot[own_read_index], 1'b0});
-        mem_req.tag  = {TAG_GROUP_WBACK, 2'b00, own_read_index};
+        mem_req.tag  = {TAG_GROUP_MOVER, SELF, (TAG_W - MOVER_W - 2)'(own_read_index)};
       end
       S_WRITE_STATE: begin
         mem_req.write  = 1'b1;
@@ -598,21 +649,21 @@ module hd_ftab_slow #(
       S_REL_READ, S_REL_READ_WAIT: begin
         mem_req.line            = table_line_base + HBM_LINE_ADDR_W'({victim, 1'b0});
         mem_req.lines_minus_one = 2'd1;
-        mem_req.tag             = {TAG_GROUP_WBACK, TAG_VICTIM};
+        mem_req.tag             = {TAG_GROUP_MOVER, SELF, VICTIM};
       end
       S_MOVE_STATE: begin
         mem_req.write  = 1'b1;
         mem_req.line   = table_line_base + HBM_LINE_ADDR_W'({move_target, 1'b1});
         mem_req.strobe = '1;
         mem_req.data   = record_data;
-        mem_req.tag    = {TAG_GROUP_WBACK, 1'b1, move};
+        mem_req.tag    = {TAG_GROUP_MOVER, SELF, (TAG_W - MOVER_W - 2)'(move[1:0])};
       end
       S_MOVE_KEY, S_MOVE_WAIT: begin
         mem_req.write  = 1'b1;
         mem_req.line   = table_line_base + HBM_LINE_ADDR_W'({move_target, 1'b0});
         mem_req.strobe = KEY_LINE_STROBE;
         mem_req.data   = record_data;
-        mem_req.tag    = {TAG_GROUP_WBACK, 1'b1, move};
+        mem_req.tag    = {TAG_GROUP_MOVER, SELF, (TAG_W - MOVER_W - 2)'(move[1:0])};
       end
       default: begin
         mem_req.write = 1'b0;
@@ -655,26 +706,30 @@ module hd_ftab_slow #(
   end
 
   // Removal of the flow's half-open entry
-  assign half_set = op.record.key_line.flow_id[HALF_SET_BITS-1:0];
-  assign half_key = op.record.key_line.key;
+  assign half_set        = op.record.key_line.flow_id[HALF_SET_BITS-1:0];
+  assign half_key        = op.record.key_line.key;
 
-  assign query_bucket = (state == S_REL_DRAIN) ? bucket_of(victim) : NO_BUCKET;
-  assign resid_slot   = victim;
+  assign query_bucket    = (state == S_REL_DRAIN) ? bucket_of(victim) : NO_BUCKET;
+  assign resid_slot      = victim;
+  assign key_request     = (state == S_WRITE_KEY) || (state == S_MOVE_KEY);
 
   // ---------------------------------------------------------------------------
   // Result and event
   // ---------------------------------------------------------------------------
 
+  assign done            = state == S_RSP;
+  assign done_op         = op;
   assign done_slot_valid = !full;
-  assign done_full = full;
-  assign done_slot = full ? '0 : target;
+  assign done_full       = full;
+  assign done_slot       = full ? '0 : target;
+  assign stat_table_full = done && done_take && full;
 
   always_comb begin
     event_rec             = '0;
     event_rec.hdr.kind    = EVENT_TABLE_FULL;
     event_rec.hdr.count   = 32'd1;
     event_rec.hdr.flow_id = op.record.key_line.flow_id;
-    event_rec.hdr.time_ns = op.record.state_line.last_time;
+    event_rec.hdr.time_ns = TIME_W'({op.record.state_line.last_time, LAST_TIME_SHIFT'(0)});
   end
 
 endmodule

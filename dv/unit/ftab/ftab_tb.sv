@@ -167,10 +167,10 @@ module ftab_tb #(
     flow.record.key_line.flow_id = flow.flow_id;
     flow.record.key_line.created = {$urandom, $urandom};
     flow.record.state_line.state = tcp ? FLOW_ESTABLISHED : FLOW_UDP;
-    flow.record.state_line.last_time = {$urandom, $urandom};
+    flow.record.state_line.last_time = LAST_TIME_W'({$urandom, $urandom});
     flow.record.state_line.dir0.packets = $urandom;
     flow.record.state_line.dir1.packets = $urandom;
-    flow.record.state_line.dir0.bytes = {8'd0, $urandom};
+    flow.record.state_line.dir0.window = 16'($urandom);
     flow.record.state_line.dir0.next_seq = $urandom;
     flow.record.state_line.dir1.isn = $urandom;
     hashes = '0;
@@ -458,7 +458,7 @@ module ftab_tb #(
     hd_record_t record = flows[index].record;
     record.state_line = '0;
     record.state_line.state = FLOW_SYN_RCVD;
-    record.state_line.last_time = record.key_line.created + 64'd5000;
+    record.state_line.last_time = LAST_TIME_W'((record.key_line.created + 64'd5000) >> LAST_TIME_SHIFT);
     record.state_line.dir0.flags.isn_valid = 1'b1;
     record.state_line.dir0.isn = initiator_isn;
     record.state_line.dir0.next_seq = initiator_isn + 1;
@@ -1464,6 +1464,28 @@ module ftab_tb #(
     $display("STREAM: %0d lookups beside the inserts", probes);
     if ((moves_seen - moves_before) == 0) fail("stream: no relocation took place");
     if (rate_expect.size() != 0) fail("stream: lookups not delivered");
+    check_table();
+
+    // On to load 0.75, where most inserts relocate and chains meet, with the
+    // same lookups beside them
+    first = flows.size();
+    count = 1 << (BBU - 1);
+    for (int index = 0; index < count; index++) void'(new_flow(index % 2));
+    moves_before = moves_seen;
+    wb_refused = 0;
+    rate_running = 1'b1;
+    probing = 1'b1;
+    fork
+      probe_loop(first + count - 1);
+    join_none
+    stream_inserts(first, count);
+    probing = 1'b0;
+    wait_cycles(2000);
+    rate_running = 1'b0;
+    $display("STREAM: %0d inserts to load 0.75, %0d moves, %0d refused, %0d lookups", count,
+             moves_seen - moves_before, wb_refused, probes);
+    if ((moves_seen - moves_before) < count / 8) fail("stream: few relocations at load 0.75");
+    if (rate_expect.size() != 0) fail("stream: lookups not delivered at load 0.75");
     wb_streaming = 1'b0;
     check_table();
   endtask
@@ -1719,7 +1741,7 @@ module ftab_tb #(
                                              logic [TIME_W-1:0] last_time);
     hd_record_t record = handshake_record(index, $urandom, $urandom);
     record.key_line.created = created;
-    record.state_line.last_time = last_time;
+    record.state_line.last_time = LAST_TIME_W'(last_time >> LAST_TIME_SHIFT);
     return record;
   endfunction
 
@@ -1737,11 +1759,13 @@ module ftab_tb #(
     hd_record_t              race_fresh;
     hd_record_t              stale;
 
-    // Last times on both sides of the threshold, across the 32-bit boundary
+    // Last times on both sides of the threshold, across the 32-bit boundary.
+    // The record keeps the last time in units of 1,024 ns, and the table
+    // takes the end of that unit, so the expiring side ends one unit early.
     created[0] = 64'h1_0000_0000 - 64'd3000;
     last[0]    = 64'h1_0000_0000 + 64'd1000;
     created[1] = 64'h1_0000_0000 + 64'd50_000;
-    last[1]    = AGE_THRESHOLD - 64'd1;
+    last[1]    = (AGE_THRESHOLD & ~64'd1023) - 64'd1;
     created[2] = 64'h1_0000_0000 + 64'd50_000;
     last[2]    = AGE_THRESHOLD;
     created[3] = 64'h1_0000_0000 - 64'd3000;

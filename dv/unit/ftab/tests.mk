@@ -25,7 +25,7 @@ $(foreach test,$(FTAB_TESTS),$(eval $(call ftab_test,$(test))))
 TESTS             += ftab_preload
 ftab_preload_TOP    := ftab_preload
 ftab_preload_FLISTS := $(RTL.ftab) $(MACROS_F) $(CHK.ftab) dv/unit/ftab/ftab.f
-ftab_preload_SRCS   := dv/unit/ftab/ftab_preload.sv $(FTAB_SRCS) dv/top/env/hd_tb_preload.sv
+ftab_preload_SRCS   := dv/unit/ftab/ftab_preload.sv $(FTAB_SRCS) dv/top/env/hd_tb_preload_pkg.sv dv/top/env/hd_tb_preload_tile.sv dv/top/env/hd_tb_preload.sv
 ftab_preload_DUT    := hd_ftab
 ftab_preload_SEED   := 1
 
@@ -36,5 +36,11 @@ ftab_halfage_SRCS   := dv/unit/ftab/ftab_halfage.sv $(FTAB_SRCS)
 ftab_halfage_DUT    := hd_ftab
 ftab_halfage_SEED   := 1
 
-ftab_burst_KNOWN := relocations run one at a time in hd_ftab_slow, so 100 inserts that each move one flow, offered at one every two cycles, are taken at 0.014 per cycle and 72 are refused for a full queue
-ftab_stream_KNOWN := the half-open removal of an insert waits in the write stage behind one from the same set less than five cycles earlier (hd_ftab_half set hazard), so 400 move-free inserts at one every two cycles reach only 0.499 per cycle
+TESTS                += ftab_halfpipe
+ftab_halfpipe_TOP    := ftab_halfpipe
+ftab_halfpipe_FLISTS := $(RTL.ftab) $(MACROS_F) $(CHK.ftab)
+ftab_halfpipe_SRCS   := rtl/ftab/hd_ftab_pkg.sv dv/unit/ftab/ftab_halfpipe.sv
+ftab_halfpipe_DUT    := hd_ftab_half
+ftab_halfpipe_SEED   := 1
+
+ftab_burst_KNOWN := 100 inserts that each move one flow, offered at one every two cycles, are taken at 0.015 per cycle with none refused for a full queue; each holds one of the four movers for a victim read and a move write response (about 270 cycles), and the 16 write-back IDs cap such inserts near 0.06 per cycle
