@@ -17,9 +17,9 @@ module hd_seg
     input  logic                 [HBM_ADDR_W-1:0] segment_base,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                 [    TIME_W-1:0] time_ns,
-           hd_seg_hold_if.store                   hold        [ENGINES],
-           hd_seg_flow_if.store                   flow        [ENGINES],
-           hd_seg_dlv_if.store                    deliver     [ENGINES],
+           hd_seg_hold_if.store                   hold           [ENGINES],
+           hd_seg_flow_if.store                   flow           [ENGINES],
+           hd_seg_dlv_if.store                    deliver        [ENGINES],
            hd_frame_rd_if.client                  frame_rd,
            hd_seg_pbuf_if.seg                     pbuf_wr,
            hd_page_free_if.src                    page_free,
@@ -27,16 +27,20 @@ module hd_seg
            hd_slot_task_if.src                    slot_task,
            hd_ctl_done_if.dst                     ctl_done,
            hd_event_if.src                        events,
+    // Flows that lost their cell while holding, from the binder
+    input  logic                                  release_valid,
+    output logic                                  release_ready,
+    input  logic                 [  HOLDER_W-1:0] release_holder,
+    input  logic                 [ FLOW_ID_W-1:0] release_flow_id,
+    input  logic                 [     SEQ_W-1:0] release_point0,
+    input  logic                 [     SEQ_W-1:0] release_point1,
     output hd_seg_stat_t                          stats,
     output logic                 [     CHUNK_W:0] chunks_free,
     output logic                                  ready
 );
 
-  localparam int CHUNK_COUNT = 1 << CHUNK_BITS;
   localparam int QUEUE_DEPTH = 16;
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  // Room for every op in the holder pipeline and the one being accepted
-  localparam int ROOM = QUEUE_DEPTH - 7;
 
   logic [HBM_LINE_ADDR_W-1:0] segment_line;
   assign segment_line = segment_base[HBM_ADDR_W-1:6];
@@ -196,10 +200,6 @@ module hd_seg
   logic                                             evict_done;
   logic         [        EVICT_W-1:0]               evict_done_tag;
   logic                                             holders_full;
-  logic                                             copy_room;
-  logic                                             move_room;
-  logic                                             read_room;
-  logic                                             event_room;
   logic         [  QUEUE_COUNT_W-1:0]               copy_count;
   logic         [  QUEUE_COUNT_W-1:0]               read_count;
   logic         [  QUEUE_COUNT_W-1:0]               event_count;
@@ -208,22 +208,9 @@ module hd_seg
   logic                                             result_pop;
   seg_op_t                                          result_head;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      copy_room  <= 1'b0;
-      move_room  <= 1'b0;
-      read_room  <= 1'b0;
-      event_room <= 1'b0;
-    end else begin
-      copy_room  <= copy_count <= QUEUE_COUNT_W'(ROOM - 1);
-      move_room  <= 32'(move_count) <= ROOM - 1;
-      read_room  <= read_count <= QUEUE_COUNT_W'(ROOM - 1);
-      event_room <= event_count <= QUEUE_COUNT_W'(ROOM - 1);
-    end
-  end
-
   hd_seg_hold #(
-      .HOLDER_BITS(HOLDER_BITS)
+      .HOLDER_BITS(HOLDER_BITS),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_hold (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -245,15 +232,21 @@ module hd_seg
       .result_valid   (result_head_valid),
       .result_ready   (result_pop),
       .result_op      (result_head),
+      .release_valid  (release_valid),
+      .release_ready  (release_ready),
+      .release_holder (release_holder),
+      .release_flow_id(release_flow_id),
+      .release_point0 (release_point0),
+      .release_point1 (release_point1),
       .alloc_valid    (first_valid && classes_ready),
       .alloc_chunk    (first_chunk),
       .alloc_take     (hold_take),
       .free_count     (allocator_free),
       .copy_take      (copy_take),
-      .copy_room      (copy_room),
-      .move_room      (move_room),
-      .read_room      (read_room),
-      .event_room     (event_room),
+      .copy_count     (copy_count),
+      .move_count     (move_count),
+      .read_count     (read_count),
+      .event_count    (event_count),
       .copy_valid     (copy_valid),
       .copy_job       (copy_job),
       .move_valid     (move_valid),
@@ -296,43 +289,26 @@ module hd_seg
   logic       [CHUNK_W-1:0] link_read_chunk;
   logic       [CHUNK_W-1:0] link_read_data;
 
-  hd_ram_1r1w #(
-      .WIDTH($bits(seg_frame_t)),
-      .DEPTH(CHUNK_COUNT)
+  hd_seg_records #(
+      .CHUNK_BITS(CHUNK_BITS)
   ) u_records (
-      .clk          (clk),
-      .write_enable (record_write),
-      .write_address(record_chunk[CHUNK_BITS-1:0]),
-      .write_data   (record),
-      .read_enable  (record_read),
-      .read_address (record_read_chunk[CHUNK_BITS-1:0]),
-      .read_data    (record_read_data)
-  );
-
-  hd_ram_1r1w #(
-      .WIDTH(CHUNK_W),
-      .DEPTH(CHUNK_COUNT)
-  ) u_next (
-      .clk          (clk),
-      .write_enable (next_write),
-      .write_address(next_chunk[CHUNK_BITS-1:0]),
-      .write_data   (next_frame),
-      .read_enable  (record_read),
-      .read_address (record_read_chunk[CHUNK_BITS-1:0]),
-      .read_data    (next_read_data)
-  );
-
-  hd_ram_1r1w #(
-      .WIDTH(CHUNK_W),
-      .DEPTH(CHUNK_COUNT)
-  ) u_links (
-      .clk          (clk),
-      .write_enable (link_write),
-      .write_address(link_chunk[CHUNK_BITS-1:0]),
-      .write_data   (link_next),
-      .read_enable  (link_read),
-      .read_address (link_read_chunk[CHUNK_BITS-1:0]),
-      .read_data    (link_read_data)
+      .clk              (clk),
+      .record_write     (record_write),
+      .record_chunk     (record_chunk),
+      .record           (record),
+      .next_write       (next_write),
+      .next_chunk       (next_chunk),
+      .next_frame       (next_frame),
+      .record_read      (record_read),
+      .record_read_chunk(record_read_chunk),
+      .record_read_data (record_read_data),
+      .next_read_data   (next_read_data),
+      .link_write       (link_write),
+      .link_chunk       (link_chunk),
+      .link_next        (link_next),
+      .link_read        (link_read),
+      .link_read_chunk  (link_read_chunk),
+      .link_read_data   (link_read_data)
   );
 
   // ---------------------------------------------------------------------------
@@ -402,210 +378,92 @@ module hd_seg
   );
 
   // ---------------------------------------------------------------------------
-  // Read-back
+  // Read-back and comparison
   // ---------------------------------------------------------------------------
 
-  logic                                  read_job_valid;
-  logic                                  read_job_ready;
-  seg_read_t                             read_head;
   logic                                  read_mem_valid;
   logic                                  read_mem_ready;
   hd_mem_req_t                           read_mem_req;
   logic                                  read_free_valid;
   logic                                  read_free_ready;
   logic        [           HANDLE_W-1:0] read_free_handle;
+  logic                                  compare_read_valid;
+  logic                                  compare_read_ready;
+  logic        [             PAGE_W-1:0] compare_read_page;
+  logic        [             BEAT_W-1:0] compare_read_beat;
+  logic                                  compare_rsp_valid;
+  logic                                  compare_free_valid;
+  logic                                  compare_free_ready;
+  logic        [           HANDLE_W-1:0] compare_free_handle;
   logic                                  read_error;
+  logic                                  pair_dropped;
   // Read by the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [$clog2(READBACKS+1)-1:0] busy_slots;
   logic        [              EVICT_W:0] evictions_active;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  hd_fifo_ram #(
-      .WIDTH($bits(seg_read_t)),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_read_jobs (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (read_valid),
-      .in_ready (),
-      .in_data  (read_job),
-      .out_valid(read_job_valid),
-      .out_ready(read_job_ready),
-      .out_data (read_head),
-      .count    (read_count)
+  hd_seg_readback #(
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_readback (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .segment_line       (segment_line),
+      .time_ns            (time_ns),
+      .job_valid          (read_valid),
+      .job                (read_job),
+      .job_count          (read_count),
+      .record_read        (record_read),
+      .record_chunk       (record_read_chunk),
+      .record             (record_read_data),
+      .next_frame         (next_read_data),
+      .link_read          (link_read),
+      .link_chunk         (link_read_chunk),
+      .link_next          (link_read_data),
+      .copied             (copied),
+      .mem_valid          (read_mem_valid),
+      .mem_ready          (read_mem_ready),
+      .mem_req            (read_mem_req),
+      .mem_rsp_valid      (mem.rsp_valid && !mem.rsp.write),
+      .mem_rsp            (mem.rsp),
+      .reserve_valid      (pbuf_wr.res_valid),
+      .reserve_ready      (pbuf_wr.res_ready),
+      .reserve_pages      (pbuf_wr.res_pages),
+      .write_valid        (pbuf_wr.wr_valid),
+      .write_ready        (pbuf_wr.wr_ready),
+      .write_data         (pbuf_wr.wr_data),
+      .write_first        (pbuf_wr.wr_first),
+      .write_last         (pbuf_wr.wr_last),
+      .write_bytes        (pbuf_wr.wr_bytes),
+      .write_desc         (pbuf_wr.wr_desc),
+      .write_handle       (pbuf_wr.wr_handle),
+      .page_free_valid    (read_free_valid),
+      .page_free_ready    (read_free_ready),
+      .page_free_handle   (read_free_handle),
+      .chunk_free_valid   (chunk_free_valid),
+      .chunk_free_ready   (chunk_free_ready),
+      .chunk_free         (chunk_free),
+      .credit             (credit),
+      .credit_cell        (credit_cell),
+      .dlv_valid          (dlv_valid),
+      .dlv                (dlv),
+      .compare_read_valid (compare_read_valid),
+      .compare_read_ready (compare_read_ready),
+      .compare_read_page  (compare_read_page),
+      .compare_read_beat  (compare_read_beat),
+      .compare_rsp_valid  (compare_rsp_valid),
+      .frame_rsp_data     (frame_rd.rsp_data),
+      .frame_rsp_next_page(frame_rd.rsp_next_page),
+      .compare_free_valid (compare_free_valid),
+      .compare_free_ready (compare_free_ready),
+      .compare_free_handle(compare_free_handle),
+      .result_valid       (result_head_valid),
+      .result_ready       (result_pop),
+      .result_op          (result_head),
+      .read_error         (read_error),
+      .busy_slots         (busy_slots),
+      .pair_dropped       (pair_dropped)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  logic                             ring_room;
-  logic           [READ_RING_W-1:0] ring_tail;
-  logic                             issue;
-  seg_ring_meta_t                   issue_meta;
-  logic                             frame_queued;
-  seg_queued_t                      queue_entry;
-  logic                             writer_deliver;
-  logic                             writer_skip;
-  logic           [READ_SLOT_W-1:0] writer_slot;
-  logic                             ring_free_valid;
-  logic           [    CHUNK_W-1:0] ring_free_chunk;
-  logic                             ring_free_pop;
-  logic                             walker_wants;
-  logic           [   ENGINE_W-1:0] walker_engine;
-  hd_dlv_t                          walker_dlv;
-  logic                             compared;
-  logic           [READ_SLOT_W-1:0] compared_slot;
-  logic                             compared_differs;
-  logic                             result_valid;
-  logic                             result_ready;
-  seg_op_t                          result_op;
-
-  hd_seg_read u_read (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .segment_line    (segment_line),
-      .job_valid       (read_job_valid),
-      .job_ready       (read_job_ready),
-      .job             (read_head),
-      .record_read     (record_read),
-      .record_chunk    (record_read_chunk),
-      .record          (record_read_data),
-      .next_frame      (next_read_data),
-      .link_read       (link_read),
-      .link_chunk      (link_read_chunk),
-      .link_next       (link_read_data),
-      .copied          (copied),
-      .reserve_valid   (pbuf_wr.res_valid),
-      .reserve_ready   (pbuf_wr.res_ready),
-      .reserve_pages   (pbuf_wr.res_pages),
-      .mem_valid       (read_mem_valid),
-      .mem_ready       (read_mem_ready),
-      .mem_req         (read_mem_req),
-      .ring_room       (ring_room),
-      .ring_tail       (ring_tail),
-      .issue           (issue),
-      .issue_meta      (issue_meta),
-      .frame_queued    (frame_queued),
-      .queue_entry     (queue_entry),
-      .writer_deliver  (writer_deliver),
-      .writer_skip     (writer_skip),
-      .writer_slot     (writer_slot),
-      .ring_free_valid (ring_free_valid),
-      .ring_free_chunk (ring_free_chunk),
-      .ring_free_pop   (ring_free_pop),
-      .free_valid      (chunk_free_valid),
-      .free_ready      (chunk_free_ready),
-      .free_chunk      (chunk_free),
-      .walker_wants    (walker_wants),
-      .walker_engine   (walker_engine),
-      .walker_dlv      (walker_dlv),
-      .credit          (credit),
-      .credit_cell     (credit_cell),
-      .compared        (compared),
-      .compared_slot   (compared_slot),
-      .compared_differs(compared_differs),
-      .result_valid    (result_valid),
-      .result_ready    (result_ready),
-      .result_op       (result_op),
-      .busy_slots      (busy_slots)
-  );
-
-  logic     compare_valid;
-  logic     compare_ready;
-  seg_cmp_t compare_job;
-
-  hd_seg_write u_write (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .time_ns         (time_ns),
-      .ring_room       (ring_room),
-      .ring_tail       (ring_tail),
-      .issue           (issue),
-      .issue_meta      (issue_meta),
-      .frame_queued    (frame_queued),
-      .queue_entry     (queue_entry),
-      .rsp_valid       (mem.rsp_valid && !mem.rsp.write),
-      .rsp             (mem.rsp),
-      .ring_free_valid (ring_free_valid),
-      .ring_free_chunk (ring_free_chunk),
-      .ring_free_pop   (ring_free_pop),
-      .write_valid     (pbuf_wr.wr_valid),
-      .write_ready     (pbuf_wr.wr_ready),
-      .write_data      (pbuf_wr.wr_data),
-      .write_first     (pbuf_wr.wr_first),
-      .write_last      (pbuf_wr.wr_last),
-      .write_bytes     (pbuf_wr.wr_bytes),
-      .write_desc      (pbuf_wr.wr_desc),
-      .write_handle    (pbuf_wr.wr_handle),
-      .page_free_valid (read_free_valid),
-      .page_free_ready (read_free_ready),
-      .page_free_handle(read_free_handle),
-      .writer_deliver  (writer_deliver),
-      .writer_skip     (writer_skip),
-      .writer_slot     (writer_slot),
-      .walker_wants    (walker_wants),
-      .walker_engine   (walker_engine),
-      .walker_dlv      (walker_dlv),
-      .dlv_valid       (dlv_valid),
-      .dlv             (dlv),
-      .compare_valid   (compare_valid),
-      .compare_ready   (compare_ready),
-      .compare_job     (compare_job),
-      .read_error      (read_error)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Comparison
-  // ---------------------------------------------------------------------------
-
-  logic                compare_read_valid;
-  logic                compare_read_ready;
-  logic [  PAGE_W-1:0] compare_read_page;
-  logic [  BEAT_W-1:0] compare_read_beat;
-  logic                compare_rsp_valid;
-  logic                compare_free_valid;
-  logic                compare_free_ready;
-  logic [HANDLE_W-1:0] compare_free_handle;
-
-  hd_seg_cmp u_cmp (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .job_valid    (compare_valid),
-      .job_ready    (compare_ready),
-      .job          (compare_job),
-      .read_valid   (compare_read_valid),
-      .read_ready   (compare_read_ready),
-      .read_page    (compare_read_page),
-      .read_beat    (compare_read_beat),
-      .rsp_valid    (compare_rsp_valid),
-      .rsp_data     (frame_rd.rsp_data),
-      .rsp_next_page(frame_rd.rsp_next_page),
-      .free_valid   (compare_free_valid),
-      .free_ready   (compare_free_ready),
-      .free_handle  (compare_free_handle),
-      .done         (compared),
-      .done_slot    (compared_slot),
-      .done_differs (compared_differs)
-  );
-
-  // Outcomes wait here for the holder pipeline, which lets no more compares
-  // wait than the queue holds
-  /* verilator lint_off PINCONNECTEMPTY */
-  hd_fifo_ram #(
-      .WIDTH($bits(seg_op_t)),
-      .DEPTH(COMPARE_QUEUE)
-  ) u_results (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (result_valid),
-      .in_ready (result_ready),
-      .in_data  (result_op),
-      .out_valid(result_head_valid),
-      .out_ready(result_pop),
-      .out_data (result_head),
-      .count    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------
   // Eviction
@@ -666,135 +524,74 @@ module hd_seg
   /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------
-  // Shared ports, held until accepted
+  // Shared ports
   // ---------------------------------------------------------------------------
 
-  // Memory: copy writes and read-back reads take turns, and a stalled
-  // request keeps the port
-  logic mem_locked;
-  logic mem_held_read;
-  logic mem_last_read;
-  logic mem_read_now;
-
-  assign mem_read_now = mem_locked ? mem_held_read :
-      (read_mem_valid && (!copy_mem_valid || !mem_last_read));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mem_locked    <= 1'b0;
-      mem_held_read <= 1'b0;
-      mem_last_read <= 1'b0;
-    end else begin
-      mem_locked    <= mem.req_valid && !mem.req_ready;
-      mem_held_read <= mem_read_now;
-      if (mem.req_valid && mem.req_ready) begin
-        mem_last_read <= mem_read_now;
-      end
-    end
-  end
-
-  assign mem.req_valid = mem_read_now ? read_mem_valid : copy_mem_valid;
-  assign mem.req = mem_read_now ? read_mem_req : copy_mem_req;
-  assign read_mem_ready = mem_read_now && mem.req_ready;
-  assign copy_mem_ready = !mem_read_now && mem.req_ready;
-  assign mem.rsp_ready = 1'b1;
-
-  // Page free: the copy's frees first, then the writer's, then the
-  // comparison's
-  logic [2:0] free_request;
-  logic [2:0] free_grant;
-  logic [2:0] free_held;
-  logic       free_locked;
-
-  assign free_request = {compare_free_valid, read_free_valid, copy_free_valid};
-
-  always_comb begin
-    if (free_locked) begin
-      free_grant = free_held;
-    end else if (copy_free_valid) begin
-      free_grant = 3'b001;
-    end else if (read_free_valid) begin
-      free_grant = 3'b010;
-    end else begin
-      free_grant = {compare_free_valid, 2'b00};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      free_locked <= 1'b0;
-      free_held   <= '0;
-    end else begin
-      free_locked <= page_free.valid && !page_free.ready;
-      free_held   <= free_grant;
-    end
-  end
-
-  assign page_free.valid = (free_grant & free_request) != '0;
-  assign page_free.handle = free_grant[0] ? copy_free_handle :
-      (free_grant[1] ? read_free_handle : compare_free_handle);
-  assign copy_free_ready = free_grant[0] && page_free.ready;
-  assign read_free_ready = free_grant[1] && page_free.ready;
-  assign compare_free_ready = free_grant[2] && page_free.ready;
-
-  // Frame reads: the copy and the comparison take turns, a stalled request
-  // keeps the port, and responses return in order to their source
-  logic read_locked;
-  logic read_held_compare;
-  logic read_last_compare;
-  logic read_compare_now;
-  logic read_rsp_compare;
-
-  assign read_compare_now = read_locked ? read_held_compare :
-      (compare_read_valid && (!copy_read_valid || !read_last_compare));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_locked       <= 1'b0;
-      read_held_compare <= 1'b0;
-      read_last_compare <= 1'b0;
-    end else begin
-      read_locked       <= frame_rd.req_valid && !frame_rd.req_ready;
-      read_held_compare <= read_compare_now;
-      if (frame_rd.req_valid && frame_rd.req_ready) begin
-        read_last_compare <= read_compare_now;
-      end
-    end
-  end
-
-  assign frame_rd.req_valid = read_compare_now ? compare_read_valid : copy_read_valid;
-  assign frame_rd.req_page = read_compare_now ? compare_read_page : copy_read_page;
-  assign frame_rd.req_beat = read_compare_now ? compare_read_beat : copy_read_beat;
-  assign compare_read_ready = read_compare_now && frame_rd.req_ready;
-  assign copy_read_ready = !read_compare_now && frame_rd.req_ready;
-
-  // The copy keeps at most six reads in flight and the comparison one
-  /* verilator lint_off PINCONNECTEMPTY */
-  hd_fifo #(
-      .WIDTH(1),
-      .DEPTH(8)
-  ) u_read_tags (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (frame_rd.req_valid && frame_rd.req_ready),
-      .in_ready (),
-      .in_data  (read_compare_now),
-      .out_valid(),
-      .out_ready(frame_rd.rsp_valid),
-      .out_data (read_rsp_compare),
-      .count    ()
+  hd_seg_ports u_ports (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .read_mem_valid     (read_mem_valid),
+      .read_mem_ready     (read_mem_ready),
+      .read_mem_req       (read_mem_req),
+      .copy_mem_valid     (copy_mem_valid),
+      .copy_mem_ready     (copy_mem_ready),
+      .copy_mem_req       (copy_mem_req),
+      .mem_valid          (mem.req_valid),
+      .mem_ready          (mem.req_ready),
+      .mem_req            (mem.req),
+      .mem_rsp_ready      (mem.rsp_ready),
+      .copy_free_valid    (copy_free_valid),
+      .copy_free_ready    (copy_free_ready),
+      .copy_free_handle   (copy_free_handle),
+      .read_free_valid    (read_free_valid),
+      .read_free_ready    (read_free_ready),
+      .read_free_handle   (read_free_handle),
+      .compare_free_valid (compare_free_valid),
+      .compare_free_ready (compare_free_ready),
+      .compare_free_handle(compare_free_handle),
+      .free_valid         (page_free.valid),
+      .free_ready         (page_free.ready),
+      .free_handle        (page_free.handle),
+      .copy_read_valid    (copy_read_valid),
+      .copy_read_ready    (copy_read_ready),
+      .copy_read_page     (copy_read_page),
+      .copy_read_beat     (copy_read_beat),
+      .compare_read_valid (compare_read_valid),
+      .compare_read_ready (compare_read_ready),
+      .compare_read_page  (compare_read_page),
+      .compare_read_beat  (compare_read_beat),
+      .frame_valid        (frame_rd.req_valid),
+      .frame_ready        (frame_rd.req_ready),
+      .frame_page         (frame_rd.req_page),
+      .frame_beat         (frame_rd.req_beat),
+      .frame_rsp_valid    (frame_rd.rsp_valid),
+      .copy_rsp_valid     (copy_rsp_valid),
+      .compare_rsp_valid  (compare_rsp_valid)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign copy_rsp_valid = frame_rd.rsp_valid && !read_rsp_compare;
-  assign compare_rsp_valid = frame_rd.rsp_valid && read_rsp_compare;
 
   // ---------------------------------------------------------------------------
   // Statistics
   // ---------------------------------------------------------------------------
 
+  // A refused advance and a dropped held frame can meet in one cycle, so
+  // conflicts wait in a count and leave one a cycle
+  logic [3:0] conflicts_waiting;
+  logic       conflict_out;
+
+  assign conflict_out = conflicts_waiting != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      conflicts_waiting <= '0;
+    end else begin
+      conflicts_waiting <= conflicts_waiting + 4'(hold_stats.conflict) + 4'(pair_dropped) -
+          4'(conflict_out);
+    end
+  end
+
   always_comb begin
     stats            = hold_stats;
+    stats.conflict   = conflict_out;
     stats.copy_error = read_error;
   end
 

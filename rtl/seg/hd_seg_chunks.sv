@@ -210,12 +210,12 @@ module hd_seg_chunks
     end
   end
 
+  // Loaded every cycle and read only under op_valid. An enable on issue put
+  // the checkout decision in front of 34 register enables.
   always_ff @(posedge clk) begin
-    if (issue) begin
-      op_checkout <= checkout_issue;
-      op_word     <= issue_word;
-      op_bit      <= free_bit;
-    end
+    op_checkout <= checkout_issue;
+    op_word     <= issue_word;
+    op_bit      <= free_bit;
   end
 
   // A read in the cycle of a write to its word returns the old word

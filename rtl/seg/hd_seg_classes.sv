@@ -279,13 +279,33 @@ module hd_seg_classes
   logic [HOLDER_CLASSES-1:0]              reversed;
   logic [HOLDER_CLASS_W-1:0]              reversed_index;
 
+  // The count change is registered first, because the bit it depends on
+  // comes through the word RAM, its forwarding and a 64-way select. A search
+  // waits for it like for the rest of the update pipeline.
+  logic                      count_valid;
+  logic                      count_set;
+  logic [HOLDER_CLASS_W-1:0] count_class;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_valid <= 1'b0;
+    end else begin
+      count_valid <= u1_valid && (bit_was != u1_set);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    count_set   <= u1_set;
+    count_class <= u1_class;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       class_count <= '0;
-    end else if (u1_valid && (bit_was != u1_set)) begin
+    end else if (count_valid) begin
       for (int index = 0; index < HOLDER_CLASSES; index++) begin
-        if (u1_class == HOLDER_CLASS_W'(index)) begin
-          class_count[index] <= u1_set ? class_count[index] + 1'b1 : class_count[index] - 1'b1;
+        if (count_class == HOLDER_CLASS_W'(index)) begin
+          class_count[index] <= count_set ? class_count[index] + 1'b1 : class_count[index] - 1'b1;
         end
       end
     end
@@ -315,7 +335,7 @@ module hd_seg_classes
   logic             bit_found;
   logic             find_s2;
 
-  assign pipeline_idle = !u1_valid && !row_last_valid && !word_last_valid;
+  assign pipeline_idle = !u1_valid && !row_last_valid && !word_last_valid && !count_valid;
   assign issue_allowed = ready && !find_s0 && !find_s1 && !(find_request && any_holder &&
       pipeline_idle && !find_s2);
 

@@ -31,6 +31,7 @@ module hd_seg_cmp
     output logic     [   HANDLE_W-1:0] free_handle,
     // Outcome
     output logic                       done,
+    output logic                       done_keep,
     output logic     [READ_SLOT_W-1:0] done_slot,
     output logic                       done_differs
 );
@@ -57,6 +58,7 @@ module hd_seg_cmp
 
   cmp_state_e                                     state;
   logic       [READ_SLOT_W-1:0]                   slot;
+  logic                                           keep;
   logic       [   HANDLE_W-1:0]                   held_handle;
   logic       [      SIDES-1:0][      PAGE_W-1:0] page;
   logic       [      SIDES-1:0][      PAGE_W-1:0] next_page;
@@ -214,7 +216,7 @@ module hd_seg_cmp
           end
         end
         default: begin
-          if (free_valid && free_ready) begin
+          if (done) begin
             state <= CMP_IDLE;
           end
         end
@@ -225,6 +227,7 @@ module hd_seg_cmp
   always_ff @(posedge clk) begin
     if (state == CMP_IDLE && job_valid) begin
       slot           <= job.slot;
+      keep           <= job.keep;
       held_handle    <= job.held_handle;
       remaining      <= count;
       seek_side      <= 1'b0;
@@ -297,9 +300,14 @@ module hd_seg_cmp
   // Free and outcome
   // ---------------------------------------------------------------------------
 
-  assign free_valid = state == CMP_FREE && !request_held && !outstanding && !compare_valid;
+  // A frame of a pair stays in the frame store for its lane
+  logic settled;
+
+  assign settled = state == CMP_FREE && !request_held && !outstanding && !compare_valid;
+  assign free_valid = settled && !keep;
   assign free_handle = held_handle;
-  assign done = free_valid && free_ready;
+  assign done = settled && (keep || free_ready);
+  assign done_keep = keep;
   assign done_slot = slot;
   assign done_differs = differs;
 

@@ -276,7 +276,9 @@ module hd_seg_commit
     endcase
   end
 
-  // Entry after the op, except for the new frame's chunk
+  // Entry after the op, except for the joined run and the new frame's chunk.
+  // S4 places the joined run, because its lengths come out of subtractors
+  // too late for the placement mux in S3.
   seg_run_t [RUNS-1:0] shifted_runs;
   seg_run_t [RUNS-1:0] taken_runs;
 
@@ -286,24 +288,17 @@ module hd_seg_commit
     case (mode)
       MODE_NEW: begin
         for (int run = 0; run < RUNS; run++) begin
-          if (run == 32'(earlier_count)) begin
-            shifted_runs[run] = joined;
-          end else if (run > 32'(earlier_count)) begin
+          if (run > 32'(earlier_count)) begin
             shifted_runs[run] = s3.entry.runs[run-1];
           end
         end
       end
       MODE_JOIN: begin
         for (int run = 0; run < RUNS; run++) begin
-          if (run == 32'(touch_first)) begin
-            shifted_runs[run] = joined;
-          end else if (run > 32'(touch_first)) begin
+          if (run > 32'(touch_first)) begin
             shifted_runs[run] = (run + 1 < RUNS) ? s3.entry.runs[(run+1)%RUNS] : '0;
           end
         end
-      end
-      MODE_FRONT, MODE_BACK: begin
-        shifted_runs[touch_first] = joined;
       end
       MODE_TAKE: begin
         for (int run = 0; run < RUNS; run++) begin
@@ -354,6 +349,7 @@ module hd_seg_commit
   logic                                  s4_fresh;
   logic                                  s4_owned;
   seg_run_t        [           RUNS-1:0] s4_runs;
+  seg_run_t                              s4_joined;
   seg_run_t        [           RUNS-1:0] s4_taken;
   logic            [          RUN_W-1:0] s4_new_index;
   logic                                  s4_link_valid;
@@ -384,6 +380,7 @@ module hd_seg_commit
       s4_fresh             <= fresh;
       s4_owned             <= s3.owned;
       s4_runs              <= shifted_runs;
+      s4_joined            <= joined;
       s4_taken             <= taken_runs;
       s4_new_index         <= (mode == MODE_NEW) ? RUN_W'(earlier_count) : touch_first;
       s4_link_valid        <= link_valid;
@@ -443,7 +440,10 @@ module hd_seg_commit
 
   assign held = is_hold && final_status == HOLD_HELD;
   assign alloc_take = held;
-  assign recycled_take = held && s4_fresh && !(fresh_next < (HOLDER_BITS + 1)'(HOLDER_COUNT));
+  // Same as held on a fresh holder past the fresh indices, but kept off the
+  // status logic because the take feeds the queue's counter.
+  assign recycled_take = is_hold && s4_status == HOLD_HELD && s4_fresh && recycled_valid &&
+      alloc_valid && !(fresh_next < (HOLDER_BITS + 1)'(HOLDER_COUNT));
   assign target = (held && s4_fresh) ? new_holder : s4_op.holder;
 
   always_comb begin
@@ -453,16 +453,17 @@ module hd_seg_commit
       if (s4_fresh) begin
         updated = '0;
         updated.valid = 1'b1;
-        updated.runs[0] = s4_runs[s4_new_index];
+        updated.runs[0] = s4_joined;
         updated.runs[0].first = alloc_chunk;
         updated.runs[0].last = alloc_chunk;
-      end else if (s4_mode == MODE_NEW) begin
-        updated.runs[s4_new_index].first = alloc_chunk;
-        updated.runs[s4_new_index].last  = alloc_chunk;
-      end else if (s4_mode == MODE_FRONT) begin
-        updated.runs[s4_new_index].first = alloc_chunk;
-      end else if (s4_mode == MODE_BACK) begin
-        updated.runs[s4_new_index].last = alloc_chunk;
+      end else begin
+        updated.runs[s4_new_index] = s4_joined;
+        if (s4_mode == MODE_NEW || s4_mode == MODE_FRONT) begin
+          updated.runs[s4_new_index].first = alloc_chunk;
+        end
+        if (s4_mode == MODE_NEW || s4_mode == MODE_BACK) begin
+          updated.runs[s4_new_index].last = alloc_chunk;
+        end
       end
       updated.slot_valid = s4_op.slot_valid;
       updated.slot = s4_op.slot;
@@ -598,7 +599,7 @@ module hd_seg_commit
   end
   assign read_valid = s4_valid && (s4_mode == MODE_TAKE || s4_mode == MODE_DRAIN || is_compare);
   assign read_job = '{
-          deliver: (s4_mode == MODE_TAKE) || s4_deliver || is_compare,
+          deliver: (s4_mode == MODE_TAKE) || (s4_deliver && !s4_op.detached) || is_compare,
           compare: is_compare,
           holding: (s4_mode == MODE_TAKE) && s4_holding,
           engine: s4_op.engine,
@@ -629,7 +630,7 @@ module hd_seg_commit
   assign hold_rsp = '{cell_index: s4_op.cell_index, status: final_status, holder: target};
 
   logic is_flow;
-  assign is_flow = s4_valid && !is_compare && (s4_op.op == OP_ADVANCE || s4_op.op == OP_EVICT ||
+  assign is_flow = s4_valid && !is_compare && !s4_op.detached && (s4_op.op == OP_ADVANCE || s4_op.op == OP_EVICT ||
       s4_op.op == OP_RELEASE || s4_op.op == OP_RESUME || s4_op.op == OP_REFUSE);
   assign flow_rsp_valid = is_flow ? {{(ENGINES - 1) {1'b0}}, 1'b1} << s4_op.engine : '0;
 
@@ -665,7 +666,7 @@ module hd_seg_commit
               slot: s4_entry.slot_valid ? 32'(s4_entry.slot) : '1,
               count: 32'(s4_taken_chunks),
               flags: '0,
-              reason: {5'd0, s4_op.op},
+              reason: {5'd0, s4_op.detached ? OP_CLEANUP : s4_op.op},
               kind: EVENT_EVICTION
           },
           body: body
@@ -697,7 +698,7 @@ module hd_seg_commit
           held_drop: is_hold && final_status != HOLD_HELD && final_status != HOLD_UNCHECKED,
           unchecked: is_hold && final_status == HOLD_UNCHECKED,
           conflict: s4_valid && s4_op.op == OP_REFUSE,
-          eviction: event_valid && s4_op.op != OP_RELEASE,
+          eviction: event_valid && (s4_op.op != OP_RELEASE || s4_op.detached),
           copy_error: 1'b0
       };
 

@@ -13,7 +13,9 @@ module hd_seg_hold
   import hd_pkg::*;
   import hd_seg_pkg::*;
 #(
-    parameter int HOLDER_BITS = HOLDER_W
+    parameter  int HOLDER_BITS   = HOLDER_W,
+    parameter  int QUEUE_DEPTH   = 16,
+    localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1)
 ) (
     input  logic                                                 clk,
     input  logic                                                 rst_n,
@@ -38,17 +40,24 @@ module hd_seg_hold
     input  logic                                                 result_valid,
     output logic                                                 result_ready,
     input  seg_op_t                                              result_op,
+    // Releases by holder from the binder
+    input  logic                                                 release_valid,
+    output logic                                                 release_ready,
+    input  logic             [       HOLDER_W-1:0]               release_holder,
+    input  logic             [      FLOW_ID_W-1:0]               release_flow_id,
+    input  logic             [          SEQ_W-1:0]               release_point0,
+    input  logic             [          SEQ_W-1:0]               release_point1,
     // First chunk of a held frame
     input  logic                                                 alloc_valid,
     input  logic             [        CHUNK_W-1:0]               alloc_chunk,
     output logic                                                 alloc_take,
     input  logic             [          CHUNK_W:0]               free_count,
     input  logic                                                 copy_take,
-    // Room downstream, for every op in flight
-    input  logic                                                 copy_room,
-    input  logic                                                 move_room,
-    input  logic                                                 read_room,
-    input  logic                                                 event_room,
+    // Fill of the queues downstream
+    input  logic             [  QUEUE_COUNT_W-1:0]               copy_count,
+    input  logic             [                4:0]               move_count,
+    input  logic             [  QUEUE_COUNT_W-1:0]               read_count,
+    input  logic             [  QUEUE_COUNT_W-1:0]               event_count,
     // Outputs
     output logic                                                 copy_valid,
     output seg_copy_t                                            copy_job,
@@ -120,6 +129,33 @@ module hd_seg_hold
       if (flow_valid[engine] && flow_ready[engine]) begin
         flow_held[engine] <= flow_req[engine];
       end
+    end
+  end
+
+  // Binder releases, one register
+  logic                 release_full;
+  logic                 release_taken;
+  logic [ HOLDER_W-1:0] release_held_holder;
+  logic [FLOW_ID_W-1:0] release_held_flow_id;
+  logic [    SEQ_W-1:0] release_held_point0;
+  logic [    SEQ_W-1:0] release_held_point1;
+
+  assign release_ready = !release_full;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_full <= 1'b0;
+    end else begin
+      release_full <= (release_full && !release_taken) || (release_valid && release_ready);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (release_valid && release_ready) begin
+      release_held_holder  <= release_holder;
+      release_held_flow_id <= release_flow_id;
+      release_held_point0  <= release_point0;
+      release_held_point1  <= release_point1;
     end
   end
 
@@ -204,6 +240,39 @@ module hd_seg_hold
   assign source_op[2*ENGINES]   = internal_op;
   assign source_op[2*ENGINES+1] = result_op;
 
+  always_comb begin
+    source_op[2*ENGINES+2]              = '0;
+    source_op[2*ENGINES+2].op           = OP_RELEASE;
+    source_op[2*ENGINES+2].detached     = 1'b1;
+    source_op[2*ENGINES+2].holder_valid = 1'b1;
+    source_op[2*ENGINES+2].holder       = release_held_holder;
+    source_op[2*ENGINES+2].flow_id      = release_held_flow_id;
+    source_op[2*ENGINES+2].scan_point   = release_held_point0;
+    source_op[2*ENGINES+2].other_point  = release_held_point1;
+  end
+
+  // Room for every op in the pipeline and the one being accepted, registered
+  localparam int ROOM = QUEUE_DEPTH - 7;
+
+  logic copy_room;
+  logic move_room;
+  logic read_room;
+  logic event_room;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_room  <= 1'b0;
+      move_room  <= 1'b0;
+      read_room  <= 1'b0;
+      event_room <= 1'b0;
+    end else begin
+      copy_room  <= copy_count <= QUEUE_COUNT_W'(ROOM - 1);
+      move_room  <= 32'(move_count) <= ROOM - 1;
+      read_room  <= read_count <= QUEUE_COUNT_W'(ROOM - 1);
+      event_room <= event_count <= QUEUE_COUNT_W'(ROOM - 1);
+    end
+  end
+
   // Every op waits for room in the queues it fills, and an engine's advance
   // also for a free compare place. A hold waits for copy room rather than
   // being refused, because a burst of holds outruns the copies from the
@@ -216,6 +285,7 @@ module hd_seg_hold
   assign engine_room = flow_room && compare_room;
   assign hold_room = copy_room && move_room;
   assign request = {
+    release_full && flow_room,
     result_valid && flow_room,
     internal_valid && flow_room,
     flow_full & {ENGINES{engine_room}},
@@ -266,6 +336,7 @@ module hd_seg_hold
   assign flow_taken = accept ? grant[2*ENGINES-1:ENGINES] : '0;
   assign internal_ready = accept && grant[2*ENGINES];
   assign result_ready = accept && grant[2*ENGINES+1];
+  assign release_taken = accept && grant[2*ENGINES+2];
 
   // The accepted op is registered before the table read, so the arbiter and
   // the hazard check stay off the address and enable of some 2,400 macros

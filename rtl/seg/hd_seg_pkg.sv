@@ -29,8 +29,8 @@ package hd_seg_pkg;
   localparam int HOLDER_CLASS_W = $clog2(HOLDER_CLASSES);
 
   // Pipeline requesters: the engines' hold and flow ports, the eviction
-  // control, then the outcomes of comparisons
-  localparam int OP_SOURCES = 2 * ENGINES + 2;
+  // control, the outcomes of comparisons, then the binder's releases
+  localparam int OP_SOURCES = 2 * ENGINES + 3;
   localparam int OP_SOURCE_W = $clog2(OP_SOURCES);
 
   // Chunks of the largest frame
@@ -104,8 +104,11 @@ package hd_seg_pkg;
   // One request in the holder pipeline
   // holder is the entry the op works on. For an eviction it is the victim,
   // and claimed tells whether the engine's context names the same holder.
+  // A detached release comes from the binder for a flow without a cell, so
+  // it is answered to no engine and its frames are not delivered.
   typedef struct packed {
     seg_op_e              op;
+    logic                 detached;
     logic [ENGINE_W-1:0]  engine;
     logic [CELL_W-1:0]    cell_index;
     logic                 holder_valid;
@@ -205,11 +208,15 @@ package hd_seg_pkg;
     logic               keep;
   } seg_ring_meta_t;
 
+  // first and last mark the frame's place in its run, and point is the
+  // walker's scan point of the frame's direction before the frame
   typedef struct packed {
     logic [READ_SLOT_W-1:0] slot;
     logic [ENGINE_W-1:0]    engine;
     logic [CELL_W-1:0]      cell_index;
-    logic [LEN_W-1:0]       skip;
+    logic                   first;
+    logic                   last;
+    logic [SEQ_W-1:0]       point;
     logic                   compare;
     logic [HANDLE_W-1:0]    segment_handle;
     logic [7:0]             segment_offset;
@@ -218,8 +225,11 @@ package hd_seg_pkg;
     seg_frame_t             record;
   } seg_queued_t;
 
-  // One held frame, read back, against the in-order segment
+  // One held frame, read back, against the in-order segment or, with keep
+  // set, against the frame before it in its run. keep leaves the held
+  // frame's pages in the frame store.
   typedef struct packed {
+    logic                   keep;
     logic [READ_SLOT_W-1:0] slot;
     logic [HANDLE_W-1:0]    segment_handle;
     logic [7:0]             segment_offset;
@@ -230,6 +240,26 @@ package hd_seg_pkg;
     logic [SEQ_W-1:0]       held_seq;
     logic [LEN_W-1:0]       held_length;
   } seg_cmp_t;
+
+  // A read-back frame in the frame store on its way to the lane. Each frame
+  // but the last of a run waits for the next, and their common bytes are
+  // compared before the first is delivered.
+  typedef struct packed {
+    logic [READ_SLOT_W-1:0] slot;
+    logic [ENGINE_W-1:0]    engine;
+    logic [CELL_W-1:0]      cell_index;
+    logic                   dir;
+    logic [HANDLE_W-1:0]    handle;
+    logic [SEQ_W-1:0]       seq;
+    logic [LEN_W-1:0]       length;
+    logic                   fin;
+    logic [7:0]             payload_offset;
+    logic [ARRIVAL_W-1:0]   arrival;
+    logic                   error;
+    logic                   first;
+    logic                   last;
+    logic [SEQ_W-1:0]       point;
+  } seg_pair_t;
 
   // A holder leaves old_class and joins new_class, either of which may be none
   typedef struct packed {

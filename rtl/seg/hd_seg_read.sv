@@ -47,6 +47,15 @@ module hd_seg_read
     input  logic                                                 writer_deliver,
     input  logic                                                 writer_skip,
     input  logic           [        READ_SLOT_W-1:0]             writer_slot,
+    input  logic                                                 deliver_busy,
+    input  logic                                                 compared_written,
+    input  logic                                                 compared_skip,
+    input  logic           [        READ_SLOT_W-1:0]             compared_slot_written,
+    // Scan point left by a frame dropped at the end of a run
+    input  logic                                                 fix_valid,
+    input  logic           [        READ_SLOT_W-1:0]             fix_slot,
+    input  logic                                                 fix_dir,
+    input  logic           [              SEQ_W-1:0]             fix_point,
     input  logic                                                 ring_free_valid,
     input  logic           [            CHUNK_W-1:0]             ring_free_chunk,
     output logic                                                 ring_free_pop,
@@ -103,6 +112,7 @@ module hd_seg_read
     logic [SEQ_W-1:0]     point1;
     logic [RUN_W:0]       run_index;
     logic                 dir;
+    logic                 fresh;
     logic [CHUNK_W-1:0]   frame;
     logic [CHUNK_W-1:0]   last;
     logic [1:0]           ahead;
@@ -193,7 +203,8 @@ module hd_seg_read
     WALK_RES   = 4'd5,
     WALK_CHUNK = 4'd6,
     WALK_LINK  = 4'd7,
-    WALK_END   = 4'd8
+    WALK_END   = 4'd8,
+    WALK_GAP   = 4'd9
   } walk_e;
 
   walk_e                              walk;
@@ -256,10 +267,24 @@ module hd_seg_read
       .grant_valid(pick_valid)
   );
 
+  seg_read_run_t run_held;
+  logic          gap_ahead;
+
   assign walked = slot_row[current];
   assign point = walked.dir ? walked.point1 : walked.point0;
   assign run = job_row[walked.run_index[RUN_W-1:0]];
-  assign gap = run.start - (run.dir ? walked.point1 : walked.point0);
+  assign gap = run_held.start - (run_held.dir ? walked.point1 : walked.point0);
+
+  // The run and the sign of its gap are registered before the slot acts on
+  // them, to keep the row select and the subtraction off the slot registers.
+  // The gap itself is taken again when announced, after the slot's last
+  // frame has set the point.
+  always_ff @(posedge clk) begin
+    if (walk == WALK_GAP) begin
+      run_held  <= run;
+      gap_ahead <= $signed(run.start - (run.dir ? walked.point1 : walked.point0)) > 0;
+    end
+  end
 
   // The picked slot is registered before its run or record is read
   assign job_row_read = walk == WALK_FETCH && walked.state == SLOT_RUN;
@@ -292,12 +317,15 @@ module hd_seg_read
           end
         end
         WALK_FETCH: begin
-          walk <= (walked.state == SLOT_RUN) ? WALK_RUN : WALK_REC;
+          walk <= (walked.state == SLOT_RUN) ? WALK_GAP : WALK_REC;
+        end
+        WALK_GAP: begin
+          walk <= WALK_RUN;
         end
         WALK_RUN: begin
-          if (walked.run_index == (RUN_W + 1)'(RUNS) || !run.valid) begin
+          if (walked.run_index == (RUN_W + 1)'(RUNS) || !run_held.valid) begin
             walk <= WALK_PICK;
-          end else if (walked.deliver && !walked.compare && $signed(gap) > 0) begin
+          end else if (walked.deliver && !walked.compare && gap_ahead) begin
             // A gap is announced only after the frames before it
             walk <= (walked.undelivered == '0) ? WALK_SKIP : WALK_PICK;
           end else begin
@@ -368,29 +396,17 @@ module hd_seg_read
   // chunks are issued, so the writer never waits on a frame that the ring
   // can't hold whole
   logic [SEQ_W-1:0] frame_end;
-  logic [SEQ_W-1:0] behind;
-  logic [SEQ_W-1:0] frame_span;
-  logic [LEN_W-1:0] skip;
 
   assign frame_queued = frame_start && walked.deliver;
-  assign frame_span = SEQ_W'(record.length) + SEQ_W'(record.fin);
   assign frame_end = frame_record.seq + SEQ_W'(frame_record.length) + SEQ_W'(frame_record.fin);
-  assign behind = point - record.seq;
-  always_comb begin
-    if (behind[SEQ_W-1]) begin
-      skip = '0;
-    end else if (behind >= frame_span) begin
-      skip = LEN_W'(frame_span);
-    end else begin
-      skip = LEN_W'(behind);
-    end
-  end
 
   assign queue_entry = '{
           slot: current,
           engine: walked.engine,
           cell_index: walked.cell_index,
-          skip: skip,
+          first: walked.fresh,
+          last: walked.frame == walked.last,
+          point: point,
           compare: walked.compare,
           segment_handle: walked.handle,
           segment_offset: walked.payload_offset,
@@ -405,6 +421,7 @@ module hd_seg_read
 
   logic [READ_SLOTS-1:0] credited;
   logic [READ_SLOTS-1:0] delivered;
+  logic [READ_SLOTS-1:0] skipped;
   logic [READ_SLOTS-1:0] differs;
 
   // A compare slot's frames come back from the comparison, never the lane
@@ -414,7 +431,12 @@ module hd_seg_read
         (credit_row[slots[slot].engine] &&
          credit_cell_row[slots[slot].engine] == slots[slot].cell_index));
     assign differs[slot] = compared && compared_differs && 32'(compared_slot) == slot;
-    assign delivered[slot] = writer_deliver && 32'(writer_slot) == slot;
+    // A compare slot's frames are counted when written, the others when
+    // delivered; a slot is one or the other, so at most one port names it
+    assign delivered[slot] = (writer_deliver && 32'(writer_slot) == slot) ||
+        (compared_written && 32'(compared_slot_written) == slot);
+    assign skipped[slot] = (writer_deliver && writer_skip && 32'(writer_slot) == slot) ||
+        (compared_written && compared_skip && 32'(compared_slot_written) == slot);
   end
 
   always_ff @(posedge clk) begin
@@ -424,8 +446,7 @@ module hd_seg_read
       end
     end else begin
       for (int slot = 0; slot < READ_SLOTS; slot++) begin
-        slots[slot].ahead <= slots[slot].ahead - 2'(credited[slot]) -
-            2'(delivered[slot] && writer_skip) +
+        slots[slot].ahead <= slots[slot].ahead - 2'(credited[slot]) - 2'(skipped[slot]) +
             2'(frame_queued && 32'(current) == slot);
         slots[slot].undelivered <= slots[slot].undelivered - (RING_W + 1)'(delivered[slot]) +
             (RING_W + 1)'(frame_queued && 32'(current) == slot);
@@ -452,6 +473,7 @@ module hd_seg_read
             point1: job.point1,
             run_index: '0,
             dir: 1'b0,
+            fresh: 1'b0,
             frame: '0,
             last: '0,
             ahead: '0,
@@ -461,25 +483,27 @@ module hd_seg_read
 
       case (walk)
         WALK_RUN: begin
-          if (walked.run_index == (RUN_W + 1)'(RUNS) || !run.valid) begin
+          if (walked.run_index == (RUN_W + 1)'(RUNS) || !run_held.valid) begin
             slots[current].state <= SLOT_FINISH;
-          end else if (!walked.deliver || walked.compare || $signed(gap) <= 0) begin
+          end else if (!walked.deliver || walked.compare || !gap_ahead) begin
             slots[current].state <= SLOT_FRAME;
-            slots[current].dir   <= run.dir;
-            slots[current].frame <= run.first;
-            slots[current].last  <= run.last;
+            slots[current].fresh <= 1'b1;
+            slots[current].dir   <= run_held.dir;
+            slots[current].frame <= run_held.first;
+            slots[current].last  <= run_held.last;
           end
         end
         WALK_SKIP: begin
           if (skip_grant) begin
             slots[current].state <= SLOT_FRAME;
-            slots[current].dir   <= run.dir;
-            slots[current].frame <= run.first;
-            slots[current].last  <= run.last;
-            if (run.dir) begin
-              slots[current].point1 <= run.start;
+            slots[current].fresh <= 1'b1;
+            slots[current].dir   <= run_held.dir;
+            slots[current].frame <= run_held.first;
+            slots[current].last  <= run_held.last;
+            if (run_held.dir) begin
+              slots[current].point1 <= run_held.start;
             end else begin
-              slots[current].point0 <= run.start;
+              slots[current].point0 <= run_held.start;
             end
           end
         end
@@ -491,6 +515,7 @@ module hd_seg_read
         end
         WALK_CHUNK: begin
           if (frame_done) begin
+            slots[current].fresh <= 1'b0;
             if (walked.frame == walked.last) begin
               slots[current].state <= SLOT_RUN;
               slots[current].run_index <= walked.run_index + 1'b1;
@@ -514,6 +539,17 @@ module hd_seg_read
         default: begin
         end
       endcase
+
+      // A fix comes only when the slot's next run of that direction starts
+      // above the point, and the walker moves the point again only after
+      // the slot's deliveries are done
+      if (fix_valid) begin
+        if (fix_dir) begin
+          slots[fix_slot].point1 <= fix_point;
+        end else begin
+          slots[fix_slot].point0 <= fix_point;
+        end
+      end
     end
   end
 
@@ -566,8 +602,8 @@ module hd_seg_read
   assign walker_wants = (walk == WALK_SKIP) ||
       (walk == WALK_END && walked.deliver && !walked.compare);
   assign walker_engine = walked.engine;
-  assign skip_grant = walk == WALK_SKIP && !writer_deliver;
-  assign end_grant = walk == WALK_END && walked.deliver && !walked.compare && !writer_deliver;
+  assign skip_grant = walk == WALK_SKIP && !deliver_busy;
+  assign end_grant = walk == WALK_END && walked.deliver && !walked.compare && !deliver_busy;
   assign result_valid = walk == WALK_END && walked.compare;
   assign end_done = walk == WALK_END &&
       (walked.compare ? result_ready : (!walked.deliver || end_grant));
@@ -575,11 +611,11 @@ module hd_seg_read
   always_comb begin
     walker_dlv = '0;
     walker_dlv.cell_index = walked.cell_index;
-    walker_dlv.dir = run.dir;
+    walker_dlv.dir = run_held.dir;
     walker_dlv.holding = walked.holding;
     if (walk == WALK_SKIP) begin
       walker_dlv.kind = DLV_SKIP;
-      walker_dlv.seq = run.dir ? walked.point1 : walked.point0;
+      walker_dlv.seq = run_held.dir ? walked.point1 : walked.point0;
       walker_dlv.length = gap;
     end else begin
       walker_dlv.kind = DLV_END;

@@ -7,7 +7,7 @@
 // at a time. A chunk is freed when its data has arrived, never earlier, so
 // a later copy can't take it while its read is in flight. A compared
 // frame's chunks stay held, and the frame goes to the comparison instead of
-// the lane.
+// the lane. Every other frame goes on to hd_seg_pair.
 module hd_seg_write
   import hd_pkg::*;
   import hd_seg_pkg::*;
@@ -42,15 +42,13 @@ module hd_seg_write
     output logic                             page_free_valid,
     input  logic                             page_free_ready,
     output logic           [   HANDLE_W-1:0] page_free_handle,
-    // Deliveries
-    output logic                             writer_deliver,
-    output logic                             writer_skip,
-    output logic           [READ_SLOT_W-1:0] writer_slot,
-    input  logic                             walker_wants,
-    input  logic           [   ENGINE_W-1:0] walker_engine,
-    input  hd_dlv_t                          walker_dlv,
-    output logic           [    ENGINES-1:0] dlv_valid,
-    output hd_dlv_t                          dlv,
+    // Frames written
+    output logic                             pair_valid,
+    input  logic                             pair_room,
+    output seg_pair_t                        pair_entry,
+    output logic                             compared_written,
+    output logic                             compared_skip,
+    output logic           [READ_SLOT_W-1:0] compared_slot,
     // Comparisons
     output logic                             compare_valid,
     input  logic                             compare_ready,
@@ -266,7 +264,7 @@ module hd_seg_write
   assign tail_bytes = (queue_head.record.frame_len[5:0] == '0) ? 7'd64 :
       {1'b0, queue_head.record.frame_len[5:0]};
   assign write_valid = out_valid && queue_valid && !(out_flags.last && page_free_valid &&
-      !page_free_ready);
+      !page_free_ready) && !(out_flags.last && !queue_head.compare && !pair_room);
   assign write_data = out_data;
   assign write_first = out_flags.first;
   assign write_last = out_flags.last;
@@ -303,15 +301,22 @@ module hd_seg_write
     end
   end
 
-  assign writer_deliver = out_pop && out_flags.last;
-  assign writer_skip = out_flags.error;
-  assign writer_slot = queue_head.slot;
-  assign queue_pop = writer_deliver;
+  logic frame_written;
+  logic frame_skip;
+
+  assign frame_written = out_pop && out_flags.last;
+  assign frame_skip = out_flags.error;
+  assign queue_pop = frame_written;
+
+  assign compared_written = frame_written && queue_head.compare;
+  assign compared_skip = frame_skip;
+  assign compared_slot = queue_head.slot;
 
   // A compared frame that came back whole goes to the comparison, which
   // frees its pages; one frame a slot, so the queue never fills
   seg_cmp_t compare_entry;
   assign compare_entry = '{
+          keep: 1'b0,
           slot: queue_head.slot,
           segment_handle: queue_head.segment_handle,
           segment_offset: queue_head.segment_offset,
@@ -330,7 +335,7 @@ module hd_seg_write
   ) u_compares (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (writer_deliver && !writer_skip && queue_head.compare),
+      .in_valid (frame_written && !frame_skip && queue_head.compare),
       .in_ready (),
       .in_data  (compare_entry),
       .out_valid(compare_valid),
@@ -349,7 +354,7 @@ module hd_seg_write
   ) u_page_free (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (writer_deliver && writer_skip),
+      .in_valid (frame_written && frame_skip),
       .in_ready (),
       .in_data  (frame_handle),
       .out_valid(page_free_valid),
@@ -360,26 +365,25 @@ module hd_seg_write
   /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------
-  // Deliveries, the writer first
+  // Frames for the lane
   // ---------------------------------------------------------------------------
 
-  always_comb begin
-    dlv_valid = '0;
-    dlv = walker_dlv;
-    if (writer_deliver && !queue_head.compare) begin
-      dlv_valid[queue_head.engine] = 1'b1;
-      dlv.kind = writer_skip ? DLV_SKIP : DLV_FRAME;
-      dlv.cell_index = queue_head.cell_index;
-      dlv.dir = queue_head.record.dir;
-      dlv.handle = frame_handle;
-      dlv.seq = queue_head.record.seq;
-      dlv.length = SEQ_W'(queue_head.record.length) + SEQ_W'(queue_head.record.fin);
-      dlv.skip = queue_head.skip;
-      dlv.drop = 1'b0;
-      dlv.holding = 1'b1;
-    end else if (walker_wants && !writer_deliver) begin
-      dlv_valid[walker_engine] = 1'b1;
-    end
-  end
+  assign pair_valid = frame_written && !queue_head.compare;
+  assign pair_entry = '{
+          slot: queue_head.slot,
+          engine: queue_head.engine,
+          cell_index: queue_head.cell_index,
+          dir: queue_head.record.dir,
+          handle: frame_handle,
+          seq: queue_head.record.seq,
+          length: queue_head.record.length,
+          fin: queue_head.record.fin,
+          payload_offset: queue_head.record.payload_offset,
+          arrival: queue_head.record.arrival,
+          error: frame_skip,
+          first: queue_head.first,
+          last: queue_head.last,
+          point: queue_head.point
+      };
 
 endmodule

@@ -7,5 +7,9 @@ rtl/seg/hd_seg_copy.sv
 rtl/seg/hd_seg_read.sv
 rtl/seg/hd_seg_write.sv
 rtl/seg/hd_seg_cmp.sv
+rtl/seg/hd_seg_pair.sv
 rtl/seg/hd_seg_evict.sv
+rtl/seg/hd_seg_ports.sv
+rtl/seg/hd_seg_records.sv
+rtl/seg/hd_seg_readback.sv
 rtl/seg/hd_seg.sv

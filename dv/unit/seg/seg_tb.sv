@@ -28,6 +28,7 @@ module seg_tb
     parameter int    HELD_FRAMES = 3,
     parameter int    HELD_LENGTH = 100,
     parameter int    MIN_COMPARES = 0,
+    parameter bit    PAIR_RESET  = 1'b0,
     parameter int    MAX_CYCLES  = 300000
 );
 
@@ -40,6 +41,8 @@ module seg_tb
   localparam int MODE_COMPARE = 6;
   localparam int MODE_PAIR = 7;
   localparam int MODE_COMPARE_RESET = 8;
+  localparam int MODE_RELEASE = 9;
+  localparam int MODE_PAIR_RUN = 10;
 
   localparam int ORDER_RANDOM = 0;
   localparam int ORDER_REVERSE = 1;
@@ -84,6 +87,12 @@ module seg_tb
   hd_seg_stat_t stats;
   logic [CHUNK_W:0] chunks_free;
   logic [TIME_W-1:0] time_ns;
+  logic release_valid = 1'b0;
+  logic release_ready;
+  logic [HOLDER_W-1:0] release_holder = '0;
+  logic [FLOW_ID_W-1:0] release_flow_id = '0;
+  logic [SEQ_W-1:0] release_point0 = '0;
+  logic [SEQ_W-1:0] release_point1 = '0;
 
   // Time starts just below 2^40 ns, so the store's 40-bit arrival times wrap
   localparam longint TIME_BASE = (64'd1 << 40) - 64'd150000;
@@ -108,6 +117,12 @@ module seg_tb
       .slot_task   (slot_task),
       .ctl_done    (ctl_done),
       .events      (events),
+      .release_valid  (release_valid),
+      .release_ready  (release_ready),
+      .release_holder (release_holder),
+      .release_flow_id(release_flow_id),
+      .release_point0 (release_point0),
+      .release_point1 (release_point1),
       .stats       (stats),
       .chunks_free (chunks_free)
   );
@@ -159,9 +174,10 @@ module seg_tb
     int segment_length[$];
     bit gone;
     // Stream offset of direction 0 changed in the next in-order segment that
-    // carries it, and start of a held frame whose 50th byte is changed
+    // carries it, and the stream offset changed in the next held frame of a
+    // direction and start, keyed by dir * 2^24 + start
     int corrupt_advance = -1;
-    int corrupt_hold = -1;
+    int corrupt_hold[int];
   endclass
 
   flow_c flows[$];
@@ -188,7 +204,7 @@ module seg_tb
 
   // Frames compared, and compares waiting at once, seen inside the store
   always @(posedge clk) begin
-    if (rst_n && u_dut.compared) compares_seen++;
+    if (rst_n && u_dut.u_readback.compared) compares_seen++;
     if (rst_n && int'(u_dut.u_hold.u_commit.compares) > peak_compares) begin
       peak_compares = int'(u_dut.u_hold.u_commit.compares);
     end
@@ -249,19 +265,17 @@ module seg_tb
     return HOLD_HELD;
   endfunction
 
-  // A held frame whose bytes differ from an earlier-arrived held frame that
-  // it overlaps is to be dropped at read-back
-  function automatic bit model_drop(flow_c f, frame_c fr, int touched[$]);
-    foreach (touched[t]) begin
-      foreach (f.runs[touched[t]].ids[i]) begin
-        frame_c other = frames[f.runs[touched[t]].ids[i]];
-        int from = (other.offset > fr.offset) ? other.offset : fr.offset;
-        int to = (other.offset + other.length < fr.offset + fr.length) ?
-            other.offset + other.length : fr.offset + fr.length;
-        for (int at = from; at < to; at++) begin
-          if (other.bytes[HEADER+at-other.offset] != fr.bytes[HEADER+at-fr.offset]) return 1'b1;
-        end
-      end
+  // Two neighbours of a run that overlap, and whether their common bytes
+  // differ; the later frame in the run never starts before the other
+  function automatic bit model_overlap(frame_c first, frame_c second);
+    return first.length > 0 && second.length > 0 && second.offset < first.offset + first.length;
+  endfunction
+
+  function automatic bit model_pair_differs(frame_c first, frame_c second);
+    int to = (first.offset + first.length < second.offset + second.length) ?
+        first.offset + first.length : second.offset + second.length;
+    for (int at = second.offset; at < to; at++) begin
+      if (first.bytes[HEADER+at-first.offset] != second.bytes[HEADER+at-second.offset]) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -621,7 +635,7 @@ module seg_tb
         automatic int tag = done_queue.pop_front();
         ctl_done.valid <= 1'b1;
         ctl_done.done <= '{kind: TASK_EVICT, tag: HANDLE_W'((tag < 0) ? -1 - tag : tag),
-                           found: tag >= 0, flow_active: tag >= 0};
+                           found: tag >= 0, flow_active: tag >= 0, ret: '0};
       end
       slot_task.ready <= ($urandom_range(99) < 70);
       if (int'(u_dut.evictions_active) > peak_evictions) peak_evictions = int'(u_dut.evictions_active);
@@ -631,6 +645,10 @@ module seg_tb
 
   // Expected skipped ranges of each flow's eviction events
   hd_skip_range_t expected_ranges[int][$];
+  int last_reason = 0;
+  longint eviction_counts = 0;
+
+  always @(posedge clk) if (rst_n && stats.eviction) eviction_counts++;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -640,6 +658,7 @@ module seg_tb
         automatic hd_evict_body_t body = hd_evict_body_t'(events.event_rec.body);
         automatic int found = -1;
         events_seen++;
+        last_reason = int'(events.event_rec.hdr.reason);
         if (events.event_rec.hdr.kind != EVENT_EVICTION) fail("event of another kind");
         foreach (flows[i]) if (flows[i].flow_id == events.event_rec.hdr.flow_id) found = i;
         if (found < 0 || !expected_ranges.exists(found) || expected_ranges[found].size() == 0) begin
@@ -675,6 +694,7 @@ module seg_tb
 
   hd_dlv_t delivered[ENGINES][$];
   int credit_queue[ENGINES][$];
+  int flow_rsp_count[ENGINES];
 
   // Engine ports as arrays, so tasks can index them
   logic                           hold_valid        [ENGINES];
@@ -716,6 +736,7 @@ module seg_tb
         credit_queue[engine] = {};
       end else begin
         if (deliver[engine].valid) delivered[engine].push_back(deliver[engine].dlv);
+        if (flow[engine].rsp_valid) flow_rsp_count[engine]++;
         if (credit_queue[engine].size() > 0 && $urandom_range(99) < 50) begin
           deliver[engine].credit <= 1'b1;
           deliver[engine].credit_cell <= CELL_W'(credit_queue[engine].pop_front());
@@ -765,8 +786,9 @@ module seg_tb
                      seq_of(f, fr.dir, fr.offset), fr.length));
       return;
     end
-    if (fr.offset > f.point[fr.dir]) fail($sformatf("flow %0d frame %0d delivered above the scan point",
-                                                    f.index, id));
+    if (fr.offset > f.point[fr.dir] && !item.drop && !fr.drop) begin
+      fail($sformatf("flow %0d frame %0d delivered above the scan point", f.index, id));
+    end
     if (item.kind == DLV_SKIP) begin
       error_frames++;
       if (ERROR_PCT == 0) fail($sformatf("flow %0d frame %0d skipped with no read error", f.index, id));
@@ -842,6 +864,54 @@ module seg_tb
                                                      f.index, item.holding, holding));
   endtask
 
+  // A run as the store delivers it: each frame waits for the next, and of two
+  // neighbours that overlap and differ the later-arrived one is dropped at
+  // once while the other waits on. A kept frame behind a dropped one may
+  // start above the scan point, and the bytes between are a skipped range.
+  longint pair_compares_expected = 0;
+  longint pair_compares_seen = 0;
+
+  always @(posedge clk) if (rst_n && u_dut.u_readback.pair_compared) pair_compares_seen++;
+
+  // Conflict counter increments, one for every CONFLICT answer and every
+  // held frame dropped
+  longint conflict_counts = 0;
+
+  always @(posedge clk) if (rst_n && stats.conflict) conflict_counts++;
+
+  task automatic take_kept(int engine, flow_c f, int id);
+    frame_c fr = frames[id];
+    if (fr.offset > f.point[fr.dir]) take_gap(engine, f, fr.dir, fr.offset);
+    take_frame(engine, f, id);
+  endtask
+
+  task automatic take_run(int engine, flow_c f, run_c run);
+    int parked = -1;
+    foreach (run.ids[i]) begin
+      int id = run.ids[i];
+      if (parked < 0) begin
+        parked = id;
+      end else if (model_overlap(frames[parked], frames[id])) begin
+        pair_compares_expected++;
+        if (!model_pair_differs(frames[parked], frames[id])) begin
+          take_kept(engine, f, parked);
+          parked = id;
+        end else if (frames[id].arrival >= frames[parked].arrival) begin
+          frames[id].drop = 1'b1;
+          take_frame(engine, f, id);
+        end else begin
+          frames[parked].drop = 1'b1;
+          take_frame(engine, f, parked);
+          parked = id;
+        end
+      end else begin
+        take_kept(engine, f, parked);
+        parked = id;
+      end
+    end
+    if (parked >= 0) take_kept(engine, f, parked);
+  endtask
+
   task automatic send_flow(int engine, hd_seg_flow_req_t request, output hd_seg_flow_rsp_t response);
     flow_req[engine] <= request;
     flow_valid[engine] <= 1'b1;
@@ -899,7 +969,7 @@ module seg_tb
     while (f.runs.size() > 0) begin
       run_c run = f.runs.pop_front();
       if (run.start > f.point[run.dir]) take_gap(engine, f, run.dir, run.start);
-      foreach (run.ids[i]) take_frame(engine, f, run.ids[i]);
+      take_run(engine, f, run);
     end
     take_end(engine, f, 1'b0);
     f.holder_valid = 1'b0;
@@ -982,7 +1052,7 @@ module seg_tb
         end
         if (response.holding != (f.runs.size() > 0)) fail($sformatf(
             "flow %0d advance holding %0d, model %0d", f.index, response.holding, f.runs.size() > 0));
-        foreach (taken_runs[r]) foreach (taken_runs[r].ids[i]) take_frame(engine, f, taken_runs[r].ids[i]);
+        foreach (taken_runs[r]) take_run(engine, f, taken_runs[r]);
         take_end(engine, f, f.runs.size() > 0);
         if (halted) return;
         if (f.runs.size() == 0) begin
@@ -1008,9 +1078,9 @@ module seg_tb
       foreach (fr.bytes[b]) fr.bytes[b] = 8'($urandom);
       for (int b = 0; b < 4; b++) fr.bytes[b] = 8'(fr.id >> (8 * b));
       for (int b = 0; b < length; b++) fr.bytes[HEADER+b] = f.data[dir][offset+b];
-      if (dir == 0 && f.corrupt_hold == offset && length > 50) begin
-        fr.bytes[HEADER+50] ^= 8'hA5;
-        f.corrupt_hold = -1;
+      if (f.corrupt_hold.exists(dir * (1 << 24) + offset)) begin
+        fr.bytes[HEADER+f.corrupt_hold[dir*(1<<24)+offset]-offset] ^= 8'hA5;
+        f.corrupt_hold.delete(dir * (1 << 24) + offset);
       end
       handle = store_frame(fr.bytes);
       request.cell_index = CELL_W'(f.cell_index);
@@ -1071,7 +1141,7 @@ module seg_tb
         f.holder = response.holder;
         frames[fr.id] = fr;
         copy_lines.push_back((fr.frame_len + LINE_BYTES - 1) / LINE_BYTES);
-        fr.drop = model_drop(f, fr, touched);
+        fr.drop = 1'b0;
         model_place(f, fr, touched);
         held_count++;
         if (ERROR_PCT > 0 && $urandom_range(99) < ERROR_PCT) poison_next = 1'b1;
@@ -1281,7 +1351,7 @@ module seg_tb
         while (f.runs.size() > 0) begin
           run_c run = f.runs.pop_front();
           if (run.start > f.point[run.dir]) take_gap(f.engine, f, run.dir, run.start);
-          foreach (run.ids[k]) take_frame(f.engine, f, run.ids[k]);
+          take_run(f.engine, f, run);
         end
         take_end(f.engine, f, 1'b0);
         f.holder_valid = 1'b0;
@@ -1293,6 +1363,67 @@ module seg_tb
         f.pending = {};
       end
     end
+  endtask
+
+  // A flow whose insert the flow table refused, released by the binder: no
+  // engine sees a response or a delivery, and the frames are only freed. A
+  // wrong flow ID stands for a holder that has since passed to another flow.
+  longint detached_released = 0;
+
+  task automatic release_by_holder(flow_c f, bit wrong_id);
+    int point[2] = '{f.point[0], f.point[1]};
+    int events_before = int'(events_seen);
+    longint counted_before = eviction_counts;
+    int rsp_before[ENGINES];
+    if (!wrong_id) begin
+      foreach (f.runs[r]) begin
+        if (f.runs[r].start > point[f.runs[r].dir]) begin
+          hd_skip_range_t range = '0;
+          range.valid = 1'b1;
+          range.dir = 1'(f.runs[r].dir);
+          range.length = 24'(f.runs[r].start - point[f.runs[r].dir]);
+          range.start_seq = seq_of(f, f.runs[r].dir, point[f.runs[r].dir]);
+          expected_ranges[f.index].push_back(range);
+        end
+        point[f.runs[r].dir] = f.runs[r].reach;
+      end
+      begin
+        hd_skip_range_t marker = '0;
+        marker.spare = 6'h3F;
+        expected_ranges[f.index].push_back(marker);
+      end
+    end
+    for (int e = 0; e < ENGINES; e++) rsp_before[e] = flow_rsp_count[e];
+    release_holder  <= f.holder;
+    release_flow_id <= wrong_id ? ~f.flow_id : f.flow_id;
+    release_point0  <= seq_of(f, 0, f.point[0]);
+    release_point1  <= seq_of(f, 1, f.point[1]);
+    release_valid   <= 1'b1;
+    do @(posedge clk); while (!release_ready);
+    release_valid <= 1'b0;
+    wait_cycles(wrong_id ? 200 : 50);
+    if (!wrong_id) begin
+      while (expected_ranges[f.index].size() > 0) @(posedge clk);
+      // Nothing is delivered, as for a task that found its flow gone
+      if (last_reason != 5) fail($sformatf("release by holder raised reason %0d", last_reason));
+      if (eviction_counts != counted_before + 1) fail("release by holder not counted as an eviction");
+    end else if (int'(events_seen) != events_before) begin
+      fail($sformatf("release of flow %0d under another flow ID raised an event", f.index));
+    end
+    for (int e = 0; e < ENGINES; e++) begin
+      if (flow_rsp_count[e] != rsp_before[e]) fail($sformatf("engine %0d answered for a binder release", e));
+      if (delivered[e].size() != 0) fail($sformatf("engine %0d got a delivery from a binder release", e));
+    end
+    if (wrong_id) return;
+    foreach (f.runs[r]) foreach (f.runs[r].ids[k]) frames.delete(f.runs[r].ids[k]);
+    f.runs = {};
+    f.holder_valid = 1'b0;
+    holders_in_use--;
+    detached_released++;
+    for (int dir = 0; dir < 2; dir++) begin
+      foreach (f.covered[dir][b]) if (!f.covered[dir][b]) f.covered[dir][b] = 1'b1;
+    end
+    f.pending = {};
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1313,6 +1444,8 @@ module seg_tb
              TEST, scanned_bytes, skipped_bytes, error_frames);
     $display("%s: %0d frames compared (model %0d), %0d conflicts, %0d drops, peak %0d compares",
              TEST, compares_seen, compares_expected, conflicts_seen, drops_seen, peak_compares);
+    $display("%s: %0d held pairs compared (model %0d)", TEST, pair_compares_seen,
+             pair_compares_expected);
     foreach (drop_count[status]) $display("%s: outcome %s x %0d", TEST, status.name(), drop_count[status]);
   endtask
 
@@ -1326,17 +1459,17 @@ module seg_tb
           i, flows[i].engine, flows[i].cell_index, flows[i].point[0], flows[i].point[1], flows[i].runs.size(),
           flows[i].pending.size(), flows[i].holder_valid, flows[i].holder);
         $display("state: walk %0d busy %0d ring_busy %h head %0d tail %0d queue_valid %0d out_valid %0d",
-          u_dut.u_read.walk, u_dut.busy_slots, u_dut.u_write.ring_busy, u_dut.u_write.ring_head,
-          u_dut.u_write.ring_tail, u_dut.u_write.queue_valid, u_dut.u_write.out_valid);
+          u_dut.u_readback.u_read.walk, u_dut.busy_slots, u_dut.u_readback.u_write.ring_busy, u_dut.u_readback.u_write.ring_head,
+          u_dut.u_readback.u_write.ring_tail, u_dut.u_readback.u_write.queue_valid, u_dut.u_readback.u_write.out_valid);
         $display("state: copy active %0d held %0d inflight %0d buf %0d left %0d known %0d link %0d frame_valid %0d write_open %0d wleft %0d mem_valid %0d alloc %0d free_valid %0d free_count %0d queued %0d copied %0d promised %0d",
           u_dut.u_copy.read_active, u_dut.u_copy.request_held, u_dut.u_copy.inflight, u_dut.u_copy.buffer_count,
           u_dut.u_copy.cursor_left, u_dut.u_copy.page_known, u_dut.u_copy.link_valid, u_dut.u_copy.frame_valid,
           u_dut.u_copy.write_open, u_dut.u_copy.write_left, u_dut.u_copy.mem_valid, u_dut.u_copy.alloc_valid,
           u_dut.u_copy.free_valid, u_dut.u_copy.free_count, u_dut.u_copy.frames_queued, u_dut.copied, u_dut.u_hold.u_commit.promised);
         for (int k = 0; k < 12; k++) $display("state: slot %0d active %0d state %0d deliver %0d eng %0d cell %0d ahead %0d und %0d run %0d frame %0d last %0d",
-          k, u_dut.u_read.slots[k].active, u_dut.u_read.slots[k].state, u_dut.u_read.slots[k].deliver,
-          u_dut.u_read.slots[k].engine, u_dut.u_read.slots[k].cell_index, u_dut.u_read.slots[k].ahead,
-          u_dut.u_read.slots[k].undelivered, u_dut.u_read.slots[k].run_index, u_dut.u_read.slots[k].frame, u_dut.u_read.slots[k].last);
+          k, u_dut.u_readback.u_read.slots[k].active, u_dut.u_readback.u_read.slots[k].state, u_dut.u_readback.u_read.slots[k].deliver,
+          u_dut.u_readback.u_read.slots[k].engine, u_dut.u_readback.u_read.slots[k].cell_index, u_dut.u_readback.u_read.slots[k].ahead,
+          u_dut.u_readback.u_read.slots[k].undelivered, u_dut.u_readback.u_read.slots[k].run_index, u_dut.u_readback.u_read.slots[k].frame, u_dut.u_readback.u_read.slots[k].last);
         $display("RESULT: FAIL %s watchdog", TEST);
         $finish;
       end
@@ -1443,7 +1576,7 @@ module seg_tb
         // in every other flow, then the segment that reaches them
         make_flows(FLOWS, 3000, 0);
         foreach (flows[i]) begin
-          if (i % 2 == 1) flows[i].corrupt_hold = 1200;
+          if (i % 2 == 1) flows[i].corrupt_hold[1200] = 1250;
           add_segment(flows[i], 0, 0, 1000);
           add_segment(flows[i], 0, 1100, 200);
           add_segment(flows[i], 0, 1200, 200);
@@ -1460,6 +1593,104 @@ module seg_tb
         if (drops_seen != FLOWS / 2) fail($sformatf("%0d frames dropped, %0d changed", drops_seen,
                                                      FLOWS / 2));
       end
+      MODE_RELEASE: begin
+        // Flows hold runs in both directions; every other one is released by
+        // the binder, first under a wrong flow ID, and the rest by their lanes
+        make_flows(FLOWS, STREAM, 0);
+        foreach (flows[i]) begin
+          for (int k = 4; k >= 1; k--) add_segment(flows[i], 0, 1500 * k, 700);
+          add_segment(flows[i], 0, 1500 * 2 + 600, 600);
+          for (int k = 3; k >= 1; k--) add_segment(flows[i], 1, 2000 * k, 900);
+        end
+        run_engines();
+        wait_drained();
+        stop_engines = 1'b1;
+        wait (engines_busy == 0);
+        foreach (flows[i]) begin
+          if (i % 2 == 0) begin
+            release_by_holder(flows[i], 1'b1);
+            release_by_holder(flows[i], 1'b0);
+          end
+        end
+        if (detached_released != (FLOWS + 1) / 2) fail($sformatf("%0d flows released by holder",
+                                                                  detached_released));
+      end
+      MODE_PAIR_RUN: begin
+        // Runs of overlapping held frames, the copies of their common bytes
+        // changed by the bits of the flow index so that every combination of
+        // kept and dropped neighbours is met. A changed byte always lies where
+        // another copy is kept, since the kept copies are the ones scanned.
+        automatic int drops_expected = 0;
+        make_flows(FLOWS, 6000, 0);
+        foreach (flows[i]) begin
+          automatic bit [3:0] bits = 4'(i);
+          automatic bit c_dropped = bits[2] && !bits[1];
+          if (bits[0]) flows[i].corrupt_hold[1050] = 1120;
+          if (bits[1]) flows[i].corrupt_hold[1250] = 1280;
+          if (c_dropped) flows[i].corrupt_hold[1400] = 1420;
+          if (bits[3] && !c_dropped) flows[i].corrupt_hold[1650] = 1680;
+          if (bits[2]) flows[i].corrupt_hold[bits[1] ? 2500 : 2700] = 2750;
+          if (bits[3]) flows[i].corrupt_hold[(1 << 24) + 3300] = 3350;
+          drops_expected += int'(bits[0]) + int'(bits[1]) + int'(c_dropped) +
+              int'(bits[3] && !c_dropped) + int'(bits[2]) + int'(bits[3]);
+          add_segment(flows[i], 0, 0, 1000);
+          add_segment(flows[i], 0, 1100, 200);
+          add_segment(flows[i], 0, 1250, 200);
+          add_segment(flows[i], 0, 1400, 300);
+          add_segment(flows[i], 0, 1050, 100);
+          add_segment(flows[i], 0, 1650, 200);
+          if (bits[1]) begin
+            add_segment(flows[i], 0, 2700, 300);
+            add_segment(flows[i], 0, 2500, 300);
+          end else begin
+            add_segment(flows[i], 0, 2500, 300);
+            add_segment(flows[i], 0, 2700, 300);
+          end
+          add_segment(flows[i], 1, 3000, 400);
+          add_segment(flows[i], 1, 3300, 300);
+          add_segment(flows[i], 1, 4000, 200);
+        end
+        run_engines();
+        wait (held_count >= 10 * FLOWS);
+        foreach (flows[i]) begin
+          add_segment(flows[i], 0, 1000, 50);
+          add_segment(flows[i], 0, 1050, 1450);
+          add_segment(flows[i], 0, 2500, 3500);
+        end
+        if (PAIR_RESET) begin
+          // Reset while two held frames are compared, then new flows
+          wait (u_dut.u_readback.u_cmp.state != 2'd0 && u_dut.u_readback.u_cmp.keep && pair_compares_seen > 2);
+          $display("%s: reset with %0d held pairs compared", TEST, pair_compares_seen);
+          halted = 1'b1;
+          rst_n <= 1'b0;
+          wait (engines_busy == 0);
+          wait_cycles(10);
+          foreach (flows[i]) flows[i].gone = 1'b1;
+          for (int e = 0; e < ENGINES; e++) begin
+            hold_valid[e] <= 1'b0;
+            flow_valid[e] <= 1'b0;
+          end
+          frames.delete();
+          expected_ranges.delete();
+          reading_chunks = 0;
+          holders_in_use = 0;
+          copy_lines = {};
+          store_reset();
+          poisoned.delete();
+          halted = 1'b0;
+          rst_n <= 1'b1;
+          wait_cycles(4 * (1 << (HOLDER_BITS + 1)) + CHUNK_COUNT / 64 + 300);
+          make_flows(FLOWS, STREAM, FLOWS);
+          foreach (flows[i]) if (!flows[i].gone) cut_segments(flows[i], STREAM, ORDER, SEGMENT_MAX);
+          run_engines();
+          wait_drained();
+        end else begin
+          wait_drained();
+          release_all();
+          if (drops_seen != drops_expected) fail($sformatf("%0d frames dropped, %0d expected",
+                                                           drops_seen, drops_expected));
+        end
+      end
       MODE_COMPARE_RESET: begin
         // Reset while a comparison is in flight, then traffic on new flows
         automatic int run_end = 1100 + HELD_FRAMES * HELD_LENGTH;
@@ -1471,9 +1702,9 @@ module seg_tb
         run_engines();
         wait (held_count >= FLOWS * HELD_FRAMES);
         foreach (flows[i]) add_segment(flows[i], 0, 1000, run_end - 1000);
-        wait (u_dut.u_cmp.state != 2'd0 && compares_seen > 2);
+        wait (u_dut.u_readback.u_cmp.state != 2'd0 && compares_seen > 2);
         $display("%s: reset with %0d frames compared, compare state %0d", TEST, compares_seen,
-                 u_dut.u_cmp.state);
+                 u_dut.u_readback.u_cmp.state);
         halted = 1'b1;
         rst_n <= 1'b0;
         wait (engines_busy == 0);
@@ -1554,9 +1785,16 @@ module seg_tb
     if (MODE != MODE_COMPARE_RESET && compares_seen != compares_expected) begin
       fail($sformatf("%0d frames compared, model %0d", compares_seen, compares_expected));
     end
+    if (MODE != MODE_COMPARE_RESET && !PAIR_RESET && pair_compares_seen != pair_compares_expected) begin
+      fail($sformatf("%0d held pairs compared, model %0d", pair_compares_seen, pair_compares_expected));
+    end
     release_all();
     check_streams();
     check_idle();
+    if (MODE != MODE_COMPARE_RESET && !PAIR_RESET && conflict_counts != conflicts_seen + drops_seen) begin
+      fail($sformatf("%0d conflicts counted, %0d answered and %0d held frames dropped",
+                     conflict_counts, conflicts_seen, drops_seen));
+    end
     report();
     if (errors == 0) $display("RESULT: PASS %s", TEST);
     else $display("RESULT: FAIL %s %0d errors", TEST, errors);

@@ -6,8 +6,6 @@ SEG_FLISTS := rtl/common/common.f rtl/common/prims.f rtl/common/macros.f rtl/seg
   rtl/common/prims_chk.f rtl/seg/seg_chk.f
 SEG_TB     := dv/unit/seg/seg_tb.sv
 
-SEG_KNOWN_seg_pair := the comparison of two overlapping held frames is not built, so the changed later-arrived frame comes back without its drop bit
-
 # test name, seed
 SEG_TESTS := \
   seg_reverse:41 \
@@ -25,7 +23,10 @@ SEG_TESTS := \
   seg_compare64:53 \
   seg_compare12:54 \
   seg_pair:55 \
-  seg_compare_reset:56
+  seg_compare_reset:56 \
+  seg_release:58 \
+  seg_pair_run:59 \
+  seg_pair_reset:60
 
 define seg_test
 TESTS      += $1
