@@ -25,8 +25,10 @@ module hd_age
     hd_ctl_done_if.dst  ctl_done_ftab,
     hd_ctl_done_if.dst  ctl_done_bind,
     hd_mem_if.client    mem,
+    hd_ret_age_if.age   ret_age,
 
-    output logic [LOAD_W-1:0] load_floor,
+    output logic [    LOAD_W-1:0] load_floor,
+    output logic [RET_TICK_W-1:0] ret_tick,
 
     output logic stat_flow_end,
     output logic stat_entry_lost,
@@ -81,12 +83,12 @@ module hd_age
     body                = '0;
     body.key            = key_line.key;
     body.first_time     = key_line.created;
-    body.last_time      = state_line.last_time;
+    body.last_time      = line_time(state_line.last_time, time_ns);
     body.dir0.packets   = state_line.dir0.packets;
-    body.dir0.bytes     = 64'(state_line.dir0.bytes);
+    body.dir0.bytes     = 64'(dir_bytes(state_line.dir0));
     body.dir0.tcp_flags = state_line.dir0.tcp_flags;
     body.dir1.packets   = state_line.dir1.packets;
-    body.dir1.bytes     = 64'(state_line.dir1.bytes);
+    body.dir1.bytes     = 64'(dir_bytes(state_line.dir1));
     body.dir1.tcp_flags = state_line.dir1.tcp_flags;
   end
 
@@ -222,12 +224,21 @@ module hd_age
   // Visits
   // ---------------------------------------------------------------------------
 
-  logic                       read_valid;
-  logic                       read_ready;
-  logic [HBM_LINE_ADDR_W-1:0] read_line;
-  logic [        VISIT_W-1:0] read_visit;
-  logic                       record_rsp_valid;
-  logic [         VISITS-1:0] busy;
+  logic                                  read_valid;
+  logic                                  read_ready;
+  logic            [HBM_LINE_ADDR_W-1:0] read_line;
+  logic            [        VISIT_W-1:0] read_visit;
+  logic                                  record_rsp_valid;
+  logic            [         VISITS-1:0] busy;
+  logic                                  capture_valid;
+  logic            [        VISIT_W-1:0] capture_visit;
+  hd_timer_entry_t                       capture_entry;
+  hd_ret_done_t                          capture_done;
+  logic                                  finish_valid;
+  logic            [        VISIT_W-1:0] finish_visit;
+
+  // Acknowledgement ticks of the state line are bits [11:4] of the position
+  assign ret_tick = position[TICK_W-1:TICK_W-RET_TICK_W];
 
   hd_age_visit #(
       .VISITS(VISITS)
@@ -270,9 +281,30 @@ module hd_age
       .arm_base          (arm_base),
       .arm_distance      (arm_distance),
       .arm_entry         (arm_entry),
+      .capture_valid     (capture_valid),
+      .capture_visit     (capture_visit),
+      .capture_entry     (capture_entry),
+      .capture_done      (capture_done),
+      .finish_valid      (finish_valid),
+      .finish_visit      (finish_visit),
       .busy              (busy),
       .stat_expiry_task  (stat_expiry_task),
       .stat_renumber_task(stat_renumber_task)
+  );
+
+  hd_age_release #(
+      .VISITS(VISITS)
+  ) u_release (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear_start),
+      .capture_valid(capture_valid),
+      .capture_visit(capture_visit),
+      .capture_entry(capture_entry),
+      .capture_done (capture_done),
+      .finish_valid (finish_valid),
+      .finish_visit (finish_visit),
+      .ret_age      (ret_age)
   );
 
   /* verilator lint_off PINCONNECTEMPTY */

@@ -57,7 +57,7 @@ module hd_age_chk
 
   a_task_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      task_valid |-> task_req.kind inside {TASK_EXPIRY, TASK_RENUMBER})
+      task_valid |-> task_req.kind inside {TASK_EXPIRY, TASK_RENUMBER, TASK_RET_AGE})
   else $error("task of a kind the wheel never sends");
 
   hd_hs_chk #(

@@ -51,7 +51,10 @@ module hd_age_visit
     input  logic          task_ready,
     output hd_slot_task_t task_req,
     input  logic          done_ftab_valid,
+    // A task the flow table answers itself released no span
+    /* verilator lint_off UNUSEDSIGNAL */
     input  hd_ctl_done_t  done_ftab,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic          done_bind_valid,
     input  hd_ctl_done_t  done_bind,
 
@@ -68,6 +71,14 @@ module hd_age_visit
     output logic            [TICK_W-1:0] arm_distance,
     output hd_timer_entry_t              arm_entry,
 
+    // Spans released by control tasks
+    output logic                          capture_valid,
+    output logic            [VISIT_W-1:0] capture_visit,
+    output hd_timer_entry_t               capture_entry,
+    output hd_ret_done_t                  capture_done,
+    input  logic                          finish_valid,
+    input  logic            [VISIT_W-1:0] finish_visit,
+
     output logic [VISITS-1:0] busy,
 
     output logic stat_expiry_task,
@@ -83,6 +94,8 @@ module hd_age_visit
   logic            [ VISITS-1:0]             task_pending;
   logic            [ VISITS-1:0]             task_wait;
   logic            [ VISITS-1:0]             arm_pending;
+  logic            [ VISITS-1:0]             release_wait;
+  logic            [ VISITS-1:0][       1:0] visit_aged;
   hd_task_kind_e   [ VISITS-1:0]             task_kind;
   hd_timer_entry_t [ VISITS-1:0]             visit_entry;
   logic            [ VISITS-1:0][TICK_W-1:0] visit_tick;
@@ -151,15 +164,20 @@ module hd_age_visit
     logic               stale;
     logic               expired;
     logic               renumber;
+    logic [1:0]         aged;
+    logic               retain_due;
+    logic [TICK_W-1:0]  retain_ticks;
     logic [TICK_W-1:0]  base;
   } decision_t;
 
-  logic                         judge_valid;
-  logic           [VISIT_W-1:0] judge_visit;
-  logic                         judge_stale;
-  hd_flow_state_e               judge_state;
-  logic           [ TIME_W-1:0] judge_last;
-  logic           [ LOAD_W-1:0] judge_load;
+  logic                                         judge_valid;
+  logic           [VISIT_W-1:0]                 judge_visit;
+  logic                                         judge_stale;
+  hd_flow_state_e                               judge_state;
+  logic           [ TIME_W-1:0]                 judge_last;
+  logic           [ LOAD_W-1:0]                 judge_load;
+  logic           [        1:0]                 judge_retained;
+  logic           [        1:0][RET_TICK_W-1:0] judge_ack_tick;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -174,19 +192,23 @@ module hd_age_visit
       judge_visit <= rsp_visit;
       judge_stale <= rsp_error || !key_ok[rsp_visit];
       judge_state <= state_line.state;
-      judge_last  <= state_line.last_time;
-      judge_load  <= state_line.load_number;
+      judge_last <= line_time(state_line.last_time, time_ns);
+      judge_load <= state_line.load_number;
+      judge_retained <= {state_line.dir1.retainer != '0, state_line.dir0.retainer != '0};
+      judge_ack_tick <= {state_line.dir1.ack_tick, state_line.dir0.ack_tick};
     end
   end
 
   // Deadline
-  logic [       31:0] timeout;
-  logic               deadline_valid;
-  logic [VISIT_W-1:0] deadline_visit;
-  logic               deadline_stale;
-  logic               deadline_renumber;
-  logic               deadline_established;
-  logic [ TIME_W-1:0] deadline;
+  logic [       31:0]                 timeout;
+  logic                               deadline_valid;
+  logic [VISIT_W-1:0]                 deadline_visit;
+  logic                               deadline_stale;
+  logic                               deadline_renumber;
+  logic                               deadline_established;
+  logic [ TIME_W-1:0]                 deadline;
+  logic [        1:0]                 deadline_retained;
+  logic [        1:0][RET_TICK_W-1:0] deadline_ack_tick;
 
   always_comb begin
     case (judge_state)
@@ -211,6 +233,34 @@ module hd_age_visit
     deadline_renumber <= judge_load != load_number;
     deadline_established <= judge_state == FLOW_ESTABLISHED;
     deadline <= judge_last + {22'd0, timeout, 10'd0};
+    deadline_retained <= cfg.retain_age != '0 ? judge_retained : 2'b00;
+    deadline_ack_tick <= judge_ack_tick;
+  end
+
+  // Retained spans. A span is aged once the wheel's bits [11:4] have moved
+  // RETAIN_AGE past its acknowledgement tick, modulo 256. A younger span
+  // brings the entry back at the first tick of that age.
+  localparam int TICK_LOW_W = TICK_W - RET_TICK_W;
+
+  logic [       1:0]                 span_aged;
+  logic [       1:0]                 span_due;
+  logic [       1:0][RET_TICK_W-1:0] span_age;
+  logic [       1:0][    TICK_W-1:0] span_ticks;
+  logic [TICK_W-1:0]                 retain_ticks;
+
+  always_comb begin
+    for (int dir = 0; dir < 2; dir++) begin
+      span_age[dir] = position[TICK_W-1:TICK_LOW_W] - deadline_ack_tick[dir];
+      span_aged[dir] = deadline_retained[dir] && span_age[dir] >= cfg.retain_age;
+      span_due[dir] = deadline_retained[dir] && !span_aged[dir];
+      span_ticks[dir] = {cfg.retain_age - span_age[dir], TICK_LOW_W'(0)} -
+          TICK_W'(position[TICK_LOW_W-1:0]);
+    end
+    if (span_due == 2'b11) begin
+      retain_ticks = span_ticks[0] < span_ticks[1] ? span_ticks[0] : span_ticks[1];
+    end else begin
+      retain_ticks = span_due[1] ? span_ticks[1] : span_ticks[0];
+    end
   end
 
   // Outcome and distance. An established flow comes back within the closing
@@ -240,13 +290,16 @@ module hd_age_visit
   end
 
   always_ff @(posedge clk) begin
-    span.visit       <= deadline_visit;
-    span.stale       <= deadline_stale;
-    span.expired     <= deadline <= time_ns;
-    span.renumber    <= deadline_renumber;
-    span.base        <= position;
-    span_established <= deadline_established;
-    span_delta       <= $signed(deadline - fire_time);
+    span.visit        <= deadline_visit;
+    span.stale        <= deadline_stale;
+    span.expired      <= deadline <= time_ns;
+    span.renumber     <= deadline_renumber;
+    span.aged         <= span_aged;
+    span.retain_due   <= span_due != '0;
+    span.retain_ticks <= retain_ticks;
+    span.base         <= position;
+    span_established  <= deadline_established;
+    span_delta        <= $signed(deadline - fire_time);
   end
 
   always_ff @(posedge clk) begin
@@ -257,6 +310,8 @@ module hd_age_visit
       reach_delta <= span_delta;
     end
   end
+
+  logic [TICK_W-1:0] arm_ticks;
 
   hd_age_reach #(
       .PAYLOAD_W($bits(decision_t))
@@ -271,6 +326,9 @@ module hd_age_visit
       .out_ticks  (reach_ticks),
       .out_payload(reach_out)
   );
+
+  assign arm_ticks = reach_out.retain_due && reach_out.retain_ticks < reach_ticks ?
+      reach_out.retain_ticks : reach_ticks;
 
   // ---------------------------------------------------------------------------
   // Tasks
@@ -327,12 +385,25 @@ module hd_age_visit
   logic [VISIT_W-1:0] done_a_visit;
   logic [VISIT_W-1:0] done_b_visit;
 
-  assign done_a = done_ftab_valid && (done_ftab.kind inside {TASK_EXPIRY, TASK_RENUMBER}) &&
+  assign done_a = done_ftab_valid &&
+      (done_ftab.kind inside {TASK_EXPIRY, TASK_RENUMBER, TASK_RET_AGE}) &&
       (done_ftab.tag < HANDLE_W'(VISITS));
-  assign done_b = done_bind_valid && (done_bind.kind inside {TASK_EXPIRY, TASK_RENUMBER}) &&
+  assign done_b = done_bind_valid &&
+      (done_bind.kind inside {TASK_EXPIRY, TASK_RENUMBER, TASK_RET_AGE}) &&
       (done_bind.tag < HANDLE_W'(VISITS));
   assign done_a_visit = VISIT_W'(done_ftab.tag);
   assign done_b_visit = VISIT_W'(done_bind.tag);
+
+  // A control task that let go of spans hands them to the release queue,
+  // and its visit arms only when they have gone out
+  logic released;
+
+  assign released = done_b && done_bind.kind == TASK_RET_AGE && done_bind.found &&
+      done_bind.ret.released != '0 && task_wait[done_b_visit];
+  assign capture_valid = released;
+  assign capture_visit = done_b_visit;
+  assign capture_entry = visit_entry[done_b_visit];
+  assign capture_done = done_bind.ret;
 
   // ---------------------------------------------------------------------------
   // Arms
@@ -423,6 +494,7 @@ module hd_age_visit
       task_pending <= '0;
       task_wait    <= '0;
       arm_pending  <= '0;
+      release_wait <= '0;
     end else begin
       for (int visit = 0; visit < VISITS; visit++) begin
         // Notices touching the slot
@@ -442,7 +514,7 @@ module hd_age_visit
         if (reach_out_valid && reach_out.visit == VISIT_W'(visit)) begin
           if (reach_out.stale || disturbed[visit]) begin
             busy[visit] <= 1'b0;
-          end else if (reach_out.expired || reach_out.renumber) begin
+          end else if (reach_out.expired || reach_out.renumber || reach_out.aged != '0) begin
             task_pending[visit] <= 1'b1;
           end else begin
             arm_pending[visit] <= 1'b1;
@@ -458,12 +530,27 @@ module hd_age_visit
         if ((done_a && done_a_visit == VISIT_W'(visit) && task_wait[visit]) ||
             (done_b && done_b_visit == VISIT_W'(visit) && task_wait[visit])) begin
           task_wait[visit] <= 1'b0;
-          if ((done_a && done_a_visit == VISIT_W'(visit)) ? done_ftab.found && done_ftab.flow_active :
-              done_bind.found && done_bind.flow_active) begin
+          if (released && done_b_visit == VISIT_W'(visit)) begin
+            release_wait[visit] <= 1'b1;
+          end else if ((done_a && done_a_visit == VISIT_W'(visit)) ?
+                       done_ftab.found && done_ftab.flow_active :
+                       done_bind.found && done_bind.flow_active) begin
             arm_pending[visit] <= 1'b1;
           end else begin
             busy[visit] <= 1'b0;
           end
+        end
+
+        if (finish_valid && finish_visit == VISIT_W'(visit) && release_wait[visit]) begin
+          release_wait[visit] <= 1'b0;
+          arm_pending[visit]  <= 1'b1;
+        end
+
+        // A table clear drops the queued releases, because the store frees
+        // every page and retainer itself
+        if (clear && release_wait[visit]) begin
+          release_wait[visit] <= 1'b0;
+          busy[visit]         <= 1'b0;
         end
 
         if (arm_take && !pick_note && arm_visit == VISIT_W'(visit)) begin
@@ -487,12 +574,19 @@ module hd_age_visit
         visit_tick[visit]  <= entry_tick;
       end
       if (reach_out_valid && reach_out.visit == VISIT_W'(visit)) begin
-        task_kind[visit]      <= reach_out.expired ? TASK_EXPIRY : TASK_RENUMBER;
-        visit_base[visit]     <= reach_out.base;
-        visit_distance[visit] <= reach_ticks;
+        task_kind[visit] <= reach_out.expired ? TASK_EXPIRY :
+            (reach_out.renumber ? TASK_RENUMBER : TASK_RET_AGE);
+        visit_base[visit] <= reach_out.base;
+        visit_distance[visit] <= arm_ticks;
+        visit_aged[visit] <= reach_out.aged;
       end
+
+      // A span task that let go of exactly the spans the visit found aged
+      // keeps the visit's own arm, which already holds the expiry and the
+      // other span. Any other outcome is judged again at the next tick.
       if ((done_a && done_a_visit == VISIT_W'(visit)) ||
-          (done_b && done_b_visit == VISIT_W'(visit))) begin
+          (done_b && done_b_visit == VISIT_W'(visit) &&
+           !(released && done_bind.ret.released == visit_aged[visit]))) begin
         visit_base[visit]     <= position;
         visit_distance[visit] <= TICK_W'(1);
       end

@@ -37,15 +37,17 @@ module tb_age_records;
   hd_ctl_done_if done_ftab ();
   hd_ctl_done_if done_bind ();
   hd_mem_if mem ();
-  hd_cfg_t              cfg;
+  hd_ret_age_if ret_age ();
+  hd_cfg_t                  cfg;
 
   // The wheel stays stopped and sees no notice, so it makes no request
   /* verilator lint_off UNUSEDSIGNAL */
-  logic    [LOAD_W-1:0] load_floor;
-  logic                 clear_busy;
-  logic                 stat_entry_lost;
-  logic                 stat_expiry_task;
-  logic                 stat_renumber_task;
+  logic    [    LOAD_W-1:0] load_floor;
+  logic                     clear_busy;
+  logic                     stat_entry_lost;
+  logic                     stat_expiry_task;
+  logic                     stat_renumber_task;
+  logic    [RET_TICK_W-1:0] ret_tick;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign cfg = '0;
@@ -59,6 +61,11 @@ module tb_age_records;
   assign mem.req_ready = 1'b0;
   assign mem.rsp_valid = 1'b0;
   assign mem.rsp = '0;
+  assign ret_age.ready = 1'b1;
+
+  always @(posedge clk) begin
+    if (rst_n && ret_age.valid) fail("release of a span without a task");
+  end
 
   hd_age u_dut (
       .clk               (clk),
@@ -75,7 +82,9 @@ module tb_age_records;
       .ctl_done_ftab     (done_ftab),
       .ctl_done_bind     (done_bind),
       .mem               (mem),
+      .ret_age           (ret_age),
       .load_floor        (load_floor),
+      .ret_tick          (ret_tick),
       .stat_flow_end     (stat_flow_end),
       .stat_entry_lost   (stat_entry_lost),
       .stat_expiry_task  (stat_expiry_task),
@@ -104,7 +113,9 @@ module tb_age_records;
     end
   endfunction
 
-  function automatic record_bytes_t expected_bytes(hd_teardown_t notice);
+  // The byte counts come from the scan points and the last time from the
+  // stored bits [49:10], read at the record's own time
+  function automatic record_bytes_t expected_bytes(hd_teardown_t notice, logic [63:0] at_ns);
     record_bytes_t  data;
     hd_state_line_t line;
     hd_key_line_t   key_line;
@@ -117,12 +128,12 @@ module tb_age_records;
     put(data, 12, 4, 384'(key_line.flow_id));
     // Direction blocks: spare 3, flags 1, bytes 8, packets 4
     data[24+3] = line.dir0.tcp_flags;
-    put(data, 24 + 4, 8, 384'(line.dir0.bytes));
+    put(data, 24 + 4, 8, 384'(dir_bytes(line.dir0)));
     put(data, 24 + 12, 4, 384'(line.dir0.packets));
     data[40+3] = line.dir1.tcp_flags;
-    put(data, 40 + 4, 8, 384'(line.dir1.bytes));
+    put(data, 40 + 4, 8, 384'(dir_bytes(line.dir1)));
     put(data, 40 + 12, 4, 384'(line.dir1.packets));
-    put(data, 56, 8, 384'(line.last_time));
+    put(data, 56, 8, 384'(line_time(line.last_time, at_ns)));
     put(data, 64, 8, 384'(key_line.created));
     // Key byte 0 is the most significant byte of the 41-byte field
     for (int index = 0; index < KEY_BYTES; index++) begin
@@ -158,8 +169,8 @@ module tb_age_records;
           fail("record without a reported notice");
         end else begin
           notice = expected.pop_front();
-          want   = expected_bytes(notice);
           stamp  = longint'(image[128+:64]);
+          want   = expected_bytes(notice, stamp);
           if (stamp < 64'h1_0000_0000 || stamp > longint'(time_ns)) begin
             fail($sformatf("record time %0d outside the run", stamp));
           end

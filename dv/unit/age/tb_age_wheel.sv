@@ -2,11 +2,11 @@
 // tb_age_wheel.sv: timer wheel, expiry and sweep against a flow model
 // =============================================================================
 
-// The testbench plays the flow table, the engines and the memory. It keeps
-// each flow's record in a line model of HBM, sends the slot notices of
-// inserts, moves and deletes, runs expiry and renumber tasks by the rule of
-// the specification and checks every task, flow-end record and load floor
-// against its own flow model.
+// The testbench plays the flow table, the engines, the retained store and the
+// memory. It keeps each flow's record in a line model of HBM, sends the slot
+// notices of inserts, moves and deletes, runs expiry, renumber and retained
+// span tasks by the rule of the specification and checks every task, flow-end
+// record, span release and load floor against its own flow model.
 module tb_age_wheel #(
     parameter string TEST = "age_wheel"
 );
@@ -18,8 +18,11 @@ module tb_age_wheel #(
   localparam int FLOWS_MAX = 2048;
   localparam longint WATCHDOG_CYCLES = 4_000_000;
   // Time from a tick's fire to its expiry task: list walk, record read and
-  // the decision pipeline, with the memory model's latency
-  localparam longint VISIT_SLACK = 3000;
+  // the decision pipeline, with the memory model's latency. Span tasks hold
+  // their visits until the store takes each release, and the store's port
+  // here is ready only 60% of the time, so the walk of a crowded tick takes
+  // longer in age_retain.
+  localparam longint VISIT_SLACK = TEST == "age_retain" ? 5000 : 3000;
   // A task may still find a flow that a packet touched this recently
   localparam longint ACTIVE_WINDOW = 2000;
   localparam logic [HBM_ADDR_W-1:0] TABLE_BASE = 40'h00_4000_0000;
@@ -60,6 +63,8 @@ module tb_age_wheel #(
   hd_ctl_done_if done_ftab ();
   hd_ctl_done_if done_bind ();
   hd_mem_if mem ();
+  hd_ret_age_if ret_age ();
+  logic [RET_TICK_W-1:0] ret_tick;
 
   hd_age u_dut (
       .clk               (clk),
@@ -76,7 +81,9 @@ module tb_age_wheel #(
       .ctl_done_ftab     (done_ftab),
       .ctl_done_bind     (done_bind),
       .mem               (mem),
+      .ret_age           (ret_age),
       .load_floor        (load_floor),
+      .ret_tick          (ret_tick),
       .stat_flow_end     (stat_flow_end),
       .stat_entry_lost   (stat_entry_lost),
       .stat_expiry_task  (stat_expiry_task),
@@ -207,6 +214,14 @@ module tb_age_wheel #(
     longint         expiry_task_at;
     longint         moved_at;
     int             flow_ends;
+    // Retained spans by direction: the span, its acknowledgement tick, the
+    // position it was last stamped at, and whether its ack point keeps moving
+    bit             span_live[2];
+    hd_ret_span_t   span[2];
+    logic [7:0]     ack_tick[2];
+    longint         ack_moves_until[2];
+    int             releases[2];
+    longint         span_changed;
   } flow_t;
 
   flow_t  flows             [ FLOWS_MAX];
@@ -228,8 +243,10 @@ module tb_age_wheel #(
     endcase
   endfunction
 
+  // The state line keeps bits [49:10] of the last time, which the visit reads
+  // back as the latest time with those bits
   function automatic longint deadline_of(int flow);
-    return flows[flow].last_time + timeout_ns(flows[flow].state);
+    return (flows[flow].last_time | 64'h3FF) + timeout_ns(flows[flow].state);
   endfunction
 
   // A flow is visited at the first tick after its deadline, after its last
@@ -252,15 +269,37 @@ module tb_age_wheel #(
     record.key_line.flow_id               = flows[flow].flow_id;
     record.key_line.created               = flows[flow].created;
     record.state_line.state               = flows[flow].state;
-    record.state_line.last_time           = flows[flow].last_time;
+    record.state_line.last_time           = line_stamp(flows[flow].last_time);
     record.state_line.load_number         = flows[flow].load;
     record.state_line.dir0.packets        = flows[flow].packets0;
     record.state_line.dir1.packets        = flows[flow].packets1;
-    record.state_line.dir0.bytes          = 40'(flows[flow].bytes0);
-    record.state_line.dir1.bytes          = 40'(flows[flow].bytes1);
+    record.state_line.dir0                = with_bytes(record.state_line.dir0, flows[flow].bytes0);
+    record.state_line.dir1                = with_bytes(record.state_line.dir1, flows[flow].bytes1);
     record.state_line.dir0.tcp_flags      = flows[flow].flags0;
     record.state_line.dir1.tcp_flags      = flows[flow].flags1;
+    if (flows[flow].span_live[0]) begin
+      record.state_line.dir0.retainer     = flows[flow].span[0].retainer;
+      record.state_line.dir0.scan_page    = flows[flow].span[0].scan_page;
+      record.state_line.dir0.ack_distance = flows[flow].span[0].ack_distance;
+      record.state_line.dir0.ack_tick     = flows[flow].ack_tick[0];
+    end
+    if (flows[flow].span_live[1]) begin
+      record.state_line.dir1.retainer     = flows[flow].span[1].retainer;
+      record.state_line.dir1.scan_page    = flows[flow].span[1].scan_page;
+      record.state_line.dir1.ack_distance = flows[flow].span[1].ack_distance;
+      record.state_line.dir1.ack_tick     = flows[flow].ack_tick[1];
+    end
     return record;
+  endfunction
+
+  // A direction's byte count is the stream offset of its scan point. With an
+  // ISN of all ones the offset is the scan point itself.
+  function automatic hd_dir_state_t with_bytes(hd_dir_state_t dir, longint bytes);
+    dir.flags.isn_valid = 1'b1;
+    dir.isn             = '1;
+    dir.next_seq        = bytes[31:0];
+    dir.wrap            = WRAP_W'(bytes >> 32);
+    return dir;
   endfunction
 
   // The flow table writes bytes 2 to 63 of the key line and never the timer field
@@ -316,6 +355,14 @@ module tb_age_wheel #(
     flows[flow].flags1 = 0;
     flows[flow].flow_ends = 0;
     flows[flow].moved_at = 0;
+    for (int dir = 0; dir < 2; dir++) begin
+      flows[flow].span_live[dir] = 1'b0;
+      flows[flow].span[dir] = '0;
+      flows[flow].ack_tick[dir] = '0;
+      flows[flow].ack_moves_until[dir] = 0;
+      flows[flow].releases[dir] = 0;
+    end
+    flows[flow].span_changed = 0;
     flows[flow].plan = plan;
     flows[flow].state = state;
     flows[flow].slot = take_slot(want_slot);
@@ -360,6 +407,8 @@ module tb_age_wheel #(
     notice.record                  = record_of(flow);
     flows[flow].live               = 1'b0;
     flows[flow].ended              = 1'b1;
+    flows[flow].span_live[0]       = 1'b0;
+    flows[flow].span_live[1]       = 1'b0;
     slot_owner[flows[flow].slot]   = -1;
     slot_changed[flows[flow].slot] = time_ns;
     clear_slot(flows[flow].slot);
@@ -415,6 +464,155 @@ module tb_age_wheel #(
     new_flow(FLOW_IDLE_END, FLOW_UDP, slot);
     races++;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Retained spans
+  // ---------------------------------------------------------------------------
+
+  // A span ages once bits [11:4] of the wheel position are RETAIN_AGE past
+  // its acknowledgement tick, so it is released between 16 RETAIN_AGE - 15
+  // and 16 RETAIN_AGE ticks after its stamp, later only by the visit's own
+  // time
+  localparam int RELEASE_SLACK_TICKS = 4;
+
+  typedef struct {
+    int flow;
+    int           slot;
+    logic [31:0]  flow_id;
+    bit           dir;
+    hd_ret_span_t span;
+  } release_t;
+
+  bit       retain_on = 1'b0;
+  release_t releases_due       [$];
+  int       released_count = 0;
+  int       age_tasks = 0;
+  int       span_count = 0;
+  int       moved_acks = 0;
+  int       emptied_spans = 0;
+
+  function automatic logic [11:0] wheel_position();
+    return u_dut.position;
+  endfunction
+
+  function automatic int span_age_ticks(int flow, int dir);
+    return int'(12'(wheel_position() - {flows[flow].ack_tick[dir], 4'd0}));
+  endfunction
+
+  function automatic bit span_aged(int flow, int dir);
+    return flows[flow].span_live[dir] &&
+        8'(wheel_position()[11:4] - flows[flow].ack_tick[dir]) >= cfg.retain_age;
+  endfunction
+
+  function automatic void span_stamp(int flow, int dir);
+    flows[flow].ack_tick[dir] = wheel_position() [11:4];
+    flows[flow].span_changed  = time_ns;
+  endfunction
+
+  function automatic void new_span(int flow, int dir, longint moves_for);
+    flows[flow].span_live[dir] = 1'b1;
+    flows[flow].span[dir].retainer = 20'($urandom_range(1, (1 << 20) - 1));
+    flows[flow].span[dir].scan_page = 20'($urandom_range(1, (1 << 20) - 1));
+    flows[flow].span[dir].scan_point = $urandom();
+    flows[flow].span[dir].ack_distance = 20'($urandom_range(1, 255 * 4096));
+    flows[flow].ack_moves_until[dir] = time_ns + moves_for;
+    span_stamp(flow, dir);
+    span_count++;
+  endfunction
+
+  // The engine's control task: each aged span goes to the store
+  function automatic hd_ret_done_t let_go(int flow);
+    hd_ret_done_t ret;
+    ret = '0;
+    for (int dir = 0; dir < 2; dir++) begin
+      if (span_aged(flow, dir)) begin
+        release_t entry;
+        ret.released[dir] = 1'b1;
+        ret.span[dir] = flows[flow].span[dir];
+        entry = '{flow, flows[flow].slot, flows[flow].flow_id, 1'(dir), flows[flow].span[dir]};
+        releases_due.push_back(entry);
+        flows[flow].span_live[dir] = 1'b0;
+        flows[flow].span_changed   = time_ns;
+        flows[flow].releases[dir]++;
+        if (flows[flow].releases[dir] > 1)
+          fail($sformatf("flow %0d dir %0d released twice", flow, dir));
+      end
+    end
+    write_state(flow);
+    return ret;
+  endfunction
+
+  // Spans whose ack point still moves are stamped again, a few are emptied
+  // by an acknowledgement, and every other one must go before its age plus
+  // the slack
+  function automatic void step_spans(int flow);
+    for (int dir = 0; dir < 2; dir++) begin
+      if (!flows[flow].span_live[dir]) continue;
+      if (time_ns < flows[flow].ack_moves_until[dir] && $urandom_range(15) == 0) begin
+        span_stamp(flow, dir);
+        flows[flow].span[dir].ack_distance = 20'($urandom_range(1, 255 * 4096));
+        packet(flow);
+        moved_acks++;
+      end else if (time_ns < flows[flow].ack_moves_until[dir] && $urandom_range(199) == 0) begin
+        flows[flow].span_live[dir] = 1'b0;
+        flows[flow].span_changed   = time_ns;
+        packet(flow);
+        emptied_spans++;
+      end else if (retain_on && span_age_ticks(
+              flow, dir
+          ) > 16 * int'(cfg.retain_age) + RELEASE_SLACK_TICKS) begin
+        fail($sformatf(
+             "flow %0d dir %0d span not released %0d ticks after its stamp",
+             flow,
+             dir,
+             span_age_ticks(
+                 flow, dir
+             )
+             ));
+        flows[flow].span_live[dir] = 1'b0;
+      end
+    end
+  endfunction
+
+  // The retained store's age port
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ret_age.ready <= 1'b0;
+    end else begin
+      ret_age.ready <= $urandom_range(99) < 60;
+      if (ret_age.valid && ret_age.ready) begin
+        int found;
+        found = -1;
+        foreach (releases_due[index]) begin
+          if (found < 0 && SLOT_W'(releases_due[index].slot) == ret_age.rel.slot &&
+              releases_due[index].flow_id == ret_age.rel.flow_id &&
+              releases_due[index].dir == ret_age.rel.dir) begin
+            found = index;
+          end
+        end
+        if (found < 0) begin
+          fail($sformatf(
+               "release of slot %0d flow %h dir %0d not let go",
+               ret_age.rel.slot,
+               ret_age.rel.flow_id,
+               ret_age.rel.dir
+               ));
+        end else begin
+          if (ret_age.rel.span != releases_due[found].span) begin
+            fail($sformatf(
+                 "release of flow %0d dir %0d carries span %h, expected %h",
+                 releases_due[found].flow,
+                 releases_due[found].dir,
+                 ret_age.rel.span,
+                 releases_due[found].span
+                 ));
+          end
+          releases_due.delete(found);
+          released_count++;
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Notice and teardown drivers
@@ -496,6 +694,13 @@ module tb_age_wheel #(
         packet(flow);
         flows[flow].expiry_task_at = -1;
       end
+    end else if (req.kind == TASK_RET_AGE) begin
+      if (!retain_on) fail($sformatf("span task for flow %0d with RETAIN_AGE 0", flow));
+      if (!flows[flow].span_live[0] && !flows[flow].span_live[1] &&
+          time_ns - flows[flow].span_changed > ACTIVE_WINDOW + 4 * TICK) begin
+        fail($sformatf("span task for flow %0d without a span", flow));
+      end
+      age_tasks++;
     end else if (req.kind == TASK_RENUMBER) begin
       if (flows[flow].load == load_number && time_ns - flows[flow].touched > ACTIVE_WINDOW + 4 * TICK) begin
         fail($sformatf("renumber task for flow %0d with the current load number", flow));
@@ -534,17 +739,22 @@ module tb_age_wheel #(
               kind: entry.req.kind,
               tag: entry.req.tag,
               found: 1'b0,
-              flow_active: 1'b0
+              flow_active: 1'b0,
+              ret: '0
           };
         end else begin
           bit idle;
+          hd_ret_done_t ret;
           idle = entry.req.kind == TASK_EXPIRY && deadline_of(flow) <= time_ns;
+          ret  = '0;
+          if (entry.req.kind == TASK_RET_AGE) ret = let_go(flow);
           done_bind.valid <= 1'b1;
           done_bind.done <= '{
               kind: entry.req.kind,
               tag: entry.req.tag,
               found: 1'b1,
-              flow_active: !idle
+              flow_active: !idle,
+              ret: ret
           };
           if (idle) begin
             expired_count++;
@@ -586,13 +796,12 @@ module tb_age_wheel #(
               event_bus.event_rec.hdr.flow_id != flows[flow].flow_id ||
               event_bus.event_rec.hdr.slot != 32'(flows[flow].slot) ||
               body.key != flows[flow].key || body.first_time != flows[flow].created ||
-              body.last_time != flows[flow].last_time ||
-              body.dir0.packets != 32'(flows[flow].packets0) ||
-              body.dir1.packets != 32'(flows[flow].packets1) ||
-              body.dir0.bytes != 64'(flows[flow].bytes0) ||
-              body.dir1.bytes != 64'(flows[flow].bytes1) ||
-              body.dir0.tcp_flags != flows[flow].flags0 ||
-              body.dir1.tcp_flags != flows[flow].flags1) begin
+              body.last_time != line_time(
+                  line_stamp(flows[flow].last_time), event_bus.event_rec.hdr.time_ns
+              ) || body.dir0.packets != 32'(flows[flow].packets0) || body.dir1.packets !=
+                  32'(flows[flow].packets1) || body.dir0.bytes != 64'(flows[flow].bytes0) ||
+                  body.dir1.bytes != 64'(flows[flow].bytes1) || body.dir0.tcp_flags !=
+                  flows[flow].flags0 || body.dir1.tcp_flags != flows[flow].flags1) begin
             fail($sformatf("flow-end record of flow %0d differs", flow));
           end
           if (event_bus.event_rec.hdr.reason == END_EXPIRY) begin
@@ -618,6 +827,7 @@ module tb_age_wheel #(
   task automatic step_flows(bit allow_moves);
     for (int flow = 0; flow < flow_count; flow ++) begin
       if (!flows[flow].live) continue;
+      step_spans(flow);
       if (flows[flow].plan == FLOW_ACTIVE_THEN_IDLE && time_ns < flows[flow].active_until &&
           time_ns >= flows[flow].next_packet) begin
         packet(flow);
@@ -670,6 +880,7 @@ module tb_age_wheel #(
       end
     end
     foreach (teardown_flow[index]) flows[teardown_flow[index]].ended = 1'b0;
+    releases_due.delete();
     notes.delete();
     teardowns.delete();
     teardown_flow.delete();
@@ -826,6 +1037,38 @@ module tb_age_wheel #(
     if (races == 0) fail("no slot changed during a visit");
   endtask
 
+  // Notice intake with a new flow every third cycle, about the insert rate
+  // of minimum-size frames at line rate, and no expiry in the window
+  logic   rate_window = 1'b0;
+  longint rate_cycles = 0;
+  longint rate_taken = 0;
+  int     rate_backlog = 0;
+
+  always @(posedge clk) begin
+    if (rate_window && (slot_note.valid || notes.size() != 0)) rate_cycles++;
+    if (rate_window && slot_note.valid && slot_note.ready) rate_taken++;
+    if (rate_window && notes.size() > rate_backlog) rate_backlog = notes.size();
+  end
+
+  task automatic phase_rate();
+    real rate;
+    cfg.timeout_established = 32'd12_000;
+    rate_window = 1'b1;
+    for (int started = 0; started < 1500; started++) begin
+      repeat (3) @(posedge clk);
+      new_flow(FLOW_IDLE_END, FLOW_ESTABLISHED);
+      if (started % 16 == 0) step_flows(1'b0);
+    end
+    while (notes.size() != 0 || slot_note.valid) @(posedge clk);
+    rate_window = 1'b0;
+    rate = real'(rate_taken) / real'(rate_cycles);
+    $display(
+        "NOTICES %0d taken in %0d busy cycles, %0.3f per cycle, peak backlog %0d, target 0.350",
+        rate_taken, rate_cycles, rate, rate_backlog);
+    if (rate < 0.350) fail("slot notices taken below the insert rate of minimum-size frames");
+    drain(1'b0);
+  endtask
+
   // Reset with records, tasks and notices in flight, then a notice and a
   // teardown in the first cycle after reset
   task automatic phase_reset();
@@ -897,8 +1140,69 @@ module tb_age_wheel #(
     drain(1'b0);
   endtask
 
+  // Flows with spans in either direction. Some spans keep moving their ack
+  // point for a while and a few are emptied by an acknowledgement. Every other
+  // span is released once, by age, well before its flow expires. Then a run
+  // with RETAIN_AGE 0 releases nothing.
+  task automatic phase_retain();
+    int with_spans = 0;
+    cfg.retain_age = 8'd2;
+    cfg.timeout_established = 32'd250;
+    retain_on = 1'b1;
+    for (int index = 0; index < 300; index++) begin
+      int flow;
+      repeat (40) @(posedge clk);
+      new_flow(FLOW_IDLE_END, $urandom_range(4) == 0 ? FLOW_UDP : FLOW_ESTABLISHED);
+      flow = flow_count - 1;
+      if (flows[flow].state == FLOW_ESTABLISHED) begin
+        for (int dir = 0; dir < 2; dir++) begin
+          case ($urandom_range(
+              3
+          ))
+            0: ;
+            1: new_span(flow, dir, 0);
+            default: new_span(flow, dir, longint'($urandom_range(80)) * TICK);
+          endcase
+        end
+        if (flows[flow].span_live[0] || flows[flow].span_live[1]) begin
+          write_state(flow);
+          with_spans++;
+        end
+      end
+      step_flows(1'b1);
+    end
+    drain(1'b1);
+    if (releases_due.size() != 0) begin
+      fail($sformatf("%0d spans let go but never released", releases_due.size()));
+    end
+    if (released_count == 0 || moved_acks == 0 || with_spans < 100) begin
+      fail($sformatf(
+           "stimulus thin: %0d releases, %0d ack moves, %0d flows with spans",
+           released_count,
+           moved_acks,
+           with_spans
+           ));
+    end
+
+    // RETAIN_AGE 0: spans stay until their flow ends
+    cfg.retain_age = 8'd0;
+    retain_on = 1'b0;
+    age_tasks = 0;
+    for (int index = 0; index < 60; index++) begin
+      int flow;
+      repeat (40) @(posedge clk);
+      new_flow(FLOW_IDLE_END, FLOW_ESTABLISHED);
+      flow = flow_count - 1;
+      new_span(flow, $urandom_range(1), 0);
+      write_state(flow);
+      step_flows(1'b1);
+    end
+    drain(1'b1);
+    if (age_tasks != 0) fail($sformatf("%0d span tasks with RETAIN_AGE 0", age_tasks));
+  endtask
+
   initial begin
-    void'($urandom(TEST == "age_wheel" ? 57 : 58));
+    void'($urandom(TEST == "age_wheel" ? 57 : (TEST == "age_sweep" ? 58 : 59)));
     for (int slot = 0; slot < SLOTS_USED; slot++) begin
       free_slots.push_back(slot);
       slot_owner[slot]   = -1;
@@ -935,6 +1239,10 @@ module tb_age_wheel #(
              ended_count
              ));
       end
+    end else if (TEST == "age_retain") begin
+      phase_retain();
+    end else if (TEST == "age_notice_rate") begin
+      phase_rate();
     end else begin
       phase_sweep();
     end
@@ -950,6 +1258,10 @@ module tb_age_wheel #(
         "%s: %0d flows, %0d expired, %0d ended, %0d moves, %0d races, %0d re-arms, %0d stale tasks, %0d records",
         TEST, flow_count, expired_count, ended_count, moved_count, races, rearmed_count,
         stale_tasks, records);
+    if (TEST == "age_retain") begin
+      $display("%s: %0d spans, %0d released by age, %0d ack moves, %0d emptied by ack", TEST,
+               span_count, released_count, moved_acks, emptied_spans);
+    end
     if (errors == 0) begin
       $display("RESULT: PASS %s", TEST);
     end else begin
@@ -962,4 +1274,12 @@ endmodule
 
 module tb_age_sweep;
   tb_age_wheel #(.TEST("age_sweep")) u_tb ();
+endmodule
+
+module tb_age_retain;
+  tb_age_wheel #(.TEST("age_retain")) u_tb ();
+endmodule
+
+module tb_age_notice_rate;
+  tb_age_wheel #(.TEST("age_notice_rate")) u_tb ();
 endmodule
