@@ -5,15 +5,16 @@
 module hd_engine
   import hd_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic    [ENGINE_W-1:0] engine_index,
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic    [  ENGINE_W-1:0] engine_index,
     // The engine takes its policy fields and timeouts only
     /* verilator lint_off UNUSEDSIGNAL */
-    input hd_cfg_t                cfg,
+    input hd_cfg_t                  cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic    [  TIME_W-1:0] time_ns,
-    input logic    [  LOAD_W-1:0] load_number,
+    input logic    [    TIME_W-1:0] time_ns,
+    input logic    [    LOAD_W-1:0] load_number,
+    input logic    [RET_TICK_W-1:0] ret_tick,
 
     // Tasks and contexts
     hd_task_if.dst    task_in,
@@ -38,13 +39,21 @@ module hd_engine
     hd_seg_flow_if.tcp seg_flow,
     hd_seg_dlv_if.lane seg_dlv,
 
+    // Retained store
+    hd_ret_req_if.tcp ret_req,
+
     // Status and counters
     output logic       idle,
     output logic       stat_out_of_window,
     output logic       stat_retransmit,
     output logic       stat_untracked,
     output logic       stat_held_drop,
-    output logic [1:0] stat_hits
+    output logic [1:0] stat_hits,
+    output logic       stat_ack_ahead,
+    output logic       stat_stripped,
+    output logic       stat_slide,
+    output logic       stat_window_drop,
+    output logic       stat_full_drop
 );
 
   localparam int COUNT_W = $clog2(TASKS_PER_CELL + 1);
@@ -189,6 +198,18 @@ module hd_engine
   logic             [ LANES-1:0]                     lane_out_of_window;
   logic             [ LANES-1:0]                     lane_retransmit;
   logic             [ LANES-1:0]                     lane_held_drop;
+  logic             [ LANES-1:0]                     lane_ack_ahead;
+  logic             [ LANES-1:0]                     lane_stripped;
+  logic             [ LANES-1:0]                     lane_slide;
+  logic             [ LANES-1:0]                     lane_window_drop;
+  logic             [ LANES-1:0]                     lane_full_drop;
+
+  logic             [ LANES-1:0]                     ret_valid;
+  logic             [ LANES-1:0]                     ret_grant;
+  hd_ret_req_t      [ LANES-1:0]                     ret_lane_req;
+  logic             [ LANES-1:0]                     ret_rsp_valid;
+  logic                                              ret_rsp_q;
+  hd_ret_rsp_t                                       ret_rsp;
 
   logic             [ LANES-1:0]                     hold_valid;
   logic             [ LANES-1:0]                     hold_grant;
@@ -442,6 +463,13 @@ module hd_engine
   logic                       tcp_out_in_order;
   logic                       tcp_out_retransmit;
   logic                       tcp_out_untracked;
+  logic                       tcp_out_ack_ahead;
+  logic                       tcp_out_strip;
+  logic                       tcp_out_compare;
+  logic           [LEN_W-1:0] tcp_out_compare_length;
+  logic                       tcp_out_append;
+  logic                       tcp_out_ack_move;
+  logic                       tcp_out_empty;
 
   assign tcp_pick = (tcp_request[0] && tcp_request[1]) ? !tcp_last : tcp_request[1];
   assign tcp_grant[0] = tcp_request[0] && !tcp_pick;
@@ -456,35 +484,42 @@ module hd_engine
   end
 
   hd_tcp u_tcp (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .window_check     (cfg.window_check),
-      .untracked_verdict(cfg.untracked_verdict),
-      .syn_data_verdict (cfg.syn_data_verdict),
-      .in_valid         (tcp_request != '0),
-      .in_lane          (tcp_pick),
-      .in_readback      (tcp_readback[tcp_pick]),
-      .in_skip          (tcp_skip[tcp_pick]),
-      .in_line          (tcp_line[tcp_pick]),
-      .in_is_tcp        (tcp_is_tcp[tcp_pick]),
-      .in_dir           (tcp_dir[tcp_pick]),
-      .in_tcp           (tcp_header[tcp_pick]),
-      .in_payload_len   (tcp_payload_len[tcp_pick]),
-      .in_timestamp     (tcp_timestamp[tcp_pick]),
-      .out_valid        (tcp_out_valid),
-      .out_lane         (tcp_out_lane),
-      .out_line         (tcp_out_line),
-      .out_scan         (tcp_out_scan),
-      .out_scan_skip    (tcp_out_scan_skip),
-      .out_scan_length  (tcp_out_scan_length),
-      .out_base_offset  (tcp_out_base_offset),
-      .out_floor        (tcp_out_floor),
-      .out_drop         (tcp_out_drop),
-      .out_syn_data     (tcp_out_syn_data),
-      .out_hold         (tcp_out_hold),
-      .out_in_order     (tcp_out_in_order),
-      .out_retransmit   (tcp_out_retransmit),
-      .out_untracked    (tcp_out_untracked)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .window_check      (cfg.window_check),
+      .untracked_verdict (cfg.untracked_verdict),
+      .syn_data_verdict  (cfg.syn_data_verdict),
+      .in_valid          (tcp_request != '0),
+      .in_lane           (tcp_pick),
+      .in_readback       (tcp_readback[tcp_pick]),
+      .in_skip           (tcp_skip[tcp_pick]),
+      .in_line           (tcp_line[tcp_pick]),
+      .in_is_tcp         (tcp_is_tcp[tcp_pick]),
+      .in_dir            (tcp_dir[tcp_pick]),
+      .in_tcp            (tcp_header[tcp_pick]),
+      .in_payload_len    (tcp_payload_len[tcp_pick]),
+      .in_timestamp      (tcp_timestamp[tcp_pick]),
+      .out_valid         (tcp_out_valid),
+      .out_lane          (tcp_out_lane),
+      .out_line          (tcp_out_line),
+      .out_scan          (tcp_out_scan),
+      .out_scan_skip     (tcp_out_scan_skip),
+      .out_scan_length   (tcp_out_scan_length),
+      .out_base_offset   (tcp_out_base_offset),
+      .out_floor         (tcp_out_floor),
+      .out_drop          (tcp_out_drop),
+      .out_syn_data      (tcp_out_syn_data),
+      .out_hold          (tcp_out_hold),
+      .out_in_order      (tcp_out_in_order),
+      .out_retransmit    (tcp_out_retransmit),
+      .out_untracked     (tcp_out_untracked),
+      .out_ack_ahead     (tcp_out_ack_ahead),
+      .out_strip         (tcp_out_strip),
+      .out_compare       (tcp_out_compare),
+      .out_compare_length(tcp_out_compare_length),
+      .out_append        (tcp_out_append),
+      .out_ack_move      (tcp_out_ack_move),
+      .out_empty         (tcp_out_empty)
   );
 
   assign tcp_done[0] = tcp_out_valid && !tcp_out_lane;
@@ -563,6 +598,9 @@ module hd_engine
         .timeout_udp        (cfg.timeout_udp),
         .now                (now),
         .load_number        (load_number_q),
+        .retain_window      (cfg.retain_window),
+        .retain_age         (cfg.retain_age),
+        .ret_tick           (ret_tick),
         .disp_valid         (disp_valid[lane]),
         .disp_cell          (dispatch_cell),
         .disp_kind          (pop_entry.kind),
@@ -617,6 +655,18 @@ module hd_engine
         .tcp_hold           (tcp_out_hold),
         .tcp_in_order       (tcp_out_in_order),
         .tcp_retransmit     (tcp_out_retransmit),
+        .tcp_ack_ahead      (tcp_out_ack_ahead),
+        .tcp_strip          (tcp_out_strip),
+        .tcp_compare        (tcp_out_compare),
+        .tcp_compare_length (tcp_out_compare_length),
+        .tcp_append         (tcp_out_append),
+        .tcp_ack_move       (tcp_out_ack_move),
+        .tcp_empty          (tcp_out_empty),
+        .ret_valid          (ret_valid[lane]),
+        .ret_grant          (ret_grant[lane]),
+        .ret_req            (ret_lane_req[lane]),
+        .ret_rsp_valid      (ret_rsp_valid[lane]),
+        .ret_rsp            (ret_rsp),
         .hold_valid         (hold_valid[lane]),
         .hold_grant         (hold_grant[lane]),
         .hold_req           (hold_req[lane]),
@@ -651,7 +701,12 @@ module hd_engine
         .cpl                (cpl[lane]),
         .stat_out_of_window (lane_out_of_window[lane]),
         .stat_retransmit    (lane_retransmit[lane]),
-        .stat_held_drop     (lane_held_drop[lane])
+        .stat_held_drop     (lane_held_drop[lane]),
+        .stat_ack_ahead     (lane_ack_ahead[lane]),
+        .stat_stripped      (lane_stripped[lane]),
+        .stat_slide         (lane_slide[lane]),
+        .stat_window_drop   (lane_window_drop[lane]),
+        .stat_full_drop     (lane_full_drop[lane])
     );
 
     hd_scan u_scan (
@@ -809,6 +864,69 @@ module hd_engine
   assign stat_untracked = tcp_out_valid && tcp_out_untracked;
   assign stat_held_drop = lane_held_drop != '0;
   assign stat_hits = 2'(scan_hit[0]) + 2'(scan_hit[1]);
+  assign stat_ack_ahead = lane_ack_ahead != '0;
+  assign stat_stripped = lane_stripped != '0;
+  assign stat_slide = lane_slide != '0;
+  assign stat_window_drop = lane_window_drop != '0;
+  assign stat_full_drop = lane_full_drop != '0;
+
+  // ---------------------------------------------------------------------------
+  // Retained store
+  // ---------------------------------------------------------------------------
+
+  // A request is taken into the output register only while it is empty, so
+  // the store's ready reaches no lane
+  logic        ret_pick;
+  logic        ret_last;
+  logic        ret_out_valid;
+  hd_ret_req_t ret_out;
+
+  assign ret_pick = (ret_valid[0] && ret_valid[1]) ? !ret_last : ret_valid[1];
+  assign ret_grant[0] = !ret_out_valid && ret_valid[0] && !ret_pick;
+  assign ret_grant[1] = !ret_out_valid && ret_valid[1] && ret_pick;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ret_out_valid <= 1'b0;
+      ret_last      <= 1'b1;
+    end else if (!ret_out_valid) begin
+      ret_out_valid <= ret_valid != '0;
+      if (ret_valid != '0) begin
+        ret_last <= ret_pick;
+      end
+    end else if (ret_req.req_ready) begin
+      ret_out_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!ret_out_valid) begin
+      ret_out <= ret_lane_req[ret_pick];
+    end
+  end
+
+  assign ret_req.req_valid = ret_out_valid;
+  assign ret_req.req = ret_out;
+
+  // Answers are registered before they are matched to a lane
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ret_rsp_q <= 1'b0;
+    end else begin
+      ret_rsp_q <= ret_req.rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ret_req.rsp_valid) begin
+      ret_rsp <= ret_req.rsp;
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_ret_rsp
+    assign ret_rsp_valid[lane] = ret_rsp_q && !lane_idle[lane] &&
+        ret_rsp.cell_index == lane_cell[lane];
+  end
 
 
 endmodule

@@ -61,7 +61,15 @@ module hd_engine_chk
     input logic             [LANES-1:0] flow_rsp_valid,
     input logic                         seg_dlv_q,
     input logic             [LANES-1:0] seg_dlv_push,
-    input logic             [LANES-1:0] seg_dlv_room
+    input logic             [LANES-1:0] seg_dlv_room,
+
+    // Retained store
+    input logic                    ret_req_valid,
+    input logic                    ret_req_ready,
+    input hd_ret_req_t             ret_req,
+    input logic                    ret_rsp_q,
+    input logic        [LANES-1:0] ret_rsp_valid,
+    input logic        [LANES-1:0] ret_waiting
 );
 
   default clocking @(posedge clk);
@@ -139,6 +147,17 @@ module hd_engine_chk
   a_seg_delivery_owner :
   assert property (seg_dlv_q |-> seg_dlv_push != '0);
 
+  // ---------------------------------------------------------------------------
+  // Retained store
+  // ---------------------------------------------------------------------------
+
+  a_ret_req_hold :
+  assert property (ret_req_valid && !ret_req_ready |=> ret_req_valid && $stable(ret_req));
+
+  // Every answer finds its lane waiting for it
+  a_ret_owner :
+  assert property (ret_rsp_q |-> (ret_rsp_valid & ret_waiting) != '0);
+
 endmodule
 
 bind hd_engine hd_engine_chk u_engine_chk (
@@ -190,5 +209,11 @@ bind hd_engine hd_engine_chk u_engine_chk (
     .flow_rsp_valid    (u_store.flow_rsp_valid),
     .seg_dlv_q         (u_store.dlv_q_valid),
     .seg_dlv_push      (u_store.dlv_push),
-    .seg_dlv_room      (u_store.dlv_room)
+    .seg_dlv_room      (u_store.dlv_room),
+    .ret_req_valid     (ret_req.req_valid),
+    .ret_req_ready     (ret_req.req_ready),
+    .ret_req           (ret_req.req),
+    .ret_rsp_q         (ret_rsp_q),
+    .ret_rsp_valid     (ret_rsp_valid),
+    .ret_waiting       ({g_lane[1].u_lane.ret_waiting, g_lane[0].u_lane.ret_waiting})
 );

@@ -9,17 +9,21 @@
 module hd_engine_lane
   import hd_pkg::*;
 #(
-    localparam int RECORD_INDEX_W = CELL_W + 1
+    localparam int RECORD_INDEX_W = CELL_W + 1,
+    localparam int PAGE_INDEX_W   = SEQ_W - RET_PAGE_SHIFT
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic [ENGINE_W-1:0] engine_index,
-    input logic [        31:0] timeout_established,
-    input logic [        31:0] timeout_closing,
-    input logic [        31:0] timeout_closed,
-    input logic [        31:0] timeout_udp,
-    input logic [  TIME_W-1:0] now,
-    input logic [  LOAD_W-1:0] load_number,
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [    ENGINE_W-1:0] engine_index,
+    input logic [            31:0] timeout_established,
+    input logic [            31:0] timeout_closing,
+    input logic [            31:0] timeout_closed,
+    input logic [            31:0] timeout_udp,
+    input logic [      TIME_W-1:0] now,
+    input logic [      LOAD_W-1:0] load_number,
+    input logic [RET_WINDOW_W-1:0] retain_window,
+    input logic [  RET_TICK_W-1:0] retain_age,
+    input logic [  RET_TICK_W-1:0] ret_tick,
 
     // Dispatch
     input  logic                         disp_valid,
@@ -89,6 +93,22 @@ module hd_engine_lane
     input logic                       tcp_hold,
     input logic                       tcp_in_order,
     input logic                       tcp_retransmit,
+    input logic                       tcp_ack_ahead,
+    input logic                       tcp_strip,
+    input logic                       tcp_compare,
+    input logic           [LEN_W-1:0] tcp_compare_length,
+    input logic                       tcp_append,
+    input logic                       tcp_ack_move,
+    input logic                       tcp_empty,
+
+    // Retained store; the answer was matched to the lane's cell upstream
+    output logic        ret_valid,
+    input  logic        ret_grant,
+    output hd_ret_req_t ret_req,
+    input  logic        ret_rsp_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hd_ret_rsp_t ret_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Segment store requests and responses; the cell was matched upstream
     output logic             hold_valid,
@@ -143,11 +163,13 @@ module hd_engine_lane
     // Counters
     output logic stat_out_of_window,
     output logic stat_retransmit,
-    output logic stat_held_drop
+    output logic stat_held_drop,
+    output logic stat_ack_ahead,
+    output logic stat_stripped,
+    output logic stat_slide,
+    output logic stat_window_drop,
+    output logic stat_full_drop
 );
-
-  // Idle time in halves
-  localparam int TIME_HALF_W = TIME_W / 2;
 
   typedef enum logic [4:0] {
     LANE_IDLE,
@@ -172,9 +194,24 @@ module hd_engine_lane
     LANE_CLOSE_CHECK,
     LANE_CONTROL_ELAPSED,
     LANE_CONTROL_COMPARE,
+    LANE_RET_NEXT,
+    LANE_RET_SLIDE,
+    LANE_SLIDE_POINT,
+    LANE_RET_REQUEST,
+    LANE_RET_WAIT,
+    LANE_COMMIT,
     LANE_WRITE,
     LANE_COMPLETE
   } lane_state_e;
+
+  typedef enum logic [2:0] {
+    OP_COMPARE,
+    OP_APPEND,
+    OP_SLIDE,
+    OP_EMPTY,
+    OP_ACK,
+    OP_RELEASE
+  } ret_step_e;
 
   lane_state_e                   state;
 
@@ -220,6 +257,23 @@ module hd_engine_lane
   logic                          released;
   logic           [HANDLE_W-1:0] readback_handle;
   hd_verdict_e                   readback_verdict;
+
+  // Retained copy of the task
+  ret_step_e                     ret_step;
+  logic                          need_compare;
+  logic                          need_advance;
+  logic                          need_empty;
+  logic                          need_append;
+  logic                          need_ack;
+  logic                          unretained;
+  logic                          slid;
+  logic                          job_strip;
+  logic           [   LEN_W-1:0] compare_length;
+  logic           [   SEQ_W-1:0] slide_ack;
+  logic                          release_dir;
+  logic                          fin_delta;
+  logic                          job_retransmit;
+  hd_ret_done_t                  task_ret;
 
   assign packet = kind == TASK_PACKET;
   assign idle   = state == LANE_IDLE;
@@ -299,36 +353,129 @@ module hd_engine_lane
       (desc_tcp.ack == receiver_isn + SEQ_W'(1)) && (desc_tcp.seq == sender_isn + SEQ_W'(1));
 
   // ---------------------------------------------------------------------------
+  // Retained spans
+  // ---------------------------------------------------------------------------
+
+  // The record holds the line before the segment and job_line the line after
+  // it. A span sent to the store ends at the last byte below the scan point,
+  // so a FIN that took effect is left out of its scan point and distance.
+  hd_dir_state_t                    sender_pre;
+  hd_dir_state_t                    receiver_pre;
+  hd_dir_state_t                    sender_work;
+  hd_dir_state_t                    receiver_work;
+  hd_dir_state_t                    sender_next;
+  hd_dir_state_t                    receiver_next;
+  hd_dir_state_t                    release_state;
+  logic          [  RET_DIST_W-1:0] sender_distance;
+  hd_ret_span_t                     sender_span;
+  hd_ret_span_t                     compare_span;
+  hd_ret_span_t                     receiver_span;
+  hd_ret_span_t                     release_span;
+  // The page offset of the last byte is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [       SEQ_W-1:0] append_end;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [PAGE_INDEX_W-1:0] append_page;
+  logic          [RET_WINDOW_W-1:0] window_pages;
+  logic          [PAGE_INDEX_W-1:0] slide_pages;
+  logic          [       SEQ_W-1:0] slide_from;
+  logic          [       SEQ_W-1:0] slide_target;
+
+  // Only the span fields of the direction are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic hd_ret_span_t byte_span(hd_dir_state_t dir);
+    hd_ret_span_t span;
+    span.retainer = dir.retainer;
+    span.scan_page = dir.scan_page;
+    span.scan_point = dir.next_seq - SEQ_W'(dir.flags.fin_seen);
+    span.ack_distance = (dir.flags.fin_seen && dir.ack_distance != '0) ?
+        dir.ack_distance - 1'b1 : dir.ack_distance;
+    return span;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign sender_pre = desc_dir ? record.state_line.dir1 : record.state_line.dir0;
+  assign receiver_pre = desc_dir ? record.state_line.dir0 : record.state_line.dir1;
+  assign sender_work = desc_dir ? job_line.dir1 : job_line.dir0;
+  assign receiver_work = desc_dir ? job_line.dir0 : job_line.dir1;
+  assign release_state = release_dir ? record.state_line.dir1 : record.state_line.dir0;
+
+  // Appends, slides and empties use the span before the segment, whose FIN
+  // has not taken effect
+  assign sender_distance = sender_work.ack_distance - RET_DIST_W'(fin_delta);
+  assign sender_span = '{
+          retainer: sender_work.retainer,
+          scan_page: sender_work.scan_page,
+          scan_point: sender_pre.next_seq,
+          ack_distance: sender_distance
+      };
+  assign compare_span = byte_span(sender_pre);
+  assign receiver_span = byte_span(receiver_pre);
+  assign release_span = byte_span(release_state);
+
+  always_comb begin
+    sender_next   = sender_work;
+    receiver_next = receiver_work;
+    case (ret_step)
+      OP_APPEND: begin
+        if (ret_rsp.outcome == RET_DONE) begin
+          sender_next.retainer     = ret_rsp.retainer;
+          sender_next.scan_page    = ret_rsp.scan_page;
+          sender_next.ack_distance = ret_rsp.ack_distance + RET_DIST_W'(fin_delta);
+          if (sender_distance == '0) begin
+            sender_next.ack_tick = ret_tick;
+          end
+        end
+      end
+      OP_SLIDE: begin
+        sender_next.retainer     = ret_rsp.retainer;
+        sender_next.scan_page    = ret_rsp.scan_page;
+        sender_next.ack_distance = ret_rsp.ack_distance + RET_DIST_W'(fin_delta);
+        sender_next.ack_tick     = ret_tick;
+      end
+      OP_EMPTY: begin
+        sender_next.retainer  = '0;
+        sender_next.scan_page = '0;
+      end
+      OP_ACK: begin
+        receiver_next.retainer  = ret_rsp.retainer;
+        receiver_next.scan_page = ret_rsp.scan_page;
+      end
+      default: ;
+    endcase
+  end
+
+  // A slide moves the acknowledgement point up by whole pages, just far
+  // enough that the frame's last byte falls inside RETAIN_WINDOW pages, and
+  // never past the scan point. It takes two steps after the answer.
+  assign append_end   = sender_pre.next_seq + SEQ_W'(job_length) - 1'b1;
+  assign window_pages = retain_window == '0 ? RET_WINDOW_W'(1) : retain_window;
+  assign slide_target = slide_from + {slide_pages, RET_PAGE_SHIFT'(0)};
+
+  // ---------------------------------------------------------------------------
   // Expiry
   // ---------------------------------------------------------------------------
 
-  // The idle time is taken in two halves. Both high-half differences, with
-  // and without the borrow, are registered beside the low half, so the
-  // comparison cycle only picks one and holds no subtraction.
-  logic [           31:0] timeout;
-  logic [  TIME_HALF_W:0] elapsed_low;
-  logic [TIME_HALF_W-1:0] elapsed_high_no_borrow;
-  logic [TIME_HALF_W-1:0] elapsed_high_borrow;
-  logic [TIME_HALF_W-1:0] elapsed_high;
-  logic [TIME_HALF_W-1:0] now_low;
-  logic [TIME_HALF_W-1:0] now_high;
-  logic [TIME_HALF_W-1:0] last_low;
-  logic [TIME_HALF_W-1:0] last_high;
-  logic                   expired;
+  // The idle time is taken in the 1,024 ns units of the stored last time,
+  // which are also the units of the timeouts. It is taken in two halves:
+  // both high-half differences, with and without the borrow, are registered
+  // beside the low half, so the comparison cycle holds no subtraction.
+  localparam int ELAPSED_HALF_W = LAST_TIME_W / 2;
 
-  assign now_low = now[TIME_HALF_W-1:0];
-  assign now_high = now[TIME_W-1:TIME_HALF_W];
-  assign last_low = record.state_line.last_time[TIME_HALF_W-1:0];
-  assign last_high = record.state_line.last_time[TIME_W-1:TIME_HALF_W];
-  assign elapsed_high = elapsed_low[TIME_HALF_W] ? elapsed_high_borrow : elapsed_high_no_borrow;
+  logic [              31:0] timeout;
+  logic [  ELAPSED_HALF_W:0] elapsed_low;
+  logic [ELAPSED_HALF_W-1:0] elapsed_high_no_borrow;
+  logic [ELAPSED_HALF_W-1:0] elapsed_high_borrow;
+  logic [   LAST_TIME_W-1:0] elapsed;
+  logic [   LAST_TIME_W-1:0] now_stamp;
+  logic                      expired;
 
-  // Timeouts count units of 1,024 ns
-  logic [TIME_W-1:0] timeout_ns;
-
-  assign timeout_ns = {22'd0, timeout, 10'd0};
-  assign expired = (elapsed_high > timeout_ns[TIME_W-1:TIME_HALF_W]) ||
-      ((elapsed_high == timeout_ns[TIME_W-1:TIME_HALF_W]) &&
-       (elapsed_low[TIME_HALF_W-1:0] >= timeout_ns[TIME_HALF_W-1:0]));
+  assign now_stamp = line_stamp(now);
+  assign elapsed = {
+    elapsed_low[ELAPSED_HALF_W] ? elapsed_high_borrow : elapsed_high_no_borrow,
+    elapsed_low[ELAPSED_HALF_W-1:0]
+  };
+  assign expired = elapsed >= LAST_TIME_W'(timeout);
 
   always_comb begin
     case (record.state_line.state)
@@ -356,6 +503,7 @@ module hd_engine_lane
       LANE_HOLD_WAIT:     alert_code = ALERT_UNCHECKED;
       LANE_FLOW_WAIT:     alert_code = ALERT_CONFLICT;
       LANE_READBACK_DROP: alert_code = ALERT_CONFLICT;
+      LANE_RET_WAIT:      alert_code = ret_rsp.outcome == RET_ERROR ? ALERT_GAP : ALERT_CONFLICT;
       default:            alert_code = ALERT_SYN_DATA;
     endcase
   end
@@ -367,7 +515,7 @@ module hd_engine_lane
       .slot_word  (slot_word),
       .dir        (desc_dir),
       .seq        (desc_tcp.seq),
-      .length     (desc_payload_len),
+      .length     (state == LANE_RET_WAIT ? compare_length : desc_payload_len),
       .timestamp  (desc_timestamp),
       .old_record (record_read_data),
       .now        (now),
@@ -385,6 +533,34 @@ module hd_engine_lane
   logic flow_result;
   logic hold_refused;
   logic needs_release;
+  logic ret_result;
+  logic retain_frame;
+  logic closing;
+  logic [1:0] span_held;
+
+  logic ret_waiting;
+
+  assign ret_waiting = state == LANE_RET_WAIT;
+  assign ret_result = ret_waiting && ret_rsp_valid;
+
+  // A read-back frame, or an in-order segment that opened a run, is always
+  // delivered, so it may move the acknowledgement point or go unretained
+  assign retain_frame = delivering || run_pending;
+
+  // A flow that ends gives back its retained spans
+  assign closing = (record.state_line.state inside {FLOW_CLOSED, FLOW_UNTRACKED}) ||
+      record.state_line.flags.untracked;
+  assign span_held[0] = closing && record.state_line.dir0.retainer != '0;
+  assign span_held[1] = closing && record.state_line.dir1.retainer != '0;
+
+  // Taken with the idle time, a cycle ahead of the control decision
+  logic [1:0] span_age;
+  logic [1:0] span_aged;
+
+  assign span_age[0] = retain_age != '0 && record.state_line.dir0.retainer != '0 &&
+      RET_TICK_W'(ret_tick - record.state_line.dir0.ack_tick) >= retain_age;
+  assign span_age[1] = retain_age != '0 && record.state_line.dir1.retainer != '0 &&
+      RET_TICK_W'(ret_tick - record.state_line.dir1.ack_tick) >= retain_age;
 
   assign tcp_result = (state == LANE_TCP_WAIT) && tcp_done;
   assign fetch_complete = record_have && (desc_have || !packet);
@@ -495,17 +671,15 @@ module hd_engine_lane
         LANE_TCP_WAIT: begin
           if (tcp_done) begin
             if (delivering) begin
-              state <= delivery_skip ? LANE_DELIVER :
-                  tcp_scan ? LANE_SCAN_START : LANE_READBACK_VERDICT;
+              state <= LANE_RET_NEXT;
             end else begin
               event_valid <= tcp_syn_data;
-              if (tcp_hold && !tcp_drop) begin
+              if (tcp_drop) begin
+                state <= LANE_VERDICT;
+              end else if (tcp_hold) begin
                 state <= LANE_HOLD_REQUEST;
-              end else if (tcp_in_order && !tcp_drop && tcp_out_line.holder_valid) begin
-                flow_op <= SEGOP_ADVANCE;
-                state   <= LANE_FLOW_REQUEST;
               end else begin
-                state <= (tcp_scan && !tcp_drop) ? LANE_SCAN_START : LANE_VERDICT;
+                state <= LANE_RET_NEXT;
               end
             end
           end
@@ -522,7 +696,7 @@ module hd_engine_lane
             if (hold_rsp.status == HOLD_UNCHECKED) begin
               event_valid <= 1'b1;
             end
-            state <= LANE_VERDICT;
+            state <= hold_rsp.status == HOLD_HELD ? LANE_RET_NEXT : LANE_VERDICT;
           end
         end
 
@@ -541,8 +715,7 @@ module hd_engine_lane
                 event_valid <= 1'b1;
               end
               run_pending <= flow_rsp.status == SEGRSP_RUN;
-              state <= (job_length != '0 && flow_rsp.status != SEGRSP_CONFLICT) ?
-                  LANE_SCAN_START : LANE_VERDICT;
+              state       <= flow_rsp.status == SEGRSP_CONFLICT ? LANE_VERDICT : LANE_RET_NEXT;
             end else if (flow_rsp.status == SEGRSP_RUN) begin
               delivering <= 1'b1;
               state      <= LANE_DELIVER;
@@ -610,8 +783,83 @@ module hd_engine_lane
             released <= 1'b1;
             flow_op  <= SEGOP_RELEASE;
             state    <= LANE_FLOW_REQUEST;
+          end else if (span_held != '0) begin
+            release_dir <= !span_held[0];
+            ret_step    <= OP_RELEASE;
+            state       <= LANE_RET_REQUEST;
           end else begin
             state <= LANE_WRITE;
+          end
+        end
+
+        // Retained-store requests of the segment, one at a time: the
+        // comparison, the segment store's advance, the append and the
+        // acknowledgement
+        LANE_RET_NEXT: begin
+          if (need_compare) begin
+            ret_step <= OP_COMPARE;
+            state    <= LANE_RET_REQUEST;
+          end else if (need_advance) begin
+            flow_op <= SEGOP_ADVANCE;
+            state   <= LANE_FLOW_REQUEST;
+          end else if (need_empty) begin
+            ret_step <= OP_EMPTY;
+            state    <= LANE_RET_REQUEST;
+          end else if (need_append) begin
+            ret_step <= OP_APPEND;
+            state    <= LANE_RET_REQUEST;
+          end else if (need_ack) begin
+            ret_step <= OP_ACK;
+            state    <= LANE_RET_REQUEST;
+          end else begin
+            state <= LANE_COMMIT;
+          end
+        end
+
+        LANE_RET_SLIDE: state <= LANE_SLIDE_POINT;
+
+        LANE_SLIDE_POINT: begin
+          ret_step <= OP_SLIDE;
+          state    <= LANE_RET_REQUEST;
+        end
+
+        LANE_RET_REQUEST: begin
+          if (ret_grant) begin
+            state <= LANE_RET_WAIT;
+          end
+        end
+
+        LANE_RET_WAIT: begin
+          if (ret_rsp_valid) begin
+            state <= LANE_RET_NEXT;
+            case (ret_step)
+              OP_COMPARE: begin
+                if (ret_rsp.outcome inside {RET_DIFFER, RET_ERROR}) begin
+                  event_valid <= 1'b1;
+                end
+                if (ret_rsp.outcome != RET_EQUAL && ret_rsp.outcome != RET_ERROR) begin
+                  state <= LANE_VERDICT;
+                end
+              end
+              OP_APPEND: begin
+                if (ret_rsp.outcome == RET_WINDOW && retain_frame && !slid) begin
+                  state <= LANE_RET_SLIDE;
+                end else if (ret_rsp.outcome != RET_DONE && !retain_frame) begin
+                  state <= LANE_VERDICT;
+                end
+              end
+              OP_RELEASE: state <= LANE_CLOSE_CHECK;
+              default: ;
+            endcase
+          end
+        end
+
+        LANE_COMMIT: begin
+          if (delivering) begin
+            state <= delivery_skip ? LANE_DELIVER :
+                (job_length != '0) ? LANE_SCAN_START : LANE_READBACK_VERDICT;
+          end else begin
+            state <= (job_length != '0) ? LANE_SCAN_START : LANE_VERDICT;
           end
         end
 
@@ -653,6 +901,7 @@ module hd_engine_lane
 
   always_ff @(posedge clk) begin
     if (state == LANE_IDLE && disp_valid) begin
+      task_ret <= '0;
       cell_index <= disp_cell;
       kind <= disp_kind;
       handle <= disp_handle;
@@ -718,27 +967,42 @@ module hd_engine_lane
       event_rec <= alert_event;
     end
 
-    // The sequencer's line is taken at once unless the store must answer
-    // first; a refused hold or a conflict leaves the record as it was
+    // The sequencer's line waits in job_line for the answers of both stores
+    // and is taken at the commit. A drop by either leaves the record as it
+    // was, except for the holder that the segment store reported.
     if (tcp_result) begin
-      job_line           <= tcp_out_line;
-      job_skip           <= tcp_scan_skip;
-      job_length         <= tcp_scan ? tcp_scan_length : '0;
-      job_floor          <= tcp_floor;
-      job_drop           <= tcp_drop;
+      job_line <= tcp_out_line;
+      job_skip <= tcp_scan_skip;
+      job_length <= tcp_scan ? tcp_scan_length : '0;
+      job_floor <= tcp_floor;
+      job_drop <= tcp_drop;
       header_base_offset <= tcp_base_offset;
-      if (delivering || !((tcp_hold || (tcp_in_order && tcp_out_line.holder_valid)) && !tcp_drop))
-      begin
-        record.state_line <= tcp_out_line;
+      job_strip <= tcp_strip && !delivering;
+      need_compare <= tcp_compare && !delivering && !tcp_drop;
+      need_advance <= tcp_in_order && !delivering && !tcp_drop && tcp_out_line.holder_valid;
+      need_empty <= tcp_empty && sender_pre.retainer != '0;
+      need_append <= tcp_append && !tcp_drop && tcp_scan_length != '0;
+      need_ack <= tcp_ack_move && !delivering && !tcp_drop && receiver_pre.retainer != '0;
+      unretained <= tcp_empty;
+      slid <= 1'b0;
+      compare_length <= tcp_compare_length;
+      job_retransmit <= tcp_retransmit && !delivering;
+      fin_delta          <= desc_dir ? (tcp_out_line.dir1.flags.fin_seen && !sender_pre.flags.fin_seen) :
+          (tcp_out_line.dir0.flags.fin_seen && !sender_pre.flags.fin_seen);
+      if (tcp_ack_move && !delivering) begin
+        if (desc_dir) begin
+          job_line.dir0.ack_tick <= ret_tick;
+        end else begin
+          job_line.dir1.ack_tick <= ret_tick;
+        end
       end
     end
 
     if (hold_result) begin
       if (hold_rsp.status == HOLD_HELD) begin
-        record.state_line              <= job_line;
-        record.state_line.holder_valid <= 1'b1;
-        record.state_line.holder       <= hold_rsp.holder;
-        job_held                       <= 1'b1;
+        job_line.holder_valid <= 1'b1;
+        job_line.holder       <= hold_rsp.holder;
+        job_held              <= 1'b1;
       end else begin
         job_drop <= 1'b1;
       end
@@ -746,13 +1010,13 @@ module hd_engine_lane
 
     if (flow_result) begin
       if (flow_op == SEGOP_ADVANCE) begin
+        need_advance <= 1'b0;
         if (flow_rsp.status == SEGRSP_CONFLICT) begin
           job_drop <= 1'b1;
         end else begin
-          record.state_line              <= job_line;
-          record.state_line.holder_valid <= flow_rsp.holding;
+          job_line.holder_valid <= flow_rsp.holding;
           if (!flow_rsp.holding) begin
-            record.state_line.holder <= '0;
+            job_line.holder <= '0;
           end
         end
       end else if (flow_rsp.status != SEGRSP_RUN) begin
@@ -763,6 +1027,86 @@ module hd_engine_lane
           record.state_line.holder <= '0;
         end
       end
+    end
+
+    // Answers of the retained store
+    if (ret_result) begin
+      case (ret_step)
+        OP_COMPARE: need_compare <= 1'b0;
+        OP_APPEND: begin
+          if (ret_rsp.outcome == RET_DONE) begin
+            need_append <= 1'b0;
+          end else if (retain_frame && (slid || ret_rsp.outcome != RET_WINDOW)) begin
+            need_append <= 1'b0;
+            need_empty  <= sender_work.retainer != '0;
+            unretained  <= 1'b1;
+          end
+        end
+        OP_SLIDE: slid <= 1'b1;
+        OP_EMPTY: need_empty <= 1'b0;
+        OP_ACK: need_ack <= 1'b0;
+        default: ;
+      endcase
+      if (ret_step == OP_COMPARE && ret_rsp.outcome != RET_EQUAL) begin
+        if (ret_rsp.outcome inside {RET_DIFFER, RET_ERROR}) begin
+          event_rec <= alert_event;
+        end
+        if (ret_rsp.outcome != RET_ERROR) begin
+          job_drop <= 1'b1;
+        end
+      end
+      if (ret_step == OP_APPEND && ret_rsp.outcome != RET_DONE && !retain_frame) begin
+        job_drop <= 1'b1;
+      end
+      if (ret_step == OP_RELEASE) begin
+        if (release_dir) begin
+          record.state_line.dir1.retainer     <= ret_rsp.retainer;
+          record.state_line.dir1.scan_page    <= ret_rsp.scan_page;
+          record.state_line.dir1.ack_distance <= ret_rsp.ack_distance;
+        end else begin
+          record.state_line.dir0.retainer     <= ret_rsp.retainer;
+          record.state_line.dir0.scan_page    <= ret_rsp.scan_page;
+          record.state_line.dir0.ack_distance <= ret_rsp.ack_distance;
+        end
+      end else begin
+        job_line.dir0 <= desc_dir ? receiver_next : sender_next;
+        job_line.dir1 <= desc_dir ? sender_next : receiver_next;
+      end
+    end
+
+    if (state == LANE_COMMIT) begin
+      record.state_line <= job_line;
+      if (unretained) begin
+        if (desc_dir) begin
+          record.state_line.dir1.retainer     <= '0;
+          record.state_line.dir1.scan_page    <= '0;
+          record.state_line.dir1.ack_distance <= '0;
+        end else begin
+          record.state_line.dir0.retainer     <= '0;
+          record.state_line.dir0.scan_page    <= '0;
+          record.state_line.dir0.ack_distance <= '0;
+        end
+      end
+    end
+
+    if (state == LANE_VERDICT && job_drop) begin
+      record.state_line.holder_valid <= job_line.holder_valid;
+      record.state_line.holder       <= job_line.holder;
+    end
+
+    // Free-running: the operands have been stable for several cycles when
+    // an append's answer asks for a slide
+    append_page <= append_end[SEQ_W-1:RET_PAGE_SHIFT];
+    slide_from  <= sender_pre.next_seq - SEQ_W'(sender_distance);
+
+    if (state == LANE_RET_SLIDE) begin
+      slide_pages <= append_page - slide_from[SEQ_W-1:RET_PAGE_SHIFT] + 1'b1 -
+          PAGE_INDEX_W'(window_pages);
+    end
+
+    if (state == LANE_SLIDE_POINT) begin
+      slide_ack <= seq_diff(slide_target, sender_pre.next_seq) > 0 ? sender_pre.next_seq :
+          slide_target;
     end
 
     if (state == LANE_SCAN_WAIT && scan_done) begin
@@ -800,9 +1144,13 @@ module hd_engine_lane
     end
 
     if (state == LANE_CONTROL_ELAPSED) begin
-      elapsed_low            <= {1'b0, now_low} - {1'b0, last_low};
-      elapsed_high_no_borrow <= now_high - last_high;
-      elapsed_high_borrow    <= now_high + ~last_high;
+      elapsed_low <= {1'b0, now_stamp[ELAPSED_HALF_W-1:0]} -
+          {1'b0, record.state_line.last_time[ELAPSED_HALF_W-1:0]};
+      elapsed_high_no_borrow <= now_stamp[LAST_TIME_W-1:ELAPSED_HALF_W] -
+          record.state_line.last_time[LAST_TIME_W-1:ELAPSED_HALF_W];
+      elapsed_high_borrow <= now_stamp[LAST_TIME_W-1:ELAPSED_HALF_W] +
+          ~record.state_line.last_time[LAST_TIME_W-1:ELAPSED_HALF_W];
+      span_aged <= span_age;
     end
 
     if (state == LANE_CONTROL_COMPARE) begin
@@ -810,6 +1158,29 @@ module hd_engine_lane
       flow_active   <= (kind != TASK_EXPIRY) || !expired;
       if (kind == TASK_EXPIRY && expired) begin
         record.state_line.state <= FLOW_CLOSED;
+      end
+
+      // A direction aged out by RETAIN_AGE moves its acknowledgement point
+      // to its scan point, and the completion takes its span to the store
+      if (kind == TASK_RET_AGE) begin
+        for (int dir = 0; dir < 2; dir++) begin
+          if (span_aged[dir]) begin
+            task_ret.released[dir] <= 1'b1;
+            task_ret.span[dir] <= byte_span(
+                dir == 1 ? record.state_line.dir1 : record.state_line.dir0
+            );
+          end
+        end
+        if (span_aged[0]) begin
+          record.state_line.dir0.retainer     <= '0;
+          record.state_line.dir0.scan_page    <= '0;
+          record.state_line.dir0.ack_distance <= '0;
+        end
+        if (span_aged[1]) begin
+          record.state_line.dir1.retainer     <= '0;
+          record.state_line.dir1.scan_page    <= '0;
+          record.state_line.dir1.ack_distance <= '0;
+        end
       end
     end
   end
@@ -908,6 +1279,77 @@ module hd_engine_lane
 
   assign dlv_pop = deliver_take;
 
+  // Retained store
+  logic [HANDLE_W-1:0] frame_handle;
+  logic [   LEN_W-1:0] payload_start;
+
+  assign frame_handle  = delivering ? readback_handle : handle;
+  assign payload_start = LEN_W'(desc_payload_offset);
+
+  // The request is built into a register in the first cycle of
+  // LANE_RET_REQUEST and offered from the second
+  hd_ret_req_t ret_build;
+  logic        ret_staged;
+
+  assign ret_valid = state == LANE_RET_REQUEST && ret_staged && !event_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state != LANE_RET_REQUEST || ret_grant) begin
+      ret_staged <= 1'b0;
+    end else begin
+      ret_staged <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == LANE_RET_REQUEST && !ret_staged) begin
+      ret_req <= ret_build;
+    end
+  end
+
+  always_comb begin
+    ret_build            = '0;
+    ret_build.cell_index = cell_index;
+    ret_build.handle     = frame_handle;
+    case (ret_step)
+      OP_COMPARE: begin
+        ret_build.op     = RET_COMPARE;
+        ret_build.span   = compare_span;
+        ret_build.seq    = desc_tcp.seq;
+        ret_build.length = compare_length;
+        ret_build.offset = payload_start;
+      end
+      OP_APPEND: begin
+        ret_build.op     = RET_APPEND;
+        ret_build.span   = sender_span;
+        ret_build.seq    = sender_pre.next_seq;
+        ret_build.length = job_length;
+        ret_build.offset = payload_start + job_skip;
+      end
+      OP_SLIDE: begin
+        ret_build.op   = RET_ACK;
+        ret_build.span = sender_span;
+        ret_build.seq  = slide_ack;
+      end
+      OP_EMPTY: begin
+        ret_build.op   = RET_ACK;
+        ret_build.span = sender_span;
+        ret_build.seq  = sender_pre.next_seq;
+      end
+      OP_ACK: begin
+        ret_build.op = RET_ACK;
+        ret_build.span = receiver_span;
+        ret_build.seq  = receiver_pre.next_seq - ((receiver_work.flags.fin_seen &&
+            receiver_work.ack_distance == '0) ? SEQ_W'(1) : SEQ_W'(receiver_work.ack_distance));
+      end
+      default: begin
+        ret_build.op   = RET_RELEASE;
+        ret_build.span = release_span;
+        ret_build.seq  = release_span.scan_point;
+      end
+    endcase
+  end
+
   // Completions; the task's own waits for its run to end
   logic readback_complete;
 
@@ -924,7 +1366,8 @@ module hd_engine_lane
         verdict: frame_verdict,
         flow_active: flow_active,
         readback: 1'b0,
-        strip: 1'b0
+        strip: packet && job_strip && !job_drop && frame_verdict != VERDICT_DROP,
+        ret: task_ret
     };
     if (readback_complete) begin
       cpl.kind        = TASK_PACKET;
@@ -933,11 +1376,22 @@ module hd_engine_lane
       cpl.verdict     = readback_verdict;
       cpl.flow_active = record.state_line.state != FLOW_CLOSED;
       cpl.readback    = 1'b1;
+      cpl.strip       = 1'b0;
+      cpl.ret         = '0;
     end
   end
 
-  assign stat_out_of_window = tcp_result && !delivering && tcp_drop;
-  assign stat_retransmit = tcp_result && !delivering && tcp_retransmit;
+  assign stat_out_of_window = tcp_result && !delivering && tcp_drop && !tcp_ack_ahead;
+  assign stat_ack_ahead = tcp_result && !delivering && tcp_ack_ahead;
+  assign stat_stripped = state == LANE_COMPLETE && cpl_ready && cpl.strip;
+  assign stat_slide = ret_result && ret_step == OP_SLIDE;
+  assign stat_window_drop = ret_result && ret_step == OP_APPEND && !retain_frame &&
+      ret_rsp.outcome == RET_WINDOW;
+  assign stat_full_drop = ret_result && ret_step == OP_APPEND && !retain_frame &&
+      ret_rsp.outcome == RET_FULL;
+  // A retransmission is counted once its comparison lets it leave
+  assign stat_retransmit = ret_result && ret_step == OP_COMPARE && job_retransmit &&
+      ret_rsp.outcome inside {RET_EQUAL, RET_ERROR};
   assign stat_held_drop = hold_result && hold_refused;
 
 endmodule

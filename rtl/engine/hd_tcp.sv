@@ -6,7 +6,9 @@
 // arithmetic, classification and state update, stream offset wrap. The
 // sender's direction state is S and the other direction's is R. A read-back
 // frame and a skipped range from the segment store only move the scan point,
-// so they bypass the window, acknowledgement and accounting rules.
+// so they bypass the window, acknowledgement and accounting rules. The line
+// that leaves assumes that every retained-store request of the segment
+// succeeds; the lane keeps the old line when one of them drops the segment.
 module hd_tcp
   import hd_pkg::*;
 (
@@ -47,7 +49,16 @@ module hd_tcp
     output logic                       out_hold,
     output logic                       out_in_order,
     output logic                       out_retransmit,
-    output logic                       out_untracked
+    output logic                       out_untracked,
+
+    // Retained copy
+    output logic             out_ack_ahead,
+    output logic             out_strip,
+    output logic             out_compare,
+    output logic [LEN_W-1:0] out_compare_length,
+    output logic             out_append,
+    output logic             out_ack_move,
+    output logic             out_empty
 );
 
   localparam logic [SEQ_W-1:0] ONE = SEQ_W'(1);
@@ -71,7 +82,7 @@ module hd_tcp
   logic           [ SEQ_W-1:0] s0_ack;
   logic           [ SEQ_W-1:0] s0_data_seq;
   logic           [ SEQ_W-1:0] s0_data_end;
-  logic           [ SEQ_W-1:0] s0_window_scaled;
+  logic           [      15:0] s0_window;
   logic                        s0_wscale_valid;
   logic           [       3:0] s0_wscale;
   logic           [ LEN_W-1:0] s0_payload_len;
@@ -86,30 +97,35 @@ module hd_tcp
   end
 
   // Segment sums and scaled window
-  logic       in_syn;
-  logic [3:0] in_wscale;
+  // The window of a SYN is not scaled. It is kept in units of the scale that
+  // the SYN announces, rounded up, so that later segments use one rule.
+  logic        in_syn;
+  logic [ 3:0] in_syn_scale;
+  logic [15:0] in_syn_mask;
 
   assign in_syn = in_is_tcp && in_tcp.flags[TCP_SYN] && !in_readback && !in_skip;
-  assign in_wscale = in_dir ? in_line.dir1.wscale : in_line.dir0.wscale;
+  assign in_syn_scale = in_tcp.wscale_valid ? in_tcp.wscale : 4'd0;
+  assign in_syn_mask = ~(16'hFFFF << in_syn_scale);
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      s0_lane          <= in_lane;
-      s0_readback      <= in_readback;
-      s0_skip          <= in_skip;
-      s0_line          <= in_line;
-      s0_is_tcp        <= in_is_tcp;
-      s0_dir           <= in_dir;
-      s0_flags         <= in_is_tcp ? in_tcp.flags : '0;
-      s0_seq           <= in_tcp.seq;
-      s0_ack           <= in_tcp.ack;
-      s0_data_seq      <= in_tcp.seq + SEQ_W'(in_syn);
-      s0_data_end      <= in_tcp.seq + SEQ_W'(in_syn) + SEQ_W'(in_payload_len);
-      s0_window_scaled <= SEQ_W'(in_tcp.window) << (in_syn ? 4'd0 : in_wscale);
-      s0_wscale_valid  <= in_tcp.wscale_valid;
-      s0_wscale        <= in_tcp.wscale;
-      s0_payload_len   <= in_payload_len;
-      s0_timestamp     <= in_timestamp;
+      s0_lane <= in_lane;
+      s0_readback <= in_readback;
+      s0_skip <= in_skip;
+      s0_line <= in_line;
+      s0_is_tcp <= in_is_tcp;
+      s0_dir <= in_dir;
+      s0_flags <= in_is_tcp ? in_tcp.flags : '0;
+      s0_seq <= in_tcp.seq;
+      s0_ack <= in_tcp.ack;
+      s0_data_seq <= in_tcp.seq + SEQ_W'(in_syn);
+      s0_data_end <= in_tcp.seq + SEQ_W'(in_syn) + SEQ_W'(in_payload_len);
+      s0_window        <= !in_syn ? in_tcp.window :
+          (in_tcp.window >> in_syn_scale) + 16'((in_tcp.window & in_syn_mask) != '0);
+      s0_wscale_valid <= in_tcp.wscale_valid;
+      s0_wscale <= in_tcp.wscale;
+      s0_payload_len <= in_payload_len;
+      s0_timestamp <= in_timestamp;
     end
   end
 
@@ -146,7 +162,11 @@ module hd_tcp
   logic           [ SEQ_W-1:0] s1_end_diff;
   logic           [ SEQ_W-1:0] s1_end_diff_fin;
   logic           [ SEQ_W-1:0] s1_window_diff;
-  logic           [ SEQ_W-1:0] s1_new_edge;
+  logic           [      15:0] s1_window;
+  logic           [ SEQ_W-1:0] s1_start_ack_diff;
+  logic           [ SEQ_W-1:0] s1_ack_scan_diff;
+  logic           [ SEQ_W-1:0] s1_ack_point_diff;
+  logic                        s1_keepalive;
   logic           [ SEQ_W-1:0] s1_ack_minus_one;
   logic           [ SEQ_W-1:0] s1_udp_end;
   logic           [ SEQ_W-1:0] s1_old_offset;
@@ -154,7 +174,6 @@ module hd_tcp
   logic                        s1_handshake_seq;
   logic                        s1_acks_receiver;
   logic           [      31:0] s1_packets;
-  logic           [      39:0] s1_bytes;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -166,35 +185,39 @@ module hd_tcp
 
   always_ff @(posedge clk) begin
     if (s0_valid) begin
-      s1_lane          <= s0_lane;
-      s1_readback      <= s0_readback;
-      s1_skip          <= s0_skip;
-      s1_line          <= s0_line;
-      s1_sender        <= sender;
-      s1_receiver      <= receiver;
-      s1_is_tcp        <= s0_is_tcp;
-      s1_dir           <= s0_dir;
-      s1_flags         <= s0_flags;
-      s1_seq           <= s0_seq;
-      s1_ack           <= s0_ack;
-      s1_wscale_valid  <= s0_wscale_valid;
-      s1_wscale        <= s0_wscale;
-      s1_length        <= s0_payload_len;
-      s1_timestamp     <= s0_timestamp;
-      s1_data_end      <= s0_data_end;
-      s1_start_diff    <= s0_data_seq - sender.next_seq;
-      s1_end_diff      <= s0_data_end - sender.next_seq;
-      s1_end_diff_fin  <= s0_data_end + ONE - sender.next_seq;
-      s1_window_diff   <= s0_data_end - sender.window_edge;
-      s1_new_edge      <= s0_ack + s0_window_scaled;
+      s1_lane <= s0_lane;
+      s1_readback <= s0_readback;
+      s1_skip <= s0_skip;
+      s1_line <= s0_line;
+      s1_sender <= sender;
+      s1_receiver <= receiver;
+      s1_is_tcp <= s0_is_tcp;
+      s1_dir <= s0_dir;
+      s1_flags <= s0_flags;
+      s1_seq <= s0_seq;
+      s1_ack <= s0_ack;
+      s1_wscale_valid <= s0_wscale_valid;
+      s1_wscale <= s0_wscale;
+      s1_length <= s0_payload_len;
+      s1_timestamp <= s0_timestamp;
+      s1_data_end <= s0_data_end;
+      s1_start_diff <= s0_data_seq - sender.next_seq;
+      s1_end_diff <= s0_data_end - sender.next_seq;
+      s1_end_diff_fin <= s0_data_end + ONE - sender.next_seq;
+      s1_window_diff   <= s0_data_end - sender.next_seq + SEQ_W'(sender.ack_distance) -
+          (SEQ_W'(sender.window) << receiver.wscale);
+      s1_window <= s0_window;
+      s1_start_ack_diff <= s0_data_seq - sender.next_seq + SEQ_W'(sender.ack_distance);
+      s1_ack_scan_diff <= s0_ack - receiver.next_seq;
+      s1_ack_point_diff <= s0_ack - receiver.next_seq + SEQ_W'(receiver.ack_distance);
+      s1_keepalive <= (s0_payload_len == LEN_W'(1)) && (s0_data_seq + ONE == sender.next_seq);
       s1_ack_minus_one <= s0_ack - ONE;
-      s1_udp_end       <= sender.next_seq + length32;
-      s1_old_offset    <= sender.next_seq + ~sender.isn;
+      s1_udp_end <= sender.next_seq + length32;
+      s1_old_offset <= sender.next_seq + ~sender.isn;
       s1_handshake_ack <= (s0_ack - receiver.isn) == ONE;
       s1_handshake_seq <= (s0_seq - sender.isn) == ONE;
       s1_acks_receiver <= s0_ack == receiver.next_seq;
-      s1_packets       <= sender.packets + 32'd1;
-      s1_bytes         <= sender.bytes + 40'(s0_payload_len);
+      s1_packets <= sender.packets + 32'd1;
     end
   end
 
@@ -234,6 +257,15 @@ module hd_tcp
   logic                       frame_untracked;
   logic                       rst_off_scan;
   logic                       expired;
+  logic                       ack_ahead;
+  logic                       ack_move;
+  logic                       keepalive;
+  logic                       below_ack;
+  logic                       strip;
+  logic                       compare;
+  logic           [LEN_W-1:0] compare_length;
+  logic                       append;
+  logic                       empty;
 
   assign flag_syn = s1_flags[TCP_SYN];
   assign flag_ack = s1_flags[TCP_ACK];
@@ -245,6 +277,8 @@ module hd_tcp
   assign end_below = s1_end_diff[SEQ_W-1];
   assign beyond_window = !s1_window_diff[SEQ_W-1] && (s1_window_diff != '0);
   assign below_window = s1_start_diff[SEQ_W-1:SEQ_W-2] == 2'b10;
+  assign keepalive = s1_keepalive;
+  assign below_ack = s1_start_ack_diff[SEQ_W-1];
   assign untracked = (s1_line.state == FLOW_UNTRACKED) || s1_line.flags.untracked;
   assign closed = s1_line.state == FLOW_CLOSED;
   assign expired = closed && !s1_line.dir0.flags.rst_seen && !s1_line.dir1.flags.rst_seen &&
@@ -269,11 +303,17 @@ module hd_tcp
     retransmit      = 1'b0;
     frame_untracked = 1'b0;
     rst_off_scan    = 1'b0;
+    ack_ahead       = 1'b0;
+    ack_move        = 1'b0;
+    strip           = 1'b0;
+    compare         = 1'b0;
+    compare_length  = '0;
+    append          = 1'b0;
+    empty           = 1'b0;
 
     // Accounting
     if (!s1_readback && !s1_skip) begin
       next_sender.packets   = s1_packets;
-      next_sender.bytes     = s1_bytes;
       next_sender.tcp_flags = s1_sender.tcp_flags | s1_flags;
     end
 
@@ -284,11 +324,13 @@ module hd_tcp
         advance              = s1_start_diff;
         next_sender.next_seq = s1_seq;
         next_sender.astate   = '0;
+        empty                = 1'b1;
       end
     end else if (s1_readback) begin
       // Read-back frame: its bytes past the scan point, then its FIN
       if (has_data && end_above && !start_above) begin
         scan                 = 1'b1;
+        append               = 1'b1;
         scan_skip            = LEN_W'(-s1_start_diff);
         scan_length          = LEN_W'(s1_end_diff);
         moved                = 1'b1;
@@ -298,6 +340,7 @@ module hd_tcp
       if (flag_fin && !s1_sender.flags.fin_seen && !end_below && !start_above) begin
         next_sender.flags.fin_seen = 1'b1;
         next_sender.next_seq       = s1_data_end + ONE;
+        next_sender.ack_distance   = s1_sender.ack_distance + 1'b1;
         moved                      = 1'b1;
         advance                    = s1_end_diff_fin;
       end
@@ -314,7 +357,17 @@ module hd_tcp
       floor           = untracked_verdict;
     end else if (expired) begin
       // A frame that joins the cell after its expiry is kept in the counts
-      // and last time, so the flow-end record holds it
+      // and last time, so the flow-end record holds it. Its payload moves
+      // the scan point unscanned, because the byte count is taken from it.
+      if (!s1_is_tcp && has_data) begin
+        moved                = 1'b1;
+        advance              = SEQ_W'(s1_length);
+        next_sender.next_seq = s1_udp_end;
+      end else if (has_data && end_above && !start_above) begin
+        moved                = 1'b1;
+        advance              = s1_end_diff;
+        next_sender.next_seq = s1_data_end;
+      end
     end else if (closed) begin
       // Frames after a FIN or RST teardown leave the closed context as it was
       next_sender = s1_sender;
@@ -348,7 +401,7 @@ module hd_tcp
       next_sender.wscale          = s1_wscale_valid ? s1_wscale : 4'd0;
       next_state                  = flag_ack ? FLOW_SYN_RCVD : FLOW_SYN_SENT;
       if (flag_ack) begin
-        next_receiver.window_edge = s1_new_edge;
+        next_receiver.window = s1_window;
         if (!s1_wscale_valid) begin
           next_receiver.wscale = 4'd0;
         end
@@ -377,6 +430,12 @@ module hd_tcp
       end
     end else if (flag_syn) begin
       // A repeated SYN never moves the scan point
+    end else if (flag_ack && s1_receiver.flags.isn_valid && !s1_ack_scan_diff[SEQ_W-1] &&
+                 s1_ack_scan_diff != '0) begin
+      // Acknowledges bytes that were never forwarded
+      drop        = 1'b1;
+      ack_ahead   = 1'b1;
+      next_sender = s1_sender;
     end else if (window_check && s1_receiver.flags.isn_valid && (below_window || beyond_window))
     begin
       drop        = 1'b1;
@@ -396,11 +455,21 @@ module hd_tcp
       if ((has_data && start_above) ||
           (!has_data && flag_fin && !s1_sender.flags.fin_seen && end_above)) begin
         hold = 1'b1;
+      end else if (has_data && (keepalive || below_ack)) begin
+        // Acknowledged bytes leave without their payload. A segment that
+        // only starts below the acknowledgement point is stripped whole, so
+        // no byte that the copy can't check is forwarded.
+        strip = 1'b1;
       end else if (has_data) begin
+        if (s1_start_diff[SEQ_W-1]) begin
+          compare        = 1'b1;
+          compare_length = end_below ? s1_length : LEN_W'(-s1_start_diff);
+        end
         if (!end_above) begin
           retransmit = 1'b1;
         end else begin
           scan                 = 1'b1;
+          append               = 1'b1;
           in_order             = 1'b1;
           scan_skip            = LEN_W'(-s1_start_diff);
           scan_length          = LEN_W'(s1_end_diff);
@@ -411,9 +480,10 @@ module hd_tcp
       end
 
       // FIN in order, after the segment's data
-      if (flag_fin && !s1_sender.flags.fin_seen && !end_below && !start_above) begin
+      if (flag_fin && !strip && !s1_sender.flags.fin_seen && !end_below && !start_above) begin
         next_sender.flags.fin_seen = 1'b1;
         next_sender.next_seq       = s1_data_end + ONE;
+        next_sender.ack_distance   = s1_sender.ack_distance + 1'b1;
         in_order                   = 1'b1;
         moved                      = 1'b1;
         advance                    = s1_end_diff_fin;
@@ -421,7 +491,12 @@ module hd_tcp
 
       // Acknowledgement
       if (flag_ack) begin
-        next_receiver.window_edge = s1_new_edge;
+        next_receiver.window = s1_window;
+        if (s1_receiver.flags.isn_valid && !s1_ack_point_diff[SEQ_W-1] &&
+            s1_ack_point_diff != '0) begin
+          ack_move                   = 1'b1;
+          next_receiver.ack_distance = RET_DIST_W'(-s1_ack_scan_diff);
+        end
         if (s1_receiver.flags.fin_seen && s1_acks_receiver) begin
           next_receiver.flags.fin_acked = 1'b1;
         end
@@ -438,6 +513,11 @@ module hd_tcp
         end else if (next_sender.flags.fin_seen || next_receiver.flags.fin_seen) begin
           next_state = FLOW_FIN_WAIT;
         end
+      end
+
+      // A stripped segment changes nothing of its own direction
+      if (strip) begin
+        next_sender = s1_sender;
       end
     end
   end
@@ -464,6 +544,13 @@ module hd_tcp
   logic                        s2_in_order;
   logic                        s2_retransmit;
   logic                        s2_untracked;
+  logic                        s2_ack_ahead;
+  logic                        s2_strip;
+  logic                        s2_compare;
+  logic           [ LEN_W-1:0] s2_compare_length;
+  logic                        s2_append;
+  logic                        s2_ack_move;
+  logic                        s2_empty;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -496,11 +583,18 @@ module hd_tcp
       s2_in_order <= in_order;
       s2_retransmit <= retransmit;
       s2_untracked <= frame_untracked;
+      s2_ack_ahead <= ack_ahead;
+      s2_strip <= strip;
+      s2_compare <= compare;
+      s2_compare_length <= compare_length;
+      s2_append <= append;
+      s2_ack_move <= ack_move;
+      s2_empty <= empty;
       s2_line.state <= next_state;
       s2_line.flags <= next_flags;
       // An RST off the scan point is counted but is not activity
       if (!drop && (!closed || expired) && !rst_off_scan && !s1_readback && !s1_skip) begin
-        s2_line.last_time <= s1_timestamp;
+        s2_line.last_time <= line_stamp(s1_timestamp);
       end
     end
   end
@@ -531,21 +625,28 @@ module hd_tcp
 
   always_ff @(posedge clk) begin
     if (s2_valid) begin
-      out_lane        <= s2_lane;
-      out_line        <= s2_line;
-      out_line.dir0   <= s2_dir ? s2_receiver : final_sender;
-      out_line.dir1   <= s2_dir ? final_sender : s2_receiver;
-      out_scan        <= s2_scan;
-      out_scan_skip   <= s2_scan_skip;
-      out_scan_length <= s2_scan_length;
-      out_base_offset <= s2_base_offset;
-      out_floor       <= s2_floor;
-      out_drop        <= s2_drop;
-      out_syn_data    <= s2_syn_data;
-      out_hold        <= s2_hold;
-      out_in_order    <= s2_in_order;
-      out_retransmit  <= s2_retransmit;
-      out_untracked   <= s2_untracked;
+      out_lane           <= s2_lane;
+      out_line           <= s2_line;
+      out_line.dir0      <= s2_dir ? s2_receiver : final_sender;
+      out_line.dir1      <= s2_dir ? final_sender : s2_receiver;
+      out_scan           <= s2_scan;
+      out_scan_skip      <= s2_scan_skip;
+      out_scan_length    <= s2_scan_length;
+      out_base_offset    <= s2_base_offset;
+      out_floor          <= s2_floor;
+      out_drop           <= s2_drop;
+      out_syn_data       <= s2_syn_data;
+      out_hold           <= s2_hold;
+      out_in_order       <= s2_in_order;
+      out_retransmit     <= s2_retransmit;
+      out_untracked      <= s2_untracked;
+      out_ack_ahead      <= s2_ack_ahead;
+      out_strip          <= s2_strip;
+      out_compare        <= s2_compare;
+      out_compare_length <= s2_compare_length;
+      out_append         <= s2_append;
+      out_ack_move       <= s2_ack_move;
+      out_empty          <= s2_empty;
     end
   end
 

@@ -53,13 +53,21 @@ module hd_engine_tb
   hd_seg_flow_if flow_bus ();
   hd_seg_dlv_if seg_dlv_bus ();
 
-  logic              idle;
-  logic [LOAD_W-1:0] load_number;
-  logic              stat_out_of_window;
-  logic              stat_retransmit;
-  logic              stat_untracked;
-  logic              stat_held_drop;
-  logic [       1:0] stat_hits;
+  logic                  idle;
+  logic [    LOAD_W-1:0] load_number;
+  logic                  stat_out_of_window;
+  logic                  stat_retransmit;
+  logic                  stat_untracked;
+  logic                  stat_held_drop;
+  logic [           1:0] stat_hits;
+  logic                  stat_ack_ahead;
+  logic                  stat_stripped;
+  logic                  stat_slide;
+  logic                  stat_window_drop;
+  logic                  stat_full_drop;
+  logic [RET_TICK_W-1:0] ret_tick;
+
+  hd_ret_req_if ret_bus ();
 
   hd_engine dut (
       .clk               (clk),
@@ -68,6 +76,7 @@ module hd_engine_tb
       .cfg               (cfg),
       .time_ns           (time_ns),
       .load_number       (load_number),
+      .ret_tick          (ret_tick),
       .task_in           (task_bus),
       .dlv_in            (dlv_bus),
       .wb_done_in        (done_bus),
@@ -81,12 +90,18 @@ module hd_engine_tb
       .seg_hold          (hold_bus),
       .seg_flow          (flow_bus),
       .seg_dlv           (seg_dlv_bus),
+      .ret_req           (ret_bus),
       .idle              (idle),
       .stat_out_of_window(stat_out_of_window),
       .stat_retransmit   (stat_retransmit),
       .stat_untracked    (stat_untracked),
       .stat_held_drop    (stat_held_drop),
-      .stat_hits         (stat_hits)
+      .stat_hits         (stat_hits),
+      .stat_ack_ahead    (stat_ack_ahead),
+      .stat_stripped     (stat_stripped),
+      .stat_slide        (stat_slide),
+      .stat_window_drop  (stat_window_drop),
+      .stat_full_drop    (stat_full_drop)
   );
 
   // ---------------------------------------------------------------------------
@@ -299,23 +314,30 @@ module hd_engine_tb
     hd_verdict_e verdict;
     bit          active;
     bit          has_frame;
+    bit          strip;
   } expect_cpl_t;
 
   // Model state of each cell's flow
-  hd_record_t  model_rec             [CELLS];
-  byte         window                [CELLS] [2] [$];
-  longint      stream_off            [CELLS] [2];
-  hit_t        expect_hits           [CELLS] [$];
-  expect_cpl_t expect_cpl            [int];
-  int          expect_order          [CELLS] [$];
-  int          expect_oow = 0;
-  int          expect_retx = 0;
-  int          expect_held = 0;
-  int          expect_untracked = 0;
-  int          expect_events = 0;
-  int          expect_reuse_ends = 0;
-  hd_alert_e   expect_alerts         [    $];
-  int          max_pattern = 0;
+  hd_record_t   model_rec               [CELLS];
+  byte          window                  [CELLS] [2] [$];
+  longint       stream_off              [CELLS] [2];
+  hit_t         expect_hits             [CELLS] [$];
+  expect_cpl_t  expect_cpl              [int];
+  int           expect_order            [CELLS] [$];
+  int           expect_oow = 0;
+  int           expect_retx = 0;
+  int           expect_held = 0;
+  int           expect_untracked = 0;
+  int           expect_events = 0;
+  int           expect_reuse_ends = 0;
+  int           expect_ack_ahead = 0;
+  hd_ret_done_t expect_ret_done         [int];
+  int           expect_stripped = 0;
+  int           expect_slides = 0;
+  int           expect_window_drops = 0;
+  int           expect_full_drops = 0;
+  hd_alert_e    expect_alerts           [    $];
+  int           max_pattern = 0;
 
   function automatic longint offset_of(hd_dir_state_t d);
     return {d.wrap, d.next_seq - d.isn - 32'd1};
@@ -412,16 +434,206 @@ module hd_engine_tb
     logic [31:0] end_seq;
   } flow_req_t;
 
-  hold_item    model_hold_plan[CELLS][$];
-  hold_item    store_hold_plan[CELLS][$];
-  flow_item    model_flow_plan[CELLS][$];
-  flow_item    store_flow_plan[CELLS][$];
-  hold_req_t   expect_hold_req[CELLS][$];
-  flow_req_t   expect_flow_req[CELLS][$];
-  hd_verdict_e expect_readback[CELLS][$];
+  hold_item    model_hold_plan [CELLS][$];
+  hold_item    store_hold_plan [CELLS][$];
+  flow_item    model_flow_plan [CELLS][$];
+  flow_item    store_flow_plan [CELLS][$];
+  hold_req_t   expect_hold_req [CELLS][$];
+  flow_req_t   expect_flow_req [CELLS][$];
+  hd_verdict_e expect_readback [CELLS][$];
   bit          model_held;
   bit          model_delivered;
   flow_item    model_run;
+
+  // ---------------------------------------------------------------------------
+  // Retained copy
+  // ---------------------------------------------------------------------------
+
+  // The model keeps the retained bytes of each direction by sequence number
+  // and decides each answer of the store by the rules of the store. A test
+  // can force the next comparison or append of a cell to an outcome. The
+  // responder replays the answers in request order per cell and checks every
+  // request and the frame bytes it names.
+  typedef struct {
+    hd_ret_op_e   op;
+    logic [31:0]  seq;
+    int           length;
+    hd_ret_span_t span;
+    hd_ret_rsp_t  rsp;
+    byte          bytes[$];
+  } ret_item_t;
+
+  byte             retained       [CELLS][2] [int unsigned];
+  hd_ret_outcome_e ret_force      [CELLS][$];
+  ret_item_t       ret_plan       [CELLS][$];
+  bit              model_readback;
+  bit              model_strip;
+
+  function automatic hd_ret_span_t span_of(hd_dir_state_t d);
+    hd_ret_span_t span;
+    span.retainer = d.retainer;
+    span.scan_page = d.scan_page;
+    span.scan_point = d.next_seq - 32'(d.flags.fin_seen);
+    span.ack_distance = (d.flags.fin_seen && d.ack_distance != 0) ? d.ack_distance - 1 :
+        d.ack_distance;
+    return span;
+  endfunction
+
+  function automatic logic [RET_PAGE_W-1:0] page_value(logic [31:0] seq);
+    return {1'b1, seq[30:12]};
+  endfunction
+
+  function automatic void ret_push(
+      int flow_cell, hd_ret_op_e op, logic [31:0] seq, int length, hd_ret_span_t span,
+      hd_ret_outcome_e outcome, logic [RET_PAGE_W-1:0] retainer, logic [RET_PAGE_W-1:0] scan_page,
+      logic [RET_DIST_W-1:0] distance, byte bytes[$]);
+    ret_item_t item;
+    item.op = op;
+    item.seq = seq;
+    item.length = length;
+    item.span = span;
+    item.rsp = '{
+        cell_index: CELL_W'(flow_cell),
+        outcome: outcome,
+        retainer: retainer,
+        scan_page: scan_page,
+        ack_distance: distance
+    };
+    item.bytes = bytes;
+    ret_plan[flow_cell].push_back(item);
+  endfunction
+
+  function automatic hd_ret_outcome_e take_force(int flow_cell, hd_ret_outcome_e fallback);
+    if (ret_force[flow_cell].size() != 0) return ret_force[flow_cell].pop_front();
+    return fallback;
+  endfunction
+
+  // Bytes below the scan point of a segment that starts at or above the
+  // acknowledgement point
+  function automatic hd_ret_outcome_e model_compare(int flow_cell, int dir, hd_dir_state_t s,
+                                                    logic [31:0] seq, int length, byte payload[$]);
+    hd_ret_outcome_e outcome = RET_EQUAL;
+    byte part[$];
+    for (int i = 0; i < length; i++) begin
+      part.push_back(payload[i]);
+      if (!retained[flow_cell][dir].exists(seq + i)) outcome = RET_ERROR;
+      else if (outcome == RET_EQUAL && retained[flow_cell][dir][seq+i] != payload[i]) begin
+        outcome = RET_DIFFER;
+      end
+    end
+    outcome = take_force(flow_cell, outcome);
+    ret_push(flow_cell, RET_COMPARE, seq, length, span_of(s), outcome, s.retainer, s.scan_page,
+             s.ack_distance, part);
+    return outcome;
+  endfunction
+
+  function automatic void forget_below(int flow_cell, int dir, logic [31:0] point);
+    int unsigned keys[$];
+    foreach (retained[flow_cell][dir][k]) if (sdiff(k, point) < 0) keys.push_back(k);
+    foreach (keys[i]) retained[flow_cell][dir].delete(keys[i]);
+  endfunction
+
+  // Acknowledgement that moves a direction's point; the span is the old one
+  function automatic void model_ret_ack(int flow_cell, int dir, hd_dir_state_t old,
+                                        ref hd_dir_state_t d, input logic [31:0] point);
+    hd_ret_span_t span = span_of(old);
+    bit empties = (point == span.scan_point) && span.ack_distance != 0;
+    byte none[$];
+    ret_push(flow_cell, RET_ACK, point, 0, span, RET_DONE, empties ? '0 : old.retainer,
+             empties ? '0 : old.scan_page, RET_DIST_W'(span.scan_point - point), none);
+    d.retainer  = empties ? '0 : old.retainer;
+    d.scan_page = empties ? '0 : old.scan_page;
+    forget_below(flow_cell, dir, point);
+  endfunction
+
+  // Append of the bytes from the scan point of s (the state before the
+  // segment) on. A read-back frame first slides the acknowledgement point and
+  // is delivered unretained when it still can't be kept. Returns 0 when the
+  // segment is dropped.
+  function automatic bit model_append(int flow_cell, int dir, hd_dir_state_t s,
+                                      ref hd_dir_state_t d, input byte bytes[$], bit readback,
+                                      bit fin_now);
+    logic [31:0] scan = s.next_seq;
+    logic [31:0] last = s.next_seq + bytes.size() - 1;
+    int window_pages = cfg.retain_window == 0 ? 1 : int'(cfg.retain_window);
+    hd_dir_state_t span_state = s;
+    bit slid = 0;
+    byte none[$];
+    forever begin
+      logic [31:0] ack = scan - span_state.ack_distance;
+      int touched = int'(20'((last >> 12) - (ack >> 12))) + 1;
+      hd_ret_outcome_e outcome = touched > window_pages ? RET_WINDOW : RET_DONE;
+      if (!slid) outcome = take_force(flow_cell, outcome);
+      if (outcome == RET_DONE) begin
+        logic [RET_PAGE_W-1:0] keep = span_state.retainer != 0 ? span_state.retainer :
+            RET_PAGE_W'(1 + 2 * flow_cell + dir);
+        ret_push(flow_cell, RET_APPEND, scan, bytes.size(), span_of(span_state), RET_DONE, keep,
+                 page_value(last), span_state.ack_distance + RET_DIST_W'(bytes.size()), bytes);
+        foreach (bytes[i]) retained[flow_cell][dir][scan+i] = bytes[i];
+        if (span_state.ack_distance == 0) d.ack_tick = ret_tick;
+        d.retainer = keep;
+        d.scan_page = page_value(last);
+        d.ack_distance = span_state.ack_distance + RET_DIST_W'(bytes.size()) + RET_DIST_W'(fin_now);
+        return 1;
+      end
+      ret_push(flow_cell, RET_APPEND, scan, bytes.size(), span_of(span_state), outcome,
+               span_state.retainer, span_state.scan_page, span_state.ack_distance, bytes);
+      if (!readback) begin
+        if (outcome == RET_WINDOW) expect_window_drops++;
+        else expect_full_drops++;
+        return 0;
+      end
+      if (outcome == RET_WINDOW && !slid) begin
+        logic [31:0] target = ack + {20'(touched - window_pages), 12'h000};
+        hd_dir_state_t moved = span_state;
+        bit empties;
+        if (sdiff(target, scan) > 0) target = scan;
+        empties = target == scan;
+        ret_push(flow_cell, RET_ACK, target, 0, span_of(span_state), RET_DONE,
+                 empties ? '0 : span_state.retainer, empties ? '0 : span_state.scan_page,
+                 RET_DIST_W'(scan - target), none);
+        moved.retainer = empties ? '0 : span_state.retainer;
+        moved.scan_page = empties ? '0 : span_state.scan_page;
+        moved.ack_distance = RET_DIST_W'(scan - target);
+        moved.ack_tick = ret_tick;
+        d.ack_tick = ret_tick;
+        forget_below(flow_cell, dir, target);
+        span_state = moved;
+        slid = 1;
+        expect_slides++;
+        continue;
+      end
+      // Delivered without its copy: the span empties at the new scan point
+      if (span_state.retainer != 0) begin
+        ret_push(flow_cell, RET_ACK, scan, 0, span_of(span_state), RET_DONE, '0, '0, '0, none);
+      end
+      retained[flow_cell][dir].delete();
+      d.retainer = '0;
+      d.scan_page = '0;
+      d.ack_distance = '0;
+      return 1;
+    end
+  endfunction
+
+  // A flow that ends gives back each retained span
+  function automatic void model_ret_release(int flow_cell);
+    hd_state_line_t line = model_rec[flow_cell].state_line;
+    byte none[$];
+    if (!(line.state inside {FLOW_CLOSED, FLOW_UNTRACKED} || line.flags.untracked)) return;
+    for (int d = 0; d < 2; d++) begin
+      hd_dir_state_t dir_state = d ? line.dir1 : line.dir0;
+      if (dir_state.retainer == 0) continue;
+      ret_push(flow_cell, RET_RELEASE, span_of(dir_state).scan_point, 0, span_of(dir_state),
+               RET_DONE, '0, '0, '0, none);
+      dir_state.retainer = '0;
+      dir_state.scan_page = '0;
+      dir_state.ack_distance = '0;
+      retained[flow_cell][d].delete();
+      if (d) line.dir1 = dir_state;
+      else line.dir0 = dir_state;
+    end
+    model_rec[flow_cell].state_line = line;
+  endfunction
 
   // One segment against the specification's sequencing rules
   function automatic hd_verdict_e model_segment(int flow_cell, hd_desc_t desc, byte payload[$]);
@@ -436,13 +648,14 @@ module hd_engine_tb
     byte scan_bytes[$];
     bit drop = 0;
     int dir = desc.dir;
+    hd_dir_state_t s_old;
 
     model_task_start(flow_cell);
     line = model_rec[flow_cell].state_line;
     s = desc.dir ? line.dir1 : line.dir0;
     r = desc.dir ? line.dir0 : line.dir1;
+    s_old = s;
     s.packets++;
-    s.bytes += len;
     s.tcp_flags |= f;
     if (line.state == FLOW_UNTRACKED || line.flags.untracked) begin
       floor = cfg.untracked_verdict;
@@ -467,8 +680,10 @@ module hd_engine_tb
       s.wrap = 0;
       s.wscale = desc.tcp.wscale_valid ? desc.tcp.wscale : 0;
       if (f[TCP_ACK]) begin
-        // The SYN-ACK's window is not scaled; it bounds the other direction
-        r.window_edge = desc.tcp.ack + desc.tcp.window;
+        // The SYN-ACK's window is not scaled; it is kept in units of the
+        // announced scale, rounded up
+        int scale = desc.tcp.wscale_valid ? int'(desc.tcp.wscale) : 0;
+        r.window = 16'((int'(desc.tcp.window) + (1 << scale) - 1) >> scale);
         if (!desc.tcp.wscale_valid) r.wscale = 0;
         if (line.state == FLOW_NEW) begin
           // The initiator's SYN was not seen: its scale is taken as 14
@@ -495,10 +710,14 @@ module hd_engine_tb
       end
     end else
     if (f[TCP_SYN]) begin
+    end else if (f[TCP_ACK] && r.flags.isn_valid && sdiff(desc.tcp.ack, r.next_seq) > 0) begin
+      // Acknowledges bytes that were never forwarded
+      drop = 1;
+      expect_ack_ahead++;
     end else if (cfg.window_check && r.flags.isn_valid && (sdiff(
             desc.tcp.seq, s.next_seq
         ) < -(1 << 30) || sdiff(
-            dseq + len, s.window_edge
+            dseq + len, s.next_seq - s.ack_distance + (32'(s.window) << r.wscale)
         ) > 0)) begin
       // Outside [scan point - 2^30, window edge] of the sender's direction
       drop = 1;
@@ -532,20 +751,40 @@ module hd_engine_tb
           expect_held++;
           return VERDICT_DROP;
         end
+      end else if (len != 0 && ((len == 1 && start == -1) || sdiff(
+              dseq, s.next_seq - s.ack_distance
+          ) < 0)) begin
+        // Acknowledged bytes leave stripped
+        model_strip = 1;
       end else if (len != 0) begin
-        if (stop <= 0) begin
+        if (start < 0) begin
+          hd_ret_outcome_e outcome = model_compare(
+              flow_cell, dir, s_old, dseq, stop <= 0 ? len : -start, payload
+          );
+          if (outcome == RET_DIFFER) begin
+            expect_events++;
+            expect_alerts.push_back(ALERT_CONFLICT);
+          end else if (outcome == RET_ERROR) begin
+            expect_events++;
+            expect_alerts.push_back(ALERT_GAP);
+          end
+          if (!(outcome inside {RET_EQUAL, RET_ERROR})) return VERDICT_DROP;
+          if (stop <= 0) expect_retx++;
+        end else if (stop <= 0) begin
           expect_retx++;
-        end else begin
+        end
+        if (stop > 0) begin
           for (int i = -start; i < len; i++) scan_bytes.push_back(payload[i]);
           s.next_seq = dseq + len;
           in_order   = 1;
         end
       end
-      if (f[TCP_FIN] && !s.flags.fin_seen && stop >= 0 && !model_held) begin
+      if (f[TCP_FIN] && !model_strip && !s.flags.fin_seen && stop >= 0 && !model_held) begin
         s.flags.fin_seen = 1;
         s.next_seq = dseq + len + 1;
+        s.ack_distance += 1;
         in_order = 1;
-        fin_now = 1;
+        fin_now  = 1;
       end
       // An in-order segment of a flow with a holder asks the store first
       if (in_order && line.holder_valid) begin
@@ -562,11 +801,30 @@ module hd_engine_tb
         if (!plan.holding) line.holder = '0;
         if (plan.status == SEGRSP_RUN) model_run = plan;
       end
+      // The new bytes go to the retained store; a refusal drops the segment
+      // but keeps the holder that the segment store answered
+      if (scan_bytes.size() != 0) begin
+        if (!model_append(flow_cell, dir, s_old, s, scan_bytes, model_run != null, fin_now)) begin
+          model_rec[flow_cell].state_line.holder_valid = line.holder_valid;
+          model_rec[flow_cell].state_line.holder = line.holder;
+          return VERDICT_DROP;
+        end
+      end
       if (fin_now) stream_off[flow_cell][dir] += 1;
       if (32'(s.next_seq - s.isn - 32'd1) < 32'(old_off)) s.wrap++;
       if (f[TCP_ACK]) begin
-        // The last acknowledgement sets the other direction's window edge
-        r.window_edge = desc.tcp.ack + (32'(desc.tcp.window) << s.wscale);
+        // The window and the highest acknowledgement give the other
+        // direction's window edge
+        r.window = desc.tcp.window;
+        if (r.flags.isn_valid && sdiff(desc.tcp.ack, r.next_seq - r.ack_distance) > 0) begin
+          hd_dir_state_t r_old = r;
+          r.ack_distance = RET_DIST_W'(r.next_seq - desc.tcp.ack);
+          r.ack_tick = ret_tick;
+          if (r_old.retainer != 0) begin
+            model_ret_ack(flow_cell, 1 - dir, r_old, r, span_of(r_old).scan_point - span_of(r
+                          ).ack_distance);
+          end
+        end
         if (r.flags.fin_seen && desc.tcp.ack == r.next_seq) r.flags.fin_acked = 1;
         if (line.state == FLOW_SYN_RCVD && desc.tcp.ack == r.isn + 1 && desc.tcp.seq == s.isn + 1) begin
           line.state = FLOW_ESTABLISHED;
@@ -579,6 +837,7 @@ module hd_engine_tb
           line.state = FLOW_FIN_WAIT;
         end
       end
+      if (model_strip) s = s_old;
     end
 
     if (drop) return VERDICT_DROP;
@@ -592,7 +851,7 @@ module hd_engine_tb
       line.dir0 = s;
       line.dir1 = r;
     end
-    line.last_time = desc.timestamp;
+    line.last_time = line_stamp(desc.timestamp);
     model_rec[flow_cell].state_line = line;
     return (line.verdict > floor) ? line.verdict : floor;
   endfunction
@@ -687,6 +946,9 @@ module hd_engine_tb
       int stop = sdiff(item.seq + len, s.next_seq);
       case (item.kind)
         DLV_FRAME: begin
+          hd_dir_state_t s_old = s;
+          byte bytes[$];
+          bit fin_now = item.fin && !s.flags.fin_seen && stop >= 0 && start <= 0;
           if (item.drop) begin
             expect_events++;
             expect_alerts.push_back(ALERT_CONFLICT);
@@ -694,17 +956,20 @@ module hd_engine_tb
             continue;
           end
           if (len != 0 && stop > 0 && start <= 0) begin
-            byte bytes[$];
             hd_verdict_e scanned;
             for (int i = -start; i < len; i++) bytes.push_back(item.payload[i]);
             scanned = model_scan(flow_cell, item.dir, bytes);
             if (scanned > line.verdict) line.verdict = scanned;
             s.next_seq = item.seq + len;
           end
-          if (item.fin && !s.flags.fin_seen && stop >= 0 && start <= 0) begin
+          if (fin_now) begin
             s.flags.fin_seen = 1;
             s.next_seq = item.seq + len + 1;
+            s.ack_distance += 1;
             stream_off[flow_cell][item.dir] += 1;
+          end
+          if (bytes.size() != 0) begin
+            void'(model_append(flow_cell, item.dir, s_old, s, bytes, 1, fin_now));
           end
           if (line.state inside {FLOW_ESTABLISHED, FLOW_FIN_WAIT, FLOW_CLOSING}) begin
             if (s.flags.fin_seen && r.flags.fin_seen) begin
@@ -718,10 +983,18 @@ module hd_engine_tb
         DLV_SKIP: begin
           int gap = sdiff(item.seq + item.length, s.next_seq);
           if (gap > 0) begin
+            byte none[$];
             window[flow_cell][item.dir].delete();
             stream_off[flow_cell][item.dir] += gap;
-            s.next_seq = item.seq + item.length;
-            s.astate   = 0;
+            if (s.retainer != 0) begin
+              ret_push(flow_cell, RET_ACK, s.next_seq, 0, span_of(s), RET_DONE, '0, '0, '0, none);
+            end
+            retained[flow_cell][item.dir].delete();
+            s.retainer     = '0;
+            s.scan_page    = '0;
+            s.ack_distance = '0;
+            s.next_seq     = item.seq + item.length;
+            s.astate       = 0;
           end
         end
         default: begin
@@ -744,6 +1017,11 @@ module hd_engine_tb
   // A flow that ends while it holds segments releases them
   function automatic void model_release_check(int flow_cell);
     hd_state_line_t line = model_rec[flow_cell].state_line;
+    model_release_store(flow_cell, line);
+    model_ret_release(flow_cell);
+  endfunction
+
+  function automatic void model_release_store(int flow_cell, hd_state_line_t line);
     if (line.holder_valid && (line.state inside {FLOW_CLOSED, FLOW_UNTRACKED} ||
                               line.flags.untracked)) begin
       flow_item plan = next_flow(flow_cell, SEGOP_RELEASE);
@@ -800,12 +1078,12 @@ module hd_engine_tb
     rec.state_line.dir0.next_seq = isn0 + 1;
     rec.state_line.dir0.flags.isn_valid = 1'b1;
     rec.state_line.dir0.tcp_flags = 8'h12;
-    rec.state_line.dir0.window_edge = isn0 + 1 + 65535;
+    rec.state_line.dir0.window = 16'hFFFF;
     rec.state_line.dir1.isn = isn1;
     rec.state_line.dir1.next_seq = isn1 + 1;
     rec.state_line.dir1.flags.isn_valid = 1'b1;
     rec.state_line.dir1.tcp_flags = 8'h12;
-    rec.state_line.dir1.window_edge = isn1 + 1 + 65535;
+    rec.state_line.dir1.window = 16'hFFFF;
     return rec;
   endfunction
 
@@ -917,6 +1195,7 @@ module hd_engine_tb
       model_held      = 0;
       model_run       = null;
       model_delivered = 0;
+      model_strip     = 0;
       verdict         = model_segment(flow_cell, desc, payload);
       if (model_run != null) model_deliveries(flow_cell, model_run);
       model_release_check(flow_cell);
@@ -927,8 +1206,10 @@ module hd_engine_tb
           flow_cell: flow_cell,
           verdict: verdict,
           active: model_rec[flow_cell].state_line.state != FLOW_CLOSED,
-          has_frame: !model_held
+          has_frame: !model_held,
+          strip: model_strip && verdict != VERDICT_DROP
       };
+      if (model_strip && verdict != VERDICT_DROP) expect_stripped++;
     end
     expect_order[flow_cell].push_back(handle);
     if (queue_task) send_task(flow_cell, TASK_PACKET, handle);
@@ -1001,7 +1282,7 @@ module hd_engine_tb
             void'(expect_order[c.cell_index].pop_front());
           end
           if ((expect_cpl[h].has_frame && c.verdict != expect_cpl[h].verdict) ||
-              c.has_frame != expect_cpl[h].has_frame || c.strip ||
+              c.has_frame != expect_cpl[h].has_frame || c.strip != expect_cpl[h].strip ||
               c.cell_index != CELL_W'(expect_cpl[h].flow_cell)) begin
             $display("ERROR: ",
                      "handle %0d: verdict %s frame %0b cell %0d, expected %s %0b cell %0d", h,
@@ -1017,7 +1298,10 @@ module hd_engine_tb
           $display("ERROR: ", "unexpected control completion tag %0d: %p", h, c);
           errors++;
         end else begin
-          if (c.flow_active != expect_cpl[1000000+h].active || c.has_frame || c.strip) begin
+          if (c.flow_active != expect_cpl[1000000+h].active || c.has_frame || c.strip ||
+              c.ret !== (expect_ret_done.exists(
+                  h
+              ) ? expect_ret_done[h] : '0)) begin
             $display("ERROR: ", "control tag %0d: active %0b, expected %0b", h, c.flow_active,
                      expect_cpl[1000000+h].active);
             errors++;
@@ -1270,6 +1554,145 @@ module hd_engine_tb
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Retained store responder
+  // ---------------------------------------------------------------------------
+
+  // Takes requests at random, answers each after 2 to 40 cycles, out of
+  // request order across cells, and checks that the frame a comparison or
+  // append names is still held when its answer comes
+  typedef struct {
+    longint      due;
+    hd_ret_rsp_t rsp;
+    int          handle;
+    bit          frame;
+  } ret_due_t;
+
+  ret_due_t ret_due              [    $];
+  int       ret_open             [CELLS];
+  int       ret_requests = 0;
+  int       ret_held_checks = 0;
+  int       got_ack_ahead = 0;
+  int       got_stripped = 0;
+  int       got_slides = 0;
+  int       got_window_drops = 0;
+  int       got_full_drops = 0;
+
+  function automatic byte frame_byte(int handle, int index);
+    int page = pages_of[handle][index/PAGE_BYTES];
+    return byte'(page_beats[page][(index%PAGE_BYTES)/BEAT_BYTES][8*(index%BEAT_BYTES)+:8]);
+  endfunction
+
+  function automatic void check_ret_req(hd_ret_req_t q);
+    int flow_cell = q.cell_index;
+    ret_item_t want;
+    if (ret_plan[flow_cell].size() == 0) begin
+      $display("ERROR: ", "unexpected retained-store request %p", q);
+      errors++;
+      return;
+    end
+    want = ret_plan[flow_cell].pop_front();
+    if (q.op != want.op || q.seq != want.seq || (want.op inside {RET_APPEND, RET_COMPARE} &&
+        q.length != LEN_W'(want.length)) || q.span !== want.span) begin
+      $display("ERROR: ", "cell %0d retained-store request\n  got  %s seq %h length %0d %p",
+               flow_cell, q.op.name(), q.seq, q.length, q.span);
+      $display("  want %s seq %h length %0d %p", want.op.name(), want.seq, want.length, want.span);
+      errors++;
+    end
+    if (want.op inside {RET_APPEND, RET_COMPARE}) begin
+      if (!pages_of.exists(q.handle)) begin
+        $display("ERROR: ", "cell %0d %s names handle %0d, which holds no frame", flow_cell,
+                 q.op.name(), q.handle);
+        errors++;
+      end else begin
+        for (int i = 0; i < want.bytes.size(); i++) begin
+          if (frame_byte(q.handle, int'(q.offset) + i) != want.bytes[i]) begin
+            $display("ERROR: ", "cell %0d %s byte %0d at frame offset %0d differs", flow_cell,
+                     q.op.name(), i, int'(q.offset) + i);
+            errors++;
+            break;
+          end
+        end
+      end
+    end
+    if (ret_open[flow_cell] != 0) begin
+      $display("ERROR: ", "cell %0d sent a second retained-store request", flow_cell);
+      errors++;
+    end
+    ret_open[flow_cell]++;
+    ret_due.push_back('{due: cycle + $urandom_range(2, 40), rsp: want.rsp, handle: q.handle,
+                      frame: want.op inside {RET_APPEND, RET_COMPARE}});
+  endfunction
+
+  always @(posedge clk) begin
+    ret_bus.req_ready <= rst_n && ($urandom_range(0, 2) != 0);
+    ret_bus.rsp_valid <= 1'b0;
+    if (rst_n) begin
+      got_ack_ahead += int'(stat_ack_ahead);
+      got_stripped += int'(stat_stripped);
+      got_slides += int'(stat_slide);
+      got_window_drops += int'(stat_window_drop);
+      got_full_drops += int'(stat_full_drop);
+    end
+    if (rst_n && ret_bus.req_valid && ret_bus.req_ready) begin
+      ret_requests++;
+      check_ret_req(ret_bus.req);
+    end
+    if (rst_n) begin
+      automatic int ready[$] = ret_due.find_index(x) with (x.due <= cycle);
+      if (ready.size() != 0) begin
+        automatic int pick = ready[$urandom_range(0, ready.size()-1)];
+        automatic ret_due_t answer = ret_due[pick];
+        ret_due.delete(pick);
+        if (answer.frame) begin
+          ret_held_checks++;
+          if (!pages_of.exists(answer.handle)) begin
+            $display("ERROR: ", "cell %0d frame %0d left before its retained-store answer",
+                     answer.rsp.cell_index, answer.handle);
+            errors++;
+          end
+        end
+        ret_open[answer.rsp.cell_index]--;
+        ret_bus.rsp_valid <= 1'b1;
+        ret_bus.rsp       <= answer.rsp;
+      end
+    end
+  end
+
+  function automatic void check_ret();
+    for (int flow_cell = 0; flow_cell < CELLS; flow_cell++) begin
+      if (ret_plan[flow_cell].size() != 0 || ret_force[flow_cell].size() != 0) begin
+        $display("ERROR: ",
+                 "cell %0d: %0d retained-store requests not sent, %0d forced answers unused",
+                 flow_cell, ret_plan[flow_cell].size(), ret_force[flow_cell].size());
+        foreach (ret_plan[flow_cell][i]) begin
+          $display("  missing %s seq %h length %0d", ret_plan[flow_cell][i].op.name(),
+                   ret_plan[flow_cell][i].seq, ret_plan[flow_cell][i].length);
+        end
+        errors++;
+      end
+    end
+    if (ret_due.size() != 0) begin
+      $display("ERROR: ", "retained-store answers still due");
+      errors++;
+    end
+    if (got_ack_ahead != expect_ack_ahead || got_stripped != expect_stripped ||
+        got_slides != expect_slides || got_window_drops != expect_window_drops ||
+        got_full_drops != expect_full_drops) begin
+      $display("ERROR: ", "retained counters: ack ahead %0d/%0d, stripped %0d/%0d, slides %0d/%0d",
+               got_ack_ahead, expect_ack_ahead, got_stripped, expect_stripped, got_slides,
+               expect_slides);
+      $display("ERROR: ", "retained counters: window drops %0d/%0d, full drops %0d/%0d",
+               got_window_drops, expect_window_drops, got_full_drops, expect_full_drops);
+      errors++;
+    end
+    $display("retained store: %0d requests, %0d answers checked against a held frame",
+             ret_requests, ret_held_checks);
+    $display(
+        "retained counters: ack ahead %0d, stripped %0d, slides %0d, window drops %0d, full drops %0d",
+        got_ack_ahead, got_stripped, got_slides, got_window_drops, got_full_drops);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
 
@@ -1277,7 +1700,8 @@ module hd_engine_tb
     int quiet = 0;
     while (quiet < 200) begin
       @(posedge clk);
-      quiet = (idle && expect_cpl.size() == 0 && !hit_bus.valid && !event_bus.valid) ? quiet + 1 : 0;
+      quiet = (idle && expect_cpl.size() == 0 && !hit_bus.valid && !event_bus.valid &&
+               ret_due.size() == 0) ? quiet + 1 : 0;
     end
   endtask
 
@@ -1530,7 +1954,7 @@ module hd_engine_tb
     logic [31:0] b = 32'h5555_0000;
     hd_record_t rec = established_record(flow_cell, a, b);
     // The receiver has advertised 2000 bytes
-    rec.state_line.dir0.window_edge = a + 1 + 2000;
+    rec.state_line.dir0.window = 16'd2000;
     model_start(flow_cell, rec);
     deliver(flow_cell, CTX_FROM_HBM, rec, 1, 99);
     append_random(part, 400, "attackevil");
@@ -1726,7 +2150,7 @@ module hd_engine_tb
     rec = established_record(flow_cell, 32'hFFFF_F000, 32'h1234_5678);
     rec.state_line.dir1.next_seq = 32'h1234_5678 - 32'd64;
     rec.state_line.dir1.wrap = WRAP_W'(5);
-    rec.state_line.dir1.window_edge = 32'h1234_5678 - 32'd64 + 32'd65535;
+    rec.state_line.dir1.window = 16'hFFFF;
     model_start(flow_cell, rec);
     deliver(flow_cell, CTX_FROM_HBM, rec, 1, 21);
     stream_pair(flow_cell, 32'hFFFF_F000, 32'h1234_5678 - 32'd65, 9000, 3000, 100, 900);
@@ -1743,7 +2167,7 @@ module hd_engine_tb
     int flow_cell = 7;
     hd_record_t rec;
     rec = established_record(flow_cell, 32'h10, 32'h20);
-    rec.state_line.last_time = time_ns;
+    rec.state_line.last_time = line_stamp(time_ns);
     model_start(flow_cell, rec);
     deliver(flow_cell, CTX_FROM_HBM, rec, 1, 30);
     // Active, then idle past the established timeout
@@ -1751,7 +2175,8 @@ module hd_engine_tb
         flow_cell: flow_cell,
         verdict: VERDICT_FORWARD,
         active: 1,
-        has_frame: 0
+        has_frame: 0,
+        strip: 0
     };
     expect_order[flow_cell].push_back(17);
     send_task(flow_cell, TASK_EXPIRY, 17);
@@ -1760,7 +2185,8 @@ module hd_engine_tb
         flow_cell: flow_cell,
         verdict: VERDICT_FORWARD,
         active: 1,
-        has_frame: 0
+        has_frame: 0,
+        strip: 0
     };
     expect_order[flow_cell].push_back(18);
     send_task(flow_cell, TASK_RELEASE, 18);
@@ -1770,7 +2196,8 @@ module hd_engine_tb
         flow_cell: flow_cell,
         verdict: VERDICT_FORWARD,
         active: 0,
-        has_frame: 0
+        has_frame: 0,
+        strip: 0
     };
     expect_order[flow_cell].push_back(19);
     send_task(flow_cell, TASK_EXPIRY, 19);
@@ -1786,7 +2213,7 @@ module hd_engine_tb
   task automatic expire_cell(int flow_cell, int tag);
     hd_record_t rec;
     rec = established_record(flow_cell, 32'h100 * flow_cell, 32'h900 * flow_cell);
-    rec.state_line.last_time = time_ns;
+    rec.state_line.last_time = line_stamp(time_ns);
     model_start(flow_cell, rec);
     deliver(flow_cell, CTX_FROM_HBM, rec, 1, 40 + flow_cell);
     time_ns = time_ns + 64'(cfg.timeout_established) * 64'd1024 + 64'd10;
@@ -1794,7 +2221,8 @@ module hd_engine_tb
         flow_cell: flow_cell,
         verdict: VERDICT_FORWARD,
         active: 0,
-        has_frame: 0
+        has_frame: 0,
+        strip: 0
     };
     expect_order[flow_cell].push_back(tag);
     send_task(flow_cell, TASK_EXPIRY, tag);
@@ -1811,7 +2239,8 @@ module hd_engine_tb
         flow_cell: flow_cell,
         verdict: VERDICT_FORWARD,
         active: 1,
-        has_frame: 1
+        has_frame: 1,
+        strip: 0
     };
   endtask
 
@@ -1819,8 +2248,290 @@ module hd_engine_tb
     hd_dir_state_t own = dir ? rec.state_line.dir1 : rec.state_line.dir0;
     hd_dir_state_t other = dir ? rec.state_line.dir0 : rec.state_line.dir1;
     return rec.state_line.state != FLOW_CLOSED && own.packets == 1 && other.packets == 0 &&
-        rec.key_line.created == 64'(stamp) && rec.state_line.last_time == 64'(stamp);
+        rec.key_line.created == 64'(stamp) && rec.state_line.last_time == line_stamp(
+        64'(stamp)
+    );
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Retained copy scenarios
+  // ---------------------------------------------------------------------------
+
+  task automatic send_part(int flow_cell, bit dir, logic [31:0] seq, logic [31:0] ack,
+                           byte stream[$], int from, int count, logic [7:0] flags = 8'h18);
+    byte part[$];
+    int handle;
+    slice(stream, from, count, part);
+    send_segment(flow_cell, dir, seq, ack, flags, part, 1, 65535, 1, handle);
+  endtask
+
+  task automatic send_changed(int flow_cell, bit dir, logic [31:0] seq, logic [31:0] ack,
+                              byte stream[$], int from, int count, int at);
+    byte part[$];
+    int handle;
+    slice(stream, from, count, part);
+    part[at] = part[at] ^ 8'h20;
+    send_segment(flow_cell, dir, seq, ack, 8'h18, part, 1, 65535, 1, handle);
+  endtask
+
+  task automatic send_empty(int flow_cell, bit dir, logic [31:0] seq, logic [31:0] ack,
+                            logic [7:0] flags = 8'h10);
+    byte none[$];
+    int handle;
+    send_segment(flow_cell, dir, seq, ack, flags, none, 1, 65535, 1, handle);
+  endtask
+
+  task automatic scenario_ret_classes();
+    int flow_cell = 3;
+    byte stream[$];
+    logic [31:0] a = 32'h7000_0000;
+    logic [31:0] b = 32'h7100_0000;
+    model_start(flow_cell, established_record(flow_cell, a, b));
+    deliver(flow_cell, CTX_FROM_HBM, model_rec[flow_cell], 1, 33);
+    append_random(stream, 3000, "xyz");
+    place(stream, 520, "evil");
+    place(stream, 1450, "attack");
+    place(stream, 130, "evil");
+    place(stream, 610, "cat");
+
+    // In order: appended and scanned
+    send_part(flow_cell, 0, a + 1, b + 1, stream, 0, 1000);
+    send_part(flow_cell, 0, a + 1 + 1000, b + 1, stream, 1000, 500);
+    send_empty(flow_cell, 1, b + 1, a + 1 + 400);
+
+    // At or above the acknowledgement point: compared; a changed copy is dropped
+    send_part(flow_cell, 0, a + 1 + 500, b + 1, stream, 500, 200);
+    send_changed(flow_cell, 0, a + 1 + 450, b + 1, stream, 450, 100, 30);
+
+    // Straddling the acknowledgement point, wholly below it, and a keep-alive
+    send_part(flow_cell, 0, a + 1 + 300, b + 1, stream, 300, 120);
+    send_part(flow_cell, 0, a + 1 + 100, b + 1, stream, 100, 100);
+    send_part(flow_cell, 0, a + 1 + 1499, b + 1, stream, 1499, 1, 8'h10);
+
+    // Across the scan point: compared below it, appended and scanned above it
+    send_part(flow_cell, 0, a + 1 + 1400, b + 1, stream, 1400, 200);
+
+    // A read error is forwarded with a gap alert; a busy store drops
+    ret_force[flow_cell].push_back(RET_ERROR);
+    send_part(flow_cell, 0, a + 1 + 600, b + 1, stream, 600, 50);
+    ret_force[flow_cell].push_back(RET_BUSY);
+    send_part(flow_cell, 0, a + 1 + 600, b + 1, stream, 600, 50);
+
+    // No payload below the scan point: forwarded as it is
+    send_empty(flow_cell, 0, a + 1 + 800, b + 1);
+    wait_quiet();
+    check_hits(flow_cell);
+    check_record(flow_cell);
+  endtask
+
+  task automatic scenario_ret_ack();
+    int flow_cell = 4;
+    byte stream[2][$];
+    logic [31:0] a = 32'h0123_4000;
+    logic [31:0] b = 32'h89AB_C000;
+    model_start(flow_cell, established_record(flow_cell, a, b));
+    deliver(flow_cell, CTX_FROM_HBM, model_rec[flow_cell], 1, 44);
+    append_random(stream[0], 2000, "xyz");
+    append_random(stream[1], 1500, "xyz");
+    place(stream[1], 650, "kill");
+
+    send_part(flow_cell, 0, a + 1, b + 1, stream[0], 0, 800);
+    send_part(flow_cell, 1, b + 1, a + 1 + 800, stream[1], 0, 600);
+    send_part(flow_cell, 0, a + 1 + 800, b + 1 + 300, stream[0], 800, 800);
+
+    // An acknowledgement above the other direction's scan point is dropped
+    // and moves nothing; its payload is not scanned
+    send_part(flow_cell, 1, b + 1 + 600, a + 1 + 1700, stream[1], 600, 100);
+
+    // A segment dropped by the store moves no acknowledgement point
+    ret_force[flow_cell].push_back(RET_BUSY);
+    send_part(flow_cell, 1, b + 1 + 400, a + 1 + 1600, stream[1], 400, 100);
+
+    // A forwarded one does; an older acknowledgement moves nothing
+    send_part(flow_cell, 1, b + 1 + 600, a + 1 + 1600, stream[1], 600, 300);
+    send_part(flow_cell, 0, a + 1 + 1600, b + 1 + 100, stream[0], 1600, 100);
+    send_part(flow_cell, 0, a + 1 + 1700, b + 1 + 900, stream[0], 1700, 300);
+    wait_quiet();
+    check_hits(flow_cell);
+    check_record(flow_cell);
+  endtask
+
+  task automatic scenario_ret_window();
+    int flow_cell = 6;
+    byte stream[$];
+    flow_item run;
+    byte part[$];
+    logic [31:0] a = 32'h0800_0FFF;
+    logic [31:0] b = 32'h0900_0000;
+    cfg.retain_window = RET_WINDOW_W'(2);
+    model_start(flow_cell, established_record(flow_cell, a, b));
+    deliver(flow_cell, CTX_FROM_HBM, model_rec[flow_cell], 1, 66);
+    append_random(stream, 24000, "xyz");
+    place(stream, 8390, "evil");
+    place(stream, 12286, "cat");
+
+    // Two pages from the acknowledgement point's page on; the third is refused
+    for (int at = 0; at < 8400; at += 1400) begin
+      send_part(flow_cell, 0, a + 1 + at, b + 1, stream, at, 1400);
+    end
+    send_empty(flow_cell, 1, b + 1, a + 1 + 4096);
+    send_part(flow_cell, 0, a + 1 + 7000, b + 1, stream, 7000, 1400);
+
+    // No page free: dropped, then taken on the retransmission
+    ret_force[flow_cell].push_back(RET_FULL);
+    send_part(flow_cell, 0, a + 1 + 8400, b + 1, stream, 8400, 1400);
+    send_part(flow_cell, 0, a + 1 + 8400, b + 1, stream, 8400, 1400);
+    wait_quiet();
+
+    // Read-back frames are always delivered: the first slides the
+    // acknowledgement point by whole pages, the second can't be kept at all
+    plan_hold(flow_cell, HOLD_HELD, 7);
+    send_part(flow_cell, 0, a + 1 + 10000, b + 1, stream, 10000, 600);
+    run = plan_flow(flow_cell, SEGRSP_RUN, 0);
+    slice(stream, 10000, 2400, part);
+    plan_frame(run, 0, a + 1 + 10000, part, 0);
+    slice(stream, 12400, 8200, part);
+    plan_frame(run, 0, a + 1 + 12400, part, 0);
+    plan_end(run, 0);
+    send_part(flow_cell, 0, a + 1 + 9800, b + 1, stream, 9800, 200);
+    wait_quiet();
+
+    // The span starts again from the new scan point
+    send_part(flow_cell, 0, a + 1 + 20600, b + 1, stream, 20600, 1000);
+    send_part(flow_cell, 0, a + 1 + 20000, b + 1, stream, 20000, 100);
+    wait_quiet();
+    check_hits(flow_cell);
+    check_record(flow_cell);
+  endtask
+
+  task automatic scenario_ret_wrap();
+    int flow_cell = 7;
+    byte stream[$];
+    logic [31:0] a = 32'hFFFF_F800;
+    logic [31:0] b = 32'hFFFF_FFF0;
+    model_start(flow_cell, established_record(flow_cell, a, b));
+    deliver(flow_cell, CTX_FROM_HBM, model_rec[flow_cell], 1, 77);
+    append_random(stream, 4000, "xyz");
+    place(stream, 2045, "attack");
+
+    // Sequence numbers, pages and the acknowledgement point cross 2^32
+    for (int at = 0; at < 3000; at += 700) begin
+      send_part(flow_cell, 0, a + 1 + at, b + 1, stream, at, at + 700 > 3000 ? 3000 - at : 700);
+    end
+    send_empty(flow_cell, 1, b + 1, a + 1 + 2100);
+    send_part(flow_cell, 0, a + 1 + 2100, b + 1, stream, 2100, 500);
+    send_changed(flow_cell, 0, a + 1 + 2200, b + 1, stream, 2200, 300, 299);
+    send_part(flow_cell, 0, a + 1 + 1900, b + 1, stream, 1900, 400);
+    send_part(flow_cell, 0, a + 1 + 2999, b + 1, stream, 2999, 1, 8'h10);
+    send_part(flow_cell, 0, a + 1 + 2900, b + 1, stream, 2900, 400);
+    send_empty(flow_cell, 1, b + 1, a + 1 + 3400);
+    send_empty(flow_cell, 1, b + 1, a + 1 + 3300);
+    wait_quiet();
+    check_hits(flow_cell);
+    check_record(flow_cell);
+  endtask
+
+  // Expected span of an aged direction, as the completion carries it
+  function automatic void model_ret_age(int flow_cell, int tag);
+    hd_ret_done_t done = '0;
+    for (int d = 0; d < 2; d++) begin
+      hd_dir_state_t dir_state = d ? model_rec[flow_cell].state_line.dir1 :
+          model_rec[flow_cell].state_line.dir0;
+      if (cfg.retain_age != 0 && dir_state.retainer != 0 &&
+          RET_TICK_W'(ret_tick - dir_state.ack_tick) >= cfg.retain_age) begin
+        done.released[d] = 1'b1;
+        done.span[d] = span_of(dir_state);
+        dir_state.retainer = '0;
+        dir_state.scan_page = '0;
+        dir_state.ack_distance = '0;
+        retained[flow_cell][d].delete();
+      end
+      if (d) model_rec[flow_cell].state_line.dir1 = dir_state;
+      else model_rec[flow_cell].state_line.dir0 = dir_state;
+    end
+    expect_ret_done[tag] = done;
+    expect_cpl[1000000+tag] = '{
+        flow_cell: flow_cell,
+        verdict: VERDICT_FORWARD,
+        active: 1,
+        has_frame: 0,
+        strip: 0
+    };
+    expect_order[flow_cell].push_back(tag);
+  endfunction
+
+  task automatic scenario_ret_teardown();
+    byte stream[$];
+    logic [31:0] a = 32'h5000_0000;
+    logic [31:0] b = 32'h6000_0000;
+    append_random(stream, 2000, "xyz");
+
+    // An RST at the scan point ends the flow, and both spans are released
+    model_start(8, established_record(8, a, b));
+    deliver(8, CTX_FROM_HBM, model_rec[8], 1, 88);
+    send_part(8, 0, a + 1, b + 1, stream, 0, 500);
+    send_part(8, 1, b + 1, a + 1 + 200, stream, 500, 300);
+    send_empty(8, 0, a + 1 + 500, b + 1 + 100);
+    send_empty(8, 0, a + 1 + 500, b + 1 + 100, 8'h14);
+    wait_quiet();
+    check_record(8);
+
+    // A FIN each way: the acknowledgement of each FIN empties its span
+    model_start(10, established_record(10, a, b));
+    deliver(10, CTX_FROM_HBM, model_rec[10], 1, 100);
+    send_part(10, 0, a + 1, b + 1, stream, 0, 700);
+    send_part(10, 1, b + 1, a + 1 + 300, stream, 700, 400);
+    send_empty(10, 0, a + 1 + 700, b + 1 + 400, 8'h11);
+    send_empty(10, 1, b + 1 + 400, a + 1 + 701, 8'h11);
+    send_empty(10, 0, a + 1 + 701, b + 1 + 401);
+    wait_quiet();
+    check_record(10);
+
+    // Expiry ends the flow and releases what is left
+    model_start(12, established_record(12, a, b));
+    model_rec[12].state_line.last_time = line_stamp(time_ns);
+    deliver(12, CTX_FROM_HBM, model_rec[12], 1, 120);
+    send_part(12, 0, a + 1, b + 1, stream, 0, 900);
+    wait_quiet();
+    time_ns = time_ns + 64'(cfg.timeout_established) * 64'd1024 + 64'd10;
+    expect_cpl[1000000+21] = '{
+        flow_cell: 12,
+        verdict: VERDICT_FORWARD,
+        active: 0,
+        has_frame: 0,
+        strip: 0
+    };
+    expect_order[12].push_back(21);
+    model_rec[12].state_line.state = FLOW_CLOSED;
+    model_ret_release(12);
+    send_task(12, TASK_EXPIRY, 21);
+    wait_quiet();
+    check_record(12);
+
+    // RETAIN_AGE: a direction is released once its point is that old
+    cfg.retain_age = RET_TICK_W'(3);
+    model_start(14, established_record(14, a, b));
+    deliver(14, CTX_FROM_HBM, model_rec[14], 1, 140);
+    send_part(14, 0, a + 1, b + 1, stream, 0, 600);
+    send_part(14, 1, b + 1, a + 1 + 100, stream, 600, 200);
+    wait_quiet();
+    ret_tick = ret_tick + RET_TICK_W'(2);
+    model_ret_age(14, 31);
+    send_task(14, TASK_RET_AGE, 31);
+    wait_quiet();
+    send_empty(14, 1, b + 1 + 200, a + 1 + 300);
+    wait_quiet();
+    ret_tick = ret_tick + RET_TICK_W'(1);
+    model_ret_age(14, 32);
+    send_task(14, TASK_RET_AGE, 32);
+    wait_quiet();
+    check_record(14);
+
+    // Later retransmissions of the released direction are stripped
+    send_part(14, 1, b + 1 + 50, a + 1 + 300, stream, 650, 100);
+    wait_quiet();
+    check_record(14);
+  endtask
 
   task automatic scenario_expiry_rejoin();
     hd_snapshot_t first;
@@ -1840,7 +2551,11 @@ module hd_engine_tb
     snapshot(5, first);
     if (first.record.state_line.state != FLOW_CLOSED ||
         first.record.state_line.dir0.packets != 1 ||
-        first.record.state_line.last_time != 64'(stamp)) begin
+        dir_bytes(
+            first.record.state_line.dir0
+        ) != 24 || first.record.state_line.last_time != line_stamp(
+            64'(stamp)
+        )) begin
       $display("ERROR: ", "frame before the snapshot not in the closed context %p",
                first.record.state_line);
       errors++;
@@ -2212,7 +2927,7 @@ module hd_engine_tb
     logic [31:0] p = 32'h0000_1001;
     logic [31:0] q = 32'hFFFF_FFF1;
     rec = established_record(flow_cell, 32'h0000_1000, 32'hFFFF_FFF0);
-    rec.state_line.last_time = time_ns;
+    rec.state_line.last_time = line_stamp(time_ns);
     model_start(flow_cell, rec);
     deliver(flow_cell, CTX_FROM_HBM, rec, 1, 91);
 
@@ -2256,7 +2971,8 @@ module hd_engine_tb
         flow_cell: flow_cell,
         verdict: VERDICT_FORWARD,
         active: 0,
-        has_frame: 0
+        has_frame: 0,
+        strip: 0
     };
     expect_order[flow_cell].push_back(21);
     send_task(flow_cell, TASK_EXPIRY, 21);
@@ -2280,7 +2996,7 @@ module hd_engine_tb
     rec = established_record(flow_cell, p + 32'd299, 32'h5000_0000);
     rec.state_line.dir0.next_seq = p;
     rec.state_line.dir0.wrap = WRAP_W'(2);
-    rec.state_line.dir0.window_edge = p + 32'd65535;
+    rec.state_line.dir0.window = 16'hFFFF;
     model_start(flow_cell, rec);
     deliver(flow_cell, CTX_FROM_HBM, rec, 1, 90);
     // Patterns across the in-order segment and the first read-back frame,
@@ -2350,7 +3066,8 @@ module hd_engine_tb
         flow_cell: flow_cell,
         verdict: VERDICT_FORWARD,
         active: 1,
-        has_frame: 0
+        has_frame: 0,
+        strip: 0
     };
     expect_order[flow_cell].push_back(3);
     send_task(flow_cell, TASK_EVICT, 3);
@@ -2363,7 +3080,8 @@ module hd_engine_tb
         flow_cell: flow_cell,
         verdict: VERDICT_FORWARD,
         active: 1,
-        has_frame: 0
+        has_frame: 0,
+        strip: 0
     };
     expect_order[flow_cell].push_back(5);
     send_task(flow_cell, TASK_EVICT, 5);
@@ -2413,6 +3131,11 @@ module hd_engine_tb
       "synack":        scenario_synack();
       "store":         scenario_store();
       "expiry_rejoin": scenario_expiry_rejoin();
+      "ret_classes":   scenario_ret_classes();
+      "ret_ack":       scenario_ret_ack();
+      "ret_window":    scenario_ret_window();
+      "ret_wrap":      scenario_ret_wrap();
+      "ret_teardown":  scenario_ret_teardown();
       default: begin
         $display("ERROR: ", "unknown scenario %s", TEST);
         errors++;
@@ -2430,6 +3153,10 @@ module hd_engine_tb
     cfg.timeout_closing = 32'd50_000;
     cfg.timeout_closed = 32'd10_000;
     cfg.timeout_udp = 32'd200_000;
+    cfg.retain_window = RET_WINDOW_W'(RET_WINDOW_MAX);
+    cfg.retain_age = '0;
+    ret_tick = RET_TICK_W'(8'h5A);
+    ret_bus.rsp = '0;
     time_ns = 64'd1000;
     load_number = '0;
     task_bus.valid = 1'b0;
@@ -2470,6 +3197,7 @@ module hd_engine_tb
     wait_quiet();
     check_counters();
     check_store();
+    check_ret();
 
     if (errors == 0) begin
       $display("RESULT: PASS engine_%s", TEST);
