@@ -24,15 +24,22 @@ module hd_bind
     hd_ctl_done_if.src ctl_done,
 
     // Write-back
-    hd_wb_cmd_if.dst     wb_cmd,
-    hd_snap_if.client    snap    [ENGINES],
-    hd_mem_if.client     mem,
-    hd_ftab_wb_if.client ftab_wb,
-    hd_teardown_if.src   teardown,
-    hd_wb_done_if.src    wb_done,
+           hd_wb_cmd_if.dst                     wb_cmd,
+           hd_snap_if.client                    snap               [ENGINES],
+           hd_mem_if.client                     mem,
+           hd_ftab_wb_if.client                 ftab_wb,
+           hd_teardown_if.src                   teardown,
+           hd_wb_done_if.src                    wb_done,
+    // Held segments of a flow whose insert was refused
+    output logic                                seg_release_valid,
+    input  logic                                seg_release_ready,
+    output logic                [ HOLDER_W-1:0] seg_release_holder,
+    output logic                [FLOW_ID_W-1:0] seg_release_flow_id,
+    output logic                [    SEQ_W-1:0] seg_release_point0,
+    output logic                [    SEQ_W-1:0] seg_release_point1,
     // Only the engine and cell of a delivery are used
     /* verilator lint_off UNUSEDSIGNAL */
-    hd_ctx_dlv_if.dst    ctx_dlv,
+           hd_ctx_dlv_if.dst                    ctx_dlv,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Statistics
@@ -134,6 +141,12 @@ module hd_bind
       .teardown_valid  (teardown.valid),
       .teardown_ready  (teardown.ready),
       .teardown_notice (teardown.notice),
+      .release_valid   (seg_release_valid),
+      .release_ready   (seg_release_ready),
+      .release_holder  (seg_release_holder),
+      .release_flow_id (seg_release_flow_id),
+      .release_point0  (seg_release_point0),
+      .release_point1  (seg_release_point1),
       .done_valid      (wb_done.valid),
       .done            (wb_done.done),
       .stat_state_write(stat_state_write),

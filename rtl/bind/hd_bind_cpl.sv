@@ -124,9 +124,9 @@ module hd_bind_cpl
       expire_valid    <= 1'b0;
       stat_completion <= 1'b0;
     end else begin
-      ref_valid       <= head_pop && !head.readback;
-      ctl_valid       <= head_pop && !head.readback && (head.kind != TASK_PACKET);
-      expire_valid    <= head_pop && !head.readback && (head.kind == TASK_EXPIRY) && !head.flow_active;
+      ref_valid <= head_pop && !head.readback;
+      ctl_valid <= head_pop && !head.readback && (head.kind != TASK_PACKET);
+      expire_valid <= head_pop && !head.readback && (head.kind == TASK_EXPIRY) && !head.flow_active;
       stat_completion <= head_pop;
     end
   end
@@ -138,7 +138,8 @@ module hd_bind_cpl
           kind: head.kind,
           tag: head.handle,
           found: 1'b1,
-          flow_active: head.flow_active
+          flow_active: head.flow_active,
+          ret: head.ret
       };
       expire_engine <= head.engine;
       expire_cell <= head.cell_index;

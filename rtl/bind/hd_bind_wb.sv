@@ -60,6 +60,14 @@ module hd_bind_wb
     input  logic         teardown_ready,
     output hd_teardown_t teardown_notice,
 
+    // Releases of held segments after a refused insert
+    output logic                 release_valid,
+    input  logic                 release_ready,
+    output logic [ HOLDER_W-1:0] release_holder,
+    output logic [FLOW_ID_W-1:0] release_flow_id,
+    output logic [    SEQ_W-1:0] release_point0,
+    output logic [    SEQ_W-1:0] release_point1,
+
     // Results
     output logic        done_valid,
     output hd_wb_done_t done,
@@ -94,6 +102,7 @@ module hd_bind_wb
   logic       [ENTRIES-1:0]             result_ready;
   logic       [ENTRIES-1:0]             result_sent;
   logic       [ENTRIES-1:0]             notice_pending;
+  logic       [ENTRIES-1:0]             release_pending;
   logic       [ENTRIES-1:0]             result_slot_valid;
   logic       [ENTRIES-1:0][SLOT_W-1:0] result_slot;
 
@@ -342,12 +351,18 @@ module hd_bind_wb
   logic [   ID_W-1:0] notice_head;
   logic               notice_fire;
   logic               notice_queue_ready;
+  logic               release_head_valid;
+  logic [   ID_W-1:0] release_head;
+  logic               release_fire;
+  logic               release_queue_ready;
+  logic               release_push;
   logic [ENTRIES-1:0] table_sent;
   logic [   ID_W-1:0] answer_id;
 
   assign mem_fire    = mem_req_valid && mem_req_ready;
   assign table_fire  = ftab_req_valid && ftab_req_ready;
   assign notice_fire = teardown_valid && teardown_ready;
+  assign release_fire = release_valid && release_ready;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // Each queue holds an entry at most once, so none of them can refuse
@@ -393,6 +408,21 @@ module hd_bind_wb
       .out_valid(notice_head_valid),
       .out_ready(notice_fire),
       .out_data (notice_head),
+      .count    ()
+  );
+
+  hd_fifo #(
+      .WIDTH(ID_W),
+      .DEPTH(ENTRIES)
+  ) u_release_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (release_push),
+      .in_ready (release_queue_ready),
+      .in_data  (answer_id),
+      .out_valid(release_head_valid),
+      .out_ready(release_fire),
+      .out_data (release_head),
       .count    ()
   );
 
@@ -474,6 +504,21 @@ module hd_bind_wb
       };
 
   // ---------------------------------------------------------------------------
+  // Release of held segments
+  // ---------------------------------------------------------------------------
+
+  // A refused insert leaves no cell and no record for the flow, so no lane
+  // task can release its holder. The segment store drains it instead.
+  assign release_push = ftab_rsp_valid && ftab_rsp.table_full &&
+      record[answer_id].state_line.holder_valid;
+
+  assign release_valid = release_head_valid;
+  assign release_holder = record[release_head].state_line.holder;
+  assign release_flow_id = record[release_head].key_line.flow_id;
+  assign release_point0 = record[release_head].state_line.dir0.next_seq;
+  assign release_point1 = record[release_head].state_line.dir1.next_seq;
+
+  // ---------------------------------------------------------------------------
   // Results
   // ---------------------------------------------------------------------------
 
@@ -519,18 +564,21 @@ module hd_bind_wb
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      busy           <= '0;
-      result_ready   <= '0;
-      result_sent    <= '0;
-      notice_pending <= '0;
+      busy            <= '0;
+      result_ready    <= '0;
+      result_sent     <= '0;
+      notice_pending  <= '0;
+      release_pending <= '0;
     end else begin
       for (int id = 0; id < ENTRIES; id++) begin
         if (cmd_take && free_id == ID_W'(id)) begin
-          busy[id]           <= 1'b1;
-          result_ready[id]   <= 1'b0;
-          result_sent[id]    <= 1'b0;
-          notice_pending[id] <= 1'b0;
-        end else if (busy[id] && result_sent[id] && !notice_pending[id]) begin
+          busy[id]            <= 1'b1;
+          result_ready[id]    <= 1'b0;
+          result_sent[id]     <= 1'b0;
+          notice_pending[id]  <= 1'b0;
+          release_pending[id] <= 1'b0;
+        end else if (busy[id] && result_sent[id] && !notice_pending[id] &&
+                     !release_pending[id]) begin
           busy[id] <= 1'b0;
         end
 
@@ -549,6 +597,13 @@ module hd_bind_wb
         end
         if (notice_fire && notice_head == ID_W'(id)) begin
           notice_pending[id] <= 1'b0;
+        end
+
+        if (release_push && answer_id == ID_W'(id)) begin
+          release_pending[id] <= 1'b1;
+        end
+        if (release_fire && release_head == ID_W'(id)) begin
+          release_pending[id] <= 1'b0;
         end
       end
     end

@@ -48,6 +48,13 @@ module hd_bind_env #(
   hd_wb_done_if done_bus ();
   hd_ctx_dlv_if dlv_bus ();
 
+  logic                 seg_release_valid;
+  logic                 seg_release_ready;
+  logic [ HOLDER_W-1:0] seg_release_holder;
+  logic [FLOW_ID_W-1:0] seg_release_flow_id;
+  logic [    SEQ_W-1:0] seg_release_point0;
+  logic [    SEQ_W-1:0] seg_release_point1;
+
   hd_bind u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -63,6 +70,12 @@ module hd_bind_env #(
       .teardown        (teardown_bus),
       .wb_done         (done_bus),
       .ctx_dlv         (dlv_bus),
+      .seg_release_valid  (seg_release_valid),
+      .seg_release_ready  (seg_release_ready),
+      .seg_release_holder (seg_release_holder),
+      .seg_release_flow_id(seg_release_flow_id),
+      .seg_release_point0 (seg_release_point0),
+      .seg_release_point1 (seg_release_point1),
       .stat_completion (stat_completion),
       .stat_state_write(stat_state_write),
       .stat_teardown   (stat_teardown)
@@ -77,6 +90,7 @@ module hd_bind_env #(
   int mem_pct = 100;
   int ftab_pct = 100;
   int teardown_pct = 100;
+  int seg_release_pct = 100;
   int ftab_delay_max = 4;
   // Answer a random waiting operation instead of the oldest
   int ftab_reorder_pct = 0;
@@ -100,6 +114,15 @@ module hd_bind_env #(
   hd_ftab_wb_t  ftab_log    [      $];
   hd_teardown_t teardown_log[      $];
   hd_wb_done_t  done_log    [      $];
+
+  // Releases of held segments sent to the segment store
+  typedef struct {
+    logic [HOLDER_W-1:0]  holder;
+    logic [FLOW_ID_W-1:0] flow_id;
+    logic [SEQ_W-1:0]     point0;
+    logic [SEQ_W-1:0]     point1;
+  } seg_release_t;
+  seg_release_t seg_release_log[$];
   hd_snapshot_t snap_table  [ENGINES] [CELLS];
   // Answer of the next flow table operations: slot, or -1 for table full
   int           ftab_answer [      $];
@@ -179,7 +202,13 @@ module hd_bind_env #(
       ftab_bus.rsp_valid <= 1'b0;
       teardown_bus.ready <= 1'b0;
       mem_bus.rsp_valid  <= 1'b0;
+      seg_release_ready  <= 1'b0;
     end else begin
+      if (seg_release_valid && seg_release_ready) begin
+        seg_release_log.push_back('{seg_release_holder, seg_release_flow_id, seg_release_point0,
+                                    seg_release_point1});
+      end
+      seg_release_ready <= $urandom_range(99) < seg_release_pct;
       if (release_bus.valid && release_bus.ready) begin
         release_log.push_back('{cycle, release_bus.rel});
       end
@@ -378,6 +407,7 @@ module hd_bind_env #(
       "bind_writeback": run_writeback();
       "bind_throttle": run_throttle();
       "bind_readback": run_readback();
+      "bind_release": run_release();
       default: fail("unknown test");
     endcase
     repeat (20) @(posedge clk);

@@ -97,7 +97,7 @@ task automatic run_order();
     end
     if (entry.kind != TASK_PACKET) begin
       expected_ctl.push_back('{kind: entry.kind, tag: entry.handle, found: 1'b1,
-                             flow_active: entry.flow_active});
+                             flow_active: entry.flow_active, ret: entry.ret});
     end
   end
   if (release_index != release_log.size()) begin
@@ -297,6 +297,37 @@ task automatic check_writebacks();
     if (!found) begin
       fail("teardown notice for no closed flow");
     end
+  end
+
+  // Releases of held segments: one for every refused insert of a holding
+  // flow, in any order, and no other
+  begin
+    seg_release_t release_expected[$];
+    foreach (issued[index]) begin
+      hd_state_line_t line;
+      line = issued[index].snap.record.state_line;
+      if (expect_decision(issued[index].snap, issued[index].expired, issued[index].ended).op ==
+              WB_INSERT && issued[index].answer < 0 && line.holder_valid) begin
+        release_expected.push_back('{line.holder, issued[index].snap.record.key_line.flow_id,
+                                     line.dir0.next_seq, line.dir1.next_seq});
+      end
+    end
+    foreach (seg_release_log[index]) begin
+      int found = -1;
+      foreach (release_expected[candidate]) begin
+        if (found < 0 && release_expected[candidate] == seg_release_log[index]) found = candidate;
+      end
+      if (found < 0) begin
+        fail($sformatf("release of holder %0d for flow ID %h without a refused insert",
+                       seg_release_log[index].holder, seg_release_log[index].flow_id));
+      end else begin
+        release_expected.delete(found);
+      end
+    end
+    if (release_expected.size() != 0) begin
+      fail($sformatf("%0d releases of held segments missing", release_expected.size()));
+    end
+    $display("%s: %0d releases of held segments", TEST, seg_release_log.size());
   end
 
   foreach (by_cell_done[key]) begin
@@ -661,4 +692,34 @@ task automatic run_readback();
            "engine %0d: %0d control outcomes missing", engine, expected_ctls[engine].size()));
     end
   end
+endtask
+
+// ---------------------------------------------------------------------------
+// Release of held segments after a refused insert
+// ---------------------------------------------------------------------------
+
+// Inserts of holding and non-holding flows, refused in part, while the
+// segment store takes one release in ten cycles, so releases queue up and
+// keep their entries busy
+task automatic run_release();
+  localparam int WRITEBACKS = 120;
+  int start_count;
+  seg_release_pct = 10;
+  ftab_delay_max = 3;
+  ftab_reorder_pct = 30;
+  start_count = done_log.size();
+  for (int index = 0; index < WRITEBACKS; index++) begin
+    hd_snapshot_t snap;
+    snap = make_snapshot(FLOW_ESTABLISHED, 0, 0, 0, 0);
+    snap.record.state_line.holder_valid = (index % 3) != 2;
+    // Answers are derived from the flow ID, since they come out of order
+    snap.record.key_line.flow_id = 5 * $urandom_range(100000000) + ((index % 4 < 3) ? 0 : 1);
+    while (cmd_queue.size() > 1) @(posedge clk);
+    issue(index % ENGINES, (index / ENGINES) % CELLS, snap, 0, -2);
+    if (index % ENGINES == ENGINES - 1) wait_until_count(done_log, start_count + index + 1, 4000);
+  end
+  wait_until_count(done_log, start_count + WRITEBACKS, 8000);
+  repeat (200) @(posedge clk);
+  if (seg_release_log.size() == 0) fail("no release of held segments");
+  check_writebacks();
 endtask

@@ -11,7 +11,8 @@ BIND_TESTS := \
   bind_order:31 \
   bind_writeback:32 \
   bind_throttle:33 \
-  bind_readback:34
+  bind_readback:34 \
+  bind_release:35
 
 define bind_test
 TESTS      += $1
