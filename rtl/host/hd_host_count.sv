@@ -112,6 +112,14 @@ module hd_host_count
     increment[CNT_UNCHECKED]        = LEN_W'(seg_stat_q.unchecked);
     increment[CNT_CONFLICTS]        = LEN_W'(seg_stat_q.conflict);
     increment[CNT_SEGMENT_ERRORS]   = LEN_W'(seg_stat_q.copy_error);
+    increment[CNT_RETAIN_WINDOW]    = LEN_W'(stat_q.retain_window_drop);
+    increment[CNT_RETAIN_FULL]      = LEN_W'(stat_q.retain_full_drop);
+    increment[CNT_RETAIN_BUSY]      = LEN_W'(stat_q.retain_busy_drop);
+    increment[CNT_ACK_AHEAD]        = LEN_W'(stat_q.ack_ahead_drop);
+    increment[CNT_STRIPPED]         = LEN_W'(stat_q.stripped);
+    increment[CNT_RETAIN_CONFLICTS] = LEN_W'(stat_q.retain_conflict);
+    increment[CNT_RETAIN_RELEASES]  = LEN_W'(stat_q.retain_release);
+    increment[CNT_RETAIN_SLIDES]    = LEN_W'(stat_q.retain_slide);
     for (int class_index = 1; class_index < ERR_CLASSES; class_index++) begin
       increment[32'(CNT_ERR_BASE)+class_index] = LEN_W'(stat_q.err_class[class_index]);
     end

@@ -54,6 +54,8 @@ module hd_host_csr
 );
 
   localparam int KEY_WORDS = TOEPLITZ_KEY_W / 32;
+  localparam logic [RET_PAGE_W:0] RETAIN_PAGES_MIN = (RET_PAGE_W + 1)'(256);
+  localparam logic [RET_PAGE_W:0] RETAIN_PAGES_MAX = (RET_PAGE_W + 1)'(1 << RET_PAGE_BITS);
   localparam logic [CSR_ADDR_W-1:0] COUNTERS_END = CSR_COUNTERS + CSR_ADDR_W'(8 * COUNTERS);
 
   // ---------------------------------------------------------------------------
@@ -84,7 +86,11 @@ module hd_host_csr
   logic [  HBM_ADDR_W-1:0]       table_base;
   logic [  HBM_ADDR_W-1:0]       segment_base;
   logic [  HBM_ADDR_W-1:0]       timer_base;
-  logic [                4:0]       table_bucket_bits;
+  logic [             4:0]       table_bucket_bits;
+  logic [  HBM_ADDR_W-1:0]       retain_base;
+  logic [    RET_PAGE_W:0]       retain_pages;
+  logic [RET_WINDOW_W-1:0]       retain_window;
+  logic [  RET_TICK_W-1:0]       retain_age;
 
   // ---------------------------------------------------------------------------
   // Write channel
@@ -162,6 +168,13 @@ module hd_host_csr
     return data[4:0];
   endfunction
 
+  // Page counts outside 256 to 2^20 are clamped into it
+  function automatic logic [RET_PAGE_W:0] retain_pages_of(logic [31:0] data);
+    if (data < 32'(RETAIN_PAGES_MIN)) return RETAIN_PAGES_MIN;
+    if (data > 32'(RETAIN_PAGES_MAX)) return RETAIN_PAGES_MAX;
+    return data[RET_PAGE_W:0];
+  endfunction
+
   logic        write_ctrl;
   logic [31:0] ctrl_written;
   logic [ 4:0] clear_bits;
@@ -210,6 +223,10 @@ module hd_host_csr
       segment_base      <= '0;
       timer_base        <= '0;
       table_bucket_bits <= 5'(BUCKET_BITS);
+      retain_base       <= '0;
+      retain_pages      <= RETAIN_PAGES_MAX;
+      retain_window     <= RET_WINDOW_W'(RET_WINDOW_MAX);
+      retain_age        <= '0;
       ring_base         <= '0;
       ring_size_log2    <= '0;
       ring_prod_address <= '0;
@@ -248,7 +265,8 @@ module hd_host_csr
         CSR_TIMER_BASE_LO: timer_base[31:0] <= merge(timer_base[31:0], write_data, write_mask);
         CSR_TIMER_BASE_HI:
         timer_base[39:32] <= 8'(merge(32'(timer_base[39:32]), write_data, write_mask));
-        CSR_TABLE_BUCKETS: table_bucket_bits <= bucket_bits_of(merge(32'(table_bucket_bits), write_data, write_mask));
+        CSR_TABLE_BUCKETS:
+        table_bucket_bits <= bucket_bits_of(merge(32'(table_bucket_bits), write_data, write_mask));
         CSR_HIT_BASE_LO: ring_base[0][31:0] <= merge(ring_base[0][31:0], write_data, write_mask);
         CSR_HIT_BASE_HI: ring_base[0][63:32] <= merge(ring_base[0][63:32], write_data, write_mask);
         CSR_HIT_SIZE:
@@ -269,6 +287,16 @@ module hd_host_csr
         CSR_EVT_CONS: ring_cons[1] <= merge(ring_cons[1], write_data, write_mask);
         CSR_LOAD_ADDR_LO: load_address[31:0] <= merge(load_address[31:0], write_data, write_mask);
         CSR_LOAD_ADDR_HI: load_address[63:32] <= merge(load_address[63:32], write_data, write_mask);
+        // The base is 4 KB aligned, so its low 12 bits read as zero
+        CSR_RETAIN_BASE_LO:
+        retain_base[31:0] <= merge(retain_base[31:0], write_data, write_mask) & ~32'hFFF;
+        CSR_RETAIN_BASE_HI:
+        retain_base[39:32] <= 8'(merge(32'(retain_base[39:32]), write_data, write_mask));
+        CSR_RETAIN_PAGES:
+        retain_pages <= retain_pages_of(merge(32'(retain_pages), write_data, write_mask));
+        CSR_RETAIN_WINDOW:
+        retain_window <= RET_WINDOW_W'(merge(32'(retain_window), write_data, write_mask));
+        CSR_RETAIN_AGE: retain_age <= RET_TICK_W'(merge(32'(retain_age), write_data, write_mask));
         default: begin
           for (int word = 0; word < KEY_WORDS; word++) begin
             if (write_address == CSR_TOEPLITZ_KEY + CSR_ADDR_W'(4 * word)) begin
@@ -410,7 +438,7 @@ module hd_host_csr
   logic                       rvalid_next;
 
   // The read ready is a register like the write readies
-  assign read_take = csr.arvalid && csr.arready;
+  assign read_take   = csr.arvalid && csr.arready;
   assign rvalid_next = read_pending || (csr.rvalid && !csr.rready);
 
   always_ff @(posedge clk) begin
@@ -440,8 +468,16 @@ module hd_host_csr
       CSR_VERSION: read_data = HD_VERSION_VALUE;
       CSR_CTRL: read_data = 32'({ctrl_pause, ctrl_enable});
       CSR_STATUS:
-      read_data = 32'({load_floor, load_number, 3'b000, load_refused, load_done_flag, load_busy,
-                       clear_busy, drained});
+      read_data = 32'({
+        load_floor,
+        load_number,
+        3'b000,
+        load_refused,
+        load_done_flag,
+        load_busy,
+        clear_busy,
+        drained
+      });
       CSR_ERR_STATUS: read_data = 32'(err_status);
       CSR_IRQ_STATUS: read_data = 32'(irq_status);
       CSR_IRQ_ENABLE: read_data = 32'(irq_enable);
@@ -479,6 +515,11 @@ module hd_host_csr
       CSR_EVT_CONS: read_data = ring_cons[1];
       CSR_LOAD_ADDR_LO: read_data = load_address[31:0];
       CSR_LOAD_ADDR_HI: read_data = load_address[63:32];
+      CSR_RETAIN_BASE_LO: read_data = retain_base[31:0];
+      CSR_RETAIN_BASE_HI: read_data = 32'(retain_base[39:32]);
+      CSR_RETAIN_PAGES: read_data = 32'(retain_pages);
+      CSR_RETAIN_WINDOW: read_data = 32'(retain_window);
+      CSR_RETAIN_AGE: read_data = 32'(retain_age);
       default: begin
         for (int word = 0; word < KEY_WORDS; word++) begin
           if (read_address == CSR_TOEPLITZ_KEY + CSR_ADDR_W'(4 * word)) begin
@@ -555,6 +596,10 @@ module hd_host_csr
     cfg.segment_base        = segment_base;
     cfg.timer_base          = timer_base;
     cfg.table_bucket_bits   = table_bucket_bits;
+    cfg.retain_base         = retain_base;
+    cfg.retain_pages        = retain_pages;
+    cfg.retain_window       = retain_window;
+    cfg.retain_age          = retain_age;
   end
 
 

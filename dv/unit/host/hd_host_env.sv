@@ -404,6 +404,7 @@ module hd_host_env #(
       "host_rings": run_rings();
       "host_limiter": run_limiter();
       "host_segment": run_segment();
+      "host_retain": run_retain();
       default: fail("unknown test");
     endcase
     repeat (20) @(posedge clk);

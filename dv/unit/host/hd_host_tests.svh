@@ -1058,3 +1058,179 @@ task automatic run_segment();
   $display("%s: %0d eviction records among %0d events, counters checked", TEST, evictions,
            ring_records[1]);
 endtask
+
+// ---------------------------------------------------------------------------
+// Retained copy
+// ---------------------------------------------------------------------------
+
+// A release record of kind 6 as the retained store writes it, and its bytes
+// as software reads them: ack point (4), scan point (4) and pages freed (2)
+// from byte 24, then zeros
+task automatic send_release(int source);
+  hd_event_t record;
+  bytes_t data;
+  logic [31:0] ack_point;
+  logic [31:0] scan_point;
+  logic [15:0] pages;
+  ack_point = $urandom();
+  scan_point = ack_point + $urandom_range(1 << 20, 1);
+  pages = 16'($urandom_range(256));
+  record = '0;
+  record.hdr.kind = EVENT_RELEASE;
+  record.hdr.reason = 8'(RET_EVENT_REASON_AGE);
+  record.hdr.flags = 16'($urandom_range(1));
+  record.hdr.slot = 32'($urandom_range(1 << 23));
+  record.hdr.flow_id = $urandom();
+  record.hdr.time_ns = {$urandom(), $urandom()};
+  record.body = EVENT_BODY_W'({pages, scan_point, ack_point});
+  event_queue[source].push_back(record);
+
+  data.push_back(8'd6);
+  data.push_back(8'd1);
+  for (int index = 0; index < 2; index++) data.push_back(record.hdr.flags[8*index+:8]);
+  for (int index = 0; index < 4; index++) data.push_back(8'd0);
+  for (int index = 0; index < 4; index++) data.push_back(record.hdr.slot[8*index+:8]);
+  for (int index = 0; index < 4; index++) data.push_back(record.hdr.flow_id[8*index+:8]);
+  for (int index = 0; index < 8; index++) data.push_back(record.hdr.time_ns[8*index+:8]);
+  for (int index = 0; index < 4; index++) data.push_back(ack_point[8*index+:8]);
+  for (int index = 0; index < 4; index++) data.push_back(scan_point[8*index+:8]);
+  for (int index = 0; index < 2; index++) data.push_back(pages[8*index+:8]);
+  while (data.size() < 128) data.push_back(8'd0);
+  event_expected.push_back(data);
+endtask
+
+typedef bytes_t bytes_list_t[$];
+
+// An alert taken in the cycle its window restarts passes even at rate 0
+function automatic bytes_list_t without_alerts(bytes_t records[$]);
+  bytes_list_t kept;
+  foreach (records[index]) begin
+    if (records[index][0] != 8'(EVENT_ALERT)) kept.push_back(records[index]);
+  end
+  return kept;
+endfunction
+
+task automatic run_retain();
+  rw_register_t rw[$];
+  logic [63:0] value;
+  longint unsigned expected[8];
+  bytes_t records[$];
+  int releases = 0;
+  int waited = 0;
+
+  // Registers at 0x110 to 0x120, their reset values and writable bits
+  rw.push_back('{CSR_RETAIN_BASE_LO, 32'h0, 32'hFFFF_F000});
+  rw.push_back('{CSR_RETAIN_BASE_HI, 32'h0, 32'hFF});
+  rw.push_back('{CSR_RETAIN_WINDOW, 32'hFF, 32'hFF});
+  rw.push_back('{CSR_RETAIN_AGE, 32'h0, 32'hFF});
+  foreach (rw[index]) csr_expect(rw[index].address, rw[index].reset_value, "reset value");
+  csr_expect(CSR_RETAIN_PAGES, 32'h0010_0000, "RETAIN_PAGES reset");
+  if (cfg.retain_pages != 21'h10_0000 || cfg.retain_window != 8'hFF || cfg.retain_age != 0 ||
+      cfg.retain_base != 0) begin
+    fail("retained-store reset values not in the configuration");
+  end
+  foreach (rw[index]) begin
+    logic [31:0] pattern;
+    pattern = $urandom();
+    csr_write(rw[index].address, 32'hFFFF_FFFF);
+    csr_expect(rw[index].address, rw[index].writable, "all ones");
+    csr_write(rw[index].address, pattern);
+    csr_expect(rw[index].address, pattern & rw[index].writable, "pattern");
+  end
+  csr_write(CSR_RETAIN_BASE_LO, 32'h2345_6ABC);
+  csr_write(CSR_RETAIN_BASE_HI, 32'h0000_0001);
+  csr_write(CSR_RETAIN_WINDOW, 32'h0000_0004);
+  csr_write(CSR_RETAIN_AGE, 32'h0000_0008);
+  csr_write(CSR_RETAIN_PAGES, 32'd300);
+  csr_expect(CSR_RETAIN_PAGES, 32'd300, "RETAIN_PAGES in range");
+  wait_cycles(2);
+  if (cfg.retain_base != 40'h01_2345_6000 || cfg.retain_window != 8'd4 ||
+      cfg.retain_age != 8'd8 || cfg.retain_pages != 21'd300) begin
+    fail("RETAIN_* registers not in the configuration");
+  end
+
+  // RETAIN_PAGES saturates to 256 to 2^20
+  csr_write(CSR_RETAIN_PAGES, 32'd5);
+  csr_expect(CSR_RETAIN_PAGES, 32'd256, "RETAIN_PAGES below range");
+  csr_write(CSR_RETAIN_PAGES, 32'hFFFF_FFFF);
+  csr_expect(CSR_RETAIN_PAGES, 32'h0010_0000, "RETAIN_PAGES above range");
+  csr_write(CSR_RETAIN_PAGES, 32'h000F_FFFF);
+  csr_expect(CSR_RETAIN_PAGES, 32'h000F_FFFF, "RETAIN_PAGES at 2^20 - 1");
+  csr_write(CSR_RETAIN_PAGES, 32'h0000_1000, 4'b0010);
+  csr_expect(CSR_RETAIN_PAGES, 32'h000F_10FF, "RETAIN_PAGES byte 1 alone");
+
+  // The next word is not mapped
+  csr_write(12'h124, 32'hFFFF_FFFF);
+  csr_expect(12'h124, 32'h0, "unmapped after RETAIN_AGE");
+
+  // Counters 48 to 55: sums over the engines beside the store's pulses
+  for (int step = 0; step < 3000; step++) begin
+    hd_stat_t next;
+    next = '0;
+    next.retain_window_drop = 5'($urandom_range(ENGINES));
+    next.retain_full_drop = 5'($urandom_range(3));
+    next.retain_busy_drop = $urandom_range(1);
+    next.ack_ahead_drop = 5'($urandom_range(ENGINES));
+    next.stripped = 5'($urandom_range(ENGINES));
+    next.retain_conflict = $urandom_range(3) == 0;
+    next.retain_release = $urandom_range(1);
+    next.retain_slide = 5'($urandom_range(2));
+    @(negedge clk);
+    stat = next;
+    expected[0] += next.retain_window_drop;
+    expected[1] += next.retain_full_drop;
+    expected[2] += next.retain_busy_drop;
+    expected[3] += next.ack_ahead_drop;
+    expected[4] += next.stripped;
+    expected[5] += next.retain_conflict;
+    expected[6] += next.retain_release;
+    expected[7] += next.retain_slide;
+  end
+  @(negedge clk);
+  stat = '0;
+  wait_cycles(200);
+  for (int index = 0; index < 8; index++) begin
+    counter_read(48 + index, value);
+    if (value != expected[index]) begin
+      fail($sformatf("counter %0d is %0d, expected %0d", 48 + index, value, expected[index]));
+    end
+  end
+  counter_read(CNT_REFUSED_INSERTS, value);
+  if (value != 0) fail($sformatf("REFUSED_INSERTS %0d moved with the retained counters", value));
+
+  // Release records from the last source beside flow-end records and alerts
+  // from the others. The limiter passes no alert, and every release still
+  // reaches the ring through a ring that stalls its sources.
+  csr_write(CSR_ALERT_RATE, 32'h0);
+  host_ready_pct = 60;
+  source_pct = 70;
+  rings_setup();
+  for (int index = 0; index < 80; index++) begin
+    case ($urandom_range(2))
+      0: begin
+        send_release(EVENT_SOURCES - 1);
+        releases++;
+      end
+      1: send_event($urandom_range(EVENT_SOURCES - 2), EVENT_FLOW_END);
+      default: send_event($urandom_range(EVENT_SOURCES - 2), EVENT_ALERT);
+    endcase
+  end
+  wait_cycles(3000);
+  ring_read(1, records);
+  check_events(without_alerts(records));
+  while (event_expected.size() > 0 && waited < 200) begin
+    wait_cycles($urandom_range(50, 400));
+    ring_read(1, records);
+    check_events(without_alerts(records));
+    waited++;
+  end
+  if (event_expected.size() != 0) begin
+    fail($sformatf("%0d event records never reached the ring", event_expected.size()));
+  end
+  counter_read(CNT_EVICTIONS, value);
+  if (value != 0) fail($sformatf("EVICTIONS %0d after release records only", value));
+  counter_read(CNT_EVT_RING_STALL, value);
+  if (value == 0) fail("the event ring never stalled its sources");
+  $display("%s: %0d release records among %0d events, counters 48 to 55 checked", TEST,
+           releases, ring_records[1]);
+endtask

@@ -14,7 +14,8 @@ HOST_TESTS := \
   host_loader:54 \
   host_rings:55 \
   host_limiter:56 \
-  host_segment:57
+  host_segment:57 \
+  host_retain:58
 
 define host_test
 TESTS      += $1
