@@ -34,14 +34,17 @@ module hd_pbuf
            hd_page_free_if.dst                page_free      [FREE_PORTS],
            hd_seg_pbuf_if.pbuf                seg_wr,
            hd_frame_rd_if.store               frame_rd_seg,
+           hd_frame_rd_if.store               frame_rd_ret,
     output logic                [COUNT_W-1:0] pages_in_use,
     output logic                [COUNT_W-1:0] pages_free,
     output logic                [COUNT_W-1:0] pages_peak
 );
 
-  // The segment store is the last reader of the engine arbiter
-  localparam int READERS = ENGINES + 1;
+  // The segment store and the retained store follow the engines on the
+  // engine arbiter
+  localparam int READERS = ENGINES + 2;
   localparam int READER_SEG = ENGINES;
+  localparam int READER_RET = ENGINES + 1;
   localparam int READER_W = $clog2(READERS);
 
   // ---------------------------------------------------------------------------
@@ -89,6 +92,14 @@ module hd_pbuf
   assign frame_rd_seg.rsp_valid = frame_rsp_valid[READER_SEG];
   assign frame_rd_seg.rsp_data = frame_rsp_data;
   assign frame_rd_seg.rsp_next_page = frame_rsp_next;
+
+  assign frame_req_valid[READER_RET] = frame_rd_ret.req_valid;
+  assign frame_req_page[READER_RET] = frame_rd_ret.req_page;
+  assign frame_req_beat[READER_RET] = frame_rd_ret.req_beat;
+  assign frame_rd_ret.req_ready = frame_req_ready[READER_RET];
+  assign frame_rd_ret.rsp_valid = frame_rsp_valid[READER_RET];
+  assign frame_rd_ret.rsp_data = frame_rsp_data;
+  assign frame_rd_ret.rsp_next_page = frame_rsp_next;
 
   for (genvar port = 0; port < FREE_PORTS; port++) begin : g_free
     assign free_valid[port] = page_free[port].valid;

@@ -62,11 +62,11 @@ module hd_pbuf_chk
     input logic                              frame_egress_ready,
     input logic [  PAGE_W-1:0]               frame_egress_page,
     input logic [  BEAT_W-1:0]               frame_egress_beat,
-    input logic [   ENGINES:0]               frame_engine_valid,
-    input logic [   ENGINES:0]               frame_engine_ready,
-    input logic [   ENGINES:0][  PAGE_W-1:0] frame_engine_page,
-    input logic [   ENGINES:0][  BEAT_W-1:0] frame_engine_beat,
-    input logic [   ENGINES:0]               frame_engine_rsp,
+    input logic [ ENGINES+1:0]               frame_engine_valid,
+    input logic [ ENGINES+1:0]               frame_engine_ready,
+    input logic [ ENGINES+1:0][  PAGE_W-1:0] frame_engine_page,
+    input logic [ ENGINES+1:0][  BEAT_W-1:0] frame_engine_beat,
+    input logic [ ENGINES+1:0]               frame_engine_rsp,
     input logic                              egress_read,
     input logic [  BANK_W-1:0]               egress_read_bank,
     input logic                              engine_read,
@@ -130,8 +130,8 @@ module hd_pbuf_chk
     );
   end
 
-  // The segment store reads as the last engine
-  for (genvar engine = 0; engine <= ENGINES; engine++) begin : g_reader
+  // The segment store and the retained store read as the last two engines
+  for (genvar engine = 0; engine <= ENGINES + 1; engine++) begin : g_reader
     hd_hs_chk #(
         .WIDTH(PAGE_W + BEAT_W)
     ) u_frame_hs (
@@ -313,10 +313,11 @@ module hd_pbuf_chk
       if (frame_egress_valid && frame_egress_ready) begin
         check_read(frame_egress_page, frame_egress_beat, "egress");
       end
-      for (int engine = 0; engine <= ENGINES; engine++) begin
+      for (int engine = 0; engine <= ENGINES + 1; engine++) begin
         if (frame_engine_valid[engine] && frame_engine_ready[engine]) begin
           check_read(frame_engine_page[engine], frame_engine_beat[engine],
-                     engine == ENGINES ? "segment store" : "engine");
+                     engine == ENGINES ? "segment store" :
+                     engine == ENGINES + 1 ? "retained store" : "engine");
         end
       end
 

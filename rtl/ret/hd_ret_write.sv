@@ -5,8 +5,8 @@
 // Appends stream through without a gap between frames. The issue side reads
 // each frame's beats from the first one that holds payload, or from beat 0
 // when the payload passes the first page, because only beat 0 of a page
-// returns the next page. The writer takes the beats in order, writes a new
-// page's entry first, and turns each pair of beats into one stream line.
+// returns the next page. The writer takes the beats in order, writes the
+// page-table entries first, and turns each pair of beats into one stream line.
 module hd_ret_write
   import hd_pkg::*;
   import hd_ret_pkg::*;
@@ -247,6 +247,9 @@ module hd_ret_write
   logic                      active;
   plan_t                     current;
   logic  [   NEW_PAGE_W-1:0] entry_index;
+  logic                      entry_old;
+  logic  [   NEW_PAGE_W-1:0] entry_count;
+  logic  [   NEW_PAGE_W-1:0] entry_slot;
   logic                      entries_left;
   logic  [      BEATS_W-1:0] line_index;
   logic  [       DATA_W-1:0] previous;
@@ -254,6 +257,7 @@ module hd_ret_write
   logic                      beat_early;
   logic                      beat_first;
   logic                      beat_line;
+  logic                      beat_close;
   logic  [     2*DATA_W-1:0] pair;
   logic                      line_out;
   logic                      line_fire;
@@ -273,23 +277,39 @@ module hd_ret_write
   logic  [   LINE_BYTES-1:0] line_mask;
   logic                      first_out;
 
-  assign plan_pop = !active && plan_valid;
-  assign entries_left = active && (entry_index != current.job.new_count);
+  // The next plan is taken in the cycle the current one finishes
+  assign plan_pop = plan_valid && (!active || done);
+  // The scan page is found from the state line and never through the table,
+  // so its entry is written only when an append moves the scan point past it.
+  // An append that stays in one page writes no entry.
+  assign entry_old = current.job.req.span.scan_page != '0 && current.job.new_count != '0;
+  assign entry_count = current.job.new_count == '0 ? '0 :
+      current.job.new_count - 1'b1 + NEW_PAGE_W'(entry_old);
+  assign entries_left = active && (entry_index != entry_count);
 
   // Beat classes: before the line window, its first beat, or a line
   assign beat_early = !current.start_before && (beat_tag.index < current.start_beat);
   assign beat_first = !current.start_before && (beat_tag.index == current.start_beat);
   assign beat_line = !beat_early && !beat_first;
 
-  assign line_out = active && !entries_left && (flush || (beat_valid && beat_line));
+  // A payload that ends in its first beat fills a single line, which is
+  // written from that beat at once instead of from a flush a cycle later
+  assign beat_close = beat_valid && beat_first && beat_tag.last;
+
+  assign line_out = active && !entries_left && (flush || (beat_valid && beat_line) || beat_close);
   assign line_last = line_index == current.last_line;
   assign line_fire = line_out && mem_ready && (!line_last || rsp_room);
   assign entry_fire = entries_left && mem_ready;
-  assign beat_pop = active && !entries_left && !flush && beat_valid && (!beat_line || line_fire);
+  assign beat_pop = active && !entries_left && !flush && beat_valid &&
+      ((!beat_line && !beat_close) || line_fire);
   assign done = line_fire && line_last;
   assign rsp_push = done;
 
-  assign pair = {flush ? DATA_W'(0) : beat_data, previous};
+  always_comb begin
+    if (flush) pair = {DATA_W'(0), previous};
+    else if (beat_close) pair = {DATA_W'(0), beat_data};
+    else pair = {beat_data, previous};
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -331,8 +351,11 @@ module hd_ret_write
   end
 
   // Addresses
-  assign entry = RET_ENTRY_W'(current.job.new_first + PAGE_INDEX_W'(entry_index));
-  assign entry_page = current.job.new_pages[entry_index[PAGE_SLOT_W-1:0]];
+  assign entry = RET_ENTRY_W'(current.job.new_first - PAGE_INDEX_W'(entry_old) +
+      PAGE_INDEX_W'(entry_index));
+  assign entry_slot = entry_index - NEW_PAGE_W'(entry_old);
+  assign entry_page = (entry_old && entry_index == '0) ? current.job.req.span.scan_page :
+      current.job.new_pages[entry_slot[PAGE_SLOT_W-1:0]];
 
   always_comb begin
     entry_word = '0;

@@ -73,6 +73,7 @@ module pbuf_tb
   hd_page_free_if page_free[2] ();
   hd_seg_pbuf_if seg_wr ();
   hd_frame_rd_if frame_seg ();
+  hd_frame_rd_if frame_ret ();
 
   logic [PAGE_W:0] pages_in_use;
   logic [PAGE_W:0] pages_free;
@@ -90,6 +91,7 @@ module pbuf_tb
       .page_free      (page_free),
       .seg_wr         (seg_wr),
       .frame_rd_seg   (frame_seg),
+      .frame_rd_ret   (frame_ret),
       .pages_in_use   (pages_in_use),
       .pages_free     (pages_free),
       .pages_peak     (pages_peak)
@@ -323,23 +325,26 @@ module pbuf_tb
   // Engine models
   // ---------------------------------------------------------------------------
 
-  int                               engine_queue          [ENGINES] [$];
-  int                               engine_id             [ENGINES];
-  int                               engine_beat           [ENGINES];
-  bit                               engine_busy           [ENGINES];
-  bit                               engine_wait           [ENGINES];
-  int                               engine_token          [ENGINES];
-  logic   [ PAGE_W-1:0]             engine_page           [ENGINES];
-  logic   [ENGINES-1:0]             engine_req_valid;
-  logic   [ENGINES-1:0]             engine_req_ready;
-  logic   [ENGINES-1:0]             engine_rsp_valid;
-  logic   [ENGINES-1:0][PAGE_W-1:0] engine_req_page;
-  logic   [ENGINES-1:0][BEAT_W-1:0] engine_req_beat;
-  logic   [ENGINES-1:0][DATA_W-1:0] engine_rsp_data;
-  logic   [ENGINES-1:0][PAGE_W-1:0] engine_rsp_next;
-  longint                           engine_beats_read = 0;
-  longint                           engine_waits = 0;
-  int                               engine_assign = 0;
+  // The retained store reads whole frames like one more engine
+  localparam int FRAME_READERS = ENGINES + 1;
+
+  int                                     engine_queue          [FRAME_READERS] [$];
+  int                                     engine_id             [FRAME_READERS];
+  int                                     engine_beat           [FRAME_READERS];
+  bit                                     engine_busy           [FRAME_READERS];
+  bit                                     engine_wait           [FRAME_READERS];
+  int                                     engine_token          [FRAME_READERS];
+  logic   [       PAGE_W-1:0]             engine_page           [FRAME_READERS];
+  logic   [FRAME_READERS-1:0]             engine_req_valid;
+  logic   [FRAME_READERS-1:0]             engine_req_ready;
+  logic   [FRAME_READERS-1:0]             engine_rsp_valid;
+  logic   [FRAME_READERS-1:0][PAGE_W-1:0] engine_req_page;
+  logic   [FRAME_READERS-1:0][BEAT_W-1:0] engine_req_beat;
+  logic   [FRAME_READERS-1:0][DATA_W-1:0] engine_rsp_data;
+  logic   [FRAME_READERS-1:0][PAGE_W-1:0] engine_rsp_next;
+  longint                                 engine_beats_read = 0;
+  longint                                 engine_waits = 0;
+  int                                     engine_assign = 0;
 
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
     assign frame_engine[engine].req_valid = engine_req_valid[engine];
@@ -351,19 +356,31 @@ module pbuf_tb
     assign engine_rsp_next[engine] = frame_engine[engine].rsp_next_page;
   end
 
+  longint retained_beats = 0;
+
+  always @(posedge clk) if (rst_n && frame_ret.rsp_valid) retained_beats++;
+
+  assign frame_ret.req_valid = engine_req_valid[ENGINES];
+  assign frame_ret.req_page = engine_req_page[ENGINES];
+  assign frame_ret.req_beat = engine_req_beat[ENGINES];
+  assign engine_req_ready[ENGINES] = frame_ret.req_ready;
+  assign engine_rsp_valid[ENGINES] = frame_ret.rsp_valid;
+  assign engine_rsp_data[ENGINES] = frame_ret.rsp_data;
+  assign engine_rsp_next[ENGINES] = frame_ret.rsp_next_page;
+
   initial engine_req_valid = '0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       engine_req_valid <= '0;
-      for (int engine = 0; engine < ENGINES; engine++) begin
+      for (int engine = 0; engine < FRAME_READERS; engine++) begin
         engine_busy[engine]  = 1'b0;
         engine_wait[engine]  = 1'b0;
         engine_token[engine] = $urandom_range(ENGINE_PERIOD - 1);
         engine_queue[engine].delete();
       end
     end else begin
-      for (int engine = 0; engine < ENGINES; engine++) begin
+      for (int engine = 0; engine < FRAME_READERS; engine++) begin
         if (engine_token[engine] < 2 * ENGINE_PERIOD) engine_token[engine]++;
         if (engine_req_valid[engine] && !engine_req_ready[engine]) engine_waits++;
         if (engine_req_valid[engine] && engine_req_ready[engine]) begin
@@ -411,16 +428,17 @@ module pbuf_tb
     end
   end
 
-  // Frames go to the engines as they are released, round robin
+  // Frames go to the least loaded engine as they are released, and every
+  // 21st to the retained store's port
   int engine_seen = 0;
 
-  int engine_load[ENGINES];
+  int engine_load[FRAME_READERS];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int engine = 0; engine < ENGINES; engine++) engine_load[engine] = 0;
+      for (int engine = 0; engine < FRAME_READERS; engine++) engine_load[engine] = 0;
     end
-    for (int engine = 0; engine < ENGINES; engine++) begin
+    for (int engine = 0; engine < FRAME_READERS; engine++) begin
       if (engine_rsp_valid[engine]) engine_load[engine]--;
     end
     while (rst_n && engine_seen < egress_order.size()) begin
@@ -428,6 +446,7 @@ module pbuf_tb
       for (int engine = 1; engine < ENGINES; engine++) begin
         if (engine_load[engine] < engine_load[engine_assign]) engine_assign = engine;
       end
+      if (engine_seen % FRAME_READERS == ENGINES) engine_assign = ENGINES;
       engine_queue[engine_assign].push_back(egress_order[engine_seen]);
       engine_load[engine_assign] += engine_beats[egress_order[engine_seen]];
       engine_seen++;
@@ -848,6 +867,9 @@ module pbuf_tb
       fail($sformatf("%0d pages free at the end", pages_free));
     if (frames_freed != frames_written) begin
       fail($sformatf("%0d frames freed of %0d", frames_freed, frames_written));
+    end
+    if (engine_beats_read != 0 && retained_beats == 0) begin
+      fail("no beat read on the retained store's port");
     end
   endtask
 

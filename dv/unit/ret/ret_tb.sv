@@ -29,6 +29,7 @@ module ret_tb
     parameter bit    RESET_MID    = 1'b0,
     parameter bit    CLEAR_MID    = 1'b0,
     parameter bit    BURST        = 1'b0,
+    parameter int    FREED        = 4,
     parameter int    MAX_CYCLES   = 2000000
 );
 
@@ -374,6 +375,16 @@ module ret_tb
     return int'(word[RET_PAGE_W-1:0]);
   endfunction
 
+  // The scan page comes from the span, because its entry is written only
+  // when an append moves the scan point past it
+  function automatic int span_page(hd_ret_span_t span, int unsigned index, output bit valid);
+    if (span.scan_page != 0 && index % 256 == ((span.scan_point - 1) >> 12) % 256) begin
+      valid = 1'b1;
+      return int'(span.scan_page);
+    end
+    return entry_page(span.retainer, index, valid);
+  endfunction
+
   // Decodes the span through the page table and compares every byte
   // Short of a full check, the first 256 and the last 6,000 bytes are read
   task automatic check_span(int flow, bit full = 1'b0);
@@ -386,12 +397,7 @@ module ret_tb
       int page;
       byte unsigned value;
       if (!full && seq - ack >= 256 && span.scan_point - seq > 6000) continue;
-      page = entry_page(span.retainer, seq >> 12, valid);
-      if ((seq >> 12) == ((span.scan_point - 1) >> 12) && page != span.scan_page) begin
-        fail($sformatf(
-             "flow %0d: entry of the scan page holds %0d, state %0d", flow, page, span.scan_page));
-        return;
-      end
+      page = span_page(span, seq >> 12, valid);
       if (!valid || page == 0 || page >= LIMIT) begin
         fail($sformatf("flow %0d: no valid entry for seq %0h (page %0d)", flow, seq, page));
         return;
@@ -431,7 +437,7 @@ module ret_tb
           index++
       ) begin
         bit valid;
-        int page = entry_page(span.retainer, index, valid);
+        int page = span_page(span, index, valid);
         if (owner.exists(page)) begin
           fail($sformatf("page %0d held by flows %0d and %0d", page, owner[page], flow));
         end
@@ -576,7 +582,7 @@ module ret_tb
     if (error) begin
       int unsigned seq = first + $urandom_range(length - 1);
       bit valid;
-      int page = entry_page(span.retainer, seq >> 12, valid);
+      int page = span_page(span, seq >> 12, valid);
       spoiled = data_base_line + 64 * page + (seq % 4096) / 64;
       poisoned[spoiled] = 1'b1;
       expected = RET_ERROR;
@@ -918,6 +924,48 @@ module ret_tb
     end
   endtask
 
+  // The store is filled to its last page, a few pages are freed by
+  // acknowledgements and the store is left idle. Appends that follow must
+  // take exactly the free pages before the first FULL.
+  task automatic exhaust_case();
+    hd_ret_outcome_e outcome;
+    int unsigned     ack;
+    int              flow = 0;
+    int              free_pages;
+    int              taken = 0;
+
+    foreach (flows[index]) flows[index].span.scan_point &= ~32'hFFF;
+
+    while (live_pages < LIMIT - 2) begin
+      append(flow / CELLS, flow % CELLS, 4096, outcome);
+      if (outcome != RET_DONE) begin
+        fail($sformatf("fill refused with %0d of %0d pages live", live_pages, LIMIT - 1));
+        return;
+      end
+      flow = (flow + 1) % FLOWS;
+    end
+
+    for (int index = 0; index < FREED; index++) begin
+      ack = ack_of(flows[index].span);
+      acknowledge_to(index / CELLS, index % CELLS, ack + 4096);
+    end
+    repeat (2000) @(posedge clk);
+
+    free_pages = LIMIT - 1 - live_pages;
+    for (int index = 0; index <= free_pages; index++) begin
+      append(flow / CELLS, flow % CELLS, 4096, outcome);
+      if (outcome == RET_DONE) taken++;
+      else if (outcome != RET_FULL) fail($sformatf("append outcome %s", outcome.name()));
+      if (outcome == RET_FULL && index < free_pages) begin
+        fail($sformatf("FULL with %0d of %0d free pages taken", taken, free_pages));
+      end
+      flow = (flow + 1) % FLOWS;
+      repeat (1500) @(posedge clk);
+    end
+    $display("EXHAUST %0d of %0d free pages taken", taken, free_pages);
+    if (taken != free_pages) fail("free pages left untaken");
+  endtask
+
   // Appends of a minimum-size frame's payload from every engine at once. At
   // 148.8 Mpps and 425 MHz one arrives every 2.86 cycles.
   task automatic rate_case();
@@ -987,7 +1035,11 @@ module ret_tb
       seg_stop = 1'b1;
       window_case();
       check_levels();
-    end else if (TEST == "ret_rate") begin
+    end else if (TEST == "ret_exhaust") begin
+      seg_stop = 1'b1;
+      exhaust_case();
+      check_levels();
+    end else if (TEST inside {"ret_rate", "ret_rate_open"}) begin
       rate_case();
     end else if (TEST == "ret_busy") begin
       seg_stop = 1'b1;

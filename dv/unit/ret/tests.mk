@@ -17,7 +17,9 @@ RET_TESTS := \
   ret_full:67 \
   ret_reset:68 \
   ret_rate:69 \
-  ret_clear:70
+  ret_rate_open:93 \
+  ret_clear:70 \
+  ret_exhaust:92
 
 define ret_test
 TESTS      += $1
