@@ -108,12 +108,13 @@ module hd_top
     output logic [           1:0] s_axil_csr_rresp
 );
 
-  // Event ring sources: one per engine, then the flow table, the ager and
-  // the segment store
+  // Event ring sources: one per engine, then the flow table, the ager, the
+  // segment store and the retained store
   localparam int EVENT_FTAB = ENGINES;
   localparam int EVENT_AGE = ENGINES + 1;
   localparam int EVENT_SEG = ENGINES + 2;
-  localparam int EVENT_SOURCES = ENGINES + 3;
+  localparam int EVENT_RET = ENGINES + 3;
+  localparam int EVENT_SOURCES = ENGINES + 4;
 
   // ---------------------------------------------------------------------------
   // Interfaces
@@ -142,6 +143,8 @@ module hd_top
   hd_mem_if mem_table ();
   hd_mem_if mem_wb ();
   hd_mem_if mem_seg ();
+  hd_mem_if mem_seg_store ();
+  hd_mem_if mem_ret ();
   hd_mem_if mem_timer ();
   hd_desc_rd_if desc_rd_egress ();
   hd_desc_rd_if desc_rd_engine[ENGINES] ();
@@ -149,6 +152,9 @@ module hd_top
   hd_frame_rd_if frame_rd_engine[ENGINES] ();
   hd_page_free_if page_free[2] ();
   hd_frame_rd_if frame_rd_seg ();
+  hd_frame_rd_if frame_rd_ret ();
+  hd_ret_req_if ret_req[ENGINES] ();
+  hd_ret_age_if ret_age ();
   hd_seg_pbuf_if seg_wr ();
   hd_seg_hold_if seg_hold[ENGINES] ();
   hd_seg_flow_if seg_flow[ENGINES] ();
@@ -237,6 +243,7 @@ module hd_top
       .page_free      (page_free),
       .seg_wr         (seg_wr),
       .frame_rd_seg   (frame_rd_seg),
+      .frame_rd_ret   (frame_rd_ret),
       .pages_in_use   (pages_in_use),
       .pages_free     (pages_free),
       .pages_peak     (pages_peak)
@@ -342,13 +349,19 @@ module hd_top
   // Engines
   // ---------------------------------------------------------------------------
 
-  logic [ENGINES-1:0] engine_idle;
-  logic [ENGINES-1:0] engine_out_of_window;
-  logic [ENGINES-1:0] engine_retransmit;
-  logic [ENGINES-1:0] engine_untracked;
-  logic [ENGINES-1:0] engine_held_drop;
-  logic [        1:0] engine_hits          [ENGINES];
-  logic [ LOAD_W-1:0] load_number;
+  logic [   ENGINES-1:0] engine_idle;
+  logic [   ENGINES-1:0] engine_out_of_window;
+  logic [   ENGINES-1:0] engine_retransmit;
+  logic [   ENGINES-1:0] engine_untracked;
+  logic [   ENGINES-1:0] engine_held_drop;
+  logic [   ENGINES-1:0] engine_ack_ahead;
+  logic [   ENGINES-1:0] engine_stripped;
+  logic [   ENGINES-1:0] engine_slide;
+  logic [   ENGINES-1:0] engine_window_drop;
+  logic [   ENGINES-1:0] engine_full_drop;
+  logic [RET_TICK_W-1:0] ret_tick;
+  logic [           1:0] engine_hits          [ENGINES];
+  logic [    LOAD_W-1:0] load_number;
 
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
     hd_engine u_engine (
@@ -357,6 +370,7 @@ module hd_top
         .engine_index      (ENGINE_W'(engine)),
         .cfg               (cfg),
         .time_ns           (time_ns),
+        .ret_tick          (ret_tick),
         .task_in           (task_bus),
         .dlv_in            (ctx_dlv),
         .wb_done_in        (wb_done),
@@ -371,12 +385,18 @@ module hd_top
         .seg_hold          (seg_hold[engine]),
         .seg_flow          (seg_flow[engine]),
         .seg_dlv           (seg_dlv[engine]),
+        .ret_req           (ret_req[engine]),
         .idle              (engine_idle[engine]),
         .stat_out_of_window(engine_out_of_window[engine]),
         .stat_retransmit   (engine_retransmit[engine]),
         .stat_untracked    (engine_untracked[engine]),
         .stat_held_drop    (engine_held_drop[engine]),
-        .stat_hits         (engine_hits[engine])
+        .stat_hits         (engine_hits[engine]),
+        .stat_ack_ahead    (engine_ack_ahead[engine]),
+        .stat_stripped     (engine_stripped[engine]),
+        .stat_slide        (engine_slide[engine]),
+        .stat_window_drop  (engine_window_drop[engine]),
+        .stat_full_drop    (engine_full_drop[engine])
     );
   end
 
@@ -384,27 +404,79 @@ module hd_top
   // Segment store
   // ---------------------------------------------------------------------------
 
-  hd_seg_stat_t seg_stats;
-  logic         seg_ready;
+  hd_seg_stat_t                 seg_stats;
+
+  // Held segments of a flow whose insert was refused
+  logic                         seg_release_valid;
+  logic                         seg_release_ready;
+  logic         [ HOLDER_W-1:0] seg_release_holder;
+  logic         [FLOW_ID_W-1:0] seg_release_flow_id;
+  logic         [    SEQ_W-1:0] seg_release_point0;
+  logic         [    SEQ_W-1:0] seg_release_point1;
+  logic                         seg_ready;
 
   hd_seg u_seg (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .segment_base(cfg.segment_base),
-      .time_ns     (time_ns),
-      .hold        (seg_hold),
-      .flow        (seg_flow),
-      .deliver     (seg_dlv),
-      .frame_rd    (frame_rd_seg),
-      .pbuf_wr     (seg_wr),
-      .page_free   (page_free[1]),
-      .mem         (mem_seg),
-      .slot_task   (slot_task[1]),
-      .ctl_done    (ctl_done_ftab),
-      .events      (events[EVENT_SEG]),
-      .stats       (seg_stats),
-      .chunks_free (seg_chunks_free),
-      .ready       (seg_ready)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .segment_base   (cfg.segment_base),
+      .time_ns        (time_ns),
+      .hold           (seg_hold),
+      .flow           (seg_flow),
+      .deliver        (seg_dlv),
+      .frame_rd       (frame_rd_seg),
+      .pbuf_wr        (seg_wr),
+      .page_free      (page_free[1]),
+      .mem            (mem_seg_store),
+      .slot_task      (slot_task[1]),
+      .ctl_done       (ctl_done_ftab),
+      .events         (events[EVENT_SEG]),
+      .release_valid  (seg_release_valid),
+      .release_ready  (seg_release_ready),
+      .release_holder (seg_release_holder),
+      .release_flow_id(seg_release_flow_id),
+      .release_point0 (seg_release_point0),
+      .release_point1 (seg_release_point1),
+      .stats          (seg_stats),
+      .chunks_free    (seg_chunks_free),
+      .ready          (seg_ready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Retained store
+  // ---------------------------------------------------------------------------
+
+  // HBM errors of the store are counted by the memory master. Window and
+  // full answers are counted by the engines, which know whether a segment
+  // was dropped or a read-back frame went on.
+  /* verilator lint_off UNUSEDSIGNAL */
+  hd_ret_stat_t ret_stats;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         ret_ready;
+
+  hd_ret u_ret (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear_start),
+      .req          (ret_req),
+      .age          (ret_age),
+      .frame_rd     (frame_rd_ret),
+      .mem          (mem_ret),
+      .events       (events[EVENT_RET]),
+      .retain_base  (cfg.retain_base),
+      .retain_pages (cfg.retain_pages),
+      .retain_window(cfg.retain_window),
+      .time_ns      (time_ns),
+      .ready        (ret_ready),
+      .stats        (ret_stats)
+  );
+
+  // Both stores take the guaranteed segment share of the memory master
+  hd_ret_mem u_ret_mem (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seg  (mem_seg_store),
+      .ret  (mem_ret),
+      .mem  (mem_seg)
   );
 
   // ---------------------------------------------------------------------------
@@ -412,23 +484,29 @@ module hd_top
   // ---------------------------------------------------------------------------
 
   hd_bind u_bind (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cfg             (cfg),
-      .cpl             (completion),
-      .release_out     (release_bind),
-      .ref_out         (ref_return),
-      .ctl_done        (ctl_done_bind),
-      .wb_cmd          (wb_cmd),
-      .snap            (snap),
-      .mem             (mem_wb),
-      .ftab_wb         (ftab_wb),
-      .teardown        (teardown),
-      .wb_done         (wb_done),
-      .ctx_dlv         (ctx_dlv),
-      .stat_completion (bind_completion),
-      .stat_state_write(bind_state_write),
-      .stat_teardown   (bind_teardown)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg                (cfg),
+      .cpl                (completion),
+      .release_out        (release_bind),
+      .ref_out            (ref_return),
+      .ctl_done           (ctl_done_bind),
+      .wb_cmd             (wb_cmd),
+      .snap               (snap),
+      .mem                (mem_wb),
+      .ftab_wb            (ftab_wb),
+      .teardown           (teardown),
+      .wb_done            (wb_done),
+      .ctx_dlv            (ctx_dlv),
+      .stat_completion    (bind_completion),
+      .stat_state_write   (bind_state_write),
+      .stat_teardown      (bind_teardown),
+      .seg_release_valid  (seg_release_valid),
+      .seg_release_ready  (seg_release_ready),
+      .seg_release_holder (seg_release_holder),
+      .seg_release_flow_id(seg_release_flow_id),
+      .seg_release_point0 (seg_release_point0),
+      .seg_release_point1 (seg_release_point1)
   );
 
   logic             tx_tvalid;
@@ -495,16 +573,18 @@ module hd_top
       .ctl_done_ftab     (ctl_done_ftab),
       .ctl_done_bind     (ctl_done_bind),
       .mem               (mem_timer),
+      .ret_age           (ret_age),
       .load_floor        (load_floor),
+      .ret_tick          (ret_tick),
       .stat_flow_end     (stat_flow_end),
       .stat_entry_lost   (age_entry_lost),
       .stat_expiry_task  (age_expiry_task),
       .stat_renumber_task(age_renumber_task)
   );
 
-  // The segment store's start-up after reset counts as a table clear, so
-  // software that waits for CLEAR_BUSY to fall also waits for the store
-  assign clear_busy = ftab_clear_busy || age_clear_busy || !seg_ready;
+  // The start-up of both stores after reset counts as a table clear, so
+  // software that waits for CLEAR_BUSY to fall also waits for the stores
+  assign clear_busy = ftab_clear_busy || age_clear_busy || !seg_ready || !ret_ready;
 
   // ---------------------------------------------------------------------------
   // Host interface
@@ -555,6 +635,11 @@ module hd_top
   logic [4:0] sum_retransmit;
   logic [4:0] sum_untracked;
   logic [4:0] sum_held_drop;
+  logic [4:0] sum_ack_ahead;
+  logic [4:0] sum_stripped;
+  logic [4:0] sum_slide;
+  logic [4:0] sum_window_drop;
+  logic [4:0] sum_full_drop;
   logic [7:0] sum_hits;
 
   always_ff @(posedge clk) begin
@@ -563,12 +648,22 @@ module hd_top
       sum_retransmit    <= '0;
       sum_untracked     <= '0;
       sum_held_drop     <= '0;
+      sum_ack_ahead     <= '0;
+      sum_stripped      <= '0;
+      sum_slide         <= '0;
+      sum_window_drop   <= '0;
+      sum_full_drop     <= '0;
       sum_hits          <= '0;
     end else begin
       sum_out_of_window <= 5'($countones(engine_out_of_window));
       sum_retransmit    <= 5'($countones(engine_retransmit));
       sum_untracked     <= 5'($countones(engine_untracked));
       sum_held_drop     <= 5'($countones(engine_held_drop));
+      sum_ack_ahead     <= 5'($countones(engine_ack_ahead));
+      sum_stripped      <= 5'($countones(engine_stripped));
+      sum_slide         <= 5'($countones(engine_slide));
+      sum_window_drop   <= 5'($countones(engine_window_drop));
+      sum_full_drop     <= 5'($countones(engine_full_drop));
       sum_hits          <= total_hits(engine_hits);
     end
   end
@@ -583,34 +678,42 @@ module hd_top
   endfunction
 
   always_comb begin
-    stat                 = '0;
-    stat.rx_frame        = stat_rx_frame;
-    stat.rx_bytes        = stat_rx_frame ? stat_rx_bytes : '0;
-    stat.tx_frame        = stat_tx_frame;
-    stat.tx_bytes        = stat_tx_frame ? stat_tx_bytes : '0;
-    stat.drop_frame      = stat_drop_frame;
-    stat.mirror_frame    = stat_mirror_frame;
-    stat.bypass_frame    = stat_bypass_frame;
-    stat.lookup          = stat_lookup;
-    stat.cell_hit        = stat_cell_hit;
-    stat.cell_miss       = stat_cell_miss;
-    stat.ref_cap_drop    = stat_ref_cap_drop;
-    stat.page_limit_drop = stat_page_limit_drop;
-    stat.untracked       = sum_untracked;
-    stat.out_of_window   = sum_out_of_window;
-    stat.retransmit      = sum_retransmit;
-    stat.held_drop       = sum_held_drop;
-    stat.insert          = stat_insert;
-    stat.remove          = stat_remove;
-    stat.table_full      = stat_table_full;
-    stat.refused_insert  = stat_refused_insert;
-    stat.half_open_hit   = stat_half_open_hit;
-    stat.hbm_read        = stat_hbm_read;
-    stat.hbm_write       = stat_hbm_write;
-    stat.hits            = sum_hits;
-    stat.flow_end        = 2'(stat_flow_end) + 2'(engine_flow_end);
-    stat.mem_error       = (hbm_read_error && !hbm_read_poisoned) || hbm_write_error;
-    stat.err_class       = stat_err_class;
+    stat                    = '0;
+    stat.rx_frame           = stat_rx_frame;
+    stat.rx_bytes           = stat_rx_frame ? stat_rx_bytes : '0;
+    stat.tx_frame           = stat_tx_frame;
+    stat.tx_bytes           = stat_tx_frame ? stat_tx_bytes : '0;
+    stat.drop_frame         = stat_drop_frame;
+    stat.mirror_frame       = stat_mirror_frame;
+    stat.bypass_frame       = stat_bypass_frame;
+    stat.lookup             = stat_lookup;
+    stat.cell_hit           = stat_cell_hit;
+    stat.cell_miss          = stat_cell_miss;
+    stat.ref_cap_drop       = stat_ref_cap_drop;
+    stat.page_limit_drop    = stat_page_limit_drop;
+    stat.untracked          = sum_untracked;
+    stat.out_of_window      = sum_out_of_window;
+    stat.retransmit         = sum_retransmit;
+    stat.held_drop          = sum_held_drop;
+    stat.insert             = stat_insert;
+    stat.remove             = stat_remove;
+    stat.table_full         = stat_table_full;
+    stat.refused_insert     = stat_refused_insert;
+    stat.half_open_hit      = stat_half_open_hit;
+    stat.hbm_read           = stat_hbm_read;
+    stat.hbm_write          = stat_hbm_write;
+    stat.hits               = sum_hits;
+    stat.flow_end           = 2'(stat_flow_end) + 2'(engine_flow_end);
+    stat.mem_error          = (hbm_read_error && !hbm_read_poisoned) || hbm_write_error;
+    stat.err_class          = stat_err_class;
+    stat.retain_window_drop = sum_window_drop;
+    stat.retain_full_drop   = sum_full_drop;
+    stat.retain_busy_drop   = ret_stats.busy_drop;
+    stat.ack_ahead_drop     = sum_ack_ahead;
+    stat.stripped           = sum_stripped;
+    stat.retain_conflict    = ret_stats.conflict;
+    stat.retain_release     = ret_stats.release_event;
+    stat.retain_slide       = sum_slide;
   end
 
   // ---------------------------------------------------------------------------
