@@ -80,32 +80,24 @@ SIM_PARTS   := verilator
 SIM_POPPY_FLAGS = --timescale 1ns/1ps --threads 1 --build-threads 1
 
 SIM_BUILD.poppy = true
-SIM_RUN.poppy = $(if $(filter $($1_DUT),$(SLOT_DUTS)),$(call poppy_slot,$2)) \
-  timeout -k 10 $(TEST_TIMEOUT) poppy sim $(SIM_POPPY_FLAGS) \
+SIM_RUN.poppy = timeout -k 10 $(TEST_TIMEOUT) poppy sim $(SIM_POPPY_FLAGS) \
   $(call flist_args,$($1_FLISTS)) $($1_SRCS) --top $($1_TOP) --seed $($1_SEED) \
   --two-state=random:$($1_SEED) --two-state-module $($1_DUT) >> $3 2>&1
 
-# A run of a DUT in SLOT_DUTS (the whole block) takes up to 5.2 GB since the
+# A run of a DUT in SLOT_DUTS (the whole block) took up to 5.2 GB since the
 # segment store joined it, and five at once ran the 23 GB machine out of
-# memory. POPPY_SLOTS takes one slot per 6 GB of the memory available when
-# make starts, less 3 GB for the unit tests and lint beside them, at least
-# one and at most five. Each run holds the lock of a free slot file until its
-# shell ends, and the Makefile chains the runs by SIM_SLOTS.poppy. Unit tests
-# take no slot.
+# memory. POPPY_SLOTS takes one slot per POPPY_MEMORY_KB of the memory
+# available when make starts, less 3 GB for the unit tests and lint beside
+# them, at least one and at most eight. Unit tests take no slot. Poppy keeps
+# a second thread busy beside the one that simulates (195% of a core on
+# top_smoke with --threads 1), so a slot run holds two of make's job tokens.
 POPPY_MEMORY_KB ?= 6000000
-POPPY_SLOTS ?= $(shell awk -v per=$(POPPY_MEMORY_KB) '/^MemAvailable:/ { \
-  n = int(($$2 - 3000000) / per); print (n < 1) ? 1 : (n > 5 ? 5 : n) }' /proc/meminfo)
-SIM_SLOTS.poppy = $(POPPY_SLOTS)
-
-# $(call poppy_slot,DIR): wait for a free slot
-poppy_slot = slot=; while [ -z "$$slot" ]; do \
-  for number in $$(seq 1 $(POPPY_SLOTS)); do \
-    exec {lock}> $(dir $(abspath $1))poppy-slot.$$number; \
-    if flock -n $$lock; then slot=$$number; break; fi; \
-    exec {lock}>&-; \
-  done; \
-  [ -n "$$slot" ] || sleep 2; \
-done;
+ifeq ($(origin POPPY_SLOTS),undefined)
+POPPY_SLOTS := $(shell awk -v per=$(POPPY_MEMORY_KB) '/^MemAvailable:/ { \
+  n = int(($$2 - 3000000) / per); print (n < 1) ? 1 : (n > 8 ? 8 : n) }' /proc/meminfo)
+endif
+SIM_SLOTS.poppy     = $(POPPY_SLOTS)
+SIM_SLOT_JOBS.poppy = 2
 
 # Verilator builds a binary through make, which shares this build's job slots.
 # ccache keeps its runtime objects between tests when it is installed. A test
