@@ -184,16 +184,18 @@ def write_cut(rng, matcher):
 # Use case 3: attack traffic beside benign flows
 # -----------------------------------------------------------------------------
 
-def attack_flow(rng, conn, kind):
-    """Frames after the handshake of one attack flow. Holes stay open; the
-    overlap flows send a held frame, a later copy of it with other bytes, an
-    in-order segment whose bytes differ from the held ones and then the true
-    fill."""
+def attack_flow(rng, conn, kind, reset=False):
+    """Frames after the handshake of one attack flow. Holes stay open, or
+    are released by an RST at the scan point; the overlap flows send a held
+    frame, a later copy of it with other bytes, an in-order segment whose
+    bytes differ from the held ones and then the true fill."""
     conn.handshake()
     if kind == 'holes':
         # Nine disjoint segments above a hole: the ninth is refused
         for hole in range(9):
             conn.data(200 + 300 * hole, filler(rng, 100))
+        if reset:
+            conn.add(True, 'R', conn.client_seq(0), 0)
     elif kind == 'overlap':
         held = filler(rng, 120)
         conn.data(100, held)
@@ -234,7 +236,7 @@ def write_attack(rng, matcher, benign_count, attack_count):
         # Every fourth attack flow straddles 2^32 just above its hole
         conn = Connection(rng, 20000 + n, n % 5 == 0,
                           (1 << 32) - 150 if n % 4 == 0 else None)
-        attack_flow(rng, conn, kinds[n % 3])
+        attack_flow(rng, conn, kinds[n % 3], reset=(n % 6 == 0))
         connections.append(conn)
 
     order = interleave(rng, [c.frames for c in connections])

@@ -9,4 +9,6 @@ dv/top/env/hd_tb_axi_chk.sv
 dv/top/env/hd_tb_axil_chk.sv
 dv/top/env/hd_tb_loopback.sv
 dv/top/env/hd_tb_harness.sv
+dv/top/env/hd_tb_preload_pkg.sv
+dv/top/env/hd_tb_preload_tile.sv
 dv/top/env/hd_tb_preload.sv

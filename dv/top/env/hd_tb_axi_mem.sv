@@ -60,10 +60,11 @@ module hd_tb_axi_mem #(
   // ---------------------------------------------------------------------------
 
   // Keyed by word address (byte address without the offset bits)
-  bit [DATA_W-1:0] store       [bit [63:0]];
-  int              read_errors [bit [63:0]];
-  int              write_errors[bit [63:0]];
-  int              any_errors  [bit [63:0]];
+  bit           [DATA_W-1:0] store       [bit [63:0]];
+  int                        read_errors [bit [63:0]];
+  int                        write_errors[bit [63:0]];
+  int                        any_errors  [bit [63:0]];
+  hd_tb_backing              backing;
 
   function automatic bit [63:0] word_of(bit [63:0] addr);
     return addr >> OFFSET_W;
@@ -71,7 +72,12 @@ module hd_tb_axi_mem #(
 
   function automatic void write_word(bit [63:0] addr, bit [DATA_W-1:0] word,
                                      bit [BYTES-1:0] strobes = '1);
-    bit [DATA_W-1:0] old = read_word(addr);
+    bit [DATA_W-1:0] old;
+    if (&strobes) begin
+      store[word_of(addr)] = word;
+      return;
+    end
+    old = read_word(addr);
     for (int i = 0; i < BYTES; i++) begin
       if (strobes[i]) begin
         old[8*i+:8] = word[8*i+:8];
@@ -82,7 +88,10 @@ module hd_tb_axi_mem #(
 
   function automatic bit [DATA_W-1:0] read_word(bit [63:0] addr);
     bit [63:0] word = word_of(addr);
-    return store.exists(word) ? store[word] : '0;
+    bit [AXI_MAX_DATA_W-1:0] line;
+    if (store.exists(word)) return store[word];
+    if (backing != null && backing.line(word << OFFSET_W, line)) return DATA_W'(line);
+    return '0;
   endfunction
 
   // The next count bursts that touch the word at addr get SLVERR. kind is 0

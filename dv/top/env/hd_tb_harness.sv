@@ -831,6 +831,11 @@ module hd_tb_harness #(
     line = u_hbm.read_word(64'(addr));
   endtask
 
+  // Words that were never written read from source
+  function automatic void hbm_set_backing(hd_tb_backing source);
+    u_hbm.backing = source;
+  endfunction
+
   task automatic hbm_inject_error(bit [39:0] addr, bit is_write, int count);
     u_hbm.inject_error(64'(addr), is_write ? 1 : 0, count);
   endtask

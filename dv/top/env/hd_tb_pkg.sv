@@ -148,6 +148,12 @@ package hd_tb_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on DECLFILENAME */
 
+  // Contents of the memory words that no write has reached, supplied by a
+  // test in place of writing every word
+  virtual class hd_tb_backing;
+    pure virtual function bit line(bit [63:0] addr, output bit [AXI_MAX_DATA_W-1:0] data);
+  endclass
+
   function automatic longint now_ps();
     return longint'($realtime * 1000.0);
   endfunction

@@ -2,22 +2,19 @@
 // hd_tb_preload.sv: testbench preload of the slot fingerprints
 // =============================================================================
 
-// The fingerprint banks are reached by a name relative to the scope that
-// instantiates this module, hd_tb_harness by default.
-`ifndef HD_TB_PRELOAD_FP
-`define HD_TB_PRELOAD_FP g_block.u_dut.u_ftab.u_fp
-`endif
-
 module hd_tb_preload (
     input logic clk
 );
   import hd_pkg::*;
+  import hd_tb_preload_pkg::*;
 
-  localparam int ROW_SLOTS = 16;
-  localparam int ROW_BITS = ROW_SLOTS * FP_W;
+  localparam int BANKS = 2;
+  localparam int HALVES = 2;
   localparam int ROW_W = BUCKET_BITS - 4;
+  localparam int TILES = BANKS * HALVES * ((1 << (ROW_W - 1)) / TILE_WORDS);
 
-  logic [ROW_BITS-1:0] rows[2][int];
+  // The fingerprint banks are tiled from this register-file model
+  bind fakeregfile_128x64 hd_tb_preload_tile u_preload_tile ();
 
   // ---------------------------------------------------------------------------
   // Marking
@@ -47,50 +44,21 @@ module hd_tb_preload (
   // Loading
   // ---------------------------------------------------------------------------
 
-  // A forced value follows its right-hand side, so the banks are forced to
-  // these registers once and the registers change at each falling edge
-  logic                enable[2];
-  logic [   ROW_W-1:0] row_index[2];
-  logic [ROW_BITS-1:0] row_data[2];
-
-  // Every marked row is written whole, one row per bank and cycle, through
-  // the banks' write inputs. Call it after the table clear and before
-  // traffic, while the flow table is idle, because slots of a written row
-  // that were not marked become free.
-  task automatic load();
-    int row_list[2][$];
-    int count;
-    foreach (rows[0][row]) row_list[0].push_back(row);
-    foreach (rows[1][row]) row_list[1].push_back(row);
-    count = (row_list[0].size() > row_list[1].size()) ? row_list[0].size() : row_list[1].size();
+  // Writes every marked row whole into the fingerprint tiles, all tiles at
+  // once in 128 cycles, so slots of a written row that were not marked become
+  // free. With bucket_bits above 0 every other row that a table of
+  // 2^bucket_bits buckets uses is written with zeros, which leaves the banks
+  // as a table clear of that size would. Call it while the flow table is idle.
+  task automatic load(int bucket_bits = 0);
     @(negedge clk);
-    enable = '{1'b0, 1'b0};
-    force `HD_TB_PRELOAD_FP.g_bank[0].write_enable = enable[0];
-    force `HD_TB_PRELOAD_FP.g_bank[0].write_row = row_index[0];
-    force `HD_TB_PRELOAD_FP.g_bank[0].write_data = row_data[0];
-    force `HD_TB_PRELOAD_FP.g_bank[0].write_mask = '1;
-    force `HD_TB_PRELOAD_FP.g_bank[1].write_enable = enable[1];
-    force `HD_TB_PRELOAD_FP.g_bank[1].write_row = row_index[1];
-    force `HD_TB_PRELOAD_FP.g_bank[1].write_data = row_data[1];
-    force `HD_TB_PRELOAD_FP.g_bank[1].write_mask = '1;
-    for (int step = 0; step < count; step++) begin
-      for (int bank = 0; bank < 2; bank++) begin
-        enable[bank] = step < row_list[bank].size();
-        if (enable[bank]) begin
-          row_index[bank] = ROW_W'(row_list[bank][step]);
-          row_data[bank]  = rows[bank][row_list[bank][step]];
-        end
-      end
-      @(negedge clk);
+    if (tiles_found != TILES) begin
+      $fatal(1, "hd_tb_preload: %0d fingerprint tiles found, %0d expected", tiles_found, TILES);
     end
-    release `HD_TB_PRELOAD_FP.g_bank[0].write_enable;
-    release `HD_TB_PRELOAD_FP.g_bank[0].write_row;
-    release `HD_TB_PRELOAD_FP.g_bank[0].write_data;
-    release `HD_TB_PRELOAD_FP.g_bank[0].write_mask;
-    release `HD_TB_PRELOAD_FP.g_bank[1].write_enable;
-    release `HD_TB_PRELOAD_FP.g_bank[1].write_row;
-    release `HD_TB_PRELOAD_FP.g_bank[1].write_data;
-    release `HD_TB_PRELOAD_FP.g_bank[1].write_mask;
+    filled_rows  = (bucket_bits > 0) ? 1 << (bucket_bits - 4) : 0;
+    tiles_done   = 0;
+    rows_written = 0;
+    ->load_request;
+    wait (tiles_done == TILES);
   endtask
 
 endmodule

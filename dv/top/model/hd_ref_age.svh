@@ -57,6 +57,8 @@ class hd_ref_age;
     model.seg.teardown(model, flow, -1);
     index = model.events.size();
     flow.end_reason = END_EXPIRY;
+    flow.dirs[0].take_end_bytes();
+    flow.dirs[1].take_end_bytes();
     model.add_flow_end(flow);
     earliest[index] = deadline(flow);
     latest[index]   = deadline(flow) + tick_ns + slack_ns;

@@ -10,8 +10,18 @@ function automatic bit [511:0] key_line_mask();
   return mask;
 endfunction
 
-// The reread flag depends on residency and is not compared
-localparam bit [511:0] STATE_LINE_MASK = ~(512'd1 << LINE_REREAD);
+// The reread flag depends on residency, and the holder index and the
+// retained copy's fields on allocation and the wheel, so none of them is
+// compared
+function automatic bit [511:0] state_line_mask();
+  bit [511:0] mask = ~(512'd1 << LINE_REREAD);
+  int bases[2] = '{LINE_DIR0, LINE_DIR1};
+  foreach (bases[d]) mask[bases[d]+DIR_RETAINER+:DIR_BLOCK_W-DIR_RETAINER] = '0;
+  mask[LINE_HOLDER+:LINE_HOLDER_W] = '0;
+  return mask;
+endfunction
+
+localparam bit [511:0] STATE_LINE_MASK = state_line_mask();
 
 class hd_ref_scoreboard;
   string       name;
@@ -104,11 +114,14 @@ class hd_ref_scoreboard;
               want.mirror
               ));
       end
-      if (last_sent.exists(want.flow) && last_sent[want.flow].order > want.order) begin
-        error($sformatf("frame %0d%s left after frame %0d of its flow", out.id,
-                        want.note == "" ? "" : {" (", want.note, ")"}, last_sent[want.flow].id));
+      begin
+        string group = (want.group != "") ? want.group : want.flow;
+        if (last_sent.exists(group) && last_sent[group].order > want.order) begin
+          error($sformatf("frame %0d%s left after frame %0d of its flow", out.id,
+                          want.note == "" ? "" : {" (", want.note, ")"}, last_sent[group].id));
+        end
+        last_sent[group] = want;
       end
-      last_sent[want.flow] = want;
     end
     foreach (model.expects[i]) begin
       hd_ref_expect want = model.expects[i];
@@ -225,6 +238,13 @@ class hd_ref_scoreboard;
   static function string event_text(hd_event_t value);
     value.hdr.time_ns = '0;
     value.hdr.slot = '0;
+    // A flow-end record rebuilds its last time from the stored bits
+    // [49:10] and its own time, so only those bits are compared
+    if (value.hdr.kind == EVENT_FLOW_END) begin
+      hd_end_body_t body = hd_end_body_t'(value.body);
+      body.last_time[LINE_TIME_SHIFT-1:0] = '0;
+      value.body = EVENT_BODY_W'(body);
+    end
     if (value.hdr.kind == EVENT_EVICTION) begin
       hd_evict_body_t body = hd_evict_body_t'(value.body);
       hd_skip_range_t ranges[$];
@@ -279,6 +299,7 @@ class hd_ref_scoreboard;
     int extra[string];
     string unmatched[$];
     foreach (model.seg.errors[i]) error(model.seg.errors[i]);
+    foreach (model.refusal_errors[i]) error(model.refusal_errors[i]);
     foreach (model.seg.notes[i]) note({"model: ", model.seg.notes[i]});
     foreach (model.events[i]) want[event_text(model.events[i])]++;
     foreach (got_events[i]) begin
@@ -330,7 +351,8 @@ class hd_ref_scoreboard;
         CNT_ALERTS,
         CNT_EVICTIONS,
         CNT_UNCHECKED,
-        CNT_CONFLICTS
+        CNT_CONFLICTS,
+        CNT_REFUSED_INSERTS
     };
     // Frames whose outcome is left open may add to these
     hd_counter_e ranged[$] = '{

@@ -7,28 +7,34 @@
 // -----------------------------------------------------------------------------
 
 // Bit positions of the state line and its per-direction block, taken from
-// the specification's tables rather than from the design's package
+// the documents' tables rather than from the design's package (the layout
+// with the retained copy's fields)
 localparam int DIR_NEXT_SEQ     = 0;
 localparam int DIR_ISN          = 32;
 localparam int DIR_WRAP         = 64;
 localparam int DIR_WRAP_W       = 12;
 localparam int DIR_ASTATE       = 76;
-localparam int DIR_EDGE         = 88;
-localparam int DIR_WSCALE       = 120;
-localparam int DIR_PACKETS      = 124;
-localparam int DIR_BYTES        = 156;
-localparam int DIR_FLAGS        = 196;
-localparam int DIR_RST_SEEN     = 204;
-localparam int DIR_FIN_ACKED    = 205;
-localparam int DIR_FIN_SEEN     = 206;
-localparam int DIR_ISN_VALID    = 207;
-localparam int DIR_BLOCK_W      = 208;
+localparam int DIR_WINDOW       = 88;
+localparam int DIR_WSCALE       = 104;
+localparam int DIR_PACKETS      = 108;
+localparam int DIR_FLAGS        = 140;
+localparam int DIR_RST_SEEN     = 148;
+localparam int DIR_FIN_ACKED    = 149;
+localparam int DIR_FIN_SEEN     = 150;
+localparam int DIR_ISN_VALID    = 151;
+localparam int DIR_RETAINER     = 152;
+localparam int DIR_SCAN_PAGE    = 172;
+localparam int DIR_ACK_DISTANCE = 192;
+localparam int DIR_ACK_TICK     = 212;
+localparam int DIR_BLOCK_W      = 220;
 
 localparam int LINE_DIR0        = 0;
 localparam int LINE_DIR1        = DIR_BLOCK_W;
-localparam int LINE_LOAD        = 416;
+localparam int LINE_LOAD        = 440;
 localparam int LINE_LOAD_W      = 8;
-localparam int LINE_LAST_TIME   = 424;
+localparam int LINE_LAST_TIME   = 448;
+localparam int LINE_LAST_TIME_W = 40;
+localparam int LINE_TIME_SHIFT  = 10;
 localparam int LINE_HOLDER      = 488;
 localparam int LINE_HOLDER_W    = 14;
 localparam int LINE_HOLDER_VAL  = 502;
@@ -61,18 +67,21 @@ function automatic void ref_state_fields(ref hd_ref_field_t fields[$]);
     fields.push_back('{{sides[d], ".isn"}, bases[d] + DIR_ISN, 32});
     fields.push_back('{{sides[d], ".wrap"}, bases[d] + DIR_WRAP, DIR_WRAP_W});
     fields.push_back('{{sides[d], ".astate"}, bases[d] + DIR_ASTATE, 12});
-    fields.push_back('{{sides[d], ".edge"}, bases[d] + DIR_EDGE, 32});
+    fields.push_back('{{sides[d], ".window"}, bases[d] + DIR_WINDOW, 16});
     fields.push_back('{{sides[d], ".wscale"}, bases[d] + DIR_WSCALE, 4});
     fields.push_back('{{sides[d], ".packets"}, bases[d] + DIR_PACKETS, 32});
-    fields.push_back('{{sides[d], ".bytes"}, bases[d] + DIR_BYTES, 40});
     fields.push_back('{{sides[d], ".tcp_flags"}, bases[d] + DIR_FLAGS, 8});
     fields.push_back('{{sides[d], ".rst_seen"}, bases[d] + DIR_RST_SEEN, 1});
     fields.push_back('{{sides[d], ".fin_acked"}, bases[d] + DIR_FIN_ACKED, 1});
     fields.push_back('{{sides[d], ".fin_seen"}, bases[d] + DIR_FIN_SEEN, 1});
     fields.push_back('{{sides[d], ".isn_valid"}, bases[d] + DIR_ISN_VALID, 1});
+    fields.push_back('{{sides[d], ".retainer"}, bases[d] + DIR_RETAINER, 20});
+    fields.push_back('{{sides[d], ".scan_page"}, bases[d] + DIR_SCAN_PAGE, 20});
+    fields.push_back('{{sides[d], ".ack_distance"}, bases[d] + DIR_ACK_DISTANCE, 20});
+    fields.push_back('{{sides[d], ".ack_tick"}, bases[d] + DIR_ACK_TICK, 8});
   end
   fields.push_back('{"load_number", LINE_LOAD, LINE_LOAD_W});
-  fields.push_back('{"last_time", LINE_LAST_TIME, 64});
+  fields.push_back('{"last_time", LINE_LAST_TIME, LINE_LAST_TIME_W});
   fields.push_back('{"holder", LINE_HOLDER, LINE_HOLDER_W});
   fields.push_back('{"holder_valid", LINE_HOLDER_VAL, 1});
   fields.push_back('{"spare", LINE_SPARE, 1});
@@ -100,6 +109,7 @@ class hd_ref_dir;
   bit [DIR_WRAP_W-1:0] wrap;
   int        astate;
   bit [31:0] window_edge;
+  bit [15:0] window;
   bit [ 3:0] wscale;
   bit        wscale_seen;
   bit [31:0] packets;
@@ -130,16 +140,22 @@ class hd_ref_dir;
     next_seq += count;
   endfunction
 
+  // Byte count of a flow-end record: the stream offset of the scan point,
+  // less the sequence number that a FIN took
+  function void take_end_bytes();
+    bytes = 40'(64'({wrap, next_seq - isn - 1}) - 64'(fin_seen));
+  endfunction
+
+  // The retained copy's fields are left zero here and masked in the compare
   function bit [DIR_BLOCK_W-1:0] pack();
     bit [DIR_BLOCK_W-1:0] value = '0;
     value[DIR_NEXT_SEQ+:32]       = next_seq;
     value[DIR_ISN+:32]            = isn;
     value[DIR_WRAP+:DIR_WRAP_W]   = wrap;
     value[DIR_ASTATE+:12]         = 12'(astate);
-    value[DIR_EDGE+:32]           = window_edge;
+    value[DIR_WINDOW+:16]         = window;
     value[DIR_WSCALE+:4]          = wscale;
     value[DIR_PACKETS+:32]        = packets;
-    value[DIR_BYTES+:40]          = bytes;
     value[DIR_FLAGS+:8]           = tcp_flags;
     value[DIR_RST_SEEN]           = rst_seen;
     value[DIR_FIN_ACKED]          = fin_acked;
@@ -157,6 +173,7 @@ class hd_ref_flow;
   bit             closed;
   bit             unchecked;
   bit             preloaded;
+  bit             reinsert;
   hd_flow_state_e state;
   hd_verdict_e    verdict;
   longint         created;
@@ -191,9 +208,10 @@ class hd_ref_flow;
     line[LINE_DIR0+:DIR_BLOCK_W] = dirs[0].pack();
     line[LINE_DIR1+:DIR_BLOCK_W] = dirs[1].pack();
     line[LINE_LOAD+:LINE_LOAD_W] = LINE_LOAD_W'(load);
-    line[LINE_LAST_TIME+:64]     = 64'(last_time);
+    line[LINE_LAST_TIME+:LINE_LAST_TIME_W] = LINE_LAST_TIME_W'(last_time >> LINE_TIME_SHIFT);
     line[LINE_VERDICT+:2]        = 2'(verdict);
     line[LINE_STATE+:4]          = 4'(state);
+    line[LINE_HOLDER_VAL]        = (runs.size() != 0);
     return line;
   endfunction
 endclass
@@ -210,6 +228,8 @@ class hd_ref_expect;
   bytes_t data;
   longint ts;
   string  note;
+  // Frames of one group keep their order; empty means the flow's key
+  string  group;
 endclass
 
 class hd_ref_block;
@@ -253,6 +273,16 @@ class hd_ref_model;
   hd_ref_retain    retain;
   hd_ref_seg       seg;
   int              completions;
+
+  // Inserts refused by the block or finding no place, by the frame after
+  // which each took effect, and the points at which each flow could have
+  // been refused
+  bit              refused_after [int];
+  bit              full_after    [int];
+  int              eligible      [string][$];
+  int              refusals;
+  int              fulls;
+  string           refusal_errors[$];
 
   function new(hd_ref_cfg settings, hd_ref_automaton patterns);
     cfg = settings;
@@ -405,6 +435,13 @@ class hd_ref_model;
 
     expects.push_back(expect_frame);
     if (!expect_frame.held) settle_frame(expect_frame, verdict, -1);
+    if (expect_frame.flow != "bypass" && flows.exists(expect_frame.flow)) begin
+      hd_ref_flow flow = flows[expect_frame.flow];
+      if (insertable(flow)) eligible[expect_frame.flow].push_back(frame.id);
+      if (refused_after.exists(frame.id) || full_after.exists(frame.id)) begin
+        refuse_insert(expect_frame.flow, frame.id, full_after.exists(frame.id));
+      end
+    end
     return expect_frame;
   endfunction
 
@@ -502,6 +539,13 @@ class hd_ref_model;
       end
     end
 
+    // A refused TCP context is inserted again by the write-back after its
+    // next frame
+    if (flow.reinsert) begin
+      flow.record = 1'b1;
+      flow.reinsert = 1'b0;
+    end
+
     if (flow.load != load_number) begin
       flow.dirs[0].astate = 0;
       flow.dirs[1].astate = 0;
@@ -535,6 +579,7 @@ class hd_ref_model;
     bit rst = desc.flags[TCP_RST];
     int length = desc.payload_len;
     bit refused = 1'b0;
+    bit stripped = 1'b0;
     hd_verdict_e frame_verdict;
     bit [31:0] packets_before;
     bit [39:0] bytes_before;
@@ -555,21 +600,29 @@ class hd_ref_model;
       end
     end
 
-    // Retained copy, only when a test creates it
-    if (retain != null && !retain.admit(this, flow, desc, expect_frame)) return VERDICT_DROP;
+    // Retained copy, only when a test creates it. A stripped segment
+    // changes nothing of its own direction, and its acknowledgement moves
+    // the other direction's point only once the frame goes on.
+    if (retain != null) begin
+      if (!retain.admit(this, flow, desc, expect_frame)) return VERDICT_DROP;
+      stripped = retain.stripped;
+    end
 
     packets_before = side.packets;
     bytes_before = side.bytes;
     flags_before = side.tcp_flags;
     last_time_before = flow.last_time;
-    side.packets++;
-    side.bytes += 40'(length);
-    side.tcp_flags |= desc.flags;
+    if (!stripped) begin
+      side.packets++;
+      side.bytes += 40'(length);
+      side.tcp_flags |= desc.flags;
+    end
 
     // An RST off its direction's scan point is passed on and changes only
     // the counts above, not even the last time
     if (rst && !syn && desc.seq != side.next_seq) begin
       expect_frame.note = "RST off the scan point";
+      if (retain != null) retain.commit();
       return flow.verdict;
     end
 
@@ -613,6 +666,8 @@ class hd_ref_model;
         add_alert(flow, ALERT_SYN_DATA, dir, desc.seq, 32'(length));
         frame_verdict = cfg.syn_data_verdict;
       end
+    end else if (stripped) begin
+      frame_verdict = flow.verdict;
     end else begin
       if (flow.state == FLOW_SYN_RCVD && ack && dir == flow.initiator &&
           desc.ack == other.isn + 1 && desc.seq == side.isn + 1) begin
@@ -651,6 +706,7 @@ class hd_ref_model;
 
       // A refused or conflicting segment changes no state, counts included
       if (refused) begin
+        if (retain != null) retain.cancel();
         side.packets = packets_before;
         side.bytes = bytes_before;
         side.tcp_flags = flags_before;
@@ -666,10 +722,19 @@ class hd_ref_model;
       frame_verdict = flow.verdict;
     end
 
+    if (retain != null) retain.commit();
+
     // Acknowledgement of the other direction's FIN and its window edge
     if (ack) begin
       if (other.fin_seen && !other.fin_acked && seq_diff(desc.ack, other.fin_seq + 1) >= 0) begin
         other.fin_acked = 1'b1;
+      end
+      // A SYN-ACK's window is kept divided by its own scale, rounded up,
+      // because later edges shift the stored window by that scale
+      if (syn && desc.wscale > 0) begin
+        other.window = 16'((32'(desc.window) + (32'd1 << desc.wscale) - 1) >> desc.wscale);
+      end else begin
+        other.window = desc.window;
       end
       other.window_edge = desc.ack + (32'(desc.window) << ((!syn && side.wscale_seen &&
                                                             other.wscale_seen) ? side.wscale : 0));
@@ -692,6 +757,8 @@ class hd_ref_model;
         frame_verdict = flow.verdict;
       end
       flow.closed = 1'b1;
+      flow.dirs[0].take_end_bytes();
+      flow.dirs[1].take_end_bytes();
       if (flow.established) add_flow_end(flow);
       flow.record = 1'b0;
       flow.ctx = 1'b0;
@@ -721,5 +788,75 @@ class hd_ref_model;
     hd_ref_desc desc = ref_parse(frame, cfg);
     if (desc.err != ERR_NONE || !flows.exists(desc.key_text)) return null;
     return flows[desc.key_text];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Refused inserts
+  // ---------------------------------------------------------------------------
+
+  // A context that the next write-back would insert
+  function bit insertable(hd_ref_flow flow);
+    return flow.ctx && flow.record && !flow.closed && !flow.preloaded;
+  endfunction
+
+  // The write-back after frame id found the insert queue full, or with
+  // no_place no free slot, which alone writes a table-full record. The flow
+  // keeps no record, and a holding flow's held frames are freed unsent with
+  // one event of reason 5. A UDP flow's next frame finds no record and
+  // starts again. A TCP flow's context stays in the half-open table as it
+  // was written back, so its next frame resumes from it.
+  function void refuse_insert(string key, int id, bit no_place = 1'b0);
+    hd_ref_flow flow = flows[key];
+    if (!insertable(flow)) begin
+      refusal_errors.push_back($sformatf(
+                               "refused insert after frame %0d of flow %08x, which has no insert then (%s)",
+                               id,
+                               flow.desc.flow_id,
+                               flow.state.name()
+                               ));
+      return;
+    end
+    if (no_place) begin
+      hd_event_t event_record = '0;
+      event_record.hdr.kind = EVENT_TABLE_FULL;
+      event_record.hdr.flow_id = flow.desc.flow_id;
+      events.push_back(event_record);
+      fulls++;
+      count(CNT_TABLE_FULL);
+    end else begin
+      refusals++;
+      count(CNT_REFUSED_INSERTS);
+    end
+    seg.drop_held(this, flow);
+    flow.record = 1'b0;
+    if (flow.desc.is_tcp) begin
+      flow.reinsert = 1'b1;
+      return;
+    end
+    flow.established = 1'b0;
+    flow.ctx = 1'b0;
+    flow.state = FLOW_NEW;
+    flow.verdict = VERDICT_FORWARD;
+    flow.dirs[0] = new();
+    flow.dirs[1] = new();
+  endfunction
+
+  // A model with this one's settings and no frames, for a rerun with other
+  // decisions of the block
+  function hd_ref_model spawn();
+    hd_ref_model copy = new(cfg, automaton);
+    copy.load_number = load_number;
+    if (age != null) begin
+      copy.age = new(age.tick_ns);
+      copy.age.timeout_est = age.timeout_est;
+      copy.age.timeout_closing = age.timeout_closing;
+      copy.age.timeout_closed = age.timeout_closed;
+      copy.age.timeout_udp = age.timeout_udp;
+      copy.age.slack_ns = age.slack_ns;
+    end
+    copy.seg.refusals_open = seg.refusals_open;
+    copy.seg.refused_ids = seg.refused_ids;
+    copy.seg.pending = seg.pending;
+    return copy;
   endfunction
 endclass

@@ -19,6 +19,7 @@ package hd_ref_pkg;
   `include "dv/top/model/hd_ref_seg.svh"
   `include "dv/top/model/hd_ref_check.svh"
   `include "dv/top/model/hd_ref_age.svh"
+  `include "dv/top/model/hd_ref_refuse.svh"
   `include "dv/top/model/hd_ref_retain.svh"
   `include "dv/top/model/hd_ref_traffic.svh"
   /* verilator lint_on UNDRIVEN */

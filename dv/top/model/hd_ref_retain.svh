@@ -7,25 +7,22 @@
 // -----------------------------------------------------------------------------
 
 localparam int RETAIN_PAGE_SHIFT   = 12;
+localparam int RETAIN_PAGE_BYTES   = 4096;
 localparam int RETAIN_WINDOW_MAX   = 255;
 localparam int RETAIN_AGE_TICKS    = 16;
-localparam bit [7:0] EVENT_RELEASE = 8'd6;
 localparam bit [7:0] RELEASE_AGE   = 8'd1;
 
-// Counter indices of the retained copy
-localparam int CNT_RETAIN_WINDOW_DROPS = 48;
-localparam int CNT_RETAIN_FULL_DROPS   = 49;
-localparam int CNT_RETAIN_BUSY_DROPS   = 50;
-localparam int CNT_ACK_AHEAD_DROPS     = 51;
-localparam int CNT_STRIPPED            = 52;
-localparam int CNT_RETAIN_CONFLICTS    = 53;
-localparam int RETAIN_COUNTERS         = 6;
-
-// Registers of the retained store
-localparam bit [11:0] CSR_RETAIN_BASE_LO = 12'h110;
-localparam bit [11:0] CSR_RETAIN_PAGES   = 12'h118;
-localparam bit [11:0] CSR_RETAIN_WINDOW  = 12'h11C;
-localparam bit [11:0] CSR_RETAIN_AGE     = 12'h120;
+// Counter indices of the retained copy, kept apart from the design's
+// package so that the model does not take its numbering from the RTL
+localparam int INDEX_RETAIN_WINDOW_DROPS = 48;
+localparam int INDEX_RETAIN_FULL_DROPS   = 49;
+localparam int INDEX_RETAIN_BUSY_DROPS   = 50;
+localparam int INDEX_ACK_AHEAD_DROPS     = 51;
+localparam int INDEX_STRIPPED            = 52;
+localparam int INDEX_RETAIN_CONFLICTS    = 53;
+localparam int INDEX_RETAIN_RELEASES     = 54;
+localparam int INDEX_RETAIN_SLIDES       = 55;
+localparam int RETAIN_COUNTERS           = 8;
 
 typedef enum int {
   RETAIN_PASS,
@@ -44,8 +41,8 @@ function automatic int retain_pages(bit [31:0] first, bit [31:0] last);
   return int'(span_pages) + 1;
 endfunction
 
-// One direction's span from its acknowledgement point to its scan point,
-// with the retained bytes by stream offset
+// One direction's span from its acknowledgement point to the end of its
+// retained bytes, with the bytes by stream offset
 class hd_ref_span;
   hd_ref_flow        flow;
   int                dir;
@@ -96,6 +93,20 @@ class hd_ref_retain;
   int              outcome[int];
   int              open_frames;
   string           open_text     [              $];
+  string           errors        [              $];
+  string           notes         [              $];
+  longint          last_now;
+
+  // Outcome of the frame in progress, applied by commit or undone by cancel
+  bit              stripped;
+  hd_ref_span      append_span;
+  bit [63:0]       append_from;
+  bit [63:0]       append_end;
+  longint          append_since;
+  bit              ack_due;
+  hd_ref_flow      ack_flow;
+  int              ack_dir;
+  bit [31:0]       ack_seq;
 
   // The store's usable pages exclude page 0
   function new(int unsigned window = RETAIN_WINDOW_MAX, longint unsigned pages = 64'd1 << 20);
@@ -105,20 +116,25 @@ class hd_ref_retain;
   endfunction
 
   function void count(int index);
-    counters[index-CNT_RETAIN_WINDOW_DROPS]++;
+    counters[index-INDEX_RETAIN_WINDOW_DROPS]++;
   endfunction
 
   function longint unsigned counter(int index);
-    return counters[index-CNT_RETAIN_WINDOW_DROPS];
+    return counters[index-INDEX_RETAIN_WINDOW_DROPS];
   endfunction
 
   static function string span_key(hd_ref_flow flow, int dir);
     return $sformatf("%s/%0d", flow.desc.key_text, dir);
   endfunction
 
-  // A span starts empty at the direction's scan point
+  // A span starts empty at the direction's scan point. One left by an
+  // earlier flow of the same key was freed with its record.
   function hd_ref_span span_of(hd_ref_flow flow, int dir);
     string key = span_key(flow, dir);
+    if (spans.exists(key) && spans[key].flow != flow) begin
+      pages_used -= longint'(spans[key].pages());
+      spans.delete(key);
+    end
     if (!spans.exists(key)) begin
       hd_ref_dir side = flow.dirs[dir];
       spans[key] = new(flow, dir, side.isn, side.offset_of(side.next_seq));
@@ -126,19 +142,45 @@ class hd_ref_retain;
     return spans[key];
   endfunction
 
+  // The span runs from the acknowledgement point to the scan point. When
+  // the scan point passed bytes that were not retained (a skipped range, a
+  // read-back frame that found no page), the span is emptied at it, so those
+  // bytes are later stripped.
+  function hd_ref_span live_span(hd_ref_flow flow, int dir);
+    hd_ref_dir side = flow.dirs[dir];
+    hd_ref_span span = span_of(flow, dir);
+    bit [63:0] data_end = side.offset_of(side.next_seq) - 64'(side.fin_seen);
+    if (side.isn_valid && span.end_off < data_end) begin
+      drop_below(span, span.end_off);
+      span.ack_off = data_end;
+      span.end_off = data_end;
+      span.since = -1;
+    end
+    return span;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Span updates
   // ---------------------------------------------------------------------------
 
-  function void move_ack(hd_ref_span span, bit [63:0] new_ack, longint now);
+  function void drop_below(hd_ref_span span, bit [63:0] new_ack);
     int had = span.pages();
     bit [63:0] gone[$];
-    if (new_ack <= span.ack_off) return;
-    if (new_ack > span.end_off) new_ack = span.end_off;
     span.ack_off = new_ack;
     pages_used -= longint'(had - span.pages());
     foreach (span.data[offset]) if (offset < new_ack) gone.push_back(offset);
     foreach (gone[k]) span.data.delete(gone[k]);
+  endfunction
+
+  // The point only moves forward and never past the retained bytes
+  function void move_ack(hd_ref_span span, bit [31:0] ack, longint now);
+    int ahead = int'(seq_diff(ack, span.seq_of(span.ack_off)));
+    bit [63:0] new_ack;
+    if (ahead <= 0) return;
+    new_ack = span.ack_off + 64'(ahead);
+    if (new_ack > span.end_off) new_ack = span.end_off;
+    if (new_ack == span.ack_off) return;
+    drop_below(span, new_ack);
     span.since = span.empty() ? -1 : now;
   endfunction
 
@@ -149,6 +191,16 @@ class hd_ref_retain;
     span.end_off = at + 64'(payload.size() - first);
     pages_used += longint'(span.pages() - had);
     if (pages_used > peak_pages) peak_pages = pages_used;
+  endfunction
+
+  // Pages that the span would hold with its end at end_seq, and whether
+  // the store has them
+  function int pages_with(hd_ref_span span, bit [31:0] end_seq);
+    return retain_pages(span.seq_of(span.ack_off), end_seq);
+  endfunction
+
+  function bit pages_free(hd_ref_span span, int touched);
+    return pages_used + longint'(touched - span.pages()) <= store_pages;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -173,29 +225,38 @@ class hd_ref_retain;
     return 2;
   endfunction
 
-  function void release_span(hd_ref_model model, hd_ref_flow flow, int dir, hd_ref_span span);
+  function void release_span(hd_ref_model model, hd_ref_span span);
     hd_event_t event_record = '0;
     event_record.hdr.kind = hd_event_type_e'(EVENT_RELEASE);
     event_record.hdr.reason = RELEASE_AGE;
-    event_record.hdr.flags = 16'(dir);
-    event_record.hdr.flow_id = flow.desc.flow_id;
+    event_record.hdr.flags = 16'(span.dir);
+    event_record.hdr.flow_id = span.flow.desc.flow_id;
     event_record.body[31:0] = span.seq_of(span.ack_off);
-    event_record.body[63:32] = span.seq_of(span.end_off);
+    event_record.body[63:32] = span.flow.dirs[span.dir].next_seq;
     event_record.body[79:64] = 16'(span.pages());
     model.events.push_back(event_record);
-    move_ack(span, span.end_off, -1);
+    count(INDEX_RETAIN_RELEASES);
+    drop_below(span, span.end_off);
+    span.since = -1;
     span.releases++;
   endfunction
 
   // Every span due by time now is released, in any flow, because a release
-  // frees pages that other flows' appends may take
+  // frees pages that other flows' appends may take. A flow that ended lost
+  // its spans with its record, without a release record.
   function void age_sweep(hd_ref_model model, longint unsigned now, string what);
+    string gone[$];
     foreach (spans[key]) begin
       hd_ref_span span = spans[key];
+      if (span.flow.closed) begin
+        pages_used -= longint'(span.pages());
+        gone.push_back(key);
+        continue;
+      end
       case (age_status(
           span, now
       ))
-        1: release_span(model, span.flow, span.dir, span);
+        1: release_span(model, span);
         2: begin
           open_frames++;
           open_text.push_back($sformatf(
@@ -215,6 +276,7 @@ class hd_ref_retain;
         default: ;
       endcase
     end
+    foreach (gone[k]) spans.delete(gone[k]);
   endfunction
 
   function void finish(hd_ref_model model, longint unsigned now);
@@ -227,7 +289,10 @@ class hd_ref_retain;
 
   // Decides a TCP frame after the window check and before the sequencer.
   // Returns 0 for a frame dropped with no state change, 1 for one that goes
-  // on, its expected egress bytes stripped where the rules say so.
+  // on, its expected egress bytes stripped where the rules say so. An
+  // in-order segment's bytes are appended here, before the held frames that
+  // it reaches are read back, and cancel takes them out again when the
+  // segment store refuses the segment.
   function bit admit(hd_ref_model model, hd_ref_flow flow, hd_ref_desc desc,
                      hd_ref_expect expect_frame);
     int dir = int'(desc.dir);
@@ -236,6 +301,10 @@ class hd_ref_retain;
     longint now = longint'(expect_frame.ts);
     hd_ref_retain_e result = RETAIN_PASS;
 
+    stripped = 1'b0;
+    append_span = null;
+    ack_due = 1'b0;
+    last_now = now;
     age_sweep(model, now, "frame");
 
     // Acknowledgement of bytes never forwarded
@@ -243,38 +312,54 @@ class hd_ref_retain;
       result = RETAIN_ACK_AHEAD;
     end
 
-    // Bytes below the scan point, then the append
+    // Bytes below the scan point
     if (result == RETAIN_PASS && side.isn_valid && !desc.flags[TCP_SYN] &&
-        !desc.flags[TCP_RST]) begin
-      hd_ref_span span = span_of(flow, dir);
-      bit [63:0] seq_off = side.offset_of(desc.seq);
-      bit [63:0] end_off = seq_off + 64'(desc.payload_len);
-      bit [63:0] scan_off = side.offset_of(side.next_seq);
-      if (desc.payload_len <= 1 && desc.seq == side.next_seq - 1) begin
-        result = RETAIN_STRIP;
-      end else if (desc.payload_len > 0 && seq_off < scan_off && end_off <= span.ack_off) begin
-        result = RETAIN_STRIP;
-      end else if (desc.payload_len > 0 && seq_off < scan_off) begin
-        bit [63:0] first = (seq_off > span.ack_off) ? seq_off : span.ack_off;
-        bit [63:0] last = (end_off < scan_off) ? end_off : scan_off;
-        compared++;
-        for (int i = int'(first - seq_off); i < int'(last - seq_off); i++) begin
-          bit [63:0] offset = seq_off + 64'(i);
-          bit [ 7:0] kept = desc.payload[i];
-          if (span.data.exists(offset)) kept = span.data[offset];
-          else kept = ~kept;
-          if (kept != desc.payload[i]) result = RETAIN_CONFLICT;
+        !desc.flags[TCP_RST] && desc.payload_len > 0) begin
+      hd_ref_span span = live_span(flow, dir);
+      bit [31:0] seq_end = desc.seq + 32'(desc.payload_len);
+      bit [31:0] ack_point = span.seq_of(span.ack_off);
+      if (seq_diff(desc.seq, side.next_seq) < 0) begin
+        if (desc.payload_len == 1 && desc.seq == side.next_seq - 1) begin
+          result = RETAIN_STRIP;
+        end else if (seq_diff(desc.seq, ack_point) < 0) begin
+          result = RETAIN_STRIP;
+        end else begin
+          bit [63:0] seq_off = side.offset_of(desc.seq);
+          int last = (seq_diff(seq_end, side.next_seq) < 0) ? desc.payload_len :
+              int'(side.next_seq - desc.seq);
+          compared++;
+          for (int i = 0; i < last; i++) begin
+            bit [63:0] offset = seq_off + 64'(i);
+            if (!span.data.exists(offset)) begin
+              errors.push_back($sformatf(
+                               "flow %08x dir %0d: the model compared byte %0d, which it does not hold",
+                               flow.desc.flow_id,
+                               dir,
+                               offset
+                               ));
+              result = RETAIN_CONFLICT;
+              break;
+            end
+            if (span.data[offset] != desc.payload[i]) result = RETAIN_CONFLICT;
+          end
         end
       end
-      if (result == RETAIN_PASS && desc.payload_len > 0 && end_off > scan_off) begin
-        bit [63:0] from = (seq_off > scan_off) ? seq_off : scan_off;
-        int touched = retain_pages(span.seq_of(span.ack_off), span.seq_of(end_off));
+
+      // An in-order segment appends its bytes from the scan point on
+      if (result == RETAIN_PASS && seq_diff(desc.seq, side.next_seq) <= 0 &&
+          seq_diff(seq_end, side.next_seq) > 0) begin
+        int first = int'(side.next_seq - desc.seq);
+        int touched = pages_with(span, seq_end);
         if (touched > int'(window_pages)) begin
           result = RETAIN_WINDOW_FULL;
-        end else if (pages_used + longint'(touched - span.pages()) > store_pages) begin
+        end else if (!pages_free(span, touched)) begin
           result = RETAIN_NO_PAGE;
         end else begin
-          append(span, desc.payload, int'(from - seq_off), from, now);
+          append_span  = span;
+          append_from  = span.end_off;
+          append_since = span.since;
+          append(span, desc.payload, first, side.offset_of(side.next_seq), now);
+          append_end = span.end_off;
         end
       end
     end
@@ -282,39 +367,102 @@ class hd_ref_retain;
     outcome[expect_frame.id] = int'(result);
     case (result)
       RETAIN_ACK_AHEAD: begin
-        count(CNT_ACK_AHEAD_DROPS);
+        count(INDEX_ACK_AHEAD_DROPS);
         expect_frame.note = "acknowledgement above the other direction's scan point";
         return 1'b0;
       end
       RETAIN_CONFLICT: begin
-        count(CNT_RETAIN_CONFLICTS);
+        count(INDEX_RETAIN_CONFLICTS);
         model.add_alert(flow, ALERT_CONFLICT, dir, desc.seq, 32'(desc.payload_len));
         expect_frame.note = "differs from the retained copy";
         return 1'b0;
       end
       RETAIN_WINDOW_FULL: begin
-        count(CNT_RETAIN_WINDOW_DROPS);
+        count(INDEX_RETAIN_WINDOW_DROPS);
         expect_frame.note = "span past RETAIN_WINDOW";
         return 1'b0;
       end
       RETAIN_NO_PAGE: begin
-        count(CNT_RETAIN_FULL_DROPS);
+        count(INDEX_RETAIN_FULL_DROPS);
         expect_frame.note = "no free retained page";
         return 1'b0;
       end
       RETAIN_STRIP: begin
-        count(CNT_STRIPPED);
+        count(INDEX_STRIPPED);
+        stripped = 1'b1;
         expect_frame.data = ref_strip_payload(expect_frame.data);
         expect_frame.note = "payload stripped";
       end
       default: ;
     endcase
 
-    // The frame goes on, so its acknowledgement moves the other span
     if (desc.flags[TCP_ACK] && other.isn_valid && !desc.flags[TCP_SYN]) begin
-      move_ack(span_of(flow, 1 - dir), other.offset_of(desc.ack), now);
+      ack_due  = 1'b1;
+      ack_flow = flow;
+      ack_dir  = 1 - dir;
+      ack_seq  = desc.ack;
     end
     return 1'b1;
+  endfunction
+
+  // The frame goes on, whole, stripped or held, so its acknowledgement
+  // moves the other direction's point
+  function void commit();
+    if (ack_due) move_ack(live_span(ack_flow, ack_dir), ack_seq, last_now);
+    ack_due = 1'b0;
+    append_span = null;
+  endfunction
+
+  // The segment store dropped the frame after its append
+  function void cancel();
+    if (append_span != null) begin
+      hd_ref_span span = append_span;
+      int had = span.pages();
+      for (bit [63:0] offset = append_from; offset < append_end; offset++) begin
+        span.data.delete(offset);
+      end
+      span.end_off = append_from;
+      span.since = append_since;
+      pages_used -= longint'(had - span.pages());
+    end
+    ack_due = 1'b0;
+    append_span = null;
+  endfunction
+
+  // A held frame is retained when the lane delivers it, from the scan point
+  // on. When it would pass RETAIN_WINDOW, the acknowledgement point first
+  // moves up by whole pages until it fits.
+  function void deliver_held(hd_ref_flow flow, int dir, bytes_t payload, int first);
+    hd_ref_dir side = flow.dirs[dir];
+    hd_ref_span span;
+    bit [31:0] seq_end;
+    int touched;
+    if (first >= payload.size() || !side.isn_valid) return;
+    span = live_span(flow, dir);
+    seq_end = side.next_seq + 32'(payload.size() - first);
+    touched = pages_with(span, seq_end);
+    if (touched > int'(window_pages)) begin
+      bit [63:0] scan_off = side.offset_of(side.next_seq);
+      bit [63:0] new_ack = span.ack_off + 64'(RETAIN_PAGE_BYTES * (touched - int'(window_pages)));
+      if (new_ack > scan_off) new_ack = scan_off;
+      if (new_ack > span.end_off) new_ack = span.end_off;
+      drop_below(span, new_ack);
+      span.since = last_now;
+      count(INDEX_RETAIN_SLIDES);
+      touched = pages_with(span, seq_end);
+    end
+
+    // Bytes that are not retained empty the span at the next frame
+    if (touched > int'(window_pages) || !pages_free(span, touched)) begin
+      notes.push_back($sformatf(
+                      "flow %08x dir %0d: read-back frame of %0d bytes delivered unretained",
+                      flow.desc.flow_id,
+                      dir,
+                      payload.size() - first
+                      ));
+      return;
+    end
+    append(span, payload, first, side.offset_of(side.next_seq), last_now);
   endfunction
 endclass
 

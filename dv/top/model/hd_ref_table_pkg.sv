@@ -114,6 +114,7 @@ package hd_ref_table_pkg;
           side.isn_valid   = 1'b1;
           side.tcp_flags   = 8'h1A;
           side.window_edge = side.next_seq + 32'hFFFF;
+          side.window      = 16'hFFFF;
         end else begin
           side.isn      = 32'hFFFF_FFFF;
           side.next_seq = 32'(side.bytes);

@@ -4,6 +4,8 @@
 
 // Included after hd_ref_test.svh
 
+`include "dv/top/tests/hd_refuse_test.svh"
+
 localparam string CAPTURE_DIR = "build/capture";
 
 // -----------------------------------------------------------------------------
@@ -61,43 +63,19 @@ endfunction
 // Model run with the block's own decisions
 // -----------------------------------------------------------------------------
 
-// Evictions of the watermark come from the event ring. Where refusals are open, a frame that
-// the model held and delivered but that never left was refused by the block
-// at hold time (SHARE or TABLE), and the model is run again with that
-// outcome, until nothing changes.
+// Evictions of the watermark come from the event ring, and refused inserts
+// from the block's output. Where refusals are open, a frame that the model
+// held and delivered but that never left was refused by the block at hold
+// time (SHARE or TABLE), and the model is run again with that outcome.
 task automatic reasm_run_model(bit refusals_open);
-  bit sent[int];
-  foreach (h.tx_frames[i]) sent[h.tx_frames[i].id] = 1'b1;
-  for (int pass = 0; pass < 4; pass++) begin
-    int added = 0;
-    hd_ref_seg previous = model.seg;
-    if (pass > 0) model = new(cfg, automaton);
-    if (pass > 0) model.seg.refused_ids = previous.refused_ids;
-    model.seg.refusals_open = refusals_open;
-    foreach (sb.got_events[i]) begin
-      if (sb.got_events[i].hdr.kind == EVENT_EVICTION &&
-          int'(sb.got_events[i].hdr.reason) == SEG_REASON_EVICT) begin
-        model.seg.add_pending(sb.got_events[i]);
-      end
+  model.seg.refusals_open = refusals_open;
+  foreach (sb.got_events[i]) begin
+    if (sb.got_events[i].hdr.kind == EVENT_EVICTION &&
+        int'(sb.got_events[i].hdr.reason) == SEG_REASON_EVICT) begin
+      model.seg.add_pending(sb.got_events[i]);
     end
-    ref_run_model();
-    model.seg.finish(model);
-    if (!refusals_open) break;
-    foreach (model.expects[i]) begin
-      hd_ref_expect want = model.expects[i];
-      if (want.send && !sent.exists(
-              want.id
-          ) && want.note.substr(
-              0, 3
-          ) == "held" && !model.seg.refused_ids.exists(
-              want.id
-          )) begin
-        model.seg.refused_ids[want.id] = 1'b1;
-        added++;
-      end
-    end
-    if (added == 0) break;
   end
+  refusal_run_model();
 endtask
 
 // Rings are drained first, because the model needs the block's evictions

@@ -6,12 +6,14 @@
 
 function automatic string retain_counter_name(int index);
   case (index)
-    CNT_RETAIN_WINDOW_DROPS: return "RETAIN_WINDOW_DROPS";
-    CNT_RETAIN_FULL_DROPS:   return "RETAIN_FULL_DROPS";
-    CNT_RETAIN_BUSY_DROPS:   return "RETAIN_BUSY_DROPS";
-    CNT_ACK_AHEAD_DROPS:     return "ACK_AHEAD_DROPS";
-    CNT_STRIPPED:            return "STRIPPED";
-    default:                 return "RETAIN_CONFLICTS";
+    INDEX_RETAIN_WINDOW_DROPS: return "RETAIN_WINDOW_DROPS";
+    INDEX_RETAIN_FULL_DROPS:   return "RETAIN_FULL_DROPS";
+    INDEX_RETAIN_BUSY_DROPS:   return "RETAIN_BUSY_DROPS";
+    INDEX_ACK_AHEAD_DROPS:     return "ACK_AHEAD_DROPS";
+    INDEX_STRIPPED:            return "STRIPPED";
+    INDEX_RETAIN_CONFLICTS:    return "RETAIN_CONFLICTS";
+    INDEX_RETAIN_RELEASES:     return "RETAIN_RELEASES";
+    default:                   return "RETAIN_SLIDES";
   endcase
 endfunction
 
@@ -38,8 +40,8 @@ task automatic read_retain_counters();
   for (int n = 0; n < RETAIN_COUNTERS; n++) begin
     bit [31:0] low;
     bit [31:0] high;
-    h.csr_read(CSR_COUNTERS + 12'(8 * (CNT_RETAIN_WINDOW_DROPS + n)), low);
-    h.csr_read(CSR_COUNTERS + 12'(8 * (CNT_RETAIN_WINDOW_DROPS + n) + 4), high);
+    h.csr_read(CSR_COUNTERS + 12'(8 * (INDEX_RETAIN_WINDOW_DROPS + n)), low);
+    h.csr_read(CSR_COUNTERS + 12'(8 * (INDEX_RETAIN_WINDOW_DROPS + n) + 4), high);
     retain_counters[n] = {high, low};
   end
 endtask
@@ -49,12 +51,12 @@ endtask
 task automatic check_retain_counters(bit skip_busy = 1'b0);
   read_retain_counters();
   for (int n = 0; n < RETAIN_COUNTERS; n++) begin
-    if (skip_busy && n + CNT_RETAIN_WINDOW_DROPS == CNT_RETAIN_BUSY_DROPS) continue;
+    if (skip_busy && n + INDEX_RETAIN_WINDOW_DROPS == INDEX_RETAIN_BUSY_DROPS) continue;
     if (retain_counters[n] != model.retain.counters[n]) begin
       sb.error($sformatf(
                "counter %s = %0d, expected %0d",
                retain_counter_name(
-                   CNT_RETAIN_WINDOW_DROPS + n
+                   INDEX_RETAIN_WINDOW_DROPS + n
                ),
                retain_counters[n],
                model.retain.counters[n]
@@ -69,6 +71,8 @@ task automatic ret_check(bit skip_busy = 1'b0);
   ref_run_model();
   model.retain.finish(model, longint'(h.time_ns));
   foreach (model.retain.open_text[i]) sb.error({"open release time: ", model.retain.open_text[i]});
+  foreach (model.retain.errors[i]) sb.error({"model: ", model.retain.errors[i]});
+  foreach (model.retain.notes[i]) sb.note({"model: ", model.retain.notes[i]});
   ref_compare();
   check_retain_counters(skip_busy);
 endtask

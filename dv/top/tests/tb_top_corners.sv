@@ -42,7 +42,7 @@ module tb_top_corners;
       wait_rx();
       h.wait_cycles(700);
     end
-    settle(2000);
+    settle(1000);
 
     // A second frame while the first waits on its context read
     h.hbm_min_ns = 350;
@@ -52,7 +52,7 @@ module tb_top_corners;
       pkt.payload = ref_filler(30);
       put(pkt.build());
     end
-    settle(2000);
+    settle(1000);
     for (int f = 1; f <= 8; f++) begin
       pkt = udp_flow(f);
       for (int n = 0; n < 3; n++) begin
@@ -60,7 +60,7 @@ module tb_top_corners;
         put(pkt.build());
       end
     end
-    settle(2000);
+    settle(1000);
 
     // Two keys with equal flow ID, so equal bucket1
     h.hbm_min_ns = 150;
@@ -74,7 +74,7 @@ module tb_top_corners;
       h.wait_cycles(300 * (i % 2));
     end
 
-    settle(3000);
+    settle(1000);
     ref_check();
     ref_finish();
   endtask

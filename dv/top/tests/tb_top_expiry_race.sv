@@ -8,6 +8,7 @@ module tb_top_expiry_race;
   hd_tb_harness #(.MAX_CYCLES(4_000_000)) h ();
 
   `include "dv/top/tests/hd_ref_test.svh"
+  `include "dv/top/tests/hd_refuse_test.svh"
 
   // ---------------------------------------------------------------------------
   // Settings
@@ -127,6 +128,12 @@ module tb_top_expiry_race;
     visit_cycle.delete();
     due.delete();
     phase++;
+  endfunction
+
+  // A flow-end record keeps bits [49:10] of the last time and fills the
+  // rest from its own time
+  function automatic bit same_last(longint unsigned got, longint unsigned want);
+    return (got >> LINE_TIME_SHIFT) == (want >> LINE_TIME_SHIFT) && got >= want;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -271,7 +278,7 @@ module tb_top_expiry_race;
         if (got[0].dir0.packets != 1 || got[0].dir1.packets != 1 ||
             got[0].dir0.bytes != 64'(race.first_bytes) ||
             got[0].dir1.bytes != 64'(race.race_bytes) || got[0].first_time != race.first_ts ||
-            got[0].last_time != race.race_ts) begin
+            !same_last(got[0].last_time, race.race_ts)) begin
           shape = "one record whose counts or times are not both packets'";
         end else if (at[0] < race.first_ts + RACE_NS) begin
           shape = "one record formed before the deadline";
@@ -286,9 +293,9 @@ module tb_top_expiry_race;
         hd_end_body_t second = got[1-older];
         if (first.dir0.packets != 1 || first.dir1.packets != 0 ||
             first.dir0.bytes != 64'(race.first_bytes) || first.first_time != race.first_ts ||
-            first.last_time != race.first_ts || second.dir0.packets != 0 ||
+            !same_last(first.last_time, race.first_ts) || second.dir0.packets != 0 ||
             second.dir1.packets != 1 || second.dir1.bytes != 64'(race.race_bytes) ||
-            second.first_time != race.race_ts || second.last_time != race.race_ts) begin
+            second.first_time != race.race_ts || !same_last(second.last_time, race.race_ts)) begin
           shape = "two records that do not split the packets";
         end else if (at[older] < race.first_ts + RACE_NS ||
                      at[1-older] < race.race_ts + RACE_NS) begin
@@ -390,6 +397,8 @@ module tb_top_expiry_race;
     int salt = 0;
     longint unsigned move_ns = 1024 * MOVE_UNITS;
     bit scanning = 1'b1;
+    // The phase reports its own first differences
+    sb.max_reports = sb.errors + 60;
     start_wheel(MOVE_UNITS);
     model.age = new(TICK);
     model.age.timeout_est = 4000;
@@ -424,8 +433,8 @@ module tb_top_expiry_race;
     sb.note($sformatf("relocation: %0d flows seen in the region, %0d of them moved", home.size(),
                       moved.size()));
     if (moved.size() == 0) sb.error("no flow of the region was moved");
-    ref_run_model();
-    model.age.finish(model, longint'($realtime));
+    drain_rings();
+    refusal_run_model(longint'($realtime));
     foreach (model.age.open_text[i]) sb.error({"outcome open: ", model.age.open_text[i]});
     // Deadlines 70 ns apart back the wheel up, so record times are not
     // held to one tick here

@@ -41,7 +41,7 @@ module tb_top_fast_flow;
         put(traffic.next());
       end
     end
-    settle(20000);
+    settle(2000);
 
     // The fast flow may lose frames at its reference cap; every other frame
     // is checked as usual

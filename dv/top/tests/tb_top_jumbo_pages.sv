@@ -8,6 +8,7 @@ module tb_top_jumbo_pages;
   hd_tb_harness #(.MAX_CYCLES(3_000_000)) h ();
 
   `include "dv/top/tests/hd_ref_test.svh"
+  `include "dv/top/tests/hd_refuse_test.svh"
 
   localparam int FLOWS = 96;
   localparam int FRAMES = 160;
@@ -96,7 +97,7 @@ module tb_top_jumbo_pages;
     if (in_gbps < TARGET_GBPS * MARGIN) begin
       sb.error($sformatf("%0.1f Gb/s taken, below the %0.0f Gb/s target", in_gbps, TARGET_GBPS));
     end
-    ref_check();
+    refusal_check();
     ref_finish();
   endtask
 

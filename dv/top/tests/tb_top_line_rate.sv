@@ -15,11 +15,12 @@ module tb_top_line_rate;
   `include "dv/top/tests/hd_hbm_monitor.svh"
   `include "dv/top/tests/hd_table_test.svh"
 
-  // The use case asks for 2^20 flows. A table of that size takes over an hour
-  // in the simulator, so the test preloads 2^17, which still makes every
-  // frame a context miss.
-  localparam int TABLE_BUCKET_BITS = 19;
-  localparam int FLOW_BITS = 17;
+  // The table is cleared at 2^10 buckets and then sized to the full 2^22,
+  // because a clear at full size sweeps 2^18 fingerprint rows, one per
+  // cycle. The preload writes every row of the full size in 128 cycles.
+  localparam int CLEAR_BUCKET_BITS = 10;
+  localparam int TABLE_BUCKET_BITS = 22;
+  localparam int FLOW_BITS = 20;
   localparam int FLOWS = 1 << FLOW_BITS;
   localparam int MIN_FRAMES = 8000;
   localparam int IMIX_FRAMES = 3000;
@@ -112,7 +113,7 @@ module tb_top_line_rate;
       put(flow_frame(next_flow(want_tcp), frame_size(kind)));
     end
     wait_rx(400_000);
-    settle(3000);
+    settle(1000);
     hbm_phase_stop();
     h.csr_read(CSR_PAGES, pages);
 
@@ -166,7 +167,8 @@ module tb_top_line_rate;
   task automatic run();
     h.reset_dut();
     cfg = new();
-    ref_start(TABLE_BUCKET_BITS, 1'b0);
+    ref_start(CLEAR_BUCKET_BITS, 1'b0);
+    resize_table(TABLE_BUCKET_BITS);
     preload_records(FLOWS, 1'b0, 8, 0);
     h.csr_write(CSR_CTRL, 32'd1);
     cfg.enable = 1'b1;

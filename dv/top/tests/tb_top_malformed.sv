@@ -151,7 +151,7 @@ hd_ref_pkt flows[6];
       put(flows[f].build());
     end
 
-    settle(3000);
+    settle(1000);
     ref_check();
     for (int n = 1; n < ERR_CLASSES; n++) begin
       if (model.counters[int'(CNT_ERR_BASE)+n] == 0) sb.error($sformatf("class %0d not sent", n));

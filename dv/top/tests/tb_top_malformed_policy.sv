@@ -50,13 +50,13 @@ module tb_top_malformed_policy;
     // phases, so every frame meets exactly one setting
     foreach (frames[i]) begin
       if (i > 0 && setting_at.exists(i)) begin
-        settle(3000);
+        settle(1000);
         h.csr_write(CSR_ERR_DROP, {19'd0, setting_at[i]});
       end
       if (setting_at.exists(i)) setting_of_id[next_id] = setting_at[i];
       put(frames[i]);
     end
-    settle(3000);
+    settle(1000);
 
     // Model run with the setting of each phase; its parser must give the
     // generator's class for every frame

@@ -32,7 +32,7 @@ module tb_top_mem_errors;
   endtask
 
   task automatic quiet();
-    settle(3000);
+    settle(1000);
   endtask
 
   task automatic run();

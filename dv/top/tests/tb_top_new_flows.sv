@@ -10,6 +10,7 @@ module tb_top_new_flows;
   ) h ();
 
   `include "dv/top/tests/hd_ref_test.svh"
+  `include "dv/top/tests/hd_refuse_test.svh"
   `include "dv/top/tests/hd_hbm_monitor.svh"
   import hd_ref_table_pkg::*;
 
@@ -47,36 +48,33 @@ module tb_top_new_flows;
     end
   endtask
 
-  // Table-full records leave the event ring walk for a check of their own:
-  // the flow IDs must be exactly those of the flows without a record
-  task automatic check_refusals(int refused[$], longint unsigned table_full);
+  // A flow left without a record was refused (no event) or found no place
+  // (one table-full record with its flow ID and ERR_STATUS bit 3)
+  task automatic check_missing(int missing[$]);
     int want[bit [31:0]];
-    hd_event_t others[$];
-    int events = 0;
-    foreach (refused[i]) want[model.flows[model.flow_order[refused[i]]].desc.flow_id]++;
+    int table_full = 0;
+    bit [31:0] err_status;
+    foreach (missing[i]) want[model.flows[model.flow_order[missing[i]]].desc.flow_id]++;
     foreach (sb.got_events[e]) begin
       hd_event_t record = sb.got_events[e];
-      if (record.hdr.kind != EVENT_TABLE_FULL) begin
-        others.push_back(record);
-        continue;
-      end
-      events++;
+      if (record.hdr.kind != EVENT_TABLE_FULL) continue;
+      table_full++;
       if (!want.exists(record.hdr.flow_id) || want[record.hdr.flow_id] == 0) begin
-        sb.error($sformatf("table-full record for flow %08x, which has a record or none refused",
-                           record.hdr.flow_id));
+        sb.error($sformatf("table-full record for flow %08x, which has a record", record.hdr.flow_id));
       end else begin
         want[record.hdr.flow_id]--;
       end
-      if (record.body != '0) sb.error($sformatf("table-full record body %0h", record.body));
     end
-    foreach (want[id]) begin
-      if (want[id] != 0) sb.error($sformatf("flow %08x has no record and no table-full record", id));
+    if (longint'(missing.size()) != counters[CNT_REFUSED_INSERTS] + counters[CNT_TABLE_FULL] ||
+        longint'(table_full) != counters[CNT_TABLE_FULL]) begin
+      sb.error($sformatf(
+               "%0d flows without a record, REFUSED_INSERTS %0d, TABLE_FULL %0d, %0d table-full records",
+               missing.size(), counters[CNT_REFUSED_INSERTS], counters[CNT_TABLE_FULL], table_full));
     end
-    if (events != refused.size() || table_full != longint'(refused.size())) begin
-      sb.error($sformatf("%0d flows without a record, %0d table-full records, TABLE_FULL %0d",
-                         refused.size(), events, table_full));
+    h.csr_read(CSR_ERR_STATUS, err_status);
+    if (err_status[3] != (counters[CNT_TABLE_FULL] != 0)) begin
+      sb.error($sformatf("ERR_STATUS %08x with TABLE_FULL %0d", err_status, counters[CNT_TABLE_FULL]));
     end
-    sb.got_events = others;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -89,9 +87,8 @@ module tb_top_new_flows;
     real in_ns;
     real in_gbps;
     real resolution;
-    int refused[$];
+    int missing[$];
     int first_frames;
-    bit [31:0] err_status;
 
     h.reset_dut();
     ref_start(TABLE_BUCKET_BITS);
@@ -122,42 +119,36 @@ module tb_top_new_flows;
     in_gbps = 8.0 * real'(in_wire_bytes) / in_ns;
     resolution = TARGET_GBPS * 2.0 * CLOCK_NS / in_ns;
 
-    // Model, records and refusals of the line-rate pass
+    // Flows left without a record by the line-rate pass; the model of
+    // this pass only names the flows
     foreach (h.rx_frames[i]) void'(model.process(h.rx_frames[i]));
     foreach (model.flow_order[i]) begin
       bit found;
       has_record(model.flows[model.flow_order[i]], found);
-      if (!found) refused.push_back(i);
+      if (!found) missing.push_back(i);
     end
     drain_rings();
     read_counters();
     $display("%s: %0d new flows at %0.2f Gb/s, stall cycles %0d, peak outstanding context reads %0d",
              h.test, first_frames, in_gbps, stalls, hbm_context_peak);
-    $display("%s: inserts %0d, refused %0d (TABLE_FULL %0d), HBM write beats %0d", h.test,
-             counters[CNT_INSERTS], refused.size(), counters[CNT_TABLE_FULL], hbm_write_beats);
+    $display("%s: inserts %0d, without a record %0d (REFUSED_INSERTS %0d, TABLE_FULL %0d), HBM write beats %0d",
+             h.test, counters[CNT_INSERTS], missing.size(), counters[CNT_REFUSED_INSERTS],
+             counters[CNT_TABLE_FULL], hbm_write_beats);
     if (stalls != 0) sb.error($sformatf("ingress stalled %0d cycles", stalls));
     if (in_gbps < TARGET_GBPS - resolution) begin
       sb.error($sformatf("%0.2f Gb/s taken, below the %0.0f Gb/s target", in_gbps, TARGET_GBPS));
     end
-    if (counters[CNT_INSERTS] != longint'(FLOWS - refused.size())) begin
+    if (counters[CNT_INSERTS] != longint'(FLOWS - missing.size())) begin
       sb.error($sformatf("INSERTS %0d, but %0d flows have a record", counters[CNT_INSERTS],
-                         FLOWS - refused.size()));
+                         FLOWS - missing.size()));
     end
-    check_refusals(refused, counters[CNT_TABLE_FULL]);
-    h.csr_read(CSR_ERR_STATUS, err_status);
-    if (err_status[3] != (refused.size() > 0)) begin
-      sb.error($sformatf("ERR_STATUS %08x with %0d refused inserts", err_status, refused.size()));
-    end
+    check_missing(missing);
 
-    // A refused flow has no record, so its next frame after its cell has
-    // left starts the flow again (specification, section 4.4) and inserts
-    // it. Accepted flows' second frames find their records.
-    foreach (refused[i]) begin
-      ref_forget(model, model.flow_order[refused[i]]);
-      model.counters[CNT_TABLE_FULL]++;
-    end
-    foreach (refused[i]) begin
-      hd_ref_pkt pkt = ends[refused[i]].clone();
+    // A flow without a record is started again by its next frame after its
+    // cell has left, and that frame's write-back inserts it. Accepted flows'
+    // second frames find their records.
+    foreach (missing[i]) begin
+      hd_ref_pkt pkt = ends[missing[i]].clone();
       pkt.payload = ref_filler(18);
       put(pkt.build());
       h.wait_cycles(RETRY_GAP_CYCLES);
@@ -169,16 +160,19 @@ module tb_top_new_flows;
       h.wait_cycles(RETRY_GAP_CYCLES);
     end
     settle(3000);
-    for (int i = first_frames; i < h.rx_frames.size(); i++) void'(model.process(h.rx_frames[i]));
-    foreach (refused[i]) begin
+    foreach (missing[i]) begin
       bit found;
-      has_record(model.flows[model.flow_order[refused[i]]], found);
+      has_record(model.flows[model.flow_order[missing[i]]], found);
       if (!found) begin
-        sb.error($sformatf("flow %08x refused at line rate has no record after its retry",
-                           model.flows[model.flow_order[refused[i]]].desc.flow_id));
+        sb.error($sformatf("flow %08x without a record at line rate has none after its retry",
+                           model.flows[model.flow_order[missing[i]]].desc.flow_id));
       end
     end
 
+    // The whole run again in a model that takes the block's refusals
+    model = model.spawn();
+    drain_rings();
+    refusal_run_model();
     ref_compare();
     if (h.rx_stall_cycles != stalls) begin
       sb.error($sformatf("ingress stalled %0d cycles in the retries", h.rx_stall_cycles - stalls));

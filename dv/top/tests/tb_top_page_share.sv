@@ -59,7 +59,7 @@ module tb_top_page_share;
         end
       end
     end
-    settle(20000, 1_500_000);
+    settle(2000, 1_500_000);
     h.rx_line_rate = 1'b0;
     h.csr_read(CSR_PAGES, pages);
 

@@ -26,7 +26,7 @@ module tb_top_random;
       frame = traffic.next();
     end
 
-    settle(4000);
+    settle(1000);
     ref_check();
     ref_finish();
   endtask

@@ -39,7 +39,9 @@ module tb_top_reasm_attack;
       put(frames[i]);
     end
 
-    settle(4000);
+    // Frames are short, so STATUS.DRAINED and an empty frame store show the
+    // end of the work, and a short quiet window is enough
+    settle(1500);
     reasm_check(lines, 1'b1);
     check_capture(benign);
 
@@ -51,13 +53,30 @@ module tb_top_reasm_attack;
       end
     end
 
-    foreach (sb.got_events[e]) if (sb.got_events[e].hdr.kind == EVENT_EVICTION) evictions++;
+    // Each release of held segments gives exactly one eviction record
+    begin
+      int per_flow[bit [31:0]];
+      foreach (sb.got_events[e]) begin
+        if (sb.got_events[e].hdr.kind != EVENT_EVICTION) continue;
+        evictions++;
+        per_flow[sb.got_events[e].hdr.flow_id]++;
+      end
+      foreach (per_flow[id]) begin
+        if (per_flow[id] != 1) sb.error($sformatf("flow %08x: %0d eviction records", id, per_flow[id]));
+      end
+      if (evictions == 0) sb.error("no eviction record");
+      if (evictions != model.seg.releases + model.seg.evictions_matched) begin
+        sb.error($sformatf("%0d eviction records, %0d releases and %0d evictions in the model",
+                           evictions, model.seg.releases, model.seg.evictions_matched));
+      end
+    end
     share = real'(attack_bytes) / real'(all_bytes);
     sb.note($sformatf(
-            "attack share %.1f%% of %0d bytes offered, %0d evictions, peak %0d held chunks (model), %0d frames refused by the block, %0d ingress stall cycles",
+            "attack share %.1f%% of %0d bytes offered, %0d eviction records (%0d at the watermark), peak %0d held chunks (model), %0d frames refused by the block, %0d ingress stall cycles",
             100.0 * share,
             all_bytes,
             evictions,
+            model.seg.evictions_matched,
             model.seg.peak_chunks,
             model.seg.refusals,
             h.rx_stall_cycles

@@ -24,7 +24,9 @@ module tb_top_reasm_cut;
     case_flows(lines, "B", benign);
     foreach (frames[i]) put(frames[i]);
 
-    settle(4000);
+    // Frames are short, so STATUS.DRAINED and an empty frame store show the
+    // end of the work, and a short quiet window is enough
+    settle(1500);
     reasm_check(lines);
     check_capture(benign);
     ref_finish();

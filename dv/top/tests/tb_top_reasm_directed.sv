@@ -184,8 +184,13 @@ module tb_top_reasm_directed;
     nine_holes();
     inside_run();
     teardown_holding();
+    wait_rx();
+    sb.note($sformatf("traffic taken by cycle %0d", h.cycles));
 
-    settle(4000);
+    // Every frame here is short, so STATUS.DRAINED and an empty frame store
+    // show the end of the work, and a short quiet window is enough
+    settle(1500);
+    sb.note($sformatf("settled at cycle %0d", h.cycles));
     reasm_check(lines);
 
     // Streams without a skip or an alert are compared with tshark's, which

@@ -33,7 +33,7 @@ module tb_top_rejoin;
       pkt.payload = {ref_filler(gap % 13), automaton.patterns[2]};
       put(pkt.build());
     end
-    settle(3000);
+    settle(1000);
 
     // Delete: a connection closes, and a late ACK follows after gap cycles
     for (int gap = 0; gap < SWEEP; gap += 2) begin
@@ -58,7 +58,7 @@ module tb_top_rejoin;
       put(conn.ack(1));
     end
 
-    settle(4000);
+    settle(1000);
     ref_check();
     ref_finish();
   endtask

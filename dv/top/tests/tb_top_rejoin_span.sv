@@ -77,7 +77,7 @@ module tb_top_rejoin_span;
     sb.note($sformatf("insert: second frame before the key-line write %0d times, after %0d",
                       ahead, behind));
     if (ahead == 0 || behind == 0) sb.error("insert sweep does not span the key-line write");
-    settle(3000);
+    settle(1000);
 
     // Delete: the last ACK of a FIN teardown, then a late ACK after every
     // gap of 0 to SWEEP - 1 cycles
@@ -112,7 +112,7 @@ module tb_top_rejoin_span;
                       behind));
     if (ahead == 0 || behind == 0) sb.error("delete sweep does not span the key-line write");
 
-    settle(4000);
+    settle(1000);
     ref_check();
     ref_finish();
   endtask

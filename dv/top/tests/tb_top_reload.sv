@@ -89,7 +89,7 @@ module tb_top_reload;
     put(conn.syn_ack());
     put(conn.ack());
     put(conn.data(0, {ref_filler(60), str_bytes("WXY")}));
-    settle(3000);
+    settle(1000);
 
     // Pause, drain and load the second image, then resume
     h.csr_write(CSR_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_PAUSE)));
@@ -122,7 +122,7 @@ module tb_top_reload;
     fresh.dport = 16'd7101;
     fresh.payload = {ref_filler(20), str_bytes("WXYZ"), str_bytes("QRSZ"), ref_filler(20)};
     put(fresh.build());
-    settle(3000);
+    settle(1000);
 
     // The model runs the frames before the reload on the first image and
     // the rest on the second

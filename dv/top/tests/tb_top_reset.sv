@@ -42,7 +42,7 @@ module tb_top_reset;
     traffic = new(automaton, 9000);
     traffic.add_flows(30, 8, 1'b1);
     offer(traffic);
-    settle(4000);
+    settle(1000);
     ref_check();
     ref_finish();
   endtask

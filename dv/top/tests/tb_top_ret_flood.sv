@@ -242,32 +242,36 @@ module tb_top_ret_flood;
       if (flood_change.exists(id) && flood_change[id] != 0) changed_dropped++;
     end
     changed_dropped -= changed_left;
+
+    // The rings are read here, before ref_compare reads them again, so that
+    // the flood's alerts can be taken out of the written events
+    drain_rings();
     alerts = take_flood_alerts(changed_dropped);
     model.count(CNT_ALERTS, alerts);
-    model.retain.counters[CNT_RETAIN_CONFLICTS-CNT_RETAIN_WINDOW_DROPS] += alerts;
+    model.retain.counters[INDEX_RETAIN_CONFLICTS-INDEX_RETAIN_WINDOW_DROPS] += alerts;
     ref_compare();
     check_retain_counters(1'b1);
     sb.note($sformatf(
             "flood: %0d sent, %0d refused (%0d busy, %0d at the reference cap, %0d conflicts), %0d changed copies left",
             FRAMES,
             dropped,
-            retain_counters[CNT_RETAIN_BUSY_DROPS-CNT_RETAIN_WINDOW_DROPS],
+            retain_counters[INDEX_RETAIN_BUSY_DROPS-INDEX_RETAIN_WINDOW_DROPS],
             counters[CNT_REF_CAP_DROPS],
             alerts,
             changed_left
             ));
     if (changed_left != 0) sb.error($sformatf("%0d changed copies left the block", changed_left));
-    if (retain_counters[CNT_RETAIN_BUSY_DROPS-CNT_RETAIN_WINDOW_DROPS] +
+    if (retain_counters[INDEX_RETAIN_BUSY_DROPS-INDEX_RETAIN_WINDOW_DROPS] +
         counters[CNT_REF_CAP_DROPS] + longint'(alerts) != longint'(dropped)) begin
       sb.error($sformatf(
                "%0d flood frames refused, counted %0d busy, %0d at the cap, %0d conflicts",
                dropped,
-               retain_counters[CNT_RETAIN_BUSY_DROPS-CNT_RETAIN_WINDOW_DROPS],
+               retain_counters[INDEX_RETAIN_BUSY_DROPS-INDEX_RETAIN_WINDOW_DROPS],
                counters[CNT_REF_CAP_DROPS],
                alerts
                ));
     end
-    if (retain_counters[CNT_RETAIN_BUSY_DROPS-CNT_RETAIN_WINDOW_DROPS] == 0) begin
+    if (retain_counters[INDEX_RETAIN_BUSY_DROPS-INDEX_RETAIN_WINDOW_DROPS] == 0) begin
       sb.error("no flood frame found the comparisons busy");
     end
     ref_finish();

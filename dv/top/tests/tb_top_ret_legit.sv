@@ -169,11 +169,11 @@ module tb_top_ret_legit;
             "retained copy: %0d compared, %0d stripped, peak %0d pages",
             model.retain.compared,
             model.retain.counter(
-                CNT_STRIPPED
+                INDEX_STRIPPED
             ),
             model.retain.peak_pages
             ));
-    if (model.retain.counter(CNT_RETAIN_CONFLICTS) != 0) begin
+    if (model.retain.counter(INDEX_RETAIN_CONFLICTS) != 0) begin
       sb.error("the model found a conflict in legitimate traffic");
     end
     ref_finish();

@@ -173,14 +173,14 @@ module tb_top_ret_stale;
             "retained copy: peak %0d pages, %0d full drops, %0d stripped, %0d compared",
             model.retain.peak_pages,
             model.retain.counter(
-                CNT_RETAIN_FULL_DROPS
+                INDEX_RETAIN_FULL_DROPS
             ),
             model.retain.counter(
-                CNT_STRIPPED
+                INDEX_STRIPPED
             ),
             model.retain.compared
             ));
-    if (model.retain.counter(CNT_RETAIN_FULL_DROPS) == 0) begin
+    if (model.retain.counter(INDEX_RETAIN_FULL_DROPS) == 0) begin
       sb.error("the store never ran out in the model, so the test shows nothing");
     end
     ref_finish();

@@ -89,19 +89,19 @@ module tb_top_ret_window;
     sb.note($sformatf(
             "retained copy: %0d window drops, %0d compared, %0d conflicts, peak %0d pages",
             model.retain.counter(
-                CNT_RETAIN_WINDOW_DROPS
+                INDEX_RETAIN_WINDOW_DROPS
             ),
             model.retain.compared,
             model.retain.counter(
-                CNT_RETAIN_CONFLICTS
+                INDEX_RETAIN_CONFLICTS
             ),
             model.retain.peak_pages
             ));
-    if (model.retain.counter(CNT_RETAIN_WINDOW_DROPS) != 3) begin
+    if (model.retain.counter(INDEX_RETAIN_WINDOW_DROPS) != 3) begin
       sb.error($sformatf(
                "the model dropped %0d segments at the window, the test expects 3",
                model.retain.counter(
-                   CNT_RETAIN_WINDOW_DROPS
+                   INDEX_RETAIN_WINDOW_DROPS
                )
                ));
     end

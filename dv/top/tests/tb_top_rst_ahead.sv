@@ -51,7 +51,7 @@ module tb_top_rst_ahead;
     put(bystander.syn());
     put(bystander.syn_ack());
     put(bystander.ack());
-    settle(3000);
+    settle(1000);
 
     // RST at scan point + 1000, inside the window, before the data it is
     // ahead of; the data holds a literal split across its two segments
@@ -71,15 +71,15 @@ module tb_top_rst_ahead;
     put(conn.segment(0, 8'h04, '{}, scan_point + 32'd500, 0));
     put(conn.segment(1, 8'h04, '{}, conn.server_seq + 32'd1, 0));
     put(conn.data(1, {ref_filler(20), automaton.patterns[0]}));
-    settle(3000);
+    settle(1000);
     check_kept(conn);
 
     // RST exactly at the scan point ends the flow with one flow-end record
     if (conn.client_seq != scan_point + 32'd1000) sb.error("stimulus: scan point not at S + 1000");
     put(conn.rst(0));
-    settle(3000);
+    settle(1000);
     put(bystander.data(1, {automaton.patterns[1], ref_filler(30)}));
-    settle(3000);
+    settle(1000);
 
     ref_check();
     ref_finish();

@@ -58,7 +58,7 @@ module tb_top_smoke;
     put(conn[0].fin(1));
     put(conn[0].ack(0));
 
-    settle(3000);
+    settle(1000);
     ref_check();
     ref_finish();
   endtask

@@ -15,10 +15,13 @@ module tb_top_syn_flood;
   `include "dv/top/tests/hd_hbm_monitor.svh"
   `include "dv/top/tests/hd_table_test.svh"
 
-  // The use case has 100,000 established flows. The test keeps 20,000, which
-  // fits its run time in the simulator.
-  localparam int TABLE_BUCKET_BITS = 16;
-  localparam int ESTABLISHED = 20_000;
+  // The table is cleared at 2^10 buckets and then sized, and the preload
+  // writes every fingerprint row of that size. Twelve rounds over
+  // every half-open set are the three turnovers of four ways that the use
+  // case asks for, so the flood keeps its full length.
+  localparam int CLEAR_BUCKET_BITS = 10;
+  localparam int TABLE_BUCKET_BITS = 18;
+  localparam int ESTABLISHED = 100_000;
   localparam int ACTIVE = 1000;
   localparam int ROUNDS = 12;
   localparam real LINE_MPPS = 1.0e5 / (84.0 * 8.0);
@@ -256,7 +259,8 @@ module tb_top_syn_flood;
     h.reset_dut();
     cfg = new();
     cfg.window_check = 1'b1;
-    ref_start(TABLE_BUCKET_BITS, 1'b0);
+    ref_start(CLEAR_BUCKET_BITS, 1'b0);
+    resize_table(TABLE_BUCKET_BITS);
     preload_records(ESTABLISHED, 1'b1, 8, 16);
     aim = new();
 
@@ -311,7 +315,7 @@ module tb_top_syn_flood;
     sb.note($sformatf("%0d frames queued, %0d flood SYNs", h.u_source.pending.size(), flood_syns));
 
     wait_rx(4_000_000);
-    settle(3000);
+    settle(1000);
     h.rx_line_rate = 1'b0;
 
     span_ns = real'(h.rx_frames[$].ts - h.rx_frames[0].ts) + 84.0 * 8.0 / 100.0;

@@ -47,7 +47,7 @@ module tb_top_wb_throttle;
       put(conns[c].ack());
       put(conns[c].data(0, ref_filler(64)));
     end
-    settle(3000);
+    settle(1000);
 
     // A data segment, then after 0 to 400 cycles one or two pure ACKs of the
     // same flow: each ACK rejoins the cell while its write-back waits
@@ -72,7 +72,7 @@ module tb_top_wb_throttle;
     h.wait_cycles(700);
     h.hbm_ready_pct = 100;
 
-    settle(5000, 1_000_000);
+    settle(2000, 1_000_000);
     ref_check();
     sb.note($sformatf("%0d of %0d lookups joined a resident cell", counters[CNT_CELL_HITS],
                       counters[CNT_LOOKUPS]));
