@@ -96,9 +96,9 @@ $(if $(UNIT),$(if $(UNIT_TESTS.$(UNIT)),,$(error no tests for unit $(UNIT))))
 
 SELECTED := $(or $(T),$(if $(UNIT),$(UNIT_TESTS.$(UNIT)),$(TESTS)))
 
-# A run of the whole block takes up to 3.4 GB, so the simulator limits how
-# many runs of these DUTs share the machine at once
-SLOT_DUTS := hd_top
+# A run of the whole block takes gigabytes, so the simulator limits how many
+# runs of these DUTs share the machine at once
+SLOT_DUTS ?= hd_top
 
 # A test runs in the simulators of its _SIM, or SIM_DEFAULT. SIM on the
 # command line runs every selected test in the simulators it names instead.
@@ -127,16 +127,77 @@ PARTS := $(sort $(PARTS))
 RESULTS := $(foreach result,$(RESULTS),$(if $(call part_dir,$(notdir $(patsubst %/,%,$(dir $(result)))),$(basename $(notdir $(result)))),$(result))) \
   $(foreach result,$(RESULTS),$(if $(call part_dir,$(notdir $(patsubst %/,%,$(dir $(result)))),$(basename $(notdir $(result)))),,$(result)))
 
-# A run of a DUT in SLOT_DUTS waits for one of the simulator's SIM_SLOTS.<sim>
-# slots. Such runs form as many chains as there are slots, each run after the
-# one that many places before it, so that no run waits for a slot while
-# holding a job that a unit test could take.
-slot_runs = $(foreach result,$(RESULTS),$(if $(filter $1/,$(dir $(result))),\
-  $(if $(filter $($(basename $(notdir $(result)))_DUT),$(SLOT_DUTS)),$(result))))
-slot_chain = $(foreach pair,$(join $(addsuffix :|,$(wordlist $(shell echo $$(($2 + 1))),$(words $1),$1)),$1),\
-  $(if $(findstring :|,$(pair)),$(eval $(subst :|,: | ,$(pair)))))
-$(foreach sim,$(SIMULATORS),$(if $(SIM_SLOTS.$(sim)),\
-  $(call slot_chain,$(call slot_runs,$(BUILD)/test/$(sim)),$(SIM_SLOTS.$(sim)))))
+# -----------------------------------------------------------------------------
+# Memory slots
+# -----------------------------------------------------------------------------
+# A run of a DUT in SLOT_DUTS takes one of the SIM_SLOTS.<sim> slot locks in
+# its simulator's folder before it starts, or <test>_SLOTS of them for a test
+# that needs more memory, and holds SIM_SLOT_JOBS.<sim> of make's job tokens
+# while it runs. While it waits for a slot it hands its own job back to make,
+# so unit tests and lint use the cores meanwhile. Waiting runs take free
+# slots in the order of their rank, which follows RESULTS.
+slot_runs = $(foreach result,$(RESULTS),$(if $(filter $($(basename $(notdir $(result)))_DUT),$(SLOT_DUTS)),\
+  $(if $(SIM_SLOTS.$(notdir $(patsubst %/,%,$(dir $(result))))),$(result))))
+SLOT_RESULTS := $(call slot_runs)
+RESULTS      := $(SLOT_RESULTS) $(filter-out $(SLOT_RESULTS),$(RESULTS))
+$(foreach rank,$(shell seq 1 $(words $(SLOT_RESULTS))),$(eval $(word $(rank),$(SLOT_RESULTS)): SLOT_RANK := $(rank)))
+
+# The job tokens of a parallel make come from its jobserver, a named pipe or a
+# pair of descriptors given in MAKEFLAGS. Without one, make runs a job at a
+# time and a run needs no token.
+jobserver_open = jobserver_read=; jobserver_write=; jobserver_size=; \
+  for word in $$MAKEFLAGS; do case $$word in \
+    -j[0-9]*) jobserver_size=$${word\#-j} ;; \
+    --jobserver-auth=fifo:*) exec {jobserver_read}<> "$${word\#--jobserver-auth=fifo:}"; \
+      jobserver_write=$$jobserver_read ;; \
+    --jobserver-auth=*,*) pair=$${word\#--jobserver-auth=}; \
+      [ -e /proc/$$BASHPID/fd/$${pair%,*} ] && { jobserver_read=$${pair%,*}; jobserver_write=$${pair\#*,}; } ;; \
+  esac; done;
+
+# $(call jobserver_put,COUNT) and $(call jobserver_take,COUNT); a run takes
+# no more tokens than make has jobs
+jobserver_put = [ -z "$$jobserver_write" ] || for ((token = 0; token < $1; token++)); do \
+  printf + >&$$jobserver_write; done;
+jobserver_take = [ -z "$$jobserver_read" ] || for ((token = 0; token < $1; token++)); do \
+  IFS= read -r -n 1 -u $$jobserver_read byte; done;
+
+# A ticket holds the waiting shell's process ID and start time, so that the
+# ticket of a shell that died is passed over
+process_start = { read -r -a fields < /proc/$1/stat && echo "$${fields[21]}"; } 2> /dev/null
+ticket_live   = { read -r pid start < $1 && [ "$$($(call process_start,$$pid))" = "$$start" ]; } 2> /dev/null
+
+# $(call slot_take,DIR,SLOTS,RANK,JOBS,LOG,WEIGHT): wait for WEIGHT of the
+# slots at once and for JOBS tokens; the slots are held until the calling
+# shell ends
+slot_take = $(jobserver_open) queue=$1/slot-queue; mkdir -p $$queue; \
+  printf -v ticket '%s/%05d' $$queue $3; \
+  echo "$$BASHPID $$($(call process_start,$$BASHPID))" > $$ticket; \
+  $(call jobserver_put,1) \
+  job_count=$4; [ -z "$$jobserver_size" ] || [ $$job_count -le $$jobserver_size ] || job_count=$$jobserver_size; \
+  need=$$(( $6 < $2 ? $6 : $2 )); waiting=$$(date +%s.%N); taken=(); got=0; slots=; \
+  while [ $$got -lt $$need ]; do \
+    ahead=; \
+    for other in $$queue/*; do \
+      [[ $$other < $$ticket ]] || break; \
+      if $(call ticket_live,$$other); then ahead=1; break; fi; \
+    done; \
+    for ((number = 1; number <= $2 && ! ahead && got < need; number++)); do \
+      exec {slot_lock}> $1/slot.$$number; \
+      if flock -n $$slot_lock; then taken+=($$slot_lock); got=$$((got + 1)); slots="$$slots $$number"; \
+      else exec {slot_lock}>&-; fi; \
+    done; \
+    if [ $$got -lt $$need ]; then \
+      for slot_lock in "$${taken[@]}"; do exec {slot_lock}>&-; done; \
+      taken=(); got=0; slots=; sleep 2; \
+    fi; \
+  done; \
+  rm -f $$ticket; \
+  exec {token_lock}> $1/slot-tokens; flock $$token_lock; $(call jobserver_take,$$job_count) exec {token_lock}>&-; \
+  echo "slot$$slots of $2 taken after $$($(call seconds_since,$$waiting)) s" >> $5;
+
+# $(call slot_give): hand back all but the job that make counts
+slot_give = $(call jobserver_put,$$((job_count - 1)))
+SLOT_JOBS = $(or $(SIM_SLOT_JOBS.$(*D)),1)
 
 # $(call seconds_since,START): wall time from START (date +%s.%N) to now
 seconds_since = awk -v start=$1 -v end=$$(date +%s.%N) 'BEGIN { printf "%.1f", end - start }'
@@ -161,8 +222,9 @@ $(BUILD)/test/%.part: FORCE
 
 # A run passes when the simulator exits 0 and the last RESULT line of its log
 # is "RESULT: PASS <test>". The result file holds status, simulator, test,
-# wall time in seconds (build and run, not the shared part) and reason; a test
-# with a known issue is reported but does not fail the target.
+# wall time in seconds (build and run, not the shared part or the wait for a
+# slot) and reason; a test with a known issue is reported but does not fail
+# the target.
 $(BUILD)/test/%.result: FORCE
 	+sim=$(*D); test=$(*F); dir=$(@D); log=$(@D)/$(*F).log; why=; start=$$(date +%s.%N); \
 	mkdir -p $$dir; rm -f $$log $@; \
@@ -172,18 +234,23 @@ $(BUILD)/test/%.result: FORCE
 	[ -n "$$why" ] || ( $(call SIM_BUILD.$(*D),$(*F),$(@D)/$(*F).obj,$(@D)/$(*F).log,$(call part_dir,$(*D),$(*F))) ) \
 	  || why="build failed"; \
 	built=$$($(call seconds_since,$$start)); ran=0.0; \
+	waited=0; \
 	if [ -z "$$why" ]; then \
 	  ran_start=$$(date +%s.%N); \
-	  ( $(call SIM_RUN.$(*D),$(*F),$(@D)/$(*F).obj,$(@D)/$(*F).log) ); status=$$?; \
-	  ran=$$($(call seconds_since,$$ran_start)); \
+	  ( $(if $(SLOT_RANK),$(call slot_take,$(@D),$(SIM_SLOTS.$(*D)),$(SLOT_RANK),$(SLOT_JOBS),$$log,$(or $($(*F)_SLOTS),1))) \
+	    $(call SIM_RUN.$(*D),$(*F),$(@D)/$(*F).obj,$(@D)/$(*F).log); status=$$?; \
+	    $(if $(SLOT_RANK),$(slot_give)) exit $$status ); status=$$?; \
+	  waited=$$(sed -n 's/^slot[0-9 ]* of [0-9]* taken after \([0-9.]*\) s$$/\1/p' $$log | tail -n 1); \
+	  waited=$${waited:-0}; \
+	  ran=$$(awk -v all=$$($(call seconds_since,$$ran_start)) -v waited=$$waited 'BEGIN { printf "%.1f", all - waited }'); \
 	  [ $$status -eq 0 ] || why="exit status $$status"; \
 	  [ $$status -ne 124 ] || why="timed out after $(TEST_TIMEOUT) s"; \
 	fi; \
 	last=$$(grep -a '^RESULT:' $$log | tail -n 1); \
 	[ -n "$$why" ] || [ "$$last" = "RESULT: PASS $$test" ] || why="$${last:-no RESULT line}"; \
-	total=$$($(call seconds_since,$$start)); \
+	total=$$(awk -v all=$$($(call seconds_since,$$start)) -v waited=$$waited 'BEGIN { printf "%.1f", all - waited }'); \
 	times > $@.times; cpu=$$($(call processor_seconds,$@.times)); rm -f $@.times; \
-	echo "wall time: build $$built s, run $$ran s, total $$total s; processor time $$cpu s" >> $$log; \
+	echo "wall time: build $$built s, run $$ran s, total $$total s, slot wait $$waited s; processor time $$cpu s" >> $$log; \
 	result=$$([ -z "$$why" ] && echo PASS || echo FAIL); \
 	known='$(subst ',,$($(*F)_KNOWN))'; \
 	[ -z "$$known" ] || { result=KNOWN-$$result; why="$${why:+$$why; }known issue: $$known"; }; \

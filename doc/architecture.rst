@@ -222,33 +222,66 @@ enters the write queue.
 
 Slot-changing write-backs are taken one every two cycles. Each carries the
 binder's ID, and its answer returns the ID, so answers leave in the order
-the operations finish. An insert reads its fingerprints as it enters a queue
-of four, and at the head of the queue the fingerprint writes made since that
-read are applied from a history of the last sixteen, so it never takes a
-slot that an insert ahead of it took or holds. Half-open writes, deletes and
-inserts that find a free slot and no candidate with their own fingerprint
-then take the write stage, two cycles for an insert.
+the operations finish. An insert reads its fingerprints as it enters the
+queue. At the head of the queue the fingerprint writes made since that read
+are applied from the history, so it never takes a slot that an operation
+ahead of it took or holds. Half-open writes, deletes and inserts that find a
+free slot and no candidate with their own fingerprint then take the write
+stage, two cycles for an insert.
 
 An insert whose candidates hold its own fingerprint and that has a free
-candidate goes to ``hd_ftab_own``, which has eight places. It holds that free
-slot while the key lines of the matching candidates are read, one read per
-bucket on the table port, and the operations behind it go on. When the reads
-are back it takes the write stage ahead of the queue, with the slot of its
-own record if a key line holds its key, or else with the held slot. An insert
-that must relocate runs alone in ``hd_ftab_slow``, which starts only after
-the write stage and ``hd_ftab_own`` are empty, so no slot that it moves is
-held. Inserts queued while it runs are queued without a fingerprint read and
-read again at the head.
+candidate goes to ``hd_ftab_own``. It holds that free slot while the key
+lines of the matching candidates are read, one read per bucket on the table
+port, and the operations behind it go on. When the reads are back it takes
+the write stage ahead of the queue, with the slot of its own record if a key
+line holds its key, or else with the held slot.
+
+An insert that finds no free slot is handed to a free mover
+(``hd_ftab_slow``, grouped in ``hd_ftab_movers``), and the queue goes on
+behind it. A mover locks the insert's two buckets when it starts and claims
+the other bucket of each victim before it reads that bucket's fingerprints.
+Claims are granted to one mover per cycle and never in a cycle in which a
+mover starts. A victim whose other bucket is held by another mover is passed
+over, so no bucket is in two chains, but an insert can then find no place
+where a relocation running alone would have found one. A mover begins work
+on a bucket only when the work stage and the own-key places hold no slot in
+it, and an operation at the head whose buckets a mover holds waits there.
+Lookups of a locked bucket wait at admission, and a mover waits for the
+lookups already reading a victim's bucket, so a moved flow is found at every
+cycle. The movers take the table port after the work stage and the own-key
+reads, and their fingerprint writes enter the same history. A mover answers
+when its insert's key line and half-open removal are taken.
+
+The sizes of the write-back pipeline are given in the table below.
+
+=============================== ======= ==========================================
+Resource                        Size    Bound
+=============================== ======= ==========================================
+Insert queue                    8       write-backs between the port and the head
+Fingerprint history             64      writes between an insert's read and its
+                                        decision
+Own-key places                  8       inserts reading their key lines
+Movers                          4       relocating inserts in flight
+Locks per mover                 6       the insert's buckets and four alternates
+Slot-notice queue               64      notices not yet taken by ``hd_age``
+Refusal wait                    3       cycles of a full queue
+Refusal wait behind a mover     1,023   cycles of a full queue
+=============================== ======= ==========================================
 
 An insert is refused when the queue has been full for three cycles, or for
-1,023 cycles while ``hd_ftab_slow`` runs. It is answered at once as an insert
-that found no place, but it raises no event and is counted in
-REFUSED_INSERTS. The short wait rides out single-cycle hazards of the write
-stage, which is fully loaded at one insert every two cycles. The long wait
+1,023 cycles while the head waits for a free mover or for a bucket that a
+mover holds. It is answered at once as an insert that found no place, but it
+raises no event and is counted in REFUSED_INSERTS. The short wait keeps the
+write-back port at the packet rate while inserts are refused, because the
+write stage is fully loaded at one insert every two cycles. The long wait
 outlasts one relocation, because a refused insert loses its flow's context.
-Behind a relocation the write-back port therefore waits up to 1,023 cycles.
-The queue also stays full for three cycles without a relocation under light
-load: ``top_jumbo_pages`` refuses 19 inserts with either wait.
+
+Relocations are bounded by their own latency. ``make test T=ftab_burst``
+takes 100 inserts that each move one flow at 0.015 per cycle with no
+refusal for a full queue, because a one-move insert holds its mover for a
+victim read and a move write response, about 270 cycles at 150 to 400 ns of
+HBM latency. With the binder's 16 write-back IDs no number of movers would
+take such inserts faster than about 0.06 per cycle.
 
 The fingerprints are kept in two banks by bucket parity, and each bank in two
 halves by row parity. A lookup or an insert reads its two buckets in one
@@ -267,7 +300,10 @@ record, the half-open context wins only if the frame completes its handshake;
 the old record then ends with a reuse record. Otherwise the HBM record wins
 and the half-open entry is dropped with an alert. Entries idle longer than
 the closed timeout are cleared by a sweep that reads one set in every cycle
-the table's port is otherwise idle.
+the table's port is otherwise idle. The table takes one operation every
+cycle. An operation on a set that an older one has not yet written takes the
+newer set from the stage ahead of it or from the write register, so no
+operation waits for another.
 
 A flood of random SYNs replaces an entry of a loaded set within a few hundred
 microseconds, far less than a distant client's round trip. Unanswered entries
@@ -286,7 +322,8 @@ gave.
 ``slot_note`` port (``hd_slot_note_if``), in the order the changes become
 visible, which is the cycle the key line or delete enters the write queue.
 The notices are listed in the table below. A notice is held until taken, and
-the write that makes it waits for room in an eight-entry queue.
+the write that makes it waits for room in a 64-entry queue, which holds a
+burst of inserts while ``hd_age`` arms its wheel entries.
 
 =========== ======================= ==================================================
 Kind        Fields                  Sent when
@@ -408,8 +445,8 @@ other direction. It only moves forward and never passes the direction's scan
 point, and the bytes between it and the scan point form the direction's
 retained span. The rules of this section are settled. The retained store is
 built as the unit ``hd_ret``, and ``hd_egress`` removes payloads as the
-Hiddenite-DPI Interface specification gives in section 3.7. The engine side
-that applies the rules is not built, so they don't hold at the top level yet.
+Hiddenite-DPI Interface specification gives in section 3.7. The engine
+applies the rules as the subsection Engine side below describes.
 
 Byte classes
 ~~~~~~~~~~~~
@@ -506,49 +543,10 @@ take 136 bits, which the 512-bit line could not hold as it stood. Room is
 made by three changes: the window edge is replaced by the advertised window
 (the edge is the acknowledgement point plus the window shifted by its
 scale), the byte count is not stored because the stream offset of the scan
-point gives it, and the last time is kept in units of 1,024 ns. The layout
-that the engine side will take is given in the table below. The RTL's
-``hd_state_line_t`` still has the layout of the Interface specification,
-section 4.2.
-
-=========== ===================================================================
-Bits        Field
-=========== ===================================================================
-219:0       direction 0 block
-439:220     direction 1 block
-447:440     load number
-487:448     last time, bits [49:10] of the timestamp in ns
-511:488     holder, flags, verdict and state, as in section 4.2 of the
-            Interface specification
-=========== ===================================================================
-
-The per-direction block of 220 bits is given in the table below.
-
-=========== ===================================================================
-Bits        Field
-=========== ===================================================================
-31:0        next sequence number (the scan point)
-63:32       ISN
-75:64       stream offset wrap count
-87:76       automaton state
-103:88      window, the other direction's last advertised window
-107:104     window scale
-139:108     packets
-147:140     TCP flags seen
-151:148     ISN valid, FIN seen, FIN acknowledged, RST seen (bit 148)
-171:152     retainer, 0 for none
-191:172     retained page that holds the last byte below the scan point, 0 for
-            none
-211:192     acknowledgement distance, the scan point minus the acknowledgement
-            point
-219:212     acknowledgement tick, bits [11:4] of the wheel position when the
-            acknowledgement point last moved or the span became non-empty
-=========== ===================================================================
-
-A direction's byte count in flow-end records becomes the stream offset of
-its scan point, less one once its FIN has taken effect. The last time of a
-flow-end record becomes the latest time, at or before the record's own
-time, whose bits [49:10] equal the stored field.
+point gives it, and the last time is kept in units of 1,024 ns.
+``hd_state_line_t`` has this layout, and the Interface specification gives
+it in section 4.2 with the flow-end byte count and last time that follow
+from it.
 
 Store layout and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -560,42 +558,16 @@ retainer is a page table of 256 entries of 4 bytes. Entry e holds the page
 of the sequence numbers whose bits [19:12] equal e in bits [19:0], with bit
 31 set when valid, so a byte is found by arithmetic and never by a walk.
 Page 0 and retainer 0 are never used, so 0 in a state-line field means none.
+The scan page is always taken from the state line and never from the table,
+so its entry is written only when an append moves the scan point to a later
+page. An append that opens a span or stays in its scan page writes no entry,
+and a minimum-size segment then needs one HBM write besides its context.
 
-The registers planned for the register map are listed in the table below.
-They are inputs of ``hd_ret`` and not yet in ``hd_host``.
-
-====== ================== ====== ============ ===================================================
-Offset Name               Access Reset        Description
-====== ================== ====== ============ ===================================================
-0x110  RETAIN_BASE_LO/HI  RW     0            HBM retained-store base, 4 KB aligned
-0x118  RETAIN_PAGES       RW     0x00100000   [20:0] pages, 256 to 2^20; written while
-                                              CTRL.ENABLE is clear, before a table clear
-0x11C  RETAIN_WINDOW      RW     0x000000FF   [7:0] span limit in pages touched, 1 to 255; 0
-                                              acts as 1
-0x120  RETAIN_AGE         RW     0x00000000   [7:0] release age in units of 16 wheel ticks,
-                                              0 = no release by age
-====== ================== ====== ============ ===================================================
-
-The planned counters are listed in the table below.
-
-===== =================== ============================================================
-Index Name                Counts
-===== =================== ============================================================
-48    RETAIN_WINDOW_DROPS in-order segments dropped at the RETAIN_WINDOW limit
-49    RETAIN_FULL_DROPS   in-order segments dropped for want of a page or a retainer
-50    RETAIN_BUSY_DROPS   segments dropped with 16 comparisons in progress
-51    ACK_AHEAD_DROPS     segments dropped for an acknowledgement above the other
-                          direction's scan point
-52    STRIPPED            segments forwarded with their payload removed
-53    RETAIN_CONFLICTS    segments dropped because they differ from the retained copy
-54    RETAIN_RELEASES     release records written
-55    RETAIN_SLIDES       acknowledgement points moved up for a read-back frame
-===== =================== ============================================================
-
-A release record is an event record of kind 6 and reason 1. Bit 0 of its
-flags is the direction, and its body holds, from byte 24, the
-acknowledgement point before the release (4 bytes), the scan point (4 bytes)
-and the number of pages freed (2 bytes).
+The registers RETAIN_BASE, RETAIN_PAGES, RETAIN_WINDOW and RETAIN_AGE
+(0x110 to 0x120), the counters 48 to 55 and the release record of kind 6 are
+specified in the Hiddenite-DPI Interface specification, sections 8.1, 8.2
+and 5.3. ``hd_host`` holds the registers and counters and merges the release
+records with the other event sources.
 
 Retained store unit
 ~~~~~~~~~~~~~~~~~~~
@@ -655,6 +627,15 @@ page pool is full. A table clear must come while no request is in progress,
 as the start-up procedure of the Interface specification, section 10.1, has
 it.
 
+The decision takes requests in the order they reach the intake, which is
+not the order of their frames at ingress. Each flow's frames wait for its
+earlier frames in the engines, so one flow can lag another by several
+microseconds when its frames are compared with the copy. An acknowledgement
+that frees pages can therefore be decided after an append of another flow
+that arrived later, and that append is answered FULL when no page is free
+at its decision. A test that needs a fixed order across flows must wait
+until the earlier frames have left the block.
+
 Pages and retainers come from two allocators of the design of the chunk
 allocator: a bitmap of 64-bit words in on-chip RAM, a summary flop per word
 and a flop per group of 64 words, searched by priority encoders. At 1M
@@ -666,11 +647,15 @@ never waits while an allocator checks out its next word.
 The write side streams appends without a gap between frames. It reads each
 frame from the first beat that holds payload, or from beat 0 when the
 payload passes the frame's first page, because only beat 0 of a page
-returns the next page. It writes the page-table entry of each new page, then
-the payload as masked lines, one a cycle. It answers DONE once the last
-write of the append is accepted by ``hd_mem``, so a later comparison reads
-the new bytes. ``ret_rate`` measures 0.37 appends per cycle for payloads of
-1 to 10 bytes from 20 engines, against 0.35 needed at 148.8 Mpps.
+returns the next page. It writes the page-table entries that the append
+needs (the old scan page's and those of its new pages other than the last),
+then the payload as masked lines, one a cycle. A payload that ends in its
+first beat is written as one line in the cycle that beat is taken, and the
+next append starts in the cycle the last one ends. It answers DONE once the
+last write of the append is accepted by ``hd_mem``, so a later comparison
+reads the new bytes. For payloads of 1 to 10 bytes from 20 engines,
+``ret_rate`` measures 0.60 appends per cycle, and ``ret_rate_open``, in which
+every append opens a span, also 0.60. The need at 148.8 Mpps is 0.35.
 
 The read side has four readers, and jobs go to the first idle one. Each
 reader runs one job at a time with eight of the unit's 32 read tags, so
@@ -691,6 +676,84 @@ responses, frees and release records leave one of each a cycle.
 until it is taken, and steers each response by the top bit of its tag, which
 is clear for ``hd_seg`` and set for ``hd_ret``.
 
+``hd_pbuf`` serves the store's frame reads as the last reader of its engine
+arbiter, beside the engines and the segment store, so they never take a
+cycle from ingress writes or egress reads.
+
+Release by age
+~~~~~~~~~~~~~~
+
+``hd_age`` judges the spans at every visit of a flow from the state line it
+reads. A direction whose retainer is not 0 is aged when bits [11:4] of the
+wheel position less its acknowledgement tick, modulo 256, are at least
+RETAIN_AGE. The visit then sends a control task of kind TASK_RET_AGE by slot,
+unless the flow is due for expiry or a new load number, which go first. A
+younger span places the flow's entry at the first tick at which it ages,
+when that comes before the expiry.
+
+The engine checks the age again on its own context with the wheel position
+that ``hd_age`` exports (``ret_tick``), empties each aged span and returns
+the spans it let go in its completion. ``hd_bind`` passes them to ``hd_age``
+with the control outcome. ``hd_age_release`` keeps them by visit and sends
+one request per released direction on the age port, and ``hd_ret`` frees the
+pages and the retainer and writes the release record. A visit re-arms only
+after its requests are taken, so a store that stalls its age port can hold
+at most one entry per visit. A table clear drops the waiting requests,
+because the store frees every page itself.
+
+A span that becomes non-empty after its flow's last visit is seen only at
+the next visit. For an established flow that visit comes within the closing
+timeout, which caps every arm, so such a span can be released later than
+16 RETAIN_AGE ticks after it started.
+
+Engine side
+~~~~~~~~~~~
+
+``hd_tcp`` classifies each segment and gives the lane the line that follows
+from it, which assumes that every request of the segment succeeds. The lane
+sends the segment's requests one at a time and keeps the task, with its frame
+and the cell's reference, until each answer has come. The order is the
+comparison of the bytes below the scan point, the segment store's advance of
+a holding flow, the append, and last the acknowledgement of the other
+direction, which is sent only when that direction has a retainer. A drop by
+either store ends the sequence, and the record keeps its old line except for
+the holder that the segment store answered. Otherwise the line is taken
+whole, with the retainer, scan page and distance from the answers, and the
+segment is then scanned. The two lanes of an engine share its request port
+through one output register. An acknowledgement tick is stamped with the
+wheel position that ``hd_age`` gives every engine.
+
+A span sent to the store ends at the last byte below the scan point: a FIN
+that has taken effect is left out of its scan point and its distance, so
+the store's page walk never passes the data. A FIN adds one to the distance
+in the state line.
+
+When an append of a read-back frame, or of an in-order segment whose advance
+answered RUN, is refused for RETAIN_WINDOW, the lane moves the
+acknowledgement point up by the smallest whole number of pages that lets the
+frame fit, never past the scan point, and appends again. When the append is
+refused once more, or for FULL, the frame is delivered without its copy: the
+span is released and starts again empty at the new scan point, so later
+retransmissions of those bytes are stripped. A skipped range from the
+segment store does the same. A SYN's payload is scanned and not retained.
+
+A teardown by FIN, RST or expiry, or a flow that becomes untracked, releases
+each direction's span with RET_RELEASE before the write-back, without a
+record. A RETAIN_AGE control task from ``hd_age`` checks each direction
+against RETAIN_AGE with the current wheel position, empties the span of each
+aged direction in the state line, and returns the span in its completion, so
+that ``hd_age`` releases it through the age port after the context lets go.
+
+The engine counts ACK_AHEAD_DROPS, STRIPPED and RETAIN_SLIDES, and also
+RETAIN_WINDOW_DROPS and RETAIN_FULL_DROPS, because only the lane knows
+whether a refused append drops its segment. RETAIN_BUSY_DROPS,
+RETAIN_CONFLICTS and RETAIN_RELEASES come from ``hd_ret``. The unit tests
+``engine_ret_classes``, ``engine_ret_ack``, ``engine_ret_window``,
+``engine_ret_wrap`` and ``engine_ret_teardown`` answer the engine's requests
+from a scripted store that keeps the retained bytes by sequence number, check
+each request against the expected one and its frame bytes, and check that the
+frame is still held when each answer comes.
+
 Payload removal
 ~~~~~~~~~~~~~~~
 
@@ -709,11 +772,11 @@ State
 ~~~~~
 
 ``hd_ret`` and ``hd_ret_mem`` have a testbench of their own with a
-reference model. The engine side is not built: ``hd_tcp`` sends no request,
-``hd_age`` neither ages spans nor drives the age port, ``hd_host`` has none
-of the registers or counters above, and ``hd_top`` instantiates neither ``hd_ret`` nor ``hd_ret_mem``, so
-``hd_seg`` keeps the segment port to itself. Bytes below the scan point are therefore forwarded unchecked at
-the top level, and no frame is stripped.
+reference model. The engine side is built and has its own unit tests.
+``hd_top`` places ``hd_ret`` with a request port from each engine, the age
+port from ``hd_age``, a frame reader of ``hd_pbuf`` and the segment share of
+``hd_mem`` through ``hd_ret_mem``. The store's start-up and clear sweeps
+hold STATUS.CLEAR_BUSY like those of the segment store.
 
 7.2 Segment store boundary
 --------------------------
@@ -741,6 +804,9 @@ mem              hd_mem_if.client          hd_mem       segment port (chunk writ
 slot_task        hd_slot_task_if.src       hd_ftab      second task-by-slot port
 ctl_done         hd_ctl_done_if.dst        hd_ftab      outcome of those tasks
 events           hd_event_if.src           hd_host      eviction events
+release_*        input (six signals)       hd_bind      release by holder of a flow whose insert
+                                                        was refused (holder, flow ID, both scan
+                                                        points)
 segment_base     input                     hd_host      SEGMENT_BASE register
 time_ns          input                     top port     time of eviction events
 stats            output                    hd_top       counter increments
@@ -838,13 +904,28 @@ delivered to the cell in sequence order on the deliver port, at most two
 frames ahead of the lane. The lane returns a credit for every frame it has
 finished, naming the cell. A delivered frame carries its new handle, its
 range and the number of leading bytes already scanned, which the scanner
-skips. Two held frames that overlap are to be both in the frame store before
-the first is scanned, with their common bytes compared and the later-arrived
-frame dropped on a difference. That comparison is not built. An END delivery
-follows the last frame, and its holding bit tells whether the flow keeps its
+skips. An END delivery follows the last frame, and its holding bit tells whether the flow keeps its
 holder. A chunk is freed once its data has arrived. At most 12 jobs are read
 back at once, comparisons included, and a reservation that would leave fewer
 than 1,130 free pages in the frame store waits.
+
+Every read-back frame except the last of its run is held back in the frame
+store until the next frame of the run has been written there too
+(``hd_seg_pair``). When the two overlap, their common bytes are compared
+through the frame read port before either is delivered. Equal bytes deliver
+the first frame, and the second waits for the frame after it. On a
+difference the later-arrived frame of the two, by the arrival time of its
+record, is delivered at once with its drop bit set, so the lane raises the
+conflict alert and drops it unscanned, and the other frame waits for the
+next comparison. Each such drop counts in CONFLICTS, as a segment answered
+CONFLICT does. The store keeps the lane's scan point for every read-back
+job. A kept frame that starts above it, because the frame before it was
+dropped, is preceded by a skipped range up to its start, and its skip count
+is taken from that point. When the last frame of a run was dropped beyond the
+kept frames, the job's own scan point is set back to the lane's, so the gap
+announced before the next run of that direction starts there. A frame
+dropped ahead of the frame it differs from is therefore delivered before it,
+out of sequence order.
 
 Eviction and release
 ~~~~~~~~~~~~~~~~~~~~
@@ -861,11 +942,21 @@ context, or none, and the scan points of both directions. The store then deliver
 skipped range for every gap followed by the frames of the run above it, and
 END. The lane returns the direction's automaton to the root at each skipped
 range and moves the scan point over it. Exactly one eviction event is raised,
-with up to eight skipped ranges. A teardown, a refused insert and an
-untracked flow that still holds segments send a release request, handled the
-same way. A task whose flow is gone, or a context whose holder differs,
-frees the holder's chunks and frames without delivery and still raises the
-one event.
+with up to eight skipped ranges. A teardown and an untracked flow that still
+hold segments send a release request, handled the same way. A task whose
+flow is gone, or a context whose holder differs, frees the holder's chunks
+and frames without delivery and still raises the one event.
+
+A flow whose insert the flow table refuses has no cell and no record left,
+so no lane can release it. ``hd_bind`` sees the refusal in the flow table's
+answer and, when the record names a holder, sends the holder, the flow ID
+and both scan points on the release input. The entry of the write-back stays
+busy until the store has taken the request. The store drains the holder
+without delivery, frees its frames and chunks and raises the one event, with
+reason 5 as for a task that found its flow gone, counted in EVICTIONS, and
+with the skipped ranges counted from those scan points. The held frames are
+therefore never sent. A holder that no longer belongs to that flow ID is
+left alone and raises no event.
 
 A failed chunk write or read-back turns the frame's range into a skipped
 range announced like an eviction gap. The store never stalls ingress. A
@@ -905,38 +996,60 @@ figure after these changes is known only for the modules, each synthesized
 alone by ``make synth TOP=<module>`` with the same file lists. The table
 below gives their worst slack before repair. A module's ports carry a fifth
 of the period as input and output delay, so a path that starts at a port
-fed by a register inside the unit is shown with about 470 ps too little
-slack.
+fed by a register inside the unit is shown with about 380 ps too little
+slack. The room checks of the holder pipeline are registered inside
+``hd_seg_hold``, the class counts take their change a cycle after the word
+RAM read, and the read-back walker registers a run and the sign of its gap
+before the slot acts on them. S3 of the holder pipeline registers the joined
+run of a hold on its own, and S4 places it in the entry, so the run select
+no longer follows the length subtractors in S3. The chunk allocator loads its
+operation registers every cycle, which keeps the checkout decision off their
+enables. None of these changes moves an outcome by a cycle.
 
 ================= =========== ==========================================================
 Module            Worst slack Worst path
 ================= =========== ==========================================================
-hd_seg_hold       -121.7 ps   from the port ``read_room`` to the registered op; every
-                              path between registers meets the clock
-hd_seg_commit     +41.5 ps    from the port ``alloc_valid`` to the recycled holder queue
-hd_seg_read       -18.8 ps    from the walked slot to the slot registers
-hd_seg_write      +362.0 ps
-hd_seg_cmp        +284.2 ps
-hd_seg_chunks     -29.1 ps    from the cached word through the checkout to the
+hd_seg_hold       -49.1 ps    from the port ``result_valid``, one gate after a register
+                              of the outcome queue, to the op arbiter; between registers
+                              -40.7 ps, from the S1 entry through two chained adders to
+                              ``s2_run_last``
+hd_seg_commit     +115.1 ps   from S3 to the joined run register of S4
+hd_seg_readback   -197.8 ps   from the port ``copied``, a register of ``hd_seg_copy``, to
+                              the count of the write-out frame queue; between registers
+                              -87.1 ps, in ``hd_seg_read`` from the walked slot through
+                              the run select and the gap subtraction to ``gap_ahead``
+hd_seg_read       +69.7 ps
+hd_seg_write      +177.0 ps
+hd_seg_cmp        +371.3 ps
+hd_seg_pair       +131.0 ps
+hd_seg_ports      +936.2 ps
+hd_seg_chunks     +59.6 ps    from the cached word through the checkout to the
                               operation's word register
-hd_seg_classes    -146.8 ps   from the word RAM read to the class counts
+hd_seg_classes    +161.9 ps
 hd_seg_copy       +62.7 ps
 hd_seg_evict      +97.5 ps
 ================= =========== ==========================================================
 
-The paths of ``hd_seg`` itself (the frame record and link RAMs, the
-read-back job queue and the shared ports) are not covered by these runs.
+``hd_seg_readback`` holds ``hd_seg_read``, ``hd_seg_write``, ``hd_seg_pair``
+and ``hd_seg_cmp`` with the read-back job queue and the outcome queue, so
+the paths between those modules are timed there for the first time. The
+walker path to ``gap_ahead`` meets the clock in ``hd_seg_read`` alone and
+misses it in ``hd_seg_readback``, where synthesis spends less area on it.
+The paths of ``hd_seg`` itself (the events queue and the conflict count) and
+of ``hd_seg_records`` are not covered by these runs. The figures of
+``hd_seg_copy`` and ``hd_seg_evict`` are from before the changes above,
+which do not touch them.
 
-The unit has a testbench of its own with a reference model. The comparison
-of two overlapping held frames is not built, so a read-back never drops a
-later-arrived frame and the drop bit of a delivery is always clear.
-``hd_tcp`` and ``hd_engine`` use the hold, flow and deliver ports, and their
+The unit has a testbench of its own with a reference model. ``hd_tcp`` and ``hd_engine`` use the hold, flow and deliver ports, and their
 unit test plays the store with a scripted responder
 (``make test T=engine_store``). ``hd_pbuf`` takes read-back frames into
 reserved pages, and ``hd_top`` keeps STATUS.CLEAR_BUSY set after reset until
-the store is ready, about 4,100 cycles. A flow whose insert is refused while
-it holds segments is not released, because ``hd_seg`` has no release input
-from ``hd_bind``.
+the store is ready, about 4,100 cycles.
+
+Held frames are compared only with their neighbor in the run. When a frame
+is dropped because it differs from the frame after it, that frame is not
+compared with the frame before the dropped one, which was already delivered,
+so bytes it shares only with that earlier frame are not checked.
 
 8 Scanning and verdict
 ======================

@@ -110,14 +110,15 @@ or run that covers it.
        and forwarded, then dies. A retransmission of the same range carries a
        pattern and lies below the scan point, so it is forwarded without scan
        or compare and the receiver accepts it.
-     - high, open
+     - high, fixed
      - A minimum TTL and hop limit (MIN_TTL, error class TTL) stops such
-       first copies before they reach a context. Bytes below the scan point
-       are not compared yet, so the remaining case is a listed weakness until
-       the retained copy of DR-16 is built.
+       first copies before they reach a context. Bytes at or above the
+       acknowledgement point and below the scan point are compared with the
+       retained copy of DR-16, and a changed copy is dropped with a conflict
+       alert.
      - ``parse_rate`` and ``parse_stall`` (frames below MIN_TTL take class
-       TTL). ``top_retransmit`` shows the remaining weakness and is
-       registered as a known issue.
+       TTL), ``top_retransmit`` (the changed copy is dropped with a conflict
+       alert).
    * - DR-4 Slot-addressed wheel entries and evictions after a relocation
      - A relocation moves flow F from slot A to B and puts G in A. F's wheel
        entry reads A, finds G's timer field and drops itself, so F never
@@ -156,8 +157,8 @@ or run that covers it.
        frame on a cell ended by its teardown snapshot starts a new flow),
        ``top_expiry_race`` (a packet in every cycle from the expiry task's
        read of the key line to 639 cycles after it, each counted once; its
-       race phase passes, and the test fails on refused inserts in its
-       relocation phase).
+       race phase passes, and the test fails on the count field of three
+       table-full records in its relocation phase).
    * - DR-7 One fast flow stalls the stream
      - A 10 Gb/s flow of 1,500 B frames needs 3.4 us of lane time for every
        1.23 us of arrivals. Its tasks fill its engine's queue, the next
@@ -222,8 +223,7 @@ or run that covers it.
        tag is freed when its data enters the delivery buffer.
      - ``ftab_fill`` (a scaled table filled to load 0.5, printing refused
        inserts and reads per lookup), ``top_line_rate`` (1M flows, prints
-       the peak outstanding reads; it fails at 64 B frames, as listed in the
-       known issues).
+       the peak outstanding reads).
    * - DR-12 Host ring overload under attack
      - Repeated conflicting overlaps at 59.5 Mpps produce 7.6 GB/s of 128 B
        alerts, above the 6.8 GB/s host port. Evictions and hits at attack
@@ -287,9 +287,10 @@ or run that covers it.
        frame with a conflict alert. A copy wholly below the acknowledgement
        point is forwarded with its payload removed (DR-22, Hiddenite-DPI
        Architecture, section 7.1).
-     - ``top_retransmit``, registered as a known issue until the retained
-       copy is built. The PAWS case is planned in the Hiddenite-DPI
-       Verification plan, section 5.
+     - ``top_retransmit`` (a copy with a drop pattern below the scan point
+       dropped with one conflict alert, an equal copy forwarded, and a
+       changed copy after the acknowledgement forwarded stripped and checked
+       by Scapy).
    * - DR-17 RST ahead of the data
      - The scan point and the receiver's next byte are 1000. An RST at 2000,
        inside the window, tore the flow down and freed its slot. A receiver
@@ -349,10 +350,11 @@ or run that covers it.
        Architecture, section 7.1).
      - ``top_ret_window`` (the acknowledgement point inside a page, the
        span filled to its last page across the 2^32 wrap, then a fifth page
-       refused and resends at the acknowledgement point compared), at a
-       RETAIN_WINDOW of 4 pages. The entry reuse at 256 pages is not
-       simulated, because a full window takes about 1 MB through one lane.
-       Registered as a known issue until the retained copy is connected.
+       refused and resends at the acknowledgement point compared) and
+       ``top_ret_slide`` (a read-back frame past the window moves the point
+       up one page), both at a RETAIN_WINDOW of 4 pages. The entry reuse at
+       256 pages is not simulated, because a full window takes about 1 MB
+       through one lane.
    * - DR-22 Lost acknowledgement and a dropped retransmission
      - A client's last segment is acknowledged, the acknowledgement passes
        the block and the page is freed, and the acknowledgement is then lost
@@ -365,10 +367,10 @@ or run that covers it.
        letting an unscanned byte through. A keep-alive probe is handled the
        same way.
      - ``top_ret_legit`` (timeout resends below the acknowledgement point
-       in IPv4 and IPv6, keep-alive probes with and without a byte, each
-       stripped frame checked by Scapy from a capture of the run) and
-       ``top_retransmit``. Both are registered as known issues until the
-       retained copy is connected.
+       in IPv4 and IPv6, a spurious resend across it, keep-alive probes with
+       and without a byte, each stripped frame checked by Scapy from a
+       capture of the run), ``top_ret_forged`` (changed resends after forged
+       acknowledgements) and ``top_retransmit``.
    * - DR-23 Retained store exhausted by unacknowledged directions
      - Many connections whose receivers never acknowledge hold one page each.
        The store stays at its watermark, and a most-pages victim rule evicts
@@ -383,8 +385,10 @@ or run that covers it.
      - ``top_ret_stale`` (246 never-acknowledged spans and four benign bulk
        flows in a store of 256 pages, seven more spans refused for want of a
        page, one release record per stale span after RETAIN_AGE and none for
-       a benign one). Registered as a known issue until the retained copy is
-       connected.
+       a benign one). Registered as a known issue, because the test waits
+       only for ingress before its late phase, so the store decides its late
+       appends before benign acknowledgements free pages, in an order that
+       the model does not follow (Hiddenite-DPI Known Issues, section 4).
    * - DR-24 Page-table reads outrun the HBM read budget
      - With only the retainer number in the state line, every retained write
        first reads its page-table line. At 64 B frames that adds 148.8M reads
@@ -398,8 +402,7 @@ or run that covers it.
        any HBM read other than a context read, so an append that read a
        page table would fail it. ``top_ret_flood`` adds a flood of compared
        64 B retransmissions to use case 1 and fails when context reads lag
-       the arrivals. Neither shows the finding until the retained copy is
-       connected, and ``top_ret_flood`` is registered as a known issue.
+       the arrivals.
    * - DR-25 Load-number rewrite overwrites a newer write-back
      - After a reload the wheel reads flow X's record under the old number.
        Before the read returns, a segment carrying the first half of a

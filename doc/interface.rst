@@ -244,26 +244,38 @@ action of POLICY.DISABLED_DROP and is counted as a bypass frame.
 ------------------
 
 For each direction the context holds the next expected sequence number, the
-scan point. Sequence numbers are compared by their signed 32-bit difference,
-so they wrap at 2^32. The rules, applied to the segment's sequence range
-[seq, seq + payload length) are:
+scan point, and the acknowledgement point, the highest acknowledgement of the
+direction's bytes carried by a forwarded segment of the other direction.
+Sequence numbers are compared by their signed 32-bit difference, so they wrap
+at 2^32. The rules, applied in this order to the segment's sequence range
+[seq, seq + payload length), are:
 
-1. Window. When POLICY.WINDOW_CHECK is set, a segment whose range is not
+1. Acknowledgement ahead. A segment with ACK whose acknowledgement lies above
+   the other direction's scan point, once that direction's ISN is known, is
+   dropped, counted in ACK_AHEAD_DROPS, and changes no state.
+2. Window. When POLICY.WINDOW_CHECK is set, a segment whose range is not
    inside [scan point - 2^30, window edge] of its direction is out of window.
    It is dropped, counted, and changes no state. The window edge of a
-   direction is the other direction's last acknowledgement plus its
-   advertised window shifted by its window scale. A direction is checked
-   once the other direction's ISN is known.
-2. RST. An RST whose sequence number equals the scan point of its direction
+   direction is its acknowledgement point plus the window that the other
+   direction last advertised, shifted by the other direction's window scale.
+   A direction is checked once the other direction's ISN is known.
+3. RST. An RST whose sequence number equals the scan point of its direction
    tears the flow down (section 7), as RFC 5961 does. Any other RST that
-   passes rule 1 is forwarded and changes nothing but the direction's packet,
-   byte and flag counts. It has no counter of its own.
-3. In order. A segment with seq at or below the scan point and end above it
-   is in order. Its bytes from the scan point on are scanned, and the scan
-   point moves to its end.
-4. Retransmission. A segment that ends at or below the scan point is
-   forwarded without scanning and counted.
-5. Above the scan point. A segment with payload that starts above the scan
+   passes rules 1 and 2 is forwarded and changes nothing but the direction's
+   packet and flag counts. It has no counter of its own.
+4. Stripped. A segment with payload that starts below the acknowledgement
+   point, or a one-byte segment at the scan point less one (a keep-alive
+   probe), is forwarded with its payload removed (section 3.7) and counted in
+   STRIPPED. It changes no state of its own direction, and its FIN is
+   ignored.
+5. Compared. The bytes of any other segment below the scan point are compared
+   with the retained copy before anything else is done with the segment. A
+   segment that ends at or below the scan point and is not dropped by the
+   comparison is forwarded unscanned and counted in RETRANSMIT.
+6. In order. A segment with seq at or below the scan point and end above it
+   is in order. Its bytes from the scan point on are appended to the retained
+   copy and scanned, and the scan point moves to its end.
+7. Above the scan point. A segment with payload that starts above the scan
    point, or a FIN without payload above it, is offered to the segment store
    with its FIN. A held segment is forwarded only when it is read back. Its
    task completes without releasing the frame, the state line takes the
@@ -271,8 +283,18 @@ so they wrap at 2^32. The rules, applied to the segment's sequence range
    holder table is dropped and counted in HELD_DROPS. One whose overlap the
    store can't check is dropped with an unchecked-overlap alert. Neither
    changes any state.
-6. FIN takes effect when the scan point passes it. SYN and FIN each take one
+8. FIN takes effect when the scan point passes it. SYN and FIN each take one
    sequence number.
+
+The outcomes of a comparison or an append, and the counters of the drops
+they cause, are those of the Hiddenite-DPI Architecture, section 7.1. A
+segment dropped by any rule changes no state, its acknowledgement included.
+The acknowledgement of a forwarded segment, whole or stripped, and of a held
+one, moves the other direction's acknowledgement point when it lies above
+it, and its window becomes that direction's window. The window of a SYN-ACK
+is stored divided by the scale that the SYN-ACK announces, rounded up,
+because it is not scaled itself. The payload of a SYN is scanned but not
+retained, so the acknowledgement point follows the scan point over it.
 
 An in-order segment of a flow that holds segments is offered to the store
 before it is scanned. When its bytes differ from held bytes, it is dropped
@@ -286,7 +308,13 @@ direction's automaton to the root without an alert of its own. The frame of
 the segment that started the reads completes after the last read-back frame.
 An eviction of the flow's held segments is delivered in the same way. A flow
 that is torn down or becomes untracked while it holds segments has them read
-back the same way before its task completes.
+back the same way before its task completes. A flow whose insert is refused
+while it holds segments has no task, so its held frames are freed and never
+sent, and the eviction record carries reason 5.
+
+Frames of a closed flow are forwarded without these rules. When a flow is
+torn down or becomes untracked, the engine releases the retained span of
+each direction.
 
 A SYN or SYN-ACK that carries payload raises a SYN-data alert and takes the
 verdict in POLICY.SYN_DATA_VERDICT for that frame.
@@ -312,10 +340,10 @@ offset 0 is the first payload byte that the flow's context saw. Offsets are
 -------------------
 
 A frame whose release carries the strip bit is sent with its TCP payload
-removed. The bit is set by the retained-copy rules of the Hiddenite-DPI
-Architecture, section 7.1, which the engines don't apply yet, so no frame is
-stripped at the top level today. A stripped segment is sent with the sequence number, acknowledgement number,
-flags, window and options that it arrived with. Its frame ends after the TCP
+removed. The bit is set by the engine under the retained-copy rules of
+section 3.5 and of the Hiddenite-DPI Architecture, section 7.1. A stripped
+segment is sent with the sequence number, acknowledgement number, flags,
+window and options that it arrived with. Its frame ends after the TCP
 header and is padded with zero bytes to 60 bytes when shorter. Let P be the
 L4 payload length of the frame (the IP length less the headers, so Ethernet
 padding is not payload). The fields of the table below are rewritten.
@@ -385,16 +413,16 @@ hashing its key again. The hd_ftab unit owns bytes 2 to 63 of the key line and h
 and 1. A write of one owner never touches the other's bytes.
 
 The state line holds the fields of the table below. The per-direction block
-of 208 bits (table after) appears twice, direction 0 in bits [207:0] and
-direction 1 in bits [415:208].
+of 220 bits (table after) appears twice, direction 0 in bits [219:0] and
+direction 1 in bits [439:220].
 
 =========== ===================================================================
 Bits        Field
 =========== ===================================================================
-207:0       direction 0 block
-415:208     direction 1 block
-423:416     load number, STATUS.LOAD_NUMBER at the last write-back (section 10.2)
-487:424     last time, the timestamp of the last frame in ns
+219:0       direction 0 block
+439:220     direction 1 block
+447:440     load number, STATUS.LOAD_NUMBER at the last write-back (section 10.2)
+487:448     last time, bits [49:10] of the timestamp of the last frame in ns
 501:488     holder index of the flow's held segments, zero when not valid
 502         holder valid
 503         spare, zero
@@ -404,7 +432,8 @@ Bits        Field
 511:508     flow state (table of section 4.3)
 =========== ===================================================================
 
-The per-direction block is given in the table below.
+The per-direction block is given in the table below. Retainer and page 0 are
+never used, so 0 means none.
 
 =========== ===================================================================
 Bits        Field
@@ -413,16 +442,26 @@ Bits        Field
 63:32       ISN (for UDP 0xFFFFFFFF)
 75:64       stream offset wrap count
 87:76       automaton state
-119:88      window edge
-123:120     window scale
-155:124     packets
-195:156     bytes (payload bytes)
-203:196     TCP flags seen (OR of every segment's flags)
-204         RST seen
-205         FIN acknowledged
-206         FIN seen
-207         ISN valid
+103:88      window, the other direction's last advertised window
+107:104     window scale
+139:108     packets
+147:140     TCP flags seen (OR of every segment's flags)
+148         RST seen
+149         FIN acknowledged
+150         FIN seen
+151         ISN valid
+171:152     retainer of the retained span
+191:172     retained page that holds the last byte below the scan point
+211:192     acknowledgement distance, the scan point less the acknowledgement
+            point
+219:212     acknowledgement tick, bits [11:4] of the wheel position when the
+            acknowledgement point last moved or the span became non-empty
 =========== ===================================================================
+
+The byte count of a direction in a flow-end record is the stream offset of
+its scan point, less one once its FIN has taken effect. The last time of a
+flow-end record is the latest time, at or before the record's own time, whose
+bits [49:10] equal the stored field.
 
 4.3 Flow states
 ---------------
@@ -485,13 +524,16 @@ of it take POLICY.UNTRACKED_VERDICT until it ends. A CLOSED context is
 deleted: its slot's fingerprint and key line valid bit are cleared. Records
 are never evicted to make room.
 
-Write-backs that change slots are taken at one every two cycles. An insert
-that finds the insert queue full for three cycles is refused, or for 1,023
-cycles while a relocation runs, so that one relocation under light load
-refuses nothing. It is answered like an insert that found no place, so its
-flow stays without a record, but it raises no event and is counted in
-REFUSED_INSERTS instead of TABLE_FULL. The next write-back of the flow's
-context inserts it again.
+Write-backs that change slots are taken at one every two cycles, and
+relocations run beside them. An insert that finds the insert queue full for
+three cycles is refused, or for 1,023 cycles while the queue waits for a
+relocation, so that a relocation under light load refuses nothing. It is
+answered like an insert that found no place, so its flow stays without a
+record, but it raises no event and is counted in REFUSED_INSERTS instead of
+TABLE_FULL. The next write-back of the flow's context inserts it again. A
+refused insert leaves the flow's half-open entry in place, because only an
+insert that is taken removes it, so the next frame of a TCP flow refused on
+reaching ESTABLISHED starts from the context held there.
 
 A half-open entry whose last time is older than TIMEOUT_CLOSED (section 7.2)
 is removed, without a flow-end record. The table is swept one set per cycle
@@ -558,7 +600,7 @@ the table below.
 ======= =============================================================
 Bytes   Field
 ======= =============================================================
-0       kind: 1 alert, 2 eviction, 3 table full, 4 flow end, 5 error
+0       kind: 1 alert, 2 eviction, 3 table full, 4 flow end, 5 error, 6 release
 1       reason (tables below)
 2-3     flags: bit 0 direction
 4-7     count: alerts suppressed before this one (alerts only)
@@ -580,17 +622,25 @@ last time (8), the first time (8) and the key (41).
 
 The segment store raises exactly one eviction record each time it gives up
 the held segments of a flow. The reason is 2 when the flow was chosen as the
-largest holder below the watermark, 3 when the flow was released (teardown,
-refused insert or untracked flow) and 5 when the task found the flow gone, in
-which case nothing was delivered. The count field gives the chunks freed, and
+largest holder below the watermark, 3 when the flow was released (teardown
+or untracked flow) and 5 when the task found the flow gone or the flow's
+insert was refused, in which case nothing was delivered. The count field gives the chunks freed, and
 the flags are zero. An eviction body holds, from byte 24, eight skipped ranges
 of 8 bytes each: start sequence (4), length (3) and a byte whose bit 6 is the
 direction and bit 7 marks the range valid. Unused ranges are zero.
 
+The retained store writes exactly one release record each time RETAIN_AGE
+releases the retained span of a direction (Hiddenite-DPI Architecture,
+section 7.1). The reason is 1, bit 0 of the flags is the direction, and the
+slot and flow ID are those of the flow's timer entry. A release body holds,
+from byte 24, the acknowledgement point before the release (4 bytes), the
+scan point (4 bytes) and the number of pages freed (2 bytes). A span freed
+because its flow's record was deleted gives no record.
+
 Table-full and error records have the header only. Error reasons: 1 HBM read
 error (also a read of a poisoned address), 2 HBM write error, 4 host error.
 
-Hits, evictions and flow-end records are lossless. Alerts pass a rate limiter
+Hits, evictions, flow-end and release records are lossless. Alerts pass a rate limiter
 (ALERT_RATE per millisecond); a suppressed alert is counted in the count field
 of the next alert record that passes.
 
@@ -839,6 +889,16 @@ Offset Name               Access Reset        Description
 0x0DC  EVT_PROD_LO/HI     RW     0            producer offset address
 0x0E4  EVT_CONS           RW     0            consumer byte offset
 0x100  LOAD_ADDR_LO/HI    RW     0            automaton image address in host memory
+0x110  RETAIN_BASE_LO/HI  RW     0            HBM retained-store base (bits [39:0]), 4 KB
+                                              aligned, bits [11:0] read as zero
+0x118  RETAIN_PAGES       RW     0x00100000   [20:0] retained-store pages of 4 KB, 256 to
+                                              2^20 (a value outside is clamped), written
+                                              while CTRL.ENABLE is clear, before a table
+                                              clear
+0x11C  RETAIN_WINDOW      RW     0x000000FF   [7:0] span limit in pages touched, 1 to 255,
+                                              0 acts as 1
+0x120  RETAIN_AGE         RW     0x00000000   [7:0] release age in units of 16 wheel ticks,
+                                              0 = no release by age
 0x400  COUNTERS           RO     0            64-bit counters, section 8.2
 ====== ================== ====== ============ ===================================================
 
@@ -847,7 +907,12 @@ offsets.
 
 STATUS.CLEAR_BUSY is also set after reset until the segment store has cleared
 its chunk bitmap and holder classes, about 4,100 cycles, because a segment
-offered before then would be refused.
+offered before then would be refused. It stays set, after reset and after a
+table clear, until the retained store has swept its page and retainer
+bitmaps and filled its page pool. Requests to the store wait until then.
+
+The retained store takes RETAIN_PAGES x 5 KB of HBM from RETAIN_BASE: the
+pages of 4 KB, followed by a retainer of 1 KB for each page.
 
 8.2 Counters
 ------------
@@ -858,47 +923,56 @@ high word is consistent. Counters wrap at 2^64 and are cleared only by reset.
 A counter may lag its events by up to 64 cycles. The counters are listed in
 the table below.
 
-===== ================= ============================================================
-Index Name              Counts
-===== ================= ============================================================
-0     RX_FRAMES         frames accepted on ingress
-1     RX_BYTES          bytes accepted on ingress
-2     TX_FRAMES         frames sent on egress
-3     TX_BYTES          bytes sent on egress
-4     DROP_FRAMES       frames dropped for any reason
-5     MIRROR_FRAMES     frames sent with the mirror flag
-6     BYPASS_FRAMES     frames that took the bypass path
-7     LOOKUPS           directory lookups
-8     CELL_HITS         lookups that joined a resident cell
-9     CELL_MISSES       lookups that opened a cell
-10    REF_CAP_DROPS     frames dropped at a cell's reference cap
-11    UNTRACKED         frames of untracked flows
-12    OUT_OF_WINDOW     segments outside the window
-13    RETRANSMIT        retransmissions below the scan point
-14    HELD_DROPS        segments dropped instead of held (hold answered HOLES, BYTES,
-                        SHARE or TABLE)
-15    INSERTS           records inserted
-16    DELETES           records deleted
-17    TABLE_FULL        inserts that found no place
-18    HALF_OPEN_HITS    contexts delivered from the half-open table
-19    HBM_READS         HBM read bursts issued
-20    HBM_WRITES        HBM writes issued
-21    HITS              hit entries written
-22    ALERTS            alerts raised
-23    ALERTS_DROPPED    alerts suppressed by the rate limiter
-24    EVICTIONS         eviction records written, for every reason
-25    FLOW_ENDS         flow-end records
-26    HIT_RING_STALL    cycles a hit block waited for ring space
-27    EVT_RING_STALL    cycles an event waited for ring space
-28    MEM_ERRORS        HBM and host error responses
-29    PAGE_LIMIT_DROPS  frames dropped above their cell's page share
-30    HELD_SEGMENTS     segments placed in the segment store
-31    UNCHECKED         segments answered UNCHECKED by the segment store
-32+n  ERR_n             frames of error class n (n = 1 to 12)
-45    CONFLICTS         overlaps whose bytes differed from an earlier arrival
-46    SEGMENT_ERRORS    HBM error responses to read-backs of held segments
-47    REFUSED_INSERTS   inserts refused because the insert queue was full
-===== ================= ============================================================
+===== =================== ============================================================
+Index Name                Counts
+===== =================== ============================================================
+0     RX_FRAMES           frames accepted on ingress
+1     RX_BYTES            bytes accepted on ingress
+2     TX_FRAMES           frames sent on egress
+3     TX_BYTES            bytes sent on egress
+4     DROP_FRAMES         frames dropped for any reason
+5     MIRROR_FRAMES       frames sent with the mirror flag
+6     BYPASS_FRAMES       frames that took the bypass path
+7     LOOKUPS             directory lookups
+8     CELL_HITS           lookups that joined a resident cell
+9     CELL_MISSES         lookups that opened a cell
+10    REF_CAP_DROPS       frames dropped at a cell's reference cap
+11    UNTRACKED           frames of untracked flows
+12    OUT_OF_WINDOW       segments outside the window
+13    RETRANSMIT          retransmissions below the scan point
+14    HELD_DROPS          segments dropped instead of held (hold answered HOLES, BYTES,
+                          SHARE or TABLE)
+15    INSERTS             records inserted
+16    DELETES             records deleted
+17    TABLE_FULL          inserts that found no place
+18    HALF_OPEN_HITS      contexts delivered from the half-open table
+19    HBM_READS           HBM read bursts issued
+20    HBM_WRITES          HBM writes issued
+21    HITS                hit entries written
+22    ALERTS              alerts raised
+23    ALERTS_DROPPED      alerts suppressed by the rate limiter
+24    EVICTIONS           eviction records written, for every reason
+25    FLOW_ENDS           flow-end records
+26    HIT_RING_STALL      cycles a hit block waited for ring space
+27    EVT_RING_STALL      cycles an event waited for ring space
+28    MEM_ERRORS          HBM and host error responses
+29    PAGE_LIMIT_DROPS    frames dropped above their cell's page share
+30    HELD_SEGMENTS       segments placed in the segment store
+31    UNCHECKED           segments answered UNCHECKED by the segment store
+32+n  ERR_n               frames of error class n (n = 1 to 12)
+45    CONFLICTS           overlaps whose bytes differed from an earlier arrival
+46    SEGMENT_ERRORS      HBM error responses to read-backs of held segments
+47    REFUSED_INSERTS     inserts refused because the insert queue was full
+48    RETAIN_WINDOW_DROPS in-order segments dropped at the RETAIN_WINDOW limit
+49    RETAIN_FULL_DROPS   in-order segments dropped for want of a page or a retainer
+50    RETAIN_BUSY_DROPS   segments dropped with 16 comparisons in progress
+51    ACK_AHEAD_DROPS     segments dropped for an acknowledgement above the other
+                          direction's scan point
+52    STRIPPED            segments forwarded with their payload removed
+53    RETAIN_CONFLICTS    segments dropped because they differ from the retained copy
+54    RETAIN_RELEASES     release records written
+55    RETAIN_SLIDES       acknowledgement points moved up for a read-back frame
+===== =================== ============================================================
 
 9 Interrupt
 ===========

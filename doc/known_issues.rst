@@ -14,11 +14,11 @@ manager, flow table, memory interface, engines and binder to ``hd_egress``,
 together with ``hd_host`` and ``hd_age`` (timer wheel, idle expiry, load
 number sweep and flow-end records). The units are connected in ``hd_top``,
 and the top-level tests run frames, registers, HBM and the host rings end to
-end against the reference model. The segment store is connected and holds
-and reads back out-of-order segments, but its top-level tests still fail
-(section 4). The retained store is built as a unit and not connected. Work
-may land with the
-issues below open. A release has every feature and no known data corruption
+end against the reference model. The segment store holds, compares and
+reads back out-of-order segments, and the retained store keeps forwarded
+TCP payload until it is acknowledged and compares retransmissions with it.
+Use cases 2 and 3 still fail at the top level (section 4). Work may land
+with the issues below open. A release has every feature and no known data corruption
 or hang.
 
 2 Features not yet built
@@ -33,39 +33,13 @@ RTL does not contain yet are listed below.
 
    * - Feature
      - State and effect
-   * - Segment store at the top level
-     - ``hd_seg`` is connected to the engines, the frame store, the memory
-       interface, the flow table and the host. Segments above the scan point
-       are held and read back, and ``top_split``, ``top_reasm_fill`` and
-       ``top_reasm_directed`` pass. Use cases 2 and 3 fail, mostly on
-       refused inserts and on the comparison of two held frames (section 4).
-       A flow whose insert is
-       refused while it holds segments is not released, because no lane
-       task exists for it and ``hd_seg`` has no release input from
-       ``hd_bind``, so its chunks and frames stay allocated until the table
-       is cleared.
-   * - Comparison of two held frames
-     - An in-order segment is compared with each held frame it overlaps
-       (DR-15), but two overlapping held frames are not compared with each
-       other, so a changed later-arrived held frame is read back without its
-       drop bit and scanned (``seg_pair``).
-   * - Retained copy
-     - ``hd_ret`` (page and retainer allocators, page tables in HBM,
-       appends, comparisons, frees at acknowledgement, release) and its
-       memory arbiter are built and pass their unit tests, and ``hd_egress``
-       removes the payload of a frame released with the strip bit. Not
-       built: the engine side (requests from ``hd_tcp``, the byte classes of
-       the Hiddenite-DPI Architecture, section 7.1, the acknowledgement
-       check and the strip bit), the state-line layout of that section, the
-       RETAIN_* registers, counters 48 to 55 and the release record in
-       ``hd_host``, the RETAIN_AGE release in ``hd_age``, and the placing of
-       ``hd_ret`` in ``hd_top``. Bytes below the scan point are therefore
-       forwarded unchecked (section 3), and the retained-copy tests fail.
-   * - Moves of several inserts at once
-     - Relocation runs alone in ``hd_ftab_slow`` after the write stage and
-       the own-key reads have drained, so moves of several inserts at once
-       are not built. Inserts that arrive meanwhile are refused once the
-       queue of four has stayed full for three cycles (section 6).
+   * - Faster slot-notice intake
+     - ``hd_age`` arms each slot notice with two writes on its one memory
+       port, so it takes about 0.17 notices per cycle (``make test
+       T=age_notice_rate``) against the 0.35 inserts per cycle of new flows
+       at minimum-size frames. A path that arms notices at that rate is not
+       built, and the notices back up into the flow table, which then
+       refuses inserts (section 4).
    * - Table rebuild after reset
      - The on-chip fingerprints and the half-open table are not rebuilt from
        the records in HBM after a reset. Software must clear the table, so
@@ -84,14 +58,30 @@ parts named in their rows are built or a fix is found.
 
    * - Weakness
      - Reason
-   * - Bytes below the scan point (DR-3, DR-16)
-     - A retransmission that lies wholly below the scan point is forwarded
-       without scan or compare. When the receiver discarded the first copy
-       (TTL expired one hop on, or a PAWS reject of an old TCP timestamp), a
-       changed second copy reaches it unscanned and no conflict alert is
-       raised. A nonzero MIN_TTL removes the TTL case, but its reset value of
-       0 leaves the check off. The PAWS case has no defence yet, and
-       ``top_retransmit`` fails on it.
+   * - Retained-copy choices
+     - An in-order segment of a holding flow whose advance the segment store
+       answered with a run is delivered even when the retained store then
+       refuses its append for RETAIN_WINDOW or want of a page, where the
+       Hiddenite-DPI Architecture, section 7.1, drops it. No test reaches
+       this case. The payload of a SYN is not retained, so a resend of it is
+       stripped. A span whose last byte is an unacknowledged FIN keeps its
+       retainer until teardown, and the release record's scan point leaves
+       out a FIN that took effect. A span that becomes non-empty after its
+       flow's last wheel visit is released only at the next visit.
+   * - Held-frame comparison order
+     - Held frames are compared only with their neighbour in a run. After a
+       frame is dropped ahead of the one it differs from, the next frame is
+       not compared with the frame before the dropped one, which was already
+       delivered, and a dropped frame can reach the lane before a kept frame
+       with a lower sequence number. Pair order uses the 40-bit arrival time,
+       so two frames held more than 2^39 ns apart are ordered wrongly.
+   * - Refused insert of a holding flow
+     - A flow whose insert is refused while it holds segments has no task,
+       so its held frames are freed unsent and one eviction record of reason
+       5 is written. If a frame rejoins the cell during the refused
+       write-back, the cell keeps a holder index that the store has already
+       drained, and its next request is answered as if the flow held
+       nothing.
    * - Load number of half-open contexts
      - A half-open entry does not hold the load number, so a context taken
        from the half-open table comes back with number 0. It restarts at the
@@ -169,62 +159,43 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in their
 
    * - Test
      - Reason
-   * - ``top_retransmit``, ``top_ret_legit``, ``top_ret_forged``,
-       ``top_ret_window``, ``top_ret_stale``, ``top_ret_flood``
-     - The retained copy is not connected (section 2), so changed copies
-       below the scan point leave unscanned and without a conflict alert,
-       copies below the acknowledgement point keep their payload, nothing is
-       refused for the window, a page or a busy store, and no release record
-       is written. Each test's reason in ``dv/top/tests.mk`` names what it
-       saw.
    * - ``top_reasm_cut``
-     - Use case 2. The flow table refuses 219 inserts under this load, which
-       the model does not follow, and the refused flows' held frames never
-       leave, so frames, verdicts, mirror flags and hits (193 against the
-       model's 258) differ. The tshark stream follow and the crc32 flow IDs
-       agree with the model.
+     - Use case 2. The flow table refuses 129 inserts under this load, and
+       the model places every one. The refused connections' held frames are
+       freed unsent (section 3), so 214 of the generator's 258 hits are
+       reported and 33 streams differ from tshark's stream follow. The block
+       writes 1 eviction record of reason 5 where 33 are expected.
    * - ``top_reasm_attack``
-     - Use case 3, scaled down to 177 connections. Two differing held frames
-       are not compared (section 2), so 19 later-arrived held frames leave
-       without a conflict alert, 9 in-order segments that differ from held
-       bytes leave, and 55 refused inserts are not followed by the model.
-       Benign hits (248 of 248) and the 186 benign stream directions that
-       tshark follows agree with the model. No eviction is reached
-       (section 5).
-   * - ``top_reasm_directed``
-     - Passes, but its run in the last CI run took 2,098 s after the
-       simulator restarted it at a slower level, close to the 2,400 s limit
-       of a test, so it stays registered until its run time is steady.
-   * - ``top_jumbo_pages``
-     - The flow table refuses 19 inserts while 9,000 B frames arrive at
-       line rate, although no relocation holds its queue, so the three-cycle
-       wait is reached under light load. The refused flows lose their first
-       frame's context, and hit offsets and state lines differ from the
-       model. The cause of the full queue is not found. It passed before
-       inserts could be refused.
-   * - ``top_new_flows``
-     - The block takes 100.00 Gb/s of new UDP flows with no stall cycle,
-       refusing 4,323 of 10,000 inserts at line rate, and every refused flow
-       is inserted on its retry (``make test T=top_new_flows``, in the last
-       CI run). The model has no rule for
-       refused inserts and expects table-full records for them.
+     - Use case 3, scaled down to 177 connections with an attack share of
+       40.3%. Three in-order segments that differ from held bytes and two
+       unchecked overlaps leave without an alert, and 7 of 19 refused
+       inserts fit no rule of the model, because the refused connections'
+       held frames are neither sent nor announced as the model expects.
+       Each of the 13 releases writes one eviction record.
    * - ``top_expiry_race``
-     - The DR-6 race phase passes. In the relocation phase 23 of 210 flows
-       are refused inserts and end in no flow-end record, which the model
-       does not follow.
+     - The DR-6 race phase passes. In the relocation phase the 3 table-full
+       records carry a count of 1, a field that the specification gives to
+       alerts and evictions only. The 3 inserts without a place are thought
+       to be victims passed over because another mover held their other
+       bucket (section 6).
+   * - ``top_ret_stale``
+     - DR-23. Release records (251), RETAIN_FULL_DROPS and STRIPPED agree
+       with the model, but at the full store the block refuses a different
+       late connection than the model. The test waits only for ingress
+       before its late phase, so benign acknowledgements that free pages
+       reach the store after a late append, and the store decides requests
+       in the order they reach it, which the specification leaves free. The
+       test or the model must take that order from the block.
    * - ``ftab_burst``
-     - Relocations run one at a time, so 100 inserts that each move one
-       flow, offered at one every two cycles, are taken at 0.014 per cycle
-       and 72 of them are refused for a full queue.
-   * - ``ftab_stream``
-     - The half-open removal of an insert waits in the write stage behind
-       one from the same set less than five cycles earlier (a hazard of
-       ``hd_ftab_half``), so 400 move-free inserts at one every two cycles
-       reach 0.499 per cycle against the test's 0.5.
-   * - ``seg_pair``
-     - The comparison of two overlapping held frames is not built
-       (section 2).
-
+     - 100 inserts that each move one flow, offered one every two cycles,
+       are taken at 0.015 per cycle with none refused for a full queue.
+       Each holds one of the four movers for about 270 cycles (section 6).
+   * - ``age_notice_rate``
+     - 1,500 insert notices offered one every three cycles are taken at
+       0.173 per cycle against 0.35, because each arm is two writes on the
+       one memory port of ``hd_age`` (section 2). Flows that expire within
+       about 22 ticks of each other are also visited later than their
+       deadline and the slack allow.
 5 Targets missed or not yet measured
 ====================================
 
@@ -237,17 +208,17 @@ measured. None has been rewritten or waived.
 
    * - Target
      - State
-   * - Use case 1 at 2^20 flows
-     - ``top_line_rate`` preloads 2^17 flows in a table of 2^19 buckets, not
-       the use case's 2^20. Every frame is still a context miss, and all four
-       phases take 100.0 Gb/s with no stall cycle and at most 54 context reads
-       outstanding (``make test T=top_line_rate``). A table of 2^20 flows needs
-       TABLE_BUCKETS 22, whose clear alone takes about 256K cycles, and the
-       simulator runs the whole block at a few hundred cycles a second, so
-       the full size has not been run.
-   * - Use case 4 at 100,000 flows
-     - ``top_syn_flood`` keeps 20,000 established flows beside the flood
-       instead of 100,000, for the same reason.
+   * - Start-up of the full-size tests
+     - ``top_line_rate`` (2^20 flows) and ``top_syn_flood`` (100,000 flows)
+       clear the table at 2^10 buckets and then set TABLE_BUCKETS to 22 and
+       18 before the preload, so a table clear at full size is not
+       simulated. The fingerprint preload forces the write ports of the
+       register-file models for 128 cycles and is not zero time.
+   * - Line rate with both directions retained
+     - A frame that both appends payload and moves the other direction's
+       acknowledgement point sends the two requests one after the other
+       from its lane. ``top_line_rate`` carries payload in one direction
+       only, so the rate of such traffic is not simulated.
    * - Timing of the full design
      - ``make synth TOP=hd_top`` was tried twice and gave no figure. The first
        run stopped when the machine, shared with other jobs, ran out of
@@ -263,47 +234,53 @@ measured. None has been rewritten or waived.
        128-entry issue arbiter through the line select and a block decrement.
        A decrement formed in every entry removed them, but the read delivery
        pick then missed by 119.0 ps, so it was not kept. ``hd_ftab`` missed
-       by 589.1 ps and ``hd_age`` by 469 ps before this tree's changes to
-       them, and neither was synthesized again. ``hd_engine`` met the clock
-       with 3.6 ps to spare before its expiry-rejoin change
-       (``make synth TOP=hd_engine``). ``hd_parse`` meets it with 128.1 ps,
+       by 589.1 ps before its movers and half-open forwarding were added and
+       was not synthesized again, so the timing of its 64-entry history, the
+       stage-3 key compare and the 24 lock compares of a lookup is unknown.
+       ``hd_age`` misses by 463 ps before repair and meets the clock in
+       synthesis's estimate (``make synth TOP=hd_age``). ``hd_engine`` misses
+       by 883 ps before repair on the ``engine_index`` input of the record
+       RAM, a constant in ``hd_top``, and its retained-copy paths by at most
+       23 ps (``make synth TOP=hd_engine``). ``hd_parse`` meets it with 128.1 ps,
        ``hd_cmgr`` with 246.8 ps, ``hd_ret`` with 61.6 ps and ``hd_egress``
        with 134.6 ps, each by ``make synth TOP=<unit>`` with the unit's file
        lists where the README gives them. ``hd_seg`` missed by 1,169 ps
-       before its timing changes, and the two later runs of the whole unit
-       ran out of memory on the shared machine. Synthesized alone, its
-       modules ``hd_seg_hold`` (-121.7 ps, every failing path from the
-       ``read_room`` input), ``hd_seg_classes`` (-146.8 ps, before the reset
-       change), ``hd_seg_chunks`` (-29.1 ps) and ``hd_seg_read`` (-18.8 ps)
-       miss, and the paths between them are not measured. No unit has been
+       before its timing changes, and the later runs of the whole unit ran
+       out of memory on the shared machine. Synthesized alone
+       (``make synth TOP=<module> FLIST='$(RTL.seg)'``), ``hd_seg_hold``
+       misses by 40.7 ps between registers (S1 to ``s2_run_last`` through two
+       chained adders) and ``hd_seg_readback`` by 87.1 ps (the read-back
+       walker's run select and gap subtraction to ``gap_ahead``, which meets
+       in ``hd_seg_read`` alone), while ``hd_seg_commit``, ``hd_seg_chunks``,
+       ``hd_seg_classes``, ``hd_seg_pair`` and ``hd_seg_cmp`` meet it. The
+       paths between modules are not measured. No unit has been
        routed, so the slack is not known at either corner. Slack before
        repair moves with unrelated changes in a unit, so every figure holds
        only for the tree it was taken from.
    * - Use cases 2 to 6
      - Use case 2 runs as ``top_reasm_cut`` and use case 3 as
        ``top_reasm_attack``, both failing (section 4). Use case 3 runs 177
-       connections instead of 10,000 and holds no region near its
-       watermark, because the simulator can't fill 256K chunks in the time
-       of a test, so eviction is not reached at the top level. Use case 4
-       runs as ``top_syn_flood`` with 20,000 established flows instead of
-       100,000. Use case 5 runs as ``top_accounting`` and use case 6 as
-       ``top_malformed_policy``, both passing.
+       connections instead of 10,000 and peaks at about 300 held chunks
+       against a watermark of 16,384, because the simulator can't fill 256K
+       chunks in the time of a test, so eviction at the watermark is not
+       reached at the top level. Use case 4 runs as ``top_syn_flood`` with
+       100,000 established flows and passes. Use case 5 runs as
+       ``top_accounting`` and use case 6 as ``top_malformed_policy``, both
+       passing.
    * - CI time
      - Missed. The last run of ``.ci/run`` on a fresh clone with 8 cores
-       and an empty HOME passed in about 70 minutes: ``make lint test elab``
-       took 69.1 minutes (142 runs passed, 0 failed, 14 known issues) and
-       ``make mutants`` 50 s. Since the
-       segment store joined the block a whole-block run takes up to 5.2 GB,
-       and five at once ran the 23 GB machine out of memory, so the runs
-       now take one slot per 6 GB available (three here). The slots form
-       fixed chains of runs, so one run that the simulator restarted at a
-       slower level (``top_reasm_directed``, 2,098 s) left the last eight
-       tests of its chain to run one after another while the other slots
-       stood idle. Unit tests now run in the event-driven simulator, which
-       cut their processor time from 58 to about 10 minutes. The ten-minute
-       aim for ``make lint test elab`` and the 20-minute aim for the whole
-       script are missed, and a machine with 2 cores is expected to come
-       near CI's limit of 120 minutes.
+       and an empty HOME passed in 45.1 minutes: ``make lint test elab``
+       took 44.1 minutes and 266 processor minutes (167 runs passed, 0
+       failed, 6 known issues) and ``make mutants`` 52 s. Whole-block runs
+       take up to 6.5 GB, so three run at once here, each taking a free
+       slot when it starts, and each keeps two cores busy. Every such run
+       spends 13 to 20 s compiling and 65 to 100 s on its first 6,000
+       cycles, even when idle, and the macro models' arrays cost about
+       1.6 GB and 35 s of it. No cheaper macro model was found that keeps
+       the pin behaviour and passes lint and elaboration. The ten-minute aim
+       for ``make lint test elab`` and the 20-minute aim for the whole script
+       are missed, and a machine with 2 cores, on which one whole-block run
+       fits at a time, is expected to pass CI's limit of 120 minutes.
    * - Coverage
      - The coverage target (90% of lines and branches, and the test plan's
        cover points) is not built.
@@ -317,8 +294,8 @@ measured. None has been rewritten or waived.
        of equivalence gave no answer in 900 s. Every other row of the table
        is killed by ``make mutants``, after new or changed tests for M35,
        M38, M39 and M40, which survived their first run (Hiddenite-DPI
-       Verification plan, section 7). ``hd_ret`` has no share of the table
-       yet.
+       Verification plan, section 7). Rows M43 to M48 are the share of
+       ``hd_ret``.
    * - Place and route
      - ``make pnr`` is not built. No unit has been placed and routed, proved
        equal to its RTL, or simulated as a netlist from an unknown state.
@@ -385,19 +362,16 @@ expect, or from the specification as it stands.
    * - Ring and image alignment
      - A ring must be at least 4 KB. LOAD_ADDR must be 16-byte aligned, and an
        image with a wrong magic ends the load with the loader error bit.
-   * - Relocation one at a time
-     - An insert whose candidates hold its own fingerprint reads their key
-       lines in ``hd_ftab_own`` (eight places) beside the write stage, and
-       answers return by ID as operations finish. Relocation still runs
-       alone in ``hd_ftab_slow`` after the write stage and ``hd_ftab_own``
-       have drained, and inserts arriving meanwhile are refused once the
-       queue of four has stayed full for three cycles. ``make test
-       T=ftab_burst`` places all 200 inserts of a one-in-eight own-key mix at
-       148.8 Mpps, but refuses 95 of 100 inserts that each move one flow at
-       one every two cycles. At 100 Gb/s of new flows ``top_new_flows``
-       refuses 4,323 of 10,000 inserts, mostly because the write stage waits
-       for room in ``hd_age``'s slot-notice intake. Refused inserts raise no
-       event and do not set an ERR_STATUS bit.
+   * - Relocation rate
+     - Inserts that need a move run in four movers beside the write-back
+       pipeline, each holding only its own buckets, and a victim whose other
+       bucket another mover holds is passed over, so an insert can find no
+       place that a later try would place. Each one-move insert holds a
+       mover for about 270 cycles, and the 16 write-back IDs cap such inserts
+       near 0.06 per cycle (``make test T=ftab_burst``). While the head of
+       the queue waits for a mover or a locked bucket, the port waits up to
+       1,023 cycles before it refuses. Refused inserts raise no event and set
+       no ERR_STATUS bit.
    * - Fingerprint port under a flood of new flows
      - Each fingerprint bank is split in halves by row parity, so a read of
        two buckets takes two cycles only when they fall in different rows of
@@ -461,9 +435,9 @@ expect, or from the specification as it stands.
        nothing ages, and entries age by the traffic's time stamps rather than
        ``time_ns``.
    * - Long files
-     - ``hd_seg.sv`` holds about 800 lines and ``hd_engine_lane.sv`` about
-       700, mostly port lists and instance wiring, and ``hd_ret.sv`` 626
-       lines of code, around the split of about 600 lines of logic that the
+     - ``hd_seg_commit.sv`` holds 605 lines of logic, ``hd_ftab_op.sv`` about
+       990 lines and ``hd_engine_lane.sv`` over 1,000, and ``hd_ret.sv`` 626
+       lines of code, past the split of about 600 lines of logic that the
        house style sets.
    * - Retained store corner cases
      - In ``hd_ret`` a page-table line lost to an HBM read error during a
@@ -495,15 +469,19 @@ The points below are known not to be checked, or checked only in part.
        will come from Verilator, has no top-level share until that build is
        shortened, for example by an engine with flat ports compiled once.
    * - Refused inserts in the model
-     - The reference model has no rule for refused inserts. A test in which
-       the block refuses one fails on that flow's records, as
-       ``top_new_flows`` and ``top_expiry_race`` do.
-   * - Retained-copy model
-     - The model of the retained copy was written before the specification
-       settled that a segment straddling the acknowledgement point is
-       stripped whole and that a dropped segment's acknowledgement moves
-       nothing, and it is not yet checked against those rules. It runs only
-       in the retained-copy tests.
+     - The model can't predict which insert is refused, so it takes each
+       refusal from the block's output: it tries the points where a
+       differing flow could have been refused and keeps the one that
+       explains its output furthest, then compares REFUSED_INSERTS and
+       TABLE_FULL exactly (Hiddenite-DPI Verification plan, section 2.4). A
+       refused TCP flow that held nothing and is inserted by its next frame
+       leaves no trace but the count, so such a refusal fails a test.
+   * - Retained copy in other tests
+     - The model creates the retained copy only in the retained-copy tests,
+       so a test without it never expects a stripped resend or an
+       acknowledgement dropped for running ahead of the scan point. The
+       acknowledgement distance in the state lines is masked in the
+       comparison.
    * - Eviction at the top level
      - No top-level test fills the segment region to its watermark, so
        eviction, a full holder table and a teardown that meets an eviction
@@ -525,12 +503,6 @@ The points below are known not to be checked, or checked only in part.
        ``top_rst_ahead``. The model checks a direction only when both ISNs
        are known, and an RST on a direction whose ISN is unknown is left open
        by the specification.
-   * - SYN flood
-     - ``top_syn_flood`` runs use case 4 with 20,000 preloaded flows and 12
-       SYNs in every half-open set but one, not 100,000 flows (section 5).
    * - Full-size tests
      - ``top_line_rate`` and ``top_syn_flood`` reach into the fingerprint RAM
-       for the preload, so they can't use a prebuilt block. At TABLE_BUCKETS
-       22 the table clear and the preload take about 262,000 cycles each
-       before any traffic, more than the traffic of all four phases of
-       ``top_line_rate``, which is why both run at reduced sizes.
+       models for the preload, so they can't use a prebuilt block.

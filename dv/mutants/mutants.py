@@ -23,9 +23,9 @@ HEADER = """\
 # It is applied to a copy of the RTL under build/mutants/<id>, never to the
 # product files, and no switch in the design selects it.
 #
-# A row is found by its old text, so it follows line shifts. A row whose old
-# text is gone or whose mutant does not build leaves the table (make
-# mutants-prune), and a later draw only adds rows.
+# A row is found by its old text, so it follows line shifts and realignment.
+# A row whose old text is gone or whose mutant does not build leaves the table
+# (make mutants-prune), and a later draw only adds rows.
 #
 # Draw: the candidate lines of rtl/<unit>/*.sv leave out checkers, comments,
 # blank lines, declarations (in a package, every line outside its functions),
@@ -374,6 +374,7 @@ TESTS = {
     "rtl/age/": "age_sweep",
     "rtl/ftab/": "ftab_insdel",
     "rtl/seg/": "seg_random",
+    "rtl/ret/": "ret_random",
 }
 WORDS = {
     "rtl/parse/": [("mask", "parse_mask"), ("ready", "parse_stall"), ("stall", "parse_stall")],
@@ -392,6 +393,8 @@ WORDS = {
                   ("task", "ftab_task"), ("clear", "ftab_clear")],
     "rtl/seg/": [("evict", "seg_evict12"), ("err", "seg_errors"), ("poison", "seg_errors"),
                  ("cmp", "seg_compare12"), ("compare", "seg_compare12")],
+    "rtl/ret/": [("err", "ret_errors"), ("poison", "ret_errors"), ("busy", "ret_busy"),
+                 ("clear", "ret_clear")],
     "rtl/host/": [("limit", "host_limiter"), ("alert", "host_limiter"), ("irq", "host_irq"),
                   ("coal", "host_irq"), ("stat", "host_counters"), ("count", "host_counters")],
 }
@@ -494,7 +497,9 @@ def apply(args):
         print(f"{row['id']}: {row['file']} is gone")
         return 3
     text = path.read_text().split("\n")
-    hits = [i for i, line in enumerate(text) if line.strip() == row["old"]]
+    # Formatting can realign a line, so runs of blanks match any run
+    squeeze = lambda line: " ".join(line.split())
+    hits = [i for i, line in enumerate(text) if squeeze(line) == squeeze(row["old"])]
     if not hits:
         print(f"{row['id']}: old text is gone from {row['file']}")
         return 3
