@@ -121,10 +121,15 @@ module hd_age
   // Timer wheel
   // ---------------------------------------------------------------------------
 
-  localparam int VISITS = 32;
+  localparam int VISITS = 64;
   localparam int VISIT_W = $clog2(VISITS);
+  localparam int READ_TAGS = 32;
+  localparam int READ_TAG_W = $clog2(READ_TAGS);
   localparam int WALKS = 8;
   localparam int WALK_W = $clog2(WALKS);
+  localparam int STAMP_W = 32 - SLOT_W;
+  localparam int FIELD_DEPTH = 8;
+  localparam int FIELD_W = $clog2(FIELD_DEPTH + 1);
 
   logic [HBM_LINE_ADDR_W-1:0] table_line_base;
   logic [HBM_LINE_ADDR_W-1:0] timer_line_base;
@@ -138,23 +143,24 @@ module hd_age
   logic                                arm_valid;
   logic                                arm_ready;
   logic                                arm_drop;
+  logic                                arm_notice;
   logic            [       TICK_W-1:0] arm_base;
   logic            [       TICK_W-1:0] arm_distance;
   hd_timer_entry_t                     arm_entry;
   logic                                entry_valid;
   logic                                entry_ready;
   hd_timer_entry_t                     entry;
-  logic            [       TICK_W-1:0] entry_tick;
   logic            [              4:0] entry_count;
   logic            [        WALKS-1:0] walking;
-  logic                                write_valid;
-  logic                                write_ready;
-  logic            [TIMER_BLOCK_W-1:0] write_block;
-  logic            [              2:0] write_word;
-  logic                                write_link;
-  hd_timer_link_t                      write_link_data;
-  hd_timer_entry_t                     write_entry;
-  logic            [       TICK_W-1:0] write_tick;
+  logic                                line_valid;
+  logic                                line_ready;
+  logic            [TIMER_BLOCK_W-1:0] line_block;
+  logic            [       LINE_W-1:0] line_data;
+  logic            [   LINE_BYTES-1:0] line_strobe;
+  logic                                field_push;
+  logic            [       SLOT_W-1:0] field_slot;
+  logic            [      STAMP_W-1:0] field_stamp;
+  logic            [      FIELD_W-1:0] field_used;
   logic                                push_valid;
   logic                                push_ready;
   logic            [TIMER_BLOCK_W-1:0] push_block;
@@ -170,7 +176,8 @@ module hd_age
   logic                                chain_rsp_valid;
 
   hd_age_wheel #(
-      .WALKS(WALKS)
+      .WALKS      (WALKS),
+      .FIELD_DEPTH(FIELD_DEPTH)
   ) u_wheel (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -184,6 +191,7 @@ module hd_age
       .arm_valid       (arm_valid),
       .arm_ready       (arm_ready),
       .arm_drop        (arm_drop),
+      .arm_notice      (arm_notice),
       .arm_base        (arm_base),
       .arm_distance    (arm_distance),
       .arm_entry       (arm_entry),
@@ -191,17 +199,17 @@ module hd_age
       .entry_valid     (entry_valid),
       .entry_ready     (entry_ready),
       .entry           (entry),
-      .entry_tick      (entry_tick),
       .entry_count     (entry_count),
       .walking         (walking),
-      .write_valid     (write_valid),
-      .write_ready     (write_ready),
-      .write_block     (write_block),
-      .write_word      (write_word),
-      .write_link      (write_link),
-      .write_link_data (write_link_data),
-      .write_entry     (write_entry),
-      .write_tick      (write_tick),
+      .line_valid      (line_valid),
+      .line_ready      (line_ready),
+      .line_block      (line_block),
+      .line_data       (line_data),
+      .line_strobe     (line_strobe),
+      .field_push      (field_push),
+      .field_slot      (field_slot),
+      .field_stamp     (field_stamp),
+      .field_used      (field_used),
       .push_valid      (push_valid),
       .push_ready      (push_ready),
       .push_block      (push_block),
@@ -227,7 +235,8 @@ module hd_age
   logic                                  read_valid;
   logic                                  read_ready;
   logic            [HBM_LINE_ADDR_W-1:0] read_line;
-  logic            [        VISIT_W-1:0] read_visit;
+  logic            [     READ_TAG_W-1:0] read_tag;
+  logic            [         SLOT_W-1:0] read_slot;
   logic                                  record_rsp_valid;
   logic            [         VISITS-1:0] busy;
   logic                                  capture_valid;
@@ -241,7 +250,8 @@ module hd_age
   assign ret_tick = position[TICK_W-1:TICK_W-RET_TICK_W];
 
   hd_age_visit #(
-      .VISITS(VISITS)
+      .VISITS   (VISITS),
+      .READ_TAGS(READ_TAGS)
   ) u_visit (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -255,13 +265,13 @@ module hd_age
       .entry_valid       (entry_valid),
       .entry_ready       (entry_ready),
       .entry             (entry),
-      .entry_tick        (entry_tick),
       .read_valid        (read_valid),
       .read_ready        (read_ready),
       .read_line         (read_line),
-      .read_visit        (read_visit),
+      .read_tag          (read_tag),
+      .read_slot         (read_slot),
       .rsp_valid         (record_rsp_valid),
-      .rsp_visit         (mem.rsp.tag[VISIT_W-1:0]),
+      .rsp_tag           (mem.rsp.tag[READ_TAG_W-1:0]),
       .rsp_index         (mem.rsp.index[0]),
       .rsp_error         (mem.rsp.error),
       .rsp_data          (mem.rsp.data),
@@ -278,6 +288,7 @@ module hd_age
       .arm_valid         (arm_valid),
       .arm_ready         (arm_ready),
       .arm_drop          (arm_drop),
+      .arm_notice        (arm_notice),
       .arm_base          (arm_base),
       .arm_distance      (arm_distance),
       .arm_entry         (arm_entry),
@@ -331,22 +342,25 @@ module hd_age
   // ---------------------------------------------------------------------------
 
   hd_age_mem #(
-      .VISIT_W(VISIT_W),
-      .WALK_W (WALK_W)
+      .READ_TAG_W (READ_TAG_W),
+      .WALK_W     (WALK_W),
+      .STAMP_W    (STAMP_W),
+      .FIELD_DEPTH(FIELD_DEPTH)
   ) u_mem (
       .clk             (clk),
       .rst_n           (rst_n),
       .clear           (clear_start),
       .table_line_base (table_line_base),
       .timer_line_base (timer_line_base),
-      .write_valid     (write_valid),
-      .write_ready     (write_ready),
-      .write_block     (write_block),
-      .write_word      (write_word),
-      .write_link      (write_link),
-      .write_link_data (write_link_data),
-      .write_entry     (write_entry),
-      .write_tick      (write_tick),
+      .line_valid      (line_valid),
+      .line_ready      (line_ready),
+      .line_block      (line_block),
+      .line_data       (line_data),
+      .line_strobe     (line_strobe),
+      .field_push      (field_push),
+      .field_slot      (field_slot),
+      .field_stamp     (field_stamp),
+      .field_used      (field_used),
       .push_valid      (push_valid),
       .push_ready      (push_ready),
       .push_block      (push_block),
@@ -361,7 +375,8 @@ module hd_age
       .read_valid      (read_valid),
       .read_ready      (read_ready),
       .read_line       (read_line),
-      .read_visit      (read_visit),
+      .read_tag        (read_tag),
+      .read_slot       (read_slot),
       .walk_rsp_valid  (walk_rsp_valid),
       .chain_rsp_valid (chain_rsp_valid),
       .record_rsp_valid(record_rsp_valid),

@@ -1,36 +1,31 @@
 // =============================================================================
-// hd_age_mem_chk.sv: timer port write order assertions
+// hd_age_mem_chk.sv: timer port field queue assertions
 // =============================================================================
 
 module hd_age_mem_chk (
     input logic clk,
     input logic rst_n,
-    input logic clear,
-    input logic arm_load,
-    input logic key_phase
+    input logic field_push,
+    input logic tail_taken,
+    input logic record_load,
+    input logic field_hazard
 );
 
-  // Block writes since the last clear that still wait for their timer field
-  logic block_sent;
+  a_field_room :
+  assert property (@(posedge clk) disable iff (!rst_n) field_push |-> !tail_taken)
+  else $error("timer field pushed into a full queue");
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      block_sent <= 1'b0;
-    end else if (arm_load) begin
-      block_sent <= !key_phase;
-    end
-  end
-
-  a_arm_pair :
-  assert property (@(posedge clk) disable iff (!rst_n) arm_load && key_phase |-> block_sent)
-  else $error("timer field written without its block write");
+  a_record_after_field :
+  assert property (@(posedge clk) disable iff (!rst_n) record_load |-> !field_hazard)
+  else $error("record read passed a queued timer field write of its slot");
 
 endmodule
 
 bind hd_age_mem hd_age_mem_chk u_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .clear    (clear),
-    .arm_load (load && grant[SRC_ARM]),
-    .key_phase(key_phase)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .field_push  (field_push),
+    .tail_taken  (field_valid[field_tail]),
+    .record_load (read_ready),
+    .field_hazard(field_hazard)
 );

@@ -35,8 +35,17 @@ module hd_age_reach #(
   logic               near;
   logic               far;
 
-  assign tick_wide = 65'(tick_ns);
-  assign span_wide = 65'(tick_ns) <<< TICK_W;
+  // The period is registered to keep the configuration port off the quotient
+  // stages. A TICK_NS change takes effect at the next advance, so a visit
+  // divided by the old period for one more cycle is placed as by the old one.
+  logic        [31:0] period;
+
+  always_ff @(posedge clk) begin
+    period <= tick_ns;
+  end
+
+  assign tick_wide = 65'(period);
+  assign span_wide = 65'(period) <<< TICK_W;
   assign near      = 65'(in_delta) <= tick_wide;
   assign far       = 65'(in_delta) > span_wide;
 
@@ -86,7 +95,7 @@ module hd_age_reach #(
     logic [REST_W:0] step;
     logic [REST_W:0] difference;
 
-    assign step       = (REST_W + 1)'(tick_ns) << BIT;
+    assign step       = (REST_W + 1)'(period) << BIT;
     assign difference = {1'b0, rest[stage]} - step;
 
     always_ff @(posedge clk) begin

@@ -6,13 +6,15 @@
 // slot notice that touches a visit's slot marks the visit disturbed, and a
 // disturbed visit never arms, because the notice has armed the slot's new
 // owner. The mark is checked at the wheel's arm handshake, which serializes
-// visit arms with notice arms, so a stale timer field write always goes out
-// ahead of the new owner's.
+// visit arms with notice arms. An entry is live while its stamp matches the
+// timer field, which only notice arms write.
 module hd_age_visit
   import hd_pkg::*;
 #(
-    parameter  int VISITS  = 32,
-    localparam int VISIT_W = $clog2(VISITS)
+    parameter  int VISITS     = 64,
+    parameter  int READ_TAGS  = 32,
+    localparam int VISIT_W    = $clog2(VISITS),
+    localparam int READ_TAG_W = $clog2(READ_TAGS)
 ) (
     input logic                          clk,
     input logic                          rst_n,
@@ -30,18 +32,18 @@ module hd_age_visit
     input logic [TIME_W-1:0] fire_time,
 
     // Entries of fired ticks
-    input  logic                         entry_valid,
-    output logic                         entry_ready,
-    input  hd_timer_entry_t              entry,
-    input  logic            [TICK_W-1:0] entry_tick,
+    input  logic            entry_valid,
+    output logic            entry_ready,
+    input  hd_timer_entry_t entry,
 
     // Record reads
     output logic                       read_valid,
     input  logic                       read_ready,
     output logic [HBM_LINE_ADDR_W-1:0] read_line,
-    output logic [        VISIT_W-1:0] read_visit,
+    output logic [     READ_TAG_W-1:0] read_tag,
+    output logic [         SLOT_W-1:0] read_slot,
     input  logic                       rsp_valid,
-    input  logic [        VISIT_W-1:0] rsp_visit,
+    input  logic [     READ_TAG_W-1:0] rsp_tag,
     input  logic                       rsp_index,
     input  logic                       rsp_error,
     input  logic [         LINE_W-1:0] rsp_data,
@@ -67,6 +69,7 @@ module hd_age_visit
     output logic                         arm_valid,
     input  logic                         arm_ready,
     output logic                         arm_drop,
+    output logic                         arm_notice,
     output logic            [TICK_W-1:0] arm_base,
     output logic            [TICK_W-1:0] arm_distance,
     output hd_timer_entry_t              arm_entry,
@@ -98,7 +101,6 @@ module hd_age_visit
   logic            [ VISITS-1:0][       1:0] visit_aged;
   hd_task_kind_e   [ VISITS-1:0]             task_kind;
   hd_timer_entry_t [ VISITS-1:0]             visit_entry;
-  logic            [ VISITS-1:0][TICK_W-1:0] visit_tick;
   logic            [ VISITS-1:0][TICK_W-1:0] visit_base;
   logic            [ VISITS-1:0][TICK_W-1:0] visit_distance;
 
@@ -114,8 +116,48 @@ module hd_age_visit
       .found  (free_found)
   );
 
-  assign entry_ready = rst_n && !clear && free_found && (!read_valid || read_ready);
+  // ---------------------------------------------------------------------------
+  // Read tags
+  // ---------------------------------------------------------------------------
+
+  // A visit holds a memory tag only while its record read is out, so the
+  // visits waiting for their tasks don't limit the reads
+  logic [ READ_TAGS-1:0]              tag_busy;
+  logic [ READ_TAGS-1:0][VISIT_W-1:0] tag_visit;
+  logic                               tag_found;
+  logic [READ_TAG_W-1:0]              free_tag;
+  logic [   VISIT_W-1:0]              rsp_visit;
+
+  hd_prio_enc #(
+      .N(READ_TAGS)
+  ) u_free_tag (
+      .request(~tag_busy),
+      .index  (free_tag),
+      .found  (tag_found)
+  );
+
+  assign entry_ready = rst_n && !clear && free_found && tag_found && (!read_valid || read_ready);
   assign start = entry_valid && entry_ready;
+  assign rsp_visit = tag_visit[rsp_tag];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_busy <= '0;
+    end else begin
+      if (rsp_valid && rsp_index) begin
+        tag_busy[rsp_tag] <= 1'b0;
+      end
+      if (start) begin
+        tag_busy[free_tag] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      tag_visit[free_tag] <= free_visit;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Record read
@@ -133,8 +175,9 @@ module hd_age_visit
 
   always_ff @(posedge clk) begin
     if (start) begin
-      read_line  <= table_line_base + HBM_LINE_ADDR_W'({entry.slot, 1'b0});
-      read_visit <= free_visit;
+      read_line <= table_line_base + HBM_LINE_ADDR_W'({entry.slot, 1'b0});
+      read_tag  <= free_tag;
+      read_slot <= entry.slot;
     end
   end
 
@@ -153,7 +196,7 @@ module hd_age_visit
   assign state_line = rsp_data;
   assign key_match  = !rsp_error && key_line.flags[KEY_LINE_VALID] &&
       (key_line.flow_id == visit_entry[rsp_visit].flow_id) && key_line.timer_valid &&
-      (key_line.timer_tick == visit_tick[rsp_visit]);
+      (key_line.timer_tick == TICK_W'(visit_entry[rsp_visit].spare));
 
   // ---------------------------------------------------------------------------
   // Decision
@@ -457,6 +500,7 @@ module hd_age_visit
   // Notices and visits take turns
   assign pick_note = queued_valid && (prefer_note || !arm_found);
   assign arm_valid = queued_valid || arm_found;
+  assign arm_notice = pick_note;
   assign arm_take = arm_valid && arm_ready;
   assign queued_ready = arm_ready && pick_note;
 
@@ -571,7 +615,6 @@ module hd_age_visit
     for (int visit = 0; visit < VISITS; visit++) begin
       if (start && free_visit == VISIT_W'(visit)) begin
         visit_entry[visit] <= entry;
-        visit_tick[visit]  <= entry_tick;
       end
       if (reach_out_valid && reach_out.visit == VISIT_W'(visit)) begin
         task_kind[visit] <= reach_out.expired ? TASK_EXPIRY :

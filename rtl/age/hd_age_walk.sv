@@ -2,10 +2,11 @@
 // hd_age_walk.sv: concurrent walks of fired tick lists
 // =============================================================================
 
-// A list is a chain of blocks whose links are known only once each block is
-// read, so one walk takes a memory latency per block. Up to WALKS fired lists
-// are walked at once to keep the wheel on time, and their blocks land in one
-// line queue whose room is reserved when each read goes out.
+// A chain of blocks has its links known only once each block is read, so one
+// walk takes a memory latency per block. A fired tick starts one walk for each
+// of its two chains, up to WALKS chains are walked at once to keep the wheel
+// on time, and their blocks land in one line queue whose room is reserved
+// when each read goes out.
 module hd_age_walk
   import hd_pkg::*;
 #(
@@ -20,15 +21,15 @@ module hd_age_walk
     input logic clearing,
 
     // Detached lists
-    input  logic                     start,
-    input  logic [TIMER_BLOCK_W-1:0] start_block,
-    input  logic [              2:0] start_fill,
-    input  logic [       TICK_W-1:0] start_tick,
-    output logic                     room,
+    input  logic                          start,
+    input  logic [1:0]                    start_valid,
+    input  logic [1:0][TIMER_BLOCK_W-1:0] start_block,
+    input  logic [1:0][              2:0] start_fill,
+    output logic                          room,
 
-    // Arm writes still queued
-    input logic [3:0] write_count,
-    input logic       write_pop,
+    // Next block of each walk, and whether a write of it is still queued
+    output logic [WALKS-1:0][TIMER_BLOCK_W-1:0] block_out,
+    input  logic [WALKS-1:0]                    blocked,
 
     // Block reads
     output logic                     read_valid,
@@ -49,7 +50,6 @@ module hd_age_walk
     output logic                          entry_valid,
     input  logic                          entry_ready,
     output hd_timer_entry_t               entry,
-    output logic            [ TICK_W-1:0] entry_tick,
     output logic            [COUNT_W-1:0] entry_count,
 
     output logic [WALKS-1:0] walking
@@ -63,7 +63,6 @@ module hd_age_walk
     logic [LINE_W-1:0]        data;
     logic [TIMER_BLOCK_W-1:0] block;
     logic [2:0]               fill;
-    logic [TICK_W-1:0]        tick;
     logic [WALK_W-1:0]        walk;
     logic                     last;
   } line_t;
@@ -78,11 +77,13 @@ module hd_age_walk
   logic [ WALKS-1:0]                    discard;
   logic [ WALKS-1:0][TIMER_BLOCK_W-1:0] block;
   logic [ WALKS-1:0][              2:0] fill;
-  logic [ WALKS-1:0][       TICK_W-1:0] tick;
-  logic [ WALKS-1:0][              3:0] writes_ahead;
 
   logic                                 free_found;
   logic [WALK_W-1:0]                    free_walk;
+  logic                                 second_found;
+  logic [WALK_W-1:0]                    second_walk;
+  logic [       1:0][       WALK_W-1:0] start_walk;
+  logic [       1:0]                    start_chain;
 
   hd_prio_enc #(
       .N(WALKS)
@@ -92,9 +93,23 @@ module hd_age_walk
       .found  (free_found)
   );
 
-  assign room       = free_found;
-  assign walking    = active;
-  assign discarding = discard != '0;
+  hd_prio_enc #(
+      .N(WALKS)
+  ) u_second (
+      .request(~(active | pending) & ~(WALKS'(1) << free_walk)),
+      .index  (second_walk),
+      .found  (second_found)
+  );
+
+  // The first valid chain takes the first free walk
+  assign start_walk[0] = free_walk;
+  assign start_walk[1] = start_valid[0] ? second_walk : free_walk;
+  assign start_chain   = start ? start_valid : 2'b00;
+
+  assign room          = free_found && second_found;
+  assign block_out     = block;
+  assign walking       = active;
+  assign discarding    = discard != '0;
 
   // ---------------------------------------------------------------------------
   // Block reads
@@ -108,9 +123,11 @@ module hd_age_walk
   logic [LINE_COUNT_W-1:0] line_count;
   logic                    line_room;
 
+  // A block is read only once no write of it is queued, so the read sees the
+  // entries appended last
   always_comb begin
     for (int walk = 0; walk < WALKS; walk++) begin
-      read_wanted[walk] = need[walk] && !pending[walk] && writes_ahead[walk] == '0;
+      read_wanted[walk] = need[walk] && !pending[walk] && !blocked[walk];
     end
   end
 
@@ -168,7 +185,6 @@ module hd_age_walk
     line_in.data  = rsp_data;
     line_in.block = block[rsp_walk];
     line_in.fill  = fill[rsp_walk];
-    line_in.tick  = tick[rsp_walk];
     line_in.walk  = rsp_walk;
     line_in.last  = !rsp_link.next_valid;
   end
@@ -189,9 +205,11 @@ module hd_age_walk
       discard <= '0;
     end else begin
       for (int walk = 0; walk < WALKS; walk++) begin
-        if (start && free_walk == WALK_W'(walk)) begin
-          active[walk] <= 1'b1;
-          need[walk]   <= 1'b1;
+        for (int chain = 0; chain < 2; chain++) begin
+          if (start_chain[chain] && start_walk[chain] == WALK_W'(walk)) begin
+            active[walk] <= 1'b1;
+            need[walk]   <= 1'b1;
+          end
         end
 
         if (issue && pick_walk == WALK_W'(walk)) begin
@@ -223,29 +241,15 @@ module hd_age_walk
 
   always_ff @(posedge clk) begin
     for (int walk = 0; walk < WALKS; walk++) begin
-      if (start && free_walk == WALK_W'(walk)) begin
-        block[walk] <= start_block;
-        fill[walk]  <= start_fill;
-        tick[walk]  <= start_tick;
+      if (start_chain[0] && start_walk[0] == WALK_W'(walk)) begin
+        block[walk] <= start_block[0];
+        fill[walk]  <= start_fill[0];
+      end else if (start_chain[1] && start_walk[1] == WALK_W'(walk)) begin
+        block[walk] <= start_block[1];
+        fill[walk]  <= start_fill[1];
       end else if (rsp_keep && rsp_walk == WALK_W'(walk)) begin
         block[walk] <= rsp_link.next;
         fill[walk]  <= FULL;
-      end
-    end
-  end
-
-  // A list is read only after every write queued ahead of its detach has
-  // gone out, so the read sees the entries appended last
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      writes_ahead <= '0;
-    end else begin
-      for (int walk = 0; walk < WALKS; walk++) begin
-        if (start && free_walk == WALK_W'(walk)) begin
-          writes_ahead[walk] <= write_count - 4'(write_pop);
-        end else if (write_pop && writes_ahead[walk] != '0) begin
-          writes_ahead[walk] <= writes_ahead[walk] - 1'b1;
-        end
       end
     end
   end
@@ -300,17 +304,17 @@ module hd_age_walk
   assign line_entry = line.data[64*line_word+:64];
 
   hd_fifo #(
-      .WIDTH($bits(hd_timer_entry_t) + TICK_W),
+      .WIDTH($bits(hd_timer_entry_t)),
       .DEPTH(ENTRY_Q)
   ) u_entries (
       .clk      (clk),
       .rst_n    (rst_n && !clear),
       .in_valid (entry_push),
       .in_ready (entry_room),
-      .in_data  ({line_entry, line.tick}),
+      .in_data  (line_entry),
       .out_valid(entry_valid),
       .out_ready(entry_ready),
-      .out_data ({entry, entry_tick}),
+      .out_data (entry),
       .count    (entry_count)
   );
 

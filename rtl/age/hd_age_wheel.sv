@@ -6,12 +6,25 @@
 // head RAM: stage A reads the head, stage B writes it back. A head written by
 // stage B is forwarded to the op behind it, the only one that can have read
 // the old value.
+//
+// Each tick keeps two chains, and a new block goes to the chain other than
+// the one whose head block filled, so a fired tick is walked as two chains at
+// once and its list takes half the memory latencies. The head holds the chain
+// taking appends first, so stage B selects no chain.
+//
+// An insert or a move stamps its entry with the low bits of the tick it joins
+// and writes that stamp to the flow's timer field. A visit's arm keeps the
+// entry's stamp and writes no field, so a flow's entries stay live until its
+// slot changes owner again.
 module hd_age_wheel
   import hd_pkg::*;
 #(
     parameter  int RECYCLE_DEPTH = 512,
     parameter  int WALKS         = 8,
-    localparam int WALK_W        = $clog2(WALKS)
+    parameter  int FIELD_DEPTH   = 8,
+    localparam int WALK_W        = $clog2(WALKS),
+    localparam int STAMP_W       = 32 - SLOT_W,
+    localparam int FIELD_W       = $clog2(FIELD_DEPTH + 1)
 ) (
     input  logic              clk,
     input  logic              rst_n,
@@ -25,32 +38,36 @@ module hd_age_wheel
     output logic [TIME_W-1:0] fire_time,
     output logic              fire,
 
-    // Arm requests; drop consumes a request without writing it
+    // Arm requests; drop consumes a request without writing it, and a notice
+    // arm takes a new stamp
     input  logic                         arm_valid,
     output logic                         arm_ready,
     input  logic                         arm_drop,
+    input  logic                         arm_notice,
     input  logic            [TICK_W-1:0] arm_base,
     input  logic            [TICK_W-1:0] arm_distance,
     input  hd_timer_entry_t              arm_entry,
     output logic                         stat_lost,
 
     // Entries of fired ticks
-    output logic                         entry_valid,
-    input  logic                         entry_ready,
-    output hd_timer_entry_t              entry,
-    output logic            [TICK_W-1:0] entry_tick,
-    output logic            [       4:0] entry_count,
-    output logic            [ WALKS-1:0] walking,
+    output logic                        entry_valid,
+    input  logic                        entry_ready,
+    output hd_timer_entry_t             entry,
+    output logic            [      4:0] entry_count,
+    output logic            [WALKS-1:0] walking,
 
-    // Block and key line writes, in arm order
-    output logic                                write_valid,
-    input  logic                                write_ready,
-    output logic            [TIMER_BLOCK_W-1:0] write_block,
-    output logic            [              2:0] write_word,
-    output logic                                write_link,
-    output hd_timer_link_t                      write_link_data,
-    output hd_timer_entry_t                     write_entry,
-    output logic            [       TICK_W-1:0] write_tick,
+    // Block lines
+    output logic                     line_valid,
+    input  logic                     line_ready,
+    output logic [TIMER_BLOCK_W-1:0] line_block,
+    output logic [       LINE_W-1:0] line_data,
+    output logic [   LINE_BYTES-1:0] line_strobe,
+
+    // Timer fields of notice arms
+    output logic               field_push,
+    output logic [ SLOT_W-1:0] field_slot,
+    output logic [STAMP_W-1:0] field_stamp,
+    input  logic [FIELD_W-1:0] field_used,
 
     // Chain pushes of freed blocks
     output logic                               push_valid,
@@ -73,15 +90,23 @@ module hd_age_wheel
     input  hd_timer_link_t                     chain_rsp_link
 );
 
-  localparam int HEAD_W = 1 + TIMER_BLOCK_W + 3;
+  localparam int CHAIN_W = 1 + TIMER_BLOCK_W + 3;
+  localparam int HEAD_W = 2 * CHAIN_W;
   localparam int SPARE_DEPTH = 4;
-  localparam int WRITE_DEPTH = 8;
+  localparam int LINE_DEPTH = 8;
+  localparam int LINE_COUNT_W = $clog2(LINE_DEPTH + 1);
   localparam logic [2:0] FULL = 3'(TIMER_BLOCK_ENTRIES);
 
   typedef struct packed {
     logic                     valid;
     logic [TIMER_BLOCK_W-1:0] block;
     logic [2:0]               fill;
+  } chain_t;
+
+  // current takes the next append; other is full or not valid
+  typedef struct packed {
+    chain_t current;
+    chain_t other;
   } head_t;
 
   typedef struct packed {
@@ -90,7 +115,6 @@ module hd_age_wheel
     logic [TIMER_BLOCK_W-1:0] block;
     logic [2:0]               word;
     hd_timer_entry_t          entry;
-    logic [TICK_W-1:0]        tick;
   } write_t;
 
   // ---------------------------------------------------------------------------
@@ -331,20 +355,33 @@ module hd_age_wheel
   // Stage A: head read
   // ---------------------------------------------------------------------------
 
-  logic              write_room;
-  logic              op_a_append;
-  logic [TICK_W-1:0] op_a_tick;
-  logic [TICK_W-1:0] behind;
-  logic [       3:0] write_count;
+  logic                               write_room;
+  logic                               field_room;
+  logic                               op_a_append;
+  logic            [      TICK_W-1:0] op_a_tick;
+  logic            [      TICK_W-1:0] behind;
+  logic            [LINE_COUNT_W-1:0] line_count;
+  hd_timer_entry_t                    op_a_entry;
 
-  assign write_room = 32'(write_count) + 32'(op_b_valid) < WRITE_DEPTH;
-  assign arm_ready = rst_n && !clearing && !fire && write_room && (spare_count >= 3'd2 || pool_dry);
+  assign write_room = 32'(line_count) + 32'(op_b_valid) < LINE_DEPTH;
+  assign field_room = !arm_notice || 32'(field_used) + 32'(op_b_valid) < FIELD_DEPTH;
+  assign arm_ready = rst_n && !clearing && !fire && write_room && field_room &&
+      (spare_count >= 3'd2 || pool_dry);
   assign op_a_append = arm_valid && arm_ready && !arm_drop;
 
   // An arm that the wheel has passed meanwhile goes to the next tick
   assign behind = position - arm_base;
   assign op_a_tick = op_a_detach ? position + 1'b1 :
       (arm_distance > behind) ? arm_base + arm_distance : position + 1'b1;
+
+  // A notice arm always joins the next tick, so its stamp is taken from the
+  // position rather than from op_a_tick, off the arm select's path
+  always_comb begin
+    op_a_entry = arm_entry;
+    if (arm_notice) begin
+      op_a_entry.spare = STAMP_W'(position + 1'b1);
+    end
+  end
 
   logic               head_read;
   logic  [TICK_W-1:0] head_read_tick;
@@ -370,6 +407,7 @@ module hd_age_wheel
   );
 
   logic                         op_b_append;
+  logic                         op_b_notice;
   logic            [TICK_W-1:0] op_b_tick;
   hd_timer_entry_t              op_b_entry;
   logic                         forward_valid;
@@ -388,8 +426,9 @@ module hd_age_wheel
     if (head_read) begin
       op_b_detach <= op_a_detach;
       op_b_append <= op_a_append;
+      op_b_notice <= op_a_append && arm_notice;
       op_b_tick   <= op_a_tick;
-      op_b_entry  <= arm_entry;
+      op_b_entry  <= op_a_entry;
     end
   end
 
@@ -404,27 +443,28 @@ module hd_age_wheel
   write_t write_in;
 
   assign head = (forward_valid && forward_tick == op_b_tick) ? forward_head : head_t'(head_read_data);
-  assign new_block = !head.valid || head.fill == FULL;
+  assign new_block = !head.current.valid || head.current.fill == FULL;
   assign lost = op_b_valid && op_b_append && new_block && !spare_valid;
   assign spare_pop = op_b_valid && op_b_append && new_block && spare_valid;
 
+  // A new block links to the other chain's head and becomes the current one
   always_comb begin
     head_next          = head;
     write_in           = '0;
     write_in.entry     = op_b_entry;
-    write_in.tick      = op_b_tick;
-    write_in.link_data = '{next_valid: head.valid, spare: '0, next: head.block};
+    write_in.link_data = '{next_valid: head.other.valid, spare: '0, next: head.other.block};
     if (op_b_detach) begin
       head_next = '0;
     end else if (new_block) begin
-      head_next      = '{valid: 1'b1, block: spare, fill: 3'd1};
-      write_in.link  = 1'b1;
-      write_in.block = spare;
-      write_in.word  = 3'd1;
+      head_next.current = '{valid: 1'b1, block: spare, fill: 3'd1};
+      head_next.other   = head.current.valid ? head.current : head.other;
+      write_in.link     = 1'b1;
+      write_in.block    = spare;
+      write_in.word     = 3'd1;
     end else begin
-      head_next.fill = head.fill + 3'd1;
-      write_in.block = head.block;
-      write_in.word  = head.fill + 3'd1;
+      head_next.current.fill = head.current.fill + 3'd1;
+      write_in.block         = head.current.block;
+      write_in.word          = head.current.fill + 3'd1;
     end
   end
 
@@ -453,45 +493,46 @@ module hd_age_wheel
     end
   end
 
-  // Writes in arm order
-  logic   write_push;
-  write_t write_out;
+  // Block lines and timer fields
+  logic                                write_push;
+  logic [WALKS-1:0][TIMER_BLOCK_W-1:0] walk_block;
+  logic [WALKS-1:0]                    walk_blocked;
 
-  assign write_push = op_b_valid && op_b_append && !lost;
+  assign write_push  = op_b_valid && op_b_append && !lost;
+  assign field_push  = write_push && op_b_notice;
+  assign field_slot  = op_b_entry.slot;
+  assign field_stamp = op_b_entry.spare;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  hd_fifo #(
-      .WIDTH($bits(write_t)),
-      .DEPTH(WRITE_DEPTH)
-  ) u_writes (
-      .clk      (clk),
-      .rst_n    (rst_n && !clear),
-      .in_valid (write_push),
-      .in_ready (),
-      .in_data  (write_in),
-      .out_valid(write_valid),
-      .out_ready(write_ready),
-      .out_data (write_out),
-      .count    (write_count)
+  hd_age_lines #(
+      .DEPTH(LINE_DEPTH),
+      .WALKS(WALKS)
+  ) u_lines (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (clear),
+      .append_valid    (write_push),
+      .append_block    (write_in.block),
+      .append_word     (write_in.word),
+      .append_link     (write_in.link),
+      .append_link_data(write_in.link_data),
+      .append_entry    (write_in.entry),
+      .used            (line_count),
+      .line_valid      (line_valid),
+      .line_ready      (line_ready),
+      .line_block      (line_block),
+      .line_data       (line_data),
+      .line_strobe     (line_strobe),
+      .walk_block      (walk_block),
+      .walk_blocked    (walk_blocked)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign write_block     = write_out.block;
-  assign write_word      = write_out.word;
-  assign write_link      = write_out.link;
-  assign write_link_data = write_out.link_data;
-  assign write_entry     = write_out.entry;
-  assign write_tick      = write_out.tick;
 
   // ---------------------------------------------------------------------------
   // List walks
   // ---------------------------------------------------------------------------
 
   logic walk_start;
-  logic write_pop;
 
-  assign walk_start = op_b_valid && op_b_detach && head.valid;
-  assign write_pop  = write_valid && write_ready;
+  assign walk_start = op_b_valid && op_b_detach && head.current.valid;
 
   hd_age_walk #(
       .WALKS(WALKS)
@@ -501,12 +542,12 @@ module hd_age_wheel
       .clear      (clear),
       .clearing   (clearing),
       .start      (walk_start),
-      .start_block(head.block),
-      .start_fill (head.fill),
-      .start_tick (op_b_tick),
+      .start_valid({head.other.valid, head.current.valid}),
+      .start_block({head.other.block, head.current.block}),
+      .start_fill ({head.other.fill, head.current.fill}),
       .room       (walk_room),
-      .write_count(write_count),
-      .write_pop  (write_pop),
+      .block_out  (walk_block),
+      .blocked    (walk_blocked),
       .read_valid (walk_read_valid),
       .read_ready (walk_read_ready),
       .read_block (walk_read_block),
@@ -521,7 +562,6 @@ module hd_age_wheel
       .entry_valid(entry_valid),
       .entry_ready(entry_ready),
       .entry      (entry),
-      .entry_tick (entry_tick),
       .entry_count(entry_count),
       .walking    (walking)
   );

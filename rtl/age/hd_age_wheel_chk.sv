@@ -9,6 +9,7 @@ module hd_age_wheel_chk
     input logic              rst_n,
     input logic              clearing,
     input logic              op_a_append,
+    input logic              arm_notice,
     input logic              op_a_detach,
     input logic [TICK_W-1:0] op_a_tick,
     input logic [TICK_W-1:0] position,
@@ -21,6 +22,13 @@ module hd_age_wheel_chk
   a_append_ahead :
   assert property (@(posedge clk) disable iff (!rst_n) op_a_append |-> op_a_tick != position)
   else $error("entry appended to the tick being walked");
+
+  // A notice arm takes its stamp from the position, so it must join the next
+  // tick
+  a_notice_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op_a_append && arm_notice |-> op_a_tick == position + 1'b1)
+  else $error("notice arm placed past the next tick");
 
   a_detach_next :
   assert property (@(posedge clk) disable iff (!rst_n) op_a_detach |-> op_a_tick == position + 1'b1)
@@ -45,6 +53,7 @@ bind hd_age_wheel hd_age_wheel_chk u_chk (
     .rst_n      (rst_n),
     .clearing   (clearing),
     .op_a_append(op_a_append),
+    .arm_notice (arm_notice),
     .op_a_detach(op_a_detach),
     .op_a_tick  (op_a_tick),
     .position   (position),

@@ -125,11 +125,17 @@ module tb_age_wheel #(
     hd_mem_rsp_t rsp;
   } pending_rsp_t;
 
-  pending_rsp_t responses         [$];
+  pending_rsp_t responses          [$];
   bit           mem_hold = 1'b0;
   bit           race_moves = 1'b0;
   int           races = 0;
   int           timer_writes = 0;
+  // Port requests by kind while port_window is set
+  bit           port_window = 1'b0;
+  int           port_lines = 0;
+  int           port_fields = 0;
+  int           port_records = 0;
+  int           port_blocks = 0;
 
   // Reads take their data when accepted; lines of one read stay in order
   always @(posedge clk) begin
@@ -139,6 +145,12 @@ module tb_age_wheel #(
       responses.delete();
     end else begin
       mem.req_ready <= ($urandom_range(99) < 80) && !mem_hold;
+      if (mem.req_valid && mem.req_ready && port_window) begin
+        if (mem.req.write && longint'(mem.req.line) >= longint'(TIMER_BASE >> 6)) port_lines++;
+        else if (mem.req.write) port_fields++;
+        else if (mem.req.lines_minus_one == 2'd1) port_records++;
+        else port_blocks++;
+      end
       if (mem.req_valid && mem.req_ready) begin
         if (mem.req.write) begin
           line_write(longint'(mem.req.line), mem.req.data, mem.req.strobe);
@@ -774,7 +786,8 @@ module tb_age_wheel #(
   // Flow-end records
   // ---------------------------------------------------------------------------
 
-  int records = 0;
+  int     records = 0;
+  longint latest_expiry = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -807,6 +820,7 @@ module tb_age_wheel #(
           if (event_bus.event_rec.hdr.reason == END_EXPIRY) begin
             longint late;
             late = longint'(event_bus.event_rec.hdr.time_ns) - due_of(flow);
+            if (late > latest_expiry) latest_expiry = late;
             if (longint'(event_bus.event_rec.hdr.time_ns) < deadline_of(
                     flow
                 ) || late > TICK + VISIT_SLACK + 2000) begin
@@ -959,17 +973,16 @@ module tb_age_wheel #(
           cycle,
           u_dut.u_wheel.op_b_detach,
           u_dut.u_wheel.op_b_append,
-          u_dut.u_wheel.head.valid,
-          u_dut.u_wheel.head.block,
-          u_dut.u_wheel.head.fill,
+          u_dut.u_wheel.head.current.valid,
+          u_dut.u_wheel.head.current.block,
+          u_dut.u_wheel.head.current.fill,
           u_dut.u_wheel.forward_valid && u_dut.u_wheel.forward_tick == u_dut.u_wheel.op_b_tick,
-          u_dut.u_wheel.head_next.valid,
-          u_dut.u_wheel.head_next.block,
-          u_dut.u_wheel.head_next.fill,
+          u_dut.u_wheel.head_next.current.valid,
+          u_dut.u_wheel.head_next.current.block,
+          u_dut.u_wheel.head_next.current.fill,
           u_dut.u_wheel.lost
       );
-    if (trace_tick >= 0 && u_dut.u_wheel.u_walk.line_valid && u_dut.u_wheel.u_walk.line_done &&
-        int'(u_dut.u_wheel.u_walk.line.tick) == trace_tick)
+    if (trace_tick >= 0 && u_dut.u_wheel.u_walk.line_valid && u_dut.u_wheel.u_walk.line_done)
       $display(
           "%0d walk %0d block %0d count %0d",
           cycle,
@@ -982,9 +995,10 @@ module tb_age_wheel #(
     if (trace_slot >= 0) begin
       if (u_dut.u_wheel.arm_valid && u_dut.u_wheel.arm_ready && int'(u_dut.u_wheel.arm_entry.slot) == trace_slot)
         $display(
-            "%0d arm drop %0d base %0d dist %0d pos %0d flow %h tick %0d",
+            "%0d arm drop %0d notice %0d base %0d dist %0d pos %0d flow %h tick %0d",
             cycle,
             u_dut.u_wheel.arm_drop,
+            u_dut.u_wheel.arm_notice,
             u_dut.u_wheel.arm_base,
             u_dut.u_wheel.arm_distance,
             u_dut.u_wheel.position,
@@ -993,9 +1007,9 @@ module tb_age_wheel #(
         );
       if (u_dut.u_wheel.entry_valid && u_dut.u_wheel.entry_ready && int'(u_dut.u_wheel.entry.slot) == trace_slot)
         $display(
-            "%0d visit tick %0d flow %h",
+            "%0d visit stamp %0d flow %h",
             cycle,
-            u_dut.u_wheel.entry_tick,
+            u_dut.u_wheel.entry.spare,
             u_dut.u_wheel.entry.flow_id
         );
       if (slot_note.valid && slot_note.ready && (int'(slot_note.note.slot) == trace_slot || int'(slot_note.note.old_slot) == trace_slot))
@@ -1038,7 +1052,11 @@ module tb_age_wheel #(
   endtask
 
   // Notice intake with a new flow every third cycle, about the insert rate
-  // of minimum-size frames at line rate, and no expiry in the window
+  // of minimum-size frames at line rate, and no expiry in the window. In
+  // age_notice_rate the closing timeout outlasts the window, so the notices
+  // share the port with the first visit of each flow alone. In
+  // age_visit_burst it is 12, and every ESTABLISHED flow comes back every six
+  // ticks while the notices arrive and until all 1,500 expire together.
   logic   rate_window = 1'b0;
   longint rate_cycles = 0;
   longint rate_taken = 0;
@@ -1053,7 +1071,9 @@ module tb_age_wheel #(
   task automatic phase_rate();
     real rate;
     cfg.timeout_established = 32'd12_000;
+    if (TEST == "age_notice_rate") cfg.timeout_closing = 32'd240;
     rate_window = 1'b1;
+    port_window = 1'b1;
     for (int started = 0; started < 1500; started++) begin
       repeat (3) @(posedge clk);
       new_flow(FLOW_IDLE_END, FLOW_ESTABLISHED);
@@ -1066,6 +1086,14 @@ module tb_age_wheel #(
         "NOTICES %0d taken in %0d busy cycles, %0.3f per cycle, peak backlog %0d, target 0.350",
         rate_taken, rate_cycles, rate, rate_backlog);
     if (rate < 0.350) fail("slot notices taken below the insert rate of minimum-size frames");
+
+    // The port count runs on for two ticks, over the first visits and their arms
+    repeat (2 * TICK / NS_PER_CYCLE) @(posedge clk);
+    port_window = 1'b0;
+    $display(
+        "PORT per new flow: %0.2f line writes, %0.2f field writes, %0.2f record reads, %0.2f block reads",
+        real'(port_lines) / 1500.0, real'(port_fields) / 1500.0, real'(port_records) / 1500.0,
+        real'(port_blocks) / 1500.0);
     drain(1'b0);
   endtask
 
@@ -1098,15 +1126,17 @@ module tb_age_wheel #(
   task automatic phase_clear();
     run_traffic(100, 30, 1'b1);
 
-    // The memory is held so that the clear comes between an arm's block write
-    // and its timer field write, where the write queue it empties drops half
-    // an arm
+    // The memory is held so that the clear comes while a notice's timer field
+    // write still waits behind its block line, and the queues it empties drop
+    // that field write
     @(negedge clk);
     mem_hold = 1'b1;
-    for (int wait_cycles = 0; wait_cycles < 4000 && !u_dut.u_mem.key_phase; wait_cycles++) begin
+    for (
+        int wait_cycles = 0; wait_cycles < 4000 && u_dut.u_mem.field_valid == '0; wait_cycles++
+    ) begin
       @(negedge clk);
     end
-    if (!u_dut.u_mem.key_phase) fail("no arm between its two writes before the clear");
+    if (u_dut.u_mem.field_valid == '0) fail("no timer field write queued before the clear");
     forget_flows();
     clear_start = 1'b1;
     @(negedge clk);
@@ -1241,7 +1271,7 @@ module tb_age_wheel #(
       end
     end else if (TEST == "age_retain") begin
       phase_retain();
-    end else if (TEST == "age_notice_rate") begin
+    end else if (TEST == "age_notice_rate" || TEST == "age_visit_burst") begin
       phase_rate();
     end else begin
       phase_sweep();
@@ -1258,6 +1288,8 @@ module tb_age_wheel #(
         "%s: %0d flows, %0d expired, %0d ended, %0d moves, %0d races, %0d re-arms, %0d stale tasks, %0d records",
         TEST, flow_count, expired_count, ended_count, moved_count, races, rearmed_count,
         stale_tasks, records);
+    $display("%s: expiry records at most %0d ns after the flow's due time, limit %0d", TEST,
+             latest_expiry, TICK + VISIT_SLACK + 2000);
     if (TEST == "age_retain") begin
       $display("%s: %0d spans, %0d released by age, %0d ack moves, %0d emptied by ack", TEST,
                span_count, released_count, moved_acks, emptied_spans);
@@ -1282,4 +1314,8 @@ endmodule
 
 module tb_age_notice_rate;
   tb_age_wheel #(.TEST("age_notice_rate")) u_tb ();
+endmodule
+
+module tb_age_visit_burst;
+  tb_age_wheel #(.TEST("age_visit_burst")) u_tb ();
 endmodule

@@ -39,4 +39,11 @@ age_notice_rate_FLISTS := $(AGE_FLISTS)
 age_notice_rate_SRCS   := dv/unit/age/tb_age_wheel.sv
 age_notice_rate_DUT    := hd_age
 age_notice_rate_SEED   := 93
-age_notice_rate_KNOWN  := 1,500 insert notices offered one every three cycles are taken at 0.173 per cycle (1,500 in 8,678 busy cycles, backlog up to 703) against 0.35; each arm is two writes on the one memory port, which this testbench readies in 80% of cycles, and the 1,500 flows that then expire within about 22 ticks are visited later than one tick and the slack after their deadline
+
+TESTS += age_visit_burst
+age_visit_burst_TOP    := tb_age_visit_burst
+age_visit_burst_FLISTS := $(AGE_FLISTS)
+age_visit_burst_SRCS   := dv/unit/age/tb_age_wheel.sv
+age_visit_burst_DUT    := hd_age
+age_visit_burst_SEED   := 94
+age_visit_burst_KNOWN  := the 1,500 ESTABLISHED flows of the notice-rate stimulus come back every TIMEOUT_CLOSING (12, six ticks), which asks about 1.2 record reads per cycle of a port that this testbench readies in 80% of cycles, so the wheel falls behind and their expiry records come up to 56,003 ns after the due time against 7,000 (notices are taken at 0.392 per cycle)
