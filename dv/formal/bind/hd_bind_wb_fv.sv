@@ -1,0 +1,624 @@
+// =============================================================================
+// hd_bind_wb_fv.sv: write-back proof harness
+// =============================================================================
+
+// One write-back command, chosen by the solver, is followed from its accept
+// to its result. Every engine answers a snapshot two cycles after taking the
+// request, as the engines do, and all engines share one free snapshot value,
+// since only the answering engine's value is read.
+module hd_bind_wb_fv
+  import hd_pkg::*;
+#(
+    parameter  int ENTRIES = 2,
+    localparam int ID_W    = $clog2(ENTRIES)
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic            [HBM_LINE_ADDR_W-1:0] table_line_base,
+    input logic                                  cmd_valid,
+    input hd_wb_cmd_t                            cmd,
+    input logic            [        ENGINES-1:0] snap_req_ready,
+    input hd_snapshot_t                          snap_value,
+    input logic                                  expire_valid,
+    input logic            [       ENGINE_W-1:0] expire_engine,
+    input logic            [         CELL_W-1:0] expire_cell,
+    input logic                                  dlv_valid,
+    input logic            [       ENGINE_W-1:0] dlv_engine,
+    input logic            [         CELL_W-1:0] dlv_cell,
+    input logic                                  mem_req_ready,
+    input logic                                  ftab_req_ready,
+    input logic                                  ftab_rsp_valid,
+    input hd_ftab_wb_rsp_t                       ftab_rsp,
+    input logic                                  teardown_ready,
+    input logic                                  release_ready,
+    input logic                                  watch_pick
+);
+
+  localparam int ENGINE_ROWS = 1 << ENGINE_W;
+
+  logic                         cmd_ready;
+  logic         [  ENGINES-1:0] snap_req_valid;
+  logic         [ ENGINE_W-1:0] snap_req_engine;
+  logic         [   CELL_W-1:0] snap_req_cell;
+  logic         [  ENGINES-1:0] snap_rsp_valid;
+  hd_snapshot_t [  ENGINES-1:0] snap_rsp;
+  logic                         mem_req_valid;
+  logic                         ftab_req_valid;
+  logic                         done_valid;
+  hd_wb_done_t                  done;
+  // Teardown notices, segment releases and statistics are not proved here
+  /* verilator lint_off UNUSEDSIGNAL */
+  hd_mem_req_t                  mem_req;
+  logic                         mem_rsp_ready;
+  hd_ftab_wb_t                  ftab_req;
+  logic                         teardown_valid;
+  hd_teardown_t                 teardown_notice;
+  logic                         release_valid;
+  logic         [ HOLDER_W-1:0] release_holder;
+  logic         [FLOW_ID_W-1:0] release_flow_id;
+  logic         [    SEQ_W-1:0] release_point0;
+  logic         [    SEQ_W-1:0] release_point1;
+  logic                         stat_state_write;
+  logic                         stat_teardown;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hd_bind_wb #(
+      .ENTRIES(ENTRIES)
+  ) u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .table_line_base (table_line_base),
+      .cmd_valid       (cmd_valid),
+      .cmd_ready       (cmd_ready),
+      .cmd             (cmd),
+      .snap_req_valid  (snap_req_valid),
+      .snap_req_ready  (snap_req_ready),
+      .snap_req_engine (snap_req_engine),
+      .snap_req_cell   (snap_req_cell),
+      .snap_rsp_valid  (snap_rsp_valid),
+      .snap_rsp        (snap_rsp),
+      .expire_valid    (expire_valid),
+      .expire_engine   (expire_engine),
+      .expire_cell     (expire_cell),
+      .dlv_valid       (dlv_valid),
+      .dlv_engine      (dlv_engine),
+      .dlv_cell        (dlv_cell),
+      .mem_req_valid   (mem_req_valid),
+      .mem_req_ready   (mem_req_ready),
+      .mem_req         (mem_req),
+      .mem_rsp_ready   (mem_rsp_ready),
+      .ftab_req_valid  (ftab_req_valid),
+      .ftab_req_ready  (ftab_req_ready),
+      .ftab_req        (ftab_req),
+      .ftab_rsp_valid  (ftab_rsp_valid),
+      .ftab_rsp        (ftab_rsp),
+      .teardown_valid  (teardown_valid),
+      .teardown_ready  (teardown_ready),
+      .teardown_notice (teardown_notice),
+      .release_valid   (release_valid),
+      .release_ready   (release_ready),
+      .release_holder  (release_holder),
+      .release_flow_id (release_flow_id),
+      .release_point0  (release_point0),
+      .release_point1  (release_point1),
+      .done_valid      (done_valid),
+      .done            (done),
+      .stat_state_write(stat_state_write),
+      .stat_teardown   (stat_teardown)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Engines and flow table
+  // ---------------------------------------------------------------------------
+  logic [ENGINES-1:0] snap_taken;
+  logic [ENGINES-1:0] snap_read;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snap_read      <= '0;
+      snap_rsp_valid <= '0;
+    end else begin
+      snap_read      <= snap_taken;
+      snap_rsp_valid <= snap_read;
+    end
+  end
+
+  assign snap_taken = snap_req_valid & snap_req_ready;
+
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
+    assign snap_rsp[engine] = snap_value;
+  end
+
+  // Table operations sent and not yet answered, with their cells
+  logic         [ENTRIES-1:0] table_open;
+  hd_cell_ref_t [ENTRIES-1:0] table_cell;
+  logic                       table_fire;
+  logic         [   ID_W-1:0] table_id;
+  logic         [   ID_W-1:0] answer_id;
+
+  assign table_fire = ftab_req_valid && ftab_req_ready;
+  assign table_id   = ID_W'(ftab_req.id);
+  assign answer_id  = ID_W'(ftab_rsp.id);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_open <= '0;
+    end else begin
+      for (int id = 0; id < ENTRIES; id++) begin
+        if (table_fire && table_id == ID_W'(id)) begin
+          table_open[id] <= 1'b1;
+        end else if (ftab_rsp_valid && answer_id == ID_W'(id)) begin
+          table_open[id] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (table_fire) begin
+      table_cell[table_id] <= '{engine: ftab_req.engine, cell_index: ftab_req.cell_index};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Interface rules
+  // ---------------------------------------------------------------------------
+  // The initial value marks the first state of every trace
+  /* verilator lint_off PROCASSINIT */
+  logic                                        first_cycle = 1'b1;
+  /* verilator lint_on PROCASSINIT */
+
+  logic                                        cmd_stalled;
+  hd_wb_cmd_t                                  cmd_last;
+  logic       [HBM_LINE_ADDR_W-1:0]            base_last;
+  logic       [    ENGINE_ROWS-1:0][CELLS-1:0] in_flight;
+  logic                                        cmd_take;
+
+  assign cmd_take = cmd_valid && cmd_ready;
+
+  always_ff @(posedge clk) begin
+    first_cycle <= 1'b0;
+    cmd_last    <= cmd;
+    base_last   <= table_line_base;
+    if (!rst_n) begin
+      cmd_stalled <= 1'b0;
+      in_flight   <= '0;
+    end else begin
+      cmd_stalled <= cmd_valid && !cmd_ready;
+      if (done_valid) begin
+        in_flight[done.engine][done.cell_index] <= 1'b0;
+      end
+      if (cmd_take) begin
+        in_flight[cmd.engine][cmd.cell_index] <= 1'b1;
+      end
+    end
+  end
+
+  m_reset_first :
+  assume property (@(posedge clk) !first_cycle || !rst_n);
+
+  m_base_fixed :
+  assume property (@(posedge clk) first_cycle || table_line_base == base_last);
+
+  m_cmd_held :
+  assume property (@(posedge clk) !cmd_stalled || (cmd_valid && cmd == cmd_last));
+
+  m_cmd_engine :
+  assume property (@(posedge clk) !cmd_valid || 32'(cmd.engine) < ENGINES);
+
+  // R3: a cell has at most one write-back in progress
+  m_cmd_one_per_cell :
+  assume property (@(posedge clk) !cmd_valid || !in_flight[cmd.engine][cmd.cell_index]);
+
+  m_answer_open :
+  assume property (@(posedge clk) !ftab_rsp_valid || (32'(ftab_rsp.id) < ENTRIES
+      && table_open[answer_id] && ftab_rsp.engine == table_cell[answer_id].engine
+      && ftab_rsp.cell_index == table_cell[answer_id].cell_index));
+
+  // ---------------------------------------------------------------------------
+  // Watched command
+  // ---------------------------------------------------------------------------
+  logic                      watch_armed;
+  logic                      watch_left;
+  hd_wb_cmd_t                watched;
+  logic         [  ID_W-1:0] watch_id;
+  logic                      watch_requested;
+  logic         [       1:0] snap_due;
+  logic                      watch_snapped;
+  // The snapshot's holding bit plays no part in the write
+  /* verilator lint_off UNUSEDSIGNAL */
+  hd_snapshot_t              watch_snap;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                      watch_live;
+  logic                      watch_snap_now;
+  logic                      watch_request_now;
+  logic                      watch_mem_now;
+  logic                      watch_table_now;
+  logic                      watch_answer_now;
+  logic                      watch_done_now;
+  logic         [       1:0] watch_writes;
+  logic                      watch_written;
+  logic                      watch_answered;
+  logic                      watch_answer_slot_valid;
+  logic         [SLOT_W-1:0] watch_answer_slot;
+  logic                      watch_deciding;
+
+  assign watch_live = watch_armed && !watch_left;
+  assign watch_request_now = watch_live && !watch_requested && snap_taken != '0;
+  assign watch_snap_now = watch_live && snap_due == 2'd1;
+  assign watch_mem_now = watch_live && mem_req_valid && mem_req_ready
+      && mem_req.tag == TAG_W'(watch_id);
+  assign watch_table_now = watch_live && table_fire && table_id == watch_id;
+  assign watch_answer_now = watch_live && ftab_rsp_valid && answer_id == watch_id
+      && watch_writes != '0;
+  assign watch_done_now = watch_live && done_valid && done.engine == watched.engine
+      && done.cell_index == watched.cell_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watch_armed     <= 1'b0;
+      watch_left      <= 1'b0;
+      watch_requested <= 1'b0;
+      snap_due        <= '0;
+      watch_snapped   <= 1'b0;
+      watch_writes    <= '0;
+      watch_written   <= 1'b0;
+      watch_answered  <= 1'b0;
+      watch_deciding  <= 1'b0;
+    end else begin
+      watch_deciding <= watch_snap_now;
+      if (cmd_take && watch_pick && !watch_armed) begin
+        watch_armed <= 1'b1;
+      end
+      if (watch_request_now) begin
+        watch_requested <= 1'b1;
+        snap_due        <= 2'd2;
+      end else if (snap_due != '0) begin
+        snap_due <= snap_due - 1'b1;
+      end
+      if (watch_snap_now) begin
+        watch_snapped <= 1'b1;
+      end
+      watch_writes <= watch_writes + 2'(watch_mem_now) + 2'(watch_table_now);
+      if (watch_mem_now) begin
+        watch_written <= 1'b1;
+      end
+      if (watch_answer_now) begin
+        watch_answered <= 1'b1;
+      end
+      if (watch_done_now) begin
+        watch_left <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_take && watch_pick && !watch_armed) begin
+      watched  <= cmd;
+      watch_id <= u_dut.free_id;
+    end
+    if (watch_snap_now) begin
+      watch_snap <= snap_value;
+    end
+    if (watch_answer_now) begin
+      watch_answer_slot_valid <= ftab_rsp.slot_valid && !ftab_rsp.table_full;
+      watch_answer_slot       <= ftab_rsp.slot;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  hd_flow_state_e snap_state;
+  logic           snap_untracked;
+  logic           snap_half_open;
+  logic           line_write_due;
+
+  assign snap_state = watch_snap.record.state_line.state;
+  assign snap_untracked = watch_snap.record.state_line.flags.untracked
+      || snap_state == FLOW_UNTRACKED;
+  assign snap_half_open = snap_state inside {FLOW_NEW, FLOW_SYN_SENT, FLOW_SYN_RCVD};
+  assign line_write_due = !snap_untracked && snap_state != FLOW_CLOSED && !snap_half_open
+      && watch_snap.slot_valid;
+
+  // The snapshot is read from the command's own cell
+  a_snap_cell :
+  assert property (@(posedge clk) !rst_n || !watch_request_now
+      || (snap_req_engine == watched.engine && snap_req_cell == watched.cell_index));
+
+  // The context is written once, after its snapshot, and with its snapshot
+  a_write_once :
+  assert property (@(posedge clk) !rst_n || watch_writes + 2'(watch_mem_now)
+      + 2'(watch_table_now) <= 2'd1);
+
+  a_write_after_snap :
+  assert property (@(posedge clk) !rst_n || !(watch_mem_now || watch_table_now) || watch_snapped);
+
+  a_line_write :
+  assert property (@(posedge clk) !rst_n || !watch_mem_now || (line_write_due
+      && mem_req.write && mem_req.data == watch_snap.record.state_line
+      && mem_req.line == table_line_base + HBM_LINE_ADDR_W'({watch_snap.slot, 1'b1})));
+
+  a_table_write :
+  assert property (@(posedge clk) !rst_n || !watch_table_now || (!snap_untracked
+      && !line_write_due && ftab_req.engine == watched.engine
+      && ftab_req.cell_index == watched.cell_index && ftab_req.record == watch_snap.record
+      && ftab_req.slot_valid == watch_snap.slot_valid && ftab_req.slot == watch_snap.slot));
+
+  // One result, after the write is accepted, with the slot the write leaves
+  a_done_in_flight :
+  assert property (@(posedge clk) !rst_n || !done_valid || in_flight[done.engine][done.cell_index]);
+
+  a_done_after_write :
+  assert property (@(posedge clk) !rst_n || !watch_done_now || (watch_snapped
+      && done.gen == watched.gen && (watch_written || watch_answered
+      || (watch_writes == '0 && !line_write_due && (snap_untracked
+      || snap_state == FLOW_CLOSED)))));
+
+  a_done_slot :
+  assert property (@(posedge clk) !rst_n || !watch_done_now || (watch_written
+      ? (done.slot_valid == watch_snap.slot_valid && done.slot == watch_snap.slot)
+      : !watch_answered || (done.slot_valid == watch_answer_slot_valid
+      && (!done.slot_valid || done.slot == watch_answer_slot))));
+
+  // ---------------------------------------------------------------------------
+  // Invariants for induction
+  // ---------------------------------------------------------------------------
+  for (genvar id = 0; id < ENTRIES; id++) begin : g_entry
+    logic unsent;
+
+    assign unsent = u_dut.busy[id] && !u_dut.result_sent[id];
+
+    h_unsent_in_flight :
+    assert property (@(posedge clk) !rst_n || !unsent
+        || in_flight[u_dut.entry[id].engine][u_dut.entry[id].cell_index]);
+
+    h_ready_unsent :
+    assert property (@(posedge clk) !rst_n || !u_dut.result_ready[id] || unsent);
+
+    for (genvar other = id + 1; other < ENTRIES; other++) begin : g_other
+      h_cells_differ :
+      assert property (@(posedge clk) !rst_n || !unsent || !u_dut.busy[other]
+          || u_dut.result_sent[other] || u_dut.entry[id].engine != u_dut.entry[other].engine
+          || u_dut.entry[id].cell_index != u_dut.entry[other].cell_index);
+    end
+  end
+
+  // Queues of entry numbers, each two deep at two entries
+  if (ENTRIES != 2) begin : g_entries_check
+    $error("the queue invariants are written for two entries");
+  end
+
+  // Places of the watched entry in a queue
+  function automatic logic [1:0] places(logic [1:0] count, logic read_pointer,
+                                        logic [1:0][ID_W-1:0] storage, logic [ID_W-1:0] id);
+    return 2'(count != '0 && storage[read_pointer] == id)
+        + 2'(count == 2'd2 && storage[!read_pointer] == id);
+  endfunction
+
+  logic      [1:0] in_waiting;
+  logic      [1:0] in_mem_queue;
+  logic      [1:0] in_table_queue;
+  logic            expect_line;
+  logic            expect_table;
+  logic            expect_result;
+  hd_wb_op_e       watch_op;
+
+  assign in_waiting = places(
+      u_dut.u_waiting.count, u_dut.u_waiting.read_pointer, u_dut.u_waiting.storage, watch_id
+  );
+  assign in_mem_queue = places(
+      u_dut.u_mem_queue.count, u_dut.u_mem_queue.read_pointer, u_dut.u_mem_queue.storage, watch_id
+  );
+  assign in_table_queue = places(
+      u_dut.u_table_queue.count,
+      u_dut.u_table_queue.read_pointer,
+      u_dut.u_table_queue.storage,
+      watch_id
+  );
+  assign watch_op = u_dut.entry[watch_id].op;
+  assign expect_line = watch_snapped && !watch_deciding && watch_op == WB_STATE_LINE;
+  assign expect_table = watch_snapped && !watch_deciding
+      && !(watch_op inside {WB_STATE_LINE, WB_NONE});
+  assign expect_result = watch_written || watch_answered
+      || (watch_snapped && !watch_deciding && watch_op == WB_NONE);
+
+  h_watch_steps :
+  assert property (@(posedge clk) !rst_n || ((watch_armed || (!watch_requested && !watch_left))
+      && (watch_requested || (!watch_snapped && snap_due == '0 && watch_writes == '0))
+      && (snap_due == '0 || (watch_requested && !watch_snapped && watch_live))
+      && snap_due != 2'd3 && (!watch_left || watch_snapped)
+      && (!watch_requested || snap_due != '0 || watch_snapped)
+      && (!watch_deciding || (watch_snapped && watch_writes == '0))
+      && (!watch_written || (watch_writes == 2'd1 && !watch_answered))
+      && (!watch_answered || watch_writes == 2'd1)));
+
+  for (genvar queue = 0; queue < 5; queue++) begin : g_queue
+    logic [1:0] count;
+    logic       read_pointer;
+    logic       write_pointer;
+    logic       in_ready;
+    logic       out_valid;
+
+    if (queue == 0) begin : g_waiting
+      assign count = u_dut.u_waiting.count;
+      assign read_pointer = u_dut.u_waiting.read_pointer;
+      assign write_pointer = u_dut.u_waiting.write_pointer;
+      assign in_ready = u_dut.u_waiting.in_ready;
+      assign out_valid = u_dut.u_waiting.out_valid;
+    end else if (queue == 1) begin : g_mem
+      assign count = u_dut.u_mem_queue.count;
+      assign read_pointer = u_dut.u_mem_queue.read_pointer;
+      assign write_pointer = u_dut.u_mem_queue.write_pointer;
+      assign in_ready = u_dut.u_mem_queue.in_ready;
+      assign out_valid = u_dut.u_mem_queue.out_valid;
+    end else if (queue == 2) begin : g_table
+      assign count = u_dut.u_table_queue.count;
+      assign read_pointer = u_dut.u_table_queue.read_pointer;
+      assign write_pointer = u_dut.u_table_queue.write_pointer;
+      assign in_ready = u_dut.u_table_queue.in_ready;
+      assign out_valid = u_dut.u_table_queue.out_valid;
+    end else if (queue == 3) begin : g_notice
+      assign count = u_dut.u_notice_queue.count;
+      assign read_pointer = u_dut.u_notice_queue.read_pointer;
+      assign write_pointer = u_dut.u_notice_queue.write_pointer;
+      assign in_ready = u_dut.u_notice_queue.in_ready;
+      assign out_valid = u_dut.u_notice_queue.out_valid;
+    end else begin : g_release
+      assign count = u_dut.u_release_queue.count;
+      assign read_pointer = u_dut.u_release_queue.read_pointer;
+      assign write_pointer = u_dut.u_release_queue.write_pointer;
+      assign in_ready = u_dut.u_release_queue.in_ready;
+      assign out_valid = u_dut.u_release_queue.out_valid;
+    end
+
+    h_queue_flags :
+    assert property (@(posedge clk) !rst_n || (count <= 2'd2 && in_ready == (count != 2'd2)
+        && out_valid == (count != '0) && write_pointer == (read_pointer ^ count[0])));
+  end
+
+  // Every entry sits in at most one place of its work, and a free one in none
+  for (genvar id = 0; id < ENTRIES; id++) begin : g_place
+    logic [1:0] mem_places;
+    logic [1:0] table_places;
+    logic [1:0] notice_places;
+    logic [1:0] release_places;
+    logic [1:0] waiting_places;
+    logic       table_op;
+    logic       early;
+
+    assign waiting_places = places(
+        u_dut.u_waiting.count, u_dut.u_waiting.read_pointer, u_dut.u_waiting.storage, ID_W'(id)
+    );
+    assign early = (u_dut.request_valid && u_dut.request_id == ID_W'(id)) || waiting_places != '0
+        || (u_dut.decide_valid && u_dut.decide_id == ID_W'(id));
+    assign mem_places = places(
+        u_dut.u_mem_queue.count,
+        u_dut.u_mem_queue.read_pointer,
+        u_dut.u_mem_queue.storage,
+        ID_W'(id)
+    );
+    assign table_places = places(
+        u_dut.u_table_queue.count,
+        u_dut.u_table_queue.read_pointer,
+        u_dut.u_table_queue.storage,
+        ID_W'(id)
+    );
+    assign notice_places = places(
+        u_dut.u_notice_queue.count,
+        u_dut.u_notice_queue.read_pointer,
+        u_dut.u_notice_queue.storage,
+        ID_W'(id)
+    );
+    assign release_places = places(
+        u_dut.u_release_queue.count,
+        u_dut.u_release_queue.read_pointer,
+        u_dut.u_release_queue.storage,
+        ID_W'(id)
+    );
+    assign table_op = !(u_dut.entry[id].op inside {WB_STATE_LINE, WB_NONE});
+
+    h_notice_place :
+    assert property (@(posedge clk) !rst_n
+        || (notice_places == 2'(u_dut.notice_pending[id])
+        && release_places == 2'(u_dut.release_pending[id])
+        && (u_dut.busy[id] || (!u_dut.notice_pending[id] && !u_dut.release_pending[id]))));
+
+    h_work_place :
+    assert property (@(posedge clk) !rst_n || (3'(mem_places) + 3'(table_places)
+        + 3'(u_dut.table_sent[id]) + 3'(u_dut.result_ready[id] || u_dut.result_sent[id])
+        + 3'(u_dut.decide_valid && u_dut.decide_id == ID_W'(id))
+        + 3'(u_dut.request_valid && u_dut.request_id == ID_W'(id)) + 3'(waiting_places) <= 3'd1
+        && (!early || (u_dut.busy[id] && !u_dut.notice_pending[id]
+        && !u_dut.release_pending[id]))
+        && (mem_places == '0 && table_places == '0 && !u_dut.table_sent[id]
+        || !u_dut.release_pending[id])
+        && mem_places <= 2'd1 && table_places <= 2'd1
+        && (mem_places == '0 || u_dut.entry[id].op == WB_STATE_LINE)
+        && (table_places == '0 && !u_dut.table_sent[id] || table_op)
+        && table_open[id] == u_dut.table_sent[id]
+        && (u_dut.busy[id] || (mem_places == '0 && table_places == '0
+        && !u_dut.table_sent[id] && !u_dut.result_ready[id]))));
+  end
+
+  h_snapshots_in_flight :
+  assert property (@(posedge clk) !rst_n || ((snap_read & (snap_read - 1'b1)) == '0
+      && (snap_rsp_valid & (snap_rsp_valid - 1'b1)) == '0
+      && u_dut.u_waiting.count == 2'(snap_read != '0) + 2'(snap_rsp_valid != '0)));
+
+  h_watch_entry :
+  assert property (@(posedge clk) !rst_n || !watch_live || (u_dut.busy[watch_id]
+      && u_dut.entry[watch_id].engine == watched.engine
+      && u_dut.entry[watch_id].cell_index == watched.cell_index
+      && u_dut.entry[watch_id].gen == watched.gen
+      && (!u_dut.result_sent[watch_id] || watch_done_now)));
+
+  h_watch_request :
+  assert property (@(posedge clk) !rst_n || !watch_live || watch_requested
+      || (u_dut.request_valid && u_dut.request_id == watch_id
+      && snap_req_engine == watched.engine && snap_req_cell == watched.cell_index));
+
+  h_watch_waiting :
+  assert property (@(posedge clk) !rst_n || !watch_live || (in_waiting == 2'(snap_due != '0)
+      && (snap_due != 2'd1 || (snap_rsp_valid[watched.engine]
+      && u_dut.u_waiting.storage[u_dut.u_waiting.read_pointer] == watch_id))
+      && (snap_due != 2'd2 || (snap_read[watched.engine]
+      && u_dut.u_waiting.storage[!u_dut.u_waiting.write_pointer] == watch_id))));
+
+  h_watch_decide :
+  assert property (@(posedge clk) !rst_n || !watch_live || !watch_deciding
+      || (u_dut.decide_valid && u_dut.decide_id == watch_id
+      && u_dut.decide_state == snap_state
+      && u_dut.decide_untracked == watch_snap.record.state_line.flags.untracked
+      && u_dut.decide_slot_valid == watch_snap.slot_valid
+      && u_dut.decide_slot == watch_snap.slot));
+
+  h_watch_record :
+  assert property (@(posedge clk) !rst_n || !watch_live || !watch_snapped
+      || (u_dut.record[watch_id] == watch_snap.record
+      && u_dut.entry[watch_id].snap_slot_valid == watch_snap.slot_valid
+      && u_dut.entry[watch_id].snap_slot == watch_snap.slot));
+
+  h_watch_op :
+  assert property (@(posedge clk) !rst_n || !watch_live || !watch_snapped || watch_deciding
+      || (u_dut.entry[watch_id].line == table_line_base
+      + HBM_LINE_ADDR_W'({watch_snap.slot, 1'b1}) && (snap_untracked ? watch_op == WB_NONE
+      : snap_state == FLOW_CLOSED ? watch_op inside {WB_NONE, WB_DELETE, WB_HALF_OPEN_DEL}
+      : snap_half_open ? watch_op == WB_HALF_OPEN
+      : watch_snap.slot_valid ? watch_op == WB_STATE_LINE : watch_op == WB_INSERT)));
+
+  h_watch_result :
+  assert property (@(posedge clk) !rst_n || !watch_live || !watch_snapped || watch_deciding
+      || (watch_answered ? (u_dut.result_slot_valid[watch_id] == watch_answer_slot_valid
+      && u_dut.result_slot[watch_id] == watch_answer_slot)
+      : (u_dut.result_slot_valid[watch_id] == watch_snap.slot_valid
+      && u_dut.result_slot[watch_id] == watch_snap.slot)));
+
+  h_watch_queues :
+  assert property (@(posedge clk) !rst_n || !watch_live
+      || (in_mem_queue == 2'(expect_line && !watch_written)
+      && in_table_queue == 2'(expect_table && watch_writes == '0)
+      && u_dut.table_sent[watch_id] == (expect_table && watch_writes != '0 && !watch_answered)
+      && table_open[watch_id] == u_dut.table_sent[watch_id]
+      && (watch_writes != '0) == (watch_written || watch_answered
+      || (expect_table && u_dut.table_sent[watch_id]))
+      && (!watch_written || expect_line) && (!watch_answered || expect_table)
+      && (expect_result ? (u_dut.result_ready[watch_id] || u_dut.result_sent[watch_id])
+      : (!u_dut.result_ready[watch_id] && !u_dut.result_sent[watch_id]))));
+
+  // ---------------------------------------------------------------------------
+  // Reachability
+  // ---------------------------------------------------------------------------
+  c_line_done :
+  cover property (@(posedge clk) rst_n && watch_done_now && watch_written);
+
+  c_table_done :
+  cover property (@(posedge clk) rst_n && watch_done_now && watch_answered);
+
+  c_none_done :
+  cover property (@(posedge clk) rst_n && watch_done_now && watch_writes == '0);
+
+  c_two_in_flight :
+  cover property (@(posedge clk) rst_n && u_dut.busy == '1);
+
+endmodule

@@ -1,0 +1,321 @@
+// =============================================================================
+// hd_bind_wb_fv_chk.sv: write-back proof properties for simulation
+// =============================================================================
+
+// The simulator follows every entry, where the proof follows one chosen
+// command. Snapshot answers are matched to requests in request order.
+module hd_bind_wb_fv_chk
+  import hd_pkg::*;
+#(
+    parameter  int ENTRIES = 16,
+    localparam int ID_W    = $clog2(ENTRIES)
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic            [HBM_LINE_ADDR_W-1:0] table_line_base,
+    input logic                                  cmd_valid,
+    input logic                                  cmd_ready,
+    input hd_wb_cmd_t                            cmd,
+    input logic            [           ID_W-1:0] free_id,
+    input logic            [        ENGINES-1:0] snap_req_valid,
+    input logic            [        ENGINES-1:0] snap_req_ready,
+    input logic            [       ENGINE_W-1:0] snap_req_engine,
+    input logic            [         CELL_W-1:0] snap_req_cell,
+    input logic            [        ENGINES-1:0] snap_rsp_valid,
+    input hd_snapshot_t    [        ENGINES-1:0] snap_rsp,
+    input logic                                  mem_req_valid,
+    input logic                                  mem_req_ready,
+    input hd_mem_req_t                           mem_req,
+    input logic                                  ftab_req_valid,
+    input logic                                  ftab_req_ready,
+    input hd_ftab_wb_t                           ftab_req,
+    input logic                                  ftab_rsp_valid,
+    input hd_ftab_wb_rsp_t                       ftab_rsp,
+    input logic                                  done_valid,
+    input hd_wb_done_t                           done
+);
+
+  localparam int ENGINE_ROWS = 1 << ENGINE_W;
+  localparam int ORDER_DEPTH = 4;
+
+  // ---------------------------------------------------------------------------
+  // Commands, requests and snapshots
+  // ---------------------------------------------------------------------------
+  logic                                      cmd_take;
+  logic                                      request_fire;
+  logic                                      snap_any;
+  hd_snapshot_t                              snap_merged;
+  logic                                      pending_valid;
+  hd_wb_cmd_t                                pending_cmd;
+  logic         [       ID_W-1:0]            pending_id;
+  logic         [       ID_W-1:0]            order         [ORDER_DEPTH];
+  logic         [   ENGINE_W-1:0]            order_engine  [ORDER_DEPTH];
+  logic         [            1:0]            order_write;
+  logic         [            1:0]            order_read;
+  logic         [ENGINE_ROWS-1:0][CELLS-1:0] in_flight;
+
+  assign cmd_take     = cmd_valid && cmd_ready;
+  assign request_fire = (snap_req_valid & snap_req_ready) != '0;
+  assign snap_any     = snap_rsp_valid != '0;
+
+  always_comb begin
+    snap_merged = '0;
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      if (snap_rsp_valid[engine]) begin
+        snap_merged = snap_merged | snap_rsp[engine];
+      end
+    end
+  end
+
+  // A command waits here until its request goes out
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_valid <= 1'b0;
+    end else if (cmd_take) begin
+      pending_valid <= 1'b1;
+    end else if (request_fire) begin
+      pending_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_take) begin
+      pending_cmd <= cmd;
+      pending_id  <= free_id;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_write <= '0;
+      order_read  <= '0;
+      in_flight   <= '0;
+    end else begin
+      if (request_fire) begin
+        order[order_write]        <= pending_id;
+        order_engine[order_write] <= snap_req_engine;
+        order_write               <= order_write + 1'b1;
+      end
+      if (snap_any) begin
+        order_read <= order_read + 1'b1;
+      end
+      if (done_valid) begin
+        in_flight[done.engine][done.cell_index] <= 1'b0;
+      end
+      if (cmd_take) begin
+        in_flight[cmd.engine][cmd.cell_index] <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entries
+  // ---------------------------------------------------------------------------
+  logic         [ENTRIES-1:0]             live;
+  hd_wb_cmd_t   [ENTRIES-1:0]             command;
+  logic         [ENTRIES-1:0]             snapped;
+  hd_snapshot_t [ENTRIES-1:0]             snapshot;
+  logic         [ENTRIES-1:0][       1:0] writes;
+  logic         [ENTRIES-1:0]             written;
+  logic         [ENTRIES-1:0]             answered;
+  logic         [ENTRIES-1:0]             answer_slot_valid;
+  logic         [ENTRIES-1:0][SLOT_W-1:0] answer_slot;
+  logic                                   mem_fire;
+  logic                                   table_fire;
+  logic         [   ID_W-1:0]             mem_id;
+  logic         [   ID_W-1:0]             table_id;
+  logic         [   ID_W-1:0]             answer_id;
+  logic         [   ID_W-1:0]             snap_id;
+  logic                                   done_found;
+  logic         [   ID_W-1:0]             done_id;
+
+  assign mem_fire   = mem_req_valid && mem_req_ready;
+  assign table_fire = ftab_req_valid && ftab_req_ready;
+  assign mem_id     = ID_W'(mem_req.tag);
+  assign table_id   = ID_W'(ftab_req.id);
+  assign answer_id  = ID_W'(ftab_rsp.id);
+  assign snap_id    = order[order_read];
+
+  // R3 leaves at most one live entry per cell
+  always_comb begin
+    done_found = 1'b0;
+    done_id    = '0;
+    for (int id = 0; id < ENTRIES; id++) begin
+      if (live[id] && command[id].engine == done.engine
+          && command[id].cell_index == done.cell_index) begin
+        done_found = 1'b1;
+        done_id    = ID_W'(id);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live     <= '0;
+      snapped  <= '0;
+      writes   <= '0;
+      written  <= '0;
+      answered <= '0;
+    end else begin
+      if (done_valid && done_found) begin
+        live[done_id] <= 1'b0;
+      end
+      if (cmd_take) begin
+        live[free_id]     <= 1'b1;
+        snapped[free_id]  <= 1'b0;
+        writes[free_id]   <= '0;
+        written[free_id]  <= 1'b0;
+        answered[free_id] <= 1'b0;
+      end
+      if (snap_any) begin
+        snapped[snap_id] <= 1'b1;
+      end
+      if (mem_fire) begin
+        writes[mem_id]  <= writes[mem_id] + 1'b1;
+        written[mem_id] <= 1'b1;
+      end
+      if (table_fire) begin
+        writes[table_id] <= writes[table_id] + 1'b1;
+      end
+      if (ftab_rsp_valid) begin
+        answered[answer_id] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_take) begin
+      command[free_id] <= cmd;
+    end
+    if (snap_any) begin
+      snapshot[snap_id] <= snap_merged;
+    end
+    if (ftab_rsp_valid) begin
+      answer_slot_valid[answer_id] <= ftab_rsp.slot_valid && !ftab_rsp.table_full;
+      answer_slot[answer_id]       <= ftab_rsp.slot;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Expected writes
+  // ---------------------------------------------------------------------------
+  function automatic logic untracked_of(hd_snapshot_t snap);
+    return snap.record.state_line.flags.untracked || snap.record.state_line.state == FLOW_UNTRACKED;
+  endfunction
+
+  function automatic logic line_due_of(hd_snapshot_t snap);
+    return !untracked_of(snap) && snap.slot_valid && !(
+        snap.record.state_line.state inside {FLOW_CLOSED, FLOW_NEW, FLOW_SYN_SENT, FLOW_SYN_RCVD});
+  endfunction
+
+  hd_snapshot_t mem_snap;
+  hd_snapshot_t table_snap;
+  hd_snapshot_t done_snap;
+  logic         line_ok;
+  logic         table_ok;
+  logic         done_write_ok;
+  logic         done_slot_ok;
+
+  assign mem_snap = snapshot[mem_id];
+  assign table_snap = snapshot[table_id];
+  assign done_snap = snapshot[done_id];
+  assign line_ok = line_due_of(
+      mem_snap
+  ) && mem_req.write && mem_req.data == mem_snap.record.state_line &&
+      mem_req.line == table_line_base + HBM_LINE_ADDR_W'({mem_snap.slot, 1'b1});
+  assign table_ok = !untracked_of(
+      table_snap
+  ) && !line_due_of(
+      table_snap
+  ) && ftab_req.engine == command[table_id].engine &&
+      ftab_req.cell_index == command[table_id].cell_index && ftab_req.record == table_snap.record &&
+      ftab_req.slot_valid == table_snap.slot_valid && ftab_req.slot == table_snap.slot;
+  assign done_write_ok = snapped[done_id] && done.gen == command[done_id].gen
+      && (written[done_id] || answered[done_id] || (writes[done_id] == '0
+      && !line_due_of(
+      done_snap
+  ) && (untracked_of(
+      done_snap
+  ) || done_snap.record.state_line.state == FLOW_CLOSED)));
+  assign done_slot_ok = written[done_id]
+      ? (done.slot_valid == done_snap.slot_valid && done.slot == done_snap.slot)
+      : !answered[done_id] || (done.slot_valid == answer_slot_valid[done_id]
+      && (!done.slot_valid || done.slot == answer_slot[done_id]));
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  a_snap_cell :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_fire |-> pending_valid && snap_req_engine == pending_cmd.engine
+      && snap_req_cell == pending_cmd.cell_index)
+  else $error("snapshot request for another cell than the command's");
+
+  a_snap_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snap_any |-> order_read != order_write && snap_rsp_valid[order_engine[order_read]])
+  else $error("snapshot answer out of request order");
+
+  a_write_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_fire || table_fire |-> (!mem_fire || writes[mem_id] == '0)
+      && (!table_fire || writes[table_id] == '0)
+      && (!mem_fire || !table_fire || mem_id != table_id))
+  else $error("context written twice for one command");
+
+  a_write_after_snap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_fire || table_fire |-> (!mem_fire || (live[mem_id] && snapped[mem_id]))
+      && (!table_fire || (live[table_id] && snapped[table_id])))
+  else $error("write before the command's snapshot");
+
+  a_line_write :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_fire |-> line_ok)
+  else $error("state-line write does not carry its snapshot");
+
+  a_table_write :
+  assert property (@(posedge clk) disable iff (!rst_n) table_fire |-> table_ok)
+  else $error("flow-table operation does not carry its snapshot");
+
+  a_done_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid |-> in_flight[done.engine][done.cell_index] && done_found)
+  else $error("result for a cell with no command in flight");
+
+  a_done_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> done_write_ok)
+  else $error("result before its write was accepted");
+
+  a_done_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> done_slot_ok)
+  else $error("result slot differs from the write's");
+
+endmodule
+
+bind hd_bind_wb hd_bind_wb_fv_chk #(
+    .ENTRIES(ENTRIES)
+) u_fv_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .table_line_base(table_line_base),
+    .cmd_valid      (cmd_valid),
+    .cmd_ready      (cmd_ready),
+    .cmd            (cmd),
+    .free_id        (free_id),
+    .snap_req_valid (snap_req_valid),
+    .snap_req_ready (snap_req_ready),
+    .snap_req_engine(snap_req_engine),
+    .snap_req_cell  (snap_req_cell),
+    .snap_rsp_valid (snap_rsp_valid),
+    .snap_rsp       (snap_rsp),
+    .mem_req_valid  (mem_req_valid),
+    .mem_req_ready  (mem_req_ready),
+    .mem_req        (mem_req),
+    .ftab_req_valid (ftab_req_valid),
+    .ftab_req_ready (ftab_req_ready),
+    .ftab_req       (ftab_req),
+    .ftab_rsp_valid (ftab_rsp_valid),
+    .ftab_rsp       (ftab_rsp),
+    .done_valid     (done_valid),
+    .done           (done)
+);
