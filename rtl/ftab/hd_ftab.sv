@@ -44,7 +44,11 @@ module hd_ftab #(
   logic [HBM_LINE_ADDR_W-1:0] table_line_base;
   logic                       hold;
 
-  assign table_line_base = cfg.table_base[HBM_ADDR_W-1:HBM_ADDR_W-HBM_LINE_ADDR_W];
+  // Registered to keep the configuration input off the table port's
+  // address adders. A write of TABLE_BASE takes effect one cycle later.
+  always_ff @(posedge clk) begin
+    table_line_base <= cfg.table_base[HBM_ADDR_W-1:HBM_ADDR_W-HBM_LINE_ADDR_W];
+  end
 
   // ---------------------------------------------------------------------------
   // Table size

@@ -128,9 +128,9 @@ module hd_ftab_chk (
   assert property (wb_rsp_valid |=> op_idle || wb_open != '0);
 
   // An insert decides with every fingerprint write since its read in the
-  // history of 64
+  // history of 128
   history_covers :
-  assert property (decide_insert |-> history_span <= 8'd64);
+  assert property (decide_insert |-> history_span <= 8'd128);
 
   // The half-open sweep only takes cycles without an operation
   half_sweep_idle :

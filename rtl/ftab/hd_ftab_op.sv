@@ -82,8 +82,8 @@ module hd_ftab_op #(
   // Between an insert's read and its decision each operation ahead of it can
   // write, one fingerprint for a plain or own-key insert or a delete and up to
   // five for a relocation, as can those already in the work stage, the
-  // own-key places and the movers
-  localparam int HISTORY = 64;
+  // own-key places and the movers: 7 x 5 + 1 + 8 + 16 x 5 = 124
+  localparam int HISTORY = 128;
   localparam int STAMP_W = 8;
   // The timer wheel arms one notice in several cycles after a burst, so the
   // notices wait here rather than hold up the key-line writes
@@ -92,10 +92,10 @@ module hd_ftab_op #(
   localparam int REFUSE_WAIT = 3;
   localparam int RELOCATION_WAIT = 1023;
   localparam int REFUSE_WAIT_W = $clog2(RELOCATION_WAIT + 1);
-  localparam int ANSWERS = 12;
+  localparam int OWN_ENTRIES = 8;
+  localparam int ANSWERS = OWN_ENTRIES + MOVERS;
   localparam int ANSWER_W = $clog2(ANSWERS);
   localparam int REFUSALS = 4;
-  localparam int OWN_ENTRIES = 8;
 
   typedef struct packed {
     hd_ftab_wb_t        op;
@@ -417,11 +417,20 @@ module hd_ftab_op #(
     end
   end
 
-  assign head_pop = work_load || own_load || mover_start;
+  assign head_pop   = work_load || own_load || mover_start;
   assign result_pop = head_pop && head_insert;
 
-  assign relocation_ahead = head_valid && (head_locked ||
-      (head_insert && result_valid && !head_fast && !head_own));
+  // Registered to keep the head's decision off the write-back port's ready.
+  // The wait it picks is a cycle late only when the head changes without a
+  // pop, and a pop clears the full count anyway.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      relocation_ahead <= 1'b0;
+    end else begin
+      relocation_ahead <= head_valid && (head_locked ||
+          (head_insert && result_valid && !head_fast && !head_own));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Work stage: table writes, half-open operation and answer

@@ -84,10 +84,10 @@ package hd_ftab_pkg;
   localparam logic [1:0] TAG_GROUP_MOVER = 2'd3;
 
   // Relocation: movers that run beside the write-back pipeline, each with
-  // the locks of its own chain. A mover's index takes one bit of its tags
-  // and of its fingerprint read ID.
-  localparam int MOVERS = 4;
-  localparam int MOVER_W = 2;
+  // the locks of its own chain. A mover's index fills the low bits of its
+  // tags and of its fingerprint read ID.
+  localparam int MOVERS = 16;
+  localparam int MOVER_W = 4;
   localparam int MOVER_LOCKS = 6;
   localparam int OP_FP_ID_W = MOVER_W + 1;
 

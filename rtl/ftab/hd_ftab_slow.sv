@@ -44,7 +44,10 @@ module hd_ftab_slow #(
     input  logic                                                         mem_req_ready,
     output hd_pkg::hd_mem_req_t                                          mem_req,
     input  logic                                                         mem_rsp_valid,
+    // Responses arrive routed by their tag, which is not read again here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  hd_pkg::hd_mem_rsp_t                                          mem_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
     // half-open table
     output logic                                                         half_valid,
     input  logic                                                         half_ready,
@@ -58,7 +61,17 @@ module hd_ftab_slow #(
     input  logic                  [              ALL_LOCKS-1:0][BBU-1:0] all_lock_bucket,
     output logic                                                         claiming,
     input  logic                                                         claim_grant,
+    input  logic                  [    hd_ftab_pkg::MOVERS-1:0]          older,
+    output logic                  [                    BBU-1:0]          work_bucket_a,
+    output logic                  [                    BBU-1:0]          work_bucket_b,
     input  logic                                                         buckets_busy,
+    // victim records, in the store that the movers share
+    output logic                                                         record_write,
+    output logic                  [                        2:0]          record_write_address,
+    output logic                                                         record_read_request,
+    output logic                  [                        2:0]          record_read_address,
+    input  logic                                                         record_read_grant,
+    input  logic                  [         hd_pkg::LINE_W-1:0]          record_read_data,
     // lookups in flight and residency, shared by the movers in turn
     output logic                                                         query_want,
     input  logic                                                         query_grant,
@@ -69,7 +82,7 @@ module hd_ftab_slow #(
     // slot notices
     output logic                                                         note_valid,
     output hd_pkg::hd_slot_note_t                                        note,
-    output logic                                                         key_request,
+    input  logic                                                         port_busy,
     // table full
     output logic                                                         event_valid,
     input  logic                                                         event_ready,
@@ -81,15 +94,19 @@ module hd_ftab_slow #(
   import hd_ftab_pkg::*;
 
   localparam int QUERY_WAIT = 5;
-  localparam logic [MOVER_W-1:0] SELF = MOVER_W'(MOVER);
+  localparam int HOLD_LIMIT = 511;
+  localparam int TAG_LOW_W = TAG_W - MOVER_W - 2;
 
-  // Reads and move writes come back under the mover's own group and index.
-  // Key-line reads of candidates and the victim read never overlap, so they
-  // share the low tag bits. The insert's own writes go under the write-back
+  // Reads and move writes come back under the mover's own group and index,
+  // one read at a time. The insert's own writes go under the write-back
   // group, whose write responses no one waits for.
   localparam logic [TAG_W-1:0] TAG_WRITE = {TAG_GROUP_WBACK, (TAG_W - 2)'(0)};
-  localparam logic [TAG_W-MOVER_W-3:0] VICTIM = '0;
+  localparam logic [TAG_W-1:0] TAG_SELF = TAG_W'({TAG_GROUP_MOVER, MOVER_W'(MOVER)}) << TAG_LOW_W;
   localparam logic [BBU-1:0] NO_BUCKET = '0;
+
+  if (TAG_LOW_W < 0) begin : g_bad_tags
+    $error("hd_ftab_slow: MOVER_W does not fit the memory tag");
+  end
 
   typedef enum logic [4:0] {
     S_IDLE,
@@ -107,11 +124,15 @@ module hd_ftab_slow #(
     S_REL_READ,
     S_REL_READ_WAIT,
     S_REL_CHECK,
+    S_REL_HELD,
     S_REL_LOCK_WAIT,
     S_REL_FP_READ,
     S_REL_FP_WAIT,
     S_MOVE_LOAD_STATE,
+    S_MOVE_FETCH_STATE,
     S_MOVE_STATE,
+    S_MOVE_LOAD_KEY,
+    S_MOVE_FETCH_KEY,
     S_MOVE_KEY,
     S_MOVE_WAIT,
     S_FULL,
@@ -175,7 +196,11 @@ module hd_ftab_slow #(
   logic [    SLOT_W-1:0]                own_slot;
   logic [    SLOT_W-1:0]                target;
   logic                                 full;
-  logic [           1:0]                own_read_index;
+  logic                                 own_pick;
+  logic [           1:0]                own_pick_mask;
+  logic                                 own_read_bucket;
+  logic                                 own_read_first;
+  logic                                 own_read_both;
   logic                                 own_issue;
   logic [CANDIDATES-1:0][   SLOT_W-1:0] candidate_slot;
 
@@ -191,44 +216,29 @@ module hd_ftab_slow #(
   logic [           2:0]                try_start;
   logic [    SLOT_W-1:0]                victim;
   logic [           2:0]                wait_count;
+  logic [           8:0]                hold_count;
   logic [           1:0]                line_count;
   logic [           2:0]                move;
   logic [       BBU-1:0]                alternate;
   logic                                 move_error;
   logic [          15:0]                lfsr;
+  logic                                 unlock;
 
   assign candidate_slot[0] = slot_of(op_bucket1, 1'b0);
   assign candidate_slot[1] = slot_of(op_bucket1, 1'b1);
   assign candidate_slot[2] = slot_of(op_bucket2, 1'b0);
   assign candidate_slot[3] = slot_of(op_bucket2, 1'b1);
 
-  // Victim record store, two lines per step
-  logic              record_write;
-  logic [       2:0] record_write_address;
-  logic              record_read;
-  logic [       2:0] record_read_address;
-  logic [LINE_W-1:0] record_data;
-
-  hd_ram_1r1w #(
-      .WIDTH(LINE_W),
-      .DEPTH(2 * CANDIDATES)
-  ) u_records (
-      .clk          (clk),
-      .write_enable (record_write),
-      .write_address(record_write_address),
-      .write_data   (mem_rsp.data),
-      .read_enable  (record_read),
-      .read_address (record_read_address),
-      .read_data    (record_data)
-  );
+  // Line of the move on the table port, fetched from the shared store
+  logic           [LINE_W-1:0] move_data;
 
   // Responses of this unit's reads and of the move writes
-  logic           read_rsp;
-  logic           move_rsp;
-  hd_key_line_t   rsp_key_line;
+  logic                        read_rsp;
+  logic                        move_rsp;
+  hd_key_line_t                rsp_key_line;
   // Of the victim's lines only validity, holder and hashes are checked
   /* verilator lint_off UNUSEDSIGNAL */
-  hd_state_line_t rsp_state_line;
+  hd_state_line_t              rsp_state_line;
 
   assign read_rsp = mem_rsp_valid && !mem_rsp.write;
   assign move_rsp = mem_rsp_valid && mem_rsp.write;
@@ -260,27 +270,39 @@ module hd_ftab_slow #(
 
   // The victim's other bucket must not be in another mover's chain
   logic [BBU-1:0] victim_alternate;
+  logic           alternate_older;
+  logic           alternate_younger;
   logic           alternate_foreign;
+  logic           victim_placeable;
   logic           victim_movable;
+  logic           hold_expired;
 
   assign victim_alternate = (victim_hashes.bucket1[BBU-1:0] == victim_bucket) ?
       victim_hashes.bucket2[BBU-1:0] : victim_hashes.bucket1[BBU-1:0];
 
   always_comb begin
-    alternate_foreign = 1'b0;
+    alternate_older   = 1'b0;
+    alternate_younger = 1'b0;
     for (int lock = 0; lock < ALL_LOCKS; lock++) begin
       if ((lock / LOCKS != MOVER) && all_lock_valid[lock] &&
           (all_lock_bucket[lock] == victim_alternate)) begin
-        alternate_foreign = 1'b1;
+        if (older[lock/LOCKS]) begin
+          alternate_older = 1'b1;
+        end else begin
+          alternate_younger = 1'b1;
+        end
       end
     end
   end
 
-  assign victim_movable = victim_valid && !victim_holding && !victim_in_path &&
-      !alternate_foreign &&
+  assign alternate_foreign = alternate_older || alternate_younger;
+  assign hold_expired = hold_count == 9'(HOLD_LIMIT);
+
+  assign victim_placeable = victim_valid && !victim_holding && !victim_in_path &&
       (victim_hashes.bucket1[BBU-1:0] != victim_hashes.bucket2[BBU-1:0]) &&
       ((victim_hashes.bucket1[BBU-1:0] == victim_bucket) ||
        (victim_hashes.bucket2[BBU-1:0] == victim_bucket));
+  assign victim_movable = victim_placeable && !alternate_foreign;
 
   // Free slot of the alternate bucket
   logic [1:0] alternate_free;
@@ -309,6 +331,7 @@ module hd_ftab_slow #(
       half_valid    <= 1'b0;
       event_valid   <= 1'b0;
       lock_valid    <= '0;
+      unlock        <= 1'b0;
       lfsr          <= 16'hACE1 ^ 16'(MOVER * 16'h1357);
     end else begin
       if (mem_fire) begin
@@ -322,6 +345,13 @@ module hd_ftab_slow #(
       end
       if (event_valid && event_ready) begin
         event_valid <= 1'b0;
+      end
+      // The locks go only once the port has taken the insert's key line, so
+      // its fingerprint write is in the history before the head sees the
+      // buckets free
+      if (unlock && !port_busy) begin
+        lock_valid <= '0;
+        unlock     <= 1'b0;
       end
 
       case (state)
@@ -375,8 +405,8 @@ module hd_ftab_slow #(
         S_OWN_READ: begin
           if (own_issue) begin
             mem_req_valid <= 1'b1;
-            own_mask      <= own_mask & ~lowest(own_mask);
-          end else if (!mem_req_valid || mem_fire) begin
+            own_mask      <= own_pick ? {2'b00, own_mask[1:0]} : {own_mask[3:2], 2'b00};
+          end else if ((own_mask == '0) && (!mem_req_valid || mem_fire)) begin
             state <= S_OWN_WAIT;
           end
         end
@@ -416,7 +446,7 @@ module hd_ftab_slow #(
         end
         S_WRITE_KEY: begin
           if (mem_fire) begin
-            lock_valid <= '0;
+            unlock     <= 1'b1;
             half_valid <= 1'b1;
             state      <= S_HALF;
           end
@@ -424,6 +454,7 @@ module hd_ftab_slow #(
 
         // Relocation: wait for lookups already reading the victim's bucket
         S_REL_DRAIN: begin
+          hold_count <= '0;
           wait_count <= query_grant ? wait_count + 3'd1 : '0;
           if (query_grant && (wait_count == 3'(QUERY_WAIT))) begin
             wait_count <= '0;
@@ -475,12 +506,25 @@ module hd_ftab_slow #(
             lock_valid[2+depth[1:0]]  <= 1'b1;
             lock_bucket[2+depth[1:0]] <= victim_alternate;
             state                     <= S_REL_LOCK_WAIT;
+          end else if (victim_placeable && (alternate_older || !hold_expired)) begin
+            state <= S_REL_HELD;
           end else if ((try_index + 3'd1) < try_count) begin
             try_index  <= try_index + 3'd1;
             wait_count <= '0;
             state      <= S_REL_DRAIN;
           end else begin
             state <= S_FULL;
+          end
+        end
+        // The other bucket is in another chain. An older chain is waited out,
+        // and a younger one for HOLD_LIMIT cycles at most, so every unbounded
+        // wait points to an older mover and no cycle of waits can form.
+        S_REL_HELD: begin
+          if (!hold_expired) begin
+            hold_count <= hold_count + 9'd1;
+          end
+          if (!alternate_foreign || (!alternate_older && hold_expired)) begin
+            state <= S_REL_CHECK;
           end
         end
         S_REL_LOCK_WAIT: begin
@@ -517,20 +561,40 @@ module hd_ftab_slow #(
           end
         end
 
-        // Moves from the far end: state line, key line, both responses
+        // Moves from the far end: state line, key line, both responses. Each
+        // line is read from the shared store into move_data first.
         S_MOVE_LOAD_STATE: begin
+          line_count <= '0;
+          move_error <= 1'b0;
+          if (record_read_grant) begin
+            state <= S_MOVE_FETCH_STATE;
+          end
+        end
+        S_MOVE_FETCH_STATE: begin
+          move_data     <= record_read_data;
           mem_req_valid <= 1'b1;
-          line_count    <= '0;
-          move_error    <= 1'b0;
           state         <= S_MOVE_STATE;
         end
         S_MOVE_STATE: begin
           line_count <= line_count + 2'(move_rsp);
           move_error <= move_error || (move_rsp && mem_rsp.error);
           if (mem_fire) begin
-            mem_req_valid <= 1'b1;
-            state         <= S_MOVE_KEY;
+            state <= S_MOVE_LOAD_KEY;
           end
+        end
+        S_MOVE_LOAD_KEY: begin
+          line_count <= line_count + 2'(move_rsp);
+          move_error <= move_error || (move_rsp && mem_rsp.error);
+          if (record_read_grant) begin
+            state <= S_MOVE_FETCH_KEY;
+          end
+        end
+        S_MOVE_FETCH_KEY: begin
+          line_count    <= line_count + 2'(move_rsp);
+          move_error    <= move_error || (move_rsp && mem_rsp.error);
+          move_data     <= record_read_data;
+          mem_req_valid <= 1'b1;
+          state         <= S_MOVE_KEY;
         end
         S_MOVE_KEY: begin
           line_count <= line_count + 2'(move_rsp);
@@ -580,24 +644,32 @@ module hd_ftab_slow #(
     end
   end
 
-  // Own-key reads and compare on the table port's read responses
-  assign own_issue = (state == S_OWN_READ) && (!mem_req_valid || mem_fire) && (own_mask != '0);
+  // Own-key reads, one bucket at a time, and compare on the key lines that
+  // come back. A read of both slots of a bucket spans three lines (key,
+  // state and key).
+  assign own_issue = (state == S_OWN_READ) && !mem_req_valid && (own_waiting == '0) &&
+      (own_mask != '0);
+  assign own_pick = own_mask[1:0] == '0;
+  assign own_pick_mask = own_pick ? own_mask[3:2] : own_mask[1:0];
 
   always_ff @(posedge clk) begin
     if (own_issue) begin
-      own_read_index <= index_of(lowest(own_mask));
+      own_read_bucket <= own_pick;
+      own_read_first  <= !own_pick_mask[0];
+      own_read_both   <= own_pick_mask == 2'b11;
     end
     if (state == S_FP_WAIT) begin
       own_waiting <= '0;
     end else begin
-      own_waiting <= own_waiting + 3'(own_issue) - 3'(read_rsp);
+      own_waiting <= own_waiting + 3'(own_issue) - 3'(read_rsp && mem_rsp.last);
     end
     if (state == S_FP_WAIT) begin
       own_found <= 1'b0;
     end else if ((state == S_OWN_READ || state == S_OWN_WAIT) && read_rsp && !mem_rsp.error &&
-        rsp_key_line.flags[KEY_LINE_VALID] && (rsp_key_line.key == op.record.key_line.key)) begin
+        !mem_rsp.index[0] && rsp_key_line.flags[KEY_LINE_VALID] &&
+        (rsp_key_line.key == op.record.key_line.key)) begin
       own_found <= 1'b1;
-      own_slot  <= candidate_slot[mem_rsp.tag[1:0]];
+      own_slot  <= candidate_slot[{own_read_bucket, own_read_first|mem_rsp.index[1]}];
     end
   end
 
@@ -622,7 +694,7 @@ module hd_ftab_slow #(
   logic [SLOT_W-1:0] move_target;
   assign move_target = (move == (depth - 3'd1)) ? free_slot : path_slot[move[1:0]+2'd1];
 
-  assign record_read = (state == S_MOVE_LOAD_STATE) || (mem_fire && state == S_MOVE_STATE);
+  assign record_read_request = (state == S_MOVE_LOAD_STATE) || (state == S_MOVE_LOAD_KEY);
   assign record_read_address = {move[1:0], state == S_MOVE_LOAD_STATE};
 
   always_comb begin
@@ -631,8 +703,10 @@ module hd_ftab_slow #(
     mem_req.tag        = TAG_WRITE;
     case (state)
       S_OWN_READ, S_OWN_WAIT: begin
-        mem_req.line = table_line_base + HBM_LINE_ADDR_W'({candidate_slot[own_read_index], 1'b0});
-        mem_req.tag  = {TAG_GROUP_MOVER, SELF, (TAG_W - MOVER_W - 2)'(own_read_index)};
+        mem_req.line = table_line_base +
+            HBM_LINE_ADDR_W'({candidate_slot[{own_read_bucket, own_read_first}], 1'b0});
+        mem_req.lines_minus_one = own_read_both ? 2'd2 : 2'd0;
+        mem_req.tag = TAG_SELF;
       end
       S_WRITE_STATE: begin
         mem_req.write  = 1'b1;
@@ -649,21 +723,21 @@ module hd_ftab_slow #(
       S_REL_READ, S_REL_READ_WAIT: begin
         mem_req.line            = table_line_base + HBM_LINE_ADDR_W'({victim, 1'b0});
         mem_req.lines_minus_one = 2'd1;
-        mem_req.tag             = {TAG_GROUP_MOVER, SELF, VICTIM};
+        mem_req.tag             = TAG_SELF;
       end
       S_MOVE_STATE: begin
         mem_req.write  = 1'b1;
         mem_req.line   = table_line_base + HBM_LINE_ADDR_W'({move_target, 1'b1});
         mem_req.strobe = '1;
-        mem_req.data   = record_data;
-        mem_req.tag    = {TAG_GROUP_MOVER, SELF, (TAG_W - MOVER_W - 2)'(move[1:0])};
+        mem_req.data   = move_data;
+        mem_req.tag    = TAG_SELF;
       end
       S_MOVE_KEY, S_MOVE_WAIT: begin
         mem_req.write  = 1'b1;
         mem_req.line   = table_line_base + HBM_LINE_ADDR_W'({move_target, 1'b0});
         mem_req.strobe = KEY_LINE_STROBE;
-        mem_req.data   = record_data;
-        mem_req.tag    = {TAG_GROUP_MOVER, SELF, (TAG_W - MOVER_W - 2)'(move[1:0])};
+        mem_req.data   = move_data;
+        mem_req.tag    = TAG_SELF;
       end
       default: begin
         mem_req.write = 1'b0;
@@ -710,14 +784,15 @@ module hd_ftab_slow #(
   assign half_key        = op.record.key_line.key;
 
   assign query_bucket    = (state == S_REL_DRAIN) ? bucket_of(victim) : NO_BUCKET;
+  assign work_bucket_a   = (state == S_REL_LOCK_WAIT) ? alternate : op_bucket1;
+  assign work_bucket_b   = (state == S_REL_LOCK_WAIT) ? alternate : op_bucket2;
   assign resid_slot      = victim;
-  assign key_request     = (state == S_WRITE_KEY) || (state == S_MOVE_KEY);
 
   // ---------------------------------------------------------------------------
   // Result and event
   // ---------------------------------------------------------------------------
 
-  assign done            = state == S_RSP;
+  assign done            = (state == S_RSP) && !unlock;
   assign done_op         = op;
   assign done_slot_valid = !full;
   assign done_full       = full;
@@ -727,7 +802,7 @@ module hd_ftab_slow #(
   always_comb begin
     event_rec             = '0;
     event_rec.hdr.kind    = EVENT_TABLE_FULL;
-    event_rec.hdr.count   = 32'd1;
+    event_rec.hdr.count   = '0;
     event_rec.hdr.flow_id = op.record.key_line.flow_id;
     event_rec.hdr.time_ns = TIME_W'({op.record.state_line.last_time, LAST_TIME_SHIFT'(0)});
   end

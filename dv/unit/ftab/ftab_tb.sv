@@ -558,11 +558,12 @@ module ftab_tb #(
   endtask
 
   // A tree of full buckets four levels deep under the insert's two buckets
-  task automatic build_tree(int levels_full, output int top_bucket1, output int top_bucket2);
+  task automatic build_tree(int levels_full, output int top_bucket1, output int top_bucket2,
+                            input int first_bucket = 100);
     bit ok;
     int level_buckets[$];
     int next_buckets[$];
-    int next_free = 100;
+    int next_free = first_bucket;
     top_bucket1   = next_free++;
     top_bucket2   = next_free++;
     level_buckets = '{top_bucket1, top_bucket2};
@@ -624,6 +625,7 @@ module ftab_tb #(
     end
     if (moved != 4) fail($sformatf("%0d flows moved, expected 4", moved));
     reloc_beside_lookups();
+    reloc_behind_mover();
   endtask
 
   task automatic test_full();
@@ -939,10 +941,18 @@ module ftab_tb #(
     int present;
     longint reads;
     real present_reads, absent_reads;
+    int last_inserts = 0;
+    int last_moving = 0;
     for (int index = 0; index < target; index++) begin
+      int moves_before = moves_seen;
       void'(new_flow(1'b0));
       insert(index, ok);
       if (!ok) failures++;
+      // Share of inserts that move a flow in the last eighth before load 0.5
+      if (index >= target - target / 8) begin
+        last_inserts++;
+        if (moves_seen != moves_before) last_moving++;
+      end
     end
     check_table();
     present = 0;
@@ -964,6 +974,8 @@ module ftab_tb #(
              failures, 100.0 * real'(failures) / real'(target));
     $display("FILL: reads per lookup %0.3f for present keys, %0.3f for absent keys", present_reads,
              absent_reads);
+    $display("FILL: %0d of the last %0d inserts before load 0.5 moved a flow (%0.1f%%)", last_moving,
+             last_inserts, 100.0 * real'(last_moving) / real'(last_inserts));
     if (present_reads < 1.0) fail("present keys read less than once");
   endtask
 
@@ -1211,6 +1223,58 @@ module ftab_tb #(
   endtask
 
 
+  // Two inserts offered back to back. The first needs three moves in a tree
+  // of full buckets, and every victim of the second has its other bucket
+  // among the first insert's buckets. The second mover must wait for the
+  // first chain and then place its insert four moves deep.
+  localparam int HELD_TREE = 2000;
+  localparam int HELD_BUCKET = 2100;
+
+  task automatic reloc_behind_mover();
+    bit ok;
+    int flow;
+    int first;
+    int tree_top1;
+    int tree_top2;
+    int moves_before;
+    int placed[$];
+
+    build_tree(3, tree_top1, tree_top2, HELD_TREE);
+    for (int position = 0; position < 2; position++) begin
+      for (int way = 0; way < 2; way++) begin
+        flow = new_flow(1'b0, HELD_BUCKET + position, tree_top1);
+        insert(flow, ok);
+        if (!ok || (flows[flow].slot[BBU:1] != BBU'(HELD_BUCKET + position))) begin
+          fail("held relocation: flow not in its home bucket");
+        end
+        placed.push_back(flow);
+      end
+    end
+
+    // The testbench's own cell names the last flow inserted, so a flow far
+    // away takes it
+    flow = new_flow(1'b0, HELD_BUCKET + 10, HELD_BUCKET + 11);
+    insert(flow, ok);
+
+    first = flows.size();
+    void'(new_flow(1'b0, tree_top1, tree_top2));
+    void'(new_flow(1'b0, HELD_BUCKET, HELD_BUCKET + 1));
+    clear_counts();
+    moves_before = moves_seen;
+    wb_streaming = 1'b1;
+    stream_inserts(first, 2);
+    wb_streaming = 1'b0;
+    $display("RELOC: insert behind another mover's chain: %0d moves, %0d refused, %0d table full",
+             moves_seen - moves_before, wb_refused, full_pulses);
+    check_refusals("held relocation", 2);
+    if (wb_refused != 0) fail("held relocation: an insert found no place");
+    check_table();
+    for (int index = 0; index < flows.size(); index++) begin
+      if (flows[index].in_table) expect_found(index);
+    end
+  endtask
+
+
   // ---------------------------------------------------------------------------
   // Fingerprint preload
   // ---------------------------------------------------------------------------
@@ -1278,6 +1342,9 @@ module ftab_tb #(
   longint refused_pulses = 0;
   longint full_pulses = 0;
   longint insert_pulses = 0;
+  longint accept_cycle[int];
+  longint answer_cycles = 0;
+  int     answers = 0;
 
   always @(posedge clk) begin : stream_monitor
     int flow;
@@ -1290,6 +1357,7 @@ module ftab_tb #(
         if (wb_accepts == 0) wb_first_accept = hbm.cycle;
         wb_last_accept = hbm.cycle;
         wb_accepts++;
+        if (wb_outstanding.size() != 0) accept_cycle[wb_outstanding[$]] = hbm.cycle;
       end
       if (wb.rsp_valid) begin
         if (wb_outstanding.size() == 0) begin
@@ -1303,6 +1371,10 @@ module ftab_tb #(
           end else begin
             flow = wb_outstanding[match[0]];
             wb_outstanding.delete(match[0]);
+            if (accept_cycle.exists(flow)) begin
+              answer_cycles += hbm.cycle - accept_cycle[flow];
+              answers++;
+            end
             id_busy[wb.rsp.id] = 1'b0;
             if ((wb.rsp.engine != ENGINE_W'(flow % ENGINES)) ||
                 (wb.rsp.cell_index != CELL_W'(flow % CELLS))) begin
@@ -1521,6 +1593,8 @@ module ftab_tb #(
           flow_of_id[events[index].hdr.flow_id] : -1;
       if (events[index].hdr.kind != EVENT_TABLE_FULL) begin
         fail($sformatf("%s: event of kind %0d", phase, events[index].hdr.kind));
+      end else if (events[index].hdr.count != '0) begin
+        fail($sformatf("%s: table-full event with count %0d", phase, events[index].hdr.count));
       end else if (!refused_set.exists(flow)) begin
         fail($sformatf("%s: table-full event for flow %h, which was not refused", phase,
                        events[index].hdr.flow_id));
@@ -1647,7 +1721,11 @@ module ftab_tb #(
 
   // Moves: both buckets of each new flow are full of flows whose other
   // bucket is empty, so every insert moves one flow. Lookups of the moved
-  // flows run beside.
+  // flows run beside. The rate to meet is that of inserts that move a flow
+  // when every 64 B frame at 148.8 Mpps starts a flow at load 0.5, 0.35 per
+  // cycle times the 9.0% that ftab_fill measures.
+  localparam real MOVE_RATE = 0.032;
+
   task automatic move_burst(int count);
     bit  ok;
     int  first;
@@ -1669,6 +1747,8 @@ module ftab_tb #(
     end
     clear_counts();
     moves_before = moves_seen;
+    answer_cycles = 0;
+    answers = 0;
     rate_running = 1'b1;
     probing = 1'b1;
     fork
@@ -1685,7 +1765,12 @@ module ftab_tb #(
     $display("BURST: %0d refused for a full queue, %0d found no place beside lookups that hold the victims",
              refused_pulses, full_pulses);
     $display("BURST: %0d lookups beside the moves", probes);
-    if (rate < 0.499) fail($sformatf("burst: write-backs with moves taken at %0.3f per cycle", rate));
+    $display("BURST: an insert with a move is answered %0.1f cycles after it is taken, on average",
+             real'(answer_cycles) / real'(answers));
+    if (rate < MOVE_RATE) begin
+      fail($sformatf("burst: write-backs with moves taken at %0.3f per cycle, below %0.3f", rate,
+                     MOVE_RATE));
+    end
     check_refusals("burst moves", count);
     if (refused_pulses != 0) begin
       fail($sformatf("burst: %0d inserts with moves refused for a full queue", refused_pulses));

@@ -42,5 +42,3 @@ ftab_halfpipe_FLISTS := $(RTL.ftab) $(MACROS_F) $(CHK.ftab)
 ftab_halfpipe_SRCS   := rtl/ftab/hd_ftab_pkg.sv dv/unit/ftab/ftab_halfpipe.sv
 ftab_halfpipe_DUT    := hd_ftab_half
 ftab_halfpipe_SEED   := 1
-
-ftab_burst_KNOWN := 100 inserts that each move one flow, offered at one every two cycles, are taken at 0.015 per cycle with none refused for a full queue; each holds one of the four movers for a victim read and a move write response (about 270 cycles), and the 16 write-back IDs cap such inserts near 0.06 per cycle
