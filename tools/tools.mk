@@ -84,6 +84,21 @@ SIM_RUN.poppy = timeout -k 10 $(TEST_TIMEOUT) poppy sim $(SIM_POPPY_FLAGS) \
   $(call flist_args,$($1_FLISTS)) $($1_SRCS) --top $($1_TOP) --seed $($1_SEED) \
   --two-state=random:$($1_SEED) --two-state-module $($1_DUT) >> $3 2>&1
 
+# Groups of tests share one simulation in the simulators of SIM_GROUPS. Such
+# a simulator S provides $(call SIM_GROUP_RUN.S,GROUP,TESTS,DIR,LOG,TIMES),
+# which runs the group's suite top with the test list that DIR holds and
+# passes the suite the file TIMES for its wall-clock stamps, and
+# SIM_ERROR_LINE.S, a pattern of the lines with which S reports an error.
+# Poppy takes the suite sources ahead of the tests', because the first of
+# them sets the suite's macros for the files after it.
+SIM_GROUPS := poppy
+
+SIM_GROUP_RUN.poppy = timeout -k 10 $$(( $(TEST_TIMEOUT) * $(words $2) )) poppy sim $(SIM_POPPY_FLAGS) \
+  $(call flist_args,$($(firstword $2)_FLISTS)) -I $3 $($1_SRCS) $(foreach test,$2,$($(test)_SRCS)) \
+  --top $($1_TOP) --seed $($(firstword $2)_SEED) --two-state=random:$($(firstword $2)_SEED) \
+  --two-state-module $($(firstword $2)_DUT) +suite_times=$5 >> $4 2>&1
+SIM_ERROR_LINE.poppy := ^(ERROR|FATAL):|^poppy: error
+
 # A run of a DUT in SLOT_DUTS (the whole block) took up to 5.2 GB since the
 # segment store joined it, and five at once ran the 23 GB machine out of
 # memory. POPPY_SLOTS takes one slot per POPPY_MEMORY_KB of the memory
@@ -228,3 +243,30 @@ MUTANT_EQUIV = test -d $(ASAP7_LIB_DIR) || { echo "no ASAP7 libraries under FLOW
     echo "hints: ['work/st']"; \
     echo "budget_wall_s: $(MUTANT_EQUIV_WALL)"; } > $5/job.yaml \
   && (cd $5 && eqcheck --config job.yaml) >> $5/equiv.log 2>&1
+
+# -----------------------------------------------------------------------------
+# Formal proofs: SymbiYosys
+# -----------------------------------------------------------------------------
+# Each task of a .sby file is one job. The job passes only when SymbiYosys
+# writes PASS into the status file of its folder, so a failed, unknown or
+# timed-out proof and an unreached cover all fail. A job always ends with its
+# result line, and the formal target fails on any FAIL line. The line gives the
+# mode, engine, depth and wall time that the task's own configuration names.
+FORMAL_TIMEOUT ?= 280
+
+# $(call FORMAL_TASKS,SBY): the task names of a .sby file
+FORMAL_TASKS = $(shell sed -n '/^\[tasks\]/,/^\[/{/^[a-z][a-z0-9_]*$$/p}' $1)
+
+# $(call FORMAL_RUN,SBY,TASK,DIR,RESULT): log in DIR.log, result line in RESULT
+FORMAL_RUN = start=$$(date +%s.%N); rm -rf $3; \
+  timeout -k 10 $(FORMAL_TIMEOUT) sby -f -d $3 $1 $2 > $3.log 2>&1; code=$$?; \
+  seconds=$$(awk -v start=$$start -v end=$$(date +%s.%N) 'BEGIN { printf "%.0f", end - start }'); \
+  status=$$(cut -d' ' -f1 $3/status 2> /dev/null); \
+  [ $$code -ne 124 ] || status="TIMEOUT after $(FORMAL_TIMEOUT) s"; \
+  mode=$$(sed -n 's/^mode //p' $3/config.sby 2> /dev/null); \
+  depth=$$(sed -n 's/^depth //p' $3/config.sby 2> /dev/null); \
+  engine=$$(sed -n '/^\[engines\]/{n;p;}' $3/config.sby 2> /dev/null); \
+  failed=$$(grep -ho 'failed assertion [^ ]*\|unreached cover statement [^ ]*' $3.log | sort -u | tr '\n' ' '); \
+  result=$$([ "$$status" = PASS ] && echo PASS || echo FAIL); \
+  echo "$$result $(notdir $(basename $1)) $2: $${mode:-no mode} by $${engine:-no engine}, depth $${depth:-none}, $$seconds s ($${status:-no status}$${failed:+; $$failed})" \
+    | tee $4
