@@ -2,8 +2,9 @@
 # Makefile: lint, tests, elaboration, synthesis and protocol models
 # =============================================================================
 # Tool commands live in tools/tools.mk. Targets: lint, test (T=test or
-# UNIT=unit, SIM=simulators), elab, mutants, synth (TOP=module, FLIST='lists'),
-# model and clean. Make runs silent and on every core.
+# UNIT=unit or GROUP=group, SIM=simulators), elab, mutants, synth
+# (TOP=module, FLIST='lists'), model and clean. Make runs silent and on every
+# core.
 
 SHELL       := /bin/bash
 .SHELLFLAGS := -o pipefail -c
@@ -94,7 +95,9 @@ $(foreach test,$(TESTS),$(foreach field,TOP FLISTS SRCS DUT SEED,\
 $(foreach test,$(T),$(if $(filter $(test),$(TESTS)),,$(error no test named $(test))))
 $(if $(UNIT),$(if $(UNIT_TESTS.$(UNIT)),,$(error no tests for unit $(UNIT))))
 
-SELECTED := $(or $(T),$(if $(UNIT),$(UNIT_TESTS.$(UNIT)),$(TESTS)))
+$(if $(GROUP),$(if $(filter $(GROUP),$(TEST_GROUPS)),,$(error no test group named $(GROUP))))
+
+SELECTED := $(or $(T),$(if $(GROUP),$($(GROUP)_TESTS)),$(if $(UNIT),$(UNIT_TESTS.$(UNIT)),$(TESTS)))
 
 # A run of the whole block takes gigabytes, so the simulator limits how many
 # runs of these DUTs share the machine at once
@@ -128,6 +131,46 @@ RESULTS := $(foreach result,$(RESULTS),$(if $(call part_dir,$(notdir $(patsubst 
   $(foreach result,$(RESULTS),$(if $(call part_dir,$(notdir $(patsubst %/,%,$(dir $(result)))),$(basename $(notdir $(result)))),,$(result)))
 
 # -----------------------------------------------------------------------------
+# Groups
+# -----------------------------------------------------------------------------
+# A tests.mk may add groups to TEST_GROUPS and set <group>_TESTS, and the
+# suite top <group>_TOP with its sources <group>_SRCS. Without T, the selected
+# tests of a group that run in a simulator of SIM_GROUPS share one simulation,
+# which runs them one after another on the file lists, DUT and seed of the
+# first, and pays the simulator's start once. Each test still gets its own
+# log, result file and line. A group takes the place in RESULTS of its first
+# test, and a group with one selected test runs it alone.
+$(foreach group,$(TEST_GROUPS),$(foreach field,TESTS TOP SRCS,\
+  $(if $($(group)_$(field)),,$(error group $(group) sets no $(group)_$(field)))))
+$(foreach group,$(TEST_GROUPS),$(foreach test,$($(group)_TESTS),\
+  $(if $(filter $(test),$(TESTS)),,$(error group $(group): no test named $(test)))\
+  $(if $(IN_GROUP.$(test)),$(error test $(test) is in groups $(IN_GROUP.$(test)) and $(group)))\
+  $(eval IN_GROUP.$(test) := $(group))\
+  $(foreach field,FLISTS DUT,$(if $(filter-out $($(test)_$(field)),$($(firstword $($(group)_TESTS))_$(field))),\
+    $(error group $(group): $(test)_$(field) differs from the first test's)))))
+
+group_members = $(foreach test,$($1_TESTS),$(if $(filter $(test),$(SELECTED)),$(if $(filter $2,$(call sims_of,$(test))),$(test))))
+
+define group_rules
+GROUP_RUNS += $(BUILD)/test/$2/$1.group
+$(BUILD)/test/$2/$1.group: GROUP_TESTS := $3
+GROUP_TESTS.$(BUILD)/test/$2/$1.group := $3
+$(foreach test,$3,$(eval GROUP_OF.$(BUILD)/test/$2/$(test).result := $(BUILD)/test/$2/$1.group))
+endef
+GROUP_RUNS :=
+$(if $(T),,$(foreach sim,$(SIM_GROUPS),$(foreach group,$(TEST_GROUPS),\
+  $(if $(word 2,$(call group_members,$(group),$(sim))),\
+    $(eval $(call group_rules,$(group),$(sim),$(call group_members,$(group),$(sim))))))))
+
+# RUNS holds what make runs: each group once, in its first test's place, and
+# every result outside a group. RUN_TEST gives the test whose DUT a run has.
+RUNS :=
+$(foreach result,$(RESULTS),$(if $(GROUP_OF.$(result)),\
+  $(if $(filter $(GROUP_OF.$(result)),$(RUNS)),,$(eval RUNS += $(GROUP_OF.$(result)))),\
+  $(eval RUNS += $(result))))
+run_test = $(if $(filter %.group,$1),$(firstword $(GROUP_TESTS.$1)),$(basename $(notdir $1)))
+
+# -----------------------------------------------------------------------------
 # Memory slots
 # -----------------------------------------------------------------------------
 # A run of a DUT in SLOT_DUTS takes one of the SIM_SLOTS.<sim> slot locks in
@@ -135,12 +178,12 @@ RESULTS := $(foreach result,$(RESULTS),$(if $(call part_dir,$(notdir $(patsubst 
 # that needs more memory, and holds SIM_SLOT_JOBS.<sim> of make's job tokens
 # while it runs. While it waits for a slot it hands its own job back to make,
 # so unit tests and lint use the cores meanwhile. Waiting runs take free
-# slots in the order of their rank, which follows RESULTS.
-slot_runs = $(foreach result,$(RESULTS),$(if $(filter $($(basename $(notdir $(result)))_DUT),$(SLOT_DUTS)),\
-  $(if $(SIM_SLOTS.$(notdir $(patsubst %/,%,$(dir $(result))))),$(result))))
-SLOT_RESULTS := $(call slot_runs)
-RESULTS      := $(SLOT_RESULTS) $(filter-out $(SLOT_RESULTS),$(RESULTS))
-$(foreach rank,$(shell seq 1 $(words $(SLOT_RESULTS))),$(eval $(word $(rank),$(SLOT_RESULTS)): SLOT_RANK := $(rank)))
+# slots in the order of their rank, which follows RUNS.
+slot_runs = $(foreach run,$(RUNS),$(if $(filter $($(call run_test,$(run))_DUT),$(SLOT_DUTS)),\
+  $(if $(SIM_SLOTS.$(notdir $(patsubst %/,%,$(dir $(run))))),$(run))))
+SLOT_RUNS := $(call slot_runs)
+RUNS      := $(SLOT_RUNS) $(filter-out $(SLOT_RUNS),$(RUNS))
+$(foreach rank,$(shell seq 1 $(words $(SLOT_RUNS))),$(eval $(word $(rank),$(SLOT_RUNS)): SLOT_RANK := $(rank)))
 
 # The job tokens of a parallel make come from its jobserver, a named pipe or a
 # pair of descriptors given in MAKEFLAGS. Without one, make runs a job at a
@@ -256,7 +299,69 @@ $(BUILD)/test/%.result: FORCE
 	[ -z "$$known" ] || { result=KNOWN-$$result; why="$${why:+$$why; }known issue: $$known"; }; \
 	echo "$$result $$sim $$test $$total s$${why:+ ($$why)}" | tee $@
 
-test: $(PARTS) $(RESULTS) | $(filter lint elab,$(MAKECMDGOALS))
+# A group writes the result file of each of its tests from its own log,
+# which it splits at the suite's start lines into one log a test; the lines
+# before the first start line go to the first test's log. A test passes when
+# its own last RESULT line is "RESULT: PASS <test>" and its part of the log
+# holds no error line of the simulator (SIM_ERROR_LINE.<sim>). A non-zero exit
+# fails every test with such a line, and the test that ran last when there is
+# none, or every test when the run reached its end. A test that the run never
+# started fails. The wall time of a test runs from its start line to the next
+# one, the first test's from the group's start, build included. The group
+# may take as long as TEST_TIMEOUT for each of its tests.
+$(BUILD)/test/%.group: FORCE
+	+sim=$(*D); group=$(*F); dir=$(@D); log=$(@D)/$(*F).log; times=$(@D)/$(*F).times; \
+	status=0; why=; start=$$(date +%s.%N); \
+	mkdir -p $(@D)/$(*F).obj; rm -f $$log $$times $@ $(foreach test,$(GROUP_TESTS),$(@D)/$(test).result $(@D)/$(test).log); \
+	{ $(foreach test,$(GROUP_TESTS),echo '`HD_SUITE_TEST($(test), $($(test)_SEED))';) } > $(@D)/$(*F).obj/hd_suite_tests.svh; \
+	( $(call SIM_BUILD.$(*D),$(*F),$(@D)/$(*F).obj,$$log,) ) || { status=1; why="build failed"; }; \
+	waited=0; \
+	if [ -z "$$why" ]; then \
+	  ( $(if $(SLOT_RANK),$(call slot_take,$(@D),$(SIM_SLOTS.$(*D)),$(SLOT_RANK),$(SLOT_JOBS),$$log,$(or $($(*F)_SLOTS),1))) \
+	    $(call SIM_GROUP_RUN.$(*D),$(*F),$(GROUP_TESTS),$(@D)/$(*F).obj,$$log,$$times); status=$$?; \
+	    $(if $(SLOT_RANK),$(slot_give)) exit $$status ); status=$$?; \
+	  waited=$$(sed -n 's/^slot[0-9 ]* of [0-9]* taken after \([0-9.]*\) s$$/\1/p' $$log | tail -n 1); \
+	  waited=$${waited:-0}; \
+	  [ $$status -eq 0 ] || why="exit status $$status"; \
+	  [ $$status -ne 124 ] || why="timed out after $$(( $(TEST_TIMEOUT) * $(words $(GROUP_TESTS)) )) s"; \
+	fi; \
+	end=$$(date +%s.%N); \
+	times > $@.times; cpu=$$($(call processor_seconds,$@.times)); rm -f $@.times; \
+	total=$$(awk -v all=$$($(call seconds_since,$$start)) -v waited=$$waited 'BEGIN { printf "%.1f", all - waited }'); \
+	error_lines=$$(grep -Eac '$(SIM_ERROR_LINE.$(*D))' $$log); \
+	last_started=$$(sed -n 's/^SUITE: start \([^ ]*\) .*/\1/p' $$log | tail -n 1); \
+	ended=$$(grep -ac '^SUITE: end' $$log); \
+	first=1; \
+	$(foreach test,$(GROUP_TESTS),$(call group_result,$(test))) \
+	echo "wall time: total $$total s, slot wait $$waited s; processor time $$cpu s" >> $$log; \
+	echo "$(words $(GROUP_TESTS)) tests, $${why:-exit status 0}, $$total s" > $@
+
+# $(call group_result,TEST): TEST's log, result file and line, in the shell
+# of the group's recipe
+group_result = test=$1; test_log=$$dir/$1.log; test_why=; \
+  awk -v name=$1 -v on=$$first '/^SUITE: (start|end)/ { on = ($$2 == "start" && $$3 == name) } on' $$log > $$test_log; \
+  test_start=$$(awk -v name=$1 '$$1 == name { print $$2 }' $$times 2> /dev/null); \
+  test_end=$$(awk -v name=$1 'found { print $$2; exit } $$1 == name { found = 1 }' $$times 2> /dev/null); \
+  [ $$first -eq 0 ] || test_start=$$start; test_end=$${test_end:-$$end}; \
+  if ! grep -aq '^SUITE: start $1 ' $$log; then \
+    test_why="not run, the group ended first$${why:+ with $$why}"; test_start=$$end; \
+  else \
+    test_last=$$(grep -a '^RESULT:' $$test_log | tail -n 1); \
+    [ "$$test_last" = "RESULT: PASS $1" ] || test_why="$${test_last:-no RESULT line}"; \
+    if [ $$status -ne 0 ] && { grep -Eaq '$(SIM_ERROR_LINE.$(*D))' $$test_log \
+      || { [ $$error_lines -eq 0 ] && { [ $$ended -gt 0 ] || [ "$$last_started" = $1 ]; }; }; }; then \
+      test_why="$$why$${test_why:+; $$test_why}"; \
+    fi; \
+  fi; \
+  seconds=$$(awk -v from=$$test_start -v to=$$test_end 'BEGIN { printf "%.1f", to - from }'); \
+  echo "wall time: run $$seconds s in group $$group ($$group.log), slot wait $$waited s; processor time of the group $$cpu s" >> $$test_log; \
+  result=$$([ -z "$$test_why" ] && echo PASS || echo FAIL); \
+  known='$(subst ',,$($1_KNOWN))'; \
+  [ -z "$$known" ] || { result=KNOWN-$$result; test_why="$${test_why:+$$test_why; }known issue: $$known"; }; \
+  echo "$$result $$sim $1 $$seconds s$${test_why:+ ($$test_why)}" | tee $$dir/$1.result; \
+  first=0;
+
+test: $(PARTS) $(RUNS) | $(filter lint elab,$(MAKECMDGOALS))
 	results="$$(cat /dev/null $(RESULTS))"; \
 	passed=$$(grep -cE '^(KNOWN-)?PASS' <<< "$$results"); \
 	failed=$$(grep -c '^FAIL' <<< "$$results"); \
@@ -301,3 +406,25 @@ clean:
 	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/synth $(BUILD)/model
 
 FORCE:
+
+# -----------------------------------------------------------------------------
+# Formal proofs
+# -----------------------------------------------------------------------------
+# Every task of every dv/formal/<unit>/<proof>.sby is a job, and each job's
+# result line is kept in $(BUILD)/formal/<unit>/<proof>.<task>.result.
+FORMAL_SBY     := $(wildcard dv/formal/*/*.sby)
+$(if $(filter formal,$(MAKECMDGOALS)),$(foreach file,$(FORMAL_SBY),\
+  $(if $(call FORMAL_TASKS,$(file)),,$(error $(file) lists no tasks))))
+FORMAL_RESULTS := $(foreach file,$(FORMAL_SBY),$(foreach task,$(call FORMAL_TASKS,$(file)),\
+  $(BUILD)/formal/$(basename $(file:dv/formal/%=%)).$(task).result))
+
+.PHONY: formal
+formal: $(FORMAL_RESULTS)
+	test -n "$(FORMAL_RESULTS)" || { echo "no proofs in dv/formal"; exit 1; }
+	results="$$(cat /dev/null $(FORMAL_RESULTS))"; \
+	echo "$$(grep -c '^PASS' <<< "$$results") of $(words $(FORMAL_RESULTS)) proof jobs passed"; \
+	! grep -q '^FAIL' <<< "$$results"
+
+$(BUILD)/formal/%.result: FORCE
+	mkdir -p $(@D)
+	$(call FORMAL_RUN,dv/formal/$(basename $*).sby,$(patsubst .%,%,$(suffix $*)),$(BUILD)/formal/$*,$@)

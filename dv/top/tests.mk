@@ -28,47 +28,50 @@ ref_refuse_DUT    := tb_ref_refuse
 ref_refuse_SEED   := 42
 ref_refuse_KNOWN  :=
 
-# test name and seed, ordered by the wall time of each run in the last CI run,
-# longest first, so that the longest runs start first; tests not yet
-# measured stand at the end. top_reasm_directed leads because its run there
-# took 2,098 s after the simulator restarted it at a slower level.
+# test name and seed. The order gives each run its rank for a memory slot,
+# and a group takes the rank of its first test. The longest runs of the last
+# CI run come first (top_line_rate with its two slots, then top_syn_flood),
+# then the two groups below, then the tests that run alone, longest first,
+# with tests not yet measured at the end. The order of the other members of
+# a group does not matter here.
 TOP_TESTS := \
-  top_reasm_directed:83 \
   top_line_rate:62 \
   top_syn_flood:76 \
-  top_reasm_attack:82 \
-  top_rejoin_span:69 \
+  top_reset_access:55 \
   top_reset:56 \
+  top_reasm_attack:82 \
   top_reload_wrap:74 \
   top_slow_writeback:58 \
   top_rejoin:57 \
-  top_reasm_fill:84 \
   top_expiry_race:72 \
+  top_reasm_cut:81 \
+  top_ret_stale:80 \
+  top_wb_throttle:67 \
+  top_jumbo_pages:68 \
+  top_ret_flood:90 \
+  top_rst_ahead:64 \
+  top_ret_window:79 \
+  top_mem_errors:60 \
+  top_reload:65 \
+  top_smoke:51 \
+  top_retransmit:63 \
+  top_ret_slide:91 \
+  top_ret_both:92 \
+  top_reasm_directed:83 \
+  top_rejoin_span:69 \
+  top_reasm_fill:84 \
   top_new_flows:75 \
   top_page_share:66 \
   top_fast_flow:59 \
   top_corners:54 \
-  top_reasm_cut:81 \
   top_split:61 \
   top_accounting:71 \
-  top_ret_stale:80 \
-  top_wb_throttle:67 \
-  top_jumbo_pages:68 \
   top_random:52 \
-  top_ret_flood:90 \
-  top_rst_ahead:64 \
-  top_ret_window:79 \
   top_reload_race:73 \
   top_malformed_policy:70 \
-  top_mem_errors:60 \
-  top_reload:65 \
   top_ret_forged:78 \
-  top_smoke:51 \
   top_ret_legit:77 \
-  top_retransmit:63 \
-  top_malformed:53 \
-  top_reset_access:55 \
-  top_ret_slide:91
+  top_malformed:53
 
 # Every test shares one build of the block in a simulator that takes prebuilt
 # parts. The table size is a register, which each test sets at start-up.
@@ -91,8 +94,7 @@ $1_PART_FLISTS  := $(TOP_RTL_LISTS) $(TOP_CHK_LISTS)
 $1_TB_FLISTS    := rtl/common/common.f dv/top/env/env.f dv/top/model/model.f
 endef
 
-top_ret_stale_KNOWN  := the store refuses late stale connection 247 for want of a page and takes a later one, where the model refuses the last two; the benign acknowledgements that free four pages reach the store about 2 us after that append, because the test waits only for ingress before its late phase and the store decides requests in the order they reach it, so the test or the model must take the order from the block (RETAIN_FULL_DROPS 2, RETAIN_RELEASES 251 and STRIPPED 21 agree)
-top_expiry_race_KNOWN := the DR-6 race phase passes; in the relocation phase the 3 table-full records carry a count of 1, a field the specification gives to alerts and evictions only (the 3 inserts without a place and 1 refused insert are followed, every other check passes)
+top_ret_both_KNOWN   := at 148.8 Mpps of 64 B frames that each append to one direction's span and free the other's, the retained store answers 53 appends FULL with about 1,000 of 2^20 pages in use, so those frames are dropped (RETAIN_FULL_DROPS 53) and the other end's next frames of the same flows acknowledge bytes never forwarded (ACK_AHEAD_DROPS 111); 164 of 6,000 frames never leave, where the model drops none; the same traffic whose acknowledgements free nothing loses no frame
 top_reasm_cut_KNOWN      := the flow table refuses 129 inserts under this load (all placed by the model), which lose the held frames of 33 connections, so 214 of the generator's 258 hits are reported and 33 streams differ from tshark; the block writes 1 eviction record of reason 5 where the model expects 33 (EVICTIONS 1 against 33, DROP_FRAMES 79 against 115)
 top_reasm_attack_KNOWN   := 3 in-order segments that differ from held bytes leave without a conflict alert, 2 unchecked overlaps leave without an alert, 7 of 19 refused inserts fit no rule because the refused connections' held frames are neither sent nor announced, and one RST-released flow's held frames never leave (13 eviction records for 13 releases, benign hits 248 of 248, 186 of 186 tshark streams agree)
 
@@ -106,3 +108,24 @@ top_line_rate_SLOTS := 2
 top_line_rate_PART :=
 top_syn_flood_PART :=
 top_ret_flood_PART :=
+top_ret_both_PART  :=
+
+# -----------------------------------------------------------------------------
+# Groups
+# -----------------------------------------------------------------------------
+# Tests that pass share two simulations of tb_top_suite in make test, so that
+# the simulator's start is paid once for each. The tests with a known issue,
+# those that bind the fingerprint preload into the harness and the other
+# tests not listed here run alone.
+# top_reload_race ends its group because its watcher of timer reads stays
+# armed after the test.
+TEST_GROUPS += top_suite_a top_suite_c
+
+top_suite_a_TESTS := top_reset_access top_reasm_directed top_rejoin_span top_new_flows \
+  top_corners top_accounting top_split top_ret_forged top_random top_malformed top_reload_race
+top_suite_c_TESTS := top_reset top_page_share top_reasm_fill top_ret_legit top_fast_flow \
+  top_malformed_policy
+
+$(foreach group,$(TEST_GROUPS),\
+  $(eval $(group)_TOP := tb_top_suite)\
+  $(eval $(group)_SRCS := dv/top/env/tb_top_suite.sv dv/top/env/hd_tb_limits.sv))

@@ -341,8 +341,20 @@ module hd_tb_axi_mem #(
   /* verilator lint_on BLKSEQ */
 
   // ---------------------------------------------------------------------------
-  // Occupancy
+  // Restart and occupancy
   // ---------------------------------------------------------------------------
+
+  // Contents, planted errors, backing and counts, for a harness restart
+  // while the port is in reset
+  function automatic void clear();
+    store.delete();
+    read_errors.delete();
+    write_errors.delete();
+    any_errors.delete();
+    backing         = null;
+    reads_accepted  = 0;
+    writes_accepted = 0;
+  endfunction
 
   // Bursts accepted and not yet answered, with any write data held
   function automatic int occupancy();

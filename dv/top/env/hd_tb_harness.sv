@@ -11,6 +11,9 @@
 //
 // The table size is set at run time by the test's start-up. A nonzero
 // TABLE_BUCKET_BITS is the only size that the start-up then accepts.
+//
+// A suite of tests shares one harness, and restart() brings it back to its
+// start state before each test takes it over.
 module hd_tb_harness #(
     parameter int     TABLE_BUCKET_BITS = 0,
     parameter longint MAX_CYCLES        = 2000000,
@@ -34,6 +37,9 @@ module hd_tb_harness #(
   int             host_ready_pct = 100;
   int             csr_delay_max = 3;
   int             csr_ready_pct = 70;
+
+  longint         cycle_limit = MAX_CYCLES;
+  int             table_bucket_bits = TABLE_BUCKET_BITS;
 
   longint         cycles;
   longint         rx_stall_cycles;
@@ -669,7 +675,7 @@ module hd_tb_harness #(
   always @(posedge clk) begin
     cycles++;
     watchdog++;
-    if (watchdog > MAX_CYCLES) begin
+    if (watchdog > cycle_limit) begin
       $display("RESULT: FAIL %s watchdog", test);
       $finish;
     end
@@ -762,6 +768,48 @@ module hd_tb_harness #(
     do @(negedge clk); while (!(model_rst_n && !rst_n));
   endtask
   /* verilator lint_on VARHIDDEN */
+
+  // Suite restart
+  // The block and the models are held in reset while every memory, queue,
+  // knob and counter returns to its start. The cycle count runs on, so that
+  // a watcher left by an earlier test never meets a cycle it waits for. The
+  // test's own reset_dut() then releases the reset.
+  task automatic restart(string name, longint limit, int buckets);
+    @(negedge clk);
+    reset_left = -1;
+    repeat (4) @(negedge clk);
+
+    u_hbm.clear();
+    u_host.clear();
+    u_sink.frames.delete();
+    rx_frames.delete();
+    tx_frames.delete();
+    id_by_ts.delete();
+
+    tx_ready_pct               = 100;
+    rx_gap_pct                 = 0;
+    rx_line_rate               = 1'b0;
+    hbm_min_ns                 = 150;
+    hbm_max_ns                 = 400;
+    hbm_ready_pct              = 100;
+    host_min_ns                = 50;
+    host_max_ns                = 200;
+    host_ready_pct             = 100;
+    csr_delay_max              = 3;
+    csr_ready_pct              = 70;
+
+    rx_stall_cycles            = 0;
+    rx_beats                   = 0;
+    tx_beats                   = 0;
+    irq_count                  = 0;
+    hbm_peak_outstanding_reads = 0;
+
+    test                       = name;
+    cycle_limit                = limit;
+    table_bucket_bits          = buckets;
+    watchdog                   = 0;
+    $display("SUITE: start %s at cycle %0d", name, cycles);
+  endtask
 
   task automatic wait_cycles(int n);
     repeat (n) @(posedge clk);

@@ -2,7 +2,8 @@
 // hd_ref_test.svh: set-up, ring walking and checks shared by top tests
 // =============================================================================
 
-// Included in a test module after its harness instance h
+// Included in a test module after its harness instance h. In a suite the
+// test returns from ref_finish() to the suite, which starts the next test.
 
 import hd_pkg::*;
 import hd_tb_pkg::*;
@@ -109,9 +110,9 @@ task automatic ref_start(int table_bucket_bits, bit enable = 1'b1);
   h.csr_write(CSR_POLICY, cfg.policy());
 
   // Table size, read back so that the model and the block agree
-  if (h.TABLE_BUCKET_BITS != 0 && h.TABLE_BUCKET_BITS != table_bucket_bits) begin
+  if (h.table_bucket_bits != 0 && h.table_bucket_bits != table_bucket_bits) begin
     sb.error($sformatf("table of 2^%0d buckets started, harness parameter gives 2^%0d",
-                       table_bucket_bits, h.TABLE_BUCKET_BITS));
+                       table_bucket_bits, h.table_bucket_bits));
   end
   h.csr_write(CSR_TABLE_BUCKETS, 32'(table_bucket_bits));
   begin
@@ -386,5 +387,7 @@ task automatic ref_finish();
   end else begin
     $display("RESULT: FAIL %s %0d errors", h.test, sb.errors);
   end
+`ifndef HD_TOP_SUITE
   $finish;
+`endif
 endtask

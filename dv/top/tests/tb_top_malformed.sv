@@ -4,11 +4,13 @@
 
 `timescale 1ns / 1ps
 
+`include "dv/top/env/hd_tb_test.svh"
+
 module tb_top_malformed;
-  hd_tb_harness #(
+  `HD_TOP_HARNESS(#(
       .TABLE_BUCKET_BITS(10),
       .MAX_CYCLES       (4_000_000)
-  ) h ();
+  ))
 
   `include "dv/top/tests/hd_ref_test.svh"
 
@@ -159,5 +161,5 @@ hd_ref_pkt flows[6];
     ref_finish();
   endtask
 
-  initial run();
+  `HD_TOP_RUN
 endmodule

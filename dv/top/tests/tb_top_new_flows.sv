@@ -4,10 +4,12 @@
 
 `timescale 1ns / 1ps
 
+`include "dv/top/env/hd_tb_test.svh"
+
 module tb_top_new_flows;
-  hd_tb_harness #(
+  `HD_TOP_HARNESS(#(
       .MAX_CYCLES(20_000_000)
-  ) h ();
+  ))
 
   `include "dv/top/tests/hd_ref_test.svh"
   `include "dv/top/tests/hd_refuse_test.svh"
@@ -180,5 +182,5 @@ module tb_top_new_flows;
     ref_finish();
   endtask
 
-  initial run();
+  `HD_TOP_RUN
 endmodule

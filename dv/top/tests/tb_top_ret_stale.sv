@@ -21,10 +21,11 @@ module tb_top_ret_stale;
   localparam int MSS = 1000;
   localparam int BENIGN_SEGMENTS = 8;
 
-  // Release after 8 x 16 ticks of 512 ns without an acknowledgement, after
-  // the last phase, and no idle expiry within the run
+  // Release after 10 x 16 ticks of 512 ns without an acknowledgement, after
+  // the last phase, and no idle expiry within the run. The earliest release
+  // of a first-phase span comes about 20 us after the late phase ends.
   localparam int unsigned TICK = 512;
-  localparam int unsigned AGE_UNITS = 8;
+  localparam int unsigned AGE_UNITS = 10;
   localparam int unsigned EST_UNITS = 4000;
 
   hd_ref_conn stale      [STALE+LATE_STALE];
@@ -132,8 +133,17 @@ module tb_top_ret_stale;
     // Phase 2: benign bulk flows with resends, acknowledged two segments
     // behind
     benign_bulk();
-    wait_rx();
-    h.wait_cycles(2000);
+
+    // The store decides requests in the order they reach it, and a benign
+    // flow's acknowledgements wait behind its own scans for several
+    // microseconds. Every phase 2 frame must leave the block before the
+    // late appends, or the pages those acknowledgements free are still
+    // held when the first late connection asks for one.
+    settle(1000);
+    if (h.tx_frames.size() != h.rx_frames.size()) begin
+      sb.error($sformatf("%0d of %0d frames left before the late phase", h.tx_frames.size(),
+                         h.rx_frames.size()));
+    end
 
     // Phase 3: the last stale connections find the store full. They go one
     // at a time, because two appends that race for the last page may be
