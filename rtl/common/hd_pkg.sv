@@ -372,12 +372,15 @@ package hd_pkg;
   localparam int RET_EVENT_REASON_AGE = 1;
 
   // The span of a direction as the state line holds it. The acknowledgement
-  // point is scan_point - ack_distance.
+  // point is scan_point - ack_distance. scan_point ends at the last byte, and
+  // fin marks a FIN that took effect after it, which only the release record
+  // counts.
   typedef struct packed {
     logic [RET_PAGE_W-1:0] retainer;
     logic [RET_PAGE_W-1:0] scan_page;
     logic [SEQ_W-1:0]      scan_point;
     logic [RET_DIST_W-1:0] ack_distance;
+    logic                  fin;
   } hd_ret_span_t;
 
   // Spans that a RETAIN_AGE control task let go of, by direction

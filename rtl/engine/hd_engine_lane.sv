@@ -199,6 +199,7 @@ module hd_engine_lane
     LANE_SLIDE_POINT,
     LANE_RET_REQUEST,
     LANE_RET_WAIT,
+    LANE_ACK_WAIT,
     LANE_COMMIT,
     LANE_WRITE,
     LANE_COMPLETE
@@ -210,7 +211,8 @@ module hd_engine_lane
     OP_SLIDE,
     OP_EMPTY,
     OP_ACK,
-    OP_RELEASE
+    OP_RELEASE,
+    OP_UNDO
   } ret_step_e;
 
   lane_state_e                   state;
@@ -265,6 +267,10 @@ module hd_engine_lane
   logic                          need_empty;
   logic                          need_append;
   logic                          need_ack;
+  logic                          need_undo;
+  logic                          ack_pending;
+  logic                          appended;
+  logic           [   SEQ_W-1:0] job_data_seq;
   logic                          unretained;
   logic                          slid;
   logic                          job_strip;
@@ -359,13 +365,15 @@ module hd_engine_lane
   // The record holds the line before the segment and job_line the line after
   // it. A span sent to the store ends at the last byte below the scan point,
   // so a FIN that took effect is left out of its scan point and distance.
+  // Of the line before the segment, only a few fields are read here
+  /* verilator lint_off UNUSEDSIGNAL */
   hd_dir_state_t                    sender_pre;
   hd_dir_state_t                    receiver_pre;
+  /* verilator lint_on UNUSEDSIGNAL */
   hd_dir_state_t                    sender_work;
   hd_dir_state_t                    receiver_work;
   hd_dir_state_t                    sender_next;
   hd_dir_state_t                    receiver_next;
-  hd_dir_state_t                    release_state;
   logic          [  RET_DIST_W-1:0] sender_distance;
   hd_ret_span_t                     sender_span;
   hd_ret_span_t                     compare_span;
@@ -390,6 +398,7 @@ module hd_engine_lane
     span.scan_point = dir.next_seq - SEQ_W'(dir.flags.fin_seen);
     span.ack_distance = (dir.flags.fin_seen && dir.ack_distance != '0) ?
         dir.ack_distance - 1'b1 : dir.ack_distance;
+    span.fin = dir.flags.fin_seen;
     return span;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -398,7 +407,6 @@ module hd_engine_lane
   assign receiver_pre = desc_dir ? record.state_line.dir0 : record.state_line.dir1;
   assign sender_work = desc_dir ? job_line.dir1 : job_line.dir0;
   assign receiver_work = desc_dir ? job_line.dir0 : job_line.dir1;
-  assign release_state = release_dir ? record.state_line.dir1 : record.state_line.dir0;
 
   // Appends, slides and empties use the span before the segment, whose FIN
   // has not taken effect
@@ -407,11 +415,43 @@ module hd_engine_lane
           retainer: sender_work.retainer,
           scan_page: sender_work.scan_page,
           scan_point: sender_pre.next_seq,
-          ack_distance: sender_distance
+          ack_distance: sender_distance,
+          fin: 1'b0
       };
-  assign compare_span = byte_span(sender_pre);
-  assign receiver_span = byte_span(receiver_pre);
-  assign release_span = byte_span(release_state);
+
+  // An append voided by the segment store's conflict is taken back. One
+  // that stayed in an existing scan page left nothing inside the old span,
+  // so the old line stands. Otherwise the new span is emptied at its end and
+  // the direction restarts empty at its old scan point, because the store
+  // has no request that frees only the pages an append added.
+  hd_ret_span_t             undo_span;
+  logic                     undo_needed;
+  logic         [SEQ_W-1:0] undo_point;
+  logic         [SEQ_W-1:0] ack_target;
+
+  assign undo_needed = appended &&
+      (sender_pre.retainer == '0 || sender_work.scan_page != sender_pre.scan_page);
+  assign undo_span = '{
+          retainer: sender_work.retainer,
+          scan_page: sender_work.scan_page,
+          scan_point: undo_point,
+          ack_distance: sender_distance,
+          fin: 1'b0
+      };
+
+  // The record's spans are registered to take their arithmetic off the
+  // request mux. A request that uses one is built at least a cycle after the
+  // record last changed.
+  hd_ret_span_t [1:0] record_span;
+
+  always_ff @(posedge clk) begin
+    record_span[0] <= byte_span(record.state_line.dir0);
+    record_span[1] <= byte_span(record.state_line.dir1);
+  end
+
+  assign compare_span  = record_span[desc_dir];
+  assign receiver_span = record_span[!desc_dir];
+  assign release_span  = record_span[release_dir];
 
   always_comb begin
     sender_next   = sender_work;
@@ -436,10 +476,6 @@ module hd_engine_lane
       OP_EMPTY: begin
         sender_next.retainer  = '0;
         sender_next.scan_page = '0;
-      end
-      OP_ACK: begin
-        receiver_next.retainer  = ret_rsp.retainer;
-        receiver_next.scan_page = ret_rsp.scan_page;
       end
       default: ;
     endcase
@@ -540,12 +576,30 @@ module hd_engine_lane
 
   logic ret_waiting;
 
-  assign ret_waiting = state == LANE_RET_WAIT;
-  assign ret_result = ret_waiting && ret_rsp_valid;
+  assign ret_waiting = state == LANE_RET_WAIT || ack_pending;
+  assign ret_result  = state == LANE_RET_WAIT && ret_rsp_valid;
 
-  // A read-back frame, or an in-order segment that opened a run, is always
-  // delivered, so it may move the acknowledgement point or go unretained
-  assign retain_frame = delivering || run_pending;
+  // An acknowledgement in flight is the only request the lane has open, so
+  // the next answer is its own
+  logic ack_sent;
+  logic ack_result;
+
+  assign ack_sent   = state == LANE_RET_REQUEST && ret_grant && ret_step == OP_ACK;
+  assign ack_result = ack_pending && ret_rsp_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ack_pending <= 1'b0;
+    end else if (ack_sent) begin
+      ack_pending <= 1'b1;
+    end else if (ack_result) begin
+      ack_pending <= 1'b0;
+    end
+  end
+
+  // A read-back frame is always delivered, so it may move the
+  // acknowledgement point or go unretained
+  assign retain_frame = delivering;
 
   // A flow that ends gives back its retained spans
   assign closing = (record.state_line.state inside {FLOW_CLOSED, FLOW_UNTRACKED}) ||
@@ -715,7 +769,8 @@ module hd_engine_lane
                 event_valid <= 1'b1;
               end
               run_pending <= flow_rsp.status == SEGRSP_RUN;
-              state       <= flow_rsp.status == SEGRSP_CONFLICT ? LANE_VERDICT : LANE_RET_NEXT;
+              state <= (flow_rsp.status == SEGRSP_CONFLICT && !undo_needed) ? LANE_VERDICT :
+                  LANE_RET_NEXT;
             end else if (flow_rsp.status == SEGRSP_RUN) begin
               delivering <= 1'b1;
               state      <= LANE_DELIVER;
@@ -729,7 +784,14 @@ module hd_engine_lane
 
         LANE_SCAN_WAIT: begin
           if (scan_done) begin
-            state <= delivering ? LANE_READBACK_VERDICT : LANE_VERDICT;
+            state <= delivering ? LANE_READBACK_VERDICT :
+                ack_pending ? LANE_ACK_WAIT : LANE_VERDICT;
+          end
+        end
+
+        LANE_ACK_WAIT: begin
+          if (!ack_pending) begin
+            state <= LANE_VERDICT;
           end
         end
 
@@ -792,21 +854,25 @@ module hd_engine_lane
           end
         end
 
-        // Retained-store requests of the segment, one at a time: the
-        // comparison, the segment store's advance, the append and the
-        // acknowledgement
+        // Requests of the segment, one at a time: the comparison, the
+        // append, the segment store's advance and the acknowledgement. The
+        // append goes ahead of the advance, so a refused append drops the
+        // segment before any held frame is read back.
         LANE_RET_NEXT: begin
           if (need_compare) begin
             ret_step <= OP_COMPARE;
             state    <= LANE_RET_REQUEST;
-          end else if (need_advance) begin
-            flow_op <= SEGOP_ADVANCE;
-            state   <= LANE_FLOW_REQUEST;
           end else if (need_empty) begin
             ret_step <= OP_EMPTY;
             state    <= LANE_RET_REQUEST;
           end else if (need_append) begin
             ret_step <= OP_APPEND;
+            state    <= LANE_RET_REQUEST;
+          end else if (need_advance) begin
+            flow_op <= SEGOP_ADVANCE;
+            state   <= LANE_FLOW_REQUEST;
+          end else if (need_undo) begin
+            ret_step <= OP_UNDO;
             state    <= LANE_RET_REQUEST;
           end else if (need_ack) begin
             ret_step <= OP_ACK;
@@ -823,9 +889,11 @@ module hd_engine_lane
           state    <= LANE_RET_REQUEST;
         end
 
+        // The acknowledgement can't drop the segment, so its answer is
+        // awaited only before the verdict, and the scan runs meanwhile
         LANE_RET_REQUEST: begin
           if (ret_grant) begin
-            state <= LANE_RET_WAIT;
+            state <= ret_step == OP_ACK ? LANE_RET_NEXT : LANE_RET_WAIT;
           end
         end
 
@@ -849,6 +917,7 @@ module hd_engine_lane
                 end
               end
               OP_RELEASE: state <= LANE_CLOSE_CHECK;
+              OP_UNDO:    state <= LANE_VERDICT;
               default: ;
             endcase
           end
@@ -859,7 +928,8 @@ module hd_engine_lane
             state <= delivery_skip ? LANE_DELIVER :
                 (job_length != '0) ? LANE_SCAN_START : LANE_READBACK_VERDICT;
           end else begin
-            state <= (job_length != '0) ? LANE_SCAN_START : LANE_VERDICT;
+            state <= (job_length != '0) ? LANE_SCAN_START :
+                ack_pending ? LANE_ACK_WAIT : LANE_VERDICT;
           end
         end
 
@@ -983,6 +1053,9 @@ module hd_engine_lane
       need_empty <= tcp_empty && sender_pre.retainer != '0;
       need_append <= tcp_append && !tcp_drop && tcp_scan_length != '0;
       need_ack <= tcp_ack_move && !delivering && !tcp_drop && receiver_pre.retainer != '0;
+      need_undo <= 1'b0;
+      appended <= 1'b0;
+      job_data_seq <= desc_tcp.seq + SEQ_W'(desc_tcp.flags[TCP_SYN]);
       unretained <= tcp_empty;
       slid <= 1'b0;
       compare_length <= tcp_compare_length;
@@ -1012,7 +1085,8 @@ module hd_engine_lane
       if (flow_op == SEGOP_ADVANCE) begin
         need_advance <= 1'b0;
         if (flow_rsp.status == SEGRSP_CONFLICT) begin
-          job_drop <= 1'b1;
+          job_drop  <= 1'b1;
+          need_undo <= undo_needed;
         end else begin
           job_line.holder_valid <= flow_rsp.holding;
           if (!flow_rsp.holding) begin
@@ -1036,6 +1110,7 @@ module hd_engine_lane
         OP_APPEND: begin
           if (ret_rsp.outcome == RET_DONE) begin
             need_append <= 1'b0;
+            appended    <= 1'b1;
           end else if (retain_frame && (slid || ret_rsp.outcome != RET_WINDOW)) begin
             need_append <= 1'b0;
             need_empty  <= sender_work.retainer != '0;
@@ -1044,7 +1119,7 @@ module hd_engine_lane
         end
         OP_SLIDE: slid <= 1'b1;
         OP_EMPTY: need_empty <= 1'b0;
-        OP_ACK: need_ack <= 1'b0;
+        OP_UNDO: need_undo <= 1'b0;
         default: ;
       endcase
       if (ret_step == OP_COMPARE && ret_rsp.outcome != RET_EQUAL) begin
@@ -1058,7 +1133,17 @@ module hd_engine_lane
       if (ret_step == OP_APPEND && ret_rsp.outcome != RET_DONE && !retain_frame) begin
         job_drop <= 1'b1;
       end
-      if (ret_step == OP_RELEASE) begin
+      if (ret_step == OP_UNDO) begin
+        if (desc_dir) begin
+          record.state_line.dir1.retainer     <= '0;
+          record.state_line.dir1.scan_page    <= '0;
+          record.state_line.dir1.ack_distance <= '0;
+        end else begin
+          record.state_line.dir0.retainer     <= '0;
+          record.state_line.dir0.scan_page    <= '0;
+          record.state_line.dir0.ack_distance <= '0;
+        end
+      end else if (ret_step == OP_RELEASE) begin
         if (release_dir) begin
           record.state_line.dir1.retainer     <= ret_rsp.retainer;
           record.state_line.dir1.scan_page    <= ret_rsp.scan_page;
@@ -1089,15 +1174,38 @@ module hd_engine_lane
       end
     end
 
+    if (ack_sent) begin
+      need_ack <= 1'b0;
+    end
+
+    // The acknowledgement's answer can come before or after the commit
+    if (ack_result) begin
+      if (desc_dir) begin
+        job_line.dir0.retainer           <= ret_rsp.retainer;
+        job_line.dir0.scan_page          <= ret_rsp.scan_page;
+        record.state_line.dir0.retainer  <= ret_rsp.retainer;
+        record.state_line.dir0.scan_page <= ret_rsp.scan_page;
+      end else begin
+        job_line.dir1.retainer           <= ret_rsp.retainer;
+        job_line.dir1.scan_page          <= ret_rsp.scan_page;
+        record.state_line.dir1.retainer  <= ret_rsp.retainer;
+        record.state_line.dir1.scan_page <= ret_rsp.scan_page;
+      end
+    end
+
     if (state == LANE_VERDICT && job_drop) begin
       record.state_line.holder_valid <= job_line.holder_valid;
       record.state_line.holder       <= job_line.holder;
     end
 
     // Free-running: the operands have been stable for several cycles when
-    // an append's answer asks for a slide
+    // an append's answer asks for a slide, a conflict for an undo, or the
+    // sequence for its acknowledgement
     append_page <= append_end[SEQ_W-1:RET_PAGE_SHIFT];
-    slide_from  <= sender_pre.next_seq - SEQ_W'(sender_distance);
+    slide_from <= sender_pre.next_seq - SEQ_W'(sender_distance);
+    undo_point <= sender_pre.next_seq + SEQ_W'(job_length);
+    ack_target  <= receiver_pre.next_seq - ((receiver_work.flags.fin_seen &&
+        receiver_work.ack_distance == '0) ? SEQ_W'(1) : SEQ_W'(receiver_work.ack_distance));
 
     if (state == LANE_RET_SLIDE) begin
       slide_pages <= append_page - slide_from[SEQ_W-1:RET_PAGE_SHIFT] + 1'b1 -
@@ -1315,7 +1423,7 @@ module hd_engine_lane
       OP_COMPARE: begin
         ret_build.op     = RET_COMPARE;
         ret_build.span   = compare_span;
-        ret_build.seq    = desc_tcp.seq;
+        ret_build.seq    = job_data_seq;
         ret_build.length = compare_length;
         ret_build.offset = payload_start;
       end
@@ -1336,11 +1444,15 @@ module hd_engine_lane
         ret_build.span = sender_span;
         ret_build.seq  = sender_pre.next_seq;
       end
+      OP_UNDO: begin
+        ret_build.op   = RET_ACK;
+        ret_build.span = undo_span;
+        ret_build.seq  = undo_span.scan_point;
+      end
       OP_ACK: begin
-        ret_build.op = RET_ACK;
+        ret_build.op   = RET_ACK;
         ret_build.span = receiver_span;
-        ret_build.seq  = receiver_pre.next_seq - ((receiver_work.flags.fin_seen &&
-            receiver_work.ack_distance == '0) ? SEQ_W'(1) : SEQ_W'(receiver_work.ack_distance));
+        ret_build.seq  = ack_target;
       end
       default: begin
         ret_build.op   = RET_RELEASE;

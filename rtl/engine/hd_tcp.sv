@@ -172,6 +172,7 @@ module hd_tcp
   logic           [ SEQ_W-1:0] s1_old_offset;
   logic                        s1_handshake_ack;
   logic                        s1_handshake_seq;
+  logic                        s1_syn_resend;
   logic                        s1_acks_receiver;
   logic           [      31:0] s1_packets;
 
@@ -216,6 +217,7 @@ module hd_tcp
       s1_old_offset <= sender.next_seq + ~sender.isn;
       s1_handshake_ack <= (s0_ack - receiver.isn) == ONE;
       s1_handshake_seq <= (s0_seq - sender.isn) == ONE;
+      s1_syn_resend <= s0_seq == sender.isn;
       s1_acks_receiver <= s0_ack == receiver.next_seq;
       s1_packets <= sender.packets + 32'd1;
     end
@@ -429,7 +431,21 @@ module hd_tcp
         next_sender.flags.rst_seen = 1'b1;
       end
     end else if (flag_syn) begin
-      // A repeated SYN never moves the scan point
+      // A repeated SYN never moves the scan point. A resend of the first
+      // SYN's payload is compared with the retained copy where the span
+      // still holds it, and any other SYN payload is stripped, so no
+      // unchecked byte leaves.
+      if (has_data) begin
+        if (!s1_syn_resend || below_ack || end_above) begin
+          strip                 = 1'b1;
+          next_sender.packets   = s1_sender.packets;
+          next_sender.tcp_flags = s1_sender.tcp_flags;
+        end else begin
+          compare        = 1'b1;
+          compare_length = s1_length;
+          retransmit     = 1'b1;
+        end
+      end
     end else if (flag_ack && s1_receiver.flags.isn_valid && !s1_ack_scan_diff[SEQ_W-1] &&
                  s1_ack_scan_diff != '0) begin
       // Acknowledges bytes that were never forwarded

@@ -25,6 +25,14 @@ module hd_engine_tb
   longint cycle = 0;
   int errors = 0;
 
+  // Rate mode: every ready is high, descriptor and frame reads answer after
+  // RATE_READ cycles, and the retained store after rate_append cycles for an
+  // append and rate_other for any other request
+  localparam int RATE_READ = 4;
+  bit rate_mode = 1'b0;
+  int rate_append = 0;
+  int rate_other = 0;
+
   always #1 clk = !clk;
 
   always @(posedge clk) begin
@@ -272,16 +280,16 @@ module hd_engine_tb
   frame_rsp_t frame_queue[$];
 
   always @(posedge clk) begin
-    desc_bus.req_ready  <= rst_n && ($urandom_range(0, 3) != 0);
-    frame_bus.req_ready <= rst_n && ($urandom_range(0, 3) != 0);
+    desc_bus.req_ready  <= rst_n && (rate_mode || $urandom_range(0, 3) != 0);
+    frame_bus.req_ready <= rst_n && (rate_mode || $urandom_range(0, 3) != 0);
     desc_bus.rsp_valid  <= 1'b0;
     frame_bus.rsp_valid <= 1'b0;
     if (rst_n && desc_bus.req_valid && desc_bus.req_ready) begin
-      desc_queue.push_back('{due: cycle + $urandom_range(1, 6), desc: descs[desc_bus.req_handle],
-                           handle: desc_bus.req_handle});
+      desc_queue.push_back('{due: cycle + (rate_mode ? RATE_READ : $urandom_range(1, 6)),
+                           desc: descs[desc_bus.req_handle], handle: desc_bus.req_handle});
     end
     if (rst_n && frame_bus.req_valid && frame_bus.req_ready) begin
-      frame_queue.push_back('{due: cycle + $urandom_range(1, 8),
+      frame_queue.push_back('{due: cycle + (rate_mode ? RATE_READ : $urandom_range(1, 8)),
                             data: page_beats[frame_bus.req_page][frame_bus.req_beat],
                             next: page_next[frame_bus.req_page]});
     end
@@ -476,6 +484,7 @@ module hd_engine_tb
     span.scan_point = d.next_seq - 32'(d.flags.fin_seen);
     span.ack_distance = (d.flags.fin_seen && d.ack_distance != 0) ? d.ack_distance - 1 :
         d.ack_distance;
+    span.fin = d.flags.fin_seen;
     return span;
   endfunction
 
@@ -615,6 +624,32 @@ module hd_engine_tb
     end
   endfunction
 
+  // Takes back an append whose segment the segment store then dropped
+  function automatic void model_undo(int flow_cell, int dir, hd_dir_state_t old,
+                                     hd_dir_state_t after, int length, bit fin_now);
+    logic [31:0] stop = old.next_seq + length;
+    hd_ret_span_t span = span_of(after);
+    byte none[$];
+    if (old.retainer != 0 && after.scan_page == old.scan_page) begin
+      for (int i = 0; i < length; i++) retained[flow_cell][dir].delete(old.next_seq + i);
+      return;
+    end
+    span.scan_point = stop;
+    span.ack_distance = after.ack_distance - RET_DIST_W'(fin_now);
+    span.fin = 1'b0;
+    ret_push(flow_cell, RET_ACK, stop, 0, span, RET_DONE, '0, '0, '0, none);
+    retained[flow_cell][dir].delete();
+    if (dir) begin
+      model_rec[flow_cell].state_line.dir1.retainer     = '0;
+      model_rec[flow_cell].state_line.dir1.scan_page    = '0;
+      model_rec[flow_cell].state_line.dir1.ack_distance = '0;
+    end else begin
+      model_rec[flow_cell].state_line.dir0.retainer     = '0;
+      model_rec[flow_cell].state_line.dir0.scan_page    = '0;
+      model_rec[flow_cell].state_line.dir0.ack_distance = '0;
+    end
+  endfunction
+
   // A flow that ends gives back each retained span
   function automatic void model_ret_release(int flow_cell);
     hd_state_line_t line = model_rec[flow_cell].state_line;
@@ -708,8 +743,28 @@ module hd_engine_tb
         line.state = FLOW_CLOSED;
         s.flags.rst_seen = 1;
       end
-    end else
-    if (f[TCP_SYN]) begin
+    end else if (f[TCP_SYN]) begin
+      // A resend of the first SYN's payload is compared where the span holds
+      // it, and any other repeated SYN payload is stripped
+      if (len != 0) begin
+        bit below_ack = sdiff(dseq, s.next_seq - s.ack_distance) < 0;
+        bit past_scan = sdiff(dseq + len, s.next_seq) > 0;
+        if (desc.tcp.seq != s.isn || below_ack || past_scan) begin
+          model_strip = 1;
+          s = s_old;
+        end else begin
+          hd_ret_outcome_e outcome = model_compare(flow_cell, dir, s_old, dseq, len, payload);
+          if (outcome == RET_DIFFER) begin
+            expect_events++;
+            expect_alerts.push_back(ALERT_CONFLICT);
+          end else if (outcome == RET_ERROR) begin
+            expect_events++;
+            expect_alerts.push_back(ALERT_GAP);
+          end
+          if (!(outcome inside {RET_EQUAL, RET_ERROR})) return VERDICT_DROP;
+          expect_retx++;
+        end
+      end
     end else if (f[TCP_ACK] && r.flags.isn_valid && sdiff(desc.tcp.ack, r.next_seq) > 0) begin
       // Acknowledges bytes that were never forwarded
       drop = 1;
@@ -786,7 +841,14 @@ module hd_engine_tb
         in_order = 1;
         fin_now  = 1;
       end
-      // An in-order segment of a flow with a holder asks the store first
+      // The new bytes go to the retained store ahead of the segment store's
+      // advance, so a refusal drops the segment before any read-back
+      if (scan_bytes.size() != 0) begin
+        if (!model_append(flow_cell, dir, s_old, s, scan_bytes, 0, fin_now)) return VERDICT_DROP;
+      end
+      // An in-order segment of a flow with a holder then asks the segment
+      // store. A conflict takes the append back: the old span stands when
+      // the append stayed in its scan page, and is emptied otherwise.
       if (in_order && line.holder_valid) begin
         flow_item plan = next_flow(flow_cell, SEGOP_ADVANCE);
         expect_flow_req[flow_cell].push_back('{op: SEGOP_ADVANCE, holder_valid: 1'b1,
@@ -795,20 +857,14 @@ module hd_engine_tb
         if (plan.status == SEGRSP_CONFLICT) begin
           expect_events++;
           expect_alerts.push_back(ALERT_CONFLICT);
+          if (scan_bytes.size() != 0) begin
+            model_undo(flow_cell, dir, s_old, s, scan_bytes.size(), fin_now);
+          end
           return VERDICT_DROP;
         end
         line.holder_valid = plan.holding;
         if (!plan.holding) line.holder = '0;
         if (plan.status == SEGRSP_RUN) model_run = plan;
-      end
-      // The new bytes go to the retained store; a refusal drops the segment
-      // but keeps the holder that the segment store answered
-      if (scan_bytes.size() != 0) begin
-        if (!model_append(flow_cell, dir, s_old, s, scan_bytes, model_run != null, fin_now)) begin
-          model_rec[flow_cell].state_line.holder_valid = line.holder_valid;
-          model_rec[flow_cell].state_line.holder = line.holder;
-          return VERDICT_DROP;
-        end
       end
       if (fin_now) stream_off[flow_cell][dir] += 1;
       if (32'(s.next_seq - s.isn - 32'd1) < 32'(old_off)) s.wrap++;
@@ -1230,9 +1286,9 @@ module hd_engine_tb
   logic      [127:0] block_words       [    $];
 
   always @(posedge clk) begin
-    cpl_bus.ready   <= rst_n && ($urandom_range(0, 3) != 0);
-    hit_bus.ready   <= rst_n && ($urandom_range(0, 4) != 0);
-    event_bus.ready <= rst_n && ($urandom_range(0, 2) != 0);
+    cpl_bus.ready   <= rst_n && (rate_mode || $urandom_range(0, 3) != 0);
+    hit_bus.ready   <= rst_n && (rate_mode || $urandom_range(0, 4) != 0);
+    event_bus.ready <= rst_n && (rate_mode || $urandom_range(0, 2) != 0);
     if (rst_n) begin
       got_oow += int'(stat_out_of_window);
       got_retx += int'(stat_retransmit);
@@ -1584,6 +1640,7 @@ module hd_engine_tb
 
   function automatic void check_ret_req(hd_ret_req_t q);
     int flow_cell = q.cell_index;
+    int delay;
     ret_item_t want;
     if (ret_plan[flow_cell].size() == 0) begin
       $display("ERROR: ", "unexpected retained-store request %p", q);
@@ -1619,12 +1676,14 @@ module hd_engine_tb
       errors++;
     end
     ret_open[flow_cell]++;
-    ret_due.push_back('{due: cycle + $urandom_range(2, 40), rsp: want.rsp, handle: q.handle,
+    if (rate_mode) delay = (want.op == RET_APPEND) ? rate_append : rate_other;
+    else delay = $urandom_range(2, 40);
+    ret_due.push_back('{due: cycle + delay, rsp: want.rsp, handle: q.handle,
                       frame: want.op inside {RET_APPEND, RET_COMPARE}});
   endfunction
 
   always @(posedge clk) begin
-    ret_bus.req_ready <= rst_n && ($urandom_range(0, 2) != 0);
+    ret_bus.req_ready <= rst_n && (rate_mode || $urandom_range(0, 2) != 0);
     ret_bus.rsp_valid <= 1'b0;
     if (rst_n) begin
       got_ack_ahead += int'(stat_ack_ahead);
@@ -2533,6 +2592,306 @@ module hd_engine_tb
     check_record(14);
   endtask
 
+  // In-order segments of a holding flow: the append is decided before the
+  // segment store's advance, so a refused append leaves the held frames held,
+  // and a conflict after the append takes the append back
+  task automatic scenario_ret_hold();
+    int flow_cell = 5;
+    byte stream[$];
+    byte part[$];
+    flow_item run;
+    logic [31:0] a = 32'h2000_0000;
+    logic [31:0] b = 32'h2100_0000;
+    cfg.retain_window = RET_WINDOW_W'(2);
+    model_start(flow_cell, established_record(flow_cell, a, b));
+    deliver(flow_cell, CTX_FROM_HBM, model_rec[flow_cell], 1, 55);
+    append_random(stream, 14000, "xyz");
+    place(stream, 5990, "evil");
+    place(stream, 7010, "cat");
+    place(stream, 12390, "attack");
+
+    // Two pages of span, then a held frame past a hole
+    for (int at = 0; at < 6000; at += 1000) begin
+      send_part(flow_cell, 0, a + 1 + at, b + 1, stream, at, 1000);
+    end
+    plan_hold(flow_cell, HOLD_HELD, 3);
+    send_part(flow_cell, 0, a + 1 + 7000, b + 1, stream, 7000, 600);
+
+    // Past RETAIN_WINDOW: dropped with no advance; taken once the point moves
+    send_part(flow_cell, 0, a + 1 + 6000, b + 1, stream, 6000, 2500);
+    wait_quiet();
+    send_empty(flow_cell, 1, b + 1, a + 1 + 4096);
+    run = plan_flow(flow_cell, SEGRSP_RUN, 0);
+    slice(stream, 7000, 600, part);
+    plan_frame(run, 0, a + 1 + 7000, part, 0);
+    plan_end(run, 0);
+    send_part(flow_cell, 0, a + 1 + 6000, b + 1, stream, 6000, 1000);
+    wait_quiet();
+
+    // No page free: dropped with no advance, then taken on the retransmission
+    plan_hold(flow_cell, HOLD_HELD, 4);
+    send_part(flow_cell, 0, a + 1 + 8000, b + 1, stream, 8000, 400);
+    ret_force[flow_cell].push_back(RET_FULL);
+    send_part(flow_cell, 0, a + 1 + 7600, b + 1, stream, 7600, 400);
+    wait_quiet();
+    run = plan_flow(flow_cell, SEGRSP_RUN, 0);
+    slice(stream, 8000, 400, part);
+    plan_frame(run, 0, a + 1 + 8000, part, 0);
+    plan_end(run, 0);
+    send_part(flow_cell, 0, a + 1 + 7600, b + 1, stream, 7600, 400);
+    wait_quiet();
+
+    // A conflict after an append within the scan page keeps the old span
+    plan_hold(flow_cell, HOLD_HELD, 6);
+    send_part(flow_cell, 0, a + 1 + 9000, b + 1, stream, 9000, 200);
+    void'(plan_flow(flow_cell, SEGRSP_CONFLICT, 1));
+    send_part(flow_cell, 0, a + 1 + 8400, b + 1, stream, 8400, 600);
+    wait_quiet();
+    check_record(flow_cell);
+    run = plan_flow(flow_cell, SEGRSP_RUN, 0);
+    slice(stream, 9000, 200, part);
+    plan_frame(run, 0, a + 1 + 9000, part, 0);
+    plan_end(run, 0);
+    send_part(flow_cell, 0, a + 1 + 8400, b + 1, stream, 8400, 600);
+    send_part(flow_cell, 0, a + 1 + 8500, b + 1, stream, 8500, 100);
+    wait_quiet();
+
+    // One that crossed into a new page empties the span at the old scan
+    // point, after which the old bytes are stripped
+    send_empty(flow_cell, 1, b + 1, a + 1 + 9100);
+    plan_hold(flow_cell, HOLD_HELD, 7);
+    send_part(flow_cell, 0, a + 1 + 12400, b + 1, stream, 12400, 200);
+    void'(plan_flow(flow_cell, SEGRSP_CONFLICT, 1));
+    send_part(flow_cell, 0, a + 1 + 9200, b + 1, stream, 9200, 3200);
+    wait_quiet();
+    check_record(flow_cell);
+    send_part(flow_cell, 0, a + 1 + 9150, b + 1, stream, 9150, 50);
+    run = plan_flow(flow_cell, SEGRSP_RUN, 0);
+    slice(stream, 12400, 200, part);
+    plan_frame(run, 0, a + 1 + 12400, part, 0);
+    plan_end(run, 0);
+    send_part(flow_cell, 0, a + 1 + 9200, b + 1, stream, 9200, 3200);
+    wait_quiet();
+
+    // One that opened the span empties it again
+    send_empty(flow_cell, 1, b + 1, a + 1 + 12600);
+    plan_hold(flow_cell, HOLD_HELD, 8);
+    send_part(flow_cell, 0, a + 1 + 13000, b + 1, stream, 13000, 100);
+    void'(plan_flow(flow_cell, SEGRSP_CONFLICT, 1));
+    send_part(flow_cell, 0, a + 1 + 12600, b + 1, stream, 12600, 400);
+    wait_quiet();
+    check_record(flow_cell);
+    run = plan_flow(flow_cell, SEGRSP_RUN, 0);
+    slice(stream, 13000, 100, part);
+    plan_frame(run, 0, a + 1 + 13000, part, 0);
+    plan_end(run, 0);
+    send_part(flow_cell, 0, a + 1 + 12600, b + 1, stream, 12600, 400);
+    wait_quiet();
+    if (expect_window_drops != 1 || expect_full_drops != 1) begin
+      $display("ERROR: ",
+               "scenario expected one window drop and one full drop, model has %0d and %0d",
+               expect_window_drops, expect_full_drops);
+      errors++;
+    end
+    check_hits(flow_cell);
+    check_record(flow_cell);
+  endtask
+
+  // SYN payloads: the first is scanned and not retained, so its resend is
+  // stripped. A repeated SYN's payload is compared where the span holds its
+  // bytes and stripped otherwise.
+  task automatic scenario_ret_syn();
+    int handle;
+    byte stream[$];
+    byte part[$];
+    byte none[$];
+    hd_snapshot_t rsp;
+    logic [31:0] a = 32'h3000_0000;
+    logic [31:0] b = 32'h3100_0000;
+    append_random(stream, 1000, "xyz");
+    place(stream, 4, "evil");
+
+    // SYN with data that the responder does not take
+    model_start(11, base_record(11));
+    deliver(11, CTX_FRESH, model_rec[11]);
+    slice(stream, 0, 20, part);
+    send_segment(11, 0, a, 0, 8'h02, part, 1, 65535, 1, handle);
+    send_segment(11, 1, b, a + 1, 8'h12, none, 1, 65535, 1, handle);
+    send_segment(11, 0, a + 1, b + 1, 8'h10, none, 1, 65535, 1, handle);
+    send_segment(11, 0, a + 1, b + 1, 8'h18, part, 1, 65535, 1, handle);
+    send_segment(11, 0, a, 0, 8'h02, part, 1, 65535, 1, handle);
+    wait_quiet();
+    snapshot(11, rsp);
+    if (rsp.record.state_line.dir0.retainer != 0 || rsp.record.state_line.dir0.next_seq != a + 21) begin
+      $display("ERROR: ", "SYN payload: retainer %0d, scan point %h",
+               rsp.record.state_line.dir0.retainer, rsp.record.state_line.dir0.next_seq);
+      errors++;
+    end
+    check_hits(11);
+    check_record(11);
+
+    // A handshake without data, then data and repeated SYNs over it
+    model_start(13, base_record(13));
+    deliver(13, CTX_FRESH, model_rec[13]);
+    send_segment(13, 0, a, 0, 8'h02, none, 1, 65535, 1, handle);
+    send_segment(13, 1, b, a + 1, 8'h12, none, 1, 65535, 1, handle);
+    send_segment(13, 0, a + 1, b + 1, 8'h10, none, 1, 65535, 1, handle);
+    send_part(13, 0, a + 1, b + 1, stream, 0, 400);
+    slice(stream, 0, 300, part);
+    send_segment(13, 0, a, 0, 8'h02, part, 1, 65535, 1, handle);
+    part[100] = part[100] ^ 8'h20;
+    send_segment(13, 0, a, 0, 8'h02, part, 1, 65535, 1, handle);
+    slice(stream, 0, 500, part);
+    send_segment(13, 0, a, 0, 8'h02, part, 1, 65535, 1, handle);
+    slice(stream, 5, 100, part);
+    send_segment(13, 0, a + 5, 0, 8'h02, part, 1, 65535, 1, handle);
+    wait_quiet();
+
+    // After the acknowledgement the repeated SYN is stripped
+    send_empty(13, 1, b + 1, a + 201);
+    slice(stream, 0, 300, part);
+    send_segment(13, 0, a, 0, 8'h02, part, 1, 65535, 1, handle);
+    wait_quiet();
+    check_hits(13);
+    check_record(13);
+  endtask
+
+  // A span whose only unacknowledged sequence number is a FIN holds no
+  // retainer, and an aged span names its FIN
+  task automatic scenario_ret_fin();
+    byte stream[$];
+    hd_snapshot_t rsp;
+    logic [31:0] a = 32'h4000_0000;
+    logic [31:0] b = 32'h4100_0000;
+    append_random(stream, 2000, "xyz");
+
+    // Data with the FIN, acknowledged up to the FIN and then past it
+    model_start(15, established_record(15, a, b));
+    deliver(15, CTX_FROM_HBM, model_rec[15], 1, 150);
+    send_part(15, 0, a + 1, b + 1, stream, 0, 500, 8'h19);
+    send_empty(15, 1, b + 1, a + 1 + 500);
+    wait_quiet();
+    snapshot(15, rsp);
+    if (rsp.record.state_line.dir0.retainer != 0 || rsp.record.state_line.dir0.ack_distance != 1 ||
+        rsp.record.state_line.dir0.next_seq != a + 502) begin
+      $display("ERROR: ", "FIN left unacknowledged: retainer %0d, distance %0d, scan point %h",
+               rsp.record.state_line.dir0.retainer, rsp.record.state_line.dir0.ack_distance,
+               rsp.record.state_line.dir0.next_seq);
+      errors++;
+    end
+    check_record(15);
+
+    // Data, then the FIN alone, acknowledged in part, then up to the FIN
+    send_part(15, 1, b + 1, a + 1 + 501, stream, 500, 700);
+    send_empty(15, 1, b + 1 + 700, a + 1 + 501, 8'h11);
+    send_empty(15, 0, a + 1 + 501, b + 1 + 300);
+    wait_quiet();
+    check_record(15);
+    send_empty(15, 0, a + 1 + 501, b + 1 + 700);
+    wait_quiet();
+    snapshot(15, rsp);
+    if (rsp.record.state_line.dir1.retainer != 0 || rsp.record.state_line.dir1.ack_distance != 1) begin
+      $display("ERROR: ", "FIN alone left unacknowledged: retainer %0d, distance %0d",
+               rsp.record.state_line.dir1.retainer, rsp.record.state_line.dir1.ack_distance);
+      errors++;
+    end
+    check_record(15);
+
+    // RETAIN_AGE on a span that ends in a FIN: the completion names the FIN
+    cfg.retain_age = RET_TICK_W'(2);
+    model_start(14, established_record(14, a, b));
+    deliver(14, CTX_FROM_HBM, model_rec[14], 1, 140);
+    send_part(14, 0, a + 1, b + 1, stream, 0, 800);
+    send_empty(14, 0, a + 1 + 800, b + 1, 8'h11);
+    send_empty(14, 1, b + 1, a + 1 + 100);
+    wait_quiet();
+    ret_tick = ret_tick + RET_TICK_W'(2);
+    model_ret_age(14, 41);
+    if (!expect_ret_done[41].released[0] || !expect_ret_done[41].span[0].fin ||
+        expect_ret_done[41].span[0].scan_point != a + 801) begin
+      $display("ERROR: ", "aged span with a FIN: %p", expect_ret_done[41]);
+      errors++;
+    end
+    send_task(14, TASK_RET_AGE, 41);
+    wait_quiet();
+    check_record(14);
+  endtask
+
+  // Lane rate at 64 B frames carrying 10 bytes each, on 16 flows, with and
+  // without an acknowledgement request per frame. Every frame carries new
+  // bytes, and in both directions each acknowledges all the other's bytes.
+  int rate_at[CELLS][2];
+
+  task automatic rate_phase(string name, bit both, output real per_cycle);
+    localparam int FRAMES_PER_CELL = 40;
+    localparam int PAYLOAD = 10;
+    int handle;
+    int first_completed;
+    longint start;
+    byte part[$];
+    first_completed = completed;
+    start = cycle;
+    for (int k = 0; k < FRAMES_PER_CELL; k++) begin
+      for (int c = 0; c < CELLS; c++) begin
+        bit d = both ? k[0] : 1'b0;
+        logic [31:0] isn[2] = '{
+            32'h1000_0000 + 32'(c) * 32'h0100_0000,
+            32'h8000_0000 + 32'(c) * 32'h0100_0000
+        };
+        part.delete();
+        append_random(part, PAYLOAD, "xyz");
+        send_segment(c, d, isn[d] + 1 + 32'(rate_at[c][d]), isn[!d] + 1 + 32'(rate_at[c][!d]),
+                     8'h18, part, 1, 65535, 1, handle);
+        rate_at[c][d] += PAYLOAD;
+      end
+    end
+    while (completed - first_completed < FRAMES_PER_CELL * CELLS) @(posedge clk);
+    per_cycle = real'(FRAMES_PER_CELL * CELLS) / real'(cycle - start);
+    $display(
+        "RATE %s: %0d frames in %0d cycles, %0.4f per cycle per engine, %0.1f cycles per frame per lane",
+        name, FRAMES_PER_CELL * CELLS, cycle - start, per_cycle, 2.0 / per_cycle);
+  endtask
+
+  task automatic scenario_ret_rate();
+    // 148.8 Mpps at 425 MHz over 20 engines
+    real need = 148.8 / 425.0 / 20.0;
+    real got;
+    int latency[2][2] = '{'{12, 4}, '{40, 40}};
+    rate_mode = 1'b1;
+    for (int c = 0; c < CELLS; c++) begin
+      rate_at[c] = '{0, 0};
+      model_start(c, established_record(
+                  c, 32'h1000_0000 + 32'(c) * 32'h0100_0000, 32'h8000_0000 + 32'(c) * 32'h0100_0000
+                  ));
+      deliver(c, CTX_FROM_HBM, model_rec[c], 1, 200 + c);
+    end
+    wait_quiet();
+    for (int l = 0; l < 2; l++) begin
+      rate_append = latency[l][0];
+      rate_other  = latency[l][1];
+      for (int both = 0; both < 2; both++) begin
+        string name = $sformatf(
+            "%s, append after %0d cycles, acknowledgement after %0d",
+            both ? "both directions" : "one direction",
+            rate_append,
+            rate_other
+        );
+        rate_phase(name, both[0], got);
+        if (got < need) begin
+          $display("ERROR: ", "%s: %0.4f frames per cycle per engine, need %0.4f", name, got, need);
+          errors++;
+        end
+        wait_quiet();
+      end
+    end
+    if (expect_stripped != 0 || expect_retx != 0) begin
+      $display("ERROR: ", "rate frames were stripped (%0d) or compared (%0d)", expect_stripped,
+               expect_retx);
+      errors++;
+    end
+    for (int c = 0; c < CELLS; c++) check_record(c);
+  endtask
+
   task automatic scenario_expiry_rejoin();
     hd_snapshot_t first;
     hd_snapshot_t second;
@@ -3136,6 +3495,10 @@ module hd_engine_tb
       "ret_window":    scenario_ret_window();
       "ret_wrap":      scenario_ret_wrap();
       "ret_teardown":  scenario_ret_teardown();
+      "ret_hold":      scenario_ret_hold();
+      "ret_syn":       scenario_ret_syn();
+      "ret_fin":       scenario_ret_fin();
+      "ret_rate":      scenario_ret_rate();
       default: begin
         $display("ERROR: ", "unknown scenario %s", TEST);
         errors++;
