@@ -42,11 +42,12 @@ module hd_seg_cmp
   localparam int BYTE_W = $clog2(BEAT_BYTES);
   localparam int COUNT_W = LEN_W + 1;
 
-  typedef enum logic [1:0] {
-    CMP_IDLE   = 2'd0,
-    CMP_SEEK   = 2'd1,
-    CMP_STREAM = 2'd2,
-    CMP_FREE   = 2'd3
+  typedef enum logic [2:0] {
+    CMP_IDLE   = 3'd0,
+    CMP_SEEK   = 3'd1,
+    CMP_STREAM = 3'd2,
+    CMP_FREE   = 3'd3,
+    CMP_LOAD   = 3'd4
   } cmp_state_e;
 
   function automatic logic [DATA_W-1:0] window(logic [DATA_W-1:0] high, logic [DATA_W-1:0] low,
@@ -87,14 +88,27 @@ module hd_seg_cmp
   logic       [ POSITION_W-1:0]                   segment_position;
   logic       [ POSITION_W-1:0]                   held_position;
 
+  // The job is registered before its positions and count are worked out,
+  // because the job select and the segment's end in hd_seg_pair ran into
+  // these subtractions within one cycle
+  seg_cmp_t                                       job_held;
+
   assign job_ready = state == CMP_IDLE;
+
+  always_ff @(posedge clk) begin
+    if (state == CMP_IDLE && job_valid) begin
+      job_held <= job;
+    end
+  end
+
   // The held frame starts inside the segment, so the distance fits a length
-  assign distance = job.held_seq - job.segment_seq;
+  assign distance = job_held.held_seq - job_held.segment_seq;
   assign delta = distance[POSITION_W-1:0];
-  assign reach = job.segment_end - job.held_seq;
-  assign count = (reach > SEQ_W'(job.held_length)) ? COUNT_W'(job.held_length) : COUNT_W'(reach);
-  assign segment_position = POSITION_W'(job.segment_offset) + delta;
-  assign held_position = POSITION_W'(job.held_offset);
+  assign reach = job_held.segment_end - job_held.held_seq;
+  assign count = (reach > SEQ_W'(job_held.held_length)) ? COUNT_W'(job_held.held_length) :
+      COUNT_W'(reach);
+  assign segment_position = POSITION_W'(job_held.segment_offset) + delta;
+  assign held_position = POSITION_W'(job_held.held_offset);
 
   // ---------------------------------------------------------------------------
   // Reads
@@ -188,11 +202,14 @@ module hd_seg_cmp
       case (state)
         CMP_IDLE: begin
           if (job_valid) begin
-            state      <= (count == '0) ? CMP_FREE : CMP_SEEK;
-            low_valid  <= '0;
-            high_valid <= '0;
-            differs    <= 1'b0;
+            state <= CMP_LOAD;
           end
+        end
+        CMP_LOAD: begin
+          state      <= (count == '0) ? CMP_FREE : CMP_SEEK;
+          low_valid  <= '0;
+          high_valid <= '0;
+          differs    <= 1'b0;
         end
         CMP_SEEK: begin
           if (rsp_valid && page_index[outstanding_side] == target_page[outstanding_side] &&
@@ -225,14 +242,14 @@ module hd_seg_cmp
   end
 
   always_ff @(posedge clk) begin
-    if (state == CMP_IDLE && job_valid) begin
-      slot           <= job.slot;
-      keep           <= job.keep;
-      held_handle    <= job.held_handle;
+    if (state == CMP_LOAD) begin
+      slot           <= job_held.slot;
+      keep           <= job_held.keep;
+      held_handle    <= job_held.held_handle;
       remaining      <= count;
       seek_side      <= 1'b0;
-      page[0]        <= job.segment_handle[PAGE_W-1:0];
-      page[1]        <= job.held_handle[PAGE_W-1:0];
+      page[0]        <= job_held.segment_handle[PAGE_W-1:0];
+      page[1]        <= job_held.held_handle[PAGE_W-1:0];
       page_index     <= '0;
       target_page[0] <= PAGE_INDEX_W'(segment_position >> $clog2(PAGE_BYTES));
       target_page[1] <= PAGE_INDEX_W'(held_position >> $clog2(PAGE_BYTES));

@@ -170,6 +170,38 @@ module hd_seg_commit
   );
 
   assign touch_next = touch_first + 1'b1;
+
+  // Joined run lengths and sums for every touched run that could come first,
+  // formed before the select by the first touched run, because the select
+  // and the subtraction in series missed the clock
+  logic [RUNS-1:0][      RUN_LEN_W-1:0] join_length;
+  logic [RUNS-1:0][      RUN_LEN_W-1:0] join_last;
+  logic [RUNS-1:0][      RUN_LEN_W-1:0] front_length;
+  logic [RUNS-1:0][      RUN_LEN_W-1:0] front_last;
+  logic [RUNS-1:0][      RUN_LEN_W-1:0] back_length;
+  logic [RUNS-1:0][      RUN_LEN_W-1:0] back_last;
+  logic [RUNS-1:0][HOLDER_CHUNKS_W-1:0] join_chunks;
+  logic [RUNS-1:0][HOLDER_CHUNKS_W-1:0] single_chunks;
+  logic [RUNS-1:0][       FRAMES_W-1:0] join_frames;
+  logic [RUNS-1:0][       FRAMES_W-1:0] single_frames;
+
+  always_comb begin
+    for (int run = 0; run < RUNS; run++) begin
+      join_length[run] = RUN_LEN_W'(s3.reach[(run+1)%RUNS] - s3.run_start[run]);
+      join_last[run] = RUN_LEN_W'(s3.run_last[(run+1)%RUNS] - s3.run_start[run]);
+      front_length[run] = RUN_LEN_W'(s3.reach[run] - s3.start);
+      front_last[run] = RUN_LEN_W'(s3.run_last[run] - s3.start);
+      back_length[run] = RUN_LEN_W'(s3.reach[run] - s3.run_start[run]);
+      back_last[run] = RUN_LEN_W'(s3.start - s3.run_start[run]);
+      join_chunks[run] = s3.entry.runs[run].chunks + s3.entry.runs[(run+1)%RUNS].chunks +
+          HOLDER_CHUNKS_W'(s3.frame_chunks);
+      single_chunks[run] = s3.entry.runs[run].chunks + HOLDER_CHUNKS_W'(s3.frame_chunks);
+      join_frames[run] = frames_add((FRAMES_W + 1)'(s3.entry.runs[run].frames) +
+          (FRAMES_W + 1)'(s3.entry.runs[(run+1)%RUNS].frames) + 1'b1);
+      single_frames[run] = frames_add((FRAMES_W + 1)'(s3.entry.runs[run].frames) + 1'b1);
+    end
+  end
+
   assign fresh = !s3.op.holder_valid || !s3.owned;
   // Holds are issued only with copy and move room, and the room leaves a
   // place for every op in flight, so the queues are not checked again here
@@ -219,13 +251,11 @@ module hd_seg_commit
         end else if (touch_count == (RUN_W + 1)'(2)) begin
           mode = MODE_JOIN;
           joined = s3.entry.runs[touch_first];
-          joined.length = RUN_LEN_W'(s3.reach[touch_next] - s3.run_start[touch_first]);
-          joined.last_offset = RUN_LEN_W'(s3.run_last[touch_next] - s3.run_start[touch_first]);
+          joined.length = join_length[touch_first];
+          joined.last_offset = join_last[touch_first];
           joined.last = s3.entry.runs[touch_next].last;
-          joined.frames = frames_add((FRAMES_W + 1)'(s3.entry.runs[touch_first].frames) +
-              (FRAMES_W + 1)'(s3.entry.runs[touch_next].frames) + 1'b1);
-          joined.chunks = s3.entry.runs[touch_first].chunks + s3.entry.runs[touch_next].chunks +
-              HOLDER_CHUNKS_W'(s3.frame_chunks);
+          joined.frames = join_frames[touch_first];
+          joined.chunks = join_chunks[touch_first];
           link_valid = 1'b1;
           link_from = s3.entry.runs[touch_first].last;
           record_next_valid = 1'b1;
@@ -234,19 +264,19 @@ module hd_seg_commit
           mode = MODE_FRONT;
           joined = s3.entry.runs[touch_first];
           joined.start = s3.op.seq;
-          joined.length = RUN_LEN_W'(s3.reach[touch_first] - s3.start);
-          joined.last_offset = RUN_LEN_W'(s3.run_last[touch_first] - s3.start);
-          joined.frames = frames_add((FRAMES_W + 1)'(s3.entry.runs[touch_first].frames) + 1'b1);
-          joined.chunks = s3.entry.runs[touch_first].chunks + HOLDER_CHUNKS_W'(s3.frame_chunks);
+          joined.length = front_length[touch_first];
+          joined.last_offset = front_last[touch_first];
+          joined.frames = single_frames[touch_first];
+          joined.chunks = single_chunks[touch_first];
           record_next_valid = 1'b1;
           record_next = s3.entry.runs[touch_first].first;
         end else begin
           mode = MODE_BACK;
           joined = s3.entry.runs[touch_first];
-          joined.length = RUN_LEN_W'(s3.reach[touch_first] - s3.run_start[touch_first]);
-          joined.last_offset = RUN_LEN_W'(s3.start - s3.run_start[touch_first]);
-          joined.frames = frames_add((FRAMES_W + 1)'(s3.entry.runs[touch_first].frames) + 1'b1);
-          joined.chunks = s3.entry.runs[touch_first].chunks + HOLDER_CHUNKS_W'(s3.frame_chunks);
+          joined.length = back_length[touch_first];
+          joined.last_offset = back_last[touch_first];
+          joined.frames = single_frames[touch_first];
+          joined.chunks = single_chunks[touch_first];
           link_valid = 1'b1;
           link_from = s3.entry.runs[touch_first].last;
         end

@@ -427,15 +427,50 @@ module hd_seg_hold
     end
   end
 
-  logic                                        s1_valid;
-  seg_op_t                                     s1_op;
-  seg_holder_t                                 s1_entry;
-  logic                                        s1_owned;
-  logic        [         SEQ_W-1:0]            s1_start;
-  logic        [         SEQ_W-1:0]            s1_span;
-  logic        [          RUNS-1:0][SEQ_W-1:0] s1_run_base;
-  logic        [          RUNS-1:0]            s1_first_of_dir;
-  logic        [FRAME_CHUNKS_W-1:0]            s1_frame_chunks;
+  logic                               s1_valid;
+  seg_op_t                            s1_op;
+  seg_holder_t                        s1_entry;
+  logic                               s1_owned;
+  logic        [SEQ_W-1:0]            s1_start;
+  logic        [SEQ_W-1:0]            s1_span;
+  logic        [ RUNS-1:0][SEQ_W-1:0] s1_run_base;
+  logic        [ RUNS-1:0][SEQ_W-1:0] s1_end_sum;
+  logic        [ RUNS-1:0][SEQ_W-1:0] s1_end_carry;
+  logic        [ RUNS-1:0][SEQ_W-1:0] s1_last_sum;
+  logic        [ RUNS-1:0][SEQ_W-1:0] s1_last_carry;
+  logic        [ RUNS-1:0][SEQ_W-1:0] s1_gap_sum;
+  logic        [ RUNS-1:0][SEQ_W-1:0] s1_gap_carry;
+  logic        [ RUNS-1:0][SEQ_W-1:0] run_base;
+  logic        [ RUNS-1:0][SEQ_W-1:0] previous_start;
+  logic        [ RUNS-1:0][SEQ_W-1:0] previous_length;
+
+  // Carry-save row of a + b + c, with the carry shifted up and a one in
+  // its low bit, which completes the negation of a complemented term
+  function automatic logic [SEQ_W-1:0] csa_sum(logic [SEQ_W-1:0] a, logic [SEQ_W-1:0] b,
+                                               logic [SEQ_W-1:0] c);
+    return a ^ b ^ c;
+  endfunction
+
+  // The carry out of the top bit leaves the word
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SEQ_W-1:0] csa_carry(logic [SEQ_W-1:0] a, logic [SEQ_W-1:0] b,
+                                                 logic [SEQ_W-1:0] c);
+    logic [SEQ_W-1:0] majority;
+    majority = (a & b) | (a & c) | (b & c);
+    return {majority[SEQ_W-2:0], 1'b1};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int run = 0; run < RUNS; run++) begin
+      run_base[run] = table_read_data.runs[run].dir ? s0_op.other_point : s0_op.scan_point;
+      previous_start[run] = table_read_data.runs[(run==0)?0 : run-1].start;
+      previous_length[run] = SEQ_W'(table_read_data.runs[(run==0)?0 : run-1].length);
+    end
+  end
+
+  logic [          RUNS-1:0] s1_first_of_dir;
+  logic [FRAME_CHUNKS_W-1:0] s1_frame_chunks;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -453,9 +488,38 @@ module hd_seg_hold
       s1_start <= s0_advance ? '0 : s0_op.seq - s0_op.scan_point;
       s1_span <= s0_advance ? s0_op.seq - s0_op.scan_point :
           SEQ_W'(s0_op.length) + SEQ_W'(s0_op.fin);
-      // Offsets are taken in S1, off the path from the table's read mux
+      // Offsets from the points are taken in S1, off the path from the
+      // table's read mux. Sums of three terms pass one carry-save row here,
+      // so S1 has a single adder, because two chained adders in S1 and an
+      // adder behind the read mux in S0 both missed the clock.
       for (int run = 0; run < RUNS; run++) begin
-        s1_run_base[run] <= s0_entry.runs[run].dir ? s0_op.other_point : s0_op.scan_point;
+        s1_run_base[run] <= run_base[run];
+        s1_end_sum[run] <= csa_sum(
+            table_read_data.runs[run].start,
+            SEQ_W'(table_read_data.runs[run].length),
+            ~run_base[run]
+        );
+        s1_end_carry[run] <= csa_carry(
+            table_read_data.runs[run].start,
+            SEQ_W'(table_read_data.runs[run].length),
+            ~run_base[run]
+        );
+        s1_last_sum[run] <= csa_sum(
+            table_read_data.runs[run].start,
+            SEQ_W'(table_read_data.runs[run].last_offset),
+            ~run_base[run]
+        );
+        s1_last_carry[run] <= csa_carry(
+            table_read_data.runs[run].start,
+            SEQ_W'(table_read_data.runs[run].last_offset),
+            ~run_base[run]
+        );
+        s1_gap_sum[run] <= csa_sum(
+            table_read_data.runs[run].start, ~previous_start[run], ~previous_length[run]
+        );
+        s1_gap_carry[run] <= csa_carry(
+            table_read_data.runs[run].start, ~previous_start[run], ~previous_length[run]
+        );
         s1_first_of_dir[run] <= (run == 0) ||
             (s0_entry.runs[(run == 0) ? 0 : run-1].dir != s0_entry.runs[run].dir);
       end
@@ -478,7 +542,6 @@ module hd_seg_hold
   logic        [           RUNS-1:0][          SEQ_W-1:0] s2_run_end;
   logic        [           RUNS-1:0][          SEQ_W-1:0] s2_run_last;
   logic        [           RUNS-1:0][          SEQ_W-1:0] s2_gap_length;
-  logic        [           RUNS-1:0][          SEQ_W-1:0] gap_from;
   logic        [ FRAME_CHUNKS_W-1:0]                      s2_frame_chunks;
   logic        [HOLDER_CHUNKS_W-1:0]                      s2_chunks;
   logic        [         RUNS/2-1:0][HOLDER_CHUNKS_W-1:0] s2_chunk_pair;
@@ -498,16 +561,6 @@ module hd_seg_hold
     end
   end
 
-  // Gaps in front of the runs, for an eviction's skipped ranges. A run that
-  // follows one of its own direction shares its reference point, so the gap
-  // is taken from the previous run's end without that point.
-  always_comb begin
-    for (int run = 0; run < RUNS; run++) begin
-      gap_from[run] = s1_entry.runs[(run == 0) ? 0 : run-1].start +
-          SEQ_W'(s1_entry.runs[(run == 0) ? 0 : run-1].length);
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s2_valid <= 1'b0;
@@ -524,19 +577,20 @@ module hd_seg_hold
       s2_start <= s1_start;
       s2_end   <= s1_start + s1_span;
       s2_span  <= s1_span;
+      // Gaps in front of the runs, for an eviction's skipped ranges. A run
+      // that follows one of its own direction starts its gap at the end of
+      // that run.
       for (int run = 0; run < RUNS; run++) begin
         s2_gap_length[run] <= s1_first_of_dir[run] ? s1_entry.runs[run].start - s1_run_base[run] :
-            s1_entry.runs[run].start - gap_from[run];
+            s1_gap_sum[run] + s1_gap_carry[run] + 1'b1;
         s2_run_start[run] <= s1_entry.runs[run].start - s1_run_base[run];
       end
       s2_frame_chunks <= s1_frame_chunks;
       s2_chunk_pair   <= chunk_pair;
       s2_held_pair    <= held_pair;
       for (int run = 0; run < RUNS; run++) begin
-        s2_run_end[run]  <= s1_entry.runs[run].start + SEQ_W'(s1_entry.runs[run].length) -
-            s1_run_base[run];
-        s2_run_last[run] <= s1_entry.runs[run].start + SEQ_W'(s1_entry.runs[run].last_offset) -
-            s1_run_base[run];
+        s2_run_end[run]  <= s1_end_sum[run] + s1_end_carry[run];
+        s2_run_last[run] <= s1_last_sum[run] + s1_last_carry[run];
       end
     end
   end

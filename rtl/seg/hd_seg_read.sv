@@ -267,22 +267,49 @@ module hd_seg_read
       .grant_valid(pick_valid)
   );
 
-  seg_read_run_t run_held;
-  logic          gap_ahead;
+  seg_read_run_t             run_held;
+  logic                      gap_ahead;
+  logic          [RUN_W-1:0] fetch_index;
+  logic          [SEQ_W-1:0] fetch_point0;
+  logic          [SEQ_W-1:0] fetch_point1;
+  logic          [SEQ_W-1:0] fetch_point;
+  logic          [ RUNS-1:0] ahead_of_point;
 
   assign walked = slot_row[current];
   assign point = walked.dir ? walked.point1 : walked.point0;
-  assign run = job_row[walked.run_index[RUN_W-1:0]];
+  assign run = job_row[fetch_index];
   assign gap = run_held.start - (run_held.dir ? walked.point1 : walked.point0);
 
+  // The slot's run index and points are registered while its row is read,
+  // and every run of the row takes the sign of its gap before the select,
+  // so only one bit passes the row mux. A fix that lands in between lowers
+  // a point only under a run that starts above it either way.
+  always_ff @(posedge clk) begin
+    if (walk == WALK_FETCH) begin
+      fetch_index  <= walked.run_index[RUN_W-1:0];
+      fetch_point0 <= walked.point0;
+      fetch_point1 <= walked.point1;
+      fetch_point  <= point;
+    end
+  end
+
+  // Both directions' signs are formed, so the run's direction selects a bit
+  // after the subtraction and not an operand before it
+  for (genvar index = 0; index < RUNS; index++) begin : g_ahead
+    logic ahead0;
+    logic ahead1;
+    assign ahead0 = $signed(job_row[index].start - fetch_point0) > 0;
+    assign ahead1 = $signed(job_row[index].start - fetch_point1) > 0;
+    assign ahead_of_point[index] = job_row[index].dir ? ahead1 : ahead0;
+  end
+
   // The run and the sign of its gap are registered before the slot acts on
-  // them, to keep the row select and the subtraction off the slot registers.
-  // The gap itself is taken again when announced, after the slot's last
-  // frame has set the point.
+  // them. The gap itself is taken again when announced, after the slot's
+  // last frame has set the point.
   always_ff @(posedge clk) begin
     if (walk == WALK_GAP) begin
       run_held  <= run;
-      gap_ahead <= $signed(run.start - (run.dir ? walked.point1 : walked.point0)) > 0;
+      gap_ahead <= ahead_of_point[fetch_index];
     end
   end
 
@@ -296,10 +323,11 @@ module hd_seg_read
   assign copy_ready = $signed(copied - record.copy_seq) > 0;
 
   // A compare slot passes over the rest of a run from its first frame at or
-  // above the segment's end, and over every frame after a difference
+  // above the segment's end, and over every frame after a difference. Its
+  // points never move, so the copies taken at the fetch serve.
   logic compare_pass;
   assign compare_pass = walk == WALK_REC && walked.compare && (walked.conflict || $signed(
-      record.seq - walked.point1
+      record.seq - fetch_point1
   ) >= 0);
 
   assign frame_start = walk == WALK_REC && copy_ready && !compare_pass;
@@ -398,7 +426,15 @@ module hd_seg_read
   logic [SEQ_W-1:0] frame_end;
 
   assign frame_queued = frame_start && walked.deliver;
-  assign frame_end = frame_record.seq + SEQ_W'(frame_record.length) + SEQ_W'(frame_record.fin);
+
+  // The end is summed when the record is taken and the point at the fetch,
+  // so the point update at the frame's last chunk stays off the slot select.
+  // Only the walker moves the point of the frame's direction meanwhile.
+  always_ff @(posedge clk) begin
+    if (frame_start) begin
+      frame_end <= record.seq + SEQ_W'(record.length) + SEQ_W'(record.fin);
+    end
+  end
 
   assign queue_entry = '{
           slot: current,
@@ -522,7 +558,7 @@ module hd_seg_read
             end else begin
               slots[current].frame <= frame_next;
             end
-            if (!walked.compare && $signed(frame_end - point) > 0) begin
+            if (!walked.compare && $signed(frame_end - fetch_point) > 0) begin
               if (walked.dir) begin
                 slots[current].point1 <= frame_end;
               end else begin

@@ -43,6 +43,7 @@ module seg_tb
   localparam int MODE_COMPARE_RESET = 8;
   localparam int MODE_RELEASE = 9;
   localparam int MODE_PAIR_RUN = 10;
+  localparam int MODE_ATTACK = 11;
 
   localparam int ORDER_RANDOM = 0;
   localparam int ORDER_REVERSE = 1;
@@ -1659,7 +1660,7 @@ module seg_tb
         end
         if (PAIR_RESET) begin
           // Reset while two held frames are compared, then new flows
-          wait (u_dut.u_readback.u_cmp.state != 2'd0 && u_dut.u_readback.u_cmp.keep && pair_compares_seen > 2);
+          wait (u_dut.u_readback.u_cmp.state != 3'd0 && u_dut.u_readback.u_cmp.keep && pair_compares_seen > 2);
           $display("%s: reset with %0d held pairs compared", TEST, pair_compares_seen);
           halted = 1'b1;
           rst_n <= 1'b0;
@@ -1691,6 +1692,55 @@ module seg_tb
                                                            drops_seen, drops_expected));
         end
       end
+      MODE_ATTACK: begin
+        // The attack flows of use case 3, one kind in three: nine holes, a
+        // held pair that differs with an in-order segment that differs from
+        // the first frame, and a segment inside a run of three frames. Every
+        // fourth flow has its sequence numbers wrap 149 bytes into the stream.
+        automatic int conflicts_expected = 0;
+        automatic int unchecked_expected = 0;
+        make_flows(FLOWS, STREAM, 0);
+        foreach (flows[i]) begin
+          if (i % 4 == 0) flows[i].isn[0] = SEQ_W'(32'hFFFF_FFFF - 148);
+          case (i % 3)
+            0: begin
+              for (int hole = 0; hole < 9; hole++) add_segment(flows[i], 0, 200 + 300 * hole, 100);
+              add_segment(flows[i], 0, 0, STREAM);
+            end
+            1: begin
+              flows[i].corrupt_hold[140] = 150;
+              flows[i].corrupt_advance = 130;
+              add_segment(flows[i], 0, 100, 120);
+              add_segment(flows[i], 0, 140, 120);
+              add_segment(flows[i], 0, 0, 160);
+              add_segment(flows[i], 0, 0, 100);
+              add_segment(flows[i], 0, 220, STREAM - 220);
+              conflicts_expected++;
+            end
+            default: begin
+              for (int part = 0; part < 3; part++) add_segment(flows[i], 0, 1000 + 100 * part, 100);
+              add_segment(flows[i], 0, 1150, 100);
+              add_segment(flows[i], 0, 0, 1000);
+              add_segment(flows[i], 0, 1300, STREAM - 1300);
+              unchecked_expected++;
+            end
+          endcase
+          add_segment(flows[i], 1, 0, STREAM);
+        end
+        run_engines();
+        wait_drained();
+        if (conflicts_seen != conflicts_expected) begin
+          fail($sformatf("%0d in-order segments answered CONFLICT, %0d expected", conflicts_seen,
+                         conflicts_expected));
+        end
+        if (drops_seen != conflicts_expected) begin
+          fail($sformatf("%0d held frames dropped, %0d expected", drops_seen, conflicts_expected));
+        end
+        if (!drop_count.exists(HOLD_UNCHECKED) || drop_count[HOLD_UNCHECKED] < unchecked_expected) begin
+          fail($sformatf("fewer than %0d holds answered UNCHECKED", unchecked_expected));
+        end
+        if (!drop_count.exists(HOLD_HOLES)) fail("the ninth hole was not refused");
+      end
       MODE_COMPARE_RESET: begin
         // Reset while a comparison is in flight, then traffic on new flows
         automatic int run_end = 1100 + HELD_FRAMES * HELD_LENGTH;
@@ -1702,7 +1752,7 @@ module seg_tb
         run_engines();
         wait (held_count >= FLOWS * HELD_FRAMES);
         foreach (flows[i]) add_segment(flows[i], 0, 1000, run_end - 1000);
-        wait (u_dut.u_readback.u_cmp.state != 2'd0 && compares_seen > 2);
+        wait (u_dut.u_readback.u_cmp.state != 3'd0 && compares_seen > 2);
         $display("%s: reset with %0d frames compared, compare state %0d", TEST, compares_seen,
                  u_dut.u_readback.u_cmp.state);
         halted = 1'b1;

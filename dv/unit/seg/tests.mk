@@ -26,7 +26,8 @@ SEG_TESTS := \
   seg_compare_reset:56 \
   seg_release:58 \
   seg_pair_run:59 \
-  seg_pair_reset:60
+  seg_pair_reset:60 \
+  seg_attack:61
 
 define seg_test
 TESTS      += $1
