@@ -58,6 +58,8 @@ module hd_mem_chk
     input logic          [     READ_SLOTS-1:0][HBM_LINE_ADDR_W-1:0] read_first,
     input logic          [     READ_SLOTS-1:0][                1:0] read_lines,
     input logic          [     READ_SLOTS-1:0][      MAX_LINES-1:0] read_miss,
+    input logic          [        ENTRIES-1:0]                      issue_request,
+    input logic          [        ENTRIES-1:0]                      issue_pending,
     // Reads
     input logic                                                     lookup_valid,
     input logic          [    READ_SLOT_W-1:0]                      lookup_slot,
@@ -71,7 +73,9 @@ module hd_mem_chk
     input logic          [    READ_SLOT_W-1:0]                      rb_slot,
     input logic          [     READ_SLOTS-1:0]                      slot_free,
     input logic                                                     ticket_write,
-    input logic                                                     ticket_space
+    input logic                                                     ticket_space,
+    input logic          [        CLIENTS-1:0][      MAX_LINES-1:0] read_room,
+    input logic          [        CLIENTS-1:0][  READ_CREDIT_W-1:0] read_available
 );
 
   // ---------------------------------------------------------------------------
@@ -222,7 +226,13 @@ module hd_mem_chk
     end
   end
 
+  // The registered requests are those of the current states
   for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
+    a_issue_request :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        issue_request[e] == ((entry_state[e] == ENTRY_WAIT) && !issue_pending[e]))
+    else $error("issue request of entry %0d disagrees with its state", e);
+
     a_pin_range :
     assert property (@(posedge clk) disable iff (!rst_n) entry_pins[e] <= PIN_W'(READ_SLOTS))
     else $error("pin count of entry %0d out of range", e);
@@ -248,6 +258,16 @@ module hd_mem_chk
   a_lookup_slot :
   assert property (@(posedge clk) disable iff (!rst_n) lookup_valid |-> !slot_free[lookup_slot])
   else $error("compare result for a free slot");
+
+  // The registered room is the room of the credits after this cycle's take
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_room
+    for (genvar n = 0; n < MAX_LINES; n++) begin : g_lines
+      a_read_room :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          read_room[c][n] == (read_available[c] > READ_CREDIT_W'(n)))
+      else $error("read room of client %0d for %0d lines disagrees with its credits", c, n + 1);
+    end
+  end
 
 endmodule
 
@@ -297,6 +317,8 @@ bind hd_mem hd_mem_chk u_chk (
     .w2_target_onehot(u_wq.w2_target_onehot),
     .issue_fire(u_wq.issue_fire),
     .issue_line(u_wq.p1_line),
+    .issue_request(u_wq.issue_request),
+    .issue_pending(u_wq.p1_onehot),
     .read_busy(hbm_busy),
     .read_first(hbm_first),
     .read_lines(hbm_lines),
@@ -337,5 +359,7 @@ bind hd_mem hd_mem_chk u_chk (
     .rb_slot(u_rd.rb_slot),
     .slot_free(u_rd.slot_free),
     .ticket_write(ticket_write),
-    .ticket_space(ticket_space)
+    .ticket_space(ticket_space),
+    .read_room(u_rd.room),
+    .read_available(u_rd.available)
 );

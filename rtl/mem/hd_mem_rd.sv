@@ -61,6 +61,22 @@ module hd_mem_rd
   localparam int AR_W = $bits(hd_mem_ar_t);
   localparam int BUFFER_ADDRESS_W = $clog2(BUFFER_LINES);
 
+  // The client and line count also travel one-hot, for the room update
+  typedef struct packed {
+    hd_mem_client_e                    client;
+    logic [CLIENTS-1:0]                client_hot;
+    logic [TAG_W-1:0]                  tag;
+    logic [1:0]                        lines;
+    logic [MAX_LINES-1:0]              lines_hot;
+    logic [MAX_LINES-1:0]              hit;
+    logic [MAX_LINES-1:0][ENTRY_W-1:0] entry;
+    logic                              need_hbm;
+    logic                              error;
+    logic                              poisoned;
+  } slot_info_t;
+
+  localparam int SLOT_INFO_W = $bits(slot_info_t);
+
   // ---------------------------------------------------------------------------
   // Slots
   // ---------------------------------------------------------------------------
@@ -339,6 +355,8 @@ module hd_mem_rd
   logic           [     CLIENTS-1:0][READ_CREDIT_W-1:0] credit;
   logic           [CLIENT_CODES-1:0][    MAX_LINES-1:0] credit_for;
   logic           [  READ_SLOTS-1:0]                    pick_request;
+  slot_info_t     [  READ_SLOTS-1:0]                    slot_info;
+  slot_info_t                                           pick_info;
 
   logic                                                 d0_valid;
   logic           [ READ_SLOT_W-1:0]                    d0_slot;
@@ -361,12 +379,43 @@ module hd_mem_rd
   logic           [     CLIENTS-1:0][READ_CREDIT_W-1:0] available;
 
   // credit_for[c][n] is set when client c has room for n + 1 lines; codes
-  // past the last client never have room
+  // past the last client never have room. It is registered from the credits
+  // of the next cycle and the pick of this one, so no subtract lies ahead of
+  // the pick.
+  logic           [     CLIENTS-1:0][    MAX_LINES-1:0] room;
+  logic           [     CLIENTS-1:0][    MAX_LINES-1:0] room_next;
+  logic           [     CLIENTS-1:0]                    taking_next;
+
   assign credit_for[CLIENT_CODES-1:CLIENTS] = '0;
+  assign credit_for[CLIENTS-1:0] = room;
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_credit_for
+    logic [READ_CREDIT_W-1:0] credit_next;
+
+    assign credit_next    = available[c] + READ_CREDIT_W'(credit_return[c]);
+    assign taking_next[c] = d0_take && pick_valid && pick_info.client_hot[c];
+
     for (genvar n = 0; n < MAX_LINES; n++) begin : g_lines
-      assign credit_for[c][n] = available[c] > READ_CREDIT_W'(n);
+      logic [MAX_LINES-1:0] room_after;
+
+      for (genvar k = 0; k < MAX_LINES; k++) begin : g_take
+        assign room_after[k] = READ_CREDIT_W'(credit_next - READ_CREDIT_W'(k + 1)) >
+            READ_CREDIT_W'(n);
+      end
+      assign room_next[c][n] = taking_next[c] ? |(room_after & pick_info.lines_hot) :
+          credit_next > READ_CREDIT_W'(n);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CLIENTS; c++) begin
+        for (int n = 0; n < MAX_LINES; n++) begin
+          room[c][n] <= READ_RSP_DEPTH > n;
+        end
+      end
+    end else begin
+      room <= room_next;
     end
   end
 
@@ -376,16 +425,35 @@ module hd_mem_rd
     assign pick_request[s] = slot_done[s] && credit_for[slot_client[s]][slot_lines[s]];
   end
 
-  hd_arb_rr #(
-      .N(READ_SLOTS)
+  for (genvar s = 0; s < READ_SLOTS; s++) begin : g_slot_info
+    assign slot_info[s] = '{
+            client: slot_client[s],
+            client_hot: CLIENTS'(1) << slot_client[s],
+            tag: slot_tag[s],
+            lines: slot_lines[s],
+            lines_hot: MAX_LINES'(1) << slot_lines[s],
+            hit: slot_hit[s],
+            entry: slot_entry[s],
+            need_hbm: slot_need_hbm[s],
+            error: slot_error[s],
+            poisoned: slot_poisoned[s]
+        };
+  end
+
+  // The fields of the picked slot come out of the arbiter with it
+  hd_mem_pick #(
+      .N    (READ_SLOTS),
+      .WIDTH(SLOT_INFO_W)
   ) u_pick (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (pick_request),
-      .advance    (d0_take && pick_valid),
-      .grant      (pick_onehot),
-      .grant_index(pick_index),
-      .grant_valid(pick_valid)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (pick_request),
+      .request_data(slot_info),
+      .advance     (d0_take && pick_valid),
+      .grant       (pick_onehot),
+      .grant_index (pick_index),
+      .grant_valid (pick_valid),
+      .grant_data  (pick_info)
   );
 
   assign d0_take = !d0_valid || d0_last;
@@ -406,15 +474,15 @@ module hd_mem_rd
     if (d0_take) begin
       if (pick_valid) begin
         d0_slot     <= pick_index;
-        d0_client   <= slot_client[pick_index];
-        d0_tag      <= slot_tag[pick_index];
-        d0_lines    <= slot_lines[pick_index];
-        d0_hit      <= slot_hit[pick_index];
-        d0_entry    <= slot_entry[pick_index];
-        d0_need_hbm <= slot_need_hbm[pick_index];
-        d0_error    <= slot_error[pick_index];
-        d0_poisoned <= slot_poisoned[pick_index];
-        d0_last     <= slot_lines[pick_index] == '0;
+        d0_client   <= pick_info.client;
+        d0_tag      <= pick_info.tag;
+        d0_lines    <= pick_info.lines;
+        d0_hit      <= pick_info.hit;
+        d0_entry    <= pick_info.entry;
+        d0_need_hbm <= pick_info.need_hbm;
+        d0_error    <= pick_info.error;
+        d0_poisoned <= pick_info.poisoned;
+        d0_last     <= pick_info.lines == '0;
       end
       d0_index        <= '0;
       d0_buffer_index <= '0;

@@ -76,6 +76,8 @@ module hd_mem_wq
 );
 
   localparam int ISSUE_DEPTH = 4;
+  localparam int ZERO_GROUP = 4;
+  localparam int ZERO_GROUPS = (BLOCK_W + ZERO_GROUP - 1) / ZERO_GROUP;
   localparam int ISSUE_CREDIT_W = $clog2(ISSUE_DEPTH + 1);
   localparam int FREE_COUNT_W = $clog2(ENTRIES + 1);
   localparam int AW_W = $bits(hd_mem_aw_t);
@@ -86,6 +88,7 @@ module hd_mem_wq
   // ---------------------------------------------------------------------------
 
   hd_mem_entry_e [       ENTRIES-1:0]                      state;
+  hd_mem_entry_e [       ENTRIES-1:0]                      state_next;
   logic          [       ENTRIES-1:0][          PIN_W-1:0] pins;
   logic          [       ENTRIES-1:0]                      phase;
   logic          [       ENTRIES-1:0]                      full;
@@ -379,51 +382,56 @@ module hd_mem_wq
     assign entry_full[e] = full[e];
     assign entry_line[e] = line[e];
 
+    always_comb begin
+      state_next[e] = state[e];
+      case (state[e])
+        ENTRY_FREE: begin
+          if (alloc_now[e]) begin
+            state_next[e] = ENTRY_WAIT;
+          end
+        end
+        ENTRY_WAIT: begin
+          if (issue_now[e]) begin
+            state_next[e] = merge_now[e] ? ENTRY_DIRTY : ENTRY_FLIGHT;
+          end
+        end
+        ENTRY_FLIGHT: begin
+          if (response_now[e]) begin
+            if (merge_now[e]) begin
+              state_next[e] = ENTRY_WAIT;
+            end else begin
+              state_next[e] = b0_hold ? ENTRY_HELD : ENTRY_CLEAN;
+            end
+          end else if (merge_now[e]) begin
+            state_next[e] = ENTRY_DIRTY;
+          end
+        end
+        ENTRY_DIRTY: begin
+          if (response_now[e]) begin
+            state_next[e] = ENTRY_WAIT;
+          end
+        end
+        ENTRY_CLEAN: begin
+          if (merge_now[e]) begin
+            state_next[e] = ENTRY_WAIT;
+          end else if (freeing[e]) begin
+            state_next[e] = ENTRY_FREE;
+          end
+        end
+        ENTRY_HELD: begin
+          if (merge_now[e]) begin
+            state_next[e] = ENTRY_WAIT;
+          end
+        end
+        default: state_next[e] = ENTRY_FREE;
+      endcase
+    end
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         state[e] <= ENTRY_FREE;
       end else begin
-        case (state[e])
-          ENTRY_FREE: begin
-            if (alloc_now[e]) begin
-              state[e] <= ENTRY_WAIT;
-            end
-          end
-          ENTRY_WAIT: begin
-            if (issue_now[e]) begin
-              state[e] <= merge_now[e] ? ENTRY_DIRTY : ENTRY_FLIGHT;
-            end
-          end
-          ENTRY_FLIGHT: begin
-            if (response_now[e]) begin
-              if (merge_now[e]) begin
-                state[e] <= ENTRY_WAIT;
-              end else begin
-                state[e] <= b0_hold ? ENTRY_HELD : ENTRY_CLEAN;
-              end
-            end else if (merge_now[e]) begin
-              state[e] <= ENTRY_DIRTY;
-            end
-          end
-          ENTRY_DIRTY: begin
-            if (response_now[e]) begin
-              state[e] <= ENTRY_WAIT;
-            end
-          end
-          ENTRY_CLEAN: begin
-            if (merge_now[e]) begin
-              state[e] <= ENTRY_WAIT;
-            end else if (freeing[e]) begin
-              state[e] <= ENTRY_FREE;
-            end
-          end
-          ENTRY_HELD: begin
-            if (merge_now[e]) begin
-              state[e] <= ENTRY_WAIT;
-            end
-          end
-          default: state[e] <= ENTRY_FREE;
-        endcase
+        state[e] <= state_next[e];
       end
     end
 
@@ -516,6 +524,9 @@ module hd_mem_wq
   logic       [                ENTRIES-1:0] p1_onehot;
   logic       [                ENTRY_W-1:0] p1_entry;
   logic       [        HBM_LINE_ADDR_W-1:0] p1_line;
+  logic       [            ZERO_GROUPS-1:0] p0_block_zero;
+  logic       [            ZERO_GROUPS-1:0] p1_block_zero;
+  logic       [                BLOCK_W-1:0] p1_borrow;
   logic       [                BLOCK_W-1:0] p1_prev_block;
   logic       [             READ_SLOTS-1:0] p1_conflict;
   logic                                     p1_blocked;
@@ -537,49 +548,83 @@ module hd_mem_wq
 
   assign issue_room = (aw_credit != '0) && (w_credit != '0);
 
-  for (genvar e = 0; e < ENTRIES; e++) begin : g_issue_request
-    assign issue_request[e] = (state[e] == ENTRY_WAIT) && !(p1_valid && p1_onehot[e]);
+  // The requests are registered from the next state, less the entry that
+  // moves into P1, so the arbiter starts from registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_request <= '0;
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        issue_request[e] <= (state_next[e] == ENTRY_WAIT) && !(p0_fire && p0_onehot[e]);
+      end
+    end
   end
 
-  hd_arb_rr #(
-      .N(ENTRIES)
+  // The line of the winner comes out of the arbiter with it
+  hd_mem_pick #(
+      .N    (ENTRIES),
+      .WIDTH(HBM_LINE_ADDR_W)
   ) u_issue_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (issue_request),
-      .advance    (p0_fire),
-      .grant      (p0_onehot),
-      .grant_index(p0_index),
-      .grant_valid(p0_found)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (issue_request),
+      .request_data(line),
+      .advance     (p0_fire),
+      .grant       (p0_onehot),
+      .grant_index (p0_index),
+      .grant_valid (p0_found),
+      .grant_data  (p0_line)
   );
 
   assign p0_fire = p0_found && issue_room;
 
-  // Select by index, because the grant vector is one decode later
-  assign p0_line = line[p0_index];
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      p1_valid <= 1'b0;
-      s1_valid <= 1'b0;
+      p1_valid  <= 1'b0;
+      p1_onehot <= '0;
+      s1_valid  <= 1'b0;
     end else begin
-      p1_valid <= p0_fire;
-      s1_valid <= issue_fire;
+      p1_valid  <= p0_fire;
+      p1_onehot <= p0_onehot & {ENTRIES{p0_fire}};
+      s1_valid  <= issue_fire;
     end
   end
 
   always_ff @(posedge clk) begin
     if (p0_fire) begin
-      p1_onehot     <= p0_onehot;
       p1_entry      <= p0_index;
       p1_line       <= p0_line;
-      p1_prev_block <= p0_line[HBM_LINE_ADDR_W-1:LINE_INDEX_W] - 1'b1;
+      p1_block_zero <= p0_block_zero;
     end
     if (issue_fire) begin
       s1_entry <= p1_entry;
       s1_line  <= p1_line;
     end
   end
+
+  // The block decrement for the wrapping reads is split over P0 and P1. P0
+  // registers which groups of four block bits are zero, and P1 takes the
+  // borrow from them, so neither stage holds a whole decrement.
+  for (genvar g = 0; g < ZERO_GROUPS; g++) begin : g_block_zero
+    localparam int LOW = LINE_INDEX_W + g * ZERO_GROUP;
+    localparam int HIGH = (LOW + ZERO_GROUP < HBM_LINE_ADDR_W) ? LOW + ZERO_GROUP : HBM_LINE_ADDR_W;
+
+    assign p0_block_zero[g] = p0_line[HIGH-1:LOW] == '0;
+  end
+
+  always_comb begin
+    for (int i = 0; i < BLOCK_W; i++) begin
+      p1_borrow[i] = 1'b1;
+      for (int g = 0; g < i / ZERO_GROUP; g++) begin
+        p1_borrow[i] = p1_borrow[i] && p1_block_zero[g];
+      end
+      for (int j = (i / ZERO_GROUP) * ZERO_GROUP; j < i; j++) begin
+        p1_borrow[i] = p1_borrow[i] && !p1_line[LINE_INDEX_W+j];
+      end
+    end
+  end
+
+  assign p1_prev_block = p1_line[HBM_LINE_ADDR_W-1:LINE_INDEX_W] ^ p1_borrow;
 
   for (genvar s = 0; s < READ_SLOTS; s++) begin : g_read_conflict
     logic [LINE_INDEX_W-1:0] index;

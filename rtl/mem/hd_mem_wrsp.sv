@@ -36,6 +36,14 @@ module hd_mem_wrsp
 
   localparam int FREE_COUNT_W = $clog2(TICKETS + 1);
 
+  typedef struct packed {
+    hd_mem_client_e   client;
+    logic [TAG_W-1:0] tag;
+    logic             error;
+  } answer_t;
+
+  localparam int ANSWER_W = $bits(answer_t);
+
   logic           [     TICKETS-1:0]                     pending;
   logic           [     TICKETS-1:0]                     complete;
   hd_mem_client_e [     TICKETS-1:0]                     client;
@@ -48,8 +56,13 @@ module hd_mem_wrsp
   logic           [     TICKETS-1:0]                     complete_now;
   logic           [     TICKETS-1:0]                     eligible;
   logic           [     TICKETS-1:0]                     pick_onehot;
+  // The picked ticket's fields come with the grant, so its index is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
   logic           [    TICKET_W-1:0]                     pick_index;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                  pick_valid;
+  answer_t        [     TICKETS-1:0]                     answer;
+  answer_t                                               pick_answer;
   logic           [CLIENT_CODES-1:0]                     credit_ok;
   logic           [     CLIENTS-1:0][WRITE_CREDIT_W-1:0] credit;
   logic           [     CLIENTS-1:0]                     credit_take;
@@ -135,16 +148,25 @@ module hd_mem_wrsp
   // Answer
   // ---------------------------------------------------------------------------
 
-  hd_arb_rr #(
-      .N(TICKETS)
+  for (genvar t = 0; t < TICKETS; t++) begin : g_answer
+    assign answer[t] = '{client: client[t], tag: tag[t], error: error[t]};
+  end
+
+  // The client, tag and error of the picked ticket come out of the arbiter
+  // with it, ahead of the credit update
+  hd_mem_pick #(
+      .N    (TICKETS),
+      .WIDTH(ANSWER_W)
   ) u_pick (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (eligible),
-      .advance    (pick_valid),
-      .grant      (pick_onehot),
-      .grant_index(pick_index),
-      .grant_valid(pick_valid)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (eligible),
+      .request_data(answer),
+      .advance     (pick_valid),
+      .grant       (pick_onehot),
+      .grant_index (pick_index),
+      .grant_valid (pick_valid),
+      .grant_data  (pick_answer)
   );
 
   always_ff @(posedge clk) begin
@@ -157,9 +179,9 @@ module hd_mem_wrsp
 
   always_ff @(posedge clk) begin
     if (pick_valid) begin
-      push_client <= client[pick_index];
-      push_tag    <= tag[pick_index];
-      push_error  <= error[pick_index];
+      push_client <= pick_answer.client;
+      push_tag    <= pick_answer.tag;
+      push_error  <= pick_answer.error;
     end
   end
 
@@ -168,7 +190,7 @@ module hd_mem_wrsp
   assign credit_ok[CLIENT_CODES-1:CLIENTS] = '0;
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_credit
-    assign credit_take[c] = pick_valid && (client[pick_index] == hd_mem_client_e'(c));
+    assign credit_take[c] = pick_valid && (pick_answer.client == hd_mem_client_e'(c));
     assign credit_ok[c]   = credit[c] != '0;
 
     always_ff @(posedge clk) begin

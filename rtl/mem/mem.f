@@ -1,5 +1,7 @@
 rtl/mem/hd_mem_pkg.sv
 rtl/mem/hd_mem_arb.sv
+rtl/mem/hd_mem_pick_tree.sv
+rtl/mem/hd_mem_pick.sv
 rtl/mem/hd_mem_line_ram.sv
 rtl/mem/hd_mem_poison.sv
 rtl/mem/hd_mem_wq.sv

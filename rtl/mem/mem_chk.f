@@ -1,1 +1,2 @@
 rtl/mem/hd_mem_chk.sv
+rtl/mem/hd_mem_pick_chk.sv

@@ -26,3 +26,12 @@ $(eval $(call mem_test,random,17))
 $(eval $(call mem_test,random_error,18))
 $(eval $(call mem_test,ctx_order,19))
 $(eval $(call mem_test,reset,20))
+
+# The data-carrying arbiter of the three 128-way picks, against hd_arb_rr
+TESTS += mem_pick
+mem_pick_TOP    := tb_mem_pick
+mem_pick_FLISTS := $(MEM_TB_FLISTS)
+mem_pick_SRCS   := dv/unit/mem/tb_mem_pick_tester.sv dv/unit/mem/tb_mem_pick.sv
+mem_pick_DUT    := hd_mem_pick
+mem_pick_SEED   := 21
+mem_pick_KNOWN  :=

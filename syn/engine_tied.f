@@ -1,0 +1,1 @@
+syn/hd_engine_tied.sv
