@@ -18,7 +18,7 @@ define bind_test
 TESTS      += $1
 $1_TOP     := tb_$1
 $1_FLISTS  := $(BIND_FLISTS)
-$1_SRCS    := $(BIND_ENV) dv/unit/bind/tb_$1.sv
+$1_SRCS    := dv/formal/bind/hd_bind_cpl_fv_chk.sv dv/formal/bind/hd_bind_wb_fv_chk.sv $(BIND_ENV) dv/unit/bind/tb_$1.sv
 $1_DUT     := hd_bind
 $1_SEED    := $2
 endef

@@ -45,6 +45,6 @@ $(foreach test,$(SEG_TESTS),$(eval $(call seg_test,$(word 1,$(subst :, ,$(test))
 TESTS               += seg_chunks
 seg_chunks_TOP      := tb_seg_chunks
 seg_chunks_FLISTS   := $(SEG_FLISTS)
-seg_chunks_SRCS     := dv/unit/seg/tb_seg_chunks.sv
+seg_chunks_SRCS     := dv/formal/seg/hd_seg_chunks_fv_chk.sv dv/unit/seg/tb_seg_chunks.sv
 seg_chunks_DUT      := hd_seg_chunks
 seg_chunks_SEED     := 57
