@@ -94,7 +94,6 @@ $1_PART_FLISTS  := $(TOP_RTL_LISTS) $(TOP_CHK_LISTS)
 $1_TB_FLISTS    := rtl/common/common.f dv/top/env/env.f dv/top/model/model.f
 endef
 
-top_ret_both_KNOWN   := at 148.8 Mpps of 64 B frames that each append to one direction's span and free the other's, the retained store answers 53 appends FULL with about 1,000 of 2^20 pages in use, so those frames are dropped (RETAIN_FULL_DROPS 53) and the other end's next frames of the same flows acknowledge bytes never forwarded (ACK_AHEAD_DROPS 111); 164 of 6,000 frames never leave, where the model drops none; the same traffic whose acknowledgements free nothing loses no frame
 top_reasm_cut_KNOWN      := the flow table refuses 129 inserts under this load (all placed by the model), which lose the held frames of 33 connections, so 214 of the generator's 258 hits are reported and 33 streams differ from tshark; the block writes 1 eviction record of reason 5 where the model expects 33 (EVICTIONS 1 against 33, DROP_FRAMES 79 against 115)
 top_reasm_attack_KNOWN   := 3 in-order segments that differ from held bytes leave without a conflict alert, 2 unchecked overlaps leave without an alert, 7 of 19 refused inserts fit no rule because the refused connections' held frames are neither sent nor announced, and one RST-released flow's held frames never leave (13 eviction records for 13 releases, benign hits 248 of 248, 186 of 186 tshark streams agree)
 

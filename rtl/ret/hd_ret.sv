@@ -62,9 +62,11 @@ module hd_ret
   logic [POOL_COUNT_W-1:0]                 pool_count;
   logic [  NEW_PAGE_W-1:0]                 pool_take;
   logic [  PAGE_SLOTS-1:0][RET_PAGE_W-1:0] pool_out;
+  logic                                    page_spare;
   logic                                    retainer_valid;
   logic                                    retainer_take;
   logic [   PAGE_BITS-1:0]                 retainer_next;
+  logic                                    retainer_spare;
   logic                                    free_valid;
   logic                                    free_ready;
   logic                                    free_retainer;
@@ -82,9 +84,11 @@ module hd_ret
       .pool_count    (pool_count),
       .pool_take     (pool_take),
       .pool_out      (pool_out),
+      .page_spare    (page_spare),
       .retainer_valid(retainer_valid),
       .retainer_take (retainer_take),
       .retainer_next (retainer_next),
+      .retainer_spare(retainer_spare),
       .free_valid    (free_valid),
       .free_ready    (free_ready),
       .free_retainer (free_retainer),
@@ -224,6 +228,9 @@ module hd_ret
   logic            [   RET_WINDOW_W-1:0] window;
   logic                                  need_retainer;
   logic            [     NEW_PAGE_W-1:0] need_count;
+  logic                                  pages_short;
+  logic                                  retainer_short;
+  logic                                  decide_wait;
   logic            [COMPARE_COUNT_W-1:0] compares;
   logic                                  write_room;
   logic                                  read_room;
@@ -233,10 +240,17 @@ module hd_ret
   assign window = retain_window == '0 ? RET_WINDOW_W'(1) : retain_window;
   assign need_retainer = decide_req.span.retainer == '0;
   assign need_count = decide_need > PAGE_INDEX_W'(NEW_PAGES) ? '0 : NEW_PAGE_W'(decide_need);
+  assign pages_short = POOL_COUNT_W'(need_count) > pool_count;
+  assign retainer_short = need_retainer && !retainer_valid;
 
+  // An append that finds its pool short while the bitmap still holds free
+  // indices waits for the refill. FULL is kept for a store with no page or
+  // retainer left, because a pool drained by a burst of appends that open
+  // spans would otherwise refuse frames with nearly every page free.
   always_comb begin
     dispose = DISPOSE_READ;
     decide_outcome = RET_DONE;
+    decide_wait = 1'b0;
     if (!decide_aged && decide_req.op == RET_ACK && decide_quiet_ack) begin
       dispose = DISPOSE_RESPOND;
     end else if (!decide_aged && decide_req.op == RET_APPEND) begin
@@ -246,11 +260,11 @@ module hd_ret
       end else if (decide_touched > PAGE_INDEX_W'(window)) begin
         decide_outcome = RET_WINDOW;
       end else if (decide_need > PAGE_INDEX_W'(NEW_PAGES) ||
-                   POOL_COUNT_W'(need_count) > pool_count ||
-                   (need_retainer && !retainer_valid)) begin
+                   (pages_short && !page_spare) || (retainer_short && !retainer_spare)) begin
         decide_outcome = RET_FULL;
       end else begin
         dispose = DISPOSE_WRITE;
+        decide_wait = pages_short || retainer_short;
       end
     end else if (!decide_aged && decide_req.op == RET_COMPARE) begin
       if (decide_req.length == '0) begin
@@ -266,7 +280,7 @@ module hd_ret
   always_comb begin
     case (dispose)
       DISPOSE_RESPOND: dispose_fire = respond_room;
-      DISPOSE_WRITE:   dispose_fire = write_room;
+      DISPOSE_WRITE:   dispose_fire = write_room && !decide_wait;
       default:         dispose_fire = read_room;
     endcase
   end
@@ -323,7 +337,7 @@ module hd_ret
   logic                               write_push;
   logic                               read_push;
 
-  assign write_push = decide_valid && dispose == DISPOSE_WRITE && write_room;
+  assign write_push = decide_valid && dispose == DISPOSE_WRITE && dispose_fire;
   assign read_push  = decide_valid && dispose == DISPOSE_READ && read_room;
 
   hd_fifo #(

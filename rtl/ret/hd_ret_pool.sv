@@ -19,10 +19,12 @@ module hd_ret_pool
     output logic [POOL_COUNT_W-1:0]                 pool_count,
     input  logic [  NEW_PAGE_W-1:0]                 pool_take,
     output logic [  PAGE_SLOTS-1:0][RET_PAGE_W-1:0] pool_out,
+    output logic                                    page_spare,
     // Retainer pool
     output logic                                    retainer_valid,
     input  logic                                    retainer_take,
     output logic [   PAGE_BITS-1:0]                 retainer_next,
+    output logic                                    retainer_spare,
     // Frees
     input  logic                                    free_valid,
     output logic                                    free_ready,
@@ -31,7 +33,7 @@ module hd_ret_pool
 );
 
   localparam int POOL_W = $clog2(POOL);
-  localparam int RETAINER_DEPTH = 4;
+  localparam int RETAINER_DEPTH = 16;
   localparam int RETAINER_COUNT_W = $clog2(RETAINER_DEPTH + 1);
 
   // ---------------------------------------------------------------------------
@@ -44,11 +46,8 @@ module hd_ret_pool
   logic                  page_alloc_take;
   logic                  page_free_valid;
   logic                  page_free_ready;
-  // Levels are for the checker and for waveforms
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [   PAGE_BITS:0] pages_free;
   logic [   PAGE_BITS:0] retainers_free;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                  retainers_ready;
   logic                  retainer_alloc_valid;
   logic [ PAGE_BITS-1:0] retainer_alloc_index;
@@ -110,15 +109,38 @@ module hd_ret_pool
       .free_count (retainers_free)
   );
 
-  assign page_free_valid = slice_valid && !slice_retainer;
-  assign retainer_free_valid = slice_valid && slice_retainer;
-  assign slice_ready = slice_retainer ? retainer_free_ready : page_free_ready;
+  // ---------------------------------------------------------------------------
+  // Recycling
+  // ---------------------------------------------------------------------------
+
+  // A freed index goes straight back to its pool when the pool has room, and
+  // to the bitmap only when it is full. Frees scatter single bits over many
+  // words, and collecting them one checkout at a time falls behind appends
+  // that each open a span.
+  logic page_recycle;
+  logic retainer_recycle;
+  logic retainer_room;
+
+  assign page_recycle = slice_valid && !slice_retainer && pages_ready && !clear &&
+      (pool_count < POOL_COUNT_W'(POOL));
+  assign retainer_recycle = slice_valid && slice_retainer && retainers_ready && !clear &&
+      retainer_room;
+
+  assign page_free_valid = slice_valid && !slice_retainer && !page_recycle;
+  assign retainer_free_valid = slice_valid && slice_retainer && !retainer_recycle;
+  assign slice_ready = slice_retainer ? (retainer_recycle || retainer_free_ready) :
+      (page_recycle || page_free_ready);
 
   // Page pool, so one append can take up to five pages in a cycle
-  logic [  POOL-1:0][RET_PAGE_W-1:0] pool;
-  logic [POOL_W-1:0]                 pool_head;
+  logic [      POOL-1:0][RET_PAGE_W-1:0] pool;
+  logic [    POOL_W-1:0]                 pool_head;
+  logic                                  pool_push;
+  logic [RET_PAGE_W-1:0]                 pool_in;
 
-  assign page_alloc_take = pages_ready && !clear && (pool_count < POOL_COUNT_W'(POOL));
+  assign page_alloc_take = pages_ready && !clear && (pool_count < POOL_COUNT_W'(POOL)) &&
+      !page_recycle;
+  assign pool_push = page_recycle || (page_alloc_take && page_alloc_valid);
+  assign pool_in = RET_PAGE_W'(page_recycle ? slice_index[PAGE_BITS-1:0] : page_alloc_index);
 
   always_comb begin
     for (int index = 0; index < PAGE_SLOTS; index++) begin
@@ -131,24 +153,26 @@ module hd_ret_pool
       pool_head  <= '0;
       pool_count <= '0;
     end else begin
-      pool_head <= pool_head + POOL_W'(pool_take);
-      pool_count <= pool_count + POOL_COUNT_W'(page_alloc_take && page_alloc_valid) -
-          POOL_COUNT_W'(pool_take);
+      pool_head  <= pool_head + POOL_W'(pool_take);
+      pool_count <= pool_count + POOL_COUNT_W'(pool_push) - POOL_COUNT_W'(pool_take);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (page_alloc_take && page_alloc_valid) begin
-      pool[pool_head+POOL_W'(pool_count)] <= RET_PAGE_W'(page_alloc_index);
+    if (pool_push) begin
+      pool[pool_head+POOL_W'(pool_count)] <= pool_in;
     end
   end
 
-  // Retainer pool, so a retainer is at hand while the allocator checks out
-  // its next word
-  logic                        retainer_room;
+  // Retainer pool, deep enough for a burst of appends that each open a span
+  // while the allocator checks out its next word
   logic [RETAINER_COUNT_W-1:0] retainer_count;
+  logic                        retainer_push;
+  logic [       PAGE_BITS-1:0] retainer_in;
 
-  assign retainer_alloc_take = retainer_alloc_valid && retainer_room && !clear;
+  assign retainer_alloc_take = retainer_alloc_valid && retainer_room && !clear && !retainer_recycle;
+  assign retainer_push = retainer_recycle || retainer_alloc_take;
+  assign retainer_in = retainer_recycle ? slice_index[PAGE_BITS-1:0] : retainer_alloc_index;
 
   hd_fifo #(
       .WIDTH(PAGE_BITS),
@@ -156,9 +180,9 @@ module hd_ret_pool
   ) u_retainer_pool (
       .clk      (clk),
       .rst_n    (rst_n && !clear),
-      .in_valid (retainer_alloc_take),
+      .in_valid (retainer_push),
       .in_ready (retainer_room),
-      .in_data  (retainer_alloc_index),
+      .in_data  (retainer_in),
       .out_valid(retainer_valid),
       .out_ready(retainer_take),
       .out_data (retainer_next),
@@ -179,5 +203,9 @@ module hd_ret_pool
   end
 
   assign ready = pages_ready && retainers_ready && primed;
+
+  // Free indices still in the bitmaps, so a short pool is refilled
+  assign page_spare = pages_free != '0;
+  assign retainer_spare = retainers_free != '0;
 
 endmodule

@@ -464,7 +464,11 @@ module hd_ret_read
 
   assign rsp_valid = rst_n && (state == READ_RESPOND);
 
-  hd_event_hdr_t event_hdr;
+  // The record gives the direction's scan point with its FIN
+  hd_event_hdr_t             event_hdr;
+  logic          [SEQ_W-1:0] record_scan_point;
+
+  assign record_scan_point = current.req.span.scan_point + SEQ_W'(current.req.span.fin);
 
   always_comb begin
     event_hdr = '0;
@@ -476,7 +480,7 @@ module hd_ret_read
     event_hdr.time_ns = job_time;
     event_rec = '{
         hdr: event_hdr,
-        body: EVENT_BODY_W'({freed_pages, current.req.span.scan_point, ack_point})
+        body: EVENT_BODY_W'({freed_pages, record_scan_point, ack_point})
     };
   end
 

@@ -992,6 +992,92 @@ module ret_tb
     if (rate < 0.350) fail("appends below the minimum-frame packet rate");
   endtask
 
+  // Both directions of a flow at the minimum frame size. Cells 2k and 2k + 1
+  // are the two directions. Every append after the first of a pair opens its
+  // span again and is followed by an acknowledgement that empties the other
+  // span, so each frame takes a page and a retainer and frees one of each.
+  task automatic churn_case();
+    longint start;
+    longint cycles;
+    real    rate;
+    int     appends = 0;
+    seg_stop = 1'b1;
+    start = now;
+    for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
+      automatic int driver = engine;
+      fork
+        for (int round = 0; round < REQUESTS; round++) begin
+          for (int pair = 0; pair < CELLS / 2; pair++) begin
+            hd_ret_outcome_e outcome;
+            int sender = 2 * pair + round % 2;
+            append(driver, sender, 6, outcome);
+            acknowledge(driver, sender ^ 1, 1'b1);
+            appends++;
+          end
+        end
+      join_none
+    end
+    wait fork;
+    cycles = now - start;
+    rate   = real'(appends) / real'(cycles);
+    $display("CHURN %0d appends in %0d cycles, %0.3f per cycle, %0d FULL", appends, cycles, rate,
+             outcome_count[RET_FULL]);
+    if (outcome_count[RET_FULL] != 0) fail("appends answered FULL with free pages and retainers");
+    if (rate < 0.350) fail("appends below the minimum-frame packet rate");
+  endtask
+
+  // Every flow opens a span, then the flows whose retainer is a multiple of
+  // 64 empty theirs, which leaves about one free bit a bitmap word. All
+  // engines then open those spans again at once with appends of up to five
+  // pages, so the page pool runs short while the bitmaps still hold free
+  // indices, and the appends must wait, not fail.
+  int pool_waits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.decide_valid && u_dut.decide_wait) pool_waits++;
+  end
+
+  task automatic refill_case();
+    int reopen[ENGINE_COUNT][$];
+    int total = 0;
+    seg_stop = 1'b1;
+    for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
+      automatic int driver = engine;
+      fork
+        for (int cell_number = 0; cell_number < CELLS; cell_number++) begin
+          hd_ret_outcome_e outcome;
+          append(driver, cell_number, 1, outcome);
+          if (outcome != RET_DONE) fail($sformatf("opening append gave %s", outcome.name()));
+        end
+      join_none
+    end
+    wait fork;
+
+    foreach (flows[flow]) begin
+      if (flows[flow].span.retainer % 64 == 0) begin
+        acknowledge(flow / CELLS, flow % CELLS, 1'b1);
+        reopen[flow/CELLS].push_back(flow % CELLS);
+        total++;
+      end
+    end
+    repeat (2000) @(posedge clk);
+
+    for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
+      automatic int driver = engine;
+      fork
+        foreach (reopen[driver][index]) begin
+          hd_ret_outcome_e outcome;
+          append(driver, reopen[driver][index], 16000, outcome);
+          if (outcome != RET_DONE) fail($sformatf("reopening append gave %s", outcome.name()));
+        end
+      join_none
+    end
+    wait fork;
+    $display("REFILL %0d spans reopened, %0d cycles of appends waiting for a pool, %0d FULL",
+             total, pool_waits, outcome_count[RET_FULL]);
+    if (pool_waits == 0) fail("no append waited for a pool, so the case was not reached");
+  endtask
+
   // Sixteen comparisons fill the read side; the others are refused
   task automatic busy_case();
     hd_ret_outcome_e outcome;
@@ -1041,6 +1127,12 @@ module ret_tb
       check_levels();
     end else if (TEST inside {"ret_rate", "ret_rate_open"}) begin
       rate_case();
+    end else if (TEST inside {"ret_churn", "ret_refill"}) begin
+      if (TEST == "ret_churn") churn_case();
+      else refill_case();
+      repeat (400) @(posedge clk);
+      check_unique();
+      check_levels();
     end else if (TEST == "ret_busy") begin
       seg_stop = 1'b1;
       busy_case();

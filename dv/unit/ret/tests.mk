@@ -19,6 +19,8 @@ RET_TESTS := \
   ret_rate:69 \
   ret_rate_open:93 \
   ret_clear:70 \
+  ret_churn:94 \
+  ret_refill:95 \
   ret_exhaust:92
 
 define ret_test
