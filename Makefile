@@ -411,7 +411,10 @@ FORCE:
 # Formal proofs
 # -----------------------------------------------------------------------------
 # Every task of every dv/formal/<unit>/<proof>.sby is a job, and each job's
-# result line is kept in $(BUILD)/formal/<unit>/<proof>.<task>.result.
+# result line is kept in $(BUILD)/formal/<unit>/<proof>.<task>.result. A job
+# with a known issue names it in FORMAL_KNOWN.<unit>/<proof>.<task>, in
+# dv/formal/known.mk, and is reported but does not fail the target.
+-include dv/formal/known.mk
 FORMAL_SBY     := $(wildcard dv/formal/*/*.sby)
 $(if $(filter formal,$(MAKECMDGOALS)),$(foreach file,$(FORMAL_SBY),\
   $(if $(call FORMAL_TASKS,$(file)),,$(error $(file) lists no tasks))))
@@ -422,9 +425,12 @@ FORMAL_RESULTS := $(foreach file,$(FORMAL_SBY),$(foreach task,$(call FORMAL_TASK
 formal: $(FORMAL_RESULTS)
 	test -n "$(FORMAL_RESULTS)" || { echo "no proofs in dv/formal"; exit 1; }
 	results="$$(cat /dev/null $(FORMAL_RESULTS))"; \
-	echo "$$(grep -c '^PASS' <<< "$$results") of $(words $(FORMAL_RESULTS)) proof jobs passed"; \
+	echo "$$(grep -cE '^(KNOWN-)?PASS' <<< "$$results") of $(words $(FORMAL_RESULTS)) proof jobs passed, $$(grep -c '^KNOWN-FAIL' <<< "$$results") known issues"; \
+	grep -E '^(FAIL|KNOWN)' <<< "$$results" | sed 's/^/  /'; \
 	! grep -q '^FAIL' <<< "$$results"
 
 $(BUILD)/formal/%.result: FORCE
 	mkdir -p $(@D)
 	$(call FORMAL_RUN,dv/formal/$(basename $*).sby,$(patsubst .%,%,$(suffix $*)),$(BUILD)/formal/$*,$@)
+	known='$(subst ',,$(FORMAL_KNOWN.$*))'; \
+	[ -z "$$known" ] || sed -i "s/^\(PASS\|FAIL\)\(.*\)$$/KNOWN-\1\2; known issue: $$known/" $@

@@ -7,7 +7,13 @@
 // Each pair of stages holds one lookup, so resolve and commit never see two.
 module hd_cmgr
   import hd_pkg::*;
-(
+#(
+    parameter  int ENGINE_COUNT = ENGINES,
+    parameter  int CELL_COUNT   = CELLS,
+    localparam int ENTRY_COUNT  = ENGINE_COUNT * CELL_COUNT,
+    localparam int ENGINE_BITS  = $clog2(ENGINE_COUNT),
+    localparam int CELL_BITS    = $clog2(CELL_COUNT)
+) (
     input  logic    clk,
     input  logic    rst_n,
     // Only the pause bit concerns the directory
@@ -39,8 +45,8 @@ module hd_cmgr
     output logic stat_page_limit_drop
 );
 
-  localparam int INDEX_W = $clog2(DIR_ENTRIES);
-  localparam int ENGINE_LOAD_W = $clog2(CELLS * REF_CAP + 1);
+  localparam int INDEX_W = $clog2(ENTRY_COUNT);
+  localparam int ENGINE_LOAD_W = $clog2(CELL_COUNT * REF_CAP + 1);
   localparam int QUEUE_DEPTH = 4;
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int CREDIT_W = QUEUE_COUNT_W + 1;
@@ -49,8 +55,12 @@ module hd_cmgr
   localparam int SHARE_SHIFT = 3;
   localparam int LIMIT_W = PAGE_W + 1 - SHARE_SHIFT;
 
-  if (CELLS != (1 << CELL_W)) begin : g_cells_check
+  if (CELL_COUNT != (1 << CELL_BITS)) begin : g_cells_check
     $error("the cell index is the low bits of the directory index");
+  end
+
+  if (ENGINE_COUNT < 2 || ENGINE_COUNT > ENGINES || CELL_COUNT < 2 || CELL_COUNT > CELLS) begin : g_size_check
+    $error("the engine and cell fields of the interfaces set the largest size");
   end
 
   // -----------------------------------------------------------------------------
@@ -78,11 +88,13 @@ module hd_cmgr
   end
 
   always_ff @(posedge clk) begin
-    release_index <= {ref_in.ref_cell.engine, ref_in.ref_cell.cell_index};
-    done_index    <= {wb_done.done.engine, wb_done.done.cell_index};
-    done_gen      <= wb_done.done.gen;
-    loaded_index  <= {ctx_dlv.dlv.engine, ctx_dlv.dlv.cell_index};
-    page_limit    <= pages_free[PAGE_W:SHARE_SHIFT];
+    release_index <= {
+      ref_in.ref_cell.engine[ENGINE_BITS-1:0], ref_in.ref_cell.cell_index[CELL_BITS-1:0]
+    };
+    done_index <= {wb_done.done.engine[ENGINE_BITS-1:0], wb_done.done.cell_index[CELL_BITS-1:0]};
+    done_gen <= wb_done.done.gen;
+    loaded_index <= {ctx_dlv.dlv.engine[ENGINE_BITS-1:0], ctx_dlv.dlv.cell_index[CELL_BITS-1:0]};
+    page_limit <= pages_free[PAGE_W:SHARE_SHIFT];
   end
 
   // -----------------------------------------------------------------------------
@@ -103,7 +115,7 @@ module hd_cmgr
   logic        [      LIMIT_W-1:0]                    decide_room;
   logic                                               decide_no_room;
   logic        [FRAME_PAGES_W-1:0]                    frame_pages;
-  logic        [  DIR_ENTRIES-1:0][     QUEUED_W-1:0] queued;
+  logic        [  ENTRY_COUNT-1:0][     QUEUED_W-1:0] queued;
 
   logic                                               commit_hit;
   logic                                               commit_reread_due;
@@ -115,20 +127,20 @@ module hd_cmgr
   logic                                               commit_bounce;
   logic                                               commit_reread;
   logic                                               commit_mark;
-  logic        [  DIR_ENTRIES-1:0]                    commit_cell;
+  logic        [  ENTRY_COUNT-1:0]                    commit_cell;
   logic        [      INDEX_W-1:0]                    commit_index;
 
-  logic        [  DIR_ENTRIES-1:0]                    match;
-  logic        [  DIR_ENTRIES-1:0]                    occupied;
-  logic        [  DIR_ENTRIES-1:0][        REF_W-1:0] count;
-  logic        [  DIR_ENTRIES-1:0][        GEN_W-1:0] gen;
-  logic        [  DIR_ENTRIES-1:0]                    reread_mark;
-  logic        [  DIR_ENTRIES-1:0]                    writeback_request;
-  logic        [  DIR_ENTRIES-1:0]                    writeback_pending;
-  logic        [  DIR_ENTRIES-1:0]                    writeback_taken;
-  logic        [      ENGINES-1:0][ENGINE_LOAD_W-1:0] load;
+  logic        [  ENTRY_COUNT-1:0]                    match;
+  logic        [  ENTRY_COUNT-1:0]                    occupied;
+  logic        [  ENTRY_COUNT-1:0][        REF_W-1:0] count;
+  logic        [  ENTRY_COUNT-1:0][        GEN_W-1:0] gen;
+  logic        [  ENTRY_COUNT-1:0]                    reread_mark;
+  logic        [  ENTRY_COUNT-1:0]                    writeback_request;
+  logic        [  ENTRY_COUNT-1:0]                    writeback_pending;
+  logic        [  ENTRY_COUNT-1:0]                    writeback_taken;
+  logic        [ ENGINE_COUNT-1:0][ENGINE_LOAD_W-1:0] load;
   logic        [        INDEX_W:0]                    free_cells;
-  logic        [  DIR_ENTRIES-1:0]                    pinned;
+  logic        [  ENTRY_COUNT-1:0]                    pinned;
 
   logic                                               hold_valid;
   logic                                               hold_armed;
@@ -227,7 +239,9 @@ module hd_cmgr
     end
   end
 
-  hd_cmgr_cam u_cam (
+  hd_cmgr_cam #(
+      .ENTRY_COUNT(ENTRY_COUNT)
+  ) u_cam (
       .clk           (clk),
       .write_valid   (stage_commit && commit_alloc),
       .write_cell    (commit_cell),
@@ -245,7 +259,7 @@ module hd_cmgr
   // The resolve stage reads the directory after the prior lookup's commit.
   // Cells removed since the compare are masked out; a matched cell is pinned
   // from here until its commit, so it can't leave in between.
-  logic [DIR_ENTRIES-1:0] hit_cell;
+  logic [ENTRY_COUNT-1:0] hit_cell;
   logic                   hit;
   logic [    INDEX_W-1:0] hit_index;
   logic                   hit_mark;
@@ -257,7 +271,7 @@ module hd_cmgr
   logic                   handshake;
   logic                   place_found;
   logic [    INDEX_W-1:0] place_index;
-  logic [DIR_ENTRIES-1:0] place_cell;
+  logic [ENTRY_COUNT-1:0] place_cell;
 
   assign hit_cell = (match & occupied) | ((decide_same_prior && commit_alloc) ? commit_cell : '0);
   assign hit = |hit_cell;
@@ -267,7 +281,7 @@ module hd_cmgr
     hit_mark   = 1'b0;
     hit_count  = '0;
     hit_queued = '0;
-    for (int entry = 0; entry < DIR_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRY_COUNT; entry++) begin
       hit_index |= hit_cell[entry] ? INDEX_W'(entry) : '0;
       hit_mark |= hit_cell[entry] && reread_mark[entry];
       hit_count |= hit_cell[entry] ? count[entry] : '0;
@@ -284,7 +298,10 @@ module hd_cmgr
   assign is_packet = decide_req.kind == TASK_PACKET;
   assign handshake = decide_req.is_tcp && decide_req.tcp_flags[TCP_SYN];
 
-  hd_cmgr_place u_place (
+  hd_cmgr_place #(
+      .ENGINE_COUNT(ENGINE_COUNT),
+      .CELL_COUNT  (CELL_COUNT)
+  ) u_place (
       .load       (load),
       .free       (~occupied),
       .found      (place_found),
@@ -324,13 +341,16 @@ module hd_cmgr
 
   assign pinned = (stage_resolve ? match : '0) | ((stage_commit && commit_hit) ? commit_cell : '0);
 
-  hd_cmgr_dir u_dir (
+  hd_cmgr_dir #(
+      .ENGINE_COUNT(ENGINE_COUNT),
+      .CELL_COUNT  (CELL_COUNT)
+  ) u_dir (
       .clk              (clk),
       .rst_n            (rst_n),
       .commit_valid     (stage_commit && (commit_join || commit_alloc)),
       .commit_alloc     (commit_alloc),
       .commit_cell      (commit_cell),
-      .commit_engine    (commit_index[INDEX_W-1:CELL_W]),
+      .commit_engine    (commit_index[INDEX_W-1:CELL_BITS]),
       .commit_mark      (commit_mark),
       .commit_reread    (commit_reread),
       .release_valid    (release_valid),
@@ -350,7 +370,9 @@ module hd_cmgr
       .free_cells       (free_cells)
   );
 
-  hd_cmgr_pages u_pages (
+  hd_cmgr_pages #(
+      .ENTRY_COUNT(ENTRY_COUNT)
+  ) u_pages (
       .clk           (clk),
       .rst_n         (rst_n),
       .desc_valid    (desc_wr.valid),
@@ -379,8 +401,8 @@ module hd_cmgr
 
   always_ff @(posedge clk) begin
     if (stage_commit) begin
-      task_out.task_entry.engine     <= commit_index[INDEX_W-1:CELL_W];
-      task_out.task_entry.cell_index <= commit_index[CELL_W-1:0];
+      task_out.task_entry.engine     <= commit_index[INDEX_W-1:CELL_BITS];
+      task_out.task_entry.cell_index <= commit_index[CELL_BITS-1:0];
       task_out.task_entry.kind       <= decide_req.kind;
       task_out.task_entry.handle     <= decide_req.handle;
       task_out.task_entry.reread     <= commit_reread;
@@ -392,8 +414,8 @@ module hd_cmgr
   assign ctx_push = stage_commit && (commit_alloc || commit_reread);
 
   always_comb begin
-    ctx_entry.engine     = commit_index[INDEX_W-1:CELL_W];
-    ctx_entry.cell_index = commit_index[CELL_W-1:0];
+    ctx_entry.engine     = commit_index[INDEX_W-1:CELL_BITS];
+    ctx_entry.cell_index = commit_index[CELL_BITS-1:0];
     ctx_entry.reread     = commit_reread;
     ctx_entry.key        = decide_req.key;
     ctx_entry.flow_id    = decide_req.flow_id;
@@ -455,7 +477,7 @@ module hd_cmgr
 
   always_comb begin
     hold_count = '0;
-    for (int entry = 0; entry < DIR_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRY_COUNT; entry++) begin
       hold_count |= (hold_index == INDEX_W'(entry)) ? count[entry] : '0;
     end
   end
@@ -485,7 +507,10 @@ module hd_cmgr
   // -----------------------------------------------------------------------------
   // Write-back commands
   // -----------------------------------------------------------------------------
-  hd_cmgr_wbq u_wbq (
+  hd_cmgr_wbq #(
+      .ENGINE_COUNT(ENGINE_COUNT),
+      .CELL_COUNT  (CELL_COUNT)
+  ) u_wbq (
       .clk      (clk),
       .rst_n    (rst_n),
       .request  (writeback_request),
@@ -509,7 +534,7 @@ module hd_cmgr
       stat_ref_cap_drop    <= 1'b0;
       stat_page_limit_drop <= 1'b0;
     end else begin
-      idle <= (free_cells == (INDEX_W + 1)'(DIR_ENTRIES)) && !stage_compare && !stage_combine
+      idle <= (free_cells == (INDEX_W + 1)'(ENTRY_COUNT)) && !stage_compare && !stage_combine
           && !stage_resolve && !stage_commit && !hold_valid && !ctx_req.valid
           && !drop_out.valid && !task_out.valid;
       stat_lookup <= stage_commit && !commit_bounce;

@@ -8,19 +8,20 @@
 module hd_cmgr_cam
   import hd_pkg::*;
 #(
-    parameter int SLICES = 4
+    parameter int SLICES      = 4,
+    parameter int ENTRY_COUNT = DIR_ENTRIES
 ) (
     input  logic                      clk,
     // Key write at allocation
     input  logic                      write_valid,
-    input  logic    [DIR_ENTRIES-1:0] write_cell,
+    input  logic    [ENTRY_COUNT-1:0] write_cell,
     input  hd_key_t                   write_key,
     // Search
     input  logic                      search_compare,
     input  logic                      search_combine,
     input  hd_key_t                   search_key,
-    input  logic    [DIR_ENTRIES-1:0] occupied,
-    output logic    [DIR_ENTRIES-1:0] match
+    input  logic    [ENTRY_COUNT-1:0] occupied,
+    output logic    [ENTRY_COUNT-1:0] match
 );
 
   localparam int SLICE_W = KEY_W / SLICES;
@@ -29,10 +30,10 @@ module hd_cmgr_cam
     $error("SLICES must divide the key width");
   end
 
-  logic [      KEY_W-1:0] cell_key            [DIR_ENTRIES];
-  logic [     SLICES-1:0] slice_equal         [DIR_ENTRIES];
+  logic [      KEY_W-1:0] cell_key            [ENTRY_COUNT];
+  logic [     SLICES-1:0] slice_equal         [ENTRY_COUNT];
   logic [      KEY_W-1:0] search_bits;
-  logic [DIR_ENTRIES-1:0] occupied_at_compare;
+  logic [ENTRY_COUNT-1:0] occupied_at_compare;
 
   assign search_bits = search_key;
 
@@ -40,7 +41,7 @@ module hd_cmgr_cam
   // Key store
   // -----------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    for (int entry = 0; entry < DIR_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRY_COUNT; entry++) begin
       if (write_valid && write_cell[entry]) begin
         cell_key[entry] <= write_key;
       end
@@ -52,7 +53,7 @@ module hd_cmgr_cam
   // -----------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (search_compare) begin
-      for (int entry = 0; entry < DIR_ENTRIES; entry++) begin
+      for (int entry = 0; entry < ENTRY_COUNT; entry++) begin
         for (int slice = 0; slice < SLICES; slice++) begin
           slice_equal[entry][slice] <= cell_key[entry][slice*SLICE_W+:SLICE_W]
               == search_bits[slice*SLICE_W+:SLICE_W];
@@ -67,7 +68,7 @@ module hd_cmgr_cam
   // -----------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (search_combine) begin
-      for (int entry = 0; entry < DIR_ENTRIES; entry++) begin
+      for (int entry = 0; entry < ENTRY_COUNT; entry++) begin
         match[entry] <= (&slice_equal[entry]) && occupied_at_compare[entry];
       end
     end

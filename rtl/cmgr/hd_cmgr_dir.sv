@@ -13,39 +13,44 @@
 module hd_cmgr_dir
   import hd_pkg::*;
 #(
-    localparam int INDEX_W = $clog2(DIR_ENTRIES),
-    localparam int ENGINE_LOAD_W = $clog2(CELLS * REF_CAP + 1)
+    parameter  int ENGINE_COUNT = ENGINES,
+    parameter  int CELL_COUNT   = CELLS,
+    localparam int ENTRY_COUNT  = ENGINE_COUNT * CELL_COUNT,
+    localparam int ENGINE_BITS  = $clog2(ENGINE_COUNT),
+    localparam int CELL_BITS    = $clog2(CELL_COUNT),
+    localparam int INDEX_W = $clog2(ENTRY_COUNT),
+    localparam int ENGINE_LOAD_W = $clog2(CELL_COUNT * REF_CAP + 1)
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
+    input  logic                                       clk,
+    input  logic                                       rst_n,
     // Lookup commit
-    input  logic                                      commit_valid,
-    input  logic                                      commit_alloc,
-    input  logic [DIR_ENTRIES-1:0]                    commit_cell,
-    input  logic [   ENGINE_W-1:0]                    commit_engine,
-    input  logic                                      commit_mark,
-    input  logic                                      commit_reread,
+    input  logic                                       commit_valid,
+    input  logic                                       commit_alloc,
+    input  logic [ ENTRY_COUNT-1:0]                    commit_cell,
+    input  logic [ ENGINE_BITS-1:0]                    commit_engine,
+    input  logic                                       commit_mark,
+    input  logic                                       commit_reread,
     // Reference release
-    input  logic                                      release_valid,
-    input  logic [    INDEX_W-1:0]                    release_index,
+    input  logic                                       release_valid,
+    input  logic [     INDEX_W-1:0]                    release_index,
     // Write-back done
-    input  logic                                      done_valid,
-    input  logic [    INDEX_W-1:0]                    done_index,
+    input  logic                                       done_valid,
+    input  logic [     INDEX_W-1:0]                    done_index,
     // Write-back command taken for output
-    input  logic [DIR_ENTRIES-1:0]                    writeback_taken,
+    input  logic [ ENTRY_COUNT-1:0]                    writeback_taken,
     // Context delivery
-    input  logic                                      loaded_valid,
-    input  logic [    INDEX_W-1:0]                    loaded_index,
+    input  logic                                       loaded_valid,
+    input  logic [     INDEX_W-1:0]                    loaded_index,
     // Cells matched by lookups in flight
-    input  logic [DIR_ENTRIES-1:0]                    pinned,
+    input  logic [ ENTRY_COUNT-1:0]                    pinned,
     // Directory state
-    output logic [DIR_ENTRIES-1:0]                    occupied,
-    output logic [DIR_ENTRIES-1:0][        REF_W-1:0] count,
-    output logic [DIR_ENTRIES-1:0][        GEN_W-1:0] gen,
-    output logic [DIR_ENTRIES-1:0]                    reread_mark,
-    output logic [DIR_ENTRIES-1:0]                    writeback_request,
-    output logic [    ENGINES-1:0][ENGINE_LOAD_W-1:0] load,
-    output logic [      INDEX_W:0]                    free_cells
+    output logic [ ENTRY_COUNT-1:0]                    occupied,
+    output logic [ ENTRY_COUNT-1:0][        REF_W-1:0] count,
+    output logic [ ENTRY_COUNT-1:0][        GEN_W-1:0] gen,
+    output logic [ ENTRY_COUNT-1:0]                    reread_mark,
+    output logic [ ENTRY_COUNT-1:0]                    writeback_request,
+    output logic [ENGINE_COUNT-1:0][ENGINE_LOAD_W-1:0] load,
+    output logic [       INDEX_W:0]                    free_cells
 );
 
   typedef enum logic [1:0] {
@@ -55,16 +60,16 @@ module hd_cmgr_dir
     CELL_DRAINING = 2'd3
   } cell_state_e;
 
-  cell_state_e                   state   [DIR_ENTRIES];
-  logic        [DIR_ENTRIES-1:0] wb_busy;
-  logic        [DIR_ENTRIES-1:0] changed;
+  cell_state_e                   state   [ENTRY_COUNT];
+  logic        [ENTRY_COUNT-1:0] wb_busy;
+  logic        [ENTRY_COUNT-1:0] changed;
 
-  logic        [DIR_ENTRIES-1:0] removal;
+  logic        [ENTRY_COUNT-1:0] removal;
 
   // -----------------------------------------------------------------------------
   // Cells
   // -----------------------------------------------------------------------------
-  for (genvar entry = 0; entry < DIR_ENTRIES; entry++) begin : g_cell
+  for (genvar entry = 0; entry < ENTRY_COUNT; entry++) begin : g_cell
     logic                    done_here;
     logic                    settled;
     logic                    remove;
@@ -178,16 +183,16 @@ module hd_cmgr_dir
   // -----------------------------------------------------------------------------
   // Engine loads and free cells
   // -----------------------------------------------------------------------------
-  logic [ENGINE_W-1:0] release_engine;
+  logic [ENGINE_BITS-1:0] release_engine;
 
-  assign release_engine = release_index[INDEX_W-1:CELL_W];
+  assign release_engine = release_index[INDEX_W-1:CELL_BITS];
 
-  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
+  for (genvar engine = 0; engine < ENGINE_COUNT; engine++) begin : g_engine
     logic joined;
     logic released;
 
-    assign joined   = commit_valid && (commit_engine == ENGINE_W'(engine));
-    assign released = release_valid && (release_engine == ENGINE_W'(engine));
+    assign joined   = commit_valid && (commit_engine == ENGINE_BITS'(engine));
+    assign released = release_valid && (release_engine == ENGINE_BITS'(engine));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -205,7 +210,7 @@ module hd_cmgr_dir
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       removed    <= 1'b0;
-      free_cells <= (INDEX_W + 1)'(DIR_ENTRIES);
+      free_cells <= (INDEX_W + 1)'(ENTRY_COUNT);
     end else begin
       removed <= |removal;
       if ((commit_valid && commit_alloc) != removed) begin

@@ -11,7 +11,8 @@
 module hd_cmgr_pages
   import hd_pkg::*;
 #(
-    localparam int INDEX_W       = $clog2(DIR_ENTRIES),
+    parameter  int ENTRY_COUNT   = DIR_ENTRIES,
+    localparam int INDEX_W       = $clog2(ENTRY_COUNT),
     localparam int FRAME_PAGES_W = LEN_W - $clog2(PAGE_BYTES) + 1,
     localparam int QUEUED_W      = $clog2(REF_CAP * (1 << (FRAME_PAGES_W - 1)) + 1),
     localparam int RING_SLOT_W   = $clog2(REF_CAP)
@@ -28,17 +29,17 @@ module hd_cmgr_pages
     output logic [FRAME_PAGES_W-1:0]               frame_pages,
     // Commit of a join or an allocation
     input  logic                                   commit_valid,
-    input  logic [  DIR_ENTRIES-1:0]               commit_cell,
+    input  logic [  ENTRY_COUNT-1:0]               commit_cell,
     input  logic [      INDEX_W-1:0]               commit_index,
     input  logic [FRAME_PAGES_W-1:0]               commit_pages,
     // Reference return
     input  logic                                   release_valid,
     input  logic [      INDEX_W-1:0]               release_index,
     // Pages queued per cell
-    output logic [  DIR_ENTRIES-1:0][QUEUED_W-1:0] queued
+    output logic [  ENTRY_COUNT-1:0][QUEUED_W-1:0] queued
 );
 
-  localparam int RING_DEPTH = DIR_ENTRIES * REF_CAP;
+  localparam int RING_DEPTH = ENTRY_COUNT * REF_CAP;
   localparam int RING_ADDRESS_W = INDEX_W + RING_SLOT_W;
   localparam int BYTE_W = $clog2(PAGE_BYTES);
 
@@ -70,26 +71,26 @@ module hd_cmgr_pages
   // -----------------------------------------------------------------------------
   // Ring pointers
   // -----------------------------------------------------------------------------
-  logic [DIR_ENTRIES-1:0][RING_SLOT_W-1:0] head;
-  logic [DIR_ENTRIES-1:0][RING_SLOT_W-1:0] tail;
+  logic [ENTRY_COUNT-1:0][RING_SLOT_W-1:0] head;
+  logic [ENTRY_COUNT-1:0][RING_SLOT_W-1:0] tail;
   logic [RING_SLOT_W-1:0]                  commit_tail;
   logic [RING_SLOT_W-1:0]                  release_head;
 
   always_comb begin
     commit_tail = '0;
-    for (int entry = 0; entry < DIR_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRY_COUNT; entry++) begin
       commit_tail |= commit_cell[entry] ? tail[entry] : '0;
     end
   end
 
   always_comb begin
     release_head = '0;
-    for (int entry = 0; entry < DIR_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRY_COUNT; entry++) begin
       release_head |= (release_index == INDEX_W'(entry)) ? head[entry] : '0;
     end
   end
 
-  for (genvar entry = 0; entry < DIR_ENTRIES; entry++) begin : g_pointer
+  for (genvar entry = 0; entry < ENTRY_COUNT; entry++) begin : g_pointer
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         head[entry] <= '0;
@@ -152,7 +153,7 @@ module hd_cmgr_pages
   // -----------------------------------------------------------------------------
   // A return is subtracted one cycle after the directory applies it, so the
   // count may be high for a cycle but is never low.
-  for (genvar entry = 0; entry < DIR_ENTRIES; entry++) begin : g_queued
+  for (genvar entry = 0; entry < ENTRY_COUNT; entry++) begin : g_queued
     logic [QUEUED_W-1:0] kept;
 
     assign kept = queued[entry]

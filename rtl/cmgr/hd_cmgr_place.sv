@@ -7,27 +7,32 @@
 module hd_cmgr_place
   import hd_pkg::*;
 #(
-    localparam int INDEX_W = $clog2(DIR_ENTRIES),
-    localparam int ENGINE_LOAD_W = $clog2(CELLS * REF_CAP + 1)
+    parameter  int ENGINE_COUNT = ENGINES,
+    parameter  int CELL_COUNT   = CELLS,
+    localparam int ENTRY_COUNT  = ENGINE_COUNT * CELL_COUNT,
+    localparam int ENGINE_BITS  = $clog2(ENGINE_COUNT),
+    localparam int CELL_BITS    = $clog2(CELL_COUNT),
+    localparam int INDEX_W = $clog2(ENTRY_COUNT),
+    localparam int ENGINE_LOAD_W = $clog2(CELL_COUNT * REF_CAP + 1)
 ) (
-    input  logic [    ENGINES-1:0][ENGINE_LOAD_W-1:0] load,
-    input  logic [DIR_ENTRIES-1:0]                    free,
-    output logic                                      found,
-    output logic [    INDEX_W-1:0]                    index,
-    output logic [DIR_ENTRIES-1:0]                    cell_onehot
+    input  logic [ENGINE_COUNT-1:0][ENGINE_LOAD_W-1:0] load,
+    input  logic [ ENTRY_COUNT-1:0]                    free,
+    output logic                                       found,
+    output logic [     INDEX_W-1:0]                    index,
+    output logic [ ENTRY_COUNT-1:0]                    cell_onehot
 );
 
-  logic [ ENGINES-1:0]            eligible;
-  logic [ ENGINES-1:0]            best;
-  logic [ ENGINES-1:0][CELLS-1:0] engine_free;
-  logic [   CELLS-1:0]            best_free;
-  logic [ENGINE_W-1:0]            engine_index;
-  logic [  CELL_W-1:0]            cell_index;
-  logic                           cell_found;
+  logic [ENGINE_COUNT-1:0]                 eligible;
+  logic [ENGINE_COUNT-1:0]                 best;
+  logic [ENGINE_COUNT-1:0][CELL_COUNT-1:0] engine_free;
+  logic [  CELL_COUNT-1:0]                 best_free;
+  logic [ ENGINE_BITS-1:0]                 engine_index;
+  logic [   CELL_BITS-1:0]                 cell_index;
+  logic                                    cell_found;
 
   assign engine_free = free;
 
-  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_eligible
+  for (genvar engine = 0; engine < ENGINE_COUNT; engine++) begin : g_eligible
     assign eligible[engine] = |engine_free[engine];
   end
 
@@ -35,9 +40,9 @@ module hd_cmgr_place
   // Engine: beats or ties every other eligible engine
   // -----------------------------------------------------------------------------
   always_comb begin
-    for (int engine = 0; engine < ENGINES; engine++) begin
+    for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
       best[engine] = eligible[engine];
-      for (int other = 0; other < ENGINES; other++) begin
+      for (int other = 0; other < ENGINE_COUNT; other++) begin
         if (other < engine) begin
           best[engine] &= !eligible[other] || (load[engine] < load[other]);
         end else if (other > engine) begin
@@ -49,13 +54,13 @@ module hd_cmgr_place
 
   always_comb begin
     best_free = '0;
-    for (int engine = 0; engine < ENGINES; engine++) begin
+    for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
       best_free |= best[engine] ? engine_free[engine] : '0;
     end
   end
 
   hd_prio_enc #(
-      .N(ENGINES)
+      .N(ENGINE_COUNT)
   ) u_engine (
       .request(best),
       .index  (engine_index),
@@ -63,7 +68,7 @@ module hd_cmgr_place
   );
 
   hd_prio_enc #(
-      .N(CELLS)
+      .N(CELL_COUNT)
   ) u_cell (
       .request(best_free),
       .index  (cell_index),
@@ -74,10 +79,10 @@ module hd_cmgr_place
 
   always_comb begin
     cell_onehot = '0;
-    for (int engine = 0; engine < ENGINES; engine++) begin
-      for (int entry = 0; entry < CELLS; entry++) begin
-        cell_onehot[engine*CELLS+entry] = best[engine] && cell_found
-            && (cell_index == CELL_W'(entry));
+    for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
+      for (int entry = 0; entry < CELL_COUNT; entry++) begin
+        cell_onehot[engine*CELL_COUNT+entry] = best[engine] && cell_found
+            && (cell_index == CELL_BITS'(entry));
       end
     end
   end

@@ -9,14 +9,18 @@
 module hd_cmgr_wbq
   import hd_pkg::*;
 #(
-    localparam int INDEX_W = $clog2(DIR_ENTRIES)
+    parameter  int ENGINE_COUNT = ENGINES,
+    parameter  int CELL_COUNT   = CELLS,
+    localparam int ENTRY_COUNT  = ENGINE_COUNT * CELL_COUNT,
+    localparam int CELL_BITS    = $clog2(CELL_COUNT),
+    localparam int INDEX_W = $clog2(ENTRY_COUNT)
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
-    input  logic       [DIR_ENTRIES-1:0]            request,
-    input  logic       [DIR_ENTRIES-1:0][GEN_W-1:0] gen,
-    output logic       [DIR_ENTRIES-1:0]            pending,
-    output logic       [DIR_ENTRIES-1:0]            taken,
+    input  logic       [ENTRY_COUNT-1:0]            request,
+    input  logic       [ENTRY_COUNT-1:0][GEN_W-1:0] gen,
+    output logic       [ENTRY_COUNT-1:0]            pending,
+    output logic       [ENTRY_COUNT-1:0]            taken,
     output logic                                    cmd_valid,
     input  logic                                    cmd_ready,
     output hd_wb_cmd_t                              cmd
@@ -25,7 +29,7 @@ module hd_cmgr_wbq
   logic [    INDEX_W-1:0] pick_index;
   logic                   pick_found;
   logic                   pick;
-  logic [DIR_ENTRIES-1:0] picked;
+  logic [ENTRY_COUNT-1:0] picked;
   logic                   held_valid;
   logic [    INDEX_W-1:0] held_index;
   logic                   advance;
@@ -35,7 +39,7 @@ module hd_cmgr_wbq
   // Pick
   // -----------------------------------------------------------------------------
   hd_prio_enc #(
-      .N(DIR_ENTRIES)
+      .N(ENTRY_COUNT)
   ) u_pick (
       .request(pending),
       .index  (pick_index),
@@ -49,7 +53,7 @@ module hd_cmgr_wbq
     picked   = '0;
     taken    = '0;
     held_gen = '0;
-    for (int entry = 0; entry < DIR_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRY_COUNT; entry++) begin
       picked[entry] = pick && (pick_index == INDEX_W'(entry));
       taken[entry]  = advance && (held_index == INDEX_W'(entry));
       held_gen |= (held_index == INDEX_W'(entry)) ? gen[entry] : '0;
@@ -78,8 +82,8 @@ module hd_cmgr_wbq
       held_index <= pick_index;
     end
     if (advance) begin
-      cmd.engine     <= held_index[INDEX_W-1:CELL_W];
-      cmd.cell_index <= held_index[CELL_W-1:0];
+      cmd.engine     <= held_index[INDEX_W-1:CELL_BITS];
+      cmd.cell_index <= held_index[CELL_BITS-1:0];
       cmd.gen        <= held_gen;
     end
   end
