@@ -44,15 +44,37 @@ module hd_age
 
   // Only the fields of the flow-end record are read
   /* verilator lint_off UNUSEDSIGNAL */
-  hd_teardown_t   notice;
-  hd_state_line_t state_line;
-  hd_key_line_t   key_line;
+  hd_teardown_t                notice;
+  hd_state_line_t              state_line;
+  hd_key_line_t                key_line;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           take;
-  logic           established;
-  logic           reported;
+  logic                        take;
+  logic                        established;
+  logic                        reported;
+  logic                        held_valid;
+  logic                        held_move;
+  logic           [TIME_W-1:0] held_time;
 
-  assign notice         = teardown.notice;
+  // The notice is registered before its record is built, which keeps the
+  // byte counts and the last time off the input port's delay. The time of
+  // the take travels with it, so the record is the same as if built at once.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid <= 1'b0;
+    end else if (take) begin
+      held_valid <= 1'b1;
+    end else if (held_move) begin
+      held_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      notice    <= teardown.notice;
+      held_time <= time_ns;
+    end
+  end
+
   assign state_line     = notice.record.state_line;
   assign key_line       = notice.record.key_line;
 
@@ -62,7 +84,8 @@ module hd_age
   assign established    = state_line.dir0.tcp_flags[TCP_ACK] && state_line.dir1.tcp_flags[TCP_ACK];
   assign reported       = notice.slot_valid || established;
 
-  assign teardown.ready = rst_n && (!event_out.valid || event_out.ready);
+  assign held_move      = held_valid && (!event_out.valid || event_out.ready);
+  assign teardown.ready = rst_n && (!held_valid || held_move);
   assign take           = teardown.valid && teardown.ready;
 
   // ---------------------------------------------------------------------------
@@ -78,12 +101,12 @@ module hd_age
     header.reason       = notice.reason;
     header.slot         = notice.slot_valid ? 32'(notice.slot) : NO_SLOT;
     header.flow_id      = key_line.flow_id;
-    header.time_ns      = time_ns;
+    header.time_ns      = held_time;
 
     body                = '0;
     body.key            = key_line.key;
     body.first_time     = key_line.created;
-    body.last_time      = line_time(state_line.last_time, time_ns);
+    body.last_time      = line_time(state_line.last_time, held_time);
     body.dir0.packets   = state_line.dir0.packets;
     body.dir0.bytes     = 64'(dir_bytes(state_line.dir0));
     body.dir0.tcp_flags = state_line.dir0.tcp_flags;
@@ -95,7 +118,7 @@ module hd_age
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       event_out.valid <= 1'b0;
-    end else if (take) begin
+    end else if (held_move) begin
       event_out.valid <= reported;
     end else if (event_out.ready) begin
       event_out.valid <= 1'b0;
@@ -103,7 +126,7 @@ module hd_age
   end
 
   always_ff @(posedge clk) begin
-    if (take && reported) begin
+    if (held_move && reported) begin
       event_out.event_rec <= '{hdr: header, body: body};
     end
   end
@@ -112,7 +135,7 @@ module hd_age
     if (!rst_n) begin
       stat_flow_end <= 1'b0;
     end else begin
-      stat_flow_end <= take && reported;
+      stat_flow_end <= held_move && reported;
     end
   end
 

@@ -146,6 +146,17 @@ module hd_age_lines
 
   logic [HOLD_W-1:0] held;
   logic              release_line;
+  logic              walk_waits;
+
+  // A walk waiting on a queued block releases the line a cycle later, which
+  // keeps the block compare off the memory port's handshake
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      walk_waits <= 1'b0;
+    end else begin
+      walk_waits <= walk_blocked != '0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear || send || !valid[head]) begin
@@ -156,7 +167,7 @@ module hd_age_lines
   end
 
   assign release_line = mask[head][WORDS-1] || held == HOLD_W'(HOLD) ||
-      32'(used) >= DEPTH - 2 || walk_blocked != '0;
+      32'(used) >= DEPTH - 2 || walk_waits;
   assign line_valid = valid[head] && release_line;
   assign line_block = block[head];
   assign line_data = word[head];

@@ -82,6 +82,17 @@ module hd_age_reach #(
   logic [STAGES:0][   REST_W-1:0] rest;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [STAGES:0][PAYLOAD_W-1:0] payload;
+  // The last copy is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [STAGES:0][         31:0] stage_period;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Each stage holds its own copy of the period, which travels one stage per
+  // cycle beside the visit. This splits the fan-out of the period register,
+  // and every stage of a visit divides by the same period.
+  always_ff @(posedge clk) begin
+    stage_period[0] <= period;
+  end
 
   assign valid[0]    = head_valid;
   assign fixed[0]    = head_fixed;
@@ -95,7 +106,7 @@ module hd_age_reach #(
     logic [REST_W:0] step;
     logic [REST_W:0] difference;
 
-    assign step       = (REST_W + 1)'(period) << BIT;
+    assign step       = (REST_W + 1)'(stage_period[stage]) << BIT;
     assign difference = {1'b0, rest[stage]} - step;
 
     always_ff @(posedge clk) begin
@@ -107,7 +118,8 @@ module hd_age_reach #(
     end
 
     always_ff @(posedge clk) begin
-      fixed[stage+1]   <= fixed[stage];
+      stage_period[stage+1] <= stage_period[stage];
+      fixed[stage+1] <= fixed[stage];
       payload[stage+1] <= payload[stage];
       if (!fixed[stage] && !difference[REST_W]) begin
         rest[stage+1]     <= difference[REST_W-1:0];

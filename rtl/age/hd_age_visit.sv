@@ -221,6 +221,19 @@ module hd_age_visit
   logic           [ LOAD_W-1:0]                 judge_load;
   logic           [        1:0]                 judge_retained;
   logic           [        1:0][RET_TICK_W-1:0] judge_ack_tick;
+  logic           [       31:0]                 judge_timeout;
+  logic           [       31:0]                 timeout;
+
+  // The timeout is chosen with the response, so the configuration port
+  // reaches only a register
+  always_comb begin
+    case (state_line.state)
+      FLOW_ESTABLISHED:            timeout = cfg.timeout_established;
+      FLOW_FIN_WAIT, FLOW_CLOSING: timeout = cfg.timeout_closing;
+      FLOW_UDP:                    timeout = cfg.timeout_udp;
+      default:                     timeout = cfg.timeout_closed;
+    endcase
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -239,11 +252,11 @@ module hd_age_visit
       judge_load <= state_line.load_number;
       judge_retained <= {state_line.dir1.retainer != '0, state_line.dir0.retainer != '0};
       judge_ack_tick <= {state_line.dir1.ack_tick, state_line.dir0.ack_tick};
+      judge_timeout <= timeout;
     end
   end
 
   // Deadline
-  logic [       31:0]                 timeout;
   logic                               deadline_valid;
   logic [VISIT_W-1:0]                 deadline_visit;
   logic                               deadline_stale;
@@ -252,15 +265,6 @@ module hd_age_visit
   logic [ TIME_W-1:0]                 deadline;
   logic [        1:0]                 deadline_retained;
   logic [        1:0][RET_TICK_W-1:0] deadline_ack_tick;
-
-  always_comb begin
-    case (judge_state)
-      FLOW_ESTABLISHED:            timeout = cfg.timeout_established;
-      FLOW_FIN_WAIT, FLOW_CLOSING: timeout = cfg.timeout_closing;
-      FLOW_UDP:                    timeout = cfg.timeout_udp;
-      default:                     timeout = cfg.timeout_closed;
-    endcase
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -275,7 +279,7 @@ module hd_age_visit
     deadline_stale    <= judge_stale;
     deadline_renumber <= judge_load != load_number;
     deadline_established <= judge_state == FLOW_ESTABLISHED;
-    deadline <= judge_last + {22'd0, timeout, 10'd0};
+    deadline <= judge_last + {22'd0, judge_timeout, 10'd0};
     deadline_retained <= cfg.retain_age != '0 ? judge_retained : 2'b00;
     deadline_ack_tick <= judge_ack_tick;
   end
@@ -488,6 +492,8 @@ module hd_age_visit
   logic               prefer_note;
   logic               pick_note;
   logic               arm_take;
+  logic               hold_take;
+  logic               hold_load;
 
   hd_prio_enc #(
       .N(VISITS)
@@ -497,9 +503,42 @@ module hd_age_visit
       .found  (arm_found)
   );
 
+  // Arm register
+
+  // The picked visit arm waits in a register, which keeps the 64-way pick off
+  // the wheel's head read. Its drop mark is read at the handshake, because a
+  // notice can touch the slot while the arm waits.
+  logic                          hold_valid;
+  logic            [VISIT_W-1:0] hold_visit;
+  logic            [ TICK_W-1:0] hold_base;
+  logic            [ TICK_W-1:0] hold_distance;
+  hd_timer_entry_t               hold_entry;
+
+  assign hold_take = arm_take && !pick_note;
+  assign hold_load = arm_found && (!hold_valid || hold_take);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid <= 1'b0;
+    end else if (hold_load) begin
+      hold_valid <= 1'b1;
+    end else if (hold_take) begin
+      hold_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hold_load) begin
+      hold_visit    <= arm_visit;
+      hold_base     <= visit_base[arm_visit];
+      hold_distance <= visit_distance[arm_visit];
+      hold_entry    <= visit_entry[arm_visit];
+    end
+  end
+
   // Notices and visits take turns
-  assign pick_note = queued_valid && (prefer_note || !arm_found);
-  assign arm_valid = queued_valid || arm_found;
+  assign pick_note = queued_valid && (prefer_note || !hold_valid);
+  assign arm_valid = queued_valid || hold_valid;
   assign arm_notice = pick_note;
   assign arm_take = arm_valid && arm_ready;
   assign queued_ready = arm_ready && pick_note;
@@ -511,10 +550,10 @@ module hd_age_visit
       arm_distance = TICK_W'(1);
       arm_entry    = queued;
     end else begin
-      arm_drop     = disturbed[arm_visit];
-      arm_base     = visit_base[arm_visit];
-      arm_distance = visit_distance[arm_visit];
-      arm_entry    = visit_entry[arm_visit];
+      arm_drop     = disturbed[hold_visit];
+      arm_base     = hold_base;
+      arm_distance = hold_distance;
+      arm_entry    = hold_entry;
     end
   end
 
@@ -597,9 +636,11 @@ module hd_age_visit
           busy[visit]         <= 1'b0;
         end
 
-        if (arm_take && !pick_note && arm_visit == VISIT_W'(visit)) begin
+        if (hold_load && arm_visit == VISIT_W'(visit)) begin
           arm_pending[visit] <= 1'b0;
-          busy[visit]        <= 1'b0;
+        end
+        if (hold_take && hold_visit == VISIT_W'(visit)) begin
+          busy[visit] <= 1'b0;
         end
 
         if (start && free_visit == VISIT_W'(visit)) begin

@@ -2,10 +2,10 @@
 // hd_age_wheel.sv: wheel position, tick lists and block pool
 // =============================================================================
 
-// Every change of a tick's list goes through one two-stage pipeline on the
-// head RAM: stage A reads the head, stage B writes it back. A head written by
-// stage B is forwarded to the op behind it, the only one that can have read
-// the old value.
+// Every change of a tick's list goes through one pipeline on the head RAM:
+// the take stage registers the op and its tick, stage A reads the head, stage
+// B writes it back. A head written by stage B is forwarded to the op behind
+// it, the only one that can have read the old value.
 //
 // Each tick keeps two chains, and a new block goes to the chain other than
 // the one whose head block filled, so a fired tick is walked as two chains at
@@ -152,9 +152,12 @@ module hd_age_wheel
   // ---------------------------------------------------------------------------
 
   logic              running;
+  logic              starting;
   logic              due;
   logic [TIME_W-1:0] next_fire;
   logic              walk_room;
+  logic              take_detach;
+  logic              op_a_valid;
   logic              op_a_detach;
   logic              op_b_valid;
   logic              op_b_detach;
@@ -169,22 +172,29 @@ module hd_age_wheel
 
   // The time base restarts when a clear ends, so the clear's own length
   // never shows as late ticks
-  assign fire = running && due && walk_room && !(op_b_valid && op_b_detach) && !clear_busy &&
-      !clear;
-  assign op_a_detach = fire;
+  assign fire = running && due && walk_room && !(op_a_valid && op_a_detach) &&
+      !(op_b_valid && op_b_detach) && !clear_busy && !clear;
+  assign take_detach = fire;
 
+  // A start samples the time in one cycle and adds the period in the next,
+  // which keeps the time port off the adder
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       running   <= 1'b0;
+      starting  <= 1'b0;
       position  <= '0;
       fire_time <= '0;
       next_fire <= '0;
     end else if (tick_ns == '0 || clear_busy) begin
-      running <= 1'b0;
+      running  <= 1'b0;
+      starting <= 1'b0;
+    end else if (!running && !starting) begin
+      starting  <= 1'b1;
+      fire_time <= time_ns;
     end else if (!running) begin
       running   <= 1'b1;
-      fire_time <= time_ns;
-      next_fire <= time_ns + TIME_W'(tick_ns);
+      starting  <= 1'b0;
+      next_fire <= fire_time + TIME_W'(tick_ns);
     end else if (fire) begin
       position  <= position + 1'b1;
       fire_time <= next_fire;
@@ -219,6 +229,8 @@ module hd_age_wheel
   logic                               free_valid;
   logic           [TIMER_BLOCK_W-1:0] free_block;
   logic                               free_done;
+  logic                               freed_valid;
+  logic           [TIMER_BLOCK_W-1:0] freed_block;
   // The spare bits of a link are not read
   /* verilator lint_off UNUSEDSIGNAL */
   hd_timer_link_t                     chain_link;
@@ -295,14 +307,32 @@ module hd_age_wheel
     end
   end
 
-  // A freed block goes to the recycle FIFO, or to the head of the chain when
-  // that is full. The chain is left alone while a pop is reading its head.
-  assign recycle_push = free_valid && recycle_ready && !clearing;
-  assign push_block = free_block;
+  // A freed block waits in a register and goes on to the recycle FIFO, or to
+  // the head of the chain when that is full. The register keeps the memory
+  // port's handshake off the walk's line queue. The chain is left alone while
+  // a pop is reading its head.
+  assign free_done = free_valid && (!freed_valid || recycle_ready);
+  assign recycle_push = freed_valid && recycle_ready && !clearing;
+  assign push_block = freed_block;
   assign push_link = '{next_valid: chain_valid, spare: '0, next: chain_head};
-  assign push_valid = free_valid && !recycle_ready && !chain_busy && !chain_take && !clearing;
-  assign free_done = free_valid && (recycle_ready || (push_valid && push_ready));
-  assign recycle_in = free_block;
+  assign push_valid = freed_valid && !recycle_ready && !chain_busy && !chain_take && !clearing;
+  assign recycle_in = freed_block;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || clearing) begin
+      freed_valid <= 1'b0;
+    end else if (free_done) begin
+      freed_valid <= 1'b1;
+    end else if (recycle_push || (push_valid && push_ready)) begin
+      freed_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (free_done) begin
+      freed_block <= free_block;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -343,45 +373,77 @@ module hd_age_wheel
     if (chain_rsp_valid) begin
       chain_head <= chain_link.next;
     end else if (push_valid && push_ready) begin
-      chain_head <= free_block;
+      chain_head <= freed_block;
     end
   end
 
   // With no source left the spares are not waited for, and an append that
   // finds none is lost, so the walk that frees blocks never waits on an arm
-  assign pool_dry = !recycle_valid && !chain_valid && !chain_busy && !bump_left;
+  assign pool_dry = !recycle_valid && !chain_valid && !chain_busy && !bump_left && !freed_valid;
+
+  // ---------------------------------------------------------------------------
+  // Take stage
+  // ---------------------------------------------------------------------------
+
+  // Room is counted for the ops in both stages ahead of stage B, and three
+  // spares are held back because each of those ops and the one taken can
+  // start a block.
+  logic                               write_room;
+  logic                               field_room;
+  logic            [             1:0] in_flight;
+  logic                               take_append;
+  logic            [      TICK_W-1:0] take_tick;
+  logic            [      TICK_W-1:0] behind;
+  logic            [LINE_COUNT_W-1:0] line_count;
+  hd_timer_entry_t                    take_entry;
+
+  assign in_flight = 2'(op_a_valid) + 2'(op_b_valid);
+  assign write_room = 32'(line_count) + 32'(in_flight) < LINE_DEPTH;
+  assign field_room = !arm_notice || 32'(field_used) + 32'(in_flight) < FIELD_DEPTH;
+  assign arm_ready = rst_n && !clearing && !fire && write_room && field_room &&
+      (spare_count >= 3'd3 || pool_dry);
+  assign take_append = arm_valid && arm_ready && !arm_drop;
+
+  // An arm that the wheel has passed meanwhile goes to the next tick
+  assign behind = position - arm_base;
+  assign take_tick = take_detach ? position + 1'b1 :
+      (arm_distance > behind) ? arm_base + arm_distance : position + 1'b1;
+
+  // A notice arm always joins the next tick, so its stamp is taken from the
+  // position rather than from take_tick, off the arm select's path
+  always_comb begin
+    take_entry = arm_entry;
+    if (arm_notice) begin
+      take_entry.spare = STAMP_W'(position + 1'b1);
+    end
+  end
+
+  logic                         op_a_append;
+  logic                         op_a_notice;
+  logic            [TICK_W-1:0] op_a_tick;
+  hd_timer_entry_t              op_a_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      op_a_valid <= 1'b0;
+    end else begin
+      op_a_valid <= take_detach || take_append;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_detach || take_append) begin
+      op_a_detach <= take_detach;
+      op_a_append <= take_append;
+      op_a_notice <= take_append && arm_notice;
+      op_a_tick   <= take_tick;
+      op_a_entry  <= take_entry;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Stage A: head read
   // ---------------------------------------------------------------------------
-
-  logic                               write_room;
-  logic                               field_room;
-  logic                               op_a_append;
-  logic            [      TICK_W-1:0] op_a_tick;
-  logic            [      TICK_W-1:0] behind;
-  logic            [LINE_COUNT_W-1:0] line_count;
-  hd_timer_entry_t                    op_a_entry;
-
-  assign write_room = 32'(line_count) + 32'(op_b_valid) < LINE_DEPTH;
-  assign field_room = !arm_notice || 32'(field_used) + 32'(op_b_valid) < FIELD_DEPTH;
-  assign arm_ready = rst_n && !clearing && !fire && write_room && field_room &&
-      (spare_count >= 3'd2 || pool_dry);
-  assign op_a_append = arm_valid && arm_ready && !arm_drop;
-
-  // An arm that the wheel has passed meanwhile goes to the next tick
-  assign behind = position - arm_base;
-  assign op_a_tick = op_a_detach ? position + 1'b1 :
-      (arm_distance > behind) ? arm_base + arm_distance : position + 1'b1;
-
-  // A notice arm always joins the next tick, so its stamp is taken from the
-  // position rather than from op_a_tick, off the arm select's path
-  always_comb begin
-    op_a_entry = arm_entry;
-    if (arm_notice) begin
-      op_a_entry.spare = STAMP_W'(position + 1'b1);
-    end
-  end
 
   logic               head_read;
   logic  [TICK_W-1:0] head_read_tick;
@@ -390,7 +452,7 @@ module hd_age_wheel
   logic  [TICK_W-1:0] head_write_tick;
   head_t              head_write_data;
 
-  assign head_read      = op_a_detach || op_a_append;
+  assign head_read      = op_a_valid;
   assign head_read_tick = op_a_tick;
 
   hd_ram_1r1w #(
@@ -426,7 +488,7 @@ module hd_age_wheel
     if (head_read) begin
       op_b_detach <= op_a_detach;
       op_b_append <= op_a_append;
-      op_b_notice <= op_a_append && arm_notice;
+      op_b_notice <= op_a_notice;
       op_b_tick   <= op_a_tick;
       op_b_entry  <= op_a_entry;
     end

@@ -8,10 +8,10 @@ module hd_age_wheel_chk
     input logic              clk,
     input logic              rst_n,
     input logic              clearing,
-    input logic              op_a_append,
+    input logic              take_append,
     input logic              arm_notice,
-    input logic              op_a_detach,
-    input logic [TICK_W-1:0] op_a_tick,
+    input logic              take_detach,
+    input logic [TICK_W-1:0] take_tick,
     input logic [TICK_W-1:0] position,
     input logic              fire,
     input logic              walk_room,
@@ -20,22 +20,22 @@ module hd_age_wheel_chk
 
   // An entry never joins the list that fired last, which is being walked
   a_append_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) op_a_append |-> op_a_tick != position)
+  assert property (@(posedge clk) disable iff (!rst_n) take_append |-> take_tick != position)
   else $error("entry appended to the tick being walked");
 
   // A notice arm takes its stamp from the position, so it must join the next
   // tick
   a_notice_next :
   assert property (@(posedge clk) disable iff (!rst_n)
-    op_a_append && arm_notice |-> op_a_tick == position + 1'b1)
+    take_append && arm_notice |-> take_tick == position + 1'b1)
   else $error("notice arm placed past the next tick");
 
   a_detach_next :
-  assert property (@(posedge clk) disable iff (!rst_n) op_a_detach |-> op_a_tick == position + 1'b1)
+  assert property (@(posedge clk) disable iff (!rst_n) take_detach |-> take_tick == position + 1'b1)
   else $error("detach of a tick other than the next");
 
   a_one_op :
-  assert property (@(posedge clk) disable iff (!rst_n) !(op_a_append && op_a_detach))
+  assert property (@(posedge clk) disable iff (!rst_n) !(take_append && take_detach))
   else $error("append and detach in one cycle");
 
   a_fire_room :
@@ -52,10 +52,10 @@ bind hd_age_wheel hd_age_wheel_chk u_chk (
     .clk        (clk),
     .rst_n      (rst_n),
     .clearing   (clearing),
-    .op_a_append(op_a_append),
+    .take_append(take_append),
     .arm_notice (arm_notice),
-    .op_a_detach(op_a_detach),
-    .op_a_tick  (op_a_tick),
+    .take_detach(take_detach),
+    .take_tick  (take_tick),
     .position   (position),
     .fire       (fire),
     .walk_room  (walk_room),

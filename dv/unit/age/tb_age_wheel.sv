@@ -1003,7 +1003,7 @@ module tb_age_wheel #(
             u_dut.u_wheel.arm_distance,
             u_dut.u_wheel.position,
             u_dut.u_wheel.arm_entry.flow_id,
-            u_dut.u_wheel.op_a_tick
+            u_dut.u_wheel.take_tick
         );
       if (u_dut.u_wheel.entry_valid && u_dut.u_wheel.entry_ready && int'(u_dut.u_wheel.entry.slot) == trace_slot)
         $display(
