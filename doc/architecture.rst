@@ -45,7 +45,7 @@ hd_mem      HBM master, arbitration, write queue, poison       write queue, pois
 hd_engine   16 cells, task queue, hd_tcp, two hd_scan lanes    cells, 256 tasks, automaton
 hd_bind     completion merge, release, reference, write-back   write-back table
 hd_egress   release order, verdict, transmit, page free        release queues
-hd_age      timer wheel, expiry tasks, sweep, flow-end records wheel heads (4,096 x 24), free blocks
+hd_age      timer wheel, expiry tasks, sweep, flow-end records wheel heads (4,096 x 48), free blocks
 hd_host     registers, counters, interrupt, loader, rings      ring state
 =========== ================================================== =====================================
 
@@ -238,19 +238,32 @@ line holds its key, or else with the held slot.
 
 An insert that finds no free slot is handed to a free mover
 (``hd_ftab_slow``, grouped in ``hd_ftab_movers``), and the queue goes on
-behind it. A mover locks the insert's two buckets when it starts and claims
-the other bucket of each victim before it reads that bucket's fingerprints.
-Claims are granted to one mover per cycle and never in a cycle in which a
-mover starts. A victim whose other bucket is held by another mover is passed
-over, so no bucket is in two chains, but an insert can then find no place
-where a relocation running alone would have found one. A mover begins work
-on a bucket only when the work stage and the own-key places hold no slot in
-it, and an operation at the head whose buckets a mover holds waits there.
-Lookups of a locked bucket wait at admission, and a mover waits for the
-lookups already reading a victim's bucket, so a moved flow is found at every
-cycle. The movers take the table port after the work stage and the own-key
-reads, and their fingerprint writes enter the same history. A mover answers
-when its insert's key line and half-open removal are taken.
+behind it. The insert waits one cycle in a register before its mover starts,
+and its buckets count as that mover's locks meanwhile. A mover locks the
+insert's two buckets when it starts and claims the other bucket of each
+victim before it reads that bucket's fingerprints. Starts and claims take
+alternate cycles, and claims are granted to one mover per cycle, so no bucket
+is in two chains. A mover begins work on a bucket only when the work stage
+and the own-key places hold no slot in it, and an operation at the head whose
+buckets a mover holds waits there. Lookups of a locked bucket wait at
+admission, and a mover waits for the lookups already reading a victim's
+bucket, so a moved flow is found at every cycle.
+
+A victim whose other bucket is held by another mover is not passed over. The
+mover waits until that bucket is released and then claims it. The wait has no
+bound when the holder started earlier. When the holder started later, the
+wait ends after 511 cycles, and only then is the victim passed over. Every
+wait without a bound therefore points to an older mover, so no cycle of waits
+can form.
+
+The movers take the table port after the work stage and the own-key reads,
+and their fingerprint writes enter the same history. Their requests pass one
+register on the way to the port, and a fingerprint write and slot notice take
+effect when the port takes the key line. A mover keeps its locks until then,
+and answers when its insert's key line and half-open removal are taken. The
+victims' lines are kept in one RAM that the movers share, two lines for each
+step of each chain, and a mover reads its line from there into a register
+before it offers the move write.
 
 The sizes of the write-back pipeline are given in the table below.
 
@@ -258,10 +271,10 @@ The sizes of the write-back pipeline are given in the table below.
 Resource                        Size    Bound
 =============================== ======= ==========================================
 Insert queue                    8       write-backs between the port and the head
-Fingerprint history             64      writes between an insert's read and its
+Fingerprint history             128     writes between an insert's read and its
                                         decision
 Own-key places                  8       inserts reading their key lines
-Movers                          4       relocating inserts in flight
+Movers                          16      relocating inserts in flight
 Locks per mover                 6       the insert's buckets and four alternates
 Slot-notice queue               64      notices not yet taken by ``hd_age``
 Refusal wait                    3       cycles of a full queue
@@ -276,12 +289,19 @@ write-back port at the packet rate while inserts are refused, because the
 write stage is fully loaded at one insert every two cycles. The long wait
 outlasts one relocation, because a refused insert loses its flow's context.
 
-Relocations are bounded by their own latency. ``make test T=ftab_burst``
-takes 100 inserts that each move one flow at 0.015 per cycle with no
-refusal for a full queue, because a one-move insert holds its mover for a
-victim read and a move write response, about 270 cycles at 150 to 400 ns of
-HBM latency. With the binder's 16 write-back IDs no number of movers would
-take such inserts faster than about 0.06 per cycle.
+Relocations are bounded by their own latency. A one-move insert holds its
+mover for a victim read and then for the two move write responses, which
+must return before the insert overwrites the victim's old slot. At 150 to
+400 ns of HBM latency (117 cycles on average) that is about 250 cycles, and
+the lock, fingerprint and residency steps add the rest. Each insert also
+holds one of the binder's 16 write-back IDs until it is answered, so 16
+movers take as many relocating inserts as the IDs allow, and the answer
+table and fingerprint history are sized for all of them. When every 64 B
+frame starts a new flow (0.35 inserts per cycle) at load 0.5, 9.0% of the
+inserts move a flow (``make test T=ftab_fill``), which asks for 0.032
+relocating inserts per cycle. ``make test T=ftab_burst`` takes 100 inserts
+that each move one flow at 0.051 per cycle with no refusal, each answered
+349 cycles after it is taken on average.
 
 The fingerprints are kept in two banks by bucket parity, and each bank in two
 halves by row parity. A lookup or an insert reads its two buckets in one
@@ -338,49 +358,86 @@ NOTE_REMOVE flow_id, slot           a delete clears the slot
 5.5 Timer wheel
 ---------------
 
-``hd_age`` keeps the head of each tick's list on chip (block, fill count and
-valid bit) and the entries in blocks of the timer region. Every change of a
-list goes through one two-stage pipeline on the head RAM, which reads a head
-in its first stage and writes it back in its second, so appends and the
-detach of a firing tick never need a search. The head written last is
-forwarded to the op behind it. An append writes one entry word of the head
-block, or a new block with its link to the old head, and then the flow's
-timer field, both with byte strobes, and these writes leave in append order.
-A firing tick's chain is read block by block, only after every write queued
-ahead of its detach has gone out, and each block is freed once read. Free
-blocks come from an on-chip recycle queue of 512, then from a chain in HBM
-linked through word 0, then from blocks never used since the clear.
+``hd_age`` keeps the heads of each tick's list on chip and the entries in
+blocks of the timer region. A list is two chains of blocks, and its head
+holds the valid bit, block and fill count of each chain, the chain that takes
+the next append first. Every change of a list goes through one three-stage
+pipeline on the head RAM, so appends and the detach of a firing tick never
+need a search. The first stage registers the op and the tick it targets, the
+second reads the head and the third writes it back. The head written last is
+forwarded to the op behind it. A tick fires only while neither later stage
+holds a detach, and an arm is taken only with room in the write and field
+queues and three spare blocks for the ops in flight. An append
+writes one entry word of its chain's head block. When that block is full, the
+append starts a new block in the other chain, with its link to that chain's
+old head. Free blocks come from an on-chip recycle queue of 512, then from a
+chain in HBM linked through word 0, then from blocks never used since the
+clear.
+
+A new flow costs the timer port its notice's arm, the record read of its
+first visit one tick later and that visit's arm. The arms are made cheap, so
+that the port keeps up with new flows at 0.35 per cycle, as follows.
+
+* A notice arm stamps its entry with bits [8:0] of the tick it joins and
+  writes that stamp to the flow's timer field. A visit's arm keeps the stamp
+  of its entry and writes no timer field.
+* Block writes wait in a write queue of eight lines. An append to a block
+  that has a line in that queue is merged into the line under the word's
+  strobes. The
+  oldest line is held for up to 32 cycles while its block has room, and it
+  leaves at once when its block is full or when six lines are queued, and
+  one cycle after a walk starts to wait for a queued line. The arms of one tick's notices, and those of
+  one tick's visits, which mostly join one later tick, leave as one line per
+  block.
+* Timer field writes wait in their own queue of eight. A record read waits
+  while a field write of its slot is queued, so a visit never reads a field
+  older than the notice that placed its entry.
+
+In ``make test T=age_notice_rate`` a new flow costs the port 0.31 line
+writes, one field write, one record read and 0.15 block reads, where each arm
+used to cost two writes. The 1,500 insert notices of that test, offered one
+every three cycles, are taken at 0.441 per busy cycle (peak backlog 29) with a
+port that its testbench readies in 80% of cycles.
 
 Each block of a chain costs one memory latency, because its link is known
-only when it arrives. Up to eight chains are therefore walked at once, and
-a tick fires whenever a walk register is free rather than when the last walk
-has ended. Walked one at a time, the chains left expiries later than one
-tick past the deadline in ``age_wheel`` (lists of six blocks at a tick of
-2 us) and in ``top_accounting`` (one block per tick at TICK_NS 16). A block
-read carries its walk number in its tag and lands in a line queue of eight,
-whose place is reserved when the read is issued, so a response is never
-refused. The line queue and the entry queue behind it serve the walks in
-arrival order, since the entries of different ticks are independent.
+only when it arrives. The two chains of a fired tick are walked at once, up
+to eight chains are walked together, and a tick fires whenever two walk
+registers are free rather than when the last walk has ended. A block is read
+only while no line of it waits in the write queue, so the read sees the
+entries appended last. A block read carries its walk number in its tag and lands in a line
+queue of eight, whose place is reserved when the read is issued, so a
+response is never refused. The line queue and the entry queue behind it serve
+the walks in arrival order, since the entries of different chains are
+independent. In ``age_notice_rate`` about 68 flows expire in each tick of
+2 us, and their expiry records come at most 4,899 ns after the due time
+against the testbench's limit of 7,000 ns.
 
-A table clear empties the queue of block and timer field writes, which can
-drop an arm between its two writes. The pair then restarts, so the first arm
-after the clear writes its block, because a reused block left with an older
-link would be walked into a foreign chain.
+A table clear empties the write and field queues. Every head is then empty,
+so the first arm after the clear starts a new block and writes its link,
+and a reused block left with an older link is never walked into a foreign
+chain.
 
-A visit holds one of 32 visit registers from its record read to its outcome.
-The outcome is computed in a pipeline of 17 stages: deadline, the earlier of
-deadline and closing span, then the tick distance as a restoring division by
-the tick period with one quotient bit per stage, so no divider sits on a
-signal and one visit leaves per cycle. Tasks by slot and re-arms are picked
-from the visit registers by priority encoders.
+A visit holds one of 64 visit registers from its record read to its outcome.
+Its record read holds one of 32 read tags from its issue to its last line, so
+the visits that wait for their tasks don't hold back the reads. The outcome is
+computed in a pipeline of 17 stages: deadline, the earlier of deadline and
+closing span, then the tick distance as a restoring division by the tick
+period with one quotient bit per stage, so no divider sits on a signal and
+one visit leaves per cycle. Tasks by slot and re-arms are picked from the
+visit registers by priority encoders. A picked re-arm waits in one arm
+register, so the pick does not sit on the head RAM's address.
 
-Ownership is kept without locks. Each slot notice marks every visit of its
-slot, and a marked visit never arms. Visit arms and notice arms meet at the
-head pipeline's handshake, where the mark is checked, so a visit that read a
-slot before its owner changed either writes its timer field ahead of the new
-owner's, which then overwrites it, or is dropped. A notice is taken only after
-the write that made it has entered the memory queue, so a visit read issued
-after the notice sees the new owner.
+Ownership is kept without locks. An entry is live while its slot's key line
+is valid and holds its flow ID and its stamp. Each slot notice marks every
+visit of its slot, and a marked visit never arms. Visit arms and notice arms
+meet at the head pipeline's handshake, where the mark is checked, also for a
+re-arm that waits in the arm register. A notice is
+taken only after the write that made it has entered the memory queue, so a
+visit read issued after the notice sees the new owner's key line. An older
+entry of the slot whose visit reads that key line before the notice's field
+write finds the previous stamp there. It is dropped for the other flow ID, or,
+when the new owner has the same flow ID, it is judged by the new owner's
+record and dropped at its next visit, when the field holds the new stamp.
 
 A sweep starts at every change of the load number. It waits for the visits
 in progress to finish and for 4,097 ticks to fire. It then waits for the
@@ -405,6 +462,17 @@ delivered. Finished slots are delivered in any order, because every client
 tells its reads apart by tag, so a context read waits only for its own HBM
 latency. The flow table keeps at most 64 context reads outstanding, which is
 within the 64 slots of the context pool.
+
+The write issue, the read delivery and the write responses each pick one of
+128 requesters per cycle in round-robin order. Their arbiters carry the
+requester's line or fields up the arbiter tree with the grant, so no select
+by the grant index follows the pick. The issue requests are registered from
+each entry's next state, and each client's room for one to four read lines is
+registered from the next cycle's credits and the current pick. The block
+decrement that the conflict check of a wrapping read needs is split over the
+two issue stages. The first registers which groups of four block bits are
+zero, and the second takes the borrow from them. These choices do not move
+any outcome by a cycle.
 
 7 Reassembly
 ============
@@ -455,9 +523,12 @@ A segment that carries ACK is checked first. When the other direction's ISN
 is known and the acknowledgement lies above that direction's scan point, the
 segment acknowledges bytes that were never forwarded. It is dropped, counted
 in ACK_AHEAD_DROPS and changes no state. A segment that is dropped by any
-rule moves nothing, its acknowledgement included. The acknowledgement of a
-segment that is forwarded, whole or stripped, moves the acknowledgement
-point when it lies above it.
+rule moves nothing, its acknowledgement included. This holds for a segment
+that the segment store refuses as well, because its acknowledgement never
+reaches the other direction's sender, which then still counts those bytes as
+unacknowledged and may send them again, so their copy must stay. The
+acknowledgement of a segment that is forwarded, whole or stripped, or held,
+moves the acknowledgement point when it lies above it.
 
 The bytes of a segment below its direction's scan point are then treated as
 the table below gives. The first row that matches applies. A stripped
@@ -610,8 +681,8 @@ DONE        appended, acknowledged or released; the response gives the new
 EQUAL       the compared bytes equal the retained copy
 DIFFER      a compared byte differs from the retained copy
 WINDOW      the append would take the span past RETAIN_WINDOW pages
-FULL        the append needs more pages than the page pool holds, or a retainer
-            when none is free
+FULL        the append needs more pages than are free, or a retainer when none is
+            free
 BUSY        16 comparisons are queued or in progress
 ERROR       an HBM read of the comparison ended in an error, or a page-table
             entry it needed was not valid
@@ -620,12 +691,12 @@ ERROR       an HBM read of the comparison ended in an error, or a page-table
 A request passes an intake register and a decision stage. The decision
 answers WINDOW, FULL and BUSY at once, answers an acknowledgement that frees
 no page, and takes an append's pages and retainer, so requests are decided
-at one per cycle. Appends then go to a write side and the other requests to
-a read side, each with its own job queue. Requests wait after reset and
-after a table clear until both allocators have swept their bitmaps and the
-page pool is full. A table clear must come while no request is in progress,
-as the start-up procedure of the Interface specification, section 10.1, has
-it.
+at one per cycle unless an append waits for its pool (below). Appends then
+go to a write side and the other requests to a read side, each with its own
+job queue. Requests wait after reset and after a table clear until both
+allocators have swept their bitmaps and both pools are full. A table clear
+must come while no request is in progress, as the start-up procedure of the
+Interface specification, section 10.1, has it.
 
 The decision takes requests in the order they reach the intake, which is
 not the order of their frames at ingress. Each flow's frames wait for its
@@ -638,11 +709,19 @@ until the earlier frames have left the block.
 
 Pages and retainers come from two allocators of the design of the chunk
 allocator: a bitmap of 64-bit words in on-chip RAM, a summary flop per word
-and a flop per group of 64 words, searched by priority encoders. At 1M
-pages each bitmap is 16,384 words, and the two take 256 KB. A pool of 16
-pages and one of 4 retainers are kept filled from the allocators, one a
-cycle each, so one append can take up to five pages at once and a request
-never waits while an allocator checks out its next word.
+and a flop per group of 64 words, searched by priority encoders. At 1M pages
+each bitmap is 16,384 words, and the two take 256 KB. A pool of 16 pages and
+one of 16 retainers are kept filled, one a cycle each, so one append can
+take up to five pages at once. A freed page or retainer goes straight back
+to its pool when the pool has room, and to its bitmap otherwise. This
+matters when every append opens a span and every acknowledgement empties
+one, because frees then leave single free bits scattered over many words,
+and an allocator that collects them one checkout at a time falls behind the
+appends. An append whose pool is short while its bitmap still holds a free
+index waits at the decision for the refill, and FULL is answered only when
+no page or no retainer is left. In ``ret_churn``, 20 engines open and empty
+spans of 6-byte appends at 0.50 appends per cycle, and no append is answered
+FULL.
 
 The write side streams appends without a gap between frames. It reads each
 frame from the first beat that holds payload, or from beat 0 when the
@@ -713,29 +792,52 @@ Engine side
 from it, which assumes that every request of the segment succeeds. The lane
 sends the segment's requests one at a time and keeps the task, with its frame
 and the cell's reference, until each answer has come. The order is the
-comparison of the bytes below the scan point, the segment store's advance of
-a holding flow, the append, and last the acknowledgement of the other
+comparison of the bytes below the scan point, the append, the segment
+store's advance of a holding flow, and last the acknowledgement of the other
 direction, which is sent only when that direction has a retainer. A drop by
-either store ends the sequence, and the record keeps its old line except for
-the holder that the segment store answered. Otherwise the line is taken
-whole, with the retainer, scan page and distance from the answers, and the
-segment is then scanned. The two lanes of an engine share its request port
-through one output register. An acknowledgement tick is stamped with the
-wheel position that ``hd_age`` gives every engine.
+either store ends the sequence, and the record keeps its old line. Otherwise
+the line is taken whole, with the retainer, scan page and distance from the
+answers, and the segment is then scanned. An acknowledgement can't drop its
+segment, so the lane goes on to the scan once the request is taken and waits
+for the answer only before the verdict. The two lanes of an engine share
+its request port through one output register. An acknowledgement tick is
+stamped with the wheel position that ``hd_age`` gives every engine.
+
+The append goes ahead of the advance, so an in-order segment of a holding
+flow that the retained store refuses for RETAIN_WINDOW or FULL is dropped and
+counted like any other in-order segment before a held frame is read back,
+and its held frames stay held. When the advance then answers CONFLICT, the
+append is taken back. If it stayed in the scan page of an existing span, the
+old line stands, because the bytes written past the scan point lie outside
+the span and the next append writes over them. Otherwise the lane sends an
+acknowledgement at the end of the appended bytes, which frees the span with
+its new pages, and the direction restarts with an empty span at its old scan
+point, so later retransmissions of that span's bytes are stripped. The store
+has no request that frees only the pages an append added.
 
 A span sent to the store ends at the last byte below the scan point: a FIN
 that has taken effect is left out of its scan point and its distance, so
 the store's page walk never passes the data. A FIN adds one to the distance
-in the state line.
+in the state line. The span carries a FIN bit, which the store adds to the
+scan point of a release record, so the record gives the direction's scan
+point with its FIN. An acknowledgement of every byte up to the FIN empties
+the span and frees its retainer, and the distance of 1 that is left holds
+no page.
 
-When an append of a read-back frame, or of an in-order segment whose advance
-answered RUN, is refused for RETAIN_WINDOW, the lane moves the
-acknowledgement point up by the smallest whole number of pages that lets the
-frame fit, never past the scan point, and appends again. When the append is
-refused once more, or for FULL, the frame is delivered without its copy: the
-span is released and starts again empty at the new scan point, so later
-retransmissions of those bytes are stripped. A skipped range from the
-segment store does the same. A SYN's payload is scanned and not retained.
+When an append of a read-back frame is refused for RETAIN_WINDOW, the lane
+moves the acknowledgement point up by the smallest whole number of pages
+that lets the frame fit, never past the scan point, and appends again. When
+the append is refused once more, or for FULL, the frame is delivered without
+its copy: the span is released and starts again empty at the new scan
+point, so later retransmissions of those bytes are stripped. A skipped range
+from the segment store does the same.
+
+A SYN's payload is scanned and not retained, because the half-open table
+keeps no span and a retainer taken for a SYN would be lost when its context
+is written there (Hiddenite-DPI Known Issues, section 2). A repeated SYN
+with the ISN already known has its payload compared with the retained copy
+when the payload lies inside the span, and is stripped otherwise. The
+payload of a repeated SYN with another sequence number is stripped.
 
 A teardown by FIN, RST or expiry, or a flow that becomes untracked, releases
 each direction's span with RET_RELEASE before the write-back, without a
@@ -749,10 +851,28 @@ RETAIN_WINDOW_DROPS and RETAIN_FULL_DROPS, because only the lane knows
 whether a refused append drops its segment. RETAIN_BUSY_DROPS,
 RETAIN_CONFLICTS and RETAIN_RELEASES come from ``hd_ret``. The unit tests
 ``engine_ret_classes``, ``engine_ret_ack``, ``engine_ret_window``,
-``engine_ret_wrap`` and ``engine_ret_teardown`` answer the engine's requests
-from a scripted store that keeps the retained bytes by sequence number, check
-each request against the expected one and its frame bytes, and check that the
+``engine_ret_wrap``, ``engine_ret_teardown``, ``engine_ret_hold``,
+``engine_ret_syn`` and ``engine_ret_fin`` answer the engine's requests from a
+scripted store that keeps the retained bytes by sequence number, check each
+request against the expected one and its frame bytes, and check that the
 frame is still held when each answer comes.
+
+``engine_ret_rate`` runs 16 flows on one engine with 64 B frames of 10
+payload bytes, every ready high and the store answering after fixed delays.
+With payload in both directions, every frame also acknowledges all bytes of
+the other direction, so it sends an append and an acknowledgement. Line rate
+needs 114 cycles per frame and lane (148.8 Mpps over 40 lanes at 425 MHz),
+which the test checks. Its results are listed in the table below. The answer
+times of ``hd_ret`` itself under load are not measured.
+
+=============================== =================== ============================
+Store delays (append, other)    Payload             Cycles per frame and lane
+=============================== =================== ============================
+12 and 4 cycles                 one direction       61.1
+12 and 4 cycles                 both directions     63.9
+40 and 40 cycles                one direction       89.6
+40 and 40 cycles                both directions     111.4
+=============================== =================== ============================
 
 Payload removal
 ~~~~~~~~~~~~~~~
@@ -772,7 +892,8 @@ State
 ~~~~~
 
 ``hd_ret`` and ``hd_ret_mem`` have a testbench of their own with a
-reference model. The engine side is built and has its own unit tests.
+reference model. The engine side is built and has its own unit tests,
+except the retained copy of SYN payloads.
 ``hd_top`` places ``hd_ret`` with a request port from each engine, the age
 port from ``hd_age``, a frame reader of ``hd_pbuf`` and the segment share of
 ``hd_mem`` through ``hd_ret_mem``. The store's start-up and clear sweeps
@@ -1006,18 +1127,32 @@ no longer follows the length subtractors in S3. The chunk allocator loads its
 operation registers every cycle, which keeps the checkout decision off their
 enables. None of these changes moves an outcome by a cycle.
 
+The paths that still missed were then restructured. S0 of the holder
+pipeline passes each run's end, last frame start and gap through one
+carry-save row with the scan point, so S1 has a single adder behind every
+offset. S3 forms the joined run's lengths, chunks and frames for every run
+that could be touched first, and the first touched run selects among them.
+The read-back walker registers the slot's run index and points while it
+reads the run row, forms the sign of every run's gap before the row
+select, and sums a frame's end when it takes the record. These keep every
+outcome in its cycle. ``hd_seg_cmp`` registers each job before it works out
+the positions and the count, which adds one cycle to every comparison. The
+worst slack before repair of the paths from the ports ``result_valid`` and
+``internal_valid`` to the op arbiter of ``hd_seg_hold`` ranged from -25 to
+-245 ps over six runs whose changes did not touch them,
+because synthesis trades slack for area where it finds room, so one figure
+is only a guide.
+
 ================= =========== ==========================================================
 Module            Worst slack Worst path
 ================= =========== ==========================================================
-hd_seg_hold       -49.1 ps    from the port ``result_valid``, one gate after a register
-                              of the outcome queue, to the op arbiter; between registers
-                              -40.7 ps, from the S1 entry through two chained adders to
-                              ``s2_run_last``
+hd_seg_hold       -25.0 ps    from the port ``internal_valid``, a register of
+                              ``hd_seg_evict``, through the op arbiter to the taken op;
+                              every path between registers meets the clock
 hd_seg_commit     +115.1 ps   from S3 to the joined run register of S4
-hd_seg_readback   -197.8 ps   from the port ``copied``, a register of ``hd_seg_copy``, to
-                              the count of the write-out frame queue; between registers
-                              -87.1 ps, in ``hd_seg_read`` from the walked slot through
-                              the run select and the gap subtraction to ``gap_ahead``
+hd_seg_readback   -71.2 ps    from the port ``record``, the frame record RAM of
+                              ``hd_seg_records``, to the count of the write-out frame
+                              queue; every path between registers meets the clock
 hd_seg_read       +69.7 ps
 hd_seg_write      +177.0 ps
 hd_seg_cmp        +371.3 ps
@@ -1033,12 +1168,13 @@ hd_seg_evict      +97.5 ps
 ``hd_seg_readback`` holds ``hd_seg_read``, ``hd_seg_write``, ``hd_seg_pair``
 and ``hd_seg_cmp`` with the read-back job queue and the outcome queue, so
 the paths between those modules are timed there for the first time. The
-walker path to ``gap_ahead`` meets the clock in ``hd_seg_read`` alone and
-misses it in ``hd_seg_readback``, where synthesis spends less area on it.
-The paths of ``hd_seg`` itself (the events queue and the conflict count) and
+paths of ``hd_seg`` itself (the events queue and the conflict count) and
 of ``hd_seg_records`` are not covered by these runs. The figures of
-``hd_seg_copy`` and ``hd_seg_evict`` are from before the changes above,
-which do not touch them.
+``hd_seg_copy`` and ``hd_seg_evict`` are from before the first changes
+above, which do not touch them. The rows of ``hd_seg_commit``,
+``hd_seg_read``, ``hd_seg_cmp`` and ``hd_seg_pair`` alone were not taken
+again after the later changes, whose paths are timed inside
+``hd_seg_hold`` and ``hd_seg_readback``.
 
 The unit has a testbench of its own with a reference model. ``hd_tcp`` and ``hd_engine`` use the hold, flow and deliver ports, and their
 unit test plays the store with a scripted responder

@@ -294,13 +294,21 @@ one, moves the other direction's acknowledgement point when it lies above
 it, and its window becomes that direction's window. The window of a SYN-ACK
 is stored divided by the scale that the SYN-ACK announces, rounded up,
 because it is not scaled itself. The payload of a SYN is scanned but not
-retained, so the acknowledgement point follows the scan point over it.
+retained, so the acknowledgement point follows the scan point over it. A
+repeated SYN whose sequence number is the direction's ISN has its payload
+compared like the bytes of rule 5 when the payload starts at or above the
+acknowledgement point and ends at or below the scan point, and it is
+stripped otherwise. The payload of any other repeated SYN is stripped.
 
 An in-order segment of a flow that holds segments is offered to the store
-before it is scanned. When its bytes differ from held bytes, it is dropped
-with a conflict alert and changes no state. Otherwise it is scanned, and the
-held frames that the scan point reaches are read back and scanned in sequence
-order, each from the scan point on, with the same automaton state. Each
+after its append to the retained copy and before it is scanned. One that the
+retained store refuses is dropped before the segment store is asked, so its
+held frames stay held. When its bytes differ from held bytes, it is dropped
+with a conflict alert and changes no state, except that its direction's
+retained span is emptied at the scan point when the append had reached a new
+retained page (Hiddenite-DPI Architecture, section 7.1). Otherwise it is
+scanned, and the held frames that the scan point reaches are read back and
+scanned in sequence order, each from the scan point on, with the same automaton state. Each
 read-back frame is forwarded with the flow's verdict after its own scan, and
 one whose bytes differed from an earlier arrival is dropped with a conflict
 alert. A skipped range moves the scan point to its end and returns the
@@ -634,10 +642,11 @@ releases the retained span of a direction (Hiddenite-DPI Architecture,
 section 7.1). The reason is 1, bit 0 of the flags is the direction, and the
 slot and flow ID are those of the flow's timer entry. A release body holds,
 from byte 24, the acknowledgement point before the release (4 bytes), the
-scan point (4 bytes) and the number of pages freed (2 bytes). A span freed
+scan point, which counts a FIN that took effect (4 bytes), and the number of
+pages freed (2 bytes). A span freed
 because its flow's record was deleted gives no record.
 
-Table-full and error records have the header only. Error reasons: 1 HBM read
+Table-full and error records have the header only, with a count of zero. Error reasons: 1 HBM read
 error (also a read of a poisoned address), 2 HBM write error, 4 host error.
 
 Hits, evictions, flow-end and release records are lossless. Alerts pass a rate limiter
@@ -720,18 +729,19 @@ time            the value of ``time_ns`` when the record is formed
 The timer wheel has 4,096 ticks. Its position P advances by one tick every
 TICK_NS nanoseconds of ``time_ns``, and every advance fires the new tick. A
 TICK_NS of 0 stops the wheel, and the first advance after TICK_NS becomes
-nonzero comes TICK_NS after the write. A tick fires only after the list of
-the previous tick has been read out. A late tick fires as soon as that
-happens, and the ticks after it keep their times, so a backlog delays ticks
-and never skips one. A change of TICK_NS between nonzero values takes effect
-after the next advance.
+nonzero comes TICK_NS after the write. A tick fires only when the walks of
+both chains of its list (section 7.3) can start, with at most eight chains
+walked at once. A late tick fires as soon as they can, and the ticks after it
+keep their times, so a backlog delays ticks and never skips one. A change of
+TICK_NS between nonzero values takes effect after the next advance.
 
-Every flow in HBM has one live wheel entry, which holds its slot and flow ID
-and sits in the list of one tick. The key line's timer field (bytes 0 and 1)
-names that tick and is written by the wheel alone. An insert or a move of a
-record (a relocation) places an entry for the flow in the list of tick P + 1
-and writes its timer field. The entry at the old slot is left in place and is
-dropped when it fires.
+Every flow in HBM has one live wheel entry, which holds its slot, flow ID and
+stamp and sits in the list of one tick. The key line's timer field (bytes 0
+and 1) holds the stamp of the live entry in bits [8:0] and a valid bit in bit
+15, and is written by the wheel alone. An insert or a move of a record (a
+relocation) places an entry for the flow in the list of tick P + 1, stamps it
+with bits [8:0] of P + 1 and writes that stamp to its timer field. The entry
+at the old slot is left in place and is dropped when it fires.
 
 When a tick fires, every entry of its list is visited: the record of its slot
 is read (both lines). The outcomes are given in the table below, in order of
@@ -742,13 +752,14 @@ timeout of its state.
 Record found                                           Outcome
 ====================================================== ===========================================
 key line not valid, another flow ID, timer field not   stale, the entry is dropped
-valid or naming another tick
+valid or holding another stamp
 the slot changed owner (insert, move or delete) while  the entry is dropped, because the change
 the entry was being visited                            placed the new owner's entry
 deadline at or before the visit's time                 expiry task, and the entry waits for its result
 load number not the current one (section 7.4)          renumber task, and the entry waits for its result
 otherwise                                              the entry is placed at the tick of the
-                                                       deadline and the timer field rewritten
+                                                       deadline with its stamp, and the timer
+                                                       field is not written
 ====================================================== ===========================================
 
 The tick of a deadline D is P + n, where n is the smallest whole number for
@@ -794,16 +805,18 @@ task within one tick of the later of its deadline and the move.
 ----------------
 
 The timer region is 64 MB of 1M blocks of one 64-byte line. Block b is at
-TIMER_BASE + 64 b. Each tick's list is a chain of blocks, with the block
-filled last at its head. Word 0 of a block (bytes 0 to 7) holds the next
-block of the chain in bits [19:0] and a valid bit in bit 63. Words 1 to 7
-hold entries: the slot in bits [22:0] and the flow ID in bits [63:32]. The
-head block holds entries 1 to k, where k is kept on chip, and every other
-block of the chain is full. A block is written with byte strobes, one entry
-at a time, and is read once, when its tick fires, and then freed. Free blocks
-are kept on chip, spilled to a chain through word 0 when they exceed the
-on-chip list, and blocks never used since the last table clear are taken in
-address order. An entry that finds no free block is lost, and its flow is
+TIMER_BASE + 64 b. Each tick's list is two chains of blocks, each with the
+block filled last at its head, and a new block joins the chain other than
+the one whose head block filled. Word 0 of a block (bytes 0 to 7) holds the
+next block of the chain in bits [19:0] and a valid bit in bit 63. Words 1 to
+7 hold entries: the slot in bits [22:0], the stamp in bits [31:23] and the
+flow ID in bits [63:32]. The head block of a chain holds entries 1 to k, where
+k is kept on chip, and every other block of the chain is full. A block is
+written with byte strobes, each write carrying the entries appended to it
+since its last write, and is read once, when its tick fires, and then freed.
+Free blocks are kept on chip, spilled to a chain through word 0 when they
+exceed the on-chip list, and blocks never used since the last table clear are
+taken in address order. An entry that finds no free block is lost, and its flow is
 then never visited.
 
 A table clear (CTRL.TABLE_CLEAR) empties every list of the wheel and the
@@ -909,7 +922,8 @@ STATUS.CLEAR_BUSY is also set after reset until the segment store has cleared
 its chunk bitmap and holder classes, about 4,100 cycles, because a segment
 offered before then would be refused. It stays set, after reset and after a
 table clear, until the retained store has swept its page and retainer
-bitmaps and filled its page pool. Requests to the store wait until then.
+bitmaps and filled its page and retainer pools. Requests to the store wait
+until then.
 
 The retained store takes RETAIN_PAGES x 5 KB of HBM from RETAIN_BASE: the
 pages of 4 KB, followed by a retainer of 1 KB for each page.
@@ -1087,11 +1101,16 @@ two inserts into one bucket             a free slot goes to the first insert tha
                                         fails
 relocation and lookup                   lookups of the moved flow's buckets wait until the
                                         move is visible
+two relocations that need one bucket    the one that started later waits until the earlier
+                                        one releases the bucket; the earlier one waits at most
+                                        511 cycles for the later one, then moves another flow
+                                        or fails
 expiry and packet of one flow           both run in the cell in lookup order; an expiry that
                                         finds the flow active re-arms its wheel entry
 wheel visit and insert, move or delete  the visited entry is dropped and the new owner's entry,
-of its slot                             placed by the change, is the live one; the new owner's
-                                        timer field is written after any write of the visit
+of its slot                             placed by the change, is the live one; a visit writes
+                                        no timer field, and a visit's record read waits for the
+                                        queued timer field write of its slot
 expiry task and relocation of its flow  the task finds the flow by its key; the entry at the
                                         new slot is the live one
 two writes to one HBM line              issued in acceptance order, never together

@@ -33,18 +33,20 @@ RTL does not contain yet are listed below.
 
    * - Feature
      - State and effect
-   * - Faster slot-notice intake
-     - ``hd_age`` arms each slot notice with two writes on its one memory
-       port, so it takes about 0.17 notices per cycle (``make test
-       T=age_notice_rate``) against the 0.35 inserts per cycle of new flows
-       at minimum-size frames. A path that arms notices at that rate is not
-       built, and the notices back up into the flow table, which then
-       refuses inserts (section 4).
    * - Table rebuild after reset
      - The on-chip fingerprints and the half-open table are not rebuilt from
        the records in HBM after a reset. Software must clear the table, so
        every flow is forgotten, and established TCP flows are untracked
        (POLICY.UNTRACKED_VERDICT) until they end.
+   * - Retained copy of SYN payloads
+     - The payload of a SYN is scanned and not retained. Retaining it needs
+       the half-open table to keep each direction's retainer, scan page and
+       acknowledgement distance, and its replacement and sweep to free them.
+       Neither is built, so a retainer taken for a SYN would be lost when its
+       context is written to the half-open table. A resend of the payload as
+       data lies below the acknowledgement point and is stripped, so a client
+       whose SYN payload the server did not take can't get those bytes
+       through, and its connection stalls (``engine_ret_syn``).
 
 3 Listed weaknesses
 ===================
@@ -59,15 +61,19 @@ parts named in their rows are built or a fix is found.
    * - Weakness
      - Reason
    * - Retained-copy choices
-     - An in-order segment of a holding flow whose advance the segment store
-       answered with a run is delivered even when the retained store then
-       refuses its append for RETAIN_WINDOW or want of a page, where the
-       Hiddenite-DPI Architecture, section 7.1, drops it. No test reaches
-       this case. The payload of a SYN is not retained, so a resend of it is
-       stripped. A span whose last byte is an unacknowledged FIN keeps its
-       retainer until teardown, and the release record's scan point leaves
-       out a FIN that took effect. A span that becomes non-empty after its
-       flow's last wheel visit is released only at the next visit.
+     - A span that becomes non-empty after its flow's last wheel visit is
+       released only at the next visit. An in-order segment of a holding flow
+       whose append reached a new retained page, and which the segment store
+       then answers CONFLICT, empties its direction's span, because the store
+       can't free only the pages an append added. Later retransmissions of
+       that span's bytes are stripped, and the reference model, which takes
+       the append back exactly, expects them compared.
+   * - SYN-ACK of a SYN payload
+     - A SYN-ACK that acknowledges the SYN's payload (an acknowledgement above
+       the initiator's ISN plus one) does not match the handshake rule of
+       ``hd_tcp``, so the responder's ISN is not taken and its data is
+       forwarded unscanned, as for a direction whose handshake was not seen.
+       This was found by reading the RTL, and no test covers it.
    * - Held-frame comparison order
      - Held frames are compared only with their neighbour in a run. After a
        frame is dropped ahead of the one it differs from, the next frame is
@@ -75,6 +81,16 @@ parts named in their rows are built or a fix is found.
        delivered, and a dropped frame can reach the lane before a kept frame
        with a lower sequence number. Pair order uses the 40-bit arrival time,
        so two frames held more than 2^39 ns apart are ordered wrongly.
+   * - Cell left draining
+     - A write-back done that reaches ``hd_cmgr`` while a lookup in flight
+       has matched the cell, with no references held, clears the write-back
+       and keeps the cell. If the page limit then drops that lookup at
+       commit, nothing joins the cell, and it is neither written again nor
+       removed until its flow returns. A reference returned after the
+       write-back command was taken then leaves the newest context unwritten.
+       The bounded check of ``make formal`` (job ``drain``) finds it with
+       free page counts. No simulation test has reached it, and no fix is
+       built.
    * - Refused insert of a holding flow
      - A flow whose insert is refused while it holds segments has no task,
        so its held frames are freed unsent and one eviction record of reason
@@ -82,6 +98,22 @@ parts named in their rows are built or a fix is found.
        write-back, the cell keeps a holder index that the store has already
        drained, and its next request is answered as if the flow held
        nothing.
+   * - Holder lost at a half-open write-back
+     - A half-open entry keeps no holder, and a refused insert leaves the
+       flow's half-open entry in place. A TCP flow refused on reaching
+       ESTABLISHED takes its next segments with the context held there,
+       and when that context holds segments and goes back to the half-open
+       table, its holder index is lost. The holder's frames are then never
+       sent or announced until an eviction at the watermark finds the
+       holder, and the flow's next segment above the scan point opens a
+       new holder. In ``top_reasm_cut`` 20 holders were lost this way and
+       only 1 of 131 refused inserts named a holder. Releasing such a
+       holder from ``hd_bind`` when the half-open write-back is answered
+       was tried and not kept, because it drops every segment that such a
+       flow holds at once, with one eviction record per write-back
+       (``top_reasm_attack`` wrote 61 eviction records where the model
+       expects 17). The fix belongs to the half-open entry or to the
+       refusals themselves.
    * - Load number of half-open contexts
      - A half-open entry does not hold the load number, so a context taken
        from the half-open table comes back with number 0. It restarts at the
@@ -107,10 +139,6 @@ parts named in their rows are built or a fix is found.
      - At full size the holder table, frame records and links of ``hd_seg``
        take about 8.9 MB on chip against the 1.6 MB of the budget, mostly in
        the frame records (Hiddenite-DPI Architecture, section 7.2).
-   * - Refused holds
-     - A segment that the store refuses (holes, bytes, share, table) or that
-       conflicts changes no state at all, so its acknowledgement, window and
-       FIN are lost with it.
    * - Holder entry during a comparison
      - The holder entry is not locked while an in-order segment is compared
        with held frames. This is correct only because an engine sends one
@@ -160,42 +188,36 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in their
    * - Test
      - Reason
    * - ``top_reasm_cut``
-     - Use case 2. The flow table refuses 129 inserts under this load, and
-       the model places every one. The refused connections' held frames are
-       freed unsent (section 3), so 214 of the generator's 258 hits are
-       reported and 33 streams differ from tshark's stream follow. The block
-       writes 1 eviction record of reason 5 where 33 are expected.
+     - Use case 2. The flow table refuses 131 inserts under this load, and
+       the model places 123 of them. Only 1 of the refused write-backs named
+       a holder, and its release wrote exactly one eviction record of reason
+       5. The model expects 35, because it places its refusals where a flow
+       held segments, while the block's refusals fall on the write-back
+       after the handshake, before anything is held. The later segments of
+       those flows are held under the half-open context and lost with its
+       holder (section 3), so EVICTIONS is 1 against 35, DROP_FRAMES 75
+       against 119, and 35 of 324 benign stream directions differ from
+       tshark's stream follow.
    * - ``top_reasm_attack``
      - Use case 3, scaled down to 177 connections with an attack share of
-       40.3%. Three in-order segments that differ from held bytes and two
-       unchecked overlaps leave without an alert, and 7 of 19 refused
-       inserts fit no rule of the model, because the refused connections'
-       held frames are neither sent nor announced as the model expects.
-       Each of the 13 releases writes one eviction record.
-   * - ``top_expiry_race``
-     - The DR-6 race phase passes. In the relocation phase the 3 table-full
-       records carry a count of 1, a field that the specification gives to
-       alerts and evictions only. The 3 inserts without a place are thought
-       to be victims passed over because another mover held their other
-       bucket (section 6).
-   * - ``top_ret_stale``
-     - DR-23. Release records (251), RETAIN_FULL_DROPS and STRIPPED agree
-       with the model, but at the full store the block refuses a different
-       late connection than the model. The test waits only for ingress
-       before its late phase, so benign acknowledgements that free pages
-       reach the store after a late append, and the store decides requests
-       in the order they reach it, which the specification leaves free. The
-       test or the model must take that order from the block.
-   * - ``ftab_burst``
-     - 100 inserts that each move one flow, offered one every two cycles,
-       are taken at 0.015 per cycle with none refused for a full queue.
-       Each holds one of the four movers for about 270 cycles (section 6).
-   * - ``age_notice_rate``
-     - 1,500 insert notices offered one every three cycles are taken at
-       0.173 per cycle against 0.35, because each arm is two writes on the
-       one memory port of ``hd_age`` (section 2). Flows that expire within
-       about 22 ticks of each other are also visited later than their
-       deadline and the slack allow.
+       40.3%. Conflict alerts agree with the model (14 of 14), and
+       ``seg_attack`` gets every attack shape answered by the rules. The
+       flow table refuses 19 inserts, of which the model places 4. Two
+       unchecked overlaps leave without an alert, both on flows whose insert
+       was refused and whose held frames went with a half-open holder
+       (section 3), and 4 eviction records of reason 5 that the model's
+       placement of the refusals expects are missing (13 against 17).
+       Benign hits 248 of 248 and 186 of 186 tshark stream directions agree.
+   * - ``age_visit_burst``
+     - The stimulus of ``age_notice_rate`` with TIMEOUT_CLOSING 12, six
+       ticks. Every ESTABLISHED flow comes back within TIMEOUT_CLOSING (see
+       Extra visits), so the 1,500 flows ask about 1.2 record reads per
+       cycle of a port that the testbench readies in 80% of cycles. The
+       wheel falls behind, and the expiry records of the 1,500 flows, due
+       within 22 ticks, come up to 53,765 ns after their due time against
+       the limit of 7,000 ns. The notices are still taken at 0.415 per
+       cycle.
+
 5 Targets missed or not yet measured
 ====================================
 
@@ -215,10 +237,16 @@ measured. None has been rewritten or waived.
        simulated. The fingerprint preload forces the write ports of the
        register-file models for 128 cycles and is not zero time.
    * - Line rate with both directions retained
-     - A frame that both appends payload and moves the other direction's
-       acknowledgement point sends the two requests one after the other
-       from its lane. ``top_line_rate`` carries payload in one direction
-       only, so the rate of such traffic is not simulated.
+     - Met at the ports. ``make test T=top_ret_both`` takes 64 B frames that
+       carry payload both ways at 100.01 Gb/s without an ingress stall and
+       forwards all 6,000 of them. In the lane, the append and then the
+       acknowledgement of such a frame are sent one after the other, and the
+       acknowledgement's answer is awaited only before the verdict, so it
+       overlaps the scan. With the store answering after 40 cycles,
+       ``make test T=engine_ret_rate`` measured 133.9 cycles per frame and
+       lane before that overlap, above the 114 of line rate, and measures
+       111.4 with it. The store's own answer times under load are not
+       measured.
    * - Timing of the full design
      - ``make synth TOP=hd_top`` was tried twice and gave no figure. The first
        run stopped when the machine, shared with other jobs, ran out of
@@ -228,32 +256,69 @@ measured. None has been rewritten or waived.
        registers and 18% from the read multiplexers of such wrappers, so
        425 MHz at the ASAP7 slow corner is not shown for the whole block.
    * - Timing of the units
-     - Before repair, with ideal clocks, ``hd_mem`` misses the clock by
-       49.9 ps (``make synth TOP=hd_mem``). Its seven failing endpoints are
-       the previous-block register of the write issue stage, reached from the
-       128-entry issue arbiter through the line select and a block decrement.
-       A decrement formed in every entry removed them, but the read delivery
-       pick then missed by 119.0 ps, so it was not kept. ``hd_ftab`` missed
-       by 589.1 ps before its movers and half-open forwarding were added and
-       was not synthesized again, so the timing of its 64-entry history, the
-       stage-3 key compare and the 24 lock compares of a lookup is unknown.
-       ``hd_age`` misses by 463 ps before repair and meets the clock in
-       synthesis's estimate (``make synth TOP=hd_age``). ``hd_engine`` misses
-       by 883 ps before repair on the ``engine_index`` input of the record
-       RAM, a constant in ``hd_top``, and its retained-copy paths by at most
-       23 ps (``make synth TOP=hd_engine``). ``hd_parse`` meets it with 128.1 ps,
-       ``hd_cmgr`` with 246.8 ps, ``hd_ret`` with 61.6 ps and ``hd_egress``
-       with 134.6 ps, each by ``make synth TOP=<unit>`` with the unit's file
-       lists where the README gives them. ``hd_seg`` missed by 1,169 ps
+     - Before repair, with ideal clocks, ``hd_mem`` meets the clock with
+       23.5 ps to spare, and with 39 ps in synthesis's estimate
+       (``make synth TOP=hd_mem``). It missed by 49.9 ps at the
+       previous-block register of the write issue stage before its three
+       128-way arbiters were changed to carry each requester's fields with
+       the grant and the block decrement was split over two stages. Its
+       closest paths run from the registered read room through the delivery
+       pick into ``d0_last`` (23.5 ps) and back into the room (45.2 ps). The
+       write issue paths keep more than 72 ps.
+       ``hd_ftab`` with 16 movers misses by 526.1 ps before repair and by
+       78 ps in synthesis's estimate (``make synth TOP=hd_ftab``, 808,708
+       cells and 118,736 registers). Before repair its worst paths run from a
+       mover's victim registers through the compare of the victim's other
+       bucket with the 96 mover locks into the claim (526.1 ps), and from the
+       insert queue's read pointer through the head decision into the work
+       stage (482.1 ps). The estimate's latest path runs from the work stage
+       into the first stage of the half-open table.
+       ``hd_age`` misses by 284.2 ps before repair at 1,064 endpoints and
+       meets the clock with 2 ps to spare in synthesis's estimate
+       (``make synth TOP=hd_age``, 82,864 cells and 19,423 registers). The
+       pick of a visit's arm among the 64 visit registers, which missed by
+       1,142 ps, now ends in an arm register, and the head RAM's read
+       address comes from a registered take stage. Most of the paths left
+       end in 64-bit sums: from the TICK_NS input into ``next_fire``
+       (284.2 ps), within a quotient stage of the tick division (204.8 ps),
+       from the registered teardown notice through the byte counts into
+       ``event_rec`` (168.5 ps), from the ``cfg`` input through the table
+       line base into the memory request (121.1 ps), from ``judge_timeout``
+       into ``deadline`` (120.3 ps) and from the record read's data into
+       ``judge_last`` (113.5 ps). The head update of stage B misses into
+       ``forward_head`` by 190.5 ps, and into the head RAM's write port by
+       11.7 ps at 640 endpoints. The run before the freed-block register,
+       the two-cycle start of the time base and the per-stage copies of
+       the period were added missed by 181.4 ps at 474 endpoints, with
+       different adders on the same sums. With ``engine_index``
+       tied to a constant as in ``hd_top`` (``make synth TOP=hd_engine_tied
+       FLIST='rtl/common/common.f rtl/common/prims.f rtl/engine/engine.f
+       syn/engine_tied.f'``), ``hd_engine`` misses by 199.8 ps before repair
+       at 264 endpoints and meets the clock by 14 ps in synthesis's estimate.
+       Its worst paths run from ``dlv_q`` of ``hd_engine_store`` through a
+       chain of full adders into the storage of the delivery queues
+       (199.8 ps, 224 endpoints), in both lanes from the record RAM's read
+       data through a chain of full adders into ``event_rec`` (100.6 ps), and
+       in ``hd_tcp`` into ``s2_sender`` (77.9 ps) and ``s0_data_end``
+       (65.5 ps).
+       ``hd_bind`` misses by 154.9 ps before repair, from the ``cfg`` input
+       through the adder of the table line base into ``u_wb.entry``, and
+       meets the clock by 107 ps in the estimate. ``hd_pbuf`` misses by
+       92.2 ps before repair, from the ``seg_wr.wr_last`` input to the write
+       data of the descriptor store macros, and meets it by 129 ps in the
+       estimate. ``hd_parse`` meets the clock with 203.2 ps, ``hd_cmgr`` with
+       270.7 ps, ``hd_ret`` with 70.2 ps, ``hd_egress`` with 134.6 ps and
+       ``hd_host`` with 90.9 ps, each by ``make synth TOP=<unit>``. Both
+       missed paths of ``hd_bind`` and ``hd_pbuf`` start at an input port,
+       which carries a fifth of the period as input delay. ``hd_seg`` missed by 1,169 ps
        before its timing changes, and the later runs of the whole unit ran
        out of memory on the shared machine. Synthesized alone
-       (``make synth TOP=<module> FLIST='$(RTL.seg)'``), ``hd_seg_hold``
-       misses by 40.7 ps between registers (S1 to ``s2_run_last`` through two
-       chained adders) and ``hd_seg_readback`` by 87.1 ps (the read-back
-       walker's run select and gap subtraction to ``gap_ahead``, which meets
-       in ``hd_seg_read`` alone), while ``hd_seg_commit``, ``hd_seg_chunks``,
-       ``hd_seg_classes``, ``hd_seg_pair`` and ``hd_seg_cmp`` meet it. The
-       paths between modules are not measured. No unit has been
+       (``make synth TOP=<module> FLIST='$(RTL.seg)'``), ``hd_seg_hold`` and
+       ``hd_seg_readback`` meet the clock on every path between registers
+       and miss it by 25.0 ps and 71.2 ps only from an input port that a
+       register drives in the unit (Hiddenite-DPI Architecture, section
+       7.2), while ``hd_seg_chunks`` and ``hd_seg_classes`` meet it. The
+       paths between these modules inside ``hd_seg`` are not measured. No unit has been
        routed, so the slack is not known at either corner. Slack before
        repair moves with unrelated changes in a unit, so every figure holds
        only for the tree it was taken from.
@@ -271,24 +336,46 @@ measured. None has been rewritten or waived.
      - Missed. The last run of ``.ci/run`` on a fresh clone with 8 cores
        and an empty HOME passed in 45.1 minutes: ``make lint test elab``
        took 44.1 minutes and 266 processor minutes (167 runs passed, 0
-       failed, 6 known issues) and ``make mutants`` 52 s. Whole-block runs
-       take up to 6.5 GB, so three run at once here, each taking a free
-       slot when it starts, and each keeps two cores busy. Every such run
-       spends 13 to 20 s compiling and 65 to 100 s on its first 6,000
-       cycles, even when idle, and the macro models' arrays cost about
-       1.6 GB and 35 s of it. No cheaper macro model was found that keeps
-       the pin behaviour and passes lint and elaboration. The ten-minute aim
-       for ``make lint test elab`` and the 20-minute aim for the whole script
-       are missed, and a machine with 2 cores, on which one whole-block run
-       fits at a time, is expected to pass CI's limit of 120 minutes.
+       failed, 6 known issues) and ``make mutants`` 52 s. Every whole-block
+       run spends 13 to 20 s compiling and 65 to 100 s on its first 6,000
+       cycles, even when idle, and keeps two cores busy. Seventeen of the
+       top-level tests that pass now share two simulations (Hiddenite-DPI
+       Verification, section 3.4.1), which pay that start once each. On a
+       loaded machine the 11 tests of one group took 1,627 s of wall time and
+       2,311 s of processor time, and the 6 of the other 647 s and 955 s
+       (``make test GROUP=<group>``). ``.ci/run`` has not
+       been run since, so its wall and processor time are not measured, and
+       the aim of about 130 processor minutes is not shown to be met.
+       Twenty top-level runs still run alone, each with its own start: the
+       four that bind the fingerprint preload into the harness, the four
+       tests with a known issue, and twelve tests whose group run was
+       stopped after the simulator slowed during ``top_reload_wrap``.
+       Whole-block runs take up to 6.5 GB and a group up to 7.1 GB, so three
+       run at once here. The ten-minute aim for ``make lint test elab`` is
+       expected to stay missed, because ``top_syn_flood``, ``top_line_rate``
+       and ``top_rejoin_span`` each run longer.
    * - Coverage
      - The coverage target (90% of lines and branches, and the test plan's
        cover points) is not built.
    * - Formal proofs
-     - The formal target is not built. The ownership and per-flow order
-       proofs at two engines of two cells and four flows have not been run.
-       The Murphi models of ``make model`` check the protocol but are no
-       substitute.
+     - ``make formal`` proves the chunk allocator, the binder's completion
+       order and its single write of each write-back command by k-induction
+       (Hiddenite-DPI Verification plan, section 8). The ownership and
+       per-flow order of ``hd_cmgr`` at two engines of two cells and four
+       flows are checked only to a bound of 18 cycles from reset, because the
+       k-induction did not converge, so the full proof is not built. That
+       check finds a cell that stays DRAINING with no write-back in progress
+       (job ``drain``, which fails and is registered as a known issue in
+       ``dv/formal/known.mk``). A write-back done that arrives while a
+       lookup in flight has matched the cell with no references clears the
+       write-back, and if that lookup is then dropped by the page limit, no
+       lookup joins and the cell is neither written again nor removed until
+       its flow returns. The page counts are free in that check, and the
+       unit's RTL is unchanged. The read tags of ``hd_mem`` are not proved,
+       because its sizes are package constants with no parameter. The Murphi models of
+       ``make model`` check the protocol but are no substitute. The
+       simulation checkers of the proofs run in ``seg_chunks`` and the
+       ``bind_*`` and ``cmgr_*`` tests, in the simulator only.
    * - Mutants
      - Two waived rows, M01 and M16, keep their reasons after their proofs
        of equivalence gave no answer in 900 s. Every other row of the table
@@ -335,9 +422,29 @@ expect, or from the specification as it stands.
        again. A record read error drops the entry. ``hd_age`` ignores write
        responses, and a failed timer write is seen only in ERR_STATUS.
    * - Wheel visit rate
-     - Up to eight tick lists are walked at once, each one block at a time,
-       seven entries per HBM read latency, and 32 visits are in flight. A
-       tick whose lists take longer than that makes later ticks late.
+     - A tick's list is two chains, and up to eight chains are walked at
+       once, each one block at a time, seven entries per HBM read latency.
+       64 visits are in flight, 32 of them reading records. A tick whose
+       chains take longer than that makes later ticks late.
+   * - Notice intake in the whole block
+     - ``top_new_flows`` still refuses 1,323 of its 10,000 inserts at line
+       rate, against 4,145 in its last recorded run with two writes for
+       every arm. A new flow costs the timer port one timer field write and
+       about 0.3 block line writes, and at 64 B frames the inserts' key and
+       state lines take about 0.7 of the one write per cycle that ``hd_mem``
+       accepts, ahead of the timer. This limit was found by reasoning, and
+       the share of writes the timer gets in that test was not measured.
+       Writing the stamp with the flow table's own key-line write would
+       remove the field write.
+   * - Wheel entry stamps
+     - An entry is told from the older entries of its slot by its flow ID
+       and a stamp of 9 bits, the low bits of the tick at which its insert
+       or move placed it, and a visit's arm keeps the stamp. An older entry
+       still in the wheel whose flow ID and stamp both match, such as that
+       of a flow moved away and back to its slot a multiple of 512 ticks
+       later, stays live beside the new one, and the flow is then visited
+       twice per timeout until its slot changes owner again. The extra
+       visits send no task that the flow's own record does not call for.
    * - Extra visits
      - An insert or a move places the entry at the next tick, and an
        ESTABLISHED flow comes back within TIMEOUT_CLOSING, so both cost
@@ -363,15 +470,16 @@ expect, or from the specification as it stands.
      - A ring must be at least 4 KB. LOAD_ADDR must be 16-byte aligned, and an
        image with a wrong magic ends the load with the loader error bit.
    * - Relocation rate
-     - Inserts that need a move run in four movers beside the write-back
-       pipeline, each holding only its own buckets, and a victim whose other
-       bucket another mover holds is passed over, so an insert can find no
-       place that a later try would place. Each one-move insert holds a
-       mover for about 270 cycles, and the 16 write-back IDs cap such inserts
-       near 0.06 per cycle (``make test T=ftab_burst``). While the head of
-       the queue waits for a mover or a locked bucket, the port waits up to
-       1,023 cycles before it refuses. Refused inserts raise no event and set
-       no ERR_STATUS bit.
+     - Inserts that need a move run in 16 movers beside the write-back
+       pipeline. Each one-move insert holds a mover and a write-back ID for
+       about 350 cycles, so the binder's 16 IDs bound such inserts, which are
+       taken at 0.051 per cycle against the 0.032 needed at load 0.5
+       (``make test T=ftab_burst``). A victim whose other bucket a younger
+       mover holds is passed over after 511 cycles, so two chains that need
+       each other's buckets can still leave an insert without a place. While
+       the head of the queue waits for a mover or a locked bucket, the port
+       waits up to 1,023 cycles before it refuses. Refused inserts raise no
+       event and set no ERR_STATUS bit.
    * - Fingerprint port under a flood of new flows
      - Each fingerprint bank is split in halves by row parity, so a read of
        two buckets takes two cycles only when they fall in different rows of
@@ -435,10 +543,10 @@ expect, or from the specification as it stands.
        nothing ages, and entries age by the traffic's time stamps rather than
        ``time_ns``.
    * - Long files
-     - ``hd_seg_commit.sv`` holds 605 lines of logic, ``hd_ftab_op.sv`` about
-       990 lines and ``hd_engine_lane.sv`` over 1,000, and ``hd_ret.sv`` 626
-       lines of code, past the split of about 600 lines of logic that the
-       house style sets.
+     - ``hd_seg_commit.sv`` holds 629 lines of logic, ``hd_ftab_op.sv``
+       about 790, ``hd_ftab_slow.sv`` about 680 and ``hd_engine_lane.sv``
+       over 1,000, and ``hd_ret.sv`` 626 lines of code, past the split of
+       about 600 lines of logic that the house style sets.
    * - Retained store corner cases
      - In ``hd_ret`` a page-table line lost to an HBM read error during a
        free walk leaks its pages until the next table clear. A table clear
@@ -486,7 +594,9 @@ The points below are known not to be checked, or checked only in part.
      - No top-level test fills the segment region to its watermark, so
        eviction, a full holder table and a teardown that meets an eviction
        are checked only by the unit tests of ``hd_seg`` and by the model's
-       self-test.
+       self-test. The Interface specification has no register that sets the
+       segment store's size or watermark, and ``hd_top`` has no parameter,
+       so a top-level run can't lower the watermark either.
    * - Constants shared with the design
      - The reference model takes the event and hit record layouts, enum
        values and counter indices from ``hd_pkg``. Its self-test pins the

@@ -558,11 +558,12 @@ top_ret_slide        RETAIN_WINDOW 4 with the acknowledgement point 100 bytes in
                      up one page (RETAIN_SLIDES 1), a resend below the moved point must
                      leave stripped and resends at it are compared (the changed one
                      dropped with an alert)
-top_ret_stale        DR-23 with RETAIN_PAGES 256, RETAIN_AGE 8 and TICK_NS 512: 246
+top_ret_stale        DR-23 with RETAIN_PAGES 256, RETAIN_AGE 10 and TICK_NS 512: 246
                      connections each leave a 300-byte segment unacknowledged beside four
                      benign bulk flows (IPv4 and IPv6) with resends before their
-                     acknowledgements, then seven more stale connections meet the full
-                     store one at a time and a benign resend still finds its copy; after
+                     acknowledgements; once every frame of the bulk flows has left the
+                     block, seven more stale connections meet the full store one at a
+                     time and a benign resend still finds its copy; after
                      the latest release time each stale span of the first phase must have
                      exactly one release record (RETAIN_RELEASES) with the model's
                      acknowledgement point, scan point and page count, and no benign span
@@ -576,6 +577,16 @@ top_ret_flood        use case 1 at 64 B frames (1,500 preloaded UDP flows at TAB
                      read that ends over 2 us after the last arrival, a changed copy that
                      leaves, a refused resend counted neither as busy, at the reference
                      cap nor as a conflict, and a flood with no busy drop
+top_ret_both         use case 1 with both directions retained at TABLE_BUCKET_BITS 12: 1,000
+                     of 4,096 preloaded established TCP flows (one in eight mirror) send six
+                     rounds of 64 B frames with 6 payload bytes at 100 Gb/s, each round in
+                     a new order and the other direction of the round before, so every
+                     frame after a flow's first appends to its own span and acknowledges
+                     the whole of the other; prints the rate, stall cycles and HBM read and
+                     write beats per second by source; fails on any ingress stall, a frame
+                     that does not leave, DROP_FRAMES above 0, a rate below 100 Gb/s (to
+                     two clock periods of the arrival span) and any difference from the
+                     model, the retained-copy counters included
 ==================== ==========================================================================
 
 The page share test keeps its benign frames at 9,000 B, the size that needs
@@ -620,7 +631,8 @@ Four tests of the retained copy are scaled down. ``top_ret_window`` and
 255 pages needs about 1 MB through one lane, over a million cycles, so the
 reuse of a page-table entry at 256 pages is not simulated. ``top_ret_stale`` uses the smallest store (256
 pages) so that a few hundred connections fill it. ``top_ret_flood`` sends
-3,000 frames over a table of 2^12 buckets, where use case 1 asks for 1M flows.
+3,000 frames over a table of 2^12 buckets, where use case 1 asks for 1M flows,
+and ``top_ret_both`` 6,000 frames of 1,000 flows over the same table.
 The flood's busy drops depend on timing, so a resend that did not leave is
 taken as refused without a state change, and its conflict alerts are checked
 by count.
@@ -691,18 +703,21 @@ top_syn_flood        pass                 100,000 preloaded flows (99,942 placed
                                           119.9 Mpps, 12 writes in every half-open set, no
                                           stall, 98,942 idle records unchanged; run alone
                                           and in the last CI run
-top_new_flows        pass                 100.00 Gb/s taken without a stall cycle, 4,145
+top_new_flows        pass                 100.00 Gb/s taken without a stall cycle, 1,323
                                           of 10,000 inserts refused at line rate and every
                                           one found by the model from its record's creation
                                           time, each flow inserted on its retry; run alone
-                                          and in the last CI run
+                                          with 16 movers (the last CI run, with four,
+                                          refused 4,145)
 top_accounting       pass
-top_expiry_race      fail, known issue    the DR-6 race phase passes (205 packets joined
-                                          the live flow, 165 the expired cell and 370
-                                          started a new one); in the
-                                          relocation phase 3 table-full records carry a
-                                          count of 1, the only difference left; run alone
-                                          and in the last CI run
+top_expiry_race      pass                 203 packets joined the live flow, 170 the
+                                          expired cell and 367 started a new one; in the
+                                          relocation phase 23 of 209 flows moved, and 1
+                                          insert without a place (a path of four moves
+                                          that ended in a full bucket) was taken from the
+                                          block; run alone with 16 movers (the last CI
+                                          run, with four, failed on the count field of
+                                          table-full records)
 top_reasm_directed   pass                 28,664 cycles in 256 s: start-up to cycle
                                           18,529, traffic taken by 19,057, settled by
                                           28,664; run alone and in the last CI run
@@ -727,16 +742,18 @@ top_ret_forged       pass                 no changed byte leaves, 2 stripped fra
 top_ret_window       pass                 3 window drops, 5 resends compared, 2 conflicts
 top_ret_slide        pass                 RETAIN_SLIDES 1, one conflict, the stripped resend
                                           passes the Scapy check
-top_ret_stale        fail, known issue    251 release records and 2 refusals for want of a
-                                          page as the model has, but the store refuses a
-                                          different late connection, because the test
-                                          waits only for ingress before its late phase and
-                                          benign acknowledgements reach the store after a
-                                          late append
+top_ret_stale        pass                 251 release records, 2 refusals for want of a
+                                          page and 21 stripped frames as the model has,
+                                          with the late phase sent once the bulk flows'
+                                          frames have left; run alone
 top_ret_flood        pass                 148.9 Mpps taken without a stall, peak 57 context
-                                          reads, the last 478 ns after the last arrival;
-                                          of 1,500 resends 110 left, 1,300 were refused as
-                                          busy and 90 as conflicts, and no changed copy left
+                                          reads, the last 487 ns after the last arrival;
+                                          of 1,500 resends 104 left, 1,294 were refused as
+                                          busy and 102 as conflicts, and no changed copy left
+top_ret_both         pass                 100.01 Gb/s and 148.82 Mpps taken without a stall,
+                                          all 6,000 frames leave, the model's retained
+                                          pages peak at 1,004; context read beats 333M/s,
+                                          write beats 309M/s; run alone
 ==================== ==================== ===================================================
 
 The tests of the retained copy were run once each, alone, on the working tree
@@ -831,9 +848,8 @@ has three. A whole-block run takes one slot, or the number that its test sets
 in ``<test>_SLOTS`` (two for ``top_line_rate``). A run that finds no free
 slot hands its make job back while it waits, so unit tests and lint use the
 cores meanwhile, and waiting runs take free slots in the order of
-``TOP_TESTS`` in ``dv/top/tests.mk``. That list gives the top-level tests by
-the wall time of each run in the last CI run, longest first, with tests not
-yet measured at the end. A running whole-block run holds two make jobs,
+``TOP_TESTS`` in ``dv/top/tests.mk``, where a group of tests takes the place
+of its first test (section 3.4.1). A running whole-block run holds two make jobs,
 because the simulator keeps two threads busy (``top_smoke`` used 195% of a
 core). The wait for a slot is written to the run's log and is not counted in
 its wall time.
@@ -942,6 +958,99 @@ in each phase, and it bounds the CI run from below. Halving the rounds of
 80), but its processor time did not fall (299 s against 277 s, on a loaded
 machine), because most of its run is not in the rounds.
 
+3.4.1 Shared simulations
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A second test in the same run of the simulator does not pay its start
+again. The body of ``top_smoke`` run three times in one simulation, with a
+reset and new rings between the runs, took 146 s to its first result, build
+included, then 33 s and 13 s for the next two, about 22,000 cycles each,
+beside three other whole-block runs (``tools``). ``make test`` therefore
+runs 17 of the top-level tests that pass in two groups, ``top_suite_a`` and
+``top_suite_c`` in ``dv/top/tests.mk``, and each group is one simulation of
+``tb_top_suite``. The suite holds one harness, and
+every test module of the group is instantiated under it, where the test's
+name ``h`` finds the suite's harness by upward name resolution (IEEE
+1800-2017 23.8). A test module names its harness parameters through
+``HD_TOP_HARNESS`` and starts through ``HD_TOP_RUN``, which alone give it
+its own harness and ``initial run()``, and in a suite give the suite its
+parameters and leave the start to it.
+
+The suite runs the tests of its group one after another. Before each test
+the harness holds the block and the memory and stream models in reset and
+clears the HBM and host memory contents, planted errors, frame queues,
+knobs, counters and watchdog, and takes the watchdog limit and table size
+from the test's own harness parameters. The test then starts as it does
+alone, with its own reset of the block and its own start-up sequence, and
+its random draws restart from its seed. The reference model, scoreboard,
+rings and variables of a test are its own, and its model, scoreboard and
+automaton are dropped when it ends. The cycle count runs on from the
+previous test, so a watcher that an earlier test left armed never meets the
+cycle it waits for. ``top_reload_race``, whose watcher of timer reads stays
+armed, ends its group all the same.
+
+Note that every test after the first of its group starts from the state that
+the previous test left in the block, plus a reset, and not from a random
+state. Registers without a reset and the RAM macros keep the values of the
+previous test. The tests that start from the random state are the first of
+each group (``top_reset_access`` and ``top_reset``), the tests that run
+alone in ``make test`` and every test run by ``make test T=<test>``, which
+always runs its tests alone. The tests that run alone are ``top_line_rate``,
+``top_syn_flood``, ``top_ret_flood`` and ``top_ret_both``, which bind the
+fingerprint preload into the harness, the four tests with a known issue, and
+``top_smoke``, ``top_reload_wrap``, ``top_ret_window``,
+``top_slow_writeback``, ``top_rejoin``, ``top_jumbo_pages``,
+``top_ret_slide``, ``top_wb_throttle``, ``top_retransmit``,
+``top_mem_errors``, ``top_reload`` and ``top_rst_ahead``, whose group was
+not run through (below).
+
+Each test keeps its own log, result file and line. The group's log is split
+at the suite's start line of each test, and the test's wall time runs from
+its start to the next test's, the first test's from the start of the group.
+A test passes only if its own last RESULT line is a pass and its part of the
+log holds no error line of the simulator. A test that the run never reached,
+because an earlier test hit the watchdog, a fatal error or the time-out,
+fails. A non-zero exit of the simulator that no error line places fails the
+test that ran last, or every test of the group when the run reached its end.
+``make test GROUP=<group>`` runs one group.
+
+Each group was run once by ``make test GROUP=<group>``, one group to a
+memory slot, with the machine at a load average of 13 to 17 on 8 cores. The
+runs are listed in the table below, with the peak resident size sampled
+every 3 s. The run of ``top_suite_a`` was made before the models of finished
+tests were dropped. In the first run of ``top_suite_c``, ``top_reasm_fill``
+failed only because tshark was not installed, and the second run had
+``top_reasm_directed`` as its second test, which then moved back to
+``top_suite_a``.
+
+============================ ===== ========= ============== =========== ===========
+Run                          Tests Wall, s   Processor, s   Peak, GB    Result
+============================ ===== ========= ============== =========== ===========
+``top_suite_a``              11    1,626.7   2,310.9        7.09        all passed
+``top_suite_c``, first run   6     647.2     954.5          not sampled 5 passed
+``top_suite_c``, second run  7     1,095.8   1,247.8        6.05        all passed
+============================ ===== ========= ============== =========== ===========
+
+Within a group the first test took 124 s (``top_reset_access``) to 430 s
+(``top_reset``), build included, and a later test 14 s
+(``top_malformed_policy``) to 688 s (``top_rejoin_span``), so a short test
+costs a tenth of its run alone. For comparison, ``top_smoke`` alone took
+109.3 s and 215.7 s of processor time on the same day, and
+``top_reset_access`` alone 153.0 s and 223.7 s.
+
+A third group, of the twelve tests listed above as running alone from
+``top_smoke`` on, passed ``top_smoke`` in 208.9 s. During
+``top_reload_wrap`` the run's resident size fell from 4.9 GB to 1.6 GB and
+stayed there on one core for 7 minutes, as in the simulator's restart at a
+slower level (``tools``), and the run was stopped after 975.7 s of that
+test, which took 450.3 s alone in another run. No restart message was seen
+before the stop. That group is therefore not registered, and its tests run
+alone.
+
+A group's peak of 6 to 7.1 GB lies above the 6 GB of a memory slot, so three
+groups or long runs at once take about 20 GB of the 23 GB machine. The
+processor time of a whole ``make test`` with the groups was not measured.
+
 3.5 Segment store unit tests
 ----------------------------
 
@@ -1010,7 +1119,88 @@ seg_compare_reset    12 flows with 16 held frames each, reset while a frame is c
 seg_release          8 flows holding runs in both directions, every other one released
                      by holder as after a refused insert, first under a wrong flow ID
                      (no event), then with one event, no response and no delivery
+seg_attack           24 flows with the attack shapes of use case 3, one in three each:
+                     nine holes (the ninth answered HOLES), a held pair that differs at
+                     150 with an in-order segment over both that differs at 130 (one
+                     CONFLICT and one held frame dropped per flow), and a hold at 1150
+                     inside a run of frames at 1000, 1100 and 1200 (UNCHECKED); every
+                     fourth flow's sequence numbers wrap 149 bytes into the stream
 ==================== ==========================================================================
+
+3.6 Retained-copy unit tests of the engine
+------------------------------------------
+
+The engine's testbench answers its retained-store requests from a scripted
+store that keeps the retained bytes by sequence number and decides each
+answer by the store's rules, unless a test forces the next one. Every request
+is checked against the model's, with its span and frame bytes, no cell may
+have two requests open, and the frame must still be held at each answer. The
+segment store is scripted in the same way. The tests are listed in the table
+below.
+
+==================== ==========================================================================
+Test                 Stimulus and checks
+==================== ==========================================================================
+engine_ret_classes   each byte class of a segment below the scan point, a read error and a
+                     busy store
+engine_ret_ack       acknowledgements that move, that lie ahead of the scan point and that
+                     come with a dropped segment
+engine_ret_window    RETAIN_WINDOW of 2 pages, a refused and a full append, read-back frames
+                     that slide the point or go unretained
+engine_ret_wrap      sequence numbers, pages and the acknowledgement point across 2^32
+engine_ret_teardown  RST, FIN and expiry releases, and RETAIN_AGE on both directions
+engine_ret_hold      in-order segments of a holding flow refused for RETAIN_WINDOW and FULL
+                     (no advance sent, held frames kept), and conflicts after an append
+                     that stayed in its page, crossed into a new one, or opened the span
+engine_ret_syn       a SYN payload that the responder did not take and its resend
+                     (stripped), repeated SYNs compared equal, changed, too long, at another
+                     sequence number and below the acknowledgement point
+engine_ret_fin       acknowledgements up to a FIN that follows data in its own segment and
+                     in a segment of its own, the retainer checked free and the distance 1,
+                     and RETAIN_AGE of a span that ends in a FIN
+engine_ret_rate      16 flows of 64 B frames with payload in one and in both directions,
+                     every ready high and fixed store delays, at least 0.0175 frames per
+                     cycle on the engine (Hiddenite-DPI Architecture, section 7.1)
+==================== ==========================================================================
+
+3.7 Timer wheel unit tests
+--------------------------
+
+The wheel's testbench plays the flow table, the engines, the retained store
+and HBM (reads answered out of order after 4 to 40 cycles, requests taken in
+80% of cycles). It keeps each flow's record in a line model, sends the slot
+notices of inserts, moves and deletes, and checks every task, flow-end record,
+span release and load floor against its own flow model. An expiry task is
+due within one tick and 3,000 ns of the flow's due time, and its record
+within a further 2,000 ns. The two rate tests are listed in the table below.
+
+==================== ==========================================================================
+Test                 Stimulus and checks
+==================== ==========================================================================
+age_notice_rate      1,500 insert notices of ESTABLISHED flows, one every three cycles, with
+                     TIMEOUT_CLOSING above the 22 ticks of the burst; the notices must be
+                     taken at 0.35 per busy cycle or more, and the 1,500 flows, which then
+                     expire within 22 ticks of each other, must keep the expiry limits
+age_visit_burst      the same stimulus with TIMEOUT_CLOSING 12 (six ticks), so every flow
+                     comes back every six ticks while the notices arrive; registered as a
+                     known failure (Hiddenite-DPI Known Issues, section 4)
+==================== ==========================================================================
+
+3.8 Memory master arbiter test
+------------------------------
+
+The write issue, read delivery and write response picks of ``hd_mem`` use
+``hd_mem_pick``, a round-robin arbiter that returns the data of the granted
+requester with the grant. The unit test ``mem_pick`` runs it beside
+``hd_arb_rr`` on the same requests for 20,000 cycles in each of five sizes
+(1, 5, 100 and 128 requesters, the last with 34 and 62 bits of data).
+Requests are held until granted or redrawn at a density that sweeps from
+none to all, and an advance follows three grants in four. The two arbiters
+must agree on the grant, its index and its valid in every cycle, and the
+data must be that of the granted requester. Each size must take at least
+5,000 grants. Two faults planted in copies of the arbiter, a tree that
+prefers the higher requester and a data select that ignores the pointer,
+each failed the test.
 
 4 Cover points
 ==============
@@ -1034,7 +1224,8 @@ Verdicts              each action class, verdict raised by a frame, a frame afte
 Hits                  one hit, several outputs of one state, a literal across 2, 3 and 4
                       segments, a block of more than 64 hits
 Rings                 pad record at the ring end on both rings, ring full with backpressure
-Table                 insert, delete, insert finding its own key, relocation, table full
+Table                 insert, delete, insert finding its own key, relocation, relocation that
+                      waits for a bucket in another chain, table full
 Memory                read error, write error, poisoned read, poison cleared by a write, a
                       failed write that a newer write meets in its response cycle
 Cells                 frame in the cycle of the last release, rejoin of a draining cell,
@@ -1332,3 +1523,269 @@ Unit       Rows   Killed Waived
 ========== ====== ====== ======
 hd_ret     6      6      0
 ========== ====== ====== ======
+
+8 Formal proofs
+===============
+
+``make formal`` proves properties of the chunk allocator (``hd_seg_chunks``)
+and of the two halves of the binder, its completion path (``hd_bind_cpl``)
+and its write-back (``hd_bind_wb``), at small sizes, and checks the context
+manager (``hd_cmgr``) to a bound (section 8.5). Each unit has a harness
+in ``dv/formal/<unit>`` that wraps it, limits its inputs to the interface
+rules and follows one chunk, completion or write-back command that the
+solver picks and keeps. A property proved for an arbitrary item holds for
+every item. Each task of a proof file is one job, and a job passes only when
+the proof or cover run ends in PASS. A failed, undecided or timed-out proof
+and an unreached cover fail the target. The tools and their settings are
+listed in ``tools``.
+
+8.1 Harnesses
+-------------
+
+The harnesses run the units at the sizes in the table below.
+
+============== ========================================= =================================================
+Unit           Size                                      Input rules assumed
+============== ========================================= =================================================
+hd_seg_chunks  CHUNK_BITS 8: 256 chunks in 4 words of 64 reset in the first cycle; a free names a chunk of
+               bits, word RAM in flops                   the store; the watched chunk is freed only after
+                                                         its take, while any other chunk may be freed at
+                                                         any time, twice or never taken
+hd_bind_cpl    20 engines (the package's ENGINES, which  reset in the first cycle; an engine holds valid
+               has no parameter), MERGE_DEPTH 2 and the  and data until its completion is taken and names
+               shipped 4                                 itself; egress ready is free
+hd_bind_wb     20 engines, ENTRIES 2                     reset in the first cycle; a command is held until
+                                                         taken; a cell has one command at a time (R3); an
+                                                         engine answers a snapshot two cycles after taking
+                                                         its request, with any value; the flow table
+                                                         answers only an operation it was sent, with that
+                                                         operation's entry and cell; every ready, delivery
+                                                         and expiry is free; the table base is fixed
+============== ========================================= =================================================
+
+8.2 Properties
+--------------
+
+Every property below is proved in the job of its unit. The harness asserts
+it as a clocked assertion of one expression, and its concurrent form, under
+the same name, is in the ``*_fv_chk.sv`` file of the unit beside the
+harness. These checkers are bound into the unit for simulation.
+
+==================== ==================================================================
+Property             Statement
+==================== ==================================================================
+a_offer_free         a chunk offered lies in the store and is not taken
+a_held_once          while the allocator is ready, a chunk not taken is held free in
+                     exactly one place (checked-out word, checkout in flight or word
+                     RAM with its pending operation), and a taken chunk in none
+a_count              while ready, the free count is the store size less the chunks
+                     taken
+a_progress           while ready with a free chunk and nothing offered, an offer
+                     follows within 6 cycles
+a_pop_accepted       a completion leaves only after it was merged
+a_depth              at most MERGE_DEPTH completions are merged and not yet seen to leave
+a_release_pops       every release taken by egress is a completion leaving
+a_release_order      the completion that leaves in place N of the merge order is the
+                     one merged in place N, released exactly when it has a frame, with
+                     its own handle, verdict and strip
+a_reference          the reference return follows in the next cycle, for the
+                     completion's own cell, and never for a read-back frame (R8)
+a_control            a control task's outcome follows with its kind, tag, activity
+                     and retained-copy result
+a_expiry             an expiry that found its flow idle is reported for its own cell
+a_outputs_follow_pop no reference, outcome or expiry without a completion leaving
+a_fair               an engine waiting with a completion is passed over fewer than 20
+                     times
+a_snap_cell          the snapshot of a command is read from the command's own cell
+a_write_once         a command writes its context at most once, as a state-line write
+                     or a flow-table operation
+a_write_after_snap   the write follows the command's snapshot
+a_line_write         a state-line write is due by the snapshot (tracked, not closed,
+                     not half-open, with a slot) and carries its state line to its
+                     slot's line
+a_table_write        a flow-table operation is due by the snapshot and carries its
+                     record, slot and cell
+a_done_in_flight     every result names a cell with a command in flight
+a_done_after_write   a command's result carries its generation and follows its accepted
+                     state-line write, its flow-table answer, or a snapshot that needs
+                     no write (untracked, or closed and already ended)
+a_done_slot          the result's slot is the snapshot's after a state-line write and
+                     the flow table's answer after an operation, cleared on a refused
+                     insert (R4)
+==================== ==================================================================
+
+The invariants that make the induction step hold (``h_`` names) are proved
+with the properties. They read the units' internal state, which the
+simulation checkers also read. In simulation ``a_held_once`` is checked for
+two chunks each cycle, the chunk last freed and one that steps through the
+store, and ``a_fair`` is checked by ``a_no_starvation`` of the round-robin
+arbiter's own checker. The write-back checker for simulation matches
+snapshot answers to requests in request order and checks that order
+(``a_snap_order``), where the harness takes the two-cycle answer as a rule.
+The 6-cycle bound of ``a_progress`` is the least that was proved. At 5
+cycles the base case held to depth 8 but the induction step failed, so that
+bound is undecided.
+
+8.3 Results
+-----------
+
+The jobs gave the results below in one run of ``make formal`` with all seven
+jobs at once, 148 s wall in all, on the shared machine at a load average of
+about 18. Each proof is a k-induction by the smtbmc engine with the bitwuzla
+solver, and a full proof, not a bounded one.
+
+=========================== ====================== ===== ======================== ========
+Job                         Properties             Depth Result                   Wall
+=========================== ====================== ===== ======================== ========
+seg_chunks prove            4 and 6 invariants     8     proved                   34 s
+seg_chunks cover            3 covers               24    all reached by step 10   29 s
+bind_cpl prove              9 and 5 invariants,    3     proved                   60 s
+                            MERGE_DEPTH 2
+bind_cpl prove_shipped      the same, MERGE_DEPTH  3     proved                   70 s
+                            4
+bind_cpl cover              4 covers               24    all reached by step 21   113 s
+bind_wb prove               8 and 16 invariants    3     proved                   148 s
+bind_wb cover               4 covers               14    all reached by step 10   102 s
+=========================== ====================== ===== ======================== ========
+
+Faults planted in copies of the units fail the proof jobs, the simulation
+checkers or both, as listed below. A proof job that meets a fault beyond its
+base case ends with a failed induction step (result UNKNOWN), which fails the
+job.
+
+============================================= ================================ ====================================
+Fault in a copy                               Proof job                        Simulation
+============================================= ================================ ====================================
+free to the word RAM drops the freed bit      fails (``a_held_once``)          ``seg_chunks`` fails
+                                                                               (``a_freed_held``, and the test's
+                                                                               own check)
+reference returned for a read-back completion fails (``a_reference``)          ``bind_readback`` fails
+                                                                               (``a_reference``)
+state-line write tagged with the table        fails (``a_write_after_snap``)   ``bind_writeback`` fails (four
+queue's entry                                                                  properties), the test itself passes
+refused insert keeps the answer's slot        fails (``h_watch_result``)       ``bind_writeback`` and
+                                                                               ``bind_throttle`` pass, because no
+                                                                               refusal carries a slot
+============================================= ================================ ====================================
+
+With the checkers added to their sources, ``seg_chunks`` and the five
+``bind_*`` tests pass in the simulator, in both simulators for
+``seg_chunks`` and ``bind_readback``.
+
+8.4 Not proved
+--------------
+
+The items below are not proved.
+
+* The ownership and per-flow order of ``hd_cmgr`` for every depth. They are
+  checked to 18 cycles from reset (section 8.5), because the k-induction did
+  not converge.
+* The read tags of ``hd_mem``. Its sizes are constants of its package, with
+  no parameter.
+* The teardown notices and segment releases of ``hd_bind_wb``, and progress
+  of a write-back.
+* The two-level summary of the allocator, which starts at 8,192 chunks
+  (CHUNK_BITS 13). The proof at 256 chunks has one level.
+
+The engine abc pdr was tried first. On the allocator, with a full copy of
+the taken chunks and again with one watched chunk, neither run had finished
+after 10 minutes, and on the completion path one run had not finished after
+5 minutes. All three were stopped, and the proofs use k-induction with the
+invariants above.
+
+8.5 Context manager
+-------------------
+
+``hd_cmgr`` is checked at two engines of two cells (ENGINE_COUNT 2,
+CELL_COUNT 2) with four flows, whose keys are the values 0 to 3. The reference
+cap and every other size are the package's. The harness in ``dv/formal/cmgr``
+follows one cell and one flow that the solver picks and keeps. A lookup of the
+watched flow carries its arrival number in the low three bits of its handle
+and a set top bit, which no other lookup or control task carries. The frame
+page RAM, a macro RAM at the package's 2,048 frames, is replaced for the proof
+by a RAM whose read data is free, so every page count and page limit outcome
+is allowed. The directory states and the cell keys are read through packed
+views bound into the unit.
+
+The harness assumes the input rules below.
+
+================ ==============================================================
+Input            Rule assumed
+================ ==============================================================
+reset            low in the first cycle only
+lookup, control  valid and request held until ready; a lookup is a packet, a
+                 control task is not; keys lie in the four flows
+reference return only for a cell with a task not yet returned, and only once
+                 the directory has seen the cell's context delivered (R5)
+context delivery only for a cell with a context request taken and not yet
+                 answered
+write-back done  only for a cell whose command the binder took, not in the
+                 same cycle
+other inputs     free (ready signals, descriptors, free pages, configuration)
+================ ==============================================================
+
+The properties below are asserted as clocked assertions of one expression in
+the harness. Their concurrent forms, under the same names, are in
+``hd_cmgr_fv_chk.sv``, which follows every cell and checks order over all
+packets.
+
+==================== ==========================================================
+Property             Statement
+==================== ==========================================================
+a_alloc_free         a cell opens for a new flow only with no reference out, no
+                     write-back in progress and no return since its last
+                     command was taken
+a_free_written       a cell leaves the directory only under the same three
+                     conditions, so its context was written after its last
+                     reference returned
+a_write_single       a command is not issued while the cell's previous one is
+                     in progress
+a_write_after_return a command leaves the queue only after a reference
+                     returned since the cell's previous command left it
+a_task_engine        every task names an engine and cell of the unit
+a_flow_one_cell      at most one cell holds the flow
+a_flow_order         the flow's tasks and drops leave in arrival order, none
+                     twice and none skipped
+a_flow_cell          a task of the flow goes to the cell that holds the flow
+a_flow_single        the flow never leaves as a task and a drop in one cycle
+a_drain_progress     a DRAINING cell has a write-back in progress or a lookup
+                     in flight that will join it (job ``drain`` only)
+==================== ==========================================================
+
+Invariants that tie the harness to the unit (``h_`` names) are asserted with
+them, among them that the keys of occupied cells are distinct. The
+k-induction did not converge at depth 8: with these invariants the step still
+failed, last on the state of a DRAINING cell, so the full proof is not
+built. The jobs are bounded model checks from reset and hold only to the
+depth given.
+
+The jobs gave the results below in separate runs of their make targets
+(``make $(BUILD)/formal/cmgr/hd_cmgr.<task>.result``).
+
+=================== ======================= ===== ==============================
+Job                 Checks                  Depth Result
+=================== ======================= ===== ==============================
+hd_cmgr bmc         9 properties and the    18    held to depth 18, 133 s
+                    invariants
+hd_cmgr drain       a_drain_progress        18    fails at step 17, 159 s
+hd_cmgr cover       5 covers                20    all reached by step 19, 219 s
+=================== ======================= ===== ==============================
+
+Faults planted in copies of the unit gave the results below.
+
+=========================================== ==================================
+Fault in a copy                             Bounded check
+=========================================== ==================================
+a write-back done removes the cell even     fails at step 17 (``h_free``)
+when a reference returned since the command
+the resolve stage does not forward an       fails at step 9
+allocation made by the lookup ahead         (``h_keys_distinct``)
+a drop carries the next lookup's handle     fails at step 8 (``a_flow_order``)
+=========================================== ==================================
+
+The jobs ran at the same time, with other solver jobs on the machine, and
+the cover job took 219 s of the 280 s allowed to a job. The ``drain`` job
+fails on the finding listed in the known issues, so ``make formal`` fails
+until it is resolved. With the checker added to their sources, the ten
+``cmgr_*`` unit tests pass in the simulator, so none of them reaches the
+DRAINING case.
