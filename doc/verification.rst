@@ -1202,6 +1202,12 @@ data must be that of the granted requester. Each size must take at least
 prefers the higher requester and a data select that ignores the pointer,
 each failed the test.
 
+The changed ``hd_mem_wrsp`` was proved equal to its previous form from reset
+by the equivalence checker. The same check gave no answer within 600 s for
+``hd_mem_wq`` and ``hd_mem_rd``, so their cycle-exact behaviour rests on the
+unit tests and on two checker assertions that compare each new register with
+the combinational form it replaced.
+
 4 Cover points
 ==============
 
