@@ -106,8 +106,10 @@ parts named in their rows are built or a fix is found.
        table, its holder index is lost. The holder's frames are then never
        sent or announced until an eviction at the watermark finds the
        holder, and the flow's next segment above the scan point opens a
-       new holder. In ``top_reasm_cut`` 20 holders were lost this way and
-       only 1 of 131 refused inserts named a holder. Releasing such a
+       new holder. In a run of ``top_reasm_cut`` before the faster notice
+       path of ``hd_age``, when the flow table refused 131 inserts, 20
+       holders were lost this way and only 1 refused insert named a holder.
+       Releasing such a
        holder from ``hd_bind`` when the half-open write-back is answered
        was tried and not kept, because it drops every segment that such a
        flow holds at once, with one eviction record per write-back
@@ -188,26 +190,15 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in their
    * - Test
      - Reason
    * - ``top_reasm_cut``
-     - Use case 2. The flow table refuses 131 inserts under this load, and
-       the model places 123 of them. Only 1 of the refused write-backs named
-       a holder, and its release wrote exactly one eviction record of reason
-       5. The model expects 35, because it places its refusals where a flow
-       held segments, while the block's refusals fall on the write-back
-       after the handshake, before anything is held. The later segments of
-       those flows are held under the half-open context and lost with its
-       holder (section 3), so EVICTIONS is 1 against 35, DROP_FRAMES 75
-       against 119, and 35 of 324 benign stream directions differ from
-       tshark's stream follow.
-   * - ``top_reasm_attack``
-     - Use case 3, scaled down to 177 connections with an attack share of
-       40.3%. Conflict alerts agree with the model (14 of 14), and
-       ``seg_attack`` gets every attack shape answered by the rules. The
-       flow table refuses 19 inserts, of which the model places 4. Two
-       unchecked overlaps leave without an alert, both on flows whose insert
-       was refused and whose held frames went with a half-open holder
-       (section 3), and 4 eviction records of reason 5 that the model's
-       placement of the refusals expects are missing (13 against 17).
-       Benign hits 248 of 248 and 186 of 186 tshark stream directions agree.
+     - Use case 2. The flow table refuses 6 inserts under this load, and the
+       model's refused-insert rule infers 8 from the block's output. The
+       model takes 4 connections that held segments as released, each with
+       one eviction record of reason 5, while the block kept them tracked
+       (EVICTIONS 0 against 4). The block also drops 2 held segments that the
+       model holds (HELD_DROPS 2 against 0). So 5 of the generator's 258
+       hits are missing from the model, and 4 of 324 benign stream
+       directions differ from tshark's stream follow. Which side is wrong
+       is not yet known.
    * - ``age_visit_burst``
      - The stimulus of ``age_notice_rate`` with TIMEOUT_CLOSING 12, six
        ticks. Every ESTABLISHED flow comes back within TIMEOUT_CLOSING (see
@@ -323,8 +314,9 @@ measured. None has been rewritten or waived.
        repair moves with unrelated changes in a unit, so every figure holds
        only for the tree it was taken from.
    * - Use cases 2 to 6
-     - Use case 2 runs as ``top_reasm_cut`` and use case 3 as
-       ``top_reasm_attack``, both failing (section 4). Use case 3 runs 177
+     - Use case 2 runs as ``top_reasm_cut``, which fails (section 4). Use
+       case 3 runs as ``top_reasm_attack``, which passes with an attack
+       share of 40.3%, 14 eviction records and no ingress stall. It runs 177
        connections instead of 10,000 and peaks at about 300 held chunks
        against a watermark of 16,384, because the simulator can't fill 256K
        chunks in the time of a test, so eviction at the watermark is not
@@ -334,26 +326,24 @@ measured. None has been rewritten or waived.
        passing.
    * - CI time
      - Missed. The last run of ``.ci/run`` on a fresh clone with 8 cores
-       and an empty HOME passed in 45.1 minutes: ``make lint test elab``
-       took 44.1 minutes and 266 processor minutes (167 runs passed, 0
-       failed, 6 known issues) and ``make mutants`` 52 s. Every whole-block
-       run spends 13 to 20 s compiling and 65 to 100 s on its first 6,000
-       cycles, even when idle, and keeps two cores busy. Seventeen of the
-       top-level tests that pass now share two simulations (Hiddenite-DPI
-       Verification, section 3.4.1), which pay that start once each. On a
-       loaded machine the 11 tests of one group took 1,627 s of wall time and
-       2,311 s of processor time, and the 6 of the other 647 s and 955 s
-       (``make test GROUP=<group>``). ``.ci/run`` has not
-       been run since, so its wall and processor time are not measured, and
-       the aim of about 130 processor minutes is not shown to be met.
+       and an empty HOME passed in 45.8 minutes. ``make lint test elab``
+       took 42.7 minutes and 241.6 processor minutes (181 runs passed, none
+       failed, 2 known issues failed), ``make mutants`` 42 s and ``make
+       formal`` 2.3 minutes. The run before it took 44.1 minutes and 266
+       processor minutes for 167 runs. Every whole-block run spends 13 to
+       20 s compiling and 65 to 100 s on its first 6,000 cycles, even when
+       idle, and keeps two cores busy. Seventeen of the top-level tests that
+       pass share two simulations (Hiddenite-DPI Verification, section
+       3.4.1), which pay that start once each. In that run the first test of
+       each group took 456 s and 723 s and the others 14 s to 539 s.
        Twenty top-level runs still run alone, each with its own start: the
-       four that bind the fingerprint preload into the harness, the four
-       tests with a known issue, and twelve tests whose group run was
-       stopped after the simulator slowed during ``top_reload_wrap``.
-       Whole-block runs take up to 6.5 GB and a group up to 7.1 GB, so three
-       run at once here. The ten-minute aim for ``make lint test elab`` is
-       expected to stay missed, because ``top_syn_flood``, ``top_line_rate``
-       and ``top_rejoin_span`` each run longer.
+       four that bind the fingerprint preload into the harness, the tests
+       with a known issue, and twelve tests whose group run was stopped after
+       the simulator slowed during ``top_reload_wrap``. Whole-block runs take
+       up to 6.5 GB and a group up to 7.1 GB, so three run at once here. The
+       ten-minute aim for ``make lint test elab`` and the 20-minute aim for
+       the whole script are missed, and a machine with 2 cores, on which one
+       whole-block run fits at a time, is expected to need about two hours.
    * - Coverage
      - The coverage target (90% of lines and branches, and the test plan's
        cover points) is not built.
@@ -427,7 +417,7 @@ expect, or from the specification as it stands.
        64 visits are in flight, 32 of them reading records. A tick whose
        chains take longer than that makes later ticks late.
    * - Notice intake in the whole block
-     - ``top_new_flows`` still refuses 1,323 of its 10,000 inserts at line
+     - ``top_new_flows`` still refuses 1,338 of its 10,000 inserts at line
        rate, against 4,145 in its last recorded run with two writes for
        every arm. A new flow costs the timer port one timer field write and
        about 0.3 block line writes, and at 64 B frames the inserts' key and

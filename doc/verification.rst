@@ -703,7 +703,7 @@ top_syn_flood        pass                 100,000 preloaded flows (99,942 placed
                                           119.9 Mpps, 12 writes in every half-open set, no
                                           stall, 98,942 idle records unchanged; run alone
                                           and in the last CI run
-top_new_flows        pass                 100.00 Gb/s taken without a stall cycle, 1,323
+top_new_flows        pass                 100.00 Gb/s taken without a stall cycle, 1,338
                                           of 10,000 inserts refused at line rate and every
                                           one found by the model from its record's creation
                                           time, each flow inserted on its retry; run alone
@@ -721,18 +721,16 @@ top_expiry_race      pass                 203 packets joined the live flow, 170 
 top_reasm_directed   pass                 28,664 cycles in 256 s: start-up to cycle
                                           18,529, traffic taken by 19,057, settled by
                                           28,664; run alone and in the last CI run
-top_reasm_attack     fail, known issue    3 changed in-order segments and 2 unchecked
-                                          overlaps leave without an alert, 7 of 19 refused
-                                          inserts fit no rule, one released flow's held
-                                          frames never leave; attack share 40.3%, 13
-                                          eviction records for 13 releases, none at the
-                                          watermark, peak 303 held chunks, benign hits and
-                                          streams all equal; run alone and in the last CI run
-top_reasm_cut        fail, known issue    129 inserts refused, all placed by the model;
-                                          33 refused connections lose their held frames,
-                                          so 214 of the generator's 258 hits are reported,
-                                          and 1 eviction record is written where 33 are
-                                          expected; 175 s, run alone and in the last CI run
+top_reasm_attack     pass                 attack share 40.3% of 279,259 bytes, 14 eviction
+                                          records, none at the watermark, peak 308 held
+                                          chunks, no refused insert, no ingress stall,
+                                          benign hits and 186 of 186 tshark streams equal;
+                                          305 s in the last CI run
+top_reasm_cut        fail, known issue    6 inserts refused where the model infers 8, and
+                                          4 connections the model releases stay tracked
+                                          in the block (EVICTIONS 0 against 4, HELD_DROPS
+                                          2 against 0); 5 of the generator's 258 hits are
+                                          missing from the model; 329 s in the last CI run
 top_retransmit       pass                 one conflict alert, the stripped copy passes the
                                           Scapy check
 top_ret_legit        pass                 4 resends compared, 9 frames stripped, all 9 pass
@@ -861,29 +859,29 @@ arrays removed. No cheaper form of the models that keeps their pins'
 behaviour was found, so they are unchanged. The forms tried and their
 figures are listed with the tools (``tools``).
 
-The CI script on a fresh clone with 8 cores took the times in the table
-below, in its last run before the slots were taken dynamically (``make lint
-test elab`` and ``make mutants`` as ``.ci/run`` calls them). The whole-block
-runs then waited in three fixed chains, and one long run left its chain
-serial while the other slots stood idle.
+The CI script on a fresh clone with 8 cores and an empty HOME took the
+times in the table below in its last run, with the shared simulations of
+section 3.4.1 and three memory slots (the steps as ``.ci/run`` calls them).
 
 ============================== ========== ===============
 Step                           Wall time  Processor time
 ============================== ========== ===============
-``make lint test elab``        69.1 min   238.5 min
-``make mutants``               0.8 min    6.3 min
-total                          69.9 min   244.8 min
+``make lint test elab``        42.7 min   241.6 min
+``make mutants``               0.7 min    5.1 min
+``make formal``                2.3 min    6.7 min
+total, with the packages       45.8 min   not measured
 ============================== ========== ===============
 
-Its 35 top-level runs took 153 minutes of wall time between them (the
+An earlier run, before the slots were taken dynamically, took 69.1 minutes
+and 238.5 processor minutes for ``make lint test elab``, with the
+whole-block runs waiting in three fixed chains. Its 35 top-level runs took 153 minutes of wall time between them (the
 longest, ``top_reasm_directed``, 35 minutes after the simulator restarted it
 at a slower level), and its 121 other runs 13.5 minutes. With three slots
 the top-level runs alone need at least 51 minutes, against the aim of ten
 minutes for ``make lint test elab`` and 20 minutes for the whole script. On
 2 cores only one whole-block run can hold its two jobs at a time, so the
 top-level runs would take about 153 minutes one after another, over the
-120-minute limit of a CI run. The CI script has not been run since the slots
-became dynamic, so their effect on its total is not measured.
+120-minute limit of a CI run.
 
 Every whole-block run has a fixed cost. The simulator compiles the block and
 the testbench in 13 to 20 s, and the first 6,000 cycles of a run take 65 to

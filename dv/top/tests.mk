@@ -94,8 +94,7 @@ $1_PART_FLISTS  := $(TOP_RTL_LISTS) $(TOP_CHK_LISTS)
 $1_TB_FLISTS    := rtl/common/common.f dv/top/env/env.f dv/top/model/model.f
 endef
 
-top_reasm_cut_KNOWN      := the flow table refuses 129 inserts under this load (all placed by the model), which lose the held frames of 33 connections, so 214 of the generator's 258 hits are reported and 33 streams differ from tshark; the block writes 1 eviction record of reason 5 where the model expects 33 (EVICTIONS 1 against 33, DROP_FRAMES 79 against 115)
-top_reasm_attack_KNOWN   := 3 in-order segments that differ from held bytes leave without a conflict alert, 2 unchecked overlaps leave without an alert, 7 of 19 refused inserts fit no rule because the refused connections' held frames are neither sent nor announced, and one RST-released flow's held frames never leave (13 eviction records for 13 releases, benign hits 248 of 248, 186 of 186 tshark streams agree)
+top_reasm_cut_KNOWN      := the flow table refuses 6 inserts, and the model's refused-insert rule infers 8 from the block's output; it takes 4 connections that held segments as released with an eviction record of reason 5 each, which the block kept tracked (EVICTIONS 0 against 4, HELD_DROPS 2 against 0, DROP_FRAMES 93 against 96), so 5 of the generator's 258 hits are missing from the model and 4 of 324 stream directions differ from tshark
 
 $(foreach test,$(TOP_TESTS),$(eval $(call top_test,$(word 1,$(subst :, ,$(test))),$(word 2,$(subst :, ,$(test))))))
 
