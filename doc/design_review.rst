@@ -27,6 +27,13 @@ an RST acts only at the scan point, and forwarded TCP payload is retained
 until it is acknowledged. The changed parts were reviewed in the same way, and
 DR-21 to DR-25 are that review's findings.
 
+After the second build the plan was changed again. Its on-chip budget now
+counts the chunk state of the segment store and every field of a half-open
+entry, a TCP context whose insert is refused waits in the half-open table,
+contexts in a handshake state neither hold nor retain, the flow table writes
+the wheel stamp with the key line, and wheel entries are placed at their
+timeout within a horizon. DR-26 to DR-30 are the findings of that review.
+
 2 Handling of findings
 ======================
 
@@ -415,3 +422,65 @@ or run that covers it.
        (Hiddenite-DPI Architecture, section 10).
      - ``top_reload_race`` (a segment in every eighth cycle after the
        visit's read), ``top_reload_wrap`` (257 loads beside an idle flow)
+   * - DR-26 Wheel entries placed a whole timeout ahead
+     - With TIMEOUT_EST at 300 s, a connection closed after one second keeps
+       its wheel entry for 300 s, because write-backs don't touch the wheel.
+       At 125K closes per second, or 37M per second for a flood of
+       four-packet connections, the spare entries run out, later inserts
+       find no block, and their flows never expire. The same placement keeps
+       a direction's retained pages until the 300 s visit instead of
+       RETAIN_AGE, and a flow moved while its tick is backlogged fires a
+       whole rotation late.
+     - high
+     - An entry is placed at its timeout, no earlier than the next tick and
+       no further than WHEEL_HORIZON ahead, and a visit to a flow not yet due
+       re-arms it the same way. Stale entries last at most one horizon. The
+       timer region has blocks for two entries per slot, and an entry that
+       finds no block raises an error event and is counted.
+     - not yet covered
+   * - DR-27 Parked contexts flushed by a SYN flood
+     - An insert that can't be queued parks a client's context in its
+       half-open set. The flood writes each set about every 68 us and
+       replaces the oldest way, so the parked way is gone in about 270 us
+       and the connection runs untracked. A parked flow that held segments
+       can't be evicted either, because eviction tasks name a slot.
+     - high
+     - A full set replaces only ways in a handshake state, and a set of four
+       parked ways refuses the new context. The flow table retries parked
+       inserts itself, and a retry that finds no place ends the flow with a
+       table-full event. A parked context holds no segments, and its held
+       frames are released with one event at the refusal.
+     - not yet covered
+   * - DR-28 SYN flood with payload
+     - With SYN data forwarded, 120 Mpps of SYNs with one byte of payload
+       each take a retainer and a page per half-open flow, and every replaced
+       way then needs a release with one event, 120M events per second
+       against a 6.8 GB/s host port. The ring backs up, cells stop draining
+       and ingress stalls.
+     - serious
+     - A context in a handshake state neither holds nor retains. A SYN or
+       SYN-ACK payload is not scanned and does not move the scan point, and
+       the frame is forwarded with its payload removed or dropped by
+       POLICY.SYN_DATA_VERDICT. A SYN-ACK that acknowledges more than the
+       initiator's ISN plus one is dropped with an alert.
+     - not yet covered
+   * - DR-29 The wheel link of every insert is still a write
+     - With a new UDP flow in every 64 B packet, each insert writes its key
+       and state lines, and linking its wheel entry writes a timer block
+       beat. Three beats per packet are 446M per second against the 425M
+       that the write port carries, so inserts back up and are refused.
+     - critical
+     - The flow table writes the wheel stamp with the key line, and
+       ``hd_age`` gathers each tick's entries in an on-chip tail block
+       (256 KB for 4,096 ticks) and writes a block when it is full or due,
+       about 2.1 beats per packet in all.
+     - not yet covered
+   * - DR-30 Half-open and holder entries too small
+     - A parked context needs its 41 B key, the whole 64 B state line and its
+       creation time, about 904 bits, against the 768 first planned. A holder
+       entry needs about 110 bits for each of its eight runs plus the slot,
+       flow ID, chunk count and class links, about 976 bits.
+     - critical
+     - Both entries are 1,024 bits. The half-open table is 4 MB and the
+       holder table 2 MB, and the on-chip budget is raised to match.
+     - not yet covered
