@@ -89,7 +89,8 @@ per boundary (rtl/common). The top level ``hd_top`` has flat ports.
 
 A cell is FREE (on its engine's free list), PENDING (in the directory with
 references but no context yet), LOADED (holding the context), or DRAINING (no
-references, a write-back in progress, still in the directory). Each cell also
+references, a write-back in progress or its result held by R1, still in the
+directory). Each cell also
 has a released bit, set by every reference return and cleared when a
 write-back command is issued. The bit replaces a generation counter: a
 counter of N bits wraps after 2^N returns during one write-back, which a
@@ -107,8 +108,15 @@ R1
    lookup's commit, then by the write-back result, each seeing the one
    before. Allocations and removals are forwarded to lookups still in the
    pipeline, and a cell matched by a lookup in flight is not removed before
-   that lookup commits: the write-back result that would remove it is held
-   and retried.
+   that lookup commits. A write-back result that finds such a cell without
+   references is held, unless the lookup joins the cell in the same cycle,
+   and is applied again in each later cycle. When the lookup has joined,
+   the held result only ends the write-back. When the page limit has
+   dropped it, the held result settles the cell as in R3, so
+   a dropped lookup never leaves a cell DRAINING without a write-back. Only
+   one lookup is in resolve or commit at a time, so at most one cell holds a
+   result, and a held result and a new one may each remove a cell in the
+   same cycle.
 R2
    A lookup that matches a DRAINING cell rejoins it (one reference, LOADED).
    The write-back in progress completes, and a later one writes the newer

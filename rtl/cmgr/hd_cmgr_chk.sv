@@ -61,6 +61,7 @@ module hd_cmgr_chk
     input logic        [DIR_ENTRIES-1:0][        GEN_W-1:0] gen,
     input logic        [DIR_ENTRIES-1:0]                    wb_busy,
     input logic        [DIR_ENTRIES-1:0]                    changed,
+    input logic        [DIR_ENTRIES-1:0]                    done_held,
     input logic        [DIR_ENTRIES-1:0]                    pinned,
     input logic        [DIR_ENTRIES-1:0]                    writeback_request,
     input logic        [DIR_ENTRIES-1:0]                    writeback_pending,
@@ -68,7 +69,7 @@ module hd_cmgr_chk
     input logic        [    INDEX_W-1:0]                    held_index,
     input logic        [    ENGINES-1:0][ENGINE_LOAD_W-1:0] load,
     input logic        [      INDEX_W:0]                    free_cells,
-    input logic                                             removed,
+    input logic        [            1:0]                    removed,
     input logic        [      KEY_W-1:0]                    cell_key         [DIR_ENTRIES],
     // Queued pages
     input logic        [DIR_ENTRIES-1:0][  RING_SLOT_W-1:0] ring_head,
@@ -180,6 +181,9 @@ module hd_cmgr_chk
     assert property (!occupied[entry] |-> count[entry] == '0);
     a_drain_busy :
     assert property (occupied[entry] && count[entry] == '0 |-> wb_busy[entry] || pinned[entry]);
+    a_held_drained :
+    assert property (done_held[entry] |-> occupied[entry] && count[entry] == '0 && wb_busy[entry]
+        && !(done_valid && done_index == INDEX_W'(entry)));
   end
 
   // A cell's ring holds exactly its references, and a cell without references
@@ -216,6 +220,8 @@ module hd_cmgr_chk
     end
   end
 
+  a_held_one :
+  assert property ($onehot0(done_held));
   a_free_cells :
   assert property (free_cells + (INDEX_W + 1)'(removed) == free_sum);
   a_idle_empty :
@@ -272,6 +278,7 @@ bind hd_cmgr hd_cmgr_chk u_chk (
     .gen              (gen),
     .wb_busy          (u_dir.wb_busy),
     .changed          (u_dir.changed),
+    .done_held        (u_dir.done_held),
     .pinned           (pinned),
     .writeback_request(writeback_request),
     .writeback_pending(writeback_pending),

@@ -3,9 +3,11 @@
 // =============================================================================
 
 // Events of one cycle act on a cell in this order: write-back done, context
-// delivery, release, commit. A done for a cell that a lookup in flight has
-// matched counts as a done with references held, because that lookup will
-// join the cell: the cell neither leaves nor reissues its write-back.
+// delivery, release, commit. A done that finds the cell without references
+// while a lookup in flight has matched it is held, unless that lookup joins
+// the cell in the same cycle, and it is taken again in each later cycle. The
+// page limit may drop the lookup, and the held done then removes the cell or
+// reissues its write-back as a done of its own would have.
 //
 // Whether a write-back was the latest is told by a changed bit per cell, set by
 // every release and cleared when a command is taken into the output register,
@@ -60,18 +62,22 @@ module hd_cmgr_dir
     CELL_DRAINING = 2'd3
   } cell_state_e;
 
-  cell_state_e                   state   [ENTRY_COUNT];
+  cell_state_e                   state        [ENTRY_COUNT];
   logic        [ENTRY_COUNT-1:0] wb_busy;
   logic        [ENTRY_COUNT-1:0] changed;
+  logic        [ENTRY_COUNT-1:0] done_held;
 
   logic        [ENTRY_COUNT-1:0] removal;
+  logic        [ENTRY_COUNT-1:0] held_removal;
 
   // -----------------------------------------------------------------------------
   // Cells
   // -----------------------------------------------------------------------------
   for (genvar entry = 0; entry < ENTRY_COUNT; entry++) begin : g_cell
     logic                    done_here;
+    logic                    done_now;
     logic                    settled;
+    logic                    hold;
     logic                    remove;
     logic                    reissue;
     logic                    loaded_here;
@@ -83,6 +89,7 @@ module hd_cmgr_dir
     logic                    busy_next;
     logic                    changed_next;
     logic                    mark_next;
+    logic                    held_next;
     logic                    request;
 
     assign done_here    = done_valid && (done_index == INDEX_W'(entry));
@@ -90,10 +97,12 @@ module hd_cmgr_dir
     assign release_here = release_valid && (release_index == INDEX_W'(entry));
     assign commit_here  = commit_valid && commit_cell[entry];
 
-    // Write-back done decision
-    assign settled = (count[entry] != '0) || pinned[entry];
-    assign remove  = done_here && !settled && !changed[entry];
-    assign reissue = done_here && !settled && changed[entry];
+    // Write-back done decision, for a new or a held done
+    assign done_now     = done_here || done_held[entry];
+    assign settled      = (count[entry] != '0) || pinned[entry];
+    assign hold         = done_now && (count[entry] == '0) && pinned[entry] && !commit_here;
+    assign remove       = done_now && !settled && !changed[entry];
+    assign reissue      = done_now && !settled && changed[entry];
 
     always_comb begin
       state_next = state[entry];
@@ -101,17 +110,18 @@ module hd_cmgr_dir
       gen_next   = gen[entry];
       busy_next  = wb_busy[entry];
       mark_next  = reread_mark[entry];
+      held_next  = hold;
       request    = 1'b0;
       changed_next = changed[entry] && !writeback_taken[entry];
 
-      // Write-back done
-      if (done_here) begin
+      // Write-back done; a held one keeps the write-back busy
+      if (done_now) begin
         if (remove) begin
           state_next = CELL_FREE;
           busy_next  = 1'b0;
         end else if (reissue) begin
           request = 1'b1;
-        end else begin
+        end else if (!hold) begin
           busy_next = 1'b0;
         end
       end
@@ -144,6 +154,7 @@ module hd_cmgr_dir
           busy_next  = 1'b0;
           changed_next = 1'b0;
           mark_next  = commit_mark;
+          held_next  = 1'b0;
           request    = 1'b0;
         end else begin
           count_next = count_next + 1'b1;
@@ -165,6 +176,7 @@ module hd_cmgr_dir
         wb_busy[entry]     <= 1'b0;
         changed[entry]     <= 1'b0;
         reread_mark[entry] <= 1'b0;
+        done_held[entry]   <= 1'b0;
       end else begin
         state[entry]       <= state_next;
         count[entry]       <= count_next;
@@ -172,11 +184,13 @@ module hd_cmgr_dir
         wb_busy[entry]     <= busy_next;
         changed[entry]     <= changed_next;
         reread_mark[entry] <= mark_next;
+        done_held[entry]   <= held_next;
       end
     end
 
     assign occupied[entry]          = state[entry] != CELL_FREE;
-    assign removal[entry]           = remove;
+    assign removal[entry]           = remove && !done_held[entry];
+    assign held_removal[entry]      = remove && done_held[entry];
     assign writeback_request[entry] = request;
   end
 
@@ -204,18 +218,19 @@ module hd_cmgr_dir
   end
 
   // A removal is counted one cycle late, which only delays admission, to keep
-  // the write-back done decision off the counter's carry path.
-  logic removed;
+  // the write-back done decision off the counter's carry path. A new done and
+  // a held one may each remove a cell in the same cycle. Only one lookup is
+  // in resolve or commit at a time, so no more than one cell holds a done.
+  logic [1:0] removed;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      removed    <= 1'b0;
+      removed    <= '0;
       free_cells <= (INDEX_W + 1)'(ENTRY_COUNT);
     end else begin
-      removed <= |removal;
-      if ((commit_valid && commit_alloc) != removed) begin
-        free_cells <= removed ? free_cells + 1'b1 : free_cells - 1'b1;
-      end
+      removed <= 2'(|removal) + 2'(|held_removal);
+      free_cells <= free_cells + (INDEX_W + 1)'(removed)
+          - (INDEX_W + 1)'(commit_valid && commit_alloc);
     end
   end
 

@@ -127,8 +127,10 @@ module hd_cmgr_fv
 
   assign watch_key = KEY_W'(watch_flow);
 
+  // The watched cell and flow stay as the solver picked them
   assume property (@(posedge clk) first_cycle || (watch_cell == watch_cell_last
       && watch_flow == watch_flow_last));
+  // Reset is low in the first cycle and high after it
   assume property (@(posedge clk) !first_cycle || !rst_n);
   assume property (@(posedge clk) first_cycle || rst_n);
 
@@ -159,12 +161,16 @@ module hd_cmgr_fv
     end
   end
 
+  // A lookup or control task is held with its request until it is taken
   assume property (@(posedge clk) !lookup_wait || (lookup.valid && lookup.req == lookup_last));
   assume property (@(posedge clk) !control_wait || (control.valid && control.req == control_last));
+  // A lookup is a packet of one of the four flows
   assume property (@(posedge clk) !lookup.valid || (lookup.req.kind == TASK_PACKET
       && lookup.req.key[KEY_W-1:FLOW_W] == '0));
+  // A control task is not a packet, names one of the four flows and is untagged
   assume property (@(posedge clk) !control.valid || (control.req.kind != TASK_PACKET
       && control.req.key[KEY_W-1:FLOW_W] == '0 && !control.req.handle[HANDLE_W-1]));
+  // Handles are free to the unit, so the watched flow's carry its arrival number
   assume property (@(posedge clk) !lookup.valid || (lookup.req.key == watch_key
       ? lookup.req.handle == {1'b1, (HANDLE_W - 1 - ORDER_W)'(0), arrivals}
       : !lookup.req.handle[HANDLE_W-1]));
@@ -249,12 +255,16 @@ module hd_cmgr_fv
     end
   end
 
+  // A context is delivered only for a request the flow table took
   assume property (@(posedge clk) !ctx_dlv_valid || (asked[deliver_index] != '0
       && 32'(ctx_dlv_value.engine) < ENGINE_COUNT
       && 32'(ctx_dlv_value.cell_index) < CELL_COUNT));
+  // A reference returns only after its cell's context reached the engine (R5)
   assume property (@(posedge clk) !ref_valid || delivered[ref_index]);
+  // A reference returns only for a task of the cell that has not yet returned
   assume property (@(posedge clk) !ref_valid || (references[ref_index] != '0
       && 32'(ref_value.engine) < ENGINE_COUNT && 32'(ref_value.cell_index) < CELL_COUNT));
+  // A write-back result follows its command, not in the cycle it is taken (R3)
   assume property (@(posedge clk) !wb_done_valid || (writing[done_index] && !(cmd_taken
       && cmd_index == done_index) && 32'(wb_done_value.engine) < ENGINE_COUNT
       && 32'(wb_done_value.cell_index) < CELL_COUNT));
@@ -403,7 +413,8 @@ module hd_cmgr_fv
     assign done_here = u_dut.done_valid && u_dut.done_index == INDEX_W'(entry);
     assign stage_held[entry] = u_dut.u_wbq.pending[entry]
         || (u_dut.u_wbq.held_valid && u_dut.u_wbq.held_index == INDEX_W'(entry))
-        || (wb_cmd.valid && cmd_index == INDEX_W'(entry)) || writing[entry] || done_here;
+        || (wb_cmd.valid && cmd_index == INDEX_W'(entry)) || writing[entry] || done_here
+        || u_dut.u_dir.done_held[entry];
 
     h_count :
     assert property (@(posedge clk) !rst_n || u_dut.count[entry]
@@ -416,7 +427,7 @@ module hd_cmgr_fv
     assert property (@(posedge clk) !rst_n || 32'(u_dut.u_wbq.pending[entry])
         + 32'(u_dut.u_wbq.held_valid && u_dut.u_wbq.held_index == INDEX_W'(entry))
         + 32'(wb_cmd.valid && cmd_index == INDEX_W'(entry)) + 32'(writing[entry])
-        + 32'(done_here) <= 1);
+        + 32'(done_here) + 32'(u_dut.u_dir.done_held[entry]) <= 1);
 
     h_free :
     assert property (@(posedge clk) !rst_n || u_dut.occupied[entry] || (u_dut.count[entry] == '0
@@ -442,6 +453,51 @@ module hd_cmgr_fv
       free_count += (INDEX_W + 1)'(!u_dut.occupied[entry]);
     end
   end
+
+  // A held write-back result waits only for the lookup that matched its cell,
+  // and one lookup at a time is in resolve or commit
+  logic [ENTRY_COUNT-1:0] pinned_last;
+
+  always_ff @(posedge clk) begin
+    pinned_last <= u_dut.pinned;
+  end
+
+  h_held_one :
+  assert property (@(posedge clk) !rst_n || (u_dut.u_dir.done_held & (u_dut.u_dir.done_held - 1'b1)) == '0);
+
+  for (genvar entry = 0; entry < ENTRY_COUNT; entry++) begin : g_held
+    h_held :
+    assert property (@(posedge clk) !rst_n || !u_dut.u_dir.done_held[entry]
+        || (u_dut.occupied[entry] && u_dut.count[entry] == '0
+        && (!u_dut.stage_commit || (u_dut.commit_hit && u_dut.commit_cell[entry]))));
+  end
+
+  // One lookup in each pair of stages, and admission only with compare empty
+  h_slot :
+  assert property (@(posedge clk) !rst_n || u_dut.slot_free == !u_dut.stage_compare);
+
+  h_stages :
+  assert property (@(posedge clk) !rst_n || !((u_dut.stage_compare && u_dut.stage_combine)
+      || (u_dut.stage_combine && u_dut.stage_resolve)
+      || (u_dut.stage_resolve && u_dut.stage_commit)));
+
+  // Every key held by the unit is one of the four flows
+  for (genvar entry = 0; entry < ENTRY_COUNT; entry++) begin : g_key_range
+    h_cell_key :
+    assert property (@(posedge clk) !rst_n || !u_dut.occupied[entry]
+        || cell_key[entry][KEY_W-1:FLOW_W] == '0);
+  end
+
+  h_stage_keys :
+  assert property (@(posedge clk) !rst_n
+      || ((!(u_dut.stage_compare || u_dut.stage_combine) || u_dut.search_req.key[KEY_W-1:FLOW_W] == '0)
+      && (!(u_dut.stage_resolve || u_dut.stage_commit) || u_dut.decide_req.key[KEY_W-1:FLOW_W] == '0)
+      && (!u_dut.hold_valid || u_dut.hold_req.key[KEY_W-1:FLOW_W] == '0)));
+
+  // A command on the port names a cell of the unit
+  h_cmd_range :
+  assert property (@(posedge clk) !rst_n || !wb_cmd.valid
+      || (32'(wb_cmd.cmd.engine) < ENGINE_COUNT && 32'(wb_cmd.cmd.cell_index) < CELL_COUNT));
 
   h_free_cells :
   assert property (@(posedge clk) !rst_n
@@ -477,11 +533,15 @@ module hd_cmgr_fv
   end
 
 `ifdef HD_FV_DRAIN
-  // A DRAINING cell has a write-back in progress, or a lookup in flight that
-  // will join it
+  // A DRAINING cell has a write-back in progress, or the result of one held
+  // while a lookup in flight has matched the cell
   a_drain_progress :
-  assert property (@(posedge clk) !rst_n || !watch_draining || u_dut.u_dir.wb_busy[watch_cell]
-      || u_dut.stage_resolve || u_dut.stage_commit);
+  assert property (@(posedge clk) !rst_n || !watch_draining || stage_held[watch_cell]);
+
+  // A result is held only in the cycle after a lookup in flight matched the cell
+  a_held_pinned :
+  assert property (@(posedge clk) !rst_n || !u_dut.u_dir.done_held[watch_cell]
+      || pinned_last[watch_cell]);
 `endif
 
   h_changed :
@@ -555,6 +615,9 @@ module hd_cmgr_fv
       && references[watch_cell] == '0 && returned_since_queued);
   c_flow_drop_then_task :
   cover property (@(posedge clk) rst_n && flow_task && departures == ORDER_W'(2));
+  c_held_dropped :
+  cover property (@(posedge clk) rst_n && u_dut.u_dir.done_held[watch_cell]
+      && !u_dut.pinned[watch_cell] && u_dut.occupied[watch_cell]);
   c_flow_moved :
   cover property (@(posedge clk) rst_n && flow_task && task_out.task_entry.alloc && flow_cell_valid
       && flow_cell != task_index);
