@@ -577,6 +577,99 @@ task automatic test_udp();
   check_equal("allocations of eight flows in three rounds", allocations - baseline, 24);
 endtask
 
+// -----------------------------------------------------------------------------
+// Page limit dropping a lookup that pinned a DRAINING cell
+// -----------------------------------------------------------------------------
+// The case needs a write-back done to reach the cell, with no reference held,
+// while a lookup that matched it is in resolve or commit, and the page limit
+// to drop that lookup. The monitor counts it from the unit's own stage and
+// directory signals.
+int drain_drops = 0;
+int met_cell = NONE;
+longint met_edge = 0;
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (u_dut.stage_commit && u_dut.commit_drop && int'(u_dut.commit_index) == met_cell
+        && edge_count - met_edge <= 1) begin
+      drain_drops++;
+    end
+    if (u_dut.done_valid && u_dut.count[u_dut.done_index] == '0
+        && u_dut.pinned[u_dut.done_index]) begin
+      met_cell = int'(u_dut.done_index);
+      met_edge = edge_count;
+    end
+  end
+end
+
+task automatic wait_completion(string what);
+  for (int step = 0; step < 200; step++) begin
+    if (completions.size() != 0) begin
+      return;
+    end
+    @(negedge clk);
+  end
+  fail($sformatf("timed out waiting for %s", what));
+endtask
+
+task automatic test_drain_drop();
+  int handle;
+  int first;
+  int entry;
+  int baseline;
+  int key = 300;
+
+  // Sixteen pages free give a share of two pages, below every frame, so a
+  // frame may join only a cell that holds no pages
+  frame_pages = 4;
+  store_other = PAGES - 16;
+  for (int release_at = 0; release_at < 10; release_at++) begin
+    for (int done_at = 0; done_at < 12; done_at++) begin
+      bind_hold = 1'b1;
+      done_hold = 1'b1;
+
+      // The first frame opens the cell, and its return starts a write-back
+      // whose done is held back
+      send(key, 1'b0, handle);
+      expect_task(handle, first);
+      wait_completion("the first completion");
+      baseline = writebacks;
+      release_one();
+      wait_for("the first write-back", writebacks, baseline + 1);
+      cycles(8);
+
+      // The second frame rejoins the DRAINING cell and runs
+      send(key, 1'b0, handle);
+      expect_task(handle, entry);
+      check_equal("rejoined cell", entry, first);
+      wait_completion("the second completion");
+      cycles(4);
+
+      // The third frame's lookup meets the second frame's return and the
+      // first write-back's done at offsets that step across the pipeline
+      handle = queue_packet(key, 1'b0);
+      for (int step = 0; step < 24; step++) begin
+        if (step == release_at) begin
+          release_requests++;
+        end
+        if (step == done_at) begin
+          done_hold = 1'b0;
+        end
+        @(negedge clk);
+      end
+
+      // The cell must be written with the second frame's context and leave
+      drain(5000);
+    end
+  end
+  $display("%0d page limit drops of a lookup that pinned a DRAINING cell", drain_drops);
+  if (drain_drops == 0) begin
+    fail("no lookup that pinned a DRAINING cell met its done and was dropped");
+  end
+  store_other = 0;
+  frame_pages = 0;
+endtask
+
 task automatic run_test();
   case (TEST)
     "cmgr_rules":           test_rules();
@@ -587,6 +680,7 @@ task automatic run_test();
     "cmgr_model_cases":     test_model_cases();
     "cmgr_page_limit":      test_page_limit();
     "cmgr_udp":             test_udp();
+    "cmgr_drain_drop":      test_drain_drop();
     "cmgr_random_dense":    run_random_test(6, 10);
     "cmgr_random_wide":     run_random_test(40, 40);
     default:                fail($sformatf("no test named %s", TEST));

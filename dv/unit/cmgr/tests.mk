@@ -16,6 +16,7 @@ CMGR_TESTS := \
   cmgr_model_cases:18 \
   cmgr_page_limit:19 \
   cmgr_udp:20 \
+  cmgr_drain_drop:21 \
   cmgr_random_dense:16 \
   cmgr_random_wide:17
 
