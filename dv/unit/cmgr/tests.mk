@@ -24,7 +24,7 @@ define cmgr_test
 TESTS      += $1
 $1_TOP     := tb_$1
 $1_FLISTS  := $(CMGR_FLISTS)
-$1_SRCS    := dv/formal/cmgr/hd_cmgr_fv_chk.sv $(CMGR_ENV) dv/unit/cmgr/tb_$1.sv
+$1_SRCS    := $(CMGR_ENV) dv/unit/cmgr/tb_$1.sv
 $1_DUT     := hd_cmgr
 $1_SEED    := $2
 endef

@@ -1,11 +1,11 @@
 // =============================================================================
-// hd_cmgr_fv_chk.sv: ownership and order properties for simulation
+// hd_cmgr_own_chk.sv: ownership and per-flow order assertions
 // =============================================================================
 
 // Every cell is followed here, where the proof follows one. Order is checked
 // over all packets at once: each packet that leaves, as a task or as a drop,
 // must be the oldest packet accepted, so the order of every flow follows.
-module hd_cmgr_fv_chk
+module hd_cmgr_own_chk
   import hd_pkg::*;
 #(
     parameter  int ENGINE_COUNT = ENGINES,
@@ -41,13 +41,18 @@ module hd_cmgr_fv_chk
     input logic         [ENTRY_COUNT-1:0]            occupied,
     input logic         [ENTRY_COUNT-1:0]            writeback_taken,
     input logic         [ENTRY_COUNT-1:0][REF_W-1:0] count,
-    input logic         [ENTRY_COUNT-1:0]            writeback_busy,
-    input logic                                      lookup_deciding,
+    input logic         [ENTRY_COUNT-1:0]            writeback_pending,
+    input logic                                      picked_valid,
+    input logic         [    INDEX_W-1:0]            picked_index,
+    input logic                                      done_applied,
+    input logic         [    INDEX_W-1:0]            done_applied_index,
+    input logic         [ENTRY_COUNT-1:0]            done_held,
+    input logic         [ENTRY_COUNT-1:0]            pinned,
     input logic                                      stage_commit,
     input logic                                      commit_alloc,
     input logic         [    INDEX_W-1:0]            commit_index,
     input hd_key_t                                   commit_key,
-    input logic         [      KEY_W-1:0]            cell_key       [ENTRY_COUNT]
+    input logic         [      KEY_W-1:0]            cell_key          [ENTRY_COUNT]
 );
 
   // ---------------------------------------------------------------------------
@@ -122,9 +127,16 @@ module hd_cmgr_fv_chk
     a_write_single :
     assert property (@(posedge clk) disable iff (!rst_n) written |-> !writing);
 
+    // A DRAINING cell has a write-back in progress, or the result of one held
+    // while a lookup in flight has matched the cell
     a_drain_progress :
     assert property (@(posedge clk) disable iff (!rst_n) occupied[entry] && count[entry] == '0
-        |-> writeback_busy[entry] || lookup_deciding);
+        |-> writeback_pending[entry] || (picked_valid && picked_index == INDEX_W'(entry))
+        || (cmd_valid && cmd_index == INDEX_W'(entry)) || writing
+        || (done_applied && done_applied_index == INDEX_W'(entry)) || done_held[entry]);
+
+    a_held_pinned :
+    assert property (@(posedge clk) disable iff (!rst_n) done_held[entry] |-> $past(pinned[entry]));
 
     a_write_after_return :
     assert property (@(posedge clk) disable iff (!rst_n) writeback_taken[entry]
@@ -200,36 +212,41 @@ module hd_cmgr_fv_chk
 
 endmodule
 
-bind hd_cmgr hd_cmgr_fv_chk #(
+bind hd_cmgr hd_cmgr_own_chk #(
     .ENGINE_COUNT(ENGINE_COUNT),
     .CELL_COUNT  (CELL_COUNT)
-) u_fv_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .take_packet    (take_packet),
-    .lookup_handle  (lookup.req.handle),
-    .lookup_key     (lookup.req.key),
-    .task_valid     (task_out.valid),
-    .task_entry     (task_out.task_entry),
-    .drop_push      (drop_push),
-    .drop_handle    (drop_entry.handle),
-    .ref_valid      (ref_in.valid),
-    .ref_cell       (ref_in.ref_cell),
-    .release_valid  (release_valid),
-    .release_index  (release_index),
-    .cmd_valid      (wb_cmd.valid),
-    .cmd_ready      (wb_cmd.ready),
-    .cmd            ({wb_cmd.cmd.engine, wb_cmd.cmd.cell_index}),
-    .done_valid     (wb_done.valid),
-    .done           ({wb_done.done.engine, wb_done.done.cell_index}),
-    .occupied       (occupied),
-    .writeback_taken(writeback_taken),
-    .count          (count),
-    .writeback_busy (u_dir.wb_busy),
-    .lookup_deciding(stage_resolve || stage_commit),
-    .stage_commit   (stage_commit),
-    .commit_alloc   (commit_alloc),
-    .commit_index   (commit_index),
-    .commit_key     (decide_req.key),
-    .cell_key       (u_cam.cell_key)
+) u_own_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .take_packet       (take_packet),
+    .lookup_handle     (lookup.req.handle),
+    .lookup_key        (lookup.req.key),
+    .task_valid        (task_out.valid),
+    .task_entry        (task_out.task_entry),
+    .drop_push         (drop_push),
+    .drop_handle       (drop_entry.handle),
+    .ref_valid         (ref_in.valid),
+    .ref_cell          (ref_in.ref_cell),
+    .release_valid     (release_valid),
+    .release_index     (release_index),
+    .cmd_valid         (wb_cmd.valid),
+    .cmd_ready         (wb_cmd.ready),
+    .cmd               ({wb_cmd.cmd.engine, wb_cmd.cmd.cell_index}),
+    .done_valid        (wb_done.valid),
+    .done              ({wb_done.done.engine, wb_done.done.cell_index}),
+    .occupied          (occupied),
+    .writeback_taken   (writeback_taken),
+    .count             (count),
+    .writeback_pending (writeback_pending),
+    .picked_valid      (u_wbq.held_valid),
+    .picked_index      (u_wbq.held_index),
+    .done_applied      (done_valid),
+    .done_applied_index(done_index),
+    .done_held         (u_dir.done_held),
+    .pinned            (pinned),
+    .stage_commit      (stage_commit),
+    .commit_alloc      (commit_alloc),
+    .commit_index      (commit_index),
+    .commit_key        (decide_req.key),
+    .cell_key          (u_cam.cell_key)
 );
