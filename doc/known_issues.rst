@@ -81,16 +81,29 @@ parts named in their rows are built or a fix is found.
        delivered, and a dropped frame can reach the lane before a kept frame
        with a lower sequence number. Pair order uses the 40-bit arrival time,
        so two frames held more than 2^39 ns apart are ordered wrongly.
-   * - Cell left draining
-     - A write-back done that reaches ``hd_cmgr`` while a lookup in flight
-       has matched the cell, with no references held, clears the write-back
-       and keeps the cell. If the page limit then drops that lookup at
-       commit, nothing joins the cell, and it is neither written again nor
-       removed until its flow returns. A reference returned after the
-       write-back command was taken then leaves the newest context unwritten.
-       The bounded check of ``make formal`` (job ``drain``) finds it with
-       free page counts. No simulation test has reached it, and no fix is
-       built.
+   * - Dropped lookup on a DRAINING cell at the top level
+     - A write-back result that meets a cell with no references while a
+       lookup in flight has matched it is held until that lookup commits,
+       and if the page limit drops the lookup the held result removes the
+       cell or starts its next write-back (Hiddenite-DPI Architecture,
+       section 4.2, R1). The unit test ``cmgr_drain_drop`` reaches the case
+       and the ``drain`` proof covers it. No top-level test reaches it, and
+       ``tb_top_drain`` is not built. The case needs three events within two
+       cycles: the flow's last reference returns, the next frame's lookup is
+       in resolve or commit, and the result of a write-back that started
+       before the previous frame joined the cell is taken. The harness sets
+       only the port timing, so the unit test's sweep of 120 offsets would
+       have to be repeated through the block. The page share must also drop
+       that next frame, which needs fewer than 8 free pages for each page of
+       the two frames. For 1-page frames that is under 16 of the 2,048 pages
+       free, so about 2,000 pages must be held by other frames. For 9,000 B
+       frames it is under 576 free, but a lane runs about 21 us (9,000
+       cycles) on such a frame, and the earlier write-back must wait at a
+       closed write port for that long in each try. The sweep would then
+       take about 1.1 million cycles, 12 to 37 minutes at the 500 to 1,500
+       cycles per second of an idle block in the simulator, and more with
+       the traffic that holds the pages. These figures are estimates from
+       the rules, and no such run was made.
    * - Refused insert of a holding flow
      - A flow whose insert is refused while it holds segments has no task,
        so its held frames are freed unsent and one eviction record of reason
@@ -349,23 +362,18 @@ measured. None has been rewritten or waived.
        cover points) is not built.
    * - Formal proofs
      - ``make formal`` proves the chunk allocator, the binder's completion
-       order and its single write of each write-back command by k-induction
-       (Hiddenite-DPI Verification plan, section 8). The ownership and
-       per-flow order of ``hd_cmgr`` at two engines of two cells and four
-       flows are checked only to a bound of 18 cycles from reset, because the
-       k-induction did not converge, so the full proof is not built. That
-       check finds a cell that stays DRAINING with no write-back in progress
-       (job ``drain``, which fails and is registered as a known issue in
-       ``dv/formal/known.mk``). A write-back done that arrives while a
-       lookup in flight has matched the cell with no references clears the
-       write-back, and if that lookup is then dropped by the page limit, no
-       lookup joins and the cell is neither written again nor removed until
-       its flow returns. The page counts are free in that check, and the
-       unit's RTL is unchanged. The read tags of ``hd_mem`` are not proved,
-       because its sizes are package constants with no parameter. The Murphi models of
-       ``make model`` check the protocol but are no substitute. The
-       simulation checkers of the proofs run in ``seg_chunks`` and the
-       ``bind_*`` and ``cmgr_*`` tests, in the simulator only.
+       order and its single write of each write-back command, and the
+       ownership and per-flow order of ``hd_cmgr`` at two engines of two
+       cells and four flows, by k-induction (Hiddenite-DPI Verification
+       plan, section 8). The page accounting of ``hd_cmgr`` is not proved,
+       because its frame page RAM answers with free data in the proof, and
+       no bound in cycles is proved for a held write-back result. The read
+       tags of ``hd_mem`` are not proved, because its sizes are package
+       constants with no parameter. The Murphi models of ``make model`` check the
+       protocol but are no substitute. The simulation checkers of the proofs
+       run in ``seg_chunks`` and the ``bind_*`` and ``cmgr_*`` tests, in the
+       simulator only, and the ownership checker of ``hd_cmgr`` is also
+       bound into the top-level builds.
    * - Mutants
      - Two waived rows, M01 and M16, keep their reasons after their proofs
        of equivalence gave no answer in 900 s. Every other row of the table

@@ -1533,8 +1533,8 @@ hd_ret     6      6      0
 
 ``make formal`` proves properties of the chunk allocator (``hd_seg_chunks``)
 and of the two halves of the binder, its completion path (``hd_bind_cpl``)
-and its write-back (``hd_bind_wb``), at small sizes, and checks the context
-manager (``hd_cmgr``) to a bound (section 8.5). Each unit has a harness
+and its write-back (``hd_bind_wb``), and of the context manager
+(``hd_cmgr``, section 8.5), at small sizes. Each unit has a harness
 in ``dv/formal/<unit>`` that wraps it, limits its inputs to the interface
 rules and follows one chunk, completion or write-back command that the
 solver picks and keeps. A property proved for an arbitrary item holds for
@@ -1681,9 +1681,10 @@ With the checkers added to their sources, ``seg_chunks`` and the five
 
 The items below are not proved.
 
-* The ownership and per-flow order of ``hd_cmgr`` for every depth. They are
-  checked to 18 cycles from reset (section 8.5), because the k-induction did
-  not converge.
+* The page accounting of ``hd_cmgr`` (the ring of page counts and the pages
+  queued per cell), whose frame page RAM answers with free data in the
+  proof, and a bound in cycles on how long a write-back result stays held
+  (section 8.5).
 * The read tags of ``hd_mem``. Its sizes are constants of its package, with
   no parameter.
 * The teardown notices and segment releases of ``hd_bind_wb``, and progress
@@ -1700,38 +1701,50 @@ invariants above.
 8.5 Context manager
 -------------------
 
-``hd_cmgr`` is checked at two engines of two cells (ENGINE_COUNT 2,
-CELL_COUNT 2) with four flows, whose keys are the values 0 to 3. The reference
-cap and every other size are the package's. The harness in ``dv/formal/cmgr``
-follows one cell and one flow that the solver picks and keeps. A lookup of the
-watched flow carries its arrival number in the low three bits of its handle
-and a set top bit, which no other lookup or control task carries. The frame
-page RAM, a macro RAM at the package's 2,048 frames, is replaced for the proof
-by a RAM whose read data is free, so every page count and page limit outcome
-is allowed. The directory states and the cell keys are read through packed
+``hd_cmgr`` is proved at two engines of two cells (ENGINE_COUNT 2,
+CELL_COUNT 2) with four flows, whose keys are the values 0 to 3. The
+reference cap and every other size are the package's. The harness in
+``dv/formal/cmgr`` follows one cell and one flow that the solver picks and
+keeps. A lookup of the watched flow carries its arrival number in the low
+three bits of its handle and a set top bit, which no other lookup or control
+task carries. The directory states and the cell keys are read through packed
 views bound into the unit.
 
-The harness assumes the input rules below.
+The frame page RAM, a macro RAM at the package's 2,048 frames, is replaced
+in the proof by a RAM whose read data is free. Every frame's page count, and
+so every page limit outcome (join or drop), is therefore allowed. The ring of
+page counts (64 entries of 7 bits at these sizes) stays in flops as in the
+RTL, and the pages queued per cell follow the free counts. No property
+depends on the page counts, so this abstraction only widens the behaviour
+that is proved, and the page accounting itself is not proved.
+
+The harness assumes the input rules below, one assumption each in
+``hd_cmgr_fv.sv``. The rules R3 and R5 are those of the Hiddenite-DPI
+Architecture, section 4.2.
 
 ================ ==============================================================
 Input            Rule assumed
 ================ ==============================================================
 reset            low in the first cycle only
-lookup, control  valid and request held until ready; a lookup is a packet, a
-                 control task is not; keys lie in the four flows
-reference return only for a cell with a task not yet returned, and only once
-                 the directory has seen the cell's context delivered (R5)
+lookup, control  valid and request held until ready
+lookup           a packet of one of the four flows; the watched flow's handle
+                 carries its arrival number, and no other handle has the top
+                 bit set
+control          not a packet, one of the four flows, top handle bit clear
 context delivery only for a cell with a context request taken and not yet
                  answered
+reference return only once the cell's context was delivered (R5), and only for
+                 a cell with a task not yet returned
 write-back done  only for a cell whose command the binder took, not in the
-                 same cycle
+                 same cycle (R3)
 other inputs     free (ready signals, descriptors, free pages, configuration)
 ================ ==============================================================
 
 The properties below are asserted as clocked assertions of one expression in
-the harness. Their concurrent forms, under the same names, are in
-``hd_cmgr_fv_chk.sv``, which follows every cell and checks order over all
-packets.
+the harness. Their concurrent forms, under the same names, are in the unit's
+checker ``rtl/cmgr/hd_cmgr_own_chk.sv``, which follows every cell and checks
+order over all packets. It is in ``rtl/cmgr/cmgr_chk.f``, so it runs in every
+``cmgr_*`` unit test and is bound into the unit in the top-level builds.
 
 ==================== ==========================================================
 Property             Statement
@@ -1752,44 +1765,91 @@ a_flow_order         the flow's tasks and drops leave in arrival order, none
                      twice and none skipped
 a_flow_cell          a task of the flow goes to the cell that holds the flow
 a_flow_single        the flow never leaves as a task and a drop in one cycle
-a_drain_progress     a DRAINING cell has a write-back in progress or a lookup
-                     in flight that will join it (job ``drain`` only)
+a_drain_progress     a DRAINING cell has its write-back pending, picked, on the
+                     port, being written or its result applied, or holds a
+                     result (job ``drain``)
+a_held_pinned        a result is held only in the cycle after one in which a
+                     lookup in flight matched the cell (job ``drain``)
 ==================== ==========================================================
 
-Invariants that tie the harness to the unit (``h_`` names) are asserted with
-them, among them that the keys of occupied cells are distinct. The
-k-induction did not converge at depth 8: with these invariants the step still
-failed, last on the state of a DRAINING cell, so the full proof is not
-built. The jobs are bounded model checks from reset and hold only to the
-depth given.
+The first nine properties, in ``prove``, state that a flow is resident in at
+most one engine, that each residency ends in exactly one write-back of its
+latest context, and the per-flow order. The ``drain`` job adds the two that
+rule out a cell left DRAINING with no write-back. The invariants that make
+the induction step hold (31 assertions with ``h_`` names, most of them one
+per cell) are asserted beside the properties in both jobs, and none is
+assumed. They are listed by group in the table below.
 
-The jobs gave the results below in separate runs of their make targets
-(``make $(BUILD)/formal/cmgr/hd_cmgr.<task>.result``).
+======================================= ========================================================
+Group                                   Invariants
+======================================= ========================================================
+cell state against counts               h_state_count, h_pending, h_count, h_count_cap, h_free,
+                                        h_busy_loaded, h_task_cell, h_free_cells, h_credit
+write-back busy against the command     h_busy, h_one_stage, h_queued_changed, h_cmd_range,
+queue                                   h_changed, h_unwritten
+pinned cells against lookups in flight  h_held, h_held_one, h_slot, h_stages, h_commit_cell
+one occupied cell per flow              h_keys_distinct, h_cell_key, h_stage_keys
+per-flow order                          h_arrivals, h_out_number, h_decide_number,
+                                        h_search_number, h_search_kind, h_decide_kind,
+                                        h_hold_kind, h_out_kind
+======================================= ========================================================
 
-=================== ======================= ===== ==============================
-Job                 Checks                  Depth Result
-=================== ======================= ===== ==============================
-hd_cmgr bmc         9 properties and the    18    held to depth 18, 133 s
-                    invariants
-hd_cmgr drain       a_drain_progress        18    fails at step 17, 159 s
-hd_cmgr cover       5 covers                20    all reached by step 19, 219 s
-=================== ======================= ===== ==============================
+With the invariants of the bounded check that came before, the induction
+step failed at depth 8, last on the state of a DRAINING cell, which was the
+fault listed in the known issues. After that fault was fixed (the write-back
+result is held, Hiddenite-DPI Architecture, section 4.2, R1), the step still
+failed on two lookups in adjacent stages and on a command register that named
+a cell outside the unit, and it held once ``h_slot``, ``h_stages`` and
+``h_cmd_range`` were added. The range of the keys (``h_cell_key`` and
+``h_stage_keys``) cut the run time of one job from 186 s to 78 s, both at a
+load average above 30. At depth 4 the step fails (``h_state_count``), and
+depth 5 was not tried.
 
-Faults planted in copies of the unit gave the results below.
+The jobs gave the results below in runs of their make targets
+(``make build/formal/cmgr/hd_cmgr.<task>.result``) on the shared machine at
+a load average of about 30. The two proofs ran at the same time, and the
+cover job ran alone after them.
+
+=================== ============================ ===== ============================
+Job                 Mode and engine              Depth Result and wall time
+=================== ============================ ===== ============================
+hd_cmgr prove       k-induction, smtbmc bitwuzla 6     proved, 108 s
+hd_cmgr drain       k-induction, smtbmc bitwuzla 6     proved, 114 s
+hd_cmgr cover       cover, smtbmc bitwuzla       20    6 covers reached by step 19,
+                                                       100 s
+=================== ============================ ===== ============================
+
+The cover job reaches each cover with the assertions removed (``chformal``),
+because they are proved in the other two jobs, and writes no waveforms, which
+took 30 to 45 s a trace and ran the first try past the 280 s allowed to a
+job. Its covers are the five of the bounded check and ``c_held_dropped``, a
+held result on the watched cell after the lookup that pinned it has left,
+which was reached at step 17.
+
+Faults planted in copies of the unit gave the results below. A fault beyond
+the base case ends in a failed induction step (result UNKNOWN), which fails
+the job.
 
 =========================================== ==================================
-Fault in a copy                             Bounded check
+Fault in a copy                             Proof job
 =========================================== ==================================
-a write-back done removes the cell even     fails at step 17 (``h_free``)
-when a reference returned since the command
-the resolve stage does not forward an       fails at step 9
-allocation made by the lookup ahead         (``h_keys_distinct``)
-a drop carries the next lookup's handle     fails at step 8 (``a_flow_order``)
+a write-back result that meets a cell with  ``drain`` fails
+no references and a lookup in flight ends   (``a_drain_progress``), 62 s
+the write-back at once, as before the fix
+a held result and a new one that remove a   ``prove`` fails (``h_free_cells``),
+cell each in one cycle count as one removal 63 s
 =========================================== ==================================
 
-The jobs ran at the same time, with other solver jobs on the machine, and
-the cover job took 219 s of the 280 s allowed to a job. The ``drain`` job
-fails on the finding listed in the known issues, so ``make formal`` fails
-until it is resolved. With the checker added to their sources, the ten
-``cmgr_*`` unit tests pass in the simulator, so none of them reaches the
-DRAINING case.
+The three faults listed for the bounded check (a done that removes a cell
+with a return since its command, a resolve stage that does not forward an
+allocation, and a drop that carries the next lookup's handle) failed that
+check at steps 17, 9 and 8, and were not run against these proofs.
+
+The 11 ``cmgr_*`` unit tests pass in the simulator with the checker in their
+build lists (``make test UNIT=cmgr``). ``cmgr_drain_drop`` steps the return
+of a frame and the done of the cell's earlier write-back across the pipeline
+of the next frame's lookup, 120 offsets in all, with 16 pages free, and one
+of them reaches the case (a done that meets the cell with no references
+while a lookup has matched it, and the page limit then drops that lookup).
+On a copy of the RTL before the fix the same test fails: the cell never
+leaves (``no drain``), and ``a_drain_busy`` and ``a_drain_progress`` fail.
