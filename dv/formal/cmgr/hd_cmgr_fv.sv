@@ -463,7 +463,8 @@ module hd_cmgr_fv
   end
 
   h_held_one :
-  assert property (@(posedge clk) !rst_n || (u_dut.u_dir.done_held & (u_dut.u_dir.done_held - 1'b1)) == '0);
+  assert property (@(posedge clk) !rst_n
+      || (u_dut.u_dir.done_held & (u_dut.u_dir.done_held - 1'b1)) == '0);
 
   for (genvar entry = 0; entry < ENTRY_COUNT; entry++) begin : g_held
     h_held :
@@ -490,8 +491,10 @@ module hd_cmgr_fv
 
   h_stage_keys :
   assert property (@(posedge clk) !rst_n
-      || ((!(u_dut.stage_compare || u_dut.stage_combine) || u_dut.search_req.key[KEY_W-1:FLOW_W] == '0)
-      && (!(u_dut.stage_resolve || u_dut.stage_commit) || u_dut.decide_req.key[KEY_W-1:FLOW_W] == '0)
+      || ((!(u_dut.stage_compare || u_dut.stage_combine)
+      || u_dut.search_req.key[KEY_W-1:FLOW_W] == '0)
+      && (!(u_dut.stage_resolve || u_dut.stage_commit)
+      || u_dut.decide_req.key[KEY_W-1:FLOW_W] == '0)
       && (!u_dut.hold_valid || u_dut.hold_req.key[KEY_W-1:FLOW_W] == '0)));
 
   // A command on the port names a cell of the unit
@@ -605,6 +608,12 @@ module hd_cmgr_fv
   // ---------------------------------------------------------------------------
   // Covers
   // ---------------------------------------------------------------------------
+  // The deepest cover, at step 19, runs as a job of its own
+`ifdef HD_FV_MOVED
+  c_flow_moved :
+  cover property (@(posedge clk) rst_n && flow_task && task_out.task_entry.alloc && flow_cell_valid
+      && flow_cell != task_index);
+`else
   c_rejoin :
   cover property (@(posedge clk) rst_n && watch_task && !task_out.task_entry.alloc
       && writing[watch_cell]);
@@ -618,9 +627,7 @@ module hd_cmgr_fv
   c_held_dropped :
   cover property (@(posedge clk) rst_n && u_dut.u_dir.done_held[watch_cell]
       && !u_dut.pinned[watch_cell] && u_dut.occupied[watch_cell]);
-  c_flow_moved :
-  cover property (@(posedge clk) rst_n && flow_task && task_out.task_entry.alloc && flow_cell_valid
-      && flow_cell != task_index);
+`endif
 
 endmodule
 
