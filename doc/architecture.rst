@@ -112,9 +112,9 @@ R1
    references is held, unless the lookup joins the cell in the same cycle,
    and is applied again in each later cycle. When the lookup has joined,
    the held result only ends the write-back. When the page limit has
-   dropped it, the held result settles the cell as in R3, so
-   a dropped lookup never leaves a cell DRAINING without a write-back. Only
-   one lookup is in resolve or commit at a time, so at most one cell holds a
+   dropped it, the held result settles the cell as in R3, so a dropped
+   lookup never leaves a cell DRAINING without a write-back. Only one
+   lookup is in resolve or commit at a time, so at most one cell holds a
    result, and a held result and a new one may each remove a cell in the
    same cycle.
 R2

@@ -1652,6 +1652,10 @@ bind_wb prove               8 and 16 invariants    3     proved                 
 bind_wb cover               4 covers               14    all reached by step 10   102 s
 =========================== ====================== ===== ======================== ========
 
+In a later run of ``make formal`` with the four jobs of ``hd_cmgr`` beside
+them (section 8.5), these seven jobs passed again in 24 s to 254 s each, the
+longest being ``bind_wb prove``.
+
 Faults planted in copies of the units fail the proof jobs, the simulation
 checkers or both, as listed below. A proof job that meets a fault beyond its
 base case ends with a failed induction step (result UNKNOWN), which fails the
@@ -1805,26 +1809,30 @@ a cell outside the unit, and it held once ``h_slot``, ``h_stages`` and
 load average above 30. At depth 4 the step fails (``h_state_count``), and
 depth 5 was not tried.
 
-The jobs gave the results below in runs of their make targets
-(``make build/formal/cmgr/hd_cmgr.<task>.result``) on the shared machine at
-a load average of about 30. The two proofs ran at the same time, and the
-cover job ran alone after them.
+The jobs gave the results below in one run of ``make formal``, with all
+eleven jobs of the four units, 254 s wall in all, on the shared machine at a
+load average of 13 to 23 on 8 cores.
 
 =================== ============================ ===== ============================
 Job                 Mode and engine              Depth Result and wall time
 =================== ============================ ===== ============================
-hd_cmgr prove       k-induction, smtbmc bitwuzla 6     proved, 108 s
-hd_cmgr drain       k-induction, smtbmc bitwuzla 6     proved, 114 s
-hd_cmgr cover       cover, smtbmc bitwuzla       20    6 covers reached by step 19,
-                                                       100 s
+hd_cmgr prove       k-induction, smtbmc bitwuzla 6     proved, 160 s
+hd_cmgr drain       k-induction, smtbmc bitwuzla 6     proved, 192 s
+hd_cmgr cover       cover, smtbmc bitwuzla       18    5 covers reached by step 17,
+                                                       218 s
+hd_cmgr cover_moved cover, smtbmc bitwuzla       20    ``c_flow_moved`` reached at
+                                                       step 19, 166 s
 =================== ============================ ===== ============================
 
-The cover job reaches each cover with the assertions removed (``chformal``),
-because they are proved in the other two jobs, and writes no waveforms, which
-took 30 to 45 s a trace and ran the first try past the 280 s allowed to a
-job. Its covers are the five of the bounded check and ``c_held_dropped``, a
-held result on the watched cell after the lookup that pinned it has left,
-which was reached at step 17.
+Alone, the two proofs took 108 s and 114 s at the same time, and a single
+cover job of all six covers to depth 20 took 100 s. In ``make formal`` at a
+load average of about 30 that single job ran past the 280 s allowed to a
+job, so the deepest cover runs as a job of its own. The cover jobs reach
+their covers with the assertions removed (``chformal``), because these are
+proved in the other two jobs, and write no waveforms, which took 30 to 45 s
+a trace in the first runs. The covers are the five of the bounded check and
+``c_held_dropped``, a held result on the watched cell after the lookup that
+pinned it has left.
 
 Faults planted in copies of the unit gave the results below. A fault beyond
 the base case ends in a failed induction step (result UNKNOWN), which fails
