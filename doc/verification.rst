@@ -1804,9 +1804,9 @@ fault listed in the known issues. After that fault was fixed (the write-back
 result is held, Hiddenite-DPI Architecture, section 4.2, R1), the step still
 failed on two lookups in adjacent stages and on a command register that named
 a cell outside the unit, and it held once ``h_slot``, ``h_stages`` and
-``h_cmd_range`` were added. The range of the keys (``h_cell_key`` and
-``h_stage_keys``) cut the run time of one job from 186 s to 78 s, both at a
-load average above 30. At depth 4 the step fails (``h_state_count``), and
+``h_cmd_range`` were added. Bounding the upper bits of the keys
+(``h_cell_key`` and ``h_stage_keys``) cut the run time of one such job from
+186 s to 78 s, both at a load average above 30. At depth 4 the step fails (``h_state_count``), and
 depth 5 was not tried.
 
 The jobs gave the results below in one run of ``make formal``, with all
@@ -1824,8 +1824,8 @@ hd_cmgr cover_moved cover, smtbmc bitwuzla       20    ``c_flow_moved`` reached 
                                                        step 19, 166 s
 =================== ============================ ===== ============================
 
-Alone, the two proofs took 108 s and 114 s at the same time, and a single
-cover job of all six covers to depth 20 took 100 s. In ``make formal`` at a
+Without the other units' jobs, the two proofs took 108 s and 114 s side by
+side, and a single cover job of all six covers to depth 20 took 100 s. In ``make formal`` at a
 load average of about 30 that single job ran past the 280 s allowed to a
 job, so the deepest cover runs as a job of its own. The cover jobs reach
 their covers with the assertions removed (``chformal``), because these are
@@ -1846,12 +1846,17 @@ no references and a lookup in flight ends   (``a_drain_progress``), 62 s
 the write-back at once, as before the fix
 a held result and a new one that remove a   ``prove`` fails (``h_free_cells``),
 cell each in one cycle count as one removal 63 s
+a write-back done removes the cell even     ``prove`` fails
+when a reference returned since the command (``a_free_written``), 55 s
+the resolve stage does not forward an       ``prove`` fails
+allocation made by the lookup ahead         (``h_keys_distinct``), 56 s
+a drop carries the next lookup's handle     ``prove`` fails (``h_arrivals``),
+                                            58 s
 =========================================== ==================================
 
-The three faults listed for the bounded check (a done that removes a cell
-with a return since its command, a resolve stage that does not forward an
-allocation, and a drop that carries the next lookup's handle) failed that
-check at steps 17, 9 and 8, and were not run against these proofs.
+The last three are the faults of the bounded check that came before, which
+failed it at steps 17, 9 and 8. Each of the five passed the base case to
+depth 6 and failed the induction step, and the faults ran three at a time.
 
 The 11 ``cmgr_*`` unit tests pass in the simulator with the checker in their
 build lists (``make test UNIT=cmgr``). ``cmgr_drain_drop`` steps the return
