@@ -1856,7 +1856,8 @@ a drop carries the next lookup's handle     ``prove`` fails (``h_arrivals``),
 
 The last three are the faults of the bounded check that came before, which
 failed it at steps 17, 9 and 8. Each of the five passed the base case to
-depth 6 and failed the induction step, and the faults ran three at a time.
+depth 6 and failed the induction step. The faults ran two or three at a
+time.
 
 The 11 ``cmgr_*`` unit tests pass in the simulator with the checker in their
 build lists (``make test UNIT=cmgr``). ``cmgr_drain_drop`` steps the return
@@ -1866,3 +1867,5 @@ of them reaches the case (a done that meets the cell with no references
 while a lookup has matched it, and the page limit then drops that lookup).
 On a copy of the RTL before the fix the same test fails: the cell never
 leaves (``no drain``), and ``a_drain_busy`` and ``a_drain_progress`` fail.
+With the checker bound into the whole block, ``top_smoke`` passed
+(``make test T=top_smoke``, 425 s), and no other top-level test was run.
