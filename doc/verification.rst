@@ -1865,6 +1865,7 @@ of a frame and the done of the cell's earlier write-back across the pipeline
 of the next frame's lookup, 120 offsets in all, with 16 pages free, and one
 of them reaches the case (a done that meets the cell with no references
 while a lookup has matched it, and the page limit then drops that lookup).
+It also passes in Verilator (``make test T=cmgr_drain_drop SIM=verilator``).
 On a copy of the RTL before the fix the same test fails: the cell never
 leaves (``no drain``), and ``a_drain_busy`` and ``a_drain_progress`` fail.
 With the checker bound into the whole block, ``top_smoke`` passed
