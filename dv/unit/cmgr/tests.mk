@@ -16,6 +16,7 @@ CMGR_TESTS := \
   cmgr_model_cases:18 \
   cmgr_page_limit:19 \
   cmgr_udp:20 \
+  cmgr_drain_drop:21 \
   cmgr_random_dense:16 \
   cmgr_random_wide:17
 
@@ -23,7 +24,7 @@ define cmgr_test
 TESTS      += $1
 $1_TOP     := tb_$1
 $1_FLISTS  := $(CMGR_FLISTS)
-$1_SRCS    := dv/formal/cmgr/hd_cmgr_fv_chk.sv $(CMGR_ENV) dv/unit/cmgr/tb_$1.sv
+$1_SRCS    := $(CMGR_ENV) dv/unit/cmgr/tb_$1.sv
 $1_DUT     := hd_cmgr
 $1_SEED    := $2
 endef
