@@ -491,6 +491,22 @@ flow with a holder is offered to the store before it is scanned. When the
 store answers RUN, the lane keeps the task, and with it the cell's
 reference, until the END delivery, and scans the read-back frames between.
 
+A context in a handshake state neither holds segments nor retains bytes, so
+a SYN flood can't take room in the segment or retained store, and the
+half-open table needs no span or holder of its own. The payload of a SYN or
+SYN-ACK is not scanned and does not move the scan point. By
+POLICY.SYN_DATA_VERDICT the frame is forwarded with its payload removed, its
+lengths and checksums rewritten by ``hd_egress`` as for a segment below the
+acknowledgement point, or dropped, with a SYN-data alert either way. A Fast
+Open client then sends those bytes again after the handshake, and they are
+scanned in order. A SYN-ACK that acknowledges more than the initiator's ISN
+plus one is dropped with an alert, because the responder can't have
+received the removed bytes through the block. A data segment above the scan
+point of a flow that is not yet ESTABLISHED is dropped and counted, and so
+is one above the scan point of a parked context, which waits in the
+half-open table for its insert. ``hd_tcp`` decides all of these from the
+state line alone, so none adds a request or a cycle to the lane.
+
 The rules for the segment store, settled ahead of its RTL, are these. On
 overlap the first-arrived data wins. Overlapping bytes are compared when both
 copies are in the frame store, and a difference raises a conflict alert and
@@ -832,12 +848,10 @@ its copy: the span is released and starts again empty at the new scan
 point, so later retransmissions of those bytes are stripped. A skipped range
 from the segment store does the same.
 
-A SYN's payload is scanned and not retained, because the half-open table
-keeps no span and a retainer taken for a SYN would be lost when its context
-is written there (Hiddenite-DPI Known Issues, section 2). A repeated SYN
-with the ISN already known has its payload compared with the retained copy
-when the payload lies inside the span, and is stripped otherwise. The
-payload of a repeated SYN with another sequence number is stripped.
+No SYN payload reaches the retained store, because the payload of every SYN
+and SYN-ACK is removed or dropped (section 7). A segment after which its
+flow is still in a handshake state has its in-order bytes scanned without
+an append, so its direction keeps no span.
 
 A teardown by FIN, RST or expiry, or a flow that becomes untracked, releases
 each direction's span with RET_RELEASE before the write-back, without a
@@ -848,7 +862,8 @@ that ``hd_age`` releases it through the age port after the context lets go.
 
 The engine counts ACK_AHEAD_DROPS, STRIPPED and RETAIN_SLIDES, and also
 RETAIN_WINDOW_DROPS and RETAIN_FULL_DROPS, because only the lane knows
-whether a refused append drops its segment. RETAIN_BUSY_DROPS,
+whether a refused append drops its segment. It also counts SYN_DATA,
+SYNACK_DROPS, EARLY_DATA_DROPS and PARKED_DROPS. RETAIN_BUSY_DROPS,
 RETAIN_CONFLICTS and RETAIN_RELEASES come from ``hd_ret``. The unit tests
 ``engine_ret_classes``, ``engine_ret_ack``, ``engine_ret_window``,
 ``engine_ret_wrap``, ``engine_ret_teardown``, ``engine_ret_hold``,
@@ -892,8 +907,7 @@ State
 ~~~~~
 
 ``hd_ret`` and ``hd_ret_mem`` have a testbench of their own with a
-reference model. The engine side is built and has its own unit tests,
-except the retained copy of SYN payloads.
+reference model. The engine side is built and has its own unit tests.
 ``hd_top`` places ``hd_ret`` with a request port from each engine, the age
 port from ``hd_age``, a frame reader of ``hd_pbuf`` and the segment share of
 ``hd_mem`` through ``hd_ret_mem``. The store's start-up and clear sweeps

@@ -282,7 +282,10 @@ at 2^32. The rules, applied in this order to the segment's sequence range
    holder index, and the scan point stays. A segment that the store refuses for its holes, bytes, share or
    holder table is dropped and counted in HELD_DROPS. One whose overlap the
    store can't check is dropped with an unchecked-overlap alert. Neither
-   changes any state.
+   changes any state. A parked context (state line bit 503) and a flow in a
+   handshake state (NEW, SYN_SENT or SYN_RCVD) hold no segments. Such a
+   segment is dropped without asking the store, counted in PARKED_DROPS for a
+   parked context and in EARLY_DATA_DROPS otherwise, and changes no state.
 8. FIN takes effect when the scan point passes it. SYN and FIN each take one
    sequence number.
 
@@ -293,12 +296,7 @@ The acknowledgement of a forwarded segment, whole or stripped, and of a held
 one, moves the other direction's acknowledgement point when it lies above
 it, and its window becomes that direction's window. The window of a SYN-ACK
 is stored divided by the scale that the SYN-ACK announces, rounded up,
-because it is not scaled itself. The payload of a SYN is scanned but not
-retained, so the acknowledgement point follows the scan point over it. A
-repeated SYN whose sequence number is the direction's ISN has its payload
-compared like the bytes of rule 5 when the payload starts at or above the
-acknowledgement point and ends at or below the scan point, and it is
-stripped otherwise. The payload of any other repeated SYN is stripped.
+because it is not scaled itself.
 
 An in-order segment of a flow that holds segments is offered to the store
 after its append to the retained copy and before it is scanned. One that the
@@ -324,8 +322,27 @@ Frames of a closed flow are forwarded without these rules. When a flow is
 torn down or becomes untracked, the engine releases the retained span of
 each direction.
 
-A SYN or SYN-ACK that carries payload raises a SYN-data alert and takes the
-verdict in POLICY.SYN_DATA_VERDICT for that frame.
+A flow in a handshake state neither holds segments nor retains bytes, so a
+SYN flood takes no room in either store. The payload of a SYN or SYN-ACK,
+first or repeated, is neither scanned nor retained and does not move the
+scan point, which stays at the ISN plus one. Each such frame raises a
+SYN-data alert and is counted in SYN_DATA. When POLICY.SYN_DATA_VERDICT is
+drop, the frame is dropped and changes no state. Otherwise it is forwarded
+with its payload removed (section 3.7) and that verdict as its floor, and
+the context takes it as the same segment without payload. It is not counted
+in STRIPPED. A Fast Open client sends the removed bytes again once the
+handshake completes, at its ISN plus one, and they are scanned and retained
+in order. The in-order bytes of a segment after which the flow is still in
+a handshake state are scanned but not retained, so the acknowledgement point
+follows the scan point over them.
+
+The responder's ISN is taken from every SYN-ACK in SYN_SENT whose
+acknowledgement is exactly the initiator's ISN plus one. A SYN-ACK in
+SYN_SENT or SYN_RCVD whose acknowledgement lies above the initiator's ISN
+plus one is dropped with a SYN-ACK-acknowledgement alert, counted in
+SYNACK_DROPS, and changes no state, because the responder can't have
+received the removed payload through the block. A SYN-ACK that
+acknowledges less changes only its direction's packet and flag counts.
 
 A SYN-ACK that starts a context without its SYN (section 4.5) sets the
 initiator's ISN to its acknowledgement minus one. The initiator's window scale
@@ -349,7 +366,8 @@ offset 0 is the first payload byte that the flow's context saw. Offsets are
 
 A frame whose release carries the strip bit is sent with its TCP payload
 removed. The bit is set by the engine under the retained-copy rules of
-section 3.5 and of the Hiddenite-DPI Architecture, section 7.1. A stripped
+section 3.5 and of the Hiddenite-DPI Architecture, section 7.1, and for the
+payload of a SYN or SYN-ACK that POLICY.SYN_DATA_VERDICT does not drop. A stripped
 segment is sent with the sequence number, acknowledgement number, flags,
 window and options that it arrived with. Its frame ends after the TCP
 header and is padded with zero bytes to 60 bytes when shorter. Let P be the
@@ -618,7 +636,8 @@ Bytes   Field
 ======= =============================================================
 
 Alert reasons: 1 conflicting overlap, 2 unchecked overlap, 3 SYN with data,
-4 half-open context lost. Reason 5 is reserved. An alert's body holds, from byte 24, the sequence length (4
+4 half-open context lost, 6 SYN-ACK acknowledging more than the initiator's
+ISN plus one. Reason 5 is reserved. An alert's body holds, from byte 24, the sequence length (4
 bytes), the sequence number (4 bytes), the direction (1 byte) and the key
 (41 bytes).
 
@@ -986,6 +1005,13 @@ Index Name                Counts
 53    RETAIN_CONFLICTS    segments dropped because they differ from the retained copy
 54    RETAIN_RELEASES     release records written
 55    RETAIN_SLIDES       acknowledgement points moved up for a read-back frame
+57    PARKED_DROPS        segments above the scan point of a parked context, dropped
+58    EARLY_DATA_DROPS    segments above the scan point of a flow not yet ESTABLISHED,
+                          dropped
+60    SYN_DATA            SYN or SYN-ACK frames whose payload was removed, or that were
+                          dropped for it
+61    SYNACK_DROPS        SYN-ACKs dropped for acknowledging more than the initiator's
+                          ISN plus one
 ===== =================== ============================================================
 
 9 Interrupt
@@ -1041,7 +1067,11 @@ Case                                            Action
 =============================================== =============================================
 error classes 1 to 12                           bypass, forward or drop by ERR_DROP
 TCP frame with no record that is not handshake  POLICY.UNTRACKED_VERDICT
-SYN or SYN-ACK with payload                     alert, POLICY.SYN_DATA_VERDICT
+SYN or SYN-ACK with payload                     alert, payload removed or frame dropped by
+                                                POLICY.SYN_DATA_VERDICT, counted
+SYN-ACK acknowledging more than ISN plus one    alert, dropped, counted
+segment above the scan point before ESTABLISHED dropped, counted
+or of a parked context
 segment outside the window                      dropped when WINDOW_CHECK, no state change
 frame at its cell's reference cap (16)          dropped, counted
 frame above its cell's page share               dropped, counted
