@@ -215,11 +215,15 @@ enum hd_counter {
   HD_CNT_STRIPPED            = 52,
   HD_CNT_RETAIN_CONFLICTS    = 53,
   HD_CNT_RETAIN_RELEASES     = 54,
-  HD_CNT_RETAIN_SLIDES       = 55
+  HD_CNT_RETAIN_SLIDES       = 55,
+  HD_CNT_PARKED_DROPS        = 57,
+  HD_CNT_EARLY_DATA_DROPS    = 58,
+  HD_CNT_SYN_DATA            = 60,
+  HD_CNT_SYNACK_DROPS        = 61
 };
 
 #define HD_CNT_ERR(n)           (HD_CNT_ERR_BASE + (n))
-#define HD_COUNTERS             56u
+#define HD_COUNTERS             62u
 
 // -----------------------------------------------------------------------------
 // Hit ring
@@ -273,7 +277,8 @@ enum hd_alert_reason {
   HD_ALERT_UNCHECKED      = 2,
   HD_ALERT_SYN_DATA       = 3,
   HD_ALERT_HALF_OPEN_LOST = 4,
-  HD_ALERT_GAP            = 5
+  HD_ALERT_GAP            = 5,
+  HD_ALERT_SYNACK_ACK     = 6
 };
 
 enum hd_end_reason {

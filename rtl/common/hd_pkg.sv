@@ -188,7 +188,8 @@ package hd_pkg;
     ALERT_UNCHECKED      = 8'd2,
     ALERT_SYN_DATA       = 8'd3,
     ALERT_HALF_OPEN_LOST = 8'd4,
-    ALERT_GAP            = 8'd5
+    ALERT_GAP            = 8'd5,
+    ALERT_SYNACK_ACK     = 8'd6
   } hd_alert_e;
 
   typedef enum logic [7:0] {
@@ -422,7 +423,7 @@ package hd_pkg;
   typedef struct packed {
     logic untracked;
     logic reread_done;
-    logic spare;
+    logic parked;
   } hd_flow_flags_t;
 
   // State line, written at every write-back
@@ -876,12 +877,16 @@ package hd_pkg;
     CNT_STRIPPED         = 6'd52,
     CNT_RETAIN_CONFLICTS = 6'd53,
     CNT_RETAIN_RELEASES  = 6'd54,
-    CNT_RETAIN_SLIDES    = 6'd55
+    CNT_RETAIN_SLIDES    = 6'd55,
+    CNT_PARKED_DROPS     = 6'd57,
+    CNT_EARLY_DATA_DROPS = 6'd58,
+    CNT_SYN_DATA         = 6'd60,
+    CNT_SYNACK_DROPS     = 6'd61
   } hd_counter_e;
 
   // The segment store's two counters, the refused inserts and the eight of
   // the retained copy follow the error classes
-  localparam int COUNTERS = 32 + ERR_CLASSES + 3 + 8;
+  localparam int COUNTERS = 62;
 
   // Increments gathered at the top level each cycle; the engine events are
   // sums over the 20 engines
@@ -921,6 +926,10 @@ package hd_pkg;
     logic                   retain_conflict;
     logic                   retain_release;
     logic [4:0]             retain_slide;
+    logic [4:0]             parked_drop;
+    logic [4:0]             early_drop;
+    logic [4:0]             syn_data;
+    logic [4:0]             synack_drop;
   } hd_stat_t;
 
   // ---------------------------------------------------------------------------

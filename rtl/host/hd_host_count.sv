@@ -120,6 +120,10 @@ module hd_host_count
     increment[CNT_RETAIN_CONFLICTS] = LEN_W'(stat_q.retain_conflict);
     increment[CNT_RETAIN_RELEASES]  = LEN_W'(stat_q.retain_release);
     increment[CNT_RETAIN_SLIDES]    = LEN_W'(stat_q.retain_slide);
+    increment[CNT_PARKED_DROPS]     = LEN_W'(stat_q.parked_drop);
+    increment[CNT_EARLY_DATA_DROPS] = LEN_W'(stat_q.early_drop);
+    increment[CNT_SYN_DATA]         = LEN_W'(stat_q.syn_data);
+    increment[CNT_SYNACK_DROPS]     = LEN_W'(stat_q.synack_drop);
     for (int class_index = 1; class_index < ERR_CLASSES; class_index++) begin
       increment[32'(CNT_ERR_BASE)+class_index] = LEN_W'(stat_q.err_class[class_index]);
     end
