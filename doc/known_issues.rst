@@ -38,15 +38,6 @@ RTL does not contain yet are listed below.
        the records in HBM after a reset. Software must clear the table, so
        every flow is forgotten, and established TCP flows are untracked
        (POLICY.UNTRACKED_VERDICT) until they end.
-   * - Retained copy of SYN payloads
-     - The payload of a SYN is scanned and not retained. Retaining it needs
-       the half-open table to keep each direction's retainer, scan page and
-       acknowledgement distance, and its replacement and sweep to free them.
-       Neither is built, so a retainer taken for a SYN would be lost when its
-       context is written to the half-open table. A resend of the payload as
-       data lies below the acknowledgement point and is stripped, so a client
-       whose SYN payload the server did not take can't get those bytes
-       through, and its connection stalls (``engine_ret_syn``).
 
 3 Listed weaknesses
 ===================
@@ -68,12 +59,6 @@ parts named in their rows are built or a fix is found.
        can't free only the pages an append added. Later retransmissions of
        that span's bytes are stripped, and the reference model, which takes
        the append back exactly, expects them compared.
-   * - SYN-ACK of a SYN payload
-     - A SYN-ACK that acknowledges the SYN's payload (an acknowledgement above
-       the initiator's ISN plus one) does not match the handshake rule of
-       ``hd_tcp``, so the responder's ISN is not taken and its data is
-       forwarded unscanned, as for a direction whose handshake was not seen.
-       This was found by reading the RTL, and no test covers it.
    * - Held-frame comparison order
      - Held frames are compared only with their neighbour in a run. After a
        frame is dropped ahead of the one it differs from, the next frame is
@@ -120,7 +105,8 @@ parts named in their rows are built or a fix is found.
      - A half-open entry does not hold the load number, so a context taken
        from the half-open table comes back with number 0. It restarts at the
        root unless the current number is also 0, which only matters for a
-       state reached by scanning data carried on a SYN. The wheel's sweep
+       state reached by scanning in-order data before the handshake
+       completed. The wheel's sweep
        visits records in HBM only, so the load floor does not cover the
        half-open table.
    * - RST away from the scan point
@@ -514,7 +500,12 @@ expect, or from the specification as it stands.
        table.
    * - Sequencer choices
      - Data from a direction whose
-       handshake was not seen is forwarded unscanned. The window check of a
+       handshake was not seen is forwarded unscanned. The in-order bytes of a
+       segment after which the flow is still in a handshake state are
+       scanned without a retained copy, so a resend of them is stripped. A
+       SYN-ACK is checked against the initiator's ISN plus one only in
+       SYN_SENT and SYN_RCVD, and a repeated SYN-ACK in a later state
+       has its payload removed like any SYN. The window check of a
        direction starts only once the other direction's ISN is known. With
        WINDOW_CHECK set, an RST outside the window is dropped and counted as
        out of window, like any segment. Stream offsets wrap after 2^44 bytes

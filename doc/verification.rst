@@ -1150,9 +1150,18 @@ engine_ret_teardown  RST, FIN and expiry releases, and RETAIN_AGE on both direct
 engine_ret_hold      in-order segments of a holding flow refused for RETAIN_WINDOW and FULL
                      (no advance sent, held frames kept), and conflicts after an append
                      that stayed in its page, crossed into a new one, or opened the span
-engine_ret_syn       a SYN payload that the responder did not take and its resend
-                     (stripped), repeated SYNs compared equal, changed, too long, at another
-                     sequence number and below the acknowledgement point
+engine_ret_syn       a Fast Open SYN whose payload leaves stripped and unscanned, the resend
+                     of those bytes after the handshake scanned and retained in order, and
+                     repeated SYNs with payload stripped at and away from the ISN
+engine_syn_data      SYN and SYN-ACK payloads under each POLICY.SYN_DATA_VERDICT, dropped
+                     frames changing no state, SYN_DATA and one alert per frame
+engine_synack_ack    SYN-ACKs that acknowledge a SYN payload or more in SYN_SENT and
+                     SYN_RCVD (dropped with an alert, counted), then one at the ISN plus one
+engine_early_drop    data and a bare FIN above the scan point in SYN_SENT and SYN_RCVD
+                     (dropped, counted, no hold request), then held once ESTABLISHED
+engine_parked_drop   a parked context from the half-open table: segments above its scan
+                     point dropped and counted without a hold request, in-order data
+                     scanned and appended
 engine_ret_fin       acknowledgements up to a FIN that follows data in its own segment and
                      in a segment of its own, the retainer checked free and the distance 1,
                      and RETAIN_AGE of a span that ends in a FIN

@@ -53,7 +53,11 @@ module hd_engine
     output logic       stat_stripped,
     output logic       stat_slide,
     output logic       stat_window_drop,
-    output logic       stat_full_drop
+    output logic       stat_full_drop,
+    output logic       stat_parked_drop,
+    output logic       stat_early_drop,
+    output logic       stat_syn_data,
+    output logic       stat_synack_drop
 );
 
   localparam int COUNT_W = $clog2(TASKS_PER_CELL + 1);
@@ -458,7 +462,11 @@ module hd_engine
   logic           [     63:0] tcp_out_base_offset;
   hd_verdict_e                tcp_out_floor;
   logic                       tcp_out_drop;
+  logic                       tcp_out_window_drop;
   logic                       tcp_out_syn_data;
+  logic                       tcp_out_synack_drop;
+  logic                       tcp_out_early_drop;
+  logic                       tcp_out_parked_drop;
   logic                       tcp_out_hold;
   logic                       tcp_out_in_order;
   logic                       tcp_out_retransmit;
@@ -508,7 +516,11 @@ module hd_engine
       .out_base_offset   (tcp_out_base_offset),
       .out_floor         (tcp_out_floor),
       .out_drop          (tcp_out_drop),
+      .out_window_drop   (tcp_out_window_drop),
       .out_syn_data      (tcp_out_syn_data),
+      .out_synack_drop   (tcp_out_synack_drop),
+      .out_early_drop    (tcp_out_early_drop),
+      .out_parked_drop   (tcp_out_parked_drop),
       .out_hold          (tcp_out_hold),
       .out_in_order      (tcp_out_in_order),
       .out_retransmit    (tcp_out_retransmit),
@@ -651,7 +663,9 @@ module hd_engine
         .tcp_base_offset    (tcp_out_base_offset),
         .tcp_floor          (tcp_out_floor),
         .tcp_drop           (tcp_out_drop),
+        .tcp_window_drop    (tcp_out_window_drop),
         .tcp_syn_data       (tcp_out_syn_data),
+        .tcp_synack_drop    (tcp_out_synack_drop),
         .tcp_hold           (tcp_out_hold),
         .tcp_in_order       (tcp_out_in_order),
         .tcp_retransmit     (tcp_out_retransmit),
@@ -869,6 +883,10 @@ module hd_engine
   assign stat_slide = lane_slide != '0;
   assign stat_window_drop = lane_window_drop != '0;
   assign stat_full_drop = lane_full_drop != '0;
+  assign stat_parked_drop = tcp_out_valid && tcp_out_parked_drop;
+  assign stat_early_drop = tcp_out_valid && tcp_out_early_drop;
+  assign stat_syn_data = tcp_out_valid && tcp_out_syn_data;
+  assign stat_synack_drop = tcp_out_valid && tcp_out_synack_drop;
 
   // ---------------------------------------------------------------------------
   // Retained store

@@ -89,7 +89,9 @@ module hd_engine_lane
     input logic           [     63:0] tcp_base_offset,
     input hd_verdict_e                tcp_floor,
     input logic                       tcp_drop,
+    input logic                       tcp_window_drop,
     input logic                       tcp_syn_data,
+    input logic                       tcp_synack_drop,
     input logic                       tcp_hold,
     input logic                       tcp_in_order,
     input logic                       tcp_retransmit,
@@ -274,6 +276,7 @@ module hd_engine_lane
   logic                          unretained;
   logic                          slid;
   logic                          job_strip;
+  logic                          job_syn_data;
   logic           [   LEN_W-1:0] compare_length;
   logic           [   SEQ_W-1:0] slide_ack;
   logic                          release_dir;
@@ -540,6 +543,7 @@ module hd_engine_lane
       LANE_FLOW_WAIT:     alert_code = ALERT_CONFLICT;
       LANE_READBACK_DROP: alert_code = ALERT_CONFLICT;
       LANE_RET_WAIT:      alert_code = ret_rsp.outcome == RET_ERROR ? ALERT_GAP : ALERT_CONFLICT;
+      LANE_TCP_WAIT:      alert_code = tcp_synack_drop ? ALERT_SYNACK_ACK : ALERT_SYN_DATA;
       default:            alert_code = ALERT_SYN_DATA;
     endcase
   end
@@ -727,7 +731,7 @@ module hd_engine_lane
             if (delivering) begin
               state <= LANE_RET_NEXT;
             end else begin
-              event_valid <= tcp_syn_data;
+              event_valid <= tcp_syn_data || tcp_synack_drop;
               if (tcp_drop) begin
                 state <= LANE_VERDICT;
               end else if (tcp_hold) begin
@@ -1030,7 +1034,7 @@ module hd_engine_lane
       event_rec <= alert_event;
     end else if (state == LANE_REUSE && record_read_valid) begin
       event_rec <= reuse_event;
-    end else if ((tcp_result && !delivering && tcp_syn_data) ||
+    end else if ((tcp_result && !delivering && (tcp_syn_data || tcp_synack_drop)) ||
                  (hold_result && hold_rsp.status == HOLD_UNCHECKED) ||
                  (flow_result && flow_op == SEGOP_ADVANCE && flow_rsp.status == SEGRSP_CONFLICT) ||
                  state == LANE_READBACK_DROP) begin
@@ -1048,6 +1052,7 @@ module hd_engine_lane
       job_drop <= tcp_drop;
       header_base_offset <= tcp_base_offset;
       job_strip <= tcp_strip && !delivering;
+      job_syn_data <= tcp_syn_data && !delivering;
       need_compare <= tcp_compare && !delivering && !tcp_drop;
       need_advance <= tcp_in_order && !delivering && !tcp_drop && tcp_out_line.holder_valid;
       need_empty <= tcp_empty && sender_pre.retainer != '0;
@@ -1493,9 +1498,10 @@ module hd_engine_lane
     end
   end
 
-  assign stat_out_of_window = tcp_result && !delivering && tcp_drop && !tcp_ack_ahead;
+  assign stat_out_of_window = tcp_result && !delivering && tcp_window_drop;
   assign stat_ack_ahead = tcp_result && !delivering && tcp_ack_ahead;
-  assign stat_stripped = state == LANE_COMPLETE && cpl_ready && cpl.strip;
+  // A SYN payload is counted in SYN_DATA instead
+  assign stat_stripped = state == LANE_COMPLETE && cpl_ready && cpl.strip && !job_syn_data;
   assign stat_slide = ret_result && ret_step == OP_SLIDE;
   assign stat_window_drop = ret_result && ret_step == OP_APPEND && !retain_frame &&
       ret_rsp.outcome == RET_WINDOW;

@@ -9,6 +9,9 @@
 // so they bypass the window, acknowledgement and accounting rules. The line
 // that leaves assumes that every retained-store request of the segment
 // succeeds; the lane keeps the old line when one of them drops the segment.
+// A flow in a handshake state and a parked context hold no segments, and the
+// payload of every SYN is removed or dropped, so none of them reaches either
+// store.
 module hd_tcp
   import hd_pkg::*;
 (
@@ -45,7 +48,11 @@ module hd_tcp
     output logic           [     63:0] out_base_offset,
     output hd_verdict_e                out_floor,
     output logic                       out_drop,
+    output logic                       out_window_drop,
     output logic                       out_syn_data,
+    output logic                       out_synack_drop,
+    output logic                       out_early_drop,
+    output logic                       out_parked_drop,
     output logic                       out_hold,
     output logic                       out_in_order,
     output logic                       out_retransmit,
@@ -157,6 +164,7 @@ module hd_tcp
   logic           [       3:0] s1_wscale;
   logic           [ LEN_W-1:0] s1_length;
   logic           [TIME_W-1:0] s1_timestamp;
+  logic           [ SEQ_W-1:0] s1_data_seq;
   logic           [ SEQ_W-1:0] s1_data_end;
   logic           [ SEQ_W-1:0] s1_start_diff;
   logic           [ SEQ_W-1:0] s1_end_diff;
@@ -172,7 +180,7 @@ module hd_tcp
   logic           [ SEQ_W-1:0] s1_old_offset;
   logic                        s1_handshake_ack;
   logic                        s1_handshake_seq;
-  logic                        s1_syn_resend;
+  logic           [ SEQ_W-1:0] s1_synack_diff;
   logic                        s1_acks_receiver;
   logic           [      31:0] s1_packets;
 
@@ -201,6 +209,7 @@ module hd_tcp
       s1_wscale <= s0_wscale;
       s1_length <= s0_payload_len;
       s1_timestamp <= s0_timestamp;
+      s1_data_seq <= s0_data_seq;
       s1_data_end <= s0_data_end;
       s1_start_diff <= s0_data_seq - sender.next_seq;
       s1_end_diff <= s0_data_end - sender.next_seq;
@@ -217,7 +226,7 @@ module hd_tcp
       s1_old_offset <= sender.next_seq + ~sender.isn;
       s1_handshake_ack <= (s0_ack - receiver.isn) == ONE;
       s1_handshake_seq <= (s0_seq - sender.isn) == ONE;
-      s1_syn_resend <= s0_seq == sender.isn;
+      s1_synack_diff <= s0_ack + ~receiver.isn;
       s1_acks_receiver <= s0_ack == receiver.next_seq;
       s1_packets <= sender.packets + 32'd1;
     end
@@ -239,6 +248,11 @@ module hd_tcp
   logic                       below_window;
   logic                       untracked;
   logic                       closed;
+  logic                       handshake;
+  logic                       parked;
+  logic                       synack_ahead;
+  logic                       above_scan;
+  logic                       syn_data_drop;
 
   hd_dir_state_t              next_sender;
   hd_dir_state_t              next_receiver;
@@ -252,7 +266,11 @@ module hd_tcp
   logic                       fresh_isn;
   hd_verdict_e                floor;
   logic                       drop;
+  logic                       window_drop;
   logic                       syn_data;
+  logic                       synack_drop;
+  logic                       early_drop;
+  logic                       parked_drop;
   logic                       hold;
   logic                       in_order;
   logic                       retransmit;
@@ -285,6 +303,12 @@ module hd_tcp
   assign closed = s1_line.state == FLOW_CLOSED;
   assign expired = closed && !s1_line.dir0.flags.rst_seen && !s1_line.dir1.flags.rst_seen &&
       !(s1_line.dir0.flags.fin_acked && s1_line.dir1.flags.fin_acked);
+  assign handshake = s1_line.state inside {FLOW_NEW, FLOW_SYN_SENT, FLOW_SYN_RCVD};
+  assign parked = s1_line.flags.parked;
+  assign synack_ahead = !s1_synack_diff[SEQ_W-1] && (s1_synack_diff != '0);
+  assign above_scan = (has_data && start_above) ||
+      (!has_data && flag_fin && !s1_sender.flags.fin_seen && end_above);
+  assign syn_data_drop = syn_data_verdict == VERDICT_DROP;
 
   always_comb begin
     next_sender     = s1_sender;
@@ -299,7 +323,11 @@ module hd_tcp
     fresh_isn       = 1'b0;
     floor           = VERDICT_FORWARD;
     drop            = 1'b0;
+    window_drop     = 1'b0;
     syn_data        = 1'b0;
+    synack_drop     = 1'b0;
+    early_drop      = 1'b0;
+    parked_drop     = 1'b0;
     hold            = 1'b0;
     in_order        = 1'b0;
     retransmit      = 1'b0;
@@ -391,6 +419,12 @@ module hd_tcp
       next_state           = FLOW_UNTRACKED;
       next_flags.untracked = 1'b1;
       floor                = untracked_verdict;
+    end else if (flag_syn && flag_ack && s1_receiver.flags.isn_valid &&
+                 s1_line.state inside {FLOW_SYN_SENT, FLOW_SYN_RCVD} && synack_ahead) begin
+      // The responder can't have received a SYN payload through the block
+      drop        = 1'b1;
+      synack_drop = 1'b1;
+      next_sender = s1_sender;
     end else if (flag_syn && !s1_sender.flags.isn_valid &&
                  (s1_line.state == FLOW_NEW ||
                   (s1_line.state == FLOW_SYN_SENT && flag_ack && s1_handshake_ack))) begin
@@ -398,7 +432,7 @@ module hd_tcp
       fresh_isn                   = 1'b1;
       next_sender.isn             = s1_seq;
       next_sender.flags.isn_valid = 1'b1;
-      next_sender.next_seq        = s1_data_end;
+      next_sender.next_seq        = s1_data_seq;
       next_sender.wrap            = '0;
       next_sender.wscale          = s1_wscale_valid ? s1_wscale : 4'd0;
       next_state                  = flag_ack ? FLOW_SYN_RCVD : FLOW_SYN_SENT;
@@ -418,34 +452,17 @@ module hd_tcp
         next_receiver.wrap            = '0;
         next_receiver.wscale          = s1_wscale_valid ? WSCALE_MAX : 4'd0;
       end
-      if (has_data) begin
-        syn_data    = 1'b1;
-        floor       = syn_data_verdict;
-        scan        = 1'b1;
-        scan_length = s1_length;
-      end
+      syn_data = has_data;
     end else if (!s1_sender.flags.isn_valid) begin
       // The sender's handshake was not seen: only a refusing RST counts
+      syn_data = flag_syn && has_data;
       if (flag_rst && flag_ack && s1_acks_receiver) begin
         next_state                 = FLOW_CLOSED;
         next_sender.flags.rst_seen = 1'b1;
       end
     end else if (flag_syn) begin
-      // A repeated SYN never moves the scan point. A resend of the first
-      // SYN's payload is compared with the retained copy where the span
-      // still holds it, and any other SYN payload is stripped, so no
-      // unchecked byte leaves.
-      if (has_data) begin
-        if (!s1_syn_resend || below_ack || end_above) begin
-          strip                 = 1'b1;
-          next_sender.packets   = s1_sender.packets;
-          next_sender.tcp_flags = s1_sender.tcp_flags;
-        end else begin
-          compare        = 1'b1;
-          compare_length = s1_length;
-          retransmit     = 1'b1;
-        end
-      end
+      // A repeated SYN never moves the scan point
+      syn_data = has_data;
     end else if (flag_ack && s1_receiver.flags.isn_valid && !s1_ack_scan_diff[SEQ_W-1] &&
                  s1_ack_scan_diff != '0) begin
       // Acknowledges bytes that were never forwarded
@@ -455,6 +472,7 @@ module hd_tcp
     end else if (window_check && s1_receiver.flags.isn_valid && (below_window || beyond_window))
     begin
       drop        = 1'b1;
+      window_drop = 1'b1;
       next_sender = s1_sender;
     end else if (flag_rst) begin
       // Only an RST exactly at the scan point tears down; any other is
@@ -465,6 +483,12 @@ module hd_tcp
       end else begin
         rst_off_scan = 1'b1;
       end
+    end else if (above_scan && (parked || handshake)) begin
+      // Neither a parked nor a handshake context may hold segments
+      drop        = 1'b1;
+      parked_drop = parked;
+      early_drop  = !parked;
+      next_sender = s1_sender;
     end else begin
       // Data against the scan point; a segment above it goes to the store
       // with its FIN, which takes effect only when the segment is read back
@@ -535,6 +559,26 @@ module hd_tcp
       if (strip) begin
         next_sender = s1_sender;
       end
+
+      // A context still in its handshake keeps no span
+      if (next_state inside {FLOW_NEW, FLOW_SYN_SENT, FLOW_SYN_RCVD}) begin
+        append = 1'b0;
+      end
+    end
+
+    // A SYN payload leaves unscanned: removed with the verdict as the
+    // frame's floor, or dropped with the frame
+    if (syn_data) begin
+      if (syn_data_drop) begin
+        drop          = 1'b1;
+        fresh_isn     = 1'b0;
+        next_sender   = s1_sender;
+        next_receiver = s1_receiver;
+        next_state    = s1_line.state;
+      end else begin
+        strip = 1'b1;
+        floor = syn_data_verdict;
+      end
     end
   end
 
@@ -555,7 +599,11 @@ module hd_tcp
   logic           [      63:0] s2_base_offset;
   hd_verdict_e                 s2_floor;
   logic                        s2_drop;
+  logic                        s2_window_drop;
   logic                        s2_syn_data;
+  logic                        s2_synack_drop;
+  logic                        s2_early_drop;
+  logic                        s2_parked_drop;
   logic                        s2_hold;
   logic                        s2_in_order;
   logic                        s2_retransmit;
@@ -594,7 +642,11 @@ module hd_tcp
       s2_base_offset <= fresh_isn ? 64'd0 : {(64 - WRAP_W - SEQ_W)'(0), s1_sender.wrap, s1_old_offset};
       s2_floor <= floor;
       s2_drop <= drop;
+      s2_window_drop <= window_drop;
       s2_syn_data <= syn_data;
+      s2_synack_drop <= synack_drop;
+      s2_early_drop <= early_drop;
+      s2_parked_drop <= parked_drop;
       s2_hold <= hold;
       s2_in_order <= in_order;
       s2_retransmit <= retransmit;
@@ -651,7 +703,11 @@ module hd_tcp
       out_base_offset    <= s2_base_offset;
       out_floor          <= s2_floor;
       out_drop           <= s2_drop;
+      out_window_drop    <= s2_window_drop;
       out_syn_data       <= s2_syn_data;
+      out_synack_drop    <= s2_synack_drop;
+      out_early_drop     <= s2_early_drop;
+      out_parked_drop    <= s2_parked_drop;
       out_hold           <= s2_hold;
       out_in_order       <= s2_in_order;
       out_retransmit     <= s2_retransmit;

@@ -359,6 +359,10 @@ module hd_top
   logic [   ENGINES-1:0] engine_slide;
   logic [   ENGINES-1:0] engine_window_drop;
   logic [   ENGINES-1:0] engine_full_drop;
+  logic [   ENGINES-1:0] engine_parked_drop;
+  logic [   ENGINES-1:0] engine_early_drop;
+  logic [   ENGINES-1:0] engine_syn_data;
+  logic [   ENGINES-1:0] engine_synack_drop;
   logic [RET_TICK_W-1:0] ret_tick;
   logic [           1:0] engine_hits          [ENGINES];
   logic [    LOAD_W-1:0] load_number;
@@ -396,7 +400,11 @@ module hd_top
         .stat_stripped     (engine_stripped[engine]),
         .stat_slide        (engine_slide[engine]),
         .stat_window_drop  (engine_window_drop[engine]),
-        .stat_full_drop    (engine_full_drop[engine])
+        .stat_full_drop    (engine_full_drop[engine]),
+        .stat_parked_drop  (engine_parked_drop[engine]),
+        .stat_early_drop   (engine_early_drop[engine]),
+        .stat_syn_data     (engine_syn_data[engine]),
+        .stat_synack_drop  (engine_synack_drop[engine])
     );
   end
 
@@ -641,6 +649,10 @@ module hd_top
   logic [4:0] sum_window_drop;
   logic [4:0] sum_full_drop;
   logic [7:0] sum_hits;
+  logic [4:0] sum_parked_drop;
+  logic [4:0] sum_early_drop;
+  logic [4:0] sum_syn_data;
+  logic [4:0] sum_synack_drop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -654,6 +666,10 @@ module hd_top
       sum_window_drop   <= '0;
       sum_full_drop     <= '0;
       sum_hits          <= '0;
+      sum_parked_drop   <= '0;
+      sum_early_drop    <= '0;
+      sum_syn_data      <= '0;
+      sum_synack_drop   <= '0;
     end else begin
       sum_out_of_window <= 5'($countones(engine_out_of_window));
       sum_retransmit    <= 5'($countones(engine_retransmit));
@@ -665,6 +681,10 @@ module hd_top
       sum_window_drop   <= 5'($countones(engine_window_drop));
       sum_full_drop     <= 5'($countones(engine_full_drop));
       sum_hits          <= total_hits(engine_hits);
+      sum_parked_drop   <= 5'($countones(engine_parked_drop));
+      sum_early_drop    <= 5'($countones(engine_early_drop));
+      sum_syn_data      <= 5'($countones(engine_syn_data));
+      sum_synack_drop   <= 5'($countones(engine_synack_drop));
     end
   end
 
@@ -714,6 +734,10 @@ module hd_top
     stat.retain_conflict    = ret_stats.conflict;
     stat.retain_release     = ret_stats.release_event;
     stat.retain_slide       = sum_slide;
+    stat.parked_drop        = sum_parked_drop;
+    stat.early_drop         = sum_early_drop;
+    stat.syn_data           = sum_syn_data;
+    stat.synack_drop        = sum_synack_drop;
   end
 
   // ---------------------------------------------------------------------------

@@ -73,6 +73,10 @@ module hd_engine_tb
   logic                  stat_slide;
   logic                  stat_window_drop;
   logic                  stat_full_drop;
+  logic                  stat_parked_drop;
+  logic                  stat_early_drop;
+  logic                  stat_syn_data;
+  logic                  stat_synack_drop;
   logic [RET_TICK_W-1:0] ret_tick;
 
   hd_ret_req_if ret_bus ();
@@ -109,7 +113,11 @@ module hd_engine_tb
       .stat_stripped     (stat_stripped),
       .stat_slide        (stat_slide),
       .stat_window_drop  (stat_window_drop),
-      .stat_full_drop    (stat_full_drop)
+      .stat_full_drop    (stat_full_drop),
+      .stat_parked_drop  (stat_parked_drop),
+      .stat_early_drop   (stat_early_drop),
+      .stat_syn_data     (stat_syn_data),
+      .stat_synack_drop  (stat_synack_drop)
   );
 
   // ---------------------------------------------------------------------------
@@ -344,6 +352,10 @@ module hd_engine_tb
   int           expect_slides = 0;
   int           expect_window_drops = 0;
   int           expect_full_drops = 0;
+  int           expect_parked_drops = 0;
+  int           expect_early_drops = 0;
+  int           expect_syn_data = 0;
+  int           expect_synack_drops = 0;
   hd_alert_e    expect_alerts           [    $];
   int           max_pattern = 0;
 
@@ -471,11 +483,12 @@ module hd_engine_tb
     byte          bytes[$];
   } ret_item_t;
 
-  byte             retained       [CELLS][2] [int unsigned];
-  hd_ret_outcome_e ret_force      [CELLS][$];
-  ret_item_t       ret_plan       [CELLS][$];
+  byte             retained        [CELLS][2] [int unsigned];
+  hd_ret_outcome_e ret_force       [CELLS][$];
+  ret_item_t       ret_plan        [CELLS][$];
   bit              model_readback;
   bit              model_strip;
+  bit              model_syn_strip;
 
   function automatic hd_ret_span_t span_of(hd_dir_state_t d);
     hd_ret_span_t span;
@@ -670,6 +683,19 @@ module hd_engine_tb
     model_rec[flow_cell].state_line = line;
   endfunction
 
+  // A SYN payload is never scanned: it raises an alert, and the frame is
+  // dropped or leaves without it. Returns 1 when the frame is dropped.
+  function automatic bit model_syn_payload(ref hd_verdict_e floor);
+    expect_syn_data++;
+    expect_events++;
+    expect_alerts.push_back(ALERT_SYN_DATA);
+    if (cfg.syn_data_verdict == VERDICT_DROP) return 1;
+    floor = cfg.syn_data_verdict;
+    model_strip = 1;
+    model_syn_strip = 1;
+    return 0;
+  endfunction
+
   // One segment against the specification's sequencing rules
   function automatic hd_verdict_e model_segment(int flow_cell, hd_desc_t desc, byte payload[$]);
     hd_state_line_t line;
@@ -707,11 +733,22 @@ module hd_engine_tb
       line.flags.untracked = 1;
       floor = cfg.untracked_verdict;
       expect_untracked++;
+    end else if (f[TCP_SYN] && f[TCP_ACK] && r.flags.isn_valid &&
+                 line.state inside {FLOW_SYN_SENT, FLOW_SYN_RCVD} &&
+                 sdiff(
+            desc.tcp.ack, r.isn + 1
+        ) > 0) begin
+      // Acknowledges a SYN payload that can't have passed
+      expect_synack_drops++;
+      expect_events++;
+      expect_alerts.push_back(ALERT_SYNACK_ACK);
+      return VERDICT_DROP;
     end else if (f[TCP_SYN] && !s.flags.isn_valid && (line.state == FLOW_NEW ||
                (line.state == FLOW_SYN_SENT && f[TCP_ACK] && desc.tcp.ack == r.isn + 1))) begin
+      if (len != 0 && model_syn_payload(floor)) return VERDICT_DROP;
       s.isn = desc.tcp.seq;
       s.flags.isn_valid = 1;
-      s.next_seq = dseq + len;
+      s.next_seq = dseq;
       s.wrap = 0;
       s.wscale = desc.tcp.wscale_valid ? desc.tcp.wscale : 0;
       if (f[TCP_ACK]) begin
@@ -732,39 +769,15 @@ module hd_engine_tb
       end
       line.state = f[TCP_ACK] ? FLOW_SYN_RCVD : FLOW_SYN_SENT;
       stream_off[flow_cell][dir] = 0;
-      if (len != 0) begin
-        floor = cfg.syn_data_verdict;
-        expect_events++;
-        expect_alerts.push_back(ALERT_SYN_DATA);
-        scan_bytes = payload;
-      end
     end else if (!s.flags.isn_valid) begin
+      if (f[TCP_SYN] && len != 0 && model_syn_payload(floor)) return VERDICT_DROP;
       if (f[TCP_RST] && f[TCP_ACK] && desc.tcp.ack == r.next_seq) begin
         line.state = FLOW_CLOSED;
         s.flags.rst_seen = 1;
       end
     end else if (f[TCP_SYN]) begin
-      // A resend of the first SYN's payload is compared where the span holds
-      // it, and any other repeated SYN payload is stripped
-      if (len != 0) begin
-        bit below_ack = sdiff(dseq, s.next_seq - s.ack_distance) < 0;
-        bit past_scan = sdiff(dseq + len, s.next_seq) > 0;
-        if (desc.tcp.seq != s.isn || below_ack || past_scan) begin
-          model_strip = 1;
-          s = s_old;
-        end else begin
-          hd_ret_outcome_e outcome = model_compare(flow_cell, dir, s_old, dseq, len, payload);
-          if (outcome == RET_DIFFER) begin
-            expect_events++;
-            expect_alerts.push_back(ALERT_CONFLICT);
-          end else if (outcome == RET_ERROR) begin
-            expect_events++;
-            expect_alerts.push_back(ALERT_GAP);
-          end
-          if (!(outcome inside {RET_EQUAL, RET_ERROR})) return VERDICT_DROP;
-          expect_retx++;
-        end
-      end
+      // A repeated SYN changes only the counts
+      if (len != 0 && model_syn_payload(floor)) return VERDICT_DROP;
     end else if (f[TCP_ACK] && r.flags.isn_valid && sdiff(desc.tcp.ack, r.next_seq) > 0) begin
       // Acknowledges bytes that were never forwarded
       drop = 1;
@@ -788,7 +801,20 @@ module hd_engine_tb
       longint old_off = offset_of(s);
       bit in_order = 0;
       bit fin_now = 0;
-      if ((len != 0 && start > 0) || (len == 0 && f[TCP_FIN] && !s.flags.fin_seen && stop > 0)) begin
+      bit handshake = line.state inside {FLOW_NEW, FLOW_SYN_SENT, FLOW_SYN_RCVD};
+      // Only a segment that completes the handshake leaves it
+      bit keeps_span = !handshake || (line.state == FLOW_SYN_RCVD && f[TCP_ACK] &&
+                                      desc.tcp.ack == r.isn + 1 && desc.tcp.seq == s.isn + 1);
+      bit above = (len != 0 && start > 0) ||
+          (len == 0 && f[TCP_FIN] && !s.flags.fin_seen && stop > 0);
+      if (above && line.flags.parked) begin
+        // A parked context holds nothing
+        expect_parked_drops++;
+        return VERDICT_DROP;
+      end else if (above && handshake) begin
+        expect_early_drops++;
+        return VERDICT_DROP;
+      end else if (above) begin
         // Above the scan point: the store's scripted answer decides
         hold_item plan = next_hold(flow_cell);
         expect_hold_req[flow_cell].push_back(
@@ -843,7 +869,7 @@ module hd_engine_tb
       end
       // The new bytes go to the retained store ahead of the segment store's
       // advance, so a refusal drops the segment before any read-back
-      if (scan_bytes.size() != 0) begin
+      if (scan_bytes.size() != 0 && keeps_span) begin
         if (!model_append(flow_cell, dir, s_old, s, scan_bytes, 0, fin_now)) return VERDICT_DROP;
       end
       // An in-order segment of a flow with a holder then asks the segment
@@ -1191,7 +1217,7 @@ module hd_engine_tb
 
   task automatic deliver(int flow_cell, hd_ctx_src_e source, hd_record_t rec, bit slot_valid = 0,
                          int slot = 0);
-    if (!cell_open[flow_cell] && source inside {CTX_FRESH, CTX_FROM_HBM}) begin
+    if (!cell_open[flow_cell] && source inside {CTX_FRESH, CTX_FROM_HBM, CTX_FROM_HALF_OPEN}) begin
       dlv_waiting[flow_cell]    = 1;
       dlv_source[flow_cell]     = source;
       dlv_record[flow_cell]     = rec;
@@ -1252,6 +1278,7 @@ module hd_engine_tb
       model_run       = null;
       model_delivered = 0;
       model_strip     = 0;
+      model_syn_strip = 0;
       verdict         = model_segment(flow_cell, desc, payload);
       if (model_run != null) model_deliveries(flow_cell, model_run);
       model_release_check(flow_cell);
@@ -1265,7 +1292,7 @@ module hd_engine_tb
           has_frame: !model_held,
           strip: model_strip && verdict != VERDICT_DROP
       };
-      if (model_strip && verdict != VERDICT_DROP) expect_stripped++;
+      if (model_strip && !model_syn_strip && verdict != VERDICT_DROP) expect_stripped++;
     end
     expect_order[flow_cell].push_back(handle);
     if (queue_task) send_task(flow_cell, TASK_PACKET, handle);
@@ -1340,10 +1367,12 @@ module hd_engine_tb
           if ((expect_cpl[h].has_frame && c.verdict != expect_cpl[h].verdict) ||
               c.has_frame != expect_cpl[h].has_frame || c.strip != expect_cpl[h].strip ||
               c.cell_index != CELL_W'(expect_cpl[h].flow_cell)) begin
-            $display("ERROR: ",
-                     "handle %0d: verdict %s frame %0b cell %0d, expected %s %0b cell %0d", h,
-                     c.verdict.name(), c.has_frame, c.cell_index, expect_cpl[h].verdict.name(),
-                     expect_cpl[h].has_frame, expect_cpl[h].flow_cell);
+            $display(
+                "ERROR: ",
+                "handle %0d: verdict %s frame %0b strip %0b cell %0d, expected %s %0b %0b cell %0d",
+                h, c.verdict.name(), c.has_frame, c.strip, c.cell_index,
+                expect_cpl[h].verdict.name(), expect_cpl[h].has_frame, expect_cpl[h].strip,
+                expect_cpl[h].flow_cell);
             errors++;
           end
           expect_cpl.delete(h);
@@ -1632,6 +1661,10 @@ module hd_engine_tb
   int       got_slides = 0;
   int       got_window_drops = 0;
   int       got_full_drops = 0;
+  int       got_parked_drops = 0;
+  int       got_early_drops = 0;
+  int       got_syn_data = 0;
+  int       got_synack_drops = 0;
 
   function automatic byte frame_byte(int handle, int index);
     int page = pages_of[handle][index/PAGE_BYTES];
@@ -1691,6 +1724,10 @@ module hd_engine_tb
       got_slides += int'(stat_slide);
       got_window_drops += int'(stat_window_drop);
       got_full_drops += int'(stat_full_drop);
+      got_parked_drops += int'(stat_parked_drop);
+      got_early_drops += int'(stat_early_drop);
+      got_syn_data += int'(stat_syn_data);
+      got_synack_drops += int'(stat_synack_drop);
     end
     if (rst_n && ret_bus.req_valid && ret_bus.req_ready) begin
       ret_requests++;
@@ -1744,6 +1781,17 @@ module hd_engine_tb
                got_window_drops, expect_window_drops, got_full_drops, expect_full_drops);
       errors++;
     end
+    if (got_parked_drops != expect_parked_drops || got_early_drops != expect_early_drops ||
+        got_syn_data != expect_syn_data || got_synack_drops != expect_synack_drops) begin
+      $display("ERROR: ", "handshake counters: parked drops %0d/%0d, early drops %0d/%0d",
+               got_parked_drops, expect_parked_drops, got_early_drops, expect_early_drops);
+      $display("ERROR: ", "handshake counters: SYN data %0d/%0d, SYN-ACK drops %0d/%0d",
+               got_syn_data, expect_syn_data, got_synack_drops, expect_synack_drops);
+      errors++;
+    end
+    $display(
+        "handshake counters: parked drops %0d, early drops %0d, SYN data %0d, SYN-ACK drops %0d",
+        got_parked_drops, got_early_drops, got_syn_data, got_synack_drops);
     $display("retained store: %0d requests, %0d answers checked against a held frame",
              ret_requests, ret_held_checks);
     $display(
@@ -2697,9 +2745,9 @@ module hd_engine_tb
     check_record(flow_cell);
   endtask
 
-  // SYN payloads: the first is scanned and not retained, so its resend is
-  // stripped. A repeated SYN's payload is compared where the span holds its
-  // bytes and stripped otherwise.
+  // A Fast Open SYN leaves without its payload, and the client's resend of
+  // those bytes after the handshake is scanned and retained in order.
+  // Repeated SYNs with payload leave stripped wherever they lie.
   task automatic scenario_ret_syn();
     int handle;
     byte stream[$];
@@ -2711,26 +2759,36 @@ module hd_engine_tb
     append_random(stream, 1000, "xyz");
     place(stream, 4, "evil");
 
-    // SYN with data that the responder does not take
     model_start(11, base_record(11));
     deliver(11, CTX_FRESH, model_rec[11]);
     slice(stream, 0, 20, part);
     send_segment(11, 0, a, 0, 8'h02, part, 1, 65535, 1, handle);
     send_segment(11, 1, b, a + 1, 8'h12, none, 1, 65535, 1, handle);
     send_segment(11, 0, a + 1, b + 1, 8'h10, none, 1, 65535, 1, handle);
+    wait_quiet();
+    snapshot(11, rsp);
+    if (rsp.record.state_line.dir0.next_seq != a + 1 || got_hits[11].size() != 0) begin
+      $display("ERROR: ", "SYN payload moved the scan point to %h or was scanned (%0d hits)",
+               rsp.record.state_line.dir0.next_seq, got_hits[11].size());
+      errors++;
+    end
     send_segment(11, 0, a + 1, b + 1, 8'h18, part, 1, 65535, 1, handle);
     send_segment(11, 0, a, 0, 8'h02, part, 1, 65535, 1, handle);
     wait_quiet();
     snapshot(11, rsp);
-    if (rsp.record.state_line.dir0.retainer != 0 || rsp.record.state_line.dir0.next_seq != a + 21) begin
-      $display("ERROR: ", "SYN payload: retainer %0d, scan point %h",
-               rsp.record.state_line.dir0.retainer, rsp.record.state_line.dir0.next_seq);
+    if (rsp.record.state_line.dir0.retainer == 0 || rsp.record.state_line.dir0.next_seq != a + 21 ||
+        got_hits[11].size() == 0) begin
+      $display("ERROR: ", "resent SYN payload: retainer %0d, scan point %h, %0d hits",
+               rsp.record.state_line.dir0.retainer, rsp.record.state_line.dir0.next_seq,
+               got_hits[11].size());
       errors++;
     end
     check_hits(11);
     check_record(11);
 
-    // A handshake without data, then data and repeated SYNs over it
+    // Repeated SYNs at the ISN inside the span, changed, past the scan
+    // point and at another sequence number, before and after the
+    // acknowledgement
     model_start(13, base_record(13));
     deliver(13, CTX_FRESH, model_rec[13]);
     send_segment(13, 0, a, 0, 8'h02, none, 1, 65535, 1, handle);
@@ -2746,14 +2804,223 @@ module hd_engine_tb
     slice(stream, 5, 100, part);
     send_segment(13, 0, a + 5, 0, 8'h02, part, 1, 65535, 1, handle);
     wait_quiet();
-
-    // After the acknowledgement the repeated SYN is stripped
     send_empty(13, 1, b + 1, a + 201);
     slice(stream, 0, 300, part);
     send_segment(13, 0, a, 0, 8'h02, part, 1, 65535, 1, handle);
     wait_quiet();
     check_hits(13);
     check_record(13);
+  endtask
+
+  // SYN and SYN-ACK payloads under each verdict. A dropped frame changes no
+  // state; a kept one leaves stripped, with the verdict as its floor.
+  task automatic scenario_syn_data();
+    int handle;
+    byte part[$];
+    byte none[$];
+    hd_snapshot_t rsp;
+    logic [31:0] a = 32'h5000_0000;
+    logic [31:0] b = 32'h5100_0000;
+    append_text(part, "xxkillxxevilxx");
+
+    cfg.syn_data_verdict = VERDICT_DROP;
+    model_start(4, base_record(4));
+    deliver(4, CTX_FRESH, model_rec[4]);
+    send_segment(4, 0, a, 0, 8'h02, part, 1, 65535, 1, handle);
+    wait_quiet();
+    snapshot(4, rsp);
+    if (rsp.record.state_line.state != FLOW_NEW || rsp.record.state_line.dir0.packets != 0) begin
+      $display("ERROR: ", "dropped SYN changed the context: state %s, %0d packets",
+               rsp.record.state_line.state.name(), rsp.record.state_line.dir0.packets);
+      errors++;
+    end
+    send_segment(4, 0, a, 0, 8'h02, none, 1, 65535, 1, handle);
+    send_segment(4, 1, b, a + 1, 8'h12, part, 1, 65535, 1, handle);
+    wait_quiet();
+    snapshot(4, rsp);
+    if (rsp.record.state_line.state != FLOW_SYN_SENT ||
+        rsp.record.state_line.dir1.flags.isn_valid) begin
+      $display("ERROR: ", "dropped SYN-ACK changed the context: state %s",
+               rsp.record.state_line.state.name());
+      errors++;
+    end
+    send_segment(4, 1, b, a + 1, 8'h12, none, 1, 65535, 1, handle);
+    send_segment(4, 0, a + 1, b + 1, 8'h10, none, 1, 65535, 1, handle);
+    send_segment(4, 0, a, 0, 8'h02, part, 1, 65535, 1, handle);
+    send_segment(4, 0, a + 1, b + 1, 8'h18, part, 1, 65535, 1, handle);
+    wait_quiet();
+    check_hits(4);
+    check_record(4);
+
+    // Forwarded without payload: the drop pattern in it is not seen until
+    // the client sends the bytes again
+    cfg.syn_data_verdict = VERDICT_FORWARD;
+    model_start(5, base_record(5));
+    deliver(5, CTX_FRESH, model_rec[5]);
+    send_segment(5, 0, a, 0, 8'h02, part, 1, 65535, 1, handle, 7);
+    send_segment(5, 1, b, a + 1, 8'h12, part, 1, 65535, 1, handle, 7);
+    send_segment(5, 0, a + 1, b + 1, 8'h10, none, 1, 65535, 1, handle);
+    wait_quiet();
+    snapshot(5, rsp);
+    if (rsp.record.state_line.state != FLOW_ESTABLISHED ||
+        rsp.record.state_line.verdict != VERDICT_FORWARD ||
+        rsp.record.state_line.dir1.next_seq != b + 1 || got_hits[5].size() != 0) begin
+      $display("ERROR: ", "stripped handshake: state %s, verdict %s, responder at %h, %0d hits",
+               rsp.record.state_line.state.name(), rsp.record.state_line.verdict.name(),
+               rsp.record.state_line.dir1.next_seq, got_hits[5].size());
+      errors++;
+    end
+    send_segment(5, 1, b + 1, a + 1, 8'h18, part, 1, 65535, 1, handle);
+    send_segment(5, 0, a + 1, b + 1 + part.size(), 8'h18, part, 1, 65535, 1, handle);
+    wait_quiet();
+    check_hits(5);
+    check_record(5);
+
+    // With the mirror verdict, on a SYN-ACK without its SYN
+    cfg.syn_data_verdict = VERDICT_MIRROR;
+    model_start(6, base_record(6));
+    deliver(6, CTX_FRESH, model_rec[6]);
+    send_segment(6, 1, b, a + 1, 8'h12, part, 1, 65535, 1, handle);
+    send_segment(6, 0, a + 1, b + 1, 8'h10, none, 1, 65535, 1, handle);
+    wait_quiet();
+    if (got_syn_data != 6 || got_stripped != 0) begin
+      $display("ERROR: ", "%0d SYN data frames and %0d stripped, expected 6 and 0", got_syn_data,
+               got_stripped);
+      errors++;
+    end
+    check_hits(6);
+    check_record(6);
+  endtask
+
+  // SYN-ACKs that acknowledge more than the initiator's ISN plus one are
+  // dropped with an alert in SYN_SENT and SYN_RCVD
+  task automatic scenario_synack_ack();
+    int handle;
+    byte part[$];
+    byte none[$];
+    hd_snapshot_t rsp;
+    logic [31:0] a = 32'h6000_0000;
+    logic [31:0] b = 32'h6100_0000;
+    append_random(part, 20, "actkevil");
+
+    model_start(7, base_record(7));
+    deliver(7, CTX_FRESH, model_rec[7]);
+    send_segment(7, 0, a, 0, 8'h02, part, 1, 65535, 1, handle);
+    send_segment(7, 1, b, a + 21, 8'h12, none, 1, 65535, 1, handle);
+    send_segment(7, 1, b, a + 2, 8'h12, part, 1, 65535, 1, handle);
+    wait_quiet();
+    snapshot(7, rsp);
+    if (rsp.record.state_line.state != FLOW_SYN_SENT ||
+        rsp.record.state_line.dir1.flags.isn_valid || rsp.record.state_line.dir1.packets != 0) begin
+      $display("ERROR: ", "SYN-ACK of the payload taken: state %s, responder ISN valid %0b",
+               rsp.record.state_line.state.name(), rsp.record.state_line.dir1.flags.isn_valid);
+      errors++;
+    end
+    send_segment(7, 1, b, a + 1, 8'h12, none, 1, 65535, 1, handle);
+    send_segment(7, 1, b, a + 100, 8'h12, none, 1, 65535, 1, handle);
+    send_segment(7, 1, b, a + 1, 8'h12, part, 1, 65535, 1, handle);
+    send_segment(7, 0, a + 1, b + 1, 8'h10, none, 1, 65535, 1, handle);
+    send_part(7, 0, a + 1, b + 1, part, 0, 20);
+    wait_quiet();
+    snapshot(7, rsp);
+    if (rsp.record.state_line.state != FLOW_ESTABLISHED || rsp.record.state_line.dir1.isn != b) begin
+      $display("ERROR: ", "SYN-ACK at the ISN plus one: state %s, responder ISN %h",
+               rsp.record.state_line.state.name(), rsp.record.state_line.dir1.isn);
+      errors++;
+    end
+    check_hits(7);
+    check_record(7);
+
+    // One that acknowledges less is forwarded and counted only
+    model_start(8, base_record(8));
+    deliver(8, CTX_FRESH, model_rec[8]);
+    send_segment(8, 0, a, 0, 8'h02, none, 1, 65535, 1, handle);
+    send_segment(8, 1, b, a, 8'h12, none, 1, 65535, 1, handle);
+    send_segment(8, 1, b, a + 1, 8'h12, none, 1, 65535, 1, handle);
+    send_segment(8, 0, a + 1, b + 1, 8'h10, none, 1, 65535, 1, handle);
+    wait_quiet();
+    if (got_synack_drops != 3 || got_syn_data != 2) begin
+      $display("ERROR: ", "%0d SYN-ACK drops and %0d SYN data frames, expected 3 and 2",
+               got_synack_drops, got_syn_data);
+      errors++;
+    end
+    check_record(8);
+  endtask
+
+  // Segments above the scan point before ESTABLISHED are dropped without a
+  // hold request, and in-order bytes then are scanned but not retained
+  task automatic scenario_early_drop();
+    int handle;
+    byte stream[$];
+    byte part[$];
+    byte none[$];
+    logic [31:0] a = 32'h7700_0000;
+    logic [31:0] b = 32'h7800_0000;
+    append_random(stream, 600, "xyz");
+    place(stream, 30, "evil");
+
+    model_start(9, base_record(9));
+    deliver(9, CTX_FRESH, model_rec[9]);
+    send_segment(9, 0, a, 0, 8'h02, none, 1, 65535, 1, handle);
+    send_part(9, 0, a + 101, 0, stream, 100, 50, 8'h08);
+    send_empty(9, 0, a + 51, 0, 8'h01);
+    send_segment(9, 1, b, a + 1, 8'h12, none, 1, 65535, 1, handle);
+    send_part(9, 0, a + 201, b + 1, stream, 200, 50);
+    // An acknowledgement short of the handshake opens the responder's window
+    send_empty(9, 0, a + 1, b, 8'h10);
+    send_part(9, 1, b + 51, a + 1, stream, 0, 40);
+    send_empty(9, 1, b + 31, a + 1, 8'h11);
+    wait_quiet();
+    if (got_early_drops != 5 || got_held != 0 || got_oow != 0) begin
+      $display("ERROR: ", "before ESTABLISHED: %0d early drops, %0d held, %0d out of window",
+               got_early_drops, got_held, got_oow);
+      errors++;
+    end
+    send_segment(9, 0, a + 1, b + 1, 8'h10, none, 1, 65535, 1, handle);
+    plan_hold(9, HOLD_HELD, 6);
+    send_part(9, 0, a + 301, b + 1, stream, 300, 50);
+    wait_quiet();
+    check_hits(9);
+    check_record(9);
+
+    // In order before the SYN-ACK: scanned, no append
+    model_start(10, base_record(10));
+    deliver(10, CTX_FRESH, model_rec[10]);
+    send_segment(10, 0, a, 0, 8'h02, none, 1, 65535, 1, handle);
+    send_part(10, 0, a + 1, 0, stream, 0, 100, 8'h08);
+    wait_quiet();
+    check_hits(10);
+    check_record(10);
+  endtask
+
+  // A parked context holds no segments: above its scan point a segment is
+  // dropped and counted, and in-order data is scanned and appended
+  task automatic scenario_parked_drop();
+    byte stream[$];
+    hd_record_t rec;
+    logic [31:0] a = 32'h8800_0000;
+    logic [31:0] b = 32'h8900_0000;
+    append_random(stream, 2000, "xyz");
+    place(stream, 130, "evil");
+    place(stream, 1210, "attack");
+
+    rec = established_record(12, a, b);
+    rec.state_line.flags.parked = 1'b1;
+    model_start(12, rec);
+    deliver(12, CTX_FROM_HALF_OPEN, model_rec[12]);
+    send_part(12, 0, a + 1, b + 1, stream, 0, 500);
+    send_part(12, 0, a + 1001, b + 1, stream, 1000, 300);
+    send_part(12, 1, b + 101, a + 501, stream, 0, 200);
+    send_empty(12, 0, a + 801, b + 1, 8'h11);
+    send_part(12, 0, a + 501, b + 1, stream, 500, 500);
+    wait_quiet();
+    if (got_parked_drops != 3 || got_early_drops != 0) begin
+      $display("ERROR: ", "parked context: %0d parked drops, %0d early drops", got_parked_drops,
+               got_early_drops);
+      errors++;
+    end
+    check_hits(12);
+    check_record(12);
   endtask
 
   // A span whose only unacknowledged sequence number is a FIN holds no
@@ -3497,6 +3764,10 @@ module hd_engine_tb
       "ret_teardown":  scenario_ret_teardown();
       "ret_hold":      scenario_ret_hold();
       "ret_syn":       scenario_ret_syn();
+      "syn_data":      scenario_syn_data();
+      "synack_ack":    scenario_synack_ack();
+      "early_drop":    scenario_early_drop();
+      "parked_drop":   scenario_parked_drop();
       "ret_fin":       scenario_ret_fin();
       "ret_rate":      scenario_ret_rate();
       default: begin
