@@ -183,7 +183,8 @@ module egress_tb
   endfunction
 
   // Ethernet with 0 to 2 tags, IPv4 with options or IPv6 with 0 to 2
-  // extension headers, TCP with options. Bytes 0 to 3 hold the frame number.
+  // extension headers, TCP with options, some of them SYN or SYN-ACK. Bytes
+  // 0 to 3 hold the frame number.
   function automatic void build_tcp(int id);
     bytes_t frame;
     bit ipv6 = 1'($urandom());
@@ -235,7 +236,14 @@ module egress_tb
     put16(frame, $urandom_range(16'hFFFF));
     for (int index = 0; index < 8; index++) frame.push_back(8'($urandom()));
     frame.push_back(8'(data_offset << 4));
-    frame.push_back(8'h18);
+    // SYN and SYN-ACK frames carry payload too when the engine removes it
+    case ($urandom_range(
+        7
+    ))
+      0:       frame.push_back(8'h02);
+      1:       frame.push_back(8'h12);
+      default: frame.push_back(8'h18);
+    endcase
     put16(frame, $urandom_range(16'hFFFF));
     put16(frame, 0);
     put16(frame, 0);
