@@ -207,7 +207,7 @@ bind hd_engine hd_engine_chk u_engine_chk (
     .hold_rsp_valid    (u_store.hold_rsp_valid),
     .flow_rsp_q        (u_store.flow_rsp_q),
     .flow_rsp_valid    (u_store.flow_rsp_valid),
-    .seg_dlv_q         (u_store.dlv_q_valid),
+    .seg_dlv_q         (u_store.dlv_entry_valid),
     .seg_dlv_push      (u_store.dlv_push),
     .seg_dlv_room      (u_store.dlv_room),
     .ret_req_valid     (ret_req.req_valid),

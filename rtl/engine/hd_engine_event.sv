@@ -42,17 +42,15 @@ module hd_engine_event
     alert_event.body        = alert_body;
   end
 
-  // Flow-end record of the record that a completed handshake replaces
+  // Flow-end record of the record that a completed handshake replaces. Its
+  // byte counts and last time are filled in by the lane a cycle later.
   always_comb begin
     reuse_body                = '0;
     reuse_body.key            = old_record.key_line.key;
     reuse_body.first_time     = old_record.key_line.created;
-    reuse_body.last_time      = line_time(old_record.state_line.last_time, now);
     reuse_body.dir0.packets   = old_record.state_line.dir0.packets;
-    reuse_body.dir0.bytes     = 64'(dir_bytes(old_record.state_line.dir0));
     reuse_body.dir0.tcp_flags = old_record.state_line.dir0.tcp_flags;
     reuse_body.dir1.packets   = old_record.state_line.dir1.packets;
-    reuse_body.dir1.bytes     = 64'(dir_bytes(old_record.state_line.dir1));
     reuse_body.dir1.tcp_flags = old_record.state_line.dir1.tcp_flags;
 
     reuse_event               = '0;

@@ -179,6 +179,7 @@ module hd_engine_lane
     LANE_RESOLVE,
     LANE_STASH,
     LANE_REUSE,
+    LANE_REUSE_EVENT,
     LANE_TCP_REQUEST,
     LANE_TCP_WAIT,
     LANE_HOLD_REQUEST,
@@ -563,6 +564,44 @@ module hd_engine_lane
       .reuse_event(reuse_event)
   );
 
+  // The byte counts and last time of a reuse record take a cycle of their
+  // own: the stream offsets are registered off the record RAM, and the FIN
+  // and the time base are applied to the record a cycle later.
+  logic         [            1:0][WRAP_W+SEQ_W-1:0] reuse_offset;
+  logic         [            1:0]                   reuse_fin;
+  logic         [            1:0]                   reuse_none;
+  logic         [LAST_TIME_W-1:0]                   reuse_last;
+  hd_end_body_t                                     reuse_body_done;
+
+  always_ff @(posedge clk) begin
+    if (state == LANE_REUSE && record_read_valid) begin
+      reuse_offset[0] <= {
+        record_read_data.state_line.dir0.wrap,
+        record_read_data.state_line.dir0.next_seq + ~record_read_data.state_line.dir0.isn
+      };
+      reuse_offset[1] <= {
+        record_read_data.state_line.dir1.wrap,
+        record_read_data.state_line.dir1.next_seq + ~record_read_data.state_line.dir1.isn
+      };
+      reuse_fin[0] <= record_read_data.state_line.dir0.flags.fin_seen;
+      reuse_fin[1] <= record_read_data.state_line.dir1.flags.fin_seen;
+      reuse_none[0] <= !record_read_data.state_line.dir0.flags.isn_valid &&
+          record_read_data.state_line.dir0.isn != '1;
+      reuse_none[1] <= !record_read_data.state_line.dir1.flags.isn_valid &&
+          record_read_data.state_line.dir1.isn != '1;
+      reuse_last <= record_read_data.state_line.last_time;
+    end
+  end
+
+  always_comb begin
+    reuse_body_done = hd_end_body_t'(event_rec.body);
+    reuse_body_done.dir0.bytes = reuse_none[0] ? '0 :
+        64'(reuse_offset[0] - (WRAP_W + SEQ_W)'(reuse_fin[0]));
+    reuse_body_done.dir1.bytes = reuse_none[1] ? '0 :
+        64'(reuse_offset[1] - (WRAP_W + SEQ_W)'(reuse_fin[1]));
+    reuse_body_done.last_time = line_time(reuse_last, event_rec.hdr.time_ns);
+  end
+
   // ---------------------------------------------------------------------------
   // Control
   // ---------------------------------------------------------------------------
@@ -705,9 +744,13 @@ module hd_engine_lane
             record_requested <= 1'b1;
           end
           if (record_read_valid) begin
-            event_valid <= 1'b1;
-            state       <= LANE_TCP_REQUEST;
+            state <= LANE_REUSE_EVENT;
           end
+        end
+
+        LANE_REUSE_EVENT: begin
+          event_valid <= 1'b1;
+          state       <= LANE_TCP_REQUEST;
         end
 
         LANE_STASH: begin
@@ -1034,6 +1077,8 @@ module hd_engine_lane
       event_rec <= alert_event;
     end else if (state == LANE_REUSE && record_read_valid) begin
       event_rec <= reuse_event;
+    end else if (state == LANE_REUSE_EVENT) begin
+      event_rec.body <= reuse_body_done;
     end else if ((tcp_result && !delivering && (tcp_syn_data || tcp_synack_drop)) ||
                  (hold_result && hold_rsp.status == HOLD_UNCHECKED) ||
                  (flow_result && flow_op == SEGOP_ADVANCE && flow_rsp.status == SEGRSP_CONFLICT) ||

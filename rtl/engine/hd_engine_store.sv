@@ -153,18 +153,29 @@ module hd_engine_store
   end
 
   // A skipped range is queued with seq at its end, the point the lane moves
-  // to, so no add follows the queue's read mux
+  // to, so no add follows the queue's read mux. The add has a stage of its
+  // own, because the queues' write decode follows it.
+  logic    dlv_entry_valid;
   hd_dlv_t dlv_entry;
 
-  always_comb begin
-    dlv_entry = dlv_q;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dlv_entry_valid <= 1'b0;
+    end else begin
+      dlv_entry_valid <= dlv_q_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    dlv_entry <= dlv_q;
     if (dlv_q.kind == DLV_SKIP) begin
-      dlv_entry.seq = dlv_q.seq + dlv_q.length;
+      dlv_entry.seq <= dlv_q.seq + dlv_q.length;
     end
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_dlv
-    assign dlv_push[lane] = dlv_q_valid && !lane_idle[lane] && lane_cell[lane] == dlv_q.cell_index;
+    assign dlv_push[lane] = dlv_entry_valid && !lane_idle[lane] &&
+        lane_cell[lane] == dlv_entry.cell_index;
 
     /* verilator lint_off PINCONNECTEMPTY */
     hd_fifo #(

@@ -567,14 +567,11 @@ module hd_tcp
     end
 
     // A SYN payload leaves unscanned: removed with the verdict as the
-    // frame's floor, or dropped with the frame
+    // frame's floor, or dropped with the frame. The lane keeps the old line
+    // of a dropped frame, so the line is not restored here.
     if (syn_data) begin
       if (syn_data_drop) begin
-        drop          = 1'b1;
-        fresh_isn     = 1'b0;
-        next_sender   = s1_sender;
-        next_receiver = s1_receiver;
-        next_state    = s1_line.state;
+        drop = 1'b1;
       end else begin
         strip = 1'b1;
         floor = syn_data_verdict;

@@ -3258,6 +3258,7 @@ module hd_engine_tb
     hd_record_t table_rec;
     hd_record_t other_rec;
     hd_snapshot_t rsp;
+    logic [63:0] old_time;
     // Cell 8: the ACK completes the half-open handshake, so the cell wins
     model_start(8, base_record(8));
     deliver(8, CTX_FRESH, model_rec[8]);
@@ -3286,6 +3287,15 @@ module hd_engine_tb
       errors++;
     end
     other_rec = established_record(8, 32'h4444, 32'h5555);
+    // The old flow's byte counts and last time: 1,000 bytes one way, and
+    // three wraps, 77 bytes and a FIN the other
+    other_rec.state_line.dir0.next_seq = 32'h4444 + 1001;
+    other_rec.state_line.dir1.next_seq = 32'h5555 + 78;
+    other_rec.state_line.dir1.wrap = 12'd3;
+    other_rec.state_line.dir1.flags.fin_seen = 1'b1;
+    while (time_ns < 64'd20000) @(posedge clk);
+    old_time = time_ns - 64'd5000;
+    other_rec.state_line.last_time = line_stamp(old_time);
     deliver(8, CTX_REREAD_FOUND, other_rec, 1, 1234);
     deliver(10, CTX_REREAD_FOUND, table_rec, 1, 4321);
     wait_quiet();
@@ -3323,6 +3333,15 @@ module hd_engine_tb
             body.dir1.packets != 32'(other_rec.state_line.dir1.packets)) begin
           $display("ERROR: ", "reuse record flags %h/%h packets %0d/%0d, expected the old flow's",
                    body.dir0.tcp_flags, body.dir1.tcp_flags, body.dir0.packets, body.dir1.packets);
+          errors++;
+        end
+        if (body.dir0.bytes != 64'd1000 || body.dir1.bytes != (64'd3 << 32) + 64'd76 ||
+            body.last_time != {old_time[63:10], 10'h3FF} || body.last_time > events[i].hdr.time_ns)
+        begin
+          $display("ERROR: ",
+                   "reuse record bytes %0d/%0d last time %0d at %0d, expected 1000/%0d and %0d",
+                   body.dir0.bytes, body.dir1.bytes, body.last_time, events[i].hdr.time_ns,
+                   (64'd3 << 32) + 64'd76, {old_time[63:10], 10'h3FF});
           errors++;
         end
       end
