@@ -175,6 +175,8 @@ module hd_engine
   logic             [ LANES-1:0]                     tcp_dir;
   hd_tcp_hdr_t      [ LANES-1:0]                     tcp_header;
   logic             [ LANES-1:0][         LEN_W-1:0] tcp_payload_len;
+  logic             [ LANES-1:0][         SEQ_W-1:0] tcp_data_seq;
+  logic             [ LANES-1:0][         SEQ_W-1:0] tcp_data_end;
   logic             [ LANES-1:0][        TIME_W-1:0] tcp_timestamp;
 
   logic             [ LANES-1:0]                     scan_start;
@@ -506,6 +508,8 @@ module hd_engine
       .in_dir            (tcp_dir[tcp_pick]),
       .in_tcp            (tcp_header[tcp_pick]),
       .in_payload_len    (tcp_payload_len[tcp_pick]),
+      .in_data_seq       (tcp_data_seq[tcp_pick]),
+      .in_data_end       (tcp_data_end[tcp_pick]),
       .in_timestamp      (tcp_timestamp[tcp_pick]),
       .out_valid         (tcp_out_valid),
       .out_lane          (tcp_out_lane),
@@ -654,6 +658,8 @@ module hd_engine
         .tcp_dir            (tcp_dir[lane]),
         .tcp_header         (tcp_header[lane]),
         .tcp_payload_len    (tcp_payload_len[lane]),
+        .tcp_data_seq       (tcp_data_seq[lane]),
+        .tcp_data_end       (tcp_data_end[lane]),
         .tcp_timestamp      (tcp_timestamp[lane]),
         .tcp_done           (tcp_done[lane]),
         .tcp_out_line       (tcp_out_line),

@@ -78,6 +78,8 @@ module hd_engine_lane
     output logic                        tcp_dir,
     output hd_tcp_hdr_t                 tcp_header,
     output logic           [ LEN_W-1:0] tcp_payload_len,
+    output logic           [ SEQ_W-1:0] tcp_data_seq,
+    output logic           [ SEQ_W-1:0] tcp_data_end,
     output logic           [TIME_W-1:0] tcp_timestamp,
 
     // Sequencer result
@@ -243,6 +245,9 @@ module hd_engine_lane
   logic           [   LEN_W-1:0] desc_payload_len;
   logic           [   LEN_W-1:0] desc_frame_len;
   logic           [  TIME_W-1:0] desc_timestamp;
+  // First payload sequence number and end, summed as the descriptor is taken
+  logic           [   SEQ_W-1:0] desc_data_seq;
+  logic           [   SEQ_W-1:0] desc_data_end;
 
   // Sequencer result kept for the scan and the completion
   hd_state_line_t                job_line;
@@ -1013,8 +1018,10 @@ module hd_engine_lane
   // ---------------------------------------------------------------------------
 
   logic deliver_take;
+  logic desc_rsp_syn;
 
   assign deliver_take = (state == LANE_DELIVER) && dlv_valid && !event_valid;
+  assign desc_rsp_syn = desc_rsp.is_tcp && desc_rsp.tcp.flags[TCP_SYN] && !delivering;
 
   always_ff @(posedge clk) begin
     if (state == LANE_IDLE && disp_valid) begin
@@ -1034,6 +1041,8 @@ module hd_engine_lane
       desc_payload_len    <= desc_rsp.payload_len;
       desc_frame_len      <= desc_rsp.frame_len;
       desc_timestamp      <= desc_rsp.timestamp;
+      desc_data_seq       <= desc_rsp.tcp.seq + SEQ_W'(desc_rsp_syn);
+      desc_data_end       <= desc_rsp.tcp.seq + SEQ_W'(desc_rsp_syn) + SEQ_W'(desc_rsp.payload_len);
     end
 
     // A skipped range goes to the sequencer as a segment at the range's end,
@@ -1048,6 +1057,8 @@ module hd_engine_lane
       desc_tcp.seq     <= dlv.seq;
       desc_payload_len <= (dlv.kind == DLV_SKIP) ? '0 : LEN_W'(dlv.length);
       desc_timestamp   <= now;
+      desc_data_seq    <= dlv.seq;
+      desc_data_end    <= dlv.seq + ((dlv.kind == DLV_SKIP) ? '0 : SEQ_W'(LEN_W'(dlv.length)));
     end
 
     // A context saved under another automaton image restarts at the root
@@ -1372,6 +1383,8 @@ module hd_engine_lane
   assign tcp_dir = desc_dir;
   assign tcp_header = desc_tcp;
   assign tcp_payload_len = desc_payload_len;
+  assign tcp_data_seq = desc_data_seq;
+  assign tcp_data_end = desc_data_end;
   assign tcp_timestamp = desc_timestamp;
 
   assign scan_start = state == LANE_SCAN_START;

@@ -36,6 +36,9 @@ module hd_tcp
     input hd_tcp_hdr_t                 in_tcp,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic           [ LEN_W-1:0] in_payload_len,
+    // The first payload sequence number and the end, summed by the lane
+    input logic           [ SEQ_W-1:0] in_data_seq,
+    input logic           [ SEQ_W-1:0] in_data_end,
     input logic           [TIME_W-1:0] in_timestamp,
 
     // Result
@@ -125,8 +128,8 @@ module hd_tcp
       s0_flags <= in_is_tcp ? in_tcp.flags : '0;
       s0_seq <= in_tcp.seq;
       s0_ack <= in_tcp.ack;
-      s0_data_seq <= in_tcp.seq + SEQ_W'(in_syn);
-      s0_data_end <= in_tcp.seq + SEQ_W'(in_syn) + SEQ_W'(in_payload_len);
+      s0_data_seq <= in_data_seq;
+      s0_data_end <= in_data_end;
       s0_window        <= !in_syn ? in_tcp.window :
           (in_tcp.window >> in_syn_scale) + 16'((in_tcp.window & in_syn_mask) != '0);
       s0_wscale_valid <= in_tcp.wscale_valid;
