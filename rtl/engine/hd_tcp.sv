@@ -151,41 +151,43 @@ module hd_tcp
   assign receiver = s0_dir ? s0_line.dir0 : s0_line.dir1;
   assign length32 = SEQ_W'(s0_payload_len);
 
-  logic                        s1_valid;
-  logic                        s1_lane;
-  logic                        s1_readback;
-  logic                        s1_skip;
-  hd_state_line_t              s1_line;
-  hd_dir_state_t               s1_sender;
-  hd_dir_state_t               s1_receiver;
-  logic                        s1_is_tcp;
-  logic                        s1_dir;
-  logic           [       7:0] s1_flags;
-  logic           [ SEQ_W-1:0] s1_seq;
-  logic           [ SEQ_W-1:0] s1_ack;
-  logic                        s1_wscale_valid;
-  logic           [       3:0] s1_wscale;
-  logic           [ LEN_W-1:0] s1_length;
-  logic           [TIME_W-1:0] s1_timestamp;
-  logic           [ SEQ_W-1:0] s1_data_seq;
-  logic           [ SEQ_W-1:0] s1_data_end;
-  logic           [ SEQ_W-1:0] s1_start_diff;
-  logic           [ SEQ_W-1:0] s1_end_diff;
-  logic           [ SEQ_W-1:0] s1_end_diff_fin;
-  logic           [ SEQ_W-1:0] s1_window_diff;
-  logic           [      15:0] s1_window;
-  logic           [ SEQ_W-1:0] s1_start_ack_diff;
-  logic           [ SEQ_W-1:0] s1_ack_scan_diff;
-  logic           [ SEQ_W-1:0] s1_ack_point_diff;
-  logic                        s1_keepalive;
-  logic           [ SEQ_W-1:0] s1_ack_minus_one;
-  logic           [ SEQ_W-1:0] s1_udp_end;
-  logic           [ SEQ_W-1:0] s1_old_offset;
-  logic                        s1_handshake_ack;
-  logic                        s1_handshake_seq;
-  logic           [ SEQ_W-1:0] s1_synack_diff;
-  logic                        s1_acks_receiver;
-  logic           [      31:0] s1_packets;
+  logic                            s1_valid;
+  logic                            s1_lane;
+  logic                            s1_readback;
+  logic                            s1_skip;
+  hd_state_line_t                  s1_line;
+  hd_dir_state_t                   s1_sender;
+  hd_dir_state_t                   s1_receiver;
+  logic                            s1_is_tcp;
+  logic                            s1_dir;
+  logic           [           7:0] s1_flags;
+  logic           [     SEQ_W-1:0] s1_seq;
+  logic           [     SEQ_W-1:0] s1_ack;
+  logic                            s1_wscale_valid;
+  logic           [           3:0] s1_wscale;
+  logic           [     LEN_W-1:0] s1_length;
+  logic           [    TIME_W-1:0] s1_timestamp;
+  logic           [     SEQ_W-1:0] s1_data_seq;
+  logic           [     SEQ_W-1:0] s1_data_end;
+  logic           [     SEQ_W-1:0] s1_start_diff;
+  logic           [     SEQ_W-1:0] s1_end_diff;
+  logic           [     SEQ_W-1:0] s1_end_diff_fin;
+  logic           [     SEQ_W-1:0] s1_window_diff;
+  logic           [          15:0] s1_window;
+  logic           [     SEQ_W-1:0] s1_start_ack_diff;
+  logic           [     SEQ_W-1:0] s1_ack_scan_diff;
+  logic           [     SEQ_W-1:0] s1_ack_point_diff;
+  logic                            s1_keepalive;
+  logic           [     SEQ_W-1:0] s1_ack_minus_one;
+  logic           [     SEQ_W-1:0] s1_udp_end;
+  logic           [     SEQ_W-1:0] s1_old_offset;
+  logic                            s1_handshake_ack;
+  logic                            s1_handshake_seq;
+  logic           [     SEQ_W-1:0] s1_synack_diff;
+  logic           [RET_DIST_W-1:0] s1_fin_distance;
+  logic           [RET_DIST_W-1:0] s1_ack_distance;
+  logic                            s1_acks_receiver;
+  logic           [          31:0] s1_packets;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -230,6 +232,8 @@ module hd_tcp
       s1_handshake_ack <= (s0_ack - receiver.isn) == ONE;
       s1_handshake_seq <= (s0_seq - sender.isn) == ONE;
       s1_synack_diff <= s0_ack + ~receiver.isn;
+      s1_fin_distance <= sender.ack_distance + 1'b1;
+      s1_ack_distance <= RET_DIST_W'(receiver.next_seq - s0_ack);
       s1_acks_receiver <= s0_ack == receiver.next_seq;
       s1_packets <= sender.packets + 32'd1;
     end
@@ -373,7 +377,7 @@ module hd_tcp
       if (flag_fin && !s1_sender.flags.fin_seen && !end_below && !start_above) begin
         next_sender.flags.fin_seen = 1'b1;
         next_sender.next_seq       = s1_data_end + ONE;
-        next_sender.ack_distance   = s1_sender.ack_distance + 1'b1;
+        next_sender.ack_distance   = s1_fin_distance;
         moved                      = 1'b1;
         advance                    = s1_end_diff_fin;
       end
@@ -526,7 +530,7 @@ module hd_tcp
       if (flag_fin && !strip && !s1_sender.flags.fin_seen && !end_below && !start_above) begin
         next_sender.flags.fin_seen = 1'b1;
         next_sender.next_seq       = s1_data_end + ONE;
-        next_sender.ack_distance   = s1_sender.ack_distance + 1'b1;
+        next_sender.ack_distance   = s1_fin_distance;
         in_order                   = 1'b1;
         moved                      = 1'b1;
         advance                    = s1_end_diff_fin;
@@ -538,7 +542,7 @@ module hd_tcp
         if (s1_receiver.flags.isn_valid && !s1_ack_point_diff[SEQ_W-1] &&
             s1_ack_point_diff != '0) begin
           ack_move                   = 1'b1;
-          next_receiver.ack_distance = RET_DIST_W'(-s1_ack_scan_diff);
+          next_receiver.ack_distance = s1_ack_distance;
         end
         if (s1_receiver.flags.fin_seen && s1_acks_receiver) begin
           next_receiver.flags.fin_acked = 1'b1;
