@@ -505,7 +505,12 @@ expect, or from the specification as it stands.
        scanned without a retained copy, so a resend of them is stripped. A
        SYN-ACK is checked against the initiator's ISN plus one only in
        SYN_SENT and SYN_RCVD, and a repeated SYN-ACK in a later state
-       has its payload removed like any SYN. The window check of a
+       has its payload removed like any SYN. The window of a SYN is not
+       kept for the responder's direction, so with WINDOW_CHECK set the
+       responder's data ahead of the initiator's first acknowledgement is
+       dropped as out of window. This was seen while writing
+       ``engine_early_drop`` and is not changed, because the state line
+       that the reference model expects has no window there. The window check of a
        direction starts only once the other direction's ISN is known. With
        WINDOW_CHECK set, an RST outside the window is dropped and counted as
        out of window, like any segment. Stream offsets wrap after 2^44 bytes
