@@ -396,6 +396,7 @@ module hd_engine_lane
   logic          [RET_WINDOW_W-1:0] window_pages;
   logic          [PAGE_INDEX_W-1:0] slide_pages;
   logic          [       SEQ_W-1:0] slide_from;
+  logic          [       SEQ_W-1:0] slide_point;
   logic          [       SEQ_W-1:0] slide_target;
 
   // Only the span fields of the direction are read
@@ -570,41 +571,28 @@ module hd_engine_lane
   );
 
   // The byte counts and last time of a reuse record take a cycle of their
-  // own: the stream offsets are registered off the record RAM, and the FIN
-  // and the time base are applied to the record a cycle later.
-  logic         [            1:0][WRAP_W+SEQ_W-1:0] reuse_offset;
-  logic         [            1:0]                   reuse_fin;
-  logic         [            1:0]                   reuse_none;
-  logic         [LAST_TIME_W-1:0]                   reuse_last;
-  hd_end_body_t                                     reuse_body_done;
+  // own: the old directions are registered off the record RAM, and their
+  // stream offsets and the time base are applied to the record a cycle later.
+  // Only the fields of the byte counts are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  hd_dir_state_t [            1:0] reuse_dir;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [LAST_TIME_W-1:0] reuse_last;
+  hd_end_body_t                    reuse_body_done;
 
   always_ff @(posedge clk) begin
     if (state == LANE_REUSE && record_read_valid) begin
-      reuse_offset[0] <= {
-        record_read_data.state_line.dir0.wrap,
-        record_read_data.state_line.dir0.next_seq + ~record_read_data.state_line.dir0.isn
-      };
-      reuse_offset[1] <= {
-        record_read_data.state_line.dir1.wrap,
-        record_read_data.state_line.dir1.next_seq + ~record_read_data.state_line.dir1.isn
-      };
-      reuse_fin[0] <= record_read_data.state_line.dir0.flags.fin_seen;
-      reuse_fin[1] <= record_read_data.state_line.dir1.flags.fin_seen;
-      reuse_none[0] <= !record_read_data.state_line.dir0.flags.isn_valid &&
-          record_read_data.state_line.dir0.isn != '1;
-      reuse_none[1] <= !record_read_data.state_line.dir1.flags.isn_valid &&
-          record_read_data.state_line.dir1.isn != '1;
-      reuse_last <= record_read_data.state_line.last_time;
+      reuse_dir[0] <= record_read_data.state_line.dir0;
+      reuse_dir[1] <= record_read_data.state_line.dir1;
+      reuse_last   <= record_read_data.state_line.last_time;
     end
   end
 
   always_comb begin
-    reuse_body_done = hd_end_body_t'(event_rec.body);
-    reuse_body_done.dir0.bytes = reuse_none[0] ? '0 :
-        64'(reuse_offset[0] - (WRAP_W + SEQ_W)'(reuse_fin[0]));
-    reuse_body_done.dir1.bytes = reuse_none[1] ? '0 :
-        64'(reuse_offset[1] - (WRAP_W + SEQ_W)'(reuse_fin[1]));
-    reuse_body_done.last_time = line_time(reuse_last, event_rec.hdr.time_ns);
+    reuse_body_done            = hd_end_body_t'(event_rec.body);
+    reuse_body_done.dir0.bytes = 64'(dir_bytes(reuse_dir[0]));
+    reuse_body_done.dir1.bytes = 64'(dir_bytes(reuse_dir[1]));
+    reuse_body_done.last_time  = line_time(reuse_last, event_rec.hdr.time_ns);
   end
 
   // ---------------------------------------------------------------------------
@@ -1057,8 +1045,9 @@ module hd_engine_lane
       desc_tcp.seq     <= dlv.seq;
       desc_payload_len <= (dlv.kind == DLV_SKIP) ? '0 : LEN_W'(dlv.length);
       desc_timestamp   <= now;
+      // A read-back frame takes both from its descriptor next
       desc_data_seq    <= dlv.seq;
-      desc_data_end    <= dlv.seq + ((dlv.kind == DLV_SKIP) ? '0 : SEQ_W'(LEN_W'(dlv.length)));
+      desc_data_end    <= dlv.seq;
     end
 
     // A context saved under another automaton image restarts at the root
@@ -1264,6 +1253,7 @@ module hd_engine_lane
     // sequence for its acknowledgement
     append_page <= append_end[SEQ_W-1:RET_PAGE_SHIFT];
     slide_from <= sender_pre.next_seq - SEQ_W'(sender_distance);
+    slide_point <= sender_pre.next_seq;
     undo_point <= sender_pre.next_seq + SEQ_W'(job_length);
     ack_target  <= receiver_pre.next_seq - ((receiver_work.flags.fin_seen &&
         receiver_work.ack_distance == '0) ? SEQ_W'(1) : SEQ_W'(receiver_work.ack_distance));
@@ -1274,8 +1264,7 @@ module hd_engine_lane
     end
 
     if (state == LANE_SLIDE_POINT) begin
-      slide_ack <= seq_diff(slide_target, sender_pre.next_seq) > 0 ? sender_pre.next_seq :
-          slide_target;
+      slide_ack <= seq_diff(slide_target, slide_point) > 0 ? slide_point : slide_target;
     end
 
     if (state == LANE_SCAN_WAIT && scan_done) begin
