@@ -87,6 +87,10 @@ module hd_tcp
   hd_state_line_t                         s0_line;
   logic                                   s0_is_tcp;
   logic                                   s0_dir;
+  // The sender's and receiver's states, chosen here so that no select of the
+  // direction stands ahead of the adds of stage 1
+  hd_dir_state_t                          s0_sender;
+  hd_dir_state_t                          s0_receiver;
   logic           [       7:0]            s0_flags;
   logic           [ SEQ_W-1:0]            s0_seq;
   logic           [ SEQ_W-1:0]            s0_ack;
@@ -127,6 +131,8 @@ module hd_tcp
       s0_line <= in_line;
       s0_is_tcp <= in_is_tcp;
       s0_dir <= in_dir;
+      s0_sender <= in_dir ? in_line.dir1 : in_line.dir0;
+      s0_receiver <= in_dir ? in_line.dir0 : in_line.dir1;
       s0_flags <= in_is_tcp ? in_tcp.flags : '0;
       s0_seq <= in_tcp.seq;
       s0_ack <= in_tcp.ack;
@@ -151,8 +157,8 @@ module hd_tcp
   hd_dir_state_t             receiver;
   logic          [SEQ_W-1:0] length32;
 
-  assign sender   = s0_dir ? s0_line.dir1 : s0_line.dir0;
-  assign receiver = s0_dir ? s0_line.dir0 : s0_line.dir1;
+  assign sender   = s0_sender;
+  assign receiver = s0_receiver;
   assign length32 = SEQ_W'(s0_payload_len);
 
   logic                            s1_valid;
