@@ -80,29 +80,29 @@ module hd_tcp
 
   // The lane choice and its operand mux get this cycle, with the sums that
   // need no flow state, so each add of stage 1 starts from flops
-  logic                                   s0_valid;
-  logic                                   s0_lane;
-  logic                                   s0_readback;
-  logic                                   s0_skip;
-  hd_state_line_t                         s0_line;
-  logic                                   s0_is_tcp;
-  logic                                   s0_dir;
+  logic                        s0_valid;
+  logic                        s0_lane;
+  logic                        s0_readback;
+  logic                        s0_skip;
+  hd_state_line_t              s0_line;
+  logic                        s0_is_tcp;
+  logic                        s0_dir;
   // The sender's and receiver's states, chosen here so that no select of the
   // direction stands ahead of the adds of stage 1
-  hd_dir_state_t                          s0_sender;
-  hd_dir_state_t                          s0_receiver;
-  logic           [       7:0]            s0_flags;
-  logic           [ SEQ_W-1:0]            s0_seq;
-  logic           [ SEQ_W-1:0]            s0_ack;
-  logic           [ SEQ_W-1:0]            s0_data_seq;
-  logic           [ SEQ_W-1:0]            s0_data_end;
-  logic           [      15:0]            s0_window;
-  logic                                   s0_wscale_valid;
-  logic           [       3:0]            s0_wscale;
-  logic           [ LEN_W-1:0]            s0_payload_len;
-  logic           [TIME_W-1:0]            s0_timestamp;
-  // Each direction's window shifted by the other direction's scale
-  logic           [       1:0][SEQ_W-1:0] s0_scaled_window;
+  hd_dir_state_t               s0_sender;
+  hd_dir_state_t               s0_receiver;
+  logic           [       7:0] s0_flags;
+  logic           [ SEQ_W-1:0] s0_seq;
+  logic           [ SEQ_W-1:0] s0_ack;
+  logic           [ SEQ_W-1:0] s0_data_seq;
+  logic           [ SEQ_W-1:0] s0_data_end;
+  logic           [      15:0] s0_window;
+  logic                        s0_wscale_valid;
+  logic           [       3:0] s0_wscale;
+  logic           [ LEN_W-1:0] s0_payload_len;
+  logic           [TIME_W-1:0] s0_timestamp;
+  // The sender's window shifted by the receiver's scale
+  logic           [ SEQ_W-1:0] s0_scaled_window;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -144,8 +144,8 @@ module hd_tcp
       s0_wscale <= in_tcp.wscale;
       s0_payload_len <= in_payload_len;
       s0_timestamp <= in_timestamp;
-      s0_scaled_window[0] <= SEQ_W'(in_line.dir0.window) << in_line.dir1.wscale;
-      s0_scaled_window[1] <= SEQ_W'(in_line.dir1.window) << in_line.dir0.wscale;
+      s0_scaled_window <= in_dir ? SEQ_W'(in_line.dir1.window) << in_line.dir0.wscale :
+          SEQ_W'(in_line.dir0.window) << in_line.dir1.wscale;
     end
   end
 
@@ -230,7 +230,7 @@ module hd_tcp
       s1_end_diff <= s0_data_end - sender.next_seq;
       s1_end_diff_fin <= s0_data_end + ONE - sender.next_seq;
       s1_window_diff <= s0_data_end - sender.next_seq + SEQ_W'(sender.ack_distance) -
-          s0_scaled_window[s0_dir];
+          s0_scaled_window;
       s1_window <= s0_window;
       s1_start_ack_diff <= s0_data_seq - sender.next_seq + SEQ_W'(sender.ack_distance);
       s1_ack_scan_diff <= s0_ack - receiver.next_seq;
