@@ -270,14 +270,25 @@ measured. None has been rewritten or waived.
        different adders on the same sums. With ``engine_index``
        tied to a constant as in ``hd_top`` (``make synth TOP=hd_engine_tied
        FLIST='rtl/common/common.f rtl/common/prims.f rtl/engine/engine.f
-       syn/engine_tied.f'``), ``hd_engine`` misses by 199.8 ps before repair
-       at 264 endpoints and meets the clock by 14 ps in synthesis's estimate.
-       Its worst paths run from ``dlv_q`` of ``hd_engine_store`` through a
-       chain of full adders into the storage of the delivery queues
-       (199.8 ps, 224 endpoints), in both lanes from the record RAM's read
-       data through a chain of full adders into ``event_rec`` (100.6 ps), and
-       in ``hd_tcp`` into ``s2_sender`` (77.9 ps) and ``s0_data_end``
-       (65.5 ps).
+       syn/engine_tied.f'``), ``hd_engine`` missed by 199.8 ps before repair
+       at 264 endpoints, from ``dlv_q`` of ``hd_engine_store`` through the
+       adder of a skipped range into the delivery queues, from the record
+       RAM's read data through the byte counts into ``event_rec`` (100.6 ps),
+       and in ``hd_tcp`` (77.9 ps). The skip sum, the reuse record's byte
+       counts and last time and the sequencer's window shift now have stages
+       of their own, and the lane sums a segment's payload start and end as
+       its descriptor is taken. The first run after these changes (137,679
+       cells, 31,000 registers) missed by 726.3 ps before repair and met the
+       clock by 29 ps in synthesis's estimate. Its worst path runs from the
+       ``dlv_in`` input through the record RAM's write select into its
+       address pins (92 endpoints), where two unbuffered nets of fan-out 24
+       take 1.5 ns, and the same select misses by 144.6 ps into the RAM's
+       write data. The next paths ran from ``s0_dir`` of ``hd_tcp`` through
+       the direction select into the adds of stage 1 (160.4 ps), which
+       ``hd_tcp`` now takes from registers. Synthesized alone, ``hd_tcp``
+       meets the clock with 35.8 ps, ``hd_engine_store`` with 117.1 ps and
+       ``hd_engine_lane`` with 11.9 ps before repair, from input ports that
+       carry a fifth of the period as input delay.
        ``hd_bind`` misses by 154.9 ps before repair, from the ``cfg`` input
        through the adder of the table line base into ``u_wb.entry``, and
        meets the clock by 107 ps in the estimate. ``hd_pbuf`` misses by
