@@ -275,20 +275,25 @@ measured. None has been rewritten or waived.
        adder of a skipped range into the delivery queues, from the record
        RAM's read data through the byte counts into ``event_rec`` (100.6 ps),
        and in ``hd_tcp`` (77.9 ps). The skip sum, the reuse record's byte
-       counts and last time and the sequencer's window shift now have stages
-       of their own, and the lane sums a segment's payload start and end as
-       its descriptor is taken. The first run after these changes (137,679
-       cells, 31,000 registers) missed by 726.3 ps before repair and met the
-       clock by 29 ps in synthesis's estimate. Its worst path runs from the
-       ``dlv_in`` input through the record RAM's write select into its
-       address pins (92 endpoints), where two unbuffered nets of fan-out 24
-       take 1.5 ns, and the same select misses by 144.6 ps into the RAM's
-       write data. The next paths ran from ``s0_dir`` of ``hd_tcp`` through
-       the direction select into the adds of stage 1 (160.4 ps), which
-       ``hd_tcp`` now takes from registers. Synthesized alone, ``hd_tcp``
-       meets the clock with 35.8 ps, ``hd_engine_store`` with 117.1 ps and
-       ``hd_engine_lane`` with 11.9 ps before repair, from input ports that
-       carry a fifth of the period as input delay.
+       counts and last time, and the sequencer's direction select and window
+       shift now have stages of their own, and the lane sums a segment's
+       payload start and end as its descriptor is taken. With these changes
+       ``hd_engine`` misses by 130.2 ps before repair at 79 endpoints and
+       meets the clock by 110 ps in synthesis's estimate (138,323 cells,
+       31,165 registers). The first run with the skip, reuse and window
+       stages, before the direction select moved, missed by 726.3 ps, from
+       the ``dlv_in`` input through the record RAM's write select into its
+       address pins, where two unbuffered nets of fan-out 24 took 1.5 ns,
+       and through ``s0_dir`` of ``hd_tcp`` into the adds of stage 1
+       (160.4 ps). The paths left run in both lanes from
+       ``desc_dir`` through the selection of the sender's line into the
+       free-running operands ``append_page``, ``slide_from`` and
+       ``ack_target`` (130.2 ps), from ``reuse_dir`` into ``event_rec``
+       (78.8 ps), from ``slide_point`` and ``slide_from`` into ``slide_ack``
+       (66.5 ps), and in ``hd_tcp`` into ``s1_ack_point_diff`` (5.7 ps). The
+       free-running operands are used several cycles after their inputs
+       settle, so a register on the selected line would take them off the
+       path.
        ``hd_bind`` misses by 154.9 ps before repair, from the ``cfg`` input
        through the adder of the table line base into ``u_wb.entry``, and
        meets the clock by 107 ps in the estimate. ``hd_pbuf`` misses by
