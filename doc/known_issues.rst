@@ -38,15 +38,6 @@ RTL does not contain yet are listed below.
        the records in HBM after a reset. Software must clear the table, so
        every flow is forgotten, and established TCP flows are untracked
        (POLICY.UNTRACKED_VERDICT) until they end.
-   * - Retained copy of SYN payloads
-     - The payload of a SYN is scanned and not retained. Retaining it needs
-       the half-open table to keep each direction's retainer, scan page and
-       acknowledgement distance, and its replacement and sweep to free them.
-       Neither is built, so a retainer taken for a SYN would be lost when its
-       context is written to the half-open table. A resend of the payload as
-       data lies below the acknowledgement point and is stripped, so a client
-       whose SYN payload the server did not take can't get those bytes
-       through, and its connection stalls (``engine_ret_syn``).
 
 3 Listed weaknesses
 ===================
@@ -68,12 +59,6 @@ parts named in their rows are built or a fix is found.
        can't free only the pages an append added. Later retransmissions of
        that span's bytes are stripped, and the reference model, which takes
        the append back exactly, expects them compared.
-   * - SYN-ACK of a SYN payload
-     - A SYN-ACK that acknowledges the SYN's payload (an acknowledgement above
-       the initiator's ISN plus one) does not match the handshake rule of
-       ``hd_tcp``, so the responder's ISN is not taken and its data is
-       forwarded unscanned, as for a direction whose handshake was not seen.
-       This was found by reading the RTL, and no test covers it.
    * - Held-frame comparison order
      - Held frames are compared only with their neighbour in a run. After a
        frame is dropped ahead of the one it differs from, the next frame is
@@ -133,7 +118,8 @@ parts named in their rows are built or a fix is found.
      - A half-open entry does not hold the load number, so a context taken
        from the half-open table comes back with number 0. It restarts at the
        root unless the current number is also 0, which only matters for a
-       state reached by scanning data carried on a SYN. The wheel's sweep
+       state reached by scanning in-order data before the handshake
+       completed. The wheel's sweep
        visits records in HBM only, so the load floor does not cover the
        half-open table.
    * - RST away from the scan point
@@ -297,14 +283,30 @@ measured. None has been rewritten or waived.
        different adders on the same sums. With ``engine_index``
        tied to a constant as in ``hd_top`` (``make synth TOP=hd_engine_tied
        FLIST='rtl/common/common.f rtl/common/prims.f rtl/engine/engine.f
-       syn/engine_tied.f'``), ``hd_engine`` misses by 199.8 ps before repair
-       at 264 endpoints and meets the clock by 14 ps in synthesis's estimate.
-       Its worst paths run from ``dlv_q`` of ``hd_engine_store`` through a
-       chain of full adders into the storage of the delivery queues
-       (199.8 ps, 224 endpoints), in both lanes from the record RAM's read
-       data through a chain of full adders into ``event_rec`` (100.6 ps), and
-       in ``hd_tcp`` into ``s2_sender`` (77.9 ps) and ``s0_data_end``
-       (65.5 ps).
+       syn/engine_tied.f'``), ``hd_engine`` missed by 199.8 ps before repair
+       at 264 endpoints, from ``dlv_q`` of ``hd_engine_store`` through the
+       adder of a skipped range into the delivery queues, from the record
+       RAM's read data through the byte counts into ``event_rec`` (100.6 ps),
+       and in ``hd_tcp`` (77.9 ps). The skip sum, the reuse record's byte
+       counts and last time, and the sequencer's direction select and window
+       shift now have stages of their own, and the lane sums a segment's
+       payload start and end as its descriptor is taken. With these changes
+       ``hd_engine`` misses by 130.2 ps before repair at 79 endpoints and
+       meets the clock by 110 ps in synthesis's estimate (138,323 cells,
+       31,165 registers). The first run with the skip, reuse and window
+       stages, before the direction select moved, missed by 726.3 ps, from
+       the ``dlv_in`` input through the record RAM's write select into its
+       address pins, where two unbuffered nets of fan-out 24 took 1.5 ns,
+       and through ``s0_dir`` of ``hd_tcp`` into the adds of stage 1
+       (160.4 ps). The paths left run in both lanes from
+       ``desc_dir`` through the selection of the sender's line into the
+       free-running operands ``append_page``, ``slide_from`` and
+       ``ack_target`` (130.2 ps), from ``reuse_dir`` into ``event_rec``
+       (78.8 ps), from ``slide_point`` and ``slide_from`` into ``slide_ack``
+       (66.5 ps), and in ``hd_tcp`` into ``s1_ack_point_diff`` (5.7 ps). The
+       free-running operands are used several cycles after their inputs
+       settle, so a register on the selected line would take them off the
+       path.
        ``hd_bind`` misses by 154.9 ps before repair, from the ``cfg`` input
        through the adder of the table line base into ``u_wb.entry``, and
        meets the clock by 107 ps in the estimate. ``hd_pbuf`` misses by
@@ -522,7 +524,17 @@ expect, or from the specification as it stands.
        table.
    * - Sequencer choices
      - Data from a direction whose
-       handshake was not seen is forwarded unscanned. The window check of a
+       handshake was not seen is forwarded unscanned. The in-order bytes of a
+       segment after which the flow is still in a handshake state are
+       scanned without a retained copy, so a resend of them is stripped. A
+       SYN-ACK is checked against the initiator's ISN plus one only in
+       SYN_SENT and SYN_RCVD, and a repeated SYN-ACK in a later state
+       has its payload removed like any SYN. The window of a SYN is not
+       kept for the responder's direction, so with WINDOW_CHECK set the
+       responder's data ahead of the initiator's first acknowledgement is
+       dropped as out of window. This was seen while writing
+       ``engine_early_drop`` and is not changed, because the state line
+       that the reference model expects has no window there. The window check of a
        direction starts only once the other direction's ISN is known. With
        WINDOW_CHECK set, an RST outside the window is dropped and counted as
        out of window, like any segment. Stream offsets wrap after 2^44 bytes

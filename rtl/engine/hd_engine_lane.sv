@@ -78,6 +78,8 @@ module hd_engine_lane
     output logic                        tcp_dir,
     output hd_tcp_hdr_t                 tcp_header,
     output logic           [ LEN_W-1:0] tcp_payload_len,
+    output logic           [ SEQ_W-1:0] tcp_data_seq,
+    output logic           [ SEQ_W-1:0] tcp_data_end,
     output logic           [TIME_W-1:0] tcp_timestamp,
 
     // Sequencer result
@@ -89,7 +91,9 @@ module hd_engine_lane
     input logic           [     63:0] tcp_base_offset,
     input hd_verdict_e                tcp_floor,
     input logic                       tcp_drop,
+    input logic                       tcp_window_drop,
     input logic                       tcp_syn_data,
+    input logic                       tcp_synack_drop,
     input logic                       tcp_hold,
     input logic                       tcp_in_order,
     input logic                       tcp_retransmit,
@@ -177,6 +181,7 @@ module hd_engine_lane
     LANE_RESOLVE,
     LANE_STASH,
     LANE_REUSE,
+    LANE_REUSE_EVENT,
     LANE_TCP_REQUEST,
     LANE_TCP_WAIT,
     LANE_HOLD_REQUEST,
@@ -240,6 +245,9 @@ module hd_engine_lane
   logic           [   LEN_W-1:0] desc_payload_len;
   logic           [   LEN_W-1:0] desc_frame_len;
   logic           [  TIME_W-1:0] desc_timestamp;
+  // First payload sequence number and end, summed as the descriptor is taken
+  logic           [   SEQ_W-1:0] desc_data_seq;
+  logic           [   SEQ_W-1:0] desc_data_end;
 
   // Sequencer result kept for the scan and the completion
   hd_state_line_t                job_line;
@@ -274,6 +282,7 @@ module hd_engine_lane
   logic                          unretained;
   logic                          slid;
   logic                          job_strip;
+  logic                          job_syn_data;
   logic           [   LEN_W-1:0] compare_length;
   logic           [   SEQ_W-1:0] slide_ack;
   logic                          release_dir;
@@ -387,6 +396,7 @@ module hd_engine_lane
   logic          [RET_WINDOW_W-1:0] window_pages;
   logic          [PAGE_INDEX_W-1:0] slide_pages;
   logic          [       SEQ_W-1:0] slide_from;
+  logic          [       SEQ_W-1:0] slide_point;
   logic          [       SEQ_W-1:0] slide_target;
 
   // Only the span fields of the direction are read
@@ -540,6 +550,7 @@ module hd_engine_lane
       LANE_FLOW_WAIT:     alert_code = ALERT_CONFLICT;
       LANE_READBACK_DROP: alert_code = ALERT_CONFLICT;
       LANE_RET_WAIT:      alert_code = ret_rsp.outcome == RET_ERROR ? ALERT_GAP : ALERT_CONFLICT;
+      LANE_TCP_WAIT:      alert_code = tcp_synack_drop ? ALERT_SYNACK_ACK : ALERT_SYN_DATA;
       default:            alert_code = ALERT_SYN_DATA;
     endcase
   end
@@ -558,6 +569,31 @@ module hd_engine_lane
       .alert_event(alert_event),
       .reuse_event(reuse_event)
   );
+
+  // The byte counts and last time of a reuse record take a cycle of their
+  // own: the old directions are registered off the record RAM, and their
+  // stream offsets and the time base are applied to the record a cycle later.
+  // Only the fields of the byte counts are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  hd_dir_state_t [            1:0] reuse_dir;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [LAST_TIME_W-1:0] reuse_last;
+  hd_end_body_t                    reuse_body_done;
+
+  always_ff @(posedge clk) begin
+    if (state == LANE_REUSE && record_read_valid) begin
+      reuse_dir[0] <= record_read_data.state_line.dir0;
+      reuse_dir[1] <= record_read_data.state_line.dir1;
+      reuse_last   <= record_read_data.state_line.last_time;
+    end
+  end
+
+  always_comb begin
+    reuse_body_done            = hd_end_body_t'(event_rec.body);
+    reuse_body_done.dir0.bytes = 64'(dir_bytes(reuse_dir[0]));
+    reuse_body_done.dir1.bytes = 64'(dir_bytes(reuse_dir[1]));
+    reuse_body_done.last_time  = line_time(reuse_last, event_rec.hdr.time_ns);
+  end
 
   // ---------------------------------------------------------------------------
   // Control
@@ -701,9 +737,13 @@ module hd_engine_lane
             record_requested <= 1'b1;
           end
           if (record_read_valid) begin
-            event_valid <= 1'b1;
-            state       <= LANE_TCP_REQUEST;
+            state <= LANE_REUSE_EVENT;
           end
+        end
+
+        LANE_REUSE_EVENT: begin
+          event_valid <= 1'b1;
+          state       <= LANE_TCP_REQUEST;
         end
 
         LANE_STASH: begin
@@ -727,7 +767,7 @@ module hd_engine_lane
             if (delivering) begin
               state <= LANE_RET_NEXT;
             end else begin
-              event_valid <= tcp_syn_data;
+              event_valid <= tcp_syn_data || tcp_synack_drop;
               if (tcp_drop) begin
                 state <= LANE_VERDICT;
               end else if (tcp_hold) begin
@@ -966,8 +1006,10 @@ module hd_engine_lane
   // ---------------------------------------------------------------------------
 
   logic deliver_take;
+  logic desc_rsp_syn;
 
   assign deliver_take = (state == LANE_DELIVER) && dlv_valid && !event_valid;
+  assign desc_rsp_syn = desc_rsp.is_tcp && desc_rsp.tcp.flags[TCP_SYN] && !delivering;
 
   always_ff @(posedge clk) begin
     if (state == LANE_IDLE && disp_valid) begin
@@ -987,6 +1029,8 @@ module hd_engine_lane
       desc_payload_len    <= desc_rsp.payload_len;
       desc_frame_len      <= desc_rsp.frame_len;
       desc_timestamp      <= desc_rsp.timestamp;
+      desc_data_seq       <= desc_rsp.tcp.seq + SEQ_W'(desc_rsp_syn);
+      desc_data_end       <= desc_rsp.tcp.seq + SEQ_W'(desc_rsp_syn) + SEQ_W'(desc_rsp.payload_len);
     end
 
     // A skipped range goes to the sequencer as a segment at the range's end,
@@ -1001,6 +1045,9 @@ module hd_engine_lane
       desc_tcp.seq     <= dlv.seq;
       desc_payload_len <= (dlv.kind == DLV_SKIP) ? '0 : LEN_W'(dlv.length);
       desc_timestamp   <= now;
+      // A read-back frame takes both from its descriptor next
+      desc_data_seq    <= dlv.seq;
+      desc_data_end    <= dlv.seq;
     end
 
     // A context saved under another automaton image restarts at the root
@@ -1030,7 +1077,9 @@ module hd_engine_lane
       event_rec <= alert_event;
     end else if (state == LANE_REUSE && record_read_valid) begin
       event_rec <= reuse_event;
-    end else if ((tcp_result && !delivering && tcp_syn_data) ||
+    end else if (state == LANE_REUSE_EVENT) begin
+      event_rec.body <= reuse_body_done;
+    end else if ((tcp_result && !delivering && (tcp_syn_data || tcp_synack_drop)) ||
                  (hold_result && hold_rsp.status == HOLD_UNCHECKED) ||
                  (flow_result && flow_op == SEGOP_ADVANCE && flow_rsp.status == SEGRSP_CONFLICT) ||
                  state == LANE_READBACK_DROP) begin
@@ -1048,6 +1097,7 @@ module hd_engine_lane
       job_drop <= tcp_drop;
       header_base_offset <= tcp_base_offset;
       job_strip <= tcp_strip && !delivering;
+      job_syn_data <= tcp_syn_data && !delivering;
       need_compare <= tcp_compare && !delivering && !tcp_drop;
       need_advance <= tcp_in_order && !delivering && !tcp_drop && tcp_out_line.holder_valid;
       need_empty <= tcp_empty && sender_pre.retainer != '0;
@@ -1203,6 +1253,7 @@ module hd_engine_lane
     // sequence for its acknowledgement
     append_page <= append_end[SEQ_W-1:RET_PAGE_SHIFT];
     slide_from <= sender_pre.next_seq - SEQ_W'(sender_distance);
+    slide_point <= sender_pre.next_seq;
     undo_point <= sender_pre.next_seq + SEQ_W'(job_length);
     ack_target  <= receiver_pre.next_seq - ((receiver_work.flags.fin_seen &&
         receiver_work.ack_distance == '0) ? SEQ_W'(1) : SEQ_W'(receiver_work.ack_distance));
@@ -1213,8 +1264,7 @@ module hd_engine_lane
     end
 
     if (state == LANE_SLIDE_POINT) begin
-      slide_ack <= seq_diff(slide_target, sender_pre.next_seq) > 0 ? sender_pre.next_seq :
-          slide_target;
+      slide_ack <= seq_diff(slide_target, slide_point) > 0 ? slide_point : slide_target;
     end
 
     if (state == LANE_SCAN_WAIT && scan_done) begin
@@ -1322,6 +1372,8 @@ module hd_engine_lane
   assign tcp_dir = desc_dir;
   assign tcp_header = desc_tcp;
   assign tcp_payload_len = desc_payload_len;
+  assign tcp_data_seq = desc_data_seq;
+  assign tcp_data_end = desc_data_end;
   assign tcp_timestamp = desc_timestamp;
 
   assign scan_start = state == LANE_SCAN_START;
@@ -1493,9 +1545,10 @@ module hd_engine_lane
     end
   end
 
-  assign stat_out_of_window = tcp_result && !delivering && tcp_drop && !tcp_ack_ahead;
+  assign stat_out_of_window = tcp_result && !delivering && tcp_window_drop;
   assign stat_ack_ahead = tcp_result && !delivering && tcp_ack_ahead;
-  assign stat_stripped = state == LANE_COMPLETE && cpl_ready && cpl.strip;
+  // A SYN payload is counted in SYN_DATA instead
+  assign stat_stripped = state == LANE_COMPLETE && cpl_ready && cpl.strip && !job_syn_data;
   assign stat_slide = ret_result && ret_step == OP_SLIDE;
   assign stat_window_drop = ret_result && ret_step == OP_APPEND && !retain_frame &&
       ret_rsp.outcome == RET_WINDOW;
