@@ -338,7 +338,7 @@ class hd_ref_scoreboard;
 
   // Counters whose value depends only on the frames; the cell, table and
   // memory counters depend on timing and are checked by relations
-  function void check_counters(hd_ref_model model, longint unsigned got[COUNTERS],
+  function void check_counters(hd_ref_model model, longint unsigned got[REF_COUNTERS],
                                bit with_hits = 1'b1);
     hd_counter_e exact[$] = '{
         CNT_RX_FRAMES,
@@ -351,8 +351,11 @@ class hd_ref_scoreboard;
         CNT_ALERTS,
         CNT_EVICTIONS,
         CNT_UNCHECKED,
-        CNT_CONFLICTS,
-        CNT_REFUSED_INSERTS
+        CNT_CONFLICTS
+    };
+    int exact_new[$] = '{
+        INDEX_PARKED_DROPS, INDEX_EARLY_DATA_DROPS, INDEX_WHEEL_NO_BLOCK, INDEX_SYN_DATA,
+        INDEX_SYNACK_DROPS
     };
     // Frames whose outcome is left open may add to these
     hd_counter_e ranged[$] = '{
@@ -399,6 +402,28 @@ class hd_ref_scoreboard;
               ));
       end
     end
+    if (!model.park_refusals_open) exact_new.push_back(INDEX_PARK_REFUSED);
+    foreach (exact_new[i]) begin
+      if (got[exact_new[i]] != model.counters[exact_new[i]]) begin
+        error($sformatf("counter %s = %0d, expected %0d", ref_counter_name(exact_new[i]),
+                        got[exact_new[i]], model.counters[exact_new[i]]));
+      end
+    end
+
+    // A parked TCP context that dropped nothing and held nothing is
+    // inserted by its retry as if never refused, so where a test leaves such
+    // refusals open every TCP flow inserted without a refusal may have had one
+    begin
+      longint unsigned refused_max = model.counters[CNT_REFUSED_INSERTS];
+      if (model.traceless_open) refused_max += model.traceless_refusals();
+      if (got[CNT_REFUSED_INSERTS] < model.counters[CNT_REFUSED_INSERTS] ||
+          got[CNT_REFUSED_INSERTS] > refused_max) begin
+        error($sformatf("counter CNT_REFUSED_INSERTS = %0d, expected %0d to %0d",
+                        got[CNT_REFUSED_INSERTS], model.counters[CNT_REFUSED_INSERTS],
+                        refused_max));
+      end
+    end
+
     foreach (ranged[i]) begin
       longint unsigned slack = (ranged[i] == CNT_TX_BYTES) ? model.open_bytes : model.open_frames;
       if (got[ranged[i]] < model.counters[ranged[i]] ||
@@ -449,7 +474,7 @@ class hd_ref_scoreboard;
 
   // A lookup joins a resident cell, opens one, or finds its cell at the
   // reference cap or the page share and drops the frame
-  function void check_lookups(longint unsigned got[COUNTERS]);
+  function void check_lookups(longint unsigned got[REF_COUNTERS]);
     if (got[CNT_CELL_HITS] + got[CNT_CELL_MISSES] + got[CNT_REF_CAP_DROPS] +
         got[CNT_PAGE_LIMIT_DROPS] != got[CNT_LOOKUPS]) begin
       error($sformatf(

@@ -38,7 +38,7 @@ localparam int LINE_TIME_SHIFT  = 10;
 localparam int LINE_HOLDER      = 488;
 localparam int LINE_HOLDER_W    = 14;
 localparam int LINE_HOLDER_VAL  = 502;
-localparam int LINE_SPARE       = 503;
+localparam int LINE_PARKED      = 503;
 localparam int LINE_REREAD      = 504;
 localparam int LINE_UNTRACKED   = 505;
 localparam int LINE_VERDICT     = 506;
@@ -50,6 +50,31 @@ localparam int KEY_FLOW_ID      = 10;
 localparam int KEY_LAST_BYTE    = 54;
 localparam int KEY_HASHES       = 55;
 localparam int KEY_VALID        = 63;
+
+// Counters, alert and error codes of the parked contexts, the SYN payload
+// rules and the wheel, numbered as the documents give them
+localparam int REF_COUNTERS           = 62;
+localparam int INDEX_PARK_REFUSED     = 56;
+localparam int INDEX_PARKED_DROPS     = 57;
+localparam int INDEX_EARLY_DATA_DROPS = 58;
+localparam int INDEX_WHEEL_NO_BLOCK   = 59;
+localparam int INDEX_SYN_DATA         = 60;
+localparam int INDEX_SYNACK_DROPS     = 61;
+localparam int REF_ALERT_SYNACK_ACK   = 6;
+localparam int REF_MEMERR_NO_BLOCK    = 5;
+localparam int REF_MEMERR_BLOCK_LOST  = 6;
+
+function automatic string ref_counter_name(int index);
+  case (index)
+    INDEX_PARK_REFUSED:     return "PARK_REFUSED";
+    INDEX_PARKED_DROPS:     return "PARKED_DROPS";
+    INDEX_EARLY_DATA_DROPS: return "EARLY_DATA_DROPS";
+    INDEX_WHEEL_NO_BLOCK:   return "WHEEL_NO_BLOCK";
+    INDEX_SYN_DATA:         return "SYN_DATA";
+    INDEX_SYNACK_DROPS:     return "SYNACK_DROPS";
+    default:                return $sformatf("counter %0d", index);
+  endcase
+endfunction
 
 typedef struct {
   string name;
@@ -84,7 +109,7 @@ function automatic void ref_state_fields(ref hd_ref_field_t fields[$]);
   fields.push_back('{"last_time", LINE_LAST_TIME, LINE_LAST_TIME_W});
   fields.push_back('{"holder", LINE_HOLDER, LINE_HOLDER_W});
   fields.push_back('{"holder_valid", LINE_HOLDER_VAL, 1});
-  fields.push_back('{"spare", LINE_SPARE, 1});
+  fields.push_back('{"parked", LINE_PARKED, 1});
   fields.push_back('{"untracked", LINE_UNTRACKED, 1});
   fields.push_back('{"verdict", LINE_VERDICT, 2});
   fields.push_back('{"state", LINE_STATE, 4});
@@ -173,7 +198,8 @@ class hd_ref_flow;
   bit             closed;
   bit             unchecked;
   bit             preloaded;
-  bit             reinsert;
+  bit             parked;
+  bit             refused_once;
   hd_flow_state_e state;
   hd_verdict_e    verdict;
   longint         created;
@@ -265,7 +291,7 @@ class hd_ref_model;
   hd_ref_block     blocks        [       $];
   hd_event_t       events        [       $];
   hd_event_t       alternates    [int][$];
-  longint unsigned counters      [COUNTERS];
+  longint unsigned counters      [REF_COUNTERS];
   longint unsigned open_frames;
   longint unsigned open_bytes;
   string           log           [       $];
@@ -283,6 +309,17 @@ class hd_ref_model;
   int              refusals;
   int              fulls;
   string           refusal_errors[$];
+
+  // Where a parked insert's retry took effect: before the frames named in
+  // retry_before, or, with use_output, before the first segment above the
+  // scan point that the block sent. PARK_REFUSED and refusals that leave no
+  // trace are left open only where a test says so.
+  bit              retry_before  [int];
+  bit              use_output;
+  bit              sent_ids      [int];
+  bit              traceless_open;
+  bit              park_refusals_open;
+  int              parked_drops;
 
   function new(hd_ref_cfg settings, hd_ref_automaton patterns);
     cfg = settings;
@@ -302,6 +339,35 @@ class hd_ref_model;
 
   function void count(hd_counter_e index, longint unsigned amount = 1);
     counters[int'(index)] += amount;
+  endfunction
+
+  function void count_index(int index, longint unsigned amount = 1);
+    counters[index] += amount;
+  endfunction
+
+  // A context in a handshake state neither holds nor retains
+  static function bit handshake(hd_ref_flow flow);
+    return flow.state inside {FLOW_SYN_SENT, FLOW_SYN_RCVD};
+  endfunction
+
+  // The initiator's ACK of the responder's ISN plus one, with the
+  // initiator's ISN plus one as its sequence number
+  static function bit completes(hd_ref_flow flow, hd_ref_desc desc);
+    int dir = int'(desc.dir);
+    return flow.state == FLOW_SYN_RCVD && desc.flags[TCP_ACK] && !desc.flags[TCP_SYN] &&
+        dir == flow.initiator && desc.ack == flow.dirs[1-dir].isn + 1 &&
+        desc.seq == flow.dirs[dir].isn + 1;
+  endfunction
+
+  // A parked flow's segment above its scan point is dropped until the
+  // retry has inserted the flow
+  function bit still_parked(hd_ref_flow flow, int id);
+    if (!flow.parked) return 1'b0;
+    if (retry_before.exists(id) || (use_output && sent_ids.exists(id))) begin
+      flow.parked = 1'b0;
+      return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -539,12 +605,7 @@ class hd_ref_model;
       end
     end
 
-    // A refused TCP context is inserted again by the write-back after its
-    // next frame
-    if (flow.reinsert) begin
-      flow.record = 1'b1;
-      flow.reinsert = 1'b0;
-    end
+    if (flow.parked && retry_before.exists(expect_frame.id)) flow.parked = 1'b0;
 
     if (flow.load != load_number) begin
       flow.dirs[0].astate = 0;
@@ -600,6 +661,17 @@ class hd_ref_model;
       end
     end
 
+    // A SYN-ACK whose acknowledgement is not the initiator's ISN plus one
+    // can't answer the SYN that the block forwarded, whose payload was
+    // removed, so it is dropped and changes nothing
+    if (syn && ack && other.isn_valid && (flow.state == FLOW_NEW || handshake(flow)) &&
+        dir != flow.initiator && desc.ack != other.isn + 1) begin
+      add_alert(flow, hd_alert_e'(REF_ALERT_SYNACK_ACK), dir, desc.seq, 32'(length));
+      count_index(INDEX_SYNACK_DROPS);
+      expect_frame.note = "SYN-ACK acknowledges past the ISN plus one";
+      return VERDICT_DROP;
+    end
+
     // Retained copy, only when a test creates it. A stripped segment
     // changes nothing of its own direction, and its acknowledgement moves
     // the other direction's point only once the frame goes on.
@@ -636,7 +708,16 @@ class hd_ref_model;
     end
 
     if (syn) begin
-      // Handshake: the SYN or SYN-ACK sets the direction's ISN
+      // Handshake: the SYN or SYN-ACK sets the direction's ISN, and every
+      // SYN-ACK of the handshake that acknowledges the initiator's ISN plus
+      // one sets the responder's ISN again
+      bit retake = ack && handshake(flow) && dir != flow.initiator && other.isn_valid &&
+          desc.ack == other.isn + 1;
+      if (side.isn_valid && retake) begin
+        side.isn = desc.seq;
+        side.next_seq = desc.seq + 1;
+        side.wrap = '0;
+      end
       if (!side.isn_valid) begin
         side.isn = desc.seq;
         side.next_seq = desc.seq + 1;
@@ -662,9 +743,16 @@ class hd_ref_model;
           other.wscale_seen = 1'b1;
         end
       end
+      // The payload is neither scanned nor retained. The frame leaves with
+      // it removed or is dropped, by SYN_DATA_VERDICT.
       if (length > 0) begin
         add_alert(flow, ALERT_SYN_DATA, dir, desc.seq, 32'(length));
+        count_index(INDEX_SYN_DATA);
         frame_verdict = cfg.syn_data_verdict;
+        if (frame_verdict != VERDICT_DROP) begin
+          expect_frame.data = ref_strip_payload(expect_frame.data);
+          expect_frame.note = "SYN payload removed";
+        end
       end
     end else if (stripped) begin
       frame_verdict = flow.verdict;
@@ -699,6 +787,15 @@ class hd_ref_model;
         end else if (length > 0 && seq_diff(seq_end, side.next_seq) <= 0) begin
           count(CNT_RETRANSMIT);
           expect_frame.note = "retransmission";
+        end else if (handshake(flow)) begin
+          count_index(INDEX_EARLY_DATA_DROPS);
+          expect_frame.note = "above the scan point before ESTABLISHED";
+          refused = 1'b1;
+        end else if (still_parked(flow, expect_frame.id)) begin
+          count_index(INDEX_PARKED_DROPS);
+          parked_drops++;
+          expect_frame.note = "above the scan point of a parked context";
+          refused = 1'b1;
         end else if (!seg.hold(this, flow, dir, desc, expect_frame)) begin
           refused = 1'b1;
         end
@@ -778,6 +875,18 @@ class hd_ref_model;
     return total;
   endfunction
 
+  // TCP flows inserted by the block that the model did not refuse
+  function longint unsigned traceless_refusals();
+    longint unsigned total = 0;
+    foreach (flows[k]) begin
+      if (flows[k].desc.is_tcp && flows[k].established && !flows[k].preloaded &&
+          !flows[k].refused_once) begin
+        total++;
+      end
+    end
+    return total;
+  endfunction
+
   function longint unsigned established_flows();
     longint unsigned total = 0;
     foreach (flows[k]) if (flows[k].established && !flows[k].preloaded) total++;
@@ -796,15 +905,17 @@ class hd_ref_model;
 
   // A context that the next write-back would insert
   function bit insertable(hd_ref_flow flow);
-    return flow.ctx && flow.record && !flow.closed && !flow.preloaded;
+    return flow.ctx && flow.record && !flow.closed && !flow.preloaded && !flow.refused_once;
   endfunction
 
   // The write-back after frame id found the insert queue full, or with
-  // no_place no free slot, which alone writes a table-full record. The flow
-  // keeps no record, and a holding flow's held frames are freed unsent with
-  // one event of reason 5. A UDP flow's next frame finds no record and
-  // starts again. A TCP flow's context stays in the half-open table as it
-  // was written back, so its next frame resumes from it.
+  // no_place no free slot, which alone writes a table-full record. A
+  // holding flow's held frames are freed unsent with one event of reason 5.
+  // A refused TCP context is parked whole in the half-open table and its
+  // insert retried, so its record appears in the end as if never refused,
+  // and it drops its segments above the scan point until the retry. A
+  // refused UDP flow keeps no record, and its next frame starts it again.
+  // A TCP flow that finds no place ends untracked.
   function void refuse_insert(string key, int id, bit no_place = 1'b0);
     hd_ref_flow flow = flows[key];
     if (!insertable(flow)) begin
@@ -828,9 +939,15 @@ class hd_ref_model;
       count(CNT_REFUSED_INSERTS);
     end
     seg.drop_held(this, flow);
+    if (flow.desc.is_tcp && !no_place) begin
+      flow.parked = 1'b1;
+      flow.refused_once = 1'b1;
+      return;
+    end
     flow.record = 1'b0;
     if (flow.desc.is_tcp) begin
-      flow.reinsert = 1'b1;
+      flow.ctx = 1'b0;
+      flow.refused_once = 1'b1;
       return;
     end
     flow.established = 1'b0;
@@ -839,6 +956,13 @@ class hd_ref_model;
     flow.verdict = VERDICT_FORWARD;
     flow.dirs[0] = new();
     flow.dirs[1] = new();
+  endfunction
+
+  // Frames that the model sends, for a test that makes the block's output
+  // from a model of its own
+  function void parked_by_output(bit sent[int]);
+    use_output = 1'b1;
+    sent_ids = sent;
   endfunction
 
   // A model with this one's settings and no frames, for a rerun with other
@@ -854,6 +978,9 @@ class hd_ref_model;
       copy.age.timeout_udp = age.timeout_udp;
       copy.age.slack_ns = age.slack_ns;
     end
+    copy.traceless_open = traceless_open;
+    copy.park_refusals_open = park_refusals_open;
+    copy.retry_before = retry_before;
     copy.seg.refusals_open = seg.refusals_open;
     copy.seg.refused_ids = seg.refused_ids;
     copy.seg.pending = seg.pending;

@@ -106,6 +106,7 @@ class hd_ref_refusals;
         model.refused_after[id] = 1'b1;
       end
     end
+    model.parked_by_output(sent);
     foreach (rx[i]) void'(model.process(rx[i]));
     model.seg.finish(model);
     if (model.age != null) model.age.finish(model, end_ns);

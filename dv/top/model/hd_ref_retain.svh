@@ -347,7 +347,8 @@ class hd_ref_retain;
 
       // An in-order segment appends its bytes from the scan point on
       if (result == RETAIN_PASS && seq_diff(desc.seq, side.next_seq) <= 0 &&
-          seq_diff(seq_end, side.next_seq) > 0) begin
+          seq_diff(seq_end, side.next_seq) > 0 &&
+          !(hd_ref_model::handshake(flow) && !hd_ref_model::completes(flow, desc))) begin
         int first = int'(side.next_seq - desc.seq);
         int touched = pages_with(span, seq_end);
         if (touched > int'(window_pages)) begin

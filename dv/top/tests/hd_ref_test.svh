@@ -29,7 +29,7 @@ int next_id = 0;
 int phase = 0;
 int hit_cons;
 int evt_cons;
-longint unsigned counters[COUNTERS];
+longint unsigned counters[REF_COUNTERS];
 
 // Every phase (after a reset) gets rings of its own, so stale records and
 // producer offsets of an earlier phase are never read
@@ -282,7 +282,7 @@ endtask
 // -----------------------------------------------------------------------------
 
 task automatic read_counters();
-  for (int n = 0; n < COUNTERS; n++) begin
+  for (int n = 0; n < REF_COUNTERS; n++) begin
     bit [31:0] low;
     bit [31:0] high;
     h.csr_read(CSR_COUNTERS + 12'(8 * n), low);
@@ -293,7 +293,7 @@ endtask
 
 function automatic void show_counters();
   string text = "";
-  for (int n = 0; n < COUNTERS; n++) begin
+  for (int n = 0; n < REF_COUNTERS; n++) begin
     if (counters[n] != 0 || model.counters[n] != 0) begin
       text = {text, $sformatf(" %0d:%0d/%0d", n, counters[n], model.counters[n])};
     end

@@ -44,7 +44,7 @@ module tb_ref_refuse;
     hd_ref_block      blocks  [       $];
     hd_event_t        events  [       $];
     hd_ref_table_view view;
-    longint unsigned  counters[COUNTERS];
+    longint unsigned  counters[REF_COUNTERS];
 
     function new(hd_ref_model truth);
       hd_ref_expect sent[$];
@@ -134,6 +134,7 @@ module tb_ref_refuse;
     hd_seen seen;
     bit plan[int];
     bit [31:0] refused_udp;
+    int traceless;
 
     cfg = new();
     automaton = ref_case_automaton(PATTERN_FILE);
@@ -157,8 +158,10 @@ module tb_ref_refuse;
       if (f == 2) refused_udp = ref_parse(rx[$].data, cfg).flow_id;
     end
 
-    // TCP connections: refused after their last frame, refused while
-    // holding a segment, and never refused
+    // TCP connections: refused at their handshake's write-back, so that
+    // the parked context drops a segment above its scan point, refused
+    // while holding a segment, and not refused (refused after its last
+    // frame in the second run, which leaves no trace)
     for (int c = 0; c < TCP_FLOWS; c++) begin
       hd_ref_pkt  ends = new();
       hd_ref_conn conn;
@@ -170,20 +173,22 @@ module tb_ref_refuse;
       add(conn.syn());
       add(conn.syn_ack());
       add(conn.ack());
+      if (c == 0) plan[rx.size()-1] = 1'b1;
       add(conn.data_at(0, with_literal(40), 100));
       if (c == 1) plan[rx.size()-1] = 1'b1;
       add(conn.data(0, with_literal(100)));
       add(conn.data(1, with_literal(50)));
-      if (c == 0) plan[rx.size()-1] = 1'b1;
+      if (c == 2) traceless = rx.size() - 1;
     end
 
     truth = proto.spawn();
     truth.refused_after = plan;
     foreach (rx[i]) void'(truth.process(rx[i]));
     truth.seg.finish(truth);
-    if (truth.refusals != plan.size() || truth.refusal_errors.size() != 0) begin
-      $display("ERROR ref_refuse: %0d of %0d planned refusals applied", truth.refusals,
-               plan.size());
+    if (truth.refusals != plan.size() || truth.refusal_errors.size() != 0 ||
+        truth.counters[INDEX_PARKED_DROPS] != 1) begin
+      $display("ERROR ref_refuse: %0d of %0d planned refusals applied, %0d parked drops",
+               truth.refusals, plan.size(), truth.counters[INDEX_PARKED_DROPS]);
       failures++;
     end
 
@@ -228,6 +233,26 @@ module tb_ref_refuse;
       end
     end
     expect_failure("eviction record missing", proto, seen);
+
+    seen = new(truth);
+    seen.counters[INDEX_PARKED_DROPS] = 0;
+    expect_failure("PARKED_DROPS 0", proto, seen);
+
+    // A parked context that drops and holds nothing leaves only the count,
+    // which the model takes only where it leaves such refusals open
+    plan[traceless] = 1'b1;
+    truth = proto.spawn();
+    truth.refused_after = plan;
+    foreach (rx[i]) void'(truth.process(rx[i]));
+    truth.seg.finish(truth);
+    seen = new(truth);
+    expect_failure("refusal after the last frame, not left open", proto, seen);
+    proto.traceless_open = 1'b1;
+    seen = new(truth);
+    expect_clean("refusal after the last frame, left open", proto, seen);
+    seen = new(truth);
+    seen.counters[CNT_REFUSED_INSERTS]++;
+    expect_failure("REFUSED_INSERTS above the open refusals", proto, seen);
 
     if (failures == 0) $display("RESULT: PASS ref_refuse");
     else $display("RESULT: FAIL ref_refuse %0d errors", failures);

@@ -327,6 +327,117 @@ module tb_ref_selftest;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Handshake payloads, early data and parked contexts, hand-worked
+  // ---------------------------------------------------------------------------
+
+  function automatic int alerts_of(hd_ref_model model, int reason);
+    return seg_events(model, EVENT_ALERT, reason);
+  endfunction
+
+  task automatic check_handshake_rules(hd_ref_automaton automaton);
+    hd_ref_cfg cfg = new();
+    hd_ref_model model;
+    hd_ref_conn conn;
+    hd_ref_expect sent[$];
+    hd_ref_desc stripped;
+    bytes_t data = ref_filler(600);
+    bytes_t literal = automaton.patterns[0];
+    bytes_t early = ref_filler(30);
+    bit [31:0] first_server_isn;
+    foreach (literal[k]) data[195+k] = literal[k];
+    foreach (literal[k]) data[395+k] = literal[k];
+    foreach (literal[k]) early[10+k] = literal[k];
+
+    // Fast Open: the SYN's payload is removed and not scanned, a SYN-ACK
+    // acknowledging one byte of it is dropped, a repeated SYN-ACK sets the
+    // responder's ISN again, and the bytes sent again after the handshake
+    // are scanned from offset 0
+    model = new(cfg, automaton);
+    conn  = seg_conn(11);
+    sent.push_back(seg_send(model, conn.segment(0, 8'h02, early, conn.client_isn, 0)));
+    conn.client_seq = conn.client_isn + 1;
+    stripped = ref_parse(sent[0].data, cfg);
+    check(sent[0].send && sent[0].data.size() == 60 && stripped.err == ERR_NONE &&
+          stripped.payload_len == 0 && stripped.seq == conn.client_isn,
+          "SYN leaves without its payload, with valid checksums");
+    check(alerts_of(model, ALERT_SYN_DATA) == 1 && model.counters[INDEX_SYN_DATA] == 1,
+          "one SYN-data alert, SYN_DATA 1");
+    sent.push_back(seg_send(model, conn.segment(1, 8'h12, '{}, conn.server_isn,
+                                               conn.client_isn + 2)));
+    check(!sent[1].send && alerts_of(model, REF_ALERT_SYNACK_ACK) == 1 &&
+          model.counters[INDEX_SYNACK_DROPS] == 1 &&
+          model.flows[model.flow_order[0]].state == FLOW_SYN_SENT,
+          "SYN-ACK past the ISN plus one dropped with an alert, state kept");
+    first_server_isn = conn.server_isn;
+    sent.push_back(seg_send(model, conn.syn_ack()));
+    conn.server_isn = first_server_isn + 32'd5000;
+    sent.push_back(seg_send(model, conn.syn_ack()));
+    check(sent[2].send && sent[3].send &&
+          model.flows[model.flow_order[0]].dirs[1].isn == first_server_isn + 32'd5000,
+          "responder's ISN taken from the later SYN-ACK");
+    sent.push_back(seg_send(model, conn.ack()));
+    check(model.flows[model.flow_order[0]].state == FLOW_ESTABLISHED,
+          "established on the ACK of the later ISN");
+    sent.push_back(seg_send(model, conn.data(0, early)));
+    check(seg_hits(model) == $sformatf(" 0@%0d 1@%0d", 9 + literal.size(), 9 + literal.size()),
+          {"Fast Open bytes sent again, hits", seg_hits(model)});
+
+    // Data above the scan point before ESTABLISHED is dropped, and no
+    // segment is held
+    model = new(cfg, automaton);
+    conn  = seg_conn(12);
+    void'(seg_send(model, conn.syn()));
+    void'(seg_send(model, conn.syn_ack()));
+    sent.delete();
+    sent.push_back(seg_send(model, conn.data_at(0, data[100:199], 100)));
+    check(!sent[0].send && model.counters[INDEX_EARLY_DATA_DROPS] == 1 &&
+          model.counters[CNT_HELD_SEGMENTS] == 0 && model.counters[CNT_HELD_DROPS] == 0,
+          "early data dropped and counted, nothing held");
+
+    // SYN payload dropped by policy
+    cfg.syn_data_verdict = VERDICT_DROP;
+    model = new(cfg, automaton);
+    conn  = seg_conn(13);
+    sent.delete();
+    sent.push_back(seg_send(model, conn.segment(0, 8'h02, early, conn.client_isn, 0)));
+    check(!sent[0].send && model.counters[INDEX_SYN_DATA] == 1 &&
+          alerts_of(model, ALERT_SYN_DATA) == 1 && model.blocks.size() == 0,
+          "SYN with payload dropped by policy, alert and SYN_DATA");
+    cfg.syn_data_verdict = VERDICT_FORWARD;
+
+    // A refused insert parks the context: its held frame is freed with one
+    // event of reason 5, a segment above the scan point is dropped until
+    // the retry, and the later frames are held and scanned as usual
+    model = new(cfg, automaton);
+    model.refused_after[3] = 1'b1;
+    model.retry_before[5] = 1'b1;
+    conn = seg_conn(14);
+    void'(seg_send(model, conn.syn()));
+    void'(seg_send(model, conn.syn_ack()));
+    void'(seg_send(model, conn.ack()));
+    sent.delete();
+    sent.push_back(seg_send(model, conn.data_at(0, data[100:199], 100)));
+    sent.push_back(seg_send(model, conn.data_at(0, data[200:299], 200)));
+    sent.push_back(seg_send(model, conn.data_at(0, data[300:399], 300)));
+    sent.push_back(seg_send(model, conn.data_at(0, data[0:99], 0)));
+    sent.push_back(seg_send(model, conn.data_at(0, data[100:299], 100)));
+    model.seg.finish(model);
+    check(model.refusals == 1 && model.counters[CNT_REFUSED_INSERTS] == 1 &&
+          seg_events(model, EVENT_EVICTION, 5) == 1 && model.counters[CNT_EVICTIONS] == 1,
+          "refusal of a holding flow, one event of reason 5");
+    check(!sent[0].send && !sent[1].send && sent[2].send && sent[3].send && sent[4].send,
+          "held frame freed, parked drop, later frames sent");
+    check(model.counters[INDEX_PARKED_DROPS] == 1 && model.counters[CNT_HELD_SEGMENTS] == 2,
+          "PARKED_DROPS 1, two frames held");
+    check(seg_hits(model) == " 0@200 1@200", {"parked flow, hits", seg_hits(model)});
+    check(model.flows[model.flow_order[0]].record && !model.flows[model.flow_order[0]].parked &&
+          !model.insertable(model.flows[model.flow_order[0]]),
+          "parked flow inserted by its retry, not refused again");
+    check(model.flows[model.flow_order[0]].state_line()[LINE_PARKED] == 1'b0,
+          "record not marked parked");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Image against the automaton it was written from
   // ---------------------------------------------------------------------------
 
@@ -613,6 +724,7 @@ module tb_ref_selftest;
     check_case("dv/tests/cases/top_collide.txt", automaton);
     check_case("dv/tests/cases/top_reasm_cut.txt", automaton);
     check_segment_store(automaton);
+    check_handshake_rules(automaton);
     check_parse_cases("parse_main");
     check_parse_cases("parse_mask");
     check_classes();
