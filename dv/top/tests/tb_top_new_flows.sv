@@ -136,7 +136,27 @@ module tb_top_new_flows;
     $display("%s: inserts %0d, without a record %0d (REFUSED_INSERTS %0d, TABLE_FULL %0d), HBM write beats %0d",
              h.test, counters[CNT_INSERTS], missing.size(), counters[CNT_REFUSED_INSERTS],
              counters[CNT_TABLE_FULL], hbm_write_beats);
+    begin
+      real timer_share = (hbm_burst_beats == 0) ? 0.0 :
+          100.0 * real'(hbm_timer_beats) / real'(hbm_burst_beats);
+      // The beats of the whole phase, its settling included, over the
+      // arrival span
+      $display("%s: HBM write beats %0.1fM/s of arrival time, %0.2f per frame, timer region %0d beats (%0.1f%% of writes, %0.3f per frame)",
+               h.test, 1.0e3 * real'(hbm_write_beats) / in_ns,
+               real'(hbm_write_beats) / real'(first_frames), hbm_timer_beats, timer_share,
+               real'(hbm_timer_beats) / real'(first_frames));
+      if (hbm_burst_beats != hbm_write_beats) begin
+        sb.error($sformatf("%0d write beats by burst length, %0d on the data channel",
+                           hbm_burst_beats, hbm_write_beats));
+      end
+    end
     if (stalls != 0) sb.error($sformatf("ingress stalled %0d cycles", stalls));
+    // No insert is refused at 64 B frames with a new flow in every frame
+    // and the table at up to half load (Hiddenite-DPI Architecture,
+    // section 5)
+    if (counters[CNT_REFUSED_INSERTS] != 0) begin
+      sb.error($sformatf("%0d inserts refused at line rate", counters[CNT_REFUSED_INSERTS]));
+    end
     if (in_gbps < TARGET_GBPS - resolution) begin
       sb.error($sformatf("%0.2f Gb/s taken, below the %0.0f Gb/s target", in_gbps, TARGET_GBPS));
     end
