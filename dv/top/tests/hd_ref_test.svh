@@ -19,6 +19,11 @@ localparam bit [39:0] TIMER_BASE = 40'h00_9000_0000;
 localparam bit [39:0] RETAIN_BASE = 40'h00_A000_0000;
 localparam bit [63:0] HOST_AREA = 64'h0000_0001_0000_0000;
 localparam int RING_LOG2 = 20;
+
+// Registers of the wheel horizon and the segment region
+localparam bit [11:0] REG_WHEEL_HORIZON     = 12'h124;
+localparam bit [11:0] REG_SEGMENT_CHUNKS    = 12'h128;
+localparam bit [11:0] REG_SEGMENT_WATERMARK = 12'h12C;
 localparam string PATTERN_FILE = "dv/tests/cases/top_patterns.txt";
 
 hd_ref_cfg cfg;

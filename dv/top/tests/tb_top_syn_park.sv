@@ -1,0 +1,138 @@
+// =============================================================================
+// tb_top_syn_park.sv: refused inserts parked through a SYN flood
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+`include "dv/top/env/hd_tb_test.svh"
+
+module tb_top_syn_park;
+  `HD_TOP_HARNESS(#(
+      .MAX_CYCLES(4_000_000)
+  ))
+
+  `include "dv/top/tests/hd_ref_test.svh"
+  `include "dv/top/tests/hd_refuse_test.svh"
+  import hd_ref_table_pkg::*;
+
+  // The HBM takes no request while the final ACKs of 96 handshakes arrive,
+  // so their inserts back up and the later ones are refused. The last eight
+  // connections hold a segment when their ACK's write-back runs.
+  localparam int CONNS = 96;
+  localparam int HOLDERS = 8;
+  localparam int FLOOD_PER_SET = 8;
+  localparam int FIRST_SET = 3000;
+
+  hd_ref_set_aim aim;
+  hd_ref_conn    conns  [CONNS];
+  bytes_t        streams[CONNS];
+
+  function automatic bytes_t flood_syn(int set);
+    hd_ref_pkt pkt = new();
+    int port = -1;
+    bit [31:0] src;
+    bit [31:0] dst;
+    while (port < 0) begin
+      src  = 32'h0C00_0000 + 32'($urandom_range(0, 32'h9EFF_FFFF));
+      dst  = {16'hAC10, 16'($urandom)};
+      port = aim.port(src, dst, 16'd443, 8'd6, set);
+    end
+    pkt.src   = 128'(src);
+    pkt.dst   = 128'(dst);
+    pkt.sport = 16'(port);
+    pkt.dport = 16'd443;
+    pkt.proto = 8'd6;
+    pkt.flags = 8'h02;
+    pkt.seq   = $urandom;
+    return pkt.build();
+  endfunction
+
+  function automatic hd_ref_conn connection(int number);
+    hd_ref_pkt pkt = new();
+    bit [31:0] src = 32'h0B80_0000 + 32'(number);
+    bit [31:0] dst = 32'hAC14_0002;
+    pkt.src   = 128'(src);
+    pkt.dst   = 128'(dst);
+    pkt.dport = 16'd443;
+    pkt.sport = 16'(aim.port(src, dst, 16'd443, 8'd6, FIRST_SET + 5 * number));
+    return new(pkt, 32'hFFFF_FE00 + 32'(97 * number), 32'h5000_0000 + 32'(number));
+  endfunction
+
+  function automatic bytes_t slice(bytes_t data, int first, int count);
+    bytes_t part;
+    for (int i = 0; i < count; i++) part.push_back(data[first+i]);
+    return part;
+  endfunction
+
+  task automatic run();
+    longint stalls;
+    int refused_holders = 0;
+
+    h.reset_dut();
+    ref_start(10);
+    aim = new();
+    model.traceless_open = 1'b1;
+    model.seg.refusals_open = 1'b1;
+    foreach (conns[c]) begin
+      conns[c] = connection(c);
+      streams[c] = ref_filler(300);
+      foreach (automaton.patterns[0][i]) streams[c][150+i] = automaton.patterns[0][i];
+      put(conns[c].syn());
+      put(conns[c].syn_ack());
+    end
+    settle(1000);
+
+    // Final ACKs with the write port closed, then the flood over their sets
+    h.hbm_ready_pct = 0;
+    h.rx_line_rate = 1'b1;
+    foreach (conns[c]) begin
+      put(conns[c].ack());
+      if (c >= CONNS - HOLDERS) put(conns[c].data_at(0, slice(streams[c], 100, 50), 100));
+    end
+    for (int round = 0; round < FLOOD_PER_SET; round++) begin
+      foreach (conns[c]) put(flood_syn(FIRST_SET + 5 * c));
+    end
+    for (int c = CONNS - HOLDERS; c < CONNS; c++) begin
+      put(conns[c].data_at(0, slice(streams[c], 200, 100), 200));
+    end
+    wait_rx(200_000);
+    h.rx_line_rate = 1'b0;
+    stalls = h.rx_stall_cycles;
+    h.wait_cycles(500);
+    h.hbm_ready_pct = 100;
+    h.wait_cycles(3000);
+
+    // Every connection goes on: its stream in order, with the segments that
+    // a parked context dropped sent again
+    foreach (conns[c]) begin
+      put(conns[c].data_at(0, slice(streams[c], 0, 100), 0));
+      put(conns[c].data(1, {ref_filler(11), automaton.patterns[1]}));
+      if (c >= CONNS - HOLDERS) begin
+        put(conns[c].data_at(0, slice(streams[c], 200, 100), 200));
+        put(conns[c].data_at(0, slice(streams[c], 100, 100), 100));
+      end else begin
+        put(conns[c].data_at(0, slice(streams[c], 100, 200), 100));
+      end
+    end
+    settle(1000);
+
+    drain_rings();
+    refusal_run_model();
+    ref_compare();
+
+    foreach (sb.got_events[e]) begin
+      if (sb.got_events[e].hdr.kind == EVENT_EVICTION && sb.got_events[e].hdr.reason == 8'd5) begin
+        refused_holders++;
+      end
+    end
+    $display("%s: REFUSED_INSERTS %0d (%0d placed by the model), PARKED_DROPS %0d, PARK_REFUSED %0d, %0d holding connections refused, stall cycles %0d",
+             h.test, counters[CNT_REFUSED_INSERTS], model.refusals, counters[INDEX_PARKED_DROPS],
+             counters[INDEX_PARK_REFUSED], refused_holders, stalls);
+    if (counters[CNT_REFUSED_INSERTS] == 0) sb.error("no insert refused, so nothing was parked");
+    if (refused_holders == 0) sb.error("no holding connection was refused");
+    if (stalls != 0) sb.error($sformatf("ingress stalled %0d cycles", stalls));
+    ref_finish();
+  endtask
+
+  `HD_TOP_RUN
+endmodule
