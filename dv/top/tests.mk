@@ -112,6 +112,7 @@ top_line_rate_PART :=
 top_syn_flood_PART :=
 top_ret_flood_PART :=
 top_ret_both_PART  :=
+top_reasm_attack_PART :=
 
 # -----------------------------------------------------------------------------
 # Groups
