@@ -76,7 +76,9 @@ TOP_TESTS := \
   top_synack_ack:94 \
   top_syn_payload:95 \
   top_syn_park:96 \
-  top_ret_horizon:97
+  top_ret_horizon:97 \
+  top_reset_held:98 \
+  top_reasm_evict:99
 
 # Every test shares one build of the block in a simulator that takes prebuilt
 # parts. The table size is a register, which each test sets at start-up.
@@ -123,15 +125,17 @@ top_reasm_attack_PART :=
 # tests not listed here run alone.
 # top_reload_race ends its group because its watcher of timer reads stays
 # armed after the test.
-# top_suite_d holds the tests of the parked contexts, the SYN payload rules
-# and the wheel horizon.
+# top_suite_d holds the tests of the parked contexts, the SYN payload rules,
+# the wheel horizon, the segment region's watermark and reset with segments
+# held.
 TEST_GROUPS += top_suite_a top_suite_c top_suite_d
 
 top_suite_a_TESTS := top_reset_access top_reasm_directed top_rejoin_span top_new_flows \
   top_corners top_accounting top_split top_ret_forged top_random top_malformed top_reload_race
 top_suite_c_TESTS := top_reset top_page_share top_reasm_fill top_ret_legit top_fast_flow \
   top_malformed_policy
-top_suite_d_TESTS := top_fast_open top_synack_ack top_syn_payload top_syn_park top_ret_horizon
+top_suite_d_TESTS := top_fast_open top_synack_ack top_syn_payload top_syn_park top_ret_horizon \
+  top_reset_held top_reasm_evict
 
 $(foreach group,$(TEST_GROUPS),\
   $(eval $(group)_TOP := tb_top_suite)\
