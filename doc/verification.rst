@@ -75,9 +75,11 @@ Automaton builder            Aho-Corasick over byte classes from a pattern list;
                              loader image of section 6.2; byte-by-byte scan with all
                              outputs of a state
 Flow model                   contexts by canonical key; TCP handshake, sequencing rules
-                             1 to 6 of section 3.5; UDP streams; stream offsets with wrap
-                             count; verdict folding; untracked frames; teardown by FIN
-                             and RST
+                             1 to 6 of section 3.5; SYN and SYN-ACK payloads removed or
+                             dropped, SYN-ACKs past the initiator's ISN plus one dropped,
+                             data above the scan point before ESTABLISHED dropped; UDP
+                             streams; stream offsets with wrap count; verdict folding;
+                             untracked frames; teardown by FIN and RST
 Segment store                runs of held frames per flow (Hiddenite-DPI Architecture,
                              sections 7 and 7.2); the outcomes HELD, HOLES, BYTES and
                              UNCHECKED; comparison of an in-order segment with every held
@@ -87,8 +89,10 @@ Segment store                runs of held frames per flow (Hiddenite-DPI Archite
                              dropped; release of a holding flow at teardown with one
                              eviction event; evictions and hold refusals that the block
                              decides (section 2.2)
-Refused inserts              the flow left without a record, its release when it holds
-                             segments, and its next frame (section 2.4)
+Refused inserts              a refused TCP context parked until its retry, with its held
+                             frames freed and its segments above the scan point dropped
+                             meanwhile; a refused UDP flow left without a record and
+                             started again by its next frame (section 2.4)
 Records                      key line of section 4.2, state line of the Hiddenite-DPI
                              Architecture, section 7.1, hit blocks of section 5.2, alert
                              and flow-end records of section 5.3
@@ -117,8 +121,24 @@ given, and a test that meets one of them says so in its failure report.
 
 * A segment without payload is not sequenced: it neither counts as a
   retransmission nor moves the scan point, except for its SYN or FIN.
-* A SYN or SYN-ACK with payload sets the direction's ISN; its payload is not
-  scanned and does not move the scan point.
+* A SYN or SYN-ACK with payload sets the direction's ISN, and its payload is
+  neither scanned nor retained and does not move the scan point.
+  SYN_DATA_VERDICT of drop drops the frame, forward sends it with its payload
+  removed and mirror does the same with the mirror flag. The frame changes
+  the context in both cases as a SYN without payload would. It raises one
+  SYN-data alert and counts in SYN_DATA, and not in STRIPPED.
+* A SYN-ACK whose acknowledgement is not the initiator's ISN plus one is
+  dropped with an alert of reason 6 and counted in SYNACK_DROPS, without a
+  change of state, while the flow is in a handshake state and the
+  initiator's ISN is known. The specification names the acknowledgement
+  above ISN plus one; the model drops one below it too, and the tests send
+  only acknowledgements above it. Every SYN-ACK of the handshake that
+  acknowledges exactly ISN plus one sets the responder's ISN and scan point
+  again. A SYN-ACK of an ESTABLISHED flow changes neither.
+* A segment that would be held (data or a FIN above the scan point) is
+  dropped and counted in EARLY_DATA_DROPS while the flow is in SYN_SENT or
+  SYN_RCVD. In-order data in those states is scanned but not retained. The
+  final ACK of the handshake counts as ESTABLISHED for its own payload.
 * The packet count of a direction includes retransmissions, and a segment
   dropped by the window check changes nothing. The byte count of a flow-end
   record is the stream offset of the direction's scan point, less one after
@@ -152,7 +172,21 @@ given, and a test that meets one of them says so in its failure report.
   the run as its first frame.
 * Which insert is refused for a full insert queue depends on timing, so the
   model takes each refusal from the block's output, as section 2.4
-  describes, and checks it against the rules there.
+  describes, and checks it against the rules there. The same holds for the
+  moment at which the retry of a parked context inserts it.
+* A parked context's held frames are freed at the refusal and never sent,
+  with one eviction record of reason 5. A flow's retries never count as a
+  second refusal. The record that the retry writes has the parked bit (bit
+  503 of the state line) clear, because the bit describes a context in the
+  half-open table.
+* A TCP flow whose insert finds no place, at its first insert or at a retry,
+  ends with one table-full record and no flow-end record, and its later
+  frames are untracked. The model takes such a point as a first insert
+  without a place, not as a refusal followed by a retry, so a flow that
+  meets both would fail on REFUSED_INSERTS.
+* The model does not follow the half-open table's ways, so PARK_REFUSED is
+  expected to be 0, and no test parks four contexts in one set. The model
+  expects WHEEL_NO_BLOCK to be 0 and no error record of codes 5 and 6.
 * A conflict alert carries the sequence number and payload length of the
   frame that is dropped, the in-order segment or the later-arrived held
   frame.
@@ -167,8 +201,10 @@ given, and a test that meets one of them says so in its failure report.
   flow would announce exactly the event's ranges. The model's stream then
   skips exactly those ranges, with the automaton at the root after each. The
   victim must hold at least as many chunks as any other holder, within one
-  class of 64 chunks. An event that fits no state of its flow fails the
-  test.
+  class of 64 chunks, because the holders are kept in buckets of that width.
+  An event that fits no state of its flow fails the test.
+* SEGMENT_CHUNKS and SEGMENT_WATERMARK are written after reset and before
+  the table clear, as RETAIN_PAGES is.
 * SHARE and TABLE refusals depend on the write share and the holder table,
   which the model does not follow. Where a test leaves refusals open
   (``top_reasm_attack``), a frame that the model held and delivered but that
@@ -176,10 +212,11 @@ given, and a test that meets one of them says so in its failure report.
   with that outcome. HELD_DROPS is then checked between the model's count
   and that count plus the frames still held at the end. Every other test
   allows no refusal.
-* When a conflict at read-back drops the earlier frame of a pair in
-  sequence order, the run is left with a hole that the Hiddenite-DPI
-  Architecture does not settle. The model then skips the hole as a gap and
-  reports it in the log, and the tests avoid the case.
+* After a held frame is dropped for a conflict at read-back, the next frame
+  is compared with the frame before the dropped one. When the dropped frame
+  is the earlier of the pair in sequence order, the run is left with a hole
+  that the Hiddenite-DPI Architecture does not settle. The model then skips
+  the hole as a gap and reports it in the log, and the tests avoid the case.
 * The retained copy starts a direction's span empty at its scan point. A
   segment that the retained copy drops (acknowledgement above the scan
   point, a difference, RETAIN_WINDOW or no free page) changes no state: its
@@ -243,6 +280,14 @@ given, and a test that meets one of them says so in its failure report.
   hole, a segment starting inside a run, a release at teardown with its two
   skipped ranges, and an eviction placed from a block event with the scan
   point after it,
+* hand-worked handshake cases: a Fast Open SYN that leaves without its
+  payload (checked by the parser for its lengths and checksums), a SYN-ACK
+  acknowledging one byte more that is dropped with its alert, a second
+  SYN-ACK whose ISN replaces the first, the payload scanned when sent again,
+  data above the scan point before ESTABLISHED dropped, a SYN payload
+  dropped by policy, and a parked context that frees its held frame with one
+  event of reason 5, drops a segment before its retry and holds and scans
+  the later ones,
 * 20,000 scan steps of the loader image (decoded from its bytes) against the
   model's automaton,
 * error class, key, buckets and fingerprint of every frame of the parser
@@ -256,47 +301,63 @@ specification, section 4.5). Which insert that is depends on timing, so the
 tests that meet refusals take each one from the block's output and run the
 model with it. A refusal takes effect at the write-back after a frame of the
 flow, and only where the flow then has a context that the write-back would
-insert. The model then applies these rules:
+insert and has not been refused before. The model then applies these rules:
 
 * REFUSED_INSERTS counts the refusal, and no table-full record is written.
-* The flow keeps no record, and its next frame finds none. A UDP flow starts
-  again with a fresh context (creation time, stream offsets from 0, the
-  automaton at the root, verdict FORWARD) and is inserted by a later
-  write-back. A TCP flow's context stays in the half-open table as it was
-  written back, so its next frame resumes from it and the write-back after
-  that frame inserts it again. The Interface specification, section 4.5,
-  does not yet say what a refused TCP flow's next frame finds, and this
-  reading is the one the block shows.
-* A flow that holds segments has no task to deliver them, so its held frames
-  are freed and never sent (counted in DROP_FRAMES), and one eviction record
-  of reason 5 announces the ranges from its scan points to its runs and is
-  counted in EVICTIONS.
+* A flow that holds segments gives them up, because a parked context holds
+  none: its held frames are freed and never sent (counted in DROP_FRAMES),
+  and one eviction record of reason 5 announces the ranges from its scan
+  points to its runs and is counted in EVICTIONS.
+* A TCP context is parked whole in the half-open table and retried by the
+  flow table. Its frames go on from the parked context as from any other,
+  except that a segment above a scan point is dropped and counted in
+  PARKED_DROPS until the retry has inserted the flow. Its record then holds
+  every field as if it had never been refused, its creation time and load
+  number included.
+* A UDP flow keeps no record, and its next frame finds none. It starts again
+  with a fresh context (creation time, stream offsets from 0, the automaton
+  at the root, verdict FORWARD) and is inserted by a later write-back.
 
-The points are found from the output in two steps. A flow whose record holds
-a creation time later than its first frame started again at the frame of that
-time, so it was refused after the frame before it. Every other flow whose
-egress, hits, events or record differ from the model is then run with a
-refusal at each point where it could have been refused, latest first, and
+The retry's moment is taken from the block's output as well. A parked
+flow's segment above its scan point is taken as dropped while the block did
+not send it, and the first such segment that the block sent ends the
+parking, so the retry came before it. The model checks the result by
+PARKED_DROPS and by the flow's egress, hits and events.
+
+The points are found from the output in two steps. A UDP flow whose record
+holds a creation time later than its first frame started again at the frame
+of that time, so it was refused after the frame before it. Every other flow
+whose egress, hits, events or record differ from the model is then run with
+a refusal at each point where it could have been refused, latest first, and
 takes the point that moves its first difference furthest, if any point moves
 it. A flow that still differs is searched again, because a UDP flow can be
 refused again after it starts anew. Nothing is searched when REFUSED_INSERTS
-is 0. A refused TCP flow that held nothing and is inserted again by its next
-frame leaves no trace but the count, so such a refusal can't be placed and
-fails the test on REFUSED_INSERTS. An insert that found no place also depends on the table's contents at
-that moment, so a flow that wrote a table-full record is searched the same
-way, and its point is taken as one that found no place: TABLE_FULL counts it,
-the model writes the table-full record, and the rules above apply otherwise.
-The search places such a record by its flow alone, and its other fields are
-left to the final comparison.
-The model is run once more with the points taken, and the usual comparison
-judges the result, with REFUSED_INSERTS and TABLE_FULL compared exactly.
+and TABLE_FULL are 0. An insert that found no place also depends on the
+table's contents at that moment, so a flow that wrote a table-full record is
+searched the same way, and its point is taken as one that found no place:
+TABLE_FULL counts it, the model writes the table-full record, and a TCP flow
+ends untracked. The search places such a record by its flow alone, and its
+other fields are left to the final comparison. The model is run once more
+with the points taken, and the usual comparison judges the result, with
+TABLE_FULL compared exactly.
+
+A parked TCP context that held nothing and dropped nothing before its retry
+leaves no trace but the count, so its refusal can't be placed.
+REFUSED_INSERTS is therefore compared exactly, except in a test that forces
+refusals on purpose (``top_syn_park``). There the count must lie between the
+refusals placed and that number plus the TCP flows inserted without a placed
+refusal, and the test requires at least one refusal and at least one refused
+holding flow.
 
 A refusal taken to cover a fault still counts in REFUSED_INSERTS, so the
 comparison fails. ``ref_refuse`` checks this on a model-only run of UDP flows
-refused once, twice and after their last frame and TCP flows refused after
-their last frame and while holding a segment. Its six refusals must be found with
-no difference, and each planted fault in the table below must fail the
-comparison.
+refused once, twice and after their last frame, a TCP flow refused at its
+handshake that drops a segment while parked and a TCP flow refused while
+holding a segment. Its six refusals must be found with no difference, and
+each planted fault in the table below must fail the comparison. A second run
+adds a refusal of a TCP flow after its last frame, which leaves no trace. It
+must fail where refusals are compared exactly, pass where they are left
+open, and fail again with REFUSED_INSERTS one above the open bound.
 
 ======================================== =========================================
 Planted fault                            Must fail on
@@ -306,6 +367,7 @@ REFUSED_INSERTS 0                        frames, hits, records and counters
 a hit block's base offset one too high   the hit block
 a table-full record for a refused flow   the record and the counters
 no eviction record of the holding flow   the missing eviction record
+PARKED_DROPS 0                           the counter
 ======================================== =========================================
 
 3 Tests
@@ -324,7 +386,8 @@ Test                 Stimulus and checks
 ==================== ==========================================================================
 ref_selftest         model against independent values (section 2.3), no design
 ref_refuse           the search for refused inserts (section 2.4) on a model-only run, with
-                     five planted faults that must each fail the comparison, no design
+                     six planted faults that must each fail the comparison and a refusal
+                     that leaves no trace, no design
 top_smoke            four UDP flows with one pattern of each action class, three IPv6
                      TCP connections with a literal split across two segments, one FIN
                      teardown
@@ -379,9 +442,13 @@ top_line_rate        use case 1 and DR-14 at TABLE_BUCKETS 22: 2^20 flows (UDP a
                      span), more than 64 context reads outstanding, a lookup that joins a
                      resident cell, and in the TCP phase on any read other than context
                      reads or more than 2.18 context read beats per frame
-top_new_flows        10,000 UDP flows of one 64 B frame each at 100 Gb/s, every frame a
-                     new flow, TABLE_BUCKETS 16; fails on any ingress stall or a rate below
-                     100 Gb/s; the flows left without a record must number REFUSED_INSERTS
+top_new_flows        DR-29: 10,000 UDP flows of one 64 B frame each at 100 Gb/s, every frame
+                     a new flow, TABLE_BUCKETS 16 (load under 0.08); prints the inserts,
+                     REFUSED_INSERTS, the HBM write beats per second of arrival time and
+                     per frame, and the beats of bursts addressed to the timer region with
+                     their share of all write beats; fails on any ingress stall, a rate
+                     below 100 Gb/s or any refused insert; the flows left without a record
+                     must number REFUSED_INSERTS
                      plus TABLE_FULL, with one table-full record for each of the latter
                      and ERR_STATUS bit 3 set only by them, and INSERTS must count the
                      others; each flow without a record is sent again after its cell has
@@ -500,18 +567,25 @@ top_reasm_cut        use case 2: every literal cut at every byte position across
                      must also equal the generator's, and the streams must equal tshark's;
                      refused inserts are taken from the block (section 2.4), and a benign
                      flow that loses hits to one still fails on the generator's hits
-top_reasm_attack     use case 3 at 100 Gb/s: 93 benign TCP connections with literals beside
-                     84 attack connections, 40% of the offered bytes; the attack flows hold
-                     holes open (nine holes each, the ninth refused, and every second such
-                     flow then released by an RST at its scan point), send held frames and
-                     in-order fills whose bytes differ from the held ones (conflicts before
-                     and at read-back) and segments starting inside a run (unchecked
-                     overlap), every fourth from 150 bytes below 2^32; refusals of the
-                     write share and refused inserts are taken from the block (sections
-                     2.2 and 2.4); prints the attack share, eviction records, peak held
-                     chunks and refusals; fails on an ingress stall, a benign frame not
-                     held or lost, any difference from the model, no eviction record, a
-                     flow with more than one, a count of them other than the model's
+top_reasm_attack     use case 3 at 100 Gb/s with SEGMENT_CHUNKS 8,192 and SEGMENT_WATERMARK
+                     512 at TABLE_BUCKETS 15: 10,000 established flows preloaded as in
+                     top_syn_flood each hold a hole open with one 62 B segment 200 bytes
+                     above the scan point, beside 160 benign TCP connections of eight
+                     segments of 1,000 to 1,250 B with literals (every tenth from below
+                     2^32) and 120 attack connections that hold nine holes (the ninth
+                     refused, every sixth such flow released by an RST at its scan
+                     point), send held frames and in-order fills whose bytes differ from
+                     the held ones (conflicts before and at read-back) and segments
+                     starting inside a run (unchecked overlap), every fourth from 150
+                     bytes below 2^32, 39% of the offered bytes in all; the held
+                     segments pass the watermark, so the largest holders are evicted
+                     during the run; refusals of the write share and holder table and
+                     refused inserts are taken from the block (sections 2.2 and 2.4);
+                     prints the attack share, eviction records, evictions at the
+                     watermark, peak held chunks and refusals; fails on an ingress stall,
+                     a benign frame not held or lost, any difference from the model, no
+                     eviction at the watermark, a flow with more than one eviction record
+                     or a benign flow with one, a count of them other than the model's
                      releases and evictions, a benign hit that differs from the
                      generator's, or a benign stream that differs from tshark's
 top_reasm_directed   a segment that fills a hole and overlaps the bytes below the scan point
@@ -587,6 +661,64 @@ top_ret_both         use case 1 with both directions retained at TABLE_BUCKET_BI
                      that does not leave, DROP_FRAMES above 0, a rate below 100 Gb/s (to
                      two clock periods of the arrival span) and any difference from the
                      model, the retained-copy counters included
+top_syn_payload      DR-28: 3,072 SYNs with one byte of payload at line rate from random
+                     sources, twelve into each of 256 half-open sets (three turnovers of
+                     their ways), ALERT_RATE 100, then one connection with literals;
+                     every SYN must leave with its payload removed as the model says, no
+                     HBM write may address the segment region or the retained store, no
+                     retained-copy counter may count, no event other than the SYN-data
+                     alerts may be written for a flood flow, each written SYN-data alert
+                     must be one the model raised and their number must fit the rate,
+                     ALERTS_DROPPED must count the rest, and ingress must not stall;
+                     prints the SYN rate and the HBM write bursts by region
+top_fast_open        DR-28: two Fast Open clients (IPv4 and IPv6, one with window scale)
+                     whose SYN payload with a literal leaves removed and is scanned when
+                     sent again after the handshake, a SYN-ACK with payload, data above
+                     the scan point before the final ACK (dropped, then held and scanned
+                     when sent again), and with SYN_DATA_VERDICT changed to drop a SYN
+                     with payload dropped and the client's plain SYN after it, then a FIN
+                     teardown; the model takes the policy from the frame after its write
+top_synack_ack       DR-28: SYN-ACKs that acknowledge one, two and 255 bytes past the
+                     initiator's ISN plus one (one after a Fast Open SYN of 60 bytes), each
+                     dropped with an alert of reason 6 and counted in SYNACK_DROPS before
+                     the right SYN-ACK completes the handshake, and two SYN-ACKs of
+                     different ISNs where the later one's ISN must be the responder's
+top_syn_park         DR-27: 96 connections in 96 half-open sets; their final ACKs arrive
+                     with the HBM taking no request, so inserts back up and are refused,
+                     the last eight with a held segment and a second segment above the scan
+                     point after the ACK, while eight flood SYNs go into each of those sets;
+                     then the HBM opens, the retries insert the parked contexts, and every
+                     connection sends its stream in order with the dropped segments again;
+                     the model takes the refusals and retries from the block (section 2.4),
+                     and every connection must end with its record and its hits; fails on
+                     no refused insert, no refused holding connection (one eviction record
+                     of reason 5 each), an ingress stall or any difference from the model;
+                     prints REFUSED_INSERTS, PARKED_DROPS and PARK_REFUSED
+top_ret_horizon      DR-26 with TICK_NS 512, RETAIN_AGE 2 (32 ticks), WHEEL_HORIZON 32 and
+                     TIMEOUT_EST 300,000 units (0.31 s): six connections (two from 100
+                     bytes below 2^32, two over IPv6) leave 300 bytes unacknowledged, and
+                     each span must be released once within the model's window of
+                     RETAIN_AGE, its resend then stripped (checked by Scapy); four UDP
+                     flows with TIMEOUT_UDP 60 units, four horizons, must expire with
+                     their flow-end records within one tick and 3 us of the deadline
+top_reset_held       16 connections hold three segments in the client's stream and two in
+                     the server's above a hole, half of them are being filled and read
+                     back and 20 other flows' frames are in flight when a reset of 6 cycles
+                     comes; after the start-up sequence the same tuples open again with
+                     new ISNs, hold, fill and end by RST, and are compared with the model
+                     from their own starts, with HELD_SEGMENTS counting exactly the 80 new
+                     holds
+top_reasm_evict      SEGMENT_CHUNKS 256 and SEGMENT_WATERMARK 64; a connection holding 70
+                     chunks in seven runs of both directions beside ten holding 15 chunks
+                     each gets its RST at the scan point right behind the frame that takes
+                     the store past the watermark (a teardown meeting the eviction of the
+                     largest holder); then four connections with both buckets in a region
+                     of 128 buckets hold 40 chunks each while 180 new UDP flows fill the
+                     region to 0.72 of its slots, so inserts move flows, and four holders
+                     outside it take the store past the watermark (relocation beside an
+                     eviction); fails on fewer than two evictions at the watermark, no
+                     eviction record of the first connection, a flow with more than one,
+                     or any difference from the model
 ==================== ==========================================================================
 
 The page share test keeps its benign frames at 9,000 B, the size that needs
@@ -648,12 +780,13 @@ test. Streams with a conflict, an unchecked overlap or a release are left
 out of the stream comparison, because tshark keeps the later copy of
 differing bytes where the block keeps the first.
 
-Use case 3 names 10,000 flows with holes held open. The whole block
-simulates at about 200 to 400 cycles per second, so ``top_reasm_attack``
-runs 177 connections of 1,379 frames and keeps the attack share at 40%. The
-segment region of 256K chunks can't reach the eviction watermark in that
-time, so the test sees no eviction of the watermark, and the only eviction
-events at the top level are releases at teardown. DR-13 names a 1 MB hole
+Use case 3 names 10,000 flows with holes held open. ``top_reasm_attack``
+preloads 10,000 established flows, so that each opens its hole with one
+frame and no handshake, and it sets the segment region to 8,192 chunks so
+that the 10,000 holes reach the watermark within the run. Its 160 benign
+connections carry the 60% of the offered bytes that the use case leaves to
+benign traffic. The preload reaches into the block, so the test runs alone.
+DR-13 names a 1 MB hole
 fill, which one lane scans in 2.5 ms at one byte per cycle, over an hour of
 simulation, so ``top_reasm_fill`` holds 12 KB.
 
@@ -668,7 +801,8 @@ unit tests and the mutants passed in the same run.
 Test                 Result               Finding
 ==================== ==================== ===================================================
 ref_selftest         pass
-ref_refuse           pass                 six refusals found, five planted faults fail
+ref_refuse           pass                 six refusals found, six planted faults fail, the
+                                          traceless refusal passes only where left open
 env_selftest         pass
 top_smoke            pass
 top_random           pass
@@ -721,11 +855,10 @@ top_expiry_race      pass                 203 packets joined the live flow, 170 
 top_reasm_directed   pass                 28,664 cycles in 256 s: start-up to cycle
                                           18,529, traffic taken by 19,057, settled by
                                           28,664; run alone and in the last CI run
-top_reasm_attack     pass                 attack share 40.3% of 279,259 bytes, 14 eviction
-                                          records, none at the watermark, peak 308 held
-                                          chunks, no refused insert, no ingress stall,
-                                          benign hits and 186 of 186 tshark streams equal;
-                                          305 s in the last CI run
+top_reasm_attack     not run in CI        the scaled test of section 3.1, which needs
+                                          SEGMENT_CHUNKS and SEGMENT_WATERMARK (section
+                                          3.2.1); the earlier test of 177 connections passed
+                                          in the last CI run
 top_reasm_cut        fail, known issue    6 inserts refused where the model infers 8, and
                                           4 connections the model releases stay tracked
                                           in the block (EVICTIONS 0 against 4, HELD_DROPS
@@ -752,11 +885,42 @@ top_ret_both         pass                 100.01 Gb/s and 148.82 Mpps taken with
                                           all 6,000 frames leave, the model's retained
                                           pages peak at 1,004; context read beats 333M/s,
                                           write beats 309M/s; run alone
+top_syn_payload      not run in CI        section 3.2.1
+top_fast_open        not run in CI        section 3.2.1
+top_synack_ack       not run in CI        section 3.2.1
+top_syn_park         not run in CI        section 3.2.1
+top_ret_horizon      not run in CI        section 3.2.1
+top_reset_held       not run in CI        section 3.2.1
+top_reasm_evict      not run in CI        section 3.2.1
 ==================== ==================== ===================================================
 
 The tests of the retained copy were run once each, alone, on the working tree
 with the retained store connected, and again in the last CI run. Each took 170 s to 370 s of wall time, most of it in the start-up before the
 table clear and automaton load (about 18,500 cycles).
+
+3.2.1 Tests of the changed specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests below were written from the changed specification (the parked
+contexts, the SYN payload rules, the wheel horizon and the segment region's
+size and watermark) before the RTL that implements it was in the same tree.
+Each needs the RTL change named in the table to pass, and each was run
+once, alone or in its group, against the RTL of the tree it was written in,
+with the results given.
+
+==================== =========================================== ==========================
+Test                 RTL change it needs                         Result before it
+==================== =========================================== ==========================
+top_new_flows        no refused insert at line rate (DR-29)      not run
+top_reasm_attack     SEGMENT_CHUNKS and SEGMENT_WATERMARK        not run
+top_syn_payload      SYN payload removal, SYN_DATA (DR-28)       not run
+top_fast_open        SYN payload removal, early data drops       not run
+top_synack_ack       SYN-ACK check and ISN retake, SYNACK_DROPS  not run
+top_syn_park         parked contexts and retries (DR-27)         not run
+top_ret_horizon      WHEEL_HORIZON and re-arming (DR-26)         not run
+top_reset_held       none                                        not run
+top_reasm_evict      SEGMENT_CHUNKS and SEGMENT_WATERMARK        not run
+==================== =========================================== ==========================
 
 3.3 Review findings
 -------------------
@@ -822,7 +986,41 @@ DR-24    top_ret_flood,       context reads keep up with use case 1 while compar
 DR-25    top_reload_race,     the first half of a literal in every eighth cycle after the wheel's
          top_reload_wrap      read of a record with an older load number; the second half must
                               hit, and 257 loads must not let an idle flow resume its old state
+DR-26    top_ret_horizon      a span released by RETAIN_AGE of 32 ticks while TIMEOUT_EST is
+                              0.31 s, and UDP flows re-armed across four horizons that expire
+                              within one tick of their deadline; the close burst and the move
+                              of a flow whose tick is backlogged are left to the unit tests
+DR-27    top_syn_park         refused inserts forced by a closed HBM port during a flood into
+                              the parked contexts' sets; every parked connection ends tracked
+                              and scanned, and a refused holding connection frees its frames
+                              with one eviction record and drops a segment while parked
+DR-28    top_syn_payload,     one-byte SYN payloads at line rate leave removed, with no write
+         top_fast_open,       to the segment region or retained store and no event but the
+         top_synack_ack       rate-limited alerts; a Fast Open payload is scanned when sent
+                              again; SYN-ACKs past the ISN plus one are dropped with an alert
+DR-29    top_new_flows        a new flow in every 64 B frame at 100 Gb/s with no refused
+                              insert, with the HBM write beats and the timer region's share
 ======== ==================== ================================================================
+
+The corner cases of the requirements are run by the top-level tests in the
+table below.
+
+======================================== ======================================================
+Corner case                              Test and what it shows
+======================================== ======================================================
+a packet arrives in the cycle its        ``top_corners`` (gaps of 0 to 119 cycles behind the
+flow's last reference drops              frame before), ``top_rejoin`` and ``top_rejoin_span``
+                                         (every cycle of the insert and the delete)
+a second packet while the first still    ``top_corners`` (a context read of 350 to 400 ns),
+waits on memory                          ``top_slow_writeback`` (HBM latency of 2 to 3 us)
+two keys on one slot with equal CRC      ``top_corners`` (the generated pair of
+                                         ``top_collide.txt``, equal crc32 and so equal
+                                         bucket1, told apart by the full-key compare)
+a segment fills a hole and overlaps      ``top_reasm_directed`` (its first case, a fill over
+both neighbours                          the bytes below the scan point and a held frame)
+reset under traffic with segments held   ``top_reset_held`` (held and read-back segments of
+                                         16 connections), ``top_reset`` (plain traffic)
+======================================== ======================================================
 
 3.4 Simulators
 --------------
@@ -1243,75 +1441,73 @@ Reset                 reset with frames in flight, access in the first cycle aft
 5 Planned cases
 ===============
 
-The cases below belong to parts that are not built yet, to a top-level test
-that is not written yet, or to a state that a top-level run can't reach.
-Each is written down here so that its test is ready when the part lands. The half-open replacement and rebuild rules of
-section 5.3 are built and covered by the unit tests ``ftab_flood`` and
-``engine_synack``, and at the top level by ``top_syn_flood``.
+The cases below belong to parts that are not built yet or to a state that
+a top-level run can't reach. Each is written down here so that its test is
+ready when the part lands. The half-open replacement and rebuild rules of
+section 5.3 of the specification are built and covered by the unit tests
+``ftab_flood`` and ``engine_synack``, and at the top level by
+``top_syn_flood``. The teardown that meets an eviction and the refused
+insert of a holding flow, planned here before, are run by
+``top_reasm_evict`` and ``top_syn_park``.
 
-5.1 Teardown meeting an eviction
---------------------------------
+5.1 Four parked ways in one set
+-------------------------------
 
-Stimulus: a flow holding runs in both directions is chosen as the victim of
-an eviction of the watermark, and an RST at its scan point arrives while the
-eviction task waits in the flow's cell.
+Stimulus: five connections whose keys share one half-open set complete
+their handshakes while the HBM port takes no request, so the first four are
+parked, and the fifth connection's SYN arrives.
 
-Expected: the flow's held frames are delivered once and one eviction event
-is written for the flow, with the ranges from the scan point of the first
-of the two to be handled. The segment region can't be filled to the
-watermark in a top-level run, so this case needs a block built with a
-smaller region or watermark.
+Expected: the fifth context is refused and counted in PARK_REFUSED, the
+four parked ways stay, and once the port opens the four are inserted and
+scanned. The model expects PARK_REFUSED to be 0 (section 2.2), so the test
+needs the model to follow the set's ways as ``top_syn_flood`` does.
 
-5.2 Changed retransmission after a PAWS discard
------------------------------------------------
+5.2 Retry without a place
+-------------------------
 
-Stimulus: as in ``top_retransmit``, with TCP timestamps on both ends. The
-first copy of a range carries an old timestamp, is scanned and forwarded, and
-the receiver would discard it. A second copy of the same range, wholly below
-the scan point, carries a current timestamp and a literal of the drop class.
-Two variants follow: a second copy equal to the first, and a changed copy
-sent after the receiver's acknowledgement of the range has passed the block.
+Stimulus: a parked context whose four candidate slots fill with other
+flows before its retry.
 
-Expected: the changed copy is compared with the retained copy, raises a
-conflicting-overlap alert and is dropped, and it is never forwarded unscanned.
-The equal copy is forwarded and counted as a retransmission. The changed copy
-after the acknowledgement is no longer retained and leaves with its payload
-removed (Hiddenite-DPI Interface, section 3.7). ``top_retransmit`` checks these
-expectations and passes with the retained store connected.
+Expected: one table-full record, TABLE_FULL counts it, the flow's later
+frames are untracked, and its retained span is released without a release
+record. The search of section 2.4 takes such a point as a first insert
+without a place, so the model still needs the refusal of this flow to be
+counted apart.
 
-5.3 Refused insert of a holding flow
-------------------------------------
+5.3 Full holder table
+---------------------
 
-Stimulus: a TCP connection holds segments above the scan point in both
-directions when the write-back after its handshake finds the insert queue
-full.
+Stimulus: 16,384 flows hold one segment each, and a further flow's segment
+arrives while the largest holder has fewer than 64 chunks, then one while a
+holder of 64 chunks or more exists.
 
-Expected: REFUSED_INSERTS counts one, no table-full record is written, the
-held frames are freed and never sent, exactly one eviction record of reason
-5 announces the ranges from the scan points, EVICTIONS counts it, and the
-connection's next frame resumes from its half-open entry. A top-level run can't choose
-which insert is refused, so the case needs the insert queue held full on
-purpose. The model follows such a refusal wherever a run meets one
-(section 2.4).
+Expected: the first segment is dropped and counted in HELD_DROPS, and the
+second evicts the largest holder with one eviction record. The preload of
+``top_reasm_attack`` can reach that many holders, but a run of that size
+with the default segment region was not made.
 
 6 Not yet covered
 =================
 
 The items below have no top-level test yet:
 
-* use case 3 at its stated size of 10,000 flows with eviction at the
-  watermark (``top_reasm_attack`` runs 177 connections and never reaches
-  the watermark),
 * DR-5, DR-9 to DR-12,
 * the timeout of the states CLOSED, NEW, SYN_SENT and SYN_RCVD, which no
   record in HBM holds at a wheel visit, because a CLOSED record is deleted at
   its write-back and half-open flows stay on chip (``top_accounting`` sets it
   to three units, so that a flow given it by mistake would expire early),
-* the window check outside RST handling, SYN with data, ring wrap with pad
-  records, table full and relocation, the alert rate limiter, interrupts, and
-  the loader's refusal and error,
-* a teardown that meets an eviction on one holding flow (planned case
-  5.1).
+* the window check outside RST handling, ring wrap with pad records, table
+  full and relocation beyond ``top_expiry_race`` and ``top_reasm_evict``,
+  the alert rate limiter's suppressed count in the next alert record,
+  interrupts, and the loader's refusal and error,
+* PARK_REFUSED, a retry that finds no place and a full holder table
+  (planned cases 5.1 to 5.3),
+* a wheel entry that finds no free block (WHEEL_NO_BLOCK, error code 5) and
+  a timer block that can't be read (error code 6), which need the timer
+  region filled or an error planted in it,
+* the close burst of DR-26 and the move of a flow whose tick is backlogged,
+  which the top level can't time; they belong to the unit tests of
+  ``hd_age`` and ``hd_ftab``.
 
 7 Mutants
 =========

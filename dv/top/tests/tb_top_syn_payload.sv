@@ -15,11 +15,11 @@ module tb_top_syn_payload;
   import hd_ref_table_pkg::*;
 
   // Twelve SYNs into each of 256 half-open sets are three turnovers of
-  // their four ways. The limiter passes 1,000 alerts per millisecond, so
+  // their four ways. The limiter passes 100 alerts per millisecond, so
   // the flood's alerts can't back the event ring up.
   localparam int SETS = 256;
   localparam int SYNS_PER_SET = 12;
-  localparam int ALERTS_PER_MS = 1000;
+  localparam int ALERTS_PER_MS = 100;
   localparam real CLOCK_NS = 2.353;
 
   hd_ref_set_aim aim;
