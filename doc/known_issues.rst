@@ -572,8 +572,11 @@ The points below are known not to be checked, or checked only in part.
        differing flow could have been refused and keeps the one that
        explains its output furthest, then compares REFUSED_INSERTS and
        TABLE_FULL exactly (Hiddenite-DPI Verification plan, section 2.4). A
-       refused TCP flow that held nothing and is inserted by its next frame
-       leaves no trace but the count, so such a refusal fails a test.
+       parked TCP context that held nothing and dropped nothing before its
+       retry leaves no trace but the count, so such a refusal fails a test,
+       except in ``top_syn_park``, which bounds REFUSED_INSERTS instead. The
+       model expects PARK_REFUSED and WHEEL_NO_BLOCK to be 0, and takes a
+       TCP flow without a place as one never refused.
    * - Retained copy in other tests
      - The model creates the retained copy only in the retained-copy tests,
        so a test without it never expects a stripped resend or an
@@ -581,12 +584,12 @@ The points below are known not to be checked, or checked only in part.
        acknowledgement distance in the state lines is masked in the
        comparison.
    * - Eviction at the top level
-     - No top-level test fills the segment region to its watermark, so
-       eviction, a full holder table and a teardown that meets an eviction
-       are checked only by the unit tests of ``hd_seg`` and by the model's
-       self-test. The Interface specification has no register that sets the
-       segment store's size or watermark, and ``hd_top`` has no parameter,
-       so a top-level run can't lower the watermark either.
+     - ``top_reasm_attack`` and ``top_reasm_evict`` set SEGMENT_CHUNKS and
+       SEGMENT_WATERMARK small, so evictions at the watermark, a teardown
+       that meets one and a relocation beside one run at the top level. A
+       full holder table (16,384 holders) has no top-level test and is
+       checked only by the unit tests of ``hd_seg`` (Hiddenite-DPI
+       Verification plan, section 5.3).
    * - Constants shared with the design
      - The reference model takes the event and hit record layouts, enum
        values and counter indices from ``hd_pkg``. Its self-test pins the
