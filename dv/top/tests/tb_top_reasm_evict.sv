@@ -121,7 +121,11 @@ module tb_top_reasm_evict;
     end
     wait_rx();
     h.wait_cycles(3000);
-    foreach (fillers[f]) put(fillers[f].data_at(0, {ref_filler(495), automaton.patterns[0]}, 0));
+    foreach (fillers[f]) begin
+      bytes_t fill = ref_filler(500);
+      foreach (automaton.patterns[0][i]) fill[480+i] = automaton.patterns[0][i];
+      put(fillers[f].data_at(0, fill, 0));
+    end
     wait_rx();
     h.wait_cycles(3000);
 
