@@ -906,7 +906,9 @@ contexts, the SYN payload rules, the wheel horizon and the segment region's
 size and watermark) before the RTL that implements it was in the same tree.
 Each needs the RTL change named in the table to pass, and each was run
 once, alone or in its group, against the RTL of the tree it was written in,
-with the results given.
+with the results given. The new tests share one simulation in ``make test``,
+the group ``top_suite_d`` of ``dv/top/tests.mk``, and ``top_reasm_attack``
+runs alone because of its preload.
 
 ==================== =========================================== ==========================
 Test                 RTL change it needs                         Result before it
