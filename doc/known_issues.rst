@@ -586,10 +586,10 @@ The points below are known not to be checked, or checked only in part.
    * - Eviction at the top level
      - ``top_reasm_attack`` and ``top_reasm_evict`` set SEGMENT_CHUNKS and
        SEGMENT_WATERMARK small, so evictions at the watermark, a teardown
-       that meets one and a relocation beside one run at the top level. A
-       full holder table (16,384 holders) has no top-level test and is
-       checked only by the unit tests of ``hd_seg`` (Hiddenite-DPI
-       Verification plan, section 5.3).
+       that meets one and a relocation beside one run at the top level, and
+       ``top_holder_full`` offers 200 more holders than the holder table's
+       16,384 entries. The segment store's other limits are checked only by
+       the unit tests of ``hd_seg``.
    * - Constants shared with the design
      - The reference model takes the event and hit record layouts, enum
        values and counter indices from ``hd_pkg``. Its self-test pins the

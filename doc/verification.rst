@@ -719,6 +719,14 @@ top_reasm_evict      SEGMENT_CHUNKS 256 and SEGMENT_WATERMARK 64; a connection h
                      eviction); fails on fewer than two evictions at the watermark, no
                      eviction record of the first connection, a flow with more than one,
                      or any difference from the model
+top_holder_full      16,584 established flows preloaded at TABLE_BUCKETS 15; the first
+                     holds 70 chunks in one run, then every other flow sends one 62 B
+                     segment above its scan point at line rate, 200 more holders than the
+                     holder table's 16,384 entries; refusals of the holder table are taken
+                     from the block (section 2.2); fails on an eviction record count other
+                     than one, an eviction of any flow but the large holder, no HELD_DROPS,
+                     HELD_SEGMENTS above what the table's entries allow, an ingress stall or
+                     any difference from the model
 ==================== ==========================================================================
 
 The page share test keeps its benign frames at 9,000 B, the size that needs
@@ -892,6 +900,7 @@ top_syn_park         not run in CI        section 3.2.1
 top_ret_horizon      not run in CI        section 3.2.1
 top_reset_held       not run in CI        section 3.2.1
 top_reasm_evict      not run in CI        section 3.2.1
+top_holder_full      not run in CI        section 3.2.1
 ==================== ==================== ===================================================
 
 The tests of the retained copy were run once each, alone, on the working tree
@@ -908,7 +917,7 @@ Each needs the RTL change named in the table to pass, and each was run
 once, alone or in its group, against the RTL of the tree it was written in,
 with the results given. The new tests share one simulation in ``make test``,
 the group ``top_suite_d`` of ``dv/top/tests.mk``, and ``top_reasm_attack``
-runs alone because of its preload.
+and ``top_holder_full`` run alone because of their preload.
 
 ==================== =========================================== ==========================
 Test                 RTL change it needs                         Result before it
@@ -922,6 +931,7 @@ top_syn_park         parked contexts and retries (DR-27)         not run
 top_ret_horizon      WHEEL_HORIZON and re-arming (DR-26)         not run
 top_reset_held       none                                        not run
 top_reasm_evict      SEGMENT_CHUNKS and SEGMENT_WATERMARK        not run
+top_holder_full      none                                        not run
 ==================== =========================================== ==========================
 
 3.3 Review findings
@@ -1448,9 +1458,9 @@ a top-level run can't reach. Each is written down here so that its test is
 ready when the part lands. The half-open replacement and rebuild rules of
 section 5.3 of the specification are built and covered by the unit tests
 ``ftab_flood`` and ``engine_synack``, and at the top level by
-``top_syn_flood``. The teardown that meets an eviction and the refused
-insert of a holding flow, planned here before, are run by
-``top_reasm_evict`` and ``top_syn_park``.
+``top_syn_flood``. The teardown that meets an eviction, the refused
+insert of a holding flow and the full holder table, planned here before,
+are run by ``top_reasm_evict``, ``top_syn_park`` and ``top_holder_full``.
 
 5.1 Four parked ways in one set
 -------------------------------
@@ -1476,18 +1486,6 @@ record. The search of section 2.4 takes such a point as a first insert
 without a place, so the model still needs the refusal of this flow to be
 counted apart.
 
-5.3 Full holder table
----------------------
-
-Stimulus: 16,384 flows hold one segment each, and a further flow's segment
-arrives while the largest holder has fewer than 64 chunks, then one while a
-holder of 64 chunks or more exists.
-
-Expected: the first segment is dropped and counted in HELD_DROPS, and the
-second evicts the largest holder with one eviction record. The preload of
-``top_reasm_attack`` can reach that many holders, but a run of that size
-with the default segment region was not made.
-
 6 Not yet covered
 =================
 
@@ -1502,8 +1500,7 @@ The items below have no top-level test yet:
   full and relocation beyond ``top_expiry_race`` and ``top_reasm_evict``,
   the alert rate limiter's suppressed count in the next alert record,
   interrupts, and the loader's refusal and error,
-* PARK_REFUSED, a retry that finds no place and a full holder table
-  (planned cases 5.1 to 5.3),
+* PARK_REFUSED and a retry that finds no place (planned cases 5.1 and 5.2),
 * a wheel entry that finds no free block (WHEEL_NO_BLOCK, error code 5) and
   a timer block that can't be read (error code 6), which need the timer
   region filled or an error planted in it,

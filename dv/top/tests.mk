@@ -78,7 +78,8 @@ TOP_TESTS := \
   top_syn_park:96 \
   top_ret_horizon:97 \
   top_reset_held:98 \
-  top_reasm_evict:99
+  top_reasm_evict:99 \
+  top_holder_full:100
 
 # Every test shares one build of the block in a simulator that takes prebuilt
 # parts. The table size is a register, which each test sets at start-up.
@@ -115,6 +116,7 @@ top_syn_flood_PART :=
 top_ret_flood_PART :=
 top_ret_both_PART  :=
 top_reasm_attack_PART :=
+top_holder_full_PART  :=
 
 # -----------------------------------------------------------------------------
 # Groups
