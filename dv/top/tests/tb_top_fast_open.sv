@@ -30,13 +30,17 @@ module tb_top_fast_open;
     return new(pkt, 32'hFFFF_FFF0 + 32'(number), 32'h4000_0000 * 32'(number + 1));
   endfunction
 
+  bytes_t requests[CONNS];
+
   // Request of a Fast Open client, with a literal that a scan of the SYN
-  // would find
+  // would find, the same bytes each time it is sent
   function automatic bytes_t request(int number);
-    bytes_t data = ref_filler(40 + 10 * number);
-    bytes_t literal = automaton.patterns[number%automaton.patterns.size()];
-    foreach (literal[i]) data[7+i] = literal[i];
-    return data;
+    if (requests[number].size() == 0) begin
+      bytes_t literal = automaton.patterns[number%automaton.patterns.size()];
+      requests[number] = ref_filler(40 + 10 * number);
+      foreach (literal[i]) requests[number][7+i] = literal[i];
+    end
+    return requests[number];
   endfunction
 
   // The model takes the frames accepted so far, so that the policy

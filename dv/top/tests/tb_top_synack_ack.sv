@@ -50,15 +50,18 @@ module tb_top_synack_ack;
     put(conns[0].data(0, with_literal(0)));
     put(conns[0].data(1, with_literal(1)));
 
-    // A Fast Open SYN of 12 bytes, a SYN-ACK that acknowledges them (the
+    // A Fast Open SYN of 60 bytes, a SYN-ACK that acknowledges them (the
     // responder can't have received them through the block), then the
     // SYN-ACK of the ISN plus one
-    put(conns[1].segment(0, 8'h02, with_literal(1), conns[1].client_isn, 0));
-    conns[1].client_seq = conns[1].client_isn + 1;
-    put(conns[1].segment(1, 8'h12, '{}, conns[1].server_isn, conns[1].client_isn + 61));
-    put(conns[1].syn_ack());
-    put(conns[1].ack());
-    put(conns[1].data(0, with_literal(1)));
+    begin
+      bytes_t request = with_literal(1);
+      put(conns[1].segment(0, 8'h02, request, conns[1].client_isn, 0));
+      conns[1].client_seq = conns[1].client_isn + 1;
+      put(conns[1].segment(1, 8'h12, '{}, conns[1].server_isn, conns[1].client_isn + 61));
+      put(conns[1].syn_ack());
+      put(conns[1].ack());
+      put(conns[1].data(0, request));
+    end
 
     // Two SYN-ACKs with different ISNs, both acknowledging the ISN plus one:
     // the later ISN is the responder's, and the server's data from it is
