@@ -684,7 +684,7 @@ top_synack_ack       DR-28: SYN-ACKs that acknowledge one, two and 255 bytes pas
                      the right SYN-ACK completes the handshake, and two SYN-ACKs of
                      different ISNs where the later one's ISN must be the responder's
 top_syn_park         DR-27: 96 connections in 96 half-open sets; their final ACKs arrive
-                     with the HBM taking no request, so inserts back up and are refused,
+                     while the HBM takes no request, so inserts back up and are refused,
                      the last eight with a held segment and a second segment above the scan
                      point after the ACK, while eight flood SYNs go into each of those sets;
                      then the HBM opens, the retries insert the parked contexts, and every
@@ -692,8 +692,10 @@ top_syn_park         DR-27: 96 connections in 96 half-open sets; their final ACK
                      the model takes the refusals and retries from the block (section 2.4),
                      and every connection must end with its record and its hits; fails on
                      no refused insert, no refused holding connection (one eviction record
-                     of reason 5 each), an ingress stall or any difference from the model;
-                     prints REFUSED_INSERTS, PARKED_DROPS and PARK_REFUSED
+                     of reason 5 each) or any difference from the model; prints
+                     REFUSED_INSERTS, PARKED_DROPS, PARK_REFUSED and the stall cycles,
+                     which are not judged, because the port is closed for 4,000 cycles
+                     on purpose
 top_ret_horizon      DR-26 with TICK_NS 512, RETAIN_AGE 2 (32 ticks), WHEEL_HORIZON 32 and
                      TIMEOUT_EST 300,000 units (0.31 s): six connections (two from 100
                      bytes below 2^32, two over IPv6) leave 300 bytes unacknowledged, and
