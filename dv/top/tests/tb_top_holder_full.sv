@@ -52,10 +52,14 @@ module tb_top_holder_full;
     cfg.enable = 1'b1;
 
     // The large holder first, then one 62 B segment of every other flow
-    h.rx_line_rate = 1'b1;
+    // The large holder's frames come 30 cycles apart, so that its cell
+    // stays below the reference cap
     for (int f = 0; f < BIG_FRAMES; f++) begin
       put(held_segment(flows[0], 100 + f * FRAME_PAYLOAD, FRAME_PAYLOAD));
+      h.wait_cycles(30);
     end
+    wait_rx();
+    h.rx_line_rate = 1'b1;
     for (int i = 1; i < flows.size(); i++) put(held_segment(flows[i], 100, 8));
     wait_rx(2_000_000);
     h.rx_line_rate = 1'b0;

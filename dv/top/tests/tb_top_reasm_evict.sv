@@ -24,6 +24,7 @@ module tb_top_reasm_evict;
   localparam int REGION_HOLDERS = 4;
   localparam int REGION_FLOWS = 180;
   localparam int OUTSIDE_HOLDERS = 4;
+  localparam int GAP = 30;
 
   hd_ref_conn victim;
   hd_ref_conn fillers[FILLERS];
@@ -74,12 +75,32 @@ module tb_top_reasm_evict;
   endfunction
 
   // Runs of count contiguous frames, one every spacing bytes from first
-  task automatic hold_runs(hd_ref_conn conn, bit from_server, int runs, int count, int first,
-                           int spacing);
+  function automatic void runs_of(ref bytes_t queue[$], input hd_ref_conn conn,
+                                  input bit from_server, input int runs, input int count,
+                                  input int first, input int spacing);
     for (int r = 0; r < runs; r++) begin
       for (int f = 0; f < count; f++) begin
-        put(conn.data_at(from_server, ref_filler(FRAME_PAYLOAD),
-                         first + r * spacing + f * FRAME_PAYLOAD));
+        queue.push_back(conn.data_at(from_server, ref_filler(FRAME_PAYLOAD),
+                                     first + r * spacing + f * FRAME_PAYLOAD));
+      end
+    end
+  endfunction
+
+  // One frame of each flow in turn, GAP cycles apart, so that no flow
+  // meets its cell's reference cap; after the frame that takes the held
+  // chunks to crossing, the frame cross_frame is sent
+  task automatic round_robin(bytes_t queues[$][$], bit held[$], int crossing, bytes_t cross_frame);
+    int total = 0;
+    bit any = 1'b1;
+    while (any) begin
+      any = 1'b0;
+      foreach (queues[q]) begin
+        if (queues[q].size() == 0) continue;
+        any = 1'b1;
+        put(queues[q].pop_front());
+        if (held[q]) total++;
+        if (total == crossing && cross_frame.size() != 0) put(cross_frame);
+        h.wait_cycles(GAP);
       end
     end
   endtask
@@ -101,23 +122,31 @@ module tb_top_reasm_evict;
     h.csr_write(REG_SEGMENT_WATERMARK, WATERMARK);
     ref_start(10);
 
-    // Teardown meeting an eviction: the victim holds 70 chunks in seven
+    // Teardown meeting an eviction: the victim offers 70 chunks in seven
     // runs of both directions, the fillers 15 each, and the victim's RST at
     // its scan point follows the frame that takes the region past the
-    // watermark
+    // watermark, when the victim holds 43
     victim = connection(0, 20000);
     handshake(victim);
     foreach (fillers[f]) begin
       fillers[f] = connection(1 + f, 20001 + f);
       handshake(fillers[f]);
     end
-    hold_runs(victim, 0, 4, 10, 1000, 3000);
-    hold_runs(victim, 1, 3, 10, 1000, 3000);
-    for (int f = 0; f < FILLERS; f++) begin
-      for (int k = 0; k < 15; k++) begin
-        put(fillers[f].data_at(0, ref_filler(FRAME_PAYLOAD), 500 + k * FRAME_PAYLOAD));
-        if (f == 8 && k == 2) put(victim.rst(0));
+    begin
+      bytes_t queues[$][$];
+      bit held[$];
+      bytes_t queue[$];
+      runs_of(queue, victim, 0, 4, 10, 1000, 3000);
+      runs_of(queue, victim, 1, 3, 10, 1000, 3000);
+      queues.push_back(queue);
+      held.push_back(1'b1);
+      foreach (fillers[f]) begin
+        queue.delete();
+        runs_of(queue, fillers[f], 0, 1, 15, 500, 0);
+        queues.push_back(queue);
+        held.push_back(1'b1);
       end
+      round_robin(queues, held, SEGMENT_CHUNKS - WATERMARK + 1, victim.rst(0));
     end
     wait_rx();
     h.wait_cycles(3000);
@@ -148,10 +177,28 @@ module tb_top_reasm_evict;
     end
     wait_rx();
     h.wait_cycles(2000);
-    foreach (region_holders[r]) hold_runs(region_holders[r], 0, 4, 10, 600, 2400);
-    for (int u = 0; u < REGION_FLOWS; u++) begin
-      put(region_udp());
-      if (u % 45 == 44) hold_runs(outside_holders[u/45], 0, 2, 10, 400, 2400);
+    begin
+      bytes_t queues[$][$];
+      bit held[$];
+      bytes_t queue[$];
+      bytes_t none;
+      foreach (region_holders[r]) begin
+        queue.delete();
+        runs_of(queue, region_holders[r], 0, 4, 10, 600, 2400);
+        queues.push_back(queue);
+        held.push_back(1'b1);
+      end
+      foreach (outside_holders[o]) begin
+        queue.delete();
+        runs_of(queue, outside_holders[o], 0, 2, 10, 400, 2400);
+        queues.push_back(queue);
+        held.push_back(1'b1);
+      end
+      queue.delete();
+      for (int u = 0; u < REGION_FLOWS; u++) queue.push_back(region_udp());
+      queues.push_back(queue);
+      held.push_back(1'b0);
+      round_robin(queues, held, -1, none);
     end
     wait_rx();
     h.wait_cycles(3000);
@@ -159,7 +206,7 @@ module tb_top_reasm_evict;
     foreach (outside_holders[o]) put(outside_holders[o].data_at(0, ref_filler(400), 0));
 
     settle(2000);
-    reasm_check(no_lines);
+    reasm_check(no_lines, 1'b1);
     foreach (sb.got_events[e]) begin
       if (sb.got_events[e].hdr.kind != EVENT_EVICTION) continue;
       evictions++;
