@@ -924,17 +924,36 @@ and ``top_holder_full`` run alone because of their preload.
 ==================== =========================================== ==========================
 Test                 RTL change it needs                         Result before it
 ==================== =========================================== ==========================
-top_new_flows        no refused insert at line rate (DR-29)      not run
-top_reasm_attack     SEGMENT_CHUNKS and SEGMENT_WATERMARK        not run
-top_syn_payload      SYN payload removal, SYN_DATA (DR-28)       not run
-top_fast_open        SYN payload removal, early data drops       not run
-top_synack_ack       SYN-ACK check and ISN retake, SYNACK_DROPS  not run
-top_syn_park         parked contexts and retries (DR-27)         not run
-top_ret_horizon      WHEEL_HORIZON and re-arming (DR-26)         not run
-top_reset_held       none                                        not run
-top_reasm_evict      SEGMENT_CHUNKS and SEGMENT_WATERMARK        not run
-top_holder_full      none                                        not run
+top_new_flows        no refused insert at line rate (DR-29)      see below
+top_reasm_attack     SEGMENT_CHUNKS and SEGMENT_WATERMARK        see below
+top_syn_payload      SYN payload removal, SYN_DATA (DR-28)       fail, 136.2 s
+top_fast_open        SYN payload removal, early data drops       fail, 272.6 s
+top_synack_ack       SYN-ACK check and ISN retake, SYNACK_DROPS  fail, 121.1 s
+top_syn_park         parked contexts and retries (DR-27)         fail, 417.6 s
+top_ret_horizon      WHEEL_HORIZON and re-arming (DR-26)         pass, 74.8 s
+top_reset_held       none                                        pass, 87.3 s
+top_reasm_evict      SEGMENT_CHUNKS and SEGMENT_WATERMARK        fail, 86.1 s
+top_holder_full      none                                        see below
 ==================== =========================================== ==========================
+
+The times are those of one run of ``make test GROUP=top_suite_d``, whose
+first test includes the build, 1,196.9 s of wall time and 1,761.1 s of
+processor time for the group. In that run the block of the tree forwarded
+SYNs and SYN-ACKs with their payloads and scanned them, held data above the
+scan point before ESTABLISHED, forwarded SYN-ACKs past the ISN plus one and
+kept the first SYN-ACK's ISN, and counted none of SYN_DATA, SYNACK_DROPS and
+EARLY_DATA_DROPS, as the specification before the change has it. In
+``top_syn_payload`` the limiter wrote 100 of the 3,072 SYN-data alerts and
+ALERTS_DROPPED counted the rest, no write went to the segment region or
+the retained store, and ingress stalled 240 cycles. ``top_syn_park``
+closed the HBM port until ingress was idle in that run, and the block
+refused 39 inserts and wrote five eviction records of reason 5 for the
+holding connections, but stalled ingress while the port was closed, so the
+test now closes the port for a fixed 4,000 cycles. ``top_reasm_evict`` lost
+158 frames at the reference cap because it sent each flow's held frames back
+to back, and now sends the flows' frames in turn 30 cycles apart. The
+``top_ret_horizon`` pass shows that the block of the tree already releases a
+span by RETAIN_AGE under a far longer TIMEOUT_EST.
 
 3.3 Review findings
 -------------------
