@@ -19,6 +19,11 @@ localparam bit [39:0] TIMER_BASE = 40'h00_9000_0000;
 localparam bit [39:0] RETAIN_BASE = 40'h00_A000_0000;
 localparam bit [63:0] HOST_AREA = 64'h0000_0001_0000_0000;
 localparam int RING_LOG2 = 20;
+
+// Registers of the wheel horizon and the segment region
+localparam bit [11:0] REG_WHEEL_HORIZON     = 12'h124;
+localparam bit [11:0] REG_SEGMENT_CHUNKS    = 12'h128;
+localparam bit [11:0] REG_SEGMENT_WATERMARK = 12'h12C;
 localparam string PATTERN_FILE = "dv/tests/cases/top_patterns.txt";
 
 hd_ref_cfg cfg;
@@ -29,7 +34,7 @@ int next_id = 0;
 int phase = 0;
 int hit_cons;
 int evt_cons;
-longint unsigned counters[COUNTERS];
+longint unsigned counters[REF_COUNTERS];
 
 // Every phase (after a reset) gets rings of its own, so stale records and
 // producer offsets of an earlier phase are never read
@@ -282,7 +287,7 @@ endtask
 // -----------------------------------------------------------------------------
 
 task automatic read_counters();
-  for (int n = 0; n < COUNTERS; n++) begin
+  for (int n = 0; n < REF_COUNTERS; n++) begin
     bit [31:0] low;
     bit [31:0] high;
     h.csr_read(CSR_COUNTERS + 12'(8 * n), low);
@@ -293,7 +298,7 @@ endtask
 
 function automatic void show_counters();
   string text = "";
-  for (int n = 0; n < COUNTERS; n++) begin
+  for (int n = 0; n < REF_COUNTERS; n++) begin
     if (counters[n] != 0 || model.counters[n] != 0) begin
       text = {text, $sformatf(" %0d:%0d/%0d", n, counters[n], model.counters[n])};
     end
