@@ -909,32 +909,36 @@ and connected in ``hd_top``. Its ports are listed in the table
 below. Each port marked per engine is an array of 20 interfaces, one for each
 engine.
 
-================ ========================= ============ =========================================
-Port             Interface                 Peer         Use
-================ ========================= ============ =========================================
-hold             hd_seg_hold_if.store      engine lane  hold request and its outcome, per engine
-flow             hd_seg_flow_if.store      engine lane  scan-point advance, eviction and release
-                                                        of a holding flow, per engine
-deliver          hd_seg_dlv_if.store       engine lane  read-back frames, skipped ranges and the
-                                                        end of a run, per engine
-frame_rd         hd_frame_rd_if.client     hd_pbuf      frame beats for the copy and the compare
-pbuf_wr          hd_seg_pbuf_if.seg        hd_pbuf      page reservation and frame write for the
-                                                        read-back
-page_free        hd_page_free_if.src       hd_pbuf      second page-free port
-mem              hd_mem_if.client          hd_mem       segment port (chunk writes, read-back)
-slot_task        hd_slot_task_if.src       hd_ftab      second task-by-slot port
-ctl_done         hd_ctl_done_if.dst        hd_ftab      outcome of those tasks
-events           hd_event_if.src           hd_host      eviction events
-release_*        input (six signals)       hd_bind      release by holder of a flow whose insert
-                                                        was refused (holder, flow ID, both scan
-                                                        points)
-segment_base     input                     hd_host      SEGMENT_BASE register
-time_ns          input                     top port     time of eviction events
-stats            output                    hd_top       counter increments
-================ ========================= ============ =========================================
+================= ========================= ============ =========================================
+Port              Interface                 Peer         Use
+================= ========================= ============ =========================================
+hold              hd_seg_hold_if.store      engine lane  hold request and its outcome, per engine
+flow              hd_seg_flow_if.store      engine lane  scan-point advance, eviction and release
+                                                         of a holding flow, per engine
+deliver           hd_seg_dlv_if.store       engine lane  read-back frames, skipped ranges and the
+                                                         end of a run, per engine
+frame_rd          hd_frame_rd_if.client     hd_pbuf      frame beats for the copy and the compare
+pbuf_wr           hd_seg_pbuf_if.seg        hd_pbuf      page reservation and frame write for the
+                                                         read-back
+page_free         hd_page_free_if.src       hd_pbuf      second page-free port
+mem               hd_mem_if.client          hd_mem       segment port (chunk writes, read-back)
+slot_task         hd_slot_task_if.src       hd_ftab      second task-by-slot port
+ctl_done          hd_ctl_done_if.dst        hd_ftab      outcome of those tasks
+events            hd_event_if.src           hd_host      eviction events
+release_*         input (six signals)       hd_bind      release by holder of a flow whose insert
+                                                         was refused (holder, flow ID, both scan
+                                                         points)
+segment_base      input                     hd_host      SEGMENT_BASE register
+segment_chunks    input                     hd_host      SEGMENT_CHUNKS register
+evict_watermark   input                     hd_host      SEGMENT_WATERMARK register
+time_ns           input                     top port     time of eviction events
+stats             output                    hd_top       counter increments
+================= ========================= ============ =========================================
 
 The segment region is ``segment_base`` plus 256 B per chunk, so chunk c
-starts at line (segment_base / 64) + 4c. A held frame takes its chunks in
+starts at line (segment_base / 64) + 4c. The allocator hands out only the
+chunks below ``segment_chunks``, taken in whole words of 64, and its free
+count covers those chunks alone. A held frame takes its chunks in
 frame order and writes only the beats that its frame length uses, with the
 byte strobes of the last beat. The frame's record (sequence number, payload
 length and offset, frame length, TCP flags and arrival time) and the chunk
@@ -1055,7 +1059,7 @@ Chunks are allocated from an on-chip bitmap of 256K bits with one summary
 bit per 64-chunk word, by priority encoders. Holders are kept in 65 classes
 by chunk count (64 chunks to a class) with a bitmap of non-empty classes.
 When free chunks plus the chunks of the evictions in progress fall below
-the watermark (a parameter, 1/16 of the region by default), the first holder
+the watermark (``segment_watermark``, 1/16 of the full region after reset), the first holder
 of the highest non-empty class is taken as the victim, leaves its class and gets a task by
 slot of kind EVICT with the eviction's index (0 to 11) as tag. The engine
 that runs the task sends an eviction request with the holder from its

@@ -380,7 +380,8 @@ sent unchanged.
 The HBM holds three regions, each at a base address register (section 8).
 The table region holds 8M slots of 128 bytes (1 GB). Slot s is at
 TABLE_BASE + 128 s. Bucket b holds slots 2b and 2b + 1. The segment region
-holds 256K chunks of 256 bytes (64 MB). The timer region holds the timer
+holds SEGMENT_CHUNKS chunks of 256 bytes, at most 256K (64 MB), and chunk c
+is at SEGMENT_BASE + 256 c. The timer region holds the timer
 wheel's entry blocks. The base addresses must be 256-byte aligned and the
 regions must not overlap.
 
@@ -390,6 +391,16 @@ clears faster. Bucket1 and bucket2 then take that many low bits of the flow ID
 and of T. Software writes TABLE_BUCKETS while CTRL.ENABLE is clear and before
 a table clear. A change at any other time leaves the table's contents
 undefined until the next table clear.
+
+The register SEGMENT_CHUNKS (reset value 262,144) sets the chunks of the
+segment region in use, from 256 to 262,144 in whole words of 64 chunks. Its
+low six bits read as zero, and a value outside the range is clamped. The
+store starts an eviction when its free chunks, counting the chunks of the
+evictions in progress, fall below SEGMENT_WATERMARK (reset value 16,384, 0
+to 262,144, 0 turns eviction at the watermark off). Software writes
+SEGMENT_CHUNKS while the segment store holds nothing, for example after reset
+and before CTRL.ENABLE is set. A region made smaller while chunks above it
+are held counts those chunks as taken until they are freed.
 
 4.2 Record format
 -----------------
@@ -912,6 +923,11 @@ Offset Name               Access Reset        Description
                                               0 acts as 1
 0x120  RETAIN_AGE         RW     0x00000000   [7:0] release age in units of 16 wheel ticks,
                                               0 = no release by age
+0x128  SEGMENT_CHUNKS     RW     0x00040000   [18:0] segment region in chunks of 256 B,
+                                              256 to 262,144 in multiples of 64 (a value
+                                              outside is clamped), section 4.1
+0x12C  SEGMENT_WATERMARK  RW     0x00004000   [18:0] free chunks below which eviction
+                                              starts, at most 262,144
 0x400  COUNTERS           RO     0            64-bit counters, section 8.2
 ====== ================== ====== ============ ===================================================
 

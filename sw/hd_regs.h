@@ -64,6 +64,8 @@
 #define HD_REG_RETAIN_PAGES     0x118u
 #define HD_REG_RETAIN_WINDOW    0x11Cu
 #define HD_REG_RETAIN_AGE       0x120u
+#define HD_REG_SEGMENT_CHUNKS   0x128u
+#define HD_REG_SEGMENT_WATERMARK 0x12Cu
 #define HD_REG_COUNTER_LO(n)    (0x400u + 8u * (n))
 #define HD_REG_COUNTER_HI(n)    (0x404u + 8u * (n))
 
@@ -143,6 +145,13 @@
 #define HD_RETAIN_WINDOW_MAX     255u
 #define HD_RETAIN_REGION_BYTES(pages) \
   ((uint64_t)(pages) * (HD_RETAIN_PAGE_BYTES + HD_RETAIN_RETAINER_BYTES))
+
+// Segment region: 256 to 262,144 chunks of 256 B in whole words of 64
+// chunks (a value outside is clamped), and an eviction watermark in chunks
+#define HD_SEGMENT_CHUNK_BYTES   256u
+#define HD_SEGMENT_CHUNKS_MIN    256u
+#define HD_SEGMENT_CHUNKS_MAX    (1u << 18)
+#define HD_SEGMENT_WATERMARK_RESET (HD_SEGMENT_CHUNKS_MAX / 16u)
 
 // HIT_SIZE and EVT_SIZE hold log2 of the ring size in bytes
 #define HD_RING_SIZE_LOG2_MIN   12u

@@ -744,6 +744,9 @@ package hd_pkg;
     logic [RET_PAGE_W:0]       retain_pages;
     logic [RET_WINDOW_W-1:0]   retain_window;
     logic [RET_TICK_W-1:0]     retain_age;
+    // Segment region in chunks, and free chunks below which eviction starts
+    logic [$clog2(CHUNKS):0]   segment_chunks;
+    logic [$clog2(CHUNKS):0]   segment_watermark;
   } hd_cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -797,6 +800,8 @@ package hd_pkg;
   localparam logic [CSR_ADDR_W-1:0] CSR_RETAIN_PAGES = 12'h118;
   localparam logic [CSR_ADDR_W-1:0] CSR_RETAIN_WINDOW = 12'h11C;
   localparam logic [CSR_ADDR_W-1:0] CSR_RETAIN_AGE = 12'h120;
+  localparam logic [CSR_ADDR_W-1:0] CSR_SEGMENT_CHUNKS = 12'h128;
+  localparam logic [CSR_ADDR_W-1:0] CSR_SEGMENT_WATERMARK = 12'h12C;
   localparam logic [CSR_ADDR_W-1:0] CSR_COUNTERS = 12'h400;
 
   localparam logic [31:0] HD_ID_VALUE = 32'h4844_5049;

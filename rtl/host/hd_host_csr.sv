@@ -56,6 +56,8 @@ module hd_host_csr
   localparam int KEY_WORDS = TOEPLITZ_KEY_W / 32;
   localparam logic [RET_PAGE_W:0] RETAIN_PAGES_MIN = (RET_PAGE_W + 1)'(256);
   localparam logic [RET_PAGE_W:0] RETAIN_PAGES_MAX = (RET_PAGE_W + 1)'(1 << RET_PAGE_BITS);
+  localparam logic [CHUNK_W:0] SEGMENT_CHUNKS_MIN = (CHUNK_W + 1)'(256);
+  localparam logic [CHUNK_W:0] SEGMENT_CHUNKS_MAX = (CHUNK_W + 1)'(CHUNKS);
   localparam logic [CSR_ADDR_W-1:0] COUNTERS_END = CSR_COUNTERS + CSR_ADDR_W'(8 * COUNTERS);
 
   // ---------------------------------------------------------------------------
@@ -91,6 +93,8 @@ module hd_host_csr
   logic [    RET_PAGE_W:0]       retain_pages;
   logic [RET_WINDOW_W-1:0]       retain_window;
   logic [  RET_TICK_W-1:0]       retain_age;
+  logic [       CHUNK_W:0]       segment_chunks;
+  logic [       CHUNK_W:0]       segment_watermark;
 
   // ---------------------------------------------------------------------------
   // Write channel
@@ -175,6 +179,17 @@ module hd_host_csr
     return data[RET_PAGE_W:0];
   endfunction
 
+  // Whole words of 64 chunks, clamped to the region
+  function automatic logic [CHUNK_W:0] segment_chunks_of(logic [31:0] data);
+    if (data < 32'(SEGMENT_CHUNKS_MIN)) return SEGMENT_CHUNKS_MIN;
+    if (data > 32'(SEGMENT_CHUNKS_MAX)) return SEGMENT_CHUNKS_MAX;
+    return data[CHUNK_W:0] & ~(CHUNK_W + 1)'(63);
+  endfunction
+
+  function automatic logic [CHUNK_W:0] watermark_of(logic [31:0] data);
+    return (data > 32'(SEGMENT_CHUNKS_MAX)) ? SEGMENT_CHUNKS_MAX : data[CHUNK_W:0];
+  endfunction
+
   logic        write_ctrl;
   logic [31:0] ctrl_written;
   logic [ 4:0] clear_bits;
@@ -227,6 +242,8 @@ module hd_host_csr
       retain_pages      <= RETAIN_PAGES_MAX;
       retain_window     <= RET_WINDOW_W'(RET_WINDOW_MAX);
       retain_age        <= '0;
+      segment_chunks    <= SEGMENT_CHUNKS_MAX;
+      segment_watermark <= SEGMENT_CHUNKS_MAX >> 4;
       ring_base         <= '0;
       ring_size_log2    <= '0;
       ring_prod_address <= '0;
@@ -297,6 +314,10 @@ module hd_host_csr
         CSR_RETAIN_WINDOW:
         retain_window <= RET_WINDOW_W'(merge(32'(retain_window), write_data, write_mask));
         CSR_RETAIN_AGE: retain_age <= RET_TICK_W'(merge(32'(retain_age), write_data, write_mask));
+        CSR_SEGMENT_CHUNKS:
+        segment_chunks <= segment_chunks_of(merge(32'(segment_chunks), write_data, write_mask));
+        CSR_SEGMENT_WATERMARK:
+        segment_watermark <= watermark_of(merge(32'(segment_watermark), write_data, write_mask));
         default: begin
           for (int word = 0; word < KEY_WORDS; word++) begin
             if (write_address == CSR_TOEPLITZ_KEY + CSR_ADDR_W'(4 * word)) begin
@@ -520,6 +541,8 @@ module hd_host_csr
       CSR_RETAIN_PAGES: read_data = 32'(retain_pages);
       CSR_RETAIN_WINDOW: read_data = 32'(retain_window);
       CSR_RETAIN_AGE: read_data = 32'(retain_age);
+      CSR_SEGMENT_CHUNKS: read_data = 32'(segment_chunks);
+      CSR_SEGMENT_WATERMARK: read_data = 32'(segment_watermark);
       default: begin
         for (int word = 0; word < KEY_WORDS; word++) begin
           if (read_address == CSR_TOEPLITZ_KEY + CSR_ADDR_W'(4 * word)) begin
@@ -600,6 +623,8 @@ module hd_host_csr
     cfg.retain_pages        = retain_pages;
     cfg.retain_window       = retain_window;
     cfg.retain_age          = retain_age;
+    cfg.segment_chunks      = segment_chunks;
+    cfg.segment_watermark   = segment_watermark;
   end
 
 

@@ -7,8 +7,7 @@ module hd_seg
   import hd_seg_pkg::*;
 #(
     parameter int HOLDER_BITS = HOLDER_W,
-    parameter int CHUNK_BITS  = CHUNK_W,
-    parameter int WATERMARK   = (1 << CHUNK_BITS) / 16
+    parameter int CHUNK_BITS  = CHUNK_W
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
@@ -17,6 +16,9 @@ module hd_seg
     input  logic                 [HBM_ADDR_W-1:0] segment_base,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                 [    TIME_W-1:0] time_ns,
+    // SEGMENT_CHUNKS and SEGMENT_WATERMARK
+    input  logic                 [     CHUNK_W:0] segment_chunks,
+    input  logic                 [     CHUNK_W:0] evict_watermark,
            hd_seg_hold_if.store                   hold           [ENGINES],
            hd_seg_flow_if.store                   flow           [ENGINES],
            hd_seg_dlv_if.store                    deliver        [ENGINES],
@@ -44,6 +46,24 @@ module hd_seg
 
   logic [HBM_LINE_ADDR_W-1:0] segment_line;
   assign segment_line = segment_base[HBM_ADDR_W-1:6];
+
+  // Region size in whole words of 64 chunks, at most the chunks built, and
+  // the watermark, both registered
+  localparam logic [CHUNK_W:0] CHUNKS_BUILT = (CHUNK_W + 1)'(1 << CHUNK_BITS);
+  localparam logic [CHUNK_W:0] WORD_MASK = ~(CHUNK_W + 1)'(WORD_BITS - 1);
+
+  logic [CHUNK_W:0] region_chunks;
+  logic [CHUNK_W:0] watermark;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      region_chunks <= CHUNKS_BUILT;
+      watermark     <= CHUNKS_BUILT >> 4;
+    end else begin
+      region_chunks <= (segment_chunks > CHUNKS_BUILT) ? CHUNKS_BUILT : segment_chunks & WORD_MASK;
+      watermark     <= evict_watermark;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Engine ports as vectors
@@ -113,6 +133,7 @@ module hd_seg
       .free_valid (chunk_free_valid),
       .free_ready (chunk_free_ready),
       .free_chunk (chunk_free),
+      .limit      (region_chunks),
       .free_count (allocator_free)
   );
 
@@ -469,12 +490,11 @@ module hd_seg
   // Eviction
   // ---------------------------------------------------------------------------
 
-  hd_seg_evict #(
-      .WATERMARK(WATERMARK)
-  ) u_evict (
+  hd_seg_evict u_evict (
       .clk            (clk),
       .rst_n          (rst_n),
       .free_count     (chunks_free),
+      .watermark      (watermark),
       .holders_full   (holders_full),
       .find_request   (find_request),
       .find_valid     (find_valid),

@@ -53,6 +53,7 @@ module hd_seg_chk
     input logic             [              CHUNK_W-1:0] chunk_free,
     input logic             [                CHUNK_W:0] chunks_free,
     input logic                                         chunks_ready,
+    input logic             [                CHUNK_W:0] region_chunks,
     // Queues
     input logic                                         move_valid,
     input logic                                         move_ready,
@@ -71,6 +72,18 @@ module hd_seg_chk
 );
 
   localparam int CHUNK_COUNT = 1 << CHUNK_BITS;
+
+  // The allocator takes a new region size within two cycles
+  logic [CHUNK_W:0] region_before;
+  logic [CHUNK_W:0] region_older;
+  logic             region_steady;
+
+  always_ff @(posedge clk) begin
+    region_before <= region_chunks;
+    region_older  <= region_before;
+  end
+
+  assign region_steady = region_chunks == region_before && region_chunks == region_older;
 
   // ---------------------------------------------------------------------------
   // Handshakes
@@ -213,12 +226,13 @@ module hd_seg_chk
   else $error("chunk %0d freed while free", chunk_free);
 
   a_chunk_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> 32'(alloc_chunk) < CHUNK_COUNT)
+  assert property (@(posedge clk) disable iff (!rst_n) take && region_steady |->
+      32'(alloc_chunk) < 32'(region_chunks))
   else $error("chunk %0d past the region", alloc_chunk);
 
   a_chunk_count :
-  assert property (@(posedge clk) disable iff (!rst_n) chunks_ready |->
-      32'(chunks_free) + 32'(owned_count) == CHUNK_COUNT)
+  assert property (@(posedge clk) disable iff (!rst_n) chunks_ready && region_steady |->
+      32'(chunks_free) + 32'(owned_count) == 32'(region_chunks))
   else $error("free count %0d and %0d owned chunks disagree", chunks_free, owned_count);
 
   a_one_taker :
@@ -302,6 +316,7 @@ bind hd_seg hd_seg_chk #(
     .chunk_free      (chunk_free),
     .chunks_free     (allocator_free),
     .chunks_ready    (chunks_ready),
+    .region_chunks   (region_chunks),
     .move_valid      (move_valid),
     .move_ready      (move_ready),
     .copy_valid      (copy_valid),

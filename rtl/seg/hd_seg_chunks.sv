@@ -24,6 +24,8 @@ module hd_seg_chunks
     input  logic               free_valid,
     output logic               free_ready,
     input  logic [CHUNK_W-1:0] free_chunk,
+    // Region in use, a multiple of 64 chunks
+    input  logic [  CHUNK_W:0] limit,
     // Level
     output logic [  CHUNK_W:0] free_count
 );
@@ -63,6 +65,8 @@ module hd_seg_chunks
   // ---------------------------------------------------------------------------
 
   logic [       WORDS-1:0] summary;
+  logic [       WORDS-1:0] in_region;
+  logic [       WORDS-1:0] usable;
   logic [      GROUPS-1:0] group_any;
   logic [     GROUP_W-1:0] group_pick;
   logic                    group_found;
@@ -73,12 +77,40 @@ module hd_seg_chunks
   logic                    member_found;
   logic [WORD_INDEX_W-1:0] candidate;
 
+  // Words past the region are left free and never picked
+  logic [  WORD_INDEX_W:0] limit_words;
+  logic [      GROUPS-1:0] group_below;
+  logic [      GROUPS-1:0] group_edge;
+  logic [  GROUP_SIZE-1:0] member_below;
+
+  assign limit_words = limit[CHUNK_BITS:WORD_SHIFT];
+
+  always_ff @(posedge clk) begin
+    for (int group = 0; group < GROUPS; group++) begin
+      group_below[group] <= (WORD_INDEX_W + 1)'(group * GROUP_SIZE + GROUP_SIZE) <= limit_words;
+      group_edge[group] <= (WORD_INDEX_W + 1)'(group * GROUP_SIZE) < limit_words &&
+          (WORD_INDEX_W + 1)'(group * GROUP_SIZE + GROUP_SIZE) > limit_words;
+    end
+    for (int member = 0; member < GROUP_SIZE; member++) begin
+      member_below[member] <= MEMBER_W'(member) < MEMBER_W'(limit_words);
+    end
+  end
+
+  always_comb begin
+    for (int word = 0; word < WORDS; word++) begin
+      in_region[word] = group_below[word/GROUP_SIZE] ||
+          (group_edge[word/GROUP_SIZE] && member_below[word%GROUP_SIZE]);
+    end
+  end
+
+  assign usable = summary & in_region;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       group_any <= '0;
     end else begin
       for (int group = 0; group < GROUPS; group++) begin
-        group_any[group] <= |summary[group*GROUP_SIZE+:GROUP_SIZE];
+        group_any[group] <= |usable[group*GROUP_SIZE+:GROUP_SIZE];
       end
     end
   end
@@ -103,7 +135,7 @@ module hd_seg_chunks
     group_index <= group_pick;
   end
 
-  assign member_bits = summary[32'(group_index)*GROUP_SIZE+:GROUP_SIZE];
+  assign member_bits = usable[32'(group_index)*GROUP_SIZE+:GROUP_SIZE];
 
   hd_prio_enc #(
       .N(GROUP_SIZE)
@@ -301,12 +333,23 @@ module hd_seg_chunks
     end
   end
 
+  // Free chunks inside the region. A change of the limit moves the count
+  // by the chunks it adds or removes, so the count is exact when no chunk
+  // past the new limit is held, and low by those chunks otherwise.
+  logic [  CHUNK_W:0] limit_before;
+  logic [CHUNK_W+1:0] region_free;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      free_count <= TOTAL;
+      limit_before <= TOTAL;
+      region_free  <= (CHUNK_W + 2)'(TOTAL);
     end else begin
-      free_count <= free_count + (CHUNK_W + 1)'(free_take) - (CHUNK_W + 1)'(take);
+      limit_before <= limit;
+      region_free  <= region_free + (CHUNK_W + 2)'(free_take) - (CHUNK_W + 2)'(take) +
+          (CHUNK_W + 2)'(limit) - (CHUNK_W + 2)'(limit_before);
     end
   end
+
+  assign free_count = region_free[CHUNK_W+1] ? '0 : region_free[CHUNK_W:0];
 
 endmodule

@@ -10,12 +10,11 @@
 module hd_seg_evict
   import hd_pkg::*;
   import hd_seg_pkg::*;
-#(
-    parameter int WATERMARK = CHUNKS / 16
-) (
+(
     input  logic                                              clk,
     input  logic                                              rst_n,
     input  logic          [          CHUNK_W:0]               free_count,
+    input  logic          [          CHUNK_W:0]               watermark,
     input  logic                                              holders_full,
     // Classes
     output logic                                              find_request,
@@ -104,7 +103,7 @@ module hd_seg_evict
   // Region below the watermark counting what evictions in progress will
   // free, or a full holder table whose largest holder is worth evicting
   assign want = any_holder && tag_found && (((CHUNK_W + 2)'(free_count) + (CHUNK_W + 2)'(pending) <
-      (CHUNK_W + 2)'(WATERMARK)) || (holders_full && largest_class != '0));
+      (CHUNK_W + 2)'(watermark)) || (holders_full && largest_class != '0));
   assign find_request = want && !marking && !op_held;
 
   // ---------------------------------------------------------------------------

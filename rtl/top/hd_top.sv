@@ -419,6 +419,8 @@ module hd_top
       .clk            (clk),
       .rst_n          (rst_n),
       .segment_base   (cfg.segment_base),
+      .segment_chunks (cfg.segment_chunks),
+      .evict_watermark(cfg.segment_watermark),
       .time_ns        (time_ns),
       .hold           (seg_hold),
       .flow           (seg_flow),

@@ -43,6 +43,7 @@ module hd_seg_chunks_fv
       .free_valid (free_valid),
       .free_ready (free_ready),
       .free_chunk (free_chunk),
+      .limit      ((CHUNK_W + 1)'(1 << CHUNK_BITS)),
       .free_count (free_count)
   );
 

@@ -17,6 +17,8 @@ module seg_tb
     parameter int    HOLDER_BITS = 8,
     parameter int    CHUNK_BITS  = 12,
     parameter int    WATERMARK   = 64,
+    // Chunks of the region in use, SEGMENT_CHUNKS; 0 takes every chunk built
+    parameter int    REGION      = 0,
     parameter int    ENGINES_USED = 4,
     parameter int    FLOWS       = 8,
     parameter int    STREAM      = 20000,
@@ -50,7 +52,8 @@ module seg_tb
   localparam int ORDER_WINDOW = 2;
 
   localparam int HOLDER_COUNT = 1 << HOLDER_BITS;
-  localparam int CHUNK_COUNT = 1 << CHUNK_BITS;
+  localparam int CHUNK_BUILT = 1 << CHUNK_BITS;
+  localparam int CHUNK_COUNT = (REGION > 0) ? REGION : CHUNK_BUILT;
   localparam int MODEL_PAGES = 2048;
   localparam int MODEL_RESERVE = 64;
   localparam int REPORT_LIMIT = 30;
@@ -99,14 +102,17 @@ module seg_tb
   localparam longint TIME_BASE = (64'd1 << 40) - 64'd150000;
   assign time_ns = TIME_W'(cycle) + TIME_W'(TIME_BASE);
 
+  localparam longint SEGMENT_LINE = (40'h10_0000_0000 >> 4) >> 6;
+
   hd_seg #(
       .HOLDER_BITS(HOLDER_BITS),
-      .CHUNK_BITS (CHUNK_BITS),
-      .WATERMARK  (WATERMARK)
+      .CHUNK_BITS (CHUNK_BITS)
   ) u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
       .segment_base(HBM_ADDR_W'(40'h10_0000_0000 >> 4)),
+      .segment_chunks   ((CHUNK_W + 1)'(CHUNK_COUNT)),
+      .evict_watermark  ((CHUNK_W + 1)'(WATERMARK)),
       .time_ns     (time_ns),
       .hold        (hold),
       .flow        (flow),
@@ -534,6 +540,11 @@ module seg_tb
     end else begin
       if (mem.req_valid && mem.req_ready) begin
         automatic longint line = longint'(mem.req.line);
+        if (line < SEGMENT_LINE || line + longint'(mem.req.write ? 0 : mem.req.lines_minus_one) >=
+            SEGMENT_LINE + longint'(CHUNK_COUNT) * CHUNK_LINES_TB) begin
+          fail($sformatf("line %0h lies outside the segment region of %0d chunks", line,
+                         CHUNK_COUNT));
+        end
         if (mem.req.write) begin
           mem_rsp_t entry;
           automatic logic [LINE_W-1:0] old = hbm.exists(line) ? hbm[line] : '0;
@@ -601,6 +612,7 @@ module seg_tb
   evict_task_t evict_queue[ENGINES][$];
   int done_queue[$];
   int victim_class_slack = 1;
+  int lowest_free = 1 << 30;
 
   always @(posedge clk) begin
     ctl_done.valid <= 1'b0;
@@ -640,6 +652,7 @@ module seg_tb
       end
       slot_task.ready <= ($urandom_range(99) < 70);
       if (int'(u_dut.evictions_active) > peak_evictions) peak_evictions = int'(u_dut.evictions_active);
+      if (u_dut.ready && int'(chunks_free) < lowest_free) lowest_free = int'(chunks_free);
       if (int'(u_dut.busy_slots) > peak_readbacks) peak_readbacks = int'(u_dut.busy_slots);
     end
   end
@@ -1447,6 +1460,8 @@ module seg_tb
              TEST, compares_seen, compares_expected, conflicts_seen, drops_seen, peak_compares);
     $display("%s: %0d held pairs compared (model %0d)", TEST, pair_compares_seen,
              pair_compares_expected);
+    $display("%s: region %0d of %0d chunks, watermark %0d, lowest free %0d", TEST, CHUNK_COUNT,
+             CHUNK_BUILT, WATERMARK, lowest_free);
     foreach (drop_count[status]) $display("%s: outcome %s x %0d", TEST, status.name(), drop_count[status]);
   endtask
 

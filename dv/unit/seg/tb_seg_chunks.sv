@@ -47,6 +47,7 @@ module tb_seg_chunks
       .free_valid (free_valid),
       .free_ready (free_ready),
       .free_chunk (free_chunk),
+      .limit      ((CHUNK_W + 1)'(TOTAL)),
       .free_count (free_count)
   );
 

@@ -27,7 +27,8 @@ SEG_TESTS := \
   seg_release:58 \
   seg_pair_run:59 \
   seg_pair_reset:60 \
-  seg_attack:61
+  seg_attack:61 \
+  seg_region:62
 
 define seg_test
 TESTS      += $1
