@@ -1029,8 +1029,10 @@ delivered to the cell in sequence order on the deliver port, at most two
 frames ahead of the lane. The lane returns a credit for every frame it has
 finished, naming the cell. A delivered frame carries its new handle, its
 range and the number of leading bytes already scanned, which the scanner
-skips. An END delivery follows the last frame, and its holding bit tells whether the flow keeps its
-holder. A chunk is freed once its data has arrived. At most 12 jobs are read
+skips. An END delivery follows the last frame once the lane has credited
+every frame of the job, because a credit names only the engine and cell and
+would otherwise count for the cell's next read-back. Its holding bit tells
+whether the flow keeps its holder. A chunk is freed once its data has arrived. At most 12 jobs are read
 back at once, comparisons included, and a reservation that would leave fewer
 than 1,130 free pages in the frame store waits.
 

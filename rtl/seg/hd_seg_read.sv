@@ -246,9 +246,12 @@ module hd_seg_read
             runnable[slot] = !slots[slot].deliver ||
                 slots[slot].ahead < (slots[slot].compare ? 2'd1 : 2'd2);
           end
+          // END waits for the credits of the frames delivered. Credits
+          // name only the engine and cell, so a credit that came after END
+          // would count for that cell's next read-back.
           default: begin
             runnable[slot] = slots[slot].undelivered == '0 &&
-                (!slots[slot].compare || slots[slot].ahead == '0);
+                (!(slots[slot].compare || slots[slot].deliver) || slots[slot].ahead == '0);
           end
         endcase
       end
