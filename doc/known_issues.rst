@@ -150,10 +150,6 @@ parts named in their rows are built or a fix is found.
      - A held frame keeps the low 40 bits of its arrival time, so a frame
        held longer than 2^40 ns (about 18 minutes) comes back with a time
        off by a multiple of 2^40 ns.
-   * - Holds behind the copy queue
-     - A hold waits for room in the store's copy and move queues instead of
-       being refused, so a long burst of holds backs up into the engine
-       lanes. Its effect on throughput is not measured.
    * - Read-back and ingress
      - Read-back beats are written into the frame store only in cycles in
        which the parser offers no beat, and a reserved frame can also wait

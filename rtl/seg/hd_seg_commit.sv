@@ -203,10 +203,10 @@ module hd_seg_commit
   end
 
   assign fresh = !s3.op.holder_valid || !s3.owned;
-  // Holds are issued only with copy and move room, and the room leaves a
-  // place for every op in flight, so the queues are not checked again here
-  assign share_short = free_count < (CHUNK_W + 1)'(promised) + (CHUNK_W + 1)'(s3.frame_chunks) +
-      FRAME_SLACK;
+  // A hold taken without copy and move room is refused here. The room left
+  // a place for every op in flight, so the queues are not checked again.
+  assign share_short = s3.op.queues_full || free_count < (CHUNK_W + 1)'(promised) +
+      (CHUNK_W + 1)'(s3.frame_chunks) + FRAME_SLACK;
 
   always_comb begin
     status            = HOLD_HELD;
@@ -372,7 +372,10 @@ module hd_seg_commit
   end
 
   logic                                  s4_valid;
+  // The queue room flag of a hold is used in S3 alone
+  /* verilator lint_off UNUSEDSIGNAL */
   seg_op_t                               s4_op;
+  /* verilator lint_on UNUSEDSIGNAL */
   seg_holder_t                           s4_entry;
   mode_e                                 s4_mode;
   hd_hold_status_e                       s4_status;

@@ -164,6 +164,9 @@ module hd_seg_hold
   // ---------------------------------------------------------------------------
 
   localparam int SOURCE_CODES = 1 << OP_SOURCE_W;
+
+  // Copy and move room, set below
+  logic hold_room;
   localparam int TAG_CODES = 1 << EVICT_W;
 
   logic    [OP_SOURCES-1:0]   request;
@@ -198,6 +201,7 @@ module hd_seg_hold
       source_op[engine].payload_offset = hold_held[engine].payload_offset;
       source_op[engine].tcp_flags      = hold_held[engine].tcp_flags;
       source_op[engine].timestamp      = hold_held[engine].timestamp;
+      source_op[engine].queues_full    = !hold_room;
     end
 
     always_comb begin
@@ -273,14 +277,13 @@ module hd_seg_hold
     end
   end
 
-  // Every op waits for room in the queues it fills, and an engine's advance
-  // also for a free compare place. A hold waits for copy room rather than
-  // being refused, because a burst of holds outruns the copies from the
-  // frame store and would otherwise drop benign segments as SHARE.
+  // Every op but a hold waits for room in the queues it fills, and an
+  // engine's advance also for a free compare place. A hold never waits: one
+  // taken without copy and move room is answered SHARE, so a burst of holds
+  // that outruns the copies never backs up into the engine lanes.
   logic flow_room;
   logic engine_room;
   logic compare_room;
-  logic hold_room;
   assign flow_room = read_room && event_room && move_room;
   assign engine_room = flow_room && compare_room;
   assign hold_room = copy_room && move_room;
@@ -289,7 +292,7 @@ module hd_seg_hold
     result_valid && flow_room,
     internal_valid && flow_room,
     flow_full & {ENGINES{engine_room}},
-    hold_full & {ENGINES{hold_room}}
+    hold_full
   };
 
   // ---------------------------------------------------------------------------

@@ -129,6 +129,8 @@ package hd_seg_pkg;
     logic [7:0]           payload_offset;
     logic [7:0]           tcp_flags;
     logic [TIME_W-1:0]    timestamp;
+    // A hold taken while the copy or move queue had no room
+    logic                 queues_full;
   } seg_op_t;
 
   // An op with its entry and comparisons, from S2 of the holder pipeline

@@ -19,6 +19,8 @@ module seg_tb
     parameter int    WATERMARK   = 64,
     // Chunks of the region in use, SEGMENT_CHUNKS; 0 takes every chunk built
     parameter int    REGION      = 0,
+    // Holds sent back to back, unpaced by the copies behind them
+    parameter bit    BURST       = 1'b0,
     parameter int    ENGINES_USED = 4,
     parameter int    FLOWS       = 8,
     parameter int    STREAM      = 20000,
@@ -517,6 +519,15 @@ module seg_tb
   // be refused for the write share while COPY_BACKLOG copies are behind.
   localparam int COPY_BACKLOG = 8;
   localparam int PACE = 3;
+  // Cycles from a hold's request to its outcome with every engine asking:
+  // a round of the op arbiter, the holder pipeline and its hazard wait
+  localparam int HOLD_LATENCY_LIMIT = 2 * ENGINES + 3 + 16;
+  longint hold_latency_max = 0;
+  longint hold_latency_total = 0;
+  longint holds_sent = 0;
+  longint burst_first = -1;
+  longint burst_last = 0;
+  longint held_drop_counts = 0;
   longint next_hold = 0;
   int copy_lines[$];
   logic [LINE_W-1:0] hbm[longint];
@@ -663,6 +674,7 @@ module seg_tb
   longint eviction_counts = 0;
 
   always @(posedge clk) if (rst_n && stats.eviction) eviction_counts++;
+  always @(posedge clk) if (rst_n && stats.held_drop) held_drop_counts++;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1115,15 +1127,25 @@ module seg_tb
       fr.arrival = time_ns;
       // Holds are paced like ingress, one frame's beats after the last, and
       // wait while the copies are behind
-      while (copy_lines.size() >= PACE || cycle < next_hold) @(posedge clk);
-      next_hold = cycle + (fr.frame_len + BEAT_BYTES - 1) / BEAT_BYTES + 1;
+      if (!BURST) begin
+        while (copy_lines.size() >= PACE || cycle < next_hold) @(posedge clk);
+        next_hold = cycle + (fr.frame_len + BEAT_BYTES - 1) / BEAT_BYTES + 1;
+      end
       expected = model_hold(f, dir, offset, length, touched);
       hold_req[engine] <= request;
       hold_valid[engine] <= 1'b1;
-      do @(posedge clk); while (!hold_ready[engine] && !halted);
-      hold_valid[engine] <= 1'b0;
-      if (!halted) do @(posedge clk); while (!hold_rsp_valid[engine] && !halted);
-      if (halted) return;
+      begin
+        longint sent = cycle;
+        if (burst_first < 0) burst_first = cycle;
+        do @(posedge clk); while (!hold_ready[engine] && !halted);
+        hold_valid[engine] <= 1'b0;
+        if (!halted) do @(posedge clk); while (!hold_rsp_valid[engine] && !halted);
+        if (halted) return;
+        holds_sent++;
+        burst_last = cycle;
+        hold_latency_total += cycle - sent;
+        if (cycle - sent > hold_latency_max) hold_latency_max = cycle - sent;
+      end
       response = hold_rsp[engine];
       if (response.cell_index != CELL_W'(f.cell_index)) fail("hold response for another cell");
       if (response.status == HOLD_SHARE || response.status == HOLD_TABLE) begin
@@ -1859,6 +1881,22 @@ module seg_tb
     if (MODE != MODE_COMPARE_RESET && !PAIR_RESET && conflict_counts != conflicts_seen + drops_seen) begin
       fail($sformatf("%0d conflicts counted, %0d answered and %0d held frames dropped",
                      conflict_counts, conflicts_seen, drops_seen));
+    end
+    if (BURST) begin
+      longint refused = 0;
+      foreach (drop_count[status]) if (status != HOLD_HELD && status != HOLD_UNCHECKED)
+        refused += drop_count[status];
+      $display("%s: %0d holds in %0d cycles, %0d per 1,000 cycles, latency mean %0d max %0d (limit %0d)",
+               TEST, holds_sent, burst_last - burst_first,
+               holds_sent * 1000 / (burst_last - burst_first + 1),
+               hold_latency_total / (holds_sent > 0 ? holds_sent : 1), hold_latency_max,
+               HOLD_LATENCY_LIMIT);
+      if (hold_latency_max > HOLD_LATENCY_LIMIT) fail($sformatf(
+          "a hold waited %0d cycles for its outcome, limit %0d", hold_latency_max,
+          HOLD_LATENCY_LIMIT));
+      if (!drop_count.exists(HOLD_SHARE)) fail("no hold refused for the write share");
+      if (held_drop_counts != refused) fail($sformatf("%0d held drops counted, %0d refused",
+                                                      held_drop_counts, refused));
     end
     report();
     if (errors == 0) $display("RESULT: PASS %s", TEST);

@@ -28,7 +28,8 @@ SEG_TESTS := \
   seg_pair_run:59 \
   seg_pair_reset:60 \
   seg_attack:61 \
-  seg_region:62
+  seg_region:62 \
+  seg_burst:63
 
 define seg_test
 TESTS      += $1
