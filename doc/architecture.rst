@@ -1187,7 +1187,10 @@ of ``hd_seg_records`` are not covered by these runs. The figures of
 above, which do not touch them. The rows of ``hd_seg_commit``,
 ``hd_seg_read``, ``hd_seg_cmp`` and ``hd_seg_pair`` alone were not taken
 again after the later changes, whose paths are timed inside
-``hd_seg_hold`` and ``hd_seg_readback``.
+``hd_seg_hold`` and ``hd_seg_readback``. These figures were taken before S3
+of the holder pipeline moved from ``hd_seg_commit`` into ``hd_seg_decide``
+and the request registers of ``hd_seg_hold`` into ``hd_seg_intake``. The
+split moves no register and was not synthesized again.
 
 The unit has a testbench of its own with a reference model. ``hd_tcp`` and ``hd_engine`` use the hold, flow and deliver ports, and their
 unit test plays the store with a scripted responder

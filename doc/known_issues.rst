@@ -529,9 +529,8 @@ expect, or from the specification as it stands.
        nothing ages, and entries age by the traffic's time stamps rather than
        ``time_ns``.
    * - Long files
-     - ``hd_seg_commit.sv`` holds 629 lines of logic, ``hd_ftab_op.sv``
-       about 790, ``hd_ftab_slow.sv`` about 680 and ``hd_engine_lane.sv``
-       over 1,000, and ``hd_ret.sv`` 626 lines of code, past the split of
+     - ``hd_ftab_op.sv`` holds about 790 lines of logic, ``hd_ftab_slow.sv``
+       about 680 and ``hd_engine_lane.sv`` over 1,000, and ``hd_ret.sv`` 626 lines of code, past the split of
        about 600 lines of logic that the house style sets.
    * - Retained store corner cases
      - In ``hd_ret`` a page-table line lost to an HBM read error during a

@@ -3,12 +3,12 @@
 // =============================================================================
 
 // Every change to a holder entry passes this pipeline, one op a cycle: the
-// read a cycle after acceptance, offsets from the scan point (S0), run ends (S1),
-// comparisons (S2), then the decision (S3) and the entry write with all
-// outputs (S4) in hd_seg_commit. An op is not accepted while an op on the
-// same holder is in flight, so the entry read is always the latest. Engines
-// send one request per flow at a time, so only the internal ops can meet
-// them on a holder.
+// read a cycle after acceptance, offsets from the scan point (S0), run ends
+// (S1), comparisons (S2), then the decision (S3) in hd_seg_decide and the
+// entry write with all outputs (S4) in hd_seg_commit. An op is not accepted
+// while an op on the same holder is in flight, so the entry read is always
+// the latest. Engines send one request per flow at a time, so only the
+// internal ops can meet them on a holder.
 module hd_seg_hold
   import hd_pkg::*;
   import hd_seg_pkg::*;
@@ -95,214 +95,56 @@ module hd_seg_hold
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Engine requests, one register each
-  // ---------------------------------------------------------------------------
-
-  // Each engine port takes a request into its own register and is ready
-  // again once the arbiter has taken it, so no path runs from an engine's
-  // valid through the arbiter and the hazard check to another's ready
-  logic             [ENGINES-1:0] hold_full;
-  logic             [ENGINES-1:0] hold_taken;
-  hd_hold_req_t     [ENGINES-1:0] hold_held;
-  logic             [ENGINES-1:0] flow_full;
-  logic             [ENGINES-1:0] flow_taken;
-  hd_seg_flow_req_t [ENGINES-1:0] flow_held;
-
-  assign hold_ready = ~hold_full;
-  assign flow_ready = ~flow_full;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      hold_full <= '0;
-      flow_full <= '0;
-    end else begin
-      hold_full <= (hold_full & ~hold_taken) | (hold_valid & hold_ready);
-      flow_full <= (flow_full & ~flow_taken) | (flow_valid & flow_ready);
-    end
-  end
-
-  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_held
-    always_ff @(posedge clk) begin
-      if (hold_valid[engine] && hold_ready[engine]) begin
-        hold_held[engine] <= hold_req[engine];
-      end
-      if (flow_valid[engine] && flow_ready[engine]) begin
-        flow_held[engine] <= flow_req[engine];
-      end
-    end
-  end
-
-  // Binder releases, one register
-  logic                 release_full;
-  logic                 release_taken;
-  logic [ HOLDER_W-1:0] release_held_holder;
-  logic [FLOW_ID_W-1:0] release_held_flow_id;
-  logic [    SEQ_W-1:0] release_held_point0;
-  logic [    SEQ_W-1:0] release_held_point1;
-
-  assign release_ready = !release_full;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      release_full <= 1'b0;
-    end else begin
-      release_full <= (release_full && !release_taken) || (release_valid && release_ready);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (release_valid && release_ready) begin
-      release_held_holder  <= release_holder;
-      release_held_flow_id <= release_flow_id;
-      release_held_point0  <= release_point0;
-      release_held_point1  <= release_point1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Requests as ops
+  // Requests
   // ---------------------------------------------------------------------------
 
   localparam int SOURCE_CODES = 1 << OP_SOURCE_W;
 
-  // Copy and move room, set below
-  logic hold_room;
-  localparam int TAG_CODES = 1 << EVICT_W;
-
-  logic    [OP_SOURCES-1:0]   request;
+  logic    [  OP_SOURCES-1:0] request;
   seg_op_t [SOURCE_CODES-1:0] source_op;
-  logic    [TAG_CODES-1:0][HOLDER_W-1:0] victim;
+  logic    [  OP_SOURCES-1:0] grant;
+  logic                       accept;
+  logic                       compare_room;
 
-  // Indexed by codes that can pass the arrays' ends, so padded
-  assign victim = (TAG_CODES * HOLDER_W)'(victim_holder);
-  for (genvar source = OP_SOURCES; source < SOURCE_CODES; source++) begin : g_pad
-    assign source_op[source] = '0;
-  end
-
-  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_source
-    always_comb begin
-      source_op[engine]                = '0;
-      source_op[engine].op             = OP_HOLD;
-      source_op[engine].engine         = ENGINE_W'(engine);
-      source_op[engine].cell_index     = hold_held[engine].cell_index;
-      source_op[engine].holder_valid   = hold_held[engine].holder_valid;
-      source_op[engine].holder         = hold_held[engine].holder;
-      source_op[engine].slot_valid     = hold_held[engine].slot_valid;
-      source_op[engine].slot           = hold_held[engine].slot;
-      source_op[engine].flow_id        = hold_held[engine].flow_id;
-      source_op[engine].dir            = hold_held[engine].dir;
-      source_op[engine].scan_point     = hold_held[engine].scan_point;
-      source_op[engine].other_point    = hold_held[engine].scan_point;
-      source_op[engine].seq            = hold_held[engine].seq;
-      source_op[engine].length         = hold_held[engine].length;
-      source_op[engine].fin            = hold_held[engine].fin;
-      source_op[engine].handle         = hold_held[engine].handle;
-      source_op[engine].frame_len      = hold_held[engine].frame_len;
-      source_op[engine].payload_offset = hold_held[engine].payload_offset;
-      source_op[engine].tcp_flags      = hold_held[engine].tcp_flags;
-      source_op[engine].timestamp      = hold_held[engine].timestamp;
-      source_op[engine].queues_full    = !hold_room;
-    end
-
-    always_comb begin
-      source_op[ENGINES+engine]                = '0;
-      source_op[ENGINES+engine].engine         = ENGINE_W'(engine);
-      source_op[ENGINES+engine].cell_index     = flow_held[engine].cell_index;
-      source_op[ENGINES+engine].flow_id        = flow_held[engine].flow_id;
-      source_op[ENGINES+engine].tag            = flow_held[engine].tag;
-      source_op[ENGINES+engine].dir            = flow_held[engine].dir;
-      source_op[ENGINES+engine].handle         = flow_held[engine].handle;
-      source_op[ENGINES+engine].payload_offset = flow_held[engine].payload_offset;
-      source_op[ENGINES+engine].holder_valid   = flow_held[engine].holder_valid;
-      source_op[ENGINES+engine].holder         = flow_held[engine].holder;
-      case (flow_held[engine].op)
-        SEGOP_EVICT: begin
-          source_op[ENGINES+engine].op = OP_EVICT;
-          source_op[ENGINES+engine].holder_valid = 1'b1;
-          source_op[ENGINES+engine].holder = victim[flow_held[engine].tag];
-          source_op[ENGINES+engine].claimed = flow_held[engine].holder_valid &&
-              flow_held[engine].holder == victim[flow_held[engine].tag];
-          source_op[ENGINES+engine].scan_point = flow_held[engine].seq;
-          source_op[ENGINES+engine].other_point = flow_held[engine].end_seq;
-        end
-        SEGOP_RELEASE: begin
-          source_op[ENGINES+engine].op = OP_RELEASE;
-          source_op[ENGINES+engine].scan_point = flow_held[engine].seq;
-          source_op[ENGINES+engine].other_point = flow_held[engine].end_seq;
-        end
-        default: begin
-          // Offsets of an advance are taken from the segment's start
-          source_op[ENGINES+engine].op = OP_ADVANCE;
-          source_op[ENGINES+engine].scan_point = flow_held[engine].seq;
-          source_op[ENGINES+engine].other_point = flow_held[engine].seq;
-          source_op[ENGINES+engine].seq = flow_held[engine].end_seq;
-        end
-      endcase
-    end
-  end
-
-  assign source_op[2*ENGINES]   = internal_op;
-  assign source_op[2*ENGINES+1] = result_op;
-
-  always_comb begin
-    source_op[2*ENGINES+2]              = '0;
-    source_op[2*ENGINES+2].op           = OP_RELEASE;
-    source_op[2*ENGINES+2].detached     = 1'b1;
-    source_op[2*ENGINES+2].holder_valid = 1'b1;
-    source_op[2*ENGINES+2].holder       = release_held_holder;
-    source_op[2*ENGINES+2].flow_id      = release_held_flow_id;
-    source_op[2*ENGINES+2].scan_point   = release_held_point0;
-    source_op[2*ENGINES+2].other_point  = release_held_point1;
-  end
-
-  // Room for every op in the pipeline and the one being accepted, registered
-  localparam int ROOM = QUEUE_DEPTH - 7;
-
-  logic copy_room;
-  logic move_room;
-  logic read_room;
-  logic event_room;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      copy_room  <= 1'b0;
-      move_room  <= 1'b0;
-      read_room  <= 1'b0;
-      event_room <= 1'b0;
-    end else begin
-      copy_room  <= copy_count <= QUEUE_COUNT_W'(ROOM - 1);
-      move_room  <= 32'(move_count) <= ROOM - 1;
-      read_room  <= read_count <= QUEUE_COUNT_W'(ROOM - 1);
-      event_room <= event_count <= QUEUE_COUNT_W'(ROOM - 1);
-    end
-  end
-
-  // Every op but a hold waits for room in the queues it fills, and an
-  // engine's advance also for a free compare place. A hold never waits: one
-  // taken without copy and move room is answered SHARE, so a burst of holds
-  // that outruns the copies never backs up into the engine lanes.
-  logic flow_room;
-  logic engine_room;
-  logic compare_room;
-  assign flow_room = read_room && event_room && move_room;
-  assign engine_room = flow_room && compare_room;
-  assign hold_room = copy_room && move_room;
-  assign request = {
-    release_full && flow_room,
-    result_valid && flow_room,
-    internal_valid && flow_room,
-    flow_full & {ENGINES{engine_room}},
-    hold_full
-  };
+  hd_seg_intake #(
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_intake (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .hold_valid     (hold_valid),
+      .hold_ready     (hold_ready),
+      .hold_req       (hold_req),
+      .flow_valid     (flow_valid),
+      .flow_ready     (flow_ready),
+      .flow_req       (flow_req),
+      .internal_valid (internal_valid),
+      .internal_op    (internal_op),
+      .victim_holder  (victim_holder),
+      .result_valid   (result_valid),
+      .result_op      (result_op),
+      .release_valid  (release_valid),
+      .release_ready  (release_ready),
+      .release_holder (release_holder),
+      .release_flow_id(release_flow_id),
+      .release_point0 (release_point0),
+      .release_point1 (release_point1),
+      .copy_count     (copy_count),
+      .move_count     (move_count),
+      .read_count     (read_count),
+      .event_count    (event_count),
+      .compare_room   (compare_room),
+      .request        (request),
+      .source_op      (source_op),
+      .accept         (accept),
+      .grant          (grant)
+  );
 
   // ---------------------------------------------------------------------------
   // Arbitration and hazard
   // ---------------------------------------------------------------------------
 
-  logic    [ OP_SOURCES-1:0]               grant;
   logic    [OP_SOURCE_W-1:0]               grant_index;
   logic                                    grant_valid;
-  logic                                    accept;
   logic                                    hazard;
   seg_op_t                                 granted;
 
@@ -335,11 +177,8 @@ module hd_seg_hold
   end
 
   assign accept = grant_valid && !hazard;
-  assign hold_taken = accept ? grant[ENGINES-1:0] : '0;
-  assign flow_taken = accept ? grant[2*ENGINES-1:ENGINES] : '0;
   assign internal_ready = accept && grant[2*ENGINES];
   assign result_ready = accept && grant[2*ENGINES+1];
-  assign release_taken = accept && grant[2*ENGINES+2];
 
   // The accepted op is registered before the table read, so the arbiter and
   // the hazard check stay off the address and enable of some 2,400 macros
@@ -649,10 +488,13 @@ module hd_seg_hold
   // S3 and S4
   // ---------------------------------------------------------------------------
 
-  seg_judge_t                     judge;
-  logic       [1:0]               late_valid;
-  logic       [1:0][HOLDER_W-1:0] late_holder;
-  logic       [1:0]               late_holder_valid;
+  seg_judge_t                             judge;
+  logic         [      1:0]               late_valid;
+  logic         [      1:0][HOLDER_W-1:0] late_holder;
+  logic         [      1:0]               late_holder_valid;
+  logic                                   decided_valid;
+  seg_decided_t                           decided;
+  logic         [CHUNK_W:0]               promised;
 
   assign judge = '{
           op: s2_op,
@@ -677,18 +519,33 @@ module hd_seg_hold
           overlap: overlap
       };
 
+  hd_seg_decide u_decide (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .judge_valid    (s2_valid),
+      .judge          (judge),
+      .free_count     (free_count),
+      .promised       (promised),
+      .s3_valid       (late_valid[0]),
+      .s3_holder      (late_holder[0]),
+      .s3_holder_valid(late_holder_valid[0]),
+      .decided_valid  (decided_valid),
+      .decided        (decided)
+  );
+
   hd_seg_commit #(
       .HOLDER_BITS(HOLDER_BITS)
   ) u_commit (
       .clk                (clk),
       .rst_n              (rst_n),
       .time_ns            (time_ns),
-      .judge_valid        (s2_valid),
-      .judge              (judge),
-      .late_valid         (late_valid),
-      .late_holder        (late_holder),
-      .late_holder_valid  (late_holder_valid),
+      .decided_valid      (decided_valid),
+      .decided            (decided),
+      .late_valid         (late_valid[1]),
+      .late_holder        (late_holder[1]),
+      .late_holder_valid  (late_holder_valid[1]),
       .compare_room       (compare_room),
+      .promised           (promised),
       .table_write        (table_write),
       .table_write_address(table_write_address),
       .table_write_data   (table_write_data),
@@ -699,7 +556,6 @@ module hd_seg_hold
       .alloc_valid        (alloc_valid),
       .alloc_chunk        (alloc_chunk),
       .alloc_take         (alloc_take),
-      .free_count         (free_count),
       .copy_take          (copy_take),
       .copy_valid         (copy_valid),
       .copy_job           (copy_job),

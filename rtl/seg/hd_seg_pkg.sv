@@ -157,6 +157,45 @@ package hd_seg_pkg;
     logic [RUNS-1:0]            overlap;
   } seg_judge_t;
 
+  // What S3 makes of an op
+  typedef enum logic [3:0] {
+    MODE_NONE    = 4'd0,
+    MODE_NEW     = 4'd1,
+    MODE_FRONT   = 4'd2,
+    MODE_BACK    = 4'd3,
+    MODE_JOIN    = 4'd4,
+    MODE_TAKE    = 4'd5,
+    MODE_DRAIN   = 4'd6,
+    MODE_MARK    = 4'd7,
+    MODE_COMPARE = 4'd8
+  } seg_mode_e;
+
+  // A decided op from S3. runs is the entry after the op but for the joined
+  // run, which S4 places at new_index with the new frame's chunk, and taken
+  // holds the runs that leave for read-back.
+  typedef struct packed {
+    seg_op_t                    op;
+    seg_holder_t                entry;
+    seg_mode_e                  mode;
+    hd_hold_status_e            status;
+    logic                       fresh;
+    logic                       owned;
+    seg_run_t [RUNS-1:0]        runs;
+    seg_run_t                   joined;
+    seg_run_t [RUNS-1:0]        taken;
+    logic [RUN_W-1:0]           new_index;
+    logic                       link_valid;
+    logic [CHUNK_W-1:0]         link_from;
+    logic                       record_next_valid;
+    logic [CHUNK_W-1:0]         record_next;
+    logic [FRAME_CHUNKS_W-1:0]  frame_chunks;
+    logic [HOLDER_CHUNKS_W-1:0] chunks;
+    logic [HOLDER_CHUNKS_W-1:0] taken_chunks;
+    logic                       holding;
+    logic                       deliver;
+    hd_skip_range_t [RUNS-1:0]  skipped;
+  } seg_decided_t;
+
   typedef struct packed {
     logic [CHUNK_W-1:0]  first;
     logic [HANDLE_W-1:0] handle;

@@ -1,7 +1,9 @@
 rtl/seg/hd_seg_pkg.sv
 rtl/seg/hd_seg_chunks.sv
 rtl/seg/hd_seg_classes.sv
+rtl/seg/hd_seg_decide.sv
 rtl/seg/hd_seg_commit.sv
+rtl/seg/hd_seg_intake.sv
 rtl/seg/hd_seg_hold.sv
 rtl/seg/hd_seg_copy.sv
 rtl/seg/hd_seg_read.sv
