@@ -1102,10 +1102,14 @@ The on-chip storage at full size is given in the table below. A frame
 record keeps the low 40 bits of the arrival time, and the read-back rebuilds
 the upper bits from the present time, so a frame held longer than 2^40 ns
 (about 18 minutes) comes back with a time that is wrong by a multiple of
-2^40 ns. The store still takes 8.9 MB against the 1.6 MB that section 9
-allows for the holders. The frame records keep the descriptor fields that the
-read-back writes into the frame store, and the holder table keeps eight runs
-of 140 bits for every holder.
+2^40 ns. The on-chip budget of the store is 6 MB, at most 1,024 bits per
+holder entry (2 MB) and 128 bits of state per chunk (4 MB), in macros behind
+the RAM wrappers. The store as built takes 8.9 MB. The frame records keep
+the descriptor fields that the read-back writes into the frame store, the
+holder table keeps eight runs of 140 bits for every holder, and the chunk
+links and next-frame links are two RAMs of their own. The chunk bitmap's
+summary and the class counts are flops, because the allocator and the
+victim search read all of them at once.
 
 ======================== ============================== ==========
 Store                    Shape                          Size

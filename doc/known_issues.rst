@@ -47,6 +47,39 @@ RTL does not contain yet are listed below.
        data lies below the acknowledgement point and is stripped, so a client
        whose SYN payload the server did not take can't get those bytes
        through, and its connection stalls (``engine_ret_syn``).
+   * - Held-frame comparison order
+     - The order that the architecture sets for held frames is not built.
+       Held frames are compared only with their neighbour in a run. When a
+       frame is dropped because it differs from the earlier-arrived frame
+       after it, that frame is not compared with the frame before the
+       dropped one, which was already delivered. A frame dropped because the
+       frame before it arrived first is delivered at once, ahead of that
+       kept frame with its lower sequence number. First-arrived is decided
+       by the low 40 bits of the arrival time, so two frames held more than
+       2^39 ns apart are ordered wrongly. Keeping the frame before a drop
+       for one more comparison, holding drops until the lower frames are
+       delivered, and an arrival order that can't wrap while its frames are
+       held all need more state per read-back slot and per frame record than
+       the store has.
+   * - Largest holder as victim
+     - The victim is the first holder of the highest class of 64 chunks,
+       not the holder with the most chunks that the requirements name.
+       Buckets by exact chunk count (up to 4,096 chunks, a two-level
+       non-empty bitmap and a list per count) are not built. Victims are
+       found and marked one at a time, and an eviction counts its chunks as
+       free from its mark, so fewer evictions may start than the deficit
+       needs until earlier ones finish.
+   * - Segment store on-chip budget
+     - At full size the holder table, frame records and links of ``hd_seg``
+       take about 8.9 MB on chip against the 6 MB of the budget (2 MB of
+       holder entries at 1,024 bits, 4 MB of chunk state at 128 bits per
+       chunk). The records keep 153 bits with their own next-frame link, a
+       stored frame length and 40 bits of arrival time, and a further link
+       and next-frame RAM take 36 bits per chunk. A holder entry takes 1,178
+       bits. Merging the next-frame link into the chunk link of a frame's
+       last chunk, deriving the frame length from the payload offset and
+       length, and narrowing the run fields are not built (Hiddenite-DPI
+       Architecture, section 7.2).
 
 3 Listed weaknesses
 ===================
@@ -74,13 +107,6 @@ parts named in their rows are built or a fix is found.
        ``hd_tcp``, so the responder's ISN is not taken and its data is
        forwarded unscanned, as for a direction whose handshake was not seen.
        This was found by reading the RTL, and no test covers it.
-   * - Held-frame comparison order
-     - Held frames are compared only with their neighbour in a run. After a
-       frame is dropped ahead of the one it differs from, the next frame is
-       not compared with the frame before the dropped one, which was already
-       delivered, and a dropped frame can reach the lane before a kept frame
-       with a lower sequence number. Pair order uses the 40-bit arrival time,
-       so two frames held more than 2^39 ns apart are ordered wrongly.
    * - Cell left draining
      - A write-back done that reaches ``hd_cmgr`` while a lookup in flight
        has matched the cell, with no references held, clears the write-back
@@ -137,10 +163,6 @@ parts named in their rows are built or a fix is found.
        free pages fall below 608 and the second jumbo frame of a flow within
        its lane can be dropped. A flow keeps the pages it was granted while
        the store was emptier.
-   * - Segment store size
-     - At full size the holder table, frame records and links of ``hd_seg``
-       take about 8.9 MB on chip against the 1.6 MB of the budget, mostly in
-       the frame records (Hiddenite-DPI Architecture, section 7.2).
    * - Holder entry during a comparison
      - The holder entry is not locked while an in-order segment is compared
        with held frames. This is correct only because an engine sends one
@@ -155,12 +177,6 @@ parts named in their rows are built or a fix is found.
        which the parser offers no beat, and a reserved frame can also wait
        for pages that ingress takes, so while ingress offers a beat every
        cycle the read-back waits.
-   * - Segment store victim
-     - Holders sit in classes of 64 chunks, so the victim is a holder of the
-       largest class, not always the single largest holder. Victims are
-       found and marked one at a time, and an eviction counts its chunks as
-       free from its mark, so fewer evictions may start than the deficit
-       needs until earlier ones finish.
    * - Segment store limits
      - The 1 MB limit counts each run's span plus the new segment's length,
        so overlapping copies count more than once. A segment that touches
