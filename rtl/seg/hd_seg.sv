@@ -121,21 +121,25 @@ module hd_seg
   logic [CHUNK_W-1:0] chunk_free;
   logic               chunks_ready;
 
+  // The free count of the whole table is for the allocator's own checks
+  /* verilator lint_off PINCONNECTEMPTY */
   hd_seg_chunks #(
       .CHUNK_BITS(CHUNK_BITS)
   ) u_chunks (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .ready      (chunks_ready),
-      .alloc_valid(alloc_valid),
-      .alloc_chunk(alloc_chunk),
-      .alloc_take (first_fill || copy_take),
-      .free_valid (chunk_free_valid),
-      .free_ready (chunk_free_ready),
-      .free_chunk (chunk_free),
-      .limit      (region_chunks),
-      .free_count (allocator_free)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ready            (chunks_ready),
+      .alloc_valid      (alloc_valid),
+      .alloc_chunk      (alloc_chunk),
+      .alloc_take       (first_fill || copy_take),
+      .free_valid       (chunk_free_valid),
+      .free_ready       (chunk_free_ready),
+      .free_chunk       (chunk_free),
+      .limit            (region_chunks),
+      .free_count       (),
+      .region_free_count(allocator_free)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // First chunks of held frames wait in a small queue, so the allocator's
   // refill of a few cycles every 64 chunks refuses no hold

@@ -26,8 +26,9 @@ module hd_seg_chunks
     input  logic [CHUNK_W-1:0] free_chunk,
     // Region in use, a multiple of 64 chunks
     input  logic [  CHUNK_W:0] limit,
-    // Level
-    output logic [  CHUNK_W:0] free_count
+    // Free chunks of the whole table and of the region
+    output logic [  CHUNK_W:0] free_count,
+    output logic [  CHUNK_W:0] region_free_count
 );
 
   localparam int WORD_SHIFT = $clog2(WORD_BITS);
@@ -333,6 +334,14 @@ module hd_seg_chunks
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_count <= TOTAL;
+    end else begin
+      free_count <= free_count + (CHUNK_W + 1)'(free_take) - (CHUNK_W + 1)'(take);
+    end
+  end
+
   // Free chunks inside the region. A change of the limit moves the count
   // by the chunks it adds or removes, so the count is exact when no chunk
   // past the new limit is held, and low by those chunks otherwise.
@@ -350,6 +359,6 @@ module hd_seg_chunks
     end
   end
 
-  assign free_count = region_free[CHUNK_W+1] ? '0 : region_free[CHUNK_W:0];
+  assign region_free_count = region_free[CHUNK_W+1] ? '0 : region_free[CHUNK_W:0];
 
 endmodule

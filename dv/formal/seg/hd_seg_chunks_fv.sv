@@ -43,8 +43,9 @@ module hd_seg_chunks_fv
       .free_valid (free_valid),
       .free_ready (free_ready),
       .free_chunk (free_chunk),
-      .limit      ((CHUNK_W + 1)'(1 << CHUNK_BITS)),
-      .free_count (free_count)
+      .limit            ((CHUNK_W + 1)'(1 << CHUNK_BITS)),
+      .free_count       (free_count),
+      .region_free_count()
   );
 
   // ---------------------------------------------------------------------------
@@ -177,6 +178,10 @@ module hd_seg_chunks_fv
   h_sweep :
   assert property (@(posedge clk) !rst_n || ready || watch_word >= u_dut.sweep_word
       || ram_word == '1);
+
+  // The limit is the whole table here, so every word is in the region
+  h_region :
+  assert property (@(posedge clk) !rst_n || u_dut.in_region == '1);
 
   h_cache_filled :
   assert property (@(posedge clk) !rst_n || !u_dut.cache_valid || u_dut.cache_bits != '0);

@@ -34,6 +34,7 @@ module tb_seg_chunks
   logic               free_ready;
   logic [CHUNK_W-1:0] free_chunk = '0;
   logic [  CHUNK_W:0] free_count;
+  logic [  CHUNK_W:0] region_free_count;
 
   hd_seg_chunks #(
       .CHUNK_BITS(CHUNK_BITS)
@@ -47,8 +48,9 @@ module tb_seg_chunks
       .free_valid (free_valid),
       .free_ready (free_ready),
       .free_chunk (free_chunk),
-      .limit      ((CHUNK_W + 1)'(TOTAL)),
-      .free_count (free_count)
+      .limit            ((CHUNK_W + 1)'(TOTAL)),
+      .free_count       (free_count),
+      .region_free_count(region_free_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -69,6 +71,10 @@ module tb_seg_chunks
   // The count is registered, so it is compared before this edge's handshakes
   always @(posedge clk) begin
     if (rst_n && ready) begin
+      if (region_free_count != free_count) begin
+        fail($sformatf("region free count %0d with the whole table as region, %0d free",
+                       region_free_count, free_count));
+      end
       if (free_count != (CHUNK_W + 1)'(TOTAL - used)) begin
         fail($sformatf("free count %0d, model %0d", free_count, TOTAL - used));
       end
