@@ -1123,6 +1123,12 @@ seg_attack           24 flows with the attack shapes of use case 3, one in three
                      CONFLICT and one held frame dropped per flow), and a hold at 1150
                      inside a run of frames at 1000, 1100 and 1200 (UNCHECKED); every
                      fourth flow's sequence numbers wrap 149 bytes into the stream
+seg_region           32 flows with SEGMENT_CHUNKS at 1,024 of 4,096 chunks built and the
+                     watermark at 400, at least one eviction, no HBM access past the
+                     region
+seg_burst            40 flows on all 20 engines, holds sent back to back without pacing,
+                     every outcome within 59 cycles of its request, SHARE answered and
+                     HELD_DROPS counted once for every refused hold
 ==================== ==========================================================================
 
 3.6 Retained-copy unit tests of the engine
