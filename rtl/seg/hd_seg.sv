@@ -225,7 +225,7 @@ module hd_seg
   logic                                             evict_done;
   logic         [        EVICT_W-1:0]               evict_done_tag;
   logic                                             holders_full;
-  logic         [  QUEUE_COUNT_W-1:0]               copy_count;
+  logic         [   COPY_COUNT_W-1:0]               copy_count;
   logic         [  QUEUE_COUNT_W-1:0]               read_count;
   logic         [  QUEUE_COUNT_W-1:0]               event_count;
   hd_seg_stat_t                                     hold_stats;
@@ -359,7 +359,7 @@ module hd_seg
   /* verilator lint_off PINCONNECTEMPTY */
   hd_fifo #(
       .WIDTH($bits(seg_copy_t)),
-      .DEPTH(QUEUE_DEPTH)
+      .DEPTH(COPY_QUEUE)
   ) u_copy_jobs (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -58,7 +58,7 @@ module hd_seg_chk
     input logic                                         move_valid,
     input logic                                         move_ready,
     input logic                                         copy_valid,
-    input logic             [$clog2(QUEUE_DEPTH+1)-1:0] copy_count,
+    input logic             [         COPY_COUNT_W-1:0] copy_count,
     input logic                                         job_valid,
     input logic             [$clog2(QUEUE_DEPTH+1)-1:0] read_count,
     input logic                                         event_push,
@@ -248,7 +248,7 @@ module hd_seg_chk
   else $error("class move queue overflow");
 
   a_copy_room :
-  assert property (@(posedge clk) disable iff (!rst_n) copy_valid |-> 32'(copy_count) < QUEUE_DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n) copy_valid |-> 32'(copy_count) < COPY_QUEUE)
   else $error("copy queue overflow");
 
   a_read_room :

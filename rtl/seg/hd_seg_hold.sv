@@ -54,7 +54,7 @@ module hd_seg_hold
     input  logic             [          CHUNK_W:0]               free_count,
     input  logic                                                 copy_take,
     // Fill of the queues downstream
-    input  logic             [  QUEUE_COUNT_W-1:0]               copy_count,
+    input  logic             [   COPY_COUNT_W-1:0]               copy_count,
     input  logic             [                4:0]               move_count,
     input  logic             [  QUEUE_COUNT_W-1:0]               read_count,
     input  logic             [  QUEUE_COUNT_W-1:0]               event_count,

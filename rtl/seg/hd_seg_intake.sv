@@ -36,7 +36,7 @@ module hd_seg_intake
     input  logic             [        SEQ_W-1:0]               release_point0,
     input  logic             [        SEQ_W-1:0]               release_point1,
     // Fill of the queues downstream
-    input  logic             [QUEUE_COUNT_W-1:0]               copy_count,
+    input  logic             [ COPY_COUNT_W-1:0]               copy_count,
     input  logic             [              4:0]               move_count,
     input  logic             [QUEUE_COUNT_W-1:0]               read_count,
     input  logic             [QUEUE_COUNT_W-1:0]               event_count,
@@ -141,7 +141,7 @@ module hd_seg_intake
       read_room  <= 1'b0;
       event_room <= 1'b0;
     end else begin
-      copy_room  <= copy_count <= QUEUE_COUNT_W'(ROOM - 1);
+      copy_room  <= copy_count <= COPY_COUNT_W'(COPY_QUEUE - 8);
       move_room  <= 32'(move_count) <= ROOM - 1;
       read_room  <= read_count <= QUEUE_COUNT_W'(ROOM - 1);
       event_room <= event_count <= QUEUE_COUNT_W'(ROOM - 1);

@@ -236,6 +236,11 @@ package hd_seg_pkg;
   // Outcomes of comparisons waiting for the holder pipeline
   localparam int COMPARE_QUEUE = 32;
 
+  // Held frames waiting for their copy. A hold finds no room, and is answered
+  // SHARE, once 25 are waiting, which leaves a place for every op in flight.
+  localparam int COPY_QUEUE = 32;
+  localparam int COPY_COUNT_W = $clog2(COPY_QUEUE + 1);
+
   // Read-back ring of 32 chunks, and a frame waiting for the writer
   localparam int READ_RING = 32;
   localparam int READ_RING_W = $clog2(READ_RING);
