@@ -931,32 +931,36 @@ and connected in ``hd_top``. Its ports are listed in the table
 below. Each port marked per engine is an array of 20 interfaces, one for each
 engine.
 
-================ ========================= ============ =========================================
-Port             Interface                 Peer         Use
-================ ========================= ============ =========================================
-hold             hd_seg_hold_if.store      engine lane  hold request and its outcome, per engine
-flow             hd_seg_flow_if.store      engine lane  scan-point advance, eviction and release
-                                                        of a holding flow, per engine
-deliver          hd_seg_dlv_if.store       engine lane  read-back frames, skipped ranges and the
-                                                        end of a run, per engine
-frame_rd         hd_frame_rd_if.client     hd_pbuf      frame beats for the copy and the compare
-pbuf_wr          hd_seg_pbuf_if.seg        hd_pbuf      page reservation and frame write for the
-                                                        read-back
-page_free        hd_page_free_if.src       hd_pbuf      second page-free port
-mem              hd_mem_if.client          hd_mem       segment port (chunk writes, read-back)
-slot_task        hd_slot_task_if.src       hd_ftab      second task-by-slot port
-ctl_done         hd_ctl_done_if.dst        hd_ftab      outcome of those tasks
-events           hd_event_if.src           hd_host      eviction events
-release_*        input (six signals)       hd_bind      release by holder of a flow whose insert
-                                                        was refused (holder, flow ID, both scan
-                                                        points)
-segment_base     input                     hd_host      SEGMENT_BASE register
-time_ns          input                     top port     time of eviction events
-stats            output                    hd_top       counter increments
-================ ========================= ============ =========================================
+================= ========================= ============ =========================================
+Port              Interface                 Peer         Use
+================= ========================= ============ =========================================
+hold              hd_seg_hold_if.store      engine lane  hold request and its outcome, per engine
+flow              hd_seg_flow_if.store      engine lane  scan-point advance, eviction and release
+                                                         of a holding flow, per engine
+deliver           hd_seg_dlv_if.store       engine lane  read-back frames, skipped ranges and the
+                                                         end of a run, per engine
+frame_rd          hd_frame_rd_if.client     hd_pbuf      frame beats for the copy and the compare
+pbuf_wr           hd_seg_pbuf_if.seg        hd_pbuf      page reservation and frame write for the
+                                                         read-back
+page_free         hd_page_free_if.src       hd_pbuf      second page-free port
+mem               hd_mem_if.client          hd_mem       segment port (chunk writes, read-back)
+slot_task         hd_slot_task_if.src       hd_ftab      second task-by-slot port
+ctl_done          hd_ctl_done_if.dst        hd_ftab      outcome of those tasks
+events            hd_event_if.src           hd_host      eviction events
+release_*         input (six signals)       hd_bind      release by holder of a flow whose insert
+                                                         was refused (holder, flow ID, both scan
+                                                         points)
+segment_base      input                     hd_host      SEGMENT_BASE register
+segment_chunks    input                     hd_host      SEGMENT_CHUNKS register
+evict_watermark   input                     hd_host      SEGMENT_WATERMARK register
+time_ns           input                     top port     time of eviction events
+stats             output                    hd_top       counter increments
+================= ========================= ============ =========================================
 
 The segment region is ``segment_base`` plus 256 B per chunk, so chunk c
-starts at line (segment_base / 64) + 4c. A held frame takes its chunks in
+starts at line (segment_base / 64) + 4c. The allocator hands out only the
+chunks below ``segment_chunks``, taken in whole words of 64, and its free
+count covers those chunks alone. A held frame takes its chunks in
 frame order and writes only the beats that its frame length uses, with the
 byte strobes of the last beat. The frame's record (sequence number, payload
 length and offset, frame length, TCP flags and arrival time) and the chunk
@@ -990,8 +994,9 @@ HOLES             the segment would make a ninth run of the flow
 BYTES             the flow's held payload would pass 1 MB
 SHARE             fewer free chunks than the frame needs plus the chunks
                   promised to queued copies plus one largest frame (38
-                  chunks), or 9 frames waiting for their copy (the segment
-                  write share exhausted)
+                  chunks), or 25 frames waiting for their copy or 9 holders
+                  waiting for their class move when the pipeline takes the
+                  hold (the segment write share exhausted)
 TABLE             a new holder is needed, the holder table is full and the
                   largest holder has fewer than 64 chunks
 UNCHECKED         the segment starts inside a run (after its first frame's
@@ -1047,8 +1052,10 @@ delivered to the cell in sequence order on the deliver port, at most two
 frames ahead of the lane. The lane returns a credit for every frame it has
 finished, naming the cell. A delivered frame carries its new handle, its
 range and the number of leading bytes already scanned, which the scanner
-skips. An END delivery follows the last frame, and its holding bit tells whether the flow keeps its
-holder. A chunk is freed once its data has arrived. At most 12 jobs are read
+skips. An END delivery follows the last frame once the lane has credited
+every frame of the job, because a credit names only the engine and cell and
+would otherwise count for the cell's next read-back. Its holding bit tells
+whether the flow keeps its holder. A chunk is freed once its data has arrived. At most 12 jobs are read
 back at once, comparisons included, and a reservation that would leave fewer
 than 1,130 free pages in the frame store waits.
 
@@ -1077,7 +1084,7 @@ Chunks are allocated from an on-chip bitmap of 256K bits with one summary
 bit per 64-chunk word, by priority encoders. Holders are kept in 65 classes
 by chunk count (64 chunks to a class) with a bitmap of non-empty classes.
 When free chunks plus the chunks of the evictions in progress fall below
-the watermark (a parameter, 1/16 of the region by default), the first holder
+the watermark (``segment_watermark``, 1/16 of the full region after reset), the first holder
 of the highest non-empty class is taken as the victim, leaves its class and gets a task by
 slot of kind EVICT with the eviction's index (0 to 11) as tag. The engine
 that runs the task sends an eviction request with the holder from its
@@ -1103,18 +1110,28 @@ left alone and raises no event.
 
 A failed chunk write or read-back turns the frame's range into a skipped
 range announced like an eviction gap. The store never stalls ingress. A
-hold waits for the arbiter, for an op in flight on its holder and for room
-in the copy and move queues, and a hold that finds too few free chunks is
-answered SHARE.
+hold waits only for the arbiter and for an op in flight on its holder. A
+hold that finds no room in the copy or move queue, or too few free chunks,
+is answered SHARE and counted in HELD_DROPS, and its sender retransmits the
+segment. It is never held back in the engine lane. Under an unpaced burst
+of 1,514-byte holds from all 20 engines, ``make test T=seg_burst`` answered
+313 holds per 1,000 cycles, and the longest wait from request to outcome was
+27 cycles, against a limit of 59 (one round of the op arbiter, the pipeline
+and a hazard wait). When holds still waited for copy room, the same test
+answered 35 per 1,000 cycles and one hold waited 917 cycles.
 
 The on-chip storage at full size is given in the table below. A frame
 record keeps the low 40 bits of the arrival time, and the read-back rebuilds
 the upper bits from the present time, so a frame held longer than 2^40 ns
 (about 18 minutes) comes back with a time that is wrong by a multiple of
-2^40 ns. The store still takes 8.9 MB against the 1.6 MB that section 9
-allows for the holders. The frame records keep the descriptor fields that the
-read-back writes into the frame store, and the holder table keeps eight runs
-of 140 bits for every holder.
+2^40 ns. The on-chip budget of the store is 6 MB, at most 1,024 bits per
+holder entry (2 MB) and 128 bits of state per chunk (4 MB), in macros behind
+the RAM wrappers. The store as built takes 8.9 MB. The frame records keep
+the descriptor fields that the read-back writes into the frame store, the
+holder table keeps eight runs of 140 bits for every holder, and the chunk
+links and next-frame links are two RAMs of their own. The chunk bitmap's
+summary and the class counts are flops, because the allocator and the
+victim search read all of them at once.
 
 ======================== ============================== ==========
 Store                    Shape                          Size
@@ -1196,7 +1213,10 @@ of ``hd_seg_records`` are not covered by these runs. The figures of
 above, which do not touch them. The rows of ``hd_seg_commit``,
 ``hd_seg_read``, ``hd_seg_cmp`` and ``hd_seg_pair`` alone were not taken
 again after the later changes, whose paths are timed inside
-``hd_seg_hold`` and ``hd_seg_readback``.
+``hd_seg_hold`` and ``hd_seg_readback``. These figures were taken before S3
+of the holder pipeline moved from ``hd_seg_commit`` into ``hd_seg_decide``
+and the request registers of ``hd_seg_hold`` into ``hd_seg_intake``. The
+split moves no register and was not synthesized again.
 
 The unit has a testbench of its own with a reference model. ``hd_tcp`` and ``hd_engine`` use the hold, flow and deliver ports, and their
 unit test plays the store with a scripted responder

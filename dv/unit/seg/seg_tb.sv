@@ -17,6 +17,10 @@ module seg_tb
     parameter int    HOLDER_BITS = 8,
     parameter int    CHUNK_BITS  = 12,
     parameter int    WATERMARK   = 64,
+    // Chunks of the region in use, SEGMENT_CHUNKS; 0 takes every chunk built
+    parameter int    REGION      = 0,
+    // Holds sent back to back, unpaced by the copies behind them
+    parameter bit    BURST       = 1'b0,
     parameter int    ENGINES_USED = 4,
     parameter int    FLOWS       = 8,
     parameter int    STREAM      = 20000,
@@ -50,7 +54,8 @@ module seg_tb
   localparam int ORDER_WINDOW = 2;
 
   localparam int HOLDER_COUNT = 1 << HOLDER_BITS;
-  localparam int CHUNK_COUNT = 1 << CHUNK_BITS;
+  localparam int CHUNK_BUILT = 1 << CHUNK_BITS;
+  localparam int CHUNK_COUNT = (REGION > 0) ? REGION : CHUNK_BUILT;
   localparam int MODEL_PAGES = 2048;
   localparam int MODEL_RESERVE = 64;
   localparam int REPORT_LIMIT = 30;
@@ -99,14 +104,17 @@ module seg_tb
   localparam longint TIME_BASE = (64'd1 << 40) - 64'd150000;
   assign time_ns = TIME_W'(cycle) + TIME_W'(TIME_BASE);
 
+  localparam longint SEGMENT_LINE = (40'h10_0000_0000 >> 4) >> 6;
+
   hd_seg #(
       .HOLDER_BITS(HOLDER_BITS),
-      .CHUNK_BITS (CHUNK_BITS),
-      .WATERMARK  (WATERMARK)
+      .CHUNK_BITS (CHUNK_BITS)
   ) u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
       .segment_base(HBM_ADDR_W'(40'h10_0000_0000 >> 4)),
+      .segment_chunks   ((CHUNK_W + 1)'(CHUNK_COUNT)),
+      .evict_watermark  ((CHUNK_W + 1)'(WATERMARK)),
       .time_ns     (time_ns),
       .hold        (hold),
       .flow        (flow),
@@ -511,6 +519,15 @@ module seg_tb
   // be refused for the write share while COPY_BACKLOG copies are behind.
   localparam int COPY_BACKLOG = 8;
   localparam int PACE = 3;
+  // Cycles from a hold's request to its outcome with every engine asking:
+  // a round of the op arbiter, the holder pipeline and its hazard wait
+  localparam int HOLD_LATENCY_LIMIT = 2 * ENGINES + 3 + 16;
+  longint hold_latency_max = 0;
+  longint hold_latency_total = 0;
+  longint holds_sent = 0;
+  longint burst_first = -1;
+  longint burst_last = 0;
+  longint held_drop_counts = 0;
   longint next_hold = 0;
   int copy_lines[$];
   logic [LINE_W-1:0] hbm[longint];
@@ -534,6 +551,11 @@ module seg_tb
     end else begin
       if (mem.req_valid && mem.req_ready) begin
         automatic longint line = longint'(mem.req.line);
+        if (line < SEGMENT_LINE || line + longint'(mem.req.write ? 0 : mem.req.lines_minus_one) >=
+            SEGMENT_LINE + longint'(CHUNK_COUNT) * CHUNK_LINES_TB) begin
+          fail($sformatf("line %0h lies outside the segment region of %0d chunks", line,
+                         CHUNK_COUNT));
+        end
         if (mem.req.write) begin
           mem_rsp_t entry;
           automatic logic [LINE_W-1:0] old = hbm.exists(line) ? hbm[line] : '0;
@@ -601,6 +623,7 @@ module seg_tb
   evict_task_t evict_queue[ENGINES][$];
   int done_queue[$];
   int victim_class_slack = 1;
+  int lowest_free = 1 << 30;
 
   always @(posedge clk) begin
     ctl_done.valid <= 1'b0;
@@ -640,6 +663,7 @@ module seg_tb
       end
       slot_task.ready <= ($urandom_range(99) < 70);
       if (int'(u_dut.evictions_active) > peak_evictions) peak_evictions = int'(u_dut.evictions_active);
+      if (u_dut.ready && int'(chunks_free) < lowest_free) lowest_free = int'(chunks_free);
       if (int'(u_dut.busy_slots) > peak_readbacks) peak_readbacks = int'(u_dut.busy_slots);
     end
   end
@@ -650,6 +674,7 @@ module seg_tb
   longint eviction_counts = 0;
 
   always @(posedge clk) if (rst_n && stats.eviction) eviction_counts++;
+  always @(posedge clk) if (rst_n && stats.held_drop) held_drop_counts++;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1102,15 +1127,25 @@ module seg_tb
       fr.arrival = time_ns;
       // Holds are paced like ingress, one frame's beats after the last, and
       // wait while the copies are behind
-      while (copy_lines.size() >= PACE || cycle < next_hold) @(posedge clk);
-      next_hold = cycle + (fr.frame_len + BEAT_BYTES - 1) / BEAT_BYTES + 1;
+      if (!BURST) begin
+        while (copy_lines.size() >= PACE || cycle < next_hold) @(posedge clk);
+        next_hold = cycle + (fr.frame_len + BEAT_BYTES - 1) / BEAT_BYTES + 1;
+      end
       expected = model_hold(f, dir, offset, length, touched);
       hold_req[engine] <= request;
       hold_valid[engine] <= 1'b1;
-      do @(posedge clk); while (!hold_ready[engine] && !halted);
-      hold_valid[engine] <= 1'b0;
-      if (!halted) do @(posedge clk); while (!hold_rsp_valid[engine] && !halted);
-      if (halted) return;
+      begin
+        longint sent = cycle;
+        if (burst_first < 0) burst_first = cycle;
+        do @(posedge clk); while (!hold_ready[engine] && !halted);
+        hold_valid[engine] <= 1'b0;
+        if (!halted) do @(posedge clk); while (!hold_rsp_valid[engine] && !halted);
+        if (halted) return;
+        holds_sent++;
+        burst_last = cycle;
+        hold_latency_total += cycle - sent;
+        if (cycle - sent > hold_latency_max) hold_latency_max = cycle - sent;
+      end
       response = hold_rsp[engine];
       if (response.cell_index != CELL_W'(f.cell_index)) fail("hold response for another cell");
       if (response.status == HOLD_SHARE || response.status == HOLD_TABLE) begin
@@ -1447,6 +1482,8 @@ module seg_tb
              TEST, compares_seen, compares_expected, conflicts_seen, drops_seen, peak_compares);
     $display("%s: %0d held pairs compared (model %0d)", TEST, pair_compares_seen,
              pair_compares_expected);
+    $display("%s: region %0d of %0d chunks, watermark %0d, lowest free %0d", TEST, CHUNK_COUNT,
+             CHUNK_BUILT, WATERMARK, lowest_free);
     foreach (drop_count[status]) $display("%s: outcome %s x %0d", TEST, status.name(), drop_count[status]);
   endtask
 
@@ -1844,6 +1881,22 @@ module seg_tb
     if (MODE != MODE_COMPARE_RESET && !PAIR_RESET && conflict_counts != conflicts_seen + drops_seen) begin
       fail($sformatf("%0d conflicts counted, %0d answered and %0d held frames dropped",
                      conflict_counts, conflicts_seen, drops_seen));
+    end
+    if (BURST) begin
+      longint refused = 0;
+      foreach (drop_count[status]) if (status != HOLD_HELD && status != HOLD_UNCHECKED)
+        refused += drop_count[status];
+      $display("%s: %0d holds in %0d cycles, %0d per 1,000 cycles, latency mean %0d max %0d (limit %0d)",
+               TEST, holds_sent, burst_last - burst_first,
+               holds_sent * 1000 / (burst_last - burst_first + 1),
+               hold_latency_total / (holds_sent > 0 ? holds_sent : 1), hold_latency_max,
+               HOLD_LATENCY_LIMIT);
+      if (hold_latency_max > HOLD_LATENCY_LIMIT) fail($sformatf(
+          "a hold waited %0d cycles for its outcome, limit %0d", hold_latency_max,
+          HOLD_LATENCY_LIMIT));
+      if (!drop_count.exists(HOLD_SHARE)) fail("no hold refused for the write share");
+      if (held_drop_counts != refused) fail($sformatf("%0d held drops counted, %0d refused",
+                                                      held_drop_counts, refused));
     end
     report();
     if (errors == 0) $display("RESULT: PASS %s", TEST);
