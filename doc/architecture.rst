@@ -650,8 +650,8 @@ and the age port together.
 ================ ========================= ============ =========================================
 Port             Interface                 Peer         Use
 ================ ========================= ============ =========================================
-req              hd_ret_req_if.store       hd_tcp       append, compare, acknowledgement and
-                                                        release, per engine
+req              hd_ret_req_if.store       hd_tcp       append, compare, acknowledgement,
+                                                        give-back and release, per engine
 age              hd_ret_age_if.store       hd_age       release of a direction aged out, after
                                                         its control task let go of the span
 frame_rd         hd_frame_rd_if.client     hd_pbuf      frame bytes for appends and comparisons
@@ -676,8 +676,8 @@ flow at a time and keeps the frame in the frame store until the response.
 =========== ======================================================================
 Outcome     Meaning
 =========== ======================================================================
-DONE        appended, acknowledged or released; the response gives the new
-            retainer, scan page and acknowledgement distance
+DONE        appended, acknowledged, given back or released; the response gives
+            the new retainer, scan page and acknowledgement distance
 EQUAL       the compared bytes equal the retained copy
 DIFFER      a compared byte differs from the retained copy
 WINDOW      the append would take the span past RETAIN_WINDOW pages
@@ -687,6 +687,27 @@ BUSY        16 comparisons are queued or in progress
 ERROR       an HBM read of the comparison ended in an error, or a page-table
             entry it needed was not valid
 =========== ======================================================================
+
+A give-back (RET_UNDO) takes back the last append of a direction whose
+segment was then dropped. It carries the span as the append answered it
+(retainer, scan page and distance of the answer, and the scan point at the
+end of the appended bytes), and the appended bytes as sequence number and
+length. The span before the append ends at that sequence number and has the
+distance less the length. When that distance is 0 the append opened the
+span, and the give-back frees the retainer and every page of the span. When
+it is not, the give-back frees the pages above the old scan page, the last
+of them the scan page of the request, and answers the old span, whose scan
+page it reads from the page-table entry that the append wrote for it. An
+append that stayed in its scan page has nothing to free, and its give-back
+answers the old distance. The page-table entries of the freed pages are left
+as they are. No later request reads an entry above the scan page, and the
+next append that reaches them writes them again. The engine sends no other
+request of the flow between the append and its give-back.
+
+When the line that holds the old scan page's entry can't be read, the
+give-back frees the whole span with its retainer, as an acknowledgement up
+to the scan point would, and answers an empty span. Pages whose entries
+were lost leak as in any free walk.
 
 A request passes an intake register and a decision stage. The decision
 answers WINDOW, FULL and BUSY at once, answers an acknowledgement that frees
@@ -743,7 +764,7 @@ comparison reads the page-table entries of its pages other than the scan
 page, then streams its data lines through the reader's ring of eight tags
 and compares them with the frame's bytes, so it takes two HBM round trips
 plus its lines. An acknowledgement that frees
-pages, or a release, walks the freed pages one a cycle, reading a
+pages, a give-back or a release walks the freed pages one a cycle, reading a
 page-table line only when the walk enters it, and answers after the walk.
 Its answer waits for those reads, because a later append may write the same
 entries. A freed span's retainer is freed after its pages. The write side and the readers share the frame read port beat by beat in
@@ -809,11 +830,10 @@ counted like any other in-order segment before a held frame is read back,
 and its held frames stay held. When the advance then answers CONFLICT, the
 append is taken back. If it stayed in the scan page of an existing span, the
 old line stands, because the bytes written past the scan point lie outside
-the span and the next append writes over them. Otherwise the lane sends an
-acknowledgement at the end of the appended bytes, which frees the span with
-its new pages, and the direction restarts with an empty span at its old scan
-point, so later retransmissions of that span's bytes are stripped. The store
-has no request that frees only the pages an append added.
+the span and the next append writes over them. Otherwise the lane sends a
+give-back (RET_UNDO) for the appended bytes and takes the span fields of its
+answer into the record. The span then holds exactly the bytes it held before
+the append, so later retransmissions of them are still compared.
 
 A span sent to the store ends at the last byte below the scan point: a FIN
 that has taken effect is left out of its scan point and its distance, so

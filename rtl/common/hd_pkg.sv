@@ -1038,11 +1038,14 @@ package hd_pkg;
   // Retained store
   // ---------------------------------------------------------------------------
 
-  typedef enum logic [1:0] {
-    RET_APPEND  = 2'd0,
-    RET_COMPARE = 2'd1,
-    RET_ACK     = 2'd2,
-    RET_RELEASE = 2'd3
+  // RET_UNDO gives back the last append of a span: span is the span the
+  // append answered, seq and length the appended bytes
+  typedef enum logic [2:0] {
+    RET_APPEND  = 3'd0,
+    RET_COMPARE = 3'd1,
+    RET_ACK     = 3'd2,
+    RET_RELEASE = 3'd3,
+    RET_UNDO    = 3'd4
   } hd_ret_op_e;
 
   typedef enum logic [2:0] {
