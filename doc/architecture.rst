@@ -872,10 +872,10 @@ whether a refused append drops its segment. RETAIN_BUSY_DROPS,
 RETAIN_CONFLICTS and RETAIN_RELEASES come from ``hd_ret``. The unit tests
 ``engine_ret_classes``, ``engine_ret_ack``, ``engine_ret_window``,
 ``engine_ret_wrap``, ``engine_ret_teardown``, ``engine_ret_hold``,
-``engine_ret_syn`` and ``engine_ret_fin`` answer the engine's requests from a
-scripted store that keeps the retained bytes by sequence number, check each
-request against the expected one and its frame bytes, and check that the
-frame is still held when each answer comes.
+``engine_ret_syn``, ``engine_ret_fin`` and ``engine_ret_undo`` answer the
+engine's requests from a scripted store that keeps the retained bytes by
+sequence number, check each request against the expected one and its frame
+bytes, and check that the frame is still held when each answer comes.
 
 ``engine_ret_rate`` runs 16 flows on one engine with 64 B frames of 10
 payload bytes, every ready high and the store answering after fixed delays.

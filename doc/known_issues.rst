@@ -62,12 +62,7 @@ parts named in their rows are built or a fix is found.
      - Reason
    * - Retained-copy choices
      - A span that becomes non-empty after its flow's last wheel visit is
-       released only at the next visit. An in-order segment of a holding flow
-       whose append reached a new retained page, and which the segment store
-       then answers CONFLICT, empties its direction's span, because the store
-       can't free only the pages an append added. Later retransmissions of
-       that span's bytes are stripped, and the reference model, which takes
-       the append back exactly, expects them compared.
+       released only at the next visit.
    * - SYN-ACK of a SYN payload
      - A SYN-ACK that acknowledges the SYN's payload (an acknowledgement above
        the initiator's ISN plus one) does not match the handshake rule of
@@ -539,7 +534,9 @@ expect, or from the specification as it stands.
        about 600 lines of logic that the house style sets.
    * - Retained store corner cases
      - In ``hd_ret`` a page-table line lost to an HBM read error during a
-       free walk leaks its pages until the next table clear. A table clear
+       free walk leaks its pages until the next table clear. A give-back
+       that loses the line of the old scan page's entry frees the whole span
+       instead, and its direction's later retransmissions are stripped. A table clear
        must come with no request in progress; the checker asserts it but
        can't see a job already inside the writer. Each of the two allocators
        keeps a summary of 16,384 flops with a per-word write decode, about

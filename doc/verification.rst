@@ -1159,6 +1159,10 @@ engine_ret_fin       acknowledgements up to a FIN that follows data in its own s
 engine_ret_rate      16 flows of 64 B frames with payload in one and in both directions,
                      every ready high and fixed store delays, at least 0.0175 frames per
                      cycle on the engine (Hiddenite-DPI Architecture, section 7.1)
+engine_ret_undo      conflicts after an append that crossed into two new pages, then an
+                     equal and a changed retransmission of the span's bytes (compared, the
+                     changed one dropped), and a give-back answered with an empty span
+                     (the next retransmission stripped)
 ==================== ==========================================================================
 
 3.7 Timer wheel unit tests

@@ -421,9 +421,9 @@ module hd_engine_lane
 
   // An append voided by the segment store's conflict is taken back. One
   // that stayed in an existing scan page left nothing inside the old span,
-  // so the old line stands. Otherwise the new span is emptied at its end and
-  // the direction restarts empty at its old scan point, because the store
-  // has no request that frees only the pages an append added.
+  // so the old line stands. Otherwise the store gives back the pages it
+  // added and answers the old span, or an empty one when it lost the old
+  // scan page's entry.
   hd_ret_span_t             undo_span;
   logic                     undo_needed;
   logic         [SEQ_W-1:0] undo_point;
@@ -1135,13 +1135,13 @@ module hd_engine_lane
       end
       if (ret_step == OP_UNDO) begin
         if (desc_dir) begin
-          record.state_line.dir1.retainer     <= '0;
-          record.state_line.dir1.scan_page    <= '0;
-          record.state_line.dir1.ack_distance <= '0;
+          record.state_line.dir1.retainer     <= ret_rsp.retainer;
+          record.state_line.dir1.scan_page    <= ret_rsp.scan_page;
+          record.state_line.dir1.ack_distance <= ret_rsp.ack_distance;
         end else begin
-          record.state_line.dir0.retainer     <= '0;
-          record.state_line.dir0.scan_page    <= '0;
-          record.state_line.dir0.ack_distance <= '0;
+          record.state_line.dir0.retainer     <= ret_rsp.retainer;
+          record.state_line.dir0.scan_page    <= ret_rsp.scan_page;
+          record.state_line.dir0.ack_distance <= ret_rsp.ack_distance;
         end
       end else if (ret_step == OP_RELEASE) begin
         if (release_dir) begin
@@ -1445,9 +1445,10 @@ module hd_engine_lane
         ret_build.seq  = sender_pre.next_seq;
       end
       OP_UNDO: begin
-        ret_build.op   = RET_ACK;
-        ret_build.span = undo_span;
-        ret_build.seq  = undo_span.scan_point;
+        ret_build.op     = RET_UNDO;
+        ret_build.span   = undo_span;
+        ret_build.seq    = sender_pre.next_seq;
+        ret_build.length = job_length;
       end
       OP_ACK: begin
         ret_build.op   = RET_ACK;

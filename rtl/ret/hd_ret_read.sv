@@ -1,11 +1,12 @@
 // =============================================================================
-// hd_ret_read.sv: comparisons, acknowledgement frees and releases
+// hd_ret_read.sv: comparisons, frees, give-backs and releases
 // =============================================================================
 
 // Jobs run one at a time. A comparison reads the page-table entries of its
 // pages, then streams its data lines through a ring of 32 read tags against
 // the frame's realigned bytes. A free walks the span's pages one per cycle
-// and reads a page-table line only when the walk enters it.
+// and reads a page-table line only when the walk enters it. A give-back
+// walks from the old scan page, whose entry it keeps, to the new one.
 module hd_ret_read
   import hd_pkg::*;
   import hd_ret_pkg::*;
@@ -87,13 +88,25 @@ module hd_ret_read
   logic          [PAGE_INDEX_W-1:0] scan_index;
   logic                             is_compare;
   logic                             is_ack;
+  logic                             is_undo;
+  logic          [  RET_DIST_W-1:0] undo_distance;
+  logic                             undo_kept;
+  logic                             undo_keep;
+  logic                             undo_failed;
+  logic          [  RET_PAGE_W-1:0] undo_page;
 
   assign ack_point  = current.req.span.scan_point - SEQ_W'(current.req.span.ack_distance);
   assign end_seq    = current.req.seq + SEQ_W'(current.req.length) - 1'b1;
   assign scan_index = page_of(current.req.span.scan_point - 1'b1);
   assign is_compare = !current.aged && current.req.op == RET_COMPARE;
   assign is_ack     = !current.aged && current.req.op == RET_ACK;
+  assign is_undo    = !current.aged && current.req.op == RET_UNDO;
   assign job_ready  = rst_n && (state == READ_IDLE);
+
+  // The span before a give-back's append ends at its seq; a distance of 0
+  // there means the append opened the span
+  assign undo_distance = current.req.span.ack_distance - RET_DIST_W'(current.req.length);
+  assign undo_kept = undo_distance != '0;
 
   // ---------------------------------------------------------------------------
   // Comparison entries
@@ -218,12 +231,20 @@ module hd_ret_read
   logic [                COUNT_W-1:0] freed_pages;
   logic                               span_empty;
   logic                               span_held;
+  logic                               keep_step;
+  logic                               keep_lost;
 
   assign walk_scan_page = current.req.span.scan_page != '0 && walk_index == scan_index;
   assign buffer_hit = buffer_valid && (buffer_line == walk_index[RET_ENTRY_W-1:ENTRY_SHIFT]);
   assign walk_word = buffer_data[ENTRY_W*walk_index[ENTRY_SHIFT-1:0]+:ENTRY_W];
   assign walk_read = (state == READ_WALK) && (walk_index != walk_end) && !walk_scan_page &&
       !buffer_hit && mem_ready;
+
+  // The first step of a give-back into a kept span takes the old scan page
+  // from its entry instead of freeing it. When that entry is lost the walk
+  // starts again at the acknowledgement point and frees the whole span.
+  assign keep_step = state == READ_WALK && undo_keep && (walk_scan_page || buffer_hit);
+  assign keep_lost = keep_step && !walk_scan_page && (buffer_error || !walk_word[ENTRY_VALID]);
 
   // A page is freed when its entry is valid; an entry lost to a read error
   // leaks its page until the next table clear
@@ -232,7 +253,9 @@ module hd_ret_read
     free_retainer = 1'b0;
     free_index    = '0;
     walk_step     = 1'b0;
-    if (state == READ_WALK && walk_index != walk_end) begin
+    if (keep_step) begin
+      walk_step = !keep_lost;
+    end else if (state == READ_WALK && walk_index != walk_end) begin
       if (walk_scan_page) begin
         free_valid = 1'b1;
         free_index = current.req.span.scan_page;
@@ -291,7 +314,8 @@ module hd_ret_read
 
   assign entries_done = entry_issued == compare_pages;
   assign span_held = current.req.span.retainer != '0 && current.req.span.ack_distance != '0;
-  assign span_empty = !is_ack || (current.req.seq == current.req.span.scan_point);
+  assign span_empty = is_undo ? (!undo_kept || undo_failed) :
+      (!is_ack || (current.req.seq == current.req.span.scan_point));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -371,7 +395,17 @@ module hd_ret_read
       data_fetched   <= '0;
       buffer_valid   <= 1'b0;
       freed_pages    <= '0;
+      undo_failed    <= 1'b0;
+      undo_keep      <= 1'b0;
       walk_index     <= page_of(job.req.span.scan_point - SEQ_W'(job.req.span.ack_distance));
+      if (!job.aged && job.req.op == RET_UNDO) begin
+        if (job.req.span.ack_distance != RET_DIST_W'(job.req.length)) begin
+          undo_keep  <= 1'b1;
+          walk_index <= page_of(job.req.seq - 1'b1);
+        end else begin
+          walk_index <= page_of(job.req.seq);
+        end
+      end
     end else begin
       if (state == READ_ENTRIES && !entries_done && (entry_known || entry_issue)) begin
         if (entry_known) begin
@@ -414,6 +448,14 @@ module hd_ret_read
           freed_pages <= freed_pages + 1'b1;
         end
       end
+      if (keep_step) begin
+        undo_keep <= 1'b0;
+        undo_page <= walk_scan_page ? current.req.span.scan_page : walk_word[RET_PAGE_W-1:0];
+      end
+      if (keep_lost) begin
+        undo_failed <= 1'b1;
+        walk_index  <= page_of(ack_point);
+      end
       if (state == READ_LINE_WAIT && mem_rsp_valid) begin
         buffer_valid <= 1'b1;
         buffer_line  <= walk_index[RET_ENTRY_W-1:ENTRY_SHIFT];
@@ -452,6 +494,9 @@ module hd_ret_read
       rsp.rsp.outcome = RET_DONE;
       if (is_ack) begin
         rsp.rsp.ack_distance = RET_DIST_W'(current.req.span.scan_point - current.req.seq);
+      end else if (is_undo && !span_empty) begin
+        rsp.rsp.ack_distance = undo_distance;
+        rsp.rsp.scan_page    = undo_page;
       end else begin
         rsp.rsp.ack_distance = '0;
       end

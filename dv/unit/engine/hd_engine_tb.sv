@@ -624,20 +624,28 @@ module hd_engine_tb
     end
   endfunction
 
-  // Takes back an append whose segment the segment store then dropped
+  // Takes back an append whose segment the segment store then dropped. The
+  // store answers the old span, or an empty one for each give-back that
+  // undo_lose asks to lose the old scan page's entry.
+  int undo_lose = 0;
+
   function automatic void model_undo(int flow_cell, int dir, hd_dir_state_t old,
                                      hd_dir_state_t after, int length, bit fin_now);
     logic [31:0] stop = old.next_seq + length;
     hd_ret_span_t span = span_of(after);
     byte none[$];
-    if (old.retainer != 0 && after.scan_page == old.scan_page) begin
-      for (int i = 0; i < length; i++) retained[flow_cell][dir].delete(old.next_seq + i);
-      return;
-    end
+    for (int i = 0; i < length; i++) retained[flow_cell][dir].delete(old.next_seq + i);
+    if (old.retainer != 0 && after.scan_page == old.scan_page) return;
     span.scan_point = stop;
     span.ack_distance = after.ack_distance - RET_DIST_W'(fin_now);
     span.fin = 1'b0;
-    ret_push(flow_cell, RET_ACK, stop, 0, span, RET_DONE, '0, '0, '0, none);
+    if (old.retainer != 0 && undo_lose == 0) begin
+      ret_push(flow_cell, RET_UNDO, old.next_seq, length, span, RET_DONE, old.retainer,
+               old.scan_page, span_of(old).ack_distance, none);
+      return;
+    end
+    if (old.retainer != 0) undo_lose--;
+    ret_push(flow_cell, RET_UNDO, old.next_seq, length, span, RET_DONE, '0, '0, '0, none);
     retained[flow_cell][dir].delete();
     if (dir) begin
       model_rec[flow_cell].state_line.dir1.retainer     = '0;
@@ -1648,8 +1656,8 @@ module hd_engine_tb
       return;
     end
     want = ret_plan[flow_cell].pop_front();
-    if (q.op != want.op || q.seq != want.seq || (want.op inside {RET_APPEND, RET_COMPARE} &&
-        q.length != LEN_W'(want.length)) || q.span !== want.span) begin
+    if (q.op != want.op || q.seq != want.seq || (want.op inside {RET_APPEND, RET_COMPARE,
+        RET_UNDO} && q.length != LEN_W'(want.length)) || q.span !== want.span) begin
       $display("ERROR: ", "cell %0d retained-store request\n  got  %s seq %h length %0d %p",
                flow_cell, q.op.name(), q.seq, q.length, q.span);
       $display("  want %s seq %h length %0d %p", want.op.name(), want.seq, want.length, want.span);
@@ -2656,8 +2664,8 @@ module hd_engine_tb
     send_part(flow_cell, 0, a + 1 + 8500, b + 1, stream, 8500, 100);
     wait_quiet();
 
-    // One that crossed into a new page empties the span at the old scan
-    // point, after which the old bytes are stripped
+    // One that crossed into a new page gives back its pages, and the old
+    // bytes are still compared
     send_empty(flow_cell, 1, b + 1, a + 1 + 9100);
     plan_hold(flow_cell, HOLD_HELD, 7);
     send_part(flow_cell, 0, a + 1 + 12400, b + 1, stream, 12400, 200);
@@ -2691,6 +2699,68 @@ module hd_engine_tb
       $display("ERROR: ",
                "scenario expected one window drop and one full drop, model has %0d and %0d",
                expect_window_drops, expect_full_drops);
+      errors++;
+    end
+    check_hits(flow_cell);
+    check_record(flow_cell);
+  endtask
+
+  // Give-backs after a conflict. The span keeps its bytes, so an equal
+  // retransmission passes and a changed one is dropped. A give-back that
+  // lost the old scan page's entry empties the span, and the next
+  // retransmission is stripped.
+  task automatic scenario_ret_undo();
+    int flow_cell = 6;
+    byte stream[$];
+    byte part[$];
+    flow_item run;
+    logic [31:0] a = 32'h3000_0f00;
+    logic [31:0] b = 32'h3100_0000;
+    model_start(flow_cell, established_record(flow_cell, a, b));
+    deliver(flow_cell, CTX_FROM_HBM, model_rec[flow_cell], 1, 56);
+    append_random(stream, 20000, "xyz");
+    place(stream, 2500, "evil");
+    place(stream, 9100, "cat");
+
+    for (int at = 0; at < 6000; at += 1000) begin
+      send_part(flow_cell, 0, a + 1 + at, b + 1, stream, at, 1000);
+    end
+    wait_quiet();
+
+    // Two new pages given back
+    plan_hold(flow_cell, HOLD_HELD, 3);
+    send_part(flow_cell, 0, a + 1 + 14000, b + 1, stream, 14000, 300);
+    void'(plan_flow(flow_cell, SEGRSP_CONFLICT, 1));
+    send_part(flow_cell, 0, a + 1 + 6000, b + 1, stream, 6000, 8000);
+    wait_quiet();
+    check_record(flow_cell);
+    send_part(flow_cell, 0, a + 1 + 2000, b + 1, stream, 2000, 1500);
+    send_changed(flow_cell, 0, a + 1 + 5000, b + 1, stream, 5000, 1000, 999);
+    wait_quiet();
+    check_record(flow_cell);
+
+    // The run is taken on the next in-order segment
+    run = plan_flow(flow_cell, SEGRSP_RUN, 0);
+    slice(stream, 14000, 300, part);
+    plan_frame(run, 0, a + 1 + 14000, part, 0);
+    plan_end(run, 0);
+    send_part(flow_cell, 0, a + 1 + 6000, b + 1, stream, 6000, 8000);
+    wait_quiet();
+    check_record(flow_cell);
+
+    // A lost entry empties the span
+    send_empty(flow_cell, 1, b + 1, a + 1 + 12000);
+    undo_lose = 1;
+    plan_hold(flow_cell, HOLD_HELD, 4);
+    send_part(flow_cell, 0, a + 1 + 17000, b + 1, stream, 17000, 200);
+    void'(plan_flow(flow_cell, SEGRSP_CONFLICT, 1));
+    send_part(flow_cell, 0, a + 1 + 14300, b + 1, stream, 14300, 2700);
+    wait_quiet();
+    check_record(flow_cell);
+    send_part(flow_cell, 0, a + 1 + 13000, b + 1, stream, 13000, 1000);
+    wait_quiet();
+    if (undo_lose != 0) begin
+      $display("ERROR: ", "the give-back that loses its entry was not reached");
       errors++;
     end
     check_hits(flow_cell);
@@ -3499,6 +3569,7 @@ module hd_engine_tb
       "ret_syn":       scenario_ret_syn();
       "ret_fin":       scenario_ret_fin();
       "ret_rate":      scenario_ret_rate();
+      "ret_undo":      scenario_ret_undo();
       default: begin
         $display("ERROR: ", "unknown scenario %s", TEST);
         errors++;

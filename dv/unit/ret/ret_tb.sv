@@ -30,6 +30,8 @@ module ret_tb
     parameter bit    CLEAR_MID    = 1'b0,
     parameter bit    BURST        = 1'b0,
     parameter int    FREED        = 4,
+    parameter int    UNDO_PCT     = 0,
+    parameter int    LOSE_PCT     = 0,
     parameter int    MAX_CYCLES   = 2000000
 );
 
@@ -353,6 +355,8 @@ module ret_tb
   flow_t flows[FLOWS];
   int    live_pages = 0;
   int    live_retainers = 0;
+  int    leaked_pages = 0;
+  int    undo_count[4];
   int    released_events = 0;
   int    expected_events = 0;
   hd_ret_age_t aged_expect[$];
@@ -552,6 +556,85 @@ module ret_tb
     flows[flow].span.scan_point = span.scan_point + length;
     flows[flow].span.ack_distance = response.ack_distance;
     live_pages += span_pages(flows[flow].span) - expected_pages;
+    check_span(flow);
+  endtask
+
+  // Gives back the append that took the flow from span prior to its
+  // present span. With lose set, the table line of the old scan page's entry
+  // reads with an error, and the whole span must be freed instead.
+  task automatic undo(int engine, int cell_number, hd_ret_span_t prior, bit lose);
+    int flow = engine * CELLS + cell_number;
+    hd_ret_span_t span = flows[flow].span;
+    int length = span.scan_point - prior.scan_point;
+    bit kept = prior.retainer != 0;
+    int unsigned old_index = (prior.scan_point - 1) >> 12;
+    int unsigned new_index = (span.scan_point - 1) >> 12;
+    bit moved = kept && old_index != new_index;
+    longint spoiled = -1;
+    int kind;
+    hd_ret_req_t request;
+    hd_ret_rsp_t response;
+    lose = lose && moved;
+    kind = lose ? 3 : (!kept ? 0 : (moved ? 2 : 1));
+    if (lose) begin
+      spoiled = table_base_line + 16 * longint'(span.retainer) + (old_index % 256) / 16;
+      poisoned[spoiled] = 1'b1;
+    end
+    request = '0;
+    request.cell_index = CELL_W'(cell_number);
+    request.op = RET_UNDO;
+    request.span = span;
+    request.seq = prior.scan_point;
+    request.length = LEN_W'(length);
+    send(engine, request, response);
+    outcome_count[response.outcome]++;
+    undo_count[kind]++;
+    if (spoiled >= 0) poisoned.delete(spoiled);
+    if (response.outcome != RET_DONE) begin
+      fail($sformatf("flow %0d: give-back outcome %s", flow, response.outcome.name()));
+    end
+    if (lose || !kept) begin
+      if (response.retainer != 0 || response.scan_page != 0 || response.ack_distance != 0) begin
+        fail($sformatf(
+             "flow %0d: give-back of kind %0d left retainer %0d page %0d distance %0d",
+             flow,
+             kind,
+             response.retainer,
+             response.scan_page,
+             response.ack_distance
+             ));
+      end
+    end else if (response.retainer != prior.retainer || response.scan_page != prior.scan_page ||
+                 response.ack_distance != prior.ack_distance) begin
+      fail($sformatf(
+           "flow %0d: give-back answered retainer %0d page %0d distance %0d, expected %0d %0d %0d",
+           flow,
+           response.retainer,
+           response.scan_page,
+           response.ack_distance,
+           prior.retainer,
+           prior.scan_page,
+           prior.ack_distance
+           ));
+    end
+    if (lose) begin
+      // Pages whose entries sit in the lost line stay allocated
+      for (int unsigned index = ack_of(span) >> 12; index != new_index; index++) begin
+        if ((index % 256) / 16 == (old_index % 256) / 16) leaked_pages++;
+      end
+      live_pages -= span_pages(span);
+      live_retainers--;
+      flows[flow].data.delete();
+      flows[flow].span.retainer = 0;
+      flows[flow].span.scan_page = 0;
+      flows[flow].span.ack_distance = 0;
+      flows[flow].span.scan_point = prior.scan_point;
+      return;
+    end
+    for (int index = 0; index < length; index++) flows[flow].data.delete(prior.scan_point + index);
+    live_pages -= span_pages(span) - span_pages(prior);
+    if (!kept) live_retainers--;
+    flows[flow].span = prior;
     check_span(flow);
   endtask
 
@@ -783,7 +866,13 @@ module ret_tb
       end else if (pick < ACK_PCT + COMPARE_PCT + RELEASE_PCT + AGE_PCT) begin
         age_out(engine, cell_number);
       end else begin
+        int flow = engine * CELLS + cell_number;
+        hd_ret_span_t prior = flows[flow].span;
         append(engine, cell_number, $urandom_range(MAX_LENGTH, 1), outcome);
+        if (outcome == RET_DONE && $urandom_range(99) < UNDO_PCT) begin
+          undo(engine, cell_number, prior, $urandom_range(99) < LOSE_PCT);
+          requests_done++;
+        end
       end
       requests_done++;
     end
@@ -804,6 +893,8 @@ module ret_tb
     end
     live_pages = 0;
     live_retainers = 0;
+    leaked_pages = 0;
+    undo_count = '{default: 0};
     seg_sent = 0;
     seg_back = 0;
     outcome_count = '{default: 0};
@@ -824,12 +915,13 @@ module ret_tb
     int pool = int'(u_dut.pool_count);
     repeat (40) @(posedge clk);
     pool = int'(u_dut.pool_count);
-    if (int'(u_dut.u_pool.pages_free) + pool + live_pages != LIMIT - 1) begin
+    if (int'(u_dut.u_pool.pages_free) + pool + live_pages + leaked_pages != LIMIT - 1) begin
       fail($sformatf(
-           "pages: %0d free, %0d pooled, %0d live, limit %0d",
+           "pages: %0d free, %0d pooled, %0d live, %0d leaked, limit %0d",
            u_dut.u_pool.pages_free,
            pool,
            live_pages,
+           leaked_pages,
            LIMIT
            ));
     end
@@ -1176,6 +1268,7 @@ module ret_tb
         end
         live_pages = 0;
         live_retainers = 0;
+        leaked_pages = 0;
         wait (dut_ready);
         check_levels();
         $display("CLEAR after %0d requests", requests_done);
@@ -1212,6 +1305,14 @@ module ret_tb
     if (TEST == "ret_full" && outcome_count[RET_FULL] == 0) fail("no append was refused FULL");
     if (TEST == "ret_errors" && outcome_count[RET_ERROR] == 0) fail("no comparison saw an error");
     if (TEST == "ret_release" && released_events == 0) fail("no release event");
+    if (UNDO_PCT != 0) begin
+      $display("UNDO opened %0d, same page %0d, new pages %0d, entry lost %0d, %0d pages leaked",
+               undo_count[0], undo_count[1], undo_count[2], undo_count[3], leaked_pages);
+      if (undo_count[0] == 0 || undo_count[1] == 0 || undo_count[2] == 0 ||
+          (LOSE_PCT != 0 && undo_count[3] == 0)) begin
+        fail("a kind of give-back was not reached");
+      end
+    end
     if (stat_window != outcome_count[RET_WINDOW] || stat_full != outcome_count[RET_FULL] ||
         stat_busy != outcome_count[RET_BUSY] || stat_conflict != outcome_count[RET_DIFFER] ||
         stat_release != released_events) begin

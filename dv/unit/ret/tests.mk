@@ -21,7 +21,8 @@ RET_TESTS := \
   ret_clear:70 \
   ret_churn:94 \
   ret_refill:95 \
-  ret_exhaust:92
+  ret_exhaust:92 \
+  ret_undo:96
 
 define ret_test
 TESTS      += $1
