@@ -728,10 +728,17 @@ that arrived later, and that append is answered FULL when no page is free
 at its decision. A test that needs a fixed order across flows must wait
 until the earlier frames have left the block.
 
-Pages and retainers come from two allocators of the design of the chunk
-allocator: a bitmap of 64-bit words in on-chip RAM, a summary flop per word
-and a flop per group of 64 words, searched by priority encoders. At 1M pages
-each bitmap is 16,384 words, and the two take 256 KB. A pool of 16 pages and
+Pages and retainers come from two allocators, each a bitmap of three levels
+searched by priority encoders: 64-bit words in on-chip RAM, a summary RAM
+whose line holds the free flags of a group of 64 words, and a flop per group.
+At 1M pages each bitmap is 16,384 words in 256 groups, and the two take
+256 KB of word RAM and 4 KB of summary RAM, with 512 group flops. A word is
+checked out into flops and gives one index a cycle. An operation on a word
+reads and writes its summary line beside the word, and the search reads the
+line of the first group with a flag through a second read port, two cycles
+after the group's pick. The line it reads can still show a word whose
+checkout is less than three cycles old, so the search masks the words
+checked out in those cycles. A pool of 16 pages and
 one of 16 retainers are kept filled, one a cycle each, so one append can
 take up to five pages at once. A freed page or retainer goes straight back
 to its pool when the pool has room, and to its bitmap otherwise. This

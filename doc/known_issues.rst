@@ -538,9 +538,7 @@ expect, or from the specification as it stands.
        that loses the line of the old scan page's entry frees the whole span
        instead, and its direction's later retransmissions are stripped. A table clear
        must come with no request in progress; the checker asserts it but
-       can't see a job already inside the writer. Each of the two allocators
-       keeps a summary of 16,384 flops with a per-word write decode, about
-       two thirds of the unit's 580,000 gates.
+       can't see a job already inside the writer.
    * - Poisoned-read flag
      - ``hd_host`` takes a poisoned read and an HBM read error alike
        (reason 1), so its poisoned input and the package's poisoned reason

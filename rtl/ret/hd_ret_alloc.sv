@@ -1,12 +1,13 @@
 // =============================================================================
-// hd_ret_alloc.sv: page or retainer allocator, two-level bitmap
+// hd_ret_alloc.sv: page or retainer allocator, three-level bitmap
 // =============================================================================
 
-// A set bit is a free index. Words of 64 indices sit in a RAM with one
-// summary flop per word and one flop per group of 64 words. Allocation takes
-// bits from one word checked out into flops, so back-to-back allocations
-// never touch the RAM. A sweep after reset or a clear marks the indices from
-// 1 to limit - 1 free, so index 0 is never handed out.
+// A set bit is a free index. Words of 64 indices sit in a RAM, the free flags
+// of each group of 64 words in a line of a summary RAM, and one flop per
+// group tells whether its line has a flag set. Allocation takes bits from one
+// word checked out into flops, so back-to-back allocations never touch the
+// RAMs. A sweep after reset or a clear marks the indices from 1 to limit - 1
+// free, so index 0 is never handed out.
 module hd_ret_alloc
   import hd_pkg::*;
 #(
@@ -37,6 +38,17 @@ module hd_ret_alloc
   localparam int GROUPS = WORDS / GROUP_SIZE;
   localparam int GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   localparam int MEMBER_W = (GROUP_SIZE > 1) ? $clog2(GROUP_SIZE) : 1;
+
+  // Word number to its group and its place in the group
+  function automatic logic [GROUP_W-1:0] group_of(logic [WORD_INDEX_W-1:0] word);
+    return GROUP_W'(word >> MEMBER_W);
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [MEMBER_W-1:0] member_of(logic [WORD_INDEX_W-1:0] word);
+    return MEMBER_W'(word);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Sweep
@@ -86,88 +98,11 @@ module hd_ret_alloc
   assign ready = !sweep_active;
 
   // ---------------------------------------------------------------------------
-  // Summary and word search
-  // ---------------------------------------------------------------------------
-
-  logic [       WORDS-1:0] summary;
-  logic [      GROUPS-1:0] group_any;
-  logic [     GROUP_W-1:0] group_pick;
-  logic                    group_found;
-  logic                    group_valid;
-  logic [     GROUP_W-1:0] group_index;
-  logic [  GROUP_SIZE-1:0] member_bits;
-  logic [    MEMBER_W-1:0] member_pick;
-  logic                    member_found;
-  logic [WORD_INDEX_W-1:0] member_word;
-  logic [WORD_INDEX_W-1:0] candidate;
-  logic                    candidate_valid;
-  logic                    candidate_cleared;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      group_any <= '0;
-    end else begin
-      for (int group = 0; group < GROUPS; group++) begin
-        group_any[group] <= |summary[group*GROUP_SIZE+:GROUP_SIZE];
-      end
-    end
-  end
-
-  hd_prio_enc #(
-      .N(GROUPS)
-  ) u_group (
-      .request(group_any),
-      .index  (group_pick),
-      .found  (group_found)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      group_valid <= 1'b0;
-    end else begin
-      group_valid <= group_found;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    group_index <= group_pick;
-  end
-
-  assign member_bits = summary[32'(group_index)*GROUP_SIZE+:GROUP_SIZE];
-
-  hd_prio_enc #(
-      .N(GROUP_SIZE)
-  ) u_member (
-      .request(member_bits),
-      .index  (member_pick),
-      .found  (member_found)
-  );
-
-  if (GROUPS > 1) begin : g_two_level
-    assign member_word = {group_index, member_pick};
-  end else begin : g_one_level
-    assign member_word = WORD_INDEX_W'(member_pick);
-  end
-
-  // The candidate's summary bit is set now, so it stays valid unless this
-  // cycle's write clears it. Tracking the write keeps the checkout from
-  // reading the summary through a mux of every word.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      candidate_valid <= 1'b0;
-    end else begin
-      candidate_valid <= group_valid && member_found && !candidate_cleared;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    candidate <= member_word;
-  end
-
-  // ---------------------------------------------------------------------------
   // Checked-out word
   // ---------------------------------------------------------------------------
 
+  logic [WORD_INDEX_W-1:0] candidate;
+  logic                    candidate_valid;
   logic                    cache_valid;
   logic [WORD_INDEX_W-1:0] cache_word;
   logic [   WORD_BITS-1:0] cache_bits;
@@ -212,6 +147,7 @@ module hd_ret_alloc
   logic [WORD_INDEX_W-1:0] op_word;
   logic [  WORD_SHIFT-1:0] op_bit;
   logic                    last_valid;
+  logic                    last_checkout;
   logic [WORD_INDEX_W-1:0] last_word;
   logic [   WORD_BITS-1:0] last_data;
   logic [   WORD_BITS-1:0] read_data;
@@ -277,32 +213,162 @@ module hd_ret_alloc
   );
 
   // ---------------------------------------------------------------------------
-  // Summary, cache and count
+  // Word search
   // ---------------------------------------------------------------------------
 
-  assign candidate_cleared = sweep_active ?
-      (sweep_word == member_word && sweep_data == '0) :
-      ((op_valid && op_word == member_word && new_data == '0) ||
-       (checkout_issue && candidate == member_word));
+  logic [      GROUPS-1:0] group_any;
+  logic [     GROUP_W-1:0] group_pick;
+  logic                    group_found;
+  logic                    search_valid;
+  logic [     GROUP_W-1:0] search_group;
+  logic                    line_valid;
+  logic [     GROUP_W-1:0] line_group;
+  logic [  GROUP_SIZE-1:0] line_bits;
+  logic [  GROUP_SIZE-1:0] line_open;
+  logic [    MEMBER_W-1:0] member_pick;
+  logic                    member_found;
+  logic [WORD_INDEX_W-1:0] member_word;
 
-  // The write-back of an operation comes before a checkout's clear of the
-  // same word, so the checked-out word never shows as free
+  hd_prio_enc #(
+      .N(GROUPS)
+  ) u_group (
+      .request(group_any),
+      .index  (group_pick),
+      .found  (group_found)
+  );
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int word = 0; word < WORDS; word++) begin
-        summary[word] <= 1'b0;
-      end
-    end else if (sweep_active) begin
-      summary[sweep_word] <= sweep_data != '0;
+    if (!rst_n || sweep_active) begin
+      search_valid <= 1'b0;
+      line_valid   <= 1'b0;
     end else begin
-      if (op_valid) begin
-        summary[op_word] <= new_data != '0;
-      end
-      if (checkout_issue) begin
-        summary[candidate] <= 1'b0;
-      end
+      search_valid <= group_found;
+      line_valid   <= search_valid;
     end
   end
+
+  always_ff @(posedge clk) begin
+    search_group <= group_pick;
+    line_group   <= search_group;
+  end
+
+  // The summary line read two cycles ago misses the clear of a word checked
+  // out since, because that clear is written with the checkout's operation.
+  // Those words are masked here, so a word is never offered twice.
+  always_comb begin
+    line_open = line_bits;
+    if (checkout_issue && group_of(candidate) == line_group) begin
+      line_open[member_of(candidate)] = 1'b0;
+    end
+    if (op_valid && op_checkout && group_of(op_word) == line_group) begin
+      line_open[member_of(op_word)] = 1'b0;
+    end
+    if (last_valid && last_checkout && group_of(last_word) == line_group) begin
+      line_open[member_of(last_word)] = 1'b0;
+    end
+  end
+
+  hd_prio_enc #(
+      .N(GROUP_SIZE)
+  ) u_member (
+      .request(line_open),
+      .index  (member_pick),
+      .found  (member_found)
+  );
+
+  if (GROUPS > 1) begin : g_two_level
+    assign member_word = {line_group, member_pick};
+  end else begin : g_one_level
+    assign member_word = WORD_INDEX_W'(member_pick);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || sweep_active) begin
+      candidate_valid <= 1'b0;
+    end else begin
+      candidate_valid <= line_valid && member_found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    candidate <= member_word;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Summary lines, read-modify-write
+  // ---------------------------------------------------------------------------
+
+  // A summary line holds the free flags of the words of one group. The sweep
+  // gathers a line and writes it after the group's last word. An operation
+  // reads its line at issue and writes the line back with its word's flag,
+  // beside its word, and takes the line of the operation before it when both
+  // fall in one group.
+  logic [  GROUP_SIZE-1:0] sweep_line;
+  logic [  GROUP_SIZE-1:0] sweep_line_next;
+  logic                    sweep_line_write;
+  logic [  GROUP_SIZE-1:0] op_line_read;
+  logic [  GROUP_SIZE-1:0] op_line_old;
+  logic [  GROUP_SIZE-1:0] op_line_new;
+  logic [  GROUP_SIZE-1:0] last_line;
+  logic                    line_write;
+  logic [     GROUP_W-1:0] line_write_group;
+  logic [  GROUP_SIZE-1:0] line_write_data;
+
+  always_comb begin
+    sweep_line_next = sweep_line;
+    sweep_line_next[member_of(sweep_word)] = sweep_data != '0;
+  end
+
+  assign sweep_line_write = sweep_active && member_of(sweep_word) == MEMBER_W'(GROUP_SIZE - 1);
+
+  always_ff @(posedge clk) begin
+    sweep_line <= sweep_line_next;
+  end
+
+  assign op_line_old = (last_valid && group_of(last_word) == group_of(op_word)) ? last_line :
+      op_line_read;
+
+  always_comb begin
+    op_line_new = op_line_old;
+    op_line_new[member_of(op_word)] = new_data != '0;
+  end
+
+  always_ff @(posedge clk) begin
+    last_checkout <= op_checkout;
+    last_line     <= op_line_new;
+  end
+
+  assign line_write = sweep_line_write || op_valid;
+  assign line_write_group = sweep_active ? group_of(sweep_word) : group_of(op_word);
+  assign line_write_data = sweep_active ? sweep_line_next : op_line_new;
+
+  hd_ram_2r1w #(
+      .WIDTH(GROUP_SIZE),
+      .DEPTH(GROUPS)
+  ) u_summary (
+      .clk           (clk),
+      .write_enable  (line_write),
+      .write_address (line_write_group),
+      .write_data    (line_write_data),
+      .read_enable_a (issue),
+      .read_address_a(group_of(issue_word)),
+      .read_data_a   (op_line_read),
+      .read_enable_b (search_valid),
+      .read_address_b(search_group),
+      .read_data_b   (line_bits)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      group_any <= '0;
+    end else if (line_write) begin
+      group_any[line_write_group] <= line_write_data != '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cache and count
+  // ---------------------------------------------------------------------------
 
   always_ff @(posedge clk) begin
     if (!rst_n || sweep_active) begin
