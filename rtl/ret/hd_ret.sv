@@ -385,7 +385,6 @@ module hd_ret
   localparam int PORTS = READERS + 1;
   localparam int PORT_W = $clog2(PORTS);
   localparam int PORT_SLOTS = 1 << PORT_W;
-  localparam int READER_SLOT_W = $clog2(READER_RING);
 
   // Memory requests
   logic                         write_mem_valid;
@@ -505,166 +504,49 @@ module hd_ret
       .rsp             (write_rsp)
   );
 
-  // Readers, each running one job at a time, so comparisons and frees of
-  // different flows overlap their HBM reads
-  logic          [ READERS-1:0]                 reader_ready;
-  logic          [ READERS-1:0]                 reader_rsp_valid;
-  logic          [ READERS-1:0]                 reader_rsp_ready;
-  ret_response_t [ READERS-1:0]                 reader_rsp;
-  logic          [ READERS-1:0]                 reader_free_valid;
-  logic          [ READERS-1:0]                 reader_free_ready;
-  logic          [ READERS-1:0]                 reader_free_retainer;
-  logic          [ READERS-1:0][RET_PAGE_W-1:0] reader_free_index;
-  logic          [ READERS-1:0]                 reader_event_valid;
-  logic          [ READERS-1:0]                 reader_event_ready;
-  hd_event_t     [ READERS-1:0]                 reader_event;
-  logic          [READER_W-1:0]                 reader_pick;
-  logic                                         reader_found;
+  // Read side
+  logic          read_rsp_valid;
+  ret_response_t read_rsp;
+  // Idle readers for the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          readers_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  hd_prio_enc #(
-      .N(READERS)
-  ) u_dispatch (
-      .request(reader_ready),
-      .index  (reader_pick),
-      .found  (reader_found)
+  hd_ret_readers #(
+      .PORT_W(PORT_W)
+  ) u_readers (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .data_base_line     (data_base_line),
+      .table_base_line    (table_base_line),
+      .time_ns            (time_ns),
+      .job_valid          (read_valid),
+      .job_ready          (read_ready),
+      .job                (read_job),
+      .mem_request        (mem_request[PORTS-1:1]),
+      .mem_grant          (mem_grant[PORTS-1:1]),
+      .mem_reqs           (mem_reqs[PORTS-1:1]),
+      .mem_rsp_valid      (mem.rsp_valid),
+      .mem_rsp            (mem.rsp),
+      .frame_request      (frame_request[PORTS-1:1]),
+      .frame_grant        (frame_grant[PORTS-1:1]),
+      .frame_pages        (frame_pages[PORTS-1:1]),
+      .frame_beats        (frame_beats[PORTS-1:1]),
+      .frame_rsp_valid    (frame_rd.rsp_valid),
+      .frame_owner        (owner),
+      .frame_rsp_data     (frame_rd.rsp_data),
+      .frame_rsp_next_page(frame_rd.rsp_next_page),
+      .read_rsp_valid     (read_rsp_valid),
+      .read_rsp           (read_rsp),
+      .free_valid         (free_valid),
+      .free_ready         (free_ready),
+      .free_retainer      (free_retainer),
+      .free_index         (free_index),
+      .event_valid        (events.valid),
+      .event_ready        (events.ready),
+      .event_rec          (events.event_rec),
+      .idle               (readers_idle)
   );
-
-  assign read_ready = reader_found;
-
-  for (genvar reader = 0; reader < READERS; reader++) begin : g_reader
-    logic                     align_valid;
-    logic                     align_ready;
-    logic [     HANDLE_W-1:0] align_handle;
-    logic [        LEN_W-1:0] align_offset;
-    logic [        SEQ_W-1:0] align_seq;
-    logic [        LEN_W-1:0] align_length;
-    logic                     line_valid;
-    logic                     line_ready;
-    logic [       DATA_W-1:0] line_data;
-    logic [   LINE_BYTES-1:0] line_mask;
-    logic [LINE_NUMBER_W-1:0] line_number;
-    logic                     line_last;
-    logic                     mem_rsp_valid;
-
-    assign mem_rsp_valid = mem.rsp_valid && !mem.rsp.write &&
-        (mem.rsp.tag[READER_SLOT_W+:READER_W] == READER_W'(reader));
-
-    hd_ret_align u_align (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .start_valid     (align_valid),
-        .start_ready     (align_ready),
-        .start_handle    (align_handle),
-        .start_offset    (align_offset),
-        .start_seq       (align_seq),
-        .start_length    (align_length),
-        .rd_req_valid    (frame_request[reader+1]),
-        .rd_req_ready    (frame_grant[reader+1]),
-        .rd_req_page     (frame_pages[reader+1]),
-        .rd_req_beat     (frame_beats[reader+1]),
-        .rd_rsp_valid    (frame_rd.rsp_valid && owner == PORT_W'(reader + 1)),
-        .rd_rsp_data     (frame_rd.rsp_data),
-        .rd_rsp_next_page(frame_rd.rsp_next_page),
-        .line_valid      (line_valid),
-        .line_ready      (line_ready),
-        .line_data       (line_data),
-        .line_mask       (line_mask),
-        .line_number     (line_number),
-        .line_last       (line_last)
-    );
-
-    hd_ret_read #(
-        .RING   (READER_RING),
-        .INDEX_W(READER_W),
-        .INDEX  (reader)
-    ) u_read (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .data_base_line (data_base_line),
-        .table_base_line(table_base_line),
-        .time_ns        (time_ns),
-        .job_valid      (read_valid && reader_found && reader_pick == READER_W'(reader)),
-        .job_ready      (reader_ready[reader]),
-        .job            (read_job),
-        .mem_valid      (mem_request[reader+1]),
-        .mem_ready      (mem_grant[reader+1]),
-        .mem_req        (mem_reqs[reader+1]),
-        .mem_rsp_valid  (mem_rsp_valid),
-        .mem_rsp        (mem.rsp),
-        .align_valid    (align_valid),
-        .align_ready    (align_ready),
-        .align_handle   (align_handle),
-        .align_offset   (align_offset),
-        .align_seq      (align_seq),
-        .align_length   (align_length),
-        .line_valid     (line_valid),
-        .line_ready     (line_ready),
-        .line_data      (line_data),
-        .line_mask      (line_mask),
-        .line_number    (line_number),
-        .line_last      (line_last),
-        .free_valid     (reader_free_valid[reader]),
-        .free_ready     (reader_free_ready[reader]),
-        .free_retainer  (reader_free_retainer[reader]),
-        .free_index     (reader_free_index[reader]),
-        .rsp_valid      (reader_rsp_valid[reader]),
-        .rsp_ready      (reader_rsp_ready[reader]),
-        .rsp            (reader_rsp[reader]),
-        .event_valid    (reader_event_valid[reader]),
-        .event_ready    (reader_event_ready[reader]),
-        .event_rec      (reader_event[reader])
-    );
-  end
-
-  // Reader responses, frees and events, one of each a cycle
-  logic                         read_rsp_valid;
-  ret_response_t                read_rsp;
-  logic          [READER_W-1:0] rsp_index;
-  logic          [READER_W-1:0] free_pick;
-  logic          [READER_W-1:0] event_pick;
-
-  hd_ret_pick #(
-      .N(READERS)
-  ) u_rsp_pick (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(reader_rsp_valid),
-      .ready  (1'b1),
-      .valid  (read_rsp_valid),
-      .index  (rsp_index),
-      .grant  (reader_rsp_ready)
-  );
-
-  assign read_rsp = reader_rsp[rsp_index];
-
-  hd_ret_pick #(
-      .N(READERS)
-  ) u_free_pick (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(reader_free_valid),
-      .ready  (free_ready),
-      .valid  (free_valid),
-      .index  (free_pick),
-      .grant  (reader_free_ready)
-  );
-
-  assign free_retainer = reader_free_retainer[free_pick];
-  assign free_index = reader_free_index[free_pick];
-
-  hd_ret_pick #(
-      .N(READERS)
-  ) u_event_pick (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(reader_event_valid),
-      .ready  (events.ready),
-      .valid  (events.valid),
-      .index  (event_pick),
-      .grant  (reader_event_ready)
-  );
-
-  assign events.event_rec = reader_event[event_pick];
 
   assign compare_done = read_rsp_valid && (read_rsp.rsp.outcome == RET_EQUAL ||
       read_rsp.rsp.outcome == RET_DIFFER || read_rsp.rsp.outcome == RET_ERROR);

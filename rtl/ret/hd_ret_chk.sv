@@ -99,5 +99,5 @@ bind hd_ret hd_ret_chk #(
     .compares(compares),
     .clear(clear),
     .busy       (intake_valid || decide_valid || respond_valid || write_valid || read_valid ||
-                 write_rsp_valid || read_rsp_valid || free_valid || reader_ready != '1)
+                 write_rsp_valid || read_rsp_valid || free_valid || !readers_idle)
 );

@@ -6,4 +6,5 @@ rtl/ret/hd_ret_read.sv
 rtl/ret/hd_ret_mem.sv
 rtl/ret/hd_ret_pick.sv
 rtl/ret/hd_ret_pool.sv
+rtl/ret/hd_ret_readers.sv
 rtl/ret/hd_ret.sv
