@@ -11,7 +11,12 @@
 module hd_mem_wq
   import hd_pkg::*;
   import hd_mem_pkg::*;
-(
+#(
+    // A proof runs the queue at a few entries and read slots; indices keep
+    // the package's widths
+    parameter int ENTRY_COUNT = ENTRIES,
+    parameter int SLOT_COUNT  = READ_SLOTS
+) (
     input  logic                                                      clk,
     input  logic                                                      rst_n,
     // Accepted writes
@@ -42,18 +47,18 @@ module hd_mem_wq
     input  logic           [ POISON_ENTRIES-1:0]                      poison_valid,
     input  logic           [ POISON_ENTRIES-1:0][HBM_LINE_ADDR_W-1:0] poison_line,
     // Entry views for the read compare
-    output logic           [        ENTRIES-1:0]                      entry_match,
-    output logic           [        ENTRIES-1:0][HBM_LINE_ADDR_W-1:0] entry_line,
-    output logic           [        ENTRIES-1:0]                      entry_full,
-    output logic           [        ENTRIES-1:0]                      entry_held,
-    input  logic           [        ENTRIES-1:0]                      pin_add,
+    output logic           [        ENTRY_COUNT-1:0]                      entry_match,
+    output logic           [        ENTRY_COUNT-1:0][HBM_LINE_ADDR_W-1:0] entry_line,
+    output logic           [        ENTRY_COUNT-1:0]                      entry_full,
+    output logic           [        ENTRY_COUNT-1:0]                      entry_held,
+    input  logic           [        ENTRY_COUNT-1:0]                      pin_add,
     input  logic                                                      pin_release,
     input  logic           [        ENTRY_W-1:0]                      pin_release_entry,
     // Reads at HBM, which hold back writes to their lines
-    input  logic           [     READ_SLOTS-1:0]                      read_busy,
-    input  logic           [     READ_SLOTS-1:0][HBM_LINE_ADDR_W-1:0] read_first,
-    input  logic           [     READ_SLOTS-1:0][                1:0] read_lines,
-    input  logic           [     READ_SLOTS-1:0][      MAX_LINES-1:0] read_miss,
+    input  logic           [     SLOT_COUNT-1:0]                      read_busy,
+    input  logic           [     SLOT_COUNT-1:0][HBM_LINE_ADDR_W-1:0] read_first,
+    input  logic           [     SLOT_COUNT-1:0][                1:0] read_lines,
+    input  logic           [     SLOT_COUNT-1:0][      MAX_LINES-1:0] read_miss,
     // Entry data for delivery, one cycle after the request
     input  logic                                                      forward_enable,
     input  logic           [        ENTRY_W-1:0]                      forward_entry,
@@ -75,11 +80,12 @@ module hd_mem_wq
     output logic           [          ENTRY_W:0]                      held_count
 );
 
+  localparam int INDEX_W = (ENTRY_COUNT > 1) ? $clog2(ENTRY_COUNT) : 1;
   localparam int ISSUE_DEPTH = 4;
   localparam int ZERO_GROUP = 4;
   localparam int ZERO_GROUPS = (BLOCK_W + ZERO_GROUP - 1) / ZERO_GROUP;
   localparam int ISSUE_CREDIT_W = $clog2(ISSUE_DEPTH + 1);
-  localparam int FREE_COUNT_W = $clog2(ENTRIES + 1);
+  localparam int FREE_COUNT_W = $clog2(ENTRY_COUNT + 1);
   localparam int AW_W = $bits(hd_mem_aw_t);
   localparam int W_W = $bits(hd_mem_w_t);
 
@@ -87,22 +93,22 @@ module hd_mem_wq
   // Entry state
   // ---------------------------------------------------------------------------
 
-  hd_mem_entry_e [       ENTRIES-1:0]                      state;
-  hd_mem_entry_e [       ENTRIES-1:0]                      state_next;
-  logic          [       ENTRIES-1:0][          PIN_W-1:0] pins;
-  logic          [       ENTRIES-1:0]                      phase;
-  logic          [       ENTRIES-1:0]                      full;
-  logic          [       ENTRIES-1:0]                      poisoned;
-  logic          [       ENTRIES-1:0][       POISON_W-1:0] poison_index;
-  logic          [       ENTRIES-1:0][HBM_LINE_ADDR_W-1:0] line;
+  hd_mem_entry_e [       ENTRY_COUNT-1:0]                      state;
+  hd_mem_entry_e [       ENTRY_COUNT-1:0]                      state_next;
+  logic          [       ENTRY_COUNT-1:0][          PIN_W-1:0] pins;
+  logic          [       ENTRY_COUNT-1:0]                      phase;
+  logic          [       ENTRY_COUNT-1:0]                      full;
+  logic          [       ENTRY_COUNT-1:0]                      poisoned;
+  logic          [       ENTRY_COUNT-1:0][       POISON_W-1:0] poison_index;
+  logic          [       ENTRY_COUNT-1:0][HBM_LINE_ADDR_W-1:0] line;
 
-  logic          [       ENTRIES-1:0]                      entry_free;
-  logic          [       ENTRIES-1:0]                      freeing;
-  logic          [       ENTRIES-1:0]                      merge_now;
-  logic          [       ENTRIES-1:0]                      alloc_now;
-  logic          [       ENTRIES-1:0]                      issue_now;
-  logic          [       ENTRIES-1:0]                      response_now;
-  logic          [       ENTRIES-1:0]                      release_now;
+  logic          [       ENTRY_COUNT-1:0]                      entry_free;
+  logic          [       ENTRY_COUNT-1:0]                      freeing;
+  logic          [       ENTRY_COUNT-1:0]                      merge_now;
+  logic          [       ENTRY_COUNT-1:0]                      alloc_now;
+  logic          [       ENTRY_COUNT-1:0]                      issue_now;
+  logic          [       ENTRY_COUNT-1:0]                      response_now;
+  logic          [       ENTRY_COUNT-1:0]                      release_now;
 
   // ---------------------------------------------------------------------------
   // Write pipeline: W1 compares, W2 commits
@@ -110,9 +116,9 @@ module hd_mem_wq
 
   logic                                                    w1_valid;
   hd_mem_write_t                                           w1;
-  logic          [       ENTRIES-1:0]                      w1_cam_hit;
+  logic          [       ENTRY_COUNT-1:0]                      w1_cam_hit;
   logic                                                    w1_same_as_w2;
-  logic          [       ENTRY_W-1:0]                      w1_free_index;
+  logic          [       INDEX_W-1:0]                      w1_free_index;
 
   // The space check at accept leaves a free entry for every allocation
   /* verilator lint_off UNUSEDSIGNAL */
@@ -127,15 +133,15 @@ module hd_mem_wq
   hd_mem_write_t                                           w2;
   logic          [      TICKET_W-1:0]                      w2_ticket;
   logic                                                    w2_hit;
-  logic          [       ENTRIES-1:0]                      w2_hit_onehot;
-  logic          [       ENTRY_W-1:0]                      w2_alloc;
+  logic          [       ENTRY_COUNT-1:0]                      w2_hit_onehot;
+  logic          [       INDEX_W-1:0]                      w2_alloc;
   logic                                                    w2_full;
   logic                                                    w2_poison_hit;
   logic          [      POISON_W-1:0]                      w2_poison_index;
-  logic          [       ENTRIES-1:0]                      w2_alloc_onehot;
-  logic          [       ENTRIES-1:0]                      w2_target_onehot;
-  logic          [       ENTRY_W-1:0]                      w2_hit_index;
-  logic          [       ENTRY_W-1:0]                      w2_target;
+  logic          [       ENTRY_COUNT-1:0]                      w2_alloc_onehot;
+  logic          [       ENTRY_COUNT-1:0]                      w2_target_onehot;
+  logic          [       INDEX_W-1:0]                      w2_hit_index;
+  logic          [       INDEX_W-1:0]                      w2_target;
   logic                                                    w2_target_phase;
   logic                                                    w2_target_issue;
   logic                                                    w2_target_held;
@@ -155,14 +161,14 @@ module hd_mem_wq
   end
 
   // Line compare against every entry and against the write in W2
-  for (genvar e = 0; e < ENTRIES; e++) begin : g_write_cam
+  for (genvar e = 0; e < ENTRY_COUNT; e++) begin : g_write_cam
     assign w1_cam_hit[e] = entry_match[e] && (line[e] == w1.line);
   end
 
   assign w1_same_as_w2 = w2_valid && (w2.line == w1.line);
 
   hd_prio_enc #(
-      .N(ENTRIES)
+      .N(ENTRY_COUNT)
   ) u_free_pick (
       .request(entry_free & ~w2_alloc_onehot),
       .index  (w1_free_index),
@@ -191,7 +197,7 @@ module hd_mem_wq
     end else begin
       w2_valid      <= w1_valid;
       w2_new        <= w1_valid && !w1_same_as_w2 && !(|w1_cam_hit);
-      w2_hit_onehot <= (w1_same_as_w2 ? w2_target_onehot : w1_cam_hit) & {ENTRIES{w1_valid}};
+      w2_hit_onehot <= (w1_same_as_w2 ? w2_target_onehot : w1_cam_hit) & {ENTRY_COUNT{w1_valid}};
     end
   end
 
@@ -214,9 +220,9 @@ module hd_mem_wq
     if (w2_new) begin
       w2_alloc_onehot[w2_alloc] = 1'b1;
     end
-    for (int e = 0; e < ENTRIES; e++) begin
+    for (int e = 0; e < ENTRY_COUNT; e++) begin
       if (w2_hit_onehot[e]) begin
-        w2_hit_index = w2_hit_index | ENTRY_W'(e);
+        w2_hit_index = w2_hit_index | INDEX_W'(e);
       end
     end
   end
@@ -235,7 +241,7 @@ module hd_mem_wq
   assign ticket_write_index = w2_ticket;
   assign ticket_client      = w2.client;
   assign ticket_tag         = w2.tag;
-  assign ticket_entry       = w2_target;
+  assign ticket_entry       = ENTRY_W'(w2_target);
   assign ticket_phase       = w2_target_phase ^ w2_target_issue;
 
   // ---------------------------------------------------------------------------
@@ -257,12 +263,12 @@ module hd_mem_wq
   assign ram_write_mask = {(w2_hit ? w2.strobe : {LINE_BYTES{1'b1}}), byte_mask};
 
   logic               issue_fire;
-  logic [ENTRIES-1:0] issue_onehot;
-  logic [ENTRY_W-1:0] issue_index;
+  logic [ENTRY_COUNT-1:0] issue_onehot;
+  logic [INDEX_W-1:0] issue_index;
 
   hd_mem_line_ram #(
       .WIDTH(LINE_RAM_W),
-      .DEPTH(ENTRIES)
+      .DEPTH(ENTRY_COUNT)
   ) u_line_ram (
       .clk           (clk),
       .write_enable  (w2_valid),
@@ -273,7 +279,7 @@ module hd_mem_wq
       .read_address_a(issue_index),
       .read_data_a   (issue_read_data),
       .read_enable_b (forward_enable),
-      .read_address_b(forward_entry),
+      .read_address_b(INDEX_W'(forward_entry)),
       .read_data_b   (forward_read_data)
   );
 
@@ -291,7 +297,7 @@ module hd_mem_wq
   logic [HBM_ID_W-1:0] b0_id;
   logic [         1:0] b0_resp;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [ ENTRY_W-1:0] b0_entry;
+  logic [ INDEX_W-1:0] b0_entry;
   logic                b0_ok;
   logic                b0_flight;
   logic                b0_merge;
@@ -316,7 +322,7 @@ module hd_mem_wq
     end
   end
 
-  assign b0_entry = b0_id[ENTRY_W-1:0];
+  assign b0_entry = b0_id[INDEX_W-1:0];
   assign b0_ok = !b0_resp[1];
   assign b0_flight = state[b0_entry] == ENTRY_FLIGHT;
   // Compare the target index, because a 128-way pick from merge_now is too
@@ -335,7 +341,7 @@ module hd_mem_wq
   assign poison_clear_index = poison_index[b0_entry];
 
   assign ticket_done = b0_valid;
-  assign ticket_done_entry = b0_entry;
+  assign ticket_done_entry = ENTRY_W'(b0_entry);
   assign ticket_done_phase = !phase[b0_entry];
   assign ticket_done_error = !b0_ok;
 
@@ -349,7 +355,7 @@ module hd_mem_wq
   // comes late from the read data path. The entry stays pinned one cycle
   // longer, which only delays its freeing.
   logic               release_valid;
-  logic [ENTRY_W-1:0] release_entry;
+  logic [INDEX_W-1:0] release_entry;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -360,7 +366,7 @@ module hd_mem_wq
   end
 
   always_ff @(posedge clk) begin
-    release_entry <= pin_release_entry;
+    release_entry <= INDEX_W'(pin_release_entry);
   end
 
   always_comb begin
@@ -374,7 +380,7 @@ module hd_mem_wq
     end
   end
 
-  for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
+  for (genvar e = 0; e < ENTRY_COUNT; e++) begin : g_entry
     assign entry_free[e] = state[e] == ENTRY_FREE;
     assign entry_held[e] = state[e] == ENTRY_HELD;
     assign freeing[e] = (state[e] == ENTRY_CLEAN) && (pins[e] == '0) && !merge_now[e];
@@ -478,7 +484,7 @@ module hd_mem_wq
 
   always_comb begin
     free_count = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
+    for (int e = 0; e < ENTRY_COUNT; e++) begin
       free_count = free_count + FREE_COUNT_W'(entry_free[e]);
     end
   end
@@ -511,27 +517,27 @@ module hd_mem_wq
   // the line undefined, so the write waits for the read's data to return.
   // The entry then stays WAIT and is picked again later.
 
-  logic       [                ENTRIES-1:0] issue_request;
+  logic       [                ENTRY_COUNT-1:0] issue_request;
   logic                                     issue_room;
   logic       [         ISSUE_CREDIT_W-1:0] aw_credit;
   logic       [         ISSUE_CREDIT_W-1:0] w_credit;
   logic                                     p0_found;
   logic                                     p0_fire;
-  logic       [                ENTRIES-1:0] p0_onehot;
-  logic       [                ENTRY_W-1:0] p0_index;
+  logic       [                ENTRY_COUNT-1:0] p0_onehot;
+  logic       [                INDEX_W-1:0] p0_index;
   logic       [        HBM_LINE_ADDR_W-1:0] p0_line;
   logic                                     p1_valid;
-  logic       [                ENTRIES-1:0] p1_onehot;
-  logic       [                ENTRY_W-1:0] p1_entry;
+  logic       [                ENTRY_COUNT-1:0] p1_onehot;
+  logic       [                INDEX_W-1:0] p1_entry;
   logic       [        HBM_LINE_ADDR_W-1:0] p1_line;
   logic       [            ZERO_GROUPS-1:0] p0_block_zero;
   logic       [            ZERO_GROUPS-1:0] p1_block_zero;
   logic       [                BLOCK_W-1:0] p1_borrow;
   logic       [                BLOCK_W-1:0] p1_prev_block;
-  logic       [             READ_SLOTS-1:0] p1_conflict;
+  logic       [             SLOT_COUNT-1:0] p1_conflict;
   logic                                     p1_blocked;
   logic                                     s1_valid;
-  logic       [                ENTRY_W-1:0] s1_entry;
+  logic       [                INDEX_W-1:0] s1_entry;
   logic       [        HBM_LINE_ADDR_W-1:0] s1_line;
   hd_mem_aw_t                               aw_push;
   hd_mem_w_t                                w_push;
@@ -554,7 +560,7 @@ module hd_mem_wq
     if (!rst_n) begin
       issue_request <= '0;
     end else begin
-      for (int e = 0; e < ENTRIES; e++) begin
+      for (int e = 0; e < ENTRY_COUNT; e++) begin
         issue_request[e] <= (state_next[e] == ENTRY_WAIT) && !(p0_fire && p0_onehot[e]);
       end
     end
@@ -562,7 +568,7 @@ module hd_mem_wq
 
   // The line of the winner comes out of the arbiter with it
   hd_mem_pick #(
-      .N    (ENTRIES),
+      .N    (ENTRY_COUNT),
       .WIDTH(HBM_LINE_ADDR_W)
   ) u_issue_arb (
       .clk         (clk),
@@ -585,7 +591,7 @@ module hd_mem_wq
       s1_valid  <= 1'b0;
     end else begin
       p1_valid  <= p0_fire;
-      p1_onehot <= p0_onehot & {ENTRIES{p0_fire}};
+      p1_onehot <= p0_onehot & {ENTRY_COUNT{p0_fire}};
       s1_valid  <= issue_fire;
     end
   end
@@ -626,7 +632,7 @@ module hd_mem_wq
 
   assign p1_prev_block = p1_line[HBM_LINE_ADDR_W-1:LINE_INDEX_W] ^ p1_borrow;
 
-  for (genvar s = 0; s < READ_SLOTS; s++) begin : g_read_conflict
+  for (genvar s = 0; s < SLOT_COUNT; s++) begin : g_read_conflict
     logic [LINE_INDEX_W-1:0] index;
 
     assign index = line_offset(p1_line[LINE_INDEX_W-1:0], read_first[s][LINE_INDEX_W-1:0]);
@@ -638,7 +644,7 @@ module hd_mem_wq
   assign p1_blocked      = |p1_conflict;
   assign issue_fire      = p1_valid && !p1_blocked;
   assign issue_index     = p1_entry;
-  assign issue_onehot    = p1_onehot & {ENTRIES{issue_fire}};
+  assign issue_onehot    = p1_onehot & {ENTRY_COUNT{issue_fire}};
   assign issue_now       = issue_onehot;
 
   assign aw_push.id      = HBM_ID_W'(s1_entry);
