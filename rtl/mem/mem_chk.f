@@ -1,2 +1,3 @@
 rtl/mem/hd_mem_chk.sv
 rtl/mem/hd_mem_pick_chk.sv
+rtl/mem/hd_mem_fresh_chk.sv
