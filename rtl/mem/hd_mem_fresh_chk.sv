@@ -30,7 +30,7 @@ module hd_mem_fresh_chk
 
   logic   [     LINE_W-1:0] line_data     [    line_t];
   logic   [ LINE_BYTES-1:0] line_written  [    line_t];
-  logic                     slot_busy     [READ_SLOTS];
+  logic   [ READ_SLOTS-1:0] line_slots    [    line_t];
   line_t                    slot_line     [READ_SLOTS] [MAX_LINES];
   logic   [            1:0] slot_lines    [READ_SLOTS];
   logic   [     LINE_W-1:0] slot_expect   [READ_SLOTS] [MAX_LINES];
@@ -51,7 +51,7 @@ module hd_mem_fresh_chk
     if (!rst_n) begin
       bytes_checked = 0;
       stale <= 1'b0;
-      foreach (slot_busy[slot]) slot_busy[slot] <= 1'b0;
+      line_slots.delete();
     end else begin
       stale <= 1'b0;
 
@@ -68,7 +68,11 @@ module hd_mem_fresh_chk
           end
         end
         if (push_rsp.last) begin
-          slot_busy[d1_slot] = 1'b0;
+          for (int k = 0; k < MAX_LINES; k++) begin
+            if (k <= int'(slot_lines[d1_slot])) begin
+              line_slots[slot_line[d1_slot][k]][d1_slot] = 1'b0;
+            end
+          end
         end
       end
 
@@ -83,11 +87,13 @@ module hd_mem_fresh_chk
         end
         line_data[write_req.line]    = data;
         line_written[write_req.line] = written | write_req.strobe;
-        for (int slot = 0; slot < READ_SLOTS; slot++) begin
-          if (slot_busy[slot]) begin
-            for (int k = 0; k < MAX_LINES; k++) begin
-              if (k <= int'(slot_lines[slot]) && slot_line[slot][k] == write_req.line) begin
-                slot_checked[slot][k] = slot_checked[slot][k] & ~write_req.strobe;
+        if (line_slots.exists(write_req.line) && line_slots[write_req.line] != '0) begin
+          for (int slot = 0; slot < READ_SLOTS; slot++) begin
+            if (line_slots[write_req.line][slot]) begin
+              for (int k = 0; k < MAX_LINES; k++) begin
+                if (k <= int'(slot_lines[slot]) && slot_line[slot][k] == write_req.line) begin
+                  slot_checked[slot][k] = slot_checked[slot][k] & ~write_req.strobe;
+                end
               end
             end
           end
@@ -95,12 +101,15 @@ module hd_mem_fresh_chk
       end
 
       if (read_valid) begin
-        slot_busy[read_req.slot]  = 1'b1;
         slot_lines[read_req.slot] = read_req.lines_minus_one;
         for (int k = 0; k < MAX_LINES; k++) begin
           line_t line;
           line = read_req.line + line_t'(k);
           slot_line[read_req.slot][k]    = line;
+          if (k <= int'(read_req.lines_minus_one)) begin
+            if (!line_slots.exists(line)) line_slots[line] = '0;
+            line_slots[line][read_req.slot] = 1'b1;
+          end
           slot_expect[read_req.slot][k]  = line_data.exists(line) ? line_data[line] : '0;
           slot_checked[read_req.slot][k] = line_written.exists(line) ? line_written[line] : '0;
         end
