@@ -569,6 +569,14 @@ The points below are known not to be checked, or checked only in part.
        TABLE_FULL exactly (Hiddenite-DPI Verification plan, section 2.4). A
        refused TCP flow that held nothing and is inserted by its next frame
        leaves no trace but the count, so such a refusal fails a test.
+   * - Write-queue proof
+     - The proof that a read returns the latest write covers ``hd_mem_wq``
+       alone, at 6 entries and one read slot, with the read compare and the
+       read path played by its harness (Hiddenite-DPI Verification plan,
+       section 8.6). Write errors, the poisoned table and the W channel data
+       between the queue and HBM are outside it, and a read that meets a later
+       write of its byte is not checked. The fault in which writes do not
+       wait for reads at HBM passes the proof.
    * - Retained copy in other tests
      - The model creates the retained copy only in the retained-copy tests,
        so a test without it never expects a stripped resend or an

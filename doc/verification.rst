@@ -1690,6 +1690,10 @@ The items below are not proved.
   not converge.
 * The read tags of ``hd_mem``. Its sizes are constants of its package, with
   no parameter.
+* The read compare and read path of ``hd_mem`` (``hd_mem_rcmp`` and
+  ``hd_mem_rd``), which the write-queue proof plays in its harness
+  (section 8.6), write errors with the poisoned table, and the W channel
+  data between the queue and HBM.
 * The teardown notices and segment releases of ``hd_bind_wb``, and progress
   of a write-back.
 * The two-level summary of the allocator, which starts at 8,192 chunks
@@ -1797,3 +1801,96 @@ fails on the finding listed in the known issues, so ``make formal`` fails
 until it is resolved. With the checker added to their sources, the ten
 ``cmgr_*`` unit tests pass in the simulator, so none of them reaches the
 DRAINING case.
+
+8.6 Memory master write queue
+-----------------------------
+
+A context read returns the latest write because every write waits in the
+address-matched write queue of ``hd_mem`` (``hd_mem_wq``) until HBM has
+answered it and no read is pinned to it. The job ``mem_wq``
+(``dv/formal/mem``) proves at small size that a read of a line never returns
+an older value of a byte than the latest write accepted before it. The queue
+has parameters for its entry and read-slot counts, whose defaults are the
+shipped 128 and 128. The proof runs 6 entries and the one read slot of the
+watched read, with every index at the package's width. The line RAM is
+replaced for the proof by a flop RAM with the same ports and timing
+(``hd_mem_line_ram_flops.sv``), so that its words can be read.
+
+The harness watches one line and one byte lane that the solver picks and
+keeps, and keeps the lane's latest value from the accepted writes. It plays
+one read of the watched line at a time as ``hd_mem_rcmp`` and ``hd_mem_rd``
+handle it: the compare three cycles after the accept pins the entry it hits,
+the read holds its slot busy with its line missed from the cycle after the
+accept until its HBM data comes, unless a full entry answers it, and the
+answer takes the entry's bytes over the HBM bytes at the release of its pin.
+It also plays an HBM slave that takes a write's data as the queue reads it
+for the W channel, writes it into the lane at a cycle of its choice and
+answers it at any later cycle, in any order. The property ``a_read_latest``
+is a clocked assertion of one expression: a read whose lane no write touches
+between its accept and its answer returns the lane's value at its accept. A
+read that meets a later write to its lane may return either value and is not
+checked. The harness assumes the input rules below.
+
+=================== ===============================================================
+Input               Rule assumed
+=================== ===============================================================
+reset               low in the first cycle only
+write               taken only while the queue has space, as the accept of ``hd_mem``
+                    grants it
+write response      OKAY, for a write whose data the slave has written, in any order
+AW and W ready      free
+other reads         pin only matching entries, at most seven times each and not in
+                    the watched read's compare cycle; release only pinned entries,
+                    not in the watched read's release cycle
+poisoned table      empty, because no write fails
+=================== ===============================================================
+
+The invariants that make the induction step hold (``h_`` names) are proved
+with the property. They tie the lane's value to the accept pipeline, to the
+entry that holds the line (at most one per line), to HBM when no entry holds
+the lane, and to the write in flight of every entry, and they keep the space
+check, the pin counts and the issue stages consistent. Three covers show a
+read answered from a hit, a read answered from HBM after a write of the lane
+was written there, and a write held back by a read at HBM, and three more an
+entry made DIRTY, two entries in use and a hit whose lane came from HBM.
+
+The jobs gave the results below in one run of
+``make $(BUILD)/formal/mem/mem_wq.prove.result $(BUILD)/formal/mem/mem_wq.cover.result -j2``
+on the shared machine at a load average of about 20. The proof is a
+k-induction by the smtbmc engine with the bitwuzla solver, with an induction
+length of 3, and a full proof, not a bounded one. At length 2 the step fails.
+
+=============== ============================ ============== =========================== ======
+Job             Checks                       Depth          Result                      Wall
+=============== ============================ ============== =========================== ======
+mem_wq prove    a_read_latest and 42         induction 3    proved                      117 s
+                invariants
+mem_wq cover    6 covers                     14             all reached by step 11      130 s
+=============== ============================ ============== =========================== ======
+
+Faults planted in copies of the queue gave the results below.
+
+============================================= =========================================
+Fault in a copy                               Proof job
+============================================= =========================================
+a new entry takes every strobe, not the       fails, base case held to depth 3 and the
+write's own                                   step failed (``h_miss_entries``)
+the W1 compare ignores the write in W2        fails, base case held to depth 3 and the
+                                              step failed (``h_w2_new_line``)
+writes do not wait for reads at HBM           proved, because without a failed write a
+                                              write that passes a read at HBM is newer
+                                              than the read, which may then return it
+============================================= =========================================
+
+The concurrent form of the property is ``a_read_latest`` in
+``hd_mem_fresh_chk``, bound into ``hd_mem`` and listed with its checkers. It
+keeps every line's bytes as the accepted writes leave them and checks each
+answered byte of a read against its line at the read's accept, unless a write
+of that byte was accepted before the answer. The eleven ``mem_*`` unit tests
+pass with it, and it checked 1.2 million read bytes in them. With the strobe
+fault above, ``mem_random`` fails with 889 failures of it. The fault in which
+writes do not wait for reads at HBM is not caught by it in ``mem_random``,
+``mem_same_line`` and ``mem_forward``, whose slave answers those reads
+before the writes land, and ``a_write_behind_read`` of ``hd_mem_chk`` fails
+on it in ``mem_forward``.
+
