@@ -23,7 +23,12 @@ module hd_ret_chk
     input logic        [        $clog2(POOL + 1)-1:0] pool_count,
     input logic        [$clog2(RET_COMPARES + 1)-1:0] compares,
     input logic                                       clear,
-    input logic                                       busy
+    input logic                                       busy,
+    input logic                                       intake_valid,
+    // Only the span and range fields are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hd_ret_req_t                                intake_req
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   hd_hs_chk #(
@@ -72,6 +77,14 @@ module hd_ret_chk
   else $error("write without a byte strobe");
 
 
+  // A give-back names the span its append answered
+  a_undo_span :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      intake_valid && intake_req.op == RET_UNDO |->
+      intake_req.span.retainer != '0 && RET_DIST_W'(intake_req.length) <= intake_req.span.ack_distance &&
+      intake_req.seq + SEQ_W'(intake_req.length) == intake_req.span.scan_point)
+  else $error("give-back of %0d bytes outside its span", intake_req.length);
+
   // A clear resets the allocators only, so jobs still in flight would free
   // pages into the fresh bitmaps
   a_clear_idle :
@@ -99,5 +112,7 @@ bind hd_ret hd_ret_chk #(
     .compares(compares),
     .clear(clear),
     .busy       (intake_valid || decide_valid || respond_valid || write_valid || read_valid ||
-                 write_rsp_valid || read_rsp_valid || free_valid || !readers_idle)
+                 write_rsp_valid || read_rsp_valid || free_valid || !readers_idle),
+    .intake_valid(intake_valid),
+    .intake_req(intake_req)
 );
