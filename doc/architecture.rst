@@ -735,8 +735,8 @@ At 1M pages each bitmap is 16,384 words in 256 groups, and the two take
 256 KB of word RAM and 4 KB of summary RAM, with 512 group flops. A word is
 checked out into flops and gives one index a cycle. An operation on a word
 reads and writes its summary line beside the word, and the search reads the
-line of the first group with a flag through a second read port, two cycles
-after the group's pick. The line it reads can still show a word whose
+line of the first group with a flag through a second read port, in the cycle
+after it picks the group. The line it reads can still show a word whose
 checkout is less than three cycles old, so the search masks the words
 checked out in those cycles. A pool of 16 pages and
 one of 16 retainers are kept filled, one a cycle each, so one append can
