@@ -1537,8 +1537,10 @@ hd_ret     6      6      0
 
 ``make formal`` proves properties of the chunk allocator (``hd_seg_chunks``)
 and of the two halves of the binder, its completion path (``hd_bind_cpl``)
-and its write-back (``hd_bind_wb``), at small sizes, and checks the context
-manager (``hd_cmgr``) to a bound (section 8.5). Each unit has a harness
+and its write-back (``hd_bind_wb``), and that a read of the memory
+master's write queue (``hd_mem_wq``) returns the latest write (section 8.6),
+at small sizes, and checks the context manager (``hd_cmgr``) to a bound
+(section 8.5). Each unit has a harness
 in ``dv/formal/<unit>`` that wraps it, limits its inputs to the interface
 rules and follows one chunk, completion or write-back command that the
 solver picks and keeps. A property proved for an arbitrary item holds for
@@ -1856,31 +1858,35 @@ entry made DIRTY, two entries in use and a hit whose lane came from HBM.
 
 The jobs gave the results below in one run of
 ``make $(BUILD)/formal/mem/mem_wq.prove.result $(BUILD)/formal/mem/mem_wq.cover.result -j2``
-on the shared machine at a load average of about 20. The proof is a
+on the shared machine at a load average of about 20, well inside the 280 s
+that a job is allowed. The proof is a
 k-induction by the smtbmc engine with the bitwuzla solver, with an induction
 length of 3, and a full proof, not a bounded one. At length 2 the step fails.
 
 =============== ============================ ============== =========================== ======
 Job             Checks                       Depth          Result                      Wall
 =============== ============================ ============== =========================== ======
-mem_wq prove    a_read_latest and 42         induction 3    proved                      117 s
+mem_wq prove    a_read_latest and 42         induction 3    proved                      114 s
                 invariants
-mem_wq cover    6 covers                     14             all reached by step 11      130 s
+mem_wq cover    6 covers                     14             all reached by step 11      124 s
 =============== ============================ ============== =========================== ======
 
 Faults planted in copies of the queue gave the results below.
 
-============================================= =========================================
-Fault in a copy                               Proof job
-============================================= =========================================
-a new entry takes every strobe, not the       fails, base case held to depth 3 and the
-write's own                                   step failed (``h_miss_entries``)
-the W1 compare ignores the write in W2        fails, base case held to depth 3 and the
-                                              step failed (``h_w2_new_line``)
-writes do not wait for reads at HBM           proved, because without a failed write a
+============================================= ========================================= ==========================
+Fault in a copy                               Proof job                                 Bounded run from reset
+============================================= ========================================= ==========================
+a new entry takes every strobe, not the       fails, base case held to depth 3 and the  fails at step 5
+write's own                                   step failed (``h_miss_entries``)          (``h_data``)
+the W1 compare ignores the write in W2        fails, base case held to depth 3 and the  fails at step 5
+                                              step failed (``h_w2_new_line``)           (``h_w2_new_line``)
+writes do not wait for reads at HBM           proved, because without a failed write a  not run
                                               write that passes a read at HBM is newer
                                               than the read, which may then return it
-============================================= =========================================
+============================================= ========================================= ==========================
+
+The bounded runs are the proof job in mode bmc to depth 12, run by hand on
+the copies.
 
 The concurrent form of the property is ``a_read_latest`` in
 ``hd_mem_fresh_chk``, bound into ``hd_mem`` and listed with its checkers. It
