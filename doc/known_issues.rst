@@ -86,12 +86,7 @@ parts named in their rows are built or a fix is found.
      - Reason
    * - Retained-copy choices
      - A span that becomes non-empty after its flow's last wheel visit is
-       released only at the next visit. An in-order segment of a holding flow
-       whose append reached a new retained page, and which the segment store
-       then answers CONFLICT, empties its direction's span, because the store
-       can't free only the pages an append added. Later retransmissions of
-       that span's bytes are stripped, and the reference model, which takes
-       the append back exactly, expects them compared.
+       released only at the next visit.
    * - Dropped lookup on a DRAINING cell at the top level
      - A write-back result that meets a cell with no references while a
        lookup in flight has matched it is held until that lookup commits,
@@ -570,11 +565,11 @@ expect, or from the specification as it stands.
        about 600 lines of logic that the house style sets.
    * - Retained store corner cases
      - In ``hd_ret`` a page-table line lost to an HBM read error during a
-       free walk leaks its pages until the next table clear. A table clear
+       free walk leaks its pages until the next table clear. A give-back
+       that loses the line of the old scan page's entry frees the whole span
+       instead, and its direction's later retransmissions are stripped. A table clear
        must come with no request in progress; the checker asserts it but
-       can't see a job already inside the writer. Each of the two allocators
-       keeps a summary of 16,384 flops with a per-word write decode, about
-       two thirds of the unit's 580,000 gates.
+       can't see a job already inside the writer.
    * - Poisoned-read flag
      - ``hd_host`` takes a poisoned read and an HBM read error alike
        (reason 1), so its poisoned input and the package's poisoned reason
@@ -608,6 +603,14 @@ The points below are known not to be checked, or checked only in part.
        except in ``top_syn_park``, which bounds REFUSED_INSERTS instead. The
        model expects PARK_REFUSED and WHEEL_NO_BLOCK to be 0, and takes a
        TCP flow without a place as one never refused.
+   * - Write-queue proof
+     - The proof that a read returns the latest write covers ``hd_mem_wq``
+       alone, at 6 entries and one read slot, with the read compare and the
+       read path played by its harness (Hiddenite-DPI Verification plan,
+       section 8.6). Write errors, the poisoned table and the W channel data
+       between the queue and HBM are outside it, and a read that meets a later
+       write of its byte is not checked. The fault in which writes do not
+       wait for reads at HBM passes the proof.
    * - Retained copy in other tests
      - The model creates the retained copy only in the retained-copy tests,
        so a test without it never expects a stripped resend or an

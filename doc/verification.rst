@@ -1405,6 +1405,10 @@ engine_ret_fin       acknowledgements up to a FIN that follows data in its own s
 engine_ret_rate      16 flows of 64 B frames with payload in one and in both directions,
                      every ready high and fixed store delays, at least 0.0175 frames per
                      cycle on the engine (Hiddenite-DPI Architecture, section 7.1)
+engine_ret_undo      conflicts after an append that crossed into two new pages, then an
+                     equal and a changed retransmission of the span's bytes (compared, the
+                     changed one dropped), and a give-back answered with an empty span
+                     (the next retransmission stripped)
 ==================== ==========================================================================
 
 3.7 Timer wheel unit tests
@@ -1764,8 +1768,9 @@ hd_ret     6      6      0
 
 ``make formal`` proves properties of the chunk allocator (``hd_seg_chunks``)
 and of the two halves of the binder, its completion path (``hd_bind_cpl``)
-and its write-back (``hd_bind_wb``), and of the context manager
-(``hd_cmgr``, section 8.5), at small sizes. Each unit has a harness
+and its write-back (``hd_bind_wb``), that a read of the memory master's
+write queue (``hd_mem_wq``) returns the latest write (section 8.6), and of
+the context manager (``hd_cmgr``, section 8.5), at small sizes. Each unit has a harness
 in ``dv/formal/<unit>`` that wraps it, limits its inputs to the interface
 rules and follows one chunk, completion or write-back command that the
 solver picks and keeps. A property proved for an arbitrary item holds for
@@ -1922,6 +1927,10 @@ The items below are not proved.
   (section 8.5).
 * The read tags of ``hd_mem``. Its sizes are constants of its package, with
   no parameter.
+* The read compare and read path of ``hd_mem`` (``hd_mem_rcmp`` and
+  ``hd_mem_rd``), which the write-queue proof plays in its harness
+  (section 8.6), write errors with the poisoned table, and the W channel
+  data between the queue and HBM.
 * The teardown notices and segment releases of ``hd_bind_wb``, and progress
   of a write-back.
 * The two-level summary of the allocator, which starts at 8,192 chunks
@@ -2101,3 +2110,100 @@ On a copy of the RTL before the fix the same test fails: the cell never
 leaves (``no drain``), and ``a_drain_busy`` and ``a_drain_progress`` fail.
 With the checker bound into the whole block, ``top_smoke`` passed
 (``make test T=top_smoke``, 425 s), and no other top-level test was run.
+
+8.6 Memory master write queue
+-----------------------------
+
+A context read returns the latest write because every write waits in the
+address-matched write queue of ``hd_mem`` (``hd_mem_wq``) until HBM has
+answered it and no read is pinned to it. The job ``mem_wq``
+(``dv/formal/mem``) proves at small size that a read of a line never returns
+an older value of a byte than the latest write accepted before it. The queue
+has parameters for its entry and read-slot counts, whose defaults are the
+shipped 128 and 128. The proof runs 6 entries and the one read slot of the
+watched read, with every index at the package's width. The line RAM is
+replaced for the proof by a flop RAM with the same ports and timing
+(``hd_mem_line_ram_flops.sv``), so that its words can be read.
+
+The harness watches one line and one byte lane that the solver picks and
+keeps, and keeps the lane's latest value from the accepted writes. It plays
+one read of the watched line at a time as ``hd_mem_rcmp`` and ``hd_mem_rd``
+handle it: the compare three cycles after the accept pins the entry it hits,
+the read holds its slot busy with its line missed from the cycle after the
+accept until its HBM data comes, unless a full entry answers it, and the
+answer takes the entry's bytes over the HBM bytes at the release of its pin.
+It also plays an HBM slave that takes a write's data as the queue reads it
+for the W channel, writes it into the lane at a cycle of its choice and
+answers it at any later cycle, in any order. The property ``a_read_latest``
+is a clocked assertion of one expression: a read whose lane no write touches
+between its accept and its answer returns the lane's value at its accept. A
+read that meets a later write to its lane may return either value and is not
+checked. The harness assumes the input rules below.
+
+=================== ===============================================================
+Input               Rule assumed
+=================== ===============================================================
+reset               low in the first cycle only
+write               taken only while the queue has space, as the accept of ``hd_mem``
+                    grants it
+write response      OKAY, for a write whose data the slave has written, in any order
+AW and W ready      free
+other reads         pin only matching entries, at most seven times each and not in
+                    the watched read's compare cycle; release only pinned entries,
+                    not in the watched read's release cycle
+poisoned table      empty, because no write fails
+=================== ===============================================================
+
+The invariants that make the induction step hold (``h_`` names) are proved
+with the property. They tie the lane's value to the accept pipeline, to the
+entry that holds the line (at most one per line), to HBM when no entry holds
+the lane, and to the write in flight of every entry, and they keep the space
+check, the pin counts and the issue stages consistent. Three covers show a
+read answered from a hit, a read answered from HBM after a write of the lane
+was written there, and a write held back by a read at HBM, and three more an
+entry made DIRTY, two entries in use and a hit whose lane came from HBM.
+
+The jobs gave the results below in one run of
+``make $(BUILD)/formal/mem/mem_wq.prove.result $(BUILD)/formal/mem/mem_wq.cover.result -j2``
+on the shared machine at a load average of about 20, well inside the 280 s
+that a job is allowed. The proof is a
+k-induction by the smtbmc engine with the bitwuzla solver, with an induction
+length of 3, and a full proof, not a bounded one. At length 2 the step fails.
+
+=============== ============================ ============== =========================== ======
+Job             Checks                       Depth          Result                      Wall
+=============== ============================ ============== =========================== ======
+mem_wq prove    a_read_latest and 42         induction 3    proved                      114 s
+                invariants
+mem_wq cover    6 covers                     14             all reached by step 11      124 s
+=============== ============================ ============== =========================== ======
+
+Faults planted in copies of the queue gave the results below.
+
+============================================= ========================================= ==========================
+Fault in a copy                               Proof job                                 Bounded run from reset
+============================================= ========================================= ==========================
+a new entry takes every strobe, not the       fails, base case held to depth 3 and the  fails at step 5
+write's own                                   step failed (``h_miss_entries``)          (``h_data``)
+the W1 compare ignores the write in W2        fails, base case held to depth 3 and the  fails at step 5
+                                              step failed (``h_w2_new_line``)           (``h_w2_new_line``)
+writes do not wait for reads at HBM           proved, because without a failed write a  not run
+                                              write that passes a read at HBM is newer
+                                              than the read, which may then return it
+============================================= ========================================= ==========================
+
+The bounded runs are the proof job in mode bmc to depth 12, run by hand on
+the copies.
+
+The concurrent form of the property is ``a_read_latest`` in
+``hd_mem_fresh_chk``, bound into ``hd_mem`` and listed with its checkers. It
+keeps every line's bytes as the accepted writes leave them and checks each
+answered byte of a read against its line at the read's accept, unless a write
+of that byte was accepted before the answer. The eleven ``mem_*`` unit tests
+pass with it, and it checked 1.2 million read bytes in them. With the strobe
+fault above, ``mem_random`` fails with 889 failures of it. The fault in which
+writes do not wait for reads at HBM is not caught by it in ``mem_random``,
+``mem_same_line`` and ``mem_forward``, whose slave answers those reads
+before the writes land, and ``a_write_behind_read`` of ``hd_mem_chk`` fails
+on it in ``mem_forward``.
+
