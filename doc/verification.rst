@@ -924,8 +924,8 @@ and ``top_holder_full`` run alone because of their preload.
 ==================== =========================================== ==========================
 Test                 RTL change it needs                         Result before it
 ==================== =========================================== ==========================
-top_new_flows        no refused insert at line rate (DR-29)      see below
-top_reasm_attack     SEGMENT_CHUNKS and SEGMENT_WATERMARK        see below
+top_new_flows        no refused insert at line rate (DR-29)      not run
+top_reasm_attack     SEGMENT_CHUNKS and SEGMENT_WATERMARK        not run
 top_syn_payload      SYN payload removal, SYN_DATA (DR-28)       fail, 136.2 s
 top_fast_open        SYN payload removal, early data drops       fail, 272.6 s
 top_synack_ack       SYN-ACK check and ISN retake, SYNACK_DROPS  fail, 121.1 s
@@ -933,7 +933,7 @@ top_syn_park         parked contexts and retries (DR-27)         fail, 417.6 s
 top_ret_horizon      WHEEL_HORIZON and re-arming (DR-26)         pass, 74.8 s
 top_reset_held       none                                        pass, 87.3 s
 top_reasm_evict      SEGMENT_CHUNKS and SEGMENT_WATERMARK        fail, 86.1 s
-top_holder_full      none                                        see below
+top_holder_full      none                                        not run
 ==================== =========================================== ==========================
 
 The times are those of one run of ``make test GROUP=top_suite_d``, whose
@@ -954,6 +954,16 @@ test now closes the port for a fixed 4,000 cycles. ``top_reasm_evict`` lost
 to back, and now sends the flows' frames in turn 30 cycles apart. The
 ``top_ret_horizon`` pass shows that the block of the tree already releases a
 span by RETAIN_AGE under a far longer TIMEOUT_EST.
+
+``top_new_flows``, ``top_reasm_attack`` and ``top_holder_full`` were not run
+after their change, and the group was not run again after the changes to
+``top_syn_park``, ``top_reasm_evict`` and ``top_fast_open``, because no
+memory slot of the shared machine came free in time. Each of these tests
+and the group's suite were compiled with the block by the lint tool
+(slang), and the stimulus of ``top_reasm_attack`` was run through the
+model alone: 12,820 frames, 10,197 of the 10,200 flows placed by the
+preload, and 10,280 chunks held at the peak with no eviction placed, in
+8 s.
 
 3.3 Review findings
 -------------------
