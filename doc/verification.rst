@@ -852,7 +852,8 @@ top_new_flows        pass                 100.00 Gb/s taken without a stall cycl
                                           one found by the model from its record's creation
                                           time, each flow inserted on its retry; run alone
                                           with 16 movers (the last CI run, with four,
-                                          refused 4,145)
+                                          refused 4,145); the test now fails on any
+                                          refused insert (section 3.2.1)
 top_accounting       pass
 top_expiry_race      pass                 203 packets joined the live flow, 170 the
                                           expired cell and 367 started a new one; in the
