@@ -927,43 +927,56 @@ Test                 RTL change it needs                         Result before i
 ==================== =========================================== ==========================
 top_new_flows        no refused insert at line rate (DR-29)      not run
 top_reasm_attack     SEGMENT_CHUNKS and SEGMENT_WATERMARK        not run
-top_syn_payload      SYN payload removal, SYN_DATA (DR-28)       fail, 136.2 s
-top_fast_open        SYN payload removal, early data drops       fail, 272.6 s
-top_synack_ack       SYN-ACK check and ISN retake, SYNACK_DROPS  fail, 121.1 s
-top_syn_park         parked contexts and retries (DR-27)         fail, 417.6 s
-top_ret_horizon      WHEEL_HORIZON and re-arming (DR-26)         pass, 74.8 s
-top_reset_held       none                                        pass, 87.3 s
-top_reasm_evict      SEGMENT_CHUNKS and SEGMENT_WATERMARK        fail, 86.1 s
+top_syn_payload      SYN payload removal, SYN_DATA (DR-28)       fail, 88.2 s
+top_fast_open        SYN payload removal, early data drops       fail, 239.8 s
+top_synack_ack       SYN-ACK check and ISN retake, SYNACK_DROPS  fail, 135.8 s
+top_syn_park         parked contexts and retries (DR-27)         fail, 175.3 s
+top_ret_horizon      WHEEL_HORIZON and re-arming (DR-26)         pass, 60.1 s
+top_reset_held       none                                        pass, 50.3 s
+top_reasm_evict      SEGMENT_CHUNKS and SEGMENT_WATERMARK        fail, 42.4 s
 top_holder_full      none                                        not run
 ==================== =========================================== ==========================
 
-The times are those of one run of ``make test GROUP=top_suite_d``, whose
-first test includes the build, 1,196.9 s of wall time and 1,761.1 s of
-processor time for the group. In that run the block of the tree forwarded
-SYNs and SYN-ACKs with their payloads and scanned them, held data above the
-scan point before ESTABLISHED, forwarded SYN-ACKs past the ISN plus one and
-kept the first SYN-ACK's ISN, and counted none of SYN_DATA, SYNACK_DROPS and
-EARLY_DATA_DROPS, as the specification before the change has it. In
-``top_syn_payload`` the limiter wrote 100 of the 3,072 SYN-data alerts and
-ALERTS_DROPPED counted the rest, no write went to the segment region or
-the retained store, and ingress stalled 240 cycles. ``top_syn_park``
-closed the HBM port until ingress was idle in that run, and the block
-refused 39 inserts and wrote five eviction records of reason 5 for the
-holding connections, but stalled ingress while the port was closed, so the
-test now closes the port for a fixed 4,000 cycles. ``top_reasm_evict`` lost
-158 frames at the reference cap because it sent each flow's held frames back
-to back, and now sends the flows' frames in turn 30 cycles apart. The
-``top_ret_horizon`` pass shows that the block of the tree already releases a
-span by RETAIN_AGE under a far longer TIMEOUT_EST.
+The times are those of the second of two runs of ``make test
+GROUP=top_suite_d``, whose first test includes the build. The first run took
+1,196.9 s of wall time and 1,761.1 s of processor time for the group, the
+second about 780 s of wall time. In both runs the block of the tree
+forwarded SYNs and SYN-ACKs with their payloads and scanned them, held data
+above the scan point before ESTABLISHED, forwarded SYN-ACKs past the ISN plus
+one and kept the first SYN-ACK's ISN, and counted none of SYN_DATA,
+SYNACK_DROPS and EARLY_DATA_DROPS, as the specification before the change
+has it. In ``top_syn_payload`` the limiter wrote 100 of the 3,072 SYN-data
+alerts and ALERTS_DROPPED counted the rest, no write went to the segment
+region or the retained store, and ingress stalled 240 cycles.
+
+``top_syn_park`` closed the HBM port until ingress was idle in the first
+run, and the block stalled ingress while the port was closed, so the test
+now closes the port for a fixed 4,000 cycles. In the second run the block
+refused 40 inserts, the model placed the 6 refusals of the holding
+connections from their eviction records of reason 5, and ingress stalled
+2,863 cycles with the port closed and 3,421 in all. The block kept every
+refused connection tracked but did not drop the parked connections'
+segments above the scan point (PARKED_DROPS 0), and its eviction records of
+the refused holders name one range where the model, which takes the later
+held segment as parked, names two.
+
+``top_reasm_evict`` lost 158 frames at the reference cap in the first run,
+because it sent each flow's held frames back to back, and now sends the
+flows' frames in turn 30 cycles apart. In the second run its only error was
+the missing evictions at the watermark, because the block of the tree has
+no SEGMENT_CHUNKS, so the first connection was released by its RST with one
+eviction record of reason 3. ``top_fast_open`` sent its client's request
+with new filler bytes the second time in the first run, which gave a
+conflict, and sends the same bytes since. The ``top_ret_horizon`` pass shows
+that the block of the tree already releases a span by RETAIN_AGE under a far
+longer TIMEOUT_EST.
 
 ``top_new_flows``, ``top_reasm_attack`` and ``top_holder_full`` were not run
-after their change, and the group was not run again after the changes to
-``top_syn_park``, ``top_reasm_evict`` and ``top_fast_open``, because no
-memory slot of the shared machine came free in time. Each of these tests
-and the group's suite were compiled with the block by the lint tool
-(slang), and the stimulus of ``top_reasm_attack`` was run through the
-model alone: 12,820 frames, 10,197 of the 10,200 flows placed by the
-preload, and 10,280 chunks held at the peak with no eviction placed, in
+after their change, because no memory slot of the shared machine came free
+in time. Each of them and the group's suite were compiled with the block by
+the lint tool (slang), and the stimulus of ``top_reasm_attack`` was run
+through the model alone: 12,820 frames, 10,197 of the 10,200 flows placed by
+the preload, and 10,280 chunks held at the peak with no eviction placed, in
 8 s.
 
 3.3 Review findings
