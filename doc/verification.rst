@@ -123,16 +123,17 @@ given, and a test that meets one of them says so in its failure report.
   retransmission nor moves the scan point, except for its SYN or FIN.
 * A SYN or SYN-ACK with payload sets the direction's ISN, and its payload is
   neither scanned nor retained and does not move the scan point.
-  SYN_DATA_VERDICT of drop drops the frame, forward sends it with its payload
-  removed and mirror does the same with the mirror flag. The frame changes
-  the context in both cases as a SYN without payload would. It raises one
-  SYN-data alert and counts in SYN_DATA, and not in STRIPPED.
+  SYN_DATA_VERDICT of drop drops the frame, which then changes no state, as
+  any dropped segment. Forward sends it with its payload removed and mirror
+  does the same with the mirror flag, and the frame then changes the context
+  as a SYN without payload would. The payload bytes are not counted in the
+  direction's bytes. Either way the frame raises one SYN-data alert and
+  counts in SYN_DATA, and not in STRIPPED.
 * A SYN-ACK whose acknowledgement is not the initiator's ISN plus one is
   dropped with an alert of reason 6 and counted in SYNACK_DROPS, without a
   change of state, while the flow is in a handshake state and the
-  initiator's ISN is known. The specification names the acknowledgement
-  above ISN plus one; the model drops one below it too, and the tests send
-  only acknowledgements above it. Every SYN-ACK of the handshake that
+  initiator's ISN is known, whether the acknowledgement lies above or below
+  it. The tests send only acknowledgements above it. Every SYN-ACK of the handshake that
   acknowledges exactly ISN plus one sets the responder's ISN and scan point
   again. A SYN-ACK of an ESTABLISHED flow changes neither.
 * A segment that would be held (data or a FIN above the scan point) is

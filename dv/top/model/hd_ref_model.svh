@@ -680,13 +680,24 @@ class hd_ref_model;
       stripped = retain.stripped;
     end
 
+    // A SYN or SYN-ACK dropped for its payload is dropped whole, and like
+    // every other dropped segment it changes no state
+    if (syn && length > 0 && cfg.syn_data_verdict == VERDICT_DROP) begin
+      add_alert(flow, ALERT_SYN_DATA, dir, desc.seq, 32'(length));
+      count_index(INDEX_SYN_DATA);
+      expect_frame.note = "SYN payload, frame dropped";
+      if (retain != null) retain.cancel();
+      return VERDICT_DROP;
+    end
+
+    // A SYN payload never leaves the block, so its bytes are not counted
     packets_before = side.packets;
     bytes_before = side.bytes;
     flags_before = side.tcp_flags;
     last_time_before = flow.last_time;
     if (!stripped) begin
       side.packets++;
-      side.bytes += 40'(length);
+      if (!syn) side.bytes += 40'(length);
       side.tcp_flags |= desc.flags;
     end
 
