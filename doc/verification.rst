@@ -123,16 +123,17 @@ given, and a test that meets one of them says so in its failure report.
   retransmission nor moves the scan point, except for its SYN or FIN.
 * A SYN or SYN-ACK with payload sets the direction's ISN, and its payload is
   neither scanned nor retained and does not move the scan point.
-  SYN_DATA_VERDICT of drop drops the frame, forward sends it with its payload
-  removed and mirror does the same with the mirror flag. The frame changes
-  the context in both cases as a SYN without payload would. It raises one
-  SYN-data alert and counts in SYN_DATA, and not in STRIPPED.
+  SYN_DATA_VERDICT of drop drops the frame, which then changes no state, as
+  any dropped segment. Forward sends it with its payload removed and mirror
+  does the same with the mirror flag, and the frame then changes the context
+  as a SYN without payload would. The payload bytes are not counted in the
+  direction's bytes. Either way the frame raises one SYN-data alert and
+  counts in SYN_DATA, and not in STRIPPED.
 * A SYN-ACK whose acknowledgement is not the initiator's ISN plus one is
   dropped with an alert of reason 6 and counted in SYNACK_DROPS, without a
   change of state, while the flow is in a handshake state and the
-  initiator's ISN is known. The specification names the acknowledgement
-  above ISN plus one; the model drops one below it too, and the tests send
-  only acknowledgements above it. Every SYN-ACK of the handshake that
+  initiator's ISN is known, whether the acknowledgement lies above or below
+  it. The tests send only acknowledgements above it. Every SYN-ACK of the handshake that
   acknowledges exactly ISN plus one sets the responder's ISN and scan point
   again. A SYN-ACK of an ESTABLISHED flow changes neither.
 * A segment that would be held (data or a FIN above the scan point) is
@@ -852,7 +853,8 @@ top_new_flows        pass                 100.00 Gb/s taken without a stall cycl
                                           one found by the model from its record's creation
                                           time, each flow inserted on its retry; run alone
                                           with 16 movers (the last CI run, with four,
-                                          refused 4,145)
+                                          refused 4,145); the test now fails on any
+                                          refused insert (section 3.2.1)
 top_accounting       pass
 top_expiry_race      pass                 203 packets joined the live flow, 170 the
                                           expired cell and 367 started a new one; in the
@@ -924,36 +926,59 @@ and ``top_holder_full`` run alone because of their preload.
 ==================== =========================================== ==========================
 Test                 RTL change it needs                         Result before it
 ==================== =========================================== ==========================
-top_new_flows        no refused insert at line rate (DR-29)      see below
-top_reasm_attack     SEGMENT_CHUNKS and SEGMENT_WATERMARK        see below
-top_syn_payload      SYN payload removal, SYN_DATA (DR-28)       fail, 136.2 s
-top_fast_open        SYN payload removal, early data drops       fail, 272.6 s
-top_synack_ack       SYN-ACK check and ISN retake, SYNACK_DROPS  fail, 121.1 s
-top_syn_park         parked contexts and retries (DR-27)         fail, 417.6 s
-top_ret_horizon      WHEEL_HORIZON and re-arming (DR-26)         pass, 74.8 s
-top_reset_held       none                                        pass, 87.3 s
-top_reasm_evict      SEGMENT_CHUNKS and SEGMENT_WATERMARK        fail, 86.1 s
-top_holder_full      none                                        see below
+top_new_flows        no refused insert at line rate (DR-29)      not run
+top_reasm_attack     SEGMENT_CHUNKS and SEGMENT_WATERMARK        not run
+top_syn_payload      SYN payload removal, SYN_DATA (DR-28)       fail, 88.2 s
+top_fast_open        SYN payload removal, early data drops       fail, 239.8 s
+top_synack_ack       SYN-ACK check and ISN retake, SYNACK_DROPS  fail, 135.8 s
+top_syn_park         parked contexts and retries (DR-27)         fail, 175.3 s
+top_ret_horizon      WHEEL_HORIZON and re-arming (DR-26)         pass, 60.1 s
+top_reset_held       none                                        pass, 50.3 s
+top_reasm_evict      SEGMENT_CHUNKS and SEGMENT_WATERMARK        fail, 42.4 s
+top_holder_full      none                                        not run
 ==================== =========================================== ==========================
 
-The times are those of one run of ``make test GROUP=top_suite_d``, whose
-first test includes the build, 1,196.9 s of wall time and 1,761.1 s of
-processor time for the group. In that run the block of the tree forwarded
-SYNs and SYN-ACKs with their payloads and scanned them, held data above the
-scan point before ESTABLISHED, forwarded SYN-ACKs past the ISN plus one and
-kept the first SYN-ACK's ISN, and counted none of SYN_DATA, SYNACK_DROPS and
-EARLY_DATA_DROPS, as the specification before the change has it. In
-``top_syn_payload`` the limiter wrote 100 of the 3,072 SYN-data alerts and
-ALERTS_DROPPED counted the rest, no write went to the segment region or
-the retained store, and ingress stalled 240 cycles. ``top_syn_park``
-closed the HBM port until ingress was idle in that run, and the block
-refused 39 inserts and wrote five eviction records of reason 5 for the
-holding connections, but stalled ingress while the port was closed, so the
-test now closes the port for a fixed 4,000 cycles. ``top_reasm_evict`` lost
-158 frames at the reference cap because it sent each flow's held frames back
-to back, and now sends the flows' frames in turn 30 cycles apart. The
-``top_ret_horizon`` pass shows that the block of the tree already releases a
-span by RETAIN_AGE under a far longer TIMEOUT_EST.
+The times are those of the second of two runs of ``make test
+GROUP=top_suite_d``, whose first test includes the build. The first run took
+1,196.9 s of wall time and 1,761.1 s of processor time for the group, the
+second about 780 s of wall time. In both runs the block of the tree
+forwarded SYNs and SYN-ACKs with their payloads and scanned them, held data
+above the scan point before ESTABLISHED, forwarded SYN-ACKs past the ISN plus
+one and kept the first SYN-ACK's ISN, and counted none of SYN_DATA,
+SYNACK_DROPS and EARLY_DATA_DROPS, as the specification before the change
+has it. In ``top_syn_payload`` the limiter wrote 100 of the 3,072 SYN-data
+alerts and ALERTS_DROPPED counted the rest, no write went to the segment
+region or the retained store, and ingress stalled 240 cycles.
+
+``top_syn_park`` closed the HBM port until ingress was idle in the first
+run, and the block stalled ingress while the port was closed, so the test
+now closes the port for a fixed 4,000 cycles. In the second run the block
+refused 40 inserts, the model placed the 6 refusals of the holding
+connections from their eviction records of reason 5, and ingress stalled
+2,863 cycles with the port closed and 3,421 in all. The block kept every
+refused connection tracked but did not drop the parked connections'
+segments above the scan point (PARKED_DROPS 0), and its eviction records of
+the refused holders name one range where the model, which takes the later
+held segment as parked, names two.
+
+``top_reasm_evict`` lost 158 frames at the reference cap in the first run,
+because it sent each flow's held frames back to back, and now sends the
+flows' frames in turn 30 cycles apart. In the second run its only error was
+the missing evictions at the watermark, because the block of the tree has
+no SEGMENT_CHUNKS, so the first connection was released by its RST with one
+eviction record of reason 3. ``top_fast_open`` sent its client's request
+with new filler bytes the second time in the first run, which gave a
+conflict, and sends the same bytes since. The ``top_ret_horizon`` pass shows
+that the block of the tree already releases a span by RETAIN_AGE under a far
+longer TIMEOUT_EST.
+
+``top_new_flows``, ``top_reasm_attack`` and ``top_holder_full`` were not run
+after their change, because no memory slot of the shared machine came free
+in time. Each of them and the group's suite were compiled with the block by
+the lint tool (slang), and the stimulus of ``top_reasm_attack`` was run
+through the model alone: 12,820 frames, 10,197 of the 10,200 flows placed by
+the preload, and 10,280 chunks held at the peak with no eviction placed, in
+8 s.
 
 3.3 Review findings
 -------------------
