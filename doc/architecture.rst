@@ -256,6 +256,12 @@ wait ends after 511 cycles, and only then is the victim passed over. Every
 wait without a bound therefore points to an older mover, so no cycle of waits
 can form.
 
+Every key line that the table port takes for an insert or a move carries
+the timer field of its wheel entry (bytes 0 and 1), valid and stamped with
+the wheel's current stamp, and its slot notice carries the same stamp, so an
+insert costs the timer region no field write. A request that waits for the
+port keeps the stamp it was first offered with.
+
 The movers take the table port after the work stage and the own-key reads,
 and their fingerprint writes enter the same history. Their requests pass one
 register on the way to the port, and a fingerprint write and slot notice take
@@ -341,17 +347,21 @@ gave.
 ``hd_ftab`` reports every change of slot ownership to ``hd_age`` on its
 ``slot_note`` port (``hd_slot_note_if``), in the order the changes become
 visible, which is the cycle the key line or delete enters the write queue.
-The notices are listed in the table below. A notice is held until taken, and
+``hd_age`` drives the port's stamp, bits [8:0] of the wheel position, which
+the flow table writes into the key line's timer field and copies into the
+notice. An insert notice also carries the flow state of the record, which
+picks the timeout its entry is placed by. The notices are listed in the
+table below. A notice is held until taken, and
 the write that makes it waits for room in a 64-entry queue, which holds a
 burst of inserts while ``hd_age`` arms its wheel entries.
 
 =========== ======================= ==================================================
 Kind        Fields                  Sent when
 =========== ======================= ==================================================
-NOTE_INSERT flow_id, slot           an insert's key line is written, including one
-                                    that overwrites its own record
+NOTE_INSERT flow_id, slot, stamp,   an insert's key line is written, including one
+            state                   that overwrites its own record
 NOTE_MOVE   flow_id, slot, old_slot a relocation writes the moved flow's key line at
-                                    its new slot
+            stamp                   its new slot
 NOTE_REMOVE flow_id, slot           a delete clears the slot
 =========== ======================= ==================================================
 
@@ -360,84 +370,93 @@ NOTE_REMOVE flow_id, slot           a delete clears the slot
 
 ``hd_age`` keeps the heads of each tick's list on chip and the entries in
 blocks of the timer region. A list is two chains of blocks, and its head
-holds the valid bit, block and fill count of each chain, the chain that takes
-the next append first. Every change of a list goes through one three-stage
-pipeline on the head RAM, so appends and the detach of a firing tick never
-need a search. The first stage registers the op and the tick it targets, the
-second reads the head and the third writes it back. The head written last is
-forwarded to the op behind it. A tick fires only while neither later stage
-holds a detach, and an arm is taken only with room in the write and field
-queues and three spare blocks for the ops in flight. An append
-writes one entry word of its chain's head block. When that block is full, the
-append starts a new block in the other chain, with its link to that chain's
-old head. Free blocks come from an on-chip recycle queue of 512, then from a
-chain in HBM linked through word 0, then from blocks never used since the
-clear.
+holds the valid bit, block, fill count and entry count of each chain, the
+chain that takes the next append first. Every change of a list goes through
+one three-stage pipeline on the head RAM, so appends and the detach of a
+firing tick never need a search. The first stage registers the op and the
+tick it targets, the second reads the head and the third writes it back. The
+head written last is forwarded to the op behind it. A tick fires only while
+neither later stage holds a detach, and an arm is taken only with room in
+the write queue and three spare blocks for the ops in flight. An append
+writes one entry word of its chain's head block. When that block is full,
+the append starts a new block in the other chain, with its link to that
+chain's old head. Free blocks come from an on-chip recycle queue of 512,
+then from a chain in HBM linked through word 0, then from blocks never used
+since the clear. The region holds 2,396,746 blocks, seven entries each, two
+entries for every slot of the largest table. An entry that still finds no
+block is counted in WHEEL_NO_BLOCK and raises an error record (memory error
+5), whose count gives the entries lost since the previous such record.
 
-A new flow costs the timer port its notice's arm, the record read of its
-first visit one tick later and that visit's arm. The arms are made cheap, so
-that the port keeps up with new flows at 0.35 per cycle, as follows.
+An entry is placed at the tick its flow's timeout falls on, no earlier than
+the next tick and no further ahead than the horizon. The horizon is
+WHEEL_HORIZON ticks, and while RETAIN_AGE is set at most 16 RETAIN_AGE - 15
+ticks, the least age at which a retained span is released. A visit to a flow
+not yet due places it again the same way, so a flow is read once per
+timeout or per horizon, whichever is shorter, and never at the timeout of
+another state. The stale entries of deleted and moved flows leave the wheel
+within one horizon, so a flood of 37M closes per second with a horizon of
+0.32 s leaves fewer than 12M of them, within the region's 16.8M entries.
 
-* A notice arm stamps its entry with bits [8:0] of the tick it joins and
-  writes that stamp to the flow's timer field. A visit's arm keeps the stamp
-  of its entry and writes no timer field.
-* Block writes wait in a write queue of eight lines. An append to a block
-  that has a line in that queue is merged into the line under the word's
-  strobes. The
-  oldest line is held for up to 32 cycles while its block has room, and it
-  leaves at once when its block is full or when six lines are queued, and
-  one cycle after a walk starts to wait for a queued line. The arms of one tick's notices, and those of
-  one tick's visits, which mostly join one later tick, leave as one line per
-  block.
-* Timer field writes wait in their own queue of eight. A record read waits
-  while a field write of its slot is queued, so a visit never reads a field
-  older than the notice that placed its entry.
+An insert's entry is placed by the timeout of the state in its notice,
+counted from the cycle the notice is taken, which is never before the
+record's last time. The four timeouts are divided by TICK_NS in one
+restoring divider of one quotient bit per cycle, which takes the states in
+turn and gives for each the tick count k of the timeout plus one unit and
+the remainder. A notice taken s ns after the current tick's fire time joins
+tick P + k + 1, or P + k + 2 when s is above TICK_NS minus the remainder,
+bounded by the horizon, so no divide sits on a signal. A move joins the next
+tick, where its visit finds the deadline of the moved record. The entry
+carries the stamp of the notice and the flow table has written that stamp
+to the timer field with the key line, so the timer port writes no field,
+and a visit never reads a key line older than its entry.
 
-In ``make test T=age_notice_rate`` a new flow costs the port 0.31 line
-writes, one field write, one record read and 0.15 block reads, where each arm
-used to cost two writes. The 1,500 insert notices of that test, offered one
-every three cycles, are taken at 0.441 per busy cycle (peak backlog 29) with a
-port that its testbench readies in 80% of cycles.
+Block writes wait in a write queue of eight lines. An append to a block that
+has a line in that queue is merged into the line under the word's strobes.
+The oldest line is held for up to 32 cycles while its block has room, and it
+leaves at once when its block is full or when six lines are queued, and one
+cycle after a walk starts to wait for a queued line. The arms of one tick's
+notices, and those of one tick's visits, leave as one line per block.
 
 Each block of a chain costs one memory latency, because its link is known
 only when it arrives. The two chains of a fired tick are walked at once, up
 to eight chains are walked together, and a tick fires whenever two walk
 registers are free rather than when the last walk has ended. A block is read
 only while no line of it waits in the write queue, so the read sees the
-entries appended last. A block read carries its walk number in its tag and lands in a line
-queue of eight, whose place is reserved when the read is issued, so a
-response is never refused. The line queue and the entry queue behind it serve
-the walks in arrival order, since the entries of different chains are
-independent. In ``age_notice_rate`` about 68 flows expire in each tick of
-2 us, and their expiry records come at most 4,899 ns after the due time
-against the testbench's limit of 7,000 ns.
+entries appended last. A block read carries its walk number in its tag and
+lands in a line queue of eight, whose place is reserved when the read is
+issued, so a response is never refused. The line queue and the entry queue
+behind it serve the walks in arrival order, since the entries of different
+chains are independent.
 
-A table clear empties the write and field queues. Every head is then empty,
-so the first arm after the clear starts a new block and writes its link,
-and a reused block left with an older link is never walked into a foreign
-chain.
+A block read that returns an error is issued again, up to three times. A
+walk whose block stays unreadable ends there, and one error record (memory
+error 6) gives the entries left in its chain, taken from the chain's entry
+count less the entries already walked. A pop of the free chain that stays
+unreadable gives up the rest of that chain, with an error record of count
+0. A record read error drops its entry.
+
+A table clear empties the write queue. Every head is then empty, so the
+first arm after the clear starts a new block and writes its link, and a
+reused block left with an older link is never walked into a foreign chain.
 
 A visit holds one of 64 visit registers from its record read to its outcome.
-Its record read holds one of 32 read tags from its issue to its last line, so
-the visits that wait for their tasks don't hold back the reads. The outcome is
-computed in a pipeline of 17 stages: deadline, the earlier of deadline and
-closing span, then the tick distance as a restoring division by the tick
-period with one quotient bit per stage, so no divider sits on a signal and
-one visit leaves per cycle. Tasks by slot and re-arms are picked from the
-visit registers by priority encoders. A picked re-arm waits in one arm
-register, so the pick does not sit on the head RAM's address.
+Its record read holds one of 32 read tags from its issue to its last line,
+so the visits that wait for their tasks don't hold back the reads. The
+outcome is computed in a pipeline of 17 stages: deadline, then the tick
+distance as a restoring division by the tick period with one quotient bit
+per stage, so no divider sits on a signal and one visit leaves per cycle.
+The distance is then bounded by the span ages and the horizon. Tasks by
+slot and re-arms are picked from the visit registers by priority encoders.
+A picked re-arm waits in one arm register, so the pick does not sit on the
+head RAM's address.
 
 Ownership is kept without locks. An entry is live while its slot's key line
 is valid and holds its flow ID and its stamp. Each slot notice marks every
 visit of its slot, and a marked visit never arms. Visit arms and notice arms
 meet at the head pipeline's handshake, where the mark is checked, also for a
-re-arm that waits in the arm register. A notice is
-taken only after the write that made it has entered the memory queue, so a
-visit read issued after the notice sees the new owner's key line. An older
-entry of the slot whose visit reads that key line before the notice's field
-write finds the previous stamp there. It is dropped for the other flow ID, or,
-when the new owner has the same flow ID, it is judged by the new owner's
-record and dropped at its next visit, when the field holds the new stamp.
+re-arm that waits in the arm register. A notice is taken only after the
+write that made it has entered the memory queue, so a visit read issued
+after the notice sees the new owner's key line and stamp.
 
 A sweep starts at every change of the load number. It waits for the visits
 in progress to finish and for 4,097 ticks to fire. It then waits for the

@@ -417,8 +417,9 @@ Bytes       Bits   Field
 =========== ====== ===================================================================
 
 The hashes let relocation and tasks by slot find a record's buckets without
-hashing its key again. The hd_ftab unit owns bytes 2 to 63 of the key line and hd_age owns bytes 0
-and 1. A write of one owner never touches the other's bytes.
+hashing its key again. The hd_ftab unit writes the whole key line, bytes 0
+and 1 with the stamp that hd_age gives it (section 7.2), and hd_age never
+writes the key line.
 
 The state line holds the fields of the table below. The per-direction block
 of 220 bits (table after) appears twice, direction 0 in bits [219:0] and
@@ -647,7 +648,8 @@ pages freed (2 bytes). A span freed
 because its flow's record was deleted gives no record.
 
 Table-full and error records have the header only, with a count of zero. Error reasons: 1 HBM read
-error (also a read of a poisoned address), 2 HBM write error, 4 host error.
+error (also a read of a poisoned address), 2 HBM write error, 4 host error,
+5 and 6 timer region errors (section 7.3).
 
 Hits, evictions, flow-end and release records are lossless. Alerts pass a rate limiter
 (ALERT_RATE per millisecond); a suppressed alert is counted in the count field
@@ -738,10 +740,19 @@ TICK_NS between nonzero values takes effect after the next advance.
 Every flow in HBM has one live wheel entry, which holds its slot, flow ID and
 stamp and sits in the list of one tick. The key line's timer field (bytes 0
 and 1) holds the stamp of the live entry in bits [8:0] and a valid bit in bit
-15, and is written by the wheel alone. An insert or a move of a record (a
-relocation) places an entry for the flow in the list of tick P + 1, stamps it
-with bits [8:0] of P + 1 and writes that stamp to its timer field. The entry
-at the old slot is left in place and is dropped when it fires.
+15. The stamp is bits [8:0] of P when the flow table writes the key line of
+an insert or of a move (a relocation), and the slot notice of that write
+carries it to the wheel. An insert's entry is placed by the timeout of the
+record's state, counted from the time its notice is taken. A move's entry is
+placed at tick P + 1. The entry at the old slot is left in place and is
+dropped when it fires.
+
+The horizon H bounds how far ahead an entry is placed. It is WHEEL_HORIZON,
+and while RETAIN_AGE is nonzero at most 16 RETAIN_AGE - 15. Software sets
+WHEEL_HORIZON to at most 0.32 s (320,000,000 / TICK_NS ticks), which sizes
+the timer region for the stale entries of the highest close rate (section
+7.3). A larger value is obeyed. Stale entries then stay longer than the
+region is sized for, and an entry that finds no block is lost and counted.
 
 When a tick fires, every entry of its list is visited: the record of its slot
 is read (both lines). The outcomes are given in the table below, in order of
@@ -758,17 +769,17 @@ the entry was being visited                            placed the new owner's en
 deadline at or before the visit's time                 expiry task, and the entry waits for its result
 load number not the current one (section 7.4)          renumber task, and the entry waits for its result
 otherwise                                              the entry is placed at the tick of the
-                                                       deadline with its stamp, and the timer
-                                                       field is not written
+                                                       deadline, or of the age of a retained span,
+                                                       with its stamp
 ====================================================== ===========================================
 
 The tick of a deadline D is P + n, where n is the smallest whole number for
-which the fire time of tick P + n is at or after D, bounded to 1 to 4,095.
-The fire time of P + n is the fire time of P plus n TICK_NS. A flow whose
-timeout is longer than 4,095 ticks is visited and placed again every 4,095
-ticks. An ESTABLISHED flow is placed by the earlier of its deadline and the
-fire time of P plus 1,024 TIMEOUT_CLOSING, because a FIN can move it to the
-closing timeout without a visit.
+which the fire time of tick P + n is at or after D, bounded to 1 to H. The
+fire time of P + n is the fire time of P plus n TICK_NS. A flow whose timeout
+is longer than H ticks is visited and placed again every H ticks. A flow is
+read at the timeout of the state its record held at the last visit, so a
+FIN that moves an ESTABLISHED flow to the closing timeout takes effect at its
+next visit, at most H ticks later.
 
 The timeouts of the flow states are given in the table below, in units of
 1,024 ns.
@@ -797,27 +808,48 @@ gone drops the entry.
 A flow idle past its deadline is therefore given its expiry task at the first
 tick whose fire time is at or after the deadline, and its flow-end record's
 time lies within one tick of the deadline, plus the time to read the tick's
-list and run the task, as long as no tick is late. A flow that is moved, or
-whose task found it active, waits for tick P + 1 instead, so it is given its
-task within one tick of the later of its deadline and the move.
+list and run the task, as long as no tick is late. An insert's first visit
+is placed from the time its notice is taken, with the timeout plus 1,024 ns,
+because the record keeps its last time in units of 1,024 ns. A flow that is
+moved, or whose task found it active, waits for tick P + 1 instead, so it is
+given its task within one tick of the later of its deadline and the move. A
+flow whose state shortened its timeout since its last visit is given its
+task at its next visit.
 
 7.3 Timer region
 ----------------
 
-The timer region is 64 MB of 1M blocks of one 64-byte line. Block b is at
+The timer region is 2,396,746 blocks of one 64-byte line (146.3 MB), which
+hold two entries for every slot of the largest table. Block b is at
 TIMER_BASE + 64 b. Each tick's list is two chains of blocks, each with the
 block filled last at its head, and a new block joins the chain other than
 the one whose head block filled. Word 0 of a block (bytes 0 to 7) holds the
-next block of the chain in bits [19:0] and a valid bit in bit 63. Words 1 to
+next block of the chain in bits [21:0] and a valid bit in bit 63. Words 1 to
 7 hold entries: the slot in bits [22:0], the stamp in bits [31:23] and the
 flow ID in bits [63:32]. The head block of a chain holds entries 1 to k, where
-k is kept on chip, and every other block of the chain is full. A block is
-written with byte strobes, each write carrying the entries appended to it
-since its last write, and is read once, when its tick fires, and then freed.
-Free blocks are kept on chip, spilled to a chain through word 0 when they
-exceed the on-chip list, and blocks never used since the last table clear are
-taken in address order. An entry that finds no free block is lost, and its flow is
-then never visited.
+k is kept on chip with the chain's entry count, and every other block of the
+chain is full. A block is written with byte strobes, each write carrying the
+entries appended to it since its last write, and is read once, when its tick
+fires, and then freed. Free blocks are kept on chip, spilled to a chain
+through word 0 when they exceed the on-chip list, and blocks never used
+since the last table clear are taken in address order.
+
+Errors of the timer region are reported as error records, with the slot
+0xFFFFFFFF, as listed in the table below.
+
+====== ======================================================= ===============================
+Reason Case                                                    Count field
+====== ======================================================= ===============================
+5      an entry found no free block, and is lost; its flow is  entries lost since the last
+       not visited again (WHEEL_NO_BLOCK counts each one)      record of reason 5
+6      a block read failed four times: a list's block ends     entries lost since the last
+       the walk of its chain, a free chain's block ends the    record of reason 6
+       chain
+====== ======================================================= ===============================
+
+A failed block read is issued again up to three times before reason 6 is
+raised, so a single error loses nothing. A record read that fails drops its
+entry, and a failed timer write is seen only in ERR_STATUS.
 
 A table clear (CTRL.TABLE_CLEAR) empties every list of the wheel and the
 block pool in 4,096 cycles, and STATUS.CLEAR_BUSY stays set until that is
@@ -912,6 +944,8 @@ Offset Name               Access Reset        Description
                                               0 acts as 1
 0x120  RETAIN_AGE         RW     0x00000000   [7:0] release age in units of 16 wheel ticks,
                                               0 = no release by age
+0x124  WHEEL_HORIZON      RW     0x00000FFF   [11:0] horizon in wheel ticks, 1 to 4,095,
+                                              0 acts as 1 (section 7.2)
 0x400  COUNTERS           RO     0            64-bit counters, section 8.2
 ====== ================== ====== ============ ===================================================
 
@@ -986,6 +1020,7 @@ Index Name                Counts
 53    RETAIN_CONFLICTS    segments dropped because they differ from the retained copy
 54    RETAIN_RELEASES     release records written
 55    RETAIN_SLIDES       acknowledgement points moved up for a read-back frame
+59    WHEEL_NO_BLOCK      wheel entries that found no free timer block
 ===== =================== ============================================================
 
 9 Interrupt
