@@ -64,6 +64,7 @@
 #define HD_REG_RETAIN_PAGES     0x118u
 #define HD_REG_RETAIN_WINDOW    0x11Cu
 #define HD_REG_RETAIN_AGE       0x120u
+#define HD_REG_WHEEL_HORIZON    0x124u
 #define HD_REG_COUNTER_LO(n)    (0x400u + 8u * (n))
 #define HD_REG_COUNTER_HI(n)    (0x404u + 8u * (n))
 
@@ -215,11 +216,12 @@ enum hd_counter {
   HD_CNT_STRIPPED            = 52,
   HD_CNT_RETAIN_CONFLICTS    = 53,
   HD_CNT_RETAIN_RELEASES     = 54,
-  HD_CNT_RETAIN_SLIDES       = 55
+  HD_CNT_RETAIN_SLIDES       = 55,
+  HD_CNT_WHEEL_NO_BLOCK      = 59
 };
 
 #define HD_CNT_ERR(n)           (HD_CNT_ERR_BASE + (n))
-#define HD_COUNTERS             56u
+#define HD_COUNTERS             62u
 
 // -----------------------------------------------------------------------------
 // Hit ring

@@ -53,6 +53,7 @@ module hd_age
   logic                        reported;
   logic                        held_valid;
   logic                        held_move;
+  logic                        error_pick;
   logic           [TIME_W-1:0] held_time;
 
   // The notice is registered before its record is built, which keeps the
@@ -84,9 +85,64 @@ module hd_age
   assign established    = state_line.dir0.tcp_flags[TCP_ACK] && state_line.dir1.tcp_flags[TCP_ACK];
   assign reported       = notice.slot_valid || established;
 
-  assign held_move      = held_valid && (!event_out.valid || event_out.ready);
+  assign held_move      = held_valid && !error_pick && (!event_out.valid || event_out.ready);
   assign teardown.ready = rst_n && (!held_valid || held_move);
   assign take           = teardown.valid && teardown.ready;
+
+  // ---------------------------------------------------------------------------
+  // Error records
+  // ---------------------------------------------------------------------------
+
+  // Entries that found no block, and blocks that stayed unreadable, are
+  // reported as error records ahead of flow-end records. Losses that come
+  // while a record of their kind waits are added to its count.
+  localparam int LOST_W = TIMER_BLOCK_W + 3;
+
+  logic                       no_block_valid;
+  logic          [      31:0] no_block_count;
+  logic                       unreadable_valid;
+  logic          [      31:0] unreadable_count;
+  logic                       unreadable;
+  logic          [LOST_W-1:0] unreadable_lost;
+  logic                       error_no_block;
+  hd_event_hdr_t              error_header;
+
+  assign error_pick = (no_block_valid || unreadable_valid) && (!event_out.valid || event_out.ready);
+  assign error_no_block = no_block_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      no_block_valid   <= 1'b0;
+      no_block_count   <= '0;
+      unreadable_valid <= 1'b0;
+      unreadable_count <= '0;
+    end else begin
+      if (error_pick && error_no_block) begin
+        no_block_valid <= stat_entry_lost;
+        no_block_count <= 32'(stat_entry_lost);
+      end else if (stat_entry_lost) begin
+        no_block_valid <= 1'b1;
+        no_block_count <= no_block_count + 1'b1;
+      end
+
+      if (error_pick && !error_no_block) begin
+        unreadable_valid <= unreadable;
+        unreadable_count <= 32'(unreadable_lost);
+      end else if (unreadable) begin
+        unreadable_valid <= 1'b1;
+        unreadable_count <= unreadable_count + 32'(unreadable_lost);
+      end
+    end
+  end
+
+  always_comb begin
+    error_header         = '0;
+    error_header.kind    = EVENT_ERROR;
+    error_header.reason  = error_no_block ? MEMERR_NO_BLOCK : MEMERR_TIMER_LOST;
+    error_header.count   = error_no_block ? no_block_count : unreadable_count;
+    error_header.slot    = NO_SLOT;
+    error_header.time_ns = time_ns;
+  end
 
   // ---------------------------------------------------------------------------
   // Flow-end record
@@ -120,6 +176,8 @@ module hd_age
       event_out.valid <= 1'b0;
     end else if (held_move) begin
       event_out.valid <= reported;
+    end else if (error_pick) begin
+      event_out.valid <= 1'b1;
     end else if (event_out.ready) begin
       event_out.valid <= 1'b0;
     end
@@ -128,6 +186,8 @@ module hd_age
   always_ff @(posedge clk) begin
     if (held_move && reported) begin
       event_out.event_rec <= '{hdr: header, body: body};
+    end else if (error_pick) begin
+      event_out.event_rec <= '{hdr: error_header, body: '0};
     end
   end
 
@@ -150,10 +210,6 @@ module hd_age
   localparam int READ_TAG_W = $clog2(READ_TAGS);
   localparam int WALKS = 8;
   localparam int WALK_W = $clog2(WALKS);
-  localparam int STAMP_W = 32 - SLOT_W;
-  localparam int FIELD_DEPTH = 8;
-  localparam int FIELD_W = $clog2(FIELD_DEPTH + 1);
-
   logic [HBM_LINE_ADDR_W-1:0] table_line_base;
   logic [HBM_LINE_ADDR_W-1:0] timer_line_base;
 
@@ -166,7 +222,6 @@ module hd_age
   logic                                arm_valid;
   logic                                arm_ready;
   logic                                arm_drop;
-  logic                                arm_notice;
   logic            [       TICK_W-1:0] arm_base;
   logic            [       TICK_W-1:0] arm_distance;
   hd_timer_entry_t                     arm_entry;
@@ -180,10 +235,6 @@ module hd_age
   logic            [TIMER_BLOCK_W-1:0] line_block;
   logic            [       LINE_W-1:0] line_data;
   logic            [   LINE_BYTES-1:0] line_strobe;
-  logic                                field_push;
-  logic            [       SLOT_W-1:0] field_slot;
-  logic            [      STAMP_W-1:0] field_stamp;
-  logic            [      FIELD_W-1:0] field_used;
   logic                                push_valid;
   logic                                push_ready;
   logic            [TIMER_BLOCK_W-1:0] push_block;
@@ -199,8 +250,7 @@ module hd_age
   logic                                chain_rsp_valid;
 
   hd_age_wheel #(
-      .WALKS      (WALKS),
-      .FIELD_DEPTH(FIELD_DEPTH)
+      .WALKS(WALKS)
   ) u_wheel (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -214,7 +264,6 @@ module hd_age
       .arm_valid       (arm_valid),
       .arm_ready       (arm_ready),
       .arm_drop        (arm_drop),
-      .arm_notice      (arm_notice),
       .arm_base        (arm_base),
       .arm_distance    (arm_distance),
       .arm_entry       (arm_entry),
@@ -229,10 +278,6 @@ module hd_age
       .line_block      (line_block),
       .line_data       (line_data),
       .line_strobe     (line_strobe),
-      .field_push      (field_push),
-      .field_slot      (field_slot),
-      .field_stamp     (field_stamp),
-      .field_used      (field_used),
       .push_valid      (push_valid),
       .push_ready      (push_ready),
       .push_block      (push_block),
@@ -243,13 +288,22 @@ module hd_age
       .walk_read_walk  (walk_read_walk),
       .walk_rsp_valid  (walk_rsp_valid),
       .walk_rsp_walk   (mem.rsp.tag[WALK_W-1:0]),
+      .walk_rsp_error  (mem.rsp.error),
       .walk_rsp_data   (mem.rsp.data),
       .chain_read_valid(chain_read_valid),
       .chain_read_ready(chain_read_ready),
       .chain_read_block(chain_read_block),
       .chain_rsp_valid (chain_rsp_valid),
-      .chain_rsp_link  (mem.rsp.data[63:0])
+      .chain_rsp_error (mem.rsp.error),
+      .chain_rsp_link  (mem.rsp.data[63:0]),
+      .unreadable      (unreadable),
+      .unreadable_lost (unreadable_lost)
   );
+
+  // The stamp of a new key line is the low bits of the position
+  always_ff @(posedge clk) begin
+    slot_note.stamp <= position[TIMER_STAMP_W-1:0];
+  end
 
   // ---------------------------------------------------------------------------
   // Visits
@@ -259,7 +313,6 @@ module hd_age
   logic                                  read_ready;
   logic            [HBM_LINE_ADDR_W-1:0] read_line;
   logic            [     READ_TAG_W-1:0] read_tag;
-  logic            [         SLOT_W-1:0] read_slot;
   logic                                  record_rsp_valid;
   logic            [         VISITS-1:0] busy;
   logic                                  capture_valid;
@@ -292,7 +345,6 @@ module hd_age
       .read_ready        (read_ready),
       .read_line         (read_line),
       .read_tag          (read_tag),
-      .read_slot         (read_slot),
       .rsp_valid         (record_rsp_valid),
       .rsp_tag           (mem.rsp.tag[READ_TAG_W-1:0]),
       .rsp_index         (mem.rsp.index[0]),
@@ -311,7 +363,6 @@ module hd_age
       .arm_valid         (arm_valid),
       .arm_ready         (arm_ready),
       .arm_drop          (arm_drop),
-      .arm_notice        (arm_notice),
       .arm_base          (arm_base),
       .arm_distance      (arm_distance),
       .arm_entry         (arm_entry),
@@ -365,25 +416,17 @@ module hd_age
   // ---------------------------------------------------------------------------
 
   hd_age_mem #(
-      .READ_TAG_W (READ_TAG_W),
-      .WALK_W     (WALK_W),
-      .STAMP_W    (STAMP_W),
-      .FIELD_DEPTH(FIELD_DEPTH)
+      .READ_TAG_W(READ_TAG_W),
+      .WALK_W    (WALK_W)
   ) u_mem (
       .clk             (clk),
       .rst_n           (rst_n),
-      .clear           (clear_start),
-      .table_line_base (table_line_base),
       .timer_line_base (timer_line_base),
       .line_valid      (line_valid),
       .line_ready      (line_ready),
       .line_block      (line_block),
       .line_data       (line_data),
       .line_strobe     (line_strobe),
-      .field_push      (field_push),
-      .field_slot      (field_slot),
-      .field_stamp     (field_stamp),
-      .field_used      (field_used),
       .push_valid      (push_valid),
       .push_ready      (push_ready),
       .push_block      (push_block),
@@ -399,7 +442,6 @@ module hd_age
       .read_ready      (read_ready),
       .read_line       (read_line),
       .read_tag        (read_tag),
-      .read_slot       (read_slot),
       .walk_rsp_valid  (walk_rsp_valid),
       .chain_rsp_valid (chain_rsp_valid),
       .record_rsp_valid(record_rsp_valid),

@@ -2,24 +2,15 @@
 // hd_age_mem.sv: timer port requests and response routing
 // =============================================================================
 
-// Block lines and timer field writes leave from two queues. Only an insert or
-// a move writes a timer field, and a record read waits while a field write of
-// its slot is queued, so a visit never reads a field older than the notice
-// that placed its entry. Every response sink has its room reserved before its
-// read goes out.
+// Every response sink has its room reserved before its read goes out.
 module hd_age_mem
   import hd_pkg::*;
 #(
-    parameter  int READ_TAG_W  = 5,
-    parameter  int WALK_W      = 3,
-    parameter  int STAMP_W     = 9,
-    parameter  int FIELD_DEPTH = 8,
-    localparam int FIELD_W     = $clog2(FIELD_DEPTH + 1)
+    parameter int READ_TAG_W = 5,
+    parameter int WALK_W     = 3
 ) (
     input logic                       clk,
     input logic                       rst_n,
-    input logic                       clear,
-    input logic [HBM_LINE_ADDR_W-1:0] table_line_base,
     input logic [HBM_LINE_ADDR_W-1:0] timer_line_base,
 
     // Block lines
@@ -28,12 +19,6 @@ module hd_age_mem
     input  logic [TIMER_BLOCK_W-1:0] line_block,
     input  logic [       LINE_W-1:0] line_data,
     input  logic [   LINE_BYTES-1:0] line_strobe,
-
-    // Timer fields of inserts and moves
-    input  logic               field_push,
-    input  logic [ SLOT_W-1:0] field_slot,
-    input  logic [STAMP_W-1:0] field_stamp,
-    output logic [FIELD_W-1:0] field_used,
 
     // Chain pushes
     input  logic                               push_valid,
@@ -53,7 +38,6 @@ module hd_age_mem
     output logic                       read_ready,
     input  logic [HBM_LINE_ADDR_W-1:0] read_line,
     input  logic [     READ_TAG_W-1:0] read_tag,
-    input  logic [         SLOT_W-1:0] read_slot,
 
     // Responses
     output logic walk_rsp_valid,
@@ -63,79 +47,19 @@ module hd_age_mem
     hd_mem_if.client mem
 );
 
-  localparam int SOURCES = 6;
+  localparam int SOURCES = 5;
   localparam int SRC_LINE = 0;
-  localparam int SRC_FIELD = 1;
-  localparam int SRC_PUSH = 2;
-  localparam int SRC_WALK = 3;
-  localparam int SRC_CHAIN = 4;
-  localparam int SRC_RECORD = 5;
+  localparam int SRC_PUSH = 1;
+  localparam int SRC_WALK = 2;
+  localparam int SRC_CHAIN = 3;
+  localparam int SRC_RECORD = 4;
   localparam int WORD_BYTES = 8;
-  localparam int FIELD_INDEX_W = $clog2(FIELD_DEPTH);
-  localparam logic [FIELD_INDEX_W-1:0] FIELD_LAST = FIELD_INDEX_W'(FIELD_DEPTH - 1);
   localparam logic [TAG_W-1:0] TAG_WALK = TAG_W'(0);
   localparam logic [TAG_W-1:0] TAG_CHAIN = TAG_W'(1) << (TAG_W - 2);
   localparam logic [TAG_W-1:0] TAG_RECORD = TAG_W'(1) << (TAG_W - 1);
 
   if (WALK_W > TAG_W - 2 || READ_TAG_W > TAG_W - 1) begin : g_tag_check
     $error("walk numbers and record read tags must fit below the tag's source bits");
-  end
-
-  if (STAMP_W > TICK_W) begin : g_stamp_check
-    $error("the stamp must fit in the timer field");
-  end
-
-  // ---------------------------------------------------------------------------
-  // Field queue
-  // ---------------------------------------------------------------------------
-
-  // Room is kept by the wheel, which counts field_used before every arm
-  logic [  FIELD_DEPTH-1:0]              field_valid;
-  logic [  FIELD_DEPTH-1:0][ SLOT_W-1:0] field_slots;
-  logic [  FIELD_DEPTH-1:0][STAMP_W-1:0] field_stamps;
-  logic [FIELD_INDEX_W-1:0]              field_head;
-  logic [FIELD_INDEX_W-1:0]              field_tail;
-  logic                                  field_pop;
-  logic                                  field_hazard;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      field_valid <= '0;
-      field_head  <= '0;
-      field_tail  <= '0;
-    end else begin
-      if (field_pop) begin
-        field_valid[field_head] <= 1'b0;
-        field_head              <= field_head == FIELD_LAST ? '0 : field_head + 1'b1;
-      end
-      if (field_push) begin
-        field_valid[field_tail] <= 1'b1;
-        field_tail              <= field_tail == FIELD_LAST ? '0 : field_tail + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (field_push) begin
-      field_slots[field_tail]  <= field_slot;
-      field_stamps[field_tail] <= field_stamp;
-    end
-  end
-
-  always_comb begin
-    field_used = '0;
-    for (int index = 0; index < FIELD_DEPTH; index++) begin
-      field_used += FIELD_W'(field_valid[index]);
-    end
-  end
-
-  always_comb begin
-    field_hazard = 1'b0;
-    for (int index = 0; index < FIELD_DEPTH; index++) begin
-      if (field_valid[index] && field_slots[index] == read_slot) begin
-        field_hazard = 1'b1;
-      end
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -153,14 +77,7 @@ module hd_age_mem
   hd_mem_req_t [SOURCES-1:0] candidate;
   hd_mem_req_t               chosen;
 
-  assign request = {
-    read_valid && !field_hazard,
-    chain_read_valid,
-    walk_read_valid,
-    push_valid,
-    field_valid[field_head],
-    line_valid
-  };
+  assign request = {read_valid, chain_read_valid, walk_read_valid, push_valid, line_valid};
   assign load = grant_valid && (!mem.req_valid || mem.req_ready) && rst_n;
 
   hd_arb_rr #(
@@ -183,12 +100,6 @@ module hd_age_mem
     candidate[SRC_LINE].line = timer_line_base + HBM_LINE_ADDR_W'(line_block);
     candidate[SRC_LINE].data = line_data;
     candidate[SRC_LINE].strobe = line_strobe;
-
-    candidate[SRC_FIELD].write = 1'b1;
-    candidate[SRC_FIELD].group_last = 1'b1;
-    candidate[SRC_FIELD].line = table_line_base + HBM_LINE_ADDR_W'({field_slots[field_head], 1'b0});
-    candidate[SRC_FIELD].data[15:0] = {1'b1, 3'b000, TICK_W'(field_stamps[field_head])};
-    candidate[SRC_FIELD].strobe[1:0] = 2'b11;
 
     candidate[SRC_PUSH].write = 1'b1;
     candidate[SRC_PUSH].group_last = 1'b1;
@@ -236,7 +147,6 @@ module hd_age_mem
   end
 
   assign line_ready       = load && grant[SRC_LINE];
-  assign field_pop        = load && grant[SRC_FIELD];
   assign push_ready       = load && grant[SRC_PUSH];
   assign walk_read_ready  = load && grant[SRC_WALK];
   assign chain_read_ready = load && grant[SRC_CHAIN];

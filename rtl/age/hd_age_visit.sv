@@ -7,7 +7,7 @@
 // disturbed visit never arms, because the notice has armed the slot's new
 // owner. The mark is checked at the wheel's arm handshake, which serializes
 // visit arms with notice arms. An entry is live while its stamp matches the
-// timer field, which only notice arms write.
+// timer field, which the flow table writes with the key line.
 module hd_age_visit
   import hd_pkg::*;
 #(
@@ -41,7 +41,6 @@ module hd_age_visit
     input  logic                       read_ready,
     output logic [HBM_LINE_ADDR_W-1:0] read_line,
     output logic [     READ_TAG_W-1:0] read_tag,
-    output logic [         SLOT_W-1:0] read_slot,
     input  logic                       rsp_valid,
     input  logic [     READ_TAG_W-1:0] rsp_tag,
     input  logic                       rsp_index,
@@ -69,7 +68,6 @@ module hd_age_visit
     output logic                         arm_valid,
     input  logic                         arm_ready,
     output logic                         arm_drop,
-    output logic                         arm_notice,
     output logic            [TICK_W-1:0] arm_base,
     output logic            [TICK_W-1:0] arm_distance,
     output hd_timer_entry_t              arm_entry,
@@ -177,7 +175,6 @@ module hd_age_visit
     if (start) begin
       read_line <= table_line_base + HBM_LINE_ADDR_W'({entry.slot, 1'b0});
       read_tag  <= free_tag;
-      read_slot <= entry.slot;
     end
   end
 
@@ -213,16 +210,15 @@ module hd_age_visit
     logic [TICK_W-1:0]  base;
   } decision_t;
 
-  logic                                         judge_valid;
-  logic           [VISIT_W-1:0]                 judge_visit;
-  logic                                         judge_stale;
-  hd_flow_state_e                               judge_state;
-  logic           [ TIME_W-1:0]                 judge_last;
-  logic           [ LOAD_W-1:0]                 judge_load;
-  logic           [        1:0]                 judge_retained;
-  logic           [        1:0][RET_TICK_W-1:0] judge_ack_tick;
-  logic           [       31:0]                 judge_timeout;
-  logic           [       31:0]                 timeout;
+  logic                               judge_valid;
+  logic [VISIT_W-1:0]                 judge_visit;
+  logic                               judge_stale;
+  logic [ TIME_W-1:0]                 judge_last;
+  logic [ LOAD_W-1:0]                 judge_load;
+  logic [        1:0]                 judge_retained;
+  logic [        1:0][RET_TICK_W-1:0] judge_ack_tick;
+  logic [       31:0]                 judge_timeout;
+  logic [       31:0]                 timeout;
 
   // The timeout is chosen with the response, so the configuration port
   // reaches only a register
@@ -247,7 +243,6 @@ module hd_age_visit
     if (rsp_valid && rsp_index) begin
       judge_visit <= rsp_visit;
       judge_stale <= rsp_error || !key_ok[rsp_visit];
-      judge_state <= state_line.state;
       judge_last <= line_time(state_line.last_time, time_ns);
       judge_load <= state_line.load_number;
       judge_retained <= {state_line.dir1.retainer != '0, state_line.dir0.retainer != '0};
@@ -261,7 +256,6 @@ module hd_age_visit
   logic [VISIT_W-1:0]                 deadline_visit;
   logic                               deadline_stale;
   logic                               deadline_renumber;
-  logic                               deadline_established;
   logic [ TIME_W-1:0]                 deadline;
   logic [        1:0]                 deadline_retained;
   logic [        1:0][RET_TICK_W-1:0] deadline_ack_tick;
@@ -278,7 +272,6 @@ module hd_age_visit
     deadline_visit    <= judge_visit;
     deadline_stale    <= judge_stale;
     deadline_renumber <= judge_load != load_number;
-    deadline_established <= judge_state == FLOW_ESTABLISHED;
     deadline <= judge_last + {22'd0, judge_timeout, 10'd0};
     deadline_retained <= cfg.retain_age != '0 ? judge_retained : 2'b00;
     deadline_ack_tick <= judge_ack_tick;
@@ -310,21 +303,16 @@ module hd_age_visit
     end
   end
 
-  // Outcome and distance. An established flow comes back within the closing
-  // timeout, because a FIN can shorten its deadline to that without a visit.
+  // Outcome and distance
   logic                     span_valid;
   decision_t                span;
-  logic                     span_established;
   logic signed [      63:0] span_delta;
-  logic signed [      63:0] closing_span;
   logic                     reach_in_valid;
   logic signed [      63:0] reach_delta;
   decision_t                reach_in;
   logic                     reach_out_valid;
   logic        [TICK_W-1:0] reach_ticks;
   decision_t                reach_out;
-
-  assign closing_span = $signed({22'd0, cfg.timeout_closing, 10'd0});
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -345,20 +333,32 @@ module hd_age_visit
     span.retain_due   <= span_due != '0;
     span.retain_ticks <= retain_ticks;
     span.base         <= position;
-    span_established  <= deadline_established;
     span_delta        <= $signed(deadline - fire_time);
   end
 
   always_ff @(posedge clk) begin
-    reach_in <= span;
-    if (span_established && closing_span < span_delta) begin
-      reach_delta <= closing_span;
-    end else begin
-      reach_delta <= span_delta;
-    end
+    reach_in    <= span;
+    reach_delta <= span_delta;
   end
 
   logic [TICK_W-1:0] arm_ticks;
+  logic [TICK_W-1:0] due_ticks;
+  logic [TICK_W-1:0] horizon;
+
+  // A horizon of 0 is taken as 1. With RETAIN_AGE set, one past
+  // 16 RETAIN_AGE - 15 ticks, the least age at which a span is released, is
+  // taken as that, so an entry is back by the tick its spans age.
+  logic [TICK_W-1:0] retain_span;
+
+  assign retain_span = {cfg.retain_age - 1'b1, 4'd1};
+
+  always_ff @(posedge clk) begin
+    if (cfg.retain_age != '0 && (cfg.wheel_horizon == '0 || retain_span < cfg.wheel_horizon)) begin
+      horizon <= retain_span;
+    end else begin
+      horizon <= (cfg.wheel_horizon == '0) ? TICK_W'(1) : cfg.wheel_horizon;
+    end
+  end
 
   hd_age_reach #(
       .PAYLOAD_W($bits(decision_t))
@@ -374,8 +374,9 @@ module hd_age_visit
       .out_payload(reach_out)
   );
 
-  assign arm_ticks = reach_out.retain_due && reach_out.retain_ticks < reach_ticks ?
+  assign due_ticks = reach_out.retain_due && reach_out.retain_ticks < reach_ticks ?
       reach_out.retain_ticks : reach_ticks;
+  assign arm_ticks = (due_ticks < horizon) ? due_ticks : horizon;
 
   // ---------------------------------------------------------------------------
   // Tasks
@@ -456,29 +457,93 @@ module hd_age_visit
   // Arms
   // ---------------------------------------------------------------------------
 
-  // Notices wait in a FIFO; a removal only marks visits
-  logic            note_take;
-  logic            note_arm;
-  logic            queued_valid;
-  logic            queued_ready;
-  hd_timer_entry_t queued;
-  logic            note_fifo_ready;
-  hd_timer_entry_t note_entry;
+  // Notices wait in a FIFO with the tick they are placed at; a removal only
+  // marks visits. An insert is placed by its state's timeout from the time
+  // of the notice, which is never before the record's last time. A move is
+  // placed at the next tick, where its visit finds the deadline, because the
+  // moved record's last time is not in the notice.
+  typedef struct packed {
+    hd_timer_entry_t   entry;
+    logic [TICK_W-1:0] base;
+    logic [TICK_W-1:0] distance;
+  } note_arm_t;
+
+  localparam int TIMEOUTS = 4;
+
+  logic                                 note_take;
+  logic                                 note_arm;
+  logic                                 queued_valid;
+  logic                                 queued_ready;
+  note_arm_t                            queued;
+  logic                                 note_fifo_ready;
+  note_arm_t                            note_in;
+  logic      [TIMEOUTS-1:0][      31:0] state_timeout;
+  logic      [TIMEOUTS-1:0][TICK_W-1:0] state_near;
+  logic      [TIMEOUTS-1:0][TICK_W-1:0] state_far;
+  logic      [TIMEOUTS-1:0][      31:0] state_gap;
+  logic      [         1:0]             note_state;
+  logic      [        63:0]             since_fire;
+  logic      [  TICK_W-1:0]             since_base;
+  logic                                 note_late;
+
+  assign state_timeout = {
+    cfg.timeout_udp, cfg.timeout_closed, cfg.timeout_closing, cfg.timeout_established
+  };
+
+  hd_age_span u_span (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .timeout(state_timeout),
+      .tick_ns(cfg.tick_ns),
+      .horizon(horizon),
+      .near   (state_near),
+      .far    (state_far),
+      .gap    (state_gap)
+  );
+
+  // The time since the current tick fired is registered with the position,
+  // so a notice sees the pair one cycle old and is never placed early
+  always_ff @(posedge clk) begin
+    since_fire <= time_ns - fire_time;
+    since_base <= position;
+  end
+
+  always_comb begin
+    case (note.state)
+      FLOW_ESTABLISHED:            note_state = 2'd0;
+      FLOW_FIN_WAIT, FLOW_CLOSING: note_state = 2'd1;
+      FLOW_UDP:                    note_state = 2'd3;
+      default:                     note_state = 2'd2;
+    endcase
+  end
+
+  // The first tick after a start fires ahead of its time, so the time since
+  // its fire can be negative, and is then taken as zero
+  assign note_late = !since_fire[63] &&
+      ((since_fire[62:32] != '0) || (since_fire[31:0] > state_gap[note_state]));
+
+  always_comb begin
+    note_in.entry    = '{flow_id: note.flow_id, spare: note.stamp, slot: note.slot};
+    note_in.base     = since_base;
+    note_in.distance = note_late ? state_far[note_state] : state_near[note_state];
+    if (note.kind == NOTE_MOVE) begin
+      note_in.distance = TICK_W'(1);
+    end
+  end
 
   assign note_ready = rst_n && note_fifo_ready;
-  assign note_entry = '{flow_id: note.flow_id, spare: '0, slot: note.slot};
   assign note_take  = note_valid && note_ready;
   assign note_arm   = note_take && !clear && note.kind inside {NOTE_INSERT, NOTE_MOVE};
 
   hd_fifo #(
-      .WIDTH($bits(hd_timer_entry_t)),
+      .WIDTH($bits(note_arm_t)),
       .DEPTH(8)
   ) u_notes (
       .clk      (clk),
       .rst_n    (rst_n && !clear),
       .in_valid (note_arm),
       .in_ready (note_fifo_ready),
-      .in_data  (note_entry),
+      .in_data  (note_in),
       .out_valid(queued_valid),
       .out_ready(queued_ready),
       .out_data (queued),
@@ -539,16 +604,15 @@ module hd_age_visit
   // Notices and visits take turns
   assign pick_note = queued_valid && (prefer_note || !hold_valid);
   assign arm_valid = queued_valid || hold_valid;
-  assign arm_notice = pick_note;
   assign arm_take = arm_valid && arm_ready;
   assign queued_ready = arm_ready && pick_note;
 
   always_comb begin
     if (pick_note) begin
       arm_drop     = 1'b0;
-      arm_base     = position;
-      arm_distance = TICK_W'(1);
-      arm_entry    = queued;
+      arm_base     = queued.base;
+      arm_distance = queued.distance;
+      arm_entry    = queued.entry;
     end else begin
       arm_drop     = disturbed[hold_visit];
       arm_base     = hold_base;

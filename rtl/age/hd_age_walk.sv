@@ -6,14 +6,17 @@
 // walk takes a memory latency per block. A fired tick starts one walk for each
 // of its two chains, up to WALKS chains are walked at once to keep the wheel
 // on time, and their blocks land in one line queue whose room is reserved
-// when each read goes out.
+// when each read goes out. A read that fails is issued again, up to three
+// times, and a block that stays unreadable ends its walk with the count of
+// the entries left in the chain.
 module hd_age_walk
   import hd_pkg::*;
 #(
     parameter  int WALKS   = 8,
     localparam int WALK_W  = $clog2(WALKS),
     localparam int ENTRY_Q = 16,
-    localparam int COUNT_W = $clog2(ENTRY_Q + 1)
+    localparam int COUNT_W = $clog2(ENTRY_Q + 1),
+    localparam int CHAIN_W = TIMER_BLOCK_W + 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,6 +28,7 @@ module hd_age_walk
     input  logic [1:0]                    start_valid,
     input  logic [1:0][TIMER_BLOCK_W-1:0] start_block,
     input  logic [1:0][              2:0] start_fill,
+    input  logic [1:0][      CHAIN_W-1:0] start_count,
     output logic                          room,
 
     // Next block of each walk, and whether a write of it is still queued
@@ -38,6 +42,7 @@ module hd_age_walk
     output logic [       WALK_W-1:0] read_walk,
     input  logic                     rsp_valid,
     input  logic [       WALK_W-1:0] rsp_walk,
+    input  logic                     rsp_error,
     input  logic [       LINE_W-1:0] rsp_data,
     output logic                     discarding,
 
@@ -52,8 +57,15 @@ module hd_age_walk
     output hd_timer_entry_t               entry,
     output logic            [COUNT_W-1:0] entry_count,
 
-    output logic [WALKS-1:0] walking
+    output logic [WALKS-1:0] walking,
+
+    // Walks given up on an unreadable block
+    output logic               lost_valid,
+    output logic [CHAIN_W-1:0] lost_count
 );
+
+  localparam int TRIES = 4;
+  localparam int TRY_W = $clog2(TRIES);
 
   localparam logic [2:0] FULL = 3'(TIMER_BLOCK_ENTRIES);
   localparam int LINES = WALKS;
@@ -77,6 +89,8 @@ module hd_age_walk
   logic [ WALKS-1:0]                    discard;
   logic [ WALKS-1:0][TIMER_BLOCK_W-1:0] block;
   logic [ WALKS-1:0][              2:0] fill;
+  logic [ WALKS-1:0][      CHAIN_W-1:0] left;
+  logic [ WALKS-1:0][        TRY_W-1:0] tries;
 
   logic                                 free_found;
   logic [WALK_W-1:0]                    free_walk;
@@ -176,10 +190,18 @@ module hd_age_walk
   hd_timer_link_t rsp_link;
   /* verilator lint_on UNUSEDSIGNAL */
   logic           rsp_keep;
+  logic           rsp_failed;
+  logic           rsp_retry;
+  logic           rsp_give_up;
   line_t          line_in;
 
-  assign rsp_link = rsp_data[63:0];
-  assign rsp_keep = rsp_valid && !discard[rsp_walk] && !clearing && !clear;
+  assign rsp_link    = rsp_data[63:0];
+  assign rsp_failed  = rsp_valid && rsp_error && !discard[rsp_walk] && !clearing && !clear;
+  assign rsp_keep    = rsp_valid && !rsp_error && !discard[rsp_walk] && !clearing && !clear;
+  assign rsp_retry   = rsp_failed && (tries[rsp_walk] != TRY_W'(TRIES - 1));
+  assign rsp_give_up = rsp_failed && !rsp_retry;
+  assign lost_valid  = rsp_give_up;
+  assign lost_count  = left[rsp_walk];
 
   always_comb begin
     line_in.data  = rsp_data;
@@ -220,8 +242,11 @@ module hd_age_walk
         if (rsp_valid && rsp_walk == WALK_W'(walk)) begin
           pending[walk] <= 1'b0;
           discard[walk] <= 1'b0;
-          if (rsp_keep && rsp_link.next_valid) begin
+          if ((rsp_keep && rsp_link.next_valid) || rsp_retry) begin
             need[walk] <= 1'b1;
+          end
+          if (rsp_give_up) begin
+            active[walk] <= 1'b0;
           end
         end
 
@@ -244,12 +269,20 @@ module hd_age_walk
       if (start_chain[0] && start_walk[0] == WALK_W'(walk)) begin
         block[walk] <= start_block[0];
         fill[walk]  <= start_fill[0];
+        left[walk]  <= start_count[0];
+        tries[walk] <= '0;
       end else if (start_chain[1] && start_walk[1] == WALK_W'(walk)) begin
         block[walk] <= start_block[1];
         fill[walk]  <= start_fill[1];
+        left[walk]  <= start_count[1];
+        tries[walk] <= '0;
       end else if (rsp_keep && rsp_walk == WALK_W'(walk)) begin
         block[walk] <= rsp_link.next;
         fill[walk]  <= FULL;
+        left[walk]  <= left[walk] - CHAIN_W'(fill[walk]);
+        tries[walk] <= '0;
+      end else if (rsp_retry && rsp_walk == WALK_W'(walk)) begin
+        tries[walk] <= tries[walk] + 1'b1;
       end
     end
   end

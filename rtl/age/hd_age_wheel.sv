@@ -12,19 +12,17 @@
 // once and its list takes half the memory latencies. The head holds the chain
 // taking appends first, so stage B selects no chain.
 //
-// An insert or a move stamps its entry with the low bits of the tick it joins
-// and writes that stamp to the flow's timer field. A visit's arm keeps the
-// entry's stamp and writes no field, so a flow's entries stay live until its
-// slot changes owner again.
+// An entry carries the stamp that the flow table wrote to the flow's timer
+// field with the key line, and a visit's arm keeps it, so the wheel writes
+// no field. The head keeps the entry count of each chain, so a walk that
+// gives up on an unreadable block knows how many entries it lost.
 module hd_age_wheel
   import hd_pkg::*;
 #(
     parameter  int RECYCLE_DEPTH = 512,
     parameter  int WALKS         = 8,
-    parameter  int FIELD_DEPTH   = 8,
     localparam int WALK_W        = $clog2(WALKS),
-    localparam int STAMP_W       = 32 - SLOT_W,
-    localparam int FIELD_W       = $clog2(FIELD_DEPTH + 1)
+    localparam int COUNT_W       = TIMER_BLOCK_W + 3
 ) (
     input  logic              clk,
     input  logic              rst_n,
@@ -38,12 +36,10 @@ module hd_age_wheel
     output logic [TIME_W-1:0] fire_time,
     output logic              fire,
 
-    // Arm requests; drop consumes a request without writing it, and a notice
-    // arm takes a new stamp
+    // Arm requests; drop consumes a request without writing it
     input  logic                         arm_valid,
     output logic                         arm_ready,
     input  logic                         arm_drop,
-    input  logic                         arm_notice,
     input  logic            [TICK_W-1:0] arm_base,
     input  logic            [TICK_W-1:0] arm_distance,
     input  hd_timer_entry_t              arm_entry,
@@ -63,12 +59,6 @@ module hd_age_wheel
     output logic [       LINE_W-1:0] line_data,
     output logic [   LINE_BYTES-1:0] line_strobe,
 
-    // Timer fields of notice arms
-    output logic               field_push,
-    output logic [ SLOT_W-1:0] field_slot,
-    output logic [STAMP_W-1:0] field_stamp,
-    input  logic [FIELD_W-1:0] field_used,
-
     // Chain pushes of freed blocks
     output logic                               push_valid,
     input  logic                               push_ready,
@@ -82,15 +72,23 @@ module hd_age_wheel
     output logic           [       WALK_W-1:0] walk_read_walk,
     input  logic                               walk_rsp_valid,
     input  logic           [       WALK_W-1:0] walk_rsp_walk,
+    input  logic                               walk_rsp_error,
     input  logic           [       LINE_W-1:0] walk_rsp_data,
     output logic                               chain_read_valid,
     input  logic                               chain_read_ready,
     output logic           [TIMER_BLOCK_W-1:0] chain_read_block,
     input  logic                               chain_rsp_valid,
-    input  hd_timer_link_t                     chain_rsp_link
+    input  logic                               chain_rsp_error,
+    input  hd_timer_link_t                     chain_rsp_link,
+
+    // Blocks that stayed unreadable, with the entries lost behind them
+    output logic               unreadable,
+    output logic [COUNT_W-1:0] unreadable_lost
 );
 
-  localparam int CHAIN_W = 1 + TIMER_BLOCK_W + 3;
+  localparam int CHAIN_W = 1 + TIMER_BLOCK_W + 3 + COUNT_W;
+  localparam int TRIES = 4;
+  localparam int TRY_W = $clog2(TRIES);
   localparam int HEAD_W = 2 * CHAIN_W;
   localparam int SPARE_DEPTH = 4;
   localparam int LINE_DEPTH = 8;
@@ -101,6 +99,7 @@ module hd_age_wheel
     logic                     valid;
     logic [TIMER_BLOCK_W-1:0] block;
     logic [2:0]               fill;
+    logic [COUNT_W-1:0]       count;
   } chain_t;
 
   // current takes the next append; other is full or not valid
@@ -222,7 +221,7 @@ module hd_age_wheel
   logic                               chain_valid;
   logic           [TIMER_BLOCK_W-1:0] chain_head;
   logic                               chain_take;
-  logic           [  TIMER_BLOCK_W:0] bump;
+  logic           [TIMER_BLOCK_W-1:0] bump;
   logic                               bump_left;
   logic                               from_bump;
   logic                               pool_dry;
@@ -272,8 +271,20 @@ module hd_age_wheel
 
   // Refill the spares from recycled blocks, then the chain, then unused blocks.
   // Blocks recycled before a clear are drained and dropped during it.
-  assign bump_left = !bump[TIMER_BLOCK_W];
+  assign bump_left  = bump < TIMER_BLOCK_W'(TIMER_BLOCKS);
   assign spare_room = (32'(spare_count) + 32'(chain_busy)) < SPARE_DEPTH;
+  // A chain read that fails is retried up to three times, and the chain is
+  // then given up with its blocks
+  logic             chain_good;
+  logic             chain_retry;
+  logic             chain_drop;
+  logic [TRY_W-1:0] chain_tries;
+
+  assign chain_good = chain_rsp_valid && !chain_rsp_error && !chain_discard;
+  assign chain_retry = chain_rsp_valid && chain_rsp_error && !chain_discard &&
+      (chain_tries != TRY_W'(TRIES - 1)) && !clearing;
+  assign chain_drop = chain_rsp_valid && chain_rsp_error && !chain_discard && !chain_retry;
+
   assign recycle_pop = recycle_valid && (clearing || (spare_room && !chain_rsp_valid && !chain_discard));
   assign chain_take = spare_room && !recycle_valid && chain_valid && !chain_busy && !clearing;
   assign chain_read_block = chain_head;
@@ -282,10 +293,18 @@ module hd_age_wheel
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       chain_read_valid <= 1'b0;
-    end else if (chain_take) begin
+    end else if (chain_take || chain_retry) begin
       chain_read_valid <= 1'b1;
     end else if (chain_read_ready) begin
       chain_read_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chain_take) begin
+      chain_tries <= '0;
+    end else if (chain_retry) begin
+      chain_tries <= chain_tries + 1'b1;
     end
   end
 
@@ -296,14 +315,14 @@ module hd_age_wheel
     if (clearing || chain_discard) begin
       spare_push = 1'b0;
     end else if (chain_rsp_valid) begin
-      spare_push = 1'b1;
+      spare_push = chain_good;
       spare_in   = chain_head;
     end else if (recycle_valid && spare_room) begin
       spare_push = 1'b1;
     end else if (spare_room && !chain_valid && !chain_busy && bump_left) begin
       spare_push = 1'b1;
       from_bump  = 1'b1;
-      spare_in   = bump[TIMER_BLOCK_W-1:0];
+      spare_in   = bump;
     end
   end
 
@@ -343,7 +362,7 @@ module hd_age_wheel
     end else begin
       if (chain_take) begin
         chain_busy <= 1'b1;
-      end else if (chain_rsp_valid) begin
+      end else if (chain_rsp_valid && !chain_retry) begin
         chain_busy <= 1'b0;
       end
 
@@ -355,8 +374,10 @@ module hd_age_wheel
 
       if (clear) begin
         chain_valid <= 1'b0;
-      end else if (chain_rsp_valid && !chain_discard) begin
+      end else if (chain_good) begin
         chain_valid <= chain_link.next_valid;
+      end else if (chain_drop) begin
+        chain_valid <= 1'b0;
       end else if (push_valid && push_ready) begin
         chain_valid <= 1'b1;
       end
@@ -370,7 +391,7 @@ module hd_age_wheel
   end
 
   always_ff @(posedge clk) begin
-    if (chain_rsp_valid) begin
+    if (chain_good) begin
       chain_head <= chain_link.next;
     end else if (push_valid && push_ready) begin
       chain_head <= freed_block;
@@ -388,20 +409,16 @@ module hd_age_wheel
   // Room is counted for the ops in both stages ahead of stage B, and three
   // spares are held back because each of those ops and the one taken can
   // start a block.
-  logic                               write_room;
-  logic                               field_room;
-  logic            [             1:0] in_flight;
-  logic                               take_append;
-  logic            [      TICK_W-1:0] take_tick;
-  logic            [      TICK_W-1:0] behind;
-  logic            [LINE_COUNT_W-1:0] line_count;
-  hd_timer_entry_t                    take_entry;
+  logic                    write_room;
+  logic [             1:0] in_flight;
+  logic                    take_append;
+  logic [      TICK_W-1:0] take_tick;
+  logic [      TICK_W-1:0] behind;
+  logic [LINE_COUNT_W-1:0] line_count;
 
   assign in_flight = 2'(op_a_valid) + 2'(op_b_valid);
   assign write_room = 32'(line_count) + 32'(in_flight) < LINE_DEPTH;
-  assign field_room = !arm_notice || 32'(field_used) + 32'(in_flight) < FIELD_DEPTH;
-  assign arm_ready = rst_n && !clearing && !fire && write_room && field_room &&
-      (spare_count >= 3'd3 || pool_dry);
+  assign arm_ready = rst_n && !clearing && !fire && write_room && (spare_count >= 3'd3 || pool_dry);
   assign take_append = arm_valid && arm_ready && !arm_drop;
 
   // An arm that the wheel has passed meanwhile goes to the next tick
@@ -409,17 +426,7 @@ module hd_age_wheel
   assign take_tick = take_detach ? position + 1'b1 :
       (arm_distance > behind) ? arm_base + arm_distance : position + 1'b1;
 
-  // A notice arm always joins the next tick, so its stamp is taken from the
-  // position rather than from take_tick, off the arm select's path
-  always_comb begin
-    take_entry = arm_entry;
-    if (arm_notice) begin
-      take_entry.spare = STAMP_W'(position + 1'b1);
-    end
-  end
-
   logic                         op_a_append;
-  logic                         op_a_notice;
   logic            [TICK_W-1:0] op_a_tick;
   hd_timer_entry_t              op_a_entry;
 
@@ -435,9 +442,8 @@ module hd_age_wheel
     if (take_detach || take_append) begin
       op_a_detach <= take_detach;
       op_a_append <= take_append;
-      op_a_notice <= take_append && arm_notice;
       op_a_tick   <= take_tick;
-      op_a_entry  <= take_entry;
+      op_a_entry  <= arm_entry;
     end
   end
 
@@ -469,7 +475,6 @@ module hd_age_wheel
   );
 
   logic                         op_b_append;
-  logic                         op_b_notice;
   logic            [TICK_W-1:0] op_b_tick;
   hd_timer_entry_t              op_b_entry;
   logic                         forward_valid;
@@ -488,7 +493,6 @@ module hd_age_wheel
     if (head_read) begin
       op_b_detach <= op_a_detach;
       op_b_append <= op_a_append;
-      op_b_notice <= op_a_notice;
       op_b_tick   <= op_a_tick;
       op_b_entry  <= op_a_entry;
     end
@@ -518,15 +522,21 @@ module hd_age_wheel
     if (op_b_detach) begin
       head_next = '0;
     end else if (new_block) begin
-      head_next.current = '{valid: 1'b1, block: spare, fill: 3'd1};
-      head_next.other   = head.current.valid ? head.current : head.other;
-      write_in.link     = 1'b1;
-      write_in.block    = spare;
-      write_in.word     = 3'd1;
+      head_next.current = '{
+          valid: 1'b1,
+          block: spare,
+          fill: 3'd1,
+          count: (head.other.valid ? head.other.count : '0) + 1'b1
+      };
+      head_next.other = head.current.valid ? head.current : head.other;
+      write_in.link = 1'b1;
+      write_in.block = spare;
+      write_in.word = 3'd1;
     end else begin
-      head_next.current.fill = head.current.fill + 3'd1;
-      write_in.block         = head.current.block;
-      write_in.word          = head.current.fill + 3'd1;
+      head_next.current.fill  = head.current.fill + 3'd1;
+      head_next.current.count = head.current.count + 1'b1;
+      write_in.block          = head.current.block;
+      write_in.word           = head.current.fill + 3'd1;
     end
   end
 
@@ -560,10 +570,7 @@ module hd_age_wheel
   logic [WALKS-1:0][TIMER_BLOCK_W-1:0] walk_block;
   logic [WALKS-1:0]                    walk_blocked;
 
-  assign write_push  = op_b_valid && op_b_append && !lost;
-  assign field_push  = write_push && op_b_notice;
-  assign field_slot  = op_b_entry.slot;
-  assign field_stamp = op_b_entry.spare;
+  assign write_push = op_b_valid && op_b_append && !lost;
 
   hd_age_lines #(
       .DEPTH(LINE_DEPTH),
@@ -592,7 +599,9 @@ module hd_age_wheel
   // List walks
   // ---------------------------------------------------------------------------
 
-  logic walk_start;
+  logic               walk_start;
+  logic               walk_lost;
+  logic [COUNT_W-1:0] walk_lost_count;
 
   assign walk_start = op_b_valid && op_b_detach && head.current.valid;
 
@@ -607,6 +616,7 @@ module hd_age_wheel
       .start_valid({head.other.valid, head.current.valid}),
       .start_block({head.other.block, head.current.block}),
       .start_fill ({head.other.fill, head.current.fill}),
+      .start_count({head.other.count, head.current.count}),
       .room       (walk_room),
       .block_out  (walk_block),
       .blocked    (walk_blocked),
@@ -616,6 +626,7 @@ module hd_age_wheel
       .read_walk  (walk_read_walk),
       .rsp_valid  (walk_rsp_valid),
       .rsp_walk   (walk_rsp_walk),
+      .rsp_error  (walk_rsp_error),
       .rsp_data   (walk_rsp_data),
       .discarding (walk_discard),
       .free_valid (free_valid),
@@ -625,7 +636,27 @@ module hd_age_wheel
       .entry_ready(entry_ready),
       .entry      (entry),
       .entry_count(entry_count),
-      .walking    (walking)
+      .walking    (walking),
+      .lost_valid (walk_lost),
+      .lost_count (walk_lost_count)
   );
+
+  // ---------------------------------------------------------------------------
+  // Unreadable blocks
+  // ---------------------------------------------------------------------------
+
+  // A lost free chain loses no entries. A walk's loss and a chain's in one
+  // cycle are reported in one event.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unreadable <= 1'b0;
+    end else begin
+      unreadable <= walk_lost || chain_drop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    unreadable_lost <= walk_lost ? walk_lost_count : '0;
+  end
 
 endmodule

@@ -9,7 +9,7 @@ module hd_age_wheel_chk
     input logic              rst_n,
     input logic              clearing,
     input logic              take_append,
-    input logic              arm_notice,
+    input logic [TICK_W-1:0] arm_distance,
     input logic              take_detach,
     input logic [TICK_W-1:0] take_tick,
     input logic [TICK_W-1:0] position,
@@ -23,12 +23,9 @@ module hd_age_wheel_chk
   assert property (@(posedge clk) disable iff (!rst_n) take_append |-> take_tick != position)
   else $error("entry appended to the tick being walked");
 
-  // A notice arm takes its stamp from the position, so it must join the next
-  // tick
-  a_notice_next :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    take_append && arm_notice |-> take_tick == position + 1'b1)
-  else $error("notice arm placed past the next tick");
+  a_distance :
+  assert property (@(posedge clk) disable iff (!rst_n) take_append |-> arm_distance != '0)
+  else $error("entry armed at the tick being walked");
 
   a_detach_next :
   assert property (@(posedge clk) disable iff (!rst_n) take_detach |-> take_tick == position + 1'b1)
@@ -49,15 +46,15 @@ module hd_age_wheel_chk
 endmodule
 
 bind hd_age_wheel hd_age_wheel_chk u_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clearing   (clearing),
-    .take_append(take_append),
-    .arm_notice (arm_notice),
-    .take_detach(take_detach),
-    .take_tick  (take_tick),
-    .position   (position),
-    .fire       (fire),
-    .walk_room  (walk_room),
-    .walk_start (walk_start)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clearing    (clearing),
+    .take_append (take_append),
+    .arm_distance(arm_distance),
+    .take_detach (take_detach),
+    .take_tick   (take_tick),
+    .position    (position),
+    .fire        (fire),
+    .walk_room   (walk_room),
+    .walk_start  (walk_start)
 );

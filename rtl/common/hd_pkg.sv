@@ -54,9 +54,10 @@ package hd_pkg;
   localparam int EVICTIONS = 12;
 
   localparam int WHEEL_TICKS = 4096;
-  localparam int TIMER_BLOCK_W = 20;
-  localparam int TIMER_BLOCKS = 1 << TIMER_BLOCK_W;
+  localparam int TIMER_BLOCK_W = 22;
   localparam int TIMER_BLOCK_ENTRIES = 7;
+  // Two entries for each of the 8M slots, seven to a block
+  localparam int TIMER_BLOCKS = 2_396_746;
 
   // ---------------------------------------------------------------------------
   // Widths
@@ -199,10 +200,12 @@ package hd_pkg;
   } hd_end_reason_e;
 
   typedef enum logic [7:0] {
-    MEMERR_HBM_READ  = 8'd1,
-    MEMERR_HBM_WRITE = 8'd2,
-    MEMERR_POISONED  = 8'd3,
-    MEMERR_HOST      = 8'd4
+    MEMERR_HBM_READ   = 8'd1,
+    MEMERR_HBM_WRITE  = 8'd2,
+    MEMERR_POISONED   = 8'd3,
+    MEMERR_HOST       = 8'd4,
+    MEMERR_NO_BLOCK   = 8'd5,
+    MEMERR_TIMER_LOST = 8'd6
   } hd_memerr_e;
 
   // Memory request sources, the top bits of every HBM ID
@@ -576,11 +579,17 @@ package hd_pkg;
     NOTE_REMOVE = 2'd2
   } hd_slot_note_e;
 
+  // The stamp is the one the key line's timer field got, and the state picks
+  // the timeout an insert's entry is placed by
+  localparam int TIMER_STAMP_W = 32 - SLOT_W;
+
   typedef struct packed {
-    hd_slot_note_e        kind;
-    logic [FLOW_ID_W-1:0] flow_id;
-    logic [SLOT_W-1:0]    slot;
-    logic [SLOT_W-1:0]    old_slot;
+    hd_slot_note_e            kind;
+    logic [FLOW_ID_W-1:0]     flow_id;
+    logic [SLOT_W-1:0]        slot;
+    logic [SLOT_W-1:0]        old_slot;
+    logic [TIMER_STAMP_W-1:0] stamp;
+    hd_flow_state_e           state;
   } hd_slot_note_t;
 
   // Timer region block: word 0 links the chain, words 1 to 7 hold entries
@@ -744,6 +753,7 @@ package hd_pkg;
     logic [RET_PAGE_W:0]       retain_pages;
     logic [RET_WINDOW_W-1:0]   retain_window;
     logic [RET_TICK_W-1:0]     retain_age;
+    logic [TICK_W-1:0]         wheel_horizon;
   } hd_cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -797,6 +807,7 @@ package hd_pkg;
   localparam logic [CSR_ADDR_W-1:0] CSR_RETAIN_PAGES = 12'h118;
   localparam logic [CSR_ADDR_W-1:0] CSR_RETAIN_WINDOW = 12'h11C;
   localparam logic [CSR_ADDR_W-1:0] CSR_RETAIN_AGE = 12'h120;
+  localparam logic [CSR_ADDR_W-1:0] CSR_WHEEL_HORIZON = 12'h124;
   localparam logic [CSR_ADDR_W-1:0] CSR_COUNTERS = 12'h400;
 
   localparam logic [31:0] HD_ID_VALUE = 32'h4844_5049;
@@ -876,12 +887,13 @@ package hd_pkg;
     CNT_STRIPPED         = 6'd52,
     CNT_RETAIN_CONFLICTS = 6'd53,
     CNT_RETAIN_RELEASES  = 6'd54,
-    CNT_RETAIN_SLIDES    = 6'd55
+    CNT_RETAIN_SLIDES    = 6'd55,
+    CNT_WHEEL_NO_BLOCK   = 6'd59
   } hd_counter_e;
 
   // The segment store's two counters, the refused inserts and the eight of
   // the retained copy follow the error classes
-  localparam int COUNTERS = 32 + ERR_CLASSES + 3 + 8;
+  localparam int COUNTERS = 62;
 
   // Increments gathered at the top level each cycle; the engine events are
   // sums over the 20 engines
@@ -921,6 +933,7 @@ package hd_pkg;
     logic                   retain_conflict;
     logic                   retain_release;
     logic [4:0]             retain_slide;
+    logic                   wheel_no_block;
   } hd_stat_t;
 
   // ---------------------------------------------------------------------------

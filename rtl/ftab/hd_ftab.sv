@@ -472,6 +472,7 @@ module hd_ftab #(
       .note_valid      (slot_note.valid),
       .note_ready      (slot_note.ready),
       .note            (slot_note.note),
+      .note_stamp      (slot_note.stamp),
       .event_valid     (op_event_valid),
       .event_ready     (op_event_ready),
       .event_rec       (op_event),

@@ -46,6 +46,8 @@ module hd_ftab_movers #(
     output logic                                                         mem_req_valid,
     input  logic                                                         mem_req_ready,
     output hd_pkg::hd_mem_req_t                                          mem_req,
+    // the request is a key line that makes a notice
+    output logic                                                         mem_req_note,
     input  logic                                                         note_room,
     input  logic                                                         mem_rsp_valid,
     input  hd_pkg::hd_mem_rsp_t                                          mem_rsp,
@@ -444,6 +446,7 @@ module hd_ftab_movers #(
 
   assign mem_req_valid = out_valid && (!out_note || note_room);
   assign mem_req       = out_req;
+  assign mem_req_note  = out_note;
   assign out_take      = mem_req_valid && mem_req_ready;
   assign out_load      = mem_found && (!out_valid || out_take);
 

@@ -64,6 +64,7 @@ module hd_ftab_op #(
     output logic                                                                 note_valid,
     input  logic                                                                 note_ready,
     output hd_pkg::hd_slot_note_t                                                note,
+    input  logic                          [  hd_pkg::TIMER_STAMP_W-1:0]          note_stamp,
     // table full
     output logic                                                                 event_valid,
     input  logic                                                                 event_ready,
@@ -572,6 +573,7 @@ module hd_ftab_op #(
   hd_key_t                                    mover_half_key;
   logic                                       mover_note_valid;
   hd_slot_note_t                              mover_note;
+  logic                                       mover_mem_note;
 
   // Buckets that the work stage and the own-key places still work on
   always_comb begin
@@ -622,6 +624,7 @@ module hd_ftab_op #(
       .mem_req_valid   (mover_mem_valid),
       .mem_req_ready   (mover_mem_ready),
       .mem_req         (mover_mem_req),
+      .mem_req_note    (mover_mem_note),
       .note_room       (note_room),
       .mem_rsp_valid   (mem_rsp_valid && (mem_rsp.tag[TAG_W-1-:2] == TAG_GROUP_MOVER)),
       .mem_rsp         (mem_rsp),
@@ -747,6 +750,26 @@ module hd_ftab_op #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Timer field of a new key line. The stamp is the wheel's current one, held
+  // while the port waits, so the line and its notice carry the same stamp and
+  // the request stays stable until it is taken.
+  localparam int TIMER_FIELD_W = 16;
+
+  logic                     stamp_key_line;
+  logic [TIMER_STAMP_W-1:0] stamp_held;
+  logic [TIMER_STAMP_W-1:0] stamp_now;
+  logic [TIMER_FIELD_W-1:0] timer_field;
+
+  assign stamp_key_line = ((port_owner == PORT_WORK) && (work.op == WB_INSERT) &&
+                           (work_step == WORK_KEY)) ||
+      ((port_owner == PORT_MOVER) && mover_mem_note);
+  assign stamp_now = port_held ? stamp_held : note_stamp;
+  assign timer_field = {1'b1, 3'b000, TICK_W'(stamp_now)};
+
+  always_ff @(posedge clk) begin
+    stamp_held <= stamp_now;
+  end
+
   always_comb begin
     case (port_owner)
       PORT_OWN: begin
@@ -762,6 +785,10 @@ module hd_ftab_op #(
         mem_req       = work_mem_req;
       end
     endcase
+    if (stamp_key_line) begin
+      mem_req.data[TIMER_FIELD_W-1:0] = timer_field;
+      mem_req.strobe[1:0]             = 2'b11;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -851,10 +878,12 @@ module hd_ftab_op #(
     note_in.flow_id  = work.record.key_line.flow_id;
     note_in.slot     = (work.op == WB_DELETE) ? work.slot : work_target;
     note_in.old_slot = '0;
+    note_in.state    = work.record.state_line.state;
     if (mover_note_valid) begin
       note_push = 1'b1;
       note_in   = mover_note;
     end
+    note_in.stamp = stamp_now;
   end
 
   hd_fifo_ram #(

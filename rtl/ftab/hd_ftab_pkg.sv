@@ -91,7 +91,8 @@ package hd_ftab_pkg;
   localparam int MOVER_LOCKS = 6;
   localparam int OP_FP_ID_W = MOVER_W + 1;
 
-  // Key-line writes leave bytes 0 and 1, the timer field of hd_age, alone
+  // Key lines are built without bytes 0 and 1, the timer field, which the
+  // table port fills with the wheel's stamp
   localparam logic [LINE_BYTES-1:0] KEY_LINE_STROBE = ~LINE_BYTES'(3);
 
   // ---------------------------------------------------------------------------

@@ -771,6 +771,7 @@ module hd_ftab_slow #(
     note.flow_id  = op.record.key_line.flow_id;
     note.slot     = target;
     note.old_slot = '0;
+    note.state    = op.record.state_line.state;
     if (state == S_MOVE_KEY) begin
       note.kind     = NOTE_MOVE;
       note.flow_id  = path_flow_id[move[1:0]];

@@ -91,6 +91,7 @@ module hd_host_csr
   logic [    RET_PAGE_W:0]       retain_pages;
   logic [RET_WINDOW_W-1:0]       retain_window;
   logic [  RET_TICK_W-1:0]       retain_age;
+  logic [      TICK_W-1:0]       wheel_horizon;
 
   // ---------------------------------------------------------------------------
   // Write channel
@@ -227,6 +228,7 @@ module hd_host_csr
       retain_pages      <= RETAIN_PAGES_MAX;
       retain_window     <= RET_WINDOW_W'(RET_WINDOW_MAX);
       retain_age        <= '0;
+      wheel_horizon     <= TICK_W'(WHEEL_TICKS - 1);
       ring_base         <= '0;
       ring_size_log2    <= '0;
       ring_prod_address <= '0;
@@ -297,6 +299,8 @@ module hd_host_csr
         CSR_RETAIN_WINDOW:
         retain_window <= RET_WINDOW_W'(merge(32'(retain_window), write_data, write_mask));
         CSR_RETAIN_AGE: retain_age <= RET_TICK_W'(merge(32'(retain_age), write_data, write_mask));
+        CSR_WHEEL_HORIZON:
+        wheel_horizon <= TICK_W'(merge(32'(wheel_horizon), write_data, write_mask));
         default: begin
           for (int word = 0; word < KEY_WORDS; word++) begin
             if (write_address == CSR_TOEPLITZ_KEY + CSR_ADDR_W'(4 * word)) begin
@@ -520,6 +524,7 @@ module hd_host_csr
       CSR_RETAIN_PAGES: read_data = 32'(retain_pages);
       CSR_RETAIN_WINDOW: read_data = 32'(retain_window);
       CSR_RETAIN_AGE: read_data = 32'(retain_age);
+      CSR_WHEEL_HORIZON: read_data = 32'(wheel_horizon);
       default: begin
         for (int word = 0; word < KEY_WORDS; word++) begin
           if (read_address == CSR_TOEPLITZ_KEY + CSR_ADDR_W'(4 * word)) begin
@@ -600,6 +605,7 @@ module hd_host_csr
     cfg.retain_pages        = retain_pages;
     cfg.retain_window       = retain_window;
     cfg.retain_age          = retain_age;
+    cfg.wheel_horizon       = wheel_horizon;
   end
 
 

@@ -714,6 +714,7 @@ module hd_top
     stat.retain_conflict    = ret_stats.conflict;
     stat.retain_release     = ret_stats.release_event;
     stat.retain_slide       = sum_slide;
+    stat.wheel_no_block     = age_entry_lost;
   end
 
   // ---------------------------------------------------------------------------

@@ -15,7 +15,7 @@ module tb_age_wheel #(
   localparam int NS_PER_CYCLE = 10;
   localparam int TICK = 2000;
   localparam int SLOTS_USED = 2048;
-  localparam int FLOWS_MAX = 2048;
+  localparam int FLOWS_MAX = TEST == "age_close_burst" ? 4096 : 2048;
   localparam longint WATCHDOG_CYCLES = 4_000_000;
   // Time from a tick's fire to its expiry task: list walk, record read and
   // the decision pipeline, with the memory model's latency. Span tasks hold
@@ -23,6 +23,13 @@ module tb_age_wheel #(
   // here is ready only 60% of the time, so the walk of a crowded tick takes
   // longer in age_retain.
   localparam longint VISIT_SLACK = TEST == "age_retain" ? 5000 : 3000;
+  // In age_tick_burst 1,500 entries come due in one tick. Each visit costs a
+  // record read, a task and a flow-end record on ports that this testbench
+  // readies in 70% to 80% of cycles, and the visits are allowed three cycles
+  // each, so they end within the next 23 ticks. A flow moved meanwhile waits
+  // behind them.
+  localparam int BURST_FLOWS = 1500;
+  localparam longint BURST_SLACK = BURST_FLOWS * 3 * NS_PER_CYCLE;
   // A task may still find a flow that a packet touched this recently
   localparam longint ACTIVE_WINDOW = 2000;
   localparam logic [HBM_ADDR_W-1:0] TABLE_BASE = 40'h00_4000_0000;
@@ -225,6 +232,10 @@ module tb_age_wheel #(
     logic [7:0]     load;
     longint         expiry_task_at;
     longint         moved_at;
+    longint         fin_due;
+    longint         noted_due;
+    logic [8:0]     stamp;
+    bit             burst;
     int             flow_ends;
     // Retained spans by direction: the span, its acknowledgement tick, the
     // position it was last stamped at, and whether its ack point keeps moving
@@ -265,9 +276,24 @@ module tb_age_wheel #(
   // move (its new entry waits one tick) and after the wheel started
   longint wheel_start = 0;
 
+  // The horizon in force, bounded by the retained spans' age
+  function automatic int horizon_ticks();
+    int horizon;
+    horizon = (cfg.wheel_horizon == 0) ? 1 : int'(cfg.wheel_horizon);
+    if (cfg.retain_age != 0 && 16 * int'(cfg.retain_age) - 15 < horizon) begin
+      horizon = 16 * int'(cfg.retain_age) - 15;
+    end
+    return horizon;
+  endfunction
+
+  // A FIN shortens the timeout without a visit, so such a flow is due at the
+  // later of its deadline and the visit its entry was placed for: the old
+  // deadline, or the horizon after the FIN.
   function automatic longint due_of(int flow);
     longint due;
     due = deadline_of(flow);
+    if (flows[flow].fin_due > due) due = flows[flow].fin_due;
+    if (flows[flow].noted_due > due) due = flows[flow].noted_due;
     if (flows[flow].moved_at + TICK > due) due = flows[flow].moved_at + TICK;
     if (wheel_start + TICK > due) due = wheel_start + TICK;
     return due;
@@ -314,11 +340,15 @@ module tb_age_wheel #(
     return dir;
   endfunction
 
-  // The flow table writes bytes 2 to 63 of the key line and never the timer field
+  // The flow table writes the whole key line, with the wheel's current stamp
+  // in the timer field, and its notice carries that stamp
   function automatic void write_record(int flow);
     hd_record_t record;
-    record = record_of(flow);
-    line_write(key_address(flows[flow].slot), record.key_line, 64'hFFFF_FFFF_FFFF_FFFC);
+    flows[flow].stamp           = slot_note.stamp;
+    record                      = record_of(flow);
+    record.key_line.timer_valid = 1'b1;
+    record.key_line.timer_tick  = 12'(flows[flow].stamp);
+    line_write(key_address(flows[flow].slot), record.key_line, '1);
     line_write(key_address(flows[flow].slot) + 1, record.state_line, '1);
   endfunction
 
@@ -333,7 +363,8 @@ module tb_age_wheel #(
   endfunction
 
   // Notices wait in a queue and go out one per handshake
-  hd_slot_note_t notes[$];
+  hd_slot_note_t notes     [$];
+  int            note_flows[$];
 
   function automatic void note_push(hd_slot_note_e kind, int flow, int old_slot);
     hd_slot_note_t note;
@@ -341,7 +372,10 @@ module tb_age_wheel #(
     note.flow_id  = flows[flow].flow_id;
     note.slot     = SLOT_W'(flows[flow].slot);
     note.old_slot = SLOT_W'(old_slot);
+    note.stamp    = flows[flow].stamp;
+    note.state    = flows[flow].state;
     notes.push_back(note);
+    note_flows.push_back(flow);
   endfunction
 
   int free_slots[$];
@@ -367,6 +401,9 @@ module tb_age_wheel #(
     flows[flow].flags1 = 0;
     flows[flow].flow_ends = 0;
     flows[flow].moved_at = 0;
+    flows[flow].fin_due = 0;
+    flows[flow].noted_due = 0;
+    flows[flow].burst = 1'b0;
     for (int dir = 0; dir < 2; dir++) begin
       flows[flow].span_live[dir] = 1'b0;
       flows[flow].span[dir] = '0;
@@ -630,15 +667,31 @@ module tb_age_wheel #(
   // Notice and teardown drivers
   // ---------------------------------------------------------------------------
 
+  // An insert's entry is placed by its timeout from the time its notice is
+  // taken, and a move's at the tick after that
+  int noted_flow;
+
+  function automatic void noted(int flow, hd_slot_note_t note);
+    if (note.kind == NOTE_INSERT) begin
+      flows[flow].noted_due = time_ns + timeout_ns(note.state) + 1024;
+    end else if (note.kind == NOTE_MOVE) begin
+      flows[flow].moved_at = time_ns;
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       slot_note.valid <= 1'b0;
     end else begin
-      if (slot_note.valid && slot_note.ready) slot_note.valid <= 1'b0;
+      if (slot_note.valid && slot_note.ready) begin
+        slot_note.valid <= 1'b0;
+        noted(noted_flow, slot_note.note);
+      end
       if ((!slot_note.valid || slot_note.ready) && notes.size() != 0 && $urandom_range(
               3
           ) != 0) begin
         slot_note.note  <= notes.pop_front();
+        noted_flow      <= note_flows.pop_front();
         slot_note.valid <= 1'b1;
       end
     end
@@ -788,13 +841,32 @@ module tb_age_wheel #(
 
   int     records = 0;
   longint latest_expiry = 0;
+  longint latest_moved = 0;
+  int     no_block_events = 0;
+  int     no_block_entries = 0;
+  int     unreadable_events = 0;
+  int     unreadable_entries = 0;
+
+  function automatic longint late_limit(int flow);
+    return TICK + VISIT_SLACK + 2000 + (flows[flow].burst ? BURST_SLACK : 0);
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       event_bus.ready <= 1'b0;
     end else begin
       event_bus.ready <= $urandom_range(99) < 70;
-      if (event_bus.valid && event_bus.ready) begin
+      if (event_bus.valid && event_bus.ready && event_bus.event_rec.hdr.kind == EVENT_ERROR) begin
+        if (event_bus.event_rec.hdr.reason == MEMERR_NO_BLOCK) begin
+          no_block_events++;
+          no_block_entries += event_bus.event_rec.hdr.count;
+        end else if (event_bus.event_rec.hdr.reason == MEMERR_TIMER_LOST) begin
+          unreadable_events++;
+          unreadable_entries += event_bus.event_rec.hdr.count;
+        end else begin
+          fail($sformatf("error record of reason %0d", event_bus.event_rec.hdr.reason));
+        end
+      end else if (event_bus.valid && event_bus.ready) begin
         hd_end_body_t body;
         int flow;
         records++;
@@ -821,9 +893,12 @@ module tb_age_wheel #(
             longint late;
             late = longint'(event_bus.event_rec.hdr.time_ns) - due_of(flow);
             if (late > latest_expiry) latest_expiry = late;
+            if (flows[flow].moved_at != 0 && late > latest_moved) latest_moved = late;
             if (longint'(event_bus.event_rec.hdr.time_ns) < deadline_of(
                     flow
-                ) || late > TICK + VISIT_SLACK + 2000) begin
+                ) || late > late_limit(
+                    flow
+                )) begin
               fail($sformatf("expiry record of flow %0d %0d ns after its deadline", flow, late));
             end
           end
@@ -854,6 +929,10 @@ module tb_age_wheel #(
       // A FIN moves the flow to the shorter closing timeout
       if (flows[flow].plan == FLOW_HALF_CLOSE && flows[flow].state == FLOW_ESTABLISHED &&
           time_ns >= flows[flow].end_at) begin
+        longint horizon_due;
+        horizon_due = time_ns + (longint'(horizon_ticks()) + 1) * TICK;
+        flows[flow].fin_due = due_of(flow) + TICK;
+        if (horizon_due < flows[flow].fin_due) flows[flow].fin_due = horizon_due;
         flows[flow].state = FLOW_FIN_WAIT;
         packet(flow);
       end
@@ -863,7 +942,7 @@ module tb_age_wheel #(
         flows[flow].moves_left--;
         flows[flow].next_move = time_ns + $urandom_range(timeout_ns(flows[flow].state));
       end
-      if (flows[flow].expiry_task_at < 0 && due_of(flow) + TICK + VISIT_SLACK < time_ns) begin
+      if (flows[flow].expiry_task_at < 0 && due_of(flow) + late_limit(flow) - 2000 < time_ns) begin
         fail($sformatf(
              "flow %0d (slot %0d) not expired %0d ns after its deadline",
              flow,
@@ -896,6 +975,7 @@ module tb_age_wheel #(
     foreach (teardown_flow[index]) flows[teardown_flow[index]].ended = 1'b0;
     releases_due.delete();
     notes.delete();
+    note_flows.delete();
     teardowns.delete();
     teardown_flow.delete();
   endfunction
@@ -998,7 +1078,7 @@ module tb_age_wheel #(
             "%0d arm drop %0d notice %0d base %0d dist %0d pos %0d flow %h tick %0d",
             cycle,
             u_dut.u_wheel.arm_drop,
-            u_dut.u_wheel.arm_notice,
+            u_dut.u_visit.pick_note,
             u_dut.u_wheel.arm_base,
             u_dut.u_wheel.arm_distance,
             u_dut.u_wheel.position,
@@ -1053,10 +1133,9 @@ module tb_age_wheel #(
 
   // Notice intake with a new flow every third cycle, about the insert rate
   // of minimum-size frames at line rate, and no expiry in the window. In
-  // age_notice_rate the closing timeout outlasts the window, so the notices
-  // share the port with the first visit of each flow alone. In
-  // age_visit_burst it is 12, and every ESTABLISHED flow comes back every six
-  // ticks while the notices arrive and until all 1,500 expire together.
+  // age_notice_rate the closing timeout outlasts the window. In
+  // age_visit_burst it is 12, six ticks, which must not bring the
+  // ESTABLISHED flows back before their own timeout or the horizon.
   logic   rate_window = 1'b0;
   longint rate_cycles = 0;
   longint rate_taken = 0;
@@ -1094,6 +1173,8 @@ module tb_age_wheel #(
         "PORT per new flow: %0.2f line writes, %0.2f field writes, %0.2f record reads, %0.2f block reads",
         real'(port_lines) / 1500.0, real'(port_fields) / 1500.0, real'(port_records) / 1500.0,
         real'(port_blocks) / 1500.0);
+    // The flow table writes the stamp with the key line
+    if (port_fields != 0) fail($sformatf("%0d timer field writes for 1,500 inserts", port_fields));
     drain(1'b0);
   endtask
 
@@ -1108,6 +1189,7 @@ module tb_age_wheel #(
     new_flow(FLOW_IDLE_END, FLOW_UDP);
     first_flow = flow_count - 1;
     slot_note.note = notes.pop_front();
+    noted_flow = note_flows.pop_front();
     slot_note.valid = 1'b1;
     teardown.notice = '0;
     teardown.notice.reason = END_FIN;
@@ -1126,17 +1208,14 @@ module tb_age_wheel #(
   task automatic phase_clear();
     run_traffic(100, 30, 1'b1);
 
-    // The memory is held so that the clear comes while a notice's timer field
-    // write still waits behind its block line, and the queues it empties drop
-    // that field write
+    // The memory is held so that the clear comes while a block line still
+    // waits in the write queue, which the clear empties
     @(negedge clk);
     mem_hold = 1'b1;
-    for (
-        int wait_cycles = 0; wait_cycles < 4000 && u_dut.u_mem.field_valid == '0; wait_cycles++
-    ) begin
+    for (int wait_cycles = 0; wait_cycles < 4000 && !u_dut.u_wheel.line_valid; wait_cycles++) begin
       @(negedge clk);
     end
-    if (u_dut.u_mem.field_valid == '0) fail("no timer field write queued before the clear");
+    if (!u_dut.u_wheel.line_valid) fail("no block line queued before the clear");
     forget_flows();
     clear_start = 1'b1;
     @(negedge clk);
@@ -1231,6 +1310,102 @@ module tb_age_wheel #(
     if (age_tasks != 0) fail($sformatf("%0d span tasks with RETAIN_AGE 0", age_tasks));
   endtask
 
+  // Wheel entries: appended, and taken by visits
+  longint appended = 0;
+  longint taken = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_wheel.write_push) appended++;
+    if (rst_n && u_dut.u_wheel.entry_valid && u_dut.u_wheel.entry_ready) taken++;
+  end
+
+  // Closes at the highest close rate, a connection of four frames opened and
+  // closed every 11 cycles (0.09 per cycle against 37M per second at
+  // 425 MHz), with both timeouts far past the wheel. A closed flow's entry is
+  // stale and must leave the wheel within the horizon, so the entries in the
+  // wheel stay below the live flows plus the closes of the last horizon.
+  localparam int CLOSE_FLOWS = 3000;
+  localparam int CLOSE_SPACING = 11;
+  localparam int CLOSE_OPEN = 32;
+  localparam int CLOSE_HORIZON = 16;
+
+  task automatic phase_close_burst();
+    int     open_flows [$];
+    longint close_times[$];
+    longint in_wheel;
+    longint peak = 0;
+    longint bound;
+    cfg.timeout_established = 32'd12_000;
+    cfg.timeout_closing     = 32'd12_000;
+    cfg.wheel_horizon       = 12'(CLOSE_HORIZON);
+    for (int started = 0; started < CLOSE_FLOWS; started++) begin
+      repeat (CLOSE_SPACING) @(posedge clk);
+      new_flow(FLOW_IDLE_END, FLOW_ESTABLISHED);
+      open_flows.push_back(flow_count - 1);
+      if (open_flows.size() > CLOSE_OPEN) begin
+        end_flow(open_flows.pop_front(), END_FIN);
+        close_times.push_back(time_ns);
+      end
+      while (close_times.size() != 0 &&
+             close_times[0] < time_ns - longint'(CLOSE_HORIZON + 3) * TICK) begin
+        void'(close_times.pop_front());
+      end
+      in_wheel = appended - taken;
+      bound = longint'(open_flows.size() + close_times.size()) + 64 + 16;
+      if (in_wheel > peak) peak = in_wheel;
+      if (in_wheel > bound) begin
+        fail($sformatf("%0d entries in the wheel, bound %0d", in_wheel, bound));
+      end
+    end
+    while (open_flows.size() != 0) begin
+      repeat (CLOSE_SPACING) @(posedge clk);
+      end_flow(open_flows.pop_front(), END_FIN);
+    end
+    repeat ((CLOSE_HORIZON + 3) * TICK / NS_PER_CYCLE) @(posedge clk);
+    in_wheel = appended - taken;
+    $display("%s: %0d closes, peak %0d entries in the wheel, %0d left after one horizon", TEST,
+             CLOSE_FLOWS, peak, in_wheel);
+    if (in_wheel != 0)
+      fail($sformatf("%0d entries left one horizon after the last close", in_wheel));
+    drain(1'b0);
+  endtask
+
+  // 1,500 UDP flows whose last frames share one time come due in one tick:
+  // their notices place them by the horizon, spread over the ticks of the
+  // inserts, and their first visits place them all at the tick of their
+  // common deadline. That tick holds far more entries than one tick's reads
+  // take. While it is read, some of its flows not yet visited are moved, and
+  // each is placed at the tick after its move, not in the past.
+  task automatic phase_tick_burst();
+    longint common_last;
+    longint due;
+    int     moved = 0;
+    cfg.timeout_udp = 32'd120;
+    cfg.wheel_horizon = 12'd30;
+    common_last = time_ns;
+    for (int started = 0; started < BURST_FLOWS; started++) begin
+      repeat (3) @(posedge clk);
+      new_flow(FLOW_IDLE_END, FLOW_UDP);
+      flows[flow_count-1].last_time = common_last;
+      flows[flow_count-1].burst = 1'b1;
+      write_state(flow_count - 1);
+    end
+    due = deadline_of(flow_count - 1);
+    while (time_ns < due + TICK) @(posedge clk);
+    // Moves while the crowded tick is read
+    for (int flow = 0; flow < flow_count && moved < 40; flow += 29) begin
+      if (flows[flow].live && flows[flow].expiry_task_at < 0 && free_slots.size() != 0) begin
+        move_flow(flow);
+        moved++;
+        repeat (20) @(posedge clk);
+      end
+    end
+    if (moved < 10) fail($sformatf("only %0d flows moved during the burst", moved));
+    drain(1'b1);
+    $display("%s: %0d moved during the burst, latest %0d ns after the move plus one tick", TEST,
+             moved, latest_moved);
+  endtask
+
   initial begin
     void'($urandom(TEST == "age_wheel" ? 57 : (TEST == "age_sweep" ? 58 : 59)));
     for (int slot = 0; slot < SLOTS_USED; slot++) begin
@@ -1246,6 +1421,7 @@ module tb_age_wheel #(
     cfg.timeout_closing     = 32'd12;
     cfg.timeout_closed      = 32'd5;
     cfg.timeout_udp         = 32'd20;
+    cfg.wheel_horizon       = 12'd4095;
     load_number             = '0;
     clear_start             = 1'b0;
     slot_note.valid         = 1'b0;
@@ -1273,12 +1449,20 @@ module tb_age_wheel #(
       phase_retain();
     end else if (TEST == "age_notice_rate" || TEST == "age_visit_burst") begin
       phase_rate();
+    end else if (TEST == "age_close_burst") begin
+      phase_close_burst();
+    end else if (TEST == "age_tick_burst") begin
+      phase_tick_burst();
     end else begin
       phase_sweep();
     end
 
     repeat (200) @(posedge clk);
     if (lost != 0) fail($sformatf("%0d wheel entries lost", lost));
+    if (no_block_entries != lost) begin
+      fail($sformatf("%0d entries found no block, %0d in error records", lost, no_block_entries));
+    end
+    if (unreadable_events != 0) fail($sformatf("%0d unreadable block records", unreadable_events));
     for (int flow = 0; flow < flow_count; flow ++) begin
       if (flows[flow].ended && flows[flow].flow_ends != 1) begin
         fail($sformatf("flow %0d has %0d flow-end records", flow, flows[flow].flow_ends));
@@ -1289,7 +1473,8 @@ module tb_age_wheel #(
         TEST, flow_count, expired_count, ended_count, moved_count, races, rearmed_count,
         stale_tasks, records);
     $display("%s: expiry records at most %0d ns after the flow's due time, limit %0d", TEST,
-             latest_expiry, TICK + VISIT_SLACK + 2000);
+             latest_expiry,
+             TICK + VISIT_SLACK + 2000 + (TEST == "age_tick_burst" ? BURST_SLACK : 0));
     if (TEST == "age_retain") begin
       $display("%s: %0d spans, %0d released by age, %0d ack moves, %0d emptied by ack", TEST,
                span_count, released_count, moved_acks, emptied_spans);
@@ -1318,4 +1503,12 @@ endmodule
 
 module tb_age_visit_burst;
   tb_age_wheel #(.TEST("age_visit_burst")) u_tb ();
+endmodule
+
+module tb_age_close_burst;
+  tb_age_wheel #(.TEST("age_close_burst")) u_tb ();
+endmodule
+
+module tb_age_tick_burst;
+  tb_age_wheel #(.TEST("age_tick_burst")) u_tb ();
 endmodule

@@ -46,4 +46,17 @@ age_visit_burst_FLISTS := $(AGE_FLISTS)
 age_visit_burst_SRCS   := dv/unit/age/tb_age_wheel.sv
 age_visit_burst_DUT    := hd_age
 age_visit_burst_SEED   := 94
-age_visit_burst_KNOWN  := the 1,500 ESTABLISHED flows of the notice-rate stimulus come back every TIMEOUT_CLOSING (12, six ticks), which asks about 1.2 record reads per cycle of a port that this testbench readies in 80% of cycles, so the wheel falls behind and their expiry records come up to 53,765 ns after the due time against 7,000 (notices are taken at 0.415 per cycle)
+
+TESTS += age_close_burst
+age_close_burst_TOP    := tb_age_close_burst
+age_close_burst_FLISTS := $(AGE_FLISTS)
+age_close_burst_SRCS   := dv/unit/age/tb_age_wheel.sv
+age_close_burst_DUT    := hd_age
+age_close_burst_SEED   := 95
+
+TESTS += age_tick_burst
+age_tick_burst_TOP    := tb_age_tick_burst
+age_tick_burst_FLISTS := $(AGE_FLISTS)
+age_tick_burst_SRCS   := dv/unit/age/tb_age_wheel.sv
+age_tick_burst_DUT    := hd_age
+age_tick_burst_SEED   := 96

@@ -49,6 +49,7 @@ module ftab_flat
     output logic            note_valid,
     input  logic            note_ready,
     output hd_slot_note_t   note,
+    input  logic [TIMER_STAMP_W-1:0] note_stamp,
     input  logic            clear_start,
     output logic            clear_busy,
     output logic            stat_insert,
@@ -114,6 +115,7 @@ module ftab_flat
   assign note_valid = note_port.valid;
   assign note = note_port.note;
   assign note_port.ready = note_ready;
+  assign note_port.stamp = note_stamp;
 
   hd_ftab #(
       .HALF_SET_BITS(HALF_SET_BITS),

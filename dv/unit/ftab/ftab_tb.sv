@@ -90,6 +90,7 @@ module ftab_tb #(
       .note_valid         (slot_note.valid),
       .note_ready         (slot_note.ready),
       .note               (slot_note.note),
+      .note_stamp         (slot_note.stamp),
       .clear_start        (clear_start),
       .clear_busy         (clear_busy),
       .stat_insert        (stat_insert),
@@ -189,11 +190,20 @@ module ftab_tb #(
     return (slot[BBU:1] == flows[index].bucket1) || (slot[BBU:1] == flows[index].bucket2);
   endfunction
 
+  // The timer field belongs to the wheel and is checked against the notices,
+  // so records are compared without it
+  function automatic hd_record_t without_timer(hd_record_t record);
+    record.key_line.timer_valid = 1'b0;
+    record.key_line.timer_spare = '0;
+    record.key_line.timer_tick  = '0;
+    return record;
+  endfunction
+
   function automatic hd_record_t memory_record(logic [SLOT_W-1:0] slot);
     hd_record_t record;
     record.key_line   = hbm.peek(TABLE_LINE_BASE + 2 * longint'(slot));
     record.state_line = hbm.peek(TABLE_LINE_BASE + 2 * longint'(slot) + 1);
-    return record;
+    return without_timer(record);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -205,14 +215,64 @@ module ftab_tb #(
   int          moves_seen = 0;
   int          moved_flows   [$];
 
+  // The wheel's stamp steps now and then. Every key line the port takes must
+  // carry a stamp the wheel gave shortly before, with the valid bit and both
+  // strobes, and its insert or move notice the same stamp, in the order of
+  // the writes. The requests reach this port a few cycles after the flow
+  // table samples the stamp.
+  typedef struct {
+    logic [SLOT_W-1:0] slot;
+    logic [15:0]       field;
+  } key_write_t;
+
+  logic       [TIMER_STAMP_W-1:0] wheel_stamp = '0;
+  key_write_t                     key_writes   [$];
+  int                             stamps_checked = 0;
+
+  assign slot_note.stamp = wheel_stamp;
+
+  always @(posedge clk) begin
+    if ($urandom_range(15) == 0) wheel_stamp <= wheel_stamp + 1'b1;
+    if (!rst_n) begin
+      key_writes.delete();
+    end else if (mem_table.req_valid && mem_table.req_ready && mem_table.req.write &&
+                 !mem_table.req.line[0] && (mem_table.req.strobe[LINE_BYTES-2:2] == '1)) begin
+      key_write_t entry;
+      entry.slot  = SLOT_W'((longint'(mem_table.req.line) - longint'(TABLE_LINE_BASE)) / 2);
+      entry.field = mem_table.req.data[15:0];
+      if (mem_table.req.data[15:9] != 7'b1000_000 || mem_table.req.strobe[1:0] != 2'b11 ||
+          TIMER_STAMP_W'(wheel_stamp - mem_table.req.data[TIMER_STAMP_W-1:0]) > 8) begin
+        fail($sformatf("key line of slot %0d written with timer field %h, strobes %b, stamp %0d",
+                       entry.slot, entry.field, mem_table.req.strobe[1:0], wheel_stamp));
+      end
+      key_writes.push_back(entry);
+    end
+  end
+
+  function automatic void check_stamp(hd_slot_note_t note);
+    key_write_t entry;
+    if (key_writes.size() == 0) begin
+      fail($sformatf("notice for slot %0d without a key line write", note.slot));
+      return;
+    end
+    entry = key_writes.pop_front();
+    if (entry.slot != note.slot || entry.field != {1'b1, 3'b000, 12'(note.stamp)}) begin
+      fail($sformatf("notice for slot %0d stamp %0d, key line of slot %0d has timer field %h",
+                     note.slot, note.stamp, entry.slot, entry.field));
+    end
+    stamps_checked++;
+  endfunction
+
   always @(posedge clk) begin
     slot_note.ready <= $urandom_range(9) != 0;
     if (rst_n && slot_note.valid && slot_note.ready) begin
       case (slot_note.note.kind)
         NOTE_INSERT: begin
+          check_stamp(slot_note.note);
           note_slot_flow[slot_note.note.slot] = slot_note.note.flow_id;
         end
         NOTE_MOVE: begin
+          check_stamp(slot_note.note);
           moves_seen++;
           if (!note_slot_flow.exists(slot_note.note.old_slot) ||
               (note_slot_flow[slot_note.note.old_slot] != slot_note.note.flow_id)) begin
@@ -310,6 +370,8 @@ module ftab_tb #(
   always @(posedge clk) begin
     if (rst_n && ctx_dlv.valid) begin
       delivered[{ctx_dlv.dlv.engine, ctx_dlv.dlv.cell_index}] = ctx_dlv.dlv;
+      delivered[{ctx_dlv.dlv.engine, ctx_dlv.dlv.cell_index}].record =
+          without_timer(ctx_dlv.dlv.record);
       deliveries_seen++;
     end
     if (rst_n && event_out.valid && event_out.ready) begin
@@ -1036,7 +1098,7 @@ module ftab_tb #(
           if (flows[flow].in_table) begin
             if ((ctx_dlv.dlv.source != CTX_FROM_HBM) || !ctx_dlv.dlv.slot_valid ||
                 (ctx_dlv.dlv.slot != flows[flow].slot) ||
-                (ctx_dlv.dlv.record != flows[flow].record)) begin
+                (without_timer(ctx_dlv.dlv.record) != flows[flow].record)) begin
               fail($sformatf("rate: flow %0d delivered wrong (%s)", flow,
                              ctx_dlv.dlv.source.name()));
             end
@@ -1957,6 +2019,8 @@ module ftab_tb #(
       default:   fail({"unknown test ", TEST});
     endcase
     wait_cycles(50);
+    if (moves_seen != 0 && stamps_checked == 0) fail("no notice stamp checked");
+    $display("ftab_%s: %0d notice stamps checked against their key lines", TEST, stamps_checked);
     if (errors == 0) begin
       $display("RESULT: PASS ftab_%s", TEST);
     end else begin

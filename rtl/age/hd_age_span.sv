@@ -1,0 +1,104 @@
+// =============================================================================
+// hd_age_span.sv: wheel ticks of each state's timeout
+// =============================================================================
+
+// The ticks of the four timeouts are derived from the configuration by one
+// restoring divider, one quotient bit per cycle, taking the states in turn,
+// so a configuration change is applied within 4 x 15 cycles. For a timeout T
+// (with one unit added, since a record keeps its last time in units of
+// 1,024 ns) and k = floor(T / TICK_NS), an entry placed s ns after the
+// current tick's fire time is due k + 1 ticks ahead, or k + 2 when s is above
+// gap = TICK_NS - (T mod TICK_NS). Both counts are bounded by the horizon.
+module hd_age_span
+  import hd_pkg::*;
+#(
+    localparam int TIMEOUTS = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [TIMEOUTS-1:0][31:0] timeout,
+    input logic [        31:0]       tick_ns,
+    input logic [  TICK_W-1:0]       horizon,
+
+    output logic [TIMEOUTS-1:0][TICK_W-1:0] near,
+    output logic [TIMEOUTS-1:0][TICK_W-1:0] far,
+    output logic [TIMEOUTS-1:0][      31:0] gap
+);
+
+  localparam int STEPS = TICK_W + 1;
+  localparam int STEP_W = $clog2(STEPS + 1);
+  localparam int REST_W = 32 + 10 + 1;
+  localparam int WIDE_W = REST_W + TICK_W + 1;
+
+  // ---------------------------------------------------------------------------
+  // Divider
+  // ---------------------------------------------------------------------------
+
+  logic [       1:0] state;
+  logic [STEP_W-1:0] step;
+  logic [REST_W-1:0] rest;
+  logic [  TICK_W:0] quotient;
+  logic [      31:0] period;
+  logic [TICK_W-1:0] bound;
+  logic [WIDE_W-1:0] divisor;
+  logic [WIDE_W-1:0] difference;
+  logic              done;
+
+  // Step 0 loads, steps 1 to 13 take quotient bits 12 to 0 against a divisor
+  // that shifts down one place per step, and the last step writes the result
+  assign difference = WIDE_W'(rest) - divisor;
+  assign done       = step == STEP_W'(STEPS + 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= '0;
+      step  <= '0;
+    end else if (done) begin
+      state <= state + 1'b1;
+      step  <= '0;
+    end else begin
+      step <= step + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step == '0) begin
+      rest     <= REST_W'({timeout[state], 10'd0}) + REST_W'(1024);
+      quotient <= '0;
+      period   <= tick_ns;
+      divisor  <= WIDE_W'(tick_ns) << TICK_W;
+      bound    <= horizon;
+    end else if (!done) begin
+      divisor  <= divisor >> 1;
+      quotient <= {quotient[TICK_W-1:0], !difference[WIDE_W-1]};
+      if (!difference[WIDE_W-1]) begin
+        rest <= REST_W'(difference);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Results
+  // ---------------------------------------------------------------------------
+
+  // A quotient of 4,095 or more is placed at the horizon
+  logic [TICK_W+1:0] count_near;
+  logic [TICK_W+1:0] count_far;
+
+  assign count_near = (TICK_W + 2)'(quotient) + (TICK_W + 2)'(1);
+  assign count_far  = (TICK_W + 2)'(quotient) + (TICK_W + 2)'(2);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      near <= {TIMEOUTS{TICK_W'(1)}};
+      far  <= {TIMEOUTS{TICK_W'(1)}};
+      gap  <= '0;
+    end else if (done) begin
+      near[state] <= (count_near > (TICK_W + 2)'(bound)) ? bound : TICK_W'(count_near);
+      far[state]  <= (count_far > (TICK_W + 2)'(bound)) ? bound : TICK_W'(count_far);
+      gap[state]  <= period - 32'(rest);
+    end
+  end
+
+endmodule
