@@ -1159,9 +1159,13 @@ task automatic run_retain();
   csr_write(CSR_RETAIN_PAGES, 32'h0000_1000, 4'b0010);
   csr_expect(CSR_RETAIN_PAGES, 32'h000F_10FF, "RETAIN_PAGES byte 1 alone");
 
-  // The next word is not mapped
-  csr_write(12'h124, 32'hFFFF_FFFF);
-  csr_expect(12'h124, 32'h0, "unmapped after RETAIN_AGE");
+  // The next word is WHEEL_HORIZON, twelve bits with reset value 4,095
+  csr_expect(CSR_WHEEL_HORIZON, 32'h0000_0FFF, "WHEEL_HORIZON reset");
+  csr_write(CSR_WHEEL_HORIZON, 32'hFFFF_F123);
+  csr_expect(CSR_WHEEL_HORIZON, 32'h0000_0123, "WHEEL_HORIZON pattern");
+  wait_cycles(2);
+  if (cfg.wheel_horizon != 12'h123) fail("WHEEL_HORIZON not in the configuration");
+  csr_write(CSR_WHEEL_HORIZON, 32'h0000_0FFF);
 
   // Counters 48 to 55: sums over the engines beside the store's pulses
   for (int step = 0; step < 3000; step++) begin
