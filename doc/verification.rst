@@ -1168,20 +1168,35 @@ The wheel's testbench plays the flow table, the engines, the retained store
 and HBM (reads answered out of order after 4 to 40 cycles, requests taken in
 80% of cycles). It keeps each flow's record in a line model, sends the slot
 notices of inserts, moves and deletes, and checks every task, flow-end record,
-span release and load floor against its own flow model. An expiry task is
-due within one tick and 3,000 ns of the flow's due time, and its record
-within a further 2,000 ns. The two rate tests are listed in the table below.
+span release and load floor against its own flow model. The testbench
+writes each key line with the wheel's stamp and sends that stamp in the
+notice. A flow is due at the latest of its deadline, the time its insert
+notice was taken plus its timeout and 1,024 ns, one tick after its move, and,
+after a FIN that shortened its timeout, the visit its entry was placed for.
+An expiry task is due within one tick and 3,000 ns of that time, and its
+record within a further 2,000 ns. The rate and burst tests are listed in the
+table below.
 
 ==================== ==========================================================================
 Test                 Stimulus and checks
 ==================== ==========================================================================
 age_notice_rate      1,500 insert notices of ESTABLISHED flows, one every three cycles, with
                      TIMEOUT_CLOSING above the 22 ticks of the burst; the notices must be
-                     taken at 0.35 per busy cycle or more, and the 1,500 flows, which then
-                     expire within 22 ticks of each other, must keep the expiry limits
-age_visit_burst      the same stimulus with TIMEOUT_CLOSING 12 (six ticks), so every flow
-                     comes back every six ticks while the notices arrive; registered as a
-                     known failure (Hiddenite-DPI Known Issues, section 4)
+                     taken at 0.35 per busy cycle or more, the timer port must write no
+                     timer field, and the 1,500 flows, which then expire within 22 ticks of
+                     each other, must keep the expiry limits
+age_visit_burst      the same stimulus with TIMEOUT_CLOSING 12 (six ticks), which must not
+                     bring the ESTABLISHED flows back before their own timeout or the
+                     horizon
+age_close_burst      3,000 ESTABLISHED flows, one opened every 11 cycles and closed 32 flows
+                     later, with both timeouts past the wheel and WHEEL_HORIZON 16; the
+                     entries in the wheel must stay below the open flows, the closes of the
+                     last 19 ticks and 80 in flight, and none may be left one horizon after
+                     the last close
+age_tick_burst       1,500 UDP flows with one common last time, whose first visits place
+                     them all in one tick; their records are allowed three cycles per flow
+                     beyond the limits, and 40 of them, moved while that tick is read, must
+                     keep the same limits from one tick after their move
 ==================== ==========================================================================
 
 3.8 Memory master arbiter test
