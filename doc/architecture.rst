@@ -398,13 +398,15 @@ within one horizon, so a flood of 37M closes per second with a horizon of
 0.32 s leaves fewer than 12M of them, within the region's 16.8M entries.
 
 An insert's entry is placed by the timeout of the state in its notice,
-counted from the cycle the notice is taken, which is never before the
-record's last time. The four timeouts are divided by TICK_NS in one
-restoring divider of one quotient bit per cycle, which takes the states in
-turn and gives for each the tick count k of the timeout plus one unit and
-the remainder. A notice taken s ns after the current tick's fire time joins
-tick P + k + 1, or P + k + 2 when s is above TICK_NS minus the remainder,
-bounded by the horizon, so no divide sits on a signal. A move joins the next
+counted from the end of the 1,024 ns unit in which the notice is taken, which
+is never before the deadline base of the record's last time. The four
+timeouts are divided by TICK_NS in one restoring divider of one quotient bit
+per cycle, which takes the states in turn and gives for each the tick count
+k of the timeout and the remainder. A notice whose reference time lies s ns
+after the current tick's fire time joins tick P + k + 1, or P + k + 2 when s
+is above TICK_NS minus the remainder, bounded by the horizon, so no divide
+sits on a signal. With TICK_NS below 1,024 the reference can lie further
+ahead, and the entry is then placed early and placed again by its visit. A move joins the next
 tick, where its visit finds the deadline of the moved record. The entry
 carries the stamp of the notice and the flow table has written that stamp
 to the timer field with the key line, so the timer port writes no field,

@@ -743,7 +743,8 @@ and 1) holds the stamp of the live entry in bits [8:0] and a valid bit in bit
 15. The stamp is bits [8:0] of P when the flow table writes the key line of
 an insert or of a move (a relocation), and the slot notice of that write
 carries it to the wheel. An insert's entry is placed by the timeout of the
-record's state, counted from the time its notice is taken. A move's entry is
+record's state, counted from the end of the 1,024 ns unit in which its
+notice is taken. A move's entry is
 placed at tick P + 1. The entry at the old slot is left in place and is
 dropped when it fires.
 
@@ -809,7 +810,7 @@ A flow idle past its deadline is therefore given its expiry task at the first
 tick whose fire time is at or after the deadline, and its flow-end record's
 time lies within one tick of the deadline, plus the time to read the tick's
 list and run the task, as long as no tick is late. An insert's first visit
-is placed from the time its notice is taken, with the timeout plus 1,024 ns,
+is placed from the end of the 1,024 ns unit in which its notice is taken,
 because the record keeps its last time in units of 1,024 ns. A flow that is
 moved, or whose task found it active, waits for tick P + 1 instead, so it is
 given its task within one tick of the later of its deadline and the move. A

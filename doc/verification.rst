@@ -1170,8 +1170,9 @@ and HBM (reads answered out of order after 4 to 40 cycles, requests taken in
 notices of inserts, moves and deletes, and checks every task, flow-end record,
 span release and load floor against its own flow model. The testbench
 writes each key line with the wheel's stamp and sends that stamp in the
-notice. A flow is due at the latest of its deadline, the time its insert
-notice was taken plus its timeout and 1,024 ns, one tick after its move, and,
+notice. A flow is due at the latest of its deadline, the end of the
+1,024 ns unit in which its insert notice was taken plus its timeout, one tick
+after its move, and,
 after a FIN that shortened its timeout, the visit its entry was placed for.
 An expiry task is due within one tick and 3,000 ns of that time, and its
 record within a further 2,000 ns. The rate and burst tests are listed in the
