@@ -5,10 +5,10 @@
 // The ticks of the four timeouts are derived from the configuration by one
 // restoring divider, one quotient bit per cycle, taking the states in turn,
 // so a configuration change is applied within 4 x 15 cycles. For a timeout T
-// (with one unit added, since a record keeps its last time in units of
-// 1,024 ns) and k = floor(T / TICK_NS), an entry placed s ns after the
-// current tick's fire time is due k + 1 ticks ahead, or k + 2 when s is above
-// gap = TICK_NS - (T mod TICK_NS). Both counts are bounded by the horizon.
+// and k = floor(T / TICK_NS), an entry whose reference time lies s ns after
+// the current tick's fire time is due k + 1 ticks ahead, or k + 2 when s is
+// above gap = TICK_NS - (T mod TICK_NS). Both counts are bounded by the
+// horizon.
 module hd_age_span
   import hd_pkg::*;
 #(
@@ -64,7 +64,7 @@ module hd_age_span
 
   always_ff @(posedge clk) begin
     if (step == '0) begin
-      rest     <= REST_W'({timeout[state], 10'd0}) + REST_W'(1024);
+      rest     <= REST_W'({timeout[state], 10'd0});
       quotient <= '0;
       period   <= tick_ns;
       divisor  <= WIDE_W'(tick_ns) << TICK_W;

@@ -501,10 +501,14 @@ module hd_age_visit
       .gap    (state_gap)
   );
 
-  // The time since the current tick fired is registered with the position,
-  // so a notice sees the pair one cycle old and is never placed early
+  // The reference time is the end of the 1,024 ns unit of the notice, the
+  // latest deadline base that the record's last time can give. Its distance
+  // from the current tick's fire time is registered with the position, so a
+  // notice sees the pair one cycle old. A reference more than two ticks past
+  // the fire time, which happens only with TICK_NS below 1,024, places the
+  // entry early, and its visit then places it by the deadline.
   always_ff @(posedge clk) begin
-    since_fire <= time_ns - fire_time;
+    since_fire <= (time_ns | TIME_W'(10'h3FF)) - fire_time;
     since_base <= position;
   end
 

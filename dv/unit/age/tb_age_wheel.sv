@@ -667,13 +667,13 @@ module tb_age_wheel #(
   // Notice and teardown drivers
   // ---------------------------------------------------------------------------
 
-  // An insert's entry is placed by its timeout from the time its notice is
-  // taken, and a move's at the tick after that
+  // An insert's entry is placed by its timeout from the end of the 1,024 ns
+  // unit in which its notice is taken, and a move's at the tick after that
   int noted_flow;
 
   function automatic void noted(int flow, hd_slot_note_t note);
     if (note.kind == NOTE_INSERT) begin
-      flows[flow].noted_due = time_ns + timeout_ns(note.state) + 1024;
+      flows[flow].noted_due = (time_ns | 64'h3FF) + timeout_ns(note.state);
     end else if (note.kind == NOTE_MOVE) begin
       flows[flow].moved_at = time_ns;
     end
