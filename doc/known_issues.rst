@@ -17,7 +17,7 @@ and the top-level tests run frames, registers, HBM and the host rings end to
 end against the reference model. The segment store holds, compares and
 reads back out-of-order segments, and the retained store keeps forwarded
 TCP payload until it is acknowledged and compares retransmissions with it.
-Use cases 2 and 3 still fail at the top level (section 4). Work may land
+Use case 3 still fails at the top level (section 4). Work may land
 with the issues below open. A release has every feature and no known data corruption
 or hang.
 
@@ -47,6 +47,16 @@ RTL does not contain yet are listed below.
        data lies below the acknowledgement point and is stripped, so a client
        whose SYN payload the server did not take can't get those bytes
        through, and its connection stalls (``engine_ret_syn``).
+   * - Timer tail blocks
+     - ``hd_age`` does not gather each tick's entries in an on-chip tail
+       block of 64 B per tick (256 KB in macros). Every append goes through
+       the write queue of eight lines, where appends to a queued block are
+       merged, and a fired tick's head blocks are read back from HBM. In
+       ``make test T=age_notice_rate`` a new flow costs the timer port 0.15
+       block line writes and no field write, against the eighth of a block
+       per flow of the architecture. In ``top_new_flows`` the 10,000 new
+       flows cost 21,550 HBM write beats, 2.16 per flow with the key and
+       state lines.
 
 3 Listed weaknesses
 ===================
@@ -189,25 +199,17 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in their
 
    * - Test
      - Reason
-   * - ``top_reasm_cut``
-     - Use case 2. The flow table refuses 6 inserts under this load, and the
-       model's refused-insert rule infers 8 from the block's output. The
-       model takes 4 connections that held segments as released, each with
-       one eviction record of reason 5, while the block kept them tracked
-       (EVICTIONS 0 against 4). The block also drops 2 held segments that the
-       model holds (HELD_DROPS 2 against 0). So 5 of the generator's 258
-       hits are missing from the model, and 4 of 324 benign stream
-       directions differ from tshark's stream follow. Which side is wrong
-       is not yet known.
-   * - ``age_visit_burst``
-     - The stimulus of ``age_notice_rate`` with TIMEOUT_CLOSING 12, six
-       ticks. Every ESTABLISHED flow comes back within TIMEOUT_CLOSING (see
-       Extra visits), so the 1,500 flows ask about 1.2 record reads per
-       cycle of a port that the testbench readies in 80% of cycles. The
-       wheel falls behind, and the expiry records of the 1,500 flows, due
-       within 22 ticks, come up to 53,765 ns after their due time against
-       the limit of 7,000 ns. The notices are still taken at 0.415 per
-       cycle.
+   * - ``top_new_flows``
+     - No insert is refused (REFUSED_INSERTS 0 of 10,000, where 1,338 were
+       refused while each insert cost the timer port a field write), and a
+       new flow costs 2.16 HBM write beats. Ingress now stalls for 19,742
+       cycles and takes 93.76 Gb/s against 100. The refusals had kept the
+       write-back port moving, so inserts that now all go through hold the
+       path back somewhere. The cause was not measured. The candidates found
+       by reasoning are the binder's 16 write-back IDs, which each insert
+       holds until it is answered, the fingerprint port, which a lookup and
+       an insert per frame load to about 0.88, and the work stage, which
+       needs two table-port writes and the half-open removal per insert.
 
 5 Targets missed or not yet measured
 ====================================
@@ -281,7 +283,10 @@ measured. None has been rewritten or waived.
        11.7 ps at 640 endpoints. The run before the freed-block register,
        the two-cycle start of the time base and the per-stage copies of
        the period were added missed by 181.4 ps at 474 endpoints, with
-       different adders on the same sums. With ``engine_index``
+       different adders on the same sums. These figures predate the wheel
+       horizon, the timeout divider of insert notices and the chains' entry
+       counts in the head RAM, and synthesis of ``hd_age`` was not run
+       after them. With ``engine_index``
        tied to a constant as in ``hd_top`` (``make synth TOP=hd_engine_tied
        FLIST='rtl/common/common.f rtl/common/prims.f rtl/engine/engine.f
        syn/engine_tied.f'``), ``hd_engine`` misses by 199.8 ps before repair
@@ -314,7 +319,7 @@ measured. None has been rewritten or waived.
        repair moves with unrelated changes in a unit, so every figure holds
        only for the tree it was taken from.
    * - Use cases 2 to 6
-     - Use case 2 runs as ``top_reasm_cut``, which fails (section 4). Use
+     - Use case 2 runs as ``top_reasm_cut``, which passes. Use
        case 3 runs as ``top_reasm_attack``, which passes with an attack
        share of 40.3%, 14 eviction records and no ingress stall. It runs 177
        connections instead of 10,000 and peaks at about 300 held chunks
@@ -401,46 +406,53 @@ expect, or from the specification as it stands.
      - When an option appears twice, the last one is used. A window scale
        above 14 is taken as 14.
    * - Wheel block pool
-     - The timer region holds 1M blocks of seven entries. Stale entries (a
-       moved or deleted flow's old entry) take room until their tick fires.
-       An entry that finds no free block is lost, and its flow is never
-       expired or swept. The loss is seen only on ``hd_age``'s
-       ``stat_entry_lost`` output, which no counter takes.
+     - The timer region holds two entries per slot, and stale entries (a
+       moved or deleted flow's old entry) leave within one horizon. A
+       WHEEL_HORIZON above 0.32 s, or a close rate above 37M per second,
+       can still exhaust it. An entry that finds no free block is lost and
+       its flow is never expired or swept, and the loss is counted in
+       WHEEL_NO_BLOCK and reported with an error record. The pool was not
+       driven to exhaustion in a test.
    * - Timer region errors
-     - A read error on a block loses the rest of that tick's list, and on a
-       free-chain block it loses the chain, so those flows are not visited
-       again. A record read error drops the entry. ``hd_age`` ignores write
-       responses, and a failed timer write is seen only in ERR_STATUS.
+     - A block read that fails four times loses the rest of its chain, and
+       on the free chain it loses the rest of the free blocks, with one
+       error record. The retries were not exercised by a test with injected
+       read errors. A record read error drops the entry. ``hd_age`` ignores
+       write responses, and a failed timer write is seen only in ERR_STATUS.
    * - Wheel visit rate
      - A tick's list is two chains, and up to eight chains are walked at
        once, each one block at a time, seven entries per HBM read latency.
        64 visits are in flight, 32 of them reading records. A tick whose
        chains take longer than that makes later ticks late.
-   * - Notice intake in the whole block
-     - ``top_new_flows`` still refuses 1,338 of its 10,000 inserts at line
-       rate, against 4,145 in its last recorded run with two writes for
-       every arm. A new flow costs the timer port one timer field write and
-       about 0.3 block line writes, and at 64 B frames the inserts' key and
-       state lines take about 0.7 of the one write per cycle that ``hd_mem``
-       accepts, ahead of the timer. This limit was found by reasoning, and
-       the share of writes the timer gets in that test was not measured.
-       Writing the stamp with the flow table's own key-line write would
-       remove the field write.
    * - Wheel entry stamps
      - An entry is told from the older entries of its slot by its flow ID
-       and a stamp of 9 bits, the low bits of the tick at which its insert
-       or move placed it, and a visit's arm keeps the stamp. An older entry
+       and a stamp of 9 bits, the low bits of the position when the flow
+       table wrote its key line, and a visit's arm keeps the stamp. An
+       insert that overwrites its own record in the tick of the earlier
+       write gets the same stamp. An older entry
        still in the wheel whose flow ID and stamp both match, such as that
        of a flow moved away and back to its slot a multiple of 512 ticks
        later, stays live beside the new one, and the flow is then visited
        twice per timeout until its slot changes owner again. The extra
        visits send no task that the flow's own record does not call for.
    * - Extra visits
-     - An insert or a move places the entry at the next tick, and an
-       ESTABLISHED flow comes back within TIMEOUT_CLOSING, so both cost
-       record reads beyond one per timeout. A renumber task is sent to a flow
+     - A move places the entry at the next tick, because the moved record's
+       last time is not in its notice, so a move costs one record read
+       beyond one per timeout. An insert whose notice waits past a tick's
+       fire is placed up to one tick late. A renumber task is sent to a flow
        that a frame has already renumbered when the visit read the older
        number.
+   * - Closing timeout after a FIN
+     - Write-backs don't touch the wheel, so a FIN that moves an ESTABLISHED
+       flow to TIMEOUT_CLOSING takes effect at the flow's next visit, up to
+       one horizon later, and an idle half-closed flow then expires up to
+       one horizon after its closing deadline.
+   * - Moves behind a crowded tick
+     - A moved flow joins the next tick, but its block read and visit wait
+       behind the entries of a crowded tick already queued. In
+       ``make test T=age_tick_burst``, where 1,500 entries come due in one
+       tick, flows moved while that tick was read expired up to 10,380 ns
+       (five ticks) after their move plus one tick.
    * - Notices at a table clear
      - A notice taken in the cycle of CTRL.TABLE_CLEAR, and notices waiting in
        ``hd_age``'s queue then, are dropped, so software must stop traffic

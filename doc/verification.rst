@@ -703,12 +703,12 @@ top_syn_flood        pass                 100,000 preloaded flows (99,942 placed
                                           119.9 Mpps, 12 writes in every half-open set, no
                                           stall, 98,942 idle records unchanged; run alone
                                           and in the last CI run
-top_new_flows        pass                 100.00 Gb/s taken without a stall cycle, 1,338
-                                          of 10,000 inserts refused at line rate and every
-                                          one found by the model from its record's creation
-                                          time, each flow inserted on its retry; run alone
-                                          with 16 movers (the last CI run, with four,
-                                          refused 4,145)
+top_new_flows        fail, known issue    no insert refused (REFUSED_INSERTS 0) and 2.16
+                                          HBM write beats per new flow (21,550 for 10,000
+                                          inserts), but 19,742 ingress stall cycles and
+                                          93.76 Gb/s taken; run alone once the timer field
+                                          went into the key line (before, 100.00 Gb/s with
+                                          1,338 of 10,000 inserts refused)
 top_accounting       pass
 top_expiry_race      pass                 203 packets joined the live flow, 170 the
                                           expired cell and 367 started a new one; in the
@@ -726,11 +726,10 @@ top_reasm_attack     pass                 attack share 40.3% of 279,259 bytes, 1
                                           chunks, no refused insert, no ingress stall,
                                           benign hits and 186 of 186 tshark streams equal;
                                           305 s in the last CI run
-top_reasm_cut        fail, known issue    6 inserts refused where the model infers 8, and
-                                          4 connections the model releases stay tracked
-                                          in the block (EVICTIONS 0 against 4, HELD_DROPS
-                                          2 against 0); 5 of the generator's 258 hits are
-                                          missing from the model; 329 s in the last CI run
+top_reasm_cut        pass                 no insert refused (REFUSED_INSERTS 0, 0 taken by
+                                          the model) once the timer field went into the key
+                                          line; 328 s run alone (before, 6 refused and the
+                                          test failed)
 top_retransmit       pass                 one conflict alert, the stripped copy passes the
                                           Scapy check
 top_ret_legit        pass                 4 resends compared, 9 frames stripped, all 9 pass
