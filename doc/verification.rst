@@ -848,13 +848,12 @@ top_syn_flood        pass                 100,000 preloaded flows (99,942 placed
                                           119.9 Mpps, 12 writes in every half-open set, no
                                           stall, 98,942 idle records unchanged; run alone
                                           and in the last CI run
-top_new_flows        pass                 100.00 Gb/s taken without a stall cycle, 1,338
-                                          of 10,000 inserts refused at line rate and every
-                                          one found by the model from its record's creation
-                                          time, each flow inserted on its retry; run alone
-                                          with 16 movers (the last CI run, with four,
-                                          refused 4,145); the test now fails on any
-                                          refused insert (section 3.2.1)
+top_new_flows        fail, known issue    no insert refused (REFUSED_INSERTS 0) and 2.16
+                                          HBM write beats per new flow (21,550 for 10,000
+                                          inserts), but 19,742 ingress stall cycles and
+                                          93.76 Gb/s taken; run alone once the timer field
+                                          went into the key line (before, 100.00 Gb/s with
+                                          1,338 of 10,000 inserts refused)
 top_accounting       pass
 top_expiry_race      pass                 203 packets joined the live flow, 170 the
                                           expired cell and 367 started a new one; in the
@@ -871,11 +870,10 @@ top_reasm_attack     not run in CI        the scaled test of section 3.1, which 
                                           SEGMENT_CHUNKS and SEGMENT_WATERMARK (section
                                           3.2.1); the earlier test of 177 connections passed
                                           in the last CI run
-top_reasm_cut        fail, known issue    6 inserts refused where the model infers 8, and
-                                          4 connections the model releases stay tracked
-                                          in the block (EVICTIONS 0 against 4, HELD_DROPS
-                                          2 against 0); 5 of the generator's 258 hits are
-                                          missing from the model; 329 s in the last CI run
+top_reasm_cut        pass                 no insert refused (REFUSED_INSERTS 0, 0 taken by
+                                          the model) once the timer field went into the key
+                                          line; 328 s run alone (before, 6 refused and the
+                                          test failed)
 top_retransmit       pass                 one conflict alert, the stripped copy passes the
                                           Scapy check
 top_ret_legit        pass                 4 resends compared, 9 frames stripped, all 9 pass
@@ -1443,20 +1441,36 @@ The wheel's testbench plays the flow table, the engines, the retained store
 and HBM (reads answered out of order after 4 to 40 cycles, requests taken in
 80% of cycles). It keeps each flow's record in a line model, sends the slot
 notices of inserts, moves and deletes, and checks every task, flow-end record,
-span release and load floor against its own flow model. An expiry task is
-due within one tick and 3,000 ns of the flow's due time, and its record
-within a further 2,000 ns. The two rate tests are listed in the table below.
+span release and load floor against its own flow model. The testbench
+writes each key line with the wheel's stamp and sends that stamp in the
+notice. A flow is due at the latest of its deadline, the end of the
+1,024 ns unit in which its insert notice was taken plus its timeout, one tick
+after its move, and,
+after a FIN that shortened its timeout, the visit its entry was placed for.
+An expiry task is due within one tick and 3,000 ns of that time, and its
+record within a further 2,000 ns. The rate and burst tests are listed in the
+table below.
 
 ==================== ==========================================================================
 Test                 Stimulus and checks
 ==================== ==========================================================================
 age_notice_rate      1,500 insert notices of ESTABLISHED flows, one every three cycles, with
                      TIMEOUT_CLOSING above the 22 ticks of the burst; the notices must be
-                     taken at 0.35 per busy cycle or more, and the 1,500 flows, which then
-                     expire within 22 ticks of each other, must keep the expiry limits
-age_visit_burst      the same stimulus with TIMEOUT_CLOSING 12 (six ticks), so every flow
-                     comes back every six ticks while the notices arrive; registered as a
-                     known failure (Hiddenite-DPI Known Issues, section 4)
+                     taken at 0.35 per busy cycle or more, the timer port must write no
+                     timer field, and the 1,500 flows, which then expire within 22 ticks of
+                     each other, must keep the expiry limits
+age_visit_burst      the same stimulus with TIMEOUT_CLOSING 12 (six ticks), which must not
+                     bring the ESTABLISHED flows back before their own timeout or the
+                     horizon
+age_close_burst      3,000 ESTABLISHED flows, one opened every 11 cycles and closed 32 flows
+                     later, with both timeouts past the wheel and WHEEL_HORIZON 16; the
+                     entries in the wheel must stay below the open flows, the closes of the
+                     last 19 ticks and 80 in flight, and none may be left one horizon after
+                     the last close
+age_tick_burst       1,500 UDP flows with one common last time, whose first visits place
+                     them all in one tick; their records are allowed three cycles per flow
+                     beyond the limits, and 40 of them, moved while that tick is read, must
+                     keep the same limits from one tick after their move
 ==================== ==========================================================================
 
 3.8 Memory master arbiter test

@@ -64,6 +64,7 @@
 #define HD_REG_RETAIN_PAGES     0x118u
 #define HD_REG_RETAIN_WINDOW    0x11Cu
 #define HD_REG_RETAIN_AGE       0x120u
+#define HD_REG_WHEEL_HORIZON    0x124u
 #define HD_REG_SEGMENT_CHUNKS   0x128u
 #define HD_REG_SEGMENT_WATERMARK 0x12Cu
 #define HD_REG_COUNTER_LO(n)    (0x400u + 8u * (n))
@@ -227,6 +228,7 @@ enum hd_counter {
   HD_CNT_RETAIN_SLIDES       = 55,
   HD_CNT_PARKED_DROPS        = 57,
   HD_CNT_EARLY_DATA_DROPS    = 58,
+  HD_CNT_WHEEL_NO_BLOCK      = 59,
   HD_CNT_SYN_DATA            = 60,
   HD_CNT_SYNACK_DROPS        = 61
 };

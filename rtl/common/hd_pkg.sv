@@ -54,9 +54,10 @@ package hd_pkg;
   localparam int EVICTIONS = 12;
 
   localparam int WHEEL_TICKS = 4096;
-  localparam int TIMER_BLOCK_W = 20;
-  localparam int TIMER_BLOCKS = 1 << TIMER_BLOCK_W;
+  localparam int TIMER_BLOCK_W = 22;
   localparam int TIMER_BLOCK_ENTRIES = 7;
+  // Two entries for each of the 8M slots, seven to a block
+  localparam int TIMER_BLOCKS = 2_396_746;
 
   // ---------------------------------------------------------------------------
   // Widths
@@ -200,10 +201,12 @@ package hd_pkg;
   } hd_end_reason_e;
 
   typedef enum logic [7:0] {
-    MEMERR_HBM_READ  = 8'd1,
-    MEMERR_HBM_WRITE = 8'd2,
-    MEMERR_POISONED  = 8'd3,
-    MEMERR_HOST      = 8'd4
+    MEMERR_HBM_READ   = 8'd1,
+    MEMERR_HBM_WRITE  = 8'd2,
+    MEMERR_POISONED   = 8'd3,
+    MEMERR_HOST       = 8'd4,
+    MEMERR_NO_BLOCK   = 8'd5,
+    MEMERR_TIMER_LOST = 8'd6
   } hd_memerr_e;
 
   // Memory request sources, the top bits of every HBM ID
@@ -577,11 +580,17 @@ package hd_pkg;
     NOTE_REMOVE = 2'd2
   } hd_slot_note_e;
 
+  // The stamp is the one the key line's timer field got, and the state picks
+  // the timeout an insert's entry is placed by
+  localparam int TIMER_STAMP_W = 32 - SLOT_W;
+
   typedef struct packed {
-    hd_slot_note_e        kind;
-    logic [FLOW_ID_W-1:0] flow_id;
-    logic [SLOT_W-1:0]    slot;
-    logic [SLOT_W-1:0]    old_slot;
+    hd_slot_note_e            kind;
+    logic [FLOW_ID_W-1:0]     flow_id;
+    logic [SLOT_W-1:0]        slot;
+    logic [SLOT_W-1:0]        old_slot;
+    logic [TIMER_STAMP_W-1:0] stamp;
+    hd_flow_state_e           state;
   } hd_slot_note_t;
 
   // Timer region block: word 0 links the chain, words 1 to 7 hold entries
@@ -748,6 +757,7 @@ package hd_pkg;
     // Segment region in chunks, and free chunks below which eviction starts
     logic [$clog2(CHUNKS):0]   segment_chunks;
     logic [$clog2(CHUNKS):0]   segment_watermark;
+    logic [TICK_W-1:0]         wheel_horizon;
   } hd_cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -801,6 +811,7 @@ package hd_pkg;
   localparam logic [CSR_ADDR_W-1:0] CSR_RETAIN_PAGES = 12'h118;
   localparam logic [CSR_ADDR_W-1:0] CSR_RETAIN_WINDOW = 12'h11C;
   localparam logic [CSR_ADDR_W-1:0] CSR_RETAIN_AGE = 12'h120;
+  localparam logic [CSR_ADDR_W-1:0] CSR_WHEEL_HORIZON = 12'h124;
   localparam logic [CSR_ADDR_W-1:0] CSR_SEGMENT_CHUNKS = 12'h128;
   localparam logic [CSR_ADDR_W-1:0] CSR_SEGMENT_WATERMARK = 12'h12C;
   localparam logic [CSR_ADDR_W-1:0] CSR_COUNTERS = 12'h400;
@@ -885,6 +896,7 @@ package hd_pkg;
     CNT_RETAIN_SLIDES    = 6'd55,
     CNT_PARKED_DROPS     = 6'd57,
     CNT_EARLY_DATA_DROPS = 6'd58,
+    CNT_WHEEL_NO_BLOCK   = 6'd59,
     CNT_SYN_DATA         = 6'd60,
     CNT_SYNACK_DROPS     = 6'd61
   } hd_counter_e;
@@ -935,6 +947,7 @@ package hd_pkg;
     logic [4:0]             early_drop;
     logic [4:0]             syn_data;
     logic [4:0]             synack_drop;
+    logic                   wheel_no_block;
   } hd_stat_t;
 
   // ---------------------------------------------------------------------------

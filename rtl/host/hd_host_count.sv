@@ -124,6 +124,7 @@ module hd_host_count
     increment[CNT_EARLY_DATA_DROPS] = LEN_W'(stat_q.early_drop);
     increment[CNT_SYN_DATA]         = LEN_W'(stat_q.syn_data);
     increment[CNT_SYNACK_DROPS]     = LEN_W'(stat_q.synack_drop);
+    increment[CNT_WHEEL_NO_BLOCK]   = LEN_W'(stat_q.wheel_no_block);
     for (int class_index = 1; class_index < ERR_CLASSES; class_index++) begin
       increment[32'(CNT_ERR_BASE)+class_index] = LEN_W'(stat_q.err_class[class_index]);
     end

@@ -95,6 +95,7 @@ module hd_host_csr
   logic [  RET_TICK_W-1:0]       retain_age;
   logic [       CHUNK_W:0]       segment_chunks;
   logic [       CHUNK_W:0]       segment_watermark;
+  logic [      TICK_W-1:0]       wheel_horizon;
 
   // ---------------------------------------------------------------------------
   // Write channel
@@ -244,6 +245,7 @@ module hd_host_csr
       retain_age        <= '0;
       segment_chunks    <= SEGMENT_CHUNKS_MAX;
       segment_watermark <= SEGMENT_CHUNKS_MAX >> 4;
+      wheel_horizon     <= TICK_W'(WHEEL_TICKS - 1);
       ring_base         <= '0;
       ring_size_log2    <= '0;
       ring_prod_address <= '0;
@@ -318,6 +320,8 @@ module hd_host_csr
         segment_chunks <= segment_chunks_of(merge(32'(segment_chunks), write_data, write_mask));
         CSR_SEGMENT_WATERMARK:
         segment_watermark <= watermark_of(merge(32'(segment_watermark), write_data, write_mask));
+        CSR_WHEEL_HORIZON:
+        wheel_horizon <= TICK_W'(merge(32'(wheel_horizon), write_data, write_mask));
         default: begin
           for (int word = 0; word < KEY_WORDS; word++) begin
             if (write_address == CSR_TOEPLITZ_KEY + CSR_ADDR_W'(4 * word)) begin
@@ -543,6 +547,7 @@ module hd_host_csr
       CSR_RETAIN_AGE: read_data = 32'(retain_age);
       CSR_SEGMENT_CHUNKS: read_data = 32'(segment_chunks);
       CSR_SEGMENT_WATERMARK: read_data = 32'(segment_watermark);
+      CSR_WHEEL_HORIZON: read_data = 32'(wheel_horizon);
       default: begin
         for (int word = 0; word < KEY_WORDS; word++) begin
           if (read_address == CSR_TOEPLITZ_KEY + CSR_ADDR_W'(4 * word)) begin
@@ -625,6 +630,7 @@ module hd_host_csr
     cfg.retain_age          = retain_age;
     cfg.segment_chunks      = segment_chunks;
     cfg.segment_watermark   = segment_watermark;
+    cfg.wheel_horizon       = wheel_horizon;
   end
 
 

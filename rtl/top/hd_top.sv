@@ -740,6 +740,7 @@ module hd_top
     stat.early_drop         = sum_early_drop;
     stat.syn_data           = sum_syn_data;
     stat.synack_drop        = sum_synack_drop;
+    stat.wheel_no_block     = age_entry_lost;
   end
 
   // ---------------------------------------------------------------------------
