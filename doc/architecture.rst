@@ -40,7 +40,7 @@ Unit        Role                                               Main storage
 hd_parse    parse, check, key, flow ID, hashes, frame write    pipeline and lookup queue
 hd_pbuf     frame store, page allocation, descriptor store     512 KB in 2,048 pages of 256 B
 hd_cmgr     directory, references, placement, dispatch         320-entry full-key directory
-hd_ftab     record lookup, insert, delete, half-open table     fingerprints (4 MB), half-open table
+hd_ftab     record lookup, insert, delete, half-open table     fingerprints (4 MB), half-open (4 MB)
 hd_mem      HBM master, arbitration, write queue, poison       write queue, poisoned table
 hd_engine   16 cells, task queue, hd_tcp, two hd_scan lanes    cells, 256 tasks, automaton
 hd_bind     completion merge, release, reference, write-back   write-back table
@@ -312,18 +312,27 @@ then in two.
 -------------------
 
 TCP flows whose handshake is incomplete live in an on-chip table of 32K
-entries (8K sets of four ways), so a SYN flood never writes HBM. A SYN or
-SYN-ACK that misses the directory and the half-open table gets a fresh
-context without any HBM read. A context reaching ESTABLISHED is inserted into
-HBM at its write-back. When a frame finds both a half-open context and an HBM
-record, the half-open context wins only if the frame completes its handshake;
-the old record then ends with a reuse record. Otherwise the HBM record wins
-and the half-open entry is dropped with an alert. Entries idle longer than
-the closed timeout are cleared by a sweep that reads one set in every cycle
-the table's port is otherwise idle. The table takes one operation every
-cycle. An operation on a set that an older one has not yet written takes the
-newer set from the stage ahead of it or from the write register, so no
-operation waits for another.
+entries (8K sets of four ways), so a SYN flood never writes HBM. An entry is
+a whole record, key line and state line (1,024 bits, so the table is 4 MB in
+macros), and a context that passes through the table keeps every field, the
+load number and the holder included. A SYN or SYN-ACK that misses the
+directory and the half-open table gets a fresh context without any HBM read.
+A context reaching ESTABLISHED is inserted into HBM at its write-back. When a
+frame finds both a half-open context and an HBM record, the half-open context
+wins only if the frame completes its handshake; the old record then ends
+with a reuse record. Otherwise the HBM record wins and the half-open entry is
+dropped with an alert. The table takes one operation every cycle. An
+operation on a set that an older one has not yet written takes the newer set
+from the stage ahead of it or from the write register, so no operation waits
+for another.
+
+A sweep reads one set in every cycle the table's port is otherwise idle, with
+the time taken from ``time_ns``, so entries age without traffic. It clears the
+handshake ways idle longer than the closed timeout, and it brings every way
+whose load number is not the current one to the current number with both
+automaton states at the root, as the engine does when a task starts. No
+half-open context therefore resumes an automaton state of an older image once
+a pass has followed the load.
 
 A flood of random SYNs replaces an entry of a loaded set within a few hundred
 microseconds, far less than a distant client's round trip. Unanswered entries
@@ -334,6 +343,30 @@ initiator's window scale is then unknown and is taken as 14 when the SYN-ACK
 carries the option. The initiator's windows bound the responder's data, so
 the window check can't drop that data for a window the initiator really
 gave.
+
+A TCP context whose insert is refused (section 5.2) is parked in its
+half-open set in its own state, ESTABLISHED or later, with the parked bit of
+its state line set. A full set replaces only ways in a handshake state, and
+a set whose four ways are all parked refuses the new context, which is
+counted in PARK_REFUSED. Parked ways are not aged by the sweep. The binder
+writes the parked context as a half-open write-back of its own once the
+refusal is answered, and the cell stays DRAINING until that write is taken,
+so R3 holds. A parked context holds no segments: the binder releases the
+holder of a refused insert to the segment store with one eviction event and
+parks the context with its holder cleared.
+
+``hd_ftab`` retries parked inserts itself, oldest first. Each way that
+becomes parked is queued once, and a queue of 32K places holds every way. A
+retry takes the way from the table and sends a control task (kind RETRY) for
+its key to the context manager, like an expiry task. The task takes the
+flow's cell like a frame, so a retry never races a cell that holds the flow:
+if the flow is resident, the task joins that cell, and otherwise the cell
+loads the parked context. The task changes nothing, and the cell's
+write-back inserts the context as usual. An insert that is refused again
+parks the context again at the end of the queue, and one that is taken
+removes the way. Retries are sent one in 16 cycles at most, and only when no
+insert has been refused for 1,024 cycles, so they take the insert path only
+when it has room.
 
 5.4 Slot notices
 ----------------

@@ -433,7 +433,7 @@ Bits        Field
 487:448     last time, bits [49:10] of the timestamp of the last frame in ns
 501:488     holder index of the flow's held segments, zero when not valid
 502         holder valid
-503         spare, zero
+503         parked: the context waits in the half-open table for its insert
 504         reread done
 505         untracked
 507:506     verdict (0 forward, 1 mirror, 2 drop)
@@ -518,9 +518,10 @@ alert is raised.
 
 A context is written back when its cell's last reference returns. A context
 whose handshake is incomplete goes to the half-open table (32K entries as 8K
-sets of four ways, the set chosen by flow ID bits [12:0]). When the set is
-full, the oldest entry in state SYN_SENT is replaced, and only a set of
-answered handshakes (SYN_RCVD) loses its oldest entry. A SYN-ACK that finds
+sets of four ways, the set chosen by flow ID bits [12:0]). An entry holds
+the whole record, both lines, so a context taken from the table resumes with
+every field. When the set is full, the oldest entry in state SYN_SENT is
+replaced, or else the oldest other entry in a handshake state. A SYN-ACK that finds
 no entry starts a context from its own fields, which give both initial
 sequence numbers. A context that has a slot rewrites its state
 line. A context without a slot (a new UDP flow, a TCP flow that reached
@@ -535,20 +536,34 @@ are never evicted to make room.
 Write-backs that change slots are taken at one every two cycles, and
 relocations run beside them. An insert that finds the insert queue full for
 three cycles is refused, or for 1,023 cycles while the queue waits for a
-relocation, so that a relocation under light load refuses nothing. It is
-answered like an insert that found no place, so its flow stays without a
-record, but it raises no event and is counted in REFUSED_INSERTS instead of
-TABLE_FULL. The next write-back of the flow's context inserts it again. A
-refused insert leaves the flow's half-open entry in place, because only an
-insert that is taken removes it, so the next frame of a TCP flow refused on
-reaching ESTABLISHED starts from the context held there.
+relocation, so that a relocation under light load refuses nothing. It raises
+no event and is counted in REFUSED_INSERTS instead of TABLE_FULL. A refused
+UDP flow stays without a record, and the next write-back of its context
+inserts it again.
 
-A half-open entry whose last time is older than TIMEOUT_CLOSED (section 7.2)
-is removed, without a flow-end record. The table is swept one set per cycle
-in which no lookup or write uses it, so a pass over the 8K sets takes 8K free
-cycles. The current time of the sweep is the timestamp of the newest context
-request. A set written or looked up while the sweep is reading it keeps its
-entries until the next pass. A TIMEOUT_CLOSED of 0 turns the sweep off.
+A refused TCP context is parked in its half-open set: it is written there
+whole, in its own state, with bit 503 of its state line set. If the flow
+holds segments, its holder is first released with one eviction event, and
+the parked context holds none. A full set replaces only ways in a handshake
+state (NEW, SYN_SENT, SYN_RCVD), and a set whose four ways are all parked
+refuses the new context and counts it in PARK_REFUSED. The flow table
+retries parked contexts in the order they were parked, one control task of
+kind RETRY (6) for each, whenever no insert has been refused for 1,024
+cycles, and at most one in 16 cycles. The task takes the flow's cell like a
+frame and changes no field, and the cell's write-back inserts the context
+again. An insert that is taken clears bit 503 in the state line it writes
+and removes the half-open entry. A frame of a parked flow finds the parked
+context in the half-open table like any half-open context.
+
+A half-open entry in a handshake state whose last time is older than
+TIMEOUT_CLOSED (section 7.2) is removed, without a flow-end record, and
+parked entries are not aged. The table is swept one set per cycle in which
+no lookup or write uses it, so a pass over the 8K sets takes 8K free cycles.
+The current time of the sweep is ``time_ns``. A set written or looked up
+while the sweep is reading it keeps its entries until the next pass. A
+TIMEOUT_CLOSED of 0 turns the removal off. The sweep also brings every entry
+whose load number differs from STATUS.LOAD_NUMBER to the current number,
+with the automaton state of both directions at the root (section 10.2).
 
 5 Host records
 ==============
@@ -986,6 +1001,8 @@ Index Name                Counts
 53    RETAIN_CONFLICTS    segments dropped because they differ from the retained copy
 54    RETAIN_RELEASES     release records written
 55    RETAIN_SLIDES       acknowledgement points moved up for a read-back frame
+56    PARK_REFUSED        new contexts refused because their half-open set's four ways
+                          are all parked
 ===== =================== ============================================================
 
 9 Interrupt
