@@ -140,7 +140,8 @@ package hd_pkg;
     TASK_EVICT    = 3'd2,
     TASK_RELEASE  = 3'd3,
     TASK_RENUMBER = 3'd4,
-    TASK_RET_AGE  = 3'd5
+    TASK_RET_AGE  = 3'd5,
+    TASK_RETRY    = 3'd6
   } hd_task_kind_e;
 
   typedef enum logic [3:0] {
@@ -422,7 +423,7 @@ package hd_pkg;
   typedef struct packed {
     logic untracked;
     logic reread_done;
-    logic spare;
+    logic parked;
   } hd_flow_flags_t;
 
   // State line, written at every write-back
@@ -543,6 +544,7 @@ package hd_pkg;
     logic [SLOT_W-1:0]   slot;
     logic                table_full;
     logic [WB_ID_W-1:0]  id;
+    logic                refused;
   } hd_ftab_wb_rsp_t;
 
   // Teardown notice from the binder to the timer and accounting unit
@@ -876,12 +878,13 @@ package hd_pkg;
     CNT_STRIPPED         = 6'd52,
     CNT_RETAIN_CONFLICTS = 6'd53,
     CNT_RETAIN_RELEASES  = 6'd54,
-    CNT_RETAIN_SLIDES    = 6'd55
+    CNT_RETAIN_SLIDES    = 6'd55,
+    CNT_PARK_REFUSED     = 6'd56
   } hd_counter_e;
 
   // The segment store's two counters, the refused inserts and the eight of
   // the retained copy follow the error classes
-  localparam int COUNTERS = 32 + ERR_CLASSES + 3 + 8;
+  localparam int COUNTERS = 62;
 
   // Increments gathered at the top level each cycle; the engine events are
   // sums over the 20 engines
@@ -921,6 +924,7 @@ package hd_pkg;
     logic                   retain_conflict;
     logic                   retain_release;
     logic [4:0]             retain_slide;
+    logic                   park_refused;
   } hd_stat_t;
 
   // ---------------------------------------------------------------------------

@@ -1,6 +1,7 @@
 rtl/ftab/hd_ftab_pkg.sv
 rtl/ftab/hd_ftab_fp.sv
 rtl/ftab/hd_ftab_half.sv
+rtl/ftab/hd_ftab_park.sv
 rtl/ftab/hd_ftab_look.sv
 rtl/ftab/hd_ftab_dlv.sv
 rtl/ftab/hd_ftab_resid.sv

@@ -29,7 +29,10 @@ module hd_ftab #(
     output logic                    stat_table_full,
     output logic                    stat_refused_insert,
     output logic                    stat_half_open_hit,
-    output logic                    stat_untracked
+    output logic                    stat_untracked,
+    input  logic [hd_pkg::TIME_W-1:0] time_ns,
+    input  logic [hd_pkg::LOAD_W-1:0] load_number,
+    output logic                    stat_park_refused
 );
   import hd_pkg::*;
   import hd_ftab_pkg::*;
@@ -143,9 +146,14 @@ module hd_ftab #(
   ftab_half_req_e                                half_requester;
   logic             [HALF_SET_BITS-1:0]          half_set;
   ftab_half_entry_t                              half_entry;
+  logic             [              1:0]          half_way;
   logic                                          half_result_valid;
   logic                                          half_result_hit;
   ftab_half_entry_t                              half_result_entry;
+  logic                                          half_take_valid;
+  logic                                          half_take_hit;
+  logic                                          half_queue_valid;
+  logic             [  HALF_SET_BITS+1:0]          half_queue_way;
   // An operation is seen by every later one from its acceptance, so the
   // completions of the half-open table are not needed
   /* verilator lint_off UNUSEDSIGNAL */
@@ -196,6 +204,18 @@ module hd_ftab #(
   logic                                          task_mem_valid;
   logic                                          task_mem_ready;
   hd_mem_req_t                                   task_mem_req;
+  logic                                          task_control_valid;
+  logic                                          task_control_ready;
+  hd_lookup_t                                    task_control_req;
+
+  // retries of parked contexts
+  logic                                          take_valid;
+  logic                                          take_ready;
+  logic             [HALF_SET_BITS-1:0]          take_set;
+  logic             [              1:0]          take_way;
+  logic                                          retry_valid;
+  logic                                          retry_ready;
+  hd_lookup_t                                    retry_req;
 
   // table clear
   typedef enum logic [1:0] {
@@ -357,8 +377,8 @@ module hd_ftab #(
   ftab_half_entry_t drop_entry;
 
   always_comb begin
-    drop_entry     = '0;
-    drop_entry.key = drop_key;
+    drop_entry              = '0;
+    drop_entry.key_line.key = drop_key;
   end
 
   always_comb begin
@@ -366,8 +386,9 @@ module hd_ftab #(
     half_kind      = HALF_LOOKUP;
     half_requester = HREQ_LOOKUP;
     half_set       = info_req.flow_id[HALF_SET_BITS-1:0];
+    half_way       = take_way;
     half_entry     = '0;
-    half_entry.key = info_req.key;
+    half_entry.key_line.key = info_req.key;
     if (half_clear_valid) begin
       half_kind      = HALF_CLEAR;
       half_requester = HREQ_CLEAR;
@@ -382,22 +403,25 @@ module hd_ftab #(
       half_requester = HREQ_DLV;
       half_set       = drop_flow_id[HALF_SET_BITS-1:0];
       half_entry     = drop_entry;
+    end else if (!look_half_valid && take_valid) begin
+      half_kind      = HALF_TAKE;
+      half_requester = HREQ_RETRY;
+      half_set       = take_set;
     end else begin
       half_valid = look_half_valid;
     end
   end
 
   assign look_half_ready = half_ready && !half_clear_valid && !op_half_valid && !drop_valid;
+  assign take_ready = look_half_ready && !look_half_valid;
 
-  // The half-open sweep takes the time of the newest request
+  // Registered, because the time feeds the sweep's threshold subtract
   logic [TIME_W-1:0] half_time;
+  logic [LOAD_W-1:0] half_load;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      half_time <= '0;
-    end else if (ctx_req.valid && ctx_req.ready) begin
-      half_time <= ctx_req.req.timestamp;
-    end
+    half_time <= time_ns;
+    half_load <= load_number;
   end
 
   assign drop_ready = half_ready && !half_clear_valid && !op_half_valid;
@@ -412,14 +436,47 @@ module hd_ftab #(
       .op_kind       (half_kind),
       .op_requester  (half_requester),
       .op_set        (half_set),
+      .op_way        (half_way),
       .op_entry      (half_entry),
       .sweep_time    (half_time),
       .sweep_timeout (cfg.timeout_closed),
+      .load_number   (half_load),
       .result_valid  (half_result_valid),
       .result_hit    (half_result_hit),
       .result_entry  (half_result_entry),
+      .take_valid    (half_take_valid),
+      .take_hit      (half_take_hit),
+      .queue_valid   (half_queue_valid),
+      .queue_way     (half_queue_way),
+      .refused       (stat_park_refused),
       .done_valid    (half_done_valid),
       .done_requester(half_done_requester)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Retries of parked contexts
+  // ---------------------------------------------------------------------------
+
+  hd_ftab_park #(
+      .SET_BITS(HALF_SET_BITS)
+  ) u_park (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .hold         (hold),
+      .time_ns      (half_time),
+      .refusal      (stat_refused_insert),
+      .queue_valid  (half_queue_valid),
+      .queue_way    (half_queue_way),
+      .take_valid   (take_valid),
+      .take_ready   (take_ready),
+      .take_set     (take_set),
+      .take_way     (take_way),
+      .take_done    (half_take_valid),
+      .take_hit     (half_take_hit),
+      .take_entry   (half_result_entry),
+      .control_valid(retry_valid),
+      .control_ready(retry_ready),
+      .control_req  (retry_req)
   );
 
   // ---------------------------------------------------------------------------
@@ -518,12 +575,36 @@ module hd_ftab #(
       .mem_req        (task_mem_req),
       .mem_rsp_valid  (mem_table.rsp_valid && table_rsp_task),
       .mem_rsp        (mem_table.rsp),
-      .control_valid  (control.valid),
-      .control_ready  (control.ready),
-      .control_req    (control.req),
+      .control_valid  (task_control_valid),
+      .control_ready  (task_control_ready),
+      .control_req    (task_control_req),
       .done_valid     (ctl_done.valid),
       .done           (ctl_done.done)
   );
+
+  // ---------------------------------------------------------------------------
+  // Control lookups: tasks by slot, then retries
+  // ---------------------------------------------------------------------------
+
+  logic control_locked;
+  logic control_locked_retry;
+  logic control_retry;
+
+  // A lookup on the port keeps its grant until it is taken
+  assign control_retry = control_locked ? control_locked_retry : !task_control_valid;
+  assign control.valid = control_retry ? retry_valid : task_control_valid;
+  assign control.req = control_retry ? retry_req : task_control_req;
+  assign task_control_ready = control.ready && !control_retry;
+  assign retry_ready = control.ready && control_retry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      control_locked <= 1'b0;
+    end else begin
+      control_locked <= control.valid && !control.ready;
+    end
+    control_locked_retry <= control_retry;
+  end
 
   // ---------------------------------------------------------------------------
   // Table port: write-back, then reuse writes, then tasks

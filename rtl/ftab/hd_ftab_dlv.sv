@@ -411,15 +411,13 @@ module hd_ftab_dlv (
 
   ftab_half_entry_t              half_entry;
   logic                          half_hit;
-  hd_dir_state_t                 half_dir1;
-  hd_dir_state_t                 half_dir0;
   hd_key_line_t                  fresh_line;
   logic             [SLOT_W-1:0] found_slot;
   logic             [   BBU-1:0] found_bucket;
   logic                          completes;
   /* verilator lint_off UNUSEDSIGNAL */
-  ftab_half_dir_t                sender;
-  ftab_half_dir_t                responder;
+  hd_dir_state_t                 sender;
+  hd_dir_state_t                 responder;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign {half_hit, half_entry} = half_data;
@@ -433,18 +431,12 @@ module hd_ftab_dlv (
 
   // The packet completes the handshake when it acknowledges the responder's
   // SYN and follows the initiator's
-  assign sender = info_data.dir ? half_entry.dir1 : half_entry.dir0;
-  assign responder = info_data.dir ? half_entry.dir0 : half_entry.dir1;
+  assign sender = info_data.dir ? half_entry.state_line.dir1 : half_entry.state_line.dir0;
+  assign responder = info_data.dir ? half_entry.state_line.dir0 : half_entry.state_line.dir1;
   assign completes = info_data.is_tcp && info_data.tcp_flags[TCP_ACK] &&
       !info_data.tcp_flags[TCP_SYN] && sender.flags.isn_valid && responder.flags.isn_valid &&
       ((info_data.seq - SEQ_W'(1)) == sender.isn) && ((info_data.ack - SEQ_W'(1)) == responder.isn);
 
-  assign half_dir1 = dir_state_of(
-      half_entry.dir1, half_entry.dir1.isn + SEQ_W'(half_entry.dir1.next_offset)
-  );
-  assign half_dir0 = dir_state_of(
-      half_entry.dir0, half_entry.dir0.isn + SEQ_W'(half_entry.dir0.next_offset)
-  );
 
   typedef enum logic [2:0] {
     PICK_FRESH,
@@ -468,9 +460,6 @@ module hd_ftab_dlv (
   hd_state_line_t                d2_state_line;
   ftab_half_entry_t              d2_half;
   /* verilator lint_on UNUSEDSIGNAL */
-  hd_dir_state_t                 d2_half_dir1;
-  hd_dir_state_t                 d2_half_dir0;
-  logic             [TIME_W-1:0] d2_half_last;
   pick_e                         pick;
   hd_ctx_src_e                   source;
   logic                          slot_valid;
@@ -547,9 +536,6 @@ module hd_ftab_dlv (
       d2_key_line   <= buffer_key_line;
       d2_state_line <= buffer_state_line;
       d2_half       <= half_entry;
-      d2_half_dir1  <= half_dir1;
-      d2_half_dir0  <= half_dir0;
-      d2_half_last  <= half_entry.created + TIME_W'(half_entry.idle);
     end
   end
 
@@ -559,8 +545,7 @@ module hd_ftab_dlv (
 
   hd_record_t     record;
   hd_state_line_t fresh_state;
-  hd_state_line_t half_state;
-  hd_key_line_t   half_key;
+  hd_record_t     half_record;
   hd_event_t      reuse_event;
   hd_event_t      lost_event;
   hd_end_body_t   end_body;
@@ -574,21 +559,11 @@ module hd_ftab_dlv (
       fresh_state.dir0.isn = '1;
     end
 
-    half_key                     = d2_fresh_line;
-    half_key.created             = d2_half.created;
-    half_state                   = '0;
-    half_state.state             = d2_half.state;
-    half_state.verdict           = d2_half.verdict;
-    half_state.flags.untracked   = d2_half.untracked;
-    half_state.flags.reread_done = d2_half.reread_done;
-    half_state.last_time         = line_stamp(d2_half_last);
-    half_state.dir1              = d2_half_dir1;
-    half_state.dir0              = d2_half_dir0;
+    half_record = record_of_half(d2_half);
 
     case (d2_pick)
       PICK_HALF: begin
-        record.key_line   = half_key;
-        record.state_line = half_state;
+        record = half_record;
       end
       PICK_HBM: begin
         record.key_line   = d2_key_line;
@@ -673,7 +648,7 @@ module hd_ftab_dlv (
 
   always_comb begin
     reuse_line               = d2_key_line;
-    reuse_line.created       = d2_half.created;
+    reuse_line.created       = d2_half.key_line.created;
     reuse_in.write           = 1'b1;
     reuse_in.line            = table_line_base + HBM_LINE_ADDR_W'({d2_slot, 1'b0});
     reuse_in.lines_minus_one = 2'd0;

@@ -8,11 +8,12 @@
 // stage ahead of it or from the write register as it moves down the pipe, so
 // each one sees the writes of those before it without waiting.
 //
-// In cycles without an operation a sweep reads the next set and clears the
-// ways whose last time is older than the half-open timeout. An operation on a
+// In cycles without an operation a sweep reads the next set, clears the
+// handshake ways whose last time is older than the half-open timeout and
+// brings ways of an older load number to the current one. An operation on a
 // set that a sweep is still going to write is never held back. It cancels the
 // sweep instead, so a way written after the sweep read its set is never
-// cleared on stale data, and that set waits for the next pass.
+// changed on stale data, and that set waits for the next pass.
 module hd_ftab_half #(
     parameter  int SET_BITS = 13,
     localparam int SETS     = 1 << SET_BITS
@@ -24,12 +25,19 @@ module hd_ftab_half #(
     input  hd_ftab_pkg::ftab_half_op_e                         op_kind,
     input  hd_ftab_pkg::ftab_half_req_e                        op_requester,
     input  logic                          [      SET_BITS-1:0] op_set,
+    input  logic                          [               1:0] op_way,
     input  hd_ftab_pkg::ftab_half_entry_t                      op_entry,
     input  logic                          [hd_pkg::TIME_W-1:0] sweep_time,
     input  logic                          [              31:0] sweep_timeout,
+    input  logic                          [hd_pkg::LOAD_W-1:0] load_number,
     output logic                                               result_valid,
     output logic                                               result_hit,
     output hd_ftab_pkg::ftab_half_entry_t                      result_entry,
+    output logic                                               take_valid,
+    output logic                                               take_hit,
+    output logic                                               queue_valid,
+    output logic                          [      SET_BITS+1:0] queue_way,
+    output logic                                               refused,
     output logic                                               done_valid,
     output hd_ftab_pkg::ftab_half_req_e                        done_requester
 );
@@ -42,11 +50,27 @@ module hd_ftab_half #(
   typedef ftab_half_entry_t [WAYS-1:0] half_row_t;
 
   typedef struct packed {
-    ftab_half_op_e    kind;
-    ftab_half_req_e   requester;
+    ftab_half_op_e       kind;
+    ftab_half_req_e      requester;
     logic [SET_BITS-1:0] set;
-    ftab_half_entry_t entry;
+    logic [1:0]          way;
+    ftab_half_entry_t    entry;
   } half_op_t;
+
+  // Per-way fields kept in the key line
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [HALF_RANK_W-1:0] rank_of(ftab_half_entry_t entry);
+    return entry.key_line.timer_tick[HALF_RANK_W-1:0];
+  endfunction
+
+  function automatic logic queued_of(ftab_half_entry_t entry);
+    return entry.key_line.timer_tick[HALF_QUEUED_BIT];
+  endfunction
+
+  function automatic logic valid_of(ftab_half_entry_t entry);
+    return entry.key_line.flags[KEY_LINE_VALID];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Input
@@ -81,6 +105,7 @@ module hd_ftab_half #(
   assign input_op.kind = op_kind;
   assign input_op.requester = op_requester;
   assign input_op.set = op_valid ? op_set : sweep_set;
+  assign input_op.way = op_way;
   assign input_op.entry = op_entry;
 
   assign op_ready = rst_n;
@@ -98,7 +123,7 @@ module hd_ftab_half #(
   logic [HALF_W-1:0] time_high;
   logic [HALF_W-1:0] timeout_high;
   logic              timeout_enable;
-  logic [TIME_W-1:0] threshold;
+  logic [LAST_TIME_W-1:0] threshold_unit;
   logic              sweep_armed;
   logic [  HALF_W:0] threshold_high;
 
@@ -124,8 +149,10 @@ module hd_ftab_half #(
     end
   end
 
+  // Only the units of 1,024 ns that a state line keeps are compared
   always_ff @(posedge clk) begin
-    threshold <= {threshold_high[HALF_W-1:0], threshold_low[HALF_W-1:0]};
+    threshold_unit <= LAST_TIME_W'({threshold_high[HALF_W-1:0], threshold_low[HALF_W-1:0]} >>
+                                   LAST_TIME_SHIFT);
   end
 
   assign sweep_hazard = writes_set(
@@ -137,7 +164,9 @@ module hd_ftab_half #(
   ) || writes_set(
       stage3_valid, stage3_op, sweep_set
   );
-  assign sweep_issue = rst_n && sweep_armed && !op_valid && !sweep_hazard;
+  // The sweep runs in every idle cycle, because it also renumbers ways after
+  // a load, and only its removals wait for the timeout
+  assign sweep_issue = rst_n && !op_valid && !sweep_hazard;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -228,56 +257,88 @@ module hd_ftab_half #(
   end
 
   // ---------------------------------------------------------------------------
-  // Expiry
+  // Expiry and renumbering
   // ---------------------------------------------------------------------------
 
-  // The threshold minus the creation time is split into halves here, and the
-  // last step against the idle time is left to the next stage.
-  logic [WAYS-1:0][HALF_W:0] low_diff;
-  logic [WAYS-1:0]           high_greater;
-  logic [WAYS-1:0]           high_equal;
-  logic [WAYS-1:0]           high_next;
-  logic [WAYS-1:0][HALF_W:0] stage3_low_diff;
-  logic [WAYS-1:0]           stage3_high_greater;
-  logic [WAYS-1:0]           stage3_high_equal;
-  logic [WAYS-1:0]           stage3_high_next;
-  logic [WAYS-1:0]           expired;
+  // The last time is kept in units of 1,024 ns and taken at the end of its
+  // unit, so a way has expired when its unit lies below the threshold's. The
+  // 40-bit difference is split into halves here, and the borrow is applied
+  // in the next stage.
+  localparam int UNIT_W = LAST_TIME_W;
+  localparam int UNIT_HALF = UNIT_W / 2;
+
+  logic [    WAYS-1:0][UNIT_HALF:0]   low_diff;
+  logic [    WAYS-1:0]                low_zero;
+  logic [    WAYS-1:0]                high_zero;
+  logic [    WAYS-1:0]                high_one;
+  logic [    WAYS-1:0]                high_negative;
+  logic [    WAYS-1:0]                high_next_negative;
+  logic [    WAYS-1:0]                renumber_next;
+  logic [    WAYS-1:0]                stage3_borrow;
+  logic [    WAYS-1:0]                stage3_low_zero;
+  logic [    WAYS-1:0]                stage3_high_zero;
+  logic [    WAYS-1:0]                stage3_high_one;
+  logic [    WAYS-1:0]                stage3_high_negative;
+  logic [    WAYS-1:0]                stage3_high_next_negative;
+  logic [    WAYS-1:0]                stage3_renumber;
+  logic                               stage3_armed;
+  logic [  LOAD_W-1:0]                stage3_load;
+  logic [    WAYS-1:0]                expired;
+  logic [    WAYS-1:0]                renumber;
 
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      low_diff[way] = {1'b0, threshold[HALF_W-1:0]} - {1'b0, stage2_row[way].created[HALF_W-1:0]};
-      high_greater[way] = threshold[TIME_W-1:HALF_W] > stage2_row[way].created[TIME_W-1:HALF_W];
-      high_equal[way] = threshold[TIME_W-1:HALF_W] == stage2_row[way].created[TIME_W-1:HALF_W];
-      high_next[way] = (threshold[TIME_W-1:HALF_W] - stage2_row[way].created[TIME_W-1:HALF_W])
-          == HALF_W'(1);
+      logic [UNIT_HALF-1:0] high_diff;
+      logic [UNIT_HALF-1:0] high_next;
+      high_diff = threshold_unit[UNIT_W-1:UNIT_HALF] -
+          stage2_row[way].state_line.last_time[UNIT_W-1:UNIT_HALF];
+      high_next = high_diff - UNIT_HALF'(1);
+      low_diff[way] = {1'b0, threshold_unit[UNIT_HALF-1:0]} -
+          {1'b0, stage2_row[way].state_line.last_time[UNIT_HALF-1:0]};
+      low_zero[way] = low_diff[way][UNIT_HALF-1:0] == '0;
+      high_zero[way] = high_diff == '0;
+      high_one[way] = high_diff == UNIT_HALF'(1);
+      high_negative[way] = high_diff[UNIT_HALF-1];
+      high_next_negative[way] = high_next[UNIT_HALF-1];
+      renumber_next[way] = valid_of(stage2_row[way]) &&
+          (stage2_row[way].state_line.load_number != load_number);
     end
   end
 
   always_ff @(posedge clk) begin
-    stage3_low_diff     <= low_diff;
-    stage3_high_greater <= high_greater;
-    stage3_high_equal   <= high_equal;
-    stage3_high_next    <= high_next;
+    for (int way = 0; way < WAYS; way++) begin
+      stage3_borrow[way] <= low_diff[way][UNIT_HALF];
+    end
+    stage3_low_zero           <= low_zero;
+    stage3_high_zero          <= high_zero;
+    stage3_high_one           <= high_one;
+    stage3_high_negative      <= high_negative;
+    stage3_high_next_negative <= high_next_negative;
+    stage3_renumber           <= renumber_next;
+    stage3_armed              <= sweep_armed;
+    stage3_load               <= load_number;
   end
 
-  // Expired when the threshold less the creation time exceeds the idle time
+  // A difference of zero or below keeps the way. Parked ways wait for their
+  // retries and never expire.
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      logic borrow;
-      logic high_positive;
-      logic high_zero;
-      borrow = stage3_low_diff[way][HALF_W];
-      high_positive = stage3_high_greater[way] && !(stage3_high_next[way] && borrow);
-      high_zero = (stage3_high_equal[way] && !borrow) || (stage3_high_next[way] && borrow);
-      expired[way] = stage3_row[way].valid && (high_positive || (high_zero &&
-          (stage3_low_diff[way][HALF_W-1:0] > stage3_row[way].idle)));
+      logic negative;
+      logic zero;
+      negative = stage3_borrow[way] ? stage3_high_next_negative[way] : stage3_high_negative[way];
+      zero = stage3_low_zero[way] && (stage3_borrow[way] ? stage3_high_one[way] :
+                                                           stage3_high_zero[way]);
+      expired[way] = stage3_armed && valid_of(stage3_row[way]) && !half_parked(stage3_row[way]) &&
+          !negative && !zero;
+      renumber[way] = stage3_renumber[way] && !expired[way];
     end
   end
 
   // Key compare on the forwarded set
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      match[way] = stage3_row[way].valid && (stage3_row[way].key == stage3_op.entry.key);
+      match[way] = valid_of(stage3_row[way]) &&
+          (stage3_row[way].key_line.key == stage3_op.entry.key_line.key);
     end
   end
 
@@ -290,14 +351,18 @@ module hd_ftab_half #(
   logic [WAYS-1:0] free_ways;
   logic [     1:0] free_way;
   logic            free_found;
-  logic [WAYS-1:0] oldest_ways;
-  logic [     1:0] oldest_way;
-  logic            oldest_found;
   logic [WAYS-1:0] syn_only_ways;
-  logic [WAYS-1:0] victim_ways;
-  logic [     1:0] victim_way;
-  logic            victim_found;
+  logic [WAYS-1:0] handshake_ways;
+  logic [WAYS-1:0] syn_victims;
+  logic [WAYS-1:0] handshake_victims;
+  logic [     1:0] syn_victim;
+  logic            syn_found;
+  logic [     1:0] handshake_victim;
+  logic            handshake_found;
   logic [     1:0] target_way;
+  logic            target_found;
+  logic            write_parked;
+  logic            queue_push;
 
   hd_prio_enc #(
       .N(WAYS)
@@ -309,21 +374,27 @@ module hd_ftab_half #(
 
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      free_ways[way]     = !stage3_row[way].valid;
-      oldest_ways[way]   = stage3_row[way].rank == 2'd3;
-      syn_only_ways[way] = stage3_row[way].state == FLOW_SYN_SENT;
+      free_ways[way]      = !valid_of(stage3_row[way]);
+      handshake_ways[way] = !half_parked(stage3_row[way]);
+      syn_only_ways[way]  = handshake_ways[way] && (stage3_row[way].state_line.state == FLOW_SYN_SENT);
     end
   end
 
   // A SYN flood fills sets with unanswered entries, so the oldest of those
-  // goes first and an answered handshake stays until its ACK
+  // goes first and an answered handshake stays until its ACK. A parked way
+  // is never replaced.
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      victim_ways[way] = syn_only_ways[way];
+      syn_victims[way]       = syn_only_ways[way];
+      handshake_victims[way] = handshake_ways[way];
       for (int other = 0; other < WAYS; other++) begin
-        if (other != way && syn_only_ways[other] &&
-            stage3_row[other].rank > stage3_row[way].rank) begin
-          victim_ways[way] = 1'b0;
+        if (other != way && rank_of(stage3_row[other]) > rank_of(stage3_row[way])) begin
+          if (syn_only_ways[other]) begin
+            syn_victims[way] = 1'b0;
+          end
+          if (handshake_ways[other]) begin
+            handshake_victims[way] = 1'b0;
+          end
         end
       end
     end
@@ -331,10 +402,18 @@ module hd_ftab_half #(
 
   hd_prio_enc #(
       .N(WAYS)
-  ) u_victim (
-      .request(victim_ways),
-      .index  (victim_way),
-      .found  (victim_found)
+  ) u_syn_victim (
+      .request(syn_victims),
+      .index  (syn_victim),
+      .found  (syn_found)
+  );
+
+  hd_prio_enc #(
+      .N(WAYS)
+  ) u_handshake_victim (
+      .request(handshake_victims),
+      .index  (handshake_victim),
+      .found  (handshake_found)
   );
 
   hd_prio_enc #(
@@ -345,64 +424,75 @@ module hd_ftab_half #(
       .found  (free_found)
   );
 
-  hd_prio_enc #(
-      .N(WAYS)
-  ) u_oldest (
-      .request(oldest_ways),
-      .index  (oldest_way),
-      .found  (oldest_found)
-  );
-
   always_comb begin
+    target_found = 1'b1;
     if (hit) begin
       target_way = hit_way;
     end else if (free_found) begin
       target_way = free_way;
-    end else if (victim_found) begin
-      target_way = victim_way;
-    end else if (oldest_found) begin
-      target_way = oldest_way;
+    end else if (syn_found) begin
+      target_way = syn_victim;
+    end else if (handshake_found) begin
+      target_way = handshake_victim;
     end else begin
-      target_way = '0;
+      target_way   = '0;
+      target_found = 1'b0;
     end
   end
 
-  // A write makes its way the newest and ages the ways that were newer
+  // A parked context is queued for its retry unless its way already waits
+  assign write_parked = half_parked(stage3_op.entry);
+  assign queue_push = stage3_valid && !stage3_sweep && (stage3_op.kind == HALF_WRITE) &&
+      target_found && write_parked && !queued_of(stage3_row[target_way]);
+
+  // A write makes its way the newest and ages the ways that were newer. The
+  // retry mark belongs to the way and survives every write but a take.
   always_comb begin
     new_row      = stage3_row;
     write_enable = 1'b0;
     if (stage3_sweep) begin
-      write_enable = !stage3_cancel && (expired != '0);
+      write_enable = !stage3_cancel && ((expired | renumber) != '0);
       for (int way = 0; way < WAYS; way++) begin
         if (expired[way]) begin
-          new_row[way].valid = 1'b0;
+          new_row[way].key_line.flags[KEY_LINE_VALID] = 1'b0;
+        end
+        if (renumber[way]) begin
+          new_row[way].state_line.load_number = stage3_load;
+          new_row[way].state_line.dir0.astate = '0;
+          new_row[way].state_line.dir1.astate = '0;
         end
       end
     end else begin
       case (stage3_op.kind)
         HALF_WRITE: begin
-          write_enable = stage3_valid;
+          write_enable = stage3_valid && target_found;
           for (int way = 0; way < WAYS; way++) begin
             if (2'(way) == target_way) begin
-              new_row[way]       = stage3_op.entry;
-              new_row[way].valid = 1'b1;
-              new_row[way].rank  = 2'd0;
-            end else if (stage3_row[way].rank < stage3_row[target_way].rank) begin
-              new_row[way].rank = stage3_row[way].rank + 2'd1;
+              new_row[way] = stage3_op.entry;
+              new_row[way].key_line.flags[KEY_LINE_VALID] = 1'b1;
+              new_row[way].key_line.timer_tick[HALF_RANK_W-1:0] = '0;
+              new_row[way].key_line.timer_tick[HALF_QUEUED_BIT] = queued_of(stage3_row[way]) ||
+                  write_parked;
+            end else if (rank_of(stage3_row[way]) < rank_of(stage3_row[target_way])) begin
+              new_row[way].key_line.timer_tick[HALF_RANK_W-1:0] = rank_of(stage3_row[way]) + 2'd1;
             end
           end
         end
         HALF_DELETE: begin
           write_enable = stage3_valid && hit;
           if (hit) begin
-            new_row[hit_way].valid = 1'b0;
+            new_row[hit_way].key_line.flags[KEY_LINE_VALID] = 1'b0;
           end
+        end
+        HALF_TAKE: begin
+          write_enable = stage3_valid;
+          new_row[stage3_op.way].key_line.timer_tick[HALF_QUEUED_BIT] = 1'b0;
         end
         HALF_CLEAR: begin
           write_enable = stage3_valid;
           for (int way = 0; way < WAYS; way++) begin
-            new_row[way]      = '0;
-            new_row[way].rank = 2'(way);
+            new_row[way] = '0;
+            new_row[way].key_line.timer_tick[HALF_RANK_W-1:0] = 2'(way);
           end
         end
         default: begin
@@ -419,16 +509,28 @@ module hd_ftab_half #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       result_valid <= 1'b0;
+      take_valid   <= 1'b0;
+      queue_valid  <= 1'b0;
+      refused      <= 1'b0;
       done_valid   <= 1'b0;
     end else begin
       result_valid <= stage3_valid && (stage3_op.kind == HALF_LOOKUP);
-      done_valid   <= stage3_valid && (stage3_op.kind != HALF_LOOKUP);
+      take_valid   <= stage3_valid && (stage3_op.kind == HALF_TAKE);
+      queue_valid  <= queue_push;
+      refused      <= stage3_valid && (stage3_op.kind == HALF_WRITE) && !target_found;
+      done_valid   <= stage3_valid && !(stage3_op.kind inside {HALF_LOOKUP, HALF_TAKE});
     end
   end
 
+  logic [1:0] result_way;
+
+  assign result_way = (stage3_op.kind == HALF_TAKE) ? stage3_op.way : hit_way;
+
   always_ff @(posedge clk) begin
     result_hit     <= hit;
-    result_entry   <= stage3_row[hit_way];
+    result_entry   <= stage3_row[result_way];
+    take_hit       <= valid_of(stage3_row[stage3_op.way]) && half_parked(stage3_row[stage3_op.way]);
+    queue_way      <= {stage3_op.set, target_way};
     done_requester <= stage3_op.requester;
   end
 

@@ -820,15 +820,15 @@ module hd_ftab_op #(
     half_set   = work.record.key_line.flow_id[HALF_SET_BITS-1:0];
     half_entry = half_entry_of(work.record);
     if (work.op != WB_HALF_OPEN) begin
-      half_entry     = '0;
-      half_entry.key = work.record.key_line.key;
+      half_entry              = '0;
+      half_entry.key_line.key = work.record.key_line.key;
     end
     if (half_mover) begin
-      half_valid     = mover_half_valid;
-      half_kind      = HALF_DELETE;
-      half_set       = mover_half_set;
-      half_entry     = '0;
-      half_entry.key = mover_half_key;
+      half_valid              = mover_half_valid;
+      half_kind               = HALF_DELETE;
+      half_set                = mover_half_set;
+      half_entry              = '0;
+      half_entry.key_line.key = mover_half_key;
     end
   end
 
@@ -886,6 +886,7 @@ module hd_ftab_op #(
     logic                slot_valid;
     logic [SLOT_W-1:0]   slot;
     logic                table_full;
+    logic                refused;
   } answer_t;
 
   // A refused insert is answered from the front, every other write-back when
@@ -908,6 +909,7 @@ module hd_ftab_op #(
     refusal_in.cell_index = front.cell_index;
     refusal_in.id         = front.id;
     refusal_in.table_full = 1'b1;
+    refusal_in.refused    = 1'b1;
   end
 
   // The work stage answers first, and a mover holds its answer until taken
@@ -922,6 +924,7 @@ module hd_ftab_op #(
     finish_in.slot_valid = work.op == WB_INSERT;
     finish_in.slot       = (work.op == WB_INSERT) ? work_target : '0;
     finish_in.table_full = 1'b0;
+    finish_in.refused    = 1'b0;
     if (!work_finish) begin
       finish_in.engine     = mover_done_op.engine;
       finish_in.cell_index = mover_done_op.cell_index;
@@ -988,9 +991,11 @@ module hd_ftab_op #(
 
   always_ff @(posedge clk) begin
     if (finish_valid) begin
-      {rsp.engine, rsp.cell_index, rsp.id, rsp.slot_valid, rsp.slot, rsp.table_full} <= finish;
+      {rsp.engine, rsp.cell_index, rsp.id, rsp.slot_valid, rsp.slot, rsp.table_full,
+       rsp.refused} <= finish;
     end else begin
-      {rsp.engine, rsp.cell_index, rsp.id, rsp.slot_valid, rsp.slot, rsp.table_full} <= refusal;
+      {rsp.engine, rsp.cell_index, rsp.id, rsp.slot_valid, rsp.slot, rsp.table_full,
+       rsp.refused} <= refusal;
     end
   end
 

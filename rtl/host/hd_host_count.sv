@@ -120,6 +120,7 @@ module hd_host_count
     increment[CNT_RETAIN_CONFLICTS] = LEN_W'(stat_q.retain_conflict);
     increment[CNT_RETAIN_RELEASES]  = LEN_W'(stat_q.retain_release);
     increment[CNT_RETAIN_SLIDES]    = LEN_W'(stat_q.retain_slide);
+    increment[CNT_PARK_REFUSED]     = LEN_W'(stat_q.park_refused);
     for (int class_index = 1; class_index < ERR_CLASSES; class_index++) begin
       increment[32'(CNT_ERR_BASE)+class_index] = LEN_W'(stat_q.err_class[class_index]);
     end

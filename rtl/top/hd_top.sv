@@ -292,6 +292,8 @@ module hd_top
   logic stat_table_full;
   logic stat_refused_insert;
   logic stat_half_open_hit;
+  logic stat_park_refused;
+  logic [LOAD_W-1:0] ftab_load_number;
 
   hd_ftab u_ftab (
       .clk                (clk),
@@ -314,7 +316,10 @@ module hd_top
       .stat_table_full    (stat_table_full),
       .stat_refused_insert(stat_refused_insert),
       .stat_half_open_hit (stat_half_open_hit),
-      .stat_untracked     (ftab_untracked)
+      .stat_untracked     (ftab_untracked),
+      .time_ns            (time_ns),
+      .load_number        (ftab_load_number),
+      .stat_park_refused  (stat_park_refused)
   );
 
   // ---------------------------------------------------------------------------
@@ -362,6 +367,8 @@ module hd_top
   logic [RET_TICK_W-1:0] ret_tick;
   logic [           1:0] engine_hits          [ENGINES];
   logic [    LOAD_W-1:0] load_number;
+
+  assign ftab_load_number = load_number;
 
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
     hd_engine u_engine (
@@ -714,6 +721,7 @@ module hd_top
     stat.retain_conflict    = ret_stats.conflict;
     stat.retain_release     = ret_stats.release_event;
     stat.retain_slide       = sum_slide;
+    stat.park_refused       = stat_park_refused;
   end
 
   // ---------------------------------------------------------------------------

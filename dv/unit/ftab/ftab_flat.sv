@@ -56,7 +56,10 @@ module ftab_flat
     output logic            stat_table_full,
     output logic            stat_refused_insert,
     output logic            stat_half_open_hit,
-    output logic            stat_untracked
+    output logic            stat_untracked,
+    input  logic [TIME_W-1:0] time_ns,
+    input  logic [LOAD_W-1:0] load_number,
+    output logic            stat_park_refused
 );
 
   hd_ctx_req_if ctx_req_port ();
@@ -139,7 +142,10 @@ module ftab_flat
       .stat_table_full   (stat_table_full),
       .stat_refused_insert(stat_refused_insert),
       .stat_half_open_hit(stat_half_open_hit),
-      .stat_untracked    (stat_untracked)
+      .stat_untracked    (stat_untracked),
+      .time_ns           (time_ns),
+      .load_number       (load_number),
+      .stat_park_refused (stat_park_refused)
   );
 
 endmodule

@@ -43,6 +43,9 @@ module ftab_tb #(
   logic stat_refused_insert;
   logic stat_half_open_hit;
   logic stat_untracked;
+  logic [TIME_W-1:0] time_ns = '0;
+  logic [LOAD_W-1:0] load_number = '0;
+  logic stat_park_refused;
 
   // hd_ftab behind flat ports, so the tests can share a prebuilt part
   ftab_flat #(
@@ -97,7 +100,10 @@ module ftab_tb #(
       .stat_table_full    (stat_table_full),
       .stat_refused_insert(stat_refused_insert),
       .stat_half_open_hit (stat_half_open_hit),
-      .stat_untracked     (stat_untracked)
+      .stat_untracked     (stat_untracked),
+      .time_ns            (time_ns),
+      .load_number        (load_number),
+      .stat_park_refused  (stat_park_refused)
   );
 
 `ifdef FTAB_PRELOAD
@@ -1873,6 +1879,7 @@ module ftab_tb #(
     // A timeout of zero keeps every entry
     cfg.timeout_closed = '0;
     request_time = AGE_NOW;
+    time_ns = AGE_NOW;
     expect_fresh(clock_flow, 8'h02);
     wait_cycles(300);
     for (int index = 0; index < 8; index++) expect_half(aged[index], records[index]);
@@ -1916,6 +1923,7 @@ module ftab_tb #(
     if (race_reads == 0) fail("no refresh met the sweep read of its set");
     if (race_holds == 0) fail("the sweep was never held behind a refresh");
     request_time = '0;
+    time_ns = '0;
     cfg.timeout_closed = '0;
     check_table();
   endtask
@@ -1924,6 +1932,8 @@ module ftab_tb #(
     fail("the half-open aging test builds with FTAB_HALFAGE");
   endtask
 `endif
+
+`include "ftab_park_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Sequence
@@ -1954,6 +1964,10 @@ module ftab_tb #(
       "refuse":  test_refuse();
       "burst":   test_burst();
       "halfage": test_halfage();
+      "halfrecord": test_halfrecord();
+      "halftime": test_halftime();
+      "park":    test_park();
+      "retry":   test_retry();
       default:   fail({"unknown test ", TEST});
     endcase
     wait_cycles(50);
