@@ -65,7 +65,11 @@ module hd_bind_chk
     input logic [WB_ENTRIES-1:0] busy,
     input logic [WB_ENTRIES-1:0] result_ready,
     input logic [  ENGINE_W-1:0] answer_engine,
-    input logic [    CELL_W-1:0] answer_cell
+    input logic [    CELL_W-1:0] answer_cell,
+    input logic                  follow_push,
+    input logic                  follow_queue_ready,
+    input logic                  follow_park,
+    input logic                  answer_parked
 );
 
   // ---------------------------------------------------------------------------
@@ -198,7 +202,7 @@ module hd_bind_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (!request_fire || waiting_ready) && (!decide_to_mem || mem_queue_ready) &&
       (!decide_to_table || table_queue_ready) && (!decide_to_age || notice_queue_ready) &&
-      (!release_push || release_queue_ready))
+      (!release_push || release_queue_ready) && (!follow_push || follow_queue_ready))
   else $error("entry queue refused a push");
 
   a_ftab_answer :
@@ -214,6 +218,18 @@ module hd_bind_chk
   a_done_from_entry :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> $past(result_ready != '0))
   else $error("result sent without a ready entry");
+
+  // A park never holds segments, and only a park sets the parked bit
+  a_park_holds_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftab_req_valid && ftab_req.record.state_line.flags.parked |->
+      ftab_req.op == WB_HALF_OPEN && !ftab_req.record.state_line.holder_valid)
+  else $error("parked context sent with segments or by another operation");
+
+  a_follow_insert :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      follow_push |-> ftab_rsp.table_full && (follow_park || answer_parked))
+  else $error("second operation without a refused or failed insert");
 
   a_delete_has_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -274,5 +290,9 @@ bind hd_bind hd_bind_chk #(
     .busy               (u_wb.busy),
     .result_ready       (u_wb.result_ready),
     .answer_engine      (u_wb.entry[u_wb.answer_id].engine),
-    .answer_cell        (u_wb.entry[u_wb.answer_id].cell_index)
+    .answer_cell        (u_wb.entry[u_wb.answer_id].cell_index),
+    .follow_push        (u_wb.follow_push),
+    .follow_queue_ready (u_wb.follow_queue_ready),
+    .follow_park        (u_wb.follow_park),
+    .answer_parked      (u_wb.record[u_wb.answer_id].state_line.flags.parked)
 );

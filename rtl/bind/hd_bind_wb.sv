@@ -85,7 +85,16 @@ module hd_bind_wb
     logic [SLOT_W-1:0]          snap_slot;
     hd_end_reason_e             reason;
     logic [HBM_LINE_ADDR_W-1:0] line;
+    logic                       parking;
   } entry_t;
+
+  // Records in HBM never carry the parked bit
+  function automatic hd_state_line_t parked_cleared(hd_state_line_t line);
+    hd_state_line_t result;
+    result              = line;
+    result.flags.parked = 1'b0;
+    return result;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Entries
@@ -358,9 +367,21 @@ module hd_bind_wb
   logic               release_push;
   logic [ENTRIES-1:0] table_sent;
   logic [   ID_W-1:0] answer_id;
+  logic               follow_head_valid;
+  logic [   ID_W-1:0] follow_head;
+  logic               follow_fire;
+  logic               follow_queue_ready;
+  logic               follow_push;
+  logic               follow_park;
+  logic               table_pick_follow;
+  logic               table_follow;
+  logic               table_locked;
+  logic               table_locked_follow;
+  logic [   ID_W-1:0] table_id;
 
   assign mem_fire    = mem_req_valid && mem_req_ready;
-  assign table_fire  = ftab_req_valid && ftab_req_ready;
+  assign table_fire  = ftab_req_valid && ftab_req_ready && !table_follow;
+  assign follow_fire = ftab_req_valid && ftab_req_ready && table_follow;
   assign notice_fire = teardown_valid && teardown_ready;
   assign release_fire = release_valid && release_ready;
 
@@ -393,6 +414,22 @@ module hd_bind_wb
       .out_valid(table_head_valid),
       .out_ready(table_fire),
       .out_data (table_head),
+      .count    ()
+  );
+
+  // Second operations after an insert's answer: a park or a removal
+  hd_fifo #(
+      .WIDTH(ID_W),
+      .DEPTH(ENTRIES)
+  ) u_follow_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (follow_push),
+      .in_ready (follow_queue_ready),
+      .in_data  (answer_id),
+      .out_valid(follow_head_valid),
+      .out_ready(follow_fire),
+      .out_data (follow_head),
       .count    ()
   );
 
@@ -438,7 +475,7 @@ module hd_bind_wb
       table_sent <= '0;
     end else begin
       for (int id = 0; id < ENTRIES; id++) begin
-        if (table_fire && table_head == ID_W'(id)) begin
+        if (ftab_req_valid && ftab_req_ready && table_id == ID_W'(id)) begin
           table_sent[id] <= 1'b1;
         end else if (ftab_rsp_valid && answer_id == ID_W'(id)) begin
           table_sent[id] <= 1'b0;
@@ -462,7 +499,7 @@ module hd_bind_wb
     mem_req.tag             = TAG_W'(mem_head);
     mem_req.group_last      = 1'b1;
     mem_req.strobe          = '1;
-    mem_req.data            = record[mem_head].state_line;
+    mem_req.data            = parked_cleared(record[mem_head].state_line);
   end
 
   // ---------------------------------------------------------------------------
@@ -474,22 +511,59 @@ module hd_bind_wb
   hd_key_hashes_t table_hashes;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign table_hashes   = record[table_head].key_line.hashes;
-  assign ftab_req_valid = table_head_valid;
+  // Second operations go first, and a request on the port keeps its pick
+  // until it is taken
+  assign table_pick_follow = follow_head_valid;
+  assign table_follow = table_locked ? table_locked_follow : table_pick_follow;
+  assign table_id = table_follow ? follow_head : table_head;
 
-  always_comb begin
-    ftab_req            = '0;
-    ftab_req.op         = entry[table_head].op;
-    ftab_req.engine     = entry[table_head].engine;
-    ftab_req.cell_index = entry[table_head].cell_index;
-    ftab_req.slot_valid = entry[table_head].snap_slot_valid;
-    ftab_req.slot       = entry[table_head].snap_slot;
-    ftab_req.bucket1    = table_hashes.bucket1;
-    ftab_req.bucket2    = table_hashes.bucket2;
-    ftab_req.fp         = table_hashes.fp;
-    ftab_req.record     = record[table_head];
-    ftab_req.id         = WB_ID_W'(table_head);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_locked <= 1'b0;
+    end else begin
+      table_locked <= ftab_req_valid && !ftab_req_ready;
+    end
+    table_locked_follow <= table_follow;
   end
+
+  assign table_hashes   = record[table_id].key_line.hashes;
+  assign ftab_req_valid = table_follow ? follow_head_valid : table_head_valid;
+
+  // The parked bit goes out only with a park, which holds no segments
+  always_comb begin
+    ftab_req                             = '0;
+    ftab_req.op                          = entry[table_id].op;
+    ftab_req.engine                      = entry[table_id].engine;
+    ftab_req.cell_index                  = entry[table_id].cell_index;
+    ftab_req.slot_valid                  = entry[table_id].snap_slot_valid;
+    ftab_req.slot                        = entry[table_id].snap_slot;
+    ftab_req.bucket1                     = table_hashes.bucket1;
+    ftab_req.bucket2                     = table_hashes.bucket2;
+    ftab_req.fp                          = table_hashes.fp;
+    ftab_req.record                      = record[table_id];
+    ftab_req.record.state_line           = parked_cleared(record[table_id].state_line);
+    ftab_req.id                          = WB_ID_W'(table_id);
+    if (entry[table_id].parking) begin
+      ftab_req.record.state_line.flags.parked = 1'b1;
+      ftab_req.record.state_line.holder_valid = 1'b0;
+      ftab_req.record.state_line.holder       = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Refused inserts and parked flows
+  // ---------------------------------------------------------------------------
+
+  // A refused TCP insert parks its context in the half-open table. An insert
+  // of a parked context that finds no place ends the flow, so its parked
+  // entry is removed and is not retried again.
+  logic answer_insert;
+
+  assign answer_insert = entry[answer_id].op == WB_INSERT;
+  assign follow_park = ftab_rsp.table_full && ftab_rsp.refused &&
+      (record[answer_id].state_line.state != FLOW_UDP);
+  assign follow_push = ftab_rsp_valid && answer_insert && ftab_rsp.table_full &&
+      (follow_park || record[answer_id].state_line.flags.parked);
 
   // ---------------------------------------------------------------------------
   // Teardown notice
@@ -584,7 +658,7 @@ module hd_bind_wb
 
         if ((decide_finished && decide_id == ID_W'(id)) ||
             (mem_fire && mem_head == ID_W'(id)) ||
-            (ftab_rsp_valid && answer_id == ID_W'(id))) begin
+            (ftab_rsp_valid && !follow_push && answer_id == ID_W'(id))) begin
           result_ready[id] <= 1'b1;
         end
         if (send_grant[id]) begin
@@ -620,6 +694,7 @@ module hd_bind_wb
       entry[waiting_id].snap_slot       <= snap_merged.slot;
     end
     if (decide_valid) begin
+      entry[decide_id].parking     <= 1'b0;
       entry[decide_id].op          <= decide_op;
       entry[decide_id].reason      <= decide_reason;
       entry[decide_id].line        <= decide_line;
@@ -629,6 +704,10 @@ module hd_bind_wb
     if (ftab_rsp_valid) begin
       result_slot_valid[answer_id] <= ftab_rsp.slot_valid && !ftab_rsp.table_full;
       result_slot[answer_id]       <= ftab_rsp.slot;
+    end
+    if (follow_push) begin
+      entry[answer_id].op      <= follow_park ? WB_HALF_OPEN : WB_HALF_OPEN_DEL;
+      entry[answer_id].parking <= follow_park;
     end
   end
 

@@ -120,6 +120,11 @@ module hd_bind_wb_fv_chk
   logic         [ENTRIES-1:0]             answered;
   logic         [ENTRIES-1:0]             answer_slot_valid;
   logic         [ENTRIES-1:0][SLOT_W-1:0] answer_slot;
+  logic         [ENTRIES-1:0]             follow_pending;
+  logic         [ENTRIES-1:0]             follow_sent;
+  logic         [ENTRIES-1:0]             follow_park;
+  logic                                   answer_follow;
+  logic                                   answer_park;
   logic                                   mem_fire;
   logic                                   table_fire;
   logic         [   ID_W-1:0]             mem_id;
@@ -135,6 +140,13 @@ module hd_bind_wb_fv_chk
   assign table_id   = ID_W'(ftab_req.id);
   assign answer_id  = ID_W'(ftab_rsp.id);
   assign snap_id    = order[order_read];
+
+  // An insert refused for a TCP flow is followed by its park, and one that
+  // found no place for a parked context by the removal of its entry
+  assign answer_park = ftab_rsp.table_full && ftab_rsp.refused &&
+      snapshot[answer_id].record.state_line.state != FLOW_UDP;
+  assign answer_follow = ftab_rsp_valid && !follow_sent[answer_id] && ftab_rsp.table_full &&
+      (answer_park || snapshot[answer_id].record.state_line.flags.parked);
 
   // R3 leaves at most one live entry per cell
   always_comb begin
@@ -156,6 +168,8 @@ module hd_bind_wb_fv_chk
       writes   <= '0;
       written  <= '0;
       answered <= '0;
+      follow_pending <= '0;
+      follow_sent    <= '0;
     end else begin
       if (done_valid && done_found) begin
         live[done_id] <= 1'b0;
@@ -166,6 +180,8 @@ module hd_bind_wb_fv_chk
         writes[free_id]   <= '0;
         written[free_id]  <= 1'b0;
         answered[free_id] <= 1'b0;
+        follow_pending[free_id] <= 1'b0;
+        follow_sent[free_id]    <= 1'b0;
       end
       if (snap_any) begin
         snapped[snap_id] <= 1'b1;
@@ -179,6 +195,10 @@ module hd_bind_wb_fv_chk
       end
       if (ftab_rsp_valid) begin
         answered[answer_id] <= 1'b1;
+        follow_pending[answer_id] <= answer_follow;
+      end
+      if (table_fire && follow_pending[table_id]) begin
+        follow_sent[table_id] <= 1'b1;
       end
     end
   end
@@ -193,6 +213,9 @@ module hd_bind_wb_fv_chk
     if (ftab_rsp_valid) begin
       answer_slot_valid[answer_id] <= ftab_rsp.slot_valid && !ftab_rsp.table_full;
       answer_slot[answer_id]       <= ftab_rsp.slot;
+      if (answer_follow) begin
+        follow_park[answer_id] <= answer_park;
+      end
     end
   end
 
@@ -208,9 +231,24 @@ module hd_bind_wb_fv_chk
         snap.record.state_line.state inside {FLOW_CLOSED, FLOW_NEW, FLOW_SYN_SENT, FLOW_SYN_RCVD});
   endfunction
 
+  // Records in HBM never carry the parked bit, and a park carries it with no
+  // holder
+  function automatic hd_record_t sent_record(hd_snapshot_t snap, logic park);
+    hd_record_t record;
+    record = snap.record;
+    record.state_line.flags.parked = park;
+    if (park) begin
+      record.state_line.holder_valid = 1'b0;
+      record.state_line.holder = '0;
+    end
+    return record;
+  endfunction
+
   hd_snapshot_t mem_snap;
   hd_snapshot_t table_snap;
   hd_snapshot_t done_snap;
+  logic         table_follow;
+  logic         table_park;
   logic         line_ok;
   logic         table_ok;
   logic         done_write_ok;
@@ -221,16 +259,21 @@ module hd_bind_wb_fv_chk
   assign done_snap = snapshot[done_id];
   assign line_ok = line_due_of(
       mem_snap
-  ) && mem_req.write && mem_req.data == mem_snap.record.state_line &&
+  ) && mem_req.write && mem_req.data == sent_record(mem_snap, 1'b0).state_line &&
       mem_req.line == table_line_base + HBM_LINE_ADDR_W'({mem_snap.slot, 1'b1});
+  assign table_follow = follow_pending[table_id];
+  assign table_park = table_follow && follow_park[table_id];
   assign table_ok = !untracked_of(
       table_snap
   ) && !line_due_of(
       table_snap
   ) && ftab_req.engine == command[table_id].engine &&
-      ftab_req.cell_index == command[table_id].cell_index && ftab_req.record == table_snap.record &&
+      ftab_req.cell_index == command[table_id].cell_index &&
+      ftab_req.record == sent_record(table_snap, table_park) &&
+      (!table_follow || ftab_req.op == (table_park ? WB_HALF_OPEN : WB_HALF_OPEN_DEL)) &&
       ftab_req.slot_valid == table_snap.slot_valid && ftab_req.slot == table_snap.slot;
   assign done_write_ok = snapped[done_id] && done.gen == command[done_id].gen
+      && !follow_pending[done_id]
       && (written[done_id] || answered[done_id] || (writes[done_id] == '0
       && !line_due_of(
       done_snap
@@ -259,7 +302,7 @@ module hd_bind_wb_fv_chk
   a_write_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       mem_fire || table_fire |-> (!mem_fire || writes[mem_id] == '0)
-      && (!table_fire || writes[table_id] == '0)
+      && (!table_fire || writes[table_id] == '0 || (follow_pending[table_id] && !follow_sent[table_id]))
       && (!mem_fire || !table_fire || mem_id != table_id))
   else $error("context written twice for one command");
 

@@ -124,7 +124,9 @@ module hd_bind_env #(
   } seg_release_t;
   seg_release_t seg_release_log[$];
   hd_snapshot_t snap_table  [ENGINES] [CELLS];
-  // Answer of the next flow table operations: slot, or -1 for table full
+  // Answer of the next inserts: slot, -1 for no place or -3 for a refusal
+  localparam int ANSWER_FULL = -1;
+  localparam int ANSWER_REFUSED = -3;
   int           ftab_answer [      $];
 
   task automatic fail(string message);
@@ -179,10 +181,14 @@ module hd_bind_env #(
     end
   end
 
-  // Insert answer when no test gave one: every fifth flow ID finds the table full
+  // Insert answer when no test gave one: every fifth flow ID finds the table
+  // full, and every seventh of the others is refused
   function automatic int derived_answer(hd_record_t record);
     if (record.key_line.flow_id % 5 == 0) begin
-      return -1;
+      return ANSWER_FULL;
+    end
+    if (record.key_line.flow_id % 7 == 0) begin
+      return ANSWER_REFUSED;
     end
     return int'(record.key_line.flow_id[15:0]);
   endfunction
@@ -249,13 +255,17 @@ module hd_bind_env #(
               0;
           op = ftab_pending[pick];
           ftab_pending.delete(pick);
-          answer = (ftab_answer.size() > 0) ? ftab_answer.pop_front() : derived_answer(op.record);
+          answer = derived_answer(op.record);
+          if (op.op == WB_INSERT && ftab_answer.size() > 0) begin
+            answer = ftab_answer.pop_front();
+          end
           rsp = '0;
           rsp.engine = op.engine;
           rsp.cell_index = op.cell_index;
           rsp.id = op.id;
           if (op.op == WB_INSERT) begin
             rsp.table_full = answer < 0;
+            rsp.refused = answer == ANSWER_REFUSED;
             rsp.slot_valid = answer >= 0;
             rsp.slot = (answer >= 0) ? SLOT_W'(answer) : '0;
           end
@@ -408,6 +418,7 @@ module hd_bind_env #(
       "bind_throttle": run_throttle();
       "bind_readback": run_readback();
       "bind_release": run_release();
+      "bind_park": run_park();
       default: fail("unknown test");
     endcase
     repeat (20) @(posedge clk);

@@ -137,12 +137,39 @@ function automatic logic [HBM_LINE_ADDR_W-1:0] state_line_of(int slot);
   return address[HBM_ADDR_W-1:6];
 endfunction
 
+// A flow table operation that the binder must send, with its record
+typedef struct {
+  issue_t     item;
+  hd_wb_op_e  op;
+  hd_record_t record;
+} table_op_t;
+
+function automatic hd_record_t parked_cleared(hd_record_t record);
+  hd_record_t result;
+  result = record;
+  result.state_line.flags.parked = 1'b0;
+  return result;
+endfunction
+
+// The operation that follows an insert's answer: a park after a refusal of a
+// TCP flow, the removal of a parked entry after no place, or none
+function automatic hd_wb_op_e follow_op(issue_t item);
+  if (item.answer == ANSWER_REFUSED && item.snap.record.state_line.state != FLOW_UDP) begin
+    return WB_HALF_OPEN;
+  end
+  if (item.answer < 0 && item.snap.record.state_line.flags.parked) begin
+    return WB_HALF_OPEN_DEL;
+  end
+  return WB_NONE;
+endfunction
+
 // Compare every log with the model of every issued write-back
 task automatic check_writebacks();
   issue_t      by_cell_done  [int][$];
-  issue_t      by_cell_table [int][$];
+  table_op_t   by_cell_table [int][$];
   issue_t      by_cell_notice[int][$];
   hd_mem_req_t mem_expected  [$];
+  int          parks = 0;
 
   foreach (issued[index]) begin
     decision_t decision;
@@ -151,7 +178,19 @@ task automatic check_writebacks();
     decision = expect_decision(issued[index].snap, issued[index].expired, issued[index].ended);
     by_cell_done[key].push_back(issued[index]);
     if (!(decision.op inside {WB_NONE, WB_STATE_LINE})) begin
-      by_cell_table[key].push_back(issued[index]);
+      by_cell_table[key].push_back('{issued[index], decision.op,
+                                     parked_cleared(issued[index].snap.record)});
+    end
+    if (decision.op == WB_INSERT && follow_op(issued[index]) != WB_NONE) begin
+      hd_record_t record;
+      record = parked_cleared(issued[index].snap.record);
+      if (follow_op(issued[index]) == WB_HALF_OPEN) begin
+        record.state_line.flags.parked = 1'b1;
+        record.state_line.holder_valid = 1'b0;
+        record.state_line.holder = '0;
+        parks++;
+      end
+      by_cell_table[key].push_back('{issued[index], follow_op(issued[index]), record});
     end
     if (decision.notice) begin
       by_cell_notice[key].push_back(issued[index]);
@@ -163,7 +202,7 @@ task automatic check_writebacks();
       request.line = state_line_of(int'(issued[index].snap.slot));
       request.group_last = 1'b1;
       request.strobe = '1;
-      request.data = issued[index].snap.record.state_line;
+      request.data = parked_cleared(issued[index].snap.record).state_line;
       mem_expected.push_back(request);
     end
   end
@@ -243,20 +282,20 @@ task automatic check_writebacks();
   foreach (ftab_log[index]) begin
     int key;
     issue_t item;
-    decision_t decision;
+    table_op_t expected;
     key = int'(ftab_log[index].engine) * CELLS + int'(ftab_log[index].cell_index);
     if (!by_cell_table.exists(key) || by_cell_table[key].size() == 0) begin
       fail($sformatf("unexpected flow table operation %s", ftab_log[index].op.name()));
       continue;
     end
-    item = by_cell_table[key].pop_front();
-    decision = expect_decision(item.snap, item.expired, item.ended);
+    expected = by_cell_table[key].pop_front();
+    item = expected.item;
     // The flow table keeps bucket2, bucket1 and the fingerprint in the
     // reserved bytes of the key line, from bit 0 up
-    if (ftab_log[index].op != decision.op ||
+    if (ftab_log[index].op != expected.op ||
         ftab_log[index].slot_valid != item.snap.slot_valid ||
         (item.snap.slot_valid && ftab_log[index].slot != item.snap.slot) ||
-        ftab_log[index].record != item.snap.record ||
+        ftab_log[index].record != expected.record ||
         ftab_log[index].bucket2 != item.snap.record.key_line.hashes.bucket2 ||
         ftab_log[index].bucket1 != item.snap.record.key_line.hashes.bucket1 ||
         ftab_log[index].fp != item.snap.record.key_line.hashes.fp) begin
@@ -265,7 +304,7 @@ task automatic check_writebacks();
            item.engine,
            item.cell_number,
            ftab_log[index].op.name(),
-           decision.op.name()
+           expected.op.name()
            ));
     end
   end
@@ -327,7 +366,7 @@ task automatic check_writebacks();
     if (release_expected.size() != 0) begin
       fail($sformatf("%0d releases of held segments missing", release_expected.size()));
     end
-    $display("%s: %0d releases of held segments", TEST, seg_release_log.size());
+    $display("%s: %0d releases of held segments, %0d parks", TEST, seg_release_log.size(), parks);
   end
 
   foreach (by_cell_done[key]) begin
@@ -360,9 +399,7 @@ task automatic issue(int engine, int cell_number, hd_snapshot_t snap, bit expire
   item.ended = cell_ended[engine][cell_number];
   item.answer = (answer == -2) ? derived_answer(snap.record) : answer;
   if (expect_decision(snap, expired, item.ended).notice) cell_ended[engine][cell_number] = 1'b1;
-  if (answer != -2 && expect_decision(
-          snap, expired, item.ended
-      ).op inside {WB_INSERT, WB_DELETE, WB_HALF_OPEN, WB_HALF_OPEN_DEL}) begin
+  if (answer != -2 && expect_decision(snap, expired, item.ended).op == WB_INSERT) begin
     ftab_answer.push_back(answer);
   end
   snap_table[engine][cell_number] = snap;
@@ -721,5 +758,64 @@ task automatic run_release();
   wait_until_count(done_log, start_count + WRITEBACKS, 8000);
   repeat (200) @(posedge clk);
   if (seg_release_log.size() == 0) fail("no release of held segments");
+  check_writebacks();
+endtask
+
+
+// ---------------------------------------------------------------------------
+// Parked contexts
+// ---------------------------------------------------------------------------
+
+// Refused TCP inserts park their context in the half-open table with no
+// holder, UDP ones do not, and a parked context that finds no place has its
+// entry removed. Records written to HBM never carry the parked bit.
+task automatic run_park();
+  hd_snapshot_t snap;
+  int start_count;
+
+  ftab_delay_max = 5;
+  snap = make_snapshot(FLOW_ESTABLISHED, 0, 0, 0, 0);
+  snap.record.state_line.flags.parked = 1'b0;
+  snap.record.state_line.holder_valid = 1'b1;
+  directed("refused, holding", 0, 0, snap, 0, ANSWER_REFUSED, WB_INSERT, END_FIN);
+  snap = make_snapshot(FLOW_ESTABLISHED, 0, 0, 0, 0);
+  snap.record.state_line.flags.parked = 1'b0;
+  snap.record.state_line.holder_valid = 1'b0;
+  directed("refused, holding nothing", 1, 1, snap, 0, ANSWER_REFUSED, WB_INSERT, END_FIN);
+  snap = make_snapshot(FLOW_FIN_WAIT, 0, 0, 0, 0);
+  directed("refused in FIN wait", 2, 2, snap, 0, ANSWER_REFUSED, WB_INSERT, END_FIN);
+  snap = make_snapshot(FLOW_UDP, 0, 0, 0, 0);
+  snap.record.state_line.holder_valid = 1'b1;
+  directed("refused UDP", 3, 3, snap, 0, ANSWER_REFUSED, WB_INSERT, END_FIN);
+
+  snap = make_snapshot(FLOW_ESTABLISHED, 0, 0, 0, 0);
+  snap.record.state_line.flags.parked = 1'b1;
+  directed("parked, inserted", 4, 4, snap, 0, 4321, WB_INSERT, END_FIN);
+  snap = make_snapshot(FLOW_ESTABLISHED, 0, 0, 0, 0);
+  snap.record.state_line.flags.parked = 1'b1;
+  snap.record.state_line.holder_valid = 1'b1;
+  directed("parked, no place", 5, 5, snap, 0, ANSWER_FULL, WB_INSERT, END_FIN);
+  snap = make_snapshot(FLOW_ESTABLISHED, 0, 0, 0, 0);
+  snap.record.state_line.flags.parked = 1'b1;
+  directed("parked, refused again", 6, 6, snap, 0, ANSWER_REFUSED, WB_INSERT, END_FIN);
+  snap = make_snapshot(FLOW_ESTABLISHED, 1, 777, 0, 0);
+  snap.record.state_line.flags.parked = 1'b1;
+  directed("state line of a parked context", 7, 7, snap, 0, 0, WB_STATE_LINE, END_FIN);
+  snap = make_snapshot(FLOW_SYN_RCVD, 0, 0, 0, 0);
+  snap.record.state_line.flags.parked = 1'b1;
+  directed("handshake write-back", 8, 8, snap, 0, 0, WB_HALF_OPEN, END_FIN);
+
+  // Many in flight, answered out of order, with refusals and no place
+  ftab_reorder_pct = 40;
+  start_count = done_log.size();
+  for (int index = 0; index < 64; index++) begin
+    snap = make_snapshot(($urandom_range(3) == 0) ? FLOW_UDP : FLOW_ESTABLISHED, 0, 0, 0, 0);
+    snap.record.key_line.flow_id = $urandom_range(1000000);
+    while (cmd_queue.size() > 1) @(posedge clk);
+    issue(index % ENGINES, (index / ENGINES) % CELLS, snap, 0, -2);
+    if (index % ENGINES == ENGINES - 1) wait_until_count(done_log, start_count + index + 1, 4000);
+  end
+  wait_until_count(done_log, start_count + 64, 8000);
+  repeat (100) @(posedge clk);
   check_writebacks();
 endtask

@@ -12,7 +12,8 @@ BIND_TESTS := \
   bind_writeback:32 \
   bind_throttle:33 \
   bind_readback:34 \
-  bind_release:35
+  bind_release:35 \
+  bind_park:36
 
 define bind_test
 TESTS      += $1
