@@ -38,6 +38,15 @@ RTL does not contain yet are listed below.
        the records in HBM after a reset. Software must clear the table, so
        every flow is forgotten, and established TCP flows are untracked
        (POLICY.UNTRACKED_VERDICT) until they end.
+   * - Eviction release at a refused insert
+     - The held frames of a refused insert are drained by the segment store
+       with one eviction record, not released in order through the lane's
+       eviction release (Listed weaknesses, Refused insert of a holding
+       flow).
+   * - End of a parked flow that finds no place
+     - A retry whose insert finds no place removes the parked entry and
+       raises the table-full event, but the flow's retained span is not
+       released, and the cell is not told that the flow is untracked.
    * - Retained copy of SYN payloads
      - The payload of a SYN is scanned and not retained. Retaining it needs
        the half-open table to keep each direction's retainer, scan page and
@@ -92,37 +101,23 @@ parts named in their rows are built or a fix is found.
        free page counts. No simulation test has reached it, and no fix is
        built.
    * - Refused insert of a holding flow
-     - A flow whose insert is refused while it holds segments has no task,
-       so its held frames are freed unsent and one eviction record of reason
-       5 is written. If a frame rejoins the cell during the refused
-       write-back, the cell keeps a holder index that the store has already
-       drained, and its next request is answered as if the flow held
-       nothing.
-   * - Holder lost at a half-open write-back
-     - A half-open entry keeps no holder, and a refused insert leaves the
-       flow's half-open entry in place. A TCP flow refused on reaching
-       ESTABLISHED takes its next segments with the context held there,
-       and when that context holds segments and goes back to the half-open
-       table, its holder index is lost. The holder's frames are then never
-       sent or announced until an eviction at the watermark finds the
-       holder, and the flow's next segment above the scan point opens a
-       new holder. In a run of ``top_reasm_cut`` before the faster notice
-       path of ``hd_age``, when the flow table refused 131 inserts, 20
-       holders were lost this way and only 1 refused insert named a holder.
-       Releasing such a
-       holder from ``hd_bind`` when the half-open write-back is answered
-       was tried and not kept, because it drops every segment that such a
-       flow holds at once, with one eviction record per write-back
-       (``top_reasm_attack`` wrote 61 eviction records where the model
-       expects 17). The fix belongs to the half-open entry or to the
-       refusals themselves.
+     - A refused insert of a flow that holds segments parks its context with
+       no holder, and the binder releases the holder to the segment store
+       when the refusal is answered. The store drains it: the held frames
+       are freed unsent and one eviction record of reason 5 is written. The
+       release that eviction uses (skipped ranges announced to the scanner,
+       the direction's automaton state to the root, held frames released in
+       order) is not taken, because it needs a task in the flow's cell. If a
+       frame rejoins the cell during the refused write-back, the cell keeps
+       a holder index that the store has already drained, and its next
+       request is answered as if the flow held nothing.
    * - Load number of half-open contexts
-     - A half-open entry does not hold the load number, so a context taken
-       from the half-open table comes back with number 0. It restarts at the
-       root unless the current number is also 0, which only matters for a
-       state reached by scanning data carried on a SYN. The wheel's sweep
-       visits records in HBM only, so the load floor does not cover the
-       half-open table.
+     - Half-open entries keep the load number, and the half-open sweep brings
+       every entry of an older number to the current one with both automata
+       at the root. The wheel's sweep sets the load floor after 4,097 ticks
+       without waiting for a pass of the half-open sweep. A pass takes 8K
+       cycles in which the table's port is idle, which the port's budget of
+       63% leaves well inside 4,097 ticks, but no logic enforces it.
    * - RST away from the scan point
      - An RST that is not exactly at the scan point is forwarded and the flow
        stays ESTABLISHED (DR-17). A receiver that accepts any in-window RST
@@ -481,10 +476,18 @@ expect, or from the specification as it stands.
        searching every path, so it can refuse an insert that a full search
        would place. ``make test T=ftab_fill`` refused 1 of 4,096 inserts at
        load 0.5.
-   * - Half-open table size and limits
-     - A half-open entry takes 704 bits, so the table needs 2.75 MB against
-       the 2 MB budget. A handshake that lasts over 4.29 s or carries over
-       64 KB before it completes is restored wrongly from the table.
+   * - Parked contexts
+     - A retry is sent one in 16 cycles at most and only after 1,024 cycles
+       without a refused insert, so under a sustained refusal rate parked
+       contexts wait, and a parked context is never aged. A context refused
+       by a set of four parked ways is lost: the flow is untracked from its
+       next frame, and its retained span is not released. A retry whose
+       insert finds no place raises the table-full event and removes the
+       parked entry, but the retained span is not released, and a cell that
+       still holds the context inserts it again at its next write-back. A
+       retry that finds the flow neither parked nor in HBM (it ended between
+       the take and the lookup) loads a fresh context, which is written back
+       to the half-open table in state NEW and aged out there.
    * - Control task time stamps
      - Lookups injected for control tasks carry time stamp 0 and direction 0.
    * - Full-size table clear
@@ -527,11 +530,6 @@ expect, or from the specification as it stands.
        first edge of a reset they still hold their value from before it, so
        an access offered at that very edge could be taken and lost with the
        reset. A master in reset offers none.
-   * - Half-open sweep time
-     - ``hd_ftab`` has no time input, so the sweep of the half-open table
-       takes the time stamp of the newest context request. With no traffic
-       nothing ages, and entries age by the traffic's time stamps rather than
-       ``time_ns``.
    * - Long files
      - ``hd_seg_commit.sv`` holds 629 lines of logic, ``hd_ftab_op.sv``
        about 790, ``hd_ftab_slow.sv`` about 680 and ``hd_engine_lane.sv``
