@@ -378,6 +378,7 @@ module hd_bind_wb
   logic               table_locked;
   logic               table_locked_follow;
   logic [   ID_W-1:0] table_id;
+  logic               answer_insert;
 
   assign mem_fire    = mem_req_valid && mem_req_ready;
   assign table_fire  = ftab_req_valid && ftab_req_ready && !table_follow;
@@ -557,8 +558,6 @@ module hd_bind_wb
   // A refused TCP insert parks its context in the half-open table. An insert
   // of a parked context that finds no place ends the flow, so its parked
   // entry is removed and is not retried again.
-  logic answer_insert;
-
   assign answer_insert = entry[answer_id].op == WB_INSERT;
   assign follow_park = ftab_rsp.table_full && ftab_rsp.refused &&
       (record[answer_id].state_line.state != FLOW_UDP);
@@ -583,7 +582,7 @@ module hd_bind_wb
 
   // A refused insert leaves no cell and no record for the flow, so no lane
   // task can release its holder. The segment store drains it instead.
-  assign release_push = ftab_rsp_valid && ftab_rsp.table_full &&
+  assign release_push = ftab_rsp_valid && answer_insert && ftab_rsp.table_full &&
       record[answer_id].state_line.holder_valid;
 
   assign release_valid = release_head_valid;

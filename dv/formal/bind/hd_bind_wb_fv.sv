@@ -242,6 +242,10 @@ module hd_bind_wb_fv
   logic                      watch_answer_slot_valid;
   logic         [SLOT_W-1:0] watch_answer_slot;
   logic                      watch_deciding;
+  logic                      watch_follow;
+  logic                      watch_follow_park;
+  logic                      watch_follow_now;
+  logic                      watch_refused_park;
 
   assign watch_live = watch_armed && !watch_left;
   assign watch_request_now = watch_live && !watch_requested && snap_taken != '0;
@@ -254,6 +258,14 @@ module hd_bind_wb_fv
   assign watch_done_now = watch_live && done_valid && done.engine == watched.engine
       && done.cell_index == watched.cell_index;
 
+  // An insert refused for a TCP flow is followed by its park, and one that
+  // found no place for a parked context by the removal of its entry. Only
+  // the answer after the last operation counts as the command's answer.
+  assign watch_refused_park = ftab_rsp.refused && watch_snap.record.state_line.state != FLOW_UDP;
+  assign watch_follow_now = watch_answer_now && !watch_follow
+      && u_dut.entry[watch_id].op == WB_INSERT && ftab_rsp.table_full
+      && (watch_refused_park || watch_snap.record.state_line.flags.parked);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       watch_armed     <= 1'b0;
@@ -265,6 +277,7 @@ module hd_bind_wb_fv
       watch_written   <= 1'b0;
       watch_answered  <= 1'b0;
       watch_deciding  <= 1'b0;
+      watch_follow    <= 1'b0;
     end else begin
       watch_deciding <= watch_snap_now;
       if (cmd_take && watch_pick && !watch_armed) begin
@@ -283,8 +296,11 @@ module hd_bind_wb_fv
       if (watch_mem_now) begin
         watch_written <= 1'b1;
       end
-      if (watch_answer_now) begin
+      if (watch_answer_now && !watch_follow_now) begin
         watch_answered <= 1'b1;
+      end
+      if (watch_follow_now) begin
+        watch_follow <= 1'b1;
       end
       if (watch_done_now) begin
         watch_left <= 1'b1;
@@ -304,6 +320,9 @@ module hd_bind_wb_fv
       watch_answer_slot_valid <= ftab_rsp.slot_valid && !ftab_rsp.table_full;
       watch_answer_slot       <= ftab_rsp.slot;
     end
+    if (watch_follow_now) begin
+      watch_follow_park <= watch_refused_park;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -321,28 +340,44 @@ module hd_bind_wb_fv
   assign line_write_due = !snap_untracked && snap_state != FLOW_CLOSED && !snap_half_open
       && watch_snap.slot_valid;
 
+  // Records in HBM never carry the parked bit, and a park carries it with no
+  // holder
+  hd_record_t sent_record;
+
+  always_comb begin
+    sent_record = watch_snap.record;
+    sent_record.state_line.flags.parked = 1'b0;
+    if (watch_follow && watch_follow_park) begin
+      sent_record.state_line.flags.parked = 1'b1;
+      sent_record.state_line.holder_valid = 1'b0;
+      sent_record.state_line.holder = '0;
+    end
+  end
+
   // The snapshot is read from the command's own cell
   a_snap_cell :
   assert property (@(posedge clk) !rst_n || !watch_request_now
       || (snap_req_engine == watched.engine && snap_req_cell == watched.cell_index));
 
-  // The context is written once, after its snapshot, and with its snapshot
+  // The context is written once, and once more only after an insert's answer
+  // that asks for it, after its snapshot and with its snapshot
   a_write_once :
   assert property (@(posedge clk) !rst_n || watch_writes + 2'(watch_mem_now)
-      + 2'(watch_table_now) <= 2'd1);
+      + 2'(watch_table_now) <= 2'd1 + 2'(watch_follow));
 
   a_write_after_snap :
   assert property (@(posedge clk) !rst_n || !(watch_mem_now || watch_table_now) || watch_snapped);
 
   a_line_write :
   assert property (@(posedge clk) !rst_n || !watch_mem_now || (line_write_due
-      && mem_req.write && mem_req.data == watch_snap.record.state_line
+      && mem_req.write && mem_req.data == sent_record.state_line
       && mem_req.line == table_line_base + HBM_LINE_ADDR_W'({watch_snap.slot, 1'b1})));
 
   a_table_write :
   assert property (@(posedge clk) !rst_n || !watch_table_now || (!snap_untracked
       && !line_write_due && ftab_req.engine == watched.engine
-      && ftab_req.cell_index == watched.cell_index && ftab_req.record == watch_snap.record
+      && ftab_req.cell_index == watched.cell_index && ftab_req.record == sent_record
+      && (!watch_follow || ftab_req.op == (watch_follow_park ? WB_HALF_OPEN : WB_HALF_OPEN_DEL))
       && ftab_req.slot_valid == watch_snap.slot_valid && ftab_req.slot == watch_snap.slot));
 
   // One result, after the write is accepted, with the slot the write leaves
@@ -399,6 +434,7 @@ module hd_bind_wb_fv
   logic      [1:0] in_waiting;
   logic      [1:0] in_mem_queue;
   logic      [1:0] in_table_queue;
+  logic      [1:0] in_follow_queue;
   logic            expect_line;
   logic            expect_table;
   logic            expect_result;
@@ -416,6 +452,12 @@ module hd_bind_wb_fv
       u_dut.u_table_queue.storage,
       watch_id
   );
+  assign in_follow_queue = places(
+      u_dut.u_follow_queue.count,
+      u_dut.u_follow_queue.read_pointer,
+      u_dut.u_follow_queue.storage,
+      watch_id
+  );
   assign watch_op = u_dut.entry[watch_id].op;
   assign expect_line = watch_snapped && !watch_deciding && watch_op == WB_STATE_LINE;
   assign expect_table = watch_snapped && !watch_deciding
@@ -430,10 +472,11 @@ module hd_bind_wb_fv
       && snap_due != 2'd3 && (!watch_left || watch_snapped)
       && (!watch_requested || snap_due != '0 || watch_snapped)
       && (!watch_deciding || (watch_snapped && watch_writes == '0))
-      && (!watch_written || (watch_writes == 2'd1 && !watch_answered))
-      && (!watch_answered || watch_writes == 2'd1)));
+      && (!watch_written || (watch_writes == 2'd1 && !watch_answered && !watch_follow))
+      && (!watch_answered || watch_writes == 2'd1 + 2'(watch_follow))
+      && (!watch_follow || (watch_writes != '0 && watch_snapped && !watch_deciding))));
 
-  for (genvar queue = 0; queue < 5; queue++) begin : g_queue
+  for (genvar queue = 0; queue < 6; queue++) begin : g_queue
     logic [1:0] count;
     logic       read_pointer;
     logic       write_pointer;
@@ -464,6 +507,12 @@ module hd_bind_wb_fv
       assign write_pointer = u_dut.u_notice_queue.write_pointer;
       assign in_ready = u_dut.u_notice_queue.in_ready;
       assign out_valid = u_dut.u_notice_queue.out_valid;
+    end else if (queue == 5) begin : g_follow
+      assign count = u_dut.u_follow_queue.count;
+      assign read_pointer = u_dut.u_follow_queue.read_pointer;
+      assign write_pointer = u_dut.u_follow_queue.write_pointer;
+      assign in_ready = u_dut.u_follow_queue.in_ready;
+      assign out_valid = u_dut.u_follow_queue.out_valid;
     end else begin : g_release
       assign count = u_dut.u_release_queue.count;
       assign read_pointer = u_dut.u_release_queue.read_pointer;
@@ -483,6 +532,7 @@ module hd_bind_wb_fv
     logic [1:0] table_places;
     logic [1:0] notice_places;
     logic [1:0] release_places;
+    logic [1:0] follow_places;
     logic [1:0] waiting_places;
     logic       table_op;
     logic       early;
@@ -516,6 +566,12 @@ module hd_bind_wb_fv
         u_dut.u_release_queue.storage,
         ID_W'(id)
     );
+    assign follow_places = places(
+        u_dut.u_follow_queue.count,
+        u_dut.u_follow_queue.read_pointer,
+        u_dut.u_follow_queue.storage,
+        ID_W'(id)
+    );
     assign table_op = !(u_dut.entry[id].op inside {WB_STATE_LINE, WB_NONE});
 
     h_notice_place :
@@ -526,18 +582,21 @@ module hd_bind_wb_fv
 
     h_work_place :
     assert property (@(posedge clk) !rst_n || (3'(mem_places) + 3'(table_places)
+        + 3'(follow_places)
         + 3'(u_dut.table_sent[id]) + 3'(u_dut.result_ready[id] || u_dut.result_sent[id])
         + 3'(u_dut.decide_valid && u_dut.decide_id == ID_W'(id))
         + 3'(u_dut.request_valid && u_dut.request_id == ID_W'(id)) + 3'(waiting_places) <= 3'd1
         && (!early || (u_dut.busy[id] && !u_dut.notice_pending[id]
         && !u_dut.release_pending[id]))
-        && (mem_places == '0 && table_places == '0 && !u_dut.table_sent[id]
+        && (mem_places == '0 && table_places == '0
+        && (!u_dut.table_sent[id] || u_dut.entry[id].op != WB_INSERT)
         || !u_dut.release_pending[id])
-        && mem_places <= 2'd1 && table_places <= 2'd1
+        && mem_places <= 2'd1 && table_places <= 2'd1 && follow_places <= 2'd1
+        && (follow_places == '0 || u_dut.entry[id].op inside {WB_HALF_OPEN, WB_HALF_OPEN_DEL})
         && (mem_places == '0 || u_dut.entry[id].op == WB_STATE_LINE)
         && (table_places == '0 && !u_dut.table_sent[id] || table_op)
         && table_open[id] == u_dut.table_sent[id]
-        && (u_dut.busy[id] || (mem_places == '0 && table_places == '0
+        && (u_dut.busy[id] || (mem_places == '0 && table_places == '0 && follow_places == '0
         && !u_dut.table_sent[id] && !u_dut.result_ready[id]))));
   end
 
@@ -582,14 +641,19 @@ module hd_bind_wb_fv
   h_watch_op :
   assert property (@(posedge clk) !rst_n || !watch_live || !watch_snapped || watch_deciding
       || (u_dut.entry[watch_id].line == table_line_base
-      + HBM_LINE_ADDR_W'({watch_snap.slot, 1'b1}) && (snap_untracked ? watch_op == WB_NONE
+      + HBM_LINE_ADDR_W'({watch_snap.slot, 1'b1})
+      && u_dut.entry[watch_id].parking == (watch_follow && watch_follow_park)
+      && (watch_follow ? (watch_op == (watch_follow_park ? WB_HALF_OPEN : WB_HALF_OPEN_DEL)
+      && !snap_untracked && snap_state != FLOW_CLOSED && !snap_half_open
+      && !watch_snap.slot_valid)
+      : snap_untracked ? watch_op == WB_NONE
       : snap_state == FLOW_CLOSED ? watch_op inside {WB_NONE, WB_DELETE, WB_HALF_OPEN_DEL}
       : snap_half_open ? watch_op == WB_HALF_OPEN
       : watch_snap.slot_valid ? watch_op == WB_STATE_LINE : watch_op == WB_INSERT)));
 
   h_watch_result :
   assert property (@(posedge clk) !rst_n || !watch_live || !watch_snapped || watch_deciding
-      || (watch_answered ? (u_dut.result_slot_valid[watch_id] == watch_answer_slot_valid
+      || ((watch_answered || watch_follow) ? (u_dut.result_slot_valid[watch_id] == watch_answer_slot_valid
       && u_dut.result_slot[watch_id] == watch_answer_slot)
       : (u_dut.result_slot_valid[watch_id] == watch_snap.slot_valid
       && u_dut.result_slot[watch_id] == watch_snap.slot)));
@@ -598,9 +662,11 @@ module hd_bind_wb_fv
   assert property (@(posedge clk) !rst_n || !watch_live
       || (in_mem_queue == 2'(expect_line && !watch_written)
       && in_table_queue == 2'(expect_table && watch_writes == '0)
-      && u_dut.table_sent[watch_id] == (expect_table && watch_writes != '0 && !watch_answered)
+      && u_dut.table_sent[watch_id] == (expect_table && !watch_answered
+      && watch_writes == 2'd1 + 2'(watch_follow))
+      && in_follow_queue == 2'(watch_follow && watch_writes == 2'd1)
       && table_open[watch_id] == u_dut.table_sent[watch_id]
-      && (watch_writes != '0) == (watch_written || watch_answered
+      && (watch_writes != '0) == (watch_written || watch_answered || watch_follow
       || (expect_table && u_dut.table_sent[watch_id]))
       && (!watch_written || expect_line) && (!watch_answered || expect_table)
       && (expect_result ? (u_dut.result_ready[watch_id] || u_dut.result_sent[watch_id])
@@ -617,6 +683,9 @@ module hd_bind_wb_fv
 
   c_none_done :
   cover property (@(posedge clk) rst_n && watch_done_now && watch_writes == '0);
+
+  c_follow_done :
+  cover property (@(posedge clk) rst_n && watch_done_now && watch_follow);
 
   c_two_in_flight :
   cover property (@(posedge clk) rst_n && u_dut.busy == '1);
