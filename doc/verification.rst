@@ -1206,6 +1206,39 @@ by the equivalence checker. The same check gave no answer within 600 s for
 unit tests and on two checker assertions that compare each new register with
 the combinational form it replaced.
 
+3.9 Half-open table and parking unit tests
+------------------------------------------
+
+The flow table's half-open tests and the binder's parking test are listed in
+the table below. Each but ``ftab_halfpipe``, whose ports changed, failed on a
+copy of the RTL from before parked contexts were built.
+
+==================== ==========================================================================
+Test                 Stimulus and checks
+==================== ==========================================================================
+ftab_halfrecord      records with every field random written to the half-open table and
+                     read by a SYN and by an ACK; the whole record must come back, timer field
+                     zero; after a load the sweep must give each entry the current load
+                     number and root automaton states, and change nothing else
+ftab_halftime        handshake entries aged by ``time_ns`` alone, with request time stamps
+                     that would age nothing
+ftab_park            four parked ways refuse a SYN, counted once; a rewrite in place is no
+                     refusal; a full set replaces its one handshake way before an older
+                     parked way; the sweep ages handshake ways and keeps parked ones
+ftab_retry           six parked ways give six RETRY tasks in parking order with each flow's
+                     key and hashes, 16 cycles apart at least and none repeated; ways
+                     parked again are retried again; 40 parked ways around a stream of
+                     refused inserts, where no retry may follow a refusal within 1,024
+                     cycles
+bind_park            refused inserts of holding and idle TCP flows, in FIN_WAIT and of UDP;
+                     parked contexts inserted, finding no place and refused again; 64 mixed
+                     write-backs answered out of order; every operation, record (parked bit
+                     and holder) and result is checked against the test's model
+ftab_halfpipe        random operations back to back on four sets, with parked entries and
+                     takes, against a model of ways, ranks, retry marks, queue pushes and
+                     refusals
+==================== ==========================================================================
+
 4 Cover points
 ==============
 
@@ -1289,7 +1322,8 @@ full.
 Expected: REFUSED_INSERTS counts one, no table-full record is written, the
 held frames are freed and never sent, exactly one eviction record of reason
 5 announces the ranges from the scan points, EVICTIONS counts it, and the
-connection's next frame resumes from its half-open entry. A top-level run can't choose
+connection's next frame resumes from its parked context, which holds no
+segments. A top-level run can't choose
 which insert is refused, so the case needs the insert queue held full on
 purpose. The model follows such a refusal wherever a run meets one
 (section 2.4).
@@ -1648,8 +1682,8 @@ bind_cpl prove              9 and 5 invariants,    3     proved                 
 bind_cpl prove_shipped      the same, MERGE_DEPTH  3     proved                   70 s
                             4
 bind_cpl cover              4 covers               24    all reached by step 21   113 s
-bind_wb prove               8 and 16 invariants    3     proved                   148 s
-bind_wb cover               4 covers               14    all reached by step 10   102 s
+bind_wb prove               8 and 16 invariants    3     proved                   234 s
+bind_wb cover               5 covers               14    all reached by step 12   140 s
 =========================== ====================== ===== ======================== ========
 
 Faults planted in copies of the units fail the proof jobs, the simulation
