@@ -233,6 +233,10 @@ measured. None has been rewritten or waived.
        lane before that overlap, above the 114 of line rate, and measures
        111.4 with it. The store's own answer times under load are not
        measured.
+   * - Timing of the whole-record half-open table
+     - Not measured. The half-open table's rows grew from 2,816 to 4,096 bits
+       and its last stage now picks among handshake ways and marks retries,
+       and ``make synth TOP=hd_ftab`` has not been run since.
    * - Timing of the full design
      - ``make synth TOP=hd_top`` was tried twice and gave no figure. The first
        run stopped when the machine, shared with other jobs, ran out of
