@@ -532,18 +532,18 @@ module hd_bind_wb
 
   // The parked bit goes out only with a park, which holds no segments
   always_comb begin
-    ftab_req                             = '0;
-    ftab_req.op                          = entry[table_id].op;
-    ftab_req.engine                      = entry[table_id].engine;
-    ftab_req.cell_index                  = entry[table_id].cell_index;
-    ftab_req.slot_valid                  = entry[table_id].snap_slot_valid;
-    ftab_req.slot                        = entry[table_id].snap_slot;
-    ftab_req.bucket1                     = table_hashes.bucket1;
-    ftab_req.bucket2                     = table_hashes.bucket2;
-    ftab_req.fp                          = table_hashes.fp;
-    ftab_req.record                      = record[table_id];
-    ftab_req.record.state_line           = parked_cleared(record[table_id].state_line);
-    ftab_req.id                          = WB_ID_W'(table_id);
+    ftab_req                   = '0;
+    ftab_req.op                = entry[table_id].op;
+    ftab_req.engine            = entry[table_id].engine;
+    ftab_req.cell_index        = entry[table_id].cell_index;
+    ftab_req.slot_valid        = entry[table_id].snap_slot_valid;
+    ftab_req.slot              = entry[table_id].snap_slot;
+    ftab_req.bucket1           = table_hashes.bucket1;
+    ftab_req.bucket2           = table_hashes.bucket2;
+    ftab_req.fp                = table_hashes.fp;
+    ftab_req.record            = record[table_id];
+    ftab_req.record.state_line = parked_cleared(record[table_id].state_line);
+    ftab_req.id                = WB_ID_W'(table_id);
     if (entry[table_id].parking) begin
       ftab_req.record.state_line.flags.parked = 1'b1;
       ftab_req.record.state_line.holder_valid = 1'b0;

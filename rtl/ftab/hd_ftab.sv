@@ -153,7 +153,7 @@ module hd_ftab #(
   logic                                          half_take_valid;
   logic                                          half_take_hit;
   logic                                          half_queue_valid;
-  logic             [  HALF_SET_BITS+1:0]          half_queue_way;
+  logic             [HALF_SET_BITS+1:0]          half_queue_way;
   // An operation is seen by every later one from its acceptance, so the
   // completions of the half-open table are not needed
   /* verilator lint_off UNUSEDSIGNAL */
@@ -382,12 +382,12 @@ module hd_ftab #(
   end
 
   always_comb begin
-    half_valid     = 1'b1;
-    half_kind      = HALF_LOOKUP;
-    half_requester = HREQ_LOOKUP;
-    half_set       = info_req.flow_id[HALF_SET_BITS-1:0];
-    half_way       = take_way;
-    half_entry     = '0;
+    half_valid              = 1'b1;
+    half_kind               = HALF_LOOKUP;
+    half_requester          = HREQ_LOOKUP;
+    half_set                = info_req.flow_id[HALF_SET_BITS-1:0];
+    half_way                = take_way;
+    half_entry              = '0;
     half_entry.key_line.key = info_req.key;
     if (half_clear_valid) begin
       half_kind      = HALF_CLEAR;

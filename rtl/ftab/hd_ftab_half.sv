@@ -118,14 +118,14 @@ module hd_ftab_half #(
   localparam int HALF_W = TIME_W / 2;
   localparam int TIMEOUT_SHIFT = 10;
 
-  logic [TIME_W-1:0] timeout_ns;
-  logic [  HALF_W:0] threshold_low;
-  logic [HALF_W-1:0] time_high;
-  logic [HALF_W-1:0] timeout_high;
-  logic              timeout_enable;
+  logic [     TIME_W-1:0] timeout_ns;
+  logic [       HALF_W:0] threshold_low;
+  logic [     HALF_W-1:0] time_high;
+  logic [     HALF_W-1:0] timeout_high;
+  logic                   timeout_enable;
   logic [LAST_TIME_W-1:0] threshold_unit;
-  logic              sweep_armed;
-  logic [  HALF_W:0] threshold_high;
+  logic                   sweep_armed;
+  logic [       HALF_W:0] threshold_high;
 
 
   assign timeout_ns = TIME_W'(sweep_timeout) << TIMEOUT_SHIFT;
@@ -267,24 +267,24 @@ module hd_ftab_half #(
   localparam int UNIT_W = LAST_TIME_W;
   localparam int UNIT_HALF = UNIT_W / 2;
 
-  logic [    WAYS-1:0][UNIT_HALF:0]   low_diff;
-  logic [    WAYS-1:0]                low_zero;
-  logic [    WAYS-1:0]                high_zero;
-  logic [    WAYS-1:0]                high_one;
-  logic [    WAYS-1:0]                high_negative;
-  logic [    WAYS-1:0]                high_next_negative;
-  logic [    WAYS-1:0]                renumber_next;
-  logic [    WAYS-1:0]                stage3_borrow;
-  logic [    WAYS-1:0]                stage3_low_zero;
-  logic [    WAYS-1:0]                stage3_high_zero;
-  logic [    WAYS-1:0]                stage3_high_one;
-  logic [    WAYS-1:0]                stage3_high_negative;
-  logic [    WAYS-1:0]                stage3_high_next_negative;
-  logic [    WAYS-1:0]                stage3_renumber;
-  logic                               stage3_armed;
-  logic [  LOAD_W-1:0]                stage3_load;
-  logic [    WAYS-1:0]                expired;
-  logic [    WAYS-1:0]                renumber;
+  logic [  WAYS-1:0][UNIT_HALF:0] low_diff;
+  logic [  WAYS-1:0]              low_zero;
+  logic [  WAYS-1:0]              high_zero;
+  logic [  WAYS-1:0]              high_one;
+  logic [  WAYS-1:0]              high_negative;
+  logic [  WAYS-1:0]              high_next_negative;
+  logic [  WAYS-1:0]              renumber_next;
+  logic [  WAYS-1:0]              stage3_borrow;
+  logic [  WAYS-1:0]              stage3_low_zero;
+  logic [  WAYS-1:0]              stage3_high_zero;
+  logic [  WAYS-1:0]              stage3_high_one;
+  logic [  WAYS-1:0]              stage3_high_negative;
+  logic [  WAYS-1:0]              stage3_high_next_negative;
+  logic [  WAYS-1:0]              stage3_renumber;
+  logic                           stage3_armed;
+  logic [LOAD_W-1:0]              stage3_load;
+  logic [  WAYS-1:0]              expired;
+  logic [  WAYS-1:0]              renumber;
 
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
@@ -374,7 +374,7 @@ module hd_ftab_half #(
 
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      free_ways[way]      = !valid_of(stage3_row[way]);
+      free_ways[way] = !valid_of(stage3_row[way]);
       handshake_ways[way] = !half_parked(stage3_row[way]);
       syn_only_ways[way]  = handshake_ways[way] && (stage3_row[way].state_line.state == FLOW_SYN_SENT);
     end
@@ -443,7 +443,9 @@ module hd_ftab_half #(
   // A parked context is queued for its retry unless its way already waits
   assign write_parked = half_parked(stage3_op.entry);
   assign queue_push = stage3_valid && !stage3_sweep && (stage3_op.kind == HALF_WRITE) &&
-      target_found && write_parked && !queued_of(stage3_row[target_way]);
+      target_found && write_parked && !queued_of(
+      stage3_row[target_way]
+  );
 
   // A write makes its way the newest and ages the ways that were newer. The
   // retry mark belongs to the way and survives every write but a take.

@@ -47,14 +47,14 @@ module hd_ftab_park #(
   // Queue
   // ---------------------------------------------------------------------------
 
-  logic             queue_rst_n;
-  logic             head_valid;
-  logic [WAY_W-1:0] head;
-  logic             take_fire;
+  logic                      queue_rst_n;
+  logic                      head_valid;
+  logic [         WAY_W-1:0] head;
+  logic                      take_fire;
 
   // A way is queued only while its mark is clear, so there is always room
   /* verilator lint_off UNUSEDSIGNAL */
-  logic             queue_ready;
+  logic                      queue_ready;
   logic [$clog2(WAYS+1)-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 

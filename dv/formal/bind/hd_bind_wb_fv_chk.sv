@@ -134,12 +134,12 @@ module hd_bind_wb_fv_chk
   logic                                   done_found;
   logic         [   ID_W-1:0]             done_id;
 
-  assign mem_fire   = mem_req_valid && mem_req_ready;
+  assign mem_fire = mem_req_valid && mem_req_ready;
   assign table_fire = ftab_req_valid && ftab_req_ready;
-  assign mem_id     = ID_W'(mem_req.tag);
-  assign table_id   = ID_W'(ftab_req.id);
-  assign answer_id  = ID_W'(ftab_rsp.id);
-  assign snap_id    = order[order_read];
+  assign mem_id = ID_W'(mem_req.tag);
+  assign table_id = ID_W'(ftab_req.id);
+  assign answer_id = ID_W'(ftab_rsp.id);
+  assign snap_id = order[order_read];
 
   // An insert refused for a TCP flow is followed by its park, and one that
   // found no place for a parked context by the removal of its entry
@@ -163,11 +163,11 @@ module hd_bind_wb_fv_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      live     <= '0;
-      snapped  <= '0;
-      writes   <= '0;
-      written  <= '0;
-      answered <= '0;
+      live           <= '0;
+      snapped        <= '0;
+      writes         <= '0;
+      written        <= '0;
+      answered       <= '0;
       follow_pending <= '0;
       follow_sent    <= '0;
     end else begin
@@ -175,11 +175,11 @@ module hd_bind_wb_fv_chk
         live[done_id] <= 1'b0;
       end
       if (cmd_take) begin
-        live[free_id]     <= 1'b1;
-        snapped[free_id]  <= 1'b0;
-        writes[free_id]   <= '0;
-        written[free_id]  <= 1'b0;
-        answered[free_id] <= 1'b0;
+        live[free_id]           <= 1'b1;
+        snapped[free_id]        <= 1'b0;
+        writes[free_id]         <= '0;
+        written[free_id]        <= 1'b0;
+        answered[free_id]       <= 1'b0;
         follow_pending[free_id] <= 1'b0;
         follow_sent[free_id]    <= 1'b0;
       end
@@ -259,8 +259,9 @@ module hd_bind_wb_fv_chk
   assign done_snap = snapshot[done_id];
   assign line_ok = line_due_of(
       mem_snap
-  ) && mem_req.write && mem_req.data == sent_record(mem_snap, 1'b0).state_line &&
-      mem_req.line == table_line_base + HBM_LINE_ADDR_W'({mem_snap.slot, 1'b1});
+  ) && mem_req.write && mem_req.data == sent_record(
+      mem_snap, 1'b0
+  ).state_line && mem_req.line == table_line_base + HBM_LINE_ADDR_W'({mem_snap.slot, 1'b1});
   assign table_follow = follow_pending[table_id];
   assign table_park = table_follow && follow_park[table_id];
   assign table_ok = !untracked_of(
@@ -268,9 +269,9 @@ module hd_bind_wb_fv_chk
   ) && !line_due_of(
       table_snap
   ) && ftab_req.engine == command[table_id].engine &&
-      ftab_req.cell_index == command[table_id].cell_index &&
-      ftab_req.record == sent_record(table_snap, table_park) &&
-      (!table_follow || ftab_req.op == (table_park ? WB_HALF_OPEN : WB_HALF_OPEN_DEL)) &&
+      ftab_req.cell_index == command[table_id].cell_index && ftab_req.record == sent_record(
+      table_snap, table_park
+  ) && (!table_follow || ftab_req.op == (table_park ? WB_HALF_OPEN : WB_HALF_OPEN_DEL)) &&
       ftab_req.slot_valid == table_snap.slot_valid && ftab_req.slot == table_snap.slot;
   assign done_write_ok = snapped[done_id] && done.gen == command[done_id].gen
       && !follow_pending[done_id]
