@@ -364,7 +364,9 @@ if the flow is resident, the task joins that cell, and otherwise the cell
 loads the parked context. The task changes nothing, and the cell's
 write-back inserts the context as usual. An insert that is refused again
 parks the context again at the end of the queue, and one that is taken
-removes the way. Retries are sent one in 16 cycles at most, and only when no
+removes the way. An insert of a parked context that finds no place raises
+the table-full event, and the binder then removes the parked entry, so the
+flow is not retried again. Retries are sent one in 16 cycles at most, and only when no
 insert has been refused for 1,024 cycles, so they take the insert path only
 when it has room.
 
