@@ -328,11 +328,11 @@ for another.
 
 A sweep reads one set in every cycle the table's port is otherwise idle, with
 the time taken from ``time_ns``, so entries age without traffic. It clears the
-handshake ways idle longer than the closed timeout, and it brings every way
-whose load number is not the current one to the current number with both
-automaton states at the root, as the engine does when a task starts. No
-half-open context therefore resumes an automaton state of an older image once
-a pass has followed the load.
+handshake ways idle longer than the closed timeout. For three passes after
+every load it also brings every way whose load number is not the current one
+to the current number with both automaton states at the root, as the engine
+does when a task starts. No half-open context therefore resumes an automaton
+state of an older image once a pass has followed the load.
 
 A flood of random SYNs replaces an entry of a loaded set within a few hundred
 microseconds, far less than a distant client's round trip. Unanswered entries

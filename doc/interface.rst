@@ -561,9 +561,10 @@ parked entries are not aged. The table is swept one set per cycle in which
 no lookup or write uses it, so a pass over the 8K sets takes 8K free cycles.
 The current time of the sweep is ``time_ns``. A set written or looked up
 while the sweep is reading it keeps its entries until the next pass. A
-TIMEOUT_CLOSED of 0 turns the removal off. The sweep also brings every entry
-whose load number differs from STATUS.LOAD_NUMBER to the current number,
-with the automaton state of both directions at the root (section 10.2).
+TIMEOUT_CLOSED of 0 turns the removal off. For three passes after every
+load, the sweep also brings every entry whose load number differs from
+STATUS.LOAD_NUMBER to the current number, with the automaton state of both
+directions at the root (section 10.2).
 
 5 Host records
 ==============

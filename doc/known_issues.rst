@@ -112,12 +112,14 @@ parts named in their rows are built or a fix is found.
        a holder index that the store has already drained, and its next
        request is answered as if the flow held nothing.
    * - Load number of half-open contexts
-     - Half-open entries keep the load number, and the half-open sweep brings
-       every entry of an older number to the current one with both automata
-       at the root. The wheel's sweep sets the load floor after 4,097 ticks
-       without waiting for a pass of the half-open sweep. A pass takes 8K
-       cycles in which the table's port is idle, which the port's budget of
-       63% leaves well inside 4,097 ticks, but no logic enforces it.
+     - Half-open entries keep the load number, and for three passes after a
+       load the half-open sweep brings every entry of an older number to the
+       current one with both automata at the root. A set that an operation
+       meets while the sweep reads it is skipped in that pass, so a set met
+       in all three keeps its older number. The wheel's sweep sets the load
+       floor after 4,097 ticks without waiting for these passes. A pass takes
+       8K cycles in which the table's port is idle, which the port's budget
+       of 63% leaves well inside 4,097 ticks, but no logic enforces it.
    * - RST away from the scan point
      - An RST that is not exactly at the scan point is forwarded and the flow
        stays ESTABLISHED (DR-17). A receiver that accepts any in-window RST

@@ -164,9 +164,32 @@ module hd_ftab_half #(
   ) || writes_set(
       stage3_valid, stage3_op, sweep_set
   );
-  // The sweep runs in every idle cycle, because it also renumbers ways after
-  // a load, and only its removals wait for the timeout
-  assign sweep_issue = rst_n && !op_valid && !sweep_hazard;
+  // Renumbering passes after a load. The first pass starts wherever the
+  // sweep stands, so three passes hold two whole ones.
+  localparam int RENUMBER_PASSES = 3;
+
+  logic [LOAD_W-1:0] pass_load;
+  logic [       1:0] renumber_passes;
+  logic              pass_end;
+
+  assign pass_end = sweep_issue && (sweep_set == '1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_load       <= load_number;
+      renumber_passes <= '0;
+    end else if (load_number != pass_load) begin
+      pass_load       <= load_number;
+      renumber_passes <= 2'(RENUMBER_PASSES);
+    end else if (pass_end && (renumber_passes != '0)) begin
+      renumber_passes <= renumber_passes - 2'd1;
+    end
+  end
+
+  // The sweep runs in idle cycles while removals are armed or a load's
+  // renumbering passes are due
+  assign sweep_issue = rst_n && (sweep_armed || (renumber_passes != '0)) && !op_valid &&
+      !sweep_hazard;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -5,8 +5,8 @@
 // Operations go to four sets at up to one per cycle, so most of them meet an
 // older write to their set still in the pipe. Every lookup and take result,
 // retry-queue push and refusal is checked against a model that applies the
-// operations in order of acceptance. The sweep runs but changes nothing
-// (timeout 0, every entry at the current load number).
+// operations in order of acceptance. The sweep stays off (timeout 0 and no
+// load).
 module ftab_halfpipe;
   import hd_pkg::*;
   import hd_ftab_pkg::*;
