@@ -187,15 +187,11 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in their
    * - Test
      - Reason
    * - ``top_reasm_cut``
-     - Use case 2. The flow table refuses 6 inserts under this load, and the
-       model's refused-insert rule infers 8 from the block's output. The
-       model takes 4 connections that held segments as released, each with
-       one eviction record of reason 5, while the block kept them tracked
-       (EVICTIONS 0 against 4). The block also drops 2 held segments that the
-       model holds (HELD_DROPS 2 against 0). So 5 of the generator's 258
-       hits are missing from the model, and 4 of 324 benign stream
-       directions differ from tshark's stream follow. Which side is wrong
-       is not yet known.
+     - Use case 2. REFUSED_INSERTS reads 6 where the model's refused-insert
+       rule takes 4 from the block's output. Refused TCP contexts are parked
+       and retried, and a retry that is refused again is counted again,
+       which the rule does not follow. Hits (258 of 258), egress, the flow
+       table's records and all 324 benign stream directions match.
    * - ``age_visit_burst``
      - The stimulus of ``age_notice_rate`` with TIMEOUT_CLOSING 12, six
        ticks. Every ESTABLISHED flow comes back within TIMEOUT_CLOSING (see
