@@ -188,10 +188,11 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in their
      - Reason
    * - ``top_reasm_cut``
      - Use case 2. REFUSED_INSERTS reads 6 where the model's refused-insert
-       rule takes 4 from the block's output. Refused TCP contexts are parked
-       and retried, and a retry that is refused again is counted again,
-       which the rule does not follow. Hits (258 of 258), egress, the flow
-       table's records and all 324 benign stream directions match.
+       rule takes 4 from the block's output. Which two refusals the rule
+       misses is not yet known. A retried parked context that is refused
+       again is counted again, and the rule does not model retries. Hits
+       (258 of 258), egress, the flow table's records and all 324 benign
+       stream directions match.
    * - ``age_visit_burst``
      - The stimulus of ``age_notice_rate`` with TIMEOUT_CLOSING 12, six
        ticks. Every ESTABLISHED flow comes back within TIMEOUT_CLOSING (see
