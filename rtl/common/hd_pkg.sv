@@ -141,7 +141,8 @@ package hd_pkg;
     TASK_EVICT    = 3'd2,
     TASK_RELEASE  = 3'd3,
     TASK_RENUMBER = 3'd4,
-    TASK_RET_AGE  = 3'd5
+    TASK_RET_AGE  = 3'd5,
+    TASK_RETRY    = 3'd6
   } hd_task_kind_e;
 
   typedef enum logic [3:0] {
@@ -547,6 +548,7 @@ package hd_pkg;
     logic [SLOT_W-1:0]   slot;
     logic                table_full;
     logic [WB_ID_W-1:0]  id;
+    logic                refused;
   } hd_ftab_wb_rsp_t;
 
   // Teardown notice from the binder to the timer and accounting unit
@@ -894,6 +896,7 @@ package hd_pkg;
     CNT_RETAIN_CONFLICTS = 6'd53,
     CNT_RETAIN_RELEASES  = 6'd54,
     CNT_RETAIN_SLIDES    = 6'd55,
+    CNT_PARK_REFUSED     = 6'd56,
     CNT_PARKED_DROPS     = 6'd57,
     CNT_EARLY_DATA_DROPS = 6'd58,
     CNT_WHEEL_NO_BLOCK   = 6'd59,
@@ -948,6 +951,7 @@ package hd_pkg;
     logic [4:0]             syn_data;
     logic [4:0]             synack_drop;
     logic                   wheel_no_block;
+    logic                   park_refused;
   } hd_stat_t;
 
   // ---------------------------------------------------------------------------

@@ -120,6 +120,7 @@ module hd_host_count
     increment[CNT_RETAIN_CONFLICTS] = LEN_W'(stat_q.retain_conflict);
     increment[CNT_RETAIN_RELEASES]  = LEN_W'(stat_q.retain_release);
     increment[CNT_RETAIN_SLIDES]    = LEN_W'(stat_q.retain_slide);
+    increment[CNT_PARK_REFUSED]     = LEN_W'(stat_q.park_refused);
     increment[CNT_PARKED_DROPS]     = LEN_W'(stat_q.parked_drop);
     increment[CNT_EARLY_DATA_DROPS] = LEN_W'(stat_q.early_drop);
     increment[CNT_SYN_DATA]         = LEN_W'(stat_q.syn_data);
