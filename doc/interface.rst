@@ -338,11 +338,11 @@ follows the scan point over them.
 
 The responder's ISN is taken from every SYN-ACK in SYN_SENT whose
 acknowledgement is exactly the initiator's ISN plus one. A SYN-ACK in
-SYN_SENT or SYN_RCVD whose acknowledgement lies above the initiator's ISN
-plus one is dropped with a SYN-ACK-acknowledgement alert, counted in
-SYNACK_DROPS, and changes no state, because the responder can't have
-received the removed payload through the block. A SYN-ACK that
-acknowledges less changes only its direction's packet and flag counts.
+SYN_SENT or SYN_RCVD whose acknowledgement is any other value, above or
+below the initiator's ISN plus one, is dropped with a
+SYN-ACK-acknowledgement alert, counted in SYNACK_DROPS, and changes no
+state, because the responder can't have received the removed payload
+through the block.
 
 A SYN-ACK that starts a context without its SYN (section 4.5) sets the
 initiator's ISN to its acknowledgement minus one. The initiator's window scale

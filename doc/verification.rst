@@ -1155,8 +1155,9 @@ engine_ret_syn       a Fast Open SYN whose payload leaves stripped and unscanned
                      repeated SYNs with payload stripped at and away from the ISN
 engine_syn_data      SYN and SYN-ACK payloads under each POLICY.SYN_DATA_VERDICT, dropped
                      frames changing no state, SYN_DATA and one alert per frame
-engine_synack_ack    SYN-ACKs that acknowledge a SYN payload or more in SYN_SENT and
-                     SYN_RCVD (dropped with an alert, counted), then one at the ISN plus one
+engine_synack_ack    SYN-ACKs that acknowledge a SYN payload or more, or less than the ISN
+                     plus one, in SYN_SENT and SYN_RCVD (dropped with an alert, counted),
+                     then one at the ISN plus one
 engine_early_drop    data and a bare FIN above the scan point in SYN_SENT and SYN_RCVD
                      (dropped, counted, no hold request), then held once ESTABLISHED
 engine_parked_drop   a parked context from the half-open table: segments above its scan

@@ -193,7 +193,6 @@ module hd_tcp
   logic           [     SEQ_W-1:0] s1_old_offset;
   logic                            s1_handshake_ack;
   logic                            s1_handshake_seq;
-  logic           [     SEQ_W-1:0] s1_synack_diff;
   logic           [RET_DIST_W-1:0] s1_fin_distance;
   logic           [RET_DIST_W-1:0] s1_ack_distance;
   logic                            s1_acks_receiver;
@@ -241,7 +240,6 @@ module hd_tcp
       s1_old_offset <= sender.next_seq + ~sender.isn;
       s1_handshake_ack <= (s0_ack - receiver.isn) == ONE;
       s1_handshake_seq <= (s0_seq - sender.isn) == ONE;
-      s1_synack_diff <= s0_ack + ~receiver.isn;
       s1_fin_distance <= sender.ack_distance + 1'b1;
       s1_ack_distance <= RET_DIST_W'(receiver.next_seq - s0_ack);
       s1_acks_receiver <= s0_ack == receiver.next_seq;
@@ -267,7 +265,7 @@ module hd_tcp
   logic                       closed;
   logic                       handshake;
   logic                       parked;
-  logic                       synack_ahead;
+  logic                       synack_off;
   logic                       above_scan;
   logic                       syn_data_drop;
 
@@ -322,7 +320,7 @@ module hd_tcp
       !(s1_line.dir0.flags.fin_acked && s1_line.dir1.flags.fin_acked);
   assign handshake = s1_line.state inside {FLOW_NEW, FLOW_SYN_SENT, FLOW_SYN_RCVD};
   assign parked = s1_line.flags.parked;
-  assign synack_ahead = !s1_synack_diff[SEQ_W-1] && (s1_synack_diff != '0);
+  assign synack_off = !s1_handshake_ack;
   assign above_scan = (has_data && start_above) ||
       (!has_data && flag_fin && !s1_sender.flags.fin_seen && end_above);
   assign syn_data_drop = syn_data_verdict == VERDICT_DROP;
@@ -437,7 +435,7 @@ module hd_tcp
       next_flags.untracked = 1'b1;
       floor                = untracked_verdict;
     end else if (flag_syn && flag_ack && s1_receiver.flags.isn_valid &&
-                 s1_line.state inside {FLOW_SYN_SENT, FLOW_SYN_RCVD} && synack_ahead) begin
+                 s1_line.state inside {FLOW_SYN_SENT, FLOW_SYN_RCVD} && synack_off) begin
       // The responder can't have received a SYN payload through the block
       drop        = 1'b1;
       synack_drop = 1'b1;

@@ -735,10 +735,8 @@ module hd_engine_tb
       expect_untracked++;
     end else if (f[TCP_SYN] && f[TCP_ACK] && r.flags.isn_valid &&
                  line.state inside {FLOW_SYN_SENT, FLOW_SYN_RCVD} &&
-                 sdiff(
-            desc.tcp.ack, r.isn + 1
-        ) > 0) begin
-      // Acknowledges a SYN payload that can't have passed
+                 desc.tcp.ack != r.isn + 1) begin
+      // Acknowledges other than the SYN without its payload
       expect_synack_drops++;
       expect_events++;
       expect_alerts.push_back(ALERT_SYNACK_ACK);
@@ -2892,8 +2890,8 @@ module hd_engine_tb
     check_record(6);
   endtask
 
-  // SYN-ACKs that acknowledge more than the initiator's ISN plus one are
-  // dropped with an alert in SYN_SENT and SYN_RCVD
+  // SYN-ACKs in SYN_SENT and SYN_RCVD that acknowledge other than the
+  // initiator's ISN plus one are dropped with an alert
   task automatic scenario_synack_ack();
     int handle;
     byte part[$];
@@ -2931,16 +2929,33 @@ module hd_engine_tb
     check_hits(7);
     check_record(7);
 
-    // One that acknowledges less is forwarded and counted only
+    // Below the ISN plus one, in SYN_SENT and in SYN_RCVD
     model_start(8, base_record(8));
     deliver(8, CTX_FRESH, model_rec[8]);
     send_segment(8, 0, a, 0, 8'h02, none, 1, 65535, 1, handle);
     send_segment(8, 1, b, a, 8'h12, none, 1, 65535, 1, handle);
+    wait_quiet();
+    snapshot(8, rsp);
+    if (rsp.record.state_line.state != FLOW_SYN_SENT ||
+        rsp.record.state_line.dir1.flags.isn_valid || rsp.record.state_line.dir1.packets != 0) begin
+      $display("ERROR: ", "SYN-ACK below the ISN plus one taken: state %s, responder ISN valid %0b",
+               rsp.record.state_line.state.name(), rsp.record.state_line.dir1.flags.isn_valid);
+      errors++;
+    end
     send_segment(8, 1, b, a + 1, 8'h12, none, 1, 65535, 1, handle);
+    send_segment(8, 1, b + 32'h100, a - 32'h400, 8'h12, none, 1, 65535, 1, handle);
+    wait_quiet();
+    snapshot(8, rsp);
+    if (rsp.record.state_line.state != FLOW_SYN_RCVD || rsp.record.state_line.dir1.isn != b ||
+        rsp.record.state_line.dir1.packets != 1) begin
+      $display("ERROR: ", "SYN-ACK below the ISN plus one in SYN_RCVD: ISN %h, %0d packets",
+               rsp.record.state_line.dir1.isn, rsp.record.state_line.dir1.packets);
+      errors++;
+    end
     send_segment(8, 0, a + 1, b + 1, 8'h10, none, 1, 65535, 1, handle);
     wait_quiet();
-    if (got_synack_drops != 3 || got_syn_data != 2) begin
-      $display("ERROR: ", "%0d SYN-ACK drops and %0d SYN data frames, expected 3 and 2",
+    if (got_synack_drops != 5 || got_syn_data != 2) begin
+      $display("ERROR: ", "%0d SYN-ACK drops and %0d SYN data frames, expected 5 and 2",
                got_synack_drops, got_syn_data);
       errors++;
     end
