@@ -336,10 +336,13 @@ in order. The in-order bytes of a segment after which the flow is still in
 a handshake state are scanned but not retained, so the acknowledgement point
 follows the scan point over them.
 
-The responder's ISN is taken from every SYN-ACK in SYN_SENT whose
-acknowledgement is exactly the initiator's ISN plus one. A SYN-ACK in
-SYN_SENT or SYN_RCVD whose acknowledgement is any other value, above or
-below the initiator's ISN plus one, is dropped with a
+Every SYN-ACK in SYN_SENT or SYN_RCVD whose acknowledgement is exactly the
+initiator's ISN plus one sets the responder's ISN, scan point (the ISN plus
+one) and wrap count, also when an earlier SYN-ACK has set them, because the
+initiator answers the last SYN-ACK it receives. Its window and window scale
+are taken as for the first SYN-ACK, and the flow is then in SYN_RCVD. A
+SYN-ACK in SYN_SENT or SYN_RCVD whose acknowledgement is any other value,
+above or below the initiator's ISN plus one, is dropped with a
 SYN-ACK-acknowledgement alert, counted in SYNACK_DROPS, and changes no
 state, because the responder can't have received the removed payload
 through the block.

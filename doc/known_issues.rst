@@ -521,8 +521,15 @@ expect, or from the specification as it stands.
        scanned without a retained copy, so a resend of them is stripped. A
        SYN-ACK is checked against the initiator's ISN plus one only in
        SYN_SENT and SYN_RCVD, and a repeated SYN-ACK in a later state
-       has its payload removed like any SYN. The window of a SYN is not
-       kept for the responder's direction, so with WINDOW_CHECK set the
+       has its payload removed like any SYN. A later SYN-ACK at the ISN plus
+       one in SYN_RCVD returns the responder's scan point to its ISN plus
+       one, so responder bytes scanned before it are scanned again, with
+       their hits, when they are resent. In SYN_RCVD a responder segment
+       with ACK at its ISN plus one that acknowledges the initiator's ISN
+       plus one completes the handshake like the initiator's ACK, because
+       the transition does not check the direction. This was seen while
+       writing ``engine_synack_ack`` and is not changed. The window of a
+       SYN is not kept for the responder's direction, so with WINDOW_CHECK set the
        responder's data ahead of the initiator's first acknowledgement is
        dropped as out of window. This was seen while writing
        ``engine_early_drop`` and is not changed, because the state line

@@ -1157,7 +1157,9 @@ engine_syn_data      SYN and SYN-ACK payloads under each POLICY.SYN_DATA_VERDICT
                      frames changing no state, SYN_DATA and one alert per frame
 engine_synack_ack    SYN-ACKs that acknowledge a SYN payload or more, or less than the ISN
                      plus one, in SYN_SENT and SYN_RCVD (dropped with an alert, counted),
-                     then one at the ISN plus one
+                     then SYN-ACKs at the ISN plus one, where a later one with another ISN
+                     or scale, or after responder bytes, sets the responder's ISN, scan
+                     point and scales again
 engine_early_drop    data and a bare FIN above the scan point in SYN_SENT and SYN_RCVD
                      (dropped, counted, no hold request), then held once ESTABLISHED
 engine_parked_drop   a parked context from the half-open table: segments above its scan

@@ -440,10 +440,12 @@ module hd_tcp
       drop        = 1'b1;
       synack_drop = 1'b1;
       next_sender = s1_sender;
-    end else if (flag_syn && !s1_sender.flags.isn_valid &&
-                 (s1_line.state == FLOW_NEW ||
-                  (s1_line.state == FLOW_SYN_SENT && flag_ack && s1_handshake_ack))) begin
-      // SYN or SYN-ACK sets the sender's ISN
+    end else if (flag_syn && ((s1_line.state == FLOW_NEW && !s1_sender.flags.isn_valid) ||
+                              (flag_ack && s1_receiver.flags.isn_valid && s1_handshake_ack &&
+                               s1_line.state inside {FLOW_SYN_SENT, FLOW_SYN_RCVD}))) begin
+      // SYN or SYN-ACK sets the sender's ISN. A later SYN-ACK of the
+      // handshake replaces the responder's ISN, because the initiator
+      // answers the last one it received.
       fresh_isn                   = 1'b1;
       next_sender.isn             = s1_seq;
       next_sender.flags.isn_valid = 1'b1;

@@ -741,8 +741,11 @@ module hd_engine_tb
       expect_events++;
       expect_alerts.push_back(ALERT_SYNACK_ACK);
       return VERDICT_DROP;
-    end else if (f[TCP_SYN] && !s.flags.isn_valid && (line.state == FLOW_NEW ||
-               (line.state == FLOW_SYN_SENT && f[TCP_ACK] && desc.tcp.ack == r.isn + 1))) begin
+    end else if (f[TCP_SYN] && ((line.state == FLOW_NEW && !s.flags.isn_valid) ||
+               (f[TCP_ACK] && r.flags.isn_valid && desc.tcp.ack == r.isn + 1 &&
+                line.state inside {FLOW_SYN_SENT, FLOW_SYN_RCVD}))) begin
+      // Every SYN-ACK of the handshake at the ISN plus one sets the
+      // responder's ISN again
       if (len != 0 && model_syn_payload(floor)) return VERDICT_DROP;
       s.isn = desc.tcp.seq;
       s.flags.isn_valid = 1;
@@ -2891,15 +2894,20 @@ module hd_engine_tb
   endtask
 
   // SYN-ACKs in SYN_SENT and SYN_RCVD that acknowledge other than the
-  // initiator's ISN plus one are dropped with an alert
+  // initiator's ISN plus one are dropped with an alert, and every one at the
+  // ISN plus one sets the responder's ISN again
   task automatic scenario_synack_ack();
     int handle;
     byte part[$];
     byte none[$];
     hd_snapshot_t rsp;
+    byte stream[$];
     logic [31:0] a = 32'h6000_0000;
     logic [31:0] b = 32'h6100_0000;
+    logic [31:0] c = 32'h6180_0000;
     append_random(part, 20, "actkevil");
+    append_random(stream, 60, "xyz");
+    place(stream, 20, "evil");
 
     model_start(7, base_record(7));
     deliver(7, CTX_FRESH, model_rec[7]);
@@ -2960,6 +2968,65 @@ module hd_engine_tb
       errors++;
     end
     check_record(8);
+
+    // A second SYN-ACK in SYN_RCVD with another ISN and scale replaces the
+    // first, and the initiator's ACK of it completes the handshake
+    model_start(9, base_record(9));
+    deliver(9, CTX_FRESH, model_rec[9]);
+    send_segment(9, 0, a, 0, 8'h02, none, 1, 65535, 1, handle, 7);
+    send_segment(9, 1, b, a + 1, 8'h12, none, 1, 1000, 1, handle, 3);
+    send_segment(9, 1, c, a + 1, 8'h12, none, 1, 2000, 1, handle, 5);
+    send_segment(9, 0, a + 1, c + 1, 8'h10, none, 1, 65535, 1, handle);
+    send_part(9, 1, c + 1, a + 1, stream, 0, 60);
+    wait_quiet();
+    snapshot(9, rsp);
+    if (rsp.record.state_line.state != FLOW_ESTABLISHED || rsp.record.state_line.dir1.isn != c ||
+        rsp.record.state_line.dir1.wscale != 4'd5 || rsp.record.state_line.dir1.next_seq != c + 61 ||
+        got_hits[9].size() == 0) begin
+      $display("ERROR: ", "second SYN-ACK: state %s, responder ISN %h, scale %0d, scan point %h",
+               rsp.record.state_line.state.name(), rsp.record.state_line.dir1.isn,
+               rsp.record.state_line.dir1.wscale, rsp.record.state_line.dir1.next_seq);
+      errors++;
+    end
+    check_hits(9);
+    check_record(9);
+
+    // The same ISN again, without the scale option, after responder bytes
+    // in SYN_RCVD: the scan point returns to the ISN plus one, both scales
+    // become 0, and the resent bytes are scanned in order. An ACK short of
+    // the handshake opens the responder's window first, and the bytes carry
+    // no ACK so that they don't complete the handshake.
+    model_start(10, base_record(10));
+    deliver(10, CTX_FRESH, model_rec[10]);
+    send_segment(10, 0, a, 0, 8'h02, none, 1, 65535, 1, handle, 7);
+    send_segment(10, 1, b, a + 1, 8'h12, none, 1, 1000, 1, handle, 3);
+    send_empty(10, 0, a + 1, b, 8'h10);
+    send_part(10, 1, b + 1, 0, stream, 0, 60, 8'h08);
+    wait_quiet();
+    snapshot(10, rsp);
+    if (rsp.record.state_line.state != FLOW_SYN_RCVD ||
+        rsp.record.state_line.dir1.next_seq != b + 61 || got_hits[10].size() != 1) begin
+      $display("ERROR: ", "responder bytes in SYN_RCVD: state %s, scan point %h, %0d hits",
+               rsp.record.state_line.state.name(), rsp.record.state_line.dir1.next_seq,
+               got_hits[10].size());
+      errors++;
+    end
+    send_segment(10, 1, b, a + 1, 8'h12, none, 1, 3000, 1, handle);
+    wait_quiet();
+    snapshot(10, rsp);
+    if (rsp.record.state_line.state != FLOW_SYN_RCVD ||
+        rsp.record.state_line.dir1.next_seq != b + 1 || rsp.record.state_line.dir0.wscale != 0 ||
+        rsp.record.state_line.dir1.wscale != 0) begin
+      $display("ERROR: ", "repeated SYN-ACK: state %s, scan point %h, scales %0d/%0d",
+               rsp.record.state_line.state.name(), rsp.record.state_line.dir1.next_seq,
+               rsp.record.state_line.dir0.wscale, rsp.record.state_line.dir1.wscale);
+      errors++;
+    end
+    send_segment(10, 0, a + 1, b + 1, 8'h10, none, 1, 65535, 1, handle);
+    send_part(10, 1, b + 1, a + 1, stream, 0, 60);
+    wait_quiet();
+    check_hits(10);
+    check_record(10);
   endtask
 
   // Segments above the scan point before ESTABLISHED are dropped without a
