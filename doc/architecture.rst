@@ -499,8 +499,8 @@ POLICY.SYN_DATA_VERDICT the frame is forwarded with its payload removed, its
 lengths and checksums rewritten by ``hd_egress`` as for a segment below the
 acknowledgement point, or dropped, with a SYN-data alert either way. A Fast
 Open client then sends those bytes again after the handshake, and they are
-scanned in order. A SYN-ACK that acknowledges more than the initiator's ISN
-plus one is dropped with an alert, because the responder can't have
+scanned in order. A SYN-ACK whose acknowledgement is not the initiator's
+ISN plus one is dropped with an alert, because the responder can't have
 received the removed bytes through the block. A data segment above the scan
 point of a flow that is not yet ESTABLISHED is dropped and counted, and so
 is one above the scan point of a parked context, which waits in the
