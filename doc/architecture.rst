@@ -52,6 +52,11 @@ hd_host     registers, counters, interrupt, loader, rings      ring state
 The interfaces between units are SystemVerilog interfaces with modports, one
 per boundary (rtl/common). The top level ``hd_top`` has flat ports.
 
+Each engine is placed as a hardened sub-block, ``hd_engine_hard``, whose
+ports are flat vectors. The thin shell ``hd_engine_shell`` keeps the
+interfaces on the ``hd_top`` side and connects their fields to those ports,
+so the 20 engines are synthesized and compiled for simulation once.
+
 3 Packet path
 =============
 

@@ -10,3 +10,5 @@ rtl/engine/hd_engine_ports.sv
 rtl/engine/hd_engine_records.sv
 rtl/engine/hd_engine_store.sv
 rtl/engine/hd_engine.sv
+rtl/engine/hd_engine_hard.sv
+rtl/engine/hd_engine_shell.sv

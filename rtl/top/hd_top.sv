@@ -364,7 +364,7 @@ module hd_top
   logic [    LOAD_W-1:0] load_number;
 
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
-    hd_engine u_engine (
+    hd_engine_shell u_engine (
         .clk               (clk),
         .rst_n             (rst_n),
         .engine_index      (ENGINE_W'(engine)),
