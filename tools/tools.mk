@@ -126,11 +126,18 @@ SIM_VERILATOR_CACHE := $(if $(shell command -v ccache),OBJCACHE=ccache CCACHE_DI
 SIM_VERILATOR_MAKE  := VM_PARALLEL_BUILDS=0 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 $(SIM_VERILATOR_CACHE)
 SIM_VERILATOR_TB_MAKE   := VM_PARALLEL_BUILDS=0 OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 $(SIM_VERILATOR_CACHE)
 SIM_VERILATOR_PART_MAKE := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 $(SIM_VERILATOR_CACHE)
+SIM_VERILATOR_JOBS      := --verilate-jobs $(NPROC)
+
+# A test that builds the whole block without the prebuilt part still compiles
+# the engine once, as a hierarchical block, and is split like a part.
+sim_verilator_whole = $(if $4,,$(filter $($1_DUT),$(SLOT_DUTS)))
 
 SIM_BUILD.verilator = verilator --main --exe $(SIM_VERILATOR_FLAGS) --top-module $($1_TOP) --Mdir $2 -o sim \
-  $(if $4,-Werror-USERFATAL $4/part.sv $(abspath $4)/lib$($1_PART).a $(call flist_args,$($1_TB_FLISTS)),\
+  $(if $(sim_verilator_whole),--hierarchical $(SIM_VERILATOR_JOBS)) \
+  $(if $4,-Werror-USERFATAL $4/part.sv $(abspath $4)/lib$($1_PART).a $(abspath $4)/V*/lib*.a $(call flist_args,$($1_TB_FLISTS)),\
   $(call flist_args,$($1_FLISTS))) $($1_SRCS) >> $3 2>&1 \
-  && $(MAKE) -s -C $2 -f V$($1_TOP).mk $(if $4,$(SIM_VERILATOR_TB_MAKE),$(SIM_VERILATOR_MAKE)) >> $3 2>&1
+  && $(MAKE) -s -C $2 $(if $(sim_verilator_whole),-f V$($1_TOP)_hier.mk $(SIM_VERILATOR_PART_MAKE) hier_build,\
+  -f V$($1_TOP).mk $(if $4,$(SIM_VERILATOR_TB_MAKE),$(SIM_VERILATOR_MAKE))) >> $3 2>&1
 SIM_RUN.verilator = timeout -k 10 $(TEST_TIMEOUT) $2/sim +verilator+rand+reset+2 \
   +verilator+seed+$($1_SEED) >> $3 2>&1
 
@@ -141,9 +148,9 @@ SIM_RUN.verilator = timeout -k 10 $(TEST_TIMEOUT) $2/sim +verilator+rand+reset+2
 # holds its own state, so the random start of every register still follows
 # the test's seed.
 SIM_PART.verilator = verilator --cc $(SIM_VERILATOR_FLAGS) --top-module $($1_PART) \
-  $(addprefix -G,$($1_PART_PARAMS)) --lib-create $($1_PART) --Mdir $2 \
+  $(addprefix -G,$($1_PART_PARAMS)) --hierarchical $(SIM_VERILATOR_JOBS) --lib-create $($1_PART) --Mdir $2 \
   $(call flist_args,$($1_PART_FLISTS)) >> $3 2>&1 \
-  && $(MAKE) -s -C $2 -f V$($1_PART).mk $(SIM_VERILATOR_PART_MAKE) lib$($1_PART).a >> $3 2>&1 \
+  && $(MAKE) -s -C $2 -f V$($1_PART)_hier.mk $(SIM_VERILATOR_PART_MAKE) hier_build >> $3 2>&1 \
   && { $(call verilator_part_wrapper,$($1_PART),$($1_PART_PARAMS),$2); }
 
 # $(call verilator_part_wrapper,MODULE,PARAMS,DIR): DIR/part.sv from DIR/MODULE.sv
