@@ -75,11 +75,12 @@ TOP_TESTS := \
 
 # Every test shares one build of the block in a simulator that takes prebuilt
 # parts. The table size is a register, which each test sets at start-up.
-# The top-level tests run in the event-driven simulator. Its build of the
-# whole block takes about a minute, while the cycle-based build generates the
-# engines' code once per instance and takes longer to compile than all these
-# tests take to run.
-TOP_SIM := $(SIM_EVENT)
+# The cycle-based simulator compiles the engine once as a hierarchical block.
+# The tests of TOP_CYCLE_TESTS have passed in it and run there; the others
+# stay in the event-driven simulator until they have been run in the
+# cycle-based one.
+TOP_SIM         := $(SIM_EVENT)
+TOP_CYCLE_TESTS := top_smoke
 
 define top_test
 TESTS           += $1
@@ -97,6 +98,7 @@ endef
 top_reasm_cut_KNOWN      := the flow table refuses 6 inserts, and the model's refused-insert rule infers 8 from the block's output; it takes 4 connections that held segments as released with an eviction record of reason 5 each, which the block kept tracked (EVICTIONS 0 against 4, HELD_DROPS 2 against 0, DROP_FRAMES 93 against 96), so 5 of the generator's 258 hits are missing from the model and 4 of 324 stream directions differ from tshark
 
 $(foreach test,$(TOP_TESTS),$(eval $(call top_test,$(word 1,$(subst :, ,$(test))),$(word 2,$(subst :, ,$(test))))))
+$(foreach test,$(TOP_CYCLE_TESTS),$(eval $(test)_SIM := $(SIM_CYCLE)))
 
 # The preload of 2^20 flows takes top_line_rate to 6.5 GB resident, above the
 # 6 GB of a memory slot, so its run takes two

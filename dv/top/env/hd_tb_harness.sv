@@ -91,6 +91,20 @@ module hd_tb_harness #(
     #1.177 clk = 1'b0;
   end
 
+  // Assertions start at the first clock edge, which finds the block in reset.
+  // A part that Verilator compiles on its own evaluates once at time 0 with
+  // its clock and reset inputs still at their random start values, so an
+  // engine can see an edge out of reset there that the block never gets.
+`ifdef VERILATOR
+  initial $assertoff;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      $asserton;
+    end
+  end
+`endif
+
   always @(posedge clk) begin
     rst_n       <= (reset_left == 0);
     model_rst_n <= (reset_left == 0) || (reset_left == 1);
