@@ -344,9 +344,19 @@ measured. None has been rewritten or waived.
        ten-minute aim for ``make lint test elab`` and the 20-minute aim for
        the whole script are missed, and a machine with 2 cores, on which one
        whole-block run fits at a time, is expected to need about two hours.
+       The engine now builds once in Verilator and ``top_smoke``,
+       ``top_reset_access``, ``top_corners`` and ``top_malformed`` run there,
+       but the other top-level tests have not been run in Verilator yet and
+       stay in the simulator. The 30-minute aim on 8 cores and the 100-minute
+       aim on two cores are therefore missed. ``.ci/run`` was not run after
+       the change, and the estimate of Hiddenite-DPI Verification, section
+       3.4, puts it at about its last time on 8 cores and over two hours on
+       two.
    * - Coverage
-     - The coverage target (90% of lines and branches, and the test plan's
-       cover points) is not built.
+     - The coverage target (90% of lines and branches over the unit and
+       top-level runs, and the cover points of Hiddenite-DPI Verification,
+       section 4, as covergroups or cover properties) is not built. There is
+       no ``make coverage``, so no line or branch figure exists.
    * - Formal proofs
      - ``make formal`` proves the chunk allocator, the binder's completion
        order and its single write of each write-back command by k-induction
@@ -561,11 +571,16 @@ The points below are known not to be checked, or checked only in part.
    * - Gap
      - State
    * - Top-level tests in Verilator
-     - The top-level tests run in the event-driven simulator only, because the
-       cycle-based build of the whole block did not finish in an hour on a
-       shared machine (``tools/README.rst``). Line and branch coverage, which
-       will come from Verilator, has no top-level share until that build is
-       shortened, for example by an engine with flat ports compiled once.
+     - The block builds in Verilator with the engine compiled once, in 26.0
+       minutes of wall time and 33.0 minutes of processor time on the shared
+       8-core machine at a load average of 19 to 27 (Hiddenite-DPI
+       Verification, section 3.4). The 15-minute aim was not measured on an
+       idle machine, and the build was not repeated through ``make test``
+       with an empty HOME. Four top-level tests have passed in Verilator.
+       The other 33 have not been run there. The four with the fingerprint
+       preload would each build the whole block again in Verilator and stay
+       in the simulator. ``top_corners`` took 425 s in Verilator against
+       186 s in the simulator.
    * - Refused inserts in the model
      - The model can't predict which insert is refused, so it takes each
        refusal from the block's output: it tries the points where a

@@ -827,16 +827,65 @@ DR-25    top_reload_race,     the first half of a literal in every eighth cycle 
 3.4 Simulators
 --------------
 
-Each test runs once in ``make test``, in the event-driven simulator unless
-its ``_SIM`` variable names another (``dv/README.rst``). In the simulator
-the 91 unit tests and self-tests took 8.6 minutes of processor time in all,
-none over 51 s, where in Verilator all 92 had taken 54 minutes, most of it
-in the builds (23 s of Verilator and 32 s of the C++ compiler for
+Each test runs once in ``make test``. The unit tests and self-tests run in
+the event-driven simulator, where the 91 of them took 8.6 minutes of
+processor time in all, none over 51 s, against 54 minutes in Verilator, most
+of it in the builds (23 s of Verilator and 32 s of the C++ compiler for
 ``cmgr_rules``). Line and branch coverage are to be measured in Verilator,
-which the simulator does not replace, so every testbench must still build
-there (``make test SIM=verilator``). A test that must stay in Verilator
-names ``$(SIM_CYCLE)`` in its ``_SIM``, with the reason in this section, and
-no test does so at present.
+so every testbench must still build there (``make test SIM=verilator``).
+
+Verilator builds the block once as a library, with the engine compiled once
+as a hierarchical block (Hiddenite-DPI Architecture, section 2), and links
+it into each top-level test, which runs from its own random start. The
+top-level tests in ``TOP_CYCLE_TESTS`` of ``dv/top/tests.mk`` have passed
+against that build and run in Verilator. The other top-level tests stay in
+the event-driven simulator until they have been run in Verilator. The four
+tests that bind the fingerprint preload into the harness (``top_line_rate``,
+``top_syn_flood``, ``top_ret_flood`` and ``top_ret_both``) force the pins of
+RAM macros inside the block, which the prebuilt library hides, so in
+Verilator each of them builds the whole block again.
+
+In Verilator the harness turns assertions off at time 0 and on at the first
+clock edge, which finds the block in reset. The separately compiled block
+and engine evaluate once at time 0 with their clock and reset inputs at
+their random start values, and an engine's checker saw a clock edge out of
+reset there that the block never gets.
+
+The runs in the table below were made one after another in one slot of the
+machine's wrapper for whole-block runs, each with its test's seed, on a
+machine shared with other whole-block runs. The Verilator builds were made
+by hand with the commands of ``make test`` (``tools``). The simulator's
+figures are the single runs of the table of cuts below and of ``tools``,
+where the simulator keeps a second thread busy, so its processor time is
+about twice its wall time.
+
+==================== ================ ============== ================ ========
+Test                 Verilator, run   processor      simulator, run   result
+==================== ================ ============== ================ ========
+top_smoke            60.5 s           60.2 s         99.5 s           pass
+top_reset_access     12.5 s           12.4 s         153.0 s          pass
+top_corners          425.4 s          420.5 s        186.1 s          pass
+top_malformed        50.0 s           49.8 s         98.3 s           pass
+==================== ================ ============== ================ ========
+
+The Verilator build of the block took 26.0 minutes of wall time and 33.0
+minutes of processor time with eight compiler jobs, at a load average of 19
+to 27 on the 8 cores. Each test's testbench then took 70 to 150 s to build
+at -O1. A Verilator run of the block peaked at 70 MB, against up to 5.2 GB
+in the event-driven simulator, so Verilator runs need no memory slot.
+
+``.ci/run`` was not run with these changes, so its time is an estimate from
+the parts above. Moving the four tests saves about 18 minutes of the
+simulator's processor time and adds about 48 (the block's build, four
+testbench builds and the runs), and the other whole-block runs still wait
+for three memory slots, so ``make lint test elab`` is expected to take about
+as long as its last 42.7 minutes on 8 cores and more than two hours on two.
+With every top-level test that takes the prebuilt block in Verilator, the
+sample's mean of 137 s a run and about 100 s a testbench build give roughly
+165 processor minutes for the top level without memory slots, about 30
+minutes for the whole script on 8 cores and about 130 minutes on two. The
+testbench builds would have to share one binary to come under 100 minutes
+on two cores.
 
 A run of the whole block took up to 5.2 GB, ``top_line_rate`` with its
 preload of 2^20 flows 6.5 GB, and a unit test under 0.7 GB (``ftab_fill``),
@@ -991,12 +1040,15 @@ Note that every test after the first of its group starts from the state that
 the previous test left in the block, plus a reset, and not from a random
 state. Registers without a reset and the RAM macros keep the values of the
 previous test. The tests that start from the random state are the first of
-each group (``top_reset_access`` and ``top_reset``), the tests that run
+each group (``top_reasm_directed`` and ``top_reset``), the tests that run
 alone in ``make test`` and every test run by ``make test T=<test>``, which
-always runs its tests alone. The tests that run alone are ``top_line_rate``,
+always runs its tests alone. The top-level tests in Verilator run alone and
+belong to no group in its runs (``top_reset_access``, ``top_corners`` and
+``top_malformed`` have left ``top_suite_a``). The tests that run alone in
+the simulator are ``top_line_rate``,
 ``top_syn_flood``, ``top_ret_flood`` and ``top_ret_both``, which bind the
 fingerprint preload into the harness, the four tests with a known issue, and
-``top_smoke``, ``top_reload_wrap``, ``top_ret_window``,
+``top_reload_wrap``, ``top_ret_window``,
 ``top_slow_writeback``, ``top_rejoin``, ``top_jumbo_pages``,
 ``top_ret_slide``, ``top_wb_throttle``, ``top_retransmit``,
 ``top_mem_errors``, ``top_reload`` and ``top_rst_ahead``, whose group was
@@ -1210,7 +1262,8 @@ the combinational form it replaced.
 ==============
 
 The cover points below are the targets for the coverage run. Each names what
-must be seen at least once.
+must be seen at least once. They are not yet written as covergroups or cover
+properties, and the coverage run is not built (Hiddenite-DPI Known Issues).
 
 ===================== ===========================================================================
 Group                 Points
