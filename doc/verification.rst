@@ -866,6 +866,8 @@ top_smoke            60.5 s           60.2 s         99.5 s           pass
 top_reset_access     12.5 s           12.4 s         153.0 s          pass
 top_corners          425.4 s          420.5 s        186.1 s          pass
 top_malformed        50.0 s           49.8 s         98.3 s           pass
+top_random           152.0 s          149.7 s        129.4 s          pass
+top_reload           93.8 s           87.7 s         105.2 s          pass
 ==================== ================ ============== ================ ========
 
 The Verilator build of the block took 26.0 minutes of wall time and 33.0
@@ -875,13 +877,13 @@ at -O1. A Verilator run of the block peaked at 70 MB, against up to 5.2 GB
 in the event-driven simulator, so Verilator runs need no memory slot.
 
 ``.ci/run`` was not run with these changes, so its time is an estimate from
-the parts above. Moving the four tests saves about 18 minutes of the
-simulator's processor time and adds about 48 (the block's build, four
+the parts above. Moving the six tests saves about 25 minutes of the
+simulator's processor time and adds about 55 (the block's build, six
 testbench builds and the runs), and the other whole-block runs still wait
 for three memory slots, so ``make lint test elab`` is expected to take about
 as long as its last 42.7 minutes on 8 cores and more than two hours on two.
 With every top-level test that takes the prebuilt block in Verilator, the
-sample's mean of 137 s a run and about 100 s a testbench build give roughly
+sample's mean of 137 s a run (of the first four) and about 100 s a testbench build give roughly
 165 processor minutes for the top level without memory slots, about 30
 minutes for the whole script on 8 cores and about 130 minutes on two. The
 testbench builds would have to share one binary to come under 100 minutes
@@ -1043,15 +1045,15 @@ previous test. The tests that start from the random state are the first of
 each group (``top_reasm_directed`` and ``top_reset``), the tests that run
 alone in ``make test`` and every test run by ``make test T=<test>``, which
 always runs its tests alone. The top-level tests in Verilator run alone and
-belong to no group in its runs (``top_reset_access``, ``top_corners`` and
-``top_malformed`` have left ``top_suite_a``). The tests that run alone in
+belong to no group in its runs (``top_reset_access``, ``top_corners``,
+``top_malformed`` and ``top_random`` have left ``top_suite_a``). The tests that run alone in
 the simulator are ``top_line_rate``,
 ``top_syn_flood``, ``top_ret_flood`` and ``top_ret_both``, which bind the
 fingerprint preload into the harness, the four tests with a known issue, and
 ``top_reload_wrap``, ``top_ret_window``,
 ``top_slow_writeback``, ``top_rejoin``, ``top_jumbo_pages``,
 ``top_ret_slide``, ``top_wb_throttle``, ``top_retransmit``,
-``top_mem_errors``, ``top_reload`` and ``top_rst_ahead``, whose group was
+``top_mem_errors`` and ``top_rst_ahead``, whose group was
 not run through (below).
 
 Each test keeps its own log, result file and line. The group's log is split
