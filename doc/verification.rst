@@ -883,7 +883,7 @@ testbench builds and the runs), and the other whole-block runs still wait
 for three memory slots, so ``make lint test elab`` is expected to take about
 as long as its last 42.7 minutes on 8 cores and more than two hours on two.
 With every top-level test that takes the prebuilt block in Verilator, the
-sample's mean of 137 s a run (of the first four) and about 100 s a testbench build give roughly
+sample's mean of 132 s a run and about 100 s a testbench build give roughly
 165 processor minutes for the top level without memory slots, about 30
 minutes for the whole script on 8 cores and about 130 minutes on two. The
 testbench builds would have to share one binary to come under 100 minutes
