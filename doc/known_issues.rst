@@ -344,7 +344,7 @@ measured. None has been rewritten or waived.
        ten-minute aim for ``make lint test elab`` and the 20-minute aim for
        the whole script are missed, and a machine with 2 cores, on which one
        whole-block run fits at a time, is expected to need about two hours.
-       The engine now builds once in Verilator and six top-level tests
+       The engine now builds once in Verilator and eight top-level tests
        (``TOP_CYCLE_TESTS`` in ``dv/top/tests.mk``) run there,
        but the other top-level tests have not been run in Verilator yet and
        stay in the simulator. The 30-minute aim on 8 cores and the 100-minute
@@ -576,8 +576,8 @@ The points below are known not to be checked, or checked only in part.
        8-core machine at a load average of 19 to 27 (Hiddenite-DPI
        Verification, section 3.4). The 15-minute aim was not measured on an
        idle machine, and the build was not repeated through ``make test``
-       with an empty HOME. Six top-level tests have passed in Verilator.
-       The other 31 have not been run there. The four with the fingerprint
+       with an empty HOME. Eight top-level tests have passed in Verilator.
+       The other 29 have not been run there. The four with the fingerprint
        preload would each build the whole block again in Verilator and stay
        in the simulator. ``top_corners`` took 425 s in Verilator against
        186 s in the simulator.

@@ -868,6 +868,8 @@ top_corners          425.4 s          420.5 s        186.1 s          pass
 top_malformed        50.0 s           49.8 s         98.3 s           pass
 top_random           152.0 s          149.7 s        129.4 s          pass
 top_reload           93.8 s           87.7 s         105.2 s          pass
+top_split            110.8 s          110.3 s        not run alone    pass
+top_rst_ahead        110.3 s          109.6 s        128.2 s          pass
 ==================== ================ ============== ================ ========
 
 The Verilator build of the block took 26.0 minutes of wall time and 33.0
@@ -877,13 +879,13 @@ at -O1. A Verilator run of the block peaked at 70 MB, against up to 5.2 GB
 in the event-driven simulator, so Verilator runs need no memory slot.
 
 ``.ci/run`` was not run with these changes, so its time is an estimate from
-the parts above. Moving the six tests saves about 25 minutes of the
-simulator's processor time and adds about 55 (the block's build, six
+the parts above. Moving the eight tests saves about 32 minutes of the
+simulator's processor time and adds about 62 (the block's build, eight
 testbench builds and the runs), and the other whole-block runs still wait
 for three memory slots, so ``make lint test elab`` is expected to take about
 as long as its last 42.7 minutes on 8 cores and more than two hours on two.
 With every top-level test that takes the prebuilt block in Verilator, the
-sample's mean of 132 s a run and about 100 s a testbench build give roughly
+sample's mean of 127 s a run and about 100 s a testbench build give roughly
 165 processor minutes for the top level without memory slots, about 30
 minutes for the whole script on 8 cores and about 130 minutes on two. The
 testbench builds would have to share one binary to come under 100 minutes
@@ -1046,14 +1048,15 @@ each group (``top_reasm_directed`` and ``top_reset``), the tests that run
 alone in ``make test`` and every test run by ``make test T=<test>``, which
 always runs its tests alone. The top-level tests in Verilator run alone and
 belong to no group in its runs (``top_reset_access``, ``top_corners``,
-``top_malformed`` and ``top_random`` have left ``top_suite_a``). The tests that run alone in
+``top_malformed``, ``top_random`` and ``top_split`` have left
+``top_suite_a``). The tests that run alone in
 the simulator are ``top_line_rate``,
 ``top_syn_flood``, ``top_ret_flood`` and ``top_ret_both``, which bind the
 fingerprint preload into the harness, the four tests with a known issue, and
 ``top_reload_wrap``, ``top_ret_window``,
 ``top_slow_writeback``, ``top_rejoin``, ``top_jumbo_pages``,
 ``top_ret_slide``, ``top_wb_throttle``, ``top_retransmit``,
-``top_mem_errors`` and ``top_rst_ahead``, whose group was
+and ``top_mem_errors``, whose group was
 not run through (below).
 
 Each test keeps its own log, result file and line. The group's log is split

@@ -80,7 +80,8 @@ TOP_TESTS := \
 # stay in the event-driven simulator until they have been run in the
 # cycle-based one.
 TOP_SIM         := $(SIM_EVENT)
-TOP_CYCLE_TESTS := top_smoke top_reset_access top_corners top_malformed top_random top_reload
+TOP_CYCLE_TESTS := top_smoke top_reset_access top_corners top_malformed top_random top_reload \
+  top_split top_rst_ahead
 
 define top_test
 TESTS           += $1
