@@ -83,11 +83,13 @@ TOP_TESTS := \
 
 # Every test shares one build of the block in a simulator that takes prebuilt
 # parts. The table size is a register, which each test sets at start-up.
-# The top-level tests run in the event-driven simulator. Its build of the
-# whole block takes about a minute, while the cycle-based build generates the
-# engines' code once per instance and takes longer to compile than all these
-# tests take to run.
-TOP_SIM := $(SIM_EVENT)
+# The cycle-based simulator compiles the engine once as a hierarchical block.
+# The tests of TOP_CYCLE_TESTS have passed in it and run there; the others
+# stay in the event-driven simulator until they have been run in the
+# cycle-based one.
+TOP_SIM         := $(SIM_EVENT)
+TOP_CYCLE_TESTS := top_smoke top_reset_access top_corners top_malformed top_random top_reload \
+  top_split top_rst_ahead
 
 define top_test
 TESTS           += $1
@@ -105,6 +107,7 @@ endef
 top_new_flows_KNOWN      := no insert is refused (REFUSED_INSERTS 0, against 1,345 with a timer field write per insert), but ingress stalls 19,742 cycles and takes 93.76 Gb/s against 100; the stall's cause is not yet found
 
 $(foreach test,$(TOP_TESTS),$(eval $(call top_test,$(word 1,$(subst :, ,$(test))),$(word 2,$(subst :, ,$(test))))))
+$(foreach test,$(TOP_CYCLE_TESTS),$(eval $(test)_SIM := $(SIM_CYCLE)))
 
 # The preload of 2^20 flows takes top_line_rate to 6.5 GB resident, above the
 # 6 GB of a memory slot, so its run takes two

@@ -375,7 +375,7 @@ module hd_top
   assign ftab_load_number = load_number;
 
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
-    hd_engine u_engine (
+    hd_engine_shell u_engine (
         .clk               (clk),
         .rst_n             (rst_n),
         .engine_index      (ENGINE_W'(engine)),
