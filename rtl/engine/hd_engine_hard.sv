@@ -94,7 +94,11 @@ module hd_engine_hard
     output logic       stat_stripped,
     output logic       stat_slide,
     output logic       stat_window_drop,
-    output logic       stat_full_drop
+    output logic       stat_full_drop,
+    output logic       stat_parked_drop,
+    output logic       stat_early_drop,
+    output logic       stat_syn_data,
+    output logic       stat_synack_drop
 );
   // The simulator compiles this module once for all the engines, and
   // synthesis can harden it on its own. Interfaces stay inside it, because
@@ -216,7 +220,11 @@ module hd_engine_hard
       .stat_stripped     (stat_stripped),
       .stat_slide        (stat_slide),
       .stat_window_drop  (stat_window_drop),
-      .stat_full_drop    (stat_full_drop)
+      .stat_full_drop    (stat_full_drop),
+      .stat_parked_drop  (stat_parked_drop),
+      .stat_early_drop   (stat_early_drop),
+      .stat_syn_data     (stat_syn_data),
+      .stat_synack_drop  (stat_synack_drop)
   );
 
 endmodule
