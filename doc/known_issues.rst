@@ -561,13 +561,6 @@ The points below are known not to be checked, or checked only in part.
 
    * - Gap
      - State
-   * - ``top_syn_flood`` with parked contexts
-     - Not completed. ``make test T=top_syn_flood`` timed out at 2,400 s of
-       wall time on a loaded machine after the simulator restarted it at a
-       slower level, while the half-open sweep still read a set in every
-       idle cycle. It printed no error before the time-out. It has not been
-       run to its end since the sweep was limited to armed removals and the
-       passes after a load.
    * - Top-level tests in Verilator
      - The top-level tests run in the event-driven simulator only, because the
        cycle-based build of the whole block did not finish in an hour on a
