@@ -1367,7 +1367,14 @@ module hd_engine_lane
   assign tcp_request = state == LANE_TCP_REQUEST && !event_valid;
   assign tcp_readback = delivering && !delivery_skip;
   assign tcp_skip = delivering && delivery_skip;
-  assign tcp_line = record.state_line;
+  // A parked context whose retried insert has given the cell a slot is
+  // parked no longer, although its record still carries the flag
+  always_comb begin
+    tcp_line = record.state_line;
+    if (cell_slot_valid) begin
+      tcp_line.flags.parked = 1'b0;
+    end
+  end
   assign tcp_is_tcp = desc_is_tcp;
   assign tcp_dir = desc_dir;
   assign tcp_header = desc_tcp;

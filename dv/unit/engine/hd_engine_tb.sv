@@ -335,6 +335,7 @@ module hd_engine_tb
 
   // Model state of each cell's flow
   hd_record_t   model_rec               [CELLS];
+  bit           model_slot_valid        [CELLS];
   byte          window                  [CELLS] [2] [$];
   longint       stream_off              [CELLS] [2];
   hit_t         expect_hits             [CELLS] [$];
@@ -720,6 +721,9 @@ module hd_engine_tb
     hd_dir_state_t s_old;
 
     model_task_start(flow_cell);
+    if (model_slot_valid[flow_cell]) begin
+      model_rec[flow_cell].state_line.flags.parked = 1'b0;
+    end
     line = model_rec[flow_cell].state_line;
     s = desc.dir ? line.dir1 : line.dir0;
     r = desc.dir ? line.dir0 : line.dir1;
@@ -816,7 +820,7 @@ module hd_engine_tb
                                       desc.tcp.ack == r.isn + 1 && desc.tcp.seq == s.isn + 1);
       bit above = (len != 0 && start > 0) ||
           (len == 0 && f[TCP_FIN] && !s.flags.fin_seen && stop > 0);
-      if (above && line.flags.parked) begin
+      if (above && line.flags.parked && !model_slot_valid[flow_cell]) begin
         // A parked context holds nothing
         expect_parked_drops++;
         return VERDICT_DROP;
@@ -1226,6 +1230,7 @@ module hd_engine_tb
 
   task automatic deliver(int flow_cell, hd_ctx_src_e source, hd_record_t rec, bit slot_valid = 0,
                          int slot = 0);
+    model_slot_valid[flow_cell] = slot_valid;
     if (!cell_open[flow_cell] && source inside {CTX_FRESH, CTX_FROM_HBM, CTX_FROM_HALF_OPEN}) begin
       dlv_waiting[flow_cell]    = 1;
       dlv_source[flow_cell]     = source;
@@ -3176,6 +3181,24 @@ module hd_engine_tb
     end
     check_hits(12);
     check_record(12);
+
+    // A cell that holds a slot after its retried insert is parked no longer,
+    // although the record it was given still carries the flag
+    rec = established_record(13, a, b);
+    rec.state_line.flags.parked = 1'b1;
+    model_start(13, rec);
+    deliver(13, CTX_FROM_HALF_OPEN, model_rec[13], 1, 77);
+    plan_hold(13, HOLD_HELD, 1);
+    send_part(13, 0, a + 1001, b + 1, stream, 1000, 300);
+    send_part(13, 0, a + 1, b + 1, stream, 0, 500);
+    wait_quiet();
+    if (got_parked_drops != 3) begin
+      $display("ERROR: ", "a parked context with a slot dropped %0d segments",
+               got_parked_drops - 3);
+      errors++;
+    end
+    check_hits(13);
+    check_record(13);
   endtask
 
   // A span whose only unacknowledged sequence number is a FIN holds no
