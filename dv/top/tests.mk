@@ -84,12 +84,13 @@ TOP_TESTS := \
 # Every test shares one build of the block in a simulator that takes prebuilt
 # parts. The table size is a register, which each test sets at start-up.
 # The cycle-based simulator compiles the engine once as a hierarchical block.
-# The tests of TOP_CYCLE_TESTS have passed in it and run there; the others
-# stay in the event-driven simulator until they have been run in the
-# cycle-based one.
+# The tests of TOP_CYCLE_TESTS run there. top_smoke, top_reset_access,
+# top_corners, top_malformed, top_random, top_reload, top_split and
+# top_rst_ahead have passed in it when run by hand (SIM=verilator), but
+# they stay in the event-driven simulator here until the block's build in
+# the cycle-based one has run through this Makefile and its time is known.
 TOP_SIM         := $(SIM_EVENT)
-TOP_CYCLE_TESTS := top_smoke top_reset_access top_corners top_malformed top_random top_reload \
-  top_split top_rst_ahead
+TOP_CYCLE_TESTS :=
 
 define top_test
 TESTS           += $1
