@@ -68,24 +68,81 @@ module hd_pbuf_desc
   assign egress_read = egress_req_valid && egress_req_ready;
 
   // ---------------------------------------------------------------------------
+  // Write stage
+  // ---------------------------------------------------------------------------
+
+  // A write reaches the macros a cycle after its ports, so the write ports of
+  // the parser and the read-back drive registers only. A read of the handle
+  // held in the stage takes its descriptor from the stage, so a read still
+  // sees every write of an earlier cycle.
+  logic                    stage_valid;
+  logic     [HANDLE_W-1:0] stage_handle;
+  hd_desc_t                stage_desc;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+    end else begin
+      stage_valid <= write_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_valid) begin
+      stage_handle <= write_handle;
+      stage_desc   <= write_desc;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Storage
   // ---------------------------------------------------------------------------
+
+  hd_desc_t store_egress_desc;
+  hd_desc_t store_engine_desc;
 
   hd_ram_2r1w #(
       .WIDTH($bits(hd_desc_t)),
       .DEPTH(PAGES)
   ) u_store (
       .clk           (clk),
-      .write_enable  (write_valid),
-      .write_address (write_handle),
-      .write_data    (write_desc),
+      .write_enable  (stage_valid),
+      .write_address (stage_handle),
+      .write_data    (stage_desc),
       .read_enable_a (egress_read),
       .read_address_a(egress_req_handle),
-      .read_data_a   (egress_rsp_desc),
+      .read_data_a   (store_egress_desc),
       .read_enable_b (engine_read),
       .read_address_b(engine_handle),
-      .read_data_b   (engine_rsp_desc)
+      .read_data_b   (store_engine_desc)
   );
+
+  // ---------------------------------------------------------------------------
+  // Forwarding from the write stage
+  // ---------------------------------------------------------------------------
+
+  logic     egress_forward;
+  logic     engine_forward;
+  hd_desc_t forward_desc;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      egress_forward <= 1'b0;
+      engine_forward <= 1'b0;
+    end else begin
+      egress_forward <= egress_read && stage_valid && stage_handle == egress_req_handle;
+      engine_forward <= engine_read && stage_valid && stage_handle == engine_handle;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid) begin
+      forward_desc <= stage_desc;
+    end
+  end
+
+  assign egress_rsp_desc = egress_forward ? forward_desc : store_egress_desc;
+  assign engine_rsp_desc = engine_forward ? forward_desc : store_engine_desc;
 
   // ---------------------------------------------------------------------------
   // Responses
