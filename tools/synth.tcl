@@ -3,7 +3,7 @@
 # =============================================================================
 # The make include sets the environment: SYNTH_TOP, SYNTH_FLISTS, SYNTH_SDC,
 # SYNTH_LIBS (cell libraries first, macros last), SYNTH_DONT_USE, SYNTH_OUT and
-# SYNTH_THREADS.
+# SYNTH_THREADS, and optionally SYNTH_BLACKBOXES, modules left as instances.
 
 # -----------------------------------------------------------------------------
 # File lists
@@ -69,6 +69,11 @@ set_dont_use $::env(SYNTH_DONT_USE)
 set rtl_options [list -top $top]
 foreach dir [lsort -unique $include_dirs] {
   lappend rtl_options -include $dir
+}
+if {[info exists ::env(SYNTH_BLACKBOXES)]} {
+  foreach module $::env(SYNTH_BLACKBOXES) {
+    lappend rtl_options -blackbox $module
+  }
 }
 # A register may not hold its complement, so the netlist can be proved
 # equivalent to the RTL register by register.

@@ -168,14 +168,33 @@ SYNTH_CELL_LIBS  := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
 SYNTH_MACRO_LIBS := $(wildcard $(ASAP7_LIB_DIR)/fakeram*.lib $(ASAP7_LIB_DIR)/fakeregfile*.lib)
 SYNTH_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# $(call SYNTH,TOP,LISTS,SDC,OUTDIR): netlist, reports and log in OUTDIR
+# $(call SYNTH,TOP,LISTS,SDC,OUTDIR,BLACKBOXES,RUNNER): netlist, reports and
+# log in OUTDIR; the modules of BLACKBOXES stay instances, and RUNNER, if any,
+# is a command that runs the tool (a slot wrapper)
 SYNTH = test -d $(ASAP7_LIB_DIR) || { echo "no ASAP7 libraries under FLOW_HOME"; false; }; \
   SYNTH_TOP=$1 SYNTH_FLISTS='$2' SYNTH_SDC=$3 SYNTH_OUT=$4 SYNTH_THREADS=$(NPROC) \
   SYNTH_LIBS='$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
-  gatesyn $(TOOLS_DIR)/synth.tcl > $4/synth.log 2>&1 \
+  SYNTH_BLACKBOXES='$5' $6 gatesyn $(TOOLS_DIR)/synth.tcl > $4/synth.log 2>&1 \
   && grep -h 'FLOW-04[012]' $4/synth.log > $4/summary.txt \
   && cat $4/summary.txt $4/results.rpt \
   || { tail -40 $4/synth.log; echo "FAILED: $4/synth.log"; false; }
+
+# The block is timed over the netlists of its units. A netlist of library
+# cells is linked as written, so the run holds the flat block but builds
+# nothing, and the unit syntheses each fit the machine on their own.
+# $(call SYNTH_TIME,TOP,NETLISTS,SDC,OUTDIR,RUNNER): reports and log in OUTDIR
+SYNTH_TIME = test -d $(ASAP7_LIB_DIR) || { echo "no ASAP7 libraries under FLOW_HOME"; false; }; \
+  SYNTH_TOP=$1 SYNTH_NETLISTS='$2' SYNTH_SDC=$3 SYNTH_OUT=$4 SYNTH_THREADS=$(NPROC) \
+  SYNTH_LIBS='$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)' \
+  $5 gatesyn $(TOOLS_DIR)/synth_top.tcl > $4/time.log 2>&1 \
+  && ! grep -q '^ERROR' $4/time.log \
+  || { tail -40 $4/time.log; echo "FAILED: $4/time.log"; false; }
+
+# $(call SYNTH_SUMMARY,BLOCK_DIR,TOP_PART_DIR,UNIT_DIRS,FILE): the figures of
+# each unit and of the block, from the reports, into FILE; false if a unit or
+# the block has no figures
+SYNTH_SUMMARY = { $(TOOLS_DIR)/synth_summary.sh $(if $1,-b $1) $(if $2,-t $2) $3 > $4; \
+  summary_status=$$?; cat $4; [ $$summary_status -eq 0 ]; }
 
 # -----------------------------------------------------------------------------
 # Protocol models: rumur
