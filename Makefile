@@ -385,13 +385,66 @@ test: $(PARTS) $(RUNS) | $(filter lint elab,$(MAKECMDGOALS))
 # -----------------------------------------------------------------------------
 # Synthesis and protocol models
 # -----------------------------------------------------------------------------
-TOP   ?= hd_top
-FLIST ?= $(RTL.$(TOP:hd_%=%))
+TOP ?= hd_top
 
+# The block is built from its units. Each unit of SYNTH_UNITS is synthesized
+# alone into $(BUILD)/synth/<unit>/, and again only when its sources, the
+# constraints or the scripts change. The engine is built once with
+# engine_index as a port, and its netlist serves all its instances. The top's
+# own logic and the host unit, whose ports take the top's parameters, are then
+# synthesized with the units as black boxes, and the block is timed over all
+# these netlists with the block's constraints.
+SYNTH_SDC   := syn/hd.sdc
+SYNTH_UNITS := hd_parse hd_pbuf hd_mem hd_engine hd_bind hd_egress hd_age hd_ret_mem hd_ret \
+  hd_cmgr hd_seg hd_ftab
+SYNTH_LISTS.hd_ret_mem := $(RTL.ret)
+synth_lists = $(or $(SYNTH_LISTS.$1),$(RTL.$(1:hd_%=%)))
+FLIST ?= $(call synth_lists,$(TOP))
+
+# SYNTH_SLOT runs a unit synthesis, and SYNTH_SLOT_LARGE a large one and the
+# timing of the block, in a memory slot of a shared machine; both are empty
+# by default
+SYNTH_SLOT       ?=
+SYNTH_SLOT_LARGE ?= $(SYNTH_SLOT)
+SYNTH_LARGE      := hd_ftab hd_seg hd_cmgr hd_ret
+synth_slot = $(if $(filter $1,$(SYNTH_LARGE)),$(SYNTH_SLOT_LARGE),$(SYNTH_SLOT))
+
+SYNTH_BLOCK := $(BUILD)/synth/hd_top
+SYNTH_PART  := $(SYNTH_BLOCK)/top
+
+define synth_unit
+$(BUILD)/synth/$1/$1.v: $(call synth_lists,$1) $(foreach list,$(call synth_lists,$1),$(call flist_sources,$(list))) \
+  $(SYNTH_SDC) tools/synth.tcl
+	rm -f $$@ && mkdir -p $$(@D)
+	{ $$(call SYNTH,$1,$(call synth_lists,$1),$(SYNTH_SDC),$$(@D),,$(call synth_slot,$1)); } || { rm -f $$@; false; }
+endef
+$(foreach unit,$(SYNTH_UNITS),$(eval $(call synth_unit,$(unit))))
+
+ifeq ($(TOP),hd_top)
+synth:
+	failed=; \
+	for unit in $(SYNTH_UNITS); do \
+	  echo "synthesis of $$unit"; \
+	  $(MAKE) $(BUILD)/synth/$$unit/$$unit.v || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then \
+	  echo "FAILED: no netlist of$$failed, so the block is not timed"; \
+	  $(call SYNTH_SUMMARY,,,$(SYNTH_UNITS:%=$(BUILD)/synth/%),$(BUILD)/synth/summary.txt); \
+	  exit 1; \
+	fi
+	mkdir -p $(SYNTH_PART)
+	$(call SYNTH,hd_top,$(RTL.top),$(SYNTH_SDC),$(SYNTH_PART),$(SYNTH_UNITS))
+	$(call SYNTH_TIME,hd_top,$(SYNTH_PART)/hd_top.v $(foreach unit,$(SYNTH_UNITS),$(BUILD)/synth/$(unit)/$(unit).v),$(SYNTH_SDC),$(SYNTH_BLOCK),$(SYNTH_SLOT_LARGE))
+	$(call SYNTH_SUMMARY,$(SYNTH_BLOCK),$(SYNTH_PART),$(SYNTH_UNITS:%=$(BUILD)/synth/%),$(BUILD)/synth/summary.txt)
+else ifeq ($(filter $(TOP),$(SYNTH_UNITS)) $(origin FLIST),$(TOP) file)
+synth: $(BUILD)/synth/$(TOP)/$(TOP).v
+	cat $(BUILD)/synth/$(TOP)/summary.txt $(BUILD)/synth/$(TOP)/results.rpt
+else
 synth:
 	test -n "$(FLIST)" || { echo "no file list for $(TOP): give FLIST='lists'"; exit 1; }
 	mkdir -p $(BUILD)/synth/$(TOP)
-	$(call SYNTH,$(TOP),$(FLIST),syn/hd.sdc,$(BUILD)/synth/$(TOP))
+	$(call SYNTH,$(TOP),$(FLIST),$(SYNTH_SDC),$(BUILD)/synth/$(TOP),,$(call synth_slot,$(TOP)))
+endif
 
 MODELS := $(wildcard model/*.m)
 
