@@ -395,7 +395,7 @@ TOP ?= hd_top
 # synthesized with the units as black boxes, and the block is timed over all
 # these netlists with the block's constraints.
 SYNTH_SDC   := syn/hd.sdc
-SYNTH_UNITS := hd_parse hd_pbuf hd_mem hd_engine hd_bind hd_egress hd_age hd_ret_mem hd_ret \
+SYNTH_UNITS := hd_pbuf hd_parse hd_mem hd_engine hd_bind hd_egress hd_age hd_ret_mem hd_ret \
   hd_cmgr hd_seg hd_ftab
 SYNTH_LISTS.hd_ret_mem := $(RTL.ret)
 synth_lists = $(or $(SYNTH_LISTS.$1),$(RTL.$(1:hd_%=%)))
