@@ -239,13 +239,13 @@ measured. None has been rewritten or waived.
        111.4 with it. The store's own answer times under load are not
        measured.
    * - Timing of the full design
-     - ``make synth TOP=hd_top`` was tried twice and gave no figure. The first
-       run stopped when the machine, shared with other jobs, ran out of
-       memory at about 7 GB. The second ran for 11 minutes, reached 15.6 GB
-       in the mapping step, and was stopped to free the machine for the CI
-       run. About 20% of its gates came from RAM wrappers built of
-       registers and 18% from the read multiplexers of such wrappers, so
-       425 MHz at the ASAP7 slow corner is not shown for the whole block.
+     - Not measured. One synthesis of the whole block ran out of memory at
+       15.6 GB in mapping, so ``make synth TOP=hd_top`` now synthesizes each
+       unit alone, the engine once, and times the block over the unit
+       netlists. BLOCK_RESULT
+       Until it does, 425 MHz at the ASAP7 slow corner, the block's cell
+       count, area and RAM macros, and the SRAM by unit that covers finding
+       DR-30 of the Hiddenite-DPI Design Review are not shown.
    * - Timing of the units
      - Before repair, with ideal clocks, ``hd_mem`` meets the clock with
        23.5 ps to spare, and with 39 ps in synthesis's estimate

@@ -411,9 +411,12 @@ module hd_pbuf
       .out_data ({engine_index, engine_page, engine_beat})
   );
 
+  // An egress request to the same bank holds the engine read back even while
+  // it waits on the write queue, so the egress lookup stays off the path into
+  // the engine slice
   assign engine_bank = bank_of(engine_page[BANK_W-1:0], engine_beat);
   assign engine_accept = engine_valid && !query_hit[QUERY_ENGINE] &&
-      !(egress_accept && engine_bank == egress_bank);
+      !(frame_rd_egress.req_valid && engine_bank == egress_bank);
 
   assign query_page[QUERY_EGRESS] = frame_rd_egress.req_page;
   assign query_beat[QUERY_EGRESS] = frame_rd_egress.req_beat;
