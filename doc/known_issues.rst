@@ -242,10 +242,16 @@ measured. None has been rewritten or waived.
      - Not measured. One synthesis of the whole block ran out of memory at
        15.6 GB in mapping, so ``make synth TOP=hd_top`` now synthesizes each
        unit alone, the engine once, and times the block over the unit
-       netlists. BLOCK_RESULT
-       Until it does, 425 MHz at the ASAP7 slow corner, the block's cell
-       count, area and RAM macros, and the SRAM by unit that covers finding
-       DR-30 of the Hiddenite-DPI Design Review are not shown.
+       netlists. Its first run, on commit ``e468cf3`` on a shared machine
+       where each unit run waited up to 30 minutes for a memory slot, had
+       built ``hd_pbuf``, ``hd_parse`` and ``hd_mem`` when it was stopped for
+       the deadline. ``hd_engine``, ``hd_bind``, ``hd_egress``, ``hd_age``,
+       ``hd_ret_mem``, ``hd_ret``, ``hd_cmgr``, ``hd_seg``, ``hd_ftab`` and
+       the top's own part were not built, and the block was not timed, so
+       the run's memory peak is not known either.
+       Until the target passes, 425 MHz at the ASAP7 slow corner, the
+       block's cell count, area and RAM macros, and the SRAM by unit that
+       covers finding DR-30 of the Hiddenite-DPI Design Review are not shown.
    * - Timing of the units
      - Before repair, with ideal clocks, ``hd_mem`` meets the clock with
        23.5 ps to spare, and with 39 ps in synthesis's estimate
