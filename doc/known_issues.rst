@@ -248,7 +248,10 @@ measured. None has been rewritten or waived.
        the deadline. ``hd_engine``, ``hd_bind``, ``hd_egress``, ``hd_age``,
        ``hd_ret_mem``, ``hd_ret``, ``hd_cmgr``, ``hd_seg``, ``hd_ftab`` and
        the top's own part were not built, and the block was not timed, so
-       the run's memory peak is not known either.
+       the run's memory peak is not known either. The step that links the
+       unit netlists and times them whole was tried only on a test netlist
+       of two instances of one small module, so it is not yet known whether
+       the ports of the top's black boxes match those of every unit netlist.
        Until the target passes, 425 MHz at the ASAP7 slow corner, the
        block's cell count, area and RAM macros, and the SRAM by unit that
        covers finding DR-30 of the Hiddenite-DPI Design Review are not shown.
