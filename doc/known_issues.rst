@@ -250,8 +250,10 @@ measured. None has been rewritten or waived.
        the top's own part were not built, and the block was not timed, so
        the run's memory peak is not known either. The step that links the
        unit netlists and times them whole was tried only on a test netlist
-       of two instances of one small module, so it is not yet known whether
-       the ports of the top's black boxes match those of every unit netlist.
+       of two instances of one small module. The port names of the black
+       boxes in a top netlist built by hand the same way matched those of
+       the ``hd_pbuf``, ``hd_parse`` and ``hd_mem`` netlists one for one,
+       and the other units are not checked.
        Until the target passes, 425 MHz at the ASAP7 slow corner, the
        block's cell count, area and RAM macros, and the SRAM by unit that
        covers finding DR-30 of the Hiddenite-DPI Design Review are not shown.
