@@ -243,11 +243,13 @@ measured. None has been rewritten or waived.
        15.6 GB in mapping, so ``make synth TOP=hd_top`` now synthesizes each
        unit alone, the engine once, and times the block over the unit
        netlists. Its first run, on commit ``e468cf3`` on a shared machine
-       where each unit run waited up to 30 minutes for a memory slot, had
-       built ``hd_pbuf``, ``hd_parse`` and ``hd_mem`` when it was stopped for
-       the deadline. ``hd_engine``, ``hd_bind``, ``hd_egress``, ``hd_age``,
-       ``hd_ret_mem``, ``hd_ret``, ``hd_cmgr``, ``hd_seg``, ``hd_ftab`` and
-       the top's own part were not built, and the block was not timed, so
+       where a unit run waited up to 30 minutes for a memory slot, built
+       eight units (README, section 5), of which ``hd_engine`` (-88.7 ps),
+       ``hd_bind`` (-154.9 ps) and ``hd_age`` (-284.2 ps) miss before
+       repair. None of these runs held more than 1.1 GB. It was stopped for
+       the deadline in ``hd_ret``. ``hd_ret``,
+       ``hd_cmgr``, ``hd_seg``, ``hd_ftab`` and the top's own part were not
+       built, and the block was not timed, so
        the run's memory peak is not known either. The step that links the
        unit netlists and times them whole was tried only on a test netlist
        of two instances of one small module. The port names of the black
