@@ -244,17 +244,17 @@ measured. None has been rewritten or waived.
        unit alone, the engine once, and times the block over the unit
        netlists. Its first run, on commit ``e468cf3`` on a shared machine
        where a unit run waited up to 30 minutes for a memory slot, built
-       nine units (README, section 5), of which ``hd_engine`` (-88.7 ps),
+       ten units (README, section 5), of which ``hd_engine`` (-88.7 ps),
        ``hd_bind`` (-154.9 ps) and ``hd_age`` (-284.2 ps) miss before
        repair. None of these runs held more than 2.2 GB. It was stopped for
-       the deadline in ``hd_cmgr``. ``hd_cmgr``, ``hd_seg``, ``hd_ftab`` and
-       the top's own part were not
+       the deadline in ``hd_seg``. ``hd_seg``, ``hd_ftab`` and the top's own
+       part were not
        built, and the block was not timed, so
        the run's memory peak is not known either. The step that links the
        unit netlists and times them whole was tried only on a test netlist
        of two instances of one small module. The port names of the black
        boxes in a top netlist built by hand the same way matched those of
-       the nine unit netlists one for one, by name (widths not compared),
+       nine of the unit netlists one for one, by name (widths not compared),
        and the other units are not checked.
        Until the target passes, 425 MHz at the ASAP7 slow corner, the
        block's cell count, area and RAM macros, and the SRAM by unit that
