@@ -244,11 +244,12 @@ measured. None has been rewritten or waived.
        unit alone, the engine once, and times the block over the unit
        netlists. Its first run, on commit ``e468cf3`` on a shared machine
        where a unit run waited up to 30 minutes for a memory slot, built
-       ten units (README, section 5), of which ``hd_engine`` (-88.7 ps),
-       ``hd_bind`` (-154.9 ps) and ``hd_age`` (-284.2 ps) miss before
-       repair. None of these runs held more than 2.2 GB. It was stopped for
-       the deadline in ``hd_seg``. ``hd_seg``, ``hd_ftab`` and the top's own
-       part were not
+       eleven units (README, section 5), of which ``hd_engine``
+       (-88.7 ps), ``hd_bind`` (-154.9 ps), ``hd_age`` (-284.2 ps) and
+       ``hd_seg`` (-398.9 ps) miss before repair. ``hd_seg`` holds 89.8 Mbit
+       of RAM macros against the 6 MB of its on-chip budget. None of these
+       runs held more than 5.5 GB. It was stopped for the deadline in
+       ``hd_ftab``, which with the top's own part was not
        built, and the block was not timed, so
        the run's memory peak is not known either. The step that links the
        unit netlists and times them whole was tried only on a test netlist
