@@ -247,13 +247,27 @@ measured. None has been rewritten or waived.
        and its last stage now picks among handshake ways and marks retries,
        and ``make synth TOP=hd_ftab`` has not been run since.
    * - Timing of the full design
-     - ``make synth TOP=hd_top`` was tried twice and gave no figure. The first
-       run stopped when the machine, shared with other jobs, ran out of
-       memory at about 7 GB. The second ran for 11 minutes, reached 15.6 GB
-       in the mapping step, and was stopped to free the machine for the CI
-       run. About 20% of its gates came from RAM wrappers built of
-       registers and 18% from the read multiplexers of such wrappers, so
-       425 MHz at the ASAP7 slow corner is not shown for the whole block.
+     - Not measured. One synthesis of the whole block ran out of memory at
+       15.6 GB in mapping, so ``make synth TOP=hd_top`` now synthesizes each
+       unit alone, the engine once, and times the block over the unit
+       netlists. Its first run, on commit ``e468cf3`` on a shared machine
+       where a unit run waited up to 30 minutes for a memory slot, built
+       eleven units (README, section 5), of which ``hd_engine``
+       (-88.7 ps), ``hd_bind`` (-154.9 ps), ``hd_age`` (-284.2 ps) and
+       ``hd_seg`` (-398.9 ps) miss before repair. ``hd_seg`` holds 89.8 Mbit
+       of RAM macros against the 6 MB of its on-chip budget. None of these
+       runs held more than 5.5 GB. It was stopped for the deadline in
+       ``hd_ftab``, which with the top's own part was not
+       built, and the block was not timed, so
+       the run's memory peak is not known either. The step that links the
+       unit netlists and times them whole was tried only on a test netlist
+       of two instances of one small module. The port names of the black
+       boxes in a top netlist built by hand the same way matched those of
+       nine of the unit netlists one for one, by name (widths not compared),
+       and the other units are not checked.
+       Until the target passes, 425 MHz at the ASAP7 slow corner, the
+       block's cell count, area and RAM macros, and the SRAM by unit that
+       covers finding DR-30 of the Hiddenite-DPI Design Review are not shown.
    * - Timing of the units
      - Before repair, with ideal clocks, ``hd_mem`` meets the clock with
        23.5 ps to spare, and with 39 ps in synthesis's estimate
