@@ -437,7 +437,13 @@ or run that covers it.
        re-arms it the same way. Stale entries last at most one horizon. The
        timer region has blocks for two entries per slot, and an entry that
        finds no block raises an error event and is counted.
-     - not yet covered
+     - ``age_close_burst`` (3,000 closes, stale entries gone one horizon
+       after the last close, no entry lost), ``age_tick_burst`` (1,500
+       entries due in one tick, none lost), ``age_visit_burst`` (no flow
+       read at another state's timeout) and ``top_ret_horizon`` (RETAIN_AGE
+       releases a span on time beside a far longer TIMEOUT_EST). A moved flow
+       behind a crowded tick expired up to five ticks late in
+       ``age_tick_burst``, which the test does not fail (known issues).
    * - DR-27 Parked contexts flushed by a SYN flood
      - An insert that can't be queued parks a client's context in its
        half-open set. The flood writes each set about every 68 us and
@@ -450,7 +456,12 @@ or run that covers it.
        inserts itself, and a retry that finds no place ends the flow with a
        table-full event. A parked context holds no segments, and its held
        frames are released with one event at the refusal.
-     - not yet covered
+     - ``ftab_park``, ``ftab_retry`` and ``bind_park`` at unit level, and
+       ``top_syn_park`` (refused inserts forced during a SYN flood, each
+       parked connection ends tracked and scanned, connections that held
+       segments among them). The release of a refused flow's held frames in
+       order through the eviction path is not built, and its frames are
+       drained with one eviction record instead (known issues).
    * - DR-28 SYN flood with payload
      - With SYN data forwarded, 120 Mpps of SYNs with one byte of payload
        each take a retainer and a page per half-open flow, and every replaced
@@ -463,7 +474,11 @@ or run that covers it.
        the frame is forwarded with its payload removed or dropped by
        POLICY.SYN_DATA_VERDICT. A SYN-ACK that acknowledges more than the
        initiator's ISN plus one is dropped with an alert.
-     - not yet covered
+     - ``engine_syn_data``, ``engine_synack_ack`` and ``engine_early_drop``
+       at unit level, ``top_syn_payload`` (a SYN flood with one-byte payloads,
+       no retained page, no per-SYN event, no stall), ``top_fast_open`` (a
+       Fast Open client whose payload is removed from the SYN and scanned
+       when sent again) and ``top_synack_ack``.
    * - DR-29 The wheel link of every insert is still a write
      - With a new UDP flow in every 64 B packet, each insert writes its key
        and state lines, and linking its wheel entry writes a timer block
@@ -474,7 +489,10 @@ or run that covers it.
        ``hd_age`` gathers each tick's entries in an on-chip tail block
        (256 KB for 4,096 ticks) and writes a block when it is full or due,
        about 2.1 beats per packet in all.
-     - not yet covered
+     - ``top_new_flows`` fails on any refused insert and prints the HBM
+       write beats per new flow. The stamp is written with the key line, and
+       no insert is refused, but the on-chip tail blocks are not built and
+       the test now fails on an ingress stall (known issues).
    * - DR-30 Half-open and holder entries too small
      - A parked context needs its 41 B key, the whole 64 B state line and its
        creation time, about 904 bits, against the 768 first planned. A holder
@@ -483,4 +501,9 @@ or run that covers it.
      - critical
      - Both entries are 1,024 bits. The half-open table is 4 MB and the
        holder table 2 MB, and the on-chip budget is raised to match.
-     - not yet covered
+     - The half-open entry is a whole record of 1,024 bits in macros. The
+       segment store's holder and chunk state are not yet narrowed. The
+       unit runs of ``make synth TOP=hd_top`` put 89.8 Mbit in 11,022 RAM
+       macros in ``hd_seg`` against its 6 MB, and the run did not reach the
+       flow table, so the SRAM of the whole block is not yet known (known
+       issues).
