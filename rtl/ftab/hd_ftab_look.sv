@@ -186,14 +186,52 @@ module hd_ftab_look #(
   end
 
   assign join_room = join_pending < 4'(JOIN_DEPTH);
-  assign fp_read_valid = slice_valid && !hold && !locked && lookup_available && join_room &&
-      half_ready;
-  assign half_valid = slice_valid && !hold && !locked && lookup_available && join_room &&
-      fp_read_ready;
-  assign accept = fp_read_valid && fp_read_ready;
-  assign slice_ready = accept;
 
-  assign meta_in.lookup = next_lookup;
+  // A lookup starts with whichever of its two reads finds its port free and
+  // sends the other one later. Inserts take each port for a cycle of their
+  // own, so waiting for both in one cycle would lose lookups under a flood of
+  // new flows. The lookup index and in-flight buckets are taken at the start,
+  // which keeps a relocation off the buckets until the fingerprints are read.
+  logic                read_started;
+  logic                fp_sent;
+  logic                half_sent;
+  logic                start_ok;
+  logic                fp_fire;
+  logic                half_fire;
+  logic [LOOKUP_W-1:0] started_lookup;
+
+  assign start_ok = slice_valid && !read_started && !hold && !locked && lookup_available &&
+      join_room;
+  assign fp_read_valid = start_ok || (read_started && !fp_sent);
+  assign half_valid = start_ok || (read_started && !half_sent);
+  assign fp_fire = fp_read_valid && fp_read_ready;
+  assign half_fire = half_valid && half_ready;
+  assign accept = start_ok && (fp_fire || half_fire);
+  assign slice_ready = (fp_fire || fp_sent) && (half_fire || half_sent);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_started <= 1'b0;
+      fp_sent      <= 1'b0;
+      half_sent    <= 1'b0;
+    end else if (slice_valid && slice_ready) begin
+      read_started <= 1'b0;
+      fp_sent      <= 1'b0;
+      half_sent    <= 1'b0;
+    end else if (accept || read_started) begin
+      read_started <= 1'b1;
+      fp_sent      <= fp_sent || fp_fire;
+      half_sent    <= half_sent || half_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      started_lookup <= next_lookup;
+    end
+  end
+
+  assign meta_in.lookup = read_started ? started_lookup : next_lookup;
   assign meta_in.fp = slice_req.fp;
   assign meta_in.bucket1 = bucket1;
   assign meta_in.bucket2 = bucket2;
