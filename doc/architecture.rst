@@ -208,6 +208,11 @@ returns them, and contexts are delivered in the order their reads complete.
 A lookup by slot (a control task) searches every candidate of its key, so it
 finds a record that a relocation moved after the task read it.
 
+A lookup reads its fingerprints and its half-open set on two ports that the
+write stage also uses, one cycle each per insert. Each read is sent as soon
+as its own port is free, and the lookup takes its entry with the first of
+them, so the write stage never takes a lookup cycle from the other port.
+
 5.2 Insert and relocation
 -------------------------
 
