@@ -17,7 +17,7 @@ and the top-level tests run frames, registers, HBM and the host rings end to
 end against the reference model. The segment store holds, compares and
 reads back out-of-order segments, and the retained store keeps forwarded
 TCP payload until it is acknowledged and compares retransmissions with it.
-Use case 3 still fails at the top level (section 4). Work may land
+No simulation test is registered as failing (section 4). Work may land
 with the issues below open. A release has every feature and no known data corruption
 or hang.
 
@@ -55,7 +55,7 @@ RTL does not contain yet are listed below.
        ``make test T=age_notice_rate`` a new flow costs the timer port 0.15
        block line writes and no field write, against the eighth of a block
        per flow of the architecture. In ``top_new_flows`` the 10,000 new
-       flows cost 21,550 HBM write beats, 2.16 per flow with the key and
+       flows cost 21,430 HBM write beats, 2.14 per flow with the key and
        state lines.
 
 3 Listed weaknesses
@@ -190,26 +190,9 @@ parts named in their rows are built or a fix is found.
 4 Failing tests
 ===============
 
-The tests below are registered with a known-issue reason (``_KNOWN`` in their
-``tests.mk``), so they are run and reported but do not fail ``make test``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Test
-     - Reason
-   * - ``top_new_flows``
-     - No insert is refused (REFUSED_INSERTS 0 of 10,000, where 1,338 were
-       refused while each insert cost the timer port a field write), and a
-       new flow costs 2.16 HBM write beats. Ingress now stalls for 19,742
-       cycles and takes 93.76 Gb/s against 100. The refusals had kept the
-       write-back port moving, so inserts that now all go through hold the
-       path back somewhere. The cause was not measured. The candidates found
-       by reasoning are the binder's 16 write-back IDs, which each insert
-       holds until it is answered, the fingerprint port, which a lookup and
-       an insert per frame load to about 0.88, and the work stage, which
-       needs two table-port writes and the half-open removal per insert.
+No simulation test is registered with a known-issue reason (``_KNOWN`` in
+a ``tests.mk``), so every test that ``make test`` runs must pass. The formal
+job ``drain``, which fails, is listed in section 5.
 
 5 Targets missed or not yet measured
 ====================================

@@ -703,12 +703,10 @@ top_syn_flood        pass                 100,000 preloaded flows (99,942 placed
                                           119.9 Mpps, 12 writes in every half-open set, no
                                           stall, 98,942 idle records unchanged; run alone
                                           and in the last CI run
-top_new_flows        fail, known issue    no insert refused (REFUSED_INSERTS 0) and 2.16
-                                          HBM write beats per new flow (21,550 for 10,000
-                                          inserts), but 19,742 ingress stall cycles and
-                                          93.76 Gb/s taken; run alone once the timer field
-                                          went into the key line (before, 100.00 Gb/s with
-                                          1,338 of 10,000 inserts refused)
+top_new_flows        pass                 100.00 Gb/s taken, no ingress stall, no insert
+                                          refused (REFUSED_INSERTS 0), 2.14 HBM write beats
+                                          per new flow (21,430 for 10,000 inserts); run
+                                          alone
 top_accounting       pass
 top_expiry_race      pass                 203 packets joined the live flow, 170 the
                                           expired cell and 367 started a new one; in the

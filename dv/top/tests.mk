@@ -94,8 +94,6 @@ $1_PART_FLISTS  := $(TOP_RTL_LISTS) $(TOP_CHK_LISTS)
 $1_TB_FLISTS    := rtl/common/common.f dv/top/env/env.f dv/top/model/model.f
 endef
 
-top_new_flows_KNOWN      := no insert is refused (REFUSED_INSERTS 0, against 1,345 with a timer field write per insert), but ingress stalls 19,742 cycles and takes 93.76 Gb/s against 100; the stall's cause is not yet found
-
 $(foreach test,$(TOP_TESTS),$(eval $(call top_test,$(word 1,$(subst :, ,$(test))),$(word 2,$(subst :, ,$(test))))))
 
 # The preload of 2^20 flows takes top_line_rate to 6.5 GB resident, above the
