@@ -52,6 +52,10 @@ module hd_mem_fresh_chk
       bytes_checked = 0;
       stale <= 1'b0;
       line_slots.delete();
+      // The testbench may load another memory image while the block is in
+      // reset, so only the writes since the last reset are known
+      line_data.delete();
+      line_written.delete();
     end else begin
       stale <= 1'b0;
 
