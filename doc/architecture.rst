@@ -1088,7 +1088,7 @@ HOLES             the segment would make a ninth run of the flow
 BYTES             the flow's held payload would pass 1 MB
 SHARE             fewer free chunks than the frame needs plus the chunks
                   promised to queued copies plus one largest frame (38
-                  chunks), or 25 frames waiting for their copy or 9 holders
+                  chunks), or 120 frames waiting for their copy or 9 holders
                   waiting for their class move when the pipeline takes the
                   hold (the segment write share exhausted)
 TABLE             a new holder is needed, the holder table is full and the
@@ -1209,10 +1209,13 @@ hold that finds no room in the copy or move queue, or too few free chunks,
 is answered SHARE and counted in HELD_DROPS, and its sender retransmits the
 segment. It is never held back in the engine lane. Under an unpaced burst
 of 1,514-byte holds from all 20 engines, ``make test T=seg_burst`` answered
-313 holds per 1,000 cycles, and the longest wait from request to outcome was
-27 cycles, against a limit of 59 (one round of the op arbiter, the pipeline
-and a hazard wait). When holds still waited for copy room, the same test
-answered 35 per 1,000 cycles and one hold waited 917 cycles.
+137 holds per 1,000 cycles, and the longest wait from request to outcome was
+29 cycles, against a limit of 59 (one round of the op arbiter, the pipeline
+and a hazard wait). With room for only 25 waiting copies it answered 313 per
+1,000 cycles, and use case 2 (``top_reasm_cut``) lost 28
+holds and the hits in them, so the copy queue holds 128 frames. When holds
+still waited for copy room, the same test answered 35 per 1,000 cycles and
+one hold waited 917 cycles.
 
 The on-chip storage at full size is given in the table below. A frame
 record keeps the low 40 bits of the arrival time, and the read-back rebuilds

@@ -318,16 +318,23 @@ measured. None has been rewritten or waived.
        path.
        ``hd_bind`` misses by 154.9 ps before repair, from the ``cfg`` input
        through the adder of the table line base into ``u_wb.entry``, and
-       meets the clock by 107 ps in the estimate. ``hd_pbuf`` misses by
-       92.2 ps before repair, from the ``seg_wr.wr_last`` input to the write
-       data of the descriptor store macros, and meets it by 129 ps in the
-       estimate. ``hd_parse`` meets the clock with 203.2 ps, ``hd_cmgr`` with
-       270.7 ps, ``hd_ret`` with 70.2 ps, ``hd_egress`` with 134.6 ps and
-       ``hd_host`` with 90.9 ps, each by ``make synth TOP=<unit>``. Both
-       missed paths of ``hd_bind`` and ``hd_pbuf`` start at an input port,
-       which carries a fifth of the period as input delay. ``hd_seg`` missed by 1,169 ps
-       before its timing changes, and the later runs of the whole unit ran
-       out of memory on the shared machine. Synthesized alone
+       meets the clock by 107 ps in the estimate. Its missed path starts at
+       an input port, which carries a fifth of the period as input delay.
+       ``hd_pbuf`` now meets the clock with 30.3 ps before repair and 71 ps
+       in the estimate (``make synth TOP=hd_pbuf``), since its descriptor
+       store's write is registered and an engine read waits for any egress
+       request to its bank. ``hd_parse`` meets the clock with 203.2 ps,
+       ``hd_cmgr`` with 278.8 ps after its held write-back result was
+       added, ``hd_ret`` with 72 ps after its summary moved into a RAM,
+       ``hd_egress`` with 134.6 ps and ``hd_host`` with 90.9 ps, each by
+       ``make synth TOP=<unit>``. In the unit runs of ``make synth
+       TOP=hd_top``, on the tree before the engine's and the segment
+       store's latest changes, ``hd_engine`` with ``engine_index`` as a
+       port missed by 88.7 ps and ``hd_seg`` by 398.9 ps (156,561 ps in
+       all), and ``hd_ftab`` was not reached. The flow table, the timer
+       wheel and the segment store have not been synthesized since their
+       changes for parked contexts, the wheel horizon, the region registers
+       and the lookup's separate reads. Synthesized alone
        (``make synth TOP=<module> FLIST='$(RTL.seg)'``), ``hd_seg_hold`` and
        ``hd_seg_readback`` meet the clock on every path between registers
        and miss it by 25.0 ps and 71.2 ps only from an input port that a

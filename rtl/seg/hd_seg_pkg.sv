@@ -237,8 +237,10 @@ package hd_seg_pkg;
   localparam int COMPARE_QUEUE = 32;
 
   // Held frames waiting for their copy. A hold finds no room, and is answered
-  // SHARE, once 25 are waiting, which leaves a place for every op in flight.
-  localparam int COPY_QUEUE = 32;
+  // SHARE, once 120 are waiting, which leaves a place for every op in flight.
+  // Use case 2 sends flows in reverse order beside 500 others, and 25
+  // waiting frames refused some of its holds.
+  localparam int COPY_QUEUE = 128;
   localparam int COPY_COUNT_W = $clog2(COPY_QUEUE + 1);
 
   // Read-back ring of 32 chunks, and a frame waiting for the writer
