@@ -36,6 +36,7 @@ module hd_engine_event
     alert_event             = '0;
     alert_event.hdr.kind    = EVENT_ALERT;
     alert_event.hdr.reason  = alert_code;
+    alert_event.hdr.flags   = 16'(dir);
     alert_event.hdr.slot    = slot_word;
     alert_event.hdr.flow_id = flow_id;
     alert_event.hdr.time_ns = timestamp;
