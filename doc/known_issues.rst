@@ -17,7 +17,8 @@ and the top-level tests run frames, registers, HBM and the host rings end to
 end against the reference model. The segment store holds, compares and
 reads back out-of-order segments, and the retained store keeps forwarded
 TCP payload until it is acknowledged and compares retransmissions with it.
-No simulation test is registered as failing (section 4). Work may land
+Five new top-level tests fail and are registered as known issues (section
+4). Work may land
 with the issues below open. A release has every feature and no known data corruption
 or hang.
 
@@ -192,9 +193,46 @@ parts named in their rows are built or a fix is found.
 4 Failing tests
 ===============
 
-No simulation test is registered with a known-issue reason (``_KNOWN`` in
-a ``tests.mk``), so every test that ``make test`` runs must pass. The formal
-job ``drain``, which fails, is listed in section 5.
+The tests below are registered with a known-issue reason (``_KNOWN`` in
+``dv/top/tests.mk``), so they are run and reported but do not fail
+``make test``. Every other test must pass. No formal job has a known issue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Reason
+   * - ``top_reasm_attack``
+     - Use case 3 at its scope: 10,000 preloaded holding flows, 40% of the
+       offered load attack traffic, a segment region made small. The model
+       takes the frames of the preloaded holders as frames of untracked
+       flows and expects them mirrored, while the block finds their records
+       and holds them (22,585 errors, 1,298 eviction records, none at the
+       watermark, attack share 39.1%, peak 413 held chunks in the model, no
+       ingress stall). The test has not passed at this scope. The fault is
+       thought to lie in how the test hands its preloaded holders to the
+       model, because ``top_holder_full``, which preloads its holders in
+       the same way, fails in the same way.
+   * - ``top_holder_full``
+     - 16,584 preloaded flows each offer a held segment, 200 more than the
+       holder table's entries. The model takes their frames as frames of
+       untracked flows, while the block holds 16,454 segments and refuses
+       199 (33,249 errors). Same cause as ``top_reasm_attack``.
+   * - ``top_syn_park``
+     - Refused inserts forced during a SYN flood. LOOKUPS counts 8 more than
+       the model expects, one for each retry of a parked insert, which the
+       flow table runs as a control task through the directory, and
+       DROP_FRAMES reads 1 against 2. The model does not yet count retries
+       as lookups.
+   * - ``top_syn_payload``
+     - A flood of 3,072 SYNs with one byte of payload at line rate. Ingress
+       stalls for 240 cycles, which the test fails. The cause is not found.
+   * - ``top_reasm_evict``
+     - Evictions at the watermark with a segment region of 256 chunks.
+       Frames of the evicted flows leave with their IP length changed (byte
+       16 of the frame), where the model expects them unchanged (32
+       errors). The cause is not found.
 
 5 Targets missed or not yet measured
 ====================================
@@ -345,13 +383,9 @@ measured. None has been rewritten or waived.
        repair moves with unrelated changes in a unit, so every figure holds
        only for the tree it was taken from.
    * - Use cases 2 to 6
-     - Use case 2 runs as ``top_reasm_cut``, which passes. Use
-       case 3 runs as ``top_reasm_attack``, which passes with an attack
-       share of 40.3%, 14 eviction records and no ingress stall. It runs 177
-       connections instead of 10,000 and peaks at about 300 held chunks
-       against a watermark of 16,384, because the simulator can't fill 256K
-       chunks in the time of a test, so eviction at the watermark is not
-       reached at the top level. Use case 4 runs as ``top_syn_flood`` with
+     - Use case 2 runs as ``top_reasm_cut``, which passes with no refused
+       insert. Use case 3 runs at its scope as ``top_reasm_attack``, which
+       fails (section 4). Use case 4 runs as ``top_syn_flood`` with
        100,000 established flows and passes. Use case 5 runs as
        ``top_accounting`` and use case 6 as ``top_malformed_policy``, both
        passing.
@@ -392,16 +426,21 @@ measured. None has been rewritten or waived.
      - ``make formal`` proves the chunk allocator, the binder's completion
        order and its single write of each write-back command, and the
        ownership and per-flow order of ``hd_cmgr`` at two engines of two
-       cells and four flows, by k-induction (Hiddenite-DPI Verification
-       plan, section 8). The page accounting of ``hd_cmgr`` is not proved,
+       cells and four flows, and that a read of the memory master's write
+       queue returns the latest write, at six entries, by k-induction
+       (Hiddenite-DPI Verification plan, section 8). The page accounting of ``hd_cmgr`` is not proved,
        because its frame page RAM answers with free data in the proof, and
        no bound in cycles is proved for a held write-back result. The read
        tags of ``hd_mem`` are not proved, because its sizes are package
        constants with no parameter. The Murphi models of ``make model`` check the
        protocol but are no substitute. The simulation checkers of the proofs
        run in ``seg_chunks`` and the ``bind_*`` and ``cmgr_*`` tests, in the
-       simulator only, and the ownership checker of ``hd_cmgr`` is also
-       bound into the top-level builds.
+       simulator only, and the ownership checker of ``hd_cmgr`` and the
+       freshness checker of ``hd_mem`` are also bound into the top-level
+       builds. The freshness checker forgets its line images at every reset,
+       because the shared simulations load a new memory image while the
+       block is in reset, so a read is checked only against the writes since
+       the last reset.
    * - Mutants
      - Two waived rows, M01 and M16, keep their reasons after their proofs
        of equivalence gave no answer in 900 s. Every other row of the table
@@ -597,7 +636,7 @@ expect, or from the specification as it stands.
        reset. A master in reset offers none.
    * - Long files
      - ``hd_ftab_op.sv`` holds about 790 lines of logic, ``hd_ftab_slow.sv``
-       about 680 and ``hd_engine_lane.sv`` over 1,000, and ``hd_ret.sv`` 626 lines of code, past the split of
+       about 680 and ``hd_engine_lane.sv`` over 1,000, past the split of
        about 600 lines of logic that the house style sets.
    * - Retained store corner cases
      - In ``hd_ret`` a page-table line lost to an HBM read error during a
@@ -628,11 +667,13 @@ The points below are known not to be checked, or checked only in part.
        8-core machine at a load average of 19 to 27 (Hiddenite-DPI
        Verification, section 3.4). The 15-minute aim was not measured on an
        idle machine, and the build was not repeated through ``make test``
-       with an empty HOME. Eight top-level tests have passed in Verilator.
-       The other 29 have not been run there. The four with the fingerprint
-       preload would each build the whole block again in Verilator and stay
-       in the simulator. ``top_corners`` took 425 s in Verilator against
-       186 s in the simulator.
+       with an empty HOME. Eight top-level tests have passed in Verilator
+       when run by hand, on the tree before the parked contexts and SYN
+       rules were merged. The other 37 have not been run there. The four
+       with the fingerprint preload would each build the whole block again
+       in Verilator. ``top_corners`` took 425 s in Verilator against 186 s
+       in the simulator. Every top-level test therefore runs in the
+       simulator in ``make test`` (``TOP_CYCLE_TESTS`` is empty).
    * - Refused inserts in the model
      - The model can't predict which insert is refused, so it takes each
        refusal from the block's output: it tries the points where a
@@ -663,7 +704,8 @@ The points below are known not to be checked, or checked only in part.
        SEGMENT_WATERMARK small, so evictions at the watermark, a teardown
        that meets one and a relocation beside one run at the top level, and
        ``top_holder_full`` offers 200 more holders than the holder table's
-       16,384 entries. The segment store's other limits are checked only by
+       16,384 entries. All three fail (section 4), so these cases are run
+       but not yet checked at the top level. The segment store's other limits are checked only by
        the unit tests of ``hd_seg``.
    * - Constants shared with the design
      - The reference model takes the event and hit record layouts, enum
