@@ -229,10 +229,10 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
      - A flood of 3,072 SYNs with one byte of payload at line rate. Ingress
        stalls for 240 cycles, which the test fails. The cause is not found.
    * - ``top_reasm_evict``
-     - Evictions at the watermark with a segment region of 256 chunks.
-       Frames of the evicted flows leave with their IP length changed (byte
-       16 of the frame), where the model expects them unchanged (32
-       errors). The cause is not found.
+     - Evictions at the watermark with a segment region of 256 chunks
+       (8 eviction records, 5 of them at the watermark). Held frames of the
+       evicted flows leave where the model expects them dropped (84
+       errors). Whether the block or the model is wrong is not yet known.
 
 5 Targets missed or not yet measured
 ====================================

@@ -113,7 +113,7 @@ top_reasm_attack_KNOWN := the model takes the frames of the 10,000 preloaded hol
 top_holder_full_KNOWN  := the model takes the frames of the 16,584 preloaded flows as frames of untracked flows, while the block finds their records and holds their segments (33,249 errors); the same preload of holding flows as top_reasm_attack
 top_syn_park_KNOWN     := LOOKUPS counts 8 more than the model expects, one for each retry of a parked insert, which the block runs as a control task through the directory, and DROP_FRAMES 1 against 2
 top_syn_payload_KNOWN  := ingress stalls 240 cycles during the flood of SYNs with one byte of payload, which the test fails
-top_reasm_evict_KNOWN  := frames of the evicted flows leave with their IP length changed at byte 16, where the model expects them unchanged (32 errors); the cause is not yet found
+top_reasm_evict_KNOWN  := held frames of the evicted flows leave where the model expects them dropped (84 errors; 8 eviction records, 5 at the watermark); the cause, in the block or in the model, is not yet found
 
 # The preload of 2^20 flows takes top_line_rate to 6.5 GB resident, above the
 # 6 GB of a memory slot, so its run takes two
