@@ -390,33 +390,24 @@ measured. None has been rewritten or waived.
        ``top_accounting`` and use case 6 as ``top_malformed_policy``, both
        passing.
    * - CI time
-     - Missed. The last run of ``.ci/run`` on a fresh clone with 8 cores
-       and an empty HOME passed in 45.8 minutes. ``make lint test elab``
-       took 42.7 minutes and 241.6 processor minutes (181 runs passed, none
-       failed, 2 known issues failed), ``make mutants`` 42 s and ``make
-       formal`` 2.3 minutes. The run before it took 44.1 minutes and 266
-       processor minutes for 167 runs. Every whole-block run spends 13 to
-       20 s compiling and 65 to 100 s on its first 6,000 cycles, even when
-       idle, and keeps two cores busy. Seventeen of the top-level tests that
-       pass share two simulations (Hiddenite-DPI Verification, section
-       3.4.1), which pay that start once each. In that run the first test of
-       each group took 456 s and 723 s and the others 14 s to 539 s.
-       Twenty top-level runs still run alone, each with its own start: the
-       four that bind the fingerprint preload into the harness, the tests
-       with a known issue, and twelve tests whose group run was stopped after
-       the simulator slowed during ``top_reload_wrap``. Whole-block runs take
-       up to 6.5 GB and a group up to 7.1 GB, so three run at once here. The
-       ten-minute aim for ``make lint test elab`` and the 20-minute aim for
-       the whole script are missed, and a machine with 2 cores, on which one
-       whole-block run fits at a time, is expected to need about two hours.
-       The engine now builds once in Verilator and eight top-level tests
-       (``TOP_CYCLE_TESTS`` in ``dv/top/tests.mk``) run there,
-       but the other top-level tests have not been run in Verilator yet and
-       stay in the simulator. The 30-minute aim on 8 cores and the 100-minute
-       aim on two cores are therefore missed. ``.ci/run`` was not run after
-       the change, and the estimate of Hiddenite-DPI Verification, section
-       3.4, puts it at about its last time on 8 cores and over two hours on
-       two.
+     - Missed. The last run of ``.ci/run`` on a fresh clone with 8 cores and
+       an empty HOME took 47.4 minutes and 249 processor minutes for ``make
+       lint test elab`` (202 runs passed, none failed, 5 known issues
+       failed), 57 s for ``make mutants``, and about 5 minutes for ``make
+       formal`` when it was run again after one mutant row had left the
+       table, so about 54 minutes in all against the aim of 30 minutes. No
+       run pinned to two cores was made, and with one whole-block run at a
+       time there the top-level tests alone would take well over the aim of
+       100 minutes. The engine builds once in Verilator, but the block's
+       build took 26 minutes on the loaded machine and every top-level test
+       still runs in the simulator (Top-level tests in Verilator, section
+       7), so this was the second attempt at the figure, and the miss stands
+       with the figures above. Every whole-block run spends 13 to 20 s
+       compiling and 65 to 100 s on its first 6,000 cycles, even when idle,
+       and keeps two cores busy. Three groups of top-level tests share one
+       simulation each (Hiddenite-DPI Verification, section 3.4.1).
+       Whole-block runs take up to 6.5 GB and a group up to 7.1 GB, so three
+       run at once on a 23 GB machine.
    * - Coverage
      - The coverage target (90% of lines and branches over the unit and
        top-level runs, and the cover points of Hiddenite-DPI Verification,
@@ -443,11 +434,10 @@ measured. None has been rewritten or waived.
        the last reset.
    * - Mutants
      - Two waived rows, M01 and M16, keep their reasons after their proofs
-       of equivalence gave no answer in 900 s. Every other row of the table
-       is killed by ``make mutants``, after new or changed tests for M35,
-       M38, M39 and M40, which survived their first run (Hiddenite-DPI
-       Verification plan, section 7). Rows M43 to M48 are the share of
-       ``hd_ret``.
+       of equivalence gave no answer in 900 s. The other 42 rows of the
+       table are killed by ``make mutants`` (Hiddenite-DPI Verification
+       plan, section 7). M17 left the table, because its line in
+       ``hd_cmgr_dir.sv`` changed with the held write-back result.
    * - Place and route
      - ``make pnr`` is not built. No unit has been placed and routed, proved
        equal to its RTL, or simulated as a netlist from an unknown state.

@@ -864,10 +864,9 @@ top_expiry_race      pass                 203 packets joined the live flow, 170 
 top_reasm_directed   pass                 28,664 cycles in 256 s: start-up to cycle
                                           18,529, traffic taken by 19,057, settled by
                                           28,664; run alone and in the last CI run
-top_reasm_attack     not run in CI        the scaled test of section 3.1, which needs
-                                          SEGMENT_CHUNKS and SEGMENT_WATERMARK (section
-                                          3.2.1); the earlier test of 177 connections passed
-                                          in the last CI run
+top_reasm_attack     fail, known issue    10,000 preloaded holders taken as untracked by the
+                                          model, 22,630 errors, 1,298 eviction records, no
+                                          ingress stall (Known Issues, section 4)
 top_reasm_cut        pass                 no insert refused (REFUSED_INSERTS 0, 0 taken by
                                           the model) once the timer field went into the key
                                           line; 328 s run alone (before, 6 refused and the
@@ -893,14 +892,19 @@ top_ret_both         pass                 100.01 Gb/s and 148.82 Mpps taken with
                                           all 6,000 frames leave, the model's retained
                                           pages peak at 1,004; context read beats 333M/s,
                                           write beats 309M/s; run alone
-top_syn_payload      not run in CI        section 3.2.1
-top_fast_open        not run in CI        section 3.2.1
-top_synack_ack       not run in CI        section 3.2.1
-top_syn_park         not run in CI        section 3.2.1
-top_ret_horizon      not run in CI        section 3.2.1
-top_reset_held       not run in CI        section 3.2.1
-top_reasm_evict      not run in CI        section 3.2.1
-top_holder_full      not run in CI        section 3.2.1
+top_syn_payload      fail, known issue    240 ingress stall cycles in the flood of SYNs
+                                          with one byte of payload
+top_fast_open        pass
+top_synack_ack       pass
+top_syn_park         fail, known issue    LOOKUPS 8 above the model, one per retry of a
+                                          parked insert, and DROP_FRAMES 1 against 2
+top_ret_horizon      pass
+top_reset_held       pass
+top_reasm_evict      fail, known issue    held frames of evicted flows leave where the
+                                          model drops them (84 errors), 5 evictions at the
+                                          watermark
+top_holder_full      fail, known issue    16,584 preloaded holders taken as untracked by
+                                          the model, 33,249 errors
 ==================== ==================== ===================================================
 
 The tests of the retained copy were run once each, alone, on the working tree
