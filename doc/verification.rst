@@ -1175,11 +1175,17 @@ section 3.4.1 and three memory slots (the steps as ``.ci/run`` calls them).
 ============================== ========== ===============
 Step                           Wall time  Processor time
 ============================== ========== ===============
-``make lint test elab``        42.7 min   241.6 min
-``make mutants``               0.7 min    5.1 min
-``make formal``                2.3 min    6.7 min
-total, with the packages       45.8 min   not measured
+``make lint test elab``        47.4 min   249.1 min
+``make mutants``               1.0 min    6.6 min
+``make formal``                not timed  not measured
+total, with the packages       48.4 min   not measured
 ============================== ========== ===============
+
+In that run ``make mutants`` failed on one row whose line had gone from the
+RTL, so the script stopped before ``make formal``. The row left the table,
+and ``make mutants`` and ``make formal`` were run again on the same clone
+and passed, ``make formal`` in about 5 minutes. The total above ends at the
+failed step.
 
 An earlier run, before the slots were taken dynamically, took 69.1 minutes
 and 238.5 processor minutes for ``make lint test elab``, with the
