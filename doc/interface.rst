@@ -438,7 +438,7 @@ The key line is given in the table below.
 =========== ====== ===================================================================
 Bytes       Bits   Field
 =========== ====== ===================================================================
-0-1         11:0   timer tick of the flow's live wheel entry
+0-1         8:0    timer stamp of the flow's live wheel entry (section 7.2)
 0-1         15     timer valid
 2-9         63:0   created, the timestamp of the flow's first frame in ns
 10-13       31:0   flow ID
@@ -961,7 +961,7 @@ Offset Name               Access Reset        Description
 0x034  MIN_TTL            RW     0x00000000   minimum IPv4 TTL and IPv6 hop limit
 0x038  ERR_DROP           RW     0x00000000   bit n set drops error class n (bits 1 to 12)
 0x03C  POLICY             RW     0x00000001   [1:0] UNTRACKED_VERDICT, [3:2] SYN_DATA_VERDICT,
-                                              [4] SKIP_FORWARD, [5] WINDOW_CHECK,
+                                              [4] reserved, [5] WINDOW_CHECK,
                                               [6] DISABLED_DROP; reset value sets
                                               UNTRACKED_VERDICT to mirror
 0x040  TOEPLITZ_KEY0..11  RW     0x00000000   384-bit secret, word 0 first

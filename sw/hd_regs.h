@@ -122,12 +122,11 @@
 // ERR_DROP; bit n drops error class n
 #define HD_ERR_DROP_CLASS(n)    (1u << (n))
 
-// POLICY
+// POLICY; bit 4 is reserved
 #define HD_POLICY_UNTRACKED_SHIFT 0u
 #define HD_POLICY_UNTRACKED_MASK  (3u << 0)
 #define HD_POLICY_SYN_DATA_SHIFT  2u
 #define HD_POLICY_SYN_DATA_MASK   (3u << 2)
-#define HD_POLICY_SKIP_FORWARD    (1u << 4)
 #define HD_POLICY_WINDOW_CHECK    (1u << 5)
 #define HD_POLICY_DISABLED_DROP   (1u << 6)
 
@@ -226,6 +225,7 @@ enum hd_counter {
   HD_CNT_RETAIN_CONFLICTS    = 53,
   HD_CNT_RETAIN_RELEASES     = 54,
   HD_CNT_RETAIN_SLIDES       = 55,
+  HD_CNT_PARK_REFUSED        = 56,
   HD_CNT_PARKED_DROPS        = 57,
   HD_CNT_EARLY_DATA_DROPS    = 58,
   HD_CNT_WHEEL_NO_BLOCK      = 59,
@@ -303,11 +303,13 @@ enum hd_release_reason {
   HD_RELEASE_AGE = 1
 };
 
+// A read of a poisoned address is reported as an HBM read error
 enum hd_error_reason {
-  HD_ERROR_HBM_READ  = 1,
-  HD_ERROR_HBM_WRITE = 2,
-  HD_ERROR_POISONED  = 3,
-  HD_ERROR_HOST      = 4
+  HD_ERROR_HBM_READ       = 1,
+  HD_ERROR_HBM_WRITE      = 2,
+  HD_ERROR_HOST           = 4,
+  HD_ERROR_TIMER_NO_BLOCK = 5,
+  HD_ERROR_TIMER_READ     = 6
 };
 
 #define HD_EVENT_FLAG_DIR       (1u << 0)
@@ -434,13 +436,17 @@ struct HD_PACKED hd_key_line {
   uint64_t created;
   uint32_t flow_id;
   uint8_t  key[HD_KEY_BYTES];
-  uint8_t  reserved[8];
+  uint64_t hashes;
   uint8_t  valid;
 };
 
-#define HD_TIMER_TICK(t)        ((t) & 0xFFFu)
+#define HD_TIMER_STAMP(t)       ((t) & 0x1FFu)
 #define HD_TIMER_VALID          (1u << 15)
 #define HD_KEY_LINE_VALID       (1u << 0)
+
+#define HD_HASH_BUCKET2(h)      ((uint32_t)((h) & 0x3FFFFFu))
+#define HD_HASH_BUCKET1(h)      ((uint32_t)(((h) >> 22) & 0x3FFFFFu))
+#define HD_HASH_FINGERPRINT(h)  ((uint32_t)(((h) >> 44) & 0xFu))
 
 _Static_assert(sizeof(struct hd_key_line) == 64, "key line is 64 bytes");
 
