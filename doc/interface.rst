@@ -42,6 +42,12 @@ time_ns      in    64    Current time in ns, same base as the ingress TUSER
 irq          out   1     Level interrupt, see section 9
 ============ ===== ===== ==========================================================
 
+``s_axis_rx_tready``, ``m_axis_tx_tvalid``, every valid and ready of both
+masters, and ``bvalid`` and ``rvalid`` of the register slave are gated by
+``rst_n`` (section 12), so each also has a path from the ``rst_n`` port. The
+constraints take ``rst_n`` to arrive a fifth of the period after the clock
+edge, as every other input does.
+
 2.2 Ingress stream
 ------------------
 
@@ -105,9 +111,9 @@ R         512   rvalid, rready, rid[7:0], rdata[511:0], rresp[1:0], rlast
 
 Writes are single beats of one 64-byte line with byte strobes. Reads are
 bursts of one to four lines that never cross a 4 KB boundary. Bits [7:6] of a
-read ID name the source (0 context, 1 table, 2 segment, 3 timer) and bits
-[5:0] a read slot. A write ID names a write-queue entry. The slave may reorder responses with
-different IDs, across reads and across writes. RREADY and BREADY are high
+read ID name the source (0 context, 1 table, 2 segment and retained store,
+3 timer) and bits [5:0] a read slot. A write ID names a write-queue entry.
+The slave may reorder responses with different IDs, across reads and across writes. RREADY and BREADY are high
 whenever the block has room for the response, which it reserves before it
 issues the request, so the block never stalls the slave for longer than the
 response path takes to drain. A response of SLVERR or DECERR is an error
@@ -164,6 +170,11 @@ Class Name         Condition
 12    TTL          IPv4 TTL or IPv6 hop limit below MIN_TTL
 ===== ============ ===================================================================
 
+An IHL or a TCP data offset below 5 ends the header walk there, so such a
+frame is LENGTH, not TRUNCATED. A fragment, or a frame with more than two
+extension headers, is not checked for its L4 header (TRUNCATED, HDR_LONG,
+LENGTH and L4_CSUM).
+
 The IP payload ends where the IP length field says. Bytes after it (Ethernet
 padding) are carried to egress but are not part of the payload or the
 checksum. A frame with an error class goes to the bypass path (section 3.4).
@@ -188,10 +199,13 @@ Bytes   Field   Content
 
 A field whose FIELD_MASK bit is clear is zero in the key (bit 0 addresses,
 bit 1 ports, bit 2 protocol, bit 3 outer VLAN ID, bit 4 inner VLAN ID; a
-missing tag gives VLAN ID 0). The endpoints are then ordered: the pair
+missing tag gives VLAN ID 0). With bit 2 clear, TCP and UDP frames of one
+endpoint pair share a context, and their verdicts and scanning are
+undefined. The endpoints are then ordered: the pair
 (address, port) of the source and of the destination are compared as 144-bit
 unsigned numbers (address in the upper 128 bits), and the smaller is the low
-endpoint. The packet's direction bit is 0 when its source is the low endpoint
+endpoint. When the two are equal, the source is the low endpoint. The
+packet's direction bit is 0 when its source is the low endpoint
 and 1 otherwise. Both directions of a connection give the same key.
 
 The flow ID is the CRC-32 of the 41 key bytes as computed by zlib's ``crc32``
@@ -228,8 +242,9 @@ the order FORWARD < MIRROR < DROP, and the frame that completes the match
 already carries the new verdict. A verdict never decreases during a residency
 or across write-back. Scanning continues whatever the verdict.
 
-Frames of one flow leave in their arrival order, except for frames that are
-dropped. Frames of different flows may leave in any order.
+Frames of one flow leave in their arrival order, except frames that are
+dropped and held segments, which leave when they are read back. Frames of
+different flows may leave in any order.
 
 3.4 Bypass
 ----------
@@ -238,7 +253,9 @@ A frame with an error class never touches a context. It is forwarded, or
 dropped when its bit in ERR_DROP is set, and counted in its class counter.
 Bypass frames and flow frames interleave at egress at frame boundaries.
 While CTRL.ENABLE is clear, every frame takes the bypass path with the
-action of POLICY.DISABLED_DROP and is counted as a bypass frame.
+action of POLICY.DISABLED_DROP and is counted as a bypass frame. A change of
+ERR_DROP or POLICY.DISABLED_DROP applies to frames that end after the write,
+and frames already inside may take either value.
 
 3.5 TCP sequencing
 ------------------
@@ -247,8 +264,9 @@ For each direction the context holds the next expected sequence number, the
 scan point, and the acknowledgement point, the highest acknowledgement of the
 direction's bytes carried by a forwarded segment of the other direction.
 Sequence numbers are compared by their signed 32-bit difference, so they wrap
-at 2^32. The rules, applied in this order to the segment's sequence range
-[seq, seq + payload length), are:
+at 2^32. The SYN-ACK rule below is applied before rule 1. The rules, applied
+in this order to the segment's sequence range [seq, seq + payload length),
+are:
 
 1. Acknowledgement ahead. A segment with ACK whose acknowledgement lies above
    the other direction's scan point, once that direction's ISN is known, is
@@ -270,8 +288,9 @@ at 2^32. The rules, applied in this order to the segment's sequence range
    ignored.
 5. Compared. The bytes of any other segment below the scan point are compared
    with the retained copy before anything else is done with the segment. A
-   segment that ends at or below the scan point and is not dropped by the
-   comparison is forwarded unscanned and counted in RETRANSMIT.
+   segment with payload that ends at or below the scan point and is not
+   dropped by the comparison is forwarded unscanned and counted in
+   RETRANSMIT.
 6. In order. A segment with seq at or below the scan point and end above it
    is in order. Its bytes from the scan point on are appended to the retained
    copy and scanned, and the scan point moves to its end.
@@ -279,15 +298,17 @@ at 2^32. The rules, applied in this order to the segment's sequence range
    point, or a FIN without payload above it, is offered to the segment store
    with its FIN. A held segment is forwarded only when it is read back. Its
    task completes without releasing the frame, the state line takes the
-   holder index, and the scan point stays. A segment that the store refuses for its holes, bytes, share or
-   holder table is dropped and counted in HELD_DROPS. One whose overlap the
+   holder index, and the scan point stays. A segment that the store refuses
+   for its holes, bytes, share (copy room included) or holder table is
+   dropped and counted in HELD_DROPS. One whose overlap the
    store can't check is dropped with an unchecked-overlap alert. Neither
    changes any state. A parked context (state line bit 503) and a flow in a
    handshake state (NEW, SYN_SENT or SYN_RCVD) hold no segments. Such a
    segment is dropped without asking the store, counted in PARKED_DROPS for a
    parked context and in EARLY_DATA_DROPS otherwise, and changes no state.
-8. FIN takes effect when the scan point passes it. SYN and FIN each take one
-   sequence number.
+8. FIN takes effect when the scan point passes it. A FIN at the scan point
+   takes effect also on a segment that rule 5 forwards. SYN and FIN each take
+   one sequence number.
 
 The outcomes of a comparison or an append, and the counters of the drops
 they cause, are those of the Hiddenite-DPI Architecture, section 7.1. A
@@ -296,7 +317,9 @@ The acknowledgement of a forwarded segment, whole or stripped, and of a held
 one, moves the other direction's acknowledgement point when it lies above
 it, and its window becomes that direction's window. The window of a SYN-ACK
 is stored divided by the scale that the SYN-ACK announces, rounded up,
-because it is not scaled itself.
+because it is not scaled itself. Scaling is off in both directions when the
+SYN-ACK carries no window scale option. Otherwise each direction uses the
+scale that its own SYN or SYN-ACK announced.
 
 An in-order segment of a flow that holds segments is offered to the store
 after its append to the retained copy and before it is scanned. One that the
@@ -311,14 +334,16 @@ read-back frame is forwarded with the flow's verdict after its own scan, and
 one whose bytes differed from an earlier arrival is dropped with a conflict
 alert. A skipped range moves the scan point to its end and returns the
 direction's automaton to the root without an alert of its own. The frame of
-the segment that started the reads completes after the last read-back frame.
+the segment that started the reads completes after the last read-back frame,
+with the flow's verdict at that point.
 An eviction of the flow's held segments is delivered in the same way. A flow
 that is torn down or becomes untracked while it holds segments has them read
 back the same way before its task completes. A flow whose insert is refused
 while it holds segments has no task, so its held frames are freed and never
 sent, and the eviction record carries reason 5.
 
-Frames of a closed flow are forwarded without these rules. When a flow is
+Frames of a closed flow take its verdict unscanned, without these rules.
+When a flow is
 torn down or becomes untracked, the engine releases the retained span of
 each direction.
 
@@ -534,8 +559,9 @@ its two buckets are held on chip, and every slot whose fingerprint matches is
 read. The slot whose key line is valid and holds the frame's full key is the
 flow's record. Two keys with equal flow ID share bucket1 and are told apart
 by the full key, so a flow ID alias is never a hit. A TCP frame that finds no
-record and is not part of a handshake is untracked and gets the verdict in
-POLICY.UNTRACKED_VERDICT. A UDP frame that finds no record starts a new flow.
+record and is not part of a handshake is untracked. Frames of an untracked
+flow take POLICY.UNTRACKED_VERDICT and are not scanned. A UDP frame that
+finds no record starts a new flow.
 
 When a frame that is not a SYN joins a cell that a SYN or SYN-ACK opened
 without reading HBM, the flow's record is read, and that frame waits for it.
@@ -561,9 +587,11 @@ line. A context without a slot (a new UDP flow, a TCP flow that reached
 ESTABLISHED) is inserted: it takes a free slot among its four candidates, or
 the slot that already holds its key. When all four are taken, up to four
 relocation moves make room (Architecture, section 5). An insert that finds no
-place raises a table-full event, the flow becomes untracked and later frames
-of it take POLICY.UNTRACKED_VERDICT until it ends. A CLOSED context is
-deleted: its slot's fingerprint and key line valid bit are cleared. Records
+place raises a table-full event and leaves the flow without a record. A TCP
+frame of it that finds no resident context is then untracked (section 4.4).
+A UDP flow that found no place has no record, so a later frame that finds no
+resident context starts it again as a new flow, which raises another
+table-full event if it again finds no place. A CLOSED context is deleted: its slot's fingerprint and key line valid bit are cleared. Records
 are never evicted to make room.
 
 Write-backs that change slots are taken at one every two cycles, and
@@ -615,9 +643,11 @@ Software writes its consumer byte offset to the ring's CONS register. A record o
 L bytes is written only while at least 2L bytes are free, and a ring without
 that room backpressures its sources. Records never
 wrap around the end of a ring: when the next record doesn't fit before the
-end, the block fills the rest with a pad record (hit ring: a header with
-marker 0x4850 and zero entries; event ring: a record of kind 0) and starts at
-offset 0.
+end, the block fills the rest with a pad record and starts at offset 0. A pad
+record is the rest of the ring, 16 bytes or more, starting with the marker
+0x4850 and zero entries (hit ring) or kind 0 (event ring). A producer write
+answered with an error is not repeated, and the next producer write
+publishes its records.
 
 5.2 Hit blocks
 --------------
@@ -667,10 +697,11 @@ Bytes   Field
 ======= =============================================================
 
 Alert reasons: 1 conflicting overlap, 2 unchecked overlap, 3 SYN with data,
-4 half-open context lost, 6 SYN-ACK acknowledging more than the initiator's
-ISN plus one. Reason 5 is reserved. An alert's body holds, from byte 24, the sequence length (4
-bytes), the sequence number (4 bytes), the direction (1 byte) and the key
-(41 bytes).
+4 half-open context lost, 5 retained copy unreadable (the compared range is
+forwarded), 6 SYN-ACK acknowledging more than the initiator's ISN plus one.
+An alert's body holds, from byte 24, the sequence length (4 bytes), the
+sequence number (4 bytes), the direction (1 byte) and the key (41 bytes).
+The sequence length of a SYN-data alert is the payload length.
 
 Flow-end reasons: 1 FIN, 2 RST, 3 expiry, 4 reuse. A flow-end body holds, from
 byte 24, direction 0's and then direction 1's counts (16 bytes each: spare 3,
@@ -685,7 +716,9 @@ or untracked flow) and 5 when the task found the flow gone or the flow's
 insert was refused, in which case nothing was delivered. The count field gives the chunks freed, and
 the flags are zero. An eviction body holds, from byte 24, eight skipped ranges
 of 8 bytes each: start sequence (4), length (3) and a byte whose bit 6 is the
-direction and bit 7 marks the range valid. Unused ranges are zero.
+direction and bit 7 marks the range valid. Unused ranges are zero. The
+eviction record and the evicted flow's delivered frames may leave in either
+order.
 
 The retained store writes exactly one release record each time RETAIN_AGE
 releases the retained span of a direction (Hiddenite-DPI Architecture,
@@ -750,8 +783,8 @@ Until the first load completes, the scanners report no hits.
 --------------------
 
 An RST at the scan point of its direction (section 3.5), or a FIN in each
-direction followed by the acknowledgement of the second FIN, makes the flow
-CLOSED. At its write-back the record is deleted and exactly one flow-end
+direction, each acknowledged by the other direction, makes the flow CLOSED.
+At its write-back the record is deleted and exactly one flow-end
 record is written (section 5.3). Idle expiry (section 7.2) produces the same
 record with reason expiry, and a reuse (section 4.4) with reason reuse, for
 the old record. A flow gets exactly one flow-end record, whichever of these
@@ -770,7 +803,10 @@ slot            the slot the record occupied, or 0xFFFFFFFF for a flow never ins
 flow ID, key    the key line
 first time      created, the timestamp of the flow's first frame
 last time       the timestamp of the flow's last frame, not counting an RST off the scan point
-counts          per direction the packets, payload bytes and OR of the TCP flags
+counts          per direction the payload bytes (section 4.2), and the packets and
+                OR of the TCP flags of the direction's segments that were forwarded
+                whole or held. Segments stripped by rule 4 of section 3.5 and dropped
+                segments are not counted.
 time            the value of ``time_ns`` when the record is formed
 =============== =================================================================
 
@@ -898,8 +934,10 @@ Reason Case                                                    Count field
 ====== ======================================================= ===============================
 
 A failed block read is issued again up to three times before reason 6 is
-raised, so a single error loses nothing. A record read that fails drops its
-entry, and a failed timer write is seen only in ERR_STATUS.
+raised, so a single error loses nothing. Each failed block read also raises
+an error record of reason 1 and sets ERR_STATUS bit 0. A record read that
+fails drops its entry. A failed timer write is handled as any HBM write error
+(section 11), with an error record of reason 2 and the interrupt.
 
 A table clear (CTRL.TABLE_CLEAR) empties every list of the wheel and the
 block pool in 4,096 cycles, and STATUS.CLEAR_BUSY stays set until that is
@@ -946,15 +984,17 @@ Offset Name               Access Reset        Description
 0x004  VERSION            RO     0x00010000   register map version
 0x008  CTRL               RW     0x00000000   [0] ENABLE, [1] PAUSE, [2] TABLE_CLEAR (W1S),
                                               [3] LOAD_START (W1S)
-0x00C  STATUS             RO     0x00000001   [0] DRAINED, [1] CLEAR_BUSY, [2] LOAD_BUSY,
+0x00C  STATUS             RO     0x00000003   [0] DRAINED, [1] CLEAR_BUSY, [2] LOAD_BUSY,
                                               [3] LOAD_DONE, [4] LOAD_REFUSED,
                                               [15:8] LOAD_NUMBER, [23:16] LOAD_FLOOR
 0x010  ERR_STATUS         W1C    0x00000000   [0] HBM read error, [1] HBM write error, [2] host
                                               error, [3] table full, [4] loader error
 0x014  IRQ_STATUS         W1C    0x00000000   [0] hit ring, [1] event ring, [2] error
 0x018  IRQ_ENABLE         RW     0x00000000   enables for IRQ_STATUS bits
-0x01C  IRQ_COUNT          RW     0x00000001   records per ring interrupt (coalescing count)
-0x020  IRQ_TIMER          RW     0x00000000   coalescing time in units of 1,024 ns, 0 = off
+0x01C  IRQ_COUNT          RW     0x00000001   [31:0] records per ring interrupt
+                                              (coalescing count)
+0x020  IRQ_TIMER          RW     0x00000000   [31:0] coalescing time in units of
+                                              1,024 ns, 0 = off
 0x028  PAGES              RO     0x00000000   [15:0] frame-store pages in use, [31:16] peak
                                               since reset
 0x030  FIELD_MASK         RW     0x0000001F   key fields, section 3.2
@@ -965,11 +1005,12 @@ Offset Name               Access Reset        Description
                                               [6] DISABLED_DROP; reset value sets
                                               UNTRACKED_VERDICT to mirror
 0x040  TOEPLITZ_KEY0..11  RW     0x00000000   384-bit secret, word 0 first
-0x070  TIMEOUT_EST        RW     0x00000000   idle timeout, section 7.2
-0x074  TIMEOUT_CLOSING    RW     0x00000000   idle timeout, section 7.2
-0x078  TIMEOUT_CLOSED     RW     0x00000000   idle timeout, section 7.2
-0x07C  TIMEOUT_UDP        RW     0x00000000   idle timeout, section 7.2
-0x080  TICK_NS            RW     0x00000000   wheel tick period in ns, 0 stops the wheel (7.2)
+0x070  TIMEOUT_EST        RW     0x00000000   [31:0] idle timeout, section 7.2
+0x074  TIMEOUT_CLOSING    RW     0x00000000   [31:0] idle timeout, section 7.2
+0x078  TIMEOUT_CLOSED     RW     0x00000000   [31:0] idle timeout, section 7.2
+0x07C  TIMEOUT_UDP        RW     0x00000000   [31:0] idle timeout, section 7.2
+0x080  TICK_NS            RW     0x00000000   [31:0] wheel tick period in ns, 0 stops
+                                              the wheel (7.2)
 0x084  ALERT_RATE         RW     0x0000FFFF   alerts per millisecond that pass the limiter
 0x090  TABLE_BASE_LO/HI   RW     0            HBM table region base (bits [39:0])
 0x098  SEGMENT_BASE_LO/HI RW     0            HBM segment region base
@@ -978,16 +1019,19 @@ Offset Name               Access Reset        Description
 0x0B0  HIT_BASE_LO/HI     RW     0            hit ring base in host memory (64-bit)
 0x0B8  HIT_SIZE           RW     0            log2 of the hit ring size in bytes (12 to 30)
 0x0BC  HIT_PROD_LO/HI     RW     0            host address the producer offset is written to
-0x0C4  HIT_CONS           RW     0            consumer byte offset, written by software
+0x0C4  HIT_CONS           RW     0            [31:0] consumer byte offset, written by
+                                              software
 0x0D0  EVT_BASE_LO/HI     RW     0            event ring base
 0x0D8  EVT_SIZE           RW     0            log2 of the event ring size in bytes
 0x0DC  EVT_PROD_LO/HI     RW     0            producer offset address
-0x0E4  EVT_CONS           RW     0            consumer byte offset
+0x0E4  EVT_CONS           RW     0            [31:0] consumer byte offset
 0x100  LOAD_ADDR_LO/HI    RW     0            automaton image address in host memory
 0x110  RETAIN_BASE_LO/HI  RW     0            HBM retained-store base (bits [39:0]), 4 KB
                                               aligned, bits [11:0] read as zero
 0x118  RETAIN_PAGES       RW     0x00100000   [20:0] retained-store pages of 4 KB, 256 to
-                                              2^20 (a value outside is clamped), written
+                                              2^20 (a written word outside the range,
+                                              bits above the field included, is
+                                              clamped), written
                                               while CTRL.ENABLE is clear, before a table
                                               clear
 0x11C  RETAIN_WINDOW      RW     0x000000FF   [7:0] span limit in pages touched, 1 to 255,
@@ -997,8 +1041,10 @@ Offset Name               Access Reset        Description
 0x124  WHEEL_HORIZON      RW     0x00000FFF   [11:0] horizon in wheel ticks, 1 to 4,095,
                                               0 acts as 1 (section 7.2)
 0x128  SEGMENT_CHUNKS     RW     0x00040000   [18:0] segment region in chunks of 256 B,
-                                              256 to 262,144 in multiples of 64 (a value
-                                              outside is clamped), section 4.1
+                                              256 to 262,144 in multiples of 64 (a
+                                              written word outside the range, bits
+                                              above the field included, is clamped),
+                                              section 4.1
 0x12C  SEGMENT_WATERMARK  RW     0x00004000   [18:0] free chunks below which eviction
                                               starts, at most 262,144
 0x400  COUNTERS           RO     0            64-bit counters, section 8.2
@@ -1058,7 +1104,8 @@ Index Name                Counts
 25    FLOW_ENDS           flow-end records
 26    HIT_RING_STALL      cycles a hit block waited for ring space
 27    EVT_RING_STALL      cycles an event waited for ring space
-28    MEM_ERRORS          HBM and host error responses
+28    MEM_ERRORS          HBM read bursts answered with an error, HBM and host write
+                          responses with an error, and host read beats with an error
 29    PAGE_LIMIT_DROPS    frames dropped above their cell's page share
 30    HELD_SEGMENTS       segments placed in the segment store
 31    UNCHECKED           segments answered UNCHECKED by the segment store
@@ -1093,7 +1140,8 @@ Index Name                Counts
 ``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. The hit
 and event ring bits are set when IRQ_COUNT records have been written to the
 ring since the bit was last cleared, or when IRQ_TIMER has passed since the
-first such record. The error bit is set whenever an ERR_STATUS bit is newly set.
+first such record. The error bit is set by every error that sets an ERR_STATUS
+bit, whether that bit was set already or not.
 
 10 Control
 ==========
@@ -1148,15 +1196,20 @@ or of a parked context
 segment outside the window                      dropped when WINDOW_CHECK, no state change
 frame at its cell's reference cap (16)          dropped, counted
 frame above its cell's page share               dropped, counted
-table full at insert                            event, flow untracked
+table full at insert                            event, flow without a record
 insert queue full                               refused, counted, flow without a record
 hit ring or event ring full                     backpressure, stall counter
 HBM write error response                        address poisoned, ERR_STATUS, interrupt
 HBM read error or read of a poisoned address    flow untracked, error event, ERR_STATUS
+HBM read error of a retained-copy comparison    segment forwarded, alert of reason 5, error
+                                                event of reason 1, ERR_STATUS
 host write error response                       ERR_STATUS, interrupt
 =============================================== =============================================
 
-A poisoned address is cleared when a later write to it succeeds.
+A poisoned address is cleared when a later write to it succeeds. A failed
+key-line read of an insert or a relocation leaves the inserting flow without
+a record, with an error record of reason 1, and records already in the table
+stay.
 
 A cell's page share is one eighth of the frame store's free pages. A frame
 takes its length divided by 256, rounded up, in pages, and they count against
