@@ -52,6 +52,24 @@ hd_host     registers, counters, interrupt, loader, rings      ring state
 The interfaces between units are SystemVerilog interfaces with modports, one
 per boundary (rtl/common). The top level ``hd_top`` has flat ports.
 
+Every RAM sits behind one of the wrappers in the table below (rtl/common). A
+wrapper builds a small array from flops and a larger one from the platform's
+memory macros (``hd_ram_array``).
+
+================= ==============================================================
+Wrapper           Behaviour
+================= ==============================================================
+hd_ram_sp         one port, read data one cycle after a read and held until the
+                  next read
+hd_ram_sp_wmask   one port with a lane write mask, lanes written where their mask
+                  bit is set, read data one cycle after a read and held until the
+                  next read
+hd_ram_1r1w       one read and one write port, a read of the address written in
+                  the same cycle returns the old data
+hd_ram_2r1w       two read ports and one write port, old data on a read of the
+                  address written in the same cycle
+================= ==============================================================
+
 Each engine is placed as a hardened sub-block, ``hd_engine_hard``, whose
 ports are flat vectors. The thin shell ``hd_engine_shell`` keeps the
 interfaces on the ``hd_top`` side and connects their fields to those ports,
@@ -1385,9 +1403,12 @@ and the store is 512 KB (DR-14 in the design review).
 10 Listed weaknesses
 ====================
 
-Bytes below the scan point are not yet compared with what was forwarded. A
-first copy that the receiver discards (an expired TTL one hop on, a PAWS
-timestamp reject) and a changed retransmission of the same range reach the
-receiver with the second copy unscanned. The minimum TTL policy removes the
-TTL case. The retained-copy comparison of section 7.1 closes the rest and is
-part of the segment store, which is not built.
+A first copy that the receiver discards (an expired TTL one hop on, a PAWS
+timestamp reject) and a changed retransmission of the same range would reach
+the receiver with the second copy unscanned. The minimum TTL policy removes
+the TTL case, and the retained-copy comparison of section 7.1, built in
+``hd_ret``, drops a changed copy of bytes at or above the acknowledgement
+point with a conflict alert (``top_retransmit``). Bytes below the
+acknowledgement point are not retained, so a segment that starts below it is
+forwarded without its payload. The weakness left is a retained copy that
+can't be read, whose compared range is forwarded unchecked with a gap alert.

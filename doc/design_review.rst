@@ -110,8 +110,9 @@ or run that covers it.
      - ``cmgr_superseded_wb``, ``cmgr_last_reference``,
        ``cmgr_model_cases``, ``make model`` (lookup_pipe and ownership),
        ``top_wb_throttle`` (the HBM write port closed for 200 to 600 cycles
-       while pure ACKs rejoin). The formal proof of ownership is not yet
-       covered, because the formal target is not built.
+       while pure ACKs rejoin), and ``make formal``, which proves the
+       ownership of ``hd_cmgr`` (jobs ``hd_cmgr prove`` and ``hd_cmgr
+       drain``, Hiddenite-DPI Verification, section 8.5).
    * - DR-3 Changed retransmission below the scan point
      - A harmless segment whose TTL expires one hop past the block is scanned
        and forwarded, then dies. A retransmission of the same range carries a
@@ -139,8 +140,9 @@ or run that covers it.
      - ``ftab_task`` (a task whose flow ID no longer matches the slot is not
        injected), ``ftab_reloc``, ``top_expiry_race`` (flows moved while the
        wheel visits and expires their neighbours, each expiring once at its
-       deadline). Eviction beside relocation is not yet covered, because the
-       segment store is not built.
+       deadline), ``top_reasm_evict`` (relocation beside an eviction), which
+       fails as a known issue, so eviction beside relocation has no passing
+       test.
    * - DR-5 Port reuse against an old record
      - An abandoned connection leaves its record in HBM. The 5-tuple is
        reused, the handshake completes in the half-open table, and the ACK
@@ -189,9 +191,10 @@ or run that covers it.
      - ``mem_error``, ``mem_random_error``, ``ftab_lookup`` (a poisoned line
        gives an untracked context), ``top_mem_errors`` (a failed state-line
        write after the cell has left, poisoned reads and a read error
-       response). Errors during relocation are not yet
-       covered, because no test injects them. Errors of segment writes are
-       not yet covered, because the segment store is not built.
+       response), ``seg_errors`` (a held frame whose chunk line is
+       poisoned, as a failed segment write leaves it, comes back as a
+       skipped range). Errors during relocation are not covered, because no
+       test injects them, and no top-level test fails a segment write.
    * - DR-9 SYN on an existing flow opens a fresh context
      - A spoofed SYN for an established flow that is not resident misses the
        directory and the half-open table and gets a fresh context without an
@@ -216,8 +219,8 @@ or run that covers it.
        held segment is dropped when the segment write share is spent. Writes
        fall to 13.3 GB/s and reads to 24.6 GB/s.
      - ``bind_writeback`` (a write-back of a flow with a slot is one 64 B
-       state-line write). The use case 3 test is not yet covered, because
-       the segment store is not built.
+       state-line write), ``top_reasm_attack`` (use case 3), which fails as a
+       known issue, so the bandwidth of use case 3 is not shown.
    * - DR-11 Table capacity and reads at 4M flows
      - With single-slot choices, 4M flows in 8M slots leave 21% or more of
        the flows in their second choice, inserts fail 2.2% of the time even
