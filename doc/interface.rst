@@ -1207,9 +1207,9 @@ host write error response                       ERR_STATUS, interrupt
 =============================================== =============================================
 
 A poisoned address is cleared when a later write to it succeeds. A failed
-key-line read of an insert or a relocation leaves the inserting flow without
-a record, with an error record of reason 1, and records already in the table
-stay.
+read of a record that a relocation moves ends the insert as if the table were
+full, with a table-full event and an error record of reason 1, and the
+records already in the table stay in it.
 
 A cell's page share is one eighth of the frame store's free pages. A frame
 takes its length divided by 256, rounded up, in pages, and they count against
