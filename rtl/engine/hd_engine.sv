@@ -71,10 +71,12 @@ module hd_engine
   localparam int HIT_COUNT_W = $clog2(HIT_BLOCK_MAX + 1);
   localparam int HIT_WORD_W = $clog2(HIT_BLOCK_MAX / (HOST_DATA_W / 32));
 
+  // An expiry task is judged at its stamp, the time it entered the queue
   typedef struct packed {
-    hd_task_kind_e       kind;
-    logic [HANDLE_W-1:0] handle;
-    logic                reread;
+    hd_task_kind_e          kind;
+    logic [HANDLE_W-1:0]    handle;
+    logic                   reread;
+    logic [LAST_TIME_W-1:0] stamp;
   } queue_entry_t;
 
   // ---------------------------------------------------------------------------
@@ -124,7 +126,8 @@ module hd_engine
   assign task_entry = '{
           kind: task_in.task_entry.kind,
           handle: task_in.task_entry.handle,
-          reread: task_in.task_entry.reread
+          reread: task_in.task_entry.reread,
+          stamp: line_stamp(now)
       };
 
   assign dlv_take = dlv_in.valid && (dlv_in.dlv.engine == engine_index);
@@ -144,6 +147,7 @@ module hd_engine
   logic             [ LANES-1:0]                     disp_valid;
   logic             [ LANES-1:0]                     lane_stash_clear;
   logic             [ LANES-1:0]                     lane_slot_write;
+  logic             [ LANES-1:0]                     lane_reuse;
   logic             [ LANES-1:0]                     lane_slot_write_valid;
   logic             [ LANES-1:0][        SLOT_W-1:0] lane_slot_write_slot;
   logic             [ LANES-1:0]                     cell_slot_valid_of;
@@ -261,6 +265,7 @@ module hd_engine
   logic [ CELLS-1:0]                loaded;
   logic [ CELLS-1:0]                slot_valid;
   logic [ CELLS-1:0][   SLOT_W-1:0] slot;
+  logic [ CELLS-1:0]                created_stale;
   logic [ CELLS-1:0]                stash_valid;
   logic [ CELLS-1:0]                stash_found;
   logic [ CELLS-1:0]                stash_slot_valid;
@@ -307,10 +312,12 @@ module hd_engine
       .lane_slot_write_valid(lane_slot_write_valid),
       .lane_slot_write_slot (lane_slot_write_slot),
       .lane_fresh           (lane_fresh),
+      .lane_reuse           (lane_reuse),
       .loaded               (loaded),
       .ended                (ended),
       .slot_valid           (slot_valid),
       .slot                 (slot),
+      .created_stale        (created_stale),
       .stash_valid          (stash_valid),
       .stash_found          (stash_found),
       .stash_slot_valid     (stash_slot_valid),
@@ -415,6 +422,7 @@ module hd_engine
       .record_write_grant(record_write_grant),
       .cell_slot_valid   (slot_valid),
       .cell_slot         (slot),
+      .cell_created_stale(created_stale),
       .lane_hold         (lane_hold),
       .snap_take         (snap_take),
       .snap_cell         (snap_cell),
@@ -622,6 +630,7 @@ module hd_engine
         .disp_kind          (pop_entry.kind),
         .disp_handle        (pop_entry.handle),
         .disp_reread        (pop_entry.reread),
+        .disp_stamp         (pop_entry.stamp),
         .idle               (lane_idle[lane]),
         .cell_index         (lane_cell[lane]),
         .cell_slot_valid    (cell_slot_valid_of[lane]),
@@ -632,6 +641,7 @@ module hd_engine
         .stash_slot         (stash_slot_of[lane]),
         .stash_clear        (lane_stash_clear[lane]),
         .slot_write         (lane_slot_write[lane]),
+        .reuse              (lane_reuse[lane]),
         .slot_write_valid   (lane_slot_write_valid[lane]),
         .slot_write_slot    (lane_slot_write_slot[lane]),
         .record_read        (record_read[lane]),

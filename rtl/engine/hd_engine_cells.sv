@@ -43,12 +43,14 @@ module hd_engine_cells
     input logic [LANES-1:0]             lane_slot_write_valid,
     input logic [LANES-1:0][SLOT_W-1:0] lane_slot_write_slot,
     input logic [LANES-1:0]             lane_fresh,
+    input logic [LANES-1:0]             lane_reuse,
 
     // Cell state
     output logic [CELLS-1:0]                loaded,
     output logic [CELLS-1:0]                ended,
     output logic [CELLS-1:0]                slot_valid,
     output logic [CELLS-1:0][   SLOT_W-1:0] slot,
+    output logic [CELLS-1:0]                created_stale,
     output logic [CELLS-1:0]                stash_valid,
     output logic [CELLS-1:0]                stash_found,
     output logic [CELLS-1:0]                stash_slot_valid,
@@ -169,6 +171,26 @@ module hd_engine_cells
         end
         if (snap_ended && snap_ended_cell == CELL_W'(index)) begin
           ended[index] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // A context that took a reused slot holds a newer created than the key
+  // line in HBM. The next snapshot carries the mark to the write-back.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      created_stale <= '0;
+    end else begin
+      for (int index = 0; index < CELLS; index++) begin
+        if ((dlv_here[index] && !dlv_reread) || (task_here[index] && task_alloc) ||
+            snap_here[index]) begin
+          created_stale[index] <= 1'b0;
+        end
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (lane_reuse[lane] && lane_cell[lane] == CELL_W'(index)) begin
+            created_stale[index] <= 1'b1;
+          end
         end
       end
     end

@@ -26,13 +26,14 @@ module hd_engine_lane
     input logic [  RET_TICK_W-1:0] ret_tick,
 
     // Dispatch
-    input  logic                         disp_valid,
-    input  logic          [  CELL_W-1:0] disp_cell,
-    input  hd_task_kind_e                disp_kind,
-    input  logic          [HANDLE_W-1:0] disp_handle,
-    input  logic                         disp_reread,
-    output logic                         idle,
-    output logic          [  CELL_W-1:0] cell_index,
+    input  logic                            disp_valid,
+    input  logic          [     CELL_W-1:0] disp_cell,
+    input  hd_task_kind_e                   disp_kind,
+    input  logic          [   HANDLE_W-1:0] disp_handle,
+    input  logic                            disp_reread,
+    input  logic          [LAST_TIME_W-1:0] disp_stamp,
+    output logic                            idle,
+    output logic          [     CELL_W-1:0] cell_index,
 
     // Cell slot and reread result
     input  logic              cell_slot_valid,
@@ -43,6 +44,7 @@ module hd_engine_lane
     input  logic [SLOT_W-1:0] stash_slot,
     output logic              stash_clear,
     output logic              slot_write,
+    output logic              reuse,
     output logic              slot_write_valid,
     output logic [SLOT_W-1:0] slot_write_slot,
 
@@ -220,75 +222,76 @@ module hd_engine_lane
     OP_UNDO
   } ret_step_e;
 
-  lane_state_e                   state;
+  lane_state_e                      state;
 
   // ---------------------------------------------------------------------------
   // Task registers
   // ---------------------------------------------------------------------------
 
-  hd_task_kind_e                 kind;
-  logic           [HANDLE_W-1:0] handle;
-  logic                          reread;
-  logic                          packet;
-  hd_record_t                    record;
+  hd_task_kind_e                    kind;
+  logic           [   HANDLE_W-1:0] handle;
+  logic                             reread;
+  logic           [LAST_TIME_W-1:0] task_stamp;
+  logic                             packet;
+  hd_record_t                       record;
 
-  logic                          record_requested;
-  logic                          record_have;
-  logic                          desc_requested;
-  logic                          desc_have;
+  logic                             record_requested;
+  logic                             record_have;
+  logic                             desc_requested;
+  logic                             desc_have;
 
   // Descriptor fields that the task uses
-  logic                          desc_dir;
-  logic                          desc_is_tcp;
-  hd_tcp_hdr_t                   desc_tcp;
-  logic           [         7:0] desc_payload_offset;
-  logic           [   LEN_W-1:0] desc_payload_len;
-  logic           [   LEN_W-1:0] desc_frame_len;
-  logic           [  TIME_W-1:0] desc_timestamp;
+  logic                             desc_dir;
+  logic                             desc_is_tcp;
+  hd_tcp_hdr_t                      desc_tcp;
+  logic           [            7:0] desc_payload_offset;
+  logic           [      LEN_W-1:0] desc_payload_len;
+  logic           [      LEN_W-1:0] desc_frame_len;
+  logic           [     TIME_W-1:0] desc_timestamp;
   // First payload sequence number and end, summed as the descriptor is taken
-  logic           [   SEQ_W-1:0] desc_data_seq;
-  logic           [   SEQ_W-1:0] desc_data_end;
+  logic           [      SEQ_W-1:0] desc_data_seq;
+  logic           [      SEQ_W-1:0] desc_data_end;
 
   // Sequencer result kept for the scan and the completion
-  hd_state_line_t                job_line;
-  logic           [   LEN_W-1:0] job_skip;
-  logic           [   LEN_W-1:0] job_length;
-  hd_verdict_e                   job_floor;
-  logic                          job_drop;
-  logic                          job_held;
-  logic                          flow_active;
-  hd_verdict_e                   frame_verdict;
+  hd_state_line_t                   job_line;
+  logic           [      LEN_W-1:0] job_skip;
+  logic           [      LEN_W-1:0] job_length;
+  hd_verdict_e                      job_floor;
+  logic                             job_drop;
+  logic                             job_held;
+  logic                             flow_active;
+  hd_verdict_e                      frame_verdict;
 
   // Segment store run
-  hd_seg_op_e                    flow_op;
-  logic                          run_pending;
-  logic                          delivering;
-  logic                          delivery_skip;
-  logic                          released;
-  logic           [HANDLE_W-1:0] readback_handle;
-  hd_verdict_e                   readback_verdict;
+  hd_seg_op_e                       flow_op;
+  logic                             run_pending;
+  logic                             delivering;
+  logic                             delivery_skip;
+  logic                             released;
+  logic           [   HANDLE_W-1:0] readback_handle;
+  hd_verdict_e                      readback_verdict;
 
   // Retained copy of the task
-  ret_step_e                     ret_step;
-  logic                          need_compare;
-  logic                          need_advance;
-  logic                          need_empty;
-  logic                          need_append;
-  logic                          need_ack;
-  logic                          need_undo;
-  logic                          ack_pending;
-  logic                          appended;
-  logic           [   SEQ_W-1:0] job_data_seq;
-  logic                          unretained;
-  logic                          slid;
-  logic                          job_strip;
-  logic                          job_syn_data;
-  logic           [   LEN_W-1:0] compare_length;
-  logic           [   SEQ_W-1:0] slide_ack;
-  logic                          release_dir;
-  logic                          fin_delta;
-  logic                          job_retransmit;
-  hd_ret_done_t                  task_ret;
+  ret_step_e                        ret_step;
+  logic                             need_compare;
+  logic                             need_advance;
+  logic                             need_empty;
+  logic                             need_append;
+  logic                             need_ack;
+  logic                             need_undo;
+  logic                             ack_pending;
+  logic                             appended;
+  logic           [      SEQ_W-1:0] job_data_seq;
+  logic                             unretained;
+  logic                             slid;
+  logic                             job_strip;
+  logic                             job_syn_data;
+  logic           [      LEN_W-1:0] compare_length;
+  logic           [      SEQ_W-1:0] slide_ack;
+  logic                             release_dir;
+  logic                             fin_delta;
+  logic                             job_retransmit;
+  hd_ret_done_t                     task_ret;
 
   assign packet = kind == TASK_PACKET;
   assign idle   = state == LANE_IDLE;
@@ -506,6 +509,9 @@ module hd_engine_lane
   // which are also the units of the timeouts. It is taken in two halves:
   // both high-half differences, with and without the borrow, are registered
   // beside the low half, so the comparison cycle holds no subtraction.
+  // It runs up to the task's stamp rather than to now, because the frames
+  // looked up after the task wait behind it, so a task that waited for a
+  // lane would otherwise find a live flow idle.
   localparam int ELAPSED_HALF_W = LAST_TIME_W / 2;
 
   logic [              31:0] timeout;
@@ -513,10 +519,8 @@ module hd_engine_lane
   logic [ELAPSED_HALF_W-1:0] elapsed_high_no_borrow;
   logic [ELAPSED_HALF_W-1:0] elapsed_high_borrow;
   logic [   LAST_TIME_W-1:0] elapsed;
-  logic [   LAST_TIME_W-1:0] now_stamp;
   logic                      expired;
 
-  assign now_stamp = line_stamp(now);
   assign elapsed = {
     elapsed_low[ELAPSED_HALF_W] ? elapsed_high_borrow : elapsed_high_no_borrow,
     elapsed_low[ELAPSED_HALF_W-1:0]
@@ -1018,6 +1022,7 @@ module hd_engine_lane
       kind <= disp_kind;
       handle <= disp_handle;
       reread <= disp_reread;
+      task_stamp <= disp_stamp;
       job_held <= 1'b0;
     end
 
@@ -1302,11 +1307,11 @@ module hd_engine_lane
     end
 
     if (state == LANE_CONTROL_ELAPSED) begin
-      elapsed_low <= {1'b0, now_stamp[ELAPSED_HALF_W-1:0]} -
+      elapsed_low <= {1'b0, task_stamp[ELAPSED_HALF_W-1:0]} -
           {1'b0, record.state_line.last_time[ELAPSED_HALF_W-1:0]};
-      elapsed_high_no_borrow <= now_stamp[LAST_TIME_W-1:ELAPSED_HALF_W] -
+      elapsed_high_no_borrow <= task_stamp[LAST_TIME_W-1:ELAPSED_HALF_W] -
           record.state_line.last_time[LAST_TIME_W-1:ELAPSED_HALF_W];
-      elapsed_high_borrow <= now_stamp[LAST_TIME_W-1:ELAPSED_HALF_W] +
+      elapsed_high_borrow <= task_stamp[LAST_TIME_W-1:ELAPSED_HALF_W] +
           ~record.state_line.last_time[LAST_TIME_W-1:ELAPSED_HALF_W];
       span_aged <= span_age;
     end
@@ -1361,6 +1366,7 @@ module hd_engine_lane
 
   assign stash_clear = state == LANE_RESOLVE;
   assign slot_write = (state == LANE_RESOLVE) && stash_found;
+  assign reuse = (state == LANE_RESOLVE) && stash_found && completes_handshake;
   assign slot_write_valid = stash_slot_valid;
   assign slot_write_slot = stash_slot;
 

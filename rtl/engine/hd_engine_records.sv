@@ -33,6 +33,7 @@ module hd_engine_records
     // Snapshot
     input  logic             [ CELLS-1:0]             cell_slot_valid,
     input  logic             [ CELLS-1:0][SLOT_W-1:0] cell_slot,
+    input  logic             [ CELLS-1:0]             cell_created_stale,
     input  logic             [ LANES-1:0]             lane_hold,
     output logic                                      snap_take,
     output logic             [CELL_W-1:0]             snap_cell,
@@ -141,23 +142,35 @@ module hd_engine_records
   // Snapshot
   // ---------------------------------------------------------------------------
 
+  // The write-back rewrites created in the key line of a snapshot that
+  // carries this flag; the flag is never written to HBM
+  localparam int KEY_LINE_CREATED = 1;
+
   logic                        snap_slot_valid_q;
   logic           [SLOT_W-1:0] snap_slot_q;
+  logic                        snap_created_q;
+  hd_snapshot_t                snap_value;
   hd_state_line_t              snap_line;
+
+  always_comb begin
+    snap_value = '{
+        slot_valid: snap_slot_valid_q,
+        slot: snap_slot_q,
+        holding: record_read_data.state_line.holder_valid,
+        record: record_read_data
+    };
+    snap_value.record.key_line.flags[KEY_LINE_CREATED] = snap_created_q;
+  end
 
   always_ff @(posedge clk) begin
     if (snap_take) begin
       snap_slot_valid_q <= cell_slot_valid[snap_cell];
       snap_slot_q       <= cell_slot[snap_cell];
+      snap_created_q    <= cell_created_stale[snap_cell];
       snap_ended_cell   <= snap_cell;
     end
     if (snap_read_q) begin
-      snap.rsp <= '{
-          slot_valid: snap_slot_valid_q,
-          slot: snap_slot_q,
-          holding: record_read_data.state_line.holder_valid,
-          record: record_read_data
-      };
+      snap.rsp <= snap_value;
     end
   end
 

@@ -193,6 +193,7 @@ module hd_tcp
   logic           [     SEQ_W-1:0] s1_old_offset;
   logic                            s1_handshake_ack;
   logic                            s1_handshake_seq;
+  logic                            s1_isn_held;
   logic           [RET_DIST_W-1:0] s1_fin_distance;
   logic           [RET_DIST_W-1:0] s1_ack_distance;
   logic                            s1_acks_receiver;
@@ -240,6 +241,7 @@ module hd_tcp
       s1_old_offset <= sender.next_seq + ~sender.isn;
       s1_handshake_ack <= (s0_ack - receiver.isn) == ONE;
       s1_handshake_seq <= (s0_seq - sender.isn) == ONE;
+      s1_isn_held <= sender.flags.isn_valid && (s0_seq == sender.isn);
       s1_fin_distance <= sender.ack_distance + 1'b1;
       s1_ack_distance <= RET_DIST_W'(receiver.next_seq - s0_ack);
       s1_acks_receiver <= s0_ack == receiver.next_seq;
@@ -402,13 +404,20 @@ module hd_tcp
       floor           = untracked_verdict;
     end else if (expired) begin
       // A frame that joins the cell after its expiry is kept in the counts
-      // and last time, so the flow-end record holds it. Its payload moves
-      // the scan point unscanned, because the byte count is taken from it.
+      // and last time, so the flow-end record holds it. Its payload is
+      // scanned as the continued stream and moves the scan point, which
+      // gives the byte count. The spans were released at the expiry, so
+      // nothing is retained or compared.
       if (!s1_is_tcp && has_data) begin
+        scan                 = 1'b1;
+        scan_length          = s1_length;
         moved                = 1'b1;
         advance              = SEQ_W'(s1_length);
         next_sender.next_seq = s1_udp_end;
       end else if (has_data && end_above && !start_above) begin
+        scan                 = 1'b1;
+        scan_skip            = LEN_W'(-s1_start_diff);
+        scan_length          = LEN_W'(s1_end_diff);
         moved                = 1'b1;
         advance              = s1_end_diff;
         next_sender.next_seq = s1_data_end;
@@ -444,15 +453,19 @@ module hd_tcp
                               (flag_ack && s1_receiver.flags.isn_valid && s1_handshake_ack &&
                                s1_line.state inside {FLOW_SYN_SENT, FLOW_SYN_RCVD}))) begin
       // SYN or SYN-ACK sets the sender's ISN. A later SYN-ACK of the
-      // handshake replaces the responder's ISN, because the initiator
-      // answers the last one it received.
-      fresh_isn                   = 1'b1;
-      next_sender.isn             = s1_seq;
-      next_sender.flags.isn_valid = 1'b1;
-      next_sender.next_seq        = s1_data_seq;
-      next_sender.wrap            = '0;
-      next_sender.wscale          = s1_wscale_valid ? s1_wscale : 4'd0;
-      next_state                  = flag_ack ? FLOW_SYN_RCVD : FLOW_SYN_SENT;
+      // handshake with another ISN replaces the responder's, because the
+      // initiator answers the last one it received. One with the ISN held
+      // leaves the scan point, so bytes scanned after it are not scanned
+      // again when they are resent.
+      if (!s1_isn_held) begin
+        fresh_isn                   = 1'b1;
+        next_sender.isn             = s1_seq;
+        next_sender.flags.isn_valid = 1'b1;
+        next_sender.next_seq        = s1_data_seq;
+        next_sender.wrap            = '0;
+      end
+      next_sender.wscale = s1_wscale_valid ? s1_wscale : 4'd0;
+      next_state         = flag_ack ? FLOW_SYN_RCVD : FLOW_SYN_SENT;
       if (flag_ack) begin
         next_receiver.window = s1_window;
         if (!s1_wscale_valid) begin

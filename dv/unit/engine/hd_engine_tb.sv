@@ -734,8 +734,22 @@ module hd_engine_tb
       floor = cfg.untracked_verdict;
       expect_untracked++;
     end else if (line.state == FLOW_CLOSED) begin
-      // Frames after the teardown leave the context alone
-      return line.verdict;
+      // Frames after a FIN or RST teardown leave the context alone. One
+      // after an expiry is counted and scanned as the continued stream.
+      if (line.dir0.flags.rst_seen || line.dir1.flags.rst_seen ||
+          (line.dir0.flags.fin_acked && line.dir1.flags.fin_acked)) begin
+        return line.verdict;
+      end
+      if (!desc.is_tcp) begin
+        scan_bytes = payload;
+        s.next_seq += len;
+      end else if (len != 0 && sdiff(dseq, s.next_seq) <= 0 && sdiff(dseq + len, s.next_seq) > 0)
+      begin
+        longint old_off = offset_of(s);
+        for (int i = sdiff(s.next_seq, dseq); i < len; i++) scan_bytes.push_back(payload[i]);
+        s.next_seq = dseq + len;
+        if (32'(s.next_seq - s.isn - 32'd1) < 32'(old_off)) s.wrap++;
+      end
     end else if (!desc.is_tcp) begin
       if (line.state == FLOW_NEW) line.state = FLOW_UDP;
       scan_bytes = payload;
@@ -756,13 +770,16 @@ module hd_engine_tb
     end else if (f[TCP_SYN] && ((line.state == FLOW_NEW && !s.flags.isn_valid) ||
                (f[TCP_ACK] && r.flags.isn_valid && desc.tcp.ack == r.isn + 1 &&
                 line.state inside {FLOW_SYN_SENT, FLOW_SYN_RCVD}))) begin
-      // Every SYN-ACK of the handshake at the ISN plus one sets the
-      // responder's ISN again
+      // A SYN-ACK of the handshake at the ISN plus one sets the
+      // responder's ISN again unless it carries the ISN held
       if (len != 0 && model_syn_payload(floor)) return VERDICT_DROP;
-      s.isn = desc.tcp.seq;
-      s.flags.isn_valid = 1;
-      s.next_seq = dseq;
-      s.wrap = 0;
+      if (!(s.flags.isn_valid && desc.tcp.seq == s.isn)) begin
+        s.isn = desc.tcp.seq;
+        s.flags.isn_valid = 1;
+        s.next_seq = dseq;
+        s.wrap = 0;
+        stream_off[flow_cell][dir] = 0;
+      end
       s.wscale = desc.tcp.wscale_valid ? desc.tcp.wscale : 0;
       if (f[TCP_ACK]) begin
         // The SYN-ACK's window is not scaled; it is kept in units of the
@@ -781,7 +798,6 @@ module hd_engine_tb
         end
       end
       line.state = f[TCP_ACK] ? FLOW_SYN_RCVD : FLOW_SYN_SENT;
-      stream_off[flow_cell][dir] = 0;
     end else if (!s.flags.isn_valid) begin
       if (f[TCP_SYN] && len != 0 && model_syn_payload(floor)) return VERDICT_DROP;
       if (f[TCP_RST] && f[TCP_ACK] && desc.tcp.ack == r.next_seq) begin
@@ -1266,9 +1282,9 @@ module hd_engine_tb
   task automatic send_segment(int flow_cell, bit dir, logic [31:0] seq, logic [31:0] ack,
                               logic [7:0] flags, byte payload[$], bit queue_task = 1,
                               int window = 65535, bit model = 1, output int handle,
-                              input int wscale = -1);
+                              input int wscale = -1, input bit udp = 0);
     hd_desc_t desc = '0;
-    desc.is_tcp = 1'b1;
+    desc.is_tcp = !udp;
     desc.dir = dir;
     desc.key = flow_key[flow_cell];
     desc.flow_id = 32'hF000_0000 | 32'(flow_cell);
@@ -1278,6 +1294,7 @@ module hd_engine_tb
     desc.tcp.window = 16'(window);
     desc.tcp.wscale_valid = wscale >= 0;
     desc.tcp.wscale = 4'(wscale);
+    if (udp) desc.tcp = '0;
     desc.payload_offset = 8'(HEADER_BYTES);
     desc.payload_len = LEN_W'(payload.size());
     desc.frame_len = LEN_W'(HEADER_BYTES + payload.size());
@@ -3070,8 +3087,8 @@ module hd_engine_tb
     check_record(9);
 
     // The same ISN again, without the scale option, after responder bytes
-    // in SYN_RCVD: the scan point returns to the ISN plus one, both scales
-    // become 0, and the resent bytes are scanned in order. An ACK short of
+    // in SYN_RCVD: the scan point stays after the bytes, both scales become
+    // 0, and the resent bytes leave stripped and unscanned. An ACK short of
     // the handshake opens the responder's window first, and the bytes carry
     // no ACK so that they don't complete the handshake.
     model_start(10, base_record(10));
@@ -3093,7 +3110,7 @@ module hd_engine_tb
     wait_quiet();
     snapshot(10, rsp);
     if (rsp.record.state_line.state != FLOW_SYN_RCVD ||
-        rsp.record.state_line.dir1.next_seq != b + 1 || rsp.record.state_line.dir0.wscale != 0 ||
+        rsp.record.state_line.dir1.next_seq != b + 61 || rsp.record.state_line.dir0.wscale != 0 ||
         rsp.record.state_line.dir1.wscale != 0) begin
       $display("ERROR: ", "repeated SYN-ACK: state %s, scan point %h, scales %0d/%0d",
                rsp.record.state_line.state.name(), rsp.record.state_line.dir1.next_seq,
@@ -3429,6 +3446,171 @@ module hd_engine_tb
     end
   endtask
 
+  // An expiry task judged at the time it entered the queue: one that waits
+  // past the deadline for its context finds the flow active, and one queued
+  // after the deadline expires it
+  task automatic scenario_expiry_wait();
+    int flow_cell = 6;
+    hd_record_t rec;
+    rec = established_record(flow_cell, 32'h600, 32'hE00);
+    rec.state_line.last_time = line_stamp(time_ns);
+    model_start(flow_cell, rec);
+    expect_cpl[1000000+31] = '{
+        flow_cell: flow_cell,
+        verdict: VERDICT_FORWARD,
+        active: 1,
+        has_frame: 0,
+        strip: 0
+    };
+    expect_order[flow_cell].push_back(31);
+    send_task(flow_cell, TASK_EXPIRY, 31);
+    repeat (20) @(posedge clk);
+    time_ns = time_ns + 64'(cfg.timeout_established) * 64'd1024 + 64'd5000;
+    repeat (20) @(posedge clk);
+    deliver(flow_cell, CTX_FROM_HBM, rec, 1, 70);
+    wait_quiet();
+    check_record(flow_cell);
+
+    time_ns = time_ns + 64'(cfg.timeout_established) * 64'd1024 + 64'd10;
+    expect_cpl[1000000+32] = '{
+        flow_cell: flow_cell,
+        verdict: VERDICT_FORWARD,
+        active: 0,
+        has_frame: 0,
+        strip: 0
+    };
+    expect_order[flow_cell].push_back(32);
+    send_task(flow_cell, TASK_EXPIRY, 32);
+    wait_quiet();
+    model_rec[flow_cell].state_line.state = FLOW_CLOSED;
+    check_record(flow_cell);
+  endtask
+
+  // Frames that run in the cell after an expiry and before the snapshot are
+  // scanned as the continued stream: TCP in order, TCP that starts below
+  // the scan point, and UDP
+  task automatic expire_model(int flow_cell, int tag, logic [31:0] timeout);
+    time_ns = (time_ns > 64'(next_time) ? time_ns : 64'(next_time)) + 64'(timeout) * 64'd1024 +
+        64'd2048;
+    expect_cpl[1000000+tag] = '{
+        flow_cell: flow_cell,
+        verdict: model_rec[flow_cell].state_line.verdict,
+        active: 0,
+        has_frame: 0,
+        strip: 0
+    };
+    expect_order[flow_cell].push_back(tag);
+    model_rec[flow_cell].state_line.state = FLOW_CLOSED;
+    model_release_check(flow_cell);
+    send_task(flow_cell, TASK_EXPIRY, tag);
+    wait_quiet();
+  endtask
+
+  task automatic scenario_expiry_scan();
+    int handle;
+    byte part[$];
+    hd_record_t rec;
+    hd_snapshot_t rsp;
+
+    // TCP, both directions
+    rec = established_record(3, 32'h300, 32'hB00);
+    rec.state_line.last_time = line_stamp(time_ns);
+    model_start(3, rec);
+    deliver(3, CTX_FROM_HBM, rec, 1, 61);
+    append_text(part, "attack12");
+    send_segment(3, 0, 32'h301, 32'hB01, 8'h18, part, 1, 65535, 1, handle);
+    part.delete();
+    append_text(part, "hello");
+    send_segment(3, 1, 32'hB01, 32'h309, 8'h18, part, 1, 65535, 1, handle);
+    wait_quiet();
+    expire_model(3, 41, cfg.timeout_established);
+    part.delete();
+    append_text(part, "zzattackzz");
+    send_segment(3, 0, 32'h309, 32'hB06, 8'h18, part, 1, 65535, 1, handle);
+    part.delete();
+    append_text(part, "lokill");
+    send_segment(3, 1, 32'hB04, 32'h313, 8'h18, part, 1, 65535, 1, handle);
+    wait_quiet();
+    check_hits(3);
+    snapshot(3, rsp);
+    if (rsp.record.state_line.state != FLOW_CLOSED ||
+        rsp.record.state_line.dir0.next_seq != 32'h313 ||
+        rsp.record.state_line.dir1.next_seq != 32'hB0A ||
+        rsp.record.state_line.verdict != VERDICT_DROP) begin
+      $display("ERROR: ", "frames after the expiry: state %s, scan points %h/%h, verdict %s",
+               rsp.record.state_line.state.name(), rsp.record.state_line.dir0.next_seq,
+               rsp.record.state_line.dir1.next_seq, rsp.record.state_line.verdict.name());
+      errors++;
+    end
+    check_record(3);
+
+    // UDP
+    rec = base_record(4);
+    rec.state_line.state = FLOW_UDP;
+    rec.state_line.dir0.isn = '1;
+    rec.state_line.dir1.isn = '1;
+    rec.state_line.last_time = line_stamp(time_ns);
+    model_start(4, rec);
+    deliver(4, CTX_FROM_HBM, rec, 1, 62);
+    part.delete();
+    append_text(part, "attackzz");
+    send_segment(4, 0, 0, 0, 8'h00, part, 1, 65535, 1, handle, -1, 1);
+    wait_quiet();
+    expire_model(4, 42, cfg.timeout_udp);
+    part.delete();
+    append_text(part, "12345attack");
+    send_segment(4, 0, 0, 0, 8'h00, part, 1, 65535, 1, handle, -1, 1);
+    wait_quiet();
+    if (expect_hits[4].size() != 6) begin
+      $display("ERROR: ", "UDP model expects %0d hits, 6 intended", expect_hits[4].size());
+      errors++;
+    end
+    check_hits(4);
+    check_record(4);
+  endtask
+
+  // A repeated SYN-ACK with the ISN held leaves the responder's scan point,
+  // so its resent bytes are not scanned again. A responder segment that
+  // acknowledges the initiator's ISN plus one does not complete the
+  // handshake, and the bytes it carries are scanned but not retained.
+  task automatic scenario_synack_repeat();
+    int handle;
+    byte part[$];
+    byte none[$];
+    byte data[$];
+    hd_snapshot_t rsp;
+    logic [31:0] a = 32'h7000_0000;
+    logic [31:0] b = 32'h7100_0000;
+    append_text(part, "hello attack zz");
+    append_random(data, 30, "xyz");
+    place(data, 10, "evil");
+
+    // Issue input: SYN, SYN-ACK, bytes, the SYN-ACK again, the bytes again
+    model_start(5, base_record(5));
+    deliver(5, CTX_FRESH, model_rec[5]);
+    send_segment(5, 0, a, 0, 8'h02, none, 1, 65535, 1, handle);
+    send_segment(5, 1, b, a + 1, 8'h12, none, 1, 65535, 1, handle);
+    send_empty(5, 0, a + 1, b, 8'h10);
+    send_segment(5, 1, b + 1, 0, 8'h08, part, 1, 65535, 1, handle);
+    send_segment(5, 1, b, a + 1, 8'h12, none, 1, 65535, 1, handle);
+    send_segment(5, 1, b + 1, 0, 8'h08, part, 1, 65535, 1, handle);
+    wait_quiet();
+    snapshot(5, rsp);
+    if (rsp.record.state_line.state != FLOW_SYN_RCVD ||
+        rsp.record.state_line.dir1.next_seq != b + 16 || got_hits[5].size() != 3) begin
+      $display("ERROR: ", "repeated SYN-ACK: state %s, scan point %h, %0d hits, expected %h and 3",
+               rsp.record.state_line.state.name(), rsp.record.state_line.dir1.next_seq,
+               got_hits[5].size(), b + 16);
+      errors++;
+    end
+    send_segment(5, 0, a + 1, b + 1, 8'h10, none, 1, 65535, 1, handle);
+    send_part(5, 0, a + 1, b + 16, data, 0, 30);
+    send_part(5, 1, b + 16, a + 31, data, 0, 30);
+    wait_quiet();
+    check_hits(5);
+    check_record(5);
+  endtask
+
   task automatic scenario_reread();
     int handle;
     byte none[$];
@@ -3483,7 +3665,24 @@ module hd_engine_tb
                rsp.slot_valid);
       errors++;
     end
+    // The reused slot's write-back rewrites created, once
+    if (!rsp.record.key_line.flags[1] ||
+        rsp.record.key_line.created != model_rec[8].key_line.created) begin
+      $display("ERROR: ", "cell 8 snapshot created mark %0b created %0d, expected 1 and %0d",
+               rsp.record.key_line.flags[1], rsp.record.key_line.created,
+               model_rec[8].key_line.created);
+      errors++;
+    end
+    snapshot(8, rsp);
+    if (rsp.record.key_line.flags[1]) begin
+      $display("ERROR: ", "cell 8 second snapshot still marks created");
+      errors++;
+    end
     snapshot(10, rsp);
+    if (rsp.record.key_line.flags[1]) begin
+      $display("ERROR: ", "cell 10 marks created, but the table's record won");
+      errors++;
+    end
     if (!rsp.slot_valid || rsp.slot != SLOT_W'(4321)) begin
       $display("ERROR: ", "cell 10 slot %0d valid %0b, expected the table's slot", rsp.slot,
                rsp.slot_valid);
@@ -3968,6 +4167,9 @@ module hd_engine_tb
       "ret_fin":       scenario_ret_fin();
       "ret_rate":      scenario_ret_rate();
       "ret_undo":      scenario_ret_undo();
+      "expiry_wait":   scenario_expiry_wait();
+      "expiry_scan":   scenario_expiry_scan();
+      "synack_repeat": scenario_synack_repeat();
       default: begin
         $display("ERROR: ", "unknown scenario %s", TEST);
         errors++;
