@@ -88,6 +88,11 @@ module hd_bind_wb
     logic                       parking;
   } entry_t;
 
+  // Key line flag of a snapshot whose created must be written, and the
+  // strobe of created, bytes 2 to 9
+  localparam int KEY_LINE_CREATED = 1;
+  localparam logic [LINE_BYTES-1:0] CREATED_STROBE = LINE_BYTES'(64'h3FC);
+
   // Records in HBM never carry the parked bit
   function automatic hd_state_line_t parked_cleared(hd_state_line_t line);
     hd_state_line_t result;
@@ -211,6 +216,7 @@ module hd_bind_wb
   logic                        decide_rst;
   logic                        decide_slot_valid;
   logic           [SLOT_W-1:0] decide_slot;
+  logic                        decide_created;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -229,6 +235,7 @@ module hd_bind_wb
           snap_merged.record.state_line.dir1.flags.rst_seen;
       decide_slot_valid <= snap_merged.slot_valid;
       decide_slot <= snap_merged.slot;
+      decide_created <= snap_merged.record.key_line.flags[KEY_LINE_CREATED];
       record[waiting_id] <= snap_merged.record;
     end
   end
@@ -351,6 +358,9 @@ module hd_bind_wb
   logic               mem_head_valid;
   logic [   ID_W-1:0] mem_head;
   logic               mem_fire;
+  logic               mem_line_fire;
+  logic               mem_created;
+  logic [ENTRIES-1:0] created_pending;
   logic               mem_queue_ready;
   logic               table_head_valid;
   logic [   ID_W-1:0] table_head;
@@ -398,7 +408,7 @@ module hd_bind_wb
       .in_ready (mem_queue_ready),
       .in_data  (decide_id),
       .out_valid(mem_head_valid),
-      .out_ready(mem_fire),
+      .out_ready(mem_line_fire),
       .out_data (mem_head),
       .count    ()
   );
@@ -492,6 +502,26 @@ module hd_bind_wb
   assign mem_req_valid = mem_head_valid;
   assign mem_rsp_ready = 1'b1;
 
+  // A context that took a reused slot writes created into its key line
+  // ahead of its state line. The table base is 256-byte aligned, so the key
+  // line is the state line with bit 0 clear.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      created_pending <= '0;
+    end else begin
+      for (int id = 0; id < ENTRIES; id++) begin
+        if (decide_to_mem && decide_id == ID_W'(id)) begin
+          created_pending[id] <= decide_created;
+        end else if (mem_fire && mem_head == ID_W'(id)) begin
+          created_pending[id] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign mem_created   = created_pending[mem_head];
+  assign mem_line_fire = mem_fire && !mem_created;
+
   always_comb begin
     mem_req                 = '0;
     mem_req.write           = 1'b1;
@@ -501,6 +531,11 @@ module hd_bind_wb
     mem_req.group_last      = 1'b1;
     mem_req.strobe          = '1;
     mem_req.data            = parked_cleared(record[mem_head].state_line);
+    if (mem_created) begin
+      mem_req.line   = {entry[mem_head].line[HBM_LINE_ADDR_W-1:1], 1'b0};
+      mem_req.strobe = CREATED_STROBE;
+      mem_req.data   = record[mem_head].key_line;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -656,7 +691,7 @@ module hd_bind_wb
         end
 
         if ((decide_finished && decide_id == ID_W'(id)) ||
-            (mem_fire && mem_head == ID_W'(id)) ||
+            (mem_line_fire && mem_head == ID_W'(id)) ||
             (ftab_rsp_valid && !follow_push && answer_id == ID_W'(id))) begin
           result_ready[id] <= 1'b1;
         end
@@ -719,7 +754,7 @@ module hd_bind_wb
       stat_state_write <= 1'b0;
       stat_teardown    <= 1'b0;
     end else begin
-      stat_state_write <= mem_fire;
+      stat_state_write <= mem_line_fire;
       stat_teardown    <= notice_fire;
     end
   end

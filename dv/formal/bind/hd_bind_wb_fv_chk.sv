@@ -116,6 +116,8 @@ module hd_bind_wb_fv_chk
   logic         [ENTRIES-1:0]             snapped;
   hd_snapshot_t [ENTRIES-1:0]             snapshot;
   logic         [ENTRIES-1:0][       1:0] writes;
+  logic         [ENTRIES-1:0]             created_written;
+  logic                                   mem_created;
   logic         [ENTRIES-1:0]             written;
   logic         [ENTRIES-1:0]             answered;
   logic         [ENTRIES-1:0]             answer_slot_valid;
@@ -166,6 +168,7 @@ module hd_bind_wb_fv_chk
       live           <= '0;
       snapped        <= '0;
       writes         <= '0;
+      created_written <= '0;
       written        <= '0;
       answered       <= '0;
       follow_pending <= '0;
@@ -178,6 +181,7 @@ module hd_bind_wb_fv_chk
         live[free_id]           <= 1'b1;
         snapped[free_id]        <= 1'b0;
         writes[free_id]         <= '0;
+        created_written[free_id] <= 1'b0;
         written[free_id]        <= 1'b0;
         answered[free_id]       <= 1'b0;
         follow_pending[free_id] <= 1'b0;
@@ -186,7 +190,9 @@ module hd_bind_wb_fv_chk
       if (snap_any) begin
         snapped[snap_id] <= 1'b1;
       end
-      if (mem_fire) begin
+      if (mem_fire && mem_created) begin
+        created_written[mem_id] <= 1'b1;
+      end else if (mem_fire) begin
         writes[mem_id]  <= writes[mem_id] + 1'b1;
         written[mem_id] <= 1'b1;
       end
@@ -257,11 +263,21 @@ module hd_bind_wb_fv_chk
   assign mem_snap = snapshot[mem_id];
   assign table_snap = snapshot[table_id];
   assign done_snap = snapshot[done_id];
+  // A snapshot marked by key-line flag 1 writes created into its key line,
+  // once, ahead of its state line
+  localparam int KEY_LINE_CREATED = 1;
+  localparam logic [LINE_BYTES-1:0] CREATED_STROBE = LINE_BYTES'(64'h3FC);
+
+  assign mem_created = mem_snap.record.key_line.flags[KEY_LINE_CREATED] &&
+      !created_written[mem_id];
   assign line_ok = line_due_of(
       mem_snap
-  ) && mem_req.write && mem_req.data == sent_record(
+  ) && mem_req.write && (mem_created ? (mem_req.strobe == CREATED_STROBE &&
+      mem_req.data == LINE_W'(mem_snap.record.key_line) &&
+      mem_req.line == table_line_base + HBM_LINE_ADDR_W'({mem_snap.slot, 1'b0})) :
+      (mem_req.data == sent_record(
       mem_snap, 1'b0
-  ).state_line && mem_req.line == table_line_base + HBM_LINE_ADDR_W'({mem_snap.slot, 1'b1});
+  ).state_line && mem_req.line == table_line_base + HBM_LINE_ADDR_W'({mem_snap.slot, 1'b1})));
   assign table_follow = follow_pending[table_id];
   assign table_park = table_follow && follow_park[table_id];
   assign table_ok = !untracked_of(

@@ -197,6 +197,16 @@ task automatic check_writebacks();
     end
     if (decision.op == WB_STATE_LINE) begin
       hd_mem_req_t request;
+      // A context on a reused slot writes created into its key line first
+      if (issued[index].snap.record.key_line.flags[1]) begin
+        request = '0;
+        request.write = 1'b1;
+        request.line = state_line_of(int'(issued[index].snap.slot)) - 1'b1;
+        request.group_last = 1'b1;
+        request.strobe = LINE_BYTES'(64'h3FC);
+        request.data = issued[index].snap.record.key_line;
+        mem_expected.push_back(request);
+      end
       request = '0;
       request.write = 1'b1;
       request.line = state_line_of(int'(issued[index].snap.slot));
@@ -266,7 +276,13 @@ task automatic check_writebacks();
     if (found < 0) begin
       fail($sformatf("state-line write to unexpected line %h", mem_log[index].line));
     end else begin
-      if (mem_log[index].write != 1'b1 || mem_log[index].strobe != '1 ||
+      foreach (mem_expected[candidate]) begin
+        if (mem_log[index].line[0] && mem_expected[candidate].line == mem_log[index].line - 1'b1)
+        begin
+          fail($sformatf("state-line write to %h ahead of its key line", mem_log[index].line));
+        end
+      end
+      if (mem_log[index].write != 1'b1 || mem_log[index].strobe != mem_expected[found].strobe ||
           mem_log[index].lines_minus_one != '0 ||
           mem_log[index].data != mem_expected[found].data) begin
         fail($sformatf("state-line write to %h has wrong fields", mem_log[index].line));
