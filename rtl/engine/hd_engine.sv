@@ -177,6 +177,7 @@ module hd_engine
   hd_state_line_t   [ LANES-1:0]                     tcp_line;
   logic             [ LANES-1:0]                     tcp_is_tcp;
   logic             [ LANES-1:0]                     tcp_dir;
+  logic             [ LANES-1:0]                     tcp_initiator;
   hd_tcp_hdr_t      [ LANES-1:0]                     tcp_header;
   logic             [ LANES-1:0][         LEN_W-1:0] tcp_payload_len;
   logic             [ LANES-1:0][         SEQ_W-1:0] tcp_data_seq;
@@ -466,6 +467,7 @@ module hd_engine
   logic                       tcp_out_valid;
   logic                       tcp_out_lane;
   hd_state_line_t             tcp_out_line;
+  logic                       tcp_out_initiator;
   logic                       tcp_out_scan;
   logic           [LEN_W-1:0] tcp_out_scan_skip;
   logic           [LEN_W-1:0] tcp_out_scan_length;
@@ -514,6 +516,7 @@ module hd_engine
       .in_line           (tcp_line[tcp_pick]),
       .in_is_tcp         (tcp_is_tcp[tcp_pick]),
       .in_dir            (tcp_dir[tcp_pick]),
+      .in_initiator      (tcp_initiator[tcp_pick]),
       .in_tcp            (tcp_header[tcp_pick]),
       .in_payload_len    (tcp_payload_len[tcp_pick]),
       .in_data_seq       (tcp_data_seq[tcp_pick]),
@@ -522,6 +525,7 @@ module hd_engine
       .out_valid         (tcp_out_valid),
       .out_lane          (tcp_out_lane),
       .out_line          (tcp_out_line),
+      .out_initiator     (tcp_out_initiator),
       .out_scan          (tcp_out_scan),
       .out_scan_skip     (tcp_out_scan_skip),
       .out_scan_length   (tcp_out_scan_length),
@@ -666,6 +670,7 @@ module hd_engine
         .tcp_line           (tcp_line[lane]),
         .tcp_is_tcp         (tcp_is_tcp[lane]),
         .tcp_dir            (tcp_dir[lane]),
+        .tcp_initiator      (tcp_initiator[lane]),
         .tcp_header         (tcp_header[lane]),
         .tcp_payload_len    (tcp_payload_len[lane]),
         .tcp_data_seq       (tcp_data_seq[lane]),
@@ -673,6 +678,7 @@ module hd_engine
         .tcp_timestamp      (tcp_timestamp[lane]),
         .tcp_done           (tcp_done[lane]),
         .tcp_out_line       (tcp_out_line),
+        .tcp_out_initiator  (tcp_out_initiator),
         .tcp_scan           (tcp_out_scan),
         .tcp_scan_skip      (tcp_out_scan_skip),
         .tcp_scan_length    (tcp_out_scan_length),

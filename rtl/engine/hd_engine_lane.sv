@@ -78,6 +78,7 @@ module hd_engine_lane
     output hd_state_line_t              tcp_line,
     output logic                        tcp_is_tcp,
     output logic                        tcp_dir,
+    output logic                        tcp_initiator,
     output hd_tcp_hdr_t                 tcp_header,
     output logic           [ LEN_W-1:0] tcp_payload_len,
     output logic           [ SEQ_W-1:0] tcp_data_seq,
@@ -87,6 +88,7 @@ module hd_engine_lane
     // Sequencer result
     input logic                       tcp_done,
     input hd_state_line_t             tcp_out_line,
+    input logic                       tcp_out_initiator,
     input logic                       tcp_scan,
     input logic           [LEN_W-1:0] tcp_scan_skip,
     input logic           [LEN_W-1:0] tcp_scan_length,
@@ -254,6 +256,7 @@ module hd_engine_lane
 
   // Sequencer result kept for the scan and the completion
   hd_state_line_t                   job_line;
+  logic                             job_initiator;
   logic           [      LEN_W-1:0] job_skip;
   logic           [      LEN_W-1:0] job_length;
   hd_verdict_e                      job_floor;
@@ -292,6 +295,11 @@ module hd_engine_lane
   logic                             fin_delta;
   logic                             job_retransmit;
   hd_ret_done_t                     task_ret;
+
+  // Key-line flag of a context in a handshake state: its initiator is
+  // direction 1. It is cleared when the handshake completes, so no record
+  // in HBM carries it.
+  localparam int KEY_LINE_INITIATOR = 2;
 
   assign packet = kind == TASK_PACKET;
   assign idle   = state == LANE_IDLE;
@@ -353,7 +361,8 @@ module hd_engine_lane
   // ---------------------------------------------------------------------------
 
   // The half-open context wins a reread only when this packet completes its
-  // handshake: it acknowledges the responder's ISN and follows the initiator's
+  // handshake: it comes from the initiator, acknowledges the responder's ISN
+  // and follows the initiator's
   logic             sender_isn_valid;
   logic             receiver_isn_valid;
   logic [SEQ_W-1:0] sender_isn;
@@ -367,6 +376,7 @@ module hd_engine_lane
   assign sender_isn = desc_dir ? record.state_line.dir1.isn : record.state_line.dir0.isn;
   assign receiver_isn = desc_dir ? record.state_line.dir0.isn : record.state_line.dir1.isn;
   assign completes_handshake = sender_isn_valid && receiver_isn_valid &&
+      (desc_dir == record.key_line.flags[KEY_LINE_INITIATOR]) &&
       desc_tcp.flags[TCP_ACK] && !desc_tcp.flags[TCP_SYN] &&
       (desc_tcp.ack == receiver_isn + SEQ_W'(1)) && (desc_tcp.seq == sender_isn + SEQ_W'(1));
 
@@ -1074,6 +1084,7 @@ module hd_engine_lane
 
     if (fresh) begin
       record.key_line.created <= desc_timestamp;
+      record.key_line.flags[KEY_LINE_INITIATOR] <= 1'b0;
       record.state_line       <= fresh_line;
     end
 
@@ -1096,6 +1107,7 @@ module hd_engine_lane
     // was, except for the holder that the segment store reported.
     if (tcp_result) begin
       job_line <= tcp_out_line;
+      job_initiator <= tcp_out_initiator;
       job_skip <= tcp_scan_skip;
       job_length <= tcp_scan ? tcp_scan_length : '0;
       job_floor <= tcp_floor;
@@ -1216,6 +1228,7 @@ module hd_engine_lane
 
     if (state == LANE_COMMIT) begin
       record.state_line <= job_line;
+      record.key_line.flags[KEY_LINE_INITIATOR] <= job_initiator;
       if (unretained) begin
         if (desc_dir) begin
           record.state_line.dir1.retainer     <= '0;
@@ -1383,6 +1396,7 @@ module hd_engine_lane
   end
   assign tcp_is_tcp = desc_is_tcp;
   assign tcp_dir = desc_dir;
+  assign tcp_initiator = record.key_line.flags[KEY_LINE_INITIATOR];
   assign tcp_header = desc_tcp;
   assign tcp_payload_len = desc_payload_len;
   assign tcp_data_seq = desc_data_seq;

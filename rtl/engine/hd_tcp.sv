@@ -31,6 +31,8 @@ module hd_tcp
     input hd_state_line_t              in_line,
     input logic                        in_is_tcp,
     input logic                        in_dir,
+    // The direction of the handshake's initiator
+    input logic                        in_initiator,
     // Timestamp options are not used
     /* verilator lint_off UNUSEDSIGNAL */
     input hd_tcp_hdr_t                 in_tcp,
@@ -45,6 +47,7 @@ module hd_tcp
     output logic                       out_valid,
     output logic                       out_lane,
     output hd_state_line_t             out_line,
+    output logic                       out_initiator,
     output logic                       out_scan,
     output logic           [LEN_W-1:0] out_scan_skip,
     output logic           [LEN_W-1:0] out_scan_length,
@@ -87,6 +90,7 @@ module hd_tcp
   hd_state_line_t              s0_line;
   logic                        s0_is_tcp;
   logic                        s0_dir;
+  logic                        s0_initiator;
   // The sender's and receiver's states, chosen here so that no select of the
   // direction stands ahead of the adds of stage 1
   hd_dir_state_t               s0_sender;
@@ -131,6 +135,7 @@ module hd_tcp
       s0_line <= in_line;
       s0_is_tcp <= in_is_tcp;
       s0_dir <= in_dir;
+      s0_initiator <= in_initiator;
       s0_sender <= in_dir ? in_line.dir1 : in_line.dir0;
       s0_receiver <= in_dir ? in_line.dir0 : in_line.dir1;
       s0_flags <= in_is_tcp ? in_tcp.flags : '0;
@@ -170,6 +175,8 @@ module hd_tcp
   hd_dir_state_t                   s1_receiver;
   logic                            s1_is_tcp;
   logic                            s1_dir;
+  logic                            s1_initiator;
+  logic                            s1_from_initiator;
   logic           [           7:0] s1_flags;
   logic           [     SEQ_W-1:0] s1_seq;
   logic           [     SEQ_W-1:0] s1_ack;
@@ -217,6 +224,8 @@ module hd_tcp
       s1_receiver <= receiver;
       s1_is_tcp <= s0_is_tcp;
       s1_dir <= s0_dir;
+      s1_initiator <= s0_initiator;
+      s1_from_initiator <= s0_dir == s0_initiator;
       s1_flags <= s0_flags;
       s1_seq <= s0_seq;
       s1_ack <= s0_ack;
@@ -275,6 +284,7 @@ module hd_tcp
   hd_dir_state_t              next_receiver;
   hd_flow_state_e             next_state;
   hd_flow_flags_t             next_flags;
+  logic                       next_initiator;
   logic                       scan;
   logic           [LEN_W-1:0] scan_skip;
   logic           [LEN_W-1:0] scan_length;
@@ -332,6 +342,7 @@ module hd_tcp
     next_receiver   = s1_receiver;
     next_state      = s1_line.state;
     next_flags      = s1_line.flags;
+    next_initiator  = s1_initiator;
     scan            = 1'b0;
     scan_skip       = '0;
     scan_length     = '0;
@@ -451,6 +462,7 @@ module hd_tcp
       next_sender = s1_sender;
     end else if (flag_syn && ((s1_line.state == FLOW_NEW && !s1_sender.flags.isn_valid) ||
                               (flag_ack && s1_receiver.flags.isn_valid && s1_handshake_ack &&
+                               !s1_from_initiator &&
                                s1_line.state inside {FLOW_SYN_SENT, FLOW_SYN_RCVD}))) begin
       // SYN or SYN-ACK sets the sender's ISN. A later SYN-ACK of the
       // handshake with another ISN replaces the responder's, because the
@@ -471,6 +483,9 @@ module hd_tcp
         if (!s1_wscale_valid) begin
           next_receiver.wscale = 4'd0;
         end
+      end
+      if (s1_line.state == FLOW_NEW) begin
+        next_initiator = flag_ack ? !s1_dir : s1_dir;
       end
       // A SYN-ACK without its SYN rebuilds the initiator. The initiator's
       // scale is unknown, so the largest is assumed when scaling is on, to
@@ -570,7 +585,8 @@ module hd_tcp
         if (s1_receiver.flags.fin_seen && s1_acks_receiver) begin
           next_receiver.flags.fin_acked = 1'b1;
         end
-        if (s1_line.state == FLOW_SYN_RCVD && s1_handshake_ack && s1_handshake_seq) begin
+        if (s1_line.state == FLOW_SYN_RCVD && s1_from_initiator && s1_handshake_ack &&
+            s1_handshake_seq) begin
           next_state = FLOW_ESTABLISHED;
         end
       end
@@ -615,6 +631,7 @@ module hd_tcp
   hd_dir_state_t               s2_sender;
   hd_dir_state_t               s2_receiver;
   logic                        s2_dir;
+  logic                        s2_initiator;
   logic                        s2_moved;
   logic           [ SEQ_W-1:0] s2_advance;
   logic           [ SEQ_W-1:0] s2_old_offset;
@@ -658,6 +675,7 @@ module hd_tcp
       s2_sender <= next_sender;
       s2_receiver <= next_receiver;
       s2_dir <= s1_dir;
+      s2_initiator <= next_initiator;
       s2_moved <= moved;
       s2_advance <= advance;
       s2_old_offset <= s1_old_offset;
@@ -720,32 +738,34 @@ module hd_tcp
 
   always_ff @(posedge clk) begin
     if (s2_valid) begin
-      out_lane           <= s2_lane;
-      out_line           <= s2_line;
-      out_line.dir0      <= s2_dir ? s2_receiver : final_sender;
-      out_line.dir1      <= s2_dir ? final_sender : s2_receiver;
-      out_scan           <= s2_scan;
-      out_scan_skip      <= s2_scan_skip;
-      out_scan_length    <= s2_scan_length;
-      out_base_offset    <= s2_base_offset;
-      out_floor          <= s2_floor;
-      out_drop           <= s2_drop;
-      out_window_drop    <= s2_window_drop;
-      out_syn_data       <= s2_syn_data;
-      out_synack_drop    <= s2_synack_drop;
-      out_early_drop     <= s2_early_drop;
-      out_parked_drop    <= s2_parked_drop;
-      out_hold           <= s2_hold;
-      out_in_order       <= s2_in_order;
-      out_retransmit     <= s2_retransmit;
-      out_untracked      <= s2_untracked;
-      out_ack_ahead      <= s2_ack_ahead;
-      out_strip          <= s2_strip;
-      out_compare        <= s2_compare;
+      out_lane <= s2_lane;
+      out_line <= s2_line;
+      out_initiator      <= s2_initiator &&
+          (s2_line.state inside {FLOW_NEW, FLOW_SYN_SENT, FLOW_SYN_RCVD});
+      out_line.dir0 <= s2_dir ? s2_receiver : final_sender;
+      out_line.dir1 <= s2_dir ? final_sender : s2_receiver;
+      out_scan <= s2_scan;
+      out_scan_skip <= s2_scan_skip;
+      out_scan_length <= s2_scan_length;
+      out_base_offset <= s2_base_offset;
+      out_floor <= s2_floor;
+      out_drop <= s2_drop;
+      out_window_drop <= s2_window_drop;
+      out_syn_data <= s2_syn_data;
+      out_synack_drop <= s2_synack_drop;
+      out_early_drop <= s2_early_drop;
+      out_parked_drop <= s2_parked_drop;
+      out_hold <= s2_hold;
+      out_in_order <= s2_in_order;
+      out_retransmit <= s2_retransmit;
+      out_untracked <= s2_untracked;
+      out_ack_ahead <= s2_ack_ahead;
+      out_strip <= s2_strip;
+      out_compare <= s2_compare;
       out_compare_length <= s2_compare_length;
-      out_append         <= s2_append;
-      out_ack_move       <= s2_ack_move;
-      out_empty          <= s2_empty;
+      out_append <= s2_append;
+      out_ack_move <= s2_ack_move;
+      out_empty <= s2_empty;
     end
   end
 

@@ -719,6 +719,8 @@ module hd_engine_tb
     bit drop = 0;
     int dir = desc.dir;
     hd_dir_state_t s_old;
+    // Key-line flag 2 marks direction 1 as the handshake's initiator
+    int initiator = model_rec[flow_cell].key_line.flags[2];
 
     model_task_start(flow_cell);
     if (model_slot_valid[flow_cell]) begin
@@ -769,10 +771,11 @@ module hd_engine_tb
       return VERDICT_DROP;
     end else if (f[TCP_SYN] && ((line.state == FLOW_NEW && !s.flags.isn_valid) ||
                (f[TCP_ACK] && r.flags.isn_valid && desc.tcp.ack == r.isn + 1 &&
-                line.state inside {FLOW_SYN_SENT, FLOW_SYN_RCVD}))) begin
+                dir != initiator && line.state inside {FLOW_SYN_SENT, FLOW_SYN_RCVD}))) begin
       // A SYN-ACK of the handshake at the ISN plus one sets the
       // responder's ISN again unless it carries the ISN held
       if (len != 0 && model_syn_payload(floor)) return VERDICT_DROP;
+      if (line.state == FLOW_NEW) initiator = f[TCP_ACK] ? 1 - dir : dir;
       if (!(s.flags.isn_valid && desc.tcp.seq == s.isn)) begin
         s.isn = desc.tcp.seq;
         s.flags.isn_valid = 1;
@@ -832,7 +835,7 @@ module hd_engine_tb
       bit fin_now = 0;
       bit handshake = line.state inside {FLOW_NEW, FLOW_SYN_SENT, FLOW_SYN_RCVD};
       // Only a segment that completes the handshake leaves it
-      bit keeps_span = !handshake || (line.state == FLOW_SYN_RCVD && f[TCP_ACK] &&
+      bit keeps_span = !handshake || (line.state == FLOW_SYN_RCVD && f[TCP_ACK] && dir == initiator &&
                                       desc.tcp.ack == r.isn + 1 && desc.tcp.seq == s.isn + 1);
       bit above = (len != 0 && start > 0) ||
           (len == 0 && f[TCP_FIN] && !s.flags.fin_seen && stop > 0);
@@ -937,7 +940,8 @@ module hd_engine_tb
           end
         end
         if (r.flags.fin_seen && desc.tcp.ack == r.next_seq) r.flags.fin_acked = 1;
-        if (line.state == FLOW_SYN_RCVD && desc.tcp.ack == r.isn + 1 && desc.tcp.seq == s.isn + 1) begin
+        if (line.state == FLOW_SYN_RCVD && dir == initiator && desc.tcp.ack == r.isn + 1 &&
+            desc.tcp.seq == s.isn + 1) begin
           line.state = FLOW_ESTABLISHED;
         end
       end
@@ -964,6 +968,8 @@ module hd_engine_tb
     end
     line.last_time = line_stamp(desc.timestamp);
     model_rec[flow_cell].state_line = line;
+    model_rec[flow_cell].key_line.flags[2] =
+        (line.state inside {FLOW_NEW, FLOW_SYN_SENT, FLOW_SYN_RCVD}) && initiator == 1;
     return (line.verdict > floor) ? line.verdict : floor;
   endfunction
 
@@ -3609,6 +3615,39 @@ module hd_engine_tb
     wait_quiet();
     check_hits(5);
     check_record(5);
+
+    // Responder bytes that acknowledge the initiator's ISN plus one leave
+    // the flow in SYN_RCVD, with the initiator in either direction. Their
+    // resend after the handshake leaves stripped.
+    for (int initiator = 0; initiator < 2; initiator++) begin
+      int flow_cell = 11 + initiator;
+      bit responder = !initiator;
+      model_start(flow_cell, base_record(flow_cell));
+      deliver(flow_cell, CTX_FRESH, model_rec[flow_cell]);
+      send_segment(flow_cell, initiator, a, 0, 8'h02, none, 1, 65535, 1, handle);
+      send_segment(flow_cell, responder, b, a + 1, 8'h12, none, 1, 65535, 1, handle);
+      send_empty(flow_cell, initiator, a + 1, b, 8'h10);
+      send_segment(flow_cell, responder, b + 1, a + 1, 8'h18, part, 1, 65535, 1, handle);
+      wait_quiet();
+      snapshot(flow_cell, rsp);
+      if (rsp.record.state_line.state != FLOW_SYN_RCVD ||
+          rsp.record.key_line.flags[2] != initiator) begin
+        $display("ERROR: ", "initiator %0d: responder bytes gave state %s, initiator flag %0b",
+                 initiator, rsp.record.state_line.state.name(), rsp.record.key_line.flags[2]);
+        errors++;
+      end
+      send_segment(flow_cell, initiator, a + 1, b + 1, 8'h10, none, 1, 65535, 1, handle);
+      send_segment(flow_cell, responder, b + 1, a + 1, 8'h18, part, 1, 65535, 1, handle);
+      wait_quiet();
+      snapshot(flow_cell, rsp);
+      if (rsp.record.state_line.state != FLOW_ESTABLISHED || rsp.record.key_line.flags[2]) begin
+        $display("ERROR: ", "initiator %0d: handshake ACK gave state %s, initiator flag %0b",
+                 initiator, rsp.record.state_line.state.name(), rsp.record.key_line.flags[2]);
+        errors++;
+      end
+      check_hits(flow_cell);
+      check_record(flow_cell);
+    end
   endtask
 
   task automatic scenario_reread();
@@ -3617,6 +3656,7 @@ module hd_engine_tb
     byte part[$];
     hd_record_t table_rec;
     hd_record_t other_rec;
+    hd_record_t responder_rec;
     hd_snapshot_t rsp;
     logic [63:0] old_time;
     // Cell 8: the ACK completes the half-open handshake, so the cell wins
@@ -3641,8 +3681,22 @@ module hd_engine_tb
     expect_alerts.push_back(ALERT_HALF_OPEN_LOST);
     send_segment(10, 0, 32'h7001, 32'h8001, 8'h18, part, 0, 65535, 1, handle);
     send_task(10, TASK_PACKET, handle, 1);
+    // Cell 12: the responder's segment carries the handshake's numbers but
+    // does not complete it, so the table's record wins
+    model_start(12, base_record(12));
+    deliver(12, CTX_FRESH, model_rec[12]);
+    send_segment(12, 0, 32'h100, 0, 8'h02, none, 1, 65535, 1, handle);
+    send_segment(12, 1, 32'h900, 32'h101, 8'h12, none, 1, 65535, 1, handle);
+    responder_rec = established_record(12, 32'h100, 32'h900);
+    model_start(12, responder_rec);
+    model_rec[12].state_line.flags.reread_done = 1'b1;
+    expect_events++;
+    expect_alerts.push_back(ALERT_HALF_OPEN_LOST);
+    send_segment(12, 1, 32'h901, 32'h101, 8'h10, none, 0, 65535, 1, handle);
+    send_task(12, TASK_PACKET, handle, 1);
     repeat (200) @(posedge clk);
-    if (expect_order[8].size() != 1 || expect_order[10].size() != 1) begin
+    if (expect_order[8].size() != 1 || expect_order[10].size() != 1 ||
+        expect_order[12].size() != 1) begin
       $display("ERROR: ", "a reread task ran before its reread result");
       errors++;
     end
@@ -3658,6 +3712,7 @@ module hd_engine_tb
     other_rec.state_line.last_time = line_stamp(old_time);
     deliver(8, CTX_REREAD_FOUND, other_rec, 1, 1234);
     deliver(10, CTX_REREAD_FOUND, table_rec, 1, 4321);
+    deliver(12, CTX_REREAD_FOUND, responder_rec, 1, 2222);
     wait_quiet();
     snapshot(8, rsp);
     if (!rsp.slot_valid || rsp.slot != SLOT_W'(1234)) begin
@@ -3688,9 +3743,10 @@ module hd_engine_tb
                rsp.slot_valid);
       errors++;
     end
-    // Cell 8 ends the table's old record with a reuse record, cell 10 raises the alert
-    if (events.size() != 2) begin
-      $display("ERROR: ", "expected a reuse record and a half-open-lost alert, got %0d events",
+    // Cell 8 ends the table's old record with a reuse record, cells 10 and
+    // 12 raise the alert
+    if (events.size() != 3) begin
+      $display("ERROR: ", "expected a reuse record and two half-open-lost alerts, got %0d events",
                events.size());
       errors++;
     end
@@ -3729,6 +3785,7 @@ module hd_engine_tb
     end
     check_record(8);
     check_record(10);
+    check_record(12);
     check_hits(10);
   endtask
 
