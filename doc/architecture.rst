@@ -160,7 +160,9 @@ R9
    A cell holds at most 16 references. A frame that finds its flow's cell at
    the cap is dropped and counted, so one flow faster than a lane can't stall
    lookup. Each engine's task queue has 16 places for each of its 16 cells and
-   is never full.
+   is never full. An entry holds the task's kind, handle and reread bit and
+   bits [49:10] of the time it entered the queue, by which an expiry task is
+   judged (Interface, section 7.2).
 
    A cell also holds at most its page share, one eighth of the pages now free
    (Interface, section 11), because the reference cap alone lets one flow of
@@ -204,7 +206,11 @@ model/README.rst.
 
 The table holds 8M records of 128 bytes in 4M buckets of two slots. A record
 is a key line, written at insert, and a state line, written at every
-write-back, so a write-back costs one 64-byte write. Each flow has two
+write-back, so a write-back costs one 64-byte write. The first write-back
+after a lane decides a reuse (section 5.3) also writes created into the key
+line, ahead of the state line. The cell marks the reuse, and the next
+snapshot carries the mark to ``hd_bind`` in bit 1 of the key line's flags
+byte, which is never written to HBM. Each flow has two
 candidate buckets: bucket1 from the flow ID and bucket2 from a Toeplitz hash
 under a host secret, so an attacker can't choose keys that collide in both.
 A 4-bit fingerprint per slot, kept on chip, lets a lookup read only the
@@ -343,8 +349,8 @@ load number and the holder included. A SYN or SYN-ACK that misses the
 directory and the half-open table gets a fresh context without any HBM read.
 A context reaching ESTABLISHED is inserted into HBM at its write-back. When a
 frame finds both a half-open context and an HBM record, the half-open context
-wins only if the frame completes its handshake; the old record then ends
-with a reuse record. Otherwise the HBM record wins and the half-open entry is
+wins only if the frame completes its handshake, which only a frame of the
+initiator can do; the old record then ends with a reuse record. Otherwise the HBM record wins and the half-open entry is
 dropped with an alert. The table takes one operation every cycle. An
 operation on a set that an older one has not yet written takes the newer set
 from the stage ahead of it or from the write register, so no operation waits
@@ -580,7 +586,19 @@ received the removed bytes through the block. A data segment above the scan
 point of a flow that is not yet ESTABLISHED is dropped and counted, and so
 is one above the scan point of a parked context, which waits in the
 half-open table for its insert. ``hd_tcp`` decides all of these from the
-state line alone, so none adds a request or a cycle to the lane.
+context alone, so none adds a request or a cycle to the lane.
+
+The direction that sent the handshake's SYN is kept while the flow is in a
+handshake state, in bit 2 of the key line's flags byte (set when direction
+1 is the initiator). It is taken from the SYN, or from a SYN-ACK that opens
+the context, and cleared when the handshake completes, so no record in HBM
+carries it. Only a segment of the initiator completes the handshake, and
+only a SYN-ACK of the responder sets the responder's ISN. A repeated SYN-ACK
+with the ISN already held keeps the responder's scan point, so the bytes
+scanned after the first are not scanned again. The comparisons of the
+direction with the initiator and of the SYN-ACK's sequence number with the
+held ISN are registered in stage 1 of ``hd_tcp``, so stage 2 sees one more
+flag in each condition.
 
 The rules for the segment store, settled ahead of its RTL, are these. On
 overlap the first-arrived data wins. Overlapping bytes are compared when both

@@ -336,11 +336,16 @@ in order. The in-order bytes of a segment after which the flow is still in
 a handshake state are scanned but not retained, so the acknowledgement point
 follows the scan point over them.
 
-Every SYN-ACK in SYN_SENT or SYN_RCVD whose acknowledgement is exactly the
-initiator's ISN plus one sets the responder's ISN, scan point (the ISN plus
-one) and wrap count, also when an earlier SYN-ACK has set them, because the
-initiator answers the last SYN-ACK it receives. Its window and window scale
-are taken as for the first SYN-ACK, and the flow is then in SYN_RCVD. A
+A SYN-ACK of the responder in SYN_SENT or SYN_RCVD whose acknowledgement is
+exactly the initiator's ISN plus one sets the responder's ISN, scan point
+(the ISN plus one) and wrap count. A later one with another ISN sets them
+again, because the initiator answers the last SYN-ACK it receives. A
+repeated one with the ISN already held leaves them, so responder bytes
+scanned after the first are not scanned again when they are resent. Its
+window and window scale are taken as for the first SYN-ACK, and the flow is
+then in SYN_RCVD. The handshake completes only on a segment of the
+initiator (section 4.4), and a responder segment with the same numbers
+leaves the flow in SYN_RCVD. A
 SYN-ACK in SYN_SENT or SYN_RCVD whose acknowledgement is any other value,
 above or below the initiator's ISN plus one, is dropped with a
 SYN-ACK-acknowledgement alert, counted in SYNACK_DROPS, and changes no
@@ -539,10 +544,12 @@ POLICY.UNTRACKED_VERDICT. A UDP frame that finds no record starts a new flow.
 
 When a frame that is not a SYN joins a cell that a SYN or SYN-ACK opened
 without reading HBM, the flow's record is read, and that frame waits for it.
-If the frame completes the handshake of the cell's context (its
-acknowledgement is the responder's ISN plus one and its sequence number the
-initiator's ISN plus one), the cell's context wins. The old record then gets
+If the frame completes the handshake of the cell's context (it comes from
+the initiator, its acknowledgement is the responder's ISN plus one and its
+sequence number the initiator's ISN plus one), the cell's context wins. The old record then gets
 one flow-end record with reason reuse, and the new context takes its slot.
+The key line's created is rewritten with the new context's, the timestamp
+of its first frame, at the context's next write-back.
 Otherwise the HBM record replaces the cell's context and a half-open-lost
 alert is raised.
 
@@ -845,11 +852,17 @@ UDP                                  TIMEOUT_UDP
 
 An expiry or renumber task reads the record's key line again and checks its
 flow ID. It then takes the flow's cell like a frame and runs in lookup
-order, after every frame of the flow that was looked up before it. An expiry task compares the cell's own context with
-its deadline at the task's time. A flow idle past its deadline becomes
+order, after every frame of the flow that was looked up before it. An
+expiry task compares the cell's own context with its deadline at the task's
+time, the value of ``time_ns`` when the task enters its cell's queue. The
+frames that run ahead of the task can't be later than that time, and a task
+that waits for a lane therefore finds a flow active that was active when
+the task was looked up. A flow idle past its deadline becomes
 CLOSED, its record is deleted at its write-back and a flow-end record with
 reason expiry is written. A frame that runs in the cell after the expiry and
-before that write-back's snapshot is counted in this record. A flow found active, and a renumber task, leave the
+before that write-back's snapshot is counted in this record, and its payload
+is scanned as the continued stream of its direction (UDP payloads whole,
+TCP bytes from the scan point on). A flow found active, and a renumber task, leave the
 flow's state alone, and the write-back saves the current load number. After
 an active flow's task, or a renumber task, the entry is placed at tick P + 1,
 where the next visit places it by its deadline. A task that finds the flow
