@@ -200,6 +200,10 @@ module hd_bind_wb_fv
   m_base_fixed :
   assume property (@(posedge clk) first_cycle || table_line_base == base_last);
 
+  // The table base is 256-byte aligned
+  m_base_aligned :
+  assume property (@(posedge clk) table_line_base[1:0] == '0);
+
   m_cmd_held :
   assume property (@(posedge clk) !cmd_stalled || (cmd_valid && cmd == cmd_last));
 
@@ -233,6 +237,11 @@ module hd_bind_wb_fv
   logic                      watch_snap_now;
   logic                      watch_request_now;
   logic                      watch_mem_now;
+  // A snapshot marked by key-line flag 1 writes created into its key line
+  // ahead of its state line
+  logic                      watch_created_now;
+  logic                      watch_line_now;
+  logic                      watch_created;
   logic                      watch_table_now;
   logic                      watch_answer_now;
   logic                      watch_done_now;
@@ -252,6 +261,9 @@ module hd_bind_wb_fv
   assign watch_snap_now = watch_live && snap_due == 2'd1;
   assign watch_mem_now = watch_live && mem_req_valid && mem_req_ready
       && mem_req.tag == TAG_W'(watch_id);
+  assign watch_created_now = watch_mem_now && watch_snap.record.key_line.flags[1] &&
+      !watch_created;
+  assign watch_line_now = watch_mem_now && !watch_created_now;
   assign watch_table_now = watch_live && table_fire && table_id == watch_id;
   assign watch_answer_now = watch_live && ftab_rsp_valid && answer_id == watch_id
       && watch_writes != '0;
@@ -275,6 +287,7 @@ module hd_bind_wb_fv
       watch_snapped   <= 1'b0;
       watch_writes    <= '0;
       watch_written   <= 1'b0;
+      watch_created   <= 1'b0;
       watch_answered  <= 1'b0;
       watch_deciding  <= 1'b0;
       watch_follow    <= 1'b0;
@@ -292,9 +305,12 @@ module hd_bind_wb_fv
       if (watch_snap_now) begin
         watch_snapped <= 1'b1;
       end
-      watch_writes <= watch_writes + 2'(watch_mem_now) + 2'(watch_table_now);
-      if (watch_mem_now) begin
+      watch_writes <= watch_writes + 2'(watch_line_now) + 2'(watch_table_now);
+      if (watch_line_now) begin
         watch_written <= 1'b1;
+      end
+      if (watch_created_now) begin
+        watch_created <= 1'b1;
       end
       if (watch_answer_now && !watch_follow_now) begin
         watch_answered <= 1'b1;
@@ -362,7 +378,7 @@ module hd_bind_wb_fv
   // The context is written once, and once more only after an insert's answer
   // that asks for it, after its snapshot and with its snapshot
   a_write_once :
-  assert property (@(posedge clk) !rst_n || watch_writes + 2'(watch_mem_now)
+  assert property (@(posedge clk) !rst_n || watch_writes + 2'(watch_line_now)
       + 2'(watch_table_now) <= 2'd1 + 2'(watch_follow));
 
   a_write_after_snap :
@@ -370,8 +386,11 @@ module hd_bind_wb_fv
 
   a_line_write :
   assert property (@(posedge clk) !rst_n || !watch_mem_now || (line_write_due
-      && mem_req.write && mem_req.data == sent_record.state_line
-      && mem_req.line == table_line_base + HBM_LINE_ADDR_W'({watch_snap.slot, 1'b1})));
+      && mem_req.write && (watch_created_now ? (mem_req.strobe == LINE_BYTES'(64'h3FC)
+      && mem_req.data == LINE_W'(watch_snap.record.key_line)
+      && mem_req.line == table_line_base + HBM_LINE_ADDR_W'({watch_snap.slot, 1'b0}))
+      : (mem_req.strobe == '1 && mem_req.data == sent_record.state_line
+      && mem_req.line == table_line_base + HBM_LINE_ADDR_W'({watch_snap.slot, 1'b1})))));
 
   a_table_write :
   assert property (@(posedge clk) !rst_n || !watch_table_now || (!snap_untracked
@@ -624,9 +643,20 @@ module hd_bind_wb_fv
       && (snap_due != 2'd2 || (snap_read[watched.engine]
       && u_dut.u_waiting.storage[!u_dut.u_waiting.write_pointer] == watch_id))));
 
+  h_watch_created :
+  assert property (@(posedge clk) !rst_n || !watch_live || !watch_snapped || watch_deciding
+      || watch_op != WB_STATE_LINE || watch_written
+      || u_dut.created_pending[watch_id] == (watch_snap.record.key_line.flags[1] && !watch_created));
+
+  h_watch_created_done :
+  assert property (@(posedge clk) !rst_n || !watch_created || (watch_armed && watch_snapped
+      && (watch_left || (!watch_deciding && watch_op == WB_STATE_LINE
+      && watch_snap.record.key_line.flags[1]))));
+
   h_watch_decide :
   assert property (@(posedge clk) !rst_n || !watch_live || !watch_deciding
       || (u_dut.decide_valid && u_dut.decide_id == watch_id
+      && u_dut.decide_created == watch_snap.record.key_line.flags[1]
       && u_dut.decide_state == snap_state
       && u_dut.decide_untracked == watch_snap.record.state_line.flags.untracked
       && u_dut.decide_slot_valid == watch_snap.slot_valid
