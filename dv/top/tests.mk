@@ -79,7 +79,14 @@ TOP_TESTS := \
   top_ret_horizon:97 \
   top_reset_held:98 \
   top_reasm_evict:99 \
-  top_holder_full:100
+  top_holder_full:100 \
+  top_expiry_busy:101 \
+  top_expiry_late:102 \
+  top_ctx_error:103 \
+  top_synack_repeat:104 \
+  top_clear_expiry:105 \
+  top_load_admit:106 \
+  top_reuse_created:107
 
 # Every test shares one build of the block in a simulator that takes prebuilt
 # parts. The table size is a register, which each test sets at start-up.
@@ -114,6 +121,13 @@ top_holder_full_KNOWN  := the model takes the frames of the 16,584 preloaded flo
 top_syn_park_KNOWN     := LOOKUPS counts 8 more than the model expects, one for each retry of a parked insert, which the block runs as a control task through the directory, and DROP_FRAMES 1 against 2
 top_syn_payload_KNOWN  := ingress stalls 240 cycles during the flood of SYNs with one byte of payload, which the test fails
 top_reasm_evict_KNOWN  := held frames of the evicted flows leave where the model expects them dropped (84 errors; 8 eviction records, 5 at the watermark); the cause, in the block or in the model, is not yet found
+top_expiry_busy_KNOWN  := connections that send every 1.5 us get expiry records while their segments wait behind busy lanes (last time 69,466 ns against 85,744 ns), and their later segments are untracked and not scanned
+top_expiry_late_KNOWN  := 34 of 96 second frames run in the cell after the expiry task; each is counted in the expiry record and its hit is never reported
+top_ctx_error_KNOWN    := after the failed context read the next segment is held and the one after it and the reply never leave (7 of the victim's 9 frames out), where the flow must be untracked from the failed frame on
+top_synack_repeat_KNOWN := the greeting's hits are reported twice after the repeated SYN-ACK, the resent responder bytes leave whole (69 B against 60) and the flow whose initiator never sent its ACK gets a record
+top_clear_expiry_KNOWN := STATUS.CLEAR_BUSY still set 40,000 cycles after a table clear started with expiry tasks in flight, and the FIFO checkers of the wheel and the retainer pool fire when the clear starts
+top_load_admit_KNOWN   := 192 occurrences in segments admitted while the second image loads are not reported
+top_reuse_created_KNOWN := the reused slot's key line keeps the old connection's created, and the new connection's FIN record gives the old first time (43,470 ns against its SYN at 54,004 ns)
 
 # The preload of 2^20 flows takes top_line_rate to 6.5 GB resident, above the
 # 6 GB of a memory slot, so its run takes two
@@ -147,6 +161,13 @@ top_suite_c_TESTS := top_reset top_page_share top_reasm_fill top_ret_legit top_f
   top_malformed_policy
 top_suite_d_TESTS := top_fast_open top_synack_ack top_syn_payload top_syn_park top_ret_horizon \
   top_reset_held top_reasm_evict
+
+# top_suite_e holds the tests of expiry against busy lanes and late frames,
+# context read errors, repeated SYN-ACKs, a clear with expiry tasks in
+# flight, a load with traffic and the reuse of a slot
+TEST_GROUPS += top_suite_e
+top_suite_e_TESTS := top_expiry_busy top_expiry_late top_ctx_error top_synack_repeat \
+  top_clear_expiry top_load_admit top_reuse_created
 
 $(foreach group,$(TEST_GROUPS),\
   $(eval $(group)_TOP := tb_top_suite)\

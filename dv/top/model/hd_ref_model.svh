@@ -537,9 +537,17 @@ class hd_ref_model;
   endfunction
 
   // A flow frame whose context read failed: it is untracked and leaves
-  // the flow's context as it was
-  function hd_ref_expect process_untracked(hd_frame frame);
+  // the flow's context as it was. With untrack set the flow stays untracked
+  // from that frame on (Interface section 11), so its later TCP frames take
+  // the untracked verdict and its record is left out of the table check.
+  function hd_ref_expect process_untracked(hd_frame frame, bit untrack = 1'b0);
     hd_ref_expect expect_frame = new();
+    string key = ref_parse(frame.data, cfg).key_text;
+    if (untrack && flows.exists(key)) begin
+      flows[key].ctx = 1'b0;
+      flows[key].record = 1'b0;
+      flows[key].unchecked = 1'b1;
+    end
     expect_frame.id   = frame.id;
     expect_frame.ts   = longint'(frame.ts);
     expect_frame.data = frame.data;
@@ -719,11 +727,12 @@ class hd_ref_model;
     end
 
     if (syn) begin
-      // Handshake: the SYN or SYN-ACK sets the direction's ISN, and every
+      // Handshake: the SYN or SYN-ACK sets the direction's ISN, and a
       // SYN-ACK of the handshake that acknowledges the initiator's ISN plus
-      // one sets the responder's ISN again
+      // one with another ISN sets the responder's ISN again. A repeat with
+      // the ISN held keeps the scan point, so its bytes are not scanned twice.
       bit retake = ack && handshake(flow) && dir != flow.initiator && other.isn_valid &&
-          desc.ack == other.isn + 1;
+          desc.ack == other.isn + 1 && desc.seq != side.isn;
       if (side.isn_valid && retake) begin
         side.isn = desc.seq;
         side.next_seq = desc.seq + 1;
