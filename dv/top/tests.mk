@@ -118,7 +118,7 @@ $(foreach test,$(TOP_CYCLE_TESTS),$(eval $(test)_SIM := $(SIM_CYCLE)))
 # Known issues (Hiddenite-DPI Known Issues, section 4)
 top_reasm_attack_KNOWN := the model takes the frames of the 10,000 preloaded holding flows as frames of untracked flows and expects them mirrored, while the block finds their records and holds them (22,585 errors); the test, new at this scope, has not passed, and the fault is thought to lie in how the test gives the model its preloaded holders
 top_holder_full_KNOWN  := the model takes the frames of the 16,584 preloaded flows as frames of untracked flows, while the block finds their records and holds their segments (33,249 errors); the same preload of holding flows as top_reasm_attack
-top_syn_park_KNOWN     := LOOKUPS counts 8 more than the model expects, one for each retry of a parked insert, which the block runs as a control task through the directory, and DROP_FRAMES 1 against 2
+top_syn_park_KNOWN     := DROP_FRAMES 7 against 14: the held frames freed when the 7 holding connections' inserts are refused (eviction records of reason 5) are neither sent nor counted, so TX_FRAMES + DROP_FRAMES is 1,625 of 1,632 frames in
 top_syn_payload_KNOWN  := ingress stalls 240 cycles during the flood of SYNs with one byte of payload, which the test fails
 top_reasm_evict_KNOWN  := held frames of the evicted flows leave where the model expects them dropped (84 errors; 8 eviction records, 5 at the watermark); the cause, in the block or in the model, is not yet found
 top_expiry_busy_KNOWN  := connections that send every 1.5 us get expiry records while their segments wait behind busy lanes (last time 69,466 ns against 85,744 ns), and their later segments are untracked and not scanned

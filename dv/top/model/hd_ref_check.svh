@@ -392,6 +392,17 @@ class hd_ref_scoreboard;
                         model.counters[CNT_LOOKUPS]));
       end
     end
+    // Each parked TCP context's retry is a lookup, and a refusal that left
+    // no trace is not placed, so each may add one
+    if (model.traceless_open && model.age == null) begin
+      exact = exact.find(x) with (x != CNT_LOOKUPS);
+      if (got[CNT_LOOKUPS] < model.counters[CNT_LOOKUPS] ||
+          got[CNT_LOOKUPS] > model.counters[CNT_LOOKUPS] + model.traceless_refusals()) begin
+        error($sformatf("counter CNT_LOOKUPS = %0d, expected %0d to %0d", got[CNT_LOOKUPS],
+                        model.counters[CNT_LOOKUPS],
+                        model.counters[CNT_LOOKUPS] + model.traceless_refusals()));
+      end
+    end
     foreach (exact[i]) begin
       if (got[exact[i]] != model.counters[exact[i]]) begin
         error($sformatf(

@@ -962,6 +962,8 @@ class hd_ref_model;
     if (flow.desc.is_tcp && !no_place) begin
       flow.parked = 1'b1;
       flow.refused_once = 1'b1;
+      // Its retry task takes the cell through the directory like a frame
+      count(CNT_LOOKUPS);
       return;
     end
     flow.record = 1'b0;

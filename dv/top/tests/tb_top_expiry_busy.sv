@@ -136,10 +136,7 @@ module tb_top_expiry_busy;
     sb.note($sformatf("largest gap between segments of a connection %0d ns, traffic ended at %0d ns",
                       largest_gap, stop_ns));
 
-    ref_run_model();
-    model.age.finish(model, longint'(h.time_ns));
-    foreach (model.age.open_text[i]) sb.error({"outcome open: ", model.age.open_text[i]});
-    ref_compare();
+    drain_rings();
 
     // One expiry record per connection, none before its last segment's
     // deadline
@@ -159,6 +156,11 @@ module tb_top_expiry_busy;
                            c, id, ends_at[id][0], last_ts[id]));
       end
     end
+
+    ref_run_model();
+    model.age.finish(model, longint'(h.time_ns));
+    foreach (model.age.open_text[i]) sb.error({"outcome open: ", model.age.open_text[i]});
+    ref_compare();
     ref_finish();
   endtask
 

@@ -16,10 +16,12 @@ module tb_top_syn_park;
   import hd_ref_table_pkg::*;
 
   // The HBM takes no request while the final ACKs of 96 handshakes arrive,
-  // so their inserts back up and the later ones are refused. The last eight
-  // connections hold a segment when their ACK's write-back runs.
+  // so their inserts back up and the later ones are refused. The block stops
+  // taking frames a few refusals after its insert queue fills, so every
+  // connection holds a segment when its ACK's write-back runs, and every
+  // refused one is a holding connection.
   localparam int CONNS = 96;
-  localparam int HOLDERS = 8;
+  localparam int HOLDERS = CONNS;
   localparam int FLOOD_PER_SET = 8;
   localparam int FIRST_SET = 3000;
 
@@ -108,8 +110,11 @@ module tb_top_syn_park;
     h.wait_cycles(3000);
 
     // Every connection goes on: its stream in order, with the segments that
-    // a parked context dropped sent again
+    // a parked context dropped sent again. The connections take turns 30
+    // cycles apart, because each compares retained bytes, and more than 16
+    // comparisons at once drop segments (RETAIN_BUSY_DROPS).
     foreach (conns[c]) begin
+      h.wait_cycles(30);
       put(conns[c].data_at(0, slice(streams[c], 0, 100), 0));
       put(conns[c].data(1, {ref_filler(11), automaton.patterns[1]}));
       if (c >= CONNS - HOLDERS) begin
