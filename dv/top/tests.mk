@@ -118,16 +118,16 @@ $(foreach test,$(TOP_CYCLE_TESTS),$(eval $(test)_SIM := $(SIM_CYCLE)))
 # Known issues (Hiddenite-DPI Known Issues, section 4)
 top_reasm_attack_KNOWN := the model takes the frames of the 10,000 preloaded holding flows as frames of untracked flows and expects them mirrored, while the block finds their records and holds them (22,585 errors); the test, new at this scope, has not passed, and the fault is thought to lie in how the test gives the model its preloaded holders
 top_holder_full_KNOWN  := the model takes the frames of the 16,584 preloaded flows as frames of untracked flows, while the block finds their records and holds their segments (33,249 errors); the same preload of holding flows as top_reasm_attack
-top_syn_park_KNOWN     := DROP_FRAMES 7 against 14: the held frames freed when the 7 holding connections' inserts are refused (eviction records of reason 5) are neither sent nor counted, so TX_FRAMES + DROP_FRAMES is 1,625 of 1,632 frames in
+top_syn_park_KNOWN     := DROP_FRAMES 7 against 14: the held frames freed when the inserts of the 7 holding connections are refused (eviction records of reason 5) are neither sent nor counted, so TX_FRAMES + DROP_FRAMES is 1,625 of 1,632 frames in
 top_syn_payload_KNOWN  := ingress stalls 240 cycles during the flood of SYNs with one byte of payload, which the test fails
 top_reasm_evict_KNOWN  := held frames of the evicted flows leave where the model expects them dropped (84 errors; 8 eviction records, 5 at the watermark); the cause, in the block or in the model, is not yet found
-top_expiry_busy_KNOWN  := connections that send every 1.5 us get expiry records while their segments wait behind busy lanes (last time 69,466 ns against 85,744 ns), and their later segments are untracked and not scanned
-top_expiry_late_KNOWN  := 34 of 96 second frames run in the cell after the expiry task; each is counted in the expiry record and its hit is never reported
-top_ctx_error_KNOWN    := after the failed context read the next segment is held and the one after it and the reply never leave (7 of the victim's 9 frames out), where the flow must be untracked from the failed frame on
-top_synack_repeat_KNOWN := the greeting's hits are reported twice after the repeated SYN-ACK, the resent responder bytes leave whole (69 B against 60) and the flow whose initiator never sent its ACK gets a record
+top_expiry_busy_KNOWN  := all 8 connections get expiry records at 68,259 to 72,066 ns while their segments wait behind busy lanes, though they send every 1.5 us until 85,758 ns, and their later segments are untracked (mirrored) and not scanned
+top_expiry_late_KNOWN  := 31 to 34 of 96 second frames run in the cell after the expiry task; each is counted in the expiry record and its hits are never reported
+top_ctx_error_KNOWN    := after the failed context read the next segment is held and the one after it and the reply never leave (7 of the 9 frames of that connection out), where the flow must be untracked from the failed frame on
+top_synack_repeat_KNOWN := the hits of the bytes sent in SYN_RCVD are reported twice after the repeated SYN-ACK, the resent responder bytes leave whole (69 B against 60) and the flow whose initiator never sent its ACK gets a record
 top_clear_expiry_KNOWN := STATUS.CLEAR_BUSY still set 40,000 cycles after a table clear started with expiry tasks in flight, and the FIFO checkers of the wheel and the retainer pool fire when the clear starts
-top_load_admit_KNOWN   := 192 occurrences in segments admitted while the second image loads are not reported
-top_reuse_created_KNOWN := the reused slot's key line keeps the old connection's created, and the new connection's FIN record gives the old first time (43,470 ns against its SYN at 54,004 ns)
+top_load_admit_KNOWN   := 192 to 200 occurrences of attack in segments admitted while the second image loads are not reported
+top_reuse_created_KNOWN := the key line of the reused slot keeps the created time of the old connection, and the FIN record of the new one gives the old first time (43,470 ns against its SYN at 54,004 ns)
 
 # The preload of 2^20 flows takes top_line_rate to 6.5 GB resident, above the
 # 6 GB of a memory slot, so its run takes two
