@@ -79,7 +79,8 @@ TOP_TESTS := \
   top_ret_horizon:97 \
   top_reset_held:98 \
   top_reasm_evict:99 \
-  top_holder_full:100
+  top_holder_full:100 \
+  top_ipv6_routing:211
 
 # Every test shares one build of the block in a simulator that takes prebuilt
 # parts. The table size is a register, which each test sets at start-up.
@@ -113,6 +114,7 @@ top_reasm_attack_KNOWN := the model takes the frames of the 10,000 preloaded hol
 top_holder_full_KNOWN  := the model takes the frames of the 16,584 preloaded flows as frames of untracked flows, while the block finds their records and holds their segments (33,249 errors); the same preload of holding flows as top_reasm_attack
 top_syn_park_KNOWN     := LOOKUPS counts 8 more than the model expects, one for each retry of a parked insert, which the block runs as a control task through the directory, and DROP_FRAMES 1 against 2
 top_syn_payload_KNOWN  := ingress stalls 240 cycles during the flood of SYNs with one byte of payload, which the test fails
+top_ipv6_routing_KNOWN := the 40 frames with a routing header in transit are classed L4_CSUM and bypassed, and none of the 28 hits is reported
 top_reasm_evict_KNOWN  := held frames of the evicted flows leave where the model expects them dropped (84 errors; 8 eviction records, 5 at the watermark); the cause, in the block or in the model, is not yet found
 
 # The preload of 2^20 flows takes top_line_rate to 6.5 GB resident, above the
@@ -139,7 +141,9 @@ top_holder_full_PART  :=
 # top_suite_d holds the tests of the parked contexts, the SYN payload rules,
 # the wheel horizon, the segment region's watermark and reset with segments
 # held.
-TEST_GROUPS += top_suite_a top_suite_c top_suite_d
+# top_suite_f holds the tests of routed IPv6 checksums, segment-store and
+# retainer read errors, the cut segment region and the eviction record.
+TEST_GROUPS += top_suite_a top_suite_c top_suite_d top_suite_f
 
 top_suite_a_TESTS := top_reset_access top_reasm_directed top_rejoin_span \
   top_corners top_accounting top_split top_ret_forged top_random top_malformed top_reload_race
@@ -147,6 +151,7 @@ top_suite_c_TESTS := top_reset top_page_share top_reasm_fill top_ret_legit top_f
   top_malformed_policy
 top_suite_d_TESTS := top_fast_open top_synack_ack top_syn_payload top_syn_park top_ret_horizon \
   top_reset_held top_reasm_evict
+top_suite_f_TESTS := top_ipv6_routing
 
 $(foreach group,$(TEST_GROUPS),\
   $(eval $(group)_TOP := tb_top_suite)\

@@ -87,11 +87,32 @@ function automatic bit [31:0] ones_sum(bytes_t data, int first, int count, bit [
   return sum;
 endfunction
 
+// Where the final destination of an IPv6 frame sits: the header's
+// destination, or in transit (segments left not zero) the routing header's
+// last address, which is segment 0 of a segment routing header
+function automatic int final_dst_at(bytes_t data, int ip);
+  int at = ip + 40;
+  int next = int'(data[ip+6]);
+  int dst = ip + 24;
+  for (int n = 0; n < 2 && (next == 0 || next == 43 || next == 60); n++) begin
+    int ext_len;
+    if (at + 8 > data.size()) break;
+    ext_len = 8 * (int'(data[at+1]) + 1);
+    if (next == 43 && data[at+3] != 0 && ext_len >= 24 && at + ext_len <= data.size()) begin
+      dst = (data[at+2] == 8'd4) ? at + 8 : at + ext_len - 16;
+    end
+    next = int'(data[at]);
+    at += ext_len;
+  end
+  return dst;
+endfunction
+
 // Pseudo-header sum of an L4 segment of the given length
 function automatic bit [31:0] pseudo_sum(bytes_t data, int ip, bit ipv6, int proto, int length);
   bit [31:0] sum;
   if (ipv6) begin
-    sum = ones_sum(data, ip + 8, 32);
+    sum = ones_sum(data, ip + 8, 16);
+    sum = ones_sum(data, final_dst_at(data, ip), 16, sum);
     sum += 32'(length[31:16]) + 32'(length[15:0]) + 32'(proto);
   end else begin
     sum = ones_sum(data, ip + 12, 8);
