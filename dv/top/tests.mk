@@ -80,7 +80,8 @@ TOP_TESTS := \
   top_reset_held:98 \
   top_reasm_evict:99 \
   top_holder_full:100 \
-  top_ipv6_routing:211
+  top_ipv6_routing:211 \
+  top_seg_error:212
 
 # Every test shares one build of the block in a simulator that takes prebuilt
 # parts. The table size is a register, which each test sets at start-up.
@@ -115,6 +116,7 @@ top_holder_full_KNOWN  := the model takes the frames of the 16,584 preloaded flo
 top_syn_park_KNOWN     := LOOKUPS counts 8 more than the model expects, one for each retry of a parked insert, which the block runs as a control task through the directory, and DROP_FRAMES 1 against 2
 top_syn_payload_KNOWN  := ingress stalls 240 cycles during the flood of SYNs with one byte of payload, which the test fails
 top_ipv6_routing_KNOWN := the 40 frames with a routing header in transit are classed L4_CSUM and bypassed, and none of the 28 hits is reported
+top_seg_error_KNOWN    := a held frame whose chunk write or read-back fails is never sent nor counted in DROP_FRAMES (33 in, 30 out, 0 dropped), and no eviction record names its flow or range
 top_reasm_evict_KNOWN  := held frames of the evicted flows leave where the model expects them dropped (84 errors; 8 eviction records, 5 at the watermark); the cause, in the block or in the model, is not yet found
 
 # The preload of 2^20 flows takes top_line_rate to 6.5 GB resident, above the
@@ -151,7 +153,7 @@ top_suite_c_TESTS := top_reset top_page_share top_reasm_fill top_ret_legit top_f
   top_malformed_policy
 top_suite_d_TESTS := top_fast_open top_synack_ack top_syn_payload top_syn_park top_ret_horizon \
   top_reset_held top_reasm_evict
-top_suite_f_TESTS := top_ipv6_routing
+top_suite_f_TESTS := top_ipv6_routing top_seg_error
 
 $(foreach group,$(TEST_GROUPS),\
   $(eval $(group)_TOP := tb_top_suite)\
