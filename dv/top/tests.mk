@@ -83,7 +83,9 @@ TOP_TESTS := \
   top_ipv6_routing:211 \
   top_seg_error:212 \
   top_seg_shrink:213 \
-  top_ret_error:214
+  top_ret_error:214 \
+  top_seg_ranges:215 \
+  top_seg_copy:216
 
 # Every test shares one build of the block in a simulator that takes prebuilt
 # parts. The table size is a register, which each test sets at start-up.
@@ -121,6 +123,9 @@ top_ipv6_routing_KNOWN := the 40 frames with a routing header in transit are cla
 top_seg_error_KNOWN    := a held frame whose chunk write or read-back fails is never sent nor counted in DROP_FRAMES (33 in, 30 out, 0 dropped), and no eviction record names its flow or range
 top_seg_shrink_KNOWN   := after SEGMENT_CHUNKS is cut from 4,096 to 256 with 292 chunks held, 168 of the 184 segment-region writes go past chunk 256, and a_chunk_count and a_chunk_in_range of the segment store's checker fire
 top_ret_error_KNOWN    := after a retainer line read of one connection's comparison is answered SLVERR, the exact resend of another connection and its next segment never leave (20,000 cycles each) and the block does not drain
+top_seg_ranges_KNOWN   := range 1 of each one-range release record is not zero (start, length 0xFFFFFF, flags 0)
+top_seg_copy_KNOWN     := the three copies that start inside the first frame of a two-frame run are refused as UNCHECKED with an alert and dropped instead of held and compared
+top_reasm_directed_KNOWN := the segment that starts inside a run of three held frames is refused as UNCHECKED with an alert and dropped, where the model holds and compares it (14 errors)
 top_reasm_evict_KNOWN  := held frames of the evicted flows leave where the model expects them dropped (84 errors; 8 eviction records, 5 at the watermark); the cause, in the block or in the model, is not yet found
 
 # The preload of 2^20 flows takes top_line_rate to 6.5 GB resident, above the
@@ -157,7 +162,8 @@ top_suite_c_TESTS := top_reset top_page_share top_reasm_fill top_ret_legit top_f
   top_malformed_policy
 top_suite_d_TESTS := top_fast_open top_synack_ack top_syn_payload top_syn_park top_ret_horizon \
   top_reset_held top_reasm_evict
-top_suite_f_TESTS := top_ipv6_routing top_seg_error top_seg_shrink top_ret_error
+top_suite_f_TESTS := top_ipv6_routing top_seg_error top_seg_shrink top_ret_error \
+  top_seg_ranges top_seg_copy
 
 $(foreach group,$(TEST_GROUPS),\
   $(eval $(group)_TOP := tb_top_suite)\

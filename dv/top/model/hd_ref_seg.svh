@@ -138,9 +138,6 @@ class hd_ref_seg;
     foreach (touched[t]) begin
       hd_ref_run other = flow.runs[touched[t]];
       bit overlaps = start < other.finish(scan_point) && finish > other.first_start(scan_point);
-      if (start > other.first_start(scan_point) && start < other.last_start(scan_point)) begin
-        return refuse(model, flow, dir, desc, expect_frame, HOLD_UNCHECKED);
-      end
       if (overlaps && other.frames.size() > SEG_OVERLAP_FRAMES) begin
         return refuse(model, flow, dir, desc, expect_frame, HOLD_UNCHECKED);
       end
@@ -182,9 +179,13 @@ class hd_ref_seg;
       end
       flow.runs.insert(at, run);
     end else begin
+      // In sequence order, after every frame that starts at or below it
+      int at = 0;
       run = flow.runs[touched[0]];
-      if (start >= run.last_start(scan_point)) run.frames.push_back(frame);
-      else run.frames.push_front(frame);
+      while (at < run.frames.size() && int'(seq_diff(run.frames[at].seq, scan_point)) <= start) begin
+        at++;
+      end
+      run.frames.insert(at, frame);
       if (touched.size() == 2) begin
         hd_ref_run upper = flow.runs[touched[1]];
         foreach (upper.frames[f]) run.frames.push_back(upper.frames[f]);

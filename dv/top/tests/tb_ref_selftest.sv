@@ -226,8 +226,9 @@ module tb_ref_selftest;
     check(seg_events(model, EVENT_ALERT, ALERT_CONFLICT) == 1, "one conflict alert");
     check(seg_hits(model) == " 0@200 1@200", {"conflict case, hits", seg_hits(model)});
 
-    // Nine disjoint holds: the ninth is refused, and a segment starting
-    // inside a run of three is refused with an unchecked-overlap alert
+    // Nine disjoint holds: the ninth is refused. A segment starting inside
+    // a run of three is held, and one that touches three runs is refused
+    // with an unchecked-overlap alert.
     model = new(cfg, automaton);
     conn  = seg_conn(3);
     void'(seg_send(model, conn.syn()));
@@ -245,6 +246,17 @@ module tb_ref_selftest;
       void'(seg_send(model, conn.data_at(0, data[start:start+100-1], start)));
     sent.delete();
     sent.push_back(seg_send(model, conn.data_at(0, data[150:249], 150)));
+    check(sent[0].held && model.counters[CNT_HELD_DROPS] == 0 && seg_events(
+          model, EVENT_ALERT, ALERT_UNCHECKED) == 0, "hold inside a run taken");
+    model = new(cfg, automaton);
+    conn  = seg_conn(4);
+    void'(seg_send(model, conn.syn()));
+    void'(seg_send(model, conn.syn_ack()));
+    void'(seg_send(model, conn.ack()));
+    for (int start = 100; start < 600; start += 200)
+      void'(seg_send(model, conn.data_at(0, data[start:start+100-1], start)));
+    sent.delete();
+    sent.push_back(seg_send(model, conn.data_at(0, data[150:549], 150)));
     check(!sent[0].send && model.counters[CNT_HELD_DROPS] == 0 && seg_events(
           model, EVENT_ALERT, ALERT_UNCHECKED) == 1, "unchecked overlap refused");
 

@@ -141,8 +141,8 @@ module tb_top_reasm_directed;
     send_at(conn, data, 1700, 1900);
   endtask
 
-  // A run of three frames and a segment that starts inside it (unchecked
-  // overlap), then the fill
+  // A run of three frames and a segment that starts inside it, held and
+  // compared at read-back, then the fill
   task automatic inside_run();
     hd_ref_conn conn;
     bytes_t data = stream_with(400, '{240}, '{1});
