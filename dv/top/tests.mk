@@ -87,7 +87,9 @@ TOP_TESTS := \
   top_seg_ranges:215 \
   top_seg_copy:216 \
   top_disabled_policy:217 \
-  top_ring_irq:218
+  top_ring_irq:218 \
+  top_timer_read_error:219 \
+  top_timer_write_error:220
 
 # Every test shares one build of the block in a simulator that takes prebuilt
 # parts. The table size is a register, which each test sets at start-up.
@@ -130,6 +132,8 @@ top_seg_copy_KNOWN     := the three copies that start inside the first frame of 
 top_reasm_directed_KNOWN := the segment that starts inside a run of three held frames is refused as UNCHECKED with an alert and dropped, where the model holds and compares it (14 errors)
 top_disabled_policy_KNOWN := while CTRL.ENABLE is clear the 12 frames of error classes take ERR_DROP instead of DISABLED_DROP (forwarded with DISABLED_DROP set, dropped with it clear and ERR_DROP set)
 top_ring_irq_KNOWN     := with host write responses 5 to 120 cycles late, each of the 40 trials ends with irq low and records published after the handler read the producer offsets
+top_timer_read_error_KNOWN := a_kind of the wheel's checker fires on the error record of reason 6 after a timer block read failed four times (the records and the 11 expiries and 13 lost entries are right)
+top_timer_write_error_KNOWN := a_kind of the wheel's checker fires on the error record of reason 6 when the failed block is read; the read of the failed block takes the error path, so the stale read after a later masked write is not reached
 top_reasm_evict_KNOWN  := held frames of the evicted flows leave where the model expects them dropped (84 errors; 8 eviction records, 5 at the watermark); the cause, in the block or in the model, is not yet found
 
 # The preload of 2^20 flows takes top_line_rate to 6.5 GB resident, above the
@@ -167,7 +171,8 @@ top_suite_c_TESTS := top_reset top_page_share top_reasm_fill top_ret_legit top_f
 top_suite_d_TESTS := top_fast_open top_synack_ack top_syn_payload top_syn_park top_ret_horizon \
   top_reset_held top_reasm_evict
 top_suite_f_TESTS := top_ipv6_routing top_seg_error top_seg_shrink top_ret_error \
-  top_seg_ranges top_seg_copy top_disabled_policy top_ring_irq
+  top_seg_ranges top_seg_copy top_disabled_policy top_ring_irq top_timer_read_error \
+  top_timer_write_error
 
 $(foreach group,$(TEST_GROUPS),\
   $(eval $(group)_TOP := tb_top_suite)\
