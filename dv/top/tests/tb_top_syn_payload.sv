@@ -15,11 +15,16 @@ module tb_top_syn_payload;
   import hd_ref_table_pkg::*;
 
   // Twelve SYNs into each of 256 half-open sets are three turnovers of
-  // their four ways. The limiter passes 100 alerts per millisecond, so
-  // the flood's alerts can't back the event ring up.
+  // their four ways. A SYN padded to 80 bytes takes 104 bytes of wire time
+  // with its overhead, so the flood comes at 120 Mpps. The limiter passes
+  // a window's 1,000 alerts at the rate the engines raise them, faster
+  // than the event ring is written, and the flood must still be taken
+  // without an ingress stall.
   localparam int SETS = 256;
   localparam int SYNS_PER_SET = 12;
-  localparam int ALERTS_PER_MS = 100;
+  localparam int ALERTS_PER_MS = 1000;
+  localparam int SYN_FRAME_BYTES = 80;
+  localparam real FLOOD_MPPS = 120.0;
   localparam real CLOCK_NS = 2.353;
 
   hd_ref_set_aim aim;
@@ -57,6 +62,7 @@ module tb_top_syn_payload;
     pkt.flags   = 8'h02;
     pkt.seq     = $urandom;
     pkt.payload = '{8'($urandom)};
+    pkt.min_len = SYN_FRAME_BYTES;
     return pkt.build();
   endfunction
 
@@ -167,6 +173,10 @@ module tb_top_syn_payload;
              h.test, counters[INDEX_SYN_DATA], counters[CNT_ALERTS], counters[CNT_ALERTS_DROPPED],
              counters[CNT_EVICTIONS], counters[INDEX_RETAIN_RELEASES]);
     if (stalls != 0) sb.error($sformatf("ingress stalled %0d cycles in the flood", stalls));
+    if (1.0e3 * real'(syns) / real'(last_ns - first_ns) < 0.99 * FLOOD_MPPS) begin
+      sb.error($sformatf("the flood was taken at %0.1f Mpps, offered at %0.1f Mpps",
+                         1.0e3 * real'(syns) / real'(last_ns - first_ns), FLOOD_MPPS));
+    end
     if (region_writes[1] != 0 || region_writes[3] != 0) begin
       sb.error("the flood wrote the segment region or the retained store");
     end
