@@ -133,7 +133,7 @@ top_reasm_directed_KNOWN := the segment that starts inside a run of three held f
 top_disabled_policy_KNOWN := while CTRL.ENABLE is clear the 12 frames of error classes take ERR_DROP instead of DISABLED_DROP (forwarded with DISABLED_DROP set, dropped with it clear and ERR_DROP set)
 top_ring_irq_KNOWN     := with host write responses 5 to 120 cycles late, each of the 40 trials ends with irq low and records published after the handler read the producer offsets
 top_timer_read_error_KNOWN := a_kind of the wheel's checker fires on the error record of reason 6 after a timer block read failed four times (the records and the 11 expiries and 13 lost entries are right)
-top_timer_write_error_KNOWN := a_kind of the wheel's checker fires on the error record of reason 6 when the failed block is read; the read of the failed block takes the error path, so the stale read after a later masked write is not reached
+top_timer_write_error_KNOWN := run alone, a_kind of the wheel's checker fires on the error record of reason 6 when the failed block is read; in top_suite_f every flow expires and the test passes; neither run reaches a stale read after a later masked write
 top_reasm_evict_KNOWN  := held frames of the evicted flows leave where the model expects them dropped (84 errors; 8 eviction records, 5 at the watermark); the cause, in the block or in the model, is not yet found
 
 # The preload of 2^20 flows takes top_line_rate to 6.5 GB resident, above the
@@ -160,8 +160,9 @@ top_holder_full_PART  :=
 # top_suite_d holds the tests of the parked contexts, the SYN payload rules,
 # the wheel horizon, the segment region's watermark and reset with segments
 # held.
-# top_suite_f holds the tests of routed IPv6 checksums, segment-store and
-# retainer read errors, the cut segment region and the eviction record.
+# top_suite_f holds the tests of routed IPv6 checksums, segment-store
+# errors, the cut segment region, retainer read errors, eviction ranges and
+# held copies, the disabled policy, ring interrupts and timer region errors.
 TEST_GROUPS += top_suite_a top_suite_c top_suite_d top_suite_f
 
 top_suite_a_TESTS := top_reset_access top_reasm_directed top_rejoin_span \
