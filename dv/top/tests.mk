@@ -86,7 +86,17 @@ TOP_TESTS := \
   top_synack_repeat:104 \
   top_clear_expiry:105 \
   top_load_admit:106 \
-  top_reuse_created:107
+  top_reuse_created:107 \
+  top_ipv6_routing:211 \
+  top_seg_error:212 \
+  top_seg_shrink:213 \
+  top_ret_error:214 \
+  top_seg_ranges:215 \
+  top_seg_copy:216 \
+  top_disabled_policy:217 \
+  top_ring_irq:218 \
+  top_timer_read_error:219 \
+  top_timer_write_error:220
 
 # Every test shares one build of the block in a simulator that takes prebuilt
 # parts. The table size is a register, which each test sets at start-up.
@@ -119,7 +129,18 @@ $(foreach test,$(TOP_CYCLE_TESTS),$(eval $(test)_SIM := $(SIM_CYCLE)))
 top_reasm_attack_KNOWN := the model takes the frames of the 10,000 preloaded holding flows as frames of untracked flows and expects them mirrored, while the block finds their records and holds them (22,585 errors); the test, new at this scope, has not passed, and the fault is thought to lie in how the test gives the model its preloaded holders
 top_holder_full_KNOWN  := the model takes the frames of the 16,584 preloaded flows as frames of untracked flows, while the block finds their records and holds their segments (33,249 errors); the same preload of holding flows as top_reasm_attack
 top_syn_park_KNOWN     := DROP_FRAMES 7 against 14: the held frames freed when the inserts of the 7 holding connections are refused (eviction records of reason 5) are neither sent nor counted, so TX_FRAMES + DROP_FRAMES is 1,625 of 1,632 frames in
-top_syn_payload_KNOWN  := ingress stalls 240 cycles during the flood of SYNs with one byte of payload, which the test fails
+top_syn_payload_KNOWN  := ingress stalls 9,890 cycles in the flood of 3,072 SYNs with one byte of payload offered at 120 Mpps with ALERT_RATE 1,000, which is taken at 77.9 Mpps
+top_ipv6_routing_KNOWN := the 40 frames with a routing header in transit are classed L4_CSUM and bypassed, and none of the 28 hits is reported
+top_seg_error_KNOWN    := a held frame whose chunk write or read-back fails is never sent nor counted in DROP_FRAMES (33 in, 30 out, 0 dropped), and no eviction record names its flow or range
+top_seg_shrink_KNOWN   := after SEGMENT_CHUNKS is cut from 4,096 to 256 with 292 chunks held, 168 of the 184 segment-region writes go past chunk 256, and a_chunk_count and a_chunk_in_range of the segment store's checker fire
+top_ret_error_KNOWN    := after a retainer line read of one connection's comparison is answered SLVERR, the exact resend of another connection and its next segment never leave (20,000 cycles each) and the block does not drain
+top_seg_ranges_KNOWN   := range 1 of each one-range release record is not zero (start, length 0xFFFFFF, flags 0)
+top_seg_copy_KNOWN     := the three copies that start inside the first frame of a two-frame run are refused as UNCHECKED with an alert and dropped instead of held and compared
+top_reasm_directed_KNOWN := the segment that starts inside a run of three held frames is refused as UNCHECKED with an alert and dropped, where the model holds and compares it (14 errors)
+top_disabled_policy_KNOWN := while CTRL.ENABLE is clear the 12 frames of error classes take ERR_DROP instead of DISABLED_DROP (forwarded with DISABLED_DROP set, dropped with it clear and ERR_DROP set)
+top_ring_irq_KNOWN     := with host write responses 5 to 120 cycles late, each of the 40 trials ends with irq low and records published after the handler read the producer offsets
+top_timer_read_error_KNOWN := a_kind of the wheel's checker fires on the error record of reason 6 after a timer block read failed four times (the records and the 11 expiries and 13 lost entries are right)
+top_timer_write_error_KNOWN := run alone, a_kind of the wheel's checker fires on the error record of reason 6 when the failed block is read; in top_suite_f every flow expires and the test passes; neither run reaches a stale read after a later masked write
 top_reasm_evict_KNOWN  := held frames of the evicted flows leave where the model expects them dropped (84 errors; 8 eviction records, 5 at the watermark); the cause, in the block or in the model, is not yet found
 top_expiry_busy_KNOWN  := all 8 connections get expiry records at 68,259 to 72,066 ns while their segments wait behind busy lanes, though they send every 1.5 us until 85,758 ns, and their later segments are untracked (mirrored) and not scanned
 top_expiry_late_KNOWN  := 31 to 34 of 96 second frames run in the cell after the expiry task; each is counted in the expiry record and its hits are never reported
@@ -153,7 +174,10 @@ top_holder_full_PART  :=
 # top_suite_d holds the tests of the parked contexts, the SYN payload rules,
 # the wheel horizon, the segment region's watermark and reset with segments
 # held.
-TEST_GROUPS += top_suite_a top_suite_c top_suite_d
+# top_suite_f holds the tests of routed IPv6 checksums, segment-store
+# errors, the cut segment region, retainer read errors, eviction ranges and
+# held copies, the disabled policy, ring interrupts and timer region errors.
+TEST_GROUPS += top_suite_a top_suite_c top_suite_d top_suite_f
 
 top_suite_a_TESTS := top_reset_access top_reasm_directed top_rejoin_span \
   top_corners top_accounting top_split top_ret_forged top_random top_malformed top_reload_race
@@ -161,6 +185,9 @@ top_suite_c_TESTS := top_reset top_page_share top_reasm_fill top_ret_legit top_f
   top_malformed_policy
 top_suite_d_TESTS := top_fast_open top_synack_ack top_syn_payload top_syn_park top_ret_horizon \
   top_reset_held top_reasm_evict
+top_suite_f_TESTS := top_ipv6_routing top_seg_error top_seg_shrink top_ret_error \
+  top_seg_ranges top_seg_copy top_disabled_policy top_ring_irq top_timer_read_error \
+  top_timer_write_error
 
 # top_suite_e holds the tests of expiry against busy lanes and late frames,
 # context read errors, repeated SYN-ACKs, a clear with expiry tasks in
