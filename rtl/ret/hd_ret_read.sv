@@ -302,7 +302,7 @@ module hd_ret_read
       (data_inflight < (RING_W + 1)'(RING))) || ((state == READ_WALK) &&
       (walk_index != walk_end) && !walk_scan_page && !buffer_hit));
 
-  assign align_valid = state == READ_START;
+  assign align_valid = state == READ_START && !compare_error;
   assign align_handle = current.req.handle;
   assign align_offset = current.req.offset;
   assign align_seq = current.req.seq;

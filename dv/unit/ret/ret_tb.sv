@@ -25,6 +25,7 @@ module ret_tb
     parameter int    AGE_PCT      = 0,
     parameter int    DIFFER_PCT   = 20,
     parameter int    ERROR_PCT    = 0,
+    parameter int    ENTRY_PCT    = 0,
     parameter int    MEM_LATENCY  = 40,
     parameter bit    RESET_MID    = 1'b0,
     parameter bit    CLEAR_MID    = 1'b0,
@@ -638,7 +639,12 @@ module ret_tb
     check_span(flow);
   endtask
 
-  task automatic compare(int engine, int cell_number, bit differ, bit error);
+  int entry_errors = 0;
+
+  // With entry_error set, the page-table line of one page that the
+  // comparison must look up reads with an error
+  task automatic compare(int engine, int cell_number, bit differ, bit error,
+                         bit entry_error = 1'b0);
     int flow = engine * CELLS + cell_number;
     hd_ret_span_t span = flows[flow].span;
     int unsigned ack = ack_of(span);
@@ -650,6 +656,7 @@ module ret_tb
     hd_ret_rsp_t response;
     hd_ret_outcome_e expected;
     longint spoiled = -1;
+    longint lost_line = -1;
     if (span.retainer == 0 || span.ack_distance == 0) return;
     first  = ack + $urandom_range(span.ack_distance - 1);
     length = $urandom_range(span.scan_point - first, 1);
@@ -670,6 +677,19 @@ module ret_tb
       poisoned[spoiled] = 1'b1;
       expected = RET_ERROR;
     end
+    if (entry_error) begin
+      int unsigned scan_index = (span.scan_point - 1) >> 12;
+      for (int unsigned index = first >> 12; index != ((first + length - 1) >> 12) + 1; index++) begin
+        if (lost_line < 0 && (span.scan_page == 0 || index % 256 != scan_index % 256)) begin
+          lost_line = table_base_line + 16 * longint'(span.retainer) + (index % 256) / 16;
+        end
+      end
+      if (lost_line >= 0) begin
+        poisoned[lost_line] = 1'b1;
+        expected = RET_ERROR;
+        entry_errors++;
+      end
+    end
     request = '0;
     request.cell_index = CELL_W'(cell_number);
     request.op = RET_COMPARE;
@@ -681,6 +701,7 @@ module ret_tb
     send(engine, request, response);
     outcome_count[response.outcome]++;
     if (spoiled >= 0) poisoned.delete(spoiled);
+    if (lost_line >= 0) poisoned.delete(lost_line);
     if (response.outcome == RET_BUSY) return;
     if (response.outcome != expected) begin
       fail($sformatf(
@@ -859,8 +880,8 @@ module ret_tb
       if (pick < ACK_PCT) begin
         acknowledge(engine, cell_number, $urandom_range(3) == 0);
       end else if (pick < ACK_PCT + COMPARE_PCT) begin
-        compare(engine, cell_number, $urandom_range(99) < DIFFER_PCT, $urandom_range(99
-                ) < ERROR_PCT);
+        compare(engine, cell_number, $urandom_range(99) < DIFFER_PCT,
+                $urandom_range(99) < ERROR_PCT, $urandom_range(99) < ENTRY_PCT);
       end else if (pick < ACK_PCT + COMPARE_PCT + RELEASE_PCT) begin
         release_span(engine, cell_number);
       end else if (pick < ACK_PCT + COMPARE_PCT + RELEASE_PCT + AGE_PCT) begin
@@ -1304,6 +1325,10 @@ module ret_tb
     if (seg_sent != seg_back) fail("segment reads lost on the shared port");
     if (TEST == "ret_full" && outcome_count[RET_FULL] == 0) fail("no append was refused FULL");
     if (TEST == "ret_errors" && outcome_count[RET_ERROR] == 0) fail("no comparison saw an error");
+    if (ENTRY_PCT != 0) begin
+      $display("ENTRY %0d comparisons with a lost page-table line", entry_errors);
+      if (entry_errors < 20) fail("too few comparisons lost a page-table line");
+    end
     if (TEST == "ret_release" && released_events == 0) fail("no release event");
     if (UNDO_PCT != 0) begin
       $display("UNDO opened %0d, same page %0d, new pages %0d, entry lost %0d, %0d pages leaked",

@@ -13,6 +13,7 @@ RET_TESTS := \
   ret_window:63 \
   ret_busy:64 \
   ret_errors:65 \
+  ret_entry_errors:97 \
   ret_release:66 \
   ret_full:67 \
   ret_reset:68 \
