@@ -1169,14 +1169,13 @@ exceed the share. A flow's only frame is therefore never dropped by the share.
 
 A reset clears all on-chip state and drops every frame and record in flight.
 No port accepts a transfer while ``rst_n`` is low: tready of the ingress
-stream and every valid of the masters are low, and awready, wready and arready
-of the register slave are registers that are low from the first clock edge of
-the reset on. The stream and master ports accept a transfer in the first cycle
-after reset ends. The register slave takes an access presented in that cycle
-one cycle later. HBM contents survive a
-reset, but the fingerprints, the half-open table, the holders and the wheel
-are gone, so software runs a table clear before it sets CTRL.ENABLE. The AXI
-slaves attached to the block are reset with it. The block has one clock and
+stream, awready, wready and arready of the register slave and every valid of
+the masters are low. The stream and master ports accept a transfer in the
+first cycle after reset ends. The register slave takes an access presented in
+that cycle one cycle later. HBM contents survive a reset, but the
+fingerprints, the half-open table, the holders and the wheel are gone, so
+software runs a table clear before it sets CTRL.ENABLE. The AXI slaves
+attached to the block are reset with it. The block has one clock and
 one reset; there is no reset of part of the block.
 
 13 Concurrent requests

@@ -757,9 +757,8 @@ module hd_top
 
   // Every handshake output is forced low while rst_n is low, so no port
   // accepts or offers a transfer in reset, from the first edge on. The
-  // register slave's readies are taken straight from registers in hd_host
-  // instead, so they fall after the first edge in reset and rise one cycle
-  // after reset ends.
+  // register slave's readies are registers that hold their old value until
+  // that edge, so they are gated here too.
   assign s_axis_rx_tready   = rx_tready && rst_n;
   assign m_axis_tx_tvalid   = tx_tvalid && rst_n;
 
@@ -824,17 +823,17 @@ module hd_top
   assign host.rlast         = m_axi_host_rlast;
 
   assign csr.awvalid        = s_axil_csr_awvalid;
-  assign s_axil_csr_awready = csr.awready;
+  assign s_axil_csr_awready = csr.awready && rst_n;
   assign csr.awaddr         = s_axil_csr_awaddr;
   assign csr.wvalid         = s_axil_csr_wvalid;
-  assign s_axil_csr_wready  = csr.wready;
+  assign s_axil_csr_wready  = csr.wready && rst_n;
   assign csr.wdata          = s_axil_csr_wdata;
   assign csr.wstrb          = s_axil_csr_wstrb;
   assign s_axil_csr_bvalid  = csr.bvalid && rst_n;
   assign csr.bready         = s_axil_csr_bready;
   assign s_axil_csr_bresp   = csr.bresp;
   assign csr.arvalid        = s_axil_csr_arvalid;
-  assign s_axil_csr_arready = csr.arready;
+  assign s_axil_csr_arready = csr.arready && rst_n;
   assign csr.araddr         = s_axil_csr_araddr;
   assign s_axil_csr_rvalid  = csr.rvalid && rst_n;
   assign csr.rready         = s_axil_csr_rready;

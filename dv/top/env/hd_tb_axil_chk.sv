@@ -144,9 +144,8 @@ module hd_tb_axil_chk (
   // Reset
   // ---------------------------------------------------------------------------
 
-  // The readies are registers, so they fall at the first edge of a reset
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !awready && !wready && !arready)
+  assert property (@(posedge clk) !rst_n |-> !awready && !wready && !arready)
   else $error("register port: ready high while rst_n low");
 
   a_no_access_in_reset :
