@@ -1116,7 +1116,13 @@ STATUS.LOAD_REFUSED and does nothing, and it also refuses by the load floor
 CTRL.PAUSE, which stops admission of frames and control tasks (ingress stalls
 once the lookup queue fills), and polling STATUS.DRAINED, which is set when no
 context is resident, no task is queued and no write-back is in progress.
-STATUS.LOAD_DONE is set at the end of the load. A host read error ends the
+From the accepted LOAD_START until the load ends, admission of frames and
+control tasks is stopped as by CTRL.PAUSE, whatever CTRL.PAUSE holds, and
+STATUS.LOAD_BUSY is set. The loader writes the engines only once
+STATUS.DRAINED is set again with admission stopped, so a frame admitted in the
+cycle of the write is scanned by the old automaton. Every frame is therefore
+scanned by one complete automaton. STATUS.LOAD_DONE is set at the end of the
+load. A host read error ends the
 load with ERR_STATUS bit 4 set. STATUS.LOAD_NUMBER counts the loads that
 completed since reset and wraps from 255 to 0. A load that ends with a loader
 error leaves it unchanged.

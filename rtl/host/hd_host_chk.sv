@@ -33,6 +33,8 @@ module hd_host_chk
 
     // Internals
     input logic                    load_fill,
+    input logic                    load_busy,
+    input logic                    admission_stopped,
     input logic                    load_buffer_ready,
     input logic      [ENGINES-1:0] hit_in_valid,
     input logic                    hit_grant_valid,
@@ -137,6 +139,10 @@ module hd_host_chk
   assert property (@(posedge clk) disable iff (!rst_n) load_fill |-> load_buffer_ready)
   else $error("loader beat buffer overflow");
 
+  a_load_stops_admission :
+  assert property (@(posedge clk) disable iff (!rst_n) load_busy |-> admission_stopped)
+  else $error("admission open while the loader runs");
+
   a_hit_grant :
   assert property (@(posedge clk) disable iff (!rst_n) hit_in_valid != '0 |-> hit_grant_valid)
   else $error("hit arbiter idle with a requester");
@@ -176,6 +182,8 @@ bind hd_host hd_host_chk u_chk (
     .arlen            (host.arlen),
     .load_fill        (u_load.r_fire),
     .load_buffer_ready(u_load.buffer_ready),
+    .load_busy        (load_busy),
+    .admission_stopped(cfg.pause),
     .hit_in_valid     (u_hit.request),
     .hit_grant_valid  (u_hit.grant_valid),
     .hit_active       (u_hit.active),

@@ -201,18 +201,43 @@ module hd_host_csr
 
   // Start pulses
   logic load_accept;
+  logic load_hold;
+  logic load_wait;
+  logic hold_settled;
+  logic load_begin;
 
   // A load whose number would equal the floor could make a stored number alias
   assign load_accept = write_ctrl && ctrl_written[CTRL_LOAD_START] && drained && !load_busy &&
-      (load_number + 1'b1 != load_floor);
+      !load_hold && (load_number + 1'b1 != load_floor);
+
+  // Admission stops from an accepted load until the loader is done. A frame
+  // taken in the cycle of the write shows in DRAINED two cycles later, so
+  // the loader starts only on a DRAINED that was sampled with admission
+  // already stopped.
+  assign load_begin = load_wait && hold_settled && drained;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      clear_start <= 1'b0;
-      load_start  <= 1'b0;
+      clear_start  <= 1'b0;
+      load_start   <= 1'b0;
+      load_hold    <= 1'b0;
+      load_wait    <= 1'b0;
+      hold_settled <= 1'b0;
     end else begin
-      clear_start <= write_ctrl && ctrl_written[CTRL_TABLE_CLEAR];
-      load_start  <= load_accept;
+      clear_start  <= write_ctrl && ctrl_written[CTRL_TABLE_CLEAR];
+      load_start   <= load_begin;
+      hold_settled <= load_hold;
+      if (load_accept) begin
+        load_hold <= 1'b1;
+        load_wait <= 1'b1;
+      end else begin
+        if (load_begin) begin
+          load_wait <= 1'b0;
+        end
+        if (!load_wait && !load_start && !load_busy) begin
+          load_hold <= 1'b0;
+        end
+      end
     end
   end
 
@@ -499,7 +524,7 @@ module hd_host_csr
         3'b000,
         load_refused,
         load_done_flag,
-        load_busy,
+        load_hold,
         clear_busy,
         drained
       });
@@ -602,7 +627,7 @@ module hd_host_csr
   always_comb begin
     cfg            = '0;
     cfg.enable     = ctrl_enable;
-    cfg.pause      = ctrl_pause;
+    cfg.pause      = ctrl_pause || load_hold;
     cfg.field_mask = field_mask;
     for (int word = 0; word < KEY_WORDS; word++) begin
       cfg.toeplitz_key[TOEPLITZ_KEY_W-1-32*word-:32] = key[word];

@@ -861,6 +861,46 @@ task automatic run_loader();
   csr_expect(CSR_ERR_STATUS, 32'h0, "ERR_STATUS after the load");
   check_load(expected);
 
+  // Admission stops from the accepted LOAD_START until the load ends. A
+  // frame taken in the cycle of the write shows as DRAINED low from the
+  // second cycle after it, and the tables must wait until it drains.
+  load_log.delete();
+  begin
+    int open_writes = 0;
+    int open_cycles = 0;
+    int early_writes = 0;
+    bit watching = 1'b1;
+    fork
+      csr_write(CSR_CTRL, 32'h8);
+      begin
+        @(posedge clk iff csr_bus.bvalid);
+        drained = 1'b0;
+        repeat (100) begin
+          @(posedge clk);
+          if (!cfg.pause) open_cycles++;
+          if (load_bus.valid) early_writes++;
+        end
+        drained = 1'b1;
+      end
+      while (watching) begin
+        @(posedge clk);
+        if (load_bus.valid && !cfg.pause) open_writes++;
+      end
+      begin
+        wait_cycles(150);
+        wait_load(200);
+        watching = 1'b0;
+      end
+    join
+    if (open_cycles != 0) fail($sformatf("admission open for %0d cycles of a load", open_cycles));
+    if (early_writes != 0) fail($sformatf("%0d table writes before the block drained", early_writes));
+    if (open_writes != 0) fail($sformatf("%0d table writes with admission open", open_writes));
+  end
+  wait_cycles(2);
+  if (cfg.pause) fail("admission still stopped after the load");
+  csr_expect(CSR_STATUS, 32'h209, "STATUS after the second load");
+  check_load(expected);
+
   // A host read error ends the load with the loader and host error bits
   load_log.delete();
   read_error[IMAGE+64'd32768+64'd1024] = 1'b1;
@@ -881,7 +921,7 @@ task automatic run_loader();
   if (!data[ERRST_LOADER]) fail("bad magic not refused");
   csr_read(CSR_STATUS, data);
   if (data[STATUS_LOAD_DONE]) fail("LOAD_DONE with a bad image");
-  if (data[STATUS_LOAD_NUMBER+:LOAD_W] != 8'd1 || load_number != 8'd1) begin
+  if (data[STATUS_LOAD_NUMBER+:LOAD_W] != 8'd2 || load_number != 8'd2) begin
     fail($sformatf("failed loads moved the load number to %0d", load_number));
   end
   csr_write(CSR_ERR_STATUS, 32'h1F);
@@ -891,7 +931,7 @@ task automatic run_loader();
   read_gap_pct   = 0;
   build_image(IMAGE, 1, 0, expected);
   // The floor is kept one ahead of the new number, as the sweep would move it
-  for (int load = 2; load <= 257; load++) begin
+  for (int load = 3; load <= 258; load++) begin
     load_floor = 8'(load + 1);
     csr_write(CSR_CTRL, 32'h8);
     wait_load(20);
@@ -909,7 +949,7 @@ task automatic run_loader();
   csr_write(CSR_CTRL, 32'h8);
   repeat (20) @(posedge clk);
   csr_read(CSR_STATUS, data);
-  if (!data[STATUS_LOAD_REFUSED] || data[STATUS_LOAD_BUSY] || load_number != 8'd1 ||
+  if (!data[STATUS_LOAD_REFUSED] || data[STATUS_LOAD_BUSY] || load_number != 8'd2 ||
       data[23:16] != load_floor) begin
     fail($sformatf("STATUS %h and load number %0d with the floor next", data, load_number));
   end
