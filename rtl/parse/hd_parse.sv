@@ -323,10 +323,10 @@ module hd_parse
     stat_rx_bytes               <= j1_frame.frame_len;
     bypass_entry.handle         <= j1_frame.handle;
     bypass_entry.strip          <= 1'b0;
-    if (error != ERR_NONE) begin
-      bypass_entry.verdict <= drop_classes[error] ? VERDICT_DROP : VERDICT_FORWARD;
-    end else begin
+    if (!cfg.enable) begin
       bypass_entry.verdict <= cfg.disabled_drop ? VERDICT_DROP : VERDICT_FORWARD;
+    end else begin
+      bypass_entry.verdict <= drop_classes[error] ? VERDICT_DROP : VERDICT_FORWARD;
     end
   end
 

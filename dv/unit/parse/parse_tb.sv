@@ -12,7 +12,10 @@ module parse_tb
 #(
     parameter string CASES     = "dv/tests/cases/parse_main",
     parameter string TEST      = "parse_rate",
-    parameter bit    FULL_RATE = 1'b1
+    parameter bit    FULL_RATE = 1'b1,
+    parameter bit    ENABLE    = 1'b1,
+    parameter bit    DISABLED_DROP = 1'b0,
+    parameter int    ERR_DROP  = -1
 );
 
   localparam int MAX_FRAMES = 1024;
@@ -83,10 +86,11 @@ module parse_tb
     if (fields != 4) $fatal(1, "bad configuration file");
     $fclose(fd);
     cfg = '0;
-    cfg.enable = 1'b1;
+    cfg.enable = ENABLE;
+    cfg.disabled_drop = DISABLED_DROP;
     cfg.field_mask = mask[FIELD_MASK_W-1:0];
     cfg.min_ttl = min_ttl[7:0];
-    cfg.err_drop = drop[ERR_CLASSES-1:0];
+    cfg.err_drop = (ERR_DROP < 0) ? drop[ERR_CLASSES-1:0] : ERR_CLASSES'(ERR_DROP);
     cfg.toeplitz_key = secret;
 
     fd = $fopen({CASES, "_frames.hex"}, "r");
@@ -395,7 +399,7 @@ module parse_tb
       end else begin
         check_descriptor(descriptors, desc_wr.handle, desc_wr.desc);
         desc_cycle[descriptors] = cycle;
-        if (expected[descriptors].err == ERR_NONE) begin
+        if (expected[descriptors].err == ERR_NONE && ENABLE) begin
           lookup_frames.push_back(descriptors);
         end else begin
           bypass_frames.push_back(descriptors);
@@ -448,13 +452,17 @@ module parse_tb
         int          frame;
         hd_verdict_e verdict;
         frame   = bypass_frames.pop_front();
-        verdict = cfg.err_drop[expected[frame].err] ? VERDICT_DROP : VERDICT_FORWARD;
+        if (!ENABLE) verdict = DISABLED_DROP ? VERDICT_DROP : VERDICT_FORWARD;
+        else verdict = cfg.err_drop[expected[frame].err] ? VERDICT_DROP : VERDICT_FORWARD;
         if (desc_cycle[frame] >= cycle)
           fail($sformatf("frame %0d bypass before descriptor", frame));
         if (bypass.rel.handle != frame_handle[frame]) begin
           fail($sformatf("frame %0d bypass handle", frame));
         end
-        if (bypass.rel.verdict != verdict) fail($sformatf("frame %0d bypass verdict", frame));
+        if (bypass.rel.verdict != verdict) begin
+          fail($sformatf("frame %0d of class %0d bypass verdict %s", frame, expected[frame].err,
+                         bypass.rel.verdict.name()));
+        end
       end
       releases++;
     end
@@ -492,7 +500,7 @@ module parse_tb
     repeat (50) @(posedge clk);
     if (lookup.valid || bypass.valid || desc_wr.valid) fail("output after the last frame");
 
-    bypassed = frame_count - class_count[ERR_NONE];
+    bypassed = ENABLE ? frame_count - class_count[ERR_NONE] : frame_count;
     if (stat_frames != frame_count) fail($sformatf("rx_frame pulses %0d", stat_frames));
     if (stat_bytes != sent_bytes) fail($sformatf("rx_bytes %0d of %0d", stat_bytes, sent_bytes));
     if (stat_bypass != bypassed) fail($sformatf("bypass pulses %0d of %0d", stat_bypass, bypassed));

@@ -11,7 +11,9 @@ PARSE_TB     := dv/unit/parse/parse_tb.sv
 PARSE_TESTS := \
   parse_rate:21 \
   parse_stall:22 \
-  parse_mask:23
+  parse_mask:23 \
+  parse_disabled_drop:24 \
+  parse_disabled_forward:25
 
 define parse_test
 TESTS      += $1
