@@ -82,7 +82,8 @@ module hd_age_chk
 
   a_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      event_valid |-> event_rec.hdr.kind == EVENT_FLOW_END)
+      event_valid |-> event_rec.hdr.kind == EVENT_FLOW_END || (event_rec.hdr.kind == EVENT_ERROR &&
+      event_rec.hdr.reason inside {MEMERR_NO_BLOCK, MEMERR_TIMER_LOST}))
   else $error("record of another kind");
 
   a_reason :

@@ -143,6 +143,11 @@ module tb_age_wheel #(
   int           port_fields = 0;
   int           port_records = 0;
   int           port_blocks = 0;
+  // With lose_block set, the next timer read picks a line that answers
+  // its next four reads with an error
+  bit           lose_block = 1'b0;
+  longint       lost_line = -1;
+  int           lost_reads = 0;
 
   // Reads take their data when accepted; lines of one read stay in order
   always @(posedge clk) begin
@@ -164,7 +169,14 @@ module tb_age_wheel #(
           if (longint'(mem.req.line) < longint'(TIMER_BASE >> 6)) timer_writes++;
         end else begin
           longint due;
+          bit     read_error;
           due = cycle + $urandom_range(4, 40);
+          if (lose_block && lost_line < 0 && longint'(mem.req.line) >= longint'(TIMER_BASE >> 6)) begin
+            lost_line  = longint'(mem.req.line);
+            lost_reads = 4;
+          end
+          read_error = lost_reads > 0 && longint'(mem.req.line) == lost_line;
+          if (read_error) lost_reads--;
           for (int index = 0; index <= int'(mem.req.lines_minus_one); index++) begin
             pending_rsp_t entry;
             entry.due       = due + index;
@@ -173,6 +185,7 @@ module tb_age_wheel #(
             entry.rsp.index = 2'(index);
             entry.rsp.last  = index == int'(mem.req.lines_minus_one);
             entry.rsp.data  = line_read(longint'(mem.req.line) + index);
+            entry.rsp.error = read_error;
             responses.push_back(entry);
           end
           // The slot changes after the read took its data
@@ -889,7 +902,8 @@ module tb_age_wheel #(
                   flows[flow].flags0 || body.dir1.tcp_flags != flows[flow].flags1) begin
             fail($sformatf("flow-end record of flow %0d differs", flow));
           end
-          if (event_bus.event_rec.hdr.reason == END_EXPIRY) begin
+          // Retries of the lost block hold the tick's other blocks back
+          if (event_bus.event_rec.hdr.reason == END_EXPIRY && TEST != "age_timer_error") begin
             longint late;
             late = longint'(event_bus.event_rec.hdr.time_ns) - due_of(flow);
             if (late > latest_expiry) latest_expiry = late;
@@ -1227,6 +1241,28 @@ module tb_age_wheel #(
     drain(1'b1);
   endtask
 
+  // New UDP flows, then a timer block that reads with an error four times.
+  // The wheel gives its entries up with one error record of reason 6, and
+  // those flows never expire, so the rest are forgotten by a reset.
+  task automatic phase_timer_error();
+    cfg.timeout_udp = 32'd6;
+    for (int index = 0; index < 24; index++) begin
+      new_flow(FLOW_IDLE_END, FLOW_UDP);
+      repeat (20) @(posedge clk);
+    end
+    lose_block = 1'b1;
+    for (int waited = 0; waited < 200_000 && unreadable_events == 0; waited += 16) begin
+      repeat (16) @(posedge clk);
+    end
+    if (unreadable_events != 1 || unreadable_entries == 0) begin
+      fail($sformatf("%0d unreadable block records for %0d entries", unreadable_events,
+                     unreadable_entries));
+    end
+    repeat (2000) @(posedge clk);
+    do_reset(7);
+    while (clear_busy) @(negedge clk);
+  endtask
+
   // Flows with timeouts past the wheel's span, then two loads
   task automatic phase_sweep();
     logic [LOAD_W-1:0] target;
@@ -1453,6 +1489,8 @@ module tb_age_wheel #(
       phase_close_burst();
     end else if (TEST == "age_tick_burst") begin
       phase_tick_burst();
+    end else if (TEST == "age_timer_error") begin
+      phase_timer_error();
     end else begin
       phase_sweep();
     end
@@ -1462,7 +1500,9 @@ module tb_age_wheel #(
     if (no_block_entries != lost) begin
       fail($sformatf("%0d entries found no block, %0d in error records", lost, no_block_entries));
     end
-    if (unreadable_events != 0) fail($sformatf("%0d unreadable block records", unreadable_events));
+    if (unreadable_events != 0 && TEST != "age_timer_error") begin
+      fail($sformatf("%0d unreadable block records", unreadable_events));
+    end
     for (int flow = 0; flow < flow_count; flow ++) begin
       if (flows[flow].ended && flows[flow].flow_ends != 1) begin
         fail($sformatf("flow %0d has %0d flow-end records", flow, flows[flow].flow_ends));
@@ -1511,4 +1551,8 @@ endmodule
 
 module tb_age_tick_burst;
   tb_age_wheel #(.TEST("age_tick_burst")) u_tb ();
+endmodule
+
+module tb_age_timer_error;
+  tb_age_wheel #(.TEST("age_timer_error")) u_tb ();
 endmodule

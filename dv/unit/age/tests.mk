@@ -60,3 +60,10 @@ age_tick_burst_FLISTS := $(AGE_FLISTS)
 age_tick_burst_SRCS   := dv/unit/age/tb_age_wheel.sv
 age_tick_burst_DUT    := hd_age
 age_tick_burst_SEED   := 96
+
+TESTS += age_timer_error
+age_timer_error_TOP    := tb_age_timer_error
+age_timer_error_FLISTS := $(AGE_FLISTS)
+age_timer_error_SRCS   := dv/unit/age/tb_age_wheel.sv
+age_timer_error_DUT    := hd_age
+age_timer_error_SEED   := 97
