@@ -104,19 +104,33 @@ module hd_host_evt
   // Merge
   // ---------------------------------------------------------------------------
 
-  logic      [ INPUTS-1:0] request;
-  logic      [ INPUTS-1:0] grant;
-  logic                    grant_valid;
-  hd_event_t [ INPUTS-1:0] candidate;
-  hd_event_t               picked;
-  logic                    take;
+  logic      [       INPUTS-1:0] request;
+  logic      [       INPUTS-1:0] grant;
+  logic                          grant_valid;
+  hd_event_t [       INPUTS-1:0] candidate;
+  hd_event_t                     picked;
+  logic                          take;
+  logic                          drop;
+  logic      [EVENT_SOURCES-1:0] source_alert;
+  logic                          is_alert;
+  logic                          alert_pass;
 
   // The one-hot grant drives the data select
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [INPUT_W-1:0] grant_index;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign request   = {error_valid, source_valid};
+  // While the output register is full only alerts that the limiter will
+  // suppress compete, so they are taken at the rate they are raised. The
+  // mask uses no ready, which keeps the host port off the source readies.
+  always_comb begin
+    for (int source = 0; source < EVENT_SOURCES; source++) begin
+      source_alert[source] = source_rec[source].hdr.kind == EVENT_ALERT;
+    end
+  end
+
+  assign request = out_valid ? {1'b0, source_valid & source_alert & {EVENT_SOURCES{!alert_pass}}} :
+      {error_valid, source_valid};
   assign candidate = {error_rec, source_rec};
 
   hd_arb_rr #(
@@ -140,9 +154,11 @@ module hd_host_evt
     end
   end
 
-  assign take = rst_n && grant_valid && (!out_valid || out_ready);
+  assign take = rst_n && grant_valid;
   assign source_ready = take ? grant[EVENT_SOURCES-1:0] : '0;
   assign error_take = take && grant[EVENT_SOURCES];
+  assign is_alert = (grant[EVENT_SOURCES-1:0] & source_alert) != '0;
+  assign drop = is_alert && !alert_pass;
 
   // ---------------------------------------------------------------------------
   // Alert limiter
@@ -162,8 +178,6 @@ module hd_host_evt
   logic                   window_restart;
   logic [           16:0] window_alerts;
   logic [           31:0] suppressed;
-  logic                   is_alert;
-  logic                   alert_pass;
 
   // The elapsed time takes two stages, the low half with its borrow and then
   // the high half beside the compare, so a restart waits for them to settle.
@@ -182,7 +196,6 @@ module hd_host_evt
   end
 
   assign window_restart = window_over && (window_settle == '0);
-  assign is_alert = picked.hdr.kind == EVENT_ALERT;
   assign alert_pass = window_restart || (window_alerts < {1'b0, alert_rate});
 
   always_ff @(posedge clk) begin
@@ -205,7 +218,7 @@ module hd_host_evt
       end else if (window_restart) begin
         window_alerts <= '0;
       end
-      if (take && is_alert && !alert_pass && suppressed != '1) begin
+      if (take && drop && suppressed != '1) begin
         suppressed <= suppressed + 1'b1;
       end
     end
@@ -218,15 +231,15 @@ module hd_host_evt
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
-    end else if (take) begin
-      out_valid <= !is_alert || alert_pass;
+    end else if (take && !drop) begin
+      out_valid <= 1'b1;
     end else if (out_ready) begin
       out_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (take) begin
+    if (take && !drop) begin
       out_rec <= picked;
       if (is_alert) begin
         out_rec.hdr.count <= suppressed;
@@ -241,7 +254,7 @@ module hd_host_evt
       stat_eviction      <= 1'b0;
     end else begin
       stat_alert         <= take && is_alert;
-      stat_alert_dropped <= take && is_alert && !alert_pass;
+      stat_alert_dropped <= take && drop;
       stat_eviction      <= take && (picked.hdr.kind == EVENT_EVICTION);
     end
   end

@@ -728,6 +728,42 @@ task automatic run_limiter();
   if (value != 11) fail($sformatf("ALERTS %0d, expected 11", value));
   counter_read(CNT_ALERTS_DROPPED, value);
   if (value != 7) fail($sformatf("ALERTS_DROPPED %0d, expected 7", value));
+
+  // A new window's three alerts pass, then two records of a third source
+  // wait for a slow host port while 600 alerts arrive from the other two. The suppressed alerts must be
+  // taken at one a cycle, not behind the waiting records.
+  begin
+    longint start;
+    longint cycles;
+    time_skip += 2_000_000;
+    wait_cycles(10);
+    for (int index = 0; index < 3; index++) send_event(index % EVENT_SOURCES, EVENT_ALERT);
+    wait_cycles(300);
+    ring_read(1, records);
+    if (records.size() != 3) fail($sformatf("%0d alerts passed, expected 3", records.size()));
+    host_ready_pct = 1;
+    send_event(2, EVENT_EVICTION);
+    send_event(2, EVENT_EVICTION);
+    wait_cycles(4);
+    start = cycle;
+    for (int index = 0; index < 600; index++) send_event(index % 2, EVENT_ALERT);
+    while (event_queue[0].size() + event_queue[1].size() != 0 || event_bus[0].valid ||
+           event_bus[1].valid) begin
+      @(posedge clk);
+    end
+    cycles = cycle - start;
+    $display("LIMITER 600 suppressed alerts taken in %0d cycles", cycles);
+    if (cycles > 660) fail($sformatf("600 suppressed alerts took %0d cycles", cycles));
+    host_ready_pct = 100;
+    wait_cycles(600);
+    ring_read(1, records);
+    if (records.size() != 2) fail($sformatf("%0d records after the flood, expected 2", records.size()));
+    check_events(records);
+    counter_read(CNT_ALERTS, value);
+    if (value != 614) fail($sformatf("ALERTS %0d, expected 614", value));
+    counter_read(CNT_ALERTS_DROPPED, value);
+    if (value != 607) fail($sformatf("ALERTS_DROPPED %0d, expected 607", value));
+  end
 endtask
 
 // ---------------------------------------------------------------------------
