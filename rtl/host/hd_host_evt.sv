@@ -35,6 +35,7 @@ module hd_host_evt
 
   localparam int INPUTS = EVENT_SOURCES + 1;
   localparam int INPUT_W = $clog2(INPUTS);
+  localparam int SOURCE_W = (EVENT_SOURCES > 1) ? $clog2(EVENT_SOURCES) : 1;
   localparam int ERROR_KINDS = 3;
   localparam int PENDING_W = 4;
   localparam logic [TIME_W-1:0] WINDOW_NS = TIME_W'(1_000_000);
@@ -109,28 +110,31 @@ module hd_host_evt
   logic                          grant_valid;
   hd_event_t [       INPUTS-1:0] candidate;
   hd_event_t                     picked;
-  logic                          take;
-  logic                          drop;
+  logic                          out_open;
+  logic                          take_out;
   logic      [EVENT_SOURCES-1:0] source_alert;
+  logic      [EVENT_SOURCES-1:0] drop_request;
+  logic      [EVENT_SOURCES-1:0] drop_grant;
+  logic                          drop_valid;
+  logic                          take_drop;
+  logic                          take;
   logic                          is_alert;
+  logic                          drop;
   logic                          alert_pass;
 
-  // The one-hot grant drives the data select
+  // The one-hot grants drive the data select
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [INPUT_W-1:0] grant_index;
+  logic      [      INPUT_W-1:0] grant_index;
+  logic      [     SOURCE_W-1:0] drop_index;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // While the output register is full only alerts that the limiter will
-  // suppress compete, so they are taken at the rate they are raised. The
-  // mask uses no ready, which keeps the host port off the source readies.
   always_comb begin
     for (int source = 0; source < EVENT_SOURCES; source++) begin
       source_alert[source] = source_rec[source].hdr.kind == EVENT_ALERT;
     end
   end
 
-  assign request = out_valid ? {1'b0, source_valid & source_alert & {EVENT_SOURCES{!alert_pass}}} :
-      {error_valid, source_valid};
+  assign request   = {error_valid, source_valid};
   assign candidate = {error_rec, source_rec};
 
   hd_arb_rr #(
@@ -139,7 +143,7 @@ module hd_host_evt
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (request),
-      .advance    (take),
+      .advance    (take_out),
       .grant      (grant),
       .grant_index(grant_index),
       .grant_valid(grant_valid)
@@ -154,10 +158,31 @@ module hd_host_evt
     end
   end
 
-  assign take = rst_n && grant_valid;
-  assign source_ready = take ? grant[EVENT_SOURCES-1:0] : '0;
-  assign error_take = take && grant[EVENT_SOURCES];
-  assign is_alert = (grant[EVENT_SOURCES-1:0] & source_alert) != '0;
+  // Alerts that the limiter will suppress need no output, so while the
+  // output register is full they are taken through an arbiter of their own
+  // at the rate they are raised
+  assign drop_request = source_valid & source_alert & {EVENT_SOURCES{!alert_pass}};
+
+  hd_arb_rr #(
+      .N(EVENT_SOURCES)
+  ) u_drop_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (drop_request),
+      .advance    (take_drop),
+      .grant      (drop_grant),
+      .grant_index(drop_index),
+      .grant_valid(drop_valid)
+  );
+
+  assign out_open  = !out_valid || out_ready;
+  assign take_out  = rst_n && grant_valid && out_open;
+  assign take_drop = rst_n && drop_valid && !out_open;
+  assign take      = take_out || take_drop;
+  assign source_ready = take_out ? grant[EVENT_SOURCES-1:0] :
+      (take_drop ? drop_grant : '0);
+  assign error_take = take_out && grant[EVENT_SOURCES];
+  assign is_alert = take_drop || ((grant[EVENT_SOURCES-1:0] & source_alert) != '0);
   assign drop = is_alert && !alert_pass;
 
   // ---------------------------------------------------------------------------
@@ -255,7 +280,7 @@ module hd_host_evt
     end else begin
       stat_alert         <= take && is_alert;
       stat_alert_dropped <= take && drop;
-      stat_eviction      <= take && (picked.hdr.kind == EVENT_EVICTION);
+      stat_eviction      <= take_out && (picked.hdr.kind == EVENT_EVICTION);
     end
   end
 
