@@ -1091,9 +1091,12 @@ Index Name                Counts
 ===========
 
 ``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. The hit
-and event ring bits are set when IRQ_COUNT records have been written to the
+and event ring bits are set when IRQ_COUNT records have been published to the
 ring since the bit was last cleared, or when IRQ_TIMER has passed since the
-first such record. The error bit is set whenever an ERR_STATUS bit is newly set.
+first such record. A record counts as published when the write response of a
+producer offset write that covers it has arrived, so a handler that reads the
+producer offset after the bit is set finds every record counted. The error bit
+is set whenever an ERR_STATUS bit is newly set.
 
 10 Control
 ==========

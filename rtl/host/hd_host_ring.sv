@@ -7,6 +7,8 @@
 // record does not fit before it, and the record's bursts follow. A producer
 // offset is written when its ring has no record waiting, after eight records,
 // and before a full ring stalls, so software always sees what was written.
+// The records that a producer write publishes count toward the interrupt
+// when its write response arrives.
 module hd_host_ring
   import hd_pkg::*;
 (
@@ -64,6 +66,7 @@ module hd_host_ring
   localparam int COALESCE = 8;
   localparam int MIN_SIZE_LOG2 = 12;
   localparam logic [15:0] PAD_MARKER = 16'h4850;
+  localparam int OUTSTANDING = 32;
 
   typedef enum logic [2:0] {
     S_IDLE,
@@ -278,14 +281,16 @@ module hd_host_ring
     end
   end
 
+  logic pending_room;
+
   always_comb begin
     awvalid = 1'b0;
     awaddr  = aw_address;
     awlen   = 8'(aw_burst - 1'b1);
     if (state == S_WRITE) begin
-      awvalid = (aw_left != '0) && length_ready;
+      awvalid = (aw_left != '0) && length_ready && pending_room;
     end else if (state == S_PROD) begin
-      awvalid = !prod_aw_sent;
+      awvalid = !prod_aw_sent && pending_room;
       awaddr  = {ring_prod_address[ring][HOST_ADDR_W-1:2], 2'b00};
       awlen   = 8'd0;
     end
@@ -410,7 +415,39 @@ module hd_host_ring
   // Responses and status
   // ---------------------------------------------------------------------------
 
+  typedef struct packed {
+    logic       producer;
+    logic       ring;
+    logic [3:0] count;
+  } pending_t;
+
+  pending_t pending_in;
+  pending_t pending_head;
+  logic     pending_valid;
+  logic     answered;
+
   assign bready = 1'b1;
+  assign pending_in = '{producer: state == S_PROD, ring: ring, count: since[ring]};
+
+  // Writes in issue order; responses come back in that order on one ID
+  /* verilator lint_off PINCONNECTEMPTY */
+  hd_fifo #(
+      .WIDTH($bits(pending_t)),
+      .DEPTH(OUTSTANDING)
+  ) u_pending (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (aw_fire),
+      .in_ready (pending_room),
+      .in_data  (pending_in),
+      .out_valid(pending_valid),
+      .out_ready(bvalid),
+      .out_data (pending_head),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign answered = bvalid && pending_valid && pending_head.producer;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -419,7 +456,7 @@ module hd_host_ring
     end else begin
       host_error <= bvalid && (bresp inside {2'b10, 2'b11});
       for (int index = 0; index < 2; index++) begin
-        records[index] <= (prod_done && ring == index[0]) ? since[index] : '0;
+        records[index] <= (answered && pending_head.ring == index[0]) ? pending_head.count : '0;
       end
     end
   end

@@ -187,6 +187,15 @@ module hd_host_env #(
   beat_t        write_beats          [$];
   int           write_beat_index = 0;
   logic   [1:0] write_responses      [$];
+  // Write responses wait b_delay_min to b_delay_max cycles after the data,
+  // and each carries its burst's address and first word
+  int           b_delay_min = 0;
+  int           b_delay_max = 0;
+  longint       response_due         [$];
+  logic  [63:0] response_address     [$];
+  logic  [31:0] response_value       [$];
+  logic  [63:0] b_address;
+  logic  [31:0] b_value;
   burst_t       read_bursts          [$];
   int           read_beat_index = 0;
 
@@ -212,6 +221,9 @@ module hd_host_env #(
       write_bursts.delete();
       write_beats.delete();
       write_responses.delete();
+      response_due.delete();
+      response_address.delete();
+      response_value.delete();
       read_bursts.delete();
       write_beat_index = 0;
       read_beat_index  = 0;
@@ -245,6 +257,9 @@ module hd_host_env #(
         if (write_beat_index == burst.length - 1) begin
           write_responses.push_back(write_error.exists({burst.address[63:4], 4'b0000}
                                     ) ? 2'b10 : 2'b00);
+          response_due.push_back(cycle + longint'($urandom_range(b_delay_max, b_delay_min)));
+          response_address.push_back(burst.address);
+          response_value.push_back(peek32(burst.address));
           void'(write_bursts.pop_front());
           write_beat_index = 0;
         end else begin
@@ -254,10 +269,14 @@ module hd_host_env #(
 
       // Write responses
       if (host_bus.bvalid && host_bus.bready) host_bus.bvalid <= 1'b0;
-      if ((!host_bus.bvalid || host_bus.bready) && write_responses.size() > 0) begin
-        host_bus.bvalid <= 1'b1;
-        host_bus.bresp  <= write_responses.pop_front();
-        host_bus.bid    <= '0;
+      if ((!host_bus.bvalid || host_bus.bready) && write_responses.size() > 0 &&
+          response_due[0] <= cycle) begin
+        host_bus.bvalid  <= 1'b1;
+        host_bus.bresp   <= write_responses.pop_front();
+        host_bus.bid     <= '0;
+        void'(response_due.pop_front());
+        b_address <= response_address.pop_front();
+        b_value   <= response_value.pop_front();
       end
 
       // Read data
@@ -400,6 +419,7 @@ module hd_host_env #(
       "host_regs": run_regs();
       "host_counters": run_counters();
       "host_irq": run_irq();
+      "host_irq_answer": run_irq_answer();
       "host_loader": run_loader();
       "host_rings": run_rings();
       "host_limiter": run_limiter();

@@ -447,15 +447,27 @@ endtask
 
 // Read what the producer offset shows, as software would, and move CONS
 task automatic ring_read(int ring, output bytes_t records[$]);
-  logic [63:0] base;
   logic [63:0] prod_address;
+  prod_address = (ring == 0) ? HIT_PROD_ADDRESS : EVENT_PROD_ADDRESS;
+  ring_read_to(ring, int'(peek32(prod_address)), records);
+endtask
+
+// Software that learns a producer offset only from answered writes
+int acked_prod[2] = '{0, 0};
+
+always @(posedge clk) begin
+  if (rst_n && host_bus.bvalid && host_bus.bready) begin
+    if (b_address == HIT_PROD_ADDRESS) acked_prod[0] = int'(b_value);
+    if (b_address == EVENT_PROD_ADDRESS) acked_prod[1] = int'(b_value);
+  end
+end
+
+task automatic ring_read_to(int ring, int prod, output bytes_t records[$]);
+  logic [63:0] base;
   int size;
-  int prod;
   int used;
   base = (ring == 0) ? HIT_BASE : EVENT_BASE;
-  prod_address = (ring == 0) ? HIT_PROD_ADDRESS : EVENT_PROD_ADDRESS;
   size = 1 << RING_LOG2;
-  prod = int'(peek32(prod_address));
   records.delete();
   if (prod >= size || prod % 16 != 0) begin
     fail($sformatf("ring %0d producer offset %0d out of range", ring, prod));
@@ -685,6 +697,68 @@ task automatic run_irq();
     end
   end
   if (event_expected.size() != 0 || hits_left() != 0) fail("records missing");
+endtask
+
+// An interrupt handler with IRQ_COUNT 1 and slow write responses. On irq it
+// clears IRQ_STATUS, then takes the records up to the producer offsets
+// whose writes have been answered. A ring bit set before the producer write
+// that publishes its record is answered leaves that record untaken with irq
+// low, which the end of the test finds.
+task automatic run_irq_answer();
+  bytes_t records[$];
+  bit     sending = 1'b1;
+  int     handled = 0;
+  int     taken = 0;
+  int     hit_blocks = 0;
+  int     events = 0;
+
+  b_delay_min = 5;
+  b_delay_max = 120;
+  rings_setup();
+  csr_write(CSR_IRQ_COUNT, 1);
+  csr_write(CSR_IRQ_ENABLE, 32'h3);
+  fork
+    begin
+      for (int index = 0; index < 300; index++) begin
+        if ($urandom_range(1)) begin
+          send_hit_block($urandom_range(ENGINES - 1), $urandom_range(12, 1));
+          hit_blocks++;
+        end else begin
+          send_event($urandom_range(EVENT_SOURCES - 1), EVENT_FLOW_END);
+          events++;
+        end
+        wait_cycles($urandom_range(150));
+      end
+      sending = 1'b0;
+    end
+    begin
+      longint quiet_since;
+      quiet_since = cycle;
+      while (sending || cycle - quiet_since < 3000) begin
+        @(posedge clk);
+        if (irq) begin
+          csr_write(CSR_IRQ_STATUS, 32'h3);
+          for (int ring = 0; ring < 2; ring++) begin
+            ring_read_to(ring, acked_prod[ring], records);
+            if (ring == 0) check_hits(records);
+            else check_events(records);
+            taken += records.size();
+          end
+          handled++;
+          quiet_since = cycle;
+        end
+      end
+    end
+  join
+  $display("IRQ %0d interrupts handled, %0d of %0d records taken", handled, taken,
+           hit_blocks + events);
+  for (int ring = 0; ring < 2; ring++) begin
+    if (acked_prod[ring] != ring_cons[ring]) begin
+      fail($sformatf("ring %0d: records published up to %0d and taken up to %0d with irq low",
+                     ring, acked_prod[ring], ring_cons[ring]));
+    end
+  end
+  if (taken != hit_blocks + events) fail("records left untaken");
 endtask
 
 // ---------------------------------------------------------------------------

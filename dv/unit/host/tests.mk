@@ -11,6 +11,7 @@ HOST_TESTS := \
   host_regs:51 \
   host_counters:52 \
   host_irq:53 \
+  host_irq_answer:59 \
   host_loader:54 \
   host_rings:55 \
   host_limiter:56 \
