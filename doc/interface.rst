@@ -166,7 +166,12 @@ Class Name         Condition
 
 The IP payload ends where the IP length field says. Bytes after it (Ethernet
 padding) are carried to egress but are not part of the payload or the
-checksum. A frame with an error class goes to the bypass path (section 3.4).
+checksum. The pseudo-header of an IPv6 frame takes the final destination (RFC
+8200, section 8.1): when a routing header whose Segments Left is not zero and
+whose Hdr Ext Len is at least 2 is among the extension headers, it is the last
+16 bytes of that header, else the destination address of the IPv6 header. The
+canonical key keeps the IPv6 header's destination address. A frame with an
+error class goes to the bypass path (section 3.4).
 
 3.2 Canonical key and flow ID
 -----------------------------

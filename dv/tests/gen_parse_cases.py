@@ -149,6 +149,7 @@ def reference(frame, cfg):
             nxt = frame[l3 + 9]
             source = bytes(12) + frame[l3 + 12:l3 + 16]
             destination = bytes(12) + frame[l3 + 16:l3 + 20]
+            final = destination
             fragment = bool(frame[l3 + 6] & 0x20) or (be16(frame, l3 + 6) & 0x1FFF) != 0
             cursor = l3 + 4 * ihl
             walk = ihl >= 5
@@ -165,9 +166,12 @@ def reference(frame, cfg):
             ttl = frame[l3 + 7]
             source = frame[l3 + 8:l3 + 24]
             destination = frame[l3 + 24:l3 + 40]
+            final = destination
             cursor = l3 + 40
             count = 0
             walk = True
+            # RFC 8200, section 8.1: in transit the pseudo-header takes the
+            # last address of a routing header with segments left
             while nxt in EXT_TYPES or nxt == 44:
                 if count == 2:
                     raise WalkStop(EXT_CHAIN)
@@ -178,6 +182,8 @@ def reference(frame, cfg):
                     break
                 end = cursor + (frame[cursor + 1] + 1) * 8
                 need(end)
+                if nxt == 43 and frame[cursor + 3] != 0 and frame[cursor + 1] >= 2:
+                    final = frame[end - 16:end]
                 nxt = frame[cursor]
                 cursor = end
                 count += 1
@@ -208,7 +214,7 @@ def reference(frame, cfg):
         if header_end > ip_end:
             findings.add(LENGTH)
         if l4_done and LENGTH not in findings:
-            pseudo = source + destination + struct.pack('>HH', ip_end - l4, nxt)
+            pseudo = source + final + struct.pack('>HH', ip_end - l4, nxt)
             checksum = be16(frame, l4 + (16 if nxt == 6 else 6))
             if nxt == 17 and checksum == 0:
                 if ipv6:
@@ -619,6 +625,46 @@ def main_cases(rng, build):
     return cases
 
 
+def route_cases(rng, build):
+    """IPv6 flows whose frames carry a routing header, with an optional
+    destination-options or hop-by-hop header before it. Each sum is taken
+    as the sender takes it, over the final destination while segments are
+    left; a sum over the header's destination with segments left is wrong."""
+    cases = []
+    for index in range(240):
+        tags = rng.randrange(3)
+        proto = rng.choice(('tcp', 'udp'))
+        kind = rng.choice((0, 2))
+        count = 1 if kind == 2 else rng.randrange(1, 4)
+        segleft = rng.randrange(1, count + 1)
+        if index % 7 == 3 or index % 11 == 5:
+            segleft = 0
+        routing = IPv6ExtHdrRouting(type=kind, segleft=segleft,
+                                    addresses=[build.ipv6_address() for _ in range(count)])
+        ip = build.ip(6, ttl=rng.randrange(5, 256))
+        if rng.random() < 0.5:
+            before = rng.choice((IPv6ExtHdrDestOpt, IPv6ExtHdrHopByHop))
+            ip = ip / before(options=[PadN(optdata=bytes(4 + 8 * rng.randrange(0, 2)))])
+        ip = ip / routing
+        size = rng.randrange(0, 60)
+        if proto == 'tcp':
+            segment, blob = build.tcp(options=b'')
+            packet = build.tags(tags, 0x86DD) / ip / segment / Raw(build.payload(size))
+        else:
+            packet = build.tags(tags, 0x86DD) / ip / build.udp() / Raw(build.payload(size))
+        data = bytearray(finish(packet, MIN_FRAME, rng))
+        intent = NONE
+        if index % 7 == 3:
+            # Sum over the header's destination, then segments left set
+            spot = header_offsets(data) + 40
+            if data[spot - 34] != 43:
+                spot += (data[spot + 1] + 1) * 8
+            data[spot + 3] = 1
+            intent = L4_CSUM
+        cases.append((bytes(data), intent))
+    return cases
+
+
 def write_set(name, cases, cfg, rng, check_intent):
     frames_path = os.path.join(OUT_DIR, name + '_frames.hex')
     expect_path = os.path.join(OUT_DIR, name + '_expect.hex')
@@ -675,6 +721,11 @@ def main():
     for name, cfg in sets.items():
         counts = write_set(name, cases, cfg, random.Random(name), name == 'parse_main')
         print('%s: %d frames, by class %s' % (name, len(cases), counts))
+    route_rng = random.Random(8200)
+    cases = route_cases(route_rng, Builder(route_rng))
+    cfg = {'field_mask': 0x1F, 'min_ttl': 5, 'err_drop': 0x0A5A, 'secret': secret}
+    counts = write_set('parse_route', cases, cfg, random.Random('parse_route'), True)
+    print('parse_route: %d frames, by class %s' % (len(cases), counts))
 
 
 if __name__ == '__main__':

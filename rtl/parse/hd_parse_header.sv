@@ -155,6 +155,7 @@ module hd_parse_header
   logic    [                         7:0]       walk2_next;
   logic                                         walk2_open;
   logic                                         walk2_fragment;
+  logic                                         walk2_route;
 
   header_t                                      r2_header;
   logic    [                         7:0]       r2_limit;
@@ -173,6 +174,8 @@ module hd_parse_header
   logic    [                         7:0]       r2_next;
   logic                                         r2_open;
   logic                                         r2_fragment;
+  logic                                         r2_route;
+  logic    [                         5:0]       r2_route_end;
 
   logic    [           IP_TREE_WORDS-1:0][15:0] ip_words;
   logic    [16+$clog2(IP_TREE_WORDS)-1:0]       ip_sum;
@@ -194,6 +197,7 @@ module hd_parse_header
     walk2_stop_end = '0;
     walk2_open     = 1'b0;
     walk2_fragment = 1'b0;
+    walk2_route    = 1'b0;
     walk2_cursor   = ipv6_end;
     walk2_next     = ipv6_next;
     if (ipv6) begin
@@ -214,6 +218,7 @@ module hd_parse_header
           walk2_cursor = first_end;
           walk2_next   = first_next;
           walk2_open   = 1'b1;
+          walk2_route  = (ipv6_next == PROTO_ROUTING) && (r1_ip[43] != 8'h0) && (r1_ip[41] >= 8'd2);
         end
       end
     end else begin
@@ -246,6 +251,8 @@ module hd_parse_header
     r2_next <= walk2_next;
     r2_open <= walk2_open;
     r2_fragment <= walk2_fragment;
+    r2_route <= walk2_route;
+    r2_route_end <= first_end[7:2];
   end
 
   // IPv4 header checksum words, up to IHL
@@ -281,6 +288,10 @@ module hd_parse_header
   logic    [         7:0] walk3_next;
   logic                   walk3_fragment;
   logic                   walk3_ext_chain;
+  logic    [         7:0] second_length;
+  logic    [         7:0] second_left;
+  logic                   walk3_route;
+  logic    [         5:0] walk3_route_end;
 
   header_t                r3_header;
   logic    [         7:0] r3_limit;
@@ -300,11 +311,15 @@ module hd_parse_header
   logic                   r3_fragment;
   logic                   r3_ext_chain;
   logic                   r3_l4_parse;
+  logic                   r3_route;
+  logic    [         5:0] r3_route_end;
 
   assign second_word = r2_cursor[7:2];
   assign second_next = r2_header[{second_word, 2'b10}];
   assign second_fixed_end = r2_cursor + WALK_W'(8);
   assign second_end = r2_cursor + WALK_W'({r2_header[{second_word, 2'b11}], 3'b000}) + WALK_W'(8);
+  assign second_length = r2_header[{second_word, 2'b11}];
+  assign second_left = r2_header[{second_word + 6'd1, 2'b01}];
 
   always_comb begin
     walk3_stop      = r2_stop;
@@ -313,6 +328,8 @@ module hd_parse_header
     walk3_next      = r2_next;
     walk3_fragment  = r2_fragment;
     walk3_ext_chain = 1'b0;
+    walk3_route     = r2_route;
+    walk3_route_end = r2_route_end;
     if (r2_open && (is_ext(r2_next) || (r2_next == PROTO_FRAGMENT))) begin
       if (second_fixed_end > WALK_W'(r2_limit)) begin
         walk3_stop     = 1'b1;
@@ -327,6 +344,10 @@ module hd_parse_header
         walk3_cursor    = second_end;
         walk3_next      = second_next;
         walk3_ext_chain = is_ext(second_next) || (second_next == PROTO_FRAGMENT);
+        if ((r2_next == PROTO_ROUTING) && (second_left != 8'h0) && (second_length >= 8'd2)) begin
+          walk3_route     = 1'b1;
+          walk3_route_end = second_end[7:2];
+        end
       end
     end
   end
@@ -349,6 +370,8 @@ module hd_parse_header
     r3_next <= walk3_next;
     r3_fragment <= walk3_fragment;
     r3_ext_chain <= walk3_ext_chain;
+    r3_route <= walk3_route;
+    r3_route_end <= walk3_route_end;
     r3_l4_parse    <= (r2_ipv4 ? !r2_ihl_short : r2_ipv6) && !walk3_stop && !walk3_ext_chain &&
         !walk3_fragment && ((walk3_next == PROTO_TCP) || (walk3_next == PROTO_UDP));
   end
@@ -374,6 +397,7 @@ module hd_parse_header
   logic        [                          WALK_W-1:0]       walk4_end;
   logic                                                     walk4_l4_ok;
   logic                                                     walk4_offset_short;
+  logic        [                                 5:0]       route_word;
 
   logic        [                                11:0]       r4_outer_vlan;
   logic        [                                11:0]       r4_inner_vlan;
@@ -384,6 +408,7 @@ module hd_parse_header
   logic        [                                 7:0]       r4_ttl;
   logic        [                               127:0]       r4_source;
   logic        [                               127:0]       r4_destination;
+  logic        [                               127:0]       r4_final_destination;
   logic                                                     r4_stop;
   logic        [                          WALK_W-1:0]       r4_stop_end;
   logic        [                          WALK_W-1:0]       r4_end;
@@ -412,6 +437,10 @@ module hd_parse_header
   assign data_offset   = l4[12][7:4];
   assign l4_fixed_end  = r3_cursor + (tcp ? WALK_W'(20) : WALK_W'(8));
   assign tcp_end       = r3_cursor + WALK_W'({data_offset, 2'b00});
+
+  // The last address of a routing header with segments left starts 16
+  // bytes before the header's end, which is kept as its word
+  assign route_word    = r3_route_end - 6'd4;
 
   always_comb begin
     walk4_stop         = r3_stop;
@@ -445,6 +474,8 @@ module hd_parse_header
     r4_ttl <= r3_ttl;
     r4_source <= r3_source;
     r4_destination <= r3_destination;
+    r4_final_destination <= r3_route ? address_of(padded_header[{route_word, 2'b10}+:16]) :
+        r3_destination;
     r4_stop <= walk4_stop;
     r4_stop_end <= walk4_stop_end;
     r4_end <= walk4_end;
@@ -580,12 +611,13 @@ module hd_parse_header
       .land               (land)
   );
 
-  // Pseudo-header: addresses, L4 length and protocol
+  // Pseudo-header: addresses, L4 length and protocol. The destination is
+  // the final one (RFC 8200, section 8.1).
   always_comb begin
     pseudo_words = '0;
     for (int index = 0; index < 8; index++) begin
       pseudo_words[index]   = r4_source[127-16*index-:16];
-      pseudo_words[8+index] = r4_destination[127-16*index-:16];
+      pseudo_words[8+index] = r4_final_destination[127-16*index-:16];
     end
     pseudo_words[16] = r4_l4_length[15:0];
     pseudo_words[17] = {8'h0, r4_next};

@@ -13,7 +13,8 @@ PARSE_TESTS := \
   parse_stall:22 \
   parse_mask:23 \
   parse_disabled_drop:24 \
-  parse_disabled_forward:25
+  parse_disabled_forward:25 \
+  parse_route:26
 
 define parse_test
 TESTS      += $1
