@@ -148,6 +148,7 @@ module hd_parse_header
   logic    [                  WALK_W-1:0]       first_fixed_end;
   logic    [                  WALK_W-1:0]       first_end;
   logic    [                         7:0]       first_next;
+  logic    [                         5:0]       first_address;
   logic    [                         7:0]       ipv6_next;
   logic                                         walk2_stop;
   logic    [                  WALK_W-1:0]       walk2_stop_end;
@@ -175,7 +176,7 @@ module hd_parse_header
   logic                                         r2_open;
   logic                                         r2_fragment;
   logic                                         r2_route;
-  logic    [                         5:0]       r2_route_end;
+  logic    [                         5:0]       r2_route_word;
 
   logic    [           IP_TREE_WORDS-1:0][15:0] ip_words;
   logic    [16+$clog2(IP_TREE_WORDS)-1:0]       ip_sum;
@@ -189,6 +190,7 @@ module hd_parse_header
   assign first_fixed_end = ipv6_end + WALK_W'(8);
   assign first_end       = ipv6_end + WALK_W'({r1_ip[41], 3'b000}) + WALK_W'(8);
   assign first_next      = r1_ip[40];
+  assign first_address   = 6'((ipv6_end + WALK_W'({r1_ip[41], 3'b000}) - WALK_W'(8)) >> 2);
   assign ipv6_next       = r1_ip[6];
 
   // First walk step
@@ -252,7 +254,7 @@ module hd_parse_header
     r2_open <= walk2_open;
     r2_fragment <= walk2_fragment;
     r2_route <= walk2_route;
-    r2_route_end <= first_end[7:2];
+    r2_route_word <= first_address;
   end
 
   // IPv4 header checksum words, up to IHL
@@ -290,8 +292,9 @@ module hd_parse_header
   logic                   walk3_ext_chain;
   logic    [         7:0] second_length;
   logic    [         7:0] second_left;
+  logic    [         5:0] second_address;
   logic                   walk3_route;
-  logic    [         5:0] walk3_route_end;
+  logic    [         5:0] walk3_route_word;
 
   header_t                r3_header;
   logic    [         7:0] r3_limit;
@@ -312,7 +315,7 @@ module hd_parse_header
   logic                   r3_ext_chain;
   logic                   r3_l4_parse;
   logic                   r3_route;
-  logic    [         5:0] r3_route_end;
+  logic    [         5:0] r3_route_word;
 
   assign second_word = r2_cursor[7:2];
   assign second_next = r2_header[{second_word, 2'b10}];
@@ -320,6 +323,7 @@ module hd_parse_header
   assign second_end = r2_cursor + WALK_W'({r2_header[{second_word, 2'b11}], 3'b000}) + WALK_W'(8);
   assign second_length = r2_header[{second_word, 2'b11}];
   assign second_left = r2_header[{second_word + 6'd1, 2'b01}];
+  assign second_address = 6'((r2_cursor + WALK_W'({second_length, 3'b000}) - WALK_W'(8)) >> 2);
 
   always_comb begin
     walk3_stop      = r2_stop;
@@ -328,8 +332,8 @@ module hd_parse_header
     walk3_next      = r2_next;
     walk3_fragment  = r2_fragment;
     walk3_ext_chain = 1'b0;
-    walk3_route     = r2_route;
-    walk3_route_end = r2_route_end;
+    walk3_route      = r2_route;
+    walk3_route_word = r2_route_word;
     if (r2_open && (is_ext(r2_next) || (r2_next == PROTO_FRAGMENT))) begin
       if (second_fixed_end > WALK_W'(r2_limit)) begin
         walk3_stop     = 1'b1;
@@ -345,8 +349,8 @@ module hd_parse_header
         walk3_next      = second_next;
         walk3_ext_chain = is_ext(second_next) || (second_next == PROTO_FRAGMENT);
         if ((r2_next == PROTO_ROUTING) && (second_left != 8'h0) && (second_length >= 8'd2)) begin
-          walk3_route     = 1'b1;
-          walk3_route_end = second_end[7:2];
+          walk3_route      = 1'b1;
+          walk3_route_word = second_address;
         end
       end
     end
@@ -371,7 +375,7 @@ module hd_parse_header
     r3_fragment <= walk3_fragment;
     r3_ext_chain <= walk3_ext_chain;
     r3_route <= walk3_route;
-    r3_route_end <= walk3_route_end;
+    r3_route_word <= walk3_route_word;
     r3_l4_parse    <= (r2_ipv4 ? !r2_ihl_short : r2_ipv6) && !walk3_stop && !walk3_ext_chain &&
         !walk3_fragment && ((walk3_next == PROTO_TCP) || (walk3_next == PROTO_UDP));
   end
@@ -439,8 +443,8 @@ module hd_parse_header
   assign tcp_end       = r3_cursor + WALK_W'({data_offset, 2'b00});
 
   // The last address of a routing header with segments left starts 16
-  // bytes before the header's end, which is kept as its word
-  assign route_word    = r3_route_end - 6'd4;
+  // bytes before the header's end, and the walk keeps its word
+  assign route_word    = r3_route_word;
 
   always_comb begin
     walk4_stop         = r3_stop;
