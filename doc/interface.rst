@@ -177,7 +177,12 @@ LENGTH and L4_CSUM).
 
 The IP payload ends where the IP length field says. Bytes after it (Ethernet
 padding) are carried to egress but are not part of the payload or the
-checksum. A frame with an error class goes to the bypass path (section 3.4).
+checksum. The pseudo-header of an IPv6 frame takes the final destination (RFC
+8200, section 8.1): when a routing header whose Segments Left is not zero and
+whose Hdr Ext Len is at least 2 is among the extension headers, it is the last
+16 bytes of that header, else the destination address of the IPv6 header. The
+canonical key keeps the IPv6 header's destination address. A frame with an
+error class goes to the bypass path (section 3.4).
 
 3.2 Canonical key and flow ID
 -----------------------------
@@ -1151,10 +1156,13 @@ Index Name                Counts
 ===========
 
 ``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. The hit
-and event ring bits are set when IRQ_COUNT records have been written to the
+and event ring bits are set when IRQ_COUNT records have been published to the
 ring since the bit was last cleared, or when IRQ_TIMER has passed since the
-first such record. The error bit is set by every error that sets an ERR_STATUS
-bit, whether that bit was set already or not.
+first such record. A record counts as published when the write response of a
+producer offset write that covers it has arrived, so a handler that reads the
+producer offset after the bit is set finds every record counted. The error bit
+is set by every error that sets an ERR_STATUS bit, whether that bit was set
+already or not.
 
 10 Control
 ==========
@@ -1177,7 +1185,13 @@ STATUS.LOAD_REFUSED and does nothing, and it also refuses by the load floor
 CTRL.PAUSE, which stops admission of frames and control tasks (ingress stalls
 once the lookup queue fills), and polling STATUS.DRAINED, which is set when no
 context is resident, no task is queued and no write-back is in progress.
-STATUS.LOAD_DONE is set at the end of the load. A host read error ends the
+From the accepted LOAD_START until the load ends, admission of frames and
+control tasks is stopped as by CTRL.PAUSE, whatever CTRL.PAUSE holds, and
+STATUS.LOAD_BUSY is set. The loader writes the engines only once
+STATUS.DRAINED is set again with admission stopped, so a frame admitted in the
+cycle of the write is scanned by the old automaton. Every frame is therefore
+scanned by one complete automaton. STATUS.LOAD_DONE is set at the end of the
+load. A host read error ends the
 load with ERR_STATUS bit 4 set. STATUS.LOAD_NUMBER counts the loads that
 completed since reset and wraps from 255 to 0. A load that ends with a loader
 error leaves it unchanged.
@@ -1235,14 +1249,13 @@ exceed the share. A flow's only frame is therefore never dropped by the share.
 
 A reset clears all on-chip state and drops every frame and record in flight.
 No port accepts a transfer while ``rst_n`` is low: tready of the ingress
-stream and every valid of the masters are low, and awready, wready and arready
-of the register slave are registers that are low from the first clock edge of
-the reset on. The stream and master ports accept a transfer in the first cycle
-after reset ends. The register slave takes an access presented in that cycle
-one cycle later. HBM contents survive a
-reset, but the fingerprints, the half-open table, the holders and the wheel
-are gone, so software runs a table clear before it sets CTRL.ENABLE. The AXI
-slaves attached to the block are reset with it. The block has one clock and
+stream, awready, wready and arready of the register slave and every valid of
+the masters are low. The stream and master ports accept a transfer in the
+first cycle after reset ends. The register slave takes an access presented in
+that cycle one cycle later. HBM contents survive a reset, but the
+fingerprints, the half-open table, the holders and the wheel are gone, so
+software runs a table clear before it sets CTRL.ENABLE. The AXI slaves
+attached to the block are reset with it. The block has one clock and
 one reset; there is no reset of part of the block.
 
 13 Concurrent requests

@@ -447,15 +447,27 @@ endtask
 
 // Read what the producer offset shows, as software would, and move CONS
 task automatic ring_read(int ring, output bytes_t records[$]);
-  logic [63:0] base;
   logic [63:0] prod_address;
+  prod_address = (ring == 0) ? HIT_PROD_ADDRESS : EVENT_PROD_ADDRESS;
+  ring_read_to(ring, int'(peek32(prod_address)), records);
+endtask
+
+// Software that learns a producer offset only from answered writes
+int acked_prod[2] = '{0, 0};
+
+always @(posedge clk) begin
+  if (rst_n && host_bus.bvalid && host_bus.bready) begin
+    if (b_address == HIT_PROD_ADDRESS) acked_prod[0] = int'(b_value);
+    if (b_address == EVENT_PROD_ADDRESS) acked_prod[1] = int'(b_value);
+  end
+end
+
+task automatic ring_read_to(int ring, int prod, output bytes_t records[$]);
+  logic [63:0] base;
   int size;
-  int prod;
   int used;
   base = (ring == 0) ? HIT_BASE : EVENT_BASE;
-  prod_address = (ring == 0) ? HIT_PROD_ADDRESS : EVENT_PROD_ADDRESS;
   size = 1 << RING_LOG2;
-  prod = int'(peek32(prod_address));
   records.delete();
   if (prod >= size || prod % 16 != 0) begin
     fail($sformatf("ring %0d producer offset %0d out of range", ring, prod));
@@ -687,6 +699,68 @@ task automatic run_irq();
   if (event_expected.size() != 0 || hits_left() != 0) fail("records missing");
 endtask
 
+// An interrupt handler with IRQ_COUNT 1 and slow write responses. On irq it
+// clears IRQ_STATUS, then takes the records up to the producer offsets
+// whose writes have been answered. A ring bit set before the producer write
+// that publishes its record is answered leaves that record untaken with irq
+// low, which the end of the test finds.
+task automatic run_irq_answer();
+  bytes_t records[$];
+  bit     sending = 1'b1;
+  int     handled = 0;
+  int     taken = 0;
+  int     hit_blocks = 0;
+  int     events = 0;
+
+  b_delay_min = 5;
+  b_delay_max = 120;
+  rings_setup();
+  csr_write(CSR_IRQ_COUNT, 1);
+  csr_write(CSR_IRQ_ENABLE, 32'h3);
+  fork
+    begin
+      for (int index = 0; index < 300; index++) begin
+        if ($urandom_range(1)) begin
+          send_hit_block($urandom_range(ENGINES - 1), $urandom_range(12, 1));
+          hit_blocks++;
+        end else begin
+          send_event($urandom_range(EVENT_SOURCES - 1), EVENT_FLOW_END);
+          events++;
+        end
+        wait_cycles($urandom_range(150));
+      end
+      sending = 1'b0;
+    end
+    begin
+      longint quiet_since;
+      quiet_since = cycle;
+      while (sending || cycle - quiet_since < 3000) begin
+        @(posedge clk);
+        if (irq) begin
+          csr_write(CSR_IRQ_STATUS, 32'h3);
+          for (int ring = 0; ring < 2; ring++) begin
+            ring_read_to(ring, acked_prod[ring], records);
+            if (ring == 0) check_hits(records);
+            else check_events(records);
+            taken += records.size();
+          end
+          handled++;
+          quiet_since = cycle;
+        end
+      end
+    end
+  join
+  $display("IRQ %0d interrupts handled, %0d of %0d records taken", handled, taken,
+           hit_blocks + events);
+  for (int ring = 0; ring < 2; ring++) begin
+    if (acked_prod[ring] != ring_cons[ring]) begin
+      fail($sformatf("ring %0d: records published up to %0d and taken up to %0d with irq low",
+                     ring, acked_prod[ring], ring_cons[ring]));
+    end
+  end
+  if (taken != hit_blocks + events) fail("records left untaken");
+endtask
+
 // ---------------------------------------------------------------------------
 // Alert limiter
 // ---------------------------------------------------------------------------
@@ -728,6 +802,42 @@ task automatic run_limiter();
   if (value != 11) fail($sformatf("ALERTS %0d, expected 11", value));
   counter_read(CNT_ALERTS_DROPPED, value);
   if (value != 7) fail($sformatf("ALERTS_DROPPED %0d, expected 7", value));
+
+  // A new window's three alerts pass, then two records of a third source
+  // wait for a slow host port while 600 alerts arrive from the other two. The suppressed alerts must be
+  // taken at one a cycle, not behind the waiting records.
+  begin
+    longint start;
+    longint cycles;
+    time_skip += 2_000_000;
+    wait_cycles(10);
+    for (int index = 0; index < 3; index++) send_event(index % EVENT_SOURCES, EVENT_ALERT);
+    wait_cycles(300);
+    ring_read(1, records);
+    if (records.size() != 3) fail($sformatf("%0d alerts passed, expected 3", records.size()));
+    host_ready_pct = 1;
+    send_event(2, EVENT_EVICTION);
+    send_event(2, EVENT_EVICTION);
+    wait_cycles(4);
+    start = cycle;
+    for (int index = 0; index < 600; index++) send_event(index % 2, EVENT_ALERT);
+    while (event_queue[0].size() + event_queue[1].size() != 0 || event_bus[0].valid ||
+           event_bus[1].valid) begin
+      @(posedge clk);
+    end
+    cycles = cycle - start;
+    $display("LIMITER 600 suppressed alerts taken in %0d cycles", cycles);
+    if (cycles > 660) fail($sformatf("600 suppressed alerts took %0d cycles", cycles));
+    host_ready_pct = 100;
+    wait_cycles(600);
+    ring_read(1, records);
+    if (records.size() != 2) fail($sformatf("%0d records after the flood, expected 2", records.size()));
+    check_events(records);
+    counter_read(CNT_ALERTS, value);
+    if (value != 614) fail($sformatf("ALERTS %0d, expected 614", value));
+    counter_read(CNT_ALERTS_DROPPED, value);
+    if (value != 607) fail($sformatf("ALERTS_DROPPED %0d, expected 607", value));
+  end
 endtask
 
 // ---------------------------------------------------------------------------
@@ -861,6 +971,46 @@ task automatic run_loader();
   csr_expect(CSR_ERR_STATUS, 32'h0, "ERR_STATUS after the load");
   check_load(expected);
 
+  // Admission stops from the accepted LOAD_START until the load ends. A
+  // frame taken in the cycle of the write shows as DRAINED low from the
+  // second cycle after it, and the tables must wait until it drains.
+  load_log.delete();
+  begin
+    int open_writes = 0;
+    int open_cycles = 0;
+    int early_writes = 0;
+    bit watching = 1'b1;
+    fork
+      csr_write(CSR_CTRL, 32'h8);
+      begin
+        @(posedge clk iff csr_bus.bvalid);
+        drained = 1'b0;
+        repeat (100) begin
+          @(posedge clk);
+          if (!cfg.pause) open_cycles++;
+          if (load_bus.valid) early_writes++;
+        end
+        drained = 1'b1;
+      end
+      while (watching) begin
+        @(posedge clk);
+        if (load_bus.valid && !cfg.pause) open_writes++;
+      end
+      begin
+        wait_cycles(150);
+        wait_load(200);
+        watching = 1'b0;
+      end
+    join
+    if (open_cycles != 0) fail($sformatf("admission open for %0d cycles of a load", open_cycles));
+    if (early_writes != 0) fail($sformatf("%0d table writes before the block drained", early_writes));
+    if (open_writes != 0) fail($sformatf("%0d table writes with admission open", open_writes));
+  end
+  wait_cycles(2);
+  if (cfg.pause) fail("admission still stopped after the load");
+  csr_expect(CSR_STATUS, 32'h209, "STATUS after the second load");
+  check_load(expected);
+
   // A host read error ends the load with the loader and host error bits
   load_log.delete();
   read_error[IMAGE+64'd32768+64'd1024] = 1'b1;
@@ -881,7 +1031,7 @@ task automatic run_loader();
   if (!data[ERRST_LOADER]) fail("bad magic not refused");
   csr_read(CSR_STATUS, data);
   if (data[STATUS_LOAD_DONE]) fail("LOAD_DONE with a bad image");
-  if (data[STATUS_LOAD_NUMBER+:LOAD_W] != 8'd1 || load_number != 8'd1) begin
+  if (data[STATUS_LOAD_NUMBER+:LOAD_W] != 8'd2 || load_number != 8'd2) begin
     fail($sformatf("failed loads moved the load number to %0d", load_number));
   end
   csr_write(CSR_ERR_STATUS, 32'h1F);
@@ -891,7 +1041,7 @@ task automatic run_loader();
   read_gap_pct   = 0;
   build_image(IMAGE, 1, 0, expected);
   // The floor is kept one ahead of the new number, as the sweep would move it
-  for (int load = 2; load <= 257; load++) begin
+  for (int load = 3; load <= 258; load++) begin
     load_floor = 8'(load + 1);
     csr_write(CSR_CTRL, 32'h8);
     wait_load(20);
@@ -909,7 +1059,7 @@ task automatic run_loader();
   csr_write(CSR_CTRL, 32'h8);
   repeat (20) @(posedge clk);
   csr_read(CSR_STATUS, data);
-  if (!data[STATUS_LOAD_REFUSED] || data[STATUS_LOAD_BUSY] || load_number != 8'd1 ||
+  if (!data[STATUS_LOAD_REFUSED] || data[STATUS_LOAD_BUSY] || load_number != 8'd2 ||
       data[23:16] != load_floor) begin
     fail($sformatf("STATUS %h and load number %0d with the floor next", data, load_number));
   end

@@ -11,7 +11,10 @@ PARSE_TB     := dv/unit/parse/parse_tb.sv
 PARSE_TESTS := \
   parse_rate:21 \
   parse_stall:22 \
-  parse_mask:23
+  parse_mask:23 \
+  parse_disabled_drop:24 \
+  parse_disabled_forward:25 \
+  parse_route:26
 
 define parse_test
 TESTS      += $1
