@@ -142,13 +142,9 @@ top_ring_irq_KNOWN     := with host write responses 5 to 120 cycles late, each o
 top_timer_read_error_KNOWN := a_kind of the wheel's checker fires on the error record of reason 6 after a timer block read failed four times (the records and the 11 expiries and 13 lost entries are right)
 top_timer_write_error_KNOWN := run alone, a_kind of the wheel's checker fires on the error record of reason 6 when the failed block is read; in top_suite_f every flow expires and the test passes; neither run reaches a stale read after a later masked write
 top_reasm_evict_KNOWN  := held frames of the evicted flows leave where the model expects them dropped (84 errors; 8 eviction records, 5 at the watermark); the cause, in the block or in the model, is not yet found
-top_expiry_busy_KNOWN  := all 8 connections get expiry records at 68,259 to 72,066 ns while their segments wait behind busy lanes, though they send every 1.5 us until 85,758 ns, and their later segments are untracked (mirrored) and not scanned
-top_expiry_late_KNOWN  := 31 to 34 of 96 second frames run in the cell after the expiry task; each is counted in the expiry record and its hits are never reported
 top_ctx_error_KNOWN    := after the failed context read the next segment is held and the one after it and the reply never leave (7 of the 9 frames of that connection out), where the flow must be untracked from the failed frame on
-top_synack_repeat_KNOWN := the hits of the bytes sent in SYN_RCVD are reported twice after the repeated SYN-ACK, the resent responder bytes leave whole (69 B against 60) and the flow whose initiator never sent its ACK gets a record
 top_clear_expiry_KNOWN := STATUS.CLEAR_BUSY still set 40,000 cycles after a table clear started with expiry tasks in flight, and the FIFO checkers of the wheel and the retainer pool fire when the clear starts
 top_load_admit_KNOWN   := 192 to 200 occurrences of attack in segments admitted while the second image loads are not reported
-top_reuse_created_KNOWN := the key line of the reused slot keeps the created time of the old connection, and the FIN record of the new one gives the old first time (43,470 ns against its SYN at 54,004 ns)
 
 # The preload of 2^20 flows takes top_line_rate to 6.5 GB resident, above the
 # 6 GB of a memory slot, so its run takes two
