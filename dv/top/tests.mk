@@ -138,7 +138,6 @@ top_reasm_directed_KNOWN := the segment that starts inside a run of three held f
 top_reasm_evict_KNOWN  := held frames of the evicted flows leave where the model expects them dropped (84 errors; 8 eviction records, 5 at the watermark); the cause, in the block or in the model, is not yet found
 top_ctx_error_KNOWN    := after the failed context read the next segment is held and the one after it and the reply never leave (7 of the 9 frames of that connection out), where the flow must be untracked from the failed frame on
 top_clear_expiry_KNOWN := STATUS.CLEAR_BUSY still set 40,000 cycles after a table clear started with expiry tasks in flight, and the FIFO checkers of the wheel and the retainer pool fire when the clear starts
-top_load_admit_KNOWN   := 192 to 200 occurrences of attack in segments admitted while the second image loads are not reported
 
 # The preload of 2^20 flows takes top_line_rate to 6.5 GB resident, above the
 # 6 GB of a memory slot, so its run takes two

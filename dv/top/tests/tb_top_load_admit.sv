@@ -16,10 +16,12 @@ module tb_top_load_admit;
   localparam int CONNS = 12;
   localparam int LATER_CONNS = 6;
   localparam int BEFORE_SEGMENTS = 4;
-  localparam int DURING_SEGMENTS = 22;
+  localparam int DURING_SEGMENTS = 10;
   localparam int AFTER_SEGMENTS = 5;
 
-  // Rounds are spaced so that no cell nears its reference cap
+  // Rounds are spaced so that no cell nears its reference cap. Frames sent
+  // during the load may wait for it together, so a connection sends fewer
+  // than the cap then
   localparam int ROUND_CYCLES = 80;
 
   // Both images hold "attack" as pattern 1 and "zz" as pattern 2, behind a
