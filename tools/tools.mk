@@ -126,32 +126,54 @@ SIM_VERILATOR_CACHE := $(if $(shell command -v ccache),OBJCACHE=ccache CCACHE_DI
 SIM_VERILATOR_MAKE  := VM_PARALLEL_BUILDS=0 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 $(SIM_VERILATOR_CACHE)
 SIM_VERILATOR_TB_MAKE   := VM_PARALLEL_BUILDS=0 OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 $(SIM_VERILATOR_CACHE)
 SIM_VERILATOR_PART_MAKE := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 $(SIM_VERILATOR_CACHE)
+SIM_VERILATOR_SUITE_MAKE := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 $(SIM_VERILATOR_CACHE)
 SIM_VERILATOR_JOBS      := --verilate-jobs $(NPROC)
 
 # A test that builds the whole block without the prebuilt part still compiles
 # the engine once, as a hierarchical block, and is split like a part.
 sim_verilator_whole = $(if $4,,$(filter $($1_DUT),$(SLOT_DUTS)))
 
-SIM_BUILD.verilator = verilator --main --exe $(SIM_VERILATOR_FLAGS) --top-module $($1_TOP) --Mdir $2 -o sim \
+SIM_BUILD.verilator = $(if $(and $4,$($1_SUITE)),$(call sim_verilator_suite_link,$1,$2,$3,$4),\
+  verilator --main --exe $(SIM_VERILATOR_FLAGS) --top-module $($1_TOP) --Mdir $2 -o sim \
   $(if $(sim_verilator_whole),--hierarchical $(SIM_VERILATOR_JOBS)) \
   $(if $4,-Werror-USERFATAL $4/part.sv $(abspath $4)/lib$($1_PART).a $(abspath $4)/V*/lib*.a $(call flist_args,$($1_TB_FLISTS)),\
   $(call flist_args,$($1_FLISTS))) $($1_SRCS) >> $3 2>&1 \
   && $(MAKE) -s -C $2 $(if $(sim_verilator_whole),-f V$($1_TOP)_hier.mk $(SIM_VERILATOR_PART_MAKE) hier_build,\
-  -f V$($1_TOP).mk $(if $4,$(SIM_VERILATOR_TB_MAKE),$(SIM_VERILATOR_MAKE))) >> $3 2>&1
+  -f V$($1_TOP).mk $(if $4,$(SIM_VERILATOR_TB_MAKE),$(SIM_VERILATOR_MAKE))) >> $3 2>&1)
 SIM_RUN.verilator = timeout -k 10 $(TEST_TIMEOUT) $2/sim +verilator+rand+reset+2 \
-  +verilator+seed+$($1_SEED) >> $3 2>&1
+  +verilator+seed+$($1_SEED) $(if $($1_SUITE),+suite_test=$1) >> $3 2>&1
+
+# A test that names a suite in _SUITE runs as a process of the suite binary
+# that the part's build made for every selected test of that suite
+sim_verilator_suite_link = test -x $4/suite/sim && mkdir -p $2 && ln -sfn $(abspath $4)/suite/sim $2/sim \
+  && echo "runs $(abspath $4)/suite/sim +suite_test=$1" >> $3
 
 # A part is verilated once as a library with its parameters fixed, behind a
 # generated wrapper module of its own name that calls it at each input change
 # and clock edge. The wrapper of a part with parameters gets them back, and a
 # check that stops the build of a test that sets them otherwise. The library
 # holds its own state, so the random start of every register still follows
-# the test's seed.
+# the test's seed. The tests of SUITE_TESTS, the fourth argument, are then
+# built with the part into one suite binary, DIR/suite/sim, which runs the
+# test named by +suite_test.
 SIM_PART.verilator = verilator --cc $(SIM_VERILATOR_FLAGS) --top-module $($1_PART) \
   $(addprefix -G,$($1_PART_PARAMS)) --hierarchical $(SIM_VERILATOR_JOBS) --lib-create $($1_PART) --Mdir $2 \
   $(call flist_args,$($1_PART_FLISTS)) >> $3 2>&1 \
   && $(MAKE) -s -C $2 -f V$($1_PART)_hier.mk $(SIM_VERILATOR_PART_MAKE) hier_build >> $3 2>&1 \
-  && { $(call verilator_part_wrapper,$($1_PART),$($1_PART_PARAMS),$2); }
+  && { $(call verilator_part_wrapper,$($1_PART),$($1_PART_PARAMS),$2); } \
+  && echo "part built at $$(date +%s.%N)" >> $3 \
+  $(if $4,&& $(call sim_verilator_suite,$(firstword $4),$2,$3,$4))
+
+# $(call sim_verilator_suite,TEST,PART_DIR,LOG,SUITE_TESTS): the suite's top
+# and sources are those of TEST's suite, and the list of tests is written
+# into the suite's folder for the top to include
+sim_verilator_suite = mkdir -p $2/suite \
+  && { $(foreach test,$4,echo '`HD_SUITE_TEST($(test), $($(test)_SEED))';) } > $2/suite/hd_suite_tests.svh \
+  && verilator --main --exe $(SIM_VERILATOR_FLAGS) --top-module $($1_SUITE) --Mdir $2/suite -o sim \
+  -Werror-USERFATAL $2/part.sv $(abspath $2)/lib$($1_PART).a $(abspath $2)/V*/lib*.a \
+  $(call flist_args,$($1_TB_FLISTS)) +incdir+$2/suite $($($1_SUITE)_SRCS) $(foreach test,$4,$($(test)_SRCS)) >> $3 2>&1 \
+  && $(MAKE) -s -C $2/suite -f V$($1_SUITE).mk $(SIM_VERILATOR_SUITE_MAKE) >> $3 2>&1 \
+  && echo "suite of $(words $4) tests built at $$(date +%s.%N)" >> $3
 
 # $(call verilator_part_wrapper,MODULE,PARAMS,DIR): DIR/part.sv from DIR/MODULE.sv
 verilator_part_wrapper = $(if $(strip $2),$(call verilator_part_parameters,$1,$2,$3),cp $3/$1.sv $3/part.sv)
