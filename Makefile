@@ -250,12 +250,17 @@ seconds_since = awk -v start=$1 -v end=$$(date +%s.%N) 'BEGIN { printf "%.1f", e
 processor_seconds = awk 'END { sub(/m/, " ", $$1); sub(/m/, " ", $$2); split($$1, user, " "); \
   split($$2, kernel, " "); printf "%.1f", 60 * (user[1] + kernel[1]) + user[2] + kernel[2] }' $1
 
+# $(call suite_tests,SIM,PART): the selected tests that run in SIM with PART
+# as their part and name a suite (_SUITE), which the part's build then builds
+suite_tests = $(foreach test,$(SELECTED),$(if $($(test)_SUITE),$(if $(filter $1,$(call sims_of,$(test))),\
+  $(if $(filter $2,$(call part_name,$(test))),$(test)))))
+
 # The part file holds "built" and the build's wall time, or the reason why
 # not, which fails every test that uses the part.
 $(BUILD)/test/%.part: FORCE
 	+dir=$(@D)/$(*F).part.obj; log=$(@D)/$(*F).part.log; start=$$(date +%s.%N); \
 	mkdir -p $$dir; rm -f $$log $@; \
-	if ( $(call SIM_PART.$(*D),$(PART_TEST.$(*F)),$(@D)/$(*F).part.obj,$(@D)/$(*F).part.log) ); then \
+	if ( $(call SIM_PART.$(*D),$(PART_TEST.$(*F)),$(@D)/$(*F).part.obj,$(@D)/$(*F).part.log,$(call suite_tests,$(*D),$(*F))) ); then \
 	  echo "built $$($(call seconds_since,$$start))" > $@; \
 	else \
 	  echo "part $(*F) failed to build ($$log)" > $@; \

@@ -103,7 +103,10 @@ $1_SIM          := $(TOP_SIM)
 $1_PART         := hd_top
 $1_PART_FLISTS  := $(TOP_RTL_LISTS) $(TOP_CHK_LISTS)
 $1_TB_FLISTS    := rtl/common/common.f dv/top/env/env.f dv/top/model/model.f
+$1_SUITE        := tb_top_suite
 endef
+
+tb_top_suite_SRCS := dv/top/env/tb_top_suite.sv dv/top/env/hd_tb_limits.sv
 
 $(foreach test,$(TOP_TESTS),$(eval $(call top_test,$(word 1,$(subst :, ,$(test))),$(word 2,$(subst :, ,$(test))))))
 $(foreach test,$(TOP_CYCLE_TESTS),$(eval $(test)_SIM := $(SIM_CYCLE)))
@@ -126,6 +129,12 @@ top_ret_flood_PART :=
 top_ret_both_PART  :=
 top_reasm_attack_PART :=
 top_holder_full_PART  :=
+top_line_rate_SUITE :=
+top_syn_flood_SUITE :=
+top_ret_flood_SUITE :=
+top_ret_both_SUITE  :=
+top_reasm_attack_SUITE :=
+top_holder_full_SUITE  :=
 
 # -----------------------------------------------------------------------------
 # Groups
@@ -150,4 +159,4 @@ top_suite_d_TESTS := top_fast_open top_synack_ack top_syn_payload top_syn_park t
 
 $(foreach group,$(TEST_GROUPS),\
   $(eval $(group)_TOP := tb_top_suite)\
-  $(eval $(group)_SRCS := dv/top/env/tb_top_suite.sv dv/top/env/hd_tb_limits.sv))
+  $(eval $(group)_SRCS := $(tb_top_suite_SRCS)))
