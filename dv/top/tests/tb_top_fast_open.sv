@@ -27,7 +27,7 @@ module tb_top_fast_open;
     pkt.sport = 16'(30000 + number);
     pkt.dport = 16'd443;
     pkt.wscale = (number % 2 == 0) ? 6 : -1;
-    return new(pkt, 32'hFFFF_FFF0 + 32'(number), 32'h4000_0000 * 32'(number + 1));
+    connection = new(pkt, 32'hFFFF_FFF0 + 32'(number), 32'h4000_0000 * 32'(number + 1));
   endfunction
 
   bytes_t requests[CONNS];

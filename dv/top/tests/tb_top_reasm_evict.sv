@@ -38,7 +38,7 @@ module tb_top_reasm_evict;
     pkt.dst = 128'(32'h0A91_0001);
     pkt.sport = 16'(sport);
     pkt.dport = 16'd443;
-    return new(pkt, 32'hFFFF_F000 + 32'(4099 * number), 32'h3300_0000 + 32'(number));
+    connection = new(pkt, 32'hFFFF_F000 + 32'(4099 * number), 32'h3300_0000 + 32'(number));
   endfunction
 
   // A connection whose buckets both lie in the region

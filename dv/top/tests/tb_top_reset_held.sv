@@ -27,7 +27,7 @@ module tb_top_reset_held;
     pkt.dst = pkt.ipv6 ? {96'h2001_0DB8_0000_0000_0000_0081, 32'h1} : 128'(32'h0A81_0001);
     pkt.sport = 16'(33000 + number);
     pkt.dport = 16'd443;
-    return new(pkt, 32'hFFFF_FC00 + 32'(391 * number + 7 * round), 32'h2200_0000 * 32'(round + 1));
+    connection = new(pkt, 32'hFFFF_FC00 + 32'(391 * number + 7 * round), 32'h2200_0000 * 32'(round + 1));
   endfunction
 
   function automatic bytes_t slice(bytes_t data, int first, int count);

@@ -4,8 +4,10 @@
 
 `timescale 1ns / 1ps
 
+`include "dv/top/env/hd_tb_test.svh"
+
 module tb_top_retransmit;
-  hd_tb_harness #(.MAX_CYCLES(2_000_000)) h ();
+  `HD_TOP_HARNESS(#(.MAX_CYCLES(2_000_000)))
 
   `include "dv/top/tests/hd_ref_test.svh"
   `include "dv/top/tests/hd_ret_test.svh"
@@ -91,5 +93,5 @@ module tb_top_retransmit;
     ref_finish();
   endtask
 
-  initial run();
+  `HD_TOP_RUN
 endmodule

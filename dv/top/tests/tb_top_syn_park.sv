@@ -60,7 +60,7 @@ module tb_top_syn_park;
     pkt.dst   = 128'(dst);
     pkt.dport = 16'd443;
     pkt.sport = 16'(aim.port(src, dst, 16'd443, 8'd6, FIRST_SET + 5 * number));
-    return new(pkt, 32'hFFFF_FE00 + 32'(97 * number), 32'h5000_0000 + 32'(number));
+    connection = new(pkt, 32'hFFFF_FE00 + 32'(97 * number), 32'h5000_0000 + 32'(number));
   endfunction
 
   function automatic bytes_t slice(bytes_t data, int first, int count);

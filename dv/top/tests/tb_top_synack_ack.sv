@@ -25,7 +25,7 @@ module tb_top_synack_ack;
     pkt.dst = pkt.ipv6 ? {96'h2001_0DB8_0000_0000_0000_0061, 32'h1} : 128'(32'h0A61_0001);
     pkt.sport = 16'(31000 + number);
     pkt.dport = 16'd80;
-    return new(pkt, 32'h1000_0000 * 32'(number + 1), 32'hFFFF_FF80 + 32'(number));
+    connection = new(pkt, 32'h1000_0000 * 32'(number + 1), 32'hFFFF_FF80 + 32'(number));
   endfunction
 
   function automatic bytes_t with_literal(int number);

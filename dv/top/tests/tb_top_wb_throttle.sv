@@ -4,8 +4,10 @@
 
 `timescale 1ns / 1ps
 
+`include "dv/top/env/hd_tb_test.svh"
+
 module tb_top_wb_throttle;
-  hd_tb_harness #(.MAX_CYCLES(4_000_000)) h ();
+  `HD_TOP_HARNESS(#(.MAX_CYCLES(4_000_000)))
 
   `include "dv/top/tests/hd_ref_test.svh"
 
@@ -80,5 +82,5 @@ module tb_top_wb_throttle;
     ref_finish();
   endtask
 
-  initial run();
+  `HD_TOP_RUN
 endmodule
