@@ -83,13 +83,11 @@ TOP_TESTS := \
 
 # Every test shares one build of the block in a simulator that takes prebuilt
 # parts. The table size is a register, which each test sets at start-up.
-# The cycle-based simulator compiles the engine once as a hierarchical block.
-# The tests of TOP_CYCLE_TESTS run there. top_smoke, top_reset_access,
-# top_corners, top_malformed, top_random, top_reload, top_split and
-# top_rst_ahead have passed in it when run by hand (SIM=verilator), but
-# they stay in the event-driven simulator here until the block's build in
-# the cycle-based one has run through this Makefile and its time is known.
-TOP_SIM         := $(SIM_EVENT)
+# The top-level tests run in the cycle-based simulator, which compiles the
+# engine once as a hierarchical block and builds the selected tests with the
+# block into one suite binary, so each test is a run of that binary. Tests
+# that bind the fingerprint preload run in the event-driven simulator, below.
+TOP_SIM         := $(SIM_CYCLE)
 TOP_CYCLE_TESTS :=
 
 define top_test
@@ -122,25 +120,19 @@ top_reasm_evict_KNOWN  := held frames of the evicted flows leave where the model
 # 6 GB of a memory slot, so its run takes two
 top_line_rate_SLOTS := 2
 
-# The fingerprint preload reaches into the block, which a prebuilt part hides
-top_line_rate_PART :=
-top_syn_flood_PART :=
-top_ret_flood_PART :=
-top_ret_both_PART  :=
-top_reasm_attack_PART :=
-top_holder_full_PART  :=
-top_line_rate_SUITE :=
-top_syn_flood_SUITE :=
-top_ret_flood_SUITE :=
-top_ret_both_SUITE  :=
-top_reasm_attack_SUITE :=
-top_holder_full_SUITE  :=
+# The fingerprint preload forces the pins of RAM models inside the block,
+# which a prebuilt part hides, so these tests build the whole block with
+# themselves and run in the event-driven simulator, where that build is fast
+PRELOAD_TESTS := top_line_rate top_syn_flood top_ret_flood top_ret_both top_reasm_attack top_holder_full
+$(foreach test,$(PRELOAD_TESTS),$(eval $(test)_PART :=)$(eval $(test)_SUITE :=)$(eval $(test)_SIM := $(SIM_EVENT)))
 
 # -----------------------------------------------------------------------------
 # Groups
 # -----------------------------------------------------------------------------
-# Tests that pass share two simulations of tb_top_suite in make test, so that
-# the simulator's start is paid once for each. The tests with a known issue,
+# In the event-driven simulator the tests of each group share one
+# simulation of tb_top_suite, so that the simulator's start is paid once for
+# each. The cycle-based simulator runs every test alone from the suite
+# binary. The tests with a known issue,
 # those that bind the fingerprint preload into the harness and the other
 # tests not listed here run alone.
 # top_reload_race ends its group because its watcher of timer reads stays
