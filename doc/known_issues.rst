@@ -390,24 +390,22 @@ measured. None has been rewritten or waived.
        ``top_accounting`` and use case 6 as ``top_malformed_policy``, both
        passing.
    * - CI time
-     - Missed. The last run of ``.ci/run`` on a fresh clone with 8 cores and
-       an empty HOME took 47.4 minutes and 249 processor minutes for ``make
-       lint test elab`` (202 runs passed, none failed, 5 known issues
-       failed), 57 s for ``make mutants``, and about 5 minutes for ``make
-       formal`` when it was run again after one mutant row had left the
-       table, so about 54 minutes in all against the aim of 30 minutes. No
-       run pinned to two cores was made, and with one whole-block run at a
-       time there the top-level tests alone would take well over the aim of
-       100 minutes. The engine builds once in Verilator, but the block's
-       build took 26 minutes on the loaded machine and every top-level test
-       still runs in the simulator (Top-level tests in Verilator, section
-       7), so this was the second attempt at the figure, and the miss stands
-       with the figures above. Every whole-block run spends 13 to 20 s
-       compiling and 65 to 100 s on its first 6,000 cycles, even when idle,
-       and keeps two cores busy. Three groups of top-level tests share one
-       simulation each (Hiddenite-DPI Verification, section 3.4.1).
-       Whole-block runs take up to 6.5 GB and a group up to 7.1 GB, so three
-       run at once on a 23 GB machine.
+     - Missed. With the top-level tests in Verilator, one ``make lint test
+       elab`` on the shared 8-core machine, at a load average of 12 to 20 and
+       with one memory slot for the event-driven runs, took 54.0 minutes
+       and 185.1 processor minutes (202 runs passed, 0 failed, and
+       the known issues as listed), against the aim of 30 minutes for the
+       whole script (Hiddenite-DPI Verification, section 3.4). The block's
+       build and the suite binary took 24.6 minutes of that run before the
+       first Verilator test, and the block alone builds in 4.5 minutes on a
+       quiet machine. ``make mutants``, ``make formal`` and ``.ci/run`` were
+       not run again. No run pinned to two cores was made. Half the
+       processor time, about 93 minutes, estimates a two-core run of ``make
+       lint test elab``, so the whole script would come near or above the
+       aim of 100 minutes. The six tests with the fingerprint preload still run in
+       the event-driven simulator, each a whole-block run that holds two
+       cores, because the prebuilt block hides the RAM models that the
+       preload writes.
    * - Coverage
      - The coverage target (90% of lines and branches over the unit and
        top-level runs, and the cover points of Hiddenite-DPI Verification,
@@ -652,18 +650,15 @@ The points below are known not to be checked, or checked only in part.
    * - Gap
      - State
    * - Top-level tests in Verilator
-     - The block builds in Verilator with the engine compiled once, in 26.0
-       minutes of wall time and 33.0 minutes of processor time on the shared
-       8-core machine at a load average of 19 to 27 (Hiddenite-DPI
-       Verification, section 3.4). The 15-minute aim was not measured on an
-       idle machine, and the build was not repeated through ``make test``
-       with an empty HOME. Eight top-level tests have passed in Verilator
-       when run by hand, on the tree before the parked contexts and SYN
-       rules were merged. The other 37 have not been run there. The four
-       with the fingerprint preload would each build the whole block again
-       in Verilator. ``top_corners`` took 425 s in Verilator against 186 s
-       in the simulator. Every top-level test therefore runs in the
-       simulator in ``make test`` (``TOP_CYCLE_TESTS`` is empty).
+     - The 39 top-level tests without the fingerprint preload run in
+       Verilator in ``make test``, each a run of one suite binary built with
+       the block, and pass there except the three with a known issue
+       (section 4), which fail there with the same faults (Hiddenite-DPI
+       Verification, section 3.4). The six tests with the preload run only in
+       the event-driven simulator, because the prebuilt block hides the RAM
+       models that the preload writes. A preload that reaches the prebuilt
+       block is not built. Line and branch coverage of the top-level tests
+       is not measured.
    * - Refused inserts in the model
      - The model can't predict which insert is refused, so it takes each
        refusal from the block's output: it tries the points where a

@@ -1090,16 +1090,23 @@ of it in the builds (23 s of Verilator and 32 s of the C++ compiler for
 ``cmgr_rules``). Line and branch coverage are to be measured in Verilator,
 so every testbench must still build there (``make test SIM=verilator``).
 
-Verilator builds the block once as a library, with the engine compiled once
-as a hierarchical block (Hiddenite-DPI Architecture, section 2), and links
-it into each top-level test, which runs from its own random start. The
-top-level tests in ``TOP_CYCLE_TESTS`` of ``dv/top/tests.mk`` have passed
-against that build and run in Verilator. The other top-level tests stay in
-the event-driven simulator until they have been run in Verilator. The four
-tests that bind the fingerprint preload into the harness (``top_line_rate``,
-``top_syn_flood``, ``top_ret_flood`` and ``top_ret_both``) force the pins of
-RAM macros inside the block, which the prebuilt library hides, so in
-Verilator each of them builds the whole block again.
+The top-level tests run in Verilator. The block is built once per ``make``
+call as a library, with the engine compiled once as a hierarchical block
+(Hiddenite-DPI Architecture, section 2), and every selected top-level test
+is compiled with it into one suite binary of ``tb_top_suite``. Each test is
+a run of that binary of its own, which chooses the test when it starts
+(``+suite_test``), so every test starts alone from its own seed and random
+state, with assertions on. A run takes one core and about 80 MB, so these
+runs need no memory slot and fill every core.
+
+The six tests that bind the fingerprint preload into the harness
+(``top_line_rate``, ``top_syn_flood``, ``top_ret_flood``, ``top_ret_both``,
+``top_reasm_attack`` and ``top_holder_full``) force the pins of RAM macros
+inside the block, which the prebuilt library hides. They run in the
+event-driven simulator, each a whole-block run in a memory slot, as before.
+A preload that reaches a prebuilt block is not built. With ``SIM=`` naming
+the event-driven simulator, every top-level test runs there again and the
+groups of section 3.4.1 share their simulations.
 
 In Verilator the harness turns assertions off at time 0 and on at the first
 clock edge, which finds the block in reset. The separately compiled block
@@ -1107,45 +1114,61 @@ and engine evaluate once at time 0 with their clock and reset inputs at
 their random start values, and an engine's checker saw a clock edge out of
 reset there that the block never gets.
 
-The runs in the table below were made one after another in one slot of the
-machine's wrapper for whole-block runs, each with its test's seed, on a
-machine shared with other whole-block runs. The Verilator builds were made
-by hand with the commands of ``make test`` (``tools``). The simulator's
-figures are the single runs of the table of cuts below and of ``tools``,
-where the simulator keeps a second thread busy, so its processor time is
-about twice its wall time.
+The table below gives every top-level run of one ``make lint test elab`` on
+the tree, with 8 cores shared with other work at a load average of 12 to 20,
+and the event-driven runs in one memory slot. The wall times are about
+twice the processor times because of that load. Each Verilator run is one
+process of the suite binary on one core.
 
-==================== ================ ============== ================ ========
-Test                 Verilator, run   processor      simulator, run   result
-==================== ================ ============== ================ ========
-top_smoke            60.5 s           60.2 s         99.5 s           pass
-top_reset_access     12.5 s           12.4 s         153.0 s          pass
-top_corners          425.4 s          420.5 s        186.1 s          pass
-top_malformed        50.0 s           49.8 s         98.3 s           pass
-top_random           152.0 s          149.7 s        129.4 s          pass
-top_reload           93.8 s           87.7 s         105.2 s          pass
-top_split            110.8 s          110.3 s        not run alone    pass
-top_rst_ahead        110.3 s          109.6 s        128.2 s          pass
-==================== ================ ============== ================ ========
-
-The Verilator build of the block took 26.0 minutes of wall time and 33.0
-minutes of processor time with eight compiler jobs, at a load average of 19
-to 27 on the 8 cores. Each test's testbench then took 70 to 150 s to build
-at -O1. A Verilator run of the block peaked at 70 MB, against up to 5.2 GB
-in the event-driven simulator, so Verilator runs need no memory slot.
-
-``.ci/run`` was not run with these changes, so its time is an estimate from
-the parts above. Moving the eight tests saves about 32 minutes of the
-simulator's processor time and adds about 62 (the block's build, eight
-testbench builds and the runs), and the other whole-block runs still wait
-for three memory slots, so ``make lint test elab`` is expected to take about
-as long as its last 42.7 minutes on 8 cores and more than two hours on two.
-With every top-level test that takes the prebuilt block in Verilator, the
-sample's mean of 127 s a run and about 100 s a testbench build give roughly
-165 processor minutes for the top level without memory slots, about 30
-minutes for the whole script on 8 cores and about 130 minutes on two. The
-testbench builds would have to share one binary to come under 100 minutes
-on two cores.
+==================== ============ ========= ============ ====================
+Test                 Simulator    Wall, s   Processor, s Result
+==================== ============ ========= ============ ====================
+top_reload_wrap      Verilator    1399.3    673.9        pass
+top_rejoin_span      Verilator    1093.6    598.8        pass
+top_page_share       Verilator    554.0     268.9        pass
+top_rejoin           Verilator    494.2     265.8        pass
+top_corners          Verilator    561.8     233.0        pass
+top_jumbo_pages      Verilator    461.0     227.8        pass
+top_slow_writeback   Verilator    375.1     213.1        pass
+top_expiry_race      Verilator    361.0     201.3        pass
+top_reset            Verilator    295.4     173.4        pass
+top_ret_stale        Verilator    294.5     160.8        pass
+top_new_flows        Verilator    258.8     136.2        pass
+top_fast_flow        Verilator    257.8     124.1        pass
+top_wb_throttle      Verilator    245.7     113.0        pass
+top_reload_race      Verilator    260.5     111.7        pass
+top_reasm_fill       Verilator    193.8     101.8        pass
+top_ret_horizon      Verilator    115.2     100.4        pass
+top_reasm_evict      Verilator    118.5     100.3        known issue, fails
+top_accounting       Verilator    223.0     98.9         pass
+top_ret_window       Verilator    197.4     89.6         pass
+top_ret_slide        Verilator    168.9     86.6         pass
+top_reset_held       Verilator    99.7      83.1         pass
+top_random           Verilator    170.1     75.0         pass
+top_ret_legit        Verilator    143.6     70.3         pass
+top_split            Verilator    147.8     64.0         pass
+top_mem_errors       Verilator    129.5     60.3         pass
+top_reasm_cut        Verilator    100.6     59.2         pass
+top_reasm_directed   Verilator    131.0     57.5         pass
+top_syn_park         Verilator    97.1      56.5         known issue, fails
+top_ret_forged       Verilator    155.9     56.1         pass
+top_retransmit       Verilator    129.9     53.9         pass
+top_rst_ahead        Verilator    109.7     51.3         pass
+top_malformed_policy Verilator    129.3     48.7         pass
+top_syn_payload      Verilator    87.8      48.1         known issue, fails
+top_reload           Verilator    105.4     46.8         pass
+top_smoke            Verilator    86.0      41.5         pass
+top_fast_open        Verilator    94.8      38.7         pass
+top_malformed        Verilator    97.3      37.4         pass
+top_synack_ack       Verilator    89.2      36.9         pass
+top_reset_access     Verilator    15.2      6.9          pass
+top_reasm_attack     event-driven 779.0     634.9        known issue, fails
+top_holder_full      event-driven 568.1     464.9        known issue, fails
+top_syn_flood        event-driven 388.9     406.5        pass
+top_line_rate        event-driven 528.4     314.5        pass
+top_ret_both         event-driven 247.9     220.2        pass
+top_ret_flood        event-driven 166.9     211.1        pass
+==================== ============ ========= ============ ====================
 
 A run of the whole block took up to 5.2 GB, ``top_line_rate`` with its
 preload of 2^20 flows 6.5 GB, and a unit test under 0.7 GB (``ftab_fill``),
@@ -1168,35 +1191,39 @@ arrays removed. No cheaper form of the models that keeps their pins'
 behaviour was found, so they are unchanged. The forms tried and their
 figures are listed with the tools (``tools``).
 
-The CI script on a fresh clone with 8 cores and an empty HOME took the
-times in the table below in its last run, with the shared simulations of
-section 3.4.1 and three memory slots (the steps as ``.ci/run`` calls them).
+The last ``make lint test elab`` was run once on this tree, with 8 cores
+shared with other work and one memory slot for the event-driven runs. The
+block's build and the suite binary took 24.6 minutes of wall time and 46.6
+processor minutes of it, ahead of every Verilator run, at a load average of
+12 to 20. On a quiet machine the block alone took 268 s and 832 processor
+seconds (``tools``). The figures of the steps are given in the table below.
 
 ============================== ========== ===============
 Step                           Wall time  Processor time
 ============================== ========== ===============
-``make lint test elab``        47.4 min   249.1 min
-``make mutants``               1.0 min    6.6 min
-``make formal``                not timed  not measured
-total, with the packages       48.4 min   not measured
+``make lint test elab``        54.0 min   185.1 min
+``make mutants``               not run    not run
+``make formal``                not run    not run
 ============================== ========== ===============
 
-In that run ``make mutants`` failed on one row whose line had gone from the
-RTL, so the script stopped before ``make formal``. The row left the table,
-and ``make mutants`` and ``make formal`` were run again on the same clone
-and passed, ``make formal`` in about 5 minutes. The total above ends at the
-failed step.
+The run counted 202 passed runs and no failure, and 5 runs of known issues
+failed. ``.ci/run`` was not run, and no run pinned to two cores was made.
+Half the processor time above, about 93 minutes, is the estimate for a
+two-core run of ``make lint test elab``. The load of the shared machine
+raised the processor time of the builds (46.6 minutes for the block and the
+suite, against about 30 on a quiet machine), which would lower it, and the
+block's verilation on one thread and the event-driven runs, which hold both
+cores, would raise it. With ``make mutants`` and ``make formal`` the script
+would come near or above the aim of 100 minutes. The six event-driven
+whole-block runs took 2,679 s of wall time between
+them, and on two cores each holds both cores while it runs.
 
-An earlier run, before the slots were taken dynamically, took 69.1 minutes
-and 238.5 processor minutes for ``make lint test elab``, with the
-whole-block runs waiting in three fixed chains. Its 35 top-level runs took 153 minutes of wall time between them (the
-longest, ``top_reasm_directed``, 35 minutes after the simulator restarted it
-at a slower level), and its 121 other runs 13.5 minutes. With three slots
-the top-level runs alone need at least 51 minutes, against the aim of ten
-minutes for ``make lint test elab`` and 20 minutes for the whole script. On
-2 cores only one whole-block run can hold its two jobs at a time, so the
-top-level runs would take about 153 minutes one after another, over the
-120-minute limit of a CI run.
+The run's wall time was set by one chain, the block's build and the suite
+binary followed by ``top_reload_wrap`` (1,399 s of wall time and 674
+processor seconds), the longest Verilator run. On a quiet 8-core machine
+that chain would take about 5 minutes for the block, 3 for the suite and 11
+for the test, about 19 minutes, so the aim of 30 minutes for the whole
+script is within reach there but was not shown.
 
 Every whole-block run has a fixed cost. The simulator compiles the block and
 the testbench in 13 to 20 s, and the first 6,000 cycles of a run take 65 to
@@ -1274,6 +1301,11 @@ machine), because most of its run is not in the rounds.
 3.4.1 Shared simulations
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
+The groups below apply when the top-level tests run in the event-driven
+simulator (``SIM=`` naming it). In ``make test`` they run in Verilator, where
+every test is a run of its own from the suite binary (section 3.4) and
+starts from the random state.
+
 A second test in the same run of the simulator does not pay its start
 again. The body of ``top_smoke`` run three times in one simulation, with a
 reset and new rings between the runs, took 146 s to its first result, build
@@ -1308,10 +1340,7 @@ state. Registers without a reset and the RAM macros keep the values of the
 previous test. The tests that start from the random state are the first of
 each group (``top_reasm_directed`` and ``top_reset``), the tests that run
 alone in ``make test`` and every test run by ``make test T=<test>``, which
-always runs its tests alone. The top-level tests in Verilator run alone and
-belong to no group in its runs (``top_reset_access``, ``top_corners``,
-``top_malformed``, ``top_random`` and ``top_split`` have left
-``top_suite_a``). The tests that run alone in
+always runs its tests alone. The tests that run alone in
 the simulator are ``top_line_rate``,
 ``top_syn_flood``, ``top_ret_flood`` and ``top_ret_both``, which bind the
 fingerprint preload into the harness, the four tests with a known issue, and
