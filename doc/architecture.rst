@@ -529,8 +529,11 @@ share. Every accepted write sits in an address-matched queue until its write
 response, every read is compared with it, and a matching read is answered
 with the queued data merged in order. Two writes to one line are never on the
 bus together. A write error response poisons its line address, so a later read
-can't return the stale record. The read takes the error path and the flow is
-untracked until the line is written successfully.
+can't return the stale record. The poisoned table keeps, for each line, the
+byte lanes of its failed writes, which are read back from a small RAM of the
+strobes each entry sent, and a successful write clears only the lanes it
+carried. The read takes the error path and the flow is untracked until every
+such lane is written successfully.
 
 A read holds a slot of its pool from acceptance until its last line is
 delivered. Finished slots are delivered in any order, because every client

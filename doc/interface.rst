@@ -1156,7 +1156,9 @@ HBM read error or read of a poisoned address    flow untracked, error event, ERR
 host write error response                       ERR_STATUS, interrupt
 =============================================== =============================================
 
-A poisoned address is cleared when a later write to it succeeds.
+A failed write poisons the byte lanes it carried, and a later successful
+write to the line clears the lanes it carries. The line stays poisoned until
+none is left.
 
 A cell's page share is one eighth of the frame store's free pages. A frame
 takes its length divided by 256, rounded up, in pages, and they count against

@@ -163,12 +163,16 @@ module hd_mem
   logic                                                      poison_load;
   logic                                                      poison_insert;
   logic           [HBM_LINE_ADDR_W-1:0]                      poison_insert_line;
+  logic           [     LINE_BYTES-1:0]                      poison_strobe;
   logic                                                      poison_room;
   logic           [       POISON_W-1:0]                      poison_insert_index;
+  logic                                                      poison_mark;
+  logic                                                      poison_wash;
   logic                                                      poison_clear;
-  logic           [       POISON_W-1:0]                      poison_clear_index;
+  logic           [       POISON_W-1:0]                      poison_update_index;
   logic           [ POISON_ENTRIES-1:0]                      poison_valid;
   logic           [ POISON_ENTRIES-1:0][HBM_LINE_ADDR_W-1:0] poison_line;
+  logic           [ POISON_ENTRIES-1:0][     LINE_BYTES-1:0] poison_lanes;
   logic           [         POISON_W:0]                      poison_count;
 
   logic           [        ENTRIES-1:0]                      entry_match;
@@ -212,12 +216,16 @@ module hd_mem
       .poison_load        (poison_load),
       .poison_insert      (poison_insert),
       .poison_insert_line (poison_insert_line),
+      .poison_strobe      (poison_strobe),
       .poison_room        (poison_room),
       .poison_insert_index(poison_insert_index),
+      .poison_mark        (poison_mark),
+      .poison_wash        (poison_wash),
       .poison_clear       (poison_clear),
-      .poison_clear_index (poison_clear_index),
+      .poison_update_index(poison_update_index),
       .poison_valid       (poison_valid),
       .poison_line        (poison_line),
+      .poison_lanes       (poison_lanes),
       .entry_match        (entry_match),
       .entry_line         (entry_line),
       .entry_full         (entry_full),
@@ -253,12 +261,16 @@ module hd_mem
       .load        (poison_load),
       .insert      (poison_insert),
       .insert_line (poison_insert_line),
+      .strobe      (poison_strobe),
       .room        (poison_room),
       .insert_index(poison_insert_index),
+      .mark        (poison_mark),
+      .wash        (poison_wash),
       .clear       (poison_clear),
-      .clear_index (poison_clear_index),
+      .update_index(poison_update_index),
       .entry_valid (poison_valid),
       .entry_line  (poison_line),
+      .entry_lanes (poison_lanes),
       .count       (poison_count)
   );
 

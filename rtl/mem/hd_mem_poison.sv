@@ -1,10 +1,12 @@
 // =============================================================================
-// hd_mem_poison.sv: table of lines whose last write failed
+// hd_mem_poison.sv: table of lines with bytes lost to failed writes
 // =============================================================================
 
-// The write queue inserts and clears entries; the compares are made by the
-// stages that read the table. Insert and clear never come in one cycle,
-// because both follow the single write response of that cycle.
+// The write queue inserts and updates entries; the compares are made by the
+// stages that read the table. Each entry keeps the byte lanes that failed
+// writes carried and no later write has rewritten, and is cleared when none
+// is left. Insert and update never come in one cycle, because both follow
+// the single write response of that cycle.
 module hd_mem_poison
   import hd_pkg::*;
   import hd_mem_pkg::*;
@@ -14,12 +16,16 @@ module hd_mem_poison
     input  logic                                            load,
     input  logic                                            insert,
     input  logic [HBM_LINE_ADDR_W-1:0]                      insert_line,
+    input  logic [     LINE_BYTES-1:0]                      strobe,
     output logic                                            room,
     output logic [       POISON_W-1:0]                      insert_index,
+    input  logic                                            mark,
+    input  logic                                            wash,
     input  logic                                            clear,
-    input  logic [       POISON_W-1:0]                      clear_index,
+    input  logic [       POISON_W-1:0]                      update_index,
     output logic [ POISON_ENTRIES-1:0]                      entry_valid,
     output logic [ POISON_ENTRIES-1:0][HBM_LINE_ADDR_W-1:0] entry_line,
+    output logic [ POISON_ENTRIES-1:0][     LINE_BYTES-1:0] entry_lanes,
     output logic [         POISON_W:0]                      count
 );
 
@@ -43,7 +49,7 @@ module hd_mem_poison
         entry_valid[insert_index] <= 1'b1;
       end
       if (clear) begin
-        entry_valid[clear_index] <= 1'b0;
+        entry_valid[update_index] <= 1'b0;
       end
     end
   end
@@ -53,7 +59,13 @@ module hd_mem_poison
   // enables of every line register. A line in a free slot is never compared.
   always_ff @(posedge clk) begin
     if (load && room) begin
-      entry_line[insert_index] <= insert_line;
+      entry_line[insert_index]  <= insert_line;
+      entry_lanes[insert_index] <= strobe;
+    end
+    if (mark) begin
+      entry_lanes[update_index] <= entry_lanes[update_index] | strobe;
+    end else if (wash) begin
+      entry_lanes[update_index] <= entry_lanes[update_index] & ~strobe;
     end
   end
 

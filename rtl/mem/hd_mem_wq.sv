@@ -40,12 +40,16 @@ module hd_mem_wq
     output logic                                                      poison_load,
     output logic                                                      poison_insert,
     output logic           [HBM_LINE_ADDR_W-1:0]                      poison_insert_line,
+    output logic           [     LINE_BYTES-1:0]                      poison_strobe,
     input  logic                                                      poison_room,
     input  logic           [       POISON_W-1:0]                      poison_insert_index,
+    output logic                                                      poison_mark,
+    output logic                                                      poison_wash,
     output logic                                                      poison_clear,
-    output logic           [       POISON_W-1:0]                      poison_clear_index,
+    output logic           [       POISON_W-1:0]                      poison_update_index,
     input  logic           [ POISON_ENTRIES-1:0]                      poison_valid,
     input  logic           [ POISON_ENTRIES-1:0][HBM_LINE_ADDR_W-1:0] poison_line,
+    input  logic           [ POISON_ENTRIES-1:0][     LINE_BYTES-1:0] poison_lanes,
     // Entry views for the read compare
     output logic           [        ENTRY_COUNT-1:0]                      entry_match,
     output logic           [        ENTRY_COUNT-1:0][HBM_LINE_ADDR_W-1:0] entry_line,
@@ -304,6 +308,9 @@ module hd_mem_wq
   logic                b0_poisoned;
   logic                b0_settles;
   logic                b0_hold;
+  logic [LINE_BYTES-1:0] b0_strobe;
+  logic [POISON_ENTRIES-1:0] poison_left;
+  logic                b0_left;
 
   assign b_ready = rst_n;
 
@@ -334,11 +341,23 @@ module hd_mem_wq
   assign b0_settles = b0_valid && !b0_ok && b0_flight && !b0_merge && !b0_poisoned;
   assign b0_hold = b0_settles && !poison_room;
 
+  // A write to a poisoned line that succeeds clears only the lanes it
+  // carried, because the lanes of the failed write it did not carry still
+  // hold lost bytes in HBM. A failure adds its lanes.
+  for (genvar p = 0; p < POISON_ENTRIES; p++) begin : g_poison_left
+    assign poison_left[p] = |(poison_lanes[p] & ~b0_strobe);
+  end
+
+  assign b0_left = poison_left[poison_index[b0_entry]];
+
   assign poison_load = b0_valid && !b0_ok;
   assign poison_insert = b0_settles && poison_room;
   assign poison_insert_line = line[b0_entry];
-  assign poison_clear = b0_valid && b0_ok && b0_poisoned;
-  assign poison_clear_index = poison_index[b0_entry];
+  assign poison_strobe = b0_strobe;
+  assign poison_mark = b0_valid && !b0_ok && b0_poisoned;
+  assign poison_wash = b0_valid && b0_ok && b0_poisoned;
+  assign poison_clear = poison_wash && !b0_left;
+  assign poison_update_index = poison_index[b0_entry];
 
   assign ticket_done = b0_valid;
   assign ticket_done_entry = ENTRY_W'(b0_entry);
@@ -651,6 +670,23 @@ module hd_mem_wq
   assign aw_push.address = {s1_line, 6'd0};
   assign w_push.data     = issue_read_data[LINE_W-1:0];
   assign w_push.strobe   = issue_read_data[LINE_RAM_W-1:LINE_W];
+
+  // Strobes of each entry's write at AXI, read back at its response
+  hd_ram_array #(
+      .WIDTH      (LINE_BYTES),
+      .DEPTH      (ENTRY_COUNT),
+      .MASK_WIDTH (1),
+      .SINGLE_PORT(1'b0)
+  ) u_sent_strobe (
+      .clk          (clk),
+      .write_enable (s1_valid),
+      .write_address(s1_entry),
+      .write_data   (issue_read_data[LINE_RAM_W-1:LINE_W]),
+      .write_mask   (1'b1),
+      .read_enable  (b_valid),
+      .read_address (b_id[INDEX_W-1:0]),
+      .read_data    (b0_strobe)
+  );
 
   assign aw_fire         = aw_valid && aw_ready;
   assign w_fire          = w_valid && w_ready;

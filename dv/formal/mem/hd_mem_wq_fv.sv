@@ -92,8 +92,11 @@ module hd_mem_wq_fv
   logic                                                      poison_load;
   logic                                                      poison_insert;
   logic           [HBM_LINE_ADDR_W-1:0]                      poison_insert_line;
+  logic           [     LINE_BYTES-1:0]                      poison_strobe;
+  logic                                                      poison_mark;
+  logic                                                      poison_wash;
   logic                                                      poison_clear;
-  logic           [       POISON_W-1:0]                      poison_clear_index;
+  logic           [       POISON_W-1:0]                      poison_update_index;
   logic                                                      write_error;
   logic           [          ENTRY_W:0]                      held_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -122,12 +125,16 @@ module hd_mem_wq_fv
       .poison_load        (poison_load),
       .poison_insert      (poison_insert),
       .poison_insert_line (poison_insert_line),
+      .poison_strobe      (poison_strobe),
       .poison_room        (1'b1),
       .poison_insert_index('0),
+      .poison_mark        (poison_mark),
+      .poison_wash        (poison_wash),
       .poison_clear       (poison_clear),
-      .poison_clear_index (poison_clear_index),
+      .poison_update_index(poison_update_index),
       .poison_valid       ('0),
       .poison_line        ('0),
+      .poison_lanes       ('0),
       .entry_match        (entry_match),
       .entry_line         (entry_line),
       .entry_full         (entry_full),

@@ -16,7 +16,7 @@ cover: depth 14
 smtbmc bitwuzla
 
 [script]
-read_slang --top hd_mem_wq_fv hd_pkg.sv hd_mem_pkg.sv hd_prio_enc.sv hd_fifo.sv hd_mem_pick_tree.sv hd_mem_pick.sv hd_mem_line_ram_flops.sv hd_mem_wq.sv hd_mem_wq_fv.sv
+read_slang --top hd_mem_wq_fv hd_pkg.sv hd_mem_pkg.sv hd_prio_enc.sv hd_fifo.sv hd_mem_pick_tree.sv hd_mem_pick.sv hd_mem_line_ram_flops.sv hd_ram_array_flops.sv hd_mem_wq.sv hd_mem_wq_fv.sv
 prep -top hd_mem_wq_fv
 techmap t:$shiftx
 opt_clean
@@ -30,5 +30,6 @@ rtl/common/hd_fifo.sv
 rtl/mem/hd_mem_pick_tree.sv
 rtl/mem/hd_mem_pick.sv
 dv/formal/mem/hd_mem_line_ram_flops.sv
+dv/formal/mem/hd_ram_array_flops.sv
 rtl/mem/hd_mem_wq.sv
 dv/formal/mem/hd_mem_wq_fv.sv

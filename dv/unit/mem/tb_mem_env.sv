@@ -883,6 +883,65 @@ module tb_mem_env #(
   endtask
 
   // -----------------------------------------------------------------------------
+  // Poison kept for the lanes of failed writes
+  // -----------------------------------------------------------------------------
+
+  // Each step is a write that fails or succeeds under its strobes, then a
+  // read that must fail while a lane of a failed write is not rewritten, and
+  // must return the latest bytes once every such lane is
+  task automatic poison_step(input longint line, input logic [LINE_BYTES-1:0] strobe,
+                             input bit write_fails, input bit read_fails);
+    int tag;
+    if (write_fails) begin
+      u_slave.fail_writes(line, 1);
+    end
+    send_write(CLIENT_TIMER, line, random_line(), strobe, int'(write_fails), tag);
+    wait_write(CLIENT_TIMER, tag);
+    wait_idle();
+    send_read(CLIENT_TIMER, line, 1, int'(read_fails), tag);
+    wait_read(CLIENT_TIMER, tag);
+    wait_idle();
+  endtask
+
+  task automatic test_poison_lanes();
+    localparam logic [LINE_BYTES-1:0] LOW = 64'h0000_0000_FFFF_FFFF;
+    localparam logic [LINE_BYTES-1:0] HIGH = ~LOW;
+    localparam logic [LINE_BYTES-1:0] FIRST = 64'h0000_0000_0000_00FF;
+    localparam logic [LINE_BYTES-1:0] SECOND = 64'h0000_0000_0000_FF00;
+    longint line;
+
+    // A rewrite of other lanes, then of part of the failed ones, leaves the
+    // line poisoned; the rest of the failed lanes clear it
+    line = 64'h8000;
+    poison_step(line, '1, 1'b0, 1'b0);
+    poison_step(line, LOW, 1'b1, 1'b1);
+    expect_value("poisoned lines after a failed masked write", poisoned_count, 1);
+    poison_step(line, HIGH, 1'b0, 1'b1);
+    poison_step(line, FIRST, 1'b0, 1'b1);
+    expect_value("poisoned lines with failed lanes left", poisoned_count, 1);
+    poison_step(line, LOW & ~FIRST, 1'b0, 1'b0);
+    expect_value("poisoned lines once every failed lane is rewritten", poisoned_count, 0);
+
+    // A second failure on a poisoned line adds its lanes
+    line = 64'h8100;
+    poison_step(line, FIRST, 1'b1, 1'b1);
+    poison_step(line, SECOND, 1'b1, 1'b1);
+    poison_step(line, FIRST, 1'b0, 1'b1);
+    expect_value("poisoned lines after a second failure", poisoned_count, 1);
+    poison_step(line, SECOND, 1'b0, 1'b0);
+    expect_value("poisoned lines after both rewrites", poisoned_count, 0);
+
+    // A full rewrite clears a masked failure at once
+    line = 64'h8200;
+    poison_step(line, SECOND, 1'b1, 1'b1);
+    poison_step(line, '1, 1'b0, 1'b0);
+    expect_value("poisoned lines after a full rewrite", poisoned_count, 0);
+
+    expect_value("write error pulses", write_error_pulses, 4);
+    check_final_memory();
+  endtask
+
+  // -----------------------------------------------------------------------------
   // Priority and guaranteed share
   // -----------------------------------------------------------------------------
 
@@ -1187,6 +1246,7 @@ module tb_mem_env #(
       TEST_RANDOM_ERROR: test_random(1'b1);
       TEST_CTX_ORDER:    test_ctx_order();
       TEST_RESET:        test_reset();
+      TEST_POISON_LANES: test_poison_lanes();
       default:           test_random(1'b0);
     endcase
   endtask

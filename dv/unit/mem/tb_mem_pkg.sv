@@ -24,6 +24,7 @@ package tb_mem_pkg;
   localparam int TEST_RANDOM_ERROR = 7;
   localparam int TEST_CTX_ORDER = 8;
   localparam int TEST_RESET = 9;
+  localparam int TEST_POISON_LANES = 10;
 
   typedef logic [LINE_W-1:0] line_t;
 
@@ -38,6 +39,7 @@ package tb_mem_pkg;
       TEST_RANDOM_ERROR: return "mem_random_error";
       TEST_CTX_ORDER:    return "mem_ctx_order";
       TEST_RESET:        return "mem_reset";
+      TEST_POISON_LANES: return "mem_poison_lanes";
       default:           return "mem_random";
     endcase
   endfunction
