@@ -907,7 +907,10 @@ done. It writes nothing in the timer region. A reset starts the same clear.
 The clear sets the wheel position to 0 and the load floor (section 7.4) to
 the current load number, and the wheel's first tick fires TICK_NS after the
 clear ends. Visits and notices in progress are dropped, and notices taken
-during the clear are placed when it ends.
+during the clear are placed when it ends. The flow table answers the tasks it
+holds at the clear as not found, except a lookup it has already offered to
+the context manager, which runs when that lookup is taken. A lookup that
+reaches the flow table during the clear starts when the clear ends.
 
 7.4 Load numbers
 ----------------

@@ -576,6 +576,7 @@ module hd_ftab_look #(
   assign issue_lookup = group_head.lookup;
   assign issue_candidate = pick;
 
-  assign idle = !slice_valid && (lookup_free == '1) && (tag_free == '1);
+  // A lookup in the slice has not started and waits out a table clear's hold
+  assign idle = (lookup_free == '1) && (tag_free == '1);
 
 endmodule

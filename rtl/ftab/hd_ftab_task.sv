@@ -4,7 +4,9 @@
 
 // A task reads the key line of its slot. When the line is valid and holds the
 // task's flow ID, a control lookup with the record's key and hashes goes to
-// the context manager; otherwise the requester is told found = 0.
+// the context manager; otherwise the requester is told found = 0. A table
+// clear drops the tasks in progress with found = 0, except a lookup already
+// offered to the context manager, which the handshake keeps.
 module hd_ftab_task #(
     parameter int SOURCES = 2
 ) (
@@ -143,7 +145,8 @@ module hd_ftab_task #(
   assign line = response.data;
   assign hashes = line.hashes;
   assign entry = entries[response_entry];
-  assign found = !response.error && line.flags[KEY_LINE_VALID] && (line.flow_id == entry.flow_id);
+  assign found = !response.error && line.flags[KEY_LINE_VALID] &&
+      (line.flow_id == entry.flow_id) && !hold;
 
   always_comb begin
     lookup              = '0;
@@ -185,7 +188,18 @@ module hd_ftab_task #(
   // Outcomes
   // ---------------------------------------------------------------------------
 
-  logic done_out_valid;
+  logic          done_out_valid;
+  logic          queue_valid;
+  logic          queue_ready;
+  hd_lookup_t    queue_head;
+  logic          hold_last;
+  logic          offered;
+  logic [COUNT_W-1:0] stale_count;
+  logic          stale_head;
+  logic          drop;
+  logic          done_push;
+  hd_ctl_done_t  done_in;
+  hd_ctl_done_t  drop_refusal;
 
   hd_fifo_ram #(
       .WIDTH($bits(hd_lookup_t)),
@@ -198,11 +212,47 @@ module hd_ftab_task #(
       .in_ready (),
       /* verilator lint_on PINCONNECTEMPTY */
       .in_data  (lookup),
-      .out_valid(control_valid),
-      .out_ready(control_ready),
-      .out_data (control_req),
+      .out_valid(queue_valid),
+      .out_ready(queue_ready),
+      .out_data (queue_head),
       .count    (control_count)
   );
+
+  // Lookups queued at a clear's start
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_last   <= 1'b0;
+      offered     <= 1'b0;
+      stale_count <= '0;
+    end else begin
+      hold_last <= hold;
+      offered   <= control_valid && !control_ready;
+      if (hold && !hold_last) begin
+        stale_count <= control_count - COUNT_W'(queue_valid && queue_ready);
+      end else if (queue_valid && queue_ready && (stale_count != '0)) begin
+        stale_count <= stale_count - COUNT_W'(1);
+      end
+    end
+  end
+
+  // A stale head that is not on offer yet becomes a refusal, in a cycle
+  // that no key-line outcome takes the refusal queue
+  assign stale_head = (stale_count != '0) || (hold && !hold_last);
+  assign drop = queue_valid && stale_head && !offered && !(response_valid && !found);
+  assign control_valid = queue_valid && !(stale_head && !offered);
+  assign control_req = queue_head;
+  assign queue_ready = (control_valid && control_ready) || drop;
+
+  always_comb begin
+    drop_refusal             = '0;
+    drop_refusal.kind        = queue_head.kind;
+    drop_refusal.tag         = queue_head.handle;
+    drop_refusal.found       = 1'b0;
+    drop_refusal.flow_active = 1'b0;
+  end
+
+  assign done_push = (response_valid && !found) || drop;
+  assign done_in = (response_valid && !found) ? refusal : drop_refusal;
 
   hd_fifo #(
       .WIDTH($bits(hd_ctl_done_t)),
@@ -210,11 +260,11 @@ module hd_ftab_task #(
   ) u_done (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (response_valid && !found),
+      .in_valid (done_push),
       /* verilator lint_off PINCONNECTEMPTY */
       .in_ready (),
       /* verilator lint_on PINCONNECTEMPTY */
-      .in_data  (refusal),
+      .in_data  (done_in),
       .out_valid(done_out_valid),
       .out_ready(1'b1),
       .out_data (done),
@@ -222,6 +272,8 @@ module hd_ftab_task #(
   );
 
   assign done_valid = done_out_valid;
-  assign idle = (in_use == '0) && !control_valid && !done_out_valid && !mem_req_valid;
+  // Queued lookups and refusals need no table access, so a clear waits only
+  // for the key-line reads
+  assign idle = (in_use == '0) && !mem_req_valid;
 
 endmodule

@@ -1001,6 +1001,150 @@ module ftab_tb #(
     if (hbm.ctx_reads != reads) fail("lookups read the table after a clear");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Clear with work in progress
+  // ---------------------------------------------------------------------------
+
+  localparam int CLEAR_BOUND = 20_000;
+
+  hd_ctl_done_t dones[$];
+
+  always @(posedge clk) begin
+    if (rst_n && ctl_done.valid) begin
+      dones.push_back(ctl_done.done);
+    end
+  end
+
+  task automatic clear_bounded(string phase);
+    int waited = 0;
+    @(negedge clk);
+    clear_start = 1'b1;
+    @(negedge clk);
+    clear_start = 1'b0;
+    while (clear_busy && waited < CLEAR_BOUND) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (clear_busy) begin
+      fail($sformatf("%s: the clear is still busy after %0d cycles", phase, CLEAR_BOUND));
+      $display("RESULT: FAIL ftab_%s %0d errors", TEST, errors);
+      $finish;
+    end
+    note_slot_flow.delete();
+  endtask
+
+  // A lookup taken into the lookup unit's input slice in the cycle of the
+  // clear waits there until the clear ends, and is then delivered
+  task automatic test_clearslice();
+    bit ok;
+    hd_ctx_req_t req;
+    int flow = new_flow(1'b1);
+    insert(flow, ok);
+    req = '0;
+    req.engine = ENGINE_W'(2);
+    req.cell_index = CELL_W'(5);
+    req.key = flows[flow].key;
+    req.flow_id = flows[flow].flow_id;
+    req.bucket1 = full_bucket(flows[flow].bucket1);
+    req.bucket2 = full_bucket(flows[flow].bucket2);
+    req.fp = flows[flow].fp;
+    req.is_tcp = 1'b1;
+    req.tcp_flags = 8'h10;
+    req.timestamp = 64'h1234_0000;
+    delivered.delete({req.engine, req.cell_index});
+    @(negedge clk);
+    ctx_req.valid = 1'b1;
+    ctx_req.req   = req;
+    clear_start   = 1'b1;
+    @(posedge clk);
+    if (!ctx_req.ready) fail("clear slice: the lookup was not taken with the clear");
+    @(negedge clk);
+    ctx_req.valid = 1'b0;
+    clear_start   = 1'b0;
+    clear_bounded("clear slice");
+    wait_cycles(2000);
+    if (!delivered.exists({req.engine, req.cell_index})) begin
+      fail("clear slice: the lookup held over the clear was never delivered");
+    end
+    flows[flow].in_table = 1'b0;
+    expect_fresh(new_flow(1'b0));
+  endtask
+
+  // The context manager takes no control lookup (CTRL.PAUSE). One task's
+  // lookup is on offer when the clear starts, two more wait behind it, and a
+  // fourth still reads its key line. The clear ends, the offered lookup
+  // stays on offer, and the fourth task is refused. Once the port takes the
+  // offered lookup, the two behind it are refused and never offered.
+  task automatic test_clearpaused();
+    bit ok;
+    int flow[4];
+    hd_slot_task_t request_value;
+    hd_lookup_t offered;
+    int waited;
+    for (int index = 0; index < 4; index++) begin
+      flow[index] = new_flow(1'b1);
+      insert(flow[index], ok);
+      if (!ok) fail("clear paused: insert refused");
+    end
+    control.ready = 1'b0;
+    dones.delete();
+    for (int index = 0; index < 4; index++) begin
+      request_value         = '0;
+      request_value.kind    = TASK_EXPIRY;
+      request_value.slot    = flows[flow[index]].slot;
+      request_value.flow_id = flows[flow[index]].flow_id;
+      request_value.tag     = HANDLE_W'(40 + index);
+      @(negedge clk);
+      task_valid[0] = 1'b1;
+      task_req[0]   = request_value;
+      @(posedge clk);
+      while (!task_ready[0]) @(posedge clk);
+      @(negedge clk);
+      task_valid[0] = 1'b0;
+      if (index < 3) wait_cycles(300);
+    end
+    if (!control.valid || control.req.handle != HANDLE_W'(40)) begin
+      fail("clear paused: the first task's lookup is not on offer");
+    end
+    offered = control.req;
+    clear_bounded("clear paused");
+    wait_cycles(300);
+    if (!control.valid || control.req != offered) begin
+      fail("clear paused: the offered lookup was withdrawn or changed");
+    end
+    if (dones.size() != 1 || dones[0].found || dones[0].tag != HANDLE_W'(43)) begin
+      fail($sformatf("clear paused: %0d refusals while the lookup is on offer, expected tag 43",
+                     dones.size()));
+    end
+    @(negedge clk);
+    control.ready = 1'b1;
+    waited = 0;
+    while (!(control.valid && control.ready) && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 100 || control.req.handle != HANDLE_W'(40)) begin
+      fail("clear paused: the offered lookup was never taken");
+    end
+    @(negedge clk);
+    for (int cycle = 0; cycle < 300; cycle++) begin
+      @(posedge clk);
+      if (control.valid) fail("clear paused: a dropped task's lookup came out after the clear");
+    end
+    @(negedge clk);
+    if (dones.size() != 3) begin
+      fail($sformatf("clear paused: %0d refusals, expected 3", dones.size()));
+    end
+    foreach (dones[index]) begin
+      if (dones[index].found || !(int'(dones[index].tag) inside {[41 : 43]})) begin
+        fail($sformatf("clear paused: refusal of tag %0d found %0d", dones[index].tag,
+                       dones[index].found));
+      end
+    end
+    for (int index = 0; index < 4; index++) flows[flow[index]].in_table = 1'b0;
+    expect_fresh(new_flow(1'b0));
+  endtask
+
   // Fill to load 0.5, then count reads per lookup
   task automatic test_fill();
     bit ok;
@@ -2019,6 +2163,8 @@ module ftab_tb #(
       "reread":  test_reread();
       "task":    test_task();
       "clear":   test_clear();
+      "clearslice": test_clearslice();
+      "clearpaused": test_clearpaused();
       "fill":    test_fill();
       "rate":    test_rate();
       "preload": test_preload();

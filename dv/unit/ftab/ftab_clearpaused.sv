@@ -1,0 +1,7 @@
+// =============================================================================
+// ftab_clearpaused.sv: flow table test top, clearpaused
+// =============================================================================
+
+module ftab_clearpaused;
+  ftab_tb #(.TEST("clearpaused")) tb ();
+endmodule
