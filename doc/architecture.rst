@@ -221,6 +221,11 @@ returns them, and contexts are delivered in the order their reads complete.
 A lookup by slot (a control task) searches every candidate of its key, so it
 finds a record that a relocation moved after the task read it.
 
+A lookup whose reads end with an error and without its key reads its group
+of candidates once more, under the same lookup entry. The group is kept per
+lookup when it is first queued and is queued again in a cycle that no new
+group takes, so the group queue keeps one place per lookup.
+
 A lookup reads its fingerprints and its half-open set on two ports that the
 write stage also uses, one cycle each per insert. Each read is sent as soon
 as its own port is free, and the lookup takes its entry with the first of

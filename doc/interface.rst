@@ -757,7 +757,8 @@ record with reason expiry, and a reuse (section 4.4) with reason reuse, for
 the old record. A flow gets exactly one flow-end record, whichever of these
 comes first. Half-open flows produce no flow-end record. An RST that is not
 at the scan point leaves the record in place, and the record is then removed
-by idle expiry.
+by idle expiry. A record deleted after a failed read (section 11) gets no
+flow-end record.
 
 The fields of a flow-end record are taken from the flow's record as listed
 in the table below.
@@ -1162,6 +1163,13 @@ host write error response                       ERR_STATUS, interrupt
 A failed write poisons the byte lanes it carried, and a later successful
 write to the line clears the lanes it carries. The line stays poisoned until
 none is left.
+
+A lookup whose record reads fail without showing the flow's key line reads
+its candidate slots once more. Its frame then gets an untracked context. When
+either pass read the flow's key line, the record in that slot is deleted at
+the context's write-back, without a flow-end record, so the flow's later
+frames find no record (section 4.4). A record whose key line can't be read
+stays in place, and every lookup that meets it is untracked the same way.
 
 A cell's page share is one eighth of the frame store's free pages. A frame
 takes its length divided by 256, rounded up, in pages, and they count against

@@ -259,7 +259,10 @@ module hd_bind_wb
   always_comb begin
     decide_notice = 1'b0;
     if (decide_untracked || decide_state == FLOW_UNTRACKED) begin
-      decide_op = WB_NONE;
+      // A context untracked by a failed record read keeps the slot of the
+      // record it found on the second read, and that record is deleted so
+      // the flow's later frames find none
+      decide_op = decide_slot_valid ? WB_DELETE : WB_NONE;
     end else if (decide_state == FLOW_CLOSED && decide_ended) begin
       // A frame that joined the cell during the teardown's write-back brings
       // the closed context back. Its record is deleted and its flow end sent.

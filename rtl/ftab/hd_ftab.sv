@@ -116,6 +116,8 @@ module hd_ftab #(
   logic                                          join_token_valid;
   logic             [              2:0]          join_reads;
   logic                                          free_valid;
+  logic                                          second_valid;
+  logic             [     LOOKUP_W-1:0]          second_lookup;
   logic             [     LOOKUP_W-1:0]          free_lookup;
   logic                                          issue_valid;
   logic             [        TAG_W-1:0]          issue_tag;
@@ -293,6 +295,8 @@ module hd_ftab #(
       .issue_candidate  (issue_candidate),
       .tag_return       (tag_return),
       .tag_return_tag   (tag_return_tag),
+      .second_valid     (second_valid),
+      .second_lookup    (second_lookup),
       .mem_req_valid    (mem_ctx.req_valid),
       .mem_req_ready    (mem_ctx.req_ready),
       .mem_req          (mem_ctx.req)
@@ -323,6 +327,8 @@ module hd_ftab #(
       .tag_return_tag    (tag_return_tag),
       .free_valid        (free_valid),
       .free_lookup       (free_lookup),
+      .second_valid      (second_valid),
+      .second_lookup     (second_lookup),
       .dlv_valid         (ctx_dlv.valid),
       .dlv               (ctx_dlv.dlv),
       .reuse_valid       (reuse_valid),

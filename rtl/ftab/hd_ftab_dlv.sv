@@ -38,6 +38,8 @@ module hd_ftab_dlv (
     output logic                          [          hd_pkg::TAG_W-1:0] tag_return_tag,
     output logic                                                        free_valid,
     output logic                          [  hd_ftab_pkg::LOOKUP_W-1:0] free_lookup,
+    output logic                                                        second_valid,
+    output logic                          [  hd_ftab_pkg::LOOKUP_W-1:0] second_lookup,
     // delivery
     output logic                                                        dlv_valid,
     output hd_pkg::hd_ctx_dlv_t                                         dlv,
@@ -159,7 +161,8 @@ module hd_ftab_dlv (
   assign key_read = stage1_valid;
   assign key_read_lookup = tag_lookup[stage1_rsp.tag];
   assign stage2_line = stage2_rsp.data;
-  assign stage2_match = (stage2_line.key == key_read_data) && stage2_line.flags[KEY_LINE_VALID];
+  assign stage2_match = (stage2_line.key == key_read_data) && stage2_line.flags[KEY_LINE_VALID] &&
+      !stage2_rsp.error;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -188,6 +191,7 @@ module hd_ftab_dlv (
   logic [CTX_TAGS-1:0]                  key_pending;
   logic [ LOOKUPS-1:0]                  found;
   logic [ LOOKUPS-1:0]                  read_error;
+  logic [ LOOKUPS-1:0]                  retried;
   logic [ LOOKUPS-1:0][CANDIDATE_W-1:0] found_candidate;
   logic [ LOOKUPS-1:0][            2:0] reads_done;
   logic [ LOOKUPS-1:0][            2:0] reads_total;
@@ -195,6 +199,8 @@ module hd_ftab_dlv (
   logic                                 key_line3;
   logic                                 state_line3;
   logic                                 group_done;
+  logic                                 group_failed;
+  logic                                 group_again;
   logic                                 stage_key_write;
   logic                                 stage_state_write;
 
@@ -208,15 +214,30 @@ module hd_ftab_dlv (
   assign tag_return = stage3_valid && stage3_rsp.last;
   assign tag_return_tag = tag3;
 
+  // A lookup whose reads failed without finding its key reads its candidates
+  // once more, because a record that a failed read could not show would
+  // otherwise come back at the flow's next lookup. The second pass is then
+  // delivered untracked, with the slot when it finds the key.
+  assign group_failed = (read_error[stage3_lookup] || stage3_rsp.error) &&
+      !(found[stage3_lookup] || stage_state_write);
+  assign group_again = group_done && group_failed && !retried[stage3_lookup];
+  assign second_valid = group_again;
+  assign second_lookup = stage3_lookup;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       found      <= '0;
       read_error <= '0;
+      retried    <= '0;
     end else begin
       for (int lookup = 0; lookup < LOOKUPS; lookup++) begin
         if (join_write && (join_lookup == LOOKUP_W'(lookup))) begin
           found[lookup]      <= 1'b0;
           read_error[lookup] <= 1'b0;
+          retried[lookup]    <= 1'b0;
+        end else if (group_again && (stage3_lookup == LOOKUP_W'(lookup))) begin
+          read_error[lookup] <= 1'b0;
+          retried[lookup]    <= 1'b1;
         end else if (stage3_valid && (stage3_lookup == LOOKUP_W'(lookup))) begin
           if (stage_state_write) begin
             found[lookup] <= 1'b1;
@@ -234,6 +255,8 @@ module hd_ftab_dlv (
       if (join_write && (join_lookup == LOOKUP_W'(lookup))) begin
         reads_done[lookup]  <= '0;
         reads_total[lookup] <= join_reads;
+      end else if (group_again && (stage3_lookup == LOOKUP_W'(lookup))) begin
+        reads_done[lookup] <= '0;
       end else if (stage3_valid && (stage3_lookup == LOOKUP_W'(lookup))) begin
         if (stage_state_write) begin
           found_candidate[lookup] <= stage3_candidate;
@@ -329,7 +352,7 @@ module hd_ftab_dlv (
   ) u_done (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (group_done),
+      .in_valid (group_done && !group_again),
       /* verilator lint_off PINCONNECTEMPTY */
       .in_ready (),
       /* verilator lint_on PINCONNECTEMPTY */
@@ -386,6 +409,7 @@ module hd_ftab_dlv (
   ftab_token_e                  d1_kind;
   logic                         d1_found;
   logic                         d1_error;
+  logic                         d1_retried;
   logic        [CANDIDATE_W-1:0] d1_candidate;
 
   always_ff @(posedge clk) begin
@@ -401,6 +425,7 @@ module hd_ftab_dlv (
       d1_kind      <= token_kind;
       d1_found     <= found[token_lookup];
       d1_error     <= read_error[token_lookup];
+      d1_retried   <= retried[token_lookup];
       d1_candidate <= found_candidate[token_lookup];
     end
   end
@@ -482,9 +507,10 @@ module hd_ftab_dlv (
         source = CTX_REREAD_NONE;
       end
       TOKEN_HBM: begin
-        if (d1_error) begin
-          pick   = PICK_UNTRACKED;
-          source = CTX_UNTRACKED;
+        if (d1_error || d1_retried) begin
+          pick       = PICK_UNTRACKED;
+          source     = CTX_UNTRACKED;
+          slot_valid = d1_found;
         end else if (info_data.reread) begin
           pick       = d1_found ? PICK_HBM : PICK_NONE;
           source     = d1_found ? CTX_REREAD_FOUND : CTX_REREAD_NONE;

@@ -62,6 +62,8 @@ module hd_ftab_look #(
     output logic                          [   hd_ftab_pkg::CANDIDATE_W-1:0]          issue_candidate,
     input  logic                                                                    tag_return,
     input  logic                          [             hd_pkg::TAG_W-1:0]          tag_return_tag,
+    input  logic                                                                    second_valid,
+    input  logic                          [      hd_ftab_pkg::LOOKUP_W-1:0]          second_lookup,
     // context reads
     output logic                                                                    mem_req_valid,
     input  logic                                                                    mem_req_ready,
@@ -507,15 +509,84 @@ module hd_ftab_look #(
   logic   [$clog2(LOOKUPS + 1)-1:0] group_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // ---------------------------------------------------------------------------
+  // Second reads of a lookup whose first reads failed
+  // ---------------------------------------------------------------------------
+
+  // Each group is kept by lookup, and a retry pushes it again in a cycle
+  // without a new group. The retried lookup's first group has left the queue,
+  // so the queue's place per lookup still holds.
+  group_t                group_saved;
+  group_t                second_group;
+  logic   [LOOKUPS-1:0]  second_pending;
+  logic   [LOOKUP_W-1:0] second_pick;
+  logic                  second_found;
+  logic                  second_read;
+  logic                  second_fetched;
+  logic                  second_held;
+  logic                  second_push;
+
+  hd_ram_1r1w #(
+      .WIDTH($bits(group_t)),
+      .DEPTH(LOOKUPS)
+  ) u_saved_groups (
+      .clk          (clk),
+      .write_enable (group_push),
+      .write_address(group_in.lookup),
+      .write_data   (group_in),
+      .read_enable  (second_read),
+      .read_address (second_pick),
+      .read_data    (group_saved)
+  );
+
+  hd_prio_enc #(
+      .N(LOOKUPS)
+  ) u_second_pick (
+      .request(second_pending),
+      .index  (second_pick),
+      .found  (second_found)
+  );
+
+  assign second_read = second_found && !second_fetched && !second_held;
+  assign second_push = second_held && !group_push;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      second_pending <= '0;
+      second_fetched <= 1'b0;
+      second_held    <= 1'b0;
+    end else begin
+      for (int lookup = 0; lookup < LOOKUPS; lookup++) begin
+        if (second_valid && (second_lookup == LOOKUP_W'(lookup))) begin
+          second_pending[lookup] <= 1'b1;
+        end else if (second_read && (second_pick == LOOKUP_W'(lookup))) begin
+          second_pending[lookup] <= 1'b0;
+        end
+      end
+      second_fetched <= second_read;
+      if (second_fetched) begin
+        second_held <= 1'b1;
+      end else if (second_push) begin
+        second_held <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (second_fetched) begin
+      second_group <= group_saved;
+    end
+  end
+
   hd_fifo_ram #(
       .WIDTH($bits(group_t)),
       .DEPTH(LOOKUPS)
   ) u_groups (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (group_push),
+      .in_valid (group_push || second_push),
       .in_ready (group_in_ready),
-      .in_data  (group_in),
+      .in_data  (group_push ? group_in : second_group),
       .out_valid(group_valid),
       .out_ready(group_pop),
       .out_data (group_head),
@@ -577,6 +648,7 @@ module hd_ftab_look #(
   assign issue_candidate = pick;
 
   // A lookup in the slice has not started and waits out a table clear's hold
-  assign idle = (lookup_free == '1) && (tag_free == '1);
+  assign idle = (lookup_free == '1) && (tag_free == '1) && (second_pending == '0) &&
+      !second_fetched && !second_held;
 
 endmodule

@@ -374,8 +374,8 @@ module hd_bind_wb_fv
       && mem_req.line == table_line_base + HBM_LINE_ADDR_W'({watch_snap.slot, 1'b1})));
 
   a_table_write :
-  assert property (@(posedge clk) !rst_n || !watch_table_now || (!snap_untracked
-      && !line_write_due && ftab_req.engine == watched.engine
+  assert property (@(posedge clk) !rst_n || !watch_table_now || ((!snap_untracked
+      || (watch_snap.slot_valid && ftab_req.op == WB_DELETE)) && !line_write_due && ftab_req.engine == watched.engine
       && ftab_req.cell_index == watched.cell_index && ftab_req.record == sent_record
       && (!watch_follow || ftab_req.op == (watch_follow_park ? WB_HALF_OPEN : WB_HALF_OPEN_DEL))
       && ftab_req.slot_valid == watch_snap.slot_valid && ftab_req.slot == watch_snap.slot));
@@ -646,7 +646,7 @@ module hd_bind_wb_fv
       && (watch_follow ? (watch_op == (watch_follow_park ? WB_HALF_OPEN : WB_HALF_OPEN_DEL)
       && !snap_untracked && snap_state != FLOW_CLOSED && !snap_half_open
       && !watch_snap.slot_valid)
-      : snap_untracked ? watch_op == WB_NONE
+      : snap_untracked ? watch_op == (watch_snap.slot_valid ? WB_DELETE : WB_NONE)
       : snap_state == FLOW_CLOSED ? watch_op inside {WB_NONE, WB_DELETE, WB_HALF_OPEN_DEL}
       : snap_half_open ? watch_op == WB_HALF_OPEN
       : watch_snap.slot_valid ? watch_op == WB_STATE_LINE : watch_op == WB_INSERT)));

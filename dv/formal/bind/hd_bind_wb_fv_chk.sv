@@ -264,9 +264,9 @@ module hd_bind_wb_fv_chk
   ).state_line && mem_req.line == table_line_base + HBM_LINE_ADDR_W'({mem_snap.slot, 1'b1});
   assign table_follow = follow_pending[table_id];
   assign table_park = table_follow && follow_park[table_id];
-  assign table_ok = !untracked_of(
+  assign table_ok = (!untracked_of(
       table_snap
-  ) && !line_due_of(
+  ) || (table_snap.slot_valid && ftab_req.op == WB_DELETE)) && !line_due_of(
       table_snap
   ) && ftab_req.engine == command[table_id].engine &&
       ftab_req.cell_index == command[table_id].cell_index && ftab_req.record == sent_record(

@@ -340,7 +340,7 @@ module hd_bind_env #(
     result.notice = 1'b0;
     result.reason = END_FIN;
     if (line.state == FLOW_UNTRACKED || line.flags.untracked) begin
-      result.op = WB_NONE;
+      result.op = snap.slot_valid ? WB_DELETE : WB_NONE;
     end else if (line.state == FLOW_CLOSED && ended) begin
       result.op = WB_NONE;
     end else if (line.state == FLOW_CLOSED) begin

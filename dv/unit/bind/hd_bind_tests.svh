@@ -446,10 +446,12 @@ task automatic run_writeback();
   hd_snapshot_t snap;
 
   ftab_delay_max = 6;
-  directed("untracked state", 0, 0, make_snapshot(FLOW_UNTRACKED, 1, 41, 0, 0), 0, 0, WB_NONE,
+  directed("untracked state", 0, 0, make_snapshot(FLOW_UNTRACKED, 0, 0, 0, 0), 0, 0, WB_NONE,
            END_FIN);
   directed("untracked flag", 0, 1, make_snapshot(FLOW_ESTABLISHED, 0, 0, 0, 1), 0, 0, WB_NONE,
            END_FIN);
+  directed("untracked by a failed read, with slot", 0, 2, make_snapshot(FLOW_UNTRACKED, 1, 41, 0, 1),
+           0, 0, WB_DELETE, END_FIN);
   directed("closed by RST", 1, 2, make_snapshot(FLOW_CLOSED, 1, 1234, 1, 0), 0, 0, WB_DELETE,
            END_RST);
   directed("closed by FIN", 2, 3, make_snapshot(FLOW_CLOSED, 1, 99, 0, 0), 0, 0, WB_DELETE,

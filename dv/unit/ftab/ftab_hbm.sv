@@ -17,6 +17,7 @@ module ftab_hbm #(
 
   logic   [LINE_W-1:0] lines              [longint];
   bit                  poisoned           [longint];
+  int                  fail_reads         [longint];
   int                  latency_min = 20;
   int                  latency_max = 90;
   int                  ready_percent = 80;
@@ -68,6 +69,11 @@ module ftab_hbm #(
         entry.rsp.last  = index == int'(req.lines_minus_one);
         entry.rsp.error = poisoned.exists(line + index);
         entry.rsp.data  = peek(line + index);
+        if (fail_reads.exists(line + index) && fail_reads[line+index] > 0) begin
+          fail_reads[line+index]--;
+          entry.rsp.error = 1'b1;
+          entry.rsp.data  = '0;
+        end
         queue.push_back(entry);
       end
     end

@@ -579,10 +579,13 @@ module ftab_tb #(
       void'(new_flow(1'b0));
       expect_fresh(index);
     end
-    // A poisoned line gives an untracked context
+    // A poisoned state line gives an untracked context with the slot whose
+    // key line matched
     hbm.poisoned[TABLE_LINE_BASE+2*longint'(flows[5].slot)+1] = 1'b1;
     request(5, dlv);
-    if (dlv.source != CTX_UNTRACKED || dlv.slot_valid) fail("read error not untracked");
+    if (dlv.source != CTX_UNTRACKED || !dlv.slot_valid || dlv.slot != flows[5].slot) begin
+      fail("read error not untracked with its slot");
+    end
     check_table();
   endtask
 
@@ -1143,6 +1146,68 @@ module ftab_tb #(
     end
     for (int index = 0; index < 4; index++) flows[flow[index]].in_table = 1'b0;
     expect_fresh(new_flow(1'b0));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Failed record reads
+  // ---------------------------------------------------------------------------
+
+  // A read that fails once reads the candidates again and delivers the flow
+  // untracked with its slot, so the write-back can delete the record. A line
+  // that keeps failing gives untracked contexts without a slot, never the
+  // record.
+  task automatic test_readfail();
+    bit ok;
+    hd_ctx_dlv_t dlv;
+    hd_ftab_wb_rsp_t rsp;
+    longint reads;
+    longint line;
+    int flow[3];
+    for (int index = 0; index < 3; index++) begin
+      flow[index] = new_flow(1'b1);
+      insert(flow[index], ok);
+      if (!ok) fail("read fail: insert refused");
+    end
+
+    // Both lines of the record fail once
+    line = TABLE_LINE_BASE + 2 * longint'(flows[flow[0]].slot);
+    hbm.fail_reads[line]   = 1;
+    hbm.fail_reads[line+1] = 1;
+    reads = hbm.ctx_reads;
+    request(flow[0], dlv);
+    if (dlv.source != CTX_UNTRACKED || !dlv.slot_valid || dlv.slot != flows[flow[0]].slot) begin
+      fail($sformatf("read fail: source %s slot %0d/%0d after one failed read, expected %s %0d",
+                     dlv.source.name(), dlv.slot_valid, dlv.slot, CTX_UNTRACKED.name(),
+                     flows[flow[0]].slot));
+    end
+    if (dlv.record.state_line.state != FLOW_UNTRACKED) fail("read fail: record not untracked");
+    $display("read fail: %0d context reads for the lookup", hbm.ctx_reads - reads);
+
+    // The write-back deletes the record, and the next lookup finds none
+    write_back(WB_DELETE, flow[0], rsp);
+    flows[flow[0]].in_table = 1'b0;
+    expect_fresh(flow[0]);
+
+    // Only the state line fails once: the key line shows the slot at once
+    line = TABLE_LINE_BASE + 2 * longint'(flows[flow[1]].slot);
+    hbm.fail_reads[line+1] = 1;
+    request(flow[1], dlv);
+    if (dlv.source != CTX_UNTRACKED || !dlv.slot_valid || dlv.slot != flows[flow[1]].slot) begin
+      fail("read fail: a failed state line is not untracked with its slot");
+    end
+
+    // A poisoned record never comes back as found
+    line = TABLE_LINE_BASE + 2 * longint'(flows[flow[2]].slot);
+    hbm.poisoned[line]   = 1'b1;
+    hbm.poisoned[line+1] = 1'b1;
+    for (int pass = 0; pass < 3; pass++) begin
+      request(flow[2], dlv);
+      if (dlv.source != CTX_UNTRACKED || dlv.slot_valid) begin
+        fail($sformatf("read fail: poisoned record delivered as %s", dlv.source.name()));
+      end
+    end
+    hbm.poisoned.delete(line);
+    hbm.poisoned.delete(line + 1);
   endtask
 
   // Fill to load 0.5, then count reads per lookup
@@ -2164,6 +2229,7 @@ module ftab_tb #(
       "task":    test_task();
       "clear":   test_clear();
       "clearslice": test_clearslice();
+      "readfail": test_readfail();
       "clearpaused": test_clearpaused();
       "fill":    test_fill();
       "rate":    test_rate();

@@ -1,0 +1,7 @@
+// =============================================================================
+// ftab_readfail.sv: flow table test top, readfail
+// =============================================================================
+
+module ftab_readfail;
+  ftab_tb #(.TEST("readfail")) tb ();
+endmodule
