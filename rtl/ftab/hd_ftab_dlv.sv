@@ -478,6 +478,7 @@ module hd_ftab_dlv (
   logic             [SLOT_W-1:0] d2_slot;
   logic                          d2_reuse;
   logic                          d2_lost;
+  logic                          d2_record_read;
   /* verilator lint_off UNUSEDSIGNAL */
   hd_ctx_req_t                   d2_info;
   hd_key_line_t                  d2_fresh_line;
@@ -557,6 +558,7 @@ module hd_ftab_dlv (
       d2_slot       <= found_slot;
       d2_reuse      <= reuse;
       d2_lost       <= lost;
+      d2_record_read <= slot_valid && !d1_error;
       d2_info       <= info_data;
       d2_fresh_line <= fresh_line;
       d2_key_line   <= buffer_key_line;
@@ -595,9 +597,11 @@ module hd_ftab_dlv (
         record.key_line   = d2_key_line;
         record.state_line = d2_state_line;
       end
+      // A record read whole is kept, so the lane releases its holder and
+      // retained spans before the record is deleted
       PICK_UNTRACKED: begin
-        record.key_line = d2_fresh_line;
-        record.state_line = fresh_state;
+        record.key_line = d2_record_read ? d2_key_line : d2_fresh_line;
+        record.state_line = d2_record_read ? d2_state_line : fresh_state;
         record.state_line.state = FLOW_UNTRACKED;
         record.state_line.flags.untracked = 1'b1;
       end

@@ -1180,7 +1180,12 @@ module ftab_tb #(
                      dlv.source.name(), dlv.slot_valid, dlv.slot, CTX_UNTRACKED.name(),
                      flows[flow[0]].slot));
     end
-    if (dlv.record.state_line.state != FLOW_UNTRACKED) fail("read fail: record not untracked");
+    if (dlv.record.state_line.state != FLOW_UNTRACKED || !dlv.record.state_line.flags.untracked ||
+        dlv.record.key_line != flows[flow[0]].record.key_line ||
+        dlv.record.state_line.dir0 != flows[flow[0]].record.state_line.dir0 ||
+        dlv.record.state_line.dir1 != flows[flow[0]].record.state_line.dir1) begin
+      fail("read fail: the record read on the second pass is not delivered, marked untracked");
+    end
     $display("read fail: %0d context reads for the lookup", hbm.ctx_reads - reads);
 
     // The write-back deletes the record, and the next lookup finds none
