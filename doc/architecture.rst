@@ -245,6 +245,11 @@ returns them, and contexts are delivered in the order their reads complete.
 A lookup by slot (a control task) searches every candidate of its key, so it
 finds a record that a relocation moved after the task read it.
 
+A lookup whose reads end with an error and without its key reads its group
+of candidates once more, under the same lookup entry. The group is kept per
+lookup when it is first queued and is queued again in a cycle that no new
+group takes, so the group queue keeps one place per lookup.
+
 A lookup reads its fingerprints and its half-open set on two ports that the
 write stage also uses, one cycle each per insert. Each read is sent as soon
 as its own port is free, and the lookup takes its entry with the first of
@@ -553,8 +558,11 @@ share. Every accepted write sits in an address-matched queue until its write
 response, every read is compared with it, and a matching read is answered
 with the queued data merged in order. Two writes to one line are never on the
 bus together. A write error response poisons its line address, so a later read
-can't return the stale record. The read takes the error path and the flow is
-untracked until the line is written successfully.
+can't return the stale record. The poisoned table keeps, for each line, the
+byte lanes of its failed writes, which are read back from a small RAM of the
+strobes each entry sent, and a successful write clears only the lanes it
+carried. The read takes the error path and the flow is untracked until every
+such lane is written successfully.
 
 A read holds a slot of its pool from acceptance until its last line is
 delivered. Finished slots are delivered in any order, because every client

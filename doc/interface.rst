@@ -802,7 +802,8 @@ record with reason expiry, and a reuse (section 4.4) with reason reuse, for
 the old record. A flow gets exactly one flow-end record, whichever of these
 comes first. Half-open flows produce no flow-end record. An RST that is not
 at the scan point leaves the record in place, and the record is then removed
-by idle expiry.
+by idle expiry. A record deleted after a failed read (section 11) gets no
+flow-end record.
 
 The fields of a flow-end record are taken from the flow's record as listed
 in the table below.
@@ -963,7 +964,10 @@ done. It writes nothing in the timer region. A reset starts the same clear.
 The clear sets the wheel position to 0 and the load floor (section 7.4) to
 the current load number, and the wheel's first tick fires TICK_NS after the
 clear ends. Visits and notices in progress are dropped, and notices taken
-during the clear are placed when it ends.
+during the clear are placed when it ends. The flow table answers the tasks it
+holds at the clear as not found, except a lookup it has already offered to
+the context manager, which runs when that lookup is taken. A lookup that
+reaches the flow table during the clear starts when the clear ends.
 
 7.4 Load numbers
 ----------------
@@ -1233,10 +1237,18 @@ HBM read error of a retained-copy comparison    segment forwarded, alert of reas
 host write error response                       ERR_STATUS, interrupt
 =============================================== =============================================
 
-A poisoned address is cleared when a later write to it succeeds. A failed
-read of a record that a relocation moves ends the insert as if the table were
-full, with a table-full event and an error record of reason 1, and the
-records already in the table stay in it.
+A failed write poisons the byte lanes it carried, and a later successful
+write to the line clears the lanes it carries. The line stays poisoned until
+none is left. A failed read of a record that a relocation moves ends the
+insert as if the table were full, with a table-full event and an error record
+of reason 1, and the records already in the table stay in it.
+
+A lookup whose record reads fail without showing the flow's key line reads
+its candidate slots once more. Its frame then gets an untracked context. When
+either pass read the flow's key line, the record in that slot is deleted at
+the context's write-back, without a flow-end record, so the flow's later
+frames find no record (section 4.4). A record whose key line can't be read
+stays in place, and every lookup that meets it is untracked the same way.
 
 A cell's page share is one eighth of the frame store's free pages. A frame
 takes its length divided by 256, rounded up, in pages, and they count against
