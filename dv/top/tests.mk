@@ -28,19 +28,18 @@ ref_refuse_DUT    := tb_ref_refuse
 ref_refuse_SEED   := 42
 ref_refuse_KNOWN  :=
 
-# test name and seed. The order gives each run its rank for a memory slot,
-# and a group takes the rank of its first test. The longest runs of the last
-# CI run come first (top_line_rate with its two slots, then top_syn_flood),
-# then the two groups below, then the tests that run alone, longest first,
-# with tests not yet measured at the end. The order of the other members of
-# a group does not matter here.
+# Top-level tests, as test name and seed. Runs start in this order, so the
+# longest runs in the cycle-based simulator come first (top_reload_wrap and
+# top_rejoin_span), then the preloaded tests of the event-driven simulator,
+# longest first (top_line_rate takes two memory slots), then the rest.
 TOP_TESTS := \
+  top_reload_wrap:74 \
+  top_rejoin_span:69 \
   top_line_rate:62 \
   top_syn_flood:76 \
   top_reset_access:55 \
   top_reset:56 \
   top_reasm_attack:82 \
-  top_reload_wrap:74 \
   top_slow_writeback:58 \
   top_rejoin:57 \
   top_expiry_race:72 \
@@ -58,7 +57,6 @@ TOP_TESTS := \
   top_ret_slide:91 \
   top_ret_both:92 \
   top_reasm_directed:83 \
-  top_rejoin_span:69 \
   top_reasm_fill:84 \
   top_new_flows:75 \
   top_page_share:66 \
