@@ -38,7 +38,7 @@ module hd_host_evt
   localparam int SOURCE_W = (EVENT_SOURCES > 1) ? $clog2(EVENT_SOURCES) : 1;
   localparam int ERROR_KINDS = 3;
   localparam int PENDING_W = 4;
-  localparam logic [TIME_W-1:0] WINDOW_NS = TIME_W'(1_000_000);
+  localparam int ALERT_BURST = 16;
 
   // ---------------------------------------------------------------------------
   // Error records
@@ -121,6 +121,7 @@ module hd_host_evt
   logic                          is_alert;
   logic                          drop;
   logic                          alert_pass;
+  logic                          queue_ready;
 
   // The one-hot grants drive the data select
   /* verilator lint_off UNUSEDSIGNAL */
@@ -159,8 +160,8 @@ module hd_host_evt
   end
 
   // Alerts that the limiter will suppress need no output, so while the
-  // output register is full they are taken through an arbiter of their own
-  // at the rate they are raised
+  // queue is full they are taken through an arbiter of their own at the
+  // rate they are raised
   assign drop_request = source_valid & source_alert & {EVENT_SOURCES{!alert_pass}};
 
   hd_arb_rr #(
@@ -175,7 +176,7 @@ module hd_host_evt
       .grant_valid(drop_valid)
   );
 
-  assign out_open  = !out_valid || out_ready;
+  assign out_open  = queue_ready;
   assign take_out  = rst_n && grant_valid && out_open;
   assign take_drop = rst_n && drop_valid && !out_open;
   assign take      = take_out || take_drop;
@@ -189,61 +190,67 @@ module hd_host_evt
   // Alert limiter
   // ---------------------------------------------------------------------------
 
-  localparam int TIME_HALF_W = TIME_W / 2;
+  // The bucket gains ALERT_RATE tokens per 1,000,000 ns of the time base. A
+  // cycle adds its time step times the rate to a credit, and each whole
+  // 1,000,000 becomes a token. The step is taken from the low four bits, so
+  // a jump of the time base is credited as 15 ns at most. The credit stays
+  // below 1,000,000 and a cycle adds less than that, so the top bit of the
+  // difference tells whether a token is due.
+  localparam int STEP_W = 4;
+  localparam int CREDIT_W = 20;
+  localparam logic [CREDIT_W:0] CREDIT_PER_TOKEN = (CREDIT_W + 1)'(1_000_000);
+  localparam int TOKENS_W = $clog2(ALERT_BURST + 1);
+  localparam logic [TOKENS_W-1:0] TOKENS_FULL = TOKENS_W'(ALERT_BURST);
 
-  logic [     TIME_W-1:0] window_start;
-  logic [  TIME_HALF_W:0] elapsed_low;
-  logic [TIME_HALF_W-1:0] elapsed_now_high;
-  logic [TIME_HALF_W-1:0] elapsed_start_high;
-  logic [TIME_HALF_W-1:0] elapsed_high;
-  logic [TIME_HALF_W-1:0] now_low;
-  logic [TIME_HALF_W-1:0] start_low;
-  logic                   window_over;
-  logic [            1:0] window_settle;
-  logic                   window_restart;
-  logic [           16:0] window_alerts;
-  logic [           31:0] suppressed;
+  logic [  STEP_W-1:0] time_last;
+  logic [  STEP_W-1:0] time_step;
+  logic [CREDIT_W-1:0] credit_gain;
+  logic [CREDIT_W-1:0] credit;
+  logic [  CREDIT_W:0] credit_sum;
+  logic [  CREDIT_W:0] credit_left;
+  logic                token_gain;
+  logic [TOKENS_W-1:0] tokens;
+  logic                spend;
+  logic [        31:0] suppressed;
 
-  // The elapsed time takes two stages, the low half with its borrow and then
-  // the high half beside the compare, so a restart waits for them to settle.
-  // The window is shorter than 2^32 ns.
-  assign now_low = time_ns[TIME_HALF_W-1:0];
-  assign start_low = window_start[TIME_HALF_W-1:0];
-  assign elapsed_high = elapsed_now_high - elapsed_start_high -
-      TIME_HALF_W'(elapsed_low[TIME_HALF_W]);
-
-  always_ff @(posedge clk) begin
-    elapsed_low <= {1'b0, now_low} - {1'b0, start_low};
-    elapsed_now_high <= time_ns[TIME_W-1:TIME_HALF_W];
-    elapsed_start_high <= window_start[TIME_W-1:TIME_HALF_W];
-    window_over        <= (elapsed_high != '0) ||
-        (elapsed_low[TIME_HALF_W-1:0] >= WINDOW_NS[TIME_HALF_W-1:0]);
-  end
-
-  assign window_restart = window_over && (window_settle == '0);
-  assign alert_pass = window_restart || (window_alerts < {1'b0, alert_rate});
+  assign credit_sum  = {1'b0, credit} + {1'b0, credit_gain};
+  assign credit_left = credit_sum - CREDIT_PER_TOKEN;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      window_start  <= time_ns;
-      window_settle <= '1;
-      window_alerts <= '0;
-      suppressed    <= '0;
+      time_last   <= time_ns[STEP_W-1:0];
+      time_step   <= '0;
+      credit_gain <= '0;
+      credit      <= '0;
+      token_gain  <= 1'b0;
     end else begin
-      if (window_restart) begin
-        window_start  <= time_ns;
-        window_settle <= '1;
-      end else if (window_settle != '0) begin
-        window_settle <= window_settle - 1'b1;
+      time_last   <= time_ns[STEP_W-1:0];
+      time_step   <= time_ns[STEP_W-1:0] - time_last;
+      credit_gain <= CREDIT_W'(time_step) * CREDIT_W'(alert_rate);
+      if (!credit_left[CREDIT_W]) begin
+        credit     <= CREDIT_W'(credit_left);
+        token_gain <= 1'b1;
+      end else begin
+        credit     <= CREDIT_W'(credit_sum);
+        token_gain <= 1'b0;
       end
+    end
+  end
 
-      if (take && is_alert && alert_pass) begin
-        window_alerts <= (window_restart ? 17'd0 : window_alerts) + 17'd1;
-        suppressed    <= '0;
-      end else if (window_restart) begin
-        window_alerts <= '0;
-      end
-      if (take && drop && suppressed != '1) begin
+  // Tokens
+  assign alert_pass = tokens != '0;
+  assign spend = take && is_alert && alert_pass;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tokens     <= TOKENS_FULL;
+      suppressed <= '0;
+    end else begin
+      tokens <= tokens - TOKENS_W'(spend) +
+          TOKENS_W'(token_gain && (tokens != TOKENS_FULL || spend));
+      if (spend) begin
+        suppressed <= '0;
+      end else if (take && drop && suppressed != '1) begin
         suppressed <= suppressed + 1'b1;
       end
     end
@@ -253,24 +260,35 @@ module hd_host_evt
   // Output
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_valid <= 1'b0;
-    end else if (take && !drop) begin
-      out_valid <= 1'b1;
-    end else if (out_ready) begin
-      out_valid <= 1'b0;
+  // The queue holds a whole burst of passed alerts, so the burst never waits
+  // behind the ring writer
+  hd_event_t queue_in;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(ALERT_BURST + 1)-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    queue_in = picked;
+    if (is_alert) begin
+      queue_in.hdr.count = suppressed;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (take && !drop) begin
-      out_rec <= picked;
-      if (is_alert) begin
-        out_rec.hdr.count <= suppressed;
-      end
-    end
-  end
+  hd_fifo_ram #(
+      .WIDTH($bits(hd_event_t)),
+      .DEPTH(ALERT_BURST)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (take && !drop),
+      .in_ready (queue_ready),
+      .in_data  (queue_in),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data (out_rec),
+      .count    (queue_count)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -765,79 +765,118 @@ endtask
 // Alert limiter
 // ---------------------------------------------------------------------------
 
+localparam int ALERT_BURST = 16;
+localparam int LIMIT_RATE = 1000;
+localparam int LIMIT_NS_PER_TOKEN = 1_000_000 / LIMIT_RATE;
+
+function automatic logic [31:0] alert_count(bytes_t record);
+  return {record[7], record[6], record[5], record[4]};
+endfunction
+
+// Read the event ring and add up its alerts and their suppressed counts
+task automatic limiter_read(inout int passed, inout longint counted);
+  bytes_t records[$];
+  ring_read(1, records);
+  foreach (records[index]) begin
+    if (records[index][0] != 8'(EVENT_ALERT)) begin
+      fail($sformatf("record of kind %0d among the alerts", records[index][0]));
+    end
+    passed++;
+    counted += longint'(alert_count(records[index]));
+  end
+endtask
+
 task automatic run_limiter();
   bytes_t records[$];
   logic [63:0] value;
+  int passed = 0;
+  int sent = 0;
+  longint counted = 0;
+  longint start;
+  longint cycles;
 
   rings_setup();
-  csr_write(CSR_ALERT_RATE, 3);
-  for (int index = 0; index < 10; index++) send_event(index % EVENT_SOURCES, EVENT_ALERT);
-  wait_cycles(600);
-  ring_read(1, records);
-  if (records.size() != 3) fail($sformatf("%0d alerts passed, expected 3", records.size()));
-  foreach (records[index]) begin
-    if (records[index][0] != EVENT_ALERT || {records[index][7], records[index][6],
-                                             records[index][5], records[index][4]} != 0) begin
-      fail("passed alert carries a suppressed count");
+  csr_write(CSR_ALERT_RATE, LIMIT_RATE);
+
+  // A burst from a full bucket while the host port is slow. The burst passes
+  // whole and the rest is suppressed, all at one alert a cycle.
+  host_ready_pct = 5;
+  start = cycle;
+  for (int index = 0; index < 60; index++) send_event(index % EVENT_SOURCES, EVENT_ALERT);
+  sent += 60;
+  while ((event_queue[0].size() + event_queue[1].size() + event_queue[2].size() != 0 ||
+          event_bus[0].valid || event_bus[1].valid || event_bus[2].valid) && cycle - start < 2000) begin
+    @(posedge clk);
+  end
+  cycles = cycle - start;
+  $display("LIMITER burst of 60 alerts taken in %0d cycles", cycles);
+  if (cycles > 70) fail($sformatf("a burst of 60 alerts took %0d cycles", cycles));
+  host_ready_pct = 100;
+  wait_cycles(300);
+  limiter_read(passed, counted);
+  if (passed < ALERT_BURST || passed > ALERT_BURST + 1) begin
+    fail($sformatf("%0d alerts of a burst passed, expected %0d or %0d", passed, ALERT_BURST,
+                   ALERT_BURST + 1));
+  end
+
+  // A steady stream of one alert each 20 cycles passes at the rate
+  begin
+    int stream_start = passed;
+    int expected;
+    start = cycle;
+    for (int part = 0; part < 4; part++) begin
+      for (int index = 0; index < 250; index++) begin
+        send_event(index % EVENT_SOURCES, EVENT_ALERT);
+        wait_cycles(20);
+      end
+      limiter_read(passed, counted);
+    end
+    sent += 1000;
+    expected = int'((cycle - start) * 2 / LIMIT_NS_PER_TOKEN);
+    $display("LIMITER %0d of 1000 alerts passed in %0d cycles, %0d tokens gained", passed - stream_start,
+             cycle - start, expected);
+    if (passed - stream_start < expected - 1 || passed - stream_start > expected + 2) begin
+      fail($sformatf("%0d alerts of the stream passed, expected %0d", passed - stream_start, expected));
     end
   end
 
-  // The next millisecond lets one through with the suppressed count
-  time_skip += 2_000_000;
-  wait_cycles(10);
+  // A later alert carries the count of the stream's last suppressed ones
+  wait_cycles(2 * LIMIT_NS_PER_TOKEN);
   send_event(0, EVENT_ALERT);
+  sent++;
+  wait_cycles(300);
+  limiter_read(passed, counted);
+  counter_read(CNT_ALERTS, value);
+  if (value != sent) fail($sformatf("ALERTS %0d, expected %0d", value, sent));
+  counter_read(CNT_ALERTS_DROPPED, value);
+  if (value != sent - passed) fail($sformatf("ALERTS_DROPPED %0d, expected %0d", value, sent - passed));
+  if (value != counted) fail($sformatf("suppressed counts add up to %0d, ALERTS_DROPPED %0d", counted, value));
+
+  // With no rate left, two records of a third source wait for a slow host
+  // port while 600 alerts arrive from the other two. The suppressed alerts
+  // must be taken at one a cycle, not behind the waiting records.
+  csr_write(CSR_ALERT_RATE, 32'h0);
+  for (int index = 0; index < ALERT_BURST + 4; index++) send_event(index % 2, EVENT_ALERT);
   wait_cycles(300);
   ring_read(1, records);
-  if (records.size() != 1) begin
-    fail($sformatf("%0d alerts in the next millisecond, expected 1", records.size()));
-  end else if ({records[0][7], records[0][6], records[0][5], records[0][4]} != 32'd7) begin
-    fail($sformatf(
-         "suppressed count %0d, expected 7",
-         {
-           records[0][7], records[0][6], records[0][5], records[0][4]
-         }
-         ));
+  host_ready_pct = 1;
+  send_event(2, EVENT_EVICTION);
+  send_event(2, EVENT_EVICTION);
+  wait_cycles(4);
+  start = cycle;
+  for (int index = 0; index < 600; index++) send_event(index % 2, EVENT_ALERT);
+  while (event_queue[0].size() + event_queue[1].size() != 0 || event_bus[0].valid ||
+         event_bus[1].valid) begin
+    @(posedge clk);
   end
-  counter_read(CNT_ALERTS, value);
-  if (value != 11) fail($sformatf("ALERTS %0d, expected 11", value));
-  counter_read(CNT_ALERTS_DROPPED, value);
-  if (value != 7) fail($sformatf("ALERTS_DROPPED %0d, expected 7", value));
-
-  // A new window's three alerts pass, then two records of a third source
-  // wait for a slow host port while 600 alerts arrive from the other two. The suppressed alerts must be
-  // taken at one a cycle, not behind the waiting records.
-  begin
-    longint start;
-    longint cycles;
-    time_skip += 2_000_000;
-    wait_cycles(10);
-    for (int index = 0; index < 3; index++) send_event(index % EVENT_SOURCES, EVENT_ALERT);
-    wait_cycles(300);
-    ring_read(1, records);
-    if (records.size() != 3) fail($sformatf("%0d alerts passed, expected 3", records.size()));
-    host_ready_pct = 1;
-    send_event(2, EVENT_EVICTION);
-    send_event(2, EVENT_EVICTION);
-    wait_cycles(4);
-    start = cycle;
-    for (int index = 0; index < 600; index++) send_event(index % 2, EVENT_ALERT);
-    while (event_queue[0].size() + event_queue[1].size() != 0 || event_bus[0].valid ||
-           event_bus[1].valid) begin
-      @(posedge clk);
-    end
-    cycles = cycle - start;
-    $display("LIMITER 600 suppressed alerts taken in %0d cycles", cycles);
-    if (cycles > 660) fail($sformatf("600 suppressed alerts took %0d cycles", cycles));
-    host_ready_pct = 100;
-    wait_cycles(600);
-    ring_read(1, records);
-    if (records.size() != 2) fail($sformatf("%0d records after the flood, expected 2", records.size()));
-    check_events(records);
-    counter_read(CNT_ALERTS, value);
-    if (value != 614) fail($sformatf("ALERTS %0d, expected 614", value));
-    counter_read(CNT_ALERTS_DROPPED, value);
-    if (value != 607) fail($sformatf("ALERTS_DROPPED %0d, expected 607", value));
-  end
+  cycles = cycle - start;
+  $display("LIMITER 600 suppressed alerts taken in %0d cycles", cycles);
+  if (cycles > 660) fail($sformatf("600 suppressed alerts took %0d cycles", cycles));
+  host_ready_pct = 100;
+  wait_cycles(600);
+  ring_read(1, records);
+  if (records.size() != 2) fail($sformatf("%0d records after the flood, expected 2", records.size()));
+  check_events(records);
 endtask
 
 // ---------------------------------------------------------------------------
@@ -1251,7 +1290,7 @@ endtask
 
 typedef bytes_t bytes_list_t[$];
 
-// An alert taken in the cycle its window restarts passes even at rate 0
+// Alerts pass at rate 0 while tokens are left from before
 function automatic bytes_list_t without_alerts(bytes_t records[$]);
   bytes_list_t kept;
   foreach (records[index]) begin
