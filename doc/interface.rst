@@ -745,9 +745,17 @@ Table-full and error records have the header only, with a count of zero. Error r
 error (also a read of a poisoned address), 2 HBM write error, 4 host error,
 5 and 6 timer region errors (section 7.3).
 
-Hits, evictions, flow-end and release records are lossless. Alerts pass a rate limiter
-(ALERT_RATE per millisecond); a suppressed alert is counted in the count field
-of the next alert record that passes.
+Hits, evictions, flow-end and release records are lossless. Alerts pass a
+rate limiter, a token bucket that holds at most 16 tokens and is full after
+reset. The bucket gains ALERT_RATE tokens per millisecond of the time base,
+one every 1,000,000 / ALERT_RATE ns, and a token that would exceed 16 is lost.
+An alert that finds a token takes it and is written. An alert that finds
+none is suppressed and counted in ALERTS_DROPPED and in the count field of
+the next alert record that passes. Alerts reach the limiter at up to one a
+cycle, and a burst of 16 passed alerts is queued without holding its
+sources. The ring writes an event record in 11 cycles or more, so an
+ALERT_RATE above 38,000 can let a flood of alerts hold their sources and
+ingress behind them.
 
 6 Automaton
 ===========
@@ -1029,7 +1037,8 @@ Offset Name               Access Reset        Description
 0x07C  TIMEOUT_UDP        RW     0x00000000   [31:0] idle timeout, section 7.2
 0x080  TICK_NS            RW     0x00000000   [31:0] wheel tick period in ns, 0 stops
                                               the wheel (7.2)
-0x084  ALERT_RATE         RW     0x0000FFFF   alerts per millisecond that pass the limiter
+0x084  ALERT_RATE         RW     0x0000FFFF   [15:0] tokens per millisecond of the alert
+                                              limiter, burst depth 16 (5.3)
 0x090  TABLE_BASE_LO/HI   RW     0            HBM table region base (bits [39:0])
 0x098  SEGMENT_BASE_LO/HI RW     0            HBM segment region base
 0x0A0  TIMER_BASE_LO/HI   RW     0            HBM timer region base
