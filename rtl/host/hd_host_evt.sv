@@ -176,15 +176,14 @@ module hd_host_evt
       .grant_valid(drop_valid)
   );
 
-  assign out_open  = queue_ready;
-  assign take_out  = rst_n && grant_valid && out_open;
-  assign take_drop = rst_n && drop_valid && !out_open;
-  assign take      = take_out || take_drop;
-  assign source_ready = take_out ? grant[EVENT_SOURCES-1:0] :
-      (take_drop ? drop_grant : '0);
-  assign error_take = take_out && grant[EVENT_SOURCES];
-  assign is_alert = take_drop || ((grant[EVENT_SOURCES-1:0] & source_alert) != '0);
-  assign drop = is_alert && !alert_pass;
+  assign out_open     = queue_ready;
+  assign take_out     = rst_n && grant_valid && out_open;
+  assign take_drop    = rst_n && drop_valid && !out_open;
+  assign take         = take_out || take_drop;
+  assign source_ready = take_out ? grant[EVENT_SOURCES-1:0] : (take_drop ? drop_grant : '0);
+  assign error_take   = take_out && grant[EVENT_SOURCES];
+  assign is_alert     = take_drop || ((grant[EVENT_SOURCES-1:0] & source_alert) != '0);
+  assign drop         = is_alert && !alert_pass;
 
   // ---------------------------------------------------------------------------
   // Alert limiter
