@@ -16,13 +16,13 @@ module tb_top_syn_payload;
 
   // Twelve SYNs into each of 256 half-open sets are three turnovers of
   // their four ways. A SYN padded to 80 bytes takes 104 bytes of wire time
-  // with its overhead, so the flood comes at 120 Mpps. The limiter passes
-  // a window's 1,000 alerts at the rate the engines raise them, faster
-  // than the event ring is written, and the flood must still be taken
-  // without an ingress stall.
+  // with its overhead, so the flood comes at 120 Mpps. The limiter passes a
+  // burst of 16 alerts and then one a microsecond, and the flood must be
+  // taken without an ingress stall.
   localparam int SETS = 256;
   localparam int SYNS_PER_SET = 12;
   localparam int ALERTS_PER_MS = 1000;
+  localparam int ALERT_BURST = 16;
   localparam int SYN_FRAME_BYTES = 80;
   localparam real FLOOD_MPPS = 120.0;
   localparam real CLOCK_NS = 2.353;
@@ -72,7 +72,7 @@ module tb_top_syn_payload;
   task automatic check_flood_alerts(longint elapsed_ns);
     int want[string];
     int written = 0;
-    int bound = ALERTS_PER_MS * int'(elapsed_ns / 1_000_000 + 2);
+    int bound = ALERT_BURST + int'((ALERTS_PER_MS * elapsed_ns + 999_999) / 1_000_000);
     hd_event_t kept_model[$];
     hd_event_t kept_got[$];
     foreach (model.events[i]) begin
