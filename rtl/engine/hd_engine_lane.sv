@@ -584,15 +584,23 @@ module hd_engine_lane
       .reuse_event(reuse_event)
   );
 
-  // The byte counts and last time of a reuse record take a cycle of their
-  // own: the old directions are registered off the record RAM, and their
-  // stream offsets and the time base are applied to the record a cycle later.
+  // The byte counts and last time of a reuse record take two cycles in
+  // LANE_REUSE_EVENT. The old directions are registered off the record RAM.
+  // The first cycle registers each stream offset before its FIN byte is taken
+  // off, and the last time. The second applies the FIN and loads the record.
+  // Both steps together are dir_bytes, which is too long for one cycle.
   // Only the fields of the byte counts are read
   /* verilator lint_off UNUSEDSIGNAL */
-  hd_dir_state_t [            1:0] reuse_dir;
+  hd_dir_state_t [            1:0]                   reuse_dir;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [LAST_TIME_W-1:0] reuse_last;
-  hd_end_body_t                    reuse_body_done;
+  logic          [LAST_TIME_W-1:0]                   reuse_last;
+  logic                                              reuse_staged;
+  logic          [            1:0][WRAP_W+SEQ_W-1:0] reuse_offset;
+  logic          [            1:0]                   reuse_counted;
+  logic          [            1:0]                   reuse_fin;
+  logic          [     TIME_W-1:0]                   reuse_time;
+  logic          [            1:0][WRAP_W+SEQ_W-1:0] reuse_bytes;
+  hd_end_body_t                                      reuse_body_done;
 
   always_ff @(posedge clk) begin
     if (state == LANE_REUSE && record_read_valid) begin
@@ -602,11 +610,28 @@ module hd_engine_lane
     end
   end
 
+  // Offsets and last time
+  always_ff @(posedge clk) begin
+    if (state == LANE_REUSE_EVENT && !reuse_staged) begin
+      for (int dir = 0; dir < 2; dir++) begin
+        reuse_offset[dir]  <= {reuse_dir[dir].wrap, reuse_dir[dir].next_seq + ~reuse_dir[dir].isn};
+        reuse_counted[dir] <= reuse_dir[dir].flags.isn_valid || reuse_dir[dir].isn == '1;
+        reuse_fin[dir]     <= reuse_dir[dir].flags.fin_seen;
+      end
+      reuse_time <= line_time(reuse_last, event_rec.hdr.time_ns);
+    end
+  end
+
+  // Byte counts
   always_comb begin
+    for (int dir = 0; dir < 2; dir++) begin
+      reuse_bytes[dir] = reuse_counted[dir] ?
+          reuse_offset[dir] - (WRAP_W + SEQ_W)'(reuse_fin[dir]) : '0;
+    end
     reuse_body_done            = hd_end_body_t'(event_rec.body);
-    reuse_body_done.dir0.bytes = 64'(dir_bytes(reuse_dir[0]));
-    reuse_body_done.dir1.bytes = 64'(dir_bytes(reuse_dir[1]));
-    reuse_body_done.last_time  = line_time(reuse_last, event_rec.hdr.time_ns);
+    reuse_body_done.dir0.bytes = 64'(reuse_bytes[0]);
+    reuse_body_done.dir1.bytes = 64'(reuse_bytes[1]);
+    reuse_body_done.last_time  = reuse_time;
   end
 
   // ---------------------------------------------------------------------------
@@ -690,6 +715,7 @@ module hd_engine_lane
       run_pending      <= 1'b0;
       delivering       <= 1'b0;
       released         <= 1'b0;
+      reuse_staged     <= 1'b0;
     end else begin
       if (event_valid && event_ready) begin
         event_valid <= 1'b0;
@@ -756,8 +782,11 @@ module hd_engine_lane
         end
 
         LANE_REUSE_EVENT: begin
-          event_valid <= 1'b1;
-          state       <= LANE_TCP_REQUEST;
+          reuse_staged <= !reuse_staged;
+          if (reuse_staged) begin
+            event_valid <= 1'b1;
+            state       <= LANE_TCP_REQUEST;
+          end
         end
 
         LANE_STASH: begin
@@ -1093,7 +1122,7 @@ module hd_engine_lane
       event_rec <= alert_event;
     end else if (state == LANE_REUSE && record_read_valid) begin
       event_rec <= reuse_event;
-    end else if (state == LANE_REUSE_EVENT) begin
+    end else if (state == LANE_REUSE_EVENT && reuse_staged) begin
       event_rec.body <= reuse_body_done;
     end else if ((tcp_result && !delivering && (tcp_syn_data || tcp_synack_drop)) ||
                  (hold_result && hold_rsp.status == HOLD_UNCHECKED) ||
