@@ -291,8 +291,16 @@ module hd_bind_wb
     end
   end
 
+  // The table base comes straight from a port, so it is registered ahead of
+  // the adder. A new base takes effect one cycle after it is written.
+  logic [HBM_LINE_ADDR_W-1:0] table_line_base_q;
+
+  always_ff @(posedge clk) begin
+    table_line_base_q <= table_line_base;
+  end
+
   // State line of slot s: table base + 128 s + 64
-  assign decide_line = table_line_base + HBM_LINE_ADDR_W'({decide_slot, 1'b1});
+  assign decide_line = table_line_base_q + HBM_LINE_ADDR_W'({decide_slot, 1'b1});
 
   logic decide_to_mem;
   logic decide_to_table;
@@ -358,7 +366,12 @@ module hd_bind_wb
   logic               mem_head_valid;
   logic [   ID_W-1:0] mem_head;
   logic               mem_fire;
+  logic               mem_load;
+  logic               mem_line_load;
   logic               mem_line_fire;
+  logic               mem_stage_line;
+  logic [   ID_W-1:0] mem_stage_id;
+  hd_mem_req_t        mem_next;
   logic               mem_created;
   logic [ENTRIES-1:0] created_pending;
   logic               mem_queue_ready;
@@ -408,7 +421,7 @@ module hd_bind_wb
       .in_ready (mem_queue_ready),
       .in_data  (decide_id),
       .out_valid(mem_head_valid),
-      .out_ready(mem_line_fire),
+      .out_ready(mem_line_load),
       .out_data (mem_head),
       .count    ()
   );
@@ -499,7 +512,6 @@ module hd_bind_wb
   // State-line write
   // ---------------------------------------------------------------------------
 
-  assign mem_req_valid = mem_head_valid;
   assign mem_rsp_ready = 1'b1;
 
   // A context that took a reused slot writes created into its key line
@@ -512,7 +524,7 @@ module hd_bind_wb
       for (int id = 0; id < ENTRIES; id++) begin
         if (decide_to_mem && decide_id == ID_W'(id)) begin
           created_pending[id] <= decide_created;
-        end else if (mem_fire && mem_head == ID_W'(id)) begin
+        end else if (mem_load && mem_head == ID_W'(id)) begin
           created_pending[id] <= 1'b0;
         end
       end
@@ -520,21 +532,44 @@ module hd_bind_wb
   end
 
   assign mem_created   = created_pending[mem_head];
-  assign mem_line_fire = mem_fire && !mem_created;
+  assign mem_load      = mem_head_valid && (!mem_req_valid || mem_req_ready);
+  assign mem_line_load = mem_load && !mem_created;
+  assign mem_line_fire = mem_fire && mem_stage_line;
 
   always_comb begin
-    mem_req                 = '0;
-    mem_req.write           = 1'b1;
-    mem_req.line            = entry[mem_head].line;
-    mem_req.lines_minus_one = '0;
-    mem_req.tag             = TAG_W'(mem_head);
-    mem_req.group_last      = 1'b1;
-    mem_req.strobe          = '1;
-    mem_req.data            = parked_cleared(record[mem_head].state_line);
+    mem_next                 = '0;
+    mem_next.write           = 1'b1;
+    mem_next.line            = entry[mem_head].line;
+    mem_next.lines_minus_one = '0;
+    mem_next.tag             = TAG_W'(mem_head);
+    mem_next.group_last      = 1'b1;
+    mem_next.strobe          = '1;
+    mem_next.data            = parked_cleared(record[mem_head].state_line);
     if (mem_created) begin
-      mem_req.line   = {entry[mem_head].line[HBM_LINE_ADDR_W-1:1], 1'b0};
-      mem_req.strobe = CREATED_STROBE;
-      mem_req.data   = record[mem_head].key_line;
+      mem_next.line   = {entry[mem_head].line[HBM_LINE_ADDR_W-1:1], 1'b0};
+      mem_next.strobe = CREATED_STROBE;
+      mem_next.data   = record[mem_head].key_line;
+    end
+  end
+
+  // Request stage. The key line and state line select feeds a register so
+  // that the port is driven from a flop. The result of an entry waits for
+  // the state line to leave the stage.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mem_req_valid <= 1'b0;
+    end else if (mem_load) begin
+      mem_req_valid <= 1'b1;
+    end else if (mem_fire) begin
+      mem_req_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mem_load) begin
+      mem_req        <= mem_next;
+      mem_stage_line <= !mem_created;
+      mem_stage_id   <= mem_head;
     end
   end
 
@@ -691,7 +726,7 @@ module hd_bind_wb
         end
 
         if ((decide_finished && decide_id == ID_W'(id)) ||
-            (mem_line_fire && mem_head == ID_W'(id)) ||
+            (mem_line_fire && mem_stage_id == ID_W'(id)) ||
             (ftab_rsp_valid && !follow_push && answer_id == ID_W'(id))) begin
           result_ready[id] <= 1'b1;
         end
