@@ -205,6 +205,15 @@ module hd_tcp
   logic           [RET_DIST_W-1:0] s1_ack_distance;
   logic                            s1_acks_receiver;
   logic           [          31:0] s1_packets;
+  logic                            s1_has_data;
+  logic                            s1_start_at_scan;
+  logic                            s1_end_at_scan;
+  logic                            s1_untracked;
+  logic                            s1_closed;
+  logic                            s1_expired;
+  logic                            s1_state_new;
+  logic                            s1_state_syn;
+  logic                            s1_state_syn_rcvd;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -255,6 +264,24 @@ module hd_tcp
       s1_ack_distance <= RET_DIST_W'(receiver.next_seq - s0_ack);
       s1_acks_receiver <= s0_ack == receiver.next_seq;
       s1_packets <= sender.packets + 32'd1;
+    end
+  end
+
+  // Decoded operands of stage 2. The flow state and the zero tests are taken
+  // here so that the stage 2 priority chain starts from single flags.
+  always_ff @(posedge clk) begin
+    if (s0_valid) begin
+      s1_has_data <= s0_payload_len != '0;
+      s1_start_at_scan <= s0_data_seq == sender.next_seq;
+      s1_end_at_scan <= s0_data_end == sender.next_seq;
+      s1_untracked <= (s0_line.state == FLOW_UNTRACKED) || s0_line.flags.untracked;
+      s1_closed <= s0_line.state == FLOW_CLOSED;
+      s1_expired <= s0_line.state == FLOW_CLOSED && !s0_line.dir0.flags.rst_seen &&
+          !s0_line.dir1.flags.rst_seen &&
+          !(s0_line.dir0.flags.fin_acked && s0_line.dir1.flags.fin_acked);
+      s1_state_new <= s0_line.state == FLOW_NEW;
+      s1_state_syn <= s0_line.state inside {FLOW_SYN_SENT, FLOW_SYN_RCVD};
+      s1_state_syn_rcvd <= s0_line.state == FLOW_SYN_RCVD;
     end
   end
 
@@ -318,19 +345,18 @@ module hd_tcp
   assign flag_ack = s1_flags[TCP_ACK];
   assign flag_rst = s1_flags[TCP_RST];
   assign flag_fin = s1_flags[TCP_FIN];
-  assign has_data = s1_length != '0;
-  assign start_above = !s1_start_diff[SEQ_W-1] && (s1_start_diff != '0);
-  assign end_above = !s1_end_diff[SEQ_W-1] && (s1_end_diff != '0);
+  assign has_data = s1_has_data;
+  assign start_above = !s1_start_diff[SEQ_W-1] && !s1_start_at_scan;
+  assign end_above = !s1_end_diff[SEQ_W-1] && !s1_end_at_scan;
   assign end_below = s1_end_diff[SEQ_W-1];
   assign beyond_window = !s1_window_diff[SEQ_W-1] && (s1_window_diff != '0);
   assign below_window = s1_start_diff[SEQ_W-1:SEQ_W-2] == 2'b10;
   assign keepalive = s1_keepalive;
   assign below_ack = s1_start_ack_diff[SEQ_W-1];
-  assign untracked = (s1_line.state == FLOW_UNTRACKED) || s1_line.flags.untracked;
-  assign closed = s1_line.state == FLOW_CLOSED;
-  assign expired = closed && !s1_line.dir0.flags.rst_seen && !s1_line.dir1.flags.rst_seen &&
-      !(s1_line.dir0.flags.fin_acked && s1_line.dir1.flags.fin_acked);
-  assign handshake = s1_line.state inside {FLOW_NEW, FLOW_SYN_SENT, FLOW_SYN_RCVD};
+  assign untracked = s1_untracked;
+  assign closed = s1_closed;
+  assign expired = s1_expired;
+  assign handshake = s1_state_new || s1_state_syn;
   assign parked = s1_line.flags.parked;
   assign synack_off = !s1_handshake_ack;
   assign above_scan = (has_data && start_above) ||
@@ -438,7 +464,7 @@ module hd_tcp
       next_sender = s1_sender;
     end else if (!s1_is_tcp) begin
       // UDP stream in arrival order
-      if (s1_line.state == FLOW_NEW) begin
+      if (s1_state_new) begin
         next_state = FLOW_UDP;
       end
       if (has_data) begin
@@ -448,22 +474,22 @@ module hd_tcp
         advance              = SEQ_W'(s1_length);
         next_sender.next_seq = s1_udp_end;
       end
-    end else if (s1_line.state == FLOW_NEW && !flag_syn) begin
+    end else if (s1_state_new && !flag_syn) begin
       // No record and not a handshake
       frame_untracked      = 1'b1;
       next_state           = FLOW_UNTRACKED;
       next_flags.untracked = 1'b1;
       floor                = untracked_verdict;
     end else if (flag_syn && flag_ack && s1_receiver.flags.isn_valid &&
-                 s1_line.state inside {FLOW_SYN_SENT, FLOW_SYN_RCVD} && synack_off) begin
+                 s1_state_syn && synack_off) begin
       // The responder can't have received a SYN payload through the block
       drop        = 1'b1;
       synack_drop = 1'b1;
       next_sender = s1_sender;
-    end else if (flag_syn && ((s1_line.state == FLOW_NEW && !s1_sender.flags.isn_valid) ||
+    end else if (flag_syn && ((s1_state_new && !s1_sender.flags.isn_valid) ||
                               (flag_ack && s1_receiver.flags.isn_valid && s1_handshake_ack &&
                                !s1_from_initiator &&
-                               s1_line.state inside {FLOW_SYN_SENT, FLOW_SYN_RCVD}))) begin
+                               s1_state_syn))) begin
       // SYN or SYN-ACK sets the sender's ISN. A later SYN-ACK of the
       // handshake with another ISN replaces the responder's, because the
       // initiator answers the last one it received. One with the ISN held
@@ -484,13 +510,13 @@ module hd_tcp
           next_receiver.wscale = 4'd0;
         end
       end
-      if (s1_line.state == FLOW_NEW) begin
+      if (s1_state_new) begin
         next_initiator = flag_ack ? !s1_dir : s1_dir;
       end
       // A SYN-ACK without its SYN rebuilds the initiator. The initiator's
       // scale is unknown, so the largest is assumed when scaling is on, to
       // avoid dropping the responder's data for a window that is really open.
-      if (flag_ack && s1_line.state == FLOW_NEW) begin
+      if (flag_ack && s1_state_new) begin
         next_receiver.isn             = s1_ack_minus_one;
         next_receiver.flags.isn_valid = 1'b1;
         next_receiver.next_seq        = s1_ack;
@@ -585,7 +611,7 @@ module hd_tcp
         if (s1_receiver.flags.fin_seen && s1_acks_receiver) begin
           next_receiver.flags.fin_acked = 1'b1;
         end
-        if (s1_line.state == FLOW_SYN_RCVD && s1_from_initiator && s1_handshake_ack &&
+        if (s1_state_syn_rcvd && s1_from_initiator && s1_handshake_ack &&
             s1_handshake_seq) begin
           next_state = FLOW_ESTABLISHED;
         end
