@@ -587,8 +587,9 @@ module hd_engine_lane
   // The byte counts and last time of a reuse record take two cycles in
   // LANE_REUSE_EVENT. The old directions are registered off the record RAM.
   // The first cycle registers each stream offset before its FIN byte is taken
-  // off, and the last time. The second applies the FIN and loads the record.
-  // Both steps together are dir_bytes, which is too long for one cycle.
+  // off, and how the stored last time compares with the record's time. The
+  // second applies the FIN, forms the last time and loads the record. Both
+  // steps together are dir_bytes and line_time, too long for one cycle.
   // Only the fields of the byte counts are read
   /* verilator lint_off UNUSEDSIGNAL */
   hd_dir_state_t [            1:0]                   reuse_dir;
@@ -598,6 +599,8 @@ module hd_engine_lane
   logic          [            1:0][WRAP_W+SEQ_W-1:0] reuse_offset;
   logic          [            1:0]                   reuse_counted;
   logic          [            1:0]                   reuse_fin;
+  logic                                              reuse_time_same;
+  logic                                              reuse_time_ahead;
   logic          [     TIME_W-1:0]                   reuse_time;
   logic          [            1:0][WRAP_W+SEQ_W-1:0] reuse_bytes;
   hd_end_body_t                                      reuse_body_done;
@@ -618,12 +621,22 @@ module hd_engine_lane
         reuse_counted[dir] <= reuse_dir[dir].flags.isn_valid || reuse_dir[dir].isn == '1;
         reuse_fin[dir]     <= reuse_dir[dir].flags.fin_seen;
       end
-      reuse_time <= line_time(reuse_last, event_rec.hdr.time_ns);
+      reuse_time_same  <= reuse_last == line_stamp(event_rec.hdr.time_ns);
+      reuse_time_ahead <= reuse_last > line_stamp(event_rec.hdr.time_ns);
     end
   end
 
-  // Byte counts
+  // Byte counts and last time, as dir_bytes and line_time
   always_comb begin
+    reuse_time = event_rec.hdr.time_ns;
+    if (!reuse_time_same) begin
+      reuse_time = {
+        event_rec.hdr.time_ns[TIME_W-1:LAST_TIME_W+LAST_TIME_SHIFT] -
+            (TIME_W - LAST_TIME_W - LAST_TIME_SHIFT)'(reuse_time_ahead),
+        reuse_last,
+        {LAST_TIME_SHIFT{1'b1}}
+      };
+    end
     for (int dir = 0; dir < 2; dir++) begin
       reuse_bytes[dir] = reuse_counted[dir] ?
           reuse_offset[dir] - (WRAP_W + SEQ_W)'(reuse_fin[dir]) : '0;
