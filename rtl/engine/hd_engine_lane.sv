@@ -472,6 +472,15 @@ module hd_engine_lane
     record_span[1] <= byte_span(record.state_line.dir1);
   end
 
+  // Acknowledgement point of the receiver, from its line before and after
+  // the segment. Only the sequence, FIN and distance fields are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SEQ_W-1:0] ack_point(hd_dir_state_t pre, hd_dir_state_t work);
+    return pre.next_seq - ((work.flags.fin_seen && work.ack_distance == '0) ? SEQ_W'(1) :
+        SEQ_W'(work.ack_distance));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign compare_span  = record_span[desc_dir];
   assign receiver_span = record_span[!desc_dir];
   assign release_span  = record_span[release_dir];
@@ -1315,8 +1324,10 @@ module hd_engine_lane
     slide_from <= sender_pre.next_seq - SEQ_W'(sender_distance);
     slide_point <= sender_pre.next_seq;
     undo_point <= sender_pre.next_seq + SEQ_W'(job_length);
-    ack_target  <= receiver_pre.next_seq - ((receiver_work.flags.fin_seen &&
-        receiver_work.ack_distance == '0) ? SEQ_W'(1) : SEQ_W'(receiver_work.ack_distance));
+    // Both directions are summed and the direction picks a result, so that
+    // desc_dir drives a 2:1 select only
+    ack_target  <= desc_dir ? ack_point(record.state_line.dir0, job_line.dir0) :
+        ack_point(record.state_line.dir1, job_line.dir1);
 
     if (state == LANE_RET_SLIDE) begin
       slide_pages <= append_page - slide_from[SEQ_W-1:RET_PAGE_SHIFT] + 1'b1 -
