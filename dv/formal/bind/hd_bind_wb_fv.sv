@@ -458,6 +458,9 @@ module hd_bind_wb_fv
   logic            expect_table;
   logic            expect_result;
   hd_wb_op_e       watch_op;
+  logic            watch_staged;
+  logic            watch_staged_key;
+  logic            watch_staged_line;
 
   assign in_waiting = places(
       u_dut.u_waiting.count, u_dut.u_waiting.read_pointer, u_dut.u_waiting.storage, watch_id
@@ -478,6 +481,9 @@ module hd_bind_wb_fv
       watch_id
   );
   assign watch_op = u_dut.entry[watch_id].op;
+  assign watch_staged = mem_req_valid && u_dut.mem_stage_id == watch_id;
+  assign watch_staged_key = watch_staged && !u_dut.mem_stage_line;
+  assign watch_staged_line = watch_staged && u_dut.mem_stage_line;
   assign expect_line = watch_snapped && !watch_deciding && watch_op == WB_STATE_LINE;
   assign expect_table = watch_snapped && !watch_deciding
       && !(watch_op inside {WB_STATE_LINE, WB_NONE});
@@ -555,6 +561,7 @@ module hd_bind_wb_fv
     logic [1:0] waiting_places;
     logic       table_op;
     logic       early;
+    logic       staged_line;
 
     assign waiting_places = places(
         u_dut.u_waiting.count, u_dut.u_waiting.read_pointer, u_dut.u_waiting.storage, ID_W'(id)
@@ -592,6 +599,7 @@ module hd_bind_wb_fv
         ID_W'(id)
     );
     assign table_op = !(u_dut.entry[id].op inside {WB_STATE_LINE, WB_NONE});
+    assign staged_line = mem_req_valid && u_dut.mem_stage_line && u_dut.mem_stage_id == ID_W'(id);
 
     h_notice_place :
     assert property (@(posedge clk) !rst_n
@@ -601,7 +609,7 @@ module hd_bind_wb_fv
 
     h_work_place :
     assert property (@(posedge clk) !rst_n || (3'(mem_places) + 3'(table_places)
-        + 3'(follow_places)
+        + 3'(follow_places) + 3'(staged_line)
         + 3'(u_dut.table_sent[id]) + 3'(u_dut.result_ready[id] || u_dut.result_sent[id])
         + 3'(u_dut.decide_valid && u_dut.decide_id == ID_W'(id))
         + 3'(u_dut.request_valid && u_dut.request_id == ID_W'(id)) + 3'(waiting_places) <= 3'd1
@@ -613,11 +621,24 @@ module hd_bind_wb_fv
         && mem_places <= 2'd1 && table_places <= 2'd1 && follow_places <= 2'd1
         && (follow_places == '0 || u_dut.entry[id].op inside {WB_HALF_OPEN, WB_HALF_OPEN_DEL})
         && (mem_places == '0 || u_dut.entry[id].op == WB_STATE_LINE)
+        && (!staged_line || u_dut.entry[id].op == WB_STATE_LINE)
         && (table_places == '0 && !u_dut.table_sent[id] || table_op)
         && table_open[id] == u_dut.table_sent[id]
         && (u_dut.busy[id] || (mem_places == '0 && table_places == '0 && follow_places == '0
-        && !u_dut.table_sent[id] && !u_dut.result_ready[id]))));
+        && !staged_line && !u_dut.table_sent[id] && !u_dut.result_ready[id]))));
   end
+
+  // The request stage holds a key line only while its entry heads the queue,
+  // and takes its tag from the entry it holds
+  h_mem_stage :
+  assert property (@(posedge clk) !rst_n || !mem_req_valid
+      || (mem_req.tag == TAG_W'(u_dut.mem_stage_id) && u_dut.busy[u_dut.mem_stage_id]
+      && (u_dut.mem_stage_line || (u_dut.mem_head_valid
+      && u_dut.mem_head == u_dut.mem_stage_id
+      && !u_dut.created_pending[u_dut.mem_stage_id]))));
+
+  h_table_base :
+  assert property (@(posedge clk) first_cycle || u_dut.table_line_base_q == table_line_base);
 
   h_snapshots_in_flight :
   assert property (@(posedge clk) !rst_n || ((snap_read & (snap_read - 1'b1)) == '0
@@ -646,7 +667,19 @@ module hd_bind_wb_fv
   h_watch_created :
   assert property (@(posedge clk) !rst_n || !watch_live || !watch_snapped || watch_deciding
       || watch_op != WB_STATE_LINE || watch_written
-      || u_dut.created_pending[watch_id] == (watch_snap.record.key_line.flags[1] && !watch_created));
+      || u_dut.created_pending[watch_id] == (watch_snap.record.key_line.flags[1] && !watch_created
+      && !watch_staged_key));
+
+  h_watch_stage :
+  assert property (@(posedge clk) !rst_n || !watch_live || !watch_staged || (expect_line
+      && !watch_written && line_write_due && mem_req.write && (u_dut.mem_stage_line
+      ? (!(watch_snap.record.key_line.flags[1] && !watch_created) && mem_req.strobe == '1
+      && mem_req.data == sent_record.state_line
+      && mem_req.line == table_line_base + HBM_LINE_ADDR_W'({watch_snap.slot, 1'b1}))
+      : (watch_snap.record.key_line.flags[1] && !watch_created
+      && mem_req.strobe == LINE_BYTES'(64'h3FC)
+      && mem_req.data == LINE_W'(watch_snap.record.key_line)
+      && mem_req.line == table_line_base + HBM_LINE_ADDR_W'({watch_snap.slot, 1'b0})))));
 
   h_watch_created_done :
   assert property (@(posedge clk) !rst_n || !watch_created || (watch_armed && watch_snapped
@@ -690,7 +723,7 @@ module hd_bind_wb_fv
 
   h_watch_queues :
   assert property (@(posedge clk) !rst_n || !watch_live
-      || (in_mem_queue == 2'(expect_line && !watch_written)
+      || (in_mem_queue == 2'(expect_line && !watch_written && !watch_staged_line)
       && in_table_queue == 2'(expect_table && watch_writes == '0)
       && u_dut.table_sent[watch_id] == (expect_table && !watch_answered
       && watch_writes == 2'd1 + 2'(watch_follow))
