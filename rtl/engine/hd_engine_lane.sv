@@ -516,7 +516,17 @@ module hd_engine_lane
   // A slide moves the acknowledgement point up by whole pages, just far
   // enough that the frame's last byte falls inside RETAIN_WINDOW pages, and
   // never past the scan point. It takes two steps after the answer.
-  assign append_end   = sender_pre.next_seq + SEQ_W'(job_length) - 1'b1;
+  // Both directions are summed ahead of the desc_dir select
+  logic [1:0][SEQ_W-1:0] append_end_dir;
+  logic [1:0][SEQ_W-1:0] slide_from_dir;
+
+  assign append_end_dir[0] = record.state_line.dir0.next_seq + SEQ_W'(job_length) - 1'b1;
+  assign append_end_dir[1] = record.state_line.dir1.next_seq + SEQ_W'(job_length) - 1'b1;
+  assign slide_from_dir[0] = record.state_line.dir0.next_seq -
+      SEQ_W'(RET_DIST_W'(job_line.dir0.ack_distance - RET_DIST_W'(fin_delta)));
+  assign slide_from_dir[1] = record.state_line.dir1.next_seq -
+      SEQ_W'(RET_DIST_W'(job_line.dir1.ack_distance - RET_DIST_W'(fin_delta)));
+  assign append_end = append_end_dir[desc_dir];
   assign window_pages = retain_window == '0 ? RET_WINDOW_W'(1) : retain_window;
   assign slide_target = slide_from + {slide_pages, RET_PAGE_SHIFT'(0)};
 
@@ -1321,7 +1331,7 @@ module hd_engine_lane
     // an append's answer asks for a slide, a conflict for an undo, or the
     // sequence for its acknowledgement
     append_page <= append_end[SEQ_W-1:RET_PAGE_SHIFT];
-    slide_from <= sender_pre.next_seq - SEQ_W'(sender_distance);
+    slide_from <= slide_from_dir[desc_dir];
     slide_point <= sender_pre.next_seq;
     undo_point <= sender_pre.next_seq + SEQ_W'(job_length);
     // Both directions are summed and the direction picks a result, so that
