@@ -472,15 +472,6 @@ module hd_engine_lane
     record_span[1] <= byte_span(record.state_line.dir1);
   end
 
-  // Acknowledgement point of the receiver, from its line before and after
-  // the segment. Only the sequence, FIN and distance fields are read.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [SEQ_W-1:0] ack_point(hd_dir_state_t pre, hd_dir_state_t work);
-    return pre.next_seq - ((work.flags.fin_seen && work.ack_distance == '0) ? SEQ_W'(1) :
-        SEQ_W'(work.ack_distance));
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   assign compare_span  = record_span[desc_dir];
   assign receiver_span = record_span[!desc_dir];
   assign release_span  = record_span[release_dir];
@@ -516,17 +507,7 @@ module hd_engine_lane
   // A slide moves the acknowledgement point up by whole pages, just far
   // enough that the frame's last byte falls inside RETAIN_WINDOW pages, and
   // never past the scan point. It takes two steps after the answer.
-  // Both directions are summed ahead of the desc_dir select
-  logic [1:0][SEQ_W-1:0] append_end_dir;
-  logic [1:0][SEQ_W-1:0] slide_from_dir;
-
-  assign append_end_dir[0] = record.state_line.dir0.next_seq + SEQ_W'(job_length) - 1'b1;
-  assign append_end_dir[1] = record.state_line.dir1.next_seq + SEQ_W'(job_length) - 1'b1;
-  assign slide_from_dir[0] = record.state_line.dir0.next_seq -
-      SEQ_W'(RET_DIST_W'(job_line.dir0.ack_distance - RET_DIST_W'(fin_delta)));
-  assign slide_from_dir[1] = record.state_line.dir1.next_seq -
-      SEQ_W'(RET_DIST_W'(job_line.dir1.ack_distance - RET_DIST_W'(fin_delta)));
-  assign append_end = append_end_dir[desc_dir];
+  assign append_end   = sender_pre.next_seq + SEQ_W'(job_length) - 1'b1;
   assign window_pages = retain_window == '0 ? RET_WINDOW_W'(1) : retain_window;
   assign slide_target = slide_from + {slide_pages, RET_PAGE_SHIFT'(0)};
 
@@ -1331,13 +1312,11 @@ module hd_engine_lane
     // an append's answer asks for a slide, a conflict for an undo, or the
     // sequence for its acknowledgement
     append_page <= append_end[SEQ_W-1:RET_PAGE_SHIFT];
-    slide_from <= slide_from_dir[desc_dir];
+    slide_from <= sender_pre.next_seq - SEQ_W'(sender_distance);
     slide_point <= sender_pre.next_seq;
     undo_point <= sender_pre.next_seq + SEQ_W'(job_length);
-    // Both directions are summed and the direction picks a result, so that
-    // desc_dir drives a 2:1 select only
-    ack_target  <= desc_dir ? ack_point(record.state_line.dir0, job_line.dir0) :
-        ack_point(record.state_line.dir1, job_line.dir1);
+    ack_target  <= receiver_pre.next_seq - ((receiver_work.flags.fin_seen &&
+        receiver_work.ack_distance == '0) ? SEQ_W'(1) : SEQ_W'(receiver_work.ack_distance));
 
     if (state == LANE_RET_SLIDE) begin
       slide_pages <= append_page - slide_from[SEQ_W-1:RET_PAGE_SHIFT] + 1'b1 -
