@@ -25,7 +25,7 @@ module tb_top_ctx_error;
     pkt.dst = 128'(32'h0A77_0001);
     pkt.sport = 16'(39000 + number);
     pkt.dport = 16'd443;
-    return new(pkt, 32'h4000_0000 + 32'(number) * 32'h0100_0000, 32'hFFFF_FF00 + 32'(number));
+    connection = new(pkt, 32'h4000_0000 + 32'(number) * 32'h0100_0000, 32'hFFFF_FF00 + 32'(number));
   endfunction
 
   function automatic bytes_t slice(bytes_t data, int first, int count);

@@ -43,7 +43,7 @@ module tb_top_expiry_busy;
     pkt.dst = 128'(32'h0A71_0001);
     pkt.sport = 16'(36000 + number);
     pkt.dport = 16'd443;
-    return new(pkt, 32'h3000_0000 + 32'(number) * 32'h0010_0000, 32'h7000_0000 + 32'(number));
+    connection = new(pkt, 32'h3000_0000 + 32'(number) * 32'h0010_0000, 32'h7000_0000 + 32'(number));
   endfunction
 
   function automatic bytes_t jumbo(int number);

@@ -47,7 +47,7 @@ module tb_top_load_admit;
     pkt.dst = 128'(32'h0A7D_0001);
     pkt.sport = 16'(42000 + number);
     pkt.dport = 16'd443;
-    return new(pkt, 32'h6100_0000 + 32'(number) * 32'h0100_0000, 32'h7100_0000 + 32'(number));
+    connection = new(pkt, 32'h6100_0000 + 32'(number) * 32'h0100_0000, 32'h7100_0000 + 32'(number));
   endfunction
 
   // One to three whole pieces, so no occurrence spans two segments

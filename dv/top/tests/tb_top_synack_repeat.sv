@@ -22,7 +22,7 @@ module tb_top_synack_repeat;
     pkt.dst = 128'(32'h0A79_0001);
     pkt.sport = 16'(40000 + number);
     pkt.dport = 16'd80;
-    return new(pkt, 32'h5100_0000 + 32'(number) * 32'h0100_0000, 32'hFFFF_FFF0 + 32'(number));
+    connection = new(pkt, 32'h5100_0000 + 32'(number) * 32'h0100_0000, 32'hFFFF_FFF0 + 32'(number));
   endfunction
 
   task automatic run();
