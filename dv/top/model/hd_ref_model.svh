@@ -294,6 +294,7 @@ class hd_ref_model;
   longint unsigned counters      [REF_COUNTERS];
   longint unsigned open_frames;
   longint unsigned open_bytes;
+  longint unsigned lost_records;
   string           log           [       $];
   hd_ref_age       age;
   hd_ref_retain    retain;
@@ -537,16 +538,22 @@ class hd_ref_model;
   endfunction
 
   // A flow frame whose context read failed: it is untracked and leaves
-  // the flow's context as it was. With untrack set the flow stays untracked
-  // from that frame on (Interface section 11), so its later TCP frames take
-  // the untracked verdict and its record is left out of the table check.
-  function hd_ref_expect process_untracked(hd_frame frame, bit untrack = 1'b0);
+  // the flow's context as it was, as when the key line can't be read. With
+  // deleted set a pass read the key line, so the record is deleted at
+  // write-back without a flow-end record (Interface section 11). Later TCP
+  // frames outside a handshake are then untracked, and a later UDP frame
+  // starts a new flow that is inserted again.
+  function hd_ref_expect process_untracked(hd_frame frame, bit deleted = 1'b0);
     hd_ref_expect expect_frame = new();
     string key = ref_parse(frame.data, cfg).key_text;
-    if (untrack && flows.exists(key)) begin
-      flows[key].ctx = 1'b0;
-      flows[key].record = 1'b0;
-      flows[key].unchecked = 1'b1;
+    if (deleted && flows.exists(key)) begin
+      hd_ref_flow flow = flows[key];
+      if (flow.record) lost_records++;
+      flow.ctx = 1'b0;
+      flow.record = 1'b0;
+      flow.established = 1'b0;
+      flow.dirs[0] = new();
+      flow.dirs[1] = new();
     end
     expect_frame.id   = frame.id;
     expect_frame.ts   = longint'(frame.ts);
@@ -907,8 +914,9 @@ class hd_ref_model;
     return total;
   endfunction
 
+  // A record deleted after a failed read counts as an insert of its own
   function longint unsigned established_flows();
-    longint unsigned total = 0;
+    longint unsigned total = lost_records;
     foreach (flows[k]) if (flows[k].established && !flows[k].preloaded) total++;
     return total;
   endfunction

@@ -21,8 +21,8 @@ module tb_top_mem_errors;
     return pkt;
   endfunction
 
-  // Arms an error on the given line of each of the flow's candidate slots
-  task automatic arm(hd_ref_pkt pkt, int line, bit is_write);
+  // Arms count errors on the given line of each of the flow's candidate slots
+  task automatic arm(hd_ref_pkt pkt, int line, bit is_write, int count = 1);
     hd_ref_desc desc = ref_parse(pkt.build(), cfg);
     int slots[4] = '{
         2 * desc.bucket1,
@@ -30,7 +30,7 @@ module tb_top_mem_errors;
         2 * desc.bucket2,
         2 * desc.bucket2 + 1
     };
-    foreach (slots[s]) h.hbm_inject_error(40'(slot_addr(slots[s]) + 64 * line), is_write, 1);
+    foreach (slots[s]) h.hbm_inject_error(40'(slot_addr(slots[s]) + 64 * line), is_write, count);
   endtask
 
   task automatic quiet();
@@ -41,30 +41,47 @@ module tb_top_mem_errors;
     hd_ref_pkt poisoned = udp_flow(1);
     hd_ref_pkt failed = udp_flow(2);
     hd_ref_pkt bystander = udp_flow(3);
-    int untracked_ids[int];
+    hd_ref_pkt unreadable = udp_flow(4);
+    int deleted_ids[int];
+    int kept_ids[int];
     int by_reason[int];
     bit [31:0] err_status;
     h.reset_dut();
     ref_start(10);
 
-    // State-line write of the first flow's insert fails: its line is
-    // poisoned, and its next two frames (separate residencies) read poison
+    // Inserts whose state-line write and key-line write fail. The errors
+    // left armed on the other candidate slots are cleared so that the
+    // later insert of the first flow meets none.
     arm(poisoned, 1, 1'b1);
+    arm(unreadable, 0, 1'b1);
     put(poisoned.build());
+    put(unreadable.build());
     put(bystander.build());
     quiet();
+    arm(poisoned, 1, 1'b1, 0);
+    arm(unreadable, 0, 1'b1, 0);
+
+    // Poisoned state line: the lookup reads the key line, so one pass, and
+    // the record is deleted; the next frame starts the flow again
+    deleted_ids[next_id] = 1;
+    put(poisoned.build());
+    quiet();
+    put(poisoned.build());
+    quiet();
+
+    // Poisoned key line: two passes per lookup, and the record stays
     for (int n = 0; n < 2; n++) begin
-      untracked_ids[next_id] = 1;
-      put(poisoned.build());
+      kept_ids[next_id] = 1;
+      put(unreadable.build());
       quiet();
     end
 
-    // Record read of the second flow fails once; the frame after it finds
-    // the record as the first frame left it
+    // Key-line read fails once: the second pass reads it, the record is
+    // deleted and the frame after it starts the flow again
     put(failed.build());
     quiet();
     arm(failed, 0, 1'b0);
-    untracked_ids[next_id] = 1;
+    deleted_ids[next_id] = 1;
     put(failed.build());
     quiet();
     put(failed.build());
@@ -72,13 +89,15 @@ module tb_top_mem_errors;
     quiet();
 
     foreach (h.rx_frames[i]) begin
-      if (untracked_ids.exists(h.rx_frames[i].id)) begin
+      if (deleted_ids.exists(h.rx_frames[i].id)) begin
+        void'(model.process_untracked(h.rx_frames[i], 1'b1));
+      end else if (kept_ids.exists(h.rx_frames[i].id)) begin
         void'(model.process_untracked(h.rx_frames[i]));
       end else begin
         void'(model.process(h.rx_frames[i]));
       end
     end
-    model.flows[ref_parse(poisoned.build(), cfg).key_text].unchecked = 1'b1;
+    model.flows[ref_parse(unreadable.build(), cfg).key_text].unchecked = 1'b1;
     drain_rings();
     sb.check_egress(model, h.tx_frames);
     sb.check_hits(model);
@@ -91,14 +110,15 @@ module tb_top_mem_errors;
     foreach (sb.got_events[i]) begin
       if (sb.got_events[i].hdr.kind == EVENT_ERROR) by_reason[int'(sb.got_events[i].hdr.reason)]++;
     end
-    if (!by_reason.exists(MEMERR_HBM_WRITE) || by_reason[MEMERR_HBM_WRITE] != 1) begin
-      sb.error($sformatf("%0d write-error records, expected 1",
+    if (!by_reason.exists(MEMERR_HBM_WRITE) || by_reason[MEMERR_HBM_WRITE] != 2) begin
+      sb.error($sformatf("%0d write-error records, expected 2",
                          by_reason.exists(MEMERR_HBM_WRITE) ? by_reason[MEMERR_HBM_WRITE] : 0));
     end
-    // A read of a poisoned line is reported as a read error, so the two
-    // poisoned reads and the failed read give three records of reason 1
-    if (!by_reason.exists(MEMERR_HBM_READ) || by_reason[MEMERR_HBM_READ] != 3) begin
-      sb.error($sformatf("%0d read-error records, expected 3",
+    // A read of a poisoned line is reported as a read error: one for the
+    // poisoned state line, two for each of the two lookups of the poisoned
+    // key line and one for the failed read
+    if (!by_reason.exists(MEMERR_HBM_READ) || by_reason[MEMERR_HBM_READ] != 6) begin
+      sb.error($sformatf("%0d read-error records, expected 6",
                          by_reason.exists(MEMERR_HBM_READ) ? by_reason[MEMERR_HBM_READ] : 0));
     end
     foreach (by_reason[reason]) begin
@@ -106,8 +126,8 @@ module tb_top_mem_errors;
         sb.error($sformatf("%0d error records of reason %0d", by_reason[reason], reason));
       end
     end
-    if (counters[CNT_MEM_ERRORS] != 2) begin
-      sb.error($sformatf("MEM_ERRORS %0d, expected 2", counters[CNT_MEM_ERRORS]));
+    if (counters[CNT_MEM_ERRORS] != 3) begin
+      sb.error($sformatf("MEM_ERRORS %0d, expected 3", counters[CNT_MEM_ERRORS]));
     end
     h.csr_read(CSR_ERR_STATUS, err_status);
     if (!err_status[ERRST_HBM_READ] || !err_status[ERRST_HBM_WRITE]) begin
