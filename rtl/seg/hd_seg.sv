@@ -52,16 +52,22 @@ module hd_seg
   localparam logic [CHUNK_W:0] CHUNKS_BUILT = (CHUNK_W + 1)'(1 << CHUNK_BITS);
   localparam logic [CHUNK_W:0] WORD_MASK = ~(CHUNK_W + 1)'(WORD_BITS - 1);
 
+  logic [CHUNK_W:0] region_next;
   logic [CHUNK_W:0] region_chunks;
+  logic             region_changed;
   logic [CHUNK_W:0] watermark;
+
+  assign region_next = (segment_chunks > CHUNKS_BUILT) ? CHUNKS_BUILT : segment_chunks & WORD_MASK;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      region_chunks <= CHUNKS_BUILT;
-      watermark     <= CHUNKS_BUILT >> 4;
+      region_chunks  <= CHUNKS_BUILT;
+      region_changed <= 1'b0;
+      watermark      <= CHUNKS_BUILT >> 4;
     end else begin
-      region_chunks <= (segment_chunks > CHUNKS_BUILT) ? CHUNKS_BUILT : segment_chunks & WORD_MASK;
-      watermark     <= evict_watermark;
+      region_chunks  <= region_next;
+      region_changed <= region_next != region_chunks;
+      watermark      <= evict_watermark;
     end
   end
 
@@ -120,6 +126,11 @@ module hd_seg
   logic               chunk_free_ready;
   logic [CHUNK_W-1:0] chunk_free;
   logic               chunks_ready;
+  logic               first_purge;
+  logic               purge_pop;
+  logic               allocator_free_valid;
+  logic               allocator_free_ready;
+  logic [CHUNK_W-1:0] allocator_free_chunk;
 
   // The free count of the whole table is for the allocator's own checks
   /* verilator lint_off PINCONNECTEMPTY */
@@ -132,9 +143,9 @@ module hd_seg
       .alloc_valid      (alloc_valid),
       .alloc_chunk      (alloc_chunk),
       .alloc_take       (first_fill || copy_take),
-      .free_valid       (chunk_free_valid),
-      .free_ready       (chunk_free_ready),
-      .free_chunk       (chunk_free),
+      .free_valid       (allocator_free_valid),
+      .free_ready       (allocator_free_ready),
+      .free_chunk       (allocator_free_chunk),
       .limit            (region_chunks),
       .free_count       (),
       .region_free_count(allocator_free)
@@ -143,7 +154,24 @@ module hd_seg
 
   // First chunks of held frames wait in a small queue, so the allocator's
   // refill of a few cycles every 64 chunks refuses no hold
-  assign first_fill = alloc_valid && chunks_ready && first_count < 3'd4;
+  assign first_fill = alloc_valid && chunks_ready && first_count < 3'd4 && !first_purge;
+
+  // Purge of the first-chunk queue
+  // A change of the region returns every queued chunk to the allocator, so
+  // no chunk taken before a cut is held after it. The queue neither fills
+  // nor serves holds meanwhile, and the read-back's frees wait.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_purge <= 1'b0;
+    end else begin
+      first_purge <= region_changed || (first_purge && first_valid);
+    end
+  end
+
+  assign purge_pop = first_purge && first_valid && allocator_free_ready;
+  assign allocator_free_valid = first_purge ? first_valid : chunk_free_valid;
+  assign allocator_free_chunk = first_purge ? first_chunk : chunk_free;
+  assign chunk_free_ready = allocator_free_ready && !first_purge;
 
   /* verilator lint_off PINCONNECTEMPTY */
   hd_fifo #(
@@ -156,7 +184,7 @@ module hd_seg
       .in_ready (),
       .in_data  (alloc_chunk),
       .out_valid(first_valid),
-      .out_ready(hold_take),
+      .out_ready(hold_take || purge_pop),
       .out_data (first_chunk),
       .count    (first_count)
   );
@@ -263,7 +291,7 @@ module hd_seg
       .release_flow_id(release_flow_id),
       .release_point0 (release_point0),
       .release_point1 (release_point1),
-      .alloc_valid    (first_valid && classes_ready),
+      .alloc_valid    (first_valid && classes_ready && !first_purge),
       .alloc_chunk    (first_chunk),
       .alloc_take     (hold_take),
       .free_count     (allocator_free),

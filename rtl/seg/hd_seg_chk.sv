@@ -54,6 +54,8 @@ module hd_seg_chk
     input logic             [                CHUNK_W:0] chunks_free,
     input logic                                         chunks_ready,
     input logic             [                CHUNK_W:0] region_chunks,
+    input logic                                         first_take,
+    input logic             [              CHUNK_W-1:0] first_chunk,
     // Queues
     input logic                                         move_valid,
     input logic                                         move_ready,
@@ -230,9 +232,21 @@ module hd_seg_chk
       32'(alloc_chunk) < 32'(region_chunks))
   else $error("chunk %0d past the region", alloc_chunk);
 
+  a_first_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) first_take && region_steady |->
+      32'(first_chunk) < 32'(region_chunks))
+  else $error("queued chunk %0d past the region taken by a hold", first_chunk);
+
+  // Chunks held past a smaller region count as taken until they are freed,
+  // so the free count is zero while the owned chunks outnumber the region
+  logic [31:0] region_free_expected;
+
+  assign region_free_expected = (32'(owned_count) >= 32'(region_chunks)) ? '0 :
+      32'(region_chunks) - 32'(owned_count);
+
   a_chunk_count :
   assert property (@(posedge clk) disable iff (!rst_n) chunks_ready && region_steady |->
-      32'(chunks_free) + 32'(owned_count) == 32'(region_chunks))
+      32'(chunks_free) == region_free_expected)
   else $error("free count %0d and %0d owned chunks disagree", chunks_free, owned_count);
 
   a_one_taker :
@@ -311,12 +325,14 @@ bind hd_seg hd_seg_chk #(
     .alloc_valid     (alloc_valid),
     .alloc_take      (first_fill || copy_take),
     .alloc_chunk     (alloc_chunk),
-    .chunk_free_valid(chunk_free_valid),
-    .chunk_free_ready(chunk_free_ready),
-    .chunk_free      (chunk_free),
+    .chunk_free_valid(allocator_free_valid),
+    .chunk_free_ready(allocator_free_ready),
+    .chunk_free      (allocator_free_chunk),
     .chunks_free     (allocator_free),
     .chunks_ready    (chunks_ready),
     .region_chunks   (region_chunks),
+    .first_take      (hold_take),
+    .first_chunk     (first_chunk),
     .move_valid      (move_valid),
     .move_ready      (move_ready),
     .copy_valid      (copy_valid),

@@ -5,8 +5,9 @@
 // A set bit is a free chunk. Words of 64 chunks sit in a RAM with one summary
 // flop per word. Allocation takes bits from one word checked out into flops,
 // so back-to-back allocations never touch the RAM. A checkout writes the word
-// to zero, and frees to the checked-out word go to the flops. The RAM is set
-// to all free by a sweep after reset.
+// to zero, and frees to the checked-out word go to the flops. A checked-out
+// word that the region no longer covers is written back to the RAM and no
+// more is taken from it. The RAM is set to all free by a sweep after reset.
 module hd_seg_chunks
   import hd_pkg::*;
   import hd_seg_pkg::*;
@@ -178,6 +179,8 @@ module hd_seg_chunks
   // ---------------------------------------------------------------------------
 
   logic                    cache_valid;
+  logic                    cache_in_region;
+  logic                    cache_return;
   logic [WORD_INDEX_W-1:0] cache_word;
   logic [   WORD_BITS-1:0] cache_bits;
   logic [  WORD_SHIFT-1:0] cache_pick;
@@ -198,17 +201,18 @@ module hd_seg_chunks
       .found  (cache_found)
   );
 
-  assign alloc_valid = cache_valid && cache_found;
+  assign alloc_valid = cache_valid && cache_in_region && cache_found;
   assign alloc_chunk = CHUNK_W'({cache_word, cache_pick});
   assign take = alloc_valid && alloc_take;
 
   // The checkout waits for an empty cache, so one word is out at a time
-  assign checkout_issue = ready && !checkout_busy && !alloc_valid && candidate_valid &&
-      !candidate_stale;
+  assign cache_return = ready && cache_valid && !cache_in_region;
+  assign checkout_issue = ready && !checkout_busy && !alloc_valid && !cache_return &&
+      candidate_valid && !candidate_stale;
 
   assign free_word = free_chunk[CHUNK_BITS-1:WORD_SHIFT];
   assign free_bit = free_chunk[WORD_SHIFT-1:0];
-  assign free_ready = ready && !checkout_issue;
+  assign free_ready = ready && !checkout_issue && !cache_return;
   assign free_take = free_valid && free_ready;
   assign free_to_cache = cache_valid && (free_word == cache_word);
 
@@ -218,6 +222,7 @@ module hd_seg_chunks
 
   logic                    op_valid;
   logic                    op_checkout;
+  logic                    op_return;
   logic [WORD_INDEX_W-1:0] op_word;
   logic [  WORD_SHIFT-1:0] op_bit;
   logic                    last_valid;
@@ -232,8 +237,8 @@ module hd_seg_chunks
   logic                    issue;
   logic [WORD_INDEX_W-1:0] issue_word;
 
-  assign issue = checkout_issue || (free_take && !free_to_cache);
-  assign issue_word = checkout_issue ? candidate : free_word;
+  assign issue = checkout_issue || cache_return || (free_take && !free_to_cache);
+  assign issue_word = checkout_issue ? candidate : (cache_return ? cache_word : free_word);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -247,13 +252,24 @@ module hd_seg_chunks
   // the checkout decision in front of 34 register enables.
   always_ff @(posedge clk) begin
     op_checkout <= checkout_issue;
+    op_return   <= cache_return;
     op_word     <= issue_word;
     op_bit      <= free_bit;
   end
 
   // A read in the cycle of a write to its word returns the old word
   assign old_data = (last_valid && last_word == op_word) ? last_data : read_data;
-  assign new_data = op_checkout ? '0 : (old_data | (WORD_BITS'(1) << op_bit));
+  // A returned word takes the cache bits, which hold still until the next
+  // checkout loads them
+  always_comb begin
+    if (op_checkout) begin
+      new_data = '0;
+    end else if (op_return) begin
+      new_data = old_data | cache_bits;
+    end else begin
+      new_data = old_data | (WORD_BITS'(1) << op_bit);
+    end
+  end
 
   assign ram_write = sweep_active || op_valid;
   assign ram_write_word = sweep_active ? sweep_word : op_word;
@@ -317,10 +333,21 @@ module hd_seg_chunks
       checkout_busy <= checkout_issue;
       if (op_valid && op_checkout) begin
         cache_valid <= 1'b1;
+      end else if (cache_return) begin
+        cache_valid <= 1'b0;
       end else if (take && (cache_bits & ~(WORD_BITS'(1) << cache_pick)) == '0 &&
                    !(free_take && free_to_cache)) begin
         cache_valid <= 1'b0;
       end
+    end
+  end
+
+  // Region check of the checked-out word, a cycle behind the limit
+  always_ff @(posedge clk) begin
+    if (op_valid && op_checkout) begin
+      cache_in_region <= (WORD_INDEX_W + 1)'(op_word) < limit_words;
+    end else begin
+      cache_in_region <= (WORD_INDEX_W + 1)'(cache_word) < limit_words;
     end
   end
 

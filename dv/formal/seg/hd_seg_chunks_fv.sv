@@ -3,7 +3,8 @@
 // =============================================================================
 
 // One chunk, chosen by the solver and fixed for the run, is followed through
-// takes and frees. A proof for an arbitrary chunk holds for every chunk.
+// takes and frees. A proof for an arbitrary chunk holds for every chunk. The
+// region limit is chosen by the solver in every cycle.
 module hd_seg_chunks_fv
   import hd_pkg::*;
   import hd_seg_pkg::*;
@@ -16,7 +17,8 @@ module hd_seg_chunks_fv
     input logic                  alloc_take,
     input logic                  free_valid,
     input logic [   CHUNK_W-1:0] free_chunk,
-    input logic [CHUNK_BITS-1:0] watch_chunk
+    input logic [CHUNK_BITS-1:0] watch_chunk,
+    input logic [   CHUNK_W:0] limit
 );
 
   localparam int TOTAL = 1 << CHUNK_BITS;
@@ -24,6 +26,8 @@ module hd_seg_chunks_fv
   localparam int WORD_INDEX_W = CHUNK_BITS - WORD_SHIFT;
   localparam int WORDS = 1 << WORD_INDEX_W;
   localparam int STARVED_W = $clog2(PROGRESS_BOUND + 1);
+  // Cycles for the word search to follow a new limit
+  localparam int QUIET = 4;
 
   logic               ready;
   logic               alloc_valid;
@@ -43,7 +47,7 @@ module hd_seg_chunks_fv
       .free_valid (free_valid),
       .free_ready (free_ready),
       .free_chunk (free_chunk),
-      .limit            ((CHUNK_W + 1)'(1 << CHUNK_BITS)),
+      .limit            (limit),
       .free_count       (free_count),
       .region_free_count()
   );
@@ -101,6 +105,9 @@ module hd_seg_chunks_fv
   m_free_in_store :
   assume property (@(posedge clk) !free_valid || 32'(free_chunk) < TOTAL);
 
+  m_limit_words :
+  assume property (@(posedge clk) limit[WORD_SHIFT-1:0] == '0 && 32'(limit) <= TOTAL);
+
   m_free_taken :
   assume property (@(posedge clk) !free_valid || free_chunk != CHUNK_W'(watch_chunk)
       || watched_taken);
@@ -129,10 +136,27 @@ module hd_seg_chunks_fv
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
-  logic                 starved;
-  logic [STARVED_W-1:0] starved_run;
+  logic                    starved;
+  logic [   STARVED_W-1:0] starved_run;
+  logic [      CHUNK_W:0] limit_last;
+  logic [            2:0] limit_quiet;
+  logic [WORD_INDEX_W:0] limit_last_words;
 
-  assign starved = ready && !alloc_valid && !watched_taken;
+  always_ff @(posedge clk) begin
+    limit_last <= limit;
+    if (first_cycle || limit != limit_last) begin
+      limit_quiet <= '0;
+    end else if (limit_quiet != 3'(QUIET)) begin
+      limit_quiet <= limit_quiet + 1'b1;
+    end
+  end
+
+  assign limit_last_words = limit_last[CHUNK_BITS:WORD_SHIFT];
+
+  // The watched chunk, free and inside a region that has held still, is
+  // offered or another chunk is
+  assign starved = ready && !alloc_valid && !watched_taken && limit_quiet == 3'(QUIET) &&
+      32'(watch_chunk) < 32'(limit);
 
   always_ff @(posedge clk) begin
     if (!rst_n || !starved) begin
@@ -149,6 +173,10 @@ module hd_seg_chunks_fv
 
   a_held_once :
   assert property (@(posedge clk) !rst_n || !ready || holds == (watched_taken ? 2'd0 : 2'd1));
+
+  a_offer_in_region :
+  assert property (@(posedge clk) !rst_n || first_cycle || !alloc_valid || limit != limit_last
+      || 32'(alloc_chunk) < 32'(limit));
 
   a_count :
   assert property (@(posedge clk) !rst_n || !ready || free_count == (CHUNK_W + 1)'(TOTAL) - used);
@@ -179,9 +207,16 @@ module hd_seg_chunks_fv
   assert property (@(posedge clk) !rst_n || ready || watch_word >= u_dut.sweep_word
       || ram_word == '1);
 
-  // The limit is the whole table here, so every word is in the region
-  h_region :
-  assert property (@(posedge clk) !rst_n || u_dut.in_region == '1);
+  // The region flags follow the limit a cycle late
+  for (genvar word = 0; word < WORDS; word++) begin : g_region
+    h_region :
+    assert property (@(posedge clk) first_cycle
+        || u_dut.in_region[word] == ((WORD_INDEX_W + 1)'(word) < limit_last_words));
+  end
+
+  h_cache_region :
+  assert property (@(posedge clk) first_cycle
+      || u_dut.cache_in_region == ((WORD_INDEX_W + 1)'(u_dut.cache_word) < limit_last_words));
 
   h_cache_filled :
   assert property (@(posedge clk) !rst_n || !u_dut.cache_valid || u_dut.cache_bits != '0);
@@ -211,6 +246,10 @@ module hd_seg_chunks_fv
 
   c_free_with_take :
   cover property (@(posedge clk) rst_n && free_watched && take);
+
+  c_word_returned :
+  cover property (@(posedge clk) rst_n && u_dut.op_valid && u_dut.op_return
+      && u_dut.op_word == watch_word && u_dut.cache_bits[watch_bit]);
 
 endmodule
 

@@ -24,6 +24,8 @@ module hd_seg_chunks_fv_chk
     input logic                    free_ready,
     input logic [     CHUNK_W-1:0] free_chunk,
     input logic [       CHUNK_W:0] free_count,
+    input logic [       CHUNK_W:0] limit,
+    input logic [       CHUNK_W:0] region_free_count,
     // Internals
     input logic                    ram_write,
     input logic [WORD_INDEX_W-1:0] ram_write_word,
@@ -118,9 +120,25 @@ module hd_seg_chunks_fv_chk
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
-  logic starved;
+  // A free chunk of the region is offered within the bound once the limit
+  // has held still for as long as the word search takes to follow it
+  localparam int QUIET = 8;
 
-  assign starved = ready && !alloc_valid && (used != (CHUNK_W + 1)'(TOTAL));
+  logic [CHUNK_W:0] limit_last;
+  logic [      3:0] limit_quiet;
+  logic             starved;
+
+  always_ff @(posedge clk) begin
+    limit_last <= limit;
+    if (!rst_n || limit != limit_last) begin
+      limit_quiet <= '0;
+    end else if (limit_quiet != 4'(QUIET)) begin
+      limit_quiet <= limit_quiet + 1'b1;
+    end
+  end
+
+  assign starved = ready && !alloc_valid && region_free_count != '0 &&
+      limit_quiet == 4'(QUIET);
 
   a_offer_free :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -161,6 +179,8 @@ bind hd_seg_chunks hd_seg_chunks_fv_chk #(
     .free_ready    (free_ready),
     .free_chunk    (free_chunk),
     .free_count    (free_count),
+    .limit         (limit),
+    .region_free_count(region_free_count),
     .ram_write     (ram_write),
     .ram_write_word(ram_write_word),
     .ram_write_data(ram_write_data),

@@ -19,6 +19,8 @@ module seg_tb
     parameter int    WATERMARK   = 64,
     // Chunks of the region in use, SEGMENT_CHUNKS; 0 takes every chunk built
     parameter int    REGION      = 0,
+    // SEGMENT_CHUNKS written smaller while chunks are held (MODE_CUT)
+    parameter int    REGION_CUT  = 256,
     // Holds sent back to back, unpaced by the copies behind them
     parameter bit    BURST       = 1'b0,
     parameter int    ENGINES_USED = 4,
@@ -48,6 +50,7 @@ module seg_tb
   localparam int MODE_RELEASE = 9;
   localparam int MODE_PAIR_RUN = 10;
   localparam int MODE_ATTACK = 11;
+  localparam int MODE_CUT = 12;
 
   localparam int ORDER_RANDOM = 0;
   localparam int ORDER_REVERSE = 1;
@@ -56,6 +59,9 @@ module seg_tb
   localparam int HOLDER_COUNT = 1 << HOLDER_BITS;
   localparam int CHUNK_BUILT = 1 << CHUNK_BITS;
   localparam int CHUNK_COUNT = (REGION > 0) ? REGION : CHUNK_BUILT;
+  // The region as written now, and whether a chunk write past it is allowed
+  int region_now = CHUNK_COUNT;
+  bit region_strict = 1'b0;
   localparam int MODEL_PAGES = 2048;
   localparam int MODEL_RESERVE = 64;
   localparam int REPORT_LIMIT = 30;
@@ -113,7 +119,7 @@ module seg_tb
       .clk         (clk),
       .rst_n       (rst_n),
       .segment_base(HBM_ADDR_W'(40'h10_0000_0000 >> 4)),
-      .segment_chunks   ((CHUNK_W + 1)'(CHUNK_COUNT)),
+      .segment_chunks   ((CHUNK_W + 1)'(region_now)),
       .evict_watermark  ((CHUNK_W + 1)'(WATERMARK)),
       .time_ns     (time_ns),
       .hold        (hold),
@@ -555,6 +561,12 @@ module seg_tb
             SEGMENT_LINE + longint'(CHUNK_COUNT) * CHUNK_LINES_TB) begin
           fail($sformatf("line %0h lies outside the segment region of %0d chunks", line,
                          CHUNK_COUNT));
+        end
+        // After a cut with no copy in flight, every new chunk lies in the region
+        if (mem.req.write && region_strict &&
+            line >= SEGMENT_LINE + longint'(region_now) * CHUNK_LINES_TB) begin
+          fail($sformatf("chunk %0d written past the region of %0d chunks",
+                         (line - SEGMENT_LINE) / CHUNK_LINES_TB, region_now));
         end
         if (mem.req.write) begin
           mem_rsp_t entry;
@@ -1152,7 +1164,7 @@ module seg_tb
         // Only a store short of chunks or holders may refuse this way
         // The store keeps a largest frame's chunks spare beyond the frame and
         // the queued copies; its free count is never below the model's
-        bit short_chunks = (CHUNK_COUNT - model_chunks_all()) <
+        bit short_chunks = (region_now - model_chunks_all()) <
             backlog_chunks() + fr.chunks + FRAME_CHUNKS + 4;
         bit short_holders = !f.holder_valid && holders_in_use >= HOLDER_COUNT;
         bit copies_behind = copy_lines.size() >= COPY_BACKLOG;
@@ -1318,8 +1330,8 @@ module seg_tb
 
   task automatic check_idle();
     wait_cycles(400);
-    if (int'(chunks_free) != CHUNK_COUNT) fail($sformatf("%0d of %0d chunks free at the end",
-                                                         chunks_free, CHUNK_COUNT));
+    if (int'(chunks_free) != region_now) fail($sformatf("%0d of %0d chunks free at the end",
+                                                        chunks_free, region_now));
     if (store_frames != 0) fail($sformatf("%0d frames left in the store", store_frames));
     if (frames.size() != 0) fail($sformatf("%0d held frames never came back", frames.size()));
     foreach (expected_ranges[i]) if (expected_ranges[i].size() > 0)
@@ -1777,6 +1789,45 @@ module seg_tb
           fail($sformatf("fewer than %0d holds answered UNCHECKED", unchecked_expected));
         end
         if (!drop_count.exists(HOLD_HOLES)) fail("the ninth hole was not refused");
+      end
+      MODE_CUT: begin
+        // Every flow holds a segment above a hole, the region is cut below
+        // the chunks in use, the holes are filled, and then a segment above
+        // a second hole is held in a third of the flows
+        make_flows(FLOWS, 5400, 0);
+        foreach (flows[i]) add_segment(flows[i], 0, 2000, 1400);
+        run_engines();
+        wait (held_count >= FLOWS);
+        stop_engines = 1'b1;
+        wait (engines_busy == 0);
+        while (copy_lines.size() > 0) @(posedge clk);
+        wait_cycles(200);
+        $display("%s: region cut from %0d to %0d chunks with %0d in use", TEST, region_now,
+                 REGION_CUT, CHUNK_COUNT - int'(chunks_free));
+        region_now = REGION_CUT;
+        wait_cycles(2);
+        region_strict = 1'b1;
+        foreach (flows[i]) add_segment(flows[i], 0, 0, 2000);
+        run_engines();
+        wait_drained();
+        stop_engines = 1'b1;
+        wait (engines_busy == 0);
+        if (int'(chunks_free) != REGION_CUT) begin
+          fail($sformatf("%0d chunks free after the holes were filled, region %0d", chunks_free,
+                         REGION_CUT));
+        end
+        foreach (flows[i]) begin
+          if (i % 3 == 0) begin
+            add_segment(flows[i], 0, 4000, 1400);
+            add_segment(flows[i], 0, 3400, 600);
+          end else begin
+            add_segment(flows[i], 0, 3400, 2000);
+          end
+          add_segment(flows[i], 1, 0, 5400);
+        end
+        run_engines();
+        wait_drained();
+        if (held_count < FLOWS + (FLOWS + 2) / 3) fail($sformatf("%0d segments held", held_count));
       end
       MODE_COMPARE_RESET: begin
         // Reset while a comparison is in flight, then traffic on new flows

@@ -35,6 +35,7 @@ module tb_seg_chunks
   logic [CHUNK_W-1:0] free_chunk = '0;
   logic [  CHUNK_W:0] free_count;
   logic [  CHUNK_W:0] region_free_count;
+  logic [  CHUNK_W:0] limit = (CHUNK_W + 1)'(TOTAL);
 
   hd_seg_chunks #(
       .CHUNK_BITS(CHUNK_BITS)
@@ -48,7 +49,7 @@ module tb_seg_chunks
       .free_valid (free_valid),
       .free_ready (free_ready),
       .free_chunk (free_chunk),
-      .limit            ((CHUNK_W + 1)'(TOTAL)),
+      .limit            (limit),
       .free_count       (free_count),
       .region_free_count(region_free_count)
   );
@@ -62,18 +63,31 @@ module tb_seg_chunks
   int errors = 0;
   int taken_count = 0;
   int freed_count = 0;
+  int limit_age = 0;
+  logic [CHUNK_W:0] limit_last = (CHUNK_W + 1)'(TOTAL);
 
   function automatic void fail(string message);
     if (errors < 20) $display("ERROR %0t: %s", $time, message);
     errors++;
   endfunction
 
-  // The count is registered, so it is compared before this edge's handshakes
+  // Chunks held past a smaller region count as taken until they are freed
+  function automatic int region_free_model();
+    return (used >= int'(limit)) ? 0 : int'(limit) - used;
+  endfunction
+
+  // The count is registered, so it is compared before this edge's handshakes.
+  // A new limit takes effect within two cycles.
   always @(posedge clk) begin
+    limit_age  = (limit == limit_last) ? limit_age + 1 : 0;
+    limit_last = limit;
     if (rst_n && ready) begin
-      if (region_free_count != free_count) begin
-        fail($sformatf("region free count %0d with the whole table as region, %0d free",
-                       region_free_count, free_count));
+      if (limit_age >= 2 && int'(region_free_count) != region_free_model()) begin
+        fail($sformatf("region free count %0d with %0d chunks held and a region of %0d",
+                       region_free_count, used, limit));
+      end
+      if (limit_age >= 2 && alloc_valid && alloc_take && alloc_chunk >= CHUNK_W'(limit)) begin
+        fail($sformatf("chunk %0d taken past the region of %0d", alloc_chunk, limit));
       end
       if (free_count != (CHUNK_W + 1)'(TOTAL - used)) begin
         fail($sformatf("free count %0d, model %0d", free_count, TOTAL - used));
@@ -111,12 +125,12 @@ module tb_seg_chunks
     free_valid = 1'b0;
   endtask
 
-  // Takes every offer until the store is full, and fails if a free chunk is
+  // Takes every offer until the region is full, and fails if a free chunk is
   // not offered within the limit
   task automatic fill(string phase);
     int idle = 0;
     alloc_take = 1'b1;
-    while (used < TOTAL) begin
+    while (used < int'(limit)) begin
       @(posedge clk);
       idle = alloc_valid ? 0 : idle + 1;
       if (idle > OFFER_LIMIT) begin
@@ -185,6 +199,62 @@ module tb_seg_chunks
     fill("refill");
   endtask
 
+  task automatic take_chunks(int count);
+    @(negedge clk);
+    alloc_take = 1'b1;
+    while (used < count) @(negedge clk);
+    alloc_take = 1'b0;
+  endtask
+
+  // The region cut below chunks in use while the checked-out word lies above
+  // the new limit and still holds free chunks. Nothing past the limit may be
+  // offered, the held chunks past it leave the pool when freed, and every
+  // chunk comes back when the region grows again.
+  task automatic region_cut();
+    int cut = TOTAL / 32;
+    int taken_before;
+    alloc_take = 1'b0;
+    for (int chunk = 0; chunk < TOTAL; chunk++) begin
+      if (allocated[chunk]) free_one(chunk);
+    end
+    repeat (8) @(posedge clk);
+    take_chunks(2 * cut + WORD_BITS / 2);
+    @(negedge clk);
+    limit = (CHUNK_W + 1)'(cut);
+    repeat (2) @(negedge clk);
+    taken_before = taken_count;
+    alloc_take = 1'b1;
+    repeat (200) @(posedge clk);
+    @(negedge clk);
+    alloc_take = 1'b0;
+    if (taken_count != taken_before) begin
+      fail($sformatf("%0d chunks taken from a full region", taken_count - taken_before));
+    end
+
+    for (int chunk = cut; chunk < TOTAL; chunk++) begin
+      if (allocated[chunk]) free_one(chunk);
+    end
+    taken_before = taken_count;
+    alloc_take = 1'b1;
+    repeat (200) @(posedge clk);
+    @(negedge clk);
+    alloc_take = 1'b0;
+    if (taken_count != taken_before) begin
+      fail($sformatf("%0d chunks taken after the chunks past the region were freed",
+                     taken_count - taken_before));
+    end
+
+    for (int chunk = 0; chunk < WORD_BITS + 8; chunk += 3) free_one(chunk);
+    fill("region after the cut");
+
+    // The region grows back to the whole table
+    limit = (CHUNK_W + 1)'(TOTAL);
+    fill("region grown back");
+    for (int chunk = 0; chunk < TOTAL; chunk++) begin
+      if (allocated[chunk]) free_one(chunk);
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -204,6 +274,7 @@ module tb_seg_chunks
     for (int chunk = 0; chunk < TOTAL; chunk += 2) free_one(chunk);
     churn();
     drain_and_refill();
+    region_cut();
 
     $display("CHUNKS: %0d taken, %0d freed, %0d groups of %0d words", taken_count, freed_count,
              GROUPS, GROUP_SIZE);

@@ -29,7 +29,8 @@ SEG_TESTS := \
   seg_pair_reset:60 \
   seg_attack:61 \
   seg_region:62 \
-  seg_burst:63
+  seg_burst:63 \
+  seg_cut:64
 
 define seg_test
 TESTS      += $1
