@@ -373,11 +373,15 @@ module hd_seg_commit
     end
   end
 
-  // Eviction event
+  // Eviction event, unused ranges zero
   hd_evict_body_t body;
   always_comb begin
     body = '0;
-    body.ranges = s4_skipped;
+    for (int run = 0; run < RUNS; run++) begin
+      if (s4_skipped[run].valid) begin
+        body.ranges[run] = s4_skipped[run];
+      end
+    end
   end
 
   assign event_valid = s4_valid && s4_mode == MODE_DRAIN;

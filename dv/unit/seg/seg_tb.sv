@@ -707,6 +707,8 @@ module seg_tb
           automatic int index = 0;
           for (int r = 0; r < HOLDER_RUNS; r++) begin
             if (body.ranges[r].valid) want.push_back(body.ranges[r]);
+            else if (body.ranges[r] != '0) fail($sformatf("flow %0d event range %0d unused and not zero",
+                                                            found, r));
           end
           // Ranges of one event were queued together, ending with a marker
           while (expected_ranges[found].size() > 0 && expected_ranges[found][0].spare != 6'h3F) begin
