@@ -8,8 +8,11 @@
 // first cycle after reset. A freed frame is walked through its own copy of
 // the chain table at one page per cycle: the chain entry read in one cycle
 // names the page freed in the next, and a frame's last page lets the walker
-// start the next frame at once. The free list has room for every page, so a
-// freed page is never refused.
+// start the next frame at once. A frame may be freed in the cycle after its
+// last beat, while its last chain entries are still being written, so the
+// walker takes an entry written in the cycle of its read, or waiting in the
+// pending register, in place of the RAM's older one. The free list has room
+// for every page, so a freed page is never refused.
 module hd_pbuf_alloc
   import hd_pkg::*;
   import hd_pbuf_pkg::*;
@@ -24,6 +27,9 @@ module hd_pbuf_alloc
     input  logic                                    link_write,
     input  logic       [    PAGE_W-1:0]             link_page,
     input  pbuf_link_t                              link_entry,
+    input  logic                                    pending_valid,
+    input  logic       [    PAGE_W-1:0]             pending_page,
+    input  pbuf_link_t                              pending_entry,
     // Frame frees
     input  logic       [FREE_PORTS-1:0]             free_valid,
     input  logic       [FREE_PORTS-1:0][PAGE_W-1:0] free_handle,
@@ -97,6 +103,9 @@ module hd_pbuf_alloc
   logic                          walk_pending;
   logic                          chain_more;
   pbuf_link_t                    chain_read;
+  pbuf_link_t                    chain_stored;
+  logic                          forward_valid;
+  pbuf_link_t                    forward_entry;
   logic       [  FREE_PORTS-1:0] free_grant;
   logic       [FREE_INDEX_W-1:0] free_index;
   logic                          free_any;
@@ -141,8 +150,17 @@ module hd_pbuf_alloc
       .write_data   (link_entry),
       .read_enable  (walk_valid),
       .read_address (walk_page),
-      .read_data    (chain_read)
+      .read_data    (chain_stored)
   );
+
+  // Entries in flight for the page read; the pending one is the newer
+  always_ff @(posedge clk) begin
+    forward_valid <= (link_write && link_page == walk_page) ||
+        (pending_valid && pending_page == walk_page);
+    forward_entry <= (pending_valid && pending_page == walk_page) ? pending_entry : link_entry;
+  end
+
+  assign chain_read = forward_valid ? forward_entry : chain_stored;
 
   // ---------------------------------------------------------------------------
   // Free list

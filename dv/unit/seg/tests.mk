@@ -51,3 +51,12 @@ seg_chunks_FLISTS   := $(SEG_FLISTS)
 seg_chunks_SRCS     := dv/formal/seg/hd_seg_chunks_fv_chk.sv dv/unit/seg/tb_seg_chunks.sv
 seg_chunks_DUT      := hd_seg_chunks
 seg_chunks_SEED     := 57
+
+# The frame store alone, read-back frames freed as a failed read-back frees them
+TESTS                  += seg_pbuf_free
+seg_pbuf_free_TOP      := tb_seg_pbuf_free
+seg_pbuf_free_FLISTS   := rtl/common/common.f rtl/common/prims.f rtl/common/macros.f rtl/pbuf/pbuf.f \
+  rtl/common/prims_chk.f rtl/pbuf/pbuf_chk.f
+seg_pbuf_free_SRCS     := dv/unit/seg/tb_seg_pbuf_free.sv
+seg_pbuf_free_DUT      := hd_pbuf
+seg_pbuf_free_SEED     := 65
