@@ -1203,7 +1203,12 @@ therefore never sent. A holder that no longer belongs to that flow ID is
 left alone and raises no event.
 
 A failed chunk write or read-back turns the frame's range into a skipped
-range announced like an eviction gap. The store never stalls ingress. A
+range announced like an eviction gap. The lane receives the range as a
+skipped range, the store writes an eviction record of reason 4 that holds
+the part of the range above the lane's scan point, and the frame is counted
+in DROP_FRAMES. Its pages are freed in the cycle after its last beat is
+written, so the free walker of ``hd_pbuf`` takes a chain entry that is still
+being written in place of the old one. The store never stalls ingress. A
 hold waits only for the arbiter and for an op in flight on its holder. A
 hold that finds no room in the copy or move queue, or too few free chunks,
 is answered SHARE and counted in HELD_DROPS, and its sender retransmits the

@@ -683,7 +683,10 @@ the held segments of a flow. The reason is 2 when the flow was chosen as the
 largest holder below the watermark, 3 when the flow was released (teardown
 or untracked flow) and 5 when the task found the flow gone or the flow's
 insert was refused, in which case nothing was delivered. The count field gives the chunks freed, and
-the flags are zero. An eviction body holds, from byte 24, eight skipped ranges
+the flags are zero. The store also raises one eviction record of reason 4 for
+each held frame lost to a failed chunk write or read-back. Its only range is
+the part of the frame's range above the scan point, its count is zero, and
+the lost frame is counted in DROP_FRAMES. An eviction body holds, from byte 24, eight skipped ranges
 of 8 bytes each: start sequence (4), length (3) and a byte whose bit 6 is the
 direction and bit 7 marks the range valid. Unused ranges are zero.
 

@@ -1063,6 +1063,7 @@ package hd_pkg;
     logic conflict;
     logic eviction;
     logic copy_error;
+    logic frame_drop;
   } hd_seg_stat_t;
 
   // ---------------------------------------------------------------------------

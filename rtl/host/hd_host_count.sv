@@ -81,7 +81,7 @@ module hd_host_count
     increment[CNT_RX_BYTES]         = stat_q.rx_bytes;
     increment[CNT_TX_FRAMES]        = LEN_W'(stat_q.tx_frame);
     increment[CNT_TX_BYTES]         = stat_q.tx_bytes;
-    increment[CNT_DROP_FRAMES]      = LEN_W'(stat_q.drop_frame);
+    increment[CNT_DROP_FRAMES]      = LEN_W'(stat_q.drop_frame) + LEN_W'(seg_stat_q.frame_drop);
     increment[CNT_MIRROR_FRAMES]    = LEN_W'(stat_q.mirror_frame);
     increment[CNT_BYPASS_FRAMES]    = LEN_W'(stat_q.bypass_frame);
     increment[CNT_LOOKUPS]          = LEN_W'(stat_q.lookup);

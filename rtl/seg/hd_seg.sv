@@ -450,6 +450,10 @@ module hd_seg
   logic        [           HANDLE_W-1:0] compare_free_handle;
   logic                                  read_error;
   logic                                  pair_dropped;
+  logic                                  lost_valid;
+  logic                                  lost_ready;
+  hd_event_t                             lost_event;
+  logic                                  frame_lost;
   // Read by the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [$clog2(READBACKS+1)-1:0] busy_slots;
@@ -515,7 +519,11 @@ module hd_seg
       .result_op          (result_head),
       .read_error         (read_error),
       .busy_slots         (busy_slots),
-      .pair_dropped       (pair_dropped)
+      .pair_dropped       (pair_dropped),
+      .lost_valid         (lost_valid),
+      .lost_ready         (lost_ready),
+      .lost_event         (lost_event),
+      .frame_lost         (frame_lost)
   );
 
   // ---------------------------------------------------------------------------
@@ -558,6 +566,10 @@ module hd_seg
   // Events
   // ---------------------------------------------------------------------------
 
+  logic      drain_event_valid;
+  logic      drain_event_ready;
+  hd_event_t drain_event;
+
   /* verilator lint_off PINCONNECTEMPTY */
   hd_fifo_ram #(
       .WIDTH($bits(hd_event_t)),
@@ -568,12 +580,34 @@ module hd_seg
       .in_valid (event_valid),
       .in_ready (),
       .in_data  (event_rec),
-      .out_valid(events.valid),
-      .out_ready(events.ready),
-      .out_data (events.event_rec),
+      .out_valid(drain_event_valid),
+      .out_ready(drain_event_ready),
+      .out_data (drain_event),
       .count    (event_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // Records of lost frames go out when no drain record waits. An offered
+  // record stays until it is taken.
+  logic events_locked;
+  logic locked_lost;
+  logic pick_lost;
+
+  assign pick_lost = events_locked ? locked_lost : !drain_event_valid;
+  assign events.valid = pick_lost ? lost_valid : drain_event_valid;
+  assign events.event_rec = pick_lost ? lost_event : drain_event;
+  assign drain_event_ready = events.ready && !pick_lost;
+  assign lost_ready = events.ready && pick_lost;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      events_locked <= 1'b0;
+      locked_lost   <= 1'b0;
+    end else begin
+      events_locked <= events.valid && !events.ready;
+      locked_lost   <= pick_lost;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Shared ports
@@ -645,6 +679,7 @@ module hd_seg
     stats            = hold_stats;
     stats.conflict   = conflict_out;
     stats.copy_error = read_error;
+    stats.frame_drop = frame_lost;
   end
 
   // ---------------------------------------------------------------------------

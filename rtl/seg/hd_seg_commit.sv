@@ -328,6 +328,8 @@ module hd_seg_commit
           cell_index: s4_op.cell_index,
           holder: s4_op.holder,
           flow_id: s4_op.flow_id,
+          slot_valid: s4_entry.slot_valid,
+          slot: s4_entry.slot,
           handle: s4_op.handle,
           payload_offset: s4_op.payload_offset,
           point0: (s4_mode == MODE_TAKE) ? s4_op.seq : s4_op.scan_point,
@@ -425,7 +427,8 @@ module hd_seg_commit
           unchecked: is_hold && final_status == HOLD_UNCHECKED,
           conflict: s4_valid && s4_op.op == OP_REFUSE,
           eviction: event_valid && (s4_op.op != OP_RELEASE || s4_op.detached),
-          copy_error: 1'b0
+          copy_error: 1'b0,
+          frame_drop: 1'b0
       };
 
 endmodule

@@ -40,7 +40,15 @@ module hd_seg_pair
     output logic                        fix_dir,
     output logic      [      SEQ_W-1:0] fix_point,
     // A frame dropped for its difference, counted as a conflict
-    output logic                        dropped
+    output logic                        dropped,
+    // A frame lost to an HBM error, and the range it leaves unscanned
+    input  logic                        lost_room,
+    output logic                        lost,
+    output logic                        lost_gap,
+    output logic      [READ_SLOT_W-1:0] lost_slot,
+    output logic                        lost_dir,
+    output logic      [      SEQ_W-1:0] lost_start,
+    output logic      [      SEQ_W-1:0] lost_length
 );
 
   // Slot rows padded to a power of two, so no index passes the end
@@ -189,9 +197,14 @@ module hd_seg_pair
     end
   end
 
-  assign emit = state == PAIR_ACT && (action inside {ACT_KEEP_P, ACT_KEEP_E, ACT_DROP_P, ACT_DROP_E,
-                                                    ACT_SKIP_E});
-  assign step_done = state == PAIR_ACT && !hole;
+  // A lost frame waits for room for its record
+  logic lost_wait;
+
+  assign lost_wait = action == ACT_SKIP_E && !lost_room;
+  assign emit = state == PAIR_ACT && !lost_wait && (action inside {ACT_KEEP_P, ACT_KEEP_E,
+                                                                  ACT_DROP_P, ACT_DROP_E,
+                                                                  ACT_SKIP_E});
+  assign step_done = state == PAIR_ACT && !hole && !lost_wait;
   assign finishing = step_done && plan[1] == ACT_NONE;
 
   assign deliver_busy = emit;
@@ -199,6 +212,14 @@ module hd_seg_pair
   assign delivered_skip = action == ACT_SKIP_E;
   assign delivered_slot = arrived.slot;
   assign dropped = emit && (action inside {ACT_DROP_P, ACT_DROP_E});
+
+  // Record of a lost frame, from the lane's point on
+  assign lost = emit && action == ACT_SKIP_E;
+  assign lost_start = $signed(frame.seq - lane) > 0 ? frame.seq : lane;
+  assign lost_length = frame_end - lost_start;
+  assign lost_gap = lost && $signed(lost_length) > 0;
+  assign lost_slot = arrived.slot;
+  assign lost_dir = frame.dir;
 
   always_comb begin
     dlv_valid = '0;

@@ -101,6 +101,10 @@ package hd_seg_pkg;
     OP_REFUSE  = 3'd7
   } seg_op_e;
 
+  // Reason of the eviction record of a frame lost to an HBM error. The other
+  // eviction records take the code of their op.
+  localparam logic [7:0] EVICT_REASON_LOST = 8'd4;
+
   // One request in the holder pipeline
   // holder is the entry the op works on. For an eviction it is the victim,
   // and claimed tells whether the engine's context names the same holder.
@@ -226,6 +230,8 @@ package hd_seg_pkg;
     logic [CELL_W-1:0]        cell_index;
     logic [HOLDER_W-1:0]      holder;
     logic [FLOW_ID_W-1:0]     flow_id;
+    logic                     slot_valid;
+    logic [SLOT_W-1:0]        slot;
     logic [HANDLE_W-1:0]      handle;
     logic [7:0]               payload_offset;
     logic [SEQ_W-1:0]         point0;

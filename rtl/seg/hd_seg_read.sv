@@ -76,7 +76,11 @@ module hd_seg_read
     output logic                                                 result_valid,
     input  logic                                                 result_ready,
     output seg_op_t                                              result_op,
-    output logic           [$clog2(READBACKS+1)-1:0]             busy_slots
+    output logic           [$clog2(READBACKS+1)-1:0]             busy_slots,
+    // Flow of each slot, for the records of frames lost to HBM errors
+    output logic           [          READBACKS-1:0][FLOW_ID_W-1:0] slot_flow_id,
+    output logic           [          READBACKS-1:0]             slot_flow_slot_valid,
+    output logic           [          READBACKS-1:0][   SLOT_W-1:0] slot_flow_slot
 );
 
   localparam int READ_SLOTS = READBACKS;
@@ -106,6 +110,8 @@ module hd_seg_read
     logic [CELL_W-1:0]    cell_index;
     logic [HOLDER_W-1:0]  holder;
     logic [FLOW_ID_W-1:0] flow_id;
+    logic                 flow_slot_valid;
+    logic [SLOT_W-1:0]    flow_slot;
     logic [HANDLE_W-1:0]  handle;
     logic [7:0]           payload_offset;
     logic [SEQ_W-1:0]     point0;
@@ -506,6 +512,8 @@ module hd_seg_read
             cell_index: job.cell_index,
             holder: job.holder,
             flow_id: job.flow_id,
+            flow_slot_valid: job.slot_valid,
+            flow_slot: job.slot,
             handle: job.handle,
             payload_offset: job.payload_offset,
             point0: job.point0,
@@ -675,6 +683,12 @@ module hd_seg_read
     result_op.scan_point   = walked.point0;
     result_op.other_point  = walked.point0;
     result_op.seq          = walked.point1;
+  end
+
+  for (genvar index = 0; index < READ_SLOTS; index++) begin : g_job_flow
+    assign slot_flow_id[index] = slots[index].flow_id;
+    assign slot_flow_slot_valid[index] = slots[index].flow_slot_valid;
+    assign slot_flow_slot[index] = slots[index].flow_slot;
   end
 
 endmodule

@@ -72,7 +72,12 @@ module hd_seg_readback
     output seg_op_t                                             result_op,
     output logic                                                read_error,
     output logic        [  $clog2(READBACKS+1)-1:0]             busy_slots,
-    output logic                                                pair_dropped
+    output logic                                                pair_dropped,
+    // Records of frames lost to HBM errors
+    output logic                                                lost_valid,
+    input  logic                                                lost_ready,
+    output hd_event_t                                           lost_event,
+    output logic                                                frame_lost
 );
 
   // ---------------------------------------------------------------------------
@@ -113,6 +118,9 @@ module hd_seg_readback
   logic                             writer_deliver;
   logic                             writer_skip;
   logic           [READ_SLOT_W-1:0] writer_slot;
+  logic           [  READBACKS-1:0][FLOW_ID_W-1:0] slot_flow_id;
+  logic           [  READBACKS-1:0]                slot_flow_slot_valid;
+  logic           [  READBACKS-1:0][   SLOT_W-1:0] slot_flow_slot;
   logic                             deliver_busy;
   logic                             fix_valid;
   logic           [READ_SLOT_W-1:0] fix_slot;
@@ -195,7 +203,10 @@ module hd_seg_readback
       .result_valid         (outcome_valid),
       .result_ready         (outcome_ready),
       .result_op            (outcome_op),
-      .busy_slots           (busy_slots)
+      .busy_slots           (busy_slots),
+      .slot_flow_id         (slot_flow_id),
+      .slot_flow_slot_valid (slot_flow_slot_valid),
+      .slot_flow_slot       (slot_flow_slot)
   );
 
   hd_seg_write u_write (
@@ -244,6 +255,12 @@ module hd_seg_readback
   logic     pair_compare_ready;
   seg_cmp_t pair_compare_job;
   logic     pair_compared;
+  logic                   lost_room;
+  logic                   lost_gap;
+  logic [READ_SLOT_W-1:0] lost_slot;
+  logic                   lost_dir;
+  logic [      SEQ_W-1:0] lost_start;
+  logic [      SEQ_W-1:0] lost_length;
 
   hd_seg_pair u_pair (
       .clk            (clk),
@@ -269,8 +286,93 @@ module hd_seg_readback
       .fix_slot       (fix_slot),
       .fix_dir        (fix_dir),
       .fix_point      (fix_point),
-      .dropped        (pair_dropped)
+      .dropped        (pair_dropped),
+      .lost_room      (lost_room),
+      .lost           (frame_lost),
+      .lost_gap       (lost_gap),
+      .lost_slot      (lost_slot),
+      .lost_dir       (lost_dir),
+      .lost_start     (lost_start),
+      .lost_length    (lost_length)
   );
+
+  // ---------------------------------------------------------------------------
+  // Records of lost frames
+  // ---------------------------------------------------------------------------
+
+  // A frame lost to a failed chunk write or read-back leaves its range
+  // unscanned, and that range is announced in an eviction record of its own.
+  // The pair waits while the queue has no room, so nothing is dropped.
+  localparam int LOST_DEPTH = 4;
+
+  typedef struct packed {
+    logic [FLOW_ID_W-1:0] flow_id;
+    logic                 slot_valid;
+    logic [SLOT_W-1:0]    slot;
+    logic                 dir;
+    logic [SEQ_W-1:0]     start;
+    logic [23:0]          length;
+  } lost_t;
+
+  lost_t                               lost_in;
+  lost_t                               lost_head;
+  logic  [$clog2(LOST_DEPTH+1)-1:0]    lost_count;
+  hd_evict_body_t                      lost_body;
+
+  assign lost_in = '{
+          flow_id: slot_flow_id[lost_slot],
+          slot_valid: slot_flow_slot_valid[lost_slot],
+          slot: slot_flow_slot[lost_slot],
+          dir: lost_dir,
+          start: lost_start,
+          length: (lost_length > SEQ_W'(24'hFFFFFF)) ? 24'hFFFFFF : lost_length[23:0]
+      };
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lost_room <= 1'b0;
+    end else begin
+      lost_room <= 32'(lost_count) <= LOST_DEPTH - 2;
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  hd_fifo #(
+      .WIDTH($bits(lost_t)),
+      .DEPTH(LOST_DEPTH)
+  ) u_lost (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (lost_gap),
+      .in_ready (),
+      .in_data  (lost_in),
+      .out_valid(lost_valid),
+      .out_ready(lost_ready),
+      .out_data (lost_head),
+      .count    (lost_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_comb begin
+    lost_body = '0;
+    lost_body.ranges[0].valid = 1'b1;
+    lost_body.ranges[0].dir = lost_head.dir;
+    lost_body.ranges[0].length = lost_head.length;
+    lost_body.ranges[0].start_seq = lost_head.start;
+  end
+
+  assign lost_event = '{
+          hdr: '{
+              time_ns: time_ns,
+              flow_id: lost_head.flow_id,
+              slot: lost_head.slot_valid ? 32'(lost_head.slot) : '1,
+              count: '0,
+              flags: '0,
+              reason: EVICT_REASON_LOST,
+              kind: EVENT_EVICTION
+          },
+          body: lost_body
+      };
 
   // ---------------------------------------------------------------------------
   // Comparison

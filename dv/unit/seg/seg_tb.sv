@@ -684,6 +684,13 @@ module seg_tb
   hd_skip_range_t expected_ranges[int][$];
   int last_reason = 0;
   longint eviction_counts = 0;
+  // Records of frames lost to HBM errors, which may come before the lane
+  // model takes the skipped frame, so they are matched at the end
+  hd_skip_range_t lost_expected[int][$];
+  hd_skip_range_t lost_seen[int][$];
+  longint frame_drop_counts = 0;
+
+  always @(posedge clk) if (rst_n && stats.frame_drop) frame_drop_counts++;
 
   always @(posedge clk) if (rst_n && stats.eviction) eviction_counts++;
   always @(posedge clk) if (rst_n && stats.held_drop) held_drop_counts++;
@@ -699,7 +706,17 @@ module seg_tb
         last_reason = int'(events.event_rec.hdr.reason);
         if (events.event_rec.hdr.kind != EVENT_EVICTION) fail("event of another kind");
         foreach (flows[i]) if (flows[i].flow_id == events.event_rec.hdr.flow_id) found = i;
-        if (found < 0 || !expected_ranges.exists(found) || expected_ranges[found].size() == 0) begin
+        if (found >= 0 && events.event_rec.hdr.reason == 8'd4) begin
+          if (events.event_rec.hdr.count != '0 || events.event_rec.hdr.flags != '0) begin
+            fail($sformatf("flow %0d lost-frame record with count %0d and flags %0h", found,
+                           events.event_rec.hdr.count, events.event_rec.hdr.flags));
+          end
+          for (int r = 1; r < HOLDER_RUNS; r++) begin
+            if (body.ranges[r] != '0) fail($sformatf("flow %0d lost-frame record range %0d not zero",
+                                                     found, r));
+          end
+          lost_seen[found].push_back(body.ranges[0]);
+        end else if (found < 0 || !expected_ranges.exists(found) || expected_ranges[found].size() == 0) begin
           fail($sformatf("eviction event for flow ID %h that expects none",
                          events.event_rec.hdr.flow_id));
         end else begin
@@ -833,6 +850,12 @@ module seg_tb
       error_frames++;
       if (ERROR_PCT == 0) fail($sformatf("flow %0d frame %0d skipped with no read error", f.index, id));
       if (fr.offset + fr.length > f.point[fr.dir]) begin
+        hd_skip_range_t range = '0;
+        range.valid = 1'b1;
+        range.dir = 1'(fr.dir);
+        range.length = 24'(fr.offset + fr.length - f.point[fr.dir]);
+        range.start_seq = seq_of(f, fr.dir, f.point[fr.dir]);
+        lost_expected[f.index].push_back(range);
         mark_bytes(f, fr.dir, f.point[fr.dir], fr.offset + fr.length, 1'b0);
         f.point[fr.dir] = fr.offset + fr.length;
       end
@@ -1338,6 +1361,19 @@ module seg_tb
     if (frames.size() != 0) fail($sformatf("%0d held frames never came back", frames.size()));
     foreach (expected_ranges[i]) if (expected_ranges[i].size() > 0)
       fail($sformatf("flow %0d: eviction event missing", i));
+    foreach (lost_expected[i]) begin
+      if (!lost_seen.exists(i) || lost_seen[i].size() != lost_expected[i].size()) begin
+        fail($sformatf("flow %0d: %0d lost-frame records, model %0d", i,
+                       lost_seen.exists(i) ? lost_seen[i].size() : 0, lost_expected[i].size()));
+      end else begin
+        foreach (lost_expected[i][k]) if (lost_seen[i][k] != lost_expected[i][k])
+          fail($sformatf("flow %0d lost-frame record %0d differs from the model", i, k));
+      end
+    end
+    foreach (lost_seen[i]) if (!lost_expected.exists(i))
+      fail($sformatf("flow %0d: %0d lost-frame records, model none", i, lost_seen[i].size()));
+    if (frame_drop_counts != error_frames) fail($sformatf("%0d frames counted dropped, %0d lost",
+                                                          frame_drop_counts, error_frames));
   endtask
 
   task automatic run_engines();
