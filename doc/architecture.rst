@@ -1093,17 +1093,22 @@ SHARE             fewer free chunks than the frame needs plus the chunks
                   hold (the segment write share exhausted)
 TABLE             a new holder is needed, the holder table is full and the
                   largest holder has fewer than 64 chunks
-UNCHECKED         the segment starts inside a run (after its first frame's
-                  start and before its last frame's start), touches more than
-                  two runs, or overlaps a run of more than 64 frames
+UNCHECKED         the segment starts inside a run of three frames or more
+                  (after its first frame's start and before its last
+                  frame's start), touches more than two runs, or overlaps a
+                  run of more than 64 frames
 ================= ============================================================
 
 Runs of a flow are kept sorted by their start offset, eight at most over
 both directions, so the number of runs is the number of holes. A segment
 joins a run when it touches or overlaps it and starts before the run's first
 frame (it becomes the first frame) or at or after its last frame's start (it
-becomes the last frame). A segment that reaches both neighboring runs joins
-them into one run. Otherwise it opens a new run. A dropped segment changes no
+becomes the last frame). A segment that starts inside a run of two frames
+goes between them, because both of their chunks are known from the holder
+entry, so the run stays in start order and the read-back compares each
+frame with its neighbors. A frame placed first keeps its successor in the
+next-frame RAM for this, where such an insertion can replace it. A segment
+that reaches both neighboring runs joins them into one run. Otherwise it opens a new run. A dropped segment changes no
 state, and its frame stays with the engine.
 
 Read-back and overlap

@@ -271,8 +271,13 @@ module hd_seg_commit
 
   assign record_write = held;
   assign record_chunk = alloc_chunk;
+  // A frame placed in front of a run gives its next frame in the next-frame
+  // RAM, so that a frame inserted behind it later can take its place there
+  logic front_next;
+
+  assign front_next = s4_mode == MODE_FRONT;
   assign record = '{
-          next_valid: s4_record_next_valid,
+          next_valid: s4_record_next_valid && !front_next,
           next: s4_record_next,
           seq: s4_op.seq,
           length: s4_op.length,
@@ -284,9 +289,9 @@ module hd_seg_commit
           arrival: s4_op.timestamp[ARRIVAL_W-1:0],
           copy_seq: copy_issued
       };
-  assign next_write = held && s4_link_valid;
-  assign next_chunk = s4_link_from;
-  assign next_frame = alloc_chunk;
+  assign next_write = held && (s4_link_valid || front_next);
+  assign next_chunk = front_next ? alloc_chunk : s4_link_from;
+  assign next_frame = front_next ? s4_record_next : alloc_chunk;
 
   assign copy_valid = held;
   assign copy_job = '{first: alloc_chunk, handle: s4_op.handle, frame_len: s4_op.frame_len};

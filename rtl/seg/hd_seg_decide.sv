@@ -167,8 +167,8 @@ module hd_seg_decide
         if (touch_count > (RUN_W + 1)'(2)) begin
           status = HOLD_UNCHECKED;
         end else if (touch_count == (RUN_W + 1)'(1) &&
-                     ((!s3.front[touch_first] && !s3.back[touch_first]) ||
-                      s3.crowded[touch_first])) begin
+                     ((!s3.front[touch_first] && !s3.back[touch_first] &&
+                       !s3.two_frames[touch_first]) || s3.crowded[touch_first])) begin
           status = HOLD_UNCHECKED;
         end else if (touch_count == (RUN_W + 1)'(2) &&
                      (!s3.back[touch_first] || !s3.front[touch_next] ||
@@ -213,7 +213,7 @@ module hd_seg_decide
           joined.chunks = single_chunks[touch_first];
           record_next_valid = 1'b1;
           record_next = s3.entry.runs[touch_first].first;
-        end else begin
+        end else if (s3.back[touch_first]) begin
           mode = MODE_BACK;
           joined = s3.entry.runs[touch_first];
           joined.length = back_length[touch_first];
@@ -222,6 +222,18 @@ module hd_seg_decide
           joined.chunks = single_chunks[touch_first];
           link_valid = 1'b1;
           link_from = s3.entry.runs[touch_first].last;
+        end else begin
+          // Inside a run of two frames: between them, so the run stays in
+          // start order and each pair of neighbours is compared
+          mode = MODE_INSIDE;
+          joined = s3.entry.runs[touch_first];
+          joined.length = back_length[touch_first];
+          joined.frames = single_frames[touch_first];
+          joined.chunks = single_chunks[touch_first];
+          link_valid = 1'b1;
+          link_from = s3.entry.runs[touch_first].first;
+          record_next_valid = 1'b1;
+          record_next = s3.entry.runs[touch_first].last;
         end
       end
       OP_ADVANCE: begin

@@ -463,6 +463,7 @@ module hd_seg_hold
   logic [RUNS-1:0] front;
   logic [RUNS-1:0] back;
   logic [RUNS-1:0] crowded;
+  logic [RUNS-1:0] two_frames;
   logic [RUNS-1:0] ready_run;
   logic [RUNS-1:0] overlap;
   logic [RUNS-1:0][SEQ_W-1:0] reach;
@@ -481,6 +482,7 @@ module hd_seg_hold
       ready_run[run] = same_dir[run] && s2_run_start[run] <= s2_end;
       overlap[run] = same_dir[run] && s2_run_start[run] < s2_end;
       reach[run] = seq_max(s2_run_end[run], s2_end);
+      two_frames[run] = s2_entry.runs[run].frames == FRAMES_W'(2);
     end
   end
 
@@ -515,6 +517,7 @@ module hd_seg_hold
           front: front,
           back: back,
           crowded: crowded,
+          two_frames: two_frames,
           ready: ready_run,
           overlap: overlap
       };

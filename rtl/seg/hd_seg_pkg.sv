@@ -157,6 +157,7 @@ package hd_seg_pkg;
     logic [RUNS-1:0]            front;
     logic [RUNS-1:0]            back;
     logic [RUNS-1:0]            crowded;
+    logic [RUNS-1:0]            two_frames;
     logic [RUNS-1:0]            ready;
     logic [RUNS-1:0]            overlap;
   } seg_judge_t;
@@ -171,7 +172,8 @@ package hd_seg_pkg;
     MODE_TAKE    = 4'd5,
     MODE_DRAIN   = 4'd6,
     MODE_MARK    = 4'd7,
-    MODE_COMPARE = 4'd8
+    MODE_COMPARE = 4'd8,
+    MODE_INSIDE  = 4'd9
   } seg_mode_e;
 
   // A decided op from S3. runs is the entry after the op but for the joined

@@ -51,6 +51,7 @@ module seg_tb
   localparam int MODE_PAIR_RUN = 10;
   localparam int MODE_ATTACK = 11;
   localparam int MODE_CUT = 12;
+  localparam int MODE_INSIDE = 13;
 
   localparam int ORDER_RANDOM = 0;
   localparam int ORDER_REVERSE = 1;
@@ -267,9 +268,11 @@ module seg_tb
       if (run.ids.size() > MAX_HELD_FRAMES && offset + length > run.start && offset < run.reach)
         return HOLD_UNCHECKED;
     end
+    // One that starts inside a run of two frames goes between them
     if (count == 1) begin
       run_c run = f.runs[touched[0]];
-      if (!(offset < run.start) && !(offset >= run.last_start)) return HOLD_UNCHECKED;
+      if (!(offset < run.start) && !(offset >= run.last_start) && run.ids.size() != 2)
+        return HOLD_UNCHECKED;
     end
     if (count == 2) begin
       if (!(offset >= f.runs[touched[0]].last_start) || !(offset < f.runs[touched[1]].start))
@@ -343,9 +346,11 @@ module seg_tb
       if (fr.offset < run.start) begin
         run.ids.push_front(fr.id);
         run.start = fr.offset;
-      end else begin
+      end else if (fr.offset >= run.last_start) begin
         run.ids.push_back(fr.id);
         run.last_start = fr.offset;
+      end else begin
+        run.ids.insert(1, fr.id);
       end
       if (fr.offset + fr.length > run.reach) run.reach = fr.offset + fr.length;
       run.chunks += fr.chunks;
@@ -1866,6 +1871,41 @@ module seg_tb
         run_engines();
         wait_drained();
         if (held_count < FLOWS + (FLOWS + 2) / 3) fail($sformatf("%0d segments held", held_count));
+      end
+      MODE_INSIDE: begin
+        // A run of two frames, [300, 400) and [400, 500), then a copy that
+        // starts inside its first frame: an exact copy, [350, 450) or
+        // [320, 380), changed in every other flow, then the rest in order
+        automatic int drops_expected = 0;
+        make_flows(FLOWS, 2000, 0);
+        foreach (flows[i]) begin
+          add_segment(flows[i], 0, 0, 100);
+          add_segment(flows[i], 0, 300, 100);
+          add_segment(flows[i], 0, 400, 100);
+        end
+        run_engines();
+        wait (held_count >= 2 * FLOWS);
+        foreach (flows[i]) begin
+          automatic int start = (i % 3 == 0) ? 300 : ((i % 3 == 1) ? 350 : 320);
+          automatic int length = (i % 3 == 0) ? 100 : ((i % 3 == 1) ? 100 : 60);
+          if (i % 2 == 1) begin
+            flows[i].corrupt_hold[start] = start + 10;
+            drops_expected++;
+          end
+          add_segment(flows[i], 0, start, length);
+        end
+        wait (held_count >= 3 * FLOWS);
+        foreach (flows[i]) begin
+          add_segment(flows[i], 0, 100, 200);
+          add_segment(flows[i], 0, 500, 1500);
+          add_segment(flows[i], 1, 0, 2000);
+        end
+        wait_drained();
+        if (drop_count.exists(HOLD_UNCHECKED)) begin
+          fail($sformatf("%0d copies inside a run refused as unchecked", drop_count[HOLD_UNCHECKED]));
+        end
+        if (drops_seen != drops_expected) fail($sformatf("%0d copies dropped, %0d changed", drops_seen,
+                                                         drops_expected));
       end
       MODE_COMPARE_RESET: begin
         // Reset while a comparison is in flight, then traffic on new flows

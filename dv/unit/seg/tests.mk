@@ -30,7 +30,8 @@ SEG_TESTS := \
   seg_attack:61 \
   seg_region:62 \
   seg_burst:63 \
-  seg_cut:64
+  seg_cut:64 \
+  seg_inside:66
 
 define seg_test
 TESTS      += $1
