@@ -110,8 +110,6 @@ module hd_seg_read
     logic [CELL_W-1:0]    cell_index;
     logic [HOLDER_W-1:0]  holder;
     logic [FLOW_ID_W-1:0] flow_id;
-    logic                 flow_slot_valid;
-    logic [SLOT_W-1:0]    flow_slot;
     logic [HANDLE_W-1:0]  handle;
     logic [7:0]           payload_offset;
     logic [SEQ_W-1:0]     point0;
@@ -512,8 +510,6 @@ module hd_seg_read
             cell_index: job.cell_index,
             holder: job.holder,
             flow_id: job.flow_id,
-            flow_slot_valid: job.slot_valid,
-            flow_slot: job.slot,
             handle: job.handle,
             payload_offset: job.payload_offset,
             point0: job.point0,
@@ -685,10 +681,22 @@ module hd_seg_read
     result_op.seq          = walked.point1;
   end
 
+  // Flow slot of each job, kept apart from the slot rows that the walker
+  // selects, so their select does not widen
+  logic [READ_SLOTS-1:0]             flow_slot_valid;
+  logic [READ_SLOTS-1:0][SLOT_W-1:0] flow_slot;
+
+  always_ff @(posedge clk) begin
+    if (job_valid && job_ready) begin
+      flow_slot_valid[job_slot] <= job.slot_valid;
+      flow_slot[job_slot]       <= job.slot;
+    end
+  end
+
   for (genvar index = 0; index < READ_SLOTS; index++) begin : g_job_flow
     assign slot_flow_id[index] = slots[index].flow_id;
-    assign slot_flow_slot_valid[index] = slots[index].flow_slot_valid;
-    assign slot_flow_slot[index] = slots[index].flow_slot;
+    assign slot_flow_slot_valid[index] = flow_slot_valid[index];
+    assign slot_flow_slot[index] = flow_slot[index];
   end
 
 endmodule
