@@ -44,11 +44,11 @@ module hd_seg_pair
     // A frame lost to an HBM error, and the range it leaves unscanned
     input  logic                        lost_room,
     output logic                        lost,
-    output logic                        lost_gap,
     output logic      [READ_SLOT_W-1:0] lost_slot,
     output logic                        lost_dir,
-    output logic      [      SEQ_W-1:0] lost_start,
-    output logic      [      SEQ_W-1:0] lost_length
+    output logic      [      SEQ_W-1:0] lost_seq,
+    output logic      [      SEQ_W-1:0] lost_end,
+    output logic      [      SEQ_W-1:0] lost_lane
 );
 
   // Slot rows padded to a power of two, so no index passes the end
@@ -213,13 +213,13 @@ module hd_seg_pair
   assign delivered_slot = arrived.slot;
   assign dropped = emit && (action inside {ACT_DROP_P, ACT_DROP_E});
 
-  // Record of a lost frame, from the lane's point on
+  // A lost frame's range and the lane's point, for its record
   assign lost = emit && action == ACT_SKIP_E;
-  assign lost_start = $signed(frame.seq - lane) > 0 ? frame.seq : lane;
-  assign lost_length = frame_end - lost_start;
-  assign lost_gap = lost && $signed(lost_length) > 0;
   assign lost_slot = arrived.slot;
   assign lost_dir = frame.dir;
+  assign lost_seq = frame.seq;
+  assign lost_end = frame_end;
+  assign lost_lane = lane;
 
   always_comb begin
     dlv_valid = '0;

@@ -256,11 +256,11 @@ module hd_seg_readback
   seg_cmp_t pair_compare_job;
   logic     pair_compared;
   logic                   lost_room;
-  logic                   lost_gap;
   logic [READ_SLOT_W-1:0] lost_slot;
   logic                   lost_dir;
-  logic [      SEQ_W-1:0] lost_start;
-  logic [      SEQ_W-1:0] lost_length;
+  logic [      SEQ_W-1:0] lost_seq;
+  logic [      SEQ_W-1:0] lost_end;
+  logic [      SEQ_W-1:0] lost_lane;
 
   hd_seg_pair u_pair (
       .clk            (clk),
@@ -289,11 +289,11 @@ module hd_seg_readback
       .dropped        (pair_dropped),
       .lost_room      (lost_room),
       .lost           (frame_lost),
-      .lost_gap       (lost_gap),
       .lost_slot      (lost_slot),
       .lost_dir       (lost_dir),
-      .lost_start     (lost_start),
-      .lost_length    (lost_length)
+      .lost_seq       (lost_seq),
+      .lost_end       (lost_end),
+      .lost_lane      (lost_lane)
   );
 
   // ---------------------------------------------------------------------------
@@ -302,8 +302,42 @@ module hd_seg_readback
 
   // A frame lost to a failed chunk write or read-back leaves its range
   // unscanned, and that range is announced in an eviction record of its own.
-  // The pair waits while the queue has no room, so nothing is dropped.
+  // The pair waits while the queue has no room, so nothing is dropped. The
+  // range is registered as the pair gives it and cut at the lane's point a
+  // cycle later, which leaves room for one frame in flight.
   localparam int LOST_DEPTH = 4;
+
+  logic                   staged_valid;
+  logic [READ_SLOT_W-1:0] staged_slot;
+  logic                   staged_dir;
+  logic [      SEQ_W-1:0] staged_seq;
+  logic [      SEQ_W-1:0] staged_end;
+  logic [      SEQ_W-1:0] staged_lane;
+  logic [      SEQ_W-1:0] lost_start;
+  logic [      SEQ_W-1:0] lost_length;
+  logic                   lost_gap;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      staged_valid <= 1'b0;
+    end else begin
+      staged_valid <= frame_lost;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (frame_lost) begin
+      staged_slot <= lost_slot;
+      staged_dir  <= lost_dir;
+      staged_seq  <= lost_seq;
+      staged_end  <= lost_end;
+      staged_lane <= lost_lane;
+    end
+  end
+
+  assign lost_start = $signed(staged_seq - staged_lane) > 0 ? staged_seq : staged_lane;
+  assign lost_length = staged_end - lost_start;
+  assign lost_gap = staged_valid && $signed(lost_length) > 0;
 
   typedef struct packed {
     logic [FLOW_ID_W-1:0] flow_id;
@@ -320,10 +354,10 @@ module hd_seg_readback
   hd_evict_body_t                      lost_body;
 
   assign lost_in = '{
-          flow_id: slot_flow_id[lost_slot],
-          slot_valid: slot_flow_slot_valid[lost_slot],
-          slot: slot_flow_slot[lost_slot],
-          dir: lost_dir,
+          flow_id: slot_flow_id[staged_slot],
+          slot_valid: slot_flow_slot_valid[staged_slot],
+          slot: slot_flow_slot[staged_slot],
+          dir: staged_dir,
           start: lost_start,
           length: (lost_length > SEQ_W'(24'hFFFFFF)) ? 24'hFFFFFF : lost_length[23:0]
       };
@@ -332,7 +366,7 @@ module hd_seg_readback
     if (!rst_n) begin
       lost_room <= 1'b0;
     end else begin
-      lost_room <= 32'(lost_count) <= LOST_DEPTH - 2;
+      lost_room <= 32'(lost_count) <= LOST_DEPTH - 3;
     end
   end
 
