@@ -1137,17 +1137,22 @@ SHARE             fewer free chunks than the frame needs plus the chunks
                   hold (the segment write share exhausted)
 TABLE             a new holder is needed, the holder table is full and the
                   largest holder has fewer than 64 chunks
-UNCHECKED         the segment starts inside a run (after its first frame's
-                  start and before its last frame's start), touches more than
-                  two runs, or overlaps a run of more than 64 frames
+UNCHECKED         the segment starts inside a run of three frames or more
+                  (after its first frame's start and before its last
+                  frame's start), touches more than two runs, or overlaps a
+                  run of more than 64 frames
 ================= ============================================================
 
 Runs of a flow are kept sorted by their start offset, eight at most over
 both directions, so the number of runs is the number of holes. A segment
 joins a run when it touches or overlaps it and starts before the run's first
 frame (it becomes the first frame) or at or after its last frame's start (it
-becomes the last frame). A segment that reaches both neighboring runs joins
-them into one run. Otherwise it opens a new run. A dropped segment changes no
+becomes the last frame). A segment that starts inside a run of two frames
+goes between them, because both of their chunks are known from the holder
+entry, so the run stays in start order and the read-back compares each
+frame with its neighbors. A frame placed first keeps its successor in the
+next-frame RAM for this, where such an insertion can replace it. A segment
+that reaches both neighboring runs joins them into one run. Otherwise it opens a new run. A dropped segment changes no
 state, and its frame stays with the engine.
 
 Read-back and overlap
@@ -1247,7 +1252,12 @@ therefore never sent. A holder that no longer belongs to that flow ID is
 left alone and raises no event.
 
 A failed chunk write or read-back turns the frame's range into a skipped
-range announced like an eviction gap. The store never stalls ingress. A
+range announced like an eviction gap. The lane receives the range as a
+skipped range, the store writes an eviction record of reason 4 that holds
+the part of the range above the lane's scan point, and the frame is counted
+in DROP_FRAMES. Its pages are freed in the cycle after its last beat is
+written, so the free walker of ``hd_pbuf`` takes a chain entry that is still
+being written in place of the old one. The store never stalls ingress. A
 hold waits only for the arbiter and for an op in flight on its holder. A
 hold that finds no room in the copy or move queue, or too few free chunks,
 is answered SHARE and counted in HELD_DROPS, and its sender retransmits the

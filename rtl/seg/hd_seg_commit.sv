@@ -271,8 +271,13 @@ module hd_seg_commit
 
   assign record_write = held;
   assign record_chunk = alloc_chunk;
+  // A frame placed in front of a run gives its next frame in the next-frame
+  // RAM, so that a frame inserted behind it later can take its place there
+  logic front_next;
+
+  assign front_next = s4_mode == MODE_FRONT;
   assign record = '{
-          next_valid: s4_record_next_valid,
+          next_valid: s4_record_next_valid && !front_next,
           next: s4_record_next,
           seq: s4_op.seq,
           length: s4_op.length,
@@ -284,9 +289,9 @@ module hd_seg_commit
           arrival: s4_op.timestamp[ARRIVAL_W-1:0],
           copy_seq: copy_issued
       };
-  assign next_write = held && s4_link_valid;
-  assign next_chunk = s4_link_from;
-  assign next_frame = alloc_chunk;
+  assign next_write = held && (s4_link_valid || front_next);
+  assign next_chunk = front_next ? alloc_chunk : s4_link_from;
+  assign next_frame = front_next ? s4_record_next : alloc_chunk;
 
   assign copy_valid = held;
   assign copy_job = '{first: alloc_chunk, handle: s4_op.handle, frame_len: s4_op.frame_len};
@@ -328,6 +333,8 @@ module hd_seg_commit
           cell_index: s4_op.cell_index,
           holder: s4_op.holder,
           flow_id: s4_op.flow_id,
+          slot_valid: s4_entry.slot_valid,
+          slot: s4_entry.slot,
           handle: s4_op.handle,
           payload_offset: s4_op.payload_offset,
           point0: (s4_mode == MODE_TAKE) ? s4_op.seq : s4_op.scan_point,
@@ -373,11 +380,15 @@ module hd_seg_commit
     end
   end
 
-  // Eviction event
+  // Eviction event, unused ranges zero
   hd_evict_body_t body;
   always_comb begin
     body = '0;
-    body.ranges = s4_skipped;
+    for (int run = 0; run < RUNS; run++) begin
+      if (s4_skipped[run].valid) begin
+        body.ranges[run] = s4_skipped[run];
+      end
+    end
   end
 
   assign event_valid = s4_valid && s4_mode == MODE_DRAIN;
@@ -421,7 +432,8 @@ module hd_seg_commit
           unchecked: is_hold && final_status == HOLD_UNCHECKED,
           conflict: s4_valid && s4_op.op == OP_REFUSE,
           eviction: event_valid && (s4_op.op != OP_RELEASE || s4_op.detached),
-          copy_error: 1'b0
+          copy_error: 1'b0,
+          frame_drop: 1'b0
       };
 
 endmodule

@@ -76,7 +76,11 @@ module hd_seg_read
     output logic                                                 result_valid,
     input  logic                                                 result_ready,
     output seg_op_t                                              result_op,
-    output logic           [$clog2(READBACKS+1)-1:0]             busy_slots
+    output logic           [$clog2(READBACKS+1)-1:0]             busy_slots,
+    // Flow of each slot, for the records of frames lost to HBM errors
+    output logic           [          READBACKS-1:0][FLOW_ID_W-1:0] slot_flow_id,
+    output logic           [          READBACKS-1:0]             slot_flow_slot_valid,
+    output logic           [          READBACKS-1:0][   SLOT_W-1:0] slot_flow_slot
 );
 
   localparam int READ_SLOTS = READBACKS;
@@ -675,6 +679,24 @@ module hd_seg_read
     result_op.scan_point   = walked.point0;
     result_op.other_point  = walked.point0;
     result_op.seq          = walked.point1;
+  end
+
+  // Flow slot of each job, kept apart from the slot rows that the walker
+  // selects, so their select does not widen
+  logic [READ_SLOTS-1:0]             flow_slot_valid;
+  logic [READ_SLOTS-1:0][SLOT_W-1:0] flow_slot;
+
+  always_ff @(posedge clk) begin
+    if (job_valid && job_ready) begin
+      flow_slot_valid[job_slot] <= job.slot_valid;
+      flow_slot[job_slot]       <= job.slot;
+    end
+  end
+
+  for (genvar index = 0; index < READ_SLOTS; index++) begin : g_job_flow
+    assign slot_flow_id[index] = slots[index].flow_id;
+    assign slot_flow_slot_valid[index] = flow_slot_valid[index];
+    assign slot_flow_slot[index] = flow_slot[index];
   end
 
 endmodule

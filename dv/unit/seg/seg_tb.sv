@@ -19,6 +19,8 @@ module seg_tb
     parameter int    WATERMARK   = 64,
     // Chunks of the region in use, SEGMENT_CHUNKS; 0 takes every chunk built
     parameter int    REGION      = 0,
+    // SEGMENT_CHUNKS written smaller while chunks are held (MODE_CUT)
+    parameter int    REGION_CUT  = 256,
     // Holds sent back to back, unpaced by the copies behind them
     parameter bit    BURST       = 1'b0,
     parameter int    ENGINES_USED = 4,
@@ -48,6 +50,8 @@ module seg_tb
   localparam int MODE_RELEASE = 9;
   localparam int MODE_PAIR_RUN = 10;
   localparam int MODE_ATTACK = 11;
+  localparam int MODE_CUT = 12;
+  localparam int MODE_INSIDE = 13;
 
   localparam int ORDER_RANDOM = 0;
   localparam int ORDER_REVERSE = 1;
@@ -56,6 +60,9 @@ module seg_tb
   localparam int HOLDER_COUNT = 1 << HOLDER_BITS;
   localparam int CHUNK_BUILT = 1 << CHUNK_BITS;
   localparam int CHUNK_COUNT = (REGION > 0) ? REGION : CHUNK_BUILT;
+  // The region as written now, and whether a chunk write past it is allowed
+  int region_now = CHUNK_COUNT;
+  bit region_strict = 1'b0;
   localparam int MODEL_PAGES = 2048;
   localparam int MODEL_RESERVE = 64;
   localparam int REPORT_LIMIT = 30;
@@ -113,7 +120,7 @@ module seg_tb
       .clk         (clk),
       .rst_n       (rst_n),
       .segment_base(HBM_ADDR_W'(40'h10_0000_0000 >> 4)),
-      .segment_chunks   ((CHUNK_W + 1)'(CHUNK_COUNT)),
+      .segment_chunks   ((CHUNK_W + 1)'(region_now)),
       .evict_watermark  ((CHUNK_W + 1)'(WATERMARK)),
       .time_ns     (time_ns),
       .hold        (hold),
@@ -261,9 +268,11 @@ module seg_tb
       if (run.ids.size() > MAX_HELD_FRAMES && offset + length > run.start && offset < run.reach)
         return HOLD_UNCHECKED;
     end
+    // One that starts inside a run of two frames goes between them
     if (count == 1) begin
       run_c run = f.runs[touched[0]];
-      if (!(offset < run.start) && !(offset >= run.last_start)) return HOLD_UNCHECKED;
+      if (!(offset < run.start) && !(offset >= run.last_start) && run.ids.size() != 2)
+        return HOLD_UNCHECKED;
     end
     if (count == 2) begin
       if (!(offset >= f.runs[touched[0]].last_start) || !(offset < f.runs[touched[1]].start))
@@ -337,9 +346,11 @@ module seg_tb
       if (fr.offset < run.start) begin
         run.ids.push_front(fr.id);
         run.start = fr.offset;
-      end else begin
+      end else if (fr.offset >= run.last_start) begin
         run.ids.push_back(fr.id);
         run.last_start = fr.offset;
+      end else begin
+        run.ids.insert(1, fr.id);
       end
       if (fr.offset + fr.length > run.reach) run.reach = fr.offset + fr.length;
       run.chunks += fr.chunks;
@@ -556,6 +567,12 @@ module seg_tb
           fail($sformatf("line %0h lies outside the segment region of %0d chunks", line,
                          CHUNK_COUNT));
         end
+        // After a cut with no copy in flight, every new chunk lies in the region
+        if (mem.req.write && region_strict &&
+            line >= SEGMENT_LINE + longint'(region_now) * CHUNK_LINES_TB) begin
+          fail($sformatf("chunk %0d written past the region of %0d chunks",
+                         (line - SEGMENT_LINE) / CHUNK_LINES_TB, region_now));
+        end
         if (mem.req.write) begin
           mem_rsp_t entry;
           automatic logic [LINE_W-1:0] old = hbm.exists(line) ? hbm[line] : '0;
@@ -672,6 +689,13 @@ module seg_tb
   hd_skip_range_t expected_ranges[int][$];
   int last_reason = 0;
   longint eviction_counts = 0;
+  // Records of frames lost to HBM errors, which may come before the lane
+  // model takes the skipped frame, so they are matched at the end
+  hd_skip_range_t lost_expected[int][$];
+  hd_skip_range_t lost_seen[int][$];
+  longint frame_drop_counts = 0;
+
+  always @(posedge clk) if (rst_n && stats.frame_drop) frame_drop_counts++;
 
   always @(posedge clk) if (rst_n && stats.eviction) eviction_counts++;
   always @(posedge clk) if (rst_n && stats.held_drop) held_drop_counts++;
@@ -687,7 +711,17 @@ module seg_tb
         last_reason = int'(events.event_rec.hdr.reason);
         if (events.event_rec.hdr.kind != EVENT_EVICTION) fail("event of another kind");
         foreach (flows[i]) if (flows[i].flow_id == events.event_rec.hdr.flow_id) found = i;
-        if (found < 0 || !expected_ranges.exists(found) || expected_ranges[found].size() == 0) begin
+        if (found >= 0 && events.event_rec.hdr.reason == 8'd4) begin
+          if (events.event_rec.hdr.count != '0 || events.event_rec.hdr.flags != '0) begin
+            fail($sformatf("flow %0d lost-frame record with count %0d and flags %0h", found,
+                           events.event_rec.hdr.count, events.event_rec.hdr.flags));
+          end
+          for (int r = 1; r < HOLDER_RUNS; r++) begin
+            if (body.ranges[r] != '0) fail($sformatf("flow %0d lost-frame record range %0d not zero",
+                                                     found, r));
+          end
+          lost_seen[found].push_back(body.ranges[0]);
+        end else if (found < 0 || !expected_ranges.exists(found) || expected_ranges[found].size() == 0) begin
           fail($sformatf("eviction event for flow ID %h that expects none",
                          events.event_rec.hdr.flow_id));
         end else begin
@@ -695,6 +729,8 @@ module seg_tb
           automatic int index = 0;
           for (int r = 0; r < HOLDER_RUNS; r++) begin
             if (body.ranges[r].valid) want.push_back(body.ranges[r]);
+            else if (body.ranges[r] != '0) fail($sformatf("flow %0d event range %0d unused and not zero",
+                                                            found, r));
           end
           // Ranges of one event were queued together, ending with a marker
           while (expected_ranges[found].size() > 0 && expected_ranges[found][0].spare != 6'h3F) begin
@@ -819,6 +855,12 @@ module seg_tb
       error_frames++;
       if (ERROR_PCT == 0) fail($sformatf("flow %0d frame %0d skipped with no read error", f.index, id));
       if (fr.offset + fr.length > f.point[fr.dir]) begin
+        hd_skip_range_t range = '0;
+        range.valid = 1'b1;
+        range.dir = 1'(fr.dir);
+        range.length = 24'(fr.offset + fr.length - f.point[fr.dir]);
+        range.start_seq = seq_of(f, fr.dir, f.point[fr.dir]);
+        lost_expected[f.index].push_back(range);
         mark_bytes(f, fr.dir, f.point[fr.dir], fr.offset + fr.length, 1'b0);
         f.point[fr.dir] = fr.offset + fr.length;
       end
@@ -1152,7 +1194,7 @@ module seg_tb
         // Only a store short of chunks or holders may refuse this way
         // The store keeps a largest frame's chunks spare beyond the frame and
         // the queued copies; its free count is never below the model's
-        bit short_chunks = (CHUNK_COUNT - model_chunks_all()) <
+        bit short_chunks = (region_now - model_chunks_all()) <
             backlog_chunks() + fr.chunks + FRAME_CHUNKS + 4;
         bit short_holders = !f.holder_valid && holders_in_use >= HOLDER_COUNT;
         bit copies_behind = copy_lines.size() >= COPY_BACKLOG;
@@ -1318,12 +1360,25 @@ module seg_tb
 
   task automatic check_idle();
     wait_cycles(400);
-    if (int'(chunks_free) != CHUNK_COUNT) fail($sformatf("%0d of %0d chunks free at the end",
-                                                         chunks_free, CHUNK_COUNT));
+    if (int'(chunks_free) != region_now) fail($sformatf("%0d of %0d chunks free at the end",
+                                                        chunks_free, region_now));
     if (store_frames != 0) fail($sformatf("%0d frames left in the store", store_frames));
     if (frames.size() != 0) fail($sformatf("%0d held frames never came back", frames.size()));
     foreach (expected_ranges[i]) if (expected_ranges[i].size() > 0)
       fail($sformatf("flow %0d: eviction event missing", i));
+    foreach (lost_expected[i]) begin
+      if (!lost_seen.exists(i) || lost_seen[i].size() != lost_expected[i].size()) begin
+        fail($sformatf("flow %0d: %0d lost-frame records, model %0d", i,
+                       lost_seen.exists(i) ? lost_seen[i].size() : 0, lost_expected[i].size()));
+      end else begin
+        foreach (lost_expected[i][k]) if (lost_seen[i][k] != lost_expected[i][k])
+          fail($sformatf("flow %0d lost-frame record %0d differs from the model", i, k));
+      end
+    end
+    foreach (lost_seen[i]) if (!lost_expected.exists(i))
+      fail($sformatf("flow %0d: %0d lost-frame records, model none", i, lost_seen[i].size()));
+    if (frame_drop_counts != error_frames) fail($sformatf("%0d frames counted dropped, %0d lost",
+                                                          frame_drop_counts, error_frames));
   endtask
 
   task automatic run_engines();
@@ -1777,6 +1832,80 @@ module seg_tb
           fail($sformatf("fewer than %0d holds answered UNCHECKED", unchecked_expected));
         end
         if (!drop_count.exists(HOLD_HOLES)) fail("the ninth hole was not refused");
+      end
+      MODE_CUT: begin
+        // Every flow holds a segment above a hole, the region is cut below
+        // the chunks in use, the holes are filled, and then a segment above
+        // a second hole is held in a third of the flows
+        make_flows(FLOWS, 5400, 0);
+        foreach (flows[i]) add_segment(flows[i], 0, 2000, 1400);
+        run_engines();
+        wait (held_count >= FLOWS);
+        stop_engines = 1'b1;
+        wait (engines_busy == 0);
+        while (copy_lines.size() > 0) @(posedge clk);
+        wait_cycles(200);
+        $display("%s: region cut from %0d to %0d chunks with %0d in use", TEST, region_now,
+                 REGION_CUT, CHUNK_COUNT - int'(chunks_free));
+        region_now = REGION_CUT;
+        wait_cycles(2);
+        region_strict = 1'b1;
+        foreach (flows[i]) add_segment(flows[i], 0, 0, 2000);
+        run_engines();
+        wait_drained();
+        stop_engines = 1'b1;
+        wait (engines_busy == 0);
+        if (int'(chunks_free) != REGION_CUT) begin
+          fail($sformatf("%0d chunks free after the holes were filled, region %0d", chunks_free,
+                         REGION_CUT));
+        end
+        foreach (flows[i]) begin
+          if (i % 3 == 0) begin
+            add_segment(flows[i], 0, 4000, 1400);
+            add_segment(flows[i], 0, 3400, 600);
+          end else begin
+            add_segment(flows[i], 0, 3400, 2000);
+          end
+          add_segment(flows[i], 1, 0, 5400);
+        end
+        run_engines();
+        wait_drained();
+        if (held_count < FLOWS + (FLOWS + 2) / 3) fail($sformatf("%0d segments held", held_count));
+      end
+      MODE_INSIDE: begin
+        // A run of two frames, [300, 400) and [400, 500), then a copy that
+        // starts inside its first frame: an exact copy, [350, 450) or
+        // [320, 380), changed in every other flow, then the rest in order
+        automatic int drops_expected = 0;
+        make_flows(FLOWS, 2000, 0);
+        foreach (flows[i]) begin
+          add_segment(flows[i], 0, 0, 100);
+          add_segment(flows[i], 0, 300, 100);
+          add_segment(flows[i], 0, 400, 100);
+        end
+        run_engines();
+        wait (held_count >= 2 * FLOWS);
+        foreach (flows[i]) begin
+          automatic int start = (i % 3 == 0) ? 300 : ((i % 3 == 1) ? 350 : 320);
+          automatic int length = (i % 3 == 0) ? 100 : ((i % 3 == 1) ? 100 : 60);
+          if (i % 2 == 1) begin
+            flows[i].corrupt_hold[start] = start + 10;
+            drops_expected++;
+          end
+          add_segment(flows[i], 0, start, length);
+        end
+        wait (held_count >= 3 * FLOWS);
+        foreach (flows[i]) begin
+          add_segment(flows[i], 0, 100, 200);
+          add_segment(flows[i], 0, 500, 1500);
+          add_segment(flows[i], 1, 0, 2000);
+        end
+        wait_drained();
+        if (drop_count.exists(HOLD_UNCHECKED)) begin
+          fail($sformatf("%0d copies inside a run refused as unchecked", drop_count[HOLD_UNCHECKED]));
+        end
+        if (drops_seen != drops_expected) fail($sformatf("%0d copies dropped, %0d changed", drops_seen,
+                                                         drops_expected));
       end
       MODE_COMPARE_RESET: begin
         // Reset while a comparison is in flight, then traffic on new flows
