@@ -179,11 +179,14 @@ parts named in their rows are built or a fix is found.
        for pages that ingress takes, so while ingress offers a beat every
        cycle the read-back waits.
    * - Segment store limits
-     - The 1 MB limit counts each run's span plus the new segment's length,
-       so overlapping copies count more than once. A segment that touches
-       more than two runs, or a run of more than 64 frames, is refused as
-       unchecked even where its overlap spans 64 frames or fewer. A skipped
-       range over 16 MB is reported with a saturated length in the event.
+     - The 1 MB limit counts each run's span plus the new segment's length, so
+       overlapping copies count more than once. A segment that starts inside a
+       run of three frames or more (after its first frame's start and before
+       its last frame's start), touches more than two runs, or overlaps a run
+       of more than 64 frames is refused as unchecked, even where its overlap
+       spans 64 frames or fewer. A segment that starts inside a run of two
+       frames is held between them and compared at read-back. A skipped range
+       over 16 MB is reported with a saturated length in the event.
    * - Segment store read-back rate
      - One walker serves the 12 read-back slots at two cycles per chunk and
        one frame at a time, and the writer into the frame store takes one
@@ -264,9 +267,12 @@ measured. None has been rewritten or waived.
        111.4 with it. The store's own answer times under load are not
        measured.
    * - Timing of the whole-record half-open table
-     - Not measured. The half-open table's rows grew from 2,816 to 4,096 bits
-       and its last stage now picks among handshake ways and marks retries,
-       and ``make synth TOP=hd_ftab`` has not been run since.
+     - Missed. ``make synth TOP=hd_ftab`` (925,639 cells, 133,986 registers)
+       misses by 586.7 ps before repair at 2,000 or more endpoints, and by 327
+       ps in synthesis's estimate. The worst paths run from a mover's start
+       register into the park queue's ready and count (586.7 ps), and from the
+       insert queue's read pointer into the work stage (549.8 ps). The second
+       read pass of a failed lookup, added since, was not synthesized.
    * - Timing of the full design
      - Not measured. One synthesis of the whole block ran out of memory at
        15.6 GB in mapping, so ``make synth TOP=hd_top`` now synthesizes each
@@ -290,96 +296,42 @@ measured. None has been rewritten or waived.
        block's cell count, area and RAM macros, and the SRAM by unit that
        covers finding DR-30 of the Hiddenite-DPI Design Review are not shown.
    * - Timing of the units
-     - Before repair, with ideal clocks, ``hd_mem`` meets the clock with
-       23.5 ps to spare, and with 39 ps in synthesis's estimate
-       (``make synth TOP=hd_mem``). It missed by 49.9 ps at the
-       previous-block register of the write issue stage before its three
-       128-way arbiters were changed to carry each requester's fields with
-       the grant and the block decrement was split over two stages. Its
-       closest paths run from the registered read room through the delivery
-       pick into ``d0_last`` (23.5 ps) and back into the room (45.2 ps). The
-       write issue paths keep more than 72 ps.
-       ``hd_ftab`` with 16 movers misses by 526.1 ps before repair and by
-       78 ps in synthesis's estimate (``make synth TOP=hd_ftab``, 808,708
-       cells and 118,736 registers). Before repair its worst paths run from a
-       mover's victim registers through the compare of the victim's other
-       bucket with the 96 mover locks into the claim (526.1 ps), and from the
-       insert queue's read pointer through the head decision into the work
-       stage (482.1 ps). The estimate's latest path runs from the work stage
-       into the first stage of the half-open table.
-       ``hd_age`` misses by 284.2 ps before repair at 1,064 endpoints and
-       meets the clock with 2 ps to spare in synthesis's estimate
-       (``make synth TOP=hd_age``, 82,864 cells and 19,423 registers). The
-       pick of a visit's arm among the 64 visit registers, which missed by
-       1,142 ps, now ends in an arm register, and the head RAM's read
-       address comes from a registered take stage. Most of the paths left
-       end in 64-bit sums: from the TICK_NS input into ``next_fire``
-       (284.2 ps), within a quotient stage of the tick division (204.8 ps),
-       from the registered teardown notice through the byte counts into
-       ``event_rec`` (168.5 ps), from the ``cfg`` input through the table
-       line base into the memory request (121.1 ps), from ``judge_timeout``
-       into ``deadline`` (120.3 ps) and from the record read's data into
-       ``judge_last`` (113.5 ps). The head update of stage B misses into
-       ``forward_head`` by 190.5 ps, and into the head RAM's write port by
-       11.7 ps at 640 endpoints. The run before the freed-block register,
-       the two-cycle start of the time base and the per-stage copies of
-       the period were added missed by 181.4 ps at 474 endpoints, with
-       different adders on the same sums. These figures predate the wheel
-       horizon, the timeout divider of insert notices and the chains' entry
-       counts in the head RAM, and synthesis of ``hd_age`` was not run
-       after them. With ``engine_index``
-       tied to a constant as in ``hd_top`` (``make synth TOP=hd_engine_tied
-       FLIST='rtl/common/common.f rtl/common/prims.f rtl/engine/engine.f
-       syn/engine_tied.f'``), ``hd_engine`` missed by 199.8 ps before repair
-       at 264 endpoints, from ``dlv_q`` of ``hd_engine_store`` through the
-       adder of a skipped range into the delivery queues, from the record
-       RAM's read data through the byte counts into ``event_rec`` (100.6 ps),
-       and in ``hd_tcp`` (77.9 ps). The skip sum, the reuse record's byte
-       counts and last time, and the sequencer's direction select and window
-       shift now have stages of their own, and the lane sums a segment's
-       payload start and end as its descriptor is taken. With these changes
-       ``hd_engine`` misses by 130.2 ps before repair at 79 endpoints and
-       meets the clock by 110 ps in synthesis's estimate (138,323 cells,
-       31,165 registers). The first run with the skip, reuse and window
-       stages, before the direction select moved, missed by 726.3 ps, from
-       the ``dlv_in`` input through the record RAM's write select into its
-       address pins, where two unbuffered nets of fan-out 24 took 1.5 ns,
-       and through ``s0_dir`` of ``hd_tcp`` into the adds of stage 1
-       (160.4 ps). The paths left run in both lanes from
-       ``desc_dir`` through the selection of the sender's line into the
-       free-running operands ``append_page``, ``slide_from`` and
-       ``ack_target`` (130.2 ps), from ``reuse_dir`` into ``event_rec``
-       (78.8 ps), from ``slide_point`` and ``slide_from`` into ``slide_ack``
-       (66.5 ps), and in ``hd_tcp`` into ``s1_ack_point_diff`` (5.7 ps). The
-       free-running operands are used several cycles after their inputs
-       settle, so a register on the selected line would take them off the
-       path.
-       ``hd_bind`` misses by 154.9 ps before repair, from the ``cfg`` input
-       through the adder of the table line base into ``u_wb.entry``, and
-       meets the clock by 107 ps in the estimate. Its missed path starts at
-       an input port, which carries a fifth of the period as input delay.
-       ``hd_pbuf`` now meets the clock with 30.3 ps before repair and 71 ps
-       in the estimate (``make synth TOP=hd_pbuf``), since its descriptor
-       store's write is registered and an engine read waits for any egress
-       request to its bank. ``hd_parse`` meets the clock with 203.2 ps,
-       ``hd_cmgr`` with 278.8 ps after its held write-back result was
-       added, ``hd_ret`` with 72 ps after its summary moved into a RAM,
-       ``hd_egress`` with 134.6 ps and ``hd_host`` with 90.9 ps, each by
-       ``make synth TOP=<unit>``. In the unit runs of ``make synth
-       TOP=hd_top``, on the tree before the engine's and the segment
-       store's latest changes, ``hd_engine`` with ``engine_index`` as a
-       port missed by 88.7 ps and ``hd_seg`` by 398.9 ps (156,561 ps in
-       all), and ``hd_ftab`` was not reached. The flow table, the timer
-       wheel and the segment store have not been synthesized since their
-       changes for parked contexts, the wheel horizon, the region registers
-       and the lookup's separate reads. Synthesized alone
-       (``make synth TOP=<module> FLIST='$(RTL.seg)'``), ``hd_seg_hold`` and
-       ``hd_seg_readback`` meet the clock on every path between registers
-       and miss it by 25.0 ps and 71.2 ps only from an input port that a
-       register drives in the unit (Hiddenite-DPI Architecture, section
-       7.2), while ``hd_seg_chunks`` and ``hd_seg_classes`` meet it. The
-       paths between these modules inside ``hd_seg`` are not measured. No unit has been
-       routed, so the slack is not known at either corner. Slack before
+     - Every port is driven by a BUFx4 and loaded with a BUFx4 input
+       (syn/hd.sdc). Slack before repair with ideal clocks, and synthesis's own
+       estimate after repair, each from ``make synth TOP=<unit>``: ``hd_parse``
+       188.4 ps and 26 ps (before the routing-header destination was added,
+       which gave 202 ps and 3 ps under the earlier constraints without port
+       drive and load), ``hd_egress`` 116.4 ps and 24 ps, ``hd_cmgr`` 216.2 ps
+       and 3 ps, ``hd_pbuf`` 12.8 ps and 10 ps, ``hd_ret`` 171.4 ps and 65 ps,
+       ``hd_bind`` 86.7 ps and 128 ps (with the table base registered and the
+       memory request leaving from a register stage). These miss before repair:
+       ``hd_host`` by 50.6 ps at 2 endpoints, from the ``events[1].valid``
+       input into ``window_alerts`` (0 ps in the estimate; taken before the
+       alert limiter became a token bucket, which was not synthesized);
+       ``hd_mem`` by 70.6 ps at 14 endpoints in ``hd_mem_rd``, from
+       ``u_rd.room[8]`` into ``u_pick.above_mask`` and ``slot_done`` (21 ps in
+       the estimate), a run under the earlier constraints after the poisoned
+       table began to keep byte lanes, where the same constraints gave 23.5 ps
+       before that change and the new ones 110.8 ps, so the paths moved on
+       logic that change did not touch; ``hd_engine`` with ``engine_index``
+       tied (``make synth TOP=hd_engine_tied FLIST='rtl/common/common.f
+       rtl/common/prims.f rtl/engine/engine.f syn/engine_tied.f'``) by 49.1 ps
+       at 7 endpoints, in ``hd_tcp`` into ``s1_window_diff`` (49.1 ps) and
+       ``s1_ack_point_diff`` (33.6 ps) and from ``desc_dir`` into
+       ``ack_target`` (25.7 ps), 21 ps in the estimate. The engine's record RAM
+       takes its write select from the ``dlv_in`` input through unbuffered nets
+       of fan-out 24 into the macro pins, and small lane changes moved that
+       path up to 1,015.3 ps before repair, so its address and data should be
+       registered. ``hd_age`` misses by 957.9 ps before repair, from the head
+       RAM's row select into ``forward_head``, and meets the clock by 6 ps in
+       the estimate, before the changes listed under the wheel's own row below.
+       ``hd_ftab`` is in the row above. ``hd_seg`` was not synthesized whole
+       since it missed by 398.9 ps. Of its modules alone, ``hd_seg_chunks``
+       meets the clock (53.8 ps), ``hd_seg_hold`` misses by 103.5 ps only on
+       paths from its ``result_valid`` and ``internal_valid`` input ports, and
+       ``hd_seg_readback`` misses by 59.8 ps between registers, at the job
+       queue's count and the walker's ``gap_ahead``. ``hd_ret_mem`` and the
+       block were not synthesized again. No unit has been routed. Slack before
        repair moves with unrelated changes in a unit, so every figure holds
        only for the tree it was taken from.
    * - Use cases 2 to 6
@@ -452,10 +404,6 @@ expect, or from the specification as it stands.
 
    * - Limitation
      - Reason
-   * - IPv6 routing header with segments left
-     - The TCP and UDP pseudo-header uses the IPv6 destination address, not
-       the final destination of a routing header whose segments left is not
-       zero, so such frames can be classed L4_CSUM by mistake.
    * - Frames longer than 16,383 bytes
      - The frame length is held in 14 bits and saturates. Such frames are
        class LENGTH, and they are counted, and when forwarded sent, with the
@@ -476,7 +424,9 @@ expect, or from the specification as it stands.
        on the free chain it loses the rest of the free blocks, with one
        error record. The retries were not exercised by a test with injected
        read errors. A record read error drops the entry. ``hd_age`` ignores
-       write responses, and a failed timer write is seen only in ERR_STATUS.
+       write responses, so a failed timer write is reported only as an HBM
+       write error (an error record of reason 2, ERR_STATUS bit 1 and the
+       interrupt).
    * - Wheel visit rate
      - A tick's list is two chains, and up to eight chains are walked at
        once, each one block at a time, seven entries per HBM read latency.
@@ -591,37 +541,64 @@ expect, or from the specification as it stands.
        HBM read of R6, including cells whose context came from the half-open
        table.
    * - Sequencer choices
-     - Data from a direction whose
-       handshake was not seen is forwarded unscanned. The in-order bytes of a
-       segment after which the flow is still in a handshake state are
-       scanned without a retained copy, so a resend of them is stripped. A
-       SYN-ACK is checked against the initiator's ISN plus one only in
-       SYN_SENT and SYN_RCVD, and a repeated SYN-ACK in a later state
-       has its payload removed like any SYN. A later SYN-ACK at the ISN plus
-       one in SYN_RCVD returns the responder's scan point to its ISN plus
-       one, so responder bytes scanned before it are scanned again, with
-       their hits, when they are resent. In SYN_RCVD a responder segment
-       with ACK at its ISN plus one that acknowledges the initiator's ISN
-       plus one completes the handshake like the initiator's ACK, because
-       the transition does not check the direction. This was seen while
-       writing ``engine_synack_ack`` and is not changed. The window of a
-       SYN is not kept for the responder's direction, so with WINDOW_CHECK set the
+     - Data from a direction whose handshake was not seen is forwarded
+       unscanned. The in-order bytes of a segment after which the flow is still
+       in a handshake state are scanned without a retained copy, so a resend of
+       them is stripped. A SYN-ACK is checked against the initiator's ISN plus
+       one only in SYN_SENT and SYN_RCVD, and a repeated SYN-ACK in a later
+       state has its payload removed like any SYN. The window of a SYN is not
+       kept for the responder's direction, so with WINDOW_CHECK set the
        responder's data ahead of the initiator's first acknowledgement is
        dropped as out of window. This was seen while writing
-       ``engine_early_drop`` and is not changed, because the state line
-       that the reference model expects has no window there. The window check of a
+       ``engine_early_drop`` and is not changed, because the state line that
+       the reference model expects has no window there. The window check of a
        direction starts only once the other direction's ISN is known. With
        WINDOW_CHECK set, an RST outside the window is dropped and counted as
-       out of window, like any segment. Stream offsets wrap after 2^44 bytes
-       of a direction.
-   * - Register slave ready after reset
-     - The AXI4-Lite ready outputs come straight from registers. They are low
-       from the first clock edge of a reset and in the first cycle after it,
-       so an access offered in that cycle is held by the master and taken one
-       cycle later, as the specification's reset section states. At the
-       first edge of a reset they still hold their value from before it, so
-       an access offered at that very edge could be taken and lost with the
-       reset. A master in reset offers none.
+       out of window, like any segment. A SYN-ACK that the initiator sends in
+       SYN_RCVD is checked against the initiator's ISN plus one like the
+       responder's. Stream offsets wrap after 2^44 bytes of a direction.
+   * - Own-key read error
+     - A key-line read that fails during an insert's search for its own key
+       counts as no match, so the insert takes another slot and the flow can
+       hold two records. No test covers it.
+   * - Lookup on offer at a table clear
+     - A task's control lookup already offered to the context manager when a
+       table clear starts stays on offer and runs when it is taken. The lookups
+       queued behind it are refused only after that.
+   * - Unreadable key line
+     - A record whose key line keeps failing (poisoned) is never identified. It
+       stays in the table, and every lookup that reads it is untracked,
+       including a lookup of another flow with the same fingerprint. Each such
+       lookup reads twice and raises two error records.
+   * - Untracked context without its state line
+     - A context untracked by a read error whose state line could not be read
+       starts from a fresh record, so the old record's held segments and
+       retained span are not released.
+   * - Second read pass
+     - The second read pass of a failed lookup waits for a cycle in which no
+       new group is queued, so a join in every cycle could delay it without
+       bound. Line rate gives about one frame in 2.9 cycles.
+   * - Repeated table-full events
+     - Each write-back of a context with no slot tries its insert again, and
+       each try that finds no place raises a table-full event. This is not
+       specified and not checked.
+   * - Default alert rate
+     - The reset value of ALERT_RATE (0xFFFF) gives a token every 15.3 ns,
+       about one in 6.5 cycles, while the event ring writer needs 11 cycles or
+       more for each record, so a flood of alerts at the default rate still
+       holds its sources and can stall ingress (Interface specification,
+       section 5.3).
+   * - Alerts behind other records
+     - An alert behind a record of another kind from the same source waits for
+       the host port, because each source is delivered in order.
+   * - Read errors of a compared frame
+     - A read error while a held frame is only compared, not delivered, raises
+       no record then. The frame is read again at delivery, where a line still
+       poisoned gives the record. No test covers it.
+   * - Engine record write path
+     - ``hd_engine_records`` takes ``dlv_in`` combinationally into the record
+       RAM's write port, so its timing swings with unrelated changes (see the
+       timing row of section 5).
    * - Long files
      - ``hd_ftab_op.sv`` holds about 790 lines of logic, ``hd_ftab_slow.sv``
        about 680 and ``hd_engine_lane.sv`` over 1,000, past the split of
@@ -708,6 +685,23 @@ The points below are known not to be checked, or checked only in part.
        ``top_rst_ahead``. The model checks a direction only when both ISNs
        are known, and an RST on a direction whose ISN is unknown is left open
        by the specification.
+   * - Unused eviction ranges in the scoreboard
+     - The scoreboard drops the invalid ranges of an eviction record before it
+       compares, so only ``top_seg_ranges`` checks that unused ranges are zero.
+   * - Stale read after a failed masked write
+     - ``top_timer_write_error`` did not reach a read after a failed masked
+       write of the timer region, and ``top_seg_error`` did not reach a page
+       freed while not owned. Both cases are covered by the unit tests
+       ``mem_poison_lanes`` and ``seg_pbuf_free`` only.
+   * - Lateness in age_timer_error
+     - In ``age_timer_error`` the flows of the other timer blocks expired up to
+       18.7 us (about nine ticks) after their due time, against the 7 us of the
+       accounting target, so its lateness check is off. The cause was not
+       looked for.
+   * - Clear while DRAINED is read first
+     - The case in which software reads DRAINED before the wheel sends a task
+       and then starts a table clear is covered by ``ftab_clearpaused`` in the
+       unit testbench only.
    * - Full-size tests
      - ``top_line_rate`` and ``top_syn_flood`` reach into the fingerprint RAM
        models for the preload, so they can't use a prebuilt block.
