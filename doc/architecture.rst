@@ -443,12 +443,14 @@ NOTE_REMOVE flow_id, slot           a delete clears the slot
 blocks of the timer region. A list is two chains of blocks, and its head
 holds the valid bit, block, fill count and entry count of each chain, the
 chain that takes the next append first. Every change of a list goes through
-one three-stage pipeline on the head RAM, so appends and the detach of a
+one four-stage pipeline on the head RAM, so appends and the detach of a
 firing tick never need a search. The first stage registers the op and the
-tick it targets, the second reads the head and the third writes it back. The
-head written last is forwarded to the op behind it. A tick fires only while
-neither later stage holds a detach, and an arm is taken only with room in
-the write queue and three spare blocks for the ops in flight. An append
+tick it targets, the second reads the head, the third registers the read
+and the fourth writes the head back. The read misses the heads written by
+the two ops ahead, so the older of these writes is forwarded into the third
+stage and the newer one into the fourth. A tick fires only while no later
+stage holds a detach, and an arm is taken only with room in the write queue
+and four spare blocks for the ops in flight. An append
 writes one entry word of its chain's head block. When that block is full,
 the append starts a new block in the other chain, with its link to that
 chain's old head. Free blocks come from an on-chip recycle queue of 512,

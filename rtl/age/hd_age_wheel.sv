@@ -4,8 +4,10 @@
 
 // Every change of a tick's list goes through one pipeline on the head RAM:
 // the take stage registers the op and its tick, stage A reads the head, stage
-// B writes it back. A head written by stage B is forwarded to the op behind
-// it, the only one that can have read the old value.
+// R registers the read and stage B writes the head back. The read misses the
+// writes of the two ops ahead of it. The write of the op two ahead is
+// forwarded into stage R, and that of the op just ahead into stage B, where a
+// compare made in stage R selects it.
 //
 // Each tick keeps two chains, and a new block goes to the chain other than
 // the one whose head block filled, so a fired tick is walked as two chains at
@@ -90,7 +92,9 @@ module hd_age_wheel
   localparam int TRIES = 4;
   localparam int TRY_W = $clog2(TRIES);
   localparam int HEAD_W = 2 * CHAIN_W;
-  localparam int SPARE_DEPTH = 4;
+  localparam int SPARE_DEPTH = 8;
+  localparam int SPARE_COUNT_W = $clog2(SPARE_DEPTH + 1);
+  localparam int SPARES_HELD = 4;
   localparam int LINE_DEPTH = 8;
   localparam int LINE_COUNT_W = $clog2(LINE_DEPTH + 1);
   localparam logic [2:0] FULL = 3'(TIMER_BLOCK_ENTRIES);
@@ -158,6 +162,8 @@ module hd_age_wheel
   logic              take_detach;
   logic              op_a_valid;
   logic              op_a_detach;
+  logic              op_r_valid;
+  logic              op_r_detach;
   logic              op_b_valid;
   logic              op_b_detach;
 
@@ -172,7 +178,7 @@ module hd_age_wheel
   // The time base restarts when a clear ends, so the clear's own length
   // never shows as late ticks
   assign fire = running && due && walk_room && !(op_a_valid && op_a_detach) &&
-      !(op_b_valid && op_b_detach) && !clear_busy && !clear;
+      !(op_r_valid && op_r_detach) && !(op_b_valid && op_b_detach) && !clear_busy && !clear;
   assign take_detach = fire;
 
   // A start samples the time in one cycle and adds the period in the next,
@@ -210,7 +216,7 @@ module hd_age_wheel
   logic                               spare_valid;
   logic                               spare_pop;
   logic           [TIMER_BLOCK_W-1:0] spare;
-  logic           [              2:0] spare_count;
+  logic           [SPARE_COUNT_W-1:0] spare_count;
   logic                               spare_room;
   logic                               recycle_push;
   logic                               recycle_ready;
@@ -406,9 +412,9 @@ module hd_age_wheel
   // Take stage
   // ---------------------------------------------------------------------------
 
-  // Room is counted for the ops in both stages ahead of stage B, and three
-  // spares are held back because each of those ops and the one taken can
-  // start a block.
+  // Room is counted for the ops in the stages up to stage B, and four spares
+  // are held back because each of those ops and the one taken can start a
+  // block.
   logic                    write_room;
   logic [             1:0] in_flight;
   logic                    take_append;
@@ -416,9 +422,9 @@ module hd_age_wheel
   logic [      TICK_W-1:0] behind;
   logic [LINE_COUNT_W-1:0] line_count;
 
-  assign in_flight = 2'(op_a_valid) + 2'(op_b_valid);
+  assign in_flight = 2'(op_a_valid) + 2'(op_r_valid) + 2'(op_b_valid);
   assign write_room = 32'(line_count) + 32'(in_flight) < LINE_DEPTH;
-  assign arm_ready = rst_n && !clearing && !fire && write_room && (spare_count >= 3'd3 || pool_dry);
+  assign arm_ready = rst_n && !clearing && !fire && write_room && (spare_count >= SPARE_COUNT_W'(SPARES_HELD) || pool_dry);
   assign take_append = arm_valid && arm_ready && !arm_drop;
 
   // An arm that the wheel has passed meanwhile goes to the next tick
@@ -474,28 +480,69 @@ module hd_age_wheel
       .read_data    (head_read_data)
   );
 
-  logic                         op_b_append;
-  logic            [TICK_W-1:0] op_b_tick;
-  hd_timer_entry_t              op_b_entry;
+  // ---------------------------------------------------------------------------
+  // Stage R: head register
+  // ---------------------------------------------------------------------------
+
+  logic                         op_r_append;
+  logic            [TICK_W-1:0] op_r_tick;
+  hd_timer_entry_t              op_r_entry;
   logic                         forward_valid;
   logic            [TICK_W-1:0] forward_tick;
   head_t                        forward_head;
+  head_t                        head_held;
+  logic                         forward_near;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      op_b_valid <= 1'b0;
+      op_r_valid <= 1'b0;
     end else begin
-      op_b_valid <= head_read;
+      op_r_valid <= head_read;
     end
   end
 
   always_ff @(posedge clk) begin
     if (head_read) begin
-      op_b_detach <= op_a_detach;
-      op_b_append <= op_a_append;
-      op_b_tick   <= op_a_tick;
-      op_b_entry  <= op_a_entry;
+      op_r_detach <= op_a_detach;
+      op_r_append <= op_a_append;
+      op_r_tick   <= op_a_tick;
+      op_r_entry  <= op_a_entry;
     end
+  end
+
+  // The register after the RAM keeps its row select off the head update
+  always_ff @(posedge clk) begin
+    if (op_r_valid) begin
+      head_held <= (forward_valid && forward_tick == op_r_tick) ? forward_head :
+          head_t'(head_read_data);
+    end
+  end
+
+  logic                         op_b_append;
+  logic            [TICK_W-1:0] op_b_tick;
+  hd_timer_entry_t              op_b_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      op_b_valid <= 1'b0;
+    end else begin
+      op_b_valid <= op_r_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_r_valid) begin
+      op_b_detach <= op_r_detach;
+      op_b_append <= op_r_append;
+      op_b_tick   <= op_r_tick;
+      op_b_entry  <= op_r_entry;
+    end
+  end
+
+  // Stage B's write lands in the forward register as the op behind reaches
+  // stage B, so the compare of the ticks is made one stage early
+  always_ff @(posedge clk) begin
+    forward_near <= head_write_tick == op_r_tick;
   end
 
   // ---------------------------------------------------------------------------
@@ -508,7 +555,7 @@ module hd_age_wheel
   logic   lost;
   write_t write_in;
 
-  assign head = (forward_valid && forward_tick == op_b_tick) ? forward_head : head_t'(head_read_data);
+  assign head = (forward_valid && forward_near) ? forward_head : head_held;
   assign new_block = !head.current.valid || head.current.fill == FULL;
   assign lost = op_b_valid && op_b_append && new_block && !spare_valid;
   assign spare_pop = op_b_valid && op_b_append && new_block && spare_valid;

@@ -1056,7 +1056,7 @@ module tb_age_wheel #(
           u_dut.u_wheel.head.current.valid,
           u_dut.u_wheel.head.current.block,
           u_dut.u_wheel.head.current.fill,
-          u_dut.u_wheel.forward_valid && u_dut.u_wheel.forward_tick == u_dut.u_wheel.op_b_tick,
+          u_dut.u_wheel.forward_valid && u_dut.u_wheel.forward_near,
           u_dut.u_wheel.head_next.current.valid,
           u_dut.u_wheel.head_next.current.block,
           u_dut.u_wheel.head_next.current.fill,
