@@ -213,8 +213,12 @@ module hd_age
   logic [HBM_LINE_ADDR_W-1:0] table_line_base;
   logic [HBM_LINE_ADDR_W-1:0] timer_line_base;
 
-  assign table_line_base = cfg.table_base[HBM_ADDR_W-1:HBM_ADDR_W-HBM_LINE_ADDR_W];
-  assign timer_line_base = cfg.timer_base[HBM_ADDR_W-1:HBM_ADDR_W-HBM_LINE_ADDR_W];
+  // The line bases are registered, which keeps the configuration port off
+  // the address sums
+  always_ff @(posedge clk) begin
+    table_line_base <= cfg.table_base[HBM_ADDR_W-1:HBM_ADDR_W-HBM_LINE_ADDR_W];
+    timer_line_base <= cfg.timer_base[HBM_ADDR_W-1:HBM_ADDR_W-HBM_LINE_ADDR_W];
+  end
 
   logic            [       TICK_W-1:0] position;
   logic            [       TIME_W-1:0] fire_time;

@@ -181,6 +181,14 @@ module hd_age_wheel
       !(op_r_valid && op_r_detach) && !(op_b_valid && op_b_detach) && !clear_busy && !clear;
   assign take_detach = fire;
 
+  // The period is registered, which keeps the configuration port off the
+  // sums. A TICK_NS change takes effect one cycle later.
+  logic [31:0] period;
+
+  always_ff @(posedge clk) begin
+    period <= tick_ns;
+  end
+
   // A start samples the time in one cycle and adds the period in the next,
   // which keeps the time port off the adder
   always_ff @(posedge clk) begin
@@ -190,7 +198,7 @@ module hd_age_wheel
       position  <= '0;
       fire_time <= '0;
       next_fire <= '0;
-    end else if (tick_ns == '0 || clear_busy) begin
+    end else if (period == '0 || clear_busy) begin
       running  <= 1'b0;
       starting <= 1'b0;
     end else if (!running && !starting) begin
@@ -199,11 +207,11 @@ module hd_age_wheel
     end else if (!running) begin
       running   <= 1'b1;
       starting  <= 1'b0;
-      next_fire <= fire_time + TIME_W'(tick_ns);
+      next_fire <= fire_time + TIME_W'(period);
     end else if (fire) begin
       position  <= position + 1'b1;
       fire_time <= next_fire;
-      next_fire <= next_fire + TIME_W'(tick_ns);
+      next_fire <= next_fire + TIME_W'(period);
     end
   end
 
