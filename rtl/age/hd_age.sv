@@ -55,6 +55,9 @@ module hd_age
   logic                        held_move;
   logic                        error_pick;
   logic           [TIME_W-1:0] held_time;
+  logic           [       1:0] held_no_isn;
+  logic           [1:0][SEQ_W-1:0] held_offset;
+  hd_dir_state_t  [       1:0] arriving;
 
   // The notice is registered before its record is built, which keeps the
   // byte counts and the last time off the input port's delay. The time of
@@ -69,10 +72,19 @@ module hd_age
     end
   end
 
+  // The sequence sums of the byte counts are taken with the notice, so the
+  // record's path holds only the borrow of a FIN into the wrap count
+  assign arriving = {teardown.notice.record.state_line.dir1, teardown.notice.record.state_line.dir0};
+
   always_ff @(posedge clk) begin
     if (take) begin
       notice    <= teardown.notice;
       held_time <= time_ns;
+      for (int dir = 0; dir < 2; dir++) begin
+        held_no_isn[dir] <= !arriving[dir].flags.isn_valid && arriving[dir].isn != '1;
+        held_offset[dir] <= arriving[dir].next_seq + ~arriving[dir].isn -
+            SEQ_W'(arriving[dir].flags.fin_seen);
+      end
     end
   end
 
@@ -151,6 +163,15 @@ module hd_age
   hd_event_hdr_t header;
   hd_end_body_t  body;
 
+  // The count of dir_bytes from its held sum: a FIN that took the sum below
+  // zero borrows from the wrap count
+  function automatic logic [WRAP_W+SEQ_W-1:0] held_bytes(logic [WRAP_W-1:0] wrap, logic fin_seen,
+                                                         logic [SEQ_W-1:0] offset, logic no_isn);
+    logic borrow;
+    borrow = fin_seen && offset == '1;
+    return no_isn ? '0 : {wrap - WRAP_W'(borrow), offset};
+  endfunction
+
   always_comb begin
     header              = '0;
     header.kind         = EVENT_FLOW_END;
@@ -164,10 +185,14 @@ module hd_age
     body.first_time     = key_line.created;
     body.last_time      = line_time(state_line.last_time, held_time);
     body.dir0.packets   = state_line.dir0.packets;
-    body.dir0.bytes     = 64'(dir_bytes(state_line.dir0));
+    body.dir0.bytes     = 64'(held_bytes(
+        state_line.dir0.wrap, state_line.dir0.flags.fin_seen, held_offset[0], held_no_isn[0]
+    ));
     body.dir0.tcp_flags = state_line.dir0.tcp_flags;
     body.dir1.packets   = state_line.dir1.packets;
-    body.dir1.bytes     = 64'(dir_bytes(state_line.dir1));
+    body.dir1.bytes     = 64'(held_bytes(
+        state_line.dir1.wrap, state_line.dir1.flags.fin_seen, held_offset[1], held_no_isn[1]
+    ));
     body.dir1.tcp_flags = state_line.dir1.tcp_flags;
   end
 

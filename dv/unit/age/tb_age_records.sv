@@ -208,6 +208,20 @@ module tb_age_records;
       for (int word = 0; word < $bits(hd_teardown_t) / 32; word++) begin
         notice[32*word+:32] = $urandom();
       end
+      // A FIN that takes the sequence sum below zero borrows from the wrap
+      // count, and a direction whose ISN is all ones counts without isn_valid
+      case (index % 5)
+        1: begin
+          notice.record.state_line.dir0.flags.isn_valid = 1'b1;
+          notice.record.state_line.dir0.flags.fin_seen = 1'b1;
+          notice.record.state_line.dir0.next_seq = notice.record.state_line.dir0.isn + 1'b1;
+        end
+        2: begin
+          notice.record.state_line.dir1.flags.isn_valid = 1'b0;
+          notice.record.state_line.dir1.isn = '1;
+        end
+        default: ;
+      endcase
       notice.reason = hd_end_reason_e'($urandom_range(1, 4));
       notice.slot_valid = $urandom_range(1);
       ack0 = $urandom_range(1);
