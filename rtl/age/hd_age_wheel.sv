@@ -4,10 +4,11 @@
 
 // Every change of a tick's list goes through one pipeline on the head RAM:
 // the take stage registers the op and its tick, stage A reads the head, stage
-// R registers the read and stage B writes the head back. The read misses the
-// writes of the two ops ahead of it. The write of the op two ahead is
-// forwarded into stage R, and that of the op just ahead into stage B, where a
-// compare made in stage R selects it.
+// R registers the read and stage B updates the head into the forward
+// register, which writes the RAM in the next cycle. The read misses the
+// writes of the three ops ahead of it. The writes of the two ops furthest
+// ahead are forwarded into stage R, and that of the op just ahead into stage
+// B, where a compare made in stage R selects it.
 //
 // Each tick keeps two chains, and a new block goes to the chain other than
 // the one whose head block filled, so a fired tick is walked as two chains at
@@ -468,9 +469,12 @@ module hd_age_wheel
   logic               head_read;
   logic  [TICK_W-1:0] head_read_tick;
   logic  [HEAD_W-1:0] head_read_data;
-  logic               head_write;
-  logic  [TICK_W-1:0] head_write_tick;
-  head_t              head_write_data;
+  logic               head_update;
+  logic  [TICK_W-1:0] head_update_tick;
+  head_t              head_update_data;
+  logic               forward_valid;
+  logic  [TICK_W-1:0] forward_tick;
+  head_t              forward_head;
 
   assign head_read      = op_a_valid;
   assign head_read_tick = op_a_tick;
@@ -480,9 +484,9 @@ module hd_age_wheel
       .DEPTH(WHEEL_TICKS)
   ) u_heads (
       .clk          (clk),
-      .write_enable (head_write),
-      .write_address(head_write_tick),
-      .write_data   (head_write_data),
+      .write_enable (forward_valid),
+      .write_address(forward_tick),
+      .write_data   (forward_head),
       .read_enable  (head_read),
       .read_address (head_read_tick),
       .read_data    (head_read_data)
@@ -495,9 +499,9 @@ module hd_age_wheel
   logic                         op_r_append;
   logic            [TICK_W-1:0] op_r_tick;
   hd_timer_entry_t              op_r_entry;
-  logic                         forward_valid;
-  logic            [TICK_W-1:0] forward_tick;
-  head_t                        forward_head;
+  logic                         forward_late_valid;
+  logic            [TICK_W-1:0] forward_late_tick;
+  head_t                        forward_late_head;
   head_t                        head_held;
   logic                         forward_near;
 
@@ -521,8 +525,13 @@ module hd_age_wheel
   // The register after the RAM keeps its row select off the head update
   always_ff @(posedge clk) begin
     if (op_r_valid) begin
-      head_held <= (forward_valid && forward_tick == op_r_tick) ? forward_head :
-          head_t'(head_read_data);
+      if (forward_valid && forward_tick == op_r_tick) begin
+        head_held <= forward_head;
+      end else if (forward_late_valid && forward_late_tick == op_r_tick) begin
+        head_held <= forward_late_head;
+      end else begin
+        head_held <= head_t'(head_read_data);
+      end
     end
   end
 
@@ -550,7 +559,7 @@ module hd_age_wheel
   // Stage B's write lands in the forward register as the op behind reaches
   // stage B, so the compare of the ticks is made one stage early
   always_ff @(posedge clk) begin
-    forward_near <= head_write_tick == op_r_tick;
+    forward_near <= head_update_tick == op_r_tick;
   end
 
   // ---------------------------------------------------------------------------
@@ -595,21 +604,28 @@ module hd_age_wheel
     end
   end
 
-  assign head_write      = clearing || (op_b_valid && !lost);
-  assign head_write_tick = clearing ? clear_index : op_b_tick;
-  assign head_write_data = clearing ? '0 : head_next;
+  assign head_update      = clearing || (op_b_valid && !lost);
+  assign head_update_tick = clearing ? clear_index : op_b_tick;
+  assign head_update_data = clearing ? '0 : head_next;
 
+  // The forward register writes the RAM, which keeps the fan-out of the RAM's
+  // write data off the head update. The write it made last is kept a cycle
+  // longer, because a read in the cycle of that write returned the old head.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      forward_valid <= 1'b0;
+      forward_valid      <= 1'b0;
+      forward_late_valid <= 1'b0;
     end else begin
-      forward_valid <= head_write;
+      forward_valid      <= head_update;
+      forward_late_valid <= forward_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    forward_tick <= head_write_tick;
-    forward_head <= head_write_data;
+    forward_tick      <= head_update_tick;
+    forward_head      <= head_update_data;
+    forward_late_tick <= forward_tick;
+    forward_late_head <= forward_head;
   end
 
   always_ff @(posedge clk) begin
