@@ -519,7 +519,7 @@ reused block left with an older link is never walked into a foreign chain.
 A visit holds one of 64 visit registers from its record read to its outcome.
 Its record read holds one of 32 read tags from its issue to its last line,
 so the visits that wait for their tasks don't hold back the reads. The
-outcome is computed in a pipeline of 17 stages: deadline, then the tick
+outcome is computed in a pipeline of 18 stages: the deadline in two, then the tick
 distance as a restoring division by the tick period with one quotient bit
 per stage, so no divider sits on a signal and one visit leaves per cycle.
 The distance is then bounded by the span ages and the horizon. Tasks by

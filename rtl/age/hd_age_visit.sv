@@ -251,6 +251,41 @@ module hd_age_visit
     end
   end
 
+  // Deadline sum. The carry of the timeout's sum is added to the high bits
+  // in the next stage, which keeps the 64-bit sum off one cycle.
+  localparam int LOW_W = 32;
+  localparam int UNIT_W = 10;
+  localparam int HIGH_W = TIME_W - LOW_W - UNIT_W;
+
+  logic                               sum_valid;
+  logic [VISIT_W-1:0]                 sum_visit;
+  logic                               sum_stale;
+  logic                               sum_renumber;
+  logic [  HIGH_W-1:0]                sum_high;
+  logic [     LOW_W:0]                sum_low;
+  logic [  UNIT_W-1:0]                sum_unit;
+  logic [        1:0]                 sum_retained;
+  logic [        1:0][RET_TICK_W-1:0] sum_ack_tick;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sum_valid <= 1'b0;
+    end else begin
+      sum_valid <= judge_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sum_visit    <= judge_visit;
+    sum_stale    <= judge_stale;
+    sum_renumber <= judge_load != load_number;
+    sum_high     <= judge_last[TIME_W-1-:HIGH_W];
+    sum_low      <= (LOW_W + 1)'(judge_last[UNIT_W+:LOW_W]) + (LOW_W + 1)'(judge_timeout);
+    sum_unit     <= judge_last[UNIT_W-1:0];
+    sum_retained <= cfg.retain_age != '0 ? judge_retained : 2'b00;
+    sum_ack_tick <= judge_ack_tick;
+  end
+
   // Deadline
   logic                               deadline_valid;
   logic [VISIT_W-1:0]                 deadline_visit;
@@ -264,17 +299,17 @@ module hd_age_visit
     if (!rst_n) begin
       deadline_valid <= 1'b0;
     end else begin
-      deadline_valid <= judge_valid;
+      deadline_valid <= sum_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    deadline_visit    <= judge_visit;
-    deadline_stale    <= judge_stale;
-    deadline_renumber <= judge_load != load_number;
-    deadline <= judge_last + {22'd0, judge_timeout, 10'd0};
-    deadline_retained <= cfg.retain_age != '0 ? judge_retained : 2'b00;
-    deadline_ack_tick <= judge_ack_tick;
+    deadline_visit    <= sum_visit;
+    deadline_stale    <= sum_stale;
+    deadline_renumber <= sum_renumber;
+    deadline          <= {sum_high + HIGH_W'(sum_low[LOW_W]), sum_low[LOW_W-1:0], sum_unit};
+    deadline_retained <= sum_retained;
+    deadline_ack_tick <= sum_ack_tick;
   end
 
   // Retained spans. A span is aged once the wheel's bits [11:4] have moved
@@ -482,6 +517,7 @@ module hd_age_visit
   logic      [TIMEOUTS-1:0][TICK_W-1:0] state_far;
   logic      [TIMEOUTS-1:0][      31:0] state_gap;
   logic      [         1:0]             note_state;
+  logic      [  TIME_W-1:0]             note_time;
   logic      [        63:0]             since_fire;
   logic      [  TICK_W-1:0]             since_base;
   logic                                 note_late;
@@ -504,11 +540,14 @@ module hd_age_visit
   // The reference time is the end of the 1,024 ns unit of the notice, the
   // latest deadline base that the record's last time can give. Its distance
   // from the current tick's fire time is registered with the position, so a
-  // notice sees the pair one cycle old. A reference more than two ticks past
+  // notice sees the pair one cycle old. The time is registered once more
+  // ahead of the 64-bit difference to keep the time port off it, which can
+  // only give an earlier reference and tick. A reference more than two ticks past
   // the fire time, which happens only with TICK_NS below 1,024, places the
   // entry early, and its visit then places it by the deadline.
   always_ff @(posedge clk) begin
-    since_fire <= (time_ns | TIME_W'(10'h3FF)) - fire_time;
+    note_time  <= time_ns | TIME_W'(10'h3FF);
+    since_fire <= note_time - fire_time;
     since_base <= position;
   end
 
