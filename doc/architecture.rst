@@ -446,10 +446,11 @@ chain that takes the next append first. Every change of a list goes through
 one four-stage pipeline on the head RAM, so appends and the detach of a
 firing tick never need a search. The first stage registers the op and the
 tick it targets, the second reads the head, the third registers the read
-and the fourth computes the new head into a forward register, which writes
-it to the RAM in the next cycle. The read misses the heads written by the
-three ops ahead, so the two older of these writes are forwarded into the
-third stage and the newest one into the fourth. A tick fires only while no later
+and the fourth computes the new head into a forward register. Two more
+registers delay the head, and the first of them writes it to the RAM. The
+read misses the heads written by the four ops ahead, so the three older of
+these writes are forwarded into the third stage and the newest one into the
+fourth. A tick fires only while no later
 stage holds a detach, and an arm is taken only with room in the write queue
 and four spare blocks for the ops in flight. An append
 writes one entry word of its chain's head block. When that block is full,

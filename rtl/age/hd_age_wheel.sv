@@ -5,10 +5,11 @@
 // Every change of a tick's list goes through one pipeline on the head RAM:
 // the take stage registers the op and its tick, stage A reads the head, stage
 // R registers the read and stage B updates the head into the forward
-// register, which writes the RAM in the next cycle. The read misses the
-// writes of the three ops ahead of it. The writes of the two ops furthest
-// ahead are forwarded into stage R, and that of the op just ahead into stage
-// B, where a compare made in stage R selects it.
+// register. Two more registers delay the head, and the first of them writes
+// the RAM. The read misses the writes of the four ops ahead of it. The
+// writes of the three ops furthest ahead are forwarded into stage R, and that
+// of the op just ahead into stage B, where a compare made in stage R selects
+// it.
 //
 // Each tick keeps two chains, and a new block goes to the chain other than
 // the one whose head block filled, so a fired tick is walked as two chains at
@@ -475,6 +476,12 @@ module hd_age_wheel
   logic               forward_valid;
   logic  [TICK_W-1:0] forward_tick;
   head_t              forward_head;
+  logic               forward_late_valid;
+  logic  [TICK_W-1:0] forward_late_tick;
+  head_t              forward_late_head;
+  logic               forward_old_valid;
+  logic  [TICK_W-1:0] forward_old_tick;
+  head_t              forward_old_head;
 
   assign head_read      = op_a_valid;
   assign head_read_tick = op_a_tick;
@@ -484,9 +491,9 @@ module hd_age_wheel
       .DEPTH(WHEEL_TICKS)
   ) u_heads (
       .clk          (clk),
-      .write_enable (forward_valid),
-      .write_address(forward_tick),
-      .write_data   (forward_head),
+      .write_enable (forward_late_valid),
+      .write_address(forward_late_tick),
+      .write_data   (forward_late_head),
       .read_enable  (head_read),
       .read_address (head_read_tick),
       .read_data    (head_read_data)
@@ -499,9 +506,6 @@ module hd_age_wheel
   logic                         op_r_append;
   logic            [TICK_W-1:0] op_r_tick;
   hd_timer_entry_t              op_r_entry;
-  logic                         forward_late_valid;
-  logic            [TICK_W-1:0] forward_late_tick;
-  head_t                        forward_late_head;
   head_t                        head_held;
   logic                         forward_near;
 
@@ -529,6 +533,8 @@ module hd_age_wheel
         head_held <= forward_head;
       end else if (forward_late_valid && forward_late_tick == op_r_tick) begin
         head_held <= forward_late_head;
+      end else if (forward_old_valid && forward_old_tick == op_r_tick) begin
+        head_held <= forward_old_head;
       end else begin
         head_held <= head_t'(head_read_data);
       end
@@ -608,16 +614,19 @@ module hd_age_wheel
   assign head_update_tick = clearing ? clear_index : op_b_tick;
   assign head_update_data = clearing ? '0 : head_next;
 
-  // The forward register writes the RAM, which keeps the fan-out of the RAM's
-  // write data off the head update. The write it made last is kept a cycle
-  // longer, because a read in the cycle of that write returned the old head.
+  // The RAM is written from the second register of the chain, which keeps the
+  // fan-out of its write data off stage B and the forward register that
+  // stage B reads. The third register keeps the write one cycle longer,
+  // because a read in the cycle of the write returned the old head.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       forward_valid      <= 1'b0;
       forward_late_valid <= 1'b0;
+      forward_old_valid  <= 1'b0;
     end else begin
       forward_valid      <= head_update;
       forward_late_valid <= forward_valid;
+      forward_old_valid  <= forward_late_valid;
     end
   end
 
@@ -626,6 +635,8 @@ module hd_age_wheel
     forward_head      <= head_update_data;
     forward_late_tick <= forward_tick;
     forward_late_head <= forward_head;
+    forward_old_tick  <= forward_late_tick;
+    forward_old_head  <= forward_late_head;
   end
 
   always_ff @(posedge clk) begin
