@@ -454,12 +454,16 @@ NOTE_REMOVE flow_id, slot           a delete clears the slot
 blocks of the timer region. A list is two chains of blocks, and its head
 holds the valid bit, block, fill count and entry count of each chain, the
 chain that takes the next append first. Every change of a list goes through
-one three-stage pipeline on the head RAM, so appends and the detach of a
+one four-stage pipeline on the head RAM, so appends and the detach of a
 firing tick never need a search. The first stage registers the op and the
-tick it targets, the second reads the head and the third writes it back. The
-head written last is forwarded to the op behind it. A tick fires only while
-neither later stage holds a detach, and an arm is taken only with room in
-the write queue and three spare blocks for the ops in flight. An append
+tick it targets, the second reads the head, the third registers the read
+and the fourth computes the new head into a forward register. Two more
+registers delay the head, and the first of them writes it to the RAM. The
+read misses the heads written by the four ops ahead, so the three older of
+these writes are forwarded into the third stage and the newest one into the
+fourth. A tick fires only while no later
+stage holds a detach, and an arm is taken only with room in the write queue
+and four spare blocks for the ops in flight. An append
 writes one entry word of its chain's head block. When that block is full,
 the append starts a new block in the other chain, with its link to that
 chain's old head. Free blocks come from an on-chip recycle queue of 512,
@@ -527,7 +531,7 @@ reused block left with an older link is never walked into a foreign chain.
 A visit holds one of 64 visit registers from its record read to its outcome.
 Its record read holds one of 32 read tags from its issue to its last line,
 so the visits that wait for their tasks don't hold back the reads. The
-outcome is computed in a pipeline of 17 stages: deadline, then the tick
+outcome is computed in a pipeline of 18 stages: the deadline in two, then the tick
 distance as a restoring division by the tick period with one quotient bit
 per stage, so no divider sits on a signal and one visit leaves per cycle.
 The distance is then bounded by the span ages and the horizon. Tasks by

@@ -4,8 +4,12 @@
 
 // Every change of a tick's list goes through one pipeline on the head RAM:
 // the take stage registers the op and its tick, stage A reads the head, stage
-// B writes it back. A head written by stage B is forwarded to the op behind
-// it, the only one that can have read the old value.
+// R registers the read and stage B updates the head into the forward
+// register. Two more registers delay the head, and the first of them writes
+// the RAM. The read misses the writes of the four ops ahead of it. The
+// writes of the three ops furthest ahead are forwarded into stage R, and that
+// of the op just ahead into stage B, where a compare made in stage R selects
+// it.
 //
 // Each tick keeps two chains, and a new block goes to the chain other than
 // the one whose head block filled, so a fired tick is walked as two chains at
@@ -90,7 +94,9 @@ module hd_age_wheel
   localparam int TRIES = 4;
   localparam int TRY_W = $clog2(TRIES);
   localparam int HEAD_W = 2 * CHAIN_W;
-  localparam int SPARE_DEPTH = 4;
+  localparam int SPARE_DEPTH = 8;
+  localparam int SPARE_COUNT_W = $clog2(SPARE_DEPTH + 1);
+  localparam int SPARES_HELD = 4;
   localparam int LINE_DEPTH = 8;
   localparam int LINE_COUNT_W = $clog2(LINE_DEPTH + 1);
   localparam logic [2:0] FULL = 3'(TIMER_BLOCK_ENTRIES);
@@ -158,6 +164,8 @@ module hd_age_wheel
   logic              take_detach;
   logic              op_a_valid;
   logic              op_a_detach;
+  logic              op_r_valid;
+  logic              op_r_detach;
   logic              op_b_valid;
   logic              op_b_detach;
 
@@ -172,8 +180,16 @@ module hd_age_wheel
   // The time base restarts when a clear ends, so the clear's own length
   // never shows as late ticks
   assign fire = running && due && walk_room && !(op_a_valid && op_a_detach) &&
-      !(op_b_valid && op_b_detach) && !clear_busy && !clear;
+      !(op_r_valid && op_r_detach) && !(op_b_valid && op_b_detach) && !clear_busy && !clear;
   assign take_detach = fire;
+
+  // The period is registered, which keeps the configuration port off the
+  // sums. A TICK_NS change takes effect one cycle later.
+  logic [31:0] period;
+
+  always_ff @(posedge clk) begin
+    period <= tick_ns;
+  end
 
   // A start samples the time in one cycle and adds the period in the next,
   // which keeps the time port off the adder
@@ -184,7 +200,7 @@ module hd_age_wheel
       position  <= '0;
       fire_time <= '0;
       next_fire <= '0;
-    end else if (tick_ns == '0 || clear_busy) begin
+    end else if (period == '0 || clear_busy) begin
       running  <= 1'b0;
       starting <= 1'b0;
     end else if (!running && !starting) begin
@@ -193,11 +209,11 @@ module hd_age_wheel
     end else if (!running) begin
       running   <= 1'b1;
       starting  <= 1'b0;
-      next_fire <= fire_time + TIME_W'(tick_ns);
+      next_fire <= fire_time + TIME_W'(period);
     end else if (fire) begin
       position  <= position + 1'b1;
       fire_time <= next_fire;
-      next_fire <= next_fire + TIME_W'(tick_ns);
+      next_fire <= next_fire + TIME_W'(period);
     end
   end
 
@@ -210,7 +226,7 @@ module hd_age_wheel
   logic                               spare_valid;
   logic                               spare_pop;
   logic           [TIMER_BLOCK_W-1:0] spare;
-  logic           [              2:0] spare_count;
+  logic           [SPARE_COUNT_W-1:0] spare_count;
   logic                               spare_room;
   logic                               recycle_push;
   logic                               recycle_ready;
@@ -406,9 +422,9 @@ module hd_age_wheel
   // Take stage
   // ---------------------------------------------------------------------------
 
-  // Room is counted for the ops in both stages ahead of stage B, and three
-  // spares are held back because each of those ops and the one taken can
-  // start a block.
+  // Room is counted for the ops in the stages up to stage B, and four spares
+  // are held back because each of those ops and the one taken can start a
+  // block.
   logic                    write_room;
   logic [             1:0] in_flight;
   logic                    take_append;
@@ -416,9 +432,9 @@ module hd_age_wheel
   logic [      TICK_W-1:0] behind;
   logic [LINE_COUNT_W-1:0] line_count;
 
-  assign in_flight = 2'(op_a_valid) + 2'(op_b_valid);
+  assign in_flight = 2'(op_a_valid) + 2'(op_r_valid) + 2'(op_b_valid);
   assign write_room = 32'(line_count) + 32'(in_flight) < LINE_DEPTH;
-  assign arm_ready = rst_n && !clearing && !fire && write_room && (spare_count >= 3'd3 || pool_dry);
+  assign arm_ready = rst_n && !clearing && !fire && write_room && (spare_count >= SPARE_COUNT_W'(SPARES_HELD) || pool_dry);
   assign take_append = arm_valid && arm_ready && !arm_drop;
 
   // An arm that the wheel has passed meanwhile goes to the next tick
@@ -454,9 +470,18 @@ module hd_age_wheel
   logic               head_read;
   logic  [TICK_W-1:0] head_read_tick;
   logic  [HEAD_W-1:0] head_read_data;
-  logic               head_write;
-  logic  [TICK_W-1:0] head_write_tick;
-  head_t              head_write_data;
+  logic               head_update;
+  logic  [TICK_W-1:0] head_update_tick;
+  head_t              head_update_data;
+  logic               forward_valid;
+  logic  [TICK_W-1:0] forward_tick;
+  head_t              forward_head;
+  logic               forward_late_valid;
+  logic  [TICK_W-1:0] forward_late_tick;
+  head_t              forward_late_head;
+  logic               forward_old_valid;
+  logic  [TICK_W-1:0] forward_old_tick;
+  head_t              forward_old_head;
 
   assign head_read      = op_a_valid;
   assign head_read_tick = op_a_tick;
@@ -466,36 +491,81 @@ module hd_age_wheel
       .DEPTH(WHEEL_TICKS)
   ) u_heads (
       .clk          (clk),
-      .write_enable (head_write),
-      .write_address(head_write_tick),
-      .write_data   (head_write_data),
+      .write_enable (forward_late_valid),
+      .write_address(forward_late_tick),
+      .write_data   (forward_late_head),
       .read_enable  (head_read),
       .read_address (head_read_tick),
       .read_data    (head_read_data)
   );
 
-  logic                         op_b_append;
-  logic            [TICK_W-1:0] op_b_tick;
-  hd_timer_entry_t              op_b_entry;
-  logic                         forward_valid;
-  logic            [TICK_W-1:0] forward_tick;
-  head_t                        forward_head;
+  // ---------------------------------------------------------------------------
+  // Stage R: head register
+  // ---------------------------------------------------------------------------
+
+  logic                         op_r_append;
+  logic            [TICK_W-1:0] op_r_tick;
+  hd_timer_entry_t              op_r_entry;
+  head_t                        head_held;
+  logic                         forward_near;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      op_b_valid <= 1'b0;
+      op_r_valid <= 1'b0;
     end else begin
-      op_b_valid <= head_read;
+      op_r_valid <= head_read;
     end
   end
 
   always_ff @(posedge clk) begin
     if (head_read) begin
-      op_b_detach <= op_a_detach;
-      op_b_append <= op_a_append;
-      op_b_tick   <= op_a_tick;
-      op_b_entry  <= op_a_entry;
+      op_r_detach <= op_a_detach;
+      op_r_append <= op_a_append;
+      op_r_tick   <= op_a_tick;
+      op_r_entry  <= op_a_entry;
     end
+  end
+
+  // The register after the RAM keeps its row select off the head update
+  always_ff @(posedge clk) begin
+    if (op_r_valid) begin
+      if (forward_valid && forward_tick == op_r_tick) begin
+        head_held <= forward_head;
+      end else if (forward_late_valid && forward_late_tick == op_r_tick) begin
+        head_held <= forward_late_head;
+      end else if (forward_old_valid && forward_old_tick == op_r_tick) begin
+        head_held <= forward_old_head;
+      end else begin
+        head_held <= head_t'(head_read_data);
+      end
+    end
+  end
+
+  logic                         op_b_append;
+  logic            [TICK_W-1:0] op_b_tick;
+  hd_timer_entry_t              op_b_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      op_b_valid <= 1'b0;
+    end else begin
+      op_b_valid <= op_r_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_r_valid) begin
+      op_b_detach <= op_r_detach;
+      op_b_append <= op_r_append;
+      op_b_tick   <= op_r_tick;
+      op_b_entry  <= op_r_entry;
+    end
+  end
+
+  // Stage B's write lands in the forward register as the op behind reaches
+  // stage B, so the compare of the ticks is made one stage early
+  always_ff @(posedge clk) begin
+    forward_near <= head_update_tick == op_r_tick;
   end
 
   // ---------------------------------------------------------------------------
@@ -508,7 +578,7 @@ module hd_age_wheel
   logic   lost;
   write_t write_in;
 
-  assign head = (forward_valid && forward_tick == op_b_tick) ? forward_head : head_t'(head_read_data);
+  assign head = (forward_valid && forward_near) ? forward_head : head_held;
   assign new_block = !head.current.valid || head.current.fill == FULL;
   assign lost = op_b_valid && op_b_append && new_block && !spare_valid;
   assign spare_pop = op_b_valid && op_b_append && new_block && spare_valid;
@@ -540,21 +610,33 @@ module hd_age_wheel
     end
   end
 
-  assign head_write      = clearing || (op_b_valid && !lost);
-  assign head_write_tick = clearing ? clear_index : op_b_tick;
-  assign head_write_data = clearing ? '0 : head_next;
+  assign head_update      = clearing || (op_b_valid && !lost);
+  assign head_update_tick = clearing ? clear_index : op_b_tick;
+  assign head_update_data = clearing ? '0 : head_next;
 
+  // The RAM is written from the second register of the chain, which keeps the
+  // fan-out of its write data off stage B and the forward register that
+  // stage B reads. The third register keeps the write one cycle longer,
+  // because a read in the cycle of the write returned the old head.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      forward_valid <= 1'b0;
+      forward_valid      <= 1'b0;
+      forward_late_valid <= 1'b0;
+      forward_old_valid  <= 1'b0;
     end else begin
-      forward_valid <= head_write;
+      forward_valid      <= head_update;
+      forward_late_valid <= forward_valid;
+      forward_old_valid  <= forward_late_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    forward_tick <= head_write_tick;
-    forward_head <= head_write_data;
+    forward_tick      <= head_update_tick;
+    forward_head      <= head_update_data;
+    forward_late_tick <= forward_tick;
+    forward_late_head <= forward_head;
+    forward_old_tick  <= forward_late_tick;
+    forward_old_head  <= forward_late_head;
   end
 
   always_ff @(posedge clk) begin
