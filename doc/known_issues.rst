@@ -322,18 +322,26 @@ measured. None has been rewritten or waived.
        takes its write select from the ``dlv_in`` input through unbuffered nets
        of fan-out 24 into the macro pins, and small lane changes moved that
        path up to 1,015.3 ps before repair, so its address and data should be
-       registered. ``hd_age`` misses by 957.9 ps before repair, from the head
-       RAM's row select into ``forward_head``, and meets the clock by 6 ps in
-       the estimate, before the changes listed under the wheel's own row below.
-       ``hd_ftab`` is in the row above. ``hd_seg`` was not synthesized whole
-       since it missed by 398.9 ps. Of its modules alone, ``hd_seg_chunks``
-       meets the clock (53.8 ps), ``hd_seg_hold`` misses by 103.5 ps only on
-       paths from its ``result_valid`` and ``internal_valid`` input ports, and
-       ``hd_seg_readback`` misses by 59.8 ps between registers, at the job
-       queue's count and the walker's ``gap_ahead``. ``hd_ret_mem`` and the
-       block were not synthesized again. No unit has been routed. Slack before
-       repair moves with unrelated changes in a unit, so every figure holds
-       only for the tree it was taken from.
+       registered. ``hd_age`` misses by 274.5 ps before repair at 446 endpoints
+       and meets the clock with 3 ps to spare in synthesis's estimate (89,157
+       cells and 20,940 registers). The head RAM's read is registered in a
+       stage of its own and the RAM is written from a register two cycles after
+       the update, so no head path fails. The paths left run from the
+       ``teardown`` input through the byte counts' sums into ``held_offset``
+       (274.5 ps), within a quotient stage of the tick division (228.1 ps),
+       through the 64-bit sum into ``next_fire`` (156.5 ps), from ``time_ns``
+       into ``judge_last`` (130.2 ps), from ``fire_time`` into ``since_fire``
+       (117.3 ps) and in the timeout divider (52.9 ps). The run before these
+       changes missed by 957.9 ps from the head RAM's row select into
+       ``forward_head``. ``hd_ftab`` is in the row above. ``hd_seg`` was not
+       synthesized whole since it missed by 398.9 ps. Of its modules alone,
+       ``hd_seg_chunks`` meets the clock (53.8 ps), ``hd_seg_hold`` misses by
+       103.5 ps only on paths from its ``result_valid`` and ``internal_valid``
+       input ports, and ``hd_seg_readback`` misses by 59.8 ps between
+       registers, at the job queue's count and the walker's ``gap_ahead``.
+       ``hd_ret_mem`` and the block were not synthesized again. No unit has
+       been routed. Slack before repair moves with unrelated changes in a unit,
+       so every figure holds only for the tree it was taken from.
    * - Use cases 2 to 6
      - Use case 2 runs as ``top_reasm_cut``, which passes with no refused
        insert. Use case 3 runs at its scope as ``top_reasm_attack``, which
