@@ -134,9 +134,7 @@ top_seg_ranges_KNOWN   := range 1 of each one-range release record is not zero (
 top_seg_copy_KNOWN     := the three copies that start inside the first frame of a two-frame run are refused as UNCHECKED with an alert and dropped instead of held and compared
 top_reasm_directed_KNOWN := the segment that starts inside a run of three held frames is refused as UNCHECKED with an alert and dropped, where the model holds and compares it (14 errors)
 top_reasm_evict_KNOWN  := held frames of the evicted flows leave where the model expects them dropped (84 errors; 8 eviction records, 5 at the watermark); the cause, in the block or in the model, is not yet found
-top_ctx_error_KNOWN    := after the failed context read the next segment is held and the one after it and the reply never leave (7 of the 9 frames of that connection out), where the flow must be untracked from the failed frame on
 top_mem_errors_KNOWN   := the record whose state-line write failed, its key line written and readable, is read twice at each lookup and kept, where it must be deleted, so the next UDP frame of that flow is untracked and mirrored instead of starting the flow again (nine read-error records against six, and the record still holds the created time of the first frame and an empty state line)
-top_clear_expiry_KNOWN := STATUS.CLEAR_BUSY still set 40,000 cycles after a table clear started with expiry tasks in flight, and the FIFO checkers of the wheel and the retainer pool fire when the clear starts
 
 # The preload of 2^20 flows takes top_line_rate to 6.5 GB resident, above the
 # 6 GB of a memory slot, so its run takes two

@@ -140,6 +140,11 @@ module tb_top_syn_payload;
     first_ns = longint'(h.rx_frames[0].ts);
     last_ns = longint'(h.rx_frames[$].ts);
 
+    // The flood's own writes are counted up to here, because the connection
+    // below is retained as usual
+    settle(1000);
+    watching = 1'b0;
+
     // A connection after the flood is tracked and scanned as usual
     begin
       hd_ref_pkt pkt = new();
@@ -155,7 +160,6 @@ module tb_top_syn_payload;
       put(conn.data(1, {ref_filler(5), automaton.patterns[1]}));
     end
     settle(1000);
-    watching = 1'b0;
 
     ref_run_model();
     drain_rings();
