@@ -17,7 +17,7 @@ and the top-level tests run frames, registers, HBM and the host rings end to
 end against the reference model. The segment store holds, compares and
 reads back out-of-order segments, and the retained store keeps forwarded
 TCP payload until it is acknowledged and compares retransmissions with it.
-Five new top-level tests fail and are registered as known issues (section
+Six top-level tests fail and are registered as known issues (section
 4). Work may land
 with the issues below open. A release has every feature and no known data corruption
 or hang.
@@ -223,19 +223,30 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        untracked flows, while the block holds 16,454 segments and refuses
        199 (33,249 errors). Same cause as ``top_reasm_attack``.
    * - ``top_syn_park``
-     - Refused inserts forced during a SYN flood. LOOKUPS counts 8 more than
-       the model expects, one for each retry of a parked insert, which the
-       flow table runs as a control task through the directory, and
-       DROP_FRAMES reads 1 against 2. The model does not yet count retries
-       as lookups.
-   * - ``top_syn_payload``
-     - A flood of 3,072 SYNs with one byte of payload at line rate. Ingress
-       stalls for 240 cycles, which the test fails. The cause is not found.
+     - Refused inserts forced during a SYN flood. Seven holding connections are
+       refused and parked, and seven segments above their scan points are
+       dropped and counted in PARKED_DROPS, as the model expects. DROP_FRAMES
+       reads 7 against 14, because the held frames that the segment store frees
+       at each refusal (one eviction record of reason 5 each) are neither sent
+       nor counted. This is the unbuilt eviction release at a refused insert
+       (section 2).
    * - ``top_reasm_evict``
      - Evictions at the watermark with a segment region of 256 chunks
        (8 eviction records, 5 of them at the watermark). Held frames of the
        evicted flows leave where the model expects them dropped (84
        errors). Whether the block or the model is wrong is not yet known.
+   * - ``top_reasm_directed``
+     - A segment that starts inside a run of three held frames is refused as
+       UNCHECKED with an alert and dropped, where the specification holds and
+       compares it (13 errors). Such a segment is held only inside a run of two
+       frames (section 3, Segment store limits).
+   * - ``top_mem_errors``
+     - A record whose state-line write failed, with its key line written and
+       readable, is read twice at each lookup and kept, where the Interface
+       specification, section 11, deletes a record whose key line was read. The
+       flow's next UDP frame is therefore untracked and mirrored instead of
+       starting the flow again (6 errors: nine read-error records against six,
+       and the record keeps the first frame's created time).
 
 5 Targets missed or not yet measured
 ====================================
