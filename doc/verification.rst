@@ -382,355 +382,406 @@ The top-level tests are listed in the table below. Each is
 the table says otherwise, a test compares egress, rings, counters and HBM
 records with the model.
 
-==================== ==========================================================================
-Test                 Stimulus and checks
-==================== ==========================================================================
-ref_selftest         model against independent values (section 2.3), no design
-ref_refuse           the search for refused inserts (section 2.4) on a model-only run, with
-                     six planted faults that must each fail the comparison and a refusal
-                     that leaves no trace, no design
-top_smoke            four UDP flows with one pattern of each action class, three IPv6
-                     TCP connections with a literal split across two segments, one FIN
-                     teardown
-top_random           80 random flows (IPv4 and IPv6, tags, TCP with teardown, UDP),
-                     mixed sizes, patterns in 20% of frames, egress ready 70%,
-                     ingress gaps 10%
-top_malformed        use case 6: every error class 1 to 12 built from live flows'
-                     frames (runts, truncated headers, long headers and chains,
-                     lengths, checksums, fragments, other protocols, land, TTL) with
-                     ERR_DROP set for half of them, interleaved with the live flows;
-                     the live flows' records show that no context was touched
-top_corners          one flow's frames with gaps of 0 to 119 cycles (a frame in the
-                     cycle the last reference returns), a second frame while the first
-                     waits on a 350 to 400 ns context read, and two keys with equal
-                     crc32 (so equal bucket1) from the generated cases
-top_reset_access     a register read and an ingress frame offered in the first cycle
-                     after each of three resets; the harness checkers require both to
-                     be accepted at once
-top_reset            three resets in mid-traffic at different depths, each followed by
-                     the start-up sequence; the traffic after the last one is checked
-top_rejoin           DR-1: a second frame after every gap of 0 to 259 cycles behind a
-                     new UDP flow's first frame (all cycles of its insert), and a late
-                     ACK after every even gap behind a FIN teardown (all cycles of the
-                     delete); the table must hold exactly one record or none
-top_slow_writeback   DR-2: HBM latency of 2 to 3 us while 240 frames of 16 flows arrive
-                     at random gaps of 0 to 800 cycles; at least 20 frames must arrive
-                     while a write to one of their flow's candidate records is open on
-                     the HBM port (AW accepted, B not yet returned)
-top_fast_flow        DR-7: every tenth frame of IMIX traffic at 100 Gb/s belongs to one
-                     flow of 1,500 B frames (about 31 Gb/s, three times the finding's
-                     10 Gb/s); no ingress stall, every other flow unharmed, the fast
-                     flow may lose frames at its reference cap (REF_CAP_DROPS must
-                     equal its loss)
-top_mem_errors       DR-8: a failed state-line write (poisoned line, two poisoned
-                     reads, flow untracked) and a failed record read (frame untracked,
-                     next frame finds the record); error records, MEM_ERRORS and
-                     ERR_STATUS
-top_split            use case 2: the generated TCP flows with each literal cut at every
-                     byte position across 2 to 4 segments, interleaved with each other
-                     and with 100 UDP flows, some with their data reversed
-top_line_rate        use case 1 and DR-14 at TABLE_BUCKETS 22: 2^20 flows (UDP and TCP, one
-                     in eight with a mirror verdict) preloaded, both lines of each record
-                     served by the HBM model and its fingerprint set through the
-                     testbench preload; then 8,000 UDP frames of 64 B, 3,000 IMIX frames,
-                     150 frames of 9,000 B and 6,000 TCP frames of 64 B with payload at
-                     100 Gb/s, each frame of a flow not seen before, so every frame reads
-                     its context from HBM (150 to 400 ns, reordered by ID); prints per
-                     phase the rate taken on ingress, stall cycles, the peak of context
-                     reads outstanding (AR to last R with source 0 in the ID), peak pages
-                     and HBM read and write beats per second; fails on any ingress stall,
-                     any loss, a rate below 100 Gb/s (to two clock periods of the arrival
-                     span), more than 64 context reads outstanding, a lookup that joins a
-                     resident cell, and in the TCP phase on any read other than context
-                     reads or more than 2.18 context read beats per frame
-top_new_flows        DR-29: 10,000 UDP flows of one 64 B frame each at 100 Gb/s, every frame
-                     a new flow, TABLE_BUCKETS 16 (load under 0.08); prints the inserts,
-                     REFUSED_INSERTS, the HBM write beats per second of arrival time and
-                     per frame, and the beats of bursts addressed to the timer region with
-                     their share of all write beats; fails on any ingress stall, a rate
-                     below 100 Gb/s or any refused insert; the flows left without a record
-                     must number REFUSED_INSERTS
-                     plus TABLE_FULL, with one table-full record for each of the latter
-                     and ERR_STATUS bit 3 set only by them, and INSERTS must count the
-                     others; each flow without a record is sent again after its cell has
-                     left, starts anew (section 4.4 of the specification) and must then
-                     be inserted, and 200 second frames of other flows must find their
-                     records; the model takes the refusals from the block (section 2.4)
-top_syn_flood        use case 4 and DR-19 at TABLE_BUCKETS 18 with WINDOW_CHECK set:
-                     100,000 established TCP flows preloaded as in top_line_rate (one in
-                     eight mirror, one in sixteen drop), 1,000 of them sending 64 B data
-                     with literals, beside 120 Mpps of SYNs from random sources, each
-                     source port chosen so that every half-open set but one takes one
-                     SYN per round in a random order, over 12 rounds (three turnovers
-                     of its four ways); real
-                     connections: two whose SYN-only entry is pushed out before the
-                     SYN-ACK (with and without the scale option), one answered entry
-                     that sees 12 SYNs in its set before the final ACK, and four
-                     answered handshakes in one set whose oldest is pushed out by one
-                     SYN; the model keeps a half-open table of its own; fails on an
-                     ingress stall, a table write to any line but the state lines of the
-                     flows with traffic and the candidate slots of the completed
-                     connections, a record of a flow without traffic that changed, a
-                     deletion or eviction, and any difference from the model (the
-                     rebuilt and answered connections inserted and scanned, the pushed
-                     out one untracked)
-top_retransmit       DR-3 and DR-16: TCP timestamps on both ends; a first copy of bytes
-                     1000 to 1099 with an old timestamp is scanned and forwarded, then a
-                     copy with a drop literal must be dropped with a conflicting-overlap
-                     alert, an equal copy must leave, and a changed copy sent after the
-                     receiver's acknowledgement must leave stripped (checked by Scapy)
-top_rst_ahead        an established connection with WINDOW_CHECK set and its record in
-                     HBM; an RST at scan point S + 1000, then the data S to S + 999 in
-                     two segments with a mirror literal split across them, RSTs below
-                     the new scan point and ahead of the other direction's; the flow
-                     must keep its record and the data must be scanned, then an RST at
-                     exactly S + 1000 ends it with one flow-end record (reason RST)
-top_reload           a UDP flow with three bytes of a four-byte literal in each
-                     direction and a TCP connection with the same in one direction go
-                     idle; PAUSE, STATUS.DRAINED, a second image whose state of the same
-                     number completes another literal on the next byte, resume; the
-                     next byte must give no hit, a fresh literal of the new image must,
-                     a new flow scans with the new image, STATUS counts the load and
-                     the state lines carry the load number
-top_page_share       four UDP flows of 9,000 B frames at 10 Gb/s each beside 60 Gb/s of
-                     benign 9,000 B frames from 200 flows (30% TCP, patterns in 20% of
-                     frames), 400 frames at 100 Gb/s; ingress must never stall, every
-                     benign frame must leave as the model says, the fast flows must
-                     lose frames above their page share and the drop counter must
-                     equal their loss
-top_wb_throttle      DR-2: 12 TCP connections (IPv4 and IPv6, with and without window
-                     scale); the HBM takes no request for 200 to 600 cycles at a time
-                     and then opens for 10 to 60, while each of 160 data segments is
-                     followed after 0 to 400 cycles by one or two pure ACKs of its flow,
-                     so ACKs rejoin cells whose write-back waits for the write port;
-                     the state lines must hold the latest packets, flags and window edges
-top_jumbo_pages      DR-14 at TABLE_BUCKETS 12: 96 UDP flows inserted by 60 B
-                     frames, then 160 frames of 9,000 B at 100 Gb/s, one flow after
-                     the other so that none has two frames in flight; prints peak pages
-                     and the rate taken, and fails on any ingress stall or loss, a peak
-                     above the store's 2,048 pages or a rate below 99 Gb/s; refused
-                     inserts are taken from the block (section 2.4)
-top_rejoin_span      DR-1 measured: the sweeps of top_rejoin in steps of one cycle (0 to
-                     279) for the insert and the delete, each placed against the write
-                     of the flow's key line on the HBM port; each sweep must have
-                     frames on both sides of that write
-top_malformed_policy use case 6 under both settings of every ERR_DROP bit: the next
-                     client frame of three TCP connections and two UDP flows (IPv4 and
-                     IPv6, tags, an extension header) sent 23 or 24 times, each copy
-                     broken once or twice (runts, truncation in the L4 header, IPv4
-                     options and an extension, lengths, frames over 9,728 bytes, IP and
-                     L4 checksums, headers ending past byte 255, chains of three
-                     extensions, non-IP, fragments, other protocols, land, TTL), first
-                     with the odd classes dropped and then the even ones, beside the
-                     servers' data; header ends at byte 254 (a flow frame) and 258; a
-                     SYN and a UDP frame with bad checksums on unseen tuples; then the
-                     intact frames complete the literals (IPv4 UDP checksum 0 is
-                     valid), and a FIN, a drop literal and an RST end the connections.
-                     Frames come from ``dv/tests/gen_policy_cases.py``, whose parser
-                     reference gives the class of every frame, checked against the
-                     model's
-top_accounting       use case 5 with TICK_NS 16 (a wheel turn is 65,536 ns): established
-                     connections (timeout 71,680 ns, longer than 4,095 ticks),
-                     half-closed and closing ones (5,120 ns), FIN and RST teardowns,
-                     RSTs away from the scan point, UDP flows (8,192 ns), UDP flows kept
-                     alive to 42 us, flows started again after their expiry (UDP and a
-                     new handshake), a segment of an expired connection (untracked), UDP
-                     flows whose deadlines fall across the wrap, and a connection still
-                     in HBM at the end; every flow-end record must match the model, its
-                     time must lie within one tick plus 3 us of the deadline (of the last
-                     frame for a teardown), and every live record must hold a valid timer
-                     field
-top_expiry_race      DR-6 and DR-4: 640 UDP flows, each meeting one packet from the other
-                     end 0 to 639 cycles after the expiry task's read of its key line
-                     (read ID source 1, after the wheel's read of the record), one cycle
-                     apart, and 100 more placed from 40 cycles before the deadline; every
-                     packet must be counted once, in the record that ends the flow or in a
-                     record of its own, no record may be formed before its deadline, and
-                     both outcomes must occur. Then 210 UDP flows with both buckets in 128
-                     buckets (load 0.59), the second group inserted while the first
-                     expires; at least one flow must be seen in a second slot, and every
-                     flow must expire as the model says, with refused inserts taken from
-                     the block (section 2.4). The deadlines are closer than the wheel
-                     visits them, so record times are not held to one tick here
-top_reload_race      DR-25: 64 connections, each visited by the wheel after a reload while
-                     still active, so that the visit sends a renumber task; the first half
-                     of a literal races it 0 to 504 cycles after the visit's read, in
-                     steps of 8, and the second half must then hit
-top_reload_wrap      DR-20 and DR-25: 257 loads of a one-literal image with one UDP flow
-                     idle in HBM holding four bytes of the literal, TICK_NS 16; exactly
-                     the load whose number would reach STATUS.LOAD_FLOOR is refused, the
-                     loads go on once the sweep ends, and after the last sweep the flow's
-                     last two bytes must not complete the literal
-top_reasm_cut        use case 2: every literal cut at every byte position across 2 to 4
-                     segments, each cut sent in order, reversed and shuffled (162 TCP
-                     connections, every fifth stream from 3 bytes below 2^32), interleaved
-                     with 500 UDP flows, from ``dv/tests/gen_reasm_cases.py``; every hit
-                     must also equal the generator's, and the streams must equal tshark's;
-                     refused inserts are taken from the block (section 2.4), and a benign
-                     flow that loses hits to one still fails on the generator's hits
-top_reasm_attack     use case 3 at 100 Gb/s with SEGMENT_CHUNKS 8,192 and SEGMENT_WATERMARK
-                     512 at TABLE_BUCKETS 15: 10,000 established flows preloaded as in
-                     top_syn_flood each hold a hole open with one 62 B segment 200 bytes
-                     above the scan point, beside 160 benign TCP connections of eight
-                     segments of 1,000 to 1,250 B with literals (every tenth from below
-                     2^32) and 120 attack connections that hold nine holes (the ninth
-                     refused, every sixth such flow released by an RST at its scan
-                     point), send held frames and in-order fills whose bytes differ from
-                     the held ones (conflicts before and at read-back) and segments
-                     starting inside a run (unchecked overlap), every fourth from 150
-                     bytes below 2^32, 39% of the offered bytes in all; the held
-                     segments pass the watermark, so the largest holders are evicted
-                     during the run; refusals of the write share and holder table and
-                     refused inserts are taken from the block (sections 2.2 and 2.4);
-                     prints the attack share, eviction records, evictions at the
-                     watermark, peak held chunks and refusals; fails on an ingress stall,
-                     a benign frame not held or lost, any difference from the model, no
-                     eviction at the watermark, a flow with more than one eviction record
-                     or a benign flow with one, a count of them other than the model's
-                     releases and evictions, a benign hit that differs from the
-                     generator's, or a benign stream that differs from tshark's
-top_reasm_directed   a segment that fills a hole and overlaps the bytes below the scan point
-                     and a held frame, one that joins two held runs, and the same fill with
-                     a changed byte (conflict, then the true fill); DR-15: twelve
-                     connections hold frames at 100, 200 and 300 before any of them gets
-                     its segment over 0 to 399 with a literal across the first held frame,
-                     then three more whose first fill changes a byte inside each held frame
-                     in turn; nine
-                     holes with one segment over all of them; a segment starting inside a
-                     run of three; an RST at the scan point of a flow holding runs in both
-                     directions, which must give one eviction event with three ranges
-top_reasm_fill       DR-13 scaled: three held frames of 4,000 B filled while 40 frames of
-                     9,000 B from other flows arrive at 100 Gb/s; fails on any ingress
-                     stall, a peak above 2,048 pages or any difference from the model
-top_ret_legit        DR-22 and legitimate TCP against the retained copy: a fast
-                     retransmission of the oldest unacknowledged segment, a selective
-                     resend of the 12th of 16 segments in flight, a spurious resend across
-                     the acknowledgement point (stripped whole), timeout resends below it
-                     (IPv4 with timestamps, IPv6 with a tag and an extension header),
-                     keep-alive probes with a byte (stripped) and without one (left
-                     unchanged), zero-window probes and sequence numbers across 2^32;
-                     each stripped frame that leaves goes into a
-                     capture with its ingress frame, and ``dv/tests/check_capture.py``
-                     checks with Scapy that only the payload is gone and that the lengths
-                     and checksums are right
-top_ret_forged       a forged acknowledgement of every forwarded byte, then a changed
-                     resend below it (must leave stripped); a forged acknowledgement above
-                     the scan point (dropped, so the bytes above the true acknowledgement
-                     point are still compared and a changed copy is dropped); a changed
-                     resend across the acknowledgement point (stripped whole); apart from
-                     the model, no payload byte may leave that differs from the first copy
-                     of its offset
-top_ret_window       DR-21 at RETAIN_WINDOW 4: the acknowledgement point 100 bytes into a
-                     page and the span filled to the last byte of its fourth page across
-                     the 2^32 wrap; a one-byte segment and a segment across the page end
-                     are dropped, resends at the acknowledgement point are compared (the
-                     changed one dropped with an alert) and one from below it is stripped,
-                     and after an acknowledgement past the first page the refused segment
-                     fits and the next page is refused
-top_ret_slide        RETAIN_WINDOW 4 with the acknowledgement point 100 bytes into the
-                     first page and a frame held at the start of the fifth; the in-order
-                     bytes fill four pages, the held frame's read-back must move the point
-                     up one page (RETAIN_SLIDES 1), a resend below the moved point must
-                     leave stripped and resends at it are compared (the changed one
-                     dropped with an alert)
-top_ret_stale        DR-23 with RETAIN_PAGES 256, RETAIN_AGE 10 and TICK_NS 512: 246
-                     connections each leave a 300-byte segment unacknowledged beside four
-                     benign bulk flows (IPv4 and IPv6) with resends before their
-                     acknowledgements; once every frame of the bulk flows has left the
-                     block, seven more stale connections meet the full store one at a
-                     time and a benign resend still finds its copy; after
-                     the latest release time each stale span of the first phase must have
-                     exactly one release record (RETAIN_RELEASES) with the model's
-                     acknowledgement point, scan point and page count, and no benign span
-                     any, resends of released bytes leave stripped and the refused
-                     segments find pages
-top_ret_flood        use case 1 at 64 B frames (1,500 preloaded UDP flows at TABLE_BUCKETS
-                     12, each frame a context miss) with a 64 B resend of one of 64 attack
-                     connections between every two frames, half of them with one byte
-                     changed; prints the context read beats per frame and fails on an
-                     ingress stall, more than 64 context reads outstanding, a context
-                     read that ends over 2 us after the last arrival, a changed copy that
-                     leaves, a refused resend counted neither as busy, at the reference
-                     cap nor as a conflict, and a flood with no busy drop
-top_ret_both         use case 1 with both directions retained at TABLE_BUCKET_BITS 12: 1,000
-                     of 4,096 preloaded established TCP flows (one in eight mirror) send six
-                     rounds of 64 B frames with 6 payload bytes at 100 Gb/s, each round in
-                     a new order and the other direction of the round before, so every
-                     frame after a flow's first appends to its own span and acknowledges
-                     the whole of the other; prints the rate, stall cycles and HBM read and
-                     write beats per second by source; fails on any ingress stall, a frame
-                     that does not leave, DROP_FRAMES above 0, a rate below 100 Gb/s (to
-                     two clock periods of the arrival span) and any difference from the
-                     model, the retained-copy counters included
-top_syn_payload      DR-28: 3,072 SYNs with one byte of payload at line rate from random
-                     sources, twelve into each of 256 half-open sets (three turnovers of
-                     their ways), ALERT_RATE 100, then one connection with literals;
-                     every SYN must leave with its payload removed as the model says, no
-                     HBM write may address the segment region or the retained store, no
-                     retained-copy counter may count, no event other than the SYN-data
-                     alerts may be written for a flood flow, each written SYN-data alert
-                     must be one the model raised and their number must fit the rate,
-                     ALERTS_DROPPED must count the rest, and ingress must not stall;
-                     prints the SYN rate and the HBM write bursts by region
-top_fast_open        DR-28: two Fast Open clients (IPv4 and IPv6, one with window scale)
-                     whose SYN payload with a literal leaves removed and is scanned when
-                     sent again after the handshake, a SYN-ACK with payload, data above
-                     the scan point before the final ACK (dropped, then held and scanned
-                     when sent again), and with SYN_DATA_VERDICT changed to drop a SYN
-                     with payload dropped and the client's plain SYN after it, then a FIN
-                     teardown; the model takes the policy from the frame after its write
-top_synack_ack       DR-28: SYN-ACKs that acknowledge one, two and 255 bytes past the
-                     initiator's ISN plus one (one after a Fast Open SYN of 60 bytes), each
-                     dropped with an alert of reason 6 and counted in SYNACK_DROPS before
-                     the right SYN-ACK completes the handshake, and two SYN-ACKs of
-                     different ISNs where the later one's ISN must be the responder's
-top_syn_park         DR-27: 96 connections in 96 half-open sets; their final ACKs arrive
-                     while the HBM takes no request, so inserts back up and are refused,
-                     the last eight with a held segment and a second segment above the scan
-                     point after the ACK, while eight flood SYNs go into each of those sets;
-                     then the HBM opens, the retries insert the parked contexts, and every
-                     connection sends its stream in order with the dropped segments again;
-                     the model takes the refusals and retries from the block (section 2.4),
-                     and every connection must end with its record and its hits; fails on
-                     no refused insert, no refused holding connection (one eviction record
-                     of reason 5 each) or any difference from the model; prints
-                     REFUSED_INSERTS, PARKED_DROPS, PARK_REFUSED and the stall cycles,
-                     which are not judged, because the port is closed for 4,000 cycles
-                     on purpose
-top_ret_horizon      DR-26 with TICK_NS 512, RETAIN_AGE 2 (32 ticks), WHEEL_HORIZON 32 and
-                     TIMEOUT_EST 300,000 units (0.31 s): six connections (two from 100
-                     bytes below 2^32, two over IPv6) leave 300 bytes unacknowledged, and
-                     each span must be released once within the model's window of
-                     RETAIN_AGE, its resend then stripped (checked by Scapy); four UDP
-                     flows with TIMEOUT_UDP 60 units, four horizons, must expire with
-                     their flow-end records within one tick and 3 us of the deadline
-top_reset_held       16 connections hold three segments in the client's stream and two in
-                     the server's above a hole, half of them are being filled and read
-                     back and 20 other flows' frames are in flight when a reset of 6 cycles
-                     comes; after the start-up sequence the same tuples open again with
-                     new ISNs, hold, fill and end by RST, and are compared with the model
-                     from their own starts, with HELD_SEGMENTS counting exactly the 80 new
-                     holds
-top_reasm_evict      SEGMENT_CHUNKS 256 and SEGMENT_WATERMARK 64; a connection holding 70
-                     chunks in seven runs of both directions beside ten holding 15 chunks
-                     each gets its RST at the scan point right behind the frame that takes
-                     the store past the watermark (a teardown meeting the eviction of the
-                     largest holder); then four connections with both buckets in a region
-                     of 128 buckets hold 40 chunks each while 180 new UDP flows fill the
-                     region to 0.72 of its slots, so inserts move flows, and four holders
-                     outside it take the store past the watermark (relocation beside an
-                     eviction); fails on fewer than two evictions at the watermark, no
-                     eviction record of the first connection, a flow with more than one,
-                     or any difference from the model
-top_holder_full      16,584 established flows preloaded at TABLE_BUCKETS 15; the first
-                     holds 70 chunks in one run, then every other flow sends one 62 B
-                     segment above its scan point at line rate, 200 more holders than the
-                     holder table's 16,384 entries; refusals of the holder table are taken
-                     from the block (section 2.2); fails on an eviction record count other
-                     than one, an eviction of any flow but the large holder, no HELD_DROPS,
-                     HELD_SEGMENTS above what the table's entries allow, an ingress stall or
-                     any difference from the model
-==================== ==========================================================================
+====================== ==========================================================================
+Test                   Stimulus and checks
+====================== ==========================================================================
+ref_selftest           model against independent values (section 2.3), no design
+ref_refuse             the search for refused inserts (section 2.4) on a model-only run, with
+                       six planted faults that must each fail the comparison and a refusal
+                       that leaves no trace, no design
+top_smoke              four UDP flows with one pattern of each action class, three IPv6
+                       TCP connections with a literal split across two segments, one FIN
+                       teardown
+top_random             80 random flows (IPv4 and IPv6, tags, TCP with teardown, UDP),
+                       mixed sizes, patterns in 20% of frames, egress ready 70%,
+                       ingress gaps 10%
+top_malformed          use case 6: every error class 1 to 12 built from live flows'
+                       frames (runts, truncated headers, long headers and chains,
+                       lengths, checksums, fragments, other protocols, land, TTL) with
+                       ERR_DROP set for half of them, interleaved with the live flows;
+                       the live flows' records show that no context was touched
+top_corners            one flow's frames with gaps of 0 to 119 cycles (a frame in the
+                       cycle the last reference returns), a second frame while the first
+                       waits on a 350 to 400 ns context read, and two keys with equal
+                       crc32 (so equal bucket1) from the generated cases
+top_reset_access       a register read and an ingress frame offered in the first cycle
+                       after each of three resets; the harness checkers require both to
+                       be accepted at once; then a register read or write offered in the
+                       cycle in which rst_n falls, 12 times, none of which may be taken
+top_reset              three resets in mid-traffic at different depths, each followed by
+                       the start-up sequence; the traffic after the last one is checked
+top_rejoin             DR-1: a second frame after every gap of 0 to 259 cycles behind a
+                       new UDP flow's first frame (all cycles of its insert), and a late
+                       ACK after every even gap behind a FIN teardown (all cycles of the
+                       delete); the table must hold exactly one record or none
+top_slow_writeback     DR-2: HBM latency of 2 to 3 us while 240 frames of 16 flows arrive
+                       at random gaps of 0 to 800 cycles; at least 20 frames must arrive
+                       while a write to one of their flow's candidate records is open on
+                       the HBM port (AW accepted, B not yet returned)
+top_fast_flow          DR-7: every tenth frame of IMIX traffic at 100 Gb/s belongs to one
+                       flow of 1,500 B frames (about 31 Gb/s, three times the finding's
+                       10 Gb/s); no ingress stall, every other flow unharmed, the fast
+                       flow may lose frames at its reference cap (REF_CAP_DROPS must
+                       equal its loss)
+top_mem_errors         DR-8: a failed state-line write (one read, record deleted, next frame
+                       starts the flow again), a failed key-line write (two reads per
+                       lookup, record kept, flow untracked) and a record read that fails
+                       once (second pass, record deleted without a flow-end record, next
+                       frame starts the flow again); error records, MEM_ERRORS and
+                       ERR_STATUS
+top_split              use case 2: the generated TCP flows with each literal cut at every
+                       byte position across 2 to 4 segments, interleaved with each other
+                       and with 100 UDP flows, some with their data reversed
+top_line_rate          use case 1 and DR-14 at TABLE_BUCKETS 22: 2^20 flows (UDP and TCP, one
+                       in eight with a mirror verdict) preloaded, both lines of each record
+                       served by the HBM model and its fingerprint set through the
+                       testbench preload; then 8,000 UDP frames of 64 B, 3,000 IMIX frames,
+                       150 frames of 9,000 B and 6,000 TCP frames of 64 B with payload at
+                       100 Gb/s, each frame of a flow not seen before, so every frame reads
+                       its context from HBM (150 to 400 ns, reordered by ID); prints per
+                       phase the rate taken on ingress, stall cycles, the peak of context
+                       reads outstanding (AR to last R with source 0 in the ID), peak pages
+                       and HBM read and write beats per second; fails on any ingress stall,
+                       any loss, a rate below 100 Gb/s (to two clock periods of the arrival
+                       span), more than 64 context reads outstanding, a lookup that joins a
+                       resident cell, and in the TCP phase on any read other than context
+                       reads or more than 2.18 context read beats per frame
+top_new_flows          DR-29: 10,000 UDP flows of one 64 B frame each at 100 Gb/s, every frame
+                       a new flow, TABLE_BUCKETS 16 (load under 0.08); prints the inserts,
+                       REFUSED_INSERTS, the HBM write beats per second of arrival time and
+                       per frame, and the beats of bursts addressed to the timer region with
+                       their share of all write beats; fails on any ingress stall, a rate
+                       below 100 Gb/s or any refused insert; the flows left without a record
+                       must number REFUSED_INSERTS
+                       plus TABLE_FULL, with one table-full record for each of the latter
+                       and ERR_STATUS bit 3 set only by them, and INSERTS must count the
+                       others; each flow without a record is sent again after its cell has
+                       left, starts anew (section 4.4 of the specification) and must then
+                       be inserted, and 200 second frames of other flows must find their
+                       records; the model takes the refusals from the block (section 2.4)
+top_syn_flood          use case 4 and DR-19 at TABLE_BUCKETS 18 with WINDOW_CHECK set:
+                       100,000 established TCP flows preloaded as in top_line_rate (one in
+                       eight mirror, one in sixteen drop), 1,000 of them sending 64 B data
+                       with literals, beside 120 Mpps of SYNs from random sources, each
+                       source port chosen so that every half-open set but one takes one
+                       SYN per round in a random order, over 12 rounds (three turnovers
+                       of its four ways); real
+                       connections: two whose SYN-only entry is pushed out before the
+                       SYN-ACK (with and without the scale option), one answered entry
+                       that sees 12 SYNs in its set before the final ACK, and four
+                       answered handshakes in one set whose oldest is pushed out by one
+                       SYN; the model keeps a half-open table of its own; fails on an
+                       ingress stall, a table write to any line but the state lines of the
+                       flows with traffic and the candidate slots of the completed
+                       connections, a record of a flow without traffic that changed, a
+                       deletion or eviction, and any difference from the model (the
+                       rebuilt and answered connections inserted and scanned, the pushed
+                       out one untracked)
+top_retransmit         DR-3 and DR-16: TCP timestamps on both ends; a first copy of bytes
+                       1000 to 1099 with an old timestamp is scanned and forwarded, then a
+                       copy with a drop literal must be dropped with a conflicting-overlap
+                       alert, an equal copy must leave, and a changed copy sent after the
+                       receiver's acknowledgement must leave stripped (checked by Scapy)
+top_rst_ahead          an established connection with WINDOW_CHECK set and its record in
+                       HBM; an RST at scan point S + 1000, then the data S to S + 999 in
+                       two segments with a mirror literal split across them, RSTs below
+                       the new scan point and ahead of the other direction's; the flow
+                       must keep its record and the data must be scanned, then an RST at
+                       exactly S + 1000 ends it with one flow-end record (reason RST)
+top_reload             a UDP flow with three bytes of a four-byte literal in each
+                       direction and a TCP connection with the same in one direction go
+                       idle; PAUSE, STATUS.DRAINED, a second image whose state of the same
+                       number completes another literal on the next byte, resume; the
+                       next byte must give no hit, a fresh literal of the new image must,
+                       a new flow scans with the new image, STATUS counts the load and
+                       the state lines carry the load number
+top_page_share         four UDP flows of 9,000 B frames at 10 Gb/s each beside 60 Gb/s of
+                       benign 9,000 B frames from 200 flows (30% TCP, patterns in 20% of
+                       frames), 400 frames at 100 Gb/s; ingress must never stall, every
+                       benign frame must leave as the model says, the fast flows must
+                       lose frames above their page share and the drop counter must
+                       equal their loss
+top_wb_throttle        DR-2: 12 TCP connections (IPv4 and IPv6, with and without window
+                       scale); the HBM takes no request for 200 to 600 cycles at a time
+                       and then opens for 10 to 60, while each of 160 data segments is
+                       followed after 0 to 400 cycles by one or two pure ACKs of its flow,
+                       so ACKs rejoin cells whose write-back waits for the write port;
+                       the state lines must hold the latest packets, flags and window edges
+top_jumbo_pages        DR-14 at TABLE_BUCKETS 12: 96 UDP flows inserted by 60 B
+                       frames, then 160 frames of 9,000 B at 100 Gb/s, one flow after
+                       the other so that none has two frames in flight; prints peak pages
+                       and the rate taken, and fails on any ingress stall or loss, a peak
+                       above the store's 2,048 pages or a rate below 99 Gb/s; refused
+                       inserts are taken from the block (section 2.4)
+top_rejoin_span        DR-1 measured: the sweeps of top_rejoin in steps of one cycle (0 to
+                       279) for the insert and the delete, each placed against the write
+                       of the flow's key line on the HBM port; each sweep must have
+                       frames on both sides of that write
+top_malformed_policy   use case 6 under both settings of every ERR_DROP bit: the next
+                       client frame of three TCP connections and two UDP flows (IPv4 and
+                       IPv6, tags, an extension header) sent 23 or 24 times, each copy
+                       broken once or twice (runts, truncation in the L4 header, IPv4
+                       options and an extension, lengths, frames over 9,728 bytes, IP and
+                       L4 checksums, headers ending past byte 255, chains of three
+                       extensions, non-IP, fragments, other protocols, land, TTL), first
+                       with the odd classes dropped and then the even ones, beside the
+                       servers' data; header ends at byte 254 (a flow frame) and 258; a
+                       SYN and a UDP frame with bad checksums on unseen tuples; then the
+                       intact frames complete the literals (IPv4 UDP checksum 0 is
+                       valid), and a FIN, a drop literal and an RST end the connections.
+                       Frames come from ``dv/tests/gen_policy_cases.py``, whose parser
+                       reference gives the class of every frame, checked against the
+                       model's
+top_accounting         use case 5 with TICK_NS 16 (a wheel turn is 65,536 ns): established
+                       connections (timeout 71,680 ns, longer than 4,095 ticks),
+                       half-closed and closing ones (5,120 ns), FIN and RST teardowns,
+                       RSTs away from the scan point, UDP flows (8,192 ns), UDP flows kept
+                       alive to 42 us, flows started again after their expiry (UDP and a
+                       new handshake), a segment of an expired connection (untracked), UDP
+                       flows whose deadlines fall across the wrap, and a connection still
+                       in HBM at the end; every flow-end record must match the model, its
+                       time must lie within one tick plus 3 us of the deadline (of the last
+                       frame for a teardown), and every live record must hold a valid timer
+                       field
+top_expiry_race        DR-6 and DR-4: 640 UDP flows, each meeting one packet from the other
+                       end 0 to 639 cycles after the expiry task's read of its key line
+                       (read ID source 1, after the wheel's read of the record), one cycle
+                       apart, and 100 more placed from 40 cycles before the deadline; every
+                       packet must be counted once, in the record that ends the flow or in a
+                       record of its own, no record may be formed before its deadline, and
+                       both outcomes must occur. Then 210 UDP flows with both buckets in 128
+                       buckets (load 0.59), the second group inserted while the first
+                       expires; at least one flow must be seen in a second slot, and every
+                       flow must expire as the model says, with refused inserts taken from
+                       the block (section 2.4). The deadlines are closer than the wheel
+                       visits them, so record times are not held to one tick here
+top_reload_race        DR-25: 64 connections, each visited by the wheel after a reload while
+                       still active, so that the visit sends a renumber task; the first half
+                       of a literal races it 0 to 504 cycles after the visit's read, in
+                       steps of 8, and the second half must then hit
+top_reload_wrap        DR-20 and DR-25: 257 loads of a one-literal image with one UDP flow
+                       idle in HBM holding four bytes of the literal, TICK_NS 16; exactly
+                       the load whose number would reach STATUS.LOAD_FLOOR is refused, the
+                       loads go on once the sweep ends, and after the last sweep the flow's
+                       last two bytes must not complete the literal
+top_reasm_cut          use case 2: every literal cut at every byte position across 2 to 4
+                       segments, each cut sent in order, reversed and shuffled (162 TCP
+                       connections, every fifth stream from 3 bytes below 2^32), interleaved
+                       with 500 UDP flows, from ``dv/tests/gen_reasm_cases.py``; every hit
+                       must also equal the generator's, and the streams must equal tshark's;
+                       refused inserts are taken from the block (section 2.4), and a benign
+                       flow that loses hits to one still fails on the generator's hits
+top_reasm_attack       use case 3 at 100 Gb/s with SEGMENT_CHUNKS 8,192 and SEGMENT_WATERMARK
+                       512 at TABLE_BUCKETS 15: 10,000 established flows preloaded as in
+                       top_syn_flood each hold a hole open with one 62 B segment 200 bytes
+                       above the scan point, beside 160 benign TCP connections of eight
+                       segments of 1,000 to 1,250 B with literals (every tenth from below
+                       2^32) and 120 attack connections that hold nine holes (the ninth
+                       refused, every sixth such flow released by an RST at its scan
+                       point), send held frames and in-order fills whose bytes differ from
+                       the held ones (conflicts before and at read-back) and segments
+                       starting inside a run (unchecked overlap), every fourth from 150
+                       bytes below 2^32, 39% of the offered bytes in all; the held
+                       segments pass the watermark, so the largest holders are evicted
+                       during the run; refusals of the write share and holder table and
+                       refused inserts are taken from the block (sections 2.2 and 2.4);
+                       prints the attack share, eviction records, evictions at the
+                       watermark, peak held chunks and refusals; fails on an ingress stall,
+                       a benign frame not held or lost, any difference from the model, no
+                       eviction at the watermark, a flow with more than one eviction record
+                       or a benign flow with one, a count of them other than the model's
+                       releases and evictions, a benign hit that differs from the
+                       generator's, or a benign stream that differs from tshark's
+top_reasm_directed     a segment that fills a hole and overlaps the bytes below the scan point
+                       and a held frame, one that joins two held runs, and the same fill with
+                       a changed byte (conflict, then the true fill); DR-15: twelve
+                       connections hold frames at 100, 200 and 300 before any of them gets
+                       its segment over 0 to 399 with a literal across the first held frame,
+                       then three more whose first fill changes a byte inside each held frame
+                       in turn; nine
+                       holes with one segment over all of them; a segment starting inside a
+                       run of three; an RST at the scan point of a flow holding runs in both
+                       directions, which must give one eviction event with three ranges
+top_reasm_fill         DR-13 scaled: three held frames of 4,000 B filled while 40 frames of
+                       9,000 B from other flows arrive at 100 Gb/s; fails on any ingress
+                       stall, a peak above 2,048 pages or any difference from the model
+top_ret_legit          DR-22 and legitimate TCP against the retained copy: a fast
+                       retransmission of the oldest unacknowledged segment, a selective
+                       resend of the 12th of 16 segments in flight, a spurious resend across
+                       the acknowledgement point (stripped whole), timeout resends below it
+                       (IPv4 with timestamps, IPv6 with a tag and an extension header),
+                       keep-alive probes with a byte (stripped) and without one (left
+                       unchanged), zero-window probes and sequence numbers across 2^32;
+                       each stripped frame that leaves goes into a
+                       capture with its ingress frame, and ``dv/tests/check_capture.py``
+                       checks with Scapy that only the payload is gone and that the lengths
+                       and checksums are right
+top_ret_forged         a forged acknowledgement of every forwarded byte, then a changed
+                       resend below it (must leave stripped); a forged acknowledgement above
+                       the scan point (dropped, so the bytes above the true acknowledgement
+                       point are still compared and a changed copy is dropped); a changed
+                       resend across the acknowledgement point (stripped whole); apart from
+                       the model, no payload byte may leave that differs from the first copy
+                       of its offset
+top_ret_window         DR-21 at RETAIN_WINDOW 4: the acknowledgement point 100 bytes into a
+                       page and the span filled to the last byte of its fourth page across
+                       the 2^32 wrap; a one-byte segment and a segment across the page end
+                       are dropped, resends at the acknowledgement point are compared (the
+                       changed one dropped with an alert) and one from below it is stripped,
+                       and after an acknowledgement past the first page the refused segment
+                       fits and the next page is refused
+top_ret_slide          RETAIN_WINDOW 4 with the acknowledgement point 100 bytes into the
+                       first page and a frame held at the start of the fifth; the in-order
+                       bytes fill four pages, the held frame's read-back must move the point
+                       up one page (RETAIN_SLIDES 1), a resend below the moved point must
+                       leave stripped and resends at it are compared (the changed one
+                       dropped with an alert)
+top_ret_stale          DR-23 with RETAIN_PAGES 256, RETAIN_AGE 10 and TICK_NS 512: 246
+                       connections each leave a 300-byte segment unacknowledged beside four
+                       benign bulk flows (IPv4 and IPv6) with resends before their
+                       acknowledgements; once every frame of the bulk flows has left the
+                       block, seven more stale connections meet the full store one at a
+                       time and a benign resend still finds its copy; after
+                       the latest release time each stale span of the first phase must have
+                       exactly one release record (RETAIN_RELEASES) with the model's
+                       acknowledgement point, scan point and page count, and no benign span
+                       any, resends of released bytes leave stripped and the refused
+                       segments find pages
+top_ret_flood          use case 1 at 64 B frames (1,500 preloaded UDP flows at TABLE_BUCKETS
+                       12, each frame a context miss) with a 64 B resend of one of 64 attack
+                       connections between every two frames, half of them with one byte
+                       changed; prints the context read beats per frame and fails on an
+                       ingress stall, more than 64 context reads outstanding, a context
+                       read that ends over 2 us after the last arrival, a changed copy that
+                       leaves, a refused resend counted neither as busy, at the reference
+                       cap nor as a conflict, and a flood with no busy drop
+top_ret_both           use case 1 with both directions retained at TABLE_BUCKET_BITS 12: 1,000
+                       of 4,096 preloaded established TCP flows (one in eight mirror) send six
+                       rounds of 64 B frames with 6 payload bytes at 100 Gb/s, each round in
+                       a new order and the other direction of the round before, so every
+                       frame after a flow's first appends to its own span and acknowledges
+                       the whole of the other; prints the rate, stall cycles and HBM read and
+                       write beats per second by source; fails on any ingress stall, a frame
+                       that does not leave, DROP_FRAMES above 0, a rate below 100 Gb/s (to
+                       two clock periods of the arrival span) and any difference from the
+                       model, the retained-copy counters included
+top_syn_payload        DR-28: 3,072 SYNs with one byte of payload, padded to 80 bytes, at
+                       120 Mpps from random sources, twelve into each of 256 half-open sets
+                       (three turnovers of their ways), ALERT_RATE 1,000, then one
+                       connection with literals;
+                       every SYN must leave with its payload removed as the model says, no
+                       HBM write may address the segment region or the retained store, no
+                       retained-copy counter may count, no event other than the SYN-data
+                       alerts may be written for a flood flow, each written SYN-data alert
+                       must be one the model raised and their number must fit the rate,
+                       ALERTS_DROPPED must count the rest, and ingress must not stall;
+                       prints the SYN rate and the HBM write bursts by region
+top_fast_open          DR-28: two Fast Open clients (IPv4 and IPv6, one with window scale)
+                       whose SYN payload with a literal leaves removed and is scanned when
+                       sent again after the handshake, a SYN-ACK with payload, data above
+                       the scan point before the final ACK (dropped, then held and scanned
+                       when sent again), and with SYN_DATA_VERDICT changed to drop a SYN
+                       with payload dropped and the client's plain SYN after it, then a FIN
+                       teardown; the model takes the policy from the frame after its write
+top_synack_ack         DR-28: SYN-ACKs that acknowledge one, two and 255 bytes past the
+                       initiator's ISN plus one (one after a Fast Open SYN of 60 bytes), each
+                       dropped with an alert of reason 6 and counted in SYNACK_DROPS before
+                       the right SYN-ACK completes the handshake, and two SYN-ACKs of
+                       different ISNs where the later one's ISN must be the responder's
+top_syn_park           DR-27: 96 connections in 96 half-open sets; their final ACKs arrive
+                       while the HBM takes no request, so inserts back up and are refused,
+                       every one with a held segment and a second segment above the scan
+                       point after the ACK, resuming 30 cycles apart, while eight flood SYNs
+                       go into each of those sets;
+                       then the HBM opens, the retries insert the parked contexts, and every
+                       connection sends its stream in order with the dropped segments again;
+                       the model takes the refusals and retries from the block (section 2.4),
+                       and every connection must end with its record and its hits; fails on
+                       no refused insert, no refused holding connection (one eviction record
+                       of reason 5 each) or any difference from the model; prints
+                       REFUSED_INSERTS, PARKED_DROPS, PARK_REFUSED and the stall cycles,
+                       which are not judged, because the port is closed for 4,000 cycles
+                       on purpose
+top_ret_horizon        DR-26 with TICK_NS 512, RETAIN_AGE 2 (32 ticks), WHEEL_HORIZON 32 and
+                       TIMEOUT_EST 300,000 units (0.31 s): six connections (two from 100
+                       bytes below 2^32, two over IPv6) leave 300 bytes unacknowledged, and
+                       each span must be released once within the model's window of
+                       RETAIN_AGE, its resend then stripped (checked by Scapy); four UDP
+                       flows with TIMEOUT_UDP 60 units, four horizons, must expire with
+                       their flow-end records within one tick and 3 us of the deadline
+top_reset_held         16 connections hold three segments in the client's stream and two in
+                       the server's above a hole, half of them are being filled and read
+                       back and 20 other flows' frames are in flight when a reset of 6 cycles
+                       comes; after the start-up sequence the same tuples open again with
+                       new ISNs, hold, fill and end by RST, and are compared with the model
+                       from their own starts, with HELD_SEGMENTS counting exactly the 80 new
+                       holds
+top_reasm_evict        SEGMENT_CHUNKS 256 and SEGMENT_WATERMARK 64; a connection holding 70
+                       chunks in seven runs of both directions beside ten holding 15 chunks
+                       each gets its RST at the scan point right behind the frame that takes
+                       the store past the watermark (a teardown meeting the eviction of the
+                       largest holder); then four connections with both buckets in a region
+                       of 128 buckets hold 40 chunks each while 180 new UDP flows fill the
+                       region to 0.72 of its slots, so inserts move flows, and four holders
+                       outside it take the store past the watermark (relocation beside an
+                       eviction); fails on fewer than two evictions at the watermark, no
+                       eviction record of the first connection, a flow with more than one,
+                       or any difference from the model
+top_holder_full        16,584 established flows preloaded at TABLE_BUCKETS 15; the first
+                       holds 70 chunks in one run, then every other flow sends one 62 B
+                       segment above its scan point at line rate, 200 more holders than the
+                       holder table's 16,384 entries; refusals of the holder table are taken
+                       from the block (section 2.2); fails on an eviction record count other
+                       than one, an eviction of any flow but the large holder, no HELD_DROPS,
+                       HELD_SEGMENTS above what the table's entries allow, an ingress stall or
+                       any difference from the model
+top_expiry_busy        TICK_NS 300, TIMEOUT_EST and TIMEOUT_UDP 3: eight connections send a
+                       segment every 1.5 us while 48 UDP flows of one 9,000 B frame each keep
+                       every lane busy; no connection may expire while it sends, and each expires
+                       once after it stops
+top_expiry_late        96 UDP flows whose second frame runs in the cell 0 to 475 cycles after the
+                       expiry task's read: the frame is counted in the flow-end record and
+                       scanned as the continued stream, its hit reported once
+top_ctx_error          the context read of an established connection's next segment answered
+                       SLVERR: the flow is untracked from that frame on, its record deleted, and
+                       no later frame of either direction held or dropped
+top_synack_repeat      a SYN-ACK repeated after responder bytes in SYN_RCVD (hits once), a
+                       responder segment that acknowledges the initiator's ISN plus one (SYN_RCVD
+                       kept, resend stripped), and a flow whose initiator never acknowledges (no
+                       record)
+top_clear_expiry       a table clear started with expiry tasks of 160 UDP flows in flight must
+                       end, after which new flows run and expire
+top_load_admit         an automaton load started with CTRL.PAUSE clear while 12 connections send
+                       ten segments each: every occurrence reported once by one image or the
+                       other, no false hit
+top_reuse_created      a new connection on an old record's slot, joining one cell: its key line
+                       takes the new SYN's time as created, and its flow-end record gives it
+top_ipv6_routing       UDP flows and TCP connections over IPv6 with a type 2 routing header in
+                       transit (some behind a destination-options header), checksums over the
+                       final destination computed by the model: no error class, every hit
+                       reported
+top_seg_error          a failed chunk write, a failed read-back and two failed read-back bursts
+                       of held segments: each lost frame announced by an eviction record of
+                       reason 4 with its range and counted in DROP_FRAMES
+top_seg_shrink         SEGMENT_CHUNKS cut from 4,096 to 256 with 292 chunks held: every segment-
+                       region write after the cut within the region, every held frame delivered
+top_ret_error          a retainer-line read of one connection's comparison answered SLVERR, then
+                       another connection's exact resend: forwarded as a retransmission, and the
+                       block drains
+top_seg_ranges         an RST at the scan point of a connection holding one range: the unused
+                       ranges of the eviction record are zero
+top_seg_copy           copies starting inside the first frame of a two-frame run, exact and
+                       changed: held, compared at read-back, no unchecked alert
+top_disabled_policy    frames of every error class and valid frames with CTRL.ENABLE clear, under
+                       DISABLED_DROP set and clear: every frame takes the disabled action
+top_ring_irq           IRQ_COUNT 1 and host write responses 5 to 120 cycles late, with a handler
+                       that reads the producer offsets on irq: no record left published and
+                       untaken with irq low
+top_timer_read_error   a timer block read answered SLVERR four times: one error record of reason
+                       6, the other flows expire, no assertion
+top_timer_write_error  a timer block write answered SLVERR once: error record of reason 2, every
+                       flow expires, no assertion
+====================== ==========================================================================
 
 The page share test keeps its benign frames at 9,000 B, the size that needs
 the most pages, so the run is short in frames (400) but long in time, about
@@ -1624,6 +1675,65 @@ ftab_halfpipe        random operations back to back on four sets, with parked en
                      takes, against a model of ways, ranks, retry marks, queue pushes and
                      refusals
 ==================== ==========================================================================
+
+3.10 Unit tests of mended defects
+---------------------------------
+
+Each test in the table below failed on the RTL before its mend and passes
+with it. ``engine_synack_ack``, ``engine_reread``, the ``bind_*`` tests,
+``seg_chunks``, ``seg_release``, ``seg_watermark``, ``seg_errors``,
+``host_loader`` and ``age_records`` were extended in the same way.
+
+====================== ========================================================================
+Test                   Stimulus and checks
+====================== ========================================================================
+engine_expiry_wait     an expiry task queued before its context arrives and run past the
+                       deadline (flow found active), then one queued after the deadline (flow
+                       expired)
+engine_expiry_scan     TCP frames in order and from below the scan point, and UDP frames, run
+                       after an expiry and before the snapshot: scanned as the continued
+                       stream, hits at their offsets, the verdict raised
+engine_synack_repeat   the same SYN-ACK again after 15 responder bytes in SYN_RCVD and the
+                       bytes resent (hits once), and responder bytes that acknowledge the
+                       initiator's ISN plus one with the initiator in either direction
+                       (SYN_RCVD kept, the resend stripped after the handshake)
+ftab_readfail          record reads that fail once and twice: the second pass, the untracked
+                       context with the slot of a key line read cleanly, and never the slot of
+                       a fingerprint match alone
+ftab_clearslice        a table clear while an expiry task's lookup sits in the lookup unit's
+                       input slice must end
+ftab_clearpaused       a table clear after DRAINED is read with the block paused, with the
+                       wheel sending a task after that read, must end
+mem_poison_lanes       a failed masked write followed by a successful masked write of other
+                       lanes: the next read takes the error path until every failed lane is
+                       rewritten
+seg_cut                SEGMENT_CHUNKS cut from 4,096 to 256 with 384 chunks in use: no chunk
+                       written past the region, free count zero while held chunks outnumber the
+                       region
+seg_inside             copies starting inside a run of two frames, exact and changed: held,
+                       compared at read-back, changed copies dropped
+seg_pbuf_free          frame store frames freed in the cycle after their last beat: no page
+                       freed that the frame does not own
+ret_entry_errors       comparisons whose page-table line reads with an error, 40 in 100: the
+                       next comparison on the same reader must complete
+parse_disabled_drop    the main cases with the block disabled, DISABLED_DROP set and ERR_DROP
+                       0: every frame dropped
+parse_disabled_forward the main cases with the block disabled, DISABLED_DROP clear and ERR_DROP
+                       bits 1 to 12 set: every frame forwarded
+parse_route            IPv6 frames with a type 0 or type 2 routing header, some behind a
+                       destination-options or hop-by-hop header, at full rate: sums over the
+                       final destination pass, sums over the header destination with segments
+                       left are L4_CSUM
+age_timer_error        24 UDP flows, then one timer block whose reads fail four times: exactly
+                       one error record of reason 6 and no assertion
+host_irq_answer        IRQ_COUNT 1, write responses 5 to 120 cycles late, a handler that takes
+                       records only up to answered producer offsets: no record left untaken
+                       with irq low
+host_limiter           a burst of 60 alerts from a full bucket with the host port ready 5% of
+                       the time taken within 70 cycles, 16 or 17 passing; one alert every 20
+                       cycles for 20,000 cycles passing at the rate; 600 suppressed alerts
+                       taken one a cycle
+====================== ========================================================================
 
 4 Cover points
 ==============
