@@ -353,10 +353,27 @@ module hd_seg_readback
   logic  [$clog2(LOST_DEPTH+1)-1:0]    lost_count;
   hd_evict_body_t                      lost_body;
 
+  // Slot fields padded to a power of two, so every slot number reads a
+  // defined entry
+  localparam int SLOT_ENTRIES = 1 << READ_SLOT_W;
+
+  logic [SLOT_ENTRIES-1:0][FLOW_ID_W-1:0] entry_flow_id;
+  logic [SLOT_ENTRIES-1:0]                entry_slot_valid;
+  logic [SLOT_ENTRIES-1:0][   SLOT_W-1:0] entry_slot;
+
+  always_comb begin
+    entry_flow_id                   = '0;
+    entry_slot_valid                = '0;
+    entry_slot                      = '0;
+    entry_flow_id[READBACKS-1:0]    = slot_flow_id;
+    entry_slot_valid[READBACKS-1:0] = slot_flow_slot_valid;
+    entry_slot[READBACKS-1:0]       = slot_flow_slot;
+  end
+
   assign lost_in = '{
-          flow_id: slot_flow_id[staged_slot],
-          slot_valid: slot_flow_slot_valid[staged_slot],
-          slot: slot_flow_slot[staged_slot],
+          flow_id: entry_flow_id[staged_slot],
+          slot_valid: entry_slot_valid[staged_slot],
+          slot: entry_slot[staged_slot],
           dir: staged_dir,
           start: lost_start,
           length: (lost_length > SEQ_W'(24'hFFFFFF)) ? 24'hFFFFFF : lost_length[23:0]
