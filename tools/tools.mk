@@ -199,11 +199,13 @@ SYNTH_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # $(call SYNTH,TOP,LISTS,SDC,OUTDIR,BLACKBOXES,RUNNER): netlist, reports and
 # log in OUTDIR; the modules of BLACKBOXES stay instances, and RUNNER, if any,
-# is a command that runs the tool (a slot wrapper)
+# is a command that runs the tool (a slot wrapper). A constraint line that
+# gatesyn can't apply is only a warning there (SDC-002), so it fails the run.
 SYNTH = test -d $(ASAP7_LIB_DIR) || { echo "no ASAP7 libraries under FLOW_HOME"; false; }; \
   SYNTH_TOP=$1 SYNTH_FLISTS='$2' SYNTH_SDC=$3 SYNTH_OUT=$4 SYNTH_THREADS=$(NPROC) \
   SYNTH_LIBS='$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
   SYNTH_BLACKBOXES='$5' $6 gatesyn $(TOOLS_DIR)/synth.tcl > $4/synth.log 2>&1 \
+  && { ! grep -h 'SDC-002' $4/synth.log || { echo "a constraint was not applied"; false; }; } \
   && grep -h 'FLOW-04[012]' $4/synth.log > $4/summary.txt \
   && cat $4/summary.txt $4/results.rpt \
   || { tail -40 $4/synth.log; echo "FAILED: $4/synth.log"; false; }
@@ -217,6 +219,7 @@ SYNTH_TIME = test -d $(ASAP7_LIB_DIR) || { echo "no ASAP7 libraries under FLOW_H
   SYNTH_LIBS='$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)' \
   $5 gatesyn $(TOOLS_DIR)/synth_top.tcl > $4/time.log 2>&1 \
   && ! grep -q '^ERROR' $4/time.log \
+  && { ! grep -h 'SDC-002' $4/time.log || { echo "a constraint was not applied"; false; }; } \
   || { tail -40 $4/time.log; echo "FAILED: $4/time.log"; false; }
 
 # $(call SYNTH_SUMMARY,BLOCK_DIR,TOP_PART_DIR,UNIT_DIRS,FILE): the figures of
