@@ -402,11 +402,13 @@ measured. None has been rewritten or waived.
        block is in reset, so a read is checked only against the writes since
        the last reset.
    * - Mutants
-     - Two waived rows, M01 and M16, keep their reasons after their proofs
-       of equivalence gave no answer in 900 s. The other 42 rows of the
-       table are killed by ``make mutants`` (Hiddenite-DPI Verification
-       plan, section 7). M17 left the table, because its line in
-       ``hd_cmgr_dir.sv`` changed with the held write-back result.
+     - Two waived rows, M01 and M16, keep their reasons after their proofs of
+       equivalence gave no answer in 900 s. The other 40 rows of the table are
+       killed by ``make mutants`` (Hiddenite-DPI Verification plan, section 7).
+       M17 left the table, because its line in ``hd_cmgr_dir.sv`` changed with
+       the held write-back result, and M15 and M30, because their lines in
+       ``hd_host_ring.sv`` changed when the ring began to count records into
+       the interrupt at the producer write's response.
    * - Place and route
      - ``make pnr`` is not built. No unit has been placed and routed, proved
        equal to its RTL, or simulated as a netlist from an unknown state.
