@@ -361,22 +361,22 @@ measured. None has been rewritten or waived.
        ``top_accounting`` and use case 6 as ``top_malformed_policy``, both
        passing.
    * - CI time
-     - Missed. With the top-level tests in Verilator, one ``make lint test
-       elab`` on the shared 8-core machine, at a load average of 12 to 20 and
-       with one memory slot for the event-driven runs, took 54.0 minutes
-       and 185.1 processor minutes (202 runs passed, 0 failed, and
-       the known issues as listed), against the aim of 30 minutes for the
-       whole script (Hiddenite-DPI Verification, section 3.4). The block's
-       build and the suite binary took 24.6 minutes of that run before the
-       first Verilator test, and the block alone builds in 4.5 minutes on a
-       quiet machine. ``make mutants``, ``make formal`` and ``.ci/run`` were
-       not run again. No run pinned to two cores was made. Half the
-       processor time, about 93 minutes, estimates a two-core run of ``make
-       lint test elab``, so the whole script would come near or above the
-       aim of 100 minutes. The six tests with the fingerprint preload still run in
-       the event-driven simulator, each a whole-block run that holds two
-       cores, because the prebuilt block hides the RAM models that the
-       preload writes.
+     - Missed. The last run of ``.ci/run`` on a fresh clone with 8 cores and an
+       empty HOME took 32.1 minutes and 227.5 processor minutes for ``make lint
+       test elab`` (234 runs passed, none failed, 6 known issues failed), 0.7
+       minutes for ``make mutants`` and 1.4 minutes for ``make formal``, both
+       run again on the same clone after two mutant rows had left the table, so
+       about 35 minutes in all against the aim of 30 (Hiddenite-DPI
+       Verification, section 3.4). The block's build in the cycle-based
+       simulator, with the suite binary of the top-level tests, took 16.6
+       minutes of it, and the two longest tests, ``top_reload_wrap`` and
+       ``top_rejoin_span``, 11.4 and 10.7 minutes after it. No run pinned to
+       two cores was made. Half the processor time, about 114 minutes for
+       ``make lint test elab`` alone, estimates such a run, which misses the
+       aim of 100 minutes. The six tests with the fingerprint preload still run
+       in the event-driven simulator, each a whole-block run that holds two
+       cores, because the prebuilt block hides the RAM models that the preload
+       writes.
    * - Coverage
      - The coverage target (90% of lines and branches over the unit and
        top-level runs, and the cover points of Hiddenite-DPI Verification,

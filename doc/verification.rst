@@ -856,107 +856,124 @@ simulation, so ``top_reasm_fill`` holds 12 KB.
 ----------
 
 The table below gives the result of each top-level test and the two
-self-tests from one run of the CI script on a fresh clone, with 8 cores. The
-unit tests and the mutants passed in the same run.
+self-tests from the last run of the CI script on a fresh clone, with 8 cores,
+except where a row names another run. The unit tests passed in the same run.
 
-==================== ==================== ===================================================
-Test                 Result               Finding
-==================== ==================== ===================================================
-ref_selftest         pass
-ref_refuse           pass                 six refusals found, six planted faults fail, the
-                                          traceless refusal passes only where left open
-env_selftest         pass
-top_smoke            pass
-top_random           pass
-top_malformed        pass
-top_malformed_policy pass                 every error class forwarded and dropped by its
-                                          policy bit
-top_corners          pass
-top_reset_access     pass
-top_reset            pass
-top_rejoin           pass
-top_rejoin_span      pass                 insert sweep with frames on both sides of the
-                                          key-line write
-top_slow_writeback   pass
-top_fast_flow        pass
-top_mem_errors       pass
-top_split            pass
-top_rst_ahead        pass
-top_reload           pass
-top_reload_race      pass
-top_reload_wrap      pass                 257 loads with one flow idle in HBM
-top_page_share       pass                 105 of 160 fast frames dropped at the page share,
-                                          no ingress stall, peak 1,119 pages
-top_wb_throttle      pass
-top_jumbo_pages      pass                 100.0 Gb/s taken, no ingress stall, peak 1,134
-                                          pages, REFUSED_INSERTS 0; run alone and in the last
-                                          CI run
-top_line_rate        pass                 2^20 preloaded flows (1,048,408 placed),
-                                          100.0 Gb/s in every phase, no stall, peak 55
-                                          context reads, peak 6.5 GB resident; run alone
-                                          and in the last CI run
-top_syn_flood        pass                 100,000 preloaded flows (99,942 placed), SYNs at
-                                          119.9 Mpps, 12 writes in every half-open set, no
-                                          stall, 98,942 idle records unchanged; run alone
-                                          and in the last CI run
-top_new_flows        pass                 100.00 Gb/s taken, no ingress stall, no insert
-                                          refused (REFUSED_INSERTS 0), 2.14 HBM write beats
-                                          per new flow (21,430 for 10,000 inserts); run
-                                          alone
-top_accounting       pass
-top_expiry_race      pass                 203 packets joined the live flow, 170 the
-                                          expired cell and 367 started a new one; in the
-                                          relocation phase 23 of 209 flows moved, and 1
-                                          insert without a place (a path of four moves
-                                          that ended in a full bucket) was taken from the
-                                          block; run alone with 16 movers (the last CI
-                                          run, with four, failed on the count field of
-                                          table-full records)
-top_reasm_directed   pass                 28,664 cycles in 256 s: start-up to cycle
-                                          18,529, traffic taken by 19,057, settled by
-                                          28,664; run alone and in the last CI run
-top_reasm_attack     fail, known issue    10,000 preloaded holders taken as untracked by the
-                                          model, 22,630 errors, 1,298 eviction records, no
-                                          ingress stall (Known Issues, section 4)
-top_reasm_cut        pass                 no insert refused (REFUSED_INSERTS 0, 0 taken by
-                                          the model) once the timer field went into the key
-                                          line; 328 s run alone (before, 6 refused and the
-                                          test failed)
-top_retransmit       pass                 one conflict alert, the stripped copy passes the
-                                          Scapy check
-top_ret_legit        pass                 4 resends compared, 9 frames stripped, all 9 pass
-                                          the Scapy check
-top_ret_forged       pass                 no changed byte leaves, 2 stripped frames pass the
-                                          Scapy check
-top_ret_window       pass                 3 window drops, 5 resends compared, 2 conflicts
-top_ret_slide        pass                 RETAIN_SLIDES 1, one conflict, the stripped resend
-                                          passes the Scapy check
-top_ret_stale        pass                 251 release records, 2 refusals for want of a
-                                          page and 21 stripped frames as the model has,
-                                          with the late phase sent once the bulk flows'
-                                          frames have left; run alone
-top_ret_flood        pass                 148.9 Mpps taken without a stall, peak 57 context
-                                          reads, the last 487 ns after the last arrival;
-                                          of 1,500 resends 104 left, 1,294 were refused as
-                                          busy and 102 as conflicts, and no changed copy left
-top_ret_both         pass                 100.01 Gb/s and 148.82 Mpps taken without a stall,
-                                          all 6,000 frames leave, the model's retained
-                                          pages peak at 1,004; context read beats 333M/s,
-                                          write beats 309M/s; run alone
-top_syn_payload      fail, known issue    240 ingress stall cycles in the flood of SYNs
-                                          with one byte of payload
-top_fast_open        pass
-top_synack_ack       pass
-top_syn_park         fail, known issue    LOOKUPS 8 above the model, one per retry of a
-                                          parked insert, and DROP_FRAMES 1 against 2
-top_ret_horizon      pass
-top_reset_held       pass
-top_reasm_evict      fail, known issue    held frames of evicted flows leave where the
-                                          model drops them (84 errors), 5 evictions at the
-                                          watermark
-top_holder_full      fail, known issue    16,584 preloaded holders taken as untracked by
-                                          the model, 33,249 errors
-==================== ==================== ===================================================
+====================== ==================== ===================================================
+Test                   Result               Finding
+====================== ==================== ===================================================
+ref_selftest           pass
+ref_refuse             pass                 six refusals found, six planted faults fail, the
+                                            traceless refusal passes only where left open
+env_selftest           pass
+top_smoke              pass
+top_random             pass
+top_malformed          pass
+top_malformed_policy   pass                 every error class forwarded and dropped by its
+                                            policy bit
+top_corners            pass
+top_reset_access       pass
+top_reset              pass
+top_rejoin             pass
+top_rejoin_span        pass                 insert sweep with frames on both sides of the key-
+                                            line write
+top_slow_writeback     pass
+top_fast_flow          pass
+top_mem_errors         fail, known issue    a record whose state-line write failed is read
+                                            twice and kept instead of deleted (6 errors)
+top_split              pass
+top_rst_ahead          pass
+top_reload             pass
+top_reload_race        pass
+top_reload_wrap        pass                 257 loads with one flow idle in HBM
+top_page_share         pass                 105 of 160 fast frames dropped at the page share,
+                                            no ingress stall, peak 1,119 pages
+top_wb_throttle        pass
+top_jumbo_pages        pass                 100.0 Gb/s taken, no ingress stall, peak 1,134
+                                            pages, REFUSED_INSERTS 0; run alone and in the last
+                                            CI run
+top_line_rate          pass                 2^20 preloaded flows (1,048,408 placed), 100.0 Gb/s
+                                            in every phase, no stall, peak 55 context reads,
+                                            peak 6.5 GB resident; run alone and in the last CI
+                                            run
+top_syn_flood          pass                 100,000 preloaded flows (99,942 placed), SYNs at
+                                            119.9 Mpps, 12 writes in every half-open set, no
+                                            stall, 98,942 idle records unchanged; run alone and
+                                            in the last CI run
+top_new_flows          pass                 100.00 Gb/s taken, no ingress stall, no insert
+                                            refused (REFUSED_INSERTS 0), 2.14 HBM write beats
+                                            per new flow (21,430 for 10,000 inserts); run alone
+top_accounting         pass
+top_expiry_race        pass                 203 packets joined the live flow, 170 the expired
+                                            cell and 367 started a new one; in the relocation
+                                            phase 23 of 209 flows moved, and 1 insert without a
+                                            place (a path of four moves that ended in a full
+                                            bucket) was taken from the block; run alone with 16
+                                            movers (the last CI run, with four, failed on the
+                                            count field of table-full records)
+top_reasm_directed     fail, known issue    a segment starting inside a run of three held
+                                            frames refused as UNCHECKED (13 errors)
+top_reasm_attack       fail, known issue    10,000 preloaded holders taken as untracked by the
+                                            model, 22,630 errors, 1,298 eviction records, no
+                                            ingress stall (Known Issues, section 4)
+top_reasm_cut          pass                 no insert refused (REFUSED_INSERTS 0, 0 taken by
+                                            the model) once the timer field went into the key
+                                            line; 328 s run alone (before, 6 refused and the
+                                            test failed)
+top_retransmit         pass                 one conflict alert, the stripped copy passes the
+                                            Scapy check
+top_ret_legit          pass                 4 resends compared, 9 frames stripped, all 9 pass
+                                            the Scapy check
+top_ret_forged         pass                 no changed byte leaves, 2 stripped frames pass the
+                                            Scapy check
+top_ret_window         pass                 3 window drops, 5 resends compared, 2 conflicts
+top_ret_slide          pass                 RETAIN_SLIDES 1, one conflict, the stripped resend
+                                            passes the Scapy check
+top_ret_stale          pass                 251 release records, 2 refusals for want of a page
+                                            and 21 stripped frames as the model has, with the
+                                            late phase sent once the bulk flows' frames have
+                                            left; run alone
+top_ret_flood          pass                 148.9 Mpps taken without a stall, peak 57 context
+                                            reads, the last 487 ns after the last arrival; of
+                                            1,500 resends 104 left, 1,294 were refused as busy
+                                            and 102 as conflicts, and no changed copy left
+top_ret_both           pass                 100.01 Gb/s and 148.82 Mpps taken without a stall,
+                                            all 6,000 frames leave, the model's retained pages
+                                            peak at 1,004; context read beats 333M/s, write
+                                            beats 309M/s; run alone
+top_syn_payload        pass                 3,072 SYNs taken at 120.2 Mpps without a stall; 41
+                                            SYN-data alerts written, ALERTS_DROPPED 3,031
+                                            (event-driven run)
+top_fast_open          pass
+top_synack_ack         pass
+top_syn_park           fail, known issue    seven holding connections refused and parked,
+                                            PARKED_DROPS 7 as the model expects; DROP_FRAMES 7
+                                            against 14
+top_ret_horizon        pass
+top_reset_held         pass
+top_reasm_evict        fail, known issue    held frames of evicted flows leave where the model
+                                            drops them (84 errors), 5 evictions at the
+                                            watermark
+top_holder_full        fail, known issue    16,584 preloaded holders taken as untracked by the
+                                            model, 33,249 errors
+top_expiry_busy        pass
+top_expiry_late        pass
+top_ctx_error          pass
+top_synack_repeat      pass
+top_clear_expiry       pass
+top_load_admit         pass
+top_reuse_created      pass
+top_ipv6_routing       pass
+top_seg_error          pass
+top_seg_shrink         pass
+top_ret_error          pass
+top_seg_ranges         pass
+top_seg_copy           pass
+top_disabled_policy    pass
+top_ring_irq           pass
+top_timer_read_error   pass
+top_timer_write_error  pass
+====================== ==================== ===================================================
 
 The tests of the retained copy were run once each, alone, on the working tree
 with the retained store connected, and again in the last CI run. Each took 170 s to 370 s of wall time, most of it in the start-up before the
