@@ -118,11 +118,14 @@ module hd_ftab #(
   logic                                          free_valid;
   logic                                          second_valid;
   logic             [     LOOKUP_W-1:0]          second_lookup;
+  logic                                          second_state;
+  logic             [  CANDIDATE_W-1:0]          second_candidate;
   logic             [     LOOKUP_W-1:0]          free_lookup;
   logic                                          issue_valid;
   logic             [        TAG_W-1:0]          issue_tag;
   logic             [     LOOKUP_W-1:0]          issue_lookup;
   logic             [  CANDIDATE_W-1:0]          issue_candidate;
+  ftab_read_e                                    issue_kind;
   logic                                          tag_return;
   logic             [        TAG_W-1:0]          tag_return_tag;
 
@@ -293,10 +296,13 @@ module hd_ftab #(
       .issue_tag        (issue_tag),
       .issue_lookup     (issue_lookup),
       .issue_candidate  (issue_candidate),
+      .issue_kind       (issue_kind),
       .tag_return       (tag_return),
       .tag_return_tag   (tag_return_tag),
       .second_valid     (second_valid),
       .second_lookup    (second_lookup),
+      .second_state     (second_state),
+      .second_candidate (second_candidate),
       .mem_req_valid    (mem_ctx.req_valid),
       .mem_req_ready    (mem_ctx.req_ready),
       .mem_req          (mem_ctx.req)
@@ -320,6 +326,7 @@ module hd_ftab #(
       .issue_tag         (issue_tag),
       .issue_lookup      (issue_lookup),
       .issue_candidate   (issue_candidate),
+      .issue_kind        (issue_kind),
       .mem_rsp_valid     (mem_ctx.rsp_valid),
       .mem_rsp_ready     (mem_ctx.rsp_ready),
       .mem_rsp           (mem_ctx.rsp),
@@ -329,6 +336,8 @@ module hd_ftab #(
       .free_lookup       (free_lookup),
       .second_valid      (second_valid),
       .second_lookup     (second_lookup),
+      .second_state      (second_state),
+      .second_candidate  (second_candidate),
       .dlv_valid         (ctx_dlv.valid),
       .dlv               (ctx_dlv.dlv),
       .reuse_valid       (reuse_valid),

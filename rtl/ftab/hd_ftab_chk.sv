@@ -76,9 +76,9 @@ module hd_ftab_chk (
   movers_own_buckets :
   assert property (!lock_shared);
 
-  // The context port reads two-line records only
+  // The context port reads records, or one line of a record after a failed read
   mem_ctx_reads :
-  assert property (mem_ctx_valid |-> !mem_ctx_req.write && mem_ctx_req.lines_minus_one == 2'd1);
+  assert property (mem_ctx_valid |-> !mem_ctx_req.write && mem_ctx_req.lines_minus_one <= 2'd1);
 
   // A tag or lookup index comes back only while it is out
   tag_free_once :

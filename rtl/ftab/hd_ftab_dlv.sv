@@ -29,6 +29,7 @@ module hd_ftab_dlv (
     input  logic                          [          hd_pkg::TAG_W-1:0] issue_tag,
     input  logic                          [  hd_ftab_pkg::LOOKUP_W-1:0] issue_lookup,
     input  logic                          [hd_ftab_pkg::CANDIDATE_W-1:0] issue_candidate,
+    input  hd_ftab_pkg::ftab_read_e                                     issue_kind,
     // context read responses
     input  logic                                                        mem_rsp_valid,
     output logic                                                        mem_rsp_ready,
@@ -40,6 +41,8 @@ module hd_ftab_dlv (
     output logic                          [  hd_ftab_pkg::LOOKUP_W-1:0] free_lookup,
     output logic                                                        second_valid,
     output logic                          [  hd_ftab_pkg::LOOKUP_W-1:0] second_lookup,
+    output logic                                                        second_state,
+    output logic                          [hd_ftab_pkg::CANDIDATE_W-1:0] second_candidate,
     // delivery
     output logic                                                        dlv_valid,
     output hd_pkg::hd_ctx_dlv_t                                         dlv,
@@ -128,11 +131,13 @@ module hd_ftab_dlv (
 
   logic [CTX_TAGS-1:0][   LOOKUP_W-1:0] tag_lookup;
   logic [CTX_TAGS-1:0][CANDIDATE_W-1:0] tag_candidate;
+  ftab_read_e [CTX_TAGS-1:0]            tag_kind;
 
   always_ff @(posedge clk) begin
     if (issue_valid) begin
       tag_lookup[issue_tag]    <= issue_lookup;
       tag_candidate[issue_tag] <= issue_candidate;
+      tag_kind[issue_tag]      <= issue_kind;
     end
   end
 
@@ -149,11 +154,13 @@ module hd_ftab_dlv (
   logic                           stage2_match;
   logic        [   LOOKUP_W-1:0] stage2_lookup;
   logic        [CANDIDATE_W-1:0] stage2_candidate;
+  ftab_read_e                     stage2_kind;
   logic                           stage3_valid;
   hd_mem_rsp_t                    stage3_rsp;
   logic                           stage3_match;
   logic        [   LOOKUP_W-1:0] stage3_lookup;
   logic        [CANDIDATE_W-1:0] stage3_candidate;
+  ftab_read_e                     stage3_kind;
   hd_key_line_t                   stage2_line;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -181,10 +188,12 @@ module hd_ftab_dlv (
     stage2_rsp       <= stage1_rsp;
     stage2_lookup    <= key_read_lookup;
     stage2_candidate <= tag_candidate[stage1_rsp.tag];
+    stage2_kind      <= tag_kind[stage1_rsp.tag];
     stage3_rsp       <= stage2_rsp;
     stage3_match     <= stage2_match;
     stage3_lookup    <= stage2_lookup;
     stage3_candidate <= stage2_candidate;
+    stage3_kind      <= stage2_kind;
   end
 
   // Key match per tag, group state per lookup
@@ -192,6 +201,8 @@ module hd_ftab_dlv (
   logic [ LOOKUPS-1:0]                  found;
   logic [ LOOKUPS-1:0]                  read_error;
   logic [ LOOKUPS-1:0]                  retried;
+  logic [ LOOKUPS-1:0]                  state_asked;
+  logic [ LOOKUPS-1:0]                  whole;
   logic [ LOOKUPS-1:0][CANDIDATE_W-1:0] found_candidate;
   logic [ LOOKUPS-1:0][            2:0] reads_done;
   logic [ LOOKUPS-1:0][            2:0] reads_total;
@@ -201,28 +212,38 @@ module hd_ftab_dlv (
   logic                                 group_done;
   logic                                 group_failed;
   logic                                 group_again;
+  logic                                 group_state;
   logic                                 stage_key_write;
   logic                                 stage_state_write;
+  logic                                 stage_key_found;
 
   assign tag3 = stage3_rsp.tag;
-  assign key_line3 = stage3_valid && (stage3_rsp.index == 2'd0);
-  assign state_line3 = stage3_valid && (stage3_rsp.index == 2'd1);
+  assign key_line3 = stage3_valid && (stage3_rsp.index == 2'd0) && (stage3_kind != READ_STATE);
+  assign state_line3 = stage3_valid &&
+      ((stage3_rsp.index == 2'd1) || (stage3_kind == READ_STATE));
   assign stage_key_write = key_line3 && stage3_match;
-  assign stage_state_write = state_line3 && key_pending[tag3];
+  assign stage_key_found = stage_key_write && (stage3_kind == READ_KEY);
+  assign stage_state_write = state_line3 && ((stage3_kind == READ_STATE) || key_pending[tag3]);
   assign group_done = stage3_valid && stage3_rsp.last &&
       ((reads_done[stage3_lookup] + 3'd1) == reads_total[stage3_lookup]);
   assign tag_return = stage3_valid && stage3_rsp.last;
   assign tag_return_tag = tag3;
 
-  // A lookup whose reads failed without finding its key reads its candidates
-  // once more, because a record that a failed read could not show would
-  // otherwise come back at the flow's next lookup. The second pass is then
-  // delivered untracked, with the slot when it finds the key.
+  // A lookup whose reads failed without finding its key reads the key lines
+  // of its candidates once more, because a record that a failed read could
+  // not show would otherwise come back at the flow's next lookup. A key line
+  // that matches is followed by a read of its state line alone, since a
+  // poisoned state line fails the whole read of both lines. The lookup is
+  // then delivered untracked, with the slot when its key was found.
   assign group_failed = (read_error[stage3_lookup] || stage3_rsp.error) &&
-      !(found[stage3_lookup] || stage_state_write);
+      !(found[stage3_lookup] || stage_state_write || stage_key_found);
   assign group_again = group_done && group_failed && !retried[stage3_lookup];
-  assign second_valid = group_again;
+  assign group_state = group_done && retried[stage3_lookup] && !state_asked[stage3_lookup] &&
+      (found[stage3_lookup] || stage_key_found);
+  assign second_valid = group_again || group_state;
   assign second_lookup = stage3_lookup;
+  assign second_state = group_state;
+  assign second_candidate = stage_key_found ? stage3_candidate : found_candidate[stage3_lookup];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -232,18 +253,26 @@ module hd_ftab_dlv (
     end else begin
       for (int lookup = 0; lookup < LOOKUPS; lookup++) begin
         if (join_write && (join_lookup == LOOKUP_W'(lookup))) begin
-          found[lookup]      <= 1'b0;
-          read_error[lookup] <= 1'b0;
-          retried[lookup]    <= 1'b0;
+          found[lookup]       <= 1'b0;
+          read_error[lookup]  <= 1'b0;
+          retried[lookup]     <= 1'b0;
+          state_asked[lookup] <= 1'b0;
+          whole[lookup]       <= 1'b0;
         end else if (group_again && (stage3_lookup == LOOKUP_W'(lookup))) begin
           read_error[lookup] <= 1'b0;
           retried[lookup]    <= 1'b1;
         end else if (stage3_valid && (stage3_lookup == LOOKUP_W'(lookup))) begin
-          if (stage_state_write) begin
+          if (stage_state_write || stage_key_found) begin
             found[lookup] <= 1'b1;
+          end
+          if (stage_state_write && !stage3_rsp.error) begin
+            whole[lookup] <= 1'b1;
           end
           if (stage3_rsp.error) begin
             read_error[lookup] <= 1'b1;
+          end
+          if (group_state) begin
+            state_asked[lookup] <= 1'b1;
           end
         end
       end
@@ -252,18 +281,20 @@ module hd_ftab_dlv (
 
   always_ff @(posedge clk) begin
     for (int lookup = 0; lookup < LOOKUPS; lookup++) begin
+      if (stage3_valid && (stage3_lookup == LOOKUP_W'(lookup)) &&
+          (stage_state_write || stage_key_found)) begin
+        found_candidate[lookup] <= stage3_candidate;
+      end
       if (join_write && (join_lookup == LOOKUP_W'(lookup))) begin
         reads_done[lookup]  <= '0;
         reads_total[lookup] <= join_reads;
-      end else if (group_again && (stage3_lookup == LOOKUP_W'(lookup))) begin
+      end else if (second_valid && (stage3_lookup == LOOKUP_W'(lookup))) begin
         reads_done[lookup] <= '0;
-      end else if (stage3_valid && (stage3_lookup == LOOKUP_W'(lookup))) begin
-        if (stage_state_write) begin
-          found_candidate[lookup] <= stage3_candidate;
+        if (group_state) begin
+          reads_total[lookup] <= 3'd1;
         end
-        if (stage3_rsp.last) begin
-          reads_done[lookup] <= reads_done[lookup] + 3'd1;
-        end
+      end else if (stage3_valid && (stage3_lookup == LOOKUP_W'(lookup)) && stage3_rsp.last) begin
+        reads_done[lookup] <= reads_done[lookup] + 3'd1;
       end
     end
   end
@@ -352,7 +383,7 @@ module hd_ftab_dlv (
   ) u_done (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (group_done && !group_again),
+      .in_valid (group_done && !second_valid),
       /* verilator lint_off PINCONNECTEMPTY */
       .in_ready (),
       /* verilator lint_on PINCONNECTEMPTY */
@@ -410,6 +441,7 @@ module hd_ftab_dlv (
   logic                         d1_found;
   logic                         d1_error;
   logic                         d1_retried;
+  logic                         d1_whole;
   logic        [CANDIDATE_W-1:0] d1_candidate;
 
   always_ff @(posedge clk) begin
@@ -426,6 +458,7 @@ module hd_ftab_dlv (
       d1_found     <= found[token_lookup];
       d1_error     <= read_error[token_lookup];
       d1_retried   <= retried[token_lookup];
+      d1_whole     <= whole[token_lookup];
       d1_candidate <= found_candidate[token_lookup];
     end
   end
@@ -558,7 +591,7 @@ module hd_ftab_dlv (
       d2_slot       <= found_slot;
       d2_reuse      <= reuse;
       d2_lost       <= lost;
-      d2_record_read <= slot_valid && !d1_error;
+      d2_record_read <= slot_valid && d1_whole;
       d2_info       <= info_data;
       d2_fresh_line <= fresh_line;
       d2_key_line   <= buffer_key_line;

@@ -60,10 +60,13 @@ module hd_ftab_look #(
     output logic                          [             hd_pkg::TAG_W-1:0]          issue_tag,
     output logic                          [      hd_ftab_pkg::LOOKUP_W-1:0]          issue_lookup,
     output logic                          [   hd_ftab_pkg::CANDIDATE_W-1:0]          issue_candidate,
+    output hd_ftab_pkg::ftab_read_e                                                 issue_kind,
     input  logic                                                                    tag_return,
     input  logic                          [             hd_pkg::TAG_W-1:0]          tag_return_tag,
     input  logic                                                                    second_valid,
     input  logic                          [      hd_ftab_pkg::LOOKUP_W-1:0]          second_lookup,
+    input  logic                                                                    second_state,
+    input  logic                          [   hd_ftab_pkg::CANDIDATE_W-1:0]          second_candidate,
     // context reads
     output logic                                                                    mem_req_valid,
     input  logic                                                                    mem_req_ready,
@@ -87,6 +90,7 @@ module hd_ftab_look #(
 
   typedef struct packed {
     logic [LOOKUP_W-1:0]   lookup;
+    ftab_read_e            kind;
     logic [CANDIDATES-1:0] mask;
     logic [BBU-1:0]        bucket1;
     logic [BBU-1:0]        bucket2;
@@ -422,6 +426,7 @@ module hd_ftab_look #(
         join_token <= TOKEN_FRESH;
       end
       group_in.lookup     <= join_meta.lookup;
+      group_in.kind       <= READ_RECORD;
       group_in.mask       <= read_mask;
       group_in.bucket1    <= join_meta.bucket1;
       group_in.bucket2    <= join_meta.bucket2;
@@ -514,11 +519,16 @@ module hd_ftab_look #(
   // ---------------------------------------------------------------------------
 
   // Each group is kept by lookup, and a retry pushes it again in a cycle
-  // without a new group. The retried lookup's first group has left the queue,
-  // so the queue's place per lookup still holds.
-  group_t                group_saved;
-  group_t                second_group;
-  logic   [LOOKUPS-1:0]  second_pending;
+  // without a new group, first for the key lines and then for the state line
+  // of the slot whose key matched. The lookup's earlier group has left the
+  // queue by then, so the queue's place per lookup still holds.
+  group_t                                   group_saved;
+  group_t                                   second_group;
+  logic   [LOOKUPS-1:0]                     second_pending;
+  logic   [LOOKUPS-1:0]                     pending_state;
+  logic   [LOOKUPS-1:0][CANDIDATE_W-1:0]    pending_candidate;
+  logic                                     fetched_state;
+  logic   [CANDIDATE_W-1:0]                 fetched_candidate;
   logic   [LOOKUP_W-1:0] second_pick;
   logic                  second_found;
   logic                  second_read;
@@ -573,8 +583,25 @@ module hd_ftab_look #(
   end
 
   always_ff @(posedge clk) begin
+    if (second_valid) begin
+      pending_state[second_lookup]     <= second_state;
+      pending_candidate[second_lookup] <= second_candidate;
+    end
+    if (second_read) begin
+      fetched_state     <= pending_state[second_pick];
+      fetched_candidate <= pending_candidate[second_pick];
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (second_fetched) begin
       second_group <= group_saved;
+      if (fetched_state) begin
+        second_group.kind <= READ_STATE;
+        second_group.mask <= CANDIDATES'(1) << fetched_candidate;
+      end else begin
+        second_group.kind <= READ_KEY;
+      end
     end
   end
 
@@ -633,8 +660,9 @@ module hd_ftab_look #(
     if (load) begin
       remaining               <= remaining_after;
       mem_req.write           <= 1'b0;
-      mem_req.line            <= table_line_base + HBM_LINE_ADDR_W'({pick_slot, 1'b0});
-      mem_req.lines_minus_one <= 2'd1;
+      mem_req.line            <= table_line_base +
+          HBM_LINE_ADDR_W'({pick_slot, group_head.kind == READ_STATE});
+      mem_req.lines_minus_one <= (group_head.kind == READ_RECORD) ? 2'd1 : 2'd0;
       mem_req.tag             <= next_tag;
       mem_req.group_last      <= 1'b1;
       mem_req.strobe          <= '0;
@@ -646,6 +674,7 @@ module hd_ftab_look #(
   assign issue_tag = next_tag;
   assign issue_lookup = group_head.lookup;
   assign issue_candidate = pick;
+  assign issue_kind = group_head.kind;
 
   // A lookup in the slice has not started and waits out a table clear's hold
   assign idle = (lookup_free == '1) && (tag_free == '1) && (second_pending == '0) &&

@@ -51,6 +51,19 @@ package hd_ftab_pkg;
   } ftab_token_e;
 
   // ---------------------------------------------------------------------------
+  // Candidate reads
+  // ---------------------------------------------------------------------------
+
+  // A lookup reads both lines of each candidate. A memory error fails every
+  // line of its read, so the second pass of a failed lookup reads key lines
+  // alone, and then the state line of the slot whose key matched.
+  typedef enum logic [1:0] {
+    READ_RECORD = 2'd0,
+    READ_KEY    = 2'd1,
+    READ_STATE  = 2'd2
+  } ftab_read_e;
+
+  // ---------------------------------------------------------------------------
   // Memory tags of the table port
   // ---------------------------------------------------------------------------
 

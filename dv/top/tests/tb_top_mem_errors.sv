@@ -61,8 +61,10 @@ module tb_top_mem_errors;
     arm(poisoned, 1, 1'b1, 0);
     arm(unreadable, 0, 1'b1, 0);
 
-    // Poisoned state line: the lookup reads the key line, so one pass, and
-    // the record is deleted; the next frame starts the flow again
+    // Poisoned state line: the failed read of both lines is followed by a
+    // read of the key line, which finds the record, and of the state line,
+    // which fails again. The record is deleted and the next frame starts the
+    // flow again.
     deleted_ids[next_id] = 1;
     put(poisoned.build());
     quiet();
@@ -114,11 +116,11 @@ module tb_top_mem_errors;
       sb.error($sformatf("%0d write-error records, expected 2",
                          by_reason.exists(MEMERR_HBM_WRITE) ? by_reason[MEMERR_HBM_WRITE] : 0));
     end
-    // A read of a poisoned line is reported as a read error: one for the
-    // poisoned state line, two for each of the two lookups of the poisoned
-    // key line and one for the failed read
-    if (!by_reason.exists(MEMERR_HBM_READ) || by_reason[MEMERR_HBM_READ] != 6) begin
-      sb.error($sformatf("%0d read-error records, expected 6",
+    // Every failed read is reported as a read error: two for the lookup of
+    // the poisoned state line, two for each of the two lookups of the
+    // poisoned key line and one for the failed read
+    if (!by_reason.exists(MEMERR_HBM_READ) || by_reason[MEMERR_HBM_READ] != 7) begin
+      sb.error($sformatf("%0d read-error records, expected 7",
                          by_reason.exists(MEMERR_HBM_READ) ? by_reason[MEMERR_HBM_READ] : 0));
     end
     foreach (by_reason[reason]) begin

@@ -61,19 +61,25 @@ module ftab_hbm #(
       entry.rsp.error = poisoned.exists(line);
       queue.push_back(entry);
     end else begin
+      // As in the memory master, a failed line fails every line of its read
+      bit failed = 1'b0;
+      for (int index = 0; index <= int'(req.lines_minus_one); index++) begin
+        if (poisoned.exists(line + index)) begin
+          failed = 1'b1;
+        end
+        if (fail_reads.exists(line + index) && fail_reads[line+index] > 0) begin
+          fail_reads[line+index]--;
+          failed = 1'b1;
+        end
+      end
       for (int index = 0; index <= int'(req.lines_minus_one); index++) begin
         entry.due       = due;
         entry.rsp       = '0;
         entry.rsp.tag   = req.tag;
         entry.rsp.index = 2'(index);
         entry.rsp.last  = index == int'(req.lines_minus_one);
-        entry.rsp.error = poisoned.exists(line + index);
-        entry.rsp.data  = peek(line + index);
-        if (fail_reads.exists(line + index) && fail_reads[line+index] > 0) begin
-          fail_reads[line+index]--;
-          entry.rsp.error = 1'b1;
-          entry.rsp.data  = '0;
-        end
+        entry.rsp.error = failed;
+        entry.rsp.data  = failed ? '0 : peek(line + index);
         queue.push_back(entry);
       end
     end

@@ -1162,8 +1162,8 @@ module ftab_tb #(
     hd_ftab_wb_rsp_t rsp;
     longint reads;
     longint line;
-    int flow[3];
-    for (int index = 0; index < 3; index++) begin
+    int flow[4];
+    for (int index = 0; index < 4; index++) begin
       flow[index] = new_flow(1'b1);
       insert(flow[index], ok);
       if (!ok) fail("read fail: insert refused");
@@ -1193,13 +1193,41 @@ module ftab_tb #(
     flows[flow[0]].in_table = 1'b0;
     expect_fresh(flow[0]);
 
-    // Only the state line fails once: the key line shows the slot at once
+    // The state line fails once, which fails its whole read: the second pass
+    // finds the key line, and the state line read after it succeeds
     line = TABLE_LINE_BASE + 2 * longint'(flows[flow[1]].slot);
     hbm.fail_reads[line+1] = 1;
     request(flow[1], dlv);
     if (dlv.source != CTX_UNTRACKED || !dlv.slot_valid || dlv.slot != flows[flow[1]].slot) begin
       fail("read fail: a failed state line is not untracked with its slot");
     end
+    if (dlv.record.state_line.dir0 != flows[flow[1]].record.state_line.dir0 ||
+        dlv.record.state_line.dir1 != flows[flow[1]].record.state_line.dir1) begin
+      fail("read fail: the state line read after the second pass is not delivered");
+    end
+
+    // A poisoned state line under a readable key line: the key line shows
+    // the slot, the context starts afresh and untracked, and the record is
+    // deleted at its write-back
+    line = TABLE_LINE_BASE + 2 * longint'(flows[flow[3]].slot);
+    hbm.poisoned[line+1] = 1'b1;
+    reads = hbm.ctx_reads;
+    request(flow[3], dlv);
+    if (dlv.source != CTX_UNTRACKED || !dlv.slot_valid || dlv.slot != flows[flow[3]].slot) begin
+      fail($sformatf("read fail: poisoned state line gives %s slot %0d/%0d, expected %s %0d",
+                     dlv.source.name(), dlv.slot_valid, dlv.slot, CTX_UNTRACKED.name(),
+                     flows[flow[3]].slot));
+    end
+    if (dlv.record.state_line.state != FLOW_UNTRACKED || !dlv.record.state_line.flags.untracked ||
+        dlv.record.state_line.dir0.packets != 0 || dlv.record.state_line.dir1.packets != 0) begin
+      fail("read fail: the context of an unreadable state line is not fresh and untracked");
+    end
+    $display("read fail: %0d context reads for the lookup of a poisoned state line",
+             hbm.ctx_reads - reads);
+    write_back(WB_DELETE, flow[3], rsp);
+    flows[flow[3]].in_table = 1'b0;
+    hbm.poisoned.delete(line + 1);
+    expect_fresh(flow[3]);
 
     // A poisoned record never comes back as found
     line = TABLE_LINE_BASE + 2 * longint'(flows[flow[2]].slot);
