@@ -313,7 +313,10 @@ module hd_ftab_op #(
   logic        [OWN_ENTRIES-1:0][    SLOT_W-1:0]             own_held_slot;
   logic        [OWN_ENTRIES-1:0][CANDIDATES-1:0][SLOT_W-1:0] own_held_candidates;
   logic                                                      own_done_valid;
+  logic                                                      own_done_failed;
   logic                                                      own_take;
+  logic                                                      own_retry;
+  logic                                                      head_mover_start;
   hd_ftab_wb_t                                               own_done_op;
   logic        [     SLOT_W-1:0]                             own_done_slot;
   logic        [     SLOT_W-1:0]                             head_target;
@@ -398,27 +401,33 @@ module hd_ftab_op #(
   assign head_ready = head_valid && !head_locked && finish_room && (!head_insert || result_valid);
 
   // The work stage takes an operation in the cycle its predecessor finishes,
-  // a decided own-key insert ahead of the head
+  // a decided own-key insert ahead of the head. An own-key insert whose key
+  // lines could not be read starts a mover ahead of the head instead, which
+  // reads them again and ends the insert as full if they fail once more.
   always_comb begin
-    work_load   = 1'b0;
-    own_take    = 1'b0;
-    own_load    = 1'b0;
-    mover_start = 1'b0;
-    if (own_done_valid) begin
+    work_load        = 1'b0;
+    own_take         = 1'b0;
+    own_retry        = 1'b0;
+    own_load         = 1'b0;
+    head_mover_start = 1'b0;
+    if (own_done_valid && own_done_failed) begin
+      own_retry = mover_free;
+    end else if (own_done_valid) begin
       own_take = work_free;
     end
     if (head_ready) begin
       if (!head_insert || head_fast) begin
-        work_load = work_free && !own_done_valid;
+        work_load = work_free && !(own_done_valid && !own_done_failed);
       end else if (head_own) begin
         own_load = own_load_ready;
       end else begin
-        mover_start = mover_free;
+        head_mover_start = mover_free && !(own_done_valid && own_done_failed);
       end
     end
   end
 
-  assign head_pop   = work_load || own_load || mover_start;
+  assign mover_start = head_mover_start || own_retry;
+  assign head_pop = work_load || own_load || head_mover_start;
   assign result_pop = head_pop && head_insert;
 
   // Registered to keep the head's decision off the write-back port's ready.
@@ -598,7 +607,7 @@ module hd_ftab_op #(
       .idle            (mover_idle),
       .start           (mover_start),
       .start_ready     (mover_free),
-      .start_op        (head.op),
+      .start_op        (own_retry ? own_done_op : head.op),
       .done_valid      (mover_done),
       .done_take       (mover_done_take),
       .done_op         (mover_done_op),
@@ -674,9 +683,10 @@ module hd_ftab_op #(
       .rsp_valid(mem_rsp_valid && !mem_rsp.write && (mem_rsp.tag[TAG_W-1-:2] == TAG_GROUP_WBACK)),
       .rsp(mem_rsp),
       .done_valid(own_done_valid),
-      .done_take(own_take),
+      .done_take(own_take || own_retry),
       .done_op(own_done_op),
-      .done_slot(own_done_slot)
+      .done_slot(own_done_slot),
+      .done_failed(own_done_failed)
   );
 
   // ---------------------------------------------------------------------------

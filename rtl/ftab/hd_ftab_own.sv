@@ -6,8 +6,10 @@
 // lines of those candidates are read, so the write-back pipeline goes on
 // behind it. Each entry holds the free slot it reserved at the head, and
 // leaves with its own record's slot if a key line holds its key, or with the
-// reserved slot otherwise. One read per bucket covers its matching slots, and
-// the tag names the entry and the bucket.
+// reserved slot otherwise. An entry whose read failed without finding its key
+// leaves marked failed, because its record may be in the slot it could not
+// read. One read per bucket covers its matching slots, and the tag names the
+// entry and the bucket.
 module hd_ftab_own #(
     parameter  int ENTRIES = 8,
     localparam int INDEX_W = $clog2(ENTRIES)
@@ -42,7 +44,8 @@ module hd_ftab_own #(
     output logic done_valid,
     input logic done_take,
     output hd_pkg::hd_ftab_wb_t done_op,
-    output logic [hd_pkg::SLOT_W-1:0] done_slot
+    output logic [hd_pkg::SLOT_W-1:0] done_slot,
+    output logic done_failed
 );
   import hd_pkg::*;
   import hd_ftab_pkg::*;
@@ -60,6 +63,7 @@ module hd_ftab_own #(
   logic        [ENTRIES-1:0][OWN_BUCKETS-1:0]             both;
   logic        [ENTRIES-1:0][            1:0]             waiting;
   logic        [ENTRIES-1:0]                              found;
+  logic        [ENTRIES-1:0]                              failed;
   logic        [ENTRIES-1:0][     SLOT_W-1:0]             found_slot;
   logic        [ENTRIES-1:0][ CANDIDATES-1:0][SLOT_W-1:0] slots;
   logic        [ENTRIES-1:0][     SLOT_W-1:0]             free_slot;
@@ -194,6 +198,7 @@ module hd_ftab_own #(
         end
         waiting[entry]   <= '0;
         found[entry]     <= 1'b0;
+        failed[entry]    <= 1'b0;
         slots[entry]     <= load_slots;
         free_slot[entry] <= load_free;
       end else begin
@@ -206,6 +211,9 @@ module hd_ftab_own #(
           found[entry]      <= 1'b1;
           found_slot[entry] <= slots[entry][rsp_candidate];
         end
+        if (rsp_valid && (rsp_index == INDEX_W'(entry)) && rsp.error) begin
+          failed[entry] <= 1'b1;
+        end
       end
     end
   end
@@ -217,5 +225,6 @@ module hd_ftab_own #(
   assign done_valid = done_found;
   assign done_op    = op[done_index];
   assign done_slot  = found[done_index] ? found_slot[done_index] : free_slot[done_index];
+  assign done_failed = failed[done_index] && !found[done_index];
 
 endmodule

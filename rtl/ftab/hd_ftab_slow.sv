@@ -193,6 +193,7 @@ module hd_ftab_slow #(
   logic [CANDIDATES-1:0]                free_mask;
   logic [           2:0]                own_waiting;
   logic                                 own_found;
+  logic                                 own_error;
   logic [    SLOT_W-1:0]                own_slot;
   logic [    SLOT_W-1:0]                target;
   logic                                 full;
@@ -416,11 +417,15 @@ module hd_ftab_slow #(
           end
         end
 
+        // A failed key-line read may hide the insert's own record, so the
+        // insert ends as if the table were full rather than place a second copy
         S_DECIDE: begin
           if (own_found) begin
             target <= own_slot;
             state <= S_WRITE_STATE;
             mem_req_valid <= 1'b1;
+          end else if (own_error) begin
+            state <= S_FULL;
           end else if (free_mask != '0) begin
             target <= candidate_slot[index_of(lowest(free_mask))];
             state <= S_WRITE_STATE;
@@ -662,6 +667,11 @@ module hd_ftab_slow #(
       own_waiting <= '0;
     end else begin
       own_waiting <= own_waiting + 3'(own_issue) - 3'(read_rsp && mem_rsp.last);
+    end
+    if (state == S_FP_WAIT) begin
+      own_error <= 1'b0;
+    end else if ((state == S_OWN_READ || state == S_OWN_WAIT) && read_rsp && mem_rsp.error) begin
+      own_error <= 1'b1;
     end
     if (state == S_FP_WAIT) begin
       own_found <= 1'b0;

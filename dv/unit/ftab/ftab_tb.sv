@@ -1243,6 +1243,83 @@ module ftab_tb #(
     hbm.poisoned.delete(line + 1);
   endtask
 
+  // An insert of a flow whose record is already in the table, as after a
+  // retried or refused insert, with the record's key line unreadable
+  task automatic own_insert_failing(int index, int fail_count, bit poison, output bit ok,
+                                    output hd_ftab_wb_rsp_t rsp);
+    longint line = TABLE_LINE_BASE + 2 * longint'(flows[index].slot);
+    if (poison) hbm.poisoned[line] = 1'b1;
+    else hbm.fail_reads[line] = fail_count;
+    flows[index].in_table = 1'b0;
+    write_back(WB_INSERT, index, rsp);
+    flows[index].in_table = 1'b1;
+    hbm.poisoned.delete(line);
+    hbm.fail_reads.delete(line);
+    ok = rsp.slot_valid && !rsp.table_full;
+  endtask
+
+  task automatic test_ownfail();
+    bit ok;
+    hd_ftab_wb_rsp_t rsp;
+    int flow;
+    int alone;
+    int crowded[4];
+    logic [SLOT_W-1:0] slot;
+
+    // One failed read of the own key line: read again, and the insert keeps
+    // its own slot
+    alone = new_flow(1'b0);
+    insert(alone, ok);
+    if (!ok) fail("own fail: insert refused");
+    slot = flows[alone].slot;
+    own_insert_failing(alone, 1, 1'b0, ok, rsp);
+    if (!ok || rsp.slot != slot) begin
+      fail($sformatf("own fail: insert after one failed key-line read gives slot %0d/%0d full %0d, expected %0d",
+                     rsp.slot_valid, rsp.slot, rsp.table_full, slot));
+    end
+    check_table();
+
+    // A poisoned own key line: the insert ends as full and leaves one record
+    events.delete();
+    own_insert_failing(alone, 0, 1'b1, ok, rsp);
+    wait_cycles(20);
+    if (ok || !rsp.table_full) begin
+      fail($sformatf("own fail: insert beside a poisoned own key line gives slot %0d/%0d",
+                     rsp.slot_valid, rsp.slot));
+    end
+    if ((events.size() != 1) || (events[0].hdr.kind != EVENT_TABLE_FULL)) begin
+      fail("own fail: no table-full event for a poisoned own key line");
+    end
+    check_table();
+
+    // No free candidate, but room one move away: the mover reads the own key
+    // line, and a failed read ends the insert as full
+    crowded[0] = new_flow(1'b0, 300, 301, 9);
+    crowded[1] = new_flow(1'b0, 300, 310, 7);
+    crowded[2] = new_flow(1'b0, 301, 311, 7);
+    crowded[3] = new_flow(1'b0, 301, 312, 7);
+    for (int index = 0; index < 4; index++) begin
+      insert(crowded[index], ok);
+      if (!ok) fail("own fail: filling insert refused");
+    end
+    flow = crowded[0];
+    events.delete();
+    own_insert_failing(flow, 1, 1'b0, ok, rsp);
+    wait_cycles(20);
+    if (ok || !rsp.table_full) begin
+      fail($sformatf("own fail: relocating insert after a failed key-line read gives slot %0d/%0d",
+                     rsp.slot_valid, rsp.slot));
+    end
+    if ((events.size() != 1) || (events[0].hdr.kind != EVENT_TABLE_FULL)) begin
+      fail("own fail: no table-full event for a relocating insert");
+    end
+    check_table();
+    for (int index = 0; index < 4; index++) begin
+      expect_found(crowded[index]);
+    end
+    expect_found(alone);
+  endtask
+
   // Fill to load 0.5, then count reads per lookup
   task automatic test_fill();
     bit ok;
@@ -2263,6 +2340,7 @@ module ftab_tb #(
       "clear":   test_clear();
       "clearslice": test_clearslice();
       "readfail": test_readfail();
+      "ownfail": test_ownfail();
       "clearpaused": test_clearpaused();
       "fill":    test_fill();
       "rate":    test_rate();
