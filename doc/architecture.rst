@@ -245,10 +245,14 @@ returns them, and contexts are delivered in the order their reads complete.
 A lookup by slot (a control task) searches every candidate of its key, so it
 finds a record that a relocation moved after the task read it.
 
-A lookup whose reads end with an error and without its key reads its group
-of candidates once more, under the same lookup entry. The group is kept per
-lookup when it is first queued and is queued again in a cycle that no new
-group takes, so the group queue keeps one place per lookup.
+A lookup whose reads end with an error and without its key reads the key
+lines of its group of candidates once more, under the same lookup entry.
+``hd_mem`` fails every line of a read in which one line fails, so a poisoned
+state line would hide a readable key line from a second read of both lines.
+When a key line of the second pass holds the key, the state line of that slot
+is read alone. The group is kept per lookup when it is first queued and is
+queued again in a cycle that no new group takes, so the group queue keeps one
+place per lookup.
 
 A lookup reads its fingerprints and its half-open set on two ports that the
 write stage also uses, one cycle each per insert. Each read is sent as soon
@@ -281,7 +285,12 @@ candidate goes to ``hd_ftab_own``. It holds that free slot while the key
 lines of the matching candidates are read, one read per bucket on the table
 port, and the operations behind it go on. When the reads are back it takes
 the write stage ahead of the queue, with the slot of its own record if a key
-line holds its key, or else with the held slot.
+line holds its key, or else with the held slot. When a read failed and no key
+line held its key, the insert is handed to a mover instead, ahead of the
+head of the queue. The mover reads the key lines again, and when one of its
+own-key reads fails without finding the key it ends the insert as if the
+table were full, so a record that could not be read is never joined by a
+second copy.
 
 An insert that finds no free slot is handed to a free mover
 (``hd_ftab_slow``, grouped in ``hd_ftab_movers``), and the queue goes on

@@ -1251,16 +1251,25 @@ host write error response                       ERR_STATUS, interrupt
 
 A failed write poisons the byte lanes it carried, and a later successful
 write to the line clears the lanes it carries. The line stays poisoned until
-none is left. A failed read of a record that a relocation moves ends the
-insert as if the table were full, with a table-full event and an error record
-of reason 1, and the records already in the table stay in it.
+none is left. A read of one to four lines fails as a whole, with one error
+record, when any of its lines fails. A failed read of a record that a
+relocation moves ends the insert as if the table were full, with a table-full
+event and an error record of reason 1, and the records already in the table
+stay in it. An insert whose search for its own key meets a failed key-line
+read and no key line with its key ends in the same way, so a flow never gets
+a second record. When the insert had a free candidate, its key lines are
+read once more before it ends.
 
 A lookup whose record reads fail without showing the flow's key line reads
-its candidate slots once more. Its frame then gets an untracked context. When
-either pass read the flow's key line, the record in that slot is deleted at
-the context's write-back, without a flow-end record, so the flow's later
-frames find no record (section 4.4). A record whose key line can't be read
-stays in place, and every lookup that meets it is untracked the same way.
+the key lines of its candidate slots once more, and when one holds the
+flow's key, the state line of that slot alone. Its frame then gets an
+untracked context, which keeps the record's fields when that state line was
+read. When either pass read the flow's key line, the record in that slot is
+deleted at the context's write-back, without a flow-end record, so the flow's
+later frames find no record (section 4.4). A record whose state line alone
+can't be read thus takes two failed reads and is deleted. A record whose key
+line can't be read stays in place, and every lookup that meets it is
+untracked the same way.
 
 A cell's page share is one eighth of the frame store's free pages. A frame
 takes its length divided by 256, rounded up, in pages, and they count against

@@ -17,7 +17,7 @@ and the top-level tests run frames, registers, HBM and the host rings end to
 end against the reference model. The segment store holds, compares and
 reads back out-of-order segments, and the retained store keeps forwarded
 TCP payload until it is acknowledged and compares retransmissions with it.
-Six top-level tests fail and are registered as known issues (section
+Five top-level tests fail and are registered as known issues (section
 4). Work may land
 with the issues below open. A release has every feature and no known data corruption
 or hang.
@@ -240,13 +240,6 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        UNCHECKED with an alert and dropped, where the specification holds and
        compares it (13 errors). Such a segment is held only inside a run of two
        frames (section 3, Segment store limits).
-   * - ``top_mem_errors``
-     - A record whose state-line write failed, with its key line written and
-       readable, is read twice at each lookup and kept, where the Interface
-       specification, section 11, deletes a record whose key line was read. The
-       flow's next UDP frame is therefore untracked and mirrored instead of
-       starting the flow again (6 errors: nine read-error records against six,
-       and the record keeps the first frame's created time).
 
 5 Targets missed or not yet measured
 ====================================
@@ -579,9 +572,10 @@ expect, or from the specification as it stands.
        SYN_RCVD is checked against the initiator's ISN plus one like the
        responder's. Stream offsets wrap after 2^44 bytes of a direction.
    * - Own-key read error
-     - A key-line read that fails during an insert's search for its own key
-       counts as no match, so the insert takes another slot and the flow can
-       hold two records. No test covers it.
+     - An insert whose own-key read fails twice, or once when it has no free
+       candidate, ends as if the table were full, even when the slot it could
+       not read holds another flow with the same fingerprint
+       (``ftab_ownfail``).
    * - Lookup on offer at a table clear
      - A task's control lookup already offered to the context manager when a
        table clear starts stays on offer and runs when it is taken. The lookups
@@ -594,7 +588,9 @@ expect, or from the specification as it stands.
    * - Untracked context without its state line
      - A context untracked by a read error whose state line could not be read
        starts from a fresh record, so the old record's held segments and
-       retained span are not released.
+       retained span are not released. A lookup of such a record reads the
+       poisoned state line twice, in its first read and alone after the second
+       pass found the key line, and raises two error records.
    * - Second read pass
      - The second read pass of a failed lookup waits for a cycle in which no
        new group is queued, so a join in every cycle could delay it without

@@ -423,7 +423,8 @@ top_fast_flow          DR-7: every tenth frame of IMIX traffic at 100 Gb/s belon
                        10 Gb/s); no ingress stall, every other flow unharmed, the fast
                        flow may lose frames at its reference cap (REF_CAP_DROPS must
                        equal its loss)
-top_mem_errors         DR-8: a failed state-line write (one read, record deleted, next frame
+top_mem_errors         DR-8: a failed state-line write (the failed record read, the key line
+                       alone and the state line alone, record deleted, next frame
                        starts the flow again), a failed key-line write (two reads per
                        lookup, record kept, flow untracked) and a record read that fails
                        once (second pass, record deleted without a flow-end record, next
@@ -1714,9 +1715,15 @@ engine_synack_repeat   the same SYN-ACK again after 15 responder bytes in SYN_RC
                        bytes resent (hits once), and responder bytes that acknowledge the
                        initiator's ISN plus one with the initiator in either direction
                        (SYN_RCVD kept, the resend stripped after the handshake)
-ftab_readfail          record reads that fail once and twice: the second pass, the untracked
-                       context with the slot of a key line read cleanly, and never the slot of
-                       a fingerprint match alone
+ftab_readfail          record reads that fail once and twice, and a poisoned state line under a
+                       readable key line, with a memory model that fails a whole read when one
+                       line fails: the second pass of key lines, the state line read alone,
+                       the untracked context with the slot of a key line read cleanly, and
+                       never the slot of a fingerprint match alone
+ftab_ownfail           own-key inserts of a resident flow whose key line fails once, is
+                       poisoned, or fails once with no free candidate: the insert keeps its
+                       own slot after a second read, or ends as full with a table-full event,
+                       and the table never holds two records of the flow
 ftab_clearslice        a table clear while an expiry task's lookup sits in the lookup unit's
                        input slice must end
 ftab_clearpaused       a table clear after DRAINED is read with the block paused, with the
