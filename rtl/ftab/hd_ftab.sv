@@ -386,8 +386,12 @@ module hd_ftab #(
   );
 
   // ---------------------------------------------------------------------------
-  // Half-open table: clear, write-back, dropped entries, then lookups
+  // Half-open table: clear, write-back, dropped entries, retries, then lookups
   // ---------------------------------------------------------------------------
+
+  // A retry's take goes ahead of a lookup, so the take's grant does not wait
+  // on the lookup's admission and its bucket locks. Takes are one in 16
+  // cycles at most.
 
   ftab_half_entry_t drop_entry;
 
@@ -418,7 +422,7 @@ module hd_ftab #(
       half_requester = HREQ_DLV;
       half_set       = drop_flow_id[HALF_SET_BITS-1:0];
       half_entry     = drop_entry;
-    end else if (!look_half_valid && take_valid) begin
+    end else if (take_valid) begin
       half_kind      = HALF_TAKE;
       half_requester = HREQ_RETRY;
       half_set       = take_set;
@@ -427,8 +431,8 @@ module hd_ftab #(
     end
   end
 
-  assign look_half_ready = half_ready && !half_clear_valid && !op_half_valid && !drop_valid;
-  assign take_ready = look_half_ready && !look_half_valid;
+  assign take_ready = half_ready && !half_clear_valid && !op_half_valid && !drop_valid;
+  assign look_half_ready = take_ready && !take_valid;
 
   // Registered, because the time feeds the sweep's threshold subtract
   logic [TIME_W-1:0] half_time;

@@ -216,36 +216,41 @@ module hd_ftab_op #(
   // Queue and fingerprint results
   // ---------------------------------------------------------------------------
 
-  logic                  head_valid;
-  queued_t               head;
-  logic                  head_pop;
+  logic                        head_valid;
+  queued_t                     head;
+  logic                        head_pop;
+  logic                        head_load;
+  logic                        queue_out_valid;
+  queued_t                     queue_out;
 
   // Inserts are counted by their results, so the queue's own count is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic    [COUNT_W-1:0] queue_count;
+  logic    [$clog2(QUEUE)-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                  result_valid;
-  logic    [       15:0] result;
-  logic                  result_pop;
+  logic                        result_valid;
+  logic    [             15:0] result;
+  logic                        result_pop;
 
   // One result per queued insert at most
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                  result_in_ready;
-  logic    [COUNT_W-1:0] result_count;
+  logic                        result_in_ready;
+  logic    [      COUNT_W-1:0] result_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The head of the queue is a register of its own, so the queue holds one
+  // entry fewer
   hd_fifo #(
       .WIDTH($bits(queued_t)),
-      .DEPTH(QUEUE)
+      .DEPTH(QUEUE - 1)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (front_move),
       .in_ready (queue_ready),
       .in_data  (queue_in),
-      .out_valid(head_valid),
-      .out_ready(head_pop),
-      .out_data (head),
+      .out_valid(queue_out_valid),
+      .out_ready(head_load),
+      .out_data (queue_out),
       .count    (queue_count)
   );
 
@@ -341,20 +346,86 @@ module hd_ftab_op #(
   assign candidate_slot[2] = slot_of(head_bucket2, 1'b0);
   assign candidate_slot[3] = slot_of(head_bucket2, 1'b1);
 
-  // Fingerprints as of now: the read, then every write at or after its stamp,
-  // oldest first
+  // ---------------------------------------------------------------------------
+  // Head register and its fingerprints
+  // ---------------------------------------------------------------------------
+
+  // The head takes its insert's fingerprint result as it loads, or later
+  // while it waits for it. The result is brought up to date from the history
+  // then, and by every write after, so the decision reads registers only.
+  queued_t                              fp_op;
+  logic                                 fp_from_head;
+  logic                                 fp_take;
+  logic                                 head_fp_valid;
+  logic    [CANDIDATES-1:0][  FP_W-1:0] head_fp;
+  logic    [CANDIDATES-1:0][SLOT_W-1:0] fp_slot;
+  logic    [CANDIDATES-1:0][  FP_W-1:0] fp_now;
+  logic    [CANDIDATES-1:0][  FP_W-1:0] fp_next;
+
+  assign head_load = queue_out_valid && (!head_valid || head_pop);
+  assign fp_from_head = head_insert && !head_fp_valid;
+  assign fp_op = fp_from_head ? head : queue_out;
+  assign fp_take = result_valid && (fp_from_head || (head_load && (queue_out.op.op == WB_INSERT)));
+  assign result_pop = fp_take;
+
   always_comb begin
-    candidate_fp = {result[7:4], result[3:0], result[15:12], result[11:8]};
+    fp_slot[0] = slot_of(fp_op.op.bucket1[BBU-1:0], 1'b0);
+    fp_slot[1] = slot_of(fp_op.op.bucket1[BBU-1:0], 1'b1);
+    fp_slot[2] = slot_of(fp_op.op.bucket2[BBU-1:0], 1'b0);
+    fp_slot[3] = slot_of(fp_op.op.bucket2[BBU-1:0], 1'b1);
+  end
+
+  // The read, then every write at or after its stamp, oldest first
+  always_comb begin
+    fp_now = {result[7:4], result[3:0], result[15:12], result[11:8]};
     for (int entry = HISTORY - 1; entry >= 0; entry--) begin
-      if (history_valid[entry] && ((history_index[entry] - head.stamp) < STAMP_W'(HISTORY))) begin
+      if (history_valid[entry] && ((history_index[entry] - fp_op.stamp) < STAMP_W'(HISTORY))) begin
         for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
-          if (history_slot[entry] == candidate_slot[candidate]) begin
-            candidate_fp[candidate] = history_fp[entry];
+          if (history_slot[entry] == fp_slot[candidate]) begin
+            fp_now[candidate] = history_fp[entry];
           end
         end
       end
     end
   end
+
+  // The write of this cycle joins the history only at the next edge
+  always_comb begin
+    fp_next = fp_take ? fp_now : head_fp;
+    for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
+      if (history_write && (SLOT_W'(history_slot_in) ==
+                            (fp_take ? fp_slot[candidate] : candidate_slot[candidate]))) begin
+        fp_next[candidate] = history_fp_in;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid    <= 1'b0;
+      head_fp_valid <= 1'b0;
+    end else begin
+      if (head_load) begin
+        head_valid <= 1'b1;
+      end else if (head_pop) begin
+        head_valid <= 1'b0;
+      end
+      if (head_load) begin
+        head_fp_valid <= fp_take;
+      end else if (fp_take) begin
+        head_fp_valid <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_load) begin
+      head <= queue_out;
+    end
+    head_fp <= fp_next;
+  end
+
+  assign candidate_fp = head_fp;
 
   always_comb begin
     for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
@@ -398,7 +469,7 @@ module hd_ftab_op #(
   assign head_fast = (own_mask == '0) && (free_mask != '0);
   assign head_own = (own_mask != '0) && (free_mask != '0);
   assign head_target = candidate_slot[index_of(lowest(free_mask))];
-  assign head_ready = head_valid && !head_locked && finish_room && (!head_insert || result_valid);
+  assign head_ready = head_valid && !head_locked && finish_room && (!head_insert || head_fp_valid);
 
   // The work stage takes an operation in the cycle its predecessor finishes,
   // a decided own-key insert ahead of the head. An own-key insert whose key
@@ -428,7 +499,6 @@ module hd_ftab_op #(
 
   assign mover_start = head_mover_start || own_retry;
   assign head_pop = work_load || own_load || head_mover_start;
-  assign result_pop = head_pop && head_insert;
 
   // Registered to keep the head's decision off the write-back port's ready.
   // The wait it picks is a cycle late only when the head changes without a
@@ -438,7 +508,7 @@ module hd_ftab_op #(
       relocation_ahead <= 1'b0;
     end else begin
       relocation_ahead <= head_valid && (head_locked ||
-          (head_insert && result_valid && !head_fast && !head_own));
+          (head_insert && head_fp_valid && !head_fast && !head_own));
     end
   end
 
@@ -1038,7 +1108,7 @@ module hd_ftab_op #(
     end
   end
 
-  assign idle = !front_valid && !head_valid && !work_valid && mover_idle &&
+  assign idle = !front_valid && !queue_out_valid && !head_valid && !work_valid && mover_idle &&
       own_empty && !refusal_valid && (finish_open == '0);
 
 endmodule
