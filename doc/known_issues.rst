@@ -617,9 +617,10 @@ expect, or from the specification as it stands.
        RAM's write port, so its timing swings with unrelated changes (see the
        timing row of section 5).
    * - Long files
-     - ``hd_ftab_op.sv`` holds about 790 lines of logic, ``hd_ftab_slow.sv``
-       about 680 and ``hd_engine_lane.sv`` over 1,000, past the split of
-       about 600 lines of logic that the house style sets.
+     - ``hd_ftab_op.sv`` holds about 880 lines of logic, ``hd_ftab_slow.sv``
+       about 690, ``hd_ftab_dlv.sv`` about 650 and ``hd_engine_lane.sv`` over
+       1,000, past the split of about 600 lines of logic that the house style
+       sets.
    * - Retained store corner cases
      - In ``hd_ret`` a page-table line lost to an HBM read error during a
        free walk leaks its pages until the next table clear. A give-back

@@ -1176,8 +1176,8 @@ module ftab_tb #(
     reads = hbm.ctx_reads;
     request(flow[0], dlv);
     if (dlv.source != CTX_UNTRACKED || !dlv.slot_valid || dlv.slot != flows[flow[0]].slot) begin
-      fail($sformatf("read fail: source %s slot %0d/%0d after one failed read, expected %s %0d",
-                     dlv.source.name(), dlv.slot_valid, dlv.slot, CTX_UNTRACKED.name(),
+      fail($sformatf("read fail: source %s slot %0d/%0d after one failed read, expected CTX_UNTRACKED %0d",
+                     dlv.source.name(), dlv.slot_valid, dlv.slot,
                      flows[flow[0]].slot));
     end
     if (dlv.record.state_line.state != FLOW_UNTRACKED || !dlv.record.state_line.flags.untracked ||
@@ -1214,8 +1214,8 @@ module ftab_tb #(
     reads = hbm.ctx_reads;
     request(flow[3], dlv);
     if (dlv.source != CTX_UNTRACKED || !dlv.slot_valid || dlv.slot != flows[flow[3]].slot) begin
-      fail($sformatf("read fail: poisoned state line gives %s slot %0d/%0d, expected %s %0d",
-                     dlv.source.name(), dlv.slot_valid, dlv.slot, CTX_UNTRACKED.name(),
+      fail($sformatf("read fail: poisoned state line gives %s slot %0d/%0d, expected CTX_UNTRACKED %0d",
+                     dlv.source.name(), dlv.slot_valid, dlv.slot,
                      flows[flow[3]].slot));
     end
     if (dlv.record.state_line.state != FLOW_UNTRACKED || !dlv.record.state_line.flags.untracked ||
@@ -1804,9 +1804,9 @@ module ftab_tb #(
       if (wb.req_valid && ((wb_accepts - accepted_before) == issued)) wb.req_valid = 1'b0;
       free_ids = id_busy.find_first_index(busy) with (!busy);
       if (!wb.req_valid && (issued < count) && (free_ids.size() != 0) && (backlog > 0)) begin
-        backlog--;
         hd_ftab_wb_t request;
         int flow = first + issued;
+        backlog--;
         request = '0;
         request.op = WB_INSERT;
         request.engine = ENGINE_W'(flow % ENGINES);
