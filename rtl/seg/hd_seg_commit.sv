@@ -276,6 +276,8 @@ module hd_seg_commit
   logic front_next;
 
   assign front_next = s4_mode == MODE_FRONT;
+  // The rank, the frame's arrival order in its run, is the count of frames
+  // that the joined run held before it
   assign record = '{
           next_valid: s4_record_next_valid && !front_next,
           next: s4_record_next,
@@ -287,6 +289,7 @@ module hd_seg_commit
           payload_offset: s4_op.payload_offset,
           tcp_flags: s4_op.tcp_flags,
           arrival: s4_op.timestamp[ARRIVAL_W-1:0],
+          rank: s4_joined.frames - 1'b1,
           copy_seq: copy_issued
       };
   assign next_write = held && (s4_link_valid || front_next);

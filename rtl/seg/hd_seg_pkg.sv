@@ -19,7 +19,8 @@ package hd_seg_pkg;
   localparam int CHUNK_LINES = CHUNK_BYTES / LINE_BYTES;
   localparam int WORD_BITS = 64;
   localparam int COPY_SEQ_W = 16;
-  // Arrival times keep their low 40 bits, about 18 minutes of nanoseconds
+  // Arrival times keep their low 40 bits, about 18 minutes of nanoseconds,
+  // for the read-back descriptor only; first-arrived is decided by the rank
   localparam int ARRIVAL_W = 40;
 
   // Holder classes of 64 chunks; the last class takes every larger holder
@@ -71,7 +72,11 @@ package hd_seg_pkg;
 
   // next is the following frame of the run when the frame was placed in
   // front of it. A frame that was last when placed finds its successor in the
-  // next-frame RAM instead.
+  // next-frame RAM instead. rank is the arrival order within the run: the
+  // number of frames that the run held before this one (126 once the
+  // count saturates). A frame that overlaps another always arrived with a
+  // higher rank than it, because an overlapping frame joins only a run of at
+  // most MAX_HELD_FRAMES frames and a run's count never falls.
   typedef struct packed {
     logic                  next_valid;
     logic [CHUNK_W-1:0]    next;
@@ -83,6 +88,7 @@ package hd_seg_pkg;
     logic [7:0]            payload_offset;
     logic [7:0]            tcp_flags;
     logic [ARRIVAL_W-1:0]  arrival;
+    logic [FRAMES_W-1:0]   rank;
     logic [COPY_SEQ_W-1:0] copy_seq;
   } seg_frame_t;
 
@@ -256,6 +262,14 @@ package hd_seg_pkg;
   localparam int READ_RING_W = $clog2(READ_RING);
   localparam int READ_SLOT_W = $clog2(READBACKS);
 
+  // A delivering slot whose frames overlap keeps up to two frames back for
+  // comparison and so runs three frames ahead of its lane. At most 11 slots
+  // do at once. Slots waiting for the walker then hold at most two frames
+  // each if wide and one otherwise, so with the frame being reserved they
+  // take at most (11 x 2 + 1 + 1) x 38 = 912 pages of the 918 above the
+  // 1,130 kept for ingress, where 12 wide slots could take 950.
+  localparam int WIDE_SLOTS = READBACKS - 1;
+
   typedef struct packed {
     logic [CHUNK_W-1:0] chunk;
     logic [2:0]         lines;
@@ -297,9 +311,9 @@ package hd_seg_pkg;
     logic [LEN_W-1:0]       held_length;
   } seg_cmp_t;
 
-  // A read-back frame in the frame store on its way to the lane. Each frame
-  // but the last of a run waits for the next, and their common bytes are
-  // compared before the first is delivered.
+  // A read-back frame in the frame store on its way to the lane. hd_seg_pair
+  // keeps the last kept frames of a run, compares each next frame with them
+  // and delivers the frames in sequence order.
   typedef struct packed {
     logic [READ_SLOT_W-1:0] slot;
     logic [ENGINE_W-1:0]    engine;
@@ -310,7 +324,7 @@ package hd_seg_pkg;
     logic [LEN_W-1:0]       length;
     logic                   fin;
     logic [7:0]             payload_offset;
-    logic [ARRIVAL_W-1:0]   arrival;
+    logic [FRAMES_W-1:0]    rank;
     logic                   error;
     logic                   first;
     logic                   last;

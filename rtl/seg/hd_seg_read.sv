@@ -6,7 +6,10 @@
 // slots in turn: it reads a run, announces the gap in front of it, reads a
 // frame's record, reserves its pages and issues one HBM read per chunk, two
 // cycles a chunk. Read data lands in the ring of hd_seg_write under the
-// ring position as tag. A slot keeps at most two frames ahead of its lane.
+// ring position as tag. A slot keeps at most two frames ahead of its lane,
+// or three once it is wide: a slot turns wide before it reads a frame that
+// starts below the end of an earlier frame of its run, so that hd_seg_pair
+// can keep two frames back for comparison, and at most WIDE_SLOTS are wide.
 // A compare slot keeps one frame ahead of the comparison, keeps the chunks
 // and stops at the first frame that starts at or above the segment's end.
 module hd_seg_read
@@ -117,6 +120,7 @@ module hd_seg_read
     logic [RUN_W:0]       run_index;
     logic                 dir;
     logic                 fresh;
+    logic                 wide;
     logic [CHUNK_W-1:0]   frame;
     logic [CHUNK_W-1:0]   last;
     logic [1:0]           ahead;
@@ -248,7 +252,7 @@ module hd_seg_read
           SLOT_RUN: runnable[slot] = 1'b1;
           SLOT_FRAME: begin
             runnable[slot] = !slots[slot].deliver ||
-                slots[slot].ahead < (slots[slot].compare ? 2'd1 : 2'd2);
+                slots[slot].ahead < (slots[slot].compare ? 2'd1 : (slots[slot].wide ? 2'd3 : 2'd2));
           end
           // END waits for the credits of the frames delivered. Credits
           // name only the engine and cell, so a credit that came after END
@@ -337,7 +341,30 @@ module hd_seg_read
       record.seq - fetch_point1
   ) >= 0);
 
-  assign frame_start = walk == WALK_REC && copy_ready && !compare_pass;
+  // A delivering slot turns wide before a frame that starts below the end of
+  // an earlier frame of its run, and waits while WIDE_SLOTS others are wide.
+  // Until then no frame of its run overlaps another, so hd_seg_pair never
+  // keeps more than one back.
+  localparam int WIDE_W = $clog2(READBACKS + 1);
+
+  logic              need_wide;
+  logic              wide_wait;
+  logic [WIDE_W-1:0] wide_count;
+
+  assign need_wide = walked.deliver && !walked.compare && !walked.wide && !walked.fresh &&
+      $signed(record.seq - fetch_point) < 0;
+  assign wide_wait = need_wide && wide_count >= WIDE_W'(WIDE_SLOTS);
+
+  assign frame_start = walk == WALK_REC && copy_ready && !compare_pass && !wide_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wide_count <= '0;
+    end else begin
+      wide_count <= wide_count + WIDE_W'(frame_start && need_wide) -
+          WIDE_W'(walk == WALK_END && end_done && walked.wide);
+    end
+  end
   assign chunk_fire = walk == WALK_CHUNK && (walked.deliver ? (mem_valid && mem_ready) : walk_free);
   assign frame_done = chunk_fire && chunks_left == FRAME_CHUNKS_W'(1);
 
@@ -373,7 +400,7 @@ module hd_seg_read
           end
         end
         WALK_REC: begin
-          if (!copy_ready || compare_pass) begin
+          if (!copy_ready || compare_pass || wide_wait) begin
             walk <= WALK_PICK;
           end else begin
             walk <= walked.deliver ? WALK_RES : WALK_CHUNK;
@@ -517,6 +544,7 @@ module hd_seg_read
             run_index: '0,
             dir: 1'b0,
             fresh: 1'b0,
+            wide: 1'b0,
             frame: '0,
             last: '0,
             ahead: '0,
@@ -551,6 +579,9 @@ module hd_seg_read
           end
         end
         WALK_REC: begin
+          if (frame_start && need_wide) begin
+            slots[current].wide <= 1'b1;
+          end
           if (compare_pass) begin
             slots[current].state <= walked.conflict ? SLOT_FINISH : SLOT_RUN;
             slots[current].run_index <= walked.run_index + 1'b1;

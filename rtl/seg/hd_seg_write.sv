@@ -379,7 +379,7 @@ module hd_seg_write
           length: queue_head.record.length,
           fin: queue_head.record.fin,
           payload_offset: queue_head.record.payload_offset,
-          arrival: queue_head.record.arrival,
+          rank: queue_head.record.rank,
           error: frame_skip,
           first: queue_head.first,
           last: queue_head.last,

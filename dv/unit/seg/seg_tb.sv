@@ -932,10 +932,16 @@ module seg_tb
                                                      f.index, item.holding, holding));
   endtask
 
-  // A run as the store delivers it: each frame waits for the next, and of two
-  // neighbours that overlap and differ the later-arrived one is dropped at
-  // once while the other waits on. A kept frame behind a dropped one may
-  // start above the scan point, and the bytes between are a skipped range.
+  // A run as the store delivers it. The store keeps back up to two frames of
+  // the run, in sequence order with a kept one first. Each frame is compared
+  // with the last kept frame where they overlap, and then with the kept frame
+  // before it where that one was not dropped by the last and reaches further
+  // or the last was dropped. Of two that differ the later-arrived one (by
+  // hold order, which frame IDs follow) is dropped. The first frame kept back
+  // leaves when it was dropped, when the run ends, when three are kept back
+  // or when it ends at or below the newest frame's start, so frames reach the
+  // lane in sequence order. A kept frame behind a dropped one may start above
+  // the scan point, and the bytes between are a skipped range.
   longint pair_compares_expected = 0;
   longint pair_compares_seen = 0;
 
@@ -953,31 +959,43 @@ module seg_tb
     take_frame(engine, f, id);
   endtask
 
+  function automatic void model_pair(int kept, int id);
+    pair_compares_expected++;
+    if (model_pair_differs(frames[kept], frames[id])) begin
+      if (frames[id].id > frames[kept].id) frames[id].drop = 1'b1;
+      else frames[kept].drop = 1'b1;
+    end
+  endfunction
+
   task automatic take_run(int engine, flow_c f, run_c run);
-    int parked = -1;
+    int list[$];
     foreach (run.ids[i]) begin
       int id = run.ids[i];
-      if (parked < 0) begin
-        parked = id;
-      end else if (model_overlap(frames[parked], frames[id])) begin
-        pair_compares_expected++;
-        if (!model_pair_differs(frames[parked], frames[id])) begin
-          take_kept(engine, f, parked);
-          parked = id;
-        end else if (frames[id].arrival >= frames[parked].arrival) begin
-          frames[id].drop = 1'b1;
-          take_frame(engine, f, id);
-        end else begin
-          frames[parked].drop = 1'b1;
-          take_frame(engine, f, parked);
-          parked = id;
-        end
-      end else begin
-        take_kept(engine, f, parked);
-        parked = id;
+      bit run_last = i == run.ids.size() - 1;
+      int upper = -1;
+      int lower = -1;
+      if (list.size() == 2 && !frames[list[1]].drop) begin
+        upper = list[1];
+        lower = list[0];
+      end else if (list.size() > 0) begin
+        upper = list[0];
+      end
+      if (upper >= 0 && model_overlap(frames[upper], frames[id])) model_pair(upper, id);
+      if (lower >= 0 && !frames[id].drop && model_overlap(frames[lower], frames[id]) &&
+          (frames[upper].drop || frames[lower].offset + frames[lower].length >
+           frames[upper].offset + frames[upper].length)) begin
+        model_pair(lower, id);
+      end
+      list.push_back(id);
+      while (list.size() > 0) begin
+        frame_c first = frames[list[0]];
+        if (!(first.drop || run_last || list.size() > 2 ||
+              first.offset + first.length <= frames[id].offset)) break;
+        if (first.drop) take_frame(engine, f, list[0]);
+        else take_kept(engine, f, list[0]);
+        void'(list.pop_front());
       end
     end
-    if (parked >= 0) take_kept(engine, f, parked);
   endtask
 
   task automatic send_flow(int engine, hd_seg_flow_req_t request, output hd_seg_flow_rsp_t response);
