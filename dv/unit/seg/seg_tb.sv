@@ -52,6 +52,9 @@ module seg_tb
   localparam int MODE_ATTACK = 11;
   localparam int MODE_CUT = 12;
   localparam int MODE_INSIDE = 13;
+  localparam int MODE_ORDER_BEFORE = 15;
+  localparam int MODE_ORDER_DROP = 16;
+  localparam int MODE_ORDER_WRAP = 17;
 
   localparam int ORDER_RANDOM = 0;
   localparam int ORDER_REVERSE = 1;
@@ -107,9 +110,11 @@ module seg_tb
   logic [SEQ_W-1:0] release_point0 = '0;
   logic [SEQ_W-1:0] release_point1 = '0;
 
-  // Time starts just below 2^40 ns, so the store's 40-bit arrival times wrap
+  // Time starts just below 2^40 ns, so the store's 40-bit arrival times wrap,
+  // and a test may move it on by time_shift
   localparam longint TIME_BASE = (64'd1 << 40) - 64'd150000;
-  assign time_ns = TIME_W'(cycle) + TIME_W'(TIME_BASE);
+  longint time_shift = 0;
+  assign time_ns = TIME_W'(cycle) + TIME_W'(TIME_BASE) + TIME_W'(time_shift);
 
   localparam longint SEGMENT_LINE = (40'h10_0000_0000 >> 4) >> 6;
 
@@ -1924,6 +1929,85 @@ module seg_tb
         end
         if (drops_seen != drops_expected) fail($sformatf("%0d copies dropped, %0d changed", drops_seen,
                                                          drops_expected));
+      end
+      MODE_ORDER_BEFORE: begin
+        // Three held frames [200, 400), [300, 500) and [350, 450), the middle
+        // one held last, between the other two. The third differs from the
+        // middle one, which arrived later and is dropped, and so must be
+        // compared with the first as well. In even flows the first arrived
+        // first and the third, changed at 360, is dropped by it too; in odd
+        // flows the third arrived first and the other two, changed alike at
+        // 360, are both dropped.
+        make_flows(FLOWS, 2000, 0);
+        foreach (flows[i]) begin
+          add_segment(flows[i], 0, 0, 100);
+          if (i % 2 == 0) begin
+            flows[i].corrupt_hold[350] = 360;
+            add_segment(flows[i], 0, 200, 200);
+            add_segment(flows[i], 0, 350, 100);
+          end else begin
+            flows[i].corrupt_hold[200] = 360;
+            flows[i].corrupt_hold[300] = 360;
+            add_segment(flows[i], 0, 350, 100);
+            add_segment(flows[i], 0, 200, 200);
+          end
+          add_segment(flows[i], 0, 300, 200);
+          add_segment(flows[i], 0, 100, 100);
+          add_segment(flows[i], 0, 200, 1800);
+          add_segment(flows[i], 1, 0, 2000);
+        end
+        run_engines();
+        wait_drained();
+        if (drop_count.exists(HOLD_UNCHECKED)) fail("a held frame refused as unchecked");
+        if (drops_seen != 2 * FLOWS) fail($sformatf("%0d frames dropped, %0d expected", drops_seen,
+                                                     2 * FLOWS));
+      end
+      MODE_ORDER_DROP: begin
+        // Three held frames held in sequence order, the middle one changed at
+        // 350 and dropped by the first: [200, 400), [300, 500), [450, 600) in
+        // even flows and [200, 500), [300, 400), [450, 600) in odd ones, where
+        // the first is compared with the third as well. The dropped frame
+        // reaches the lane after the first and before the third.
+        make_flows(FLOWS, 2000, 0);
+        foreach (flows[i]) begin
+          flows[i].corrupt_hold[300] = 350;
+          add_segment(flows[i], 0, 0, 100);
+          add_segment(flows[i], 0, 200, (i % 2 == 0) ? 200 : 300);
+          add_segment(flows[i], 0, 300, (i % 2 == 0) ? 200 : 100);
+          add_segment(flows[i], 0, 450, 150);
+          add_segment(flows[i], 0, 100, 100);
+          add_segment(flows[i], 0, 200, 1800);
+          add_segment(flows[i], 1, 0, 2000);
+        end
+        run_engines();
+        wait_drained();
+        if (drops_seen != FLOWS) fail($sformatf("%0d frames dropped, %0d expected", drops_seen,
+                                                 FLOWS));
+      end
+      MODE_ORDER_WRAP: begin
+        // A held frame, then 2^39 ns and a little later a second one that
+        // overlaps it with a changed byte at 350 and must be dropped as the
+        // later arrival: [200, 400) then [300, 500) in even flows, [300, 500)
+        // then [200, 400) in front of it in odd ones.
+        make_flows(FLOWS, 2000, 0);
+        foreach (flows[i]) begin
+          add_segment(flows[i], 0, 0, 100);
+          add_segment(flows[i], 0, (i % 2 == 0) ? 200 : 300, 200);
+        end
+        run_engines();
+        wait (held_count >= FLOWS);
+        time_shift = (longint'(1) << 39) + 12345;
+        foreach (flows[i]) begin
+          automatic int second = (i % 2 == 0) ? 300 : 200;
+          flows[i].corrupt_hold[second] = 350;
+          add_segment(flows[i], 0, second, 200);
+          add_segment(flows[i], 0, 100, 100);
+          add_segment(flows[i], 0, 200, 1800);
+          add_segment(flows[i], 1, 0, 2000);
+        end
+        wait_drained();
+        if (drops_seen != FLOWS) fail($sformatf("%0d frames dropped, %0d expected", drops_seen,
+                                                 FLOWS));
       end
       MODE_COMPARE_RESET: begin
         // Reset while a comparison is in flight, then traffic on new flows

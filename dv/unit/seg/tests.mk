@@ -31,7 +31,10 @@ SEG_TESTS := \
   seg_region:62 \
   seg_burst:63 \
   seg_cut:64 \
-  seg_inside:66
+  seg_inside:66 \
+  seg_order_before:68 \
+  seg_order_drop:69 \
+  seg_order_wrap:70
 
 define seg_test
 TESTS      += $1
