@@ -1968,6 +1968,8 @@ module seg_tb
         // even flows and [200, 500), [300, 400), [450, 600) in odd ones, where
         // the first is compared with the third as well. The dropped frame
         // reaches the lane after the first and before the third.
+        // seg_order_many runs it on 60 flows from all engines at once, and
+        // checks that slots wait to turn wide when WIDE_SLOTS are.
         make_flows(FLOWS, 2000, 0);
         foreach (flows[i]) begin
           flows[i].corrupt_hold[300] = 350;

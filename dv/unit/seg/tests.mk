@@ -34,7 +34,8 @@ SEG_TESTS := \
   seg_inside:66 \
   seg_order_before:68 \
   seg_order_drop:69 \
-  seg_order_wrap:70
+  seg_order_wrap:70 \
+  seg_order_many:71
 
 define seg_test
 TESTS      += $1
