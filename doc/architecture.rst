@@ -595,7 +595,8 @@ the scan point is a retransmission and is forwarded. A segment above the scan
 point is to be held in the segment store (256K chunks of 256 bytes in HBM,
 with an on-chip holder table of 16K flows of up to eight runs, at most eight
 holes and 1 MB per flow, eviction of the largest holder with exactly one
-event, and read-back two frames ahead of the lane). The engine offers such a
+event, and read-back two frames ahead of the lane, three where held frames
+overlap). The engine offers such a
 segment to the store and completes its task without the frame once it is
 held, or drops the frame when the store refuses it. An in-order segment of a
 flow with a holder is offered to the store before it is scanned. When the
@@ -1105,8 +1106,8 @@ chunks below ``segment_chunks``, taken in whole words of 64, and its free
 count covers those chunks alone. A held frame takes its chunks in
 frame order and writes only the beats that its frame length uses, with the
 byte strobes of the last beat. The frame's record (sequence number, payload
-length and offset, frame length, TCP flags and arrival time) and the chunk
-chain are kept on chip, indexed by the frame's first chunk. A read-back
+length and offset, frame length, TCP flags, arrival time and arrival rank)
+and the chunk chain are kept on chip, indexed by the frame's first chunk. A read-back
 reads a frame only after the last write of its copy has been accepted by
 ``hd_mem``.
 
@@ -1196,7 +1197,8 @@ advance waits at its port.
 
 After RUN the run's frames are written back into the frame store and
 delivered to the cell in sequence order on the deliver port, at most two
-frames ahead of the lane. The lane returns a credit for every frame it has
+frames ahead of the lane, or three for a job whose frames overlap (below).
+The lane returns a credit for every frame it has
 finished, naming the cell. A delivered frame carries its new handle, its
 range and the number of leading bytes already scanned, which the scanner
 skips. An END delivery follows the last frame once the lane has credited
@@ -1206,23 +1208,65 @@ whether the flow keeps its holder. A chunk is freed once its data has arrived. A
 back at once, comparisons included, and a reservation that would leave fewer
 than 1,130 free pages in the frame store waits.
 
-Every read-back frame except the last of its run is held back in the frame
-store until the next frame of the run has been written there too
-(``hd_seg_pair``). When the two overlap, their common bytes are compared
-through the frame read port before either is delivered. Equal bytes deliver
-the first frame, and the second waits for the frame after it. On a
-difference the later-arrived frame of the two, by the arrival time of its
-record, is delivered at once with its drop bit set, so the lane raises the
-conflict alert and drops it unscanned, and the other frame waits for the
-next comparison. Each such drop counts in CONFLICTS, as a segment answered
-CONFLICT does. The store keeps the lane's scan point for every read-back
+Held frames that overlap are compared when they are read back
+(``hd_seg_pair``). Each job keeps back, in the frame store, up to two frames
+of its run that are not yet delivered, in sequence order, the lowest of them
+kept and the other kept or dropped. When the next frame of the run has been
+written, its common bytes with the last kept frame are compared through the
+frame read port. It is then compared with the kept frame before that one
+too, where it overlaps that frame and either the last kept frame was just
+dropped or the earlier one reaches further. Otherwise the earlier frame's
+bytes that it overlaps lie inside the last kept frame, and the two kept
+frames agree on them. Of two frames that differ, the one that arrived later
+is dropped, so the lane raises the conflict alert and drops it unscanned,
+and each such drop counts in CONFLICTS, as a segment answered CONFLICT does.
+So when the last kept frame is dropped because the next frame arrived before
+it and differs, that frame is compared with the kept frame before the
+dropped one as well, and is dropped itself if it differs from that frame
+and arrived after it.
+
+Frames leave for the lane in sequence order. The lowest frame kept back
+leaves when it was dropped, when the run ends or a read error cuts it, when
+a third frame would stay back, or when it ends at or below the start of the
+newest frame, which no later frame of the run can then overlap. A dropped
+frame therefore never reaches the lane ahead of a kept frame with a lower
+sequence number. The store keeps the lane's scan point for every read-back
 job. A kept frame that starts above it, because the frame before it was
 dropped, is preceded by a skipped range up to its start, and its skip count
 is taken from that point. When the last frame of a run was dropped beyond the
 kept frames, the job's own scan point is set back to the lane's, so the gap
-announced before the next run of that direction starts there. A frame
-dropped ahead of the frame it differs from is therefore delivered before it,
-out of sequence order.
+announced before the next run of that direction starts there.
+
+A job keeps two frames back only once a frame of its run starts below the
+end of an earlier one. The walker checks this when it reads the frame's
+record, before it reserves pages, and the slot turns wide: it then runs
+three frames ahead of its lane instead of two. At most 11 of the 12 slots
+are wide at once, and a slot that would be the twelfth waits, holding at
+most one frame, until another job ends. Every slot that waits for the
+walker then holds at most two frames if wide and one otherwise, so with the
+frame being reserved the read-back takes at most (11 x 2 + 1 + 1) x 38 = 912
+pages of the 918 beside the 1,130-page reserve, and a reservation always
+comes once ingress drains. Twelve wide slots could hold 950 and wait for
+each other. Until a slot is wide no frame of its run overlaps an earlier
+one, so it never keeps a second frame back, and the outcome of every
+comparison is the same whenever the slot turns wide.
+
+First-arrived is decided by the frame record's arrival rank, not by its
+time. A flow's holds are taken one at a time in the order its frames
+arrived. A frame's rank is the number of frames that the run it joins held
+before it, the run's frame count after the join less one, so a frame that
+joins two runs ranks above the frames of both. A run's count only grows
+until the run leaves the holder whole, and a frame that overlaps held data
+is placed only while each run it touches holds at most 64 frames (the
+UNCHECKED rule). Every frame that it overlaps therefore lies in a run it
+joins, with a rank below that run's count, which is part of the count the
+new frame takes, so the new frame's rank is higher. Frames of two runs that
+a segment joined never overlap each other, because the runs were apart, so
+their ranks are never compared. The count saturates at 127, and a frame
+placed while a run holds more than 64 frames only abuts it and overlaps
+nothing. Of two frames that overlap, the one of higher rank therefore
+arrived later, however long both are held, and the rank takes 7 bits. The
+arrival time is kept only for the read-back descriptor.
 
 Eviction and release
 ~~~~~~~~~~~~~~~~~~~~
@@ -1279,23 +1323,30 @@ The on-chip storage at full size is given in the table below. A frame
 record keeps the low 40 bits of the arrival time, and the read-back rebuilds
 the upper bits from the present time, so a frame held longer than 2^40 ns
 (about 18 minutes) comes back with a time that is wrong by a multiple of
-2^40 ns. The on-chip budget of the store is 6 MB, at most 1,024 bits per
+2^40 ns. The time orders nothing: first-arrived is decided by the record's
+7-bit arrival rank (Read-back and overlap). The on-chip budget of the store is 6 MB, at most 1,024 bits per
 holder entry (2 MB) and 128 bits of state per chunk (4 MB), in macros behind
-the RAM wrappers. The store as built takes 8.9 MB. The frame records keep
+the RAM wrappers. The store as built takes 9.1 MB. The frame records keep
 the descriptor fields that the read-back writes into the frame store, the
+arrival rank and the copy's sequence number, the
 holder table keeps eight runs of 140 bits for every holder, and the chunk
 links and next-frame links are two RAMs of their own. The chunk bitmap's
 summary and the class counts are flops, because the allocator and the
-victim search read all of them at once.
+victim search read all of them at once, and so are the frames that the
+read-back slots keep back (16 rows, the 12 slots padded to a power of two,
+of two frames of 74 bits: direction, handle, sequence number, payload length
+and offset, FIN and rank), where one parked frame of 155 bits a row was kept
+before.
 
 ======================== ============================== ==========
 Store                    Shape                          Size
 ======================== ============================== ==========
 holder table             16K x 1,178 bits               2.4 MB
-frame records            256K x 153 bits                5.0 MB
+frame records            256K x 160 bits                5.2 MB
 chunk links, next frames 2 x 256K x 18 bits             1.2 MB
 chunk bitmap             4,096 x 64 bits, 4,096 flops   32 KB
 holder classes           128 x 256 x 64 bits            256 KB
+read-back frames kept    16 x 2 x 74 bits, flops        296 B
 ======================== ============================== ==========
 
 Synthesis of the whole unit at the slow corner missed the clock by 1,169 ps
@@ -1371,7 +1422,13 @@ again after the later changes, whose paths are timed inside
 ``hd_seg_hold`` and ``hd_seg_readback``. These figures were taken before S3
 of the holder pipeline moved from ``hd_seg_commit`` into ``hd_seg_decide``
 and the request registers of ``hd_seg_hold`` into ``hd_seg_intake``. The
-split moves no register and was not synthesized again.
+split moves no register and was not synthesized again. The held-frame
+comparison order (the frames kept back in ``hd_seg_pair``, the wide slots of
+``hd_seg_read`` and the rank in the frame record) came after all these runs
+and was not synthesized either. The walker's test whether a frame starts
+below the end of an earlier one is a 32-bit subtraction from the record
+RAM's output to the frame start, beside the one of the same operands that
+already passes a compare slot over the rest of a run.
 
 The unit has a testbench of its own with a reference model. ``hd_tcp`` and ``hd_engine`` use the hold, flow and deliver ports, and their
 unit test plays the store with a scripted responder
@@ -1379,10 +1436,12 @@ unit test plays the store with a scripted responder
 reserved pages, and ``hd_top`` keeps STATUS.CLEAR_BUSY set after reset until
 the store is ready, about 4,100 cycles.
 
-Held frames are compared only with their neighbor in the run. When a frame
-is dropped because it differs from the frame after it, that frame is not
-compared with the frame before the dropped one, which was already delivered,
-so bytes it shares only with that earlier frame are not checked.
+A held frame is compared only with the frames its job keeps back when it
+arrives, at most two. A kept frame leaves when a third frame would stay
+back, so a frame that overlaps a kept frame with two or more frames of the
+run between them, kept or dropped, such as the third of three small frames
+nested in a large one, is not compared with it, and the bytes it shares only
+with that frame are not checked.
 
 8 Scanning and verdict
 ======================

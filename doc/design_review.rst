@@ -254,7 +254,9 @@ or run that covers it.
        at a time frees chunks 12 times slower than an attack fills them.
      - serious
      - 1,130 pages are kept for ingress, read-back runs two frames ahead of
-       the lane, and up to 12 read-backs and evictions run at once.
+       the lane (three for at most 11 read-backs whose held frames overlap,
+       which keeps the read-back within the 918 pages beside the reserve),
+       and up to 12 read-backs and evictions run at once.
      - ``pbuf_back_reserve`` (a reservation waits below the 1,130-page
        reserve), ``top_reasm_fill`` (three held 4,000 B frames filled beside
        9,000 B frames, scaled down from 1 MB).

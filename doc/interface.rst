@@ -335,9 +335,13 @@ retained span is emptied at the scan point when the append had reached a new
 retained page (Hiddenite-DPI Architecture, section 7.1). Otherwise it is
 scanned, and the held frames that the scan point reaches are read back and
 scanned in sequence order, each from the scan point on, with the same automaton state. Each
-read-back frame is forwarded with the flow's verdict after its own scan, and
-one whose bytes differed from an earlier arrival is dropped with a conflict
-alert. A skipped range moves the scan point to its end and returns the
+read-back frame is forwarded with the flow's verdict after its own scan.
+Held frames that overlap are compared with each other as they are read back,
+each with the kept frames below it that the store still holds back, at most
+two (Hiddenite-DPI Architecture, section 7.2), and of two that differ the
+one that arrived later is dropped with a conflict alert. Read-back frames are
+scanned, forwarded and dropped in sequence order, so the alert of a dropped
+frame follows the kept frames that start below it. A skipped range moves the scan point to its end and returns the
 direction's automaton to the root without an alert of its own. The frame of
 the segment that started the reads completes after the last read-back frame,
 with the flow's verdict at that point.

@@ -39,20 +39,6 @@ RTL does not contain yet are listed below.
        the records in HBM after a reset. Software must clear the table, so
        every flow is forgotten, and established TCP flows are untracked
        (POLICY.UNTRACKED_VERDICT) until they end.
-   * - Held-frame comparison order
-     - The order that the architecture sets for held frames is not built.
-       Held frames are compared only with their neighbour in a run. When a
-       frame is dropped because it differs from the earlier-arrived frame
-       after it, that frame is not compared with the frame before the
-       dropped one, which was already delivered. A frame dropped because the
-       frame before it arrived first is delivered at once, ahead of that
-       kept frame with its lower sequence number. First-arrived is decided
-       by the low 40 bits of the arrival time, so two frames held more than
-       2^39 ns apart are ordered wrongly. Keeping the frame before a drop
-       for one more comparison, holding drops until the lower frames are
-       delivered, and an arrival order that can't wrap while its frames are
-       held all need more state per read-back slot and per frame record than
-       the store has.
    * - Largest holder as victim
      - The victim is the first holder of the highest class of 64 chunks,
        not the holder with the most chunks that the requirements name.
@@ -63,10 +49,11 @@ RTL does not contain yet are listed below.
        needs until earlier ones finish.
    * - Segment store on-chip budget
      - At full size the holder table, frame records and links of ``hd_seg``
-       take about 8.9 MB on chip against the 6 MB of the budget (2 MB of
+       take about 9.1 MB on chip against the 6 MB of the budget (2 MB of
        holder entries at 1,024 bits, 4 MB of chunk state at 128 bits per
-       chunk). The records keep 153 bits with their own next-frame link, a
-       stored frame length and 40 bits of arrival time, and a further link
+       chunk). The records keep 160 bits with their own next-frame link, a
+       stored frame length, 40 bits of arrival time and a 7-bit arrival
+       rank, and a further link
        and next-frame RAM take 36 bits per chunk. A holder entry takes 1,178
        bits. Merging the next-frame link into the chunk link of a frame's
        last chunk, deriving the frame length from the payload offset and
@@ -170,9 +157,21 @@ parts named in their rows are built or a fix is found.
        request per flow at a time, and only an eviction mark can reach the
        entry meanwhile.
    * - Held frame time stamps
-     - A held frame keeps the low 40 bits of its arrival time, so a frame
-       held longer than 2^40 ns (about 18 minutes) comes back with a time
-       off by a multiple of 2^40 ns.
+     - A held frame keeps the low 40 bits of its arrival time for its
+       read-back descriptor, so a frame held longer than 2^40 ns (about 18
+       minutes) comes back with a time off by a multiple of 2^40 ns. Which of
+       two held frames arrived first is taken from their arrival ranks in the
+       run and does not depend on the time.
+   * - Held-frame comparison depth
+     - A read-back job keeps back at most two frames of a run, and a held
+       frame is compared only with the kept frames among them. A frame that
+       overlaps a kept frame with two or more frames of the run between them,
+       such as the third of three small frames nested in a large one, is not
+       compared with it, and the bytes it shares only with that frame are not
+       checked. A job whose frames overlap runs three frames ahead of its
+       lane, where the architecture names two, and at most 11 jobs do at
+       once, so that the read-back still fits beside the 1,130 pages kept for
+       ingress (Hiddenite-DPI Architecture, section 7.2); the twelfth waits.
    * - Read-back and ingress
      - Read-back beats are written into the frame store only in cycles in
        which the parser offers no beat, and a reserved frame can also wait

@@ -1480,11 +1480,13 @@ the number of held frames compared, which the testbench counts at the
 comparison's outcome inside the store. The segment's own frame is placed in
 the frame store model for the advance and freed after the answer. A segment
 answered CONFLICT is sent again unchanged and must then be answered RUN. The
-model delivers a run as the store does: each frame waits for the next, two
-neighbors that overlap are compared, and of a differing pair the
-later-arrived frame is expected at once with its drop bit while the other
-waits on. A kept frame that starts above the scan point must be preceded by
-the skipped range up to it. The number of pairs compared is checked against
+model delivers a run as the store does: up to two frames of the run are kept
+back, each next frame is compared with the last kept frame and then with
+the kept frame before it where that one reaches further or the last was
+dropped, and of a differing pair the later-arrived frame (by hold order) is
+dropped. Frames are expected in sequence order, a dropped one with its drop
+bit after every kept frame below it. A kept frame that starts above the scan
+point must be preceded by the skipped range up to it. The number of pairs compared is checked against
 the count inside the store. Every
 stream byte must be scanned once and in order or lie in an announced range,
 every frame must come back byte for byte, and at the end every chunk and page
@@ -1545,6 +1547,20 @@ seg_region           32 flows with SEGMENT_CHUNKS at 1,024 of 4,096 chunks built
 seg_burst            40 flows on all 20 engines, holds sent back to back without pacing,
                      every outcome within 59 cycles of its request, SHARE answered and
                      HELD_DROPS counted once for every refused hold
+seg_order_before     8 flows, held frames [200, 400), [300, 500) and [350, 450) read back
+                     in that order, the middle one held last; the third differs from the
+                     middle one, which arrived later and is dropped, and is then compared
+                     with the first: dropped by it when the first arrived first, both
+                     others dropped when the third arrived first (2 drops a flow)
+seg_order_drop       8 flows, held frames [200, 400) or [200, 500), [300, 500) or
+                     [300, 400) changed at 350, and [450, 600), held in that order: the
+                     middle one is dropped and must reach the lane after the first and
+                     before the third
+seg_order_wrap       8 flows, a second held frame that overlaps the first with a changed
+                     byte, held 2^39 ns and 12,345 ns after it, behind it or in front of
+                     it: the second is dropped as the later arrival
+seg_order_many       as seg_order_drop with 60 flows on all 20 engines: 11 read-back
+                     slots wide at once, and a slot waiting to turn wide
 ==================== ==========================================================================
 
 3.6 Retained-copy unit tests of the engine
