@@ -1547,11 +1547,13 @@ seg_region           32 flows with SEGMENT_CHUNKS at 1,024 of 4,096 chunks built
 seg_burst            40 flows on all 20 engines, holds sent back to back without pacing,
                      every outcome within 59 cycles of its request, SHARE answered and
                      HELD_DROPS counted once for every refused hold
-seg_order_before     8 flows, held frames [200, 400), [300, 500) and [350, 450) read back
+seg_order_before     12 flows, held frames [200, 400), [300, 500) and [350, 450) read back
                      in that order, the middle one held last; the third differs from the
                      middle one, which arrived later and is dropped, and is then compared
                      with the first: dropped by it when the first arrived first, both
-                     others dropped when the third arrived first (2 drops a flow)
+                     others dropped when the third arrived first; and in a third of the
+                     flows [200, 500), [250, 300), then [400, 450) changed, which
+                     overlaps only the first and is dropped by it
 seg_order_drop       8 flows, held frames [200, 400) or [200, 500), [300, 500) or
                      [300, 400) changed at 350, and [450, 600), held in that order: the
                      middle one is dropped and must reach the lane after the first and

@@ -1934,24 +1934,41 @@ module seg_tb
         // Three held frames [200, 400), [300, 500) and [350, 450), the middle
         // one held last, between the other two. The third differs from the
         // middle one, which arrived later and is dropped, and so must be
-        // compared with the first as well. In even flows the first arrived
-        // first and the third, changed at 360, is dropped by it too; in odd
-        // flows the third arrived first and the other two, changed alike at
-        // 360, are both dropped.
+        // compared with the first as well. In flows of kind 0 the first
+        // arrived first and the third, changed at 360, is dropped by it too;
+        // in kind 1 the third arrived first and the other two, changed alike
+        // at 360, are both dropped. In kind 2 the frames are [200, 500),
+        // [250, 300) and [400, 450), held in that order, and the third,
+        // changed at 420, overlaps only the first, which reaches past the
+        // second: it is compared with the first and dropped.
+        automatic int drops_expected = 0;
         make_flows(FLOWS, 2000, 0);
         foreach (flows[i]) begin
           add_segment(flows[i], 0, 0, 100);
-          if (i % 2 == 0) begin
-            flows[i].corrupt_hold[350] = 360;
-            add_segment(flows[i], 0, 200, 200);
-            add_segment(flows[i], 0, 350, 100);
-          end else begin
-            flows[i].corrupt_hold[200] = 360;
-            flows[i].corrupt_hold[300] = 360;
-            add_segment(flows[i], 0, 350, 100);
-            add_segment(flows[i], 0, 200, 200);
-          end
-          add_segment(flows[i], 0, 300, 200);
+          case (i % 3)
+            0: begin
+              flows[i].corrupt_hold[350] = 360;
+              add_segment(flows[i], 0, 200, 200);
+              add_segment(flows[i], 0, 350, 100);
+              add_segment(flows[i], 0, 300, 200);
+              drops_expected += 2;
+            end
+            1: begin
+              flows[i].corrupt_hold[200] = 360;
+              flows[i].corrupt_hold[300] = 360;
+              add_segment(flows[i], 0, 350, 100);
+              add_segment(flows[i], 0, 200, 200);
+              add_segment(flows[i], 0, 300, 200);
+              drops_expected += 2;
+            end
+            default: begin
+              flows[i].corrupt_hold[400] = 420;
+              add_segment(flows[i], 0, 200, 300);
+              add_segment(flows[i], 0, 250, 50);
+              add_segment(flows[i], 0, 400, 50);
+              drops_expected += 1;
+            end
+          endcase
           add_segment(flows[i], 0, 100, 100);
           add_segment(flows[i], 0, 200, 1800);
           add_segment(flows[i], 1, 0, 2000);
@@ -1959,8 +1976,8 @@ module seg_tb
         run_engines();
         wait_drained();
         if (drop_count.exists(HOLD_UNCHECKED)) fail("a held frame refused as unchecked");
-        if (drops_seen != 2 * FLOWS) fail($sformatf("%0d frames dropped, %0d expected", drops_seen,
-                                                     2 * FLOWS));
+        if (drops_seen != drops_expected) fail($sformatf("%0d frames dropped, %0d expected",
+                                                          drops_seen, drops_expected));
       end
       MODE_ORDER_DROP: begin
         // Three held frames held in sequence order, the middle one changed at

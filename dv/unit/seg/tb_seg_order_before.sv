@@ -6,6 +6,6 @@ module tb_seg_order_before;
   seg_tb #(
       .TEST ("seg_order_before"),
       .MODE (15),
-      .FLOWS(8)
+      .FLOWS(12)
   ) u_tb ();
 endmodule
