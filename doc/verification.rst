@@ -1563,6 +1563,12 @@ seg_order_wrap       8 flows, a second held frame that overlaps the first with a
                      it: the second is dropped as the later arrival
 seg_order_many       as seg_order_drop with 60 flows on all 20 engines: 11 read-back
                      slots wide at once, and a slot waiting to turn wide
+seg_order_random     32 flows on 8 engines, one run a flow of 3 to 12 held frames of 1 to
+                     300 B, each placed in front of the run or behind its last frame's
+                     start so that arrival and sequence order differ at random, about one
+                     in three changed at a random byte: every comparison, drop and
+                     delivery as the model decides (changed bytes that the rules keep
+                     are scanned, so the stream check is off)
 ==================== ==========================================================================
 
 3.6 Retained-copy unit tests of the engine

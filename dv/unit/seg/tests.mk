@@ -35,7 +35,8 @@ SEG_TESTS := \
   seg_order_before:68 \
   seg_order_drop:69 \
   seg_order_wrap:70 \
-  seg_order_many:71
+  seg_order_many:71 \
+  seg_order_random:72
 
 define seg_test
 TESTS      += $1
