@@ -52,6 +52,10 @@ module seg_tb
   localparam int MODE_ATTACK = 11;
   localparam int MODE_CUT = 12;
   localparam int MODE_INSIDE = 13;
+  localparam int MODE_ORDER_BEFORE = 15;
+  localparam int MODE_ORDER_DROP = 16;
+  localparam int MODE_ORDER_WRAP = 17;
+  localparam int MODE_ORDER_RANDOM = 18;
 
   localparam int ORDER_RANDOM = 0;
   localparam int ORDER_REVERSE = 1;
@@ -107,9 +111,11 @@ module seg_tb
   logic [SEQ_W-1:0] release_point0 = '0;
   logic [SEQ_W-1:0] release_point1 = '0;
 
-  // Time starts just below 2^40 ns, so the store's 40-bit arrival times wrap
+  // Time starts just below 2^40 ns, so the store's 40-bit arrival times wrap,
+  // and a test may move it on by time_shift
   localparam longint TIME_BASE = (64'd1 << 40) - 64'd150000;
-  assign time_ns = TIME_W'(cycle) + TIME_W'(TIME_BASE);
+  longint time_shift = 0;
+  assign time_ns = TIME_W'(cycle) + TIME_W'(TIME_BASE) + TIME_W'(time_shift);
 
   localparam longint SEGMENT_LINE = (40'h10_0000_0000 >> 4) >> 6;
 
@@ -894,7 +900,8 @@ module seg_tb
       end
       if (fr.offset + fr.length > f.point[fr.dir]) begin
         for (int at = f.point[fr.dir]; at < fr.offset + fr.length; at++) begin
-          if (fr.bytes[HEADER+at-fr.offset] != f.data[fr.dir][at]) begin
+          // Changed copies that the rules keep are scanned in MODE_ORDER_RANDOM
+          if (fr.bytes[HEADER+at-fr.offset] != f.data[fr.dir][at] && MODE != MODE_ORDER_RANDOM) begin
             fail($sformatf("flow %0d byte %0d scanned from a frame that differs", f.index, at));
             break;
           end
@@ -932,10 +939,16 @@ module seg_tb
                                                      f.index, item.holding, holding));
   endtask
 
-  // A run as the store delivers it: each frame waits for the next, and of two
-  // neighbours that overlap and differ the later-arrived one is dropped at
-  // once while the other waits on. A kept frame behind a dropped one may
-  // start above the scan point, and the bytes between are a skipped range.
+  // A run as the store delivers it. The store keeps back up to two frames of
+  // the run, in sequence order with a kept one first. Each frame is compared
+  // with the last kept frame where they overlap, and then with the kept frame
+  // before it where that one was not dropped by the last and reaches further
+  // or the last was dropped. Of two that differ the later-arrived one (by
+  // hold order, which frame IDs follow) is dropped. The first frame kept back
+  // leaves when it was dropped, when the run ends, when three are kept back
+  // or when it ends at or below the newest frame's start, so frames reach the
+  // lane in sequence order. A kept frame behind a dropped one may start above
+  // the scan point, and the bytes between are a skipped range.
   longint pair_compares_expected = 0;
   longint pair_compares_seen = 0;
 
@@ -953,31 +966,43 @@ module seg_tb
     take_frame(engine, f, id);
   endtask
 
+  function automatic void model_pair(int kept, int id);
+    pair_compares_expected++;
+    if (model_pair_differs(frames[kept], frames[id])) begin
+      if (frames[id].id > frames[kept].id) frames[id].drop = 1'b1;
+      else frames[kept].drop = 1'b1;
+    end
+  endfunction
+
   task automatic take_run(int engine, flow_c f, run_c run);
-    int parked = -1;
+    int list[$];
     foreach (run.ids[i]) begin
       int id = run.ids[i];
-      if (parked < 0) begin
-        parked = id;
-      end else if (model_overlap(frames[parked], frames[id])) begin
-        pair_compares_expected++;
-        if (!model_pair_differs(frames[parked], frames[id])) begin
-          take_kept(engine, f, parked);
-          parked = id;
-        end else if (frames[id].arrival >= frames[parked].arrival) begin
-          frames[id].drop = 1'b1;
-          take_frame(engine, f, id);
-        end else begin
-          frames[parked].drop = 1'b1;
-          take_frame(engine, f, parked);
-          parked = id;
-        end
-      end else begin
-        take_kept(engine, f, parked);
-        parked = id;
+      bit run_last = i == run.ids.size() - 1;
+      int upper = -1;
+      int lower = -1;
+      if (list.size() == 2 && !frames[list[1]].drop) begin
+        upper = list[1];
+        lower = list[0];
+      end else if (list.size() > 0) begin
+        upper = list[0];
+      end
+      if (upper >= 0 && model_overlap(frames[upper], frames[id])) model_pair(upper, id);
+      if (lower >= 0 && !frames[id].drop && model_overlap(frames[lower], frames[id]) &&
+          (frames[upper].drop || frames[lower].offset + frames[lower].length >
+           frames[upper].offset + frames[upper].length)) begin
+        model_pair(lower, id);
+      end
+      list.push_back(id);
+      while (list.size() > 0) begin
+        frame_c first = frames[list[0]];
+        if (!(first.drop || run_last || list.size() > 2 ||
+              first.offset + first.length <= frames[id].offset)) break;
+        if (first.drop) take_frame(engine, f, list[0]);
+        else take_kept(engine, f, list[0]);
+        void'(list.pop_front());
       end
     end
-    if (parked >= 0) take_kept(engine, f, parked);
   endtask
 
   task automatic send_flow(int engine, hd_seg_flow_req_t request, output hd_seg_flow_rsp_t response);
@@ -1906,6 +1931,149 @@ module seg_tb
         end
         if (drops_seen != drops_expected) fail($sformatf("%0d copies dropped, %0d changed", drops_seen,
                                                          drops_expected));
+      end
+      MODE_ORDER_BEFORE: begin
+        // Three held frames [200, 400), [300, 500) and [350, 450), the middle
+        // one held last, between the other two. The third differs from the
+        // middle one, which arrived later and is dropped, and so must be
+        // compared with the first as well. In flows of kind 0 the first
+        // arrived first and the third, changed at 360, is dropped by it too;
+        // in kind 1 the third arrived first and the other two, changed alike
+        // at 360, are both dropped. In kind 2 the frames are [200, 500),
+        // [250, 300) and [400, 450), held in that order, and the third,
+        // changed at 420, overlaps only the first, which reaches past the
+        // second: it is compared with the first and dropped.
+        automatic int drops_expected = 0;
+        make_flows(FLOWS, 2000, 0);
+        foreach (flows[i]) begin
+          add_segment(flows[i], 0, 0, 100);
+          case (i % 3)
+            0: begin
+              flows[i].corrupt_hold[350] = 360;
+              add_segment(flows[i], 0, 200, 200);
+              add_segment(flows[i], 0, 350, 100);
+              add_segment(flows[i], 0, 300, 200);
+              drops_expected += 2;
+            end
+            1: begin
+              flows[i].corrupt_hold[200] = 360;
+              flows[i].corrupt_hold[300] = 360;
+              add_segment(flows[i], 0, 350, 100);
+              add_segment(flows[i], 0, 200, 200);
+              add_segment(flows[i], 0, 300, 200);
+              drops_expected += 2;
+            end
+            default: begin
+              flows[i].corrupt_hold[400] = 420;
+              add_segment(flows[i], 0, 200, 300);
+              add_segment(flows[i], 0, 250, 50);
+              add_segment(flows[i], 0, 400, 50);
+              drops_expected += 1;
+            end
+          endcase
+          add_segment(flows[i], 0, 100, 100);
+          add_segment(flows[i], 0, 200, 1800);
+          add_segment(flows[i], 1, 0, 2000);
+        end
+        run_engines();
+        wait_drained();
+        if (drop_count.exists(HOLD_UNCHECKED)) fail("a held frame refused as unchecked");
+        if (drops_seen != drops_expected) fail($sformatf("%0d frames dropped, %0d expected",
+                                                          drops_seen, drops_expected));
+      end
+      MODE_ORDER_DROP: begin
+        // Three held frames held in sequence order, the middle one changed at
+        // 350 and dropped by the first: [200, 400), [300, 500), [450, 600) in
+        // even flows and [200, 500), [300, 400), [450, 600) in odd ones, where
+        // the first is compared with the third as well. The dropped frame
+        // reaches the lane after the first and before the third.
+        // seg_order_many runs it on 60 flows from all engines at once, and
+        // checks that slots wait to turn wide when WIDE_SLOTS are.
+        make_flows(FLOWS, 2000, 0);
+        foreach (flows[i]) begin
+          flows[i].corrupt_hold[300] = 350;
+          add_segment(flows[i], 0, 0, 100);
+          add_segment(flows[i], 0, 200, (i % 2 == 0) ? 200 : 300);
+          add_segment(flows[i], 0, 300, (i % 2 == 0) ? 200 : 100);
+          add_segment(flows[i], 0, 450, 150);
+          add_segment(flows[i], 0, 100, 100);
+          add_segment(flows[i], 0, 200, 1800);
+          add_segment(flows[i], 1, 0, 2000);
+        end
+        run_engines();
+        wait_drained();
+        if (drops_seen != FLOWS) fail($sformatf("%0d frames dropped, %0d expected", drops_seen,
+                                                 FLOWS));
+      end
+      MODE_ORDER_RANDOM: begin
+        // One run a flow of 3 to 12 held frames of 1 to 300 bytes, each
+        // placed in front of the run or behind its last frame's start,
+        // touching or overlapping it, so that their arrival order is random
+        // against their sequence order, and about one in three changed at a
+        // random byte. The model decides every comparison, drop and delivery;
+        // changed bytes that the rules keep are scanned.
+        make_flows(FLOWS, 4000, 0);
+        foreach (flows[i]) begin
+          automatic int first = 1000 + $urandom_range(200);
+          automatic int last_start = first;
+          automatic int reach = first + 1 + $urandom_range(299);
+          automatic int frames_count = 3 + $urandom_range(9);
+          add_segment(flows[i], 0, 0, 50);
+          if ($urandom_range(2) == 0) flows[i].corrupt_hold[first] = first + $urandom_range(reach - first - 1);
+          add_segment(flows[i], 0, first, reach - first);
+          for (int k = 1; k < frames_count; k++) begin
+            automatic int length = 1 + $urandom_range(299);
+            automatic int start;
+            if ($urandom_range(1) == 0 && first > 100 + length) begin
+              // In front, reaching at least to the run's start
+              start = first - length + $urandom_range(length < first - 100 ? length - 1 : 0);
+              if (start >= first) start = first - 1;
+              if (start + length < first) length = first - start;
+              first = start;
+            end else begin
+              // Behind the last frame's start, touching the run
+              start = last_start + $urandom_range(reach - last_start);
+              if (start + length > 3900) continue;
+              last_start = start;
+            end
+            if (start + length > reach) reach = start + length;
+            if (!flows[i].corrupt_hold.exists(start) && $urandom_range(2) == 0) begin
+              flows[i].corrupt_hold[start] = start + $urandom_range(length - 1);
+            end
+            add_segment(flows[i], 0, start, length);
+          end
+          add_segment(flows[i], 0, 50, first - 50);
+          add_segment(flows[i], 0, first, 4000 - first);
+          add_segment(flows[i], 1, 0, 4000);
+        end
+        run_engines();
+        wait_drained();
+        if (drop_count.exists(HOLD_UNCHECKED)) fail("a held frame refused as unchecked");
+      end
+      MODE_ORDER_WRAP: begin
+        // A held frame, then 2^39 ns and a little later a second one that
+        // overlaps it with a changed byte at 350 and must be dropped as the
+        // later arrival: [200, 400) then [300, 500) in even flows, [300, 500)
+        // then [200, 400) in front of it in odd ones.
+        make_flows(FLOWS, 2000, 0);
+        foreach (flows[i]) begin
+          add_segment(flows[i], 0, 0, 100);
+          add_segment(flows[i], 0, (i % 2 == 0) ? 200 : 300, 200);
+        end
+        run_engines();
+        wait (held_count >= FLOWS);
+        time_shift = (longint'(1) << 39) + 12345;
+        foreach (flows[i]) begin
+          automatic int second = (i % 2 == 0) ? 300 : 200;
+          flows[i].corrupt_hold[second] = 350;
+          add_segment(flows[i], 0, second, 200);
+          add_segment(flows[i], 0, 100, 100);
+          add_segment(flows[i], 0, 200, 1800);
+          add_segment(flows[i], 1, 0, 2000);
+        end
+        wait_drained();
+        if (drops_seen != FLOWS) fail($sformatf("%0d frames dropped, %0d expected", drops_seen,
+                                                 FLOWS));
       end
       MODE_COMPARE_RESET: begin
         // Reset while a comparison is in flight, then traffic on new flows
