@@ -94,7 +94,11 @@ TOP_TESTS := \
   top_disabled_policy:217 \
   top_ring_irq:218 \
   top_timer_read_error:219 \
-  top_timer_write_error:220
+  top_timer_write_error:220 \
+  top_seg_order:221 \
+  top_evict_largest:222 \
+  top_parked_release:223 \
+  top_seg_inside:224
 
 # Every test shares one build of the block in a simulator that takes prebuilt
 # parts. The table size is a register, which each test sets at start-up.

@@ -306,6 +306,7 @@ class hd_ref_model;
   // been refused
   bit              refused_after [int];
   bit              full_after    [int];
+  bit              full_at_retry [string];
   int              eligible      [string][$];
   int              refusals;
   int              fulls;
@@ -938,12 +939,15 @@ class hd_ref_model;
 
   // The write-back after frame id found the insert queue full, or with
   // no_place no free slot, which alone writes a table-full record. A
-  // holding flow's held frames are freed unsent with one event of reason 5.
+  // holding flow's held frames are read back, scanned and sent first, with one
+  // event of reason 5.
   // A refused TCP context is parked whole in the half-open table and its
   // insert retried, so its record appears in the end as if never refused,
   // and it drops its segments above the scan point until the retry. A
   // refused UDP flow keeps no record, and its next frame starts it again.
-  // A TCP flow that finds no place ends untracked.
+  // A TCP flow that finds no place ends untracked and releases its retained
+  // spans. A parked flow named in full_at_retry finds no place at its retry,
+  // which no frame of the flow comes between, so both take effect here.
   function void refuse_insert(string key, int id, bit no_place = 1'b0);
     hd_ref_flow flow = flows[key];
     if (!insertable(flow)) begin
@@ -966,18 +970,28 @@ class hd_ref_model;
       refusals++;
       count(CNT_REFUSED_INSERTS);
     end
-    seg.drop_held(this, flow);
+    seg.release_refused(this, flow);
     if (flow.desc.is_tcp && !no_place) begin
       flow.parked = 1'b1;
       flow.refused_once = 1'b1;
       // Its retry task takes the cell through the directory like a frame
       count(CNT_LOOKUPS);
-      return;
+      if (!full_at_retry.exists(key)) return;
+      begin
+        hd_event_t event_record = '0;
+        event_record.hdr.kind = EVENT_TABLE_FULL;
+        event_record.hdr.flow_id = flow.desc.flow_id;
+        events.push_back(event_record);
+        fulls++;
+        count(CNT_TABLE_FULL);
+        flow.parked = 1'b0;
+      end
     end
     flow.record = 1'b0;
     if (flow.desc.is_tcp) begin
       flow.ctx = 1'b0;
       flow.refused_once = 1'b1;
+      if (retain != null) retain.forget(flow);
       return;
     end
     flow.established = 1'b0;
@@ -1008,10 +1022,18 @@ class hd_ref_model;
       copy.age.timeout_udp = age.timeout_udp;
       copy.age.slack_ns = age.slack_ns;
     end
+    if (retain != null) begin
+      copy.retain = new(retain.window_pages, retain.store_pages + 1);
+      copy.retain.age_units = retain.age_units;
+      copy.retain.tick_ns = retain.tick_ns;
+      copy.retain.slack_ns = retain.slack_ns;
+    end
+    copy.full_at_retry = full_at_retry;
     copy.traceless_open = traceless_open;
     copy.park_refusals_open = park_refusals_open;
     copy.retry_before = retry_before;
     copy.seg.refusals_open = seg.refusals_open;
+    copy.seg.exact_victim = seg.exact_victim;
     copy.seg.refused_ids = seg.refused_ids;
     copy.seg.pending = seg.pending;
     return copy;

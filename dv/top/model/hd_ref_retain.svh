@@ -203,6 +203,16 @@ class hd_ref_retain;
     return pages_used + longint'(touched - span.pages()) <= store_pages;
   endfunction
 
+  // Both spans of a flow that became untracked are freed without a record
+  function void forget(hd_ref_flow flow);
+    for (int dir = 0; dir < 2; dir++) begin
+      string key = span_key(flow, dir);
+      if (!spans.exists(key) || spans[key].flow != flow) continue;
+      pages_used -= longint'(spans[key].pages());
+      spans.delete(key);
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Release by age
   // ---------------------------------------------------------------------------

@@ -80,6 +80,7 @@ class hd_ref_seg;
   // Eviction events written by the block, by flow ID, still to be placed
   hd_event_t pending[bit            [31:0]][$];
   int        evictions_matched;
+  bit        exact_victim;
   int        releases;
   int        peak_chunks;
   int        held_frames;
@@ -264,33 +265,55 @@ class hd_ref_seg;
     end
   endfunction
 
-  // Overlapping neighbours in the run are compared before either is
-  // scanned, and the later-arrived one of a differing pair is dropped
+  // Each frame is compared, in sequence order, with every kept frame of the
+  // run below it, so a frame dropped between two others does not let the
+  // next one through unchecked. Of a differing pair the later-arrived frame
+  // is dropped, and a kept frame dropped that way frees the next one to be
+  // compared with the frames below it again. Frames then reach the lane in
+  // sequence order, dropped ones with their conflict alert.
+  function bit frames_differ(hd_ref_held first, hd_ref_held second);
+    int offset = int'(seq_diff(second.seq, first.seq));
+    for (int x = offset; x < first.length() && x - offset < second.length(); x++) begin
+      if (x >= 0 && first.payload[x] != second.payload[x-offset]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function void deliver_run(hd_ref_model model, hd_ref_flow flow, hd_ref_run run, int order);
     hd_ref_held frames[$] = run.frames;
-    int i = 0;
-    while (i + 1 < frames.size()) begin
-      hd_ref_held first = frames[i];
-      hd_ref_held second = frames[i+1];
-      int offset = int'(seq_diff(second.seq, first.seq));
-      bit differ = 1'b0;
-      for (int x = offset; x < first.length() && x - offset < second.length(); x++) begin
-        if (first.payload[x] != second.payload[x-offset]) differ = 1'b1;
-      end
-      if (differ) begin
-        int later = (first.expect_frame.id > second.expect_frame.id) ? i : i + 1;
-        hd_ref_held dropped = frames[later];
-        model.add_alert(flow, ALERT_CONFLICT, dropped.dir, dropped.seq, 32'(dropped.length()));
-        model.count(CNT_CONFLICTS);
-        dropped.expect_frame.note = "held, conflict at read-back";
-        model.settle_frame(dropped.expect_frame, VERDICT_DROP, order);
-        frames.delete(later);
-        if (i > 0) i--;
-      end else begin
-        i++;
+    hd_ref_held kept[$];
+    bit dropped[int];
+    foreach (frames[f]) begin
+      hd_ref_held frame = frames[f];
+      forever begin
+        int against = -1;
+        for (int k = kept.size() - 1; k >= 0 && against < 0; k--) begin
+          if (frames_differ(kept[k], frame)) against = k;
+        end
+        if (against < 0) begin
+          kept.push_back(frame);
+          break;
+        end
+        if (frame.expect_frame.id > kept[against].expect_frame.id) begin
+          dropped[frame.expect_frame.id] = 1'b1;
+          break;
+        end
+        dropped[kept[against].expect_frame.id] = 1'b1;
+        kept.delete(against);
       end
     end
-    foreach (frames[f]) deliver(model, flow, frames[f], order);
+
+    foreach (frames[f]) begin
+      hd_ref_held frame = frames[f];
+      if (dropped.exists(frame.expect_frame.id)) begin
+        model.add_alert(flow, ALERT_CONFLICT, frame.dir, frame.seq, 32'(frame.length()));
+        model.count(CNT_CONFLICTS);
+        frame.expect_frame.note = "held, conflict at read-back";
+        model.settle_frame(frame.expect_frame, VERDICT_DROP, order);
+      end else begin
+        deliver(model, flow, frame, order);
+      end
+    end
   endfunction
 
   function void deliver(hd_ref_model model, hd_ref_flow flow, hd_ref_held frame, int order);
@@ -396,24 +419,11 @@ class hd_ref_seg;
     model.count(CNT_EVICTIONS);
   endfunction
 
-  // A flow whose insert was refused gives up its held frames without
-  // delivery: one event of reason 5 with the ranges from its scan points,
-  // and the frames never leave
-  function void drop_held(hd_ref_model model, hd_ref_flow flow);
-    hd_skip_range_t ranges[$];
-    int chunks = flow_chunks(flow);
+  // A flow whose insert was refused releases its held frames like an
+  // eviction, delivered in order and scanned, with one event of reason 5
+  function void release_refused(hd_ref_model model, hd_ref_flow flow);
     if (!holding(flow)) return;
-    skip_ranges(flow, ranges);
-    foreach (flow.runs[r]) begin
-      foreach (flow.runs[r].frames[f]) begin
-        hd_ref_expect frame = flow.runs[r].frames[f].expect_frame;
-        frame.note = "held, freed at a refused insert";
-        model.settle_frame(frame, VERDICT_DROP, -1);
-      end
-    end
-    flow.runs.delete();
-    model.events.push_back(evict_event(flow, ranges, SEG_REASON_GONE, chunks));
-    model.count(CNT_EVICTIONS);
+    release_flow(model, flow, -1, SEG_REASON_GONE);
     releases++;
   endfunction
 
@@ -475,13 +485,24 @@ class hd_ref_seg;
     end
   endfunction
 
-  // The victim holds at least as many chunks as any other holder, within
-  // one class of 64 chunks
+  // The victim holds at least as many chunks as any other holder. A test
+  // whose traffic is quiet when the region crosses the watermark sets
+  // exact_victim, and every holder without an eviction of its own pending
+  // is then compared by its exact count. Otherwise frames held after the
+  // decision can still be counted here, so one class of 64 chunks is allowed.
   function void check_victim(hd_ref_model model, hd_ref_flow flow);
     int mine = flow_chunks(flow);
     foreach (model.flows[k]) begin
       int theirs = flow_chunks(model.flows[k]);
-      if (theirs / SEG_CLASS_CHUNKS > mine / SEG_CLASS_CHUNKS + 1) begin
+      bit wrong;
+      if (model.flows[k] == flow) continue;
+      if (exact_victim) begin
+        bit [31:0] other = model.flows[k].desc.flow_id;
+        wrong = theirs > mine && !(pending.exists(other) && pending[other].size() != 0);
+      end else begin
+        wrong = theirs / SEG_CLASS_CHUNKS > mine / SEG_CLASS_CHUNKS + 1;
+      end
+      if (wrong) begin
         errors.push_back($sformatf(
                          "eviction of flow %08x with %0d chunks while flow %08x held %0d",
                          flow.desc.flow_id,

@@ -417,9 +417,10 @@ module tb_ref_selftest;
           "SYN with payload dropped by policy, alert and SYN_DATA");
     cfg.syn_data_verdict = VERDICT_FORWARD;
 
-    // A refused insert parks the context: its held frame is freed with one
-    // event of reason 5, a segment above the scan point is dropped until
-    // the retry, and the later frames are held and scanned as usual
+    // A refused insert parks the context: its held frame is read back,
+    // scanned and sent with one event of reason 5, a segment above the new
+    // scan point is dropped until the retry, and the later frames go on in
+    // order from there
     model = new(cfg, automaton);
     model.refused_after[3] = 1'b1;
     model.retry_before[5] = 1'b1;
@@ -429,18 +430,18 @@ module tb_ref_selftest;
     void'(seg_send(model, conn.ack()));
     sent.delete();
     sent.push_back(seg_send(model, conn.data_at(0, data[100:199], 100)));
+    sent.push_back(seg_send(model, conn.data_at(0, data[300:399], 300)));
     sent.push_back(seg_send(model, conn.data_at(0, data[200:299], 200)));
     sent.push_back(seg_send(model, conn.data_at(0, data[300:399], 300)));
     sent.push_back(seg_send(model, conn.data_at(0, data[0:99], 0)));
-    sent.push_back(seg_send(model, conn.data_at(0, data[100:299], 100)));
     model.seg.finish(model);
     check(model.refusals == 1 && model.counters[CNT_REFUSED_INSERTS] == 1 &&
           seg_events(model, EVENT_EVICTION, 5) == 1 && model.counters[CNT_EVICTIONS] == 1,
           "refusal of a holding flow, one event of reason 5");
-    check(!sent[0].send && !sent[1].send && sent[2].send && sent[3].send && sent[4].send,
-          "held frame freed, parked drop, later frames sent");
-    check(model.counters[INDEX_PARKED_DROPS] == 1 && model.counters[CNT_HELD_SEGMENTS] == 2,
-          "PARKED_DROPS 1, two frames held");
+    check(sent[0].send && !sent[1].send && sent[2].send && sent[3].send && sent[4].send,
+          "held frame sent at the refusal, parked drop, later frames sent");
+    check(model.counters[INDEX_PARKED_DROPS] == 1 && model.counters[CNT_HELD_SEGMENTS] == 1,
+          "PARKED_DROPS 1, one frame held");
     check(seg_hits(model) == " 0@200 1@200", {"parked flow, hits", seg_hits(model)});
     check(model.flows[model.flow_order[0]].record && !model.flows[model.flow_order[0]].parked &&
           !model.insertable(model.flows[model.flow_order[0]]),
