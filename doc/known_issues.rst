@@ -240,6 +240,29 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        UNCHECKED with an alert and dropped, where the specification holds and
        compares it (13 errors). Such a segment is held only inside a run of two
        frames (section 3, Segment store limits).
+   * - ``top_seg_order``
+     - A held frame that reaches past its neighbour in the run into an
+       earlier kept frame is compared with the neighbour only. A frame of
+       [260, 400) that differs from the first-arrived frame of [100, 300) on
+       [260, 300), behind an exact copy of [150, 250), is sent without a
+       conflict alert, where the model drops it with one. The cases of a
+       frame after a dropped one, a dropped frame ahead of a kept one and a
+       long-held first copy match the model.
+   * - ``top_evict_largest``
+     - The victim is not the holder with the most chunks, and evictions go
+       past the deficit. With holders of 100, 120 and 70 chunks in the class
+       of 64 to 127 and a deficit of one chunk, the 100-chunk holder and the
+       120-chunk holder are both evicted. With a deficit of 178 chunks, all
+       four holders (120, 100, 70 and 1 chunks) are evicted, where only the
+       120- and 100-chunk holders must be.
+   * - ``top_parked_release``
+     - The held frames of a holding flow whose insert is refused are freed
+       unsent with an eviction record of reason 5, where the rule being
+       built reads them back, scans and sends them. The model therefore
+       can't place the refusals of the holders and of the four targets whose
+       retries then find no place.
+   * - ``top_seg_inside``
+     - RESULT_PENDING
    * - ``top_mem_errors``
      - A record whose state-line write failed, with its key line written and
        readable, is read twice at each lookup and kept, where the Interface

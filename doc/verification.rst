@@ -84,14 +84,15 @@ Segment store                runs of held frames per flow (Hiddenite-DPI Archite
                              sections 7 and 7.2); the outcomes HELD, HOLES, BYTES and
                              UNCHECKED; comparison of an in-order segment with every held
                              frame it overlaps; read-back in sequence order behind the
-                             segment that reaches a run, with the neighbours of a run
-                             compared and the later-arrived one of a differing pair
-                             dropped; release of a holding flow at teardown with one
+                             segment that reaches a run, each frame compared with every
+                             kept frame below it and the later-arrived one of a
+                             differing pair dropped; release of a holding flow at
+                             teardown with one
                              eviction event; evictions and hold refusals that the block
                              decides (section 2.2)
 Refused inserts              a refused TCP context parked until its retry, with its held
-                             frames freed and its segments above the scan point dropped
-                             meanwhile; a refused UDP flow left without a record and
+                             frames read back and sent first and its segments above the
+                             scan point dropped meanwhile; a retry without a place; a refused UDP flow left without a record and
                              started again by its next frame (section 2.4)
 Records                      key line of section 4.2, state line of the Hiddenite-DPI
                              Architecture, section 7.1, hit blocks of section 5.2, alert
@@ -175,16 +176,20 @@ given, and a test that meets one of them says so in its failure report.
   model takes each refusal from the block's output, as section 2.4
   describes, and checks it against the rules there. The same holds for the
   moment at which the retry of a parked context inserts it.
-* A parked context's held frames are freed at the refusal and never sent,
-  with one eviction record of reason 5. A flow's retries never count as a
+* A parked context's held frames are read back at the refusal, in sequence
+  order behind a skipped range for each gap, scanned and sent, with one
+  eviction record of reason 5. A flow's retries never count as a
   second refusal. The record that the retry writes has the parked bit (bit
   503 of the state line) clear, because the bit describes a context in the
   half-open table.
 * A TCP flow whose insert finds no place, at its first insert or at a retry,
   ends with one table-full record and no flow-end record, and its later
-  frames are untracked. The model takes such a point as a first insert
-  without a place, not as a refusal followed by a retry, so a flow that
-  meets both would fail on REFUSED_INSERTS.
+  frames are untracked, and its retained spans are released without a
+  release record. The model takes such a point as a first insert without a
+  place, except for the flows that a test names in ``full_at_retry``, whose
+  point is taken as a refusal (counted in REFUSED_INSERTS, with the retry's
+  lookup) followed at once by the retry that finds no place. Such a test
+  sends no frame of the flow between the two.
 * The model does not follow the half-open table's ways, so PARK_REFUSED is
   expected to be 0, and no test parks four contexts in one set. The model
   expects WHEEL_NO_BLOCK to be 0 and no error record of codes 5 and 6.
@@ -202,7 +207,11 @@ given, and a test that meets one of them says so in its failure report.
   flow would announce exactly the event's ranges. The model's stream then
   skips exactly those ranges, with the automaton at the root after each. The
   victim must hold at least as many chunks as any other holder, within one
-  class of 64 chunks, because the holders are kept in buckets of that width.
+  class of 64 chunks, because frames held after the block's decision can be
+  counted at the model's point. A test whose traffic is quiet when the
+  region crosses the watermark sets ``exact_victim``, and the victim must
+  then hold at least as many chunks as every holder that has no eviction of
+  its own pending.
   An event that fits no state of its flow fails the test.
 * SEGMENT_CHUNKS and SEGMENT_WATERMARK are written after reset and before
   the table clear, as RETAIN_PAGES is.
@@ -213,11 +222,16 @@ given, and a test that meets one of them says so in its failure report.
   with that outcome. HELD_DROPS is then checked between the model's count
   and that count plus the frames still held at the end. Every other test
   allows no refusal.
-* After a held frame is dropped for a conflict at read-back, the next frame
-  is compared with the frame before the dropped one. When the dropped frame
-  is the earlier of the pair in sequence order, the run is left with a hole
-  that the Hiddenite-DPI Architecture does not settle. The model then skips
-  the hole as a gap and reports it in the log, and the tests avoid the case.
+* At read-back each frame of a run is compared, in sequence order, with
+  every kept frame below it, not only with its neighbour, so after a frame
+  is dropped the next one is compared with the frame before the dropped
+  one, and a frame that reaches past its neighbour into an earlier frame is
+  compared with that frame too. Of a differing pair the later-arrived frame
+  is dropped. The frames reach the lane in sequence order, a dropped frame
+  with its conflict alert, so no dropped frame comes ahead of a kept frame
+  with a lower sequence number. When a kept frame starts above the end of
+  the kept frames before it, the hole is skipped as a gap and reported in
+  the log.
 * The retained copy starts a direction's span empty at its scan point. A
   segment that the retained copy drops (acknowledgement above the scan
   point, a difference, RETAIN_WINDOW or no free page) changes no state: its
@@ -286,9 +300,9 @@ given, and a test that meets one of them says so in its failure report.
   acknowledging one byte more that is dropped with its alert, a second
   SYN-ACK whose ISN replaces the first, the payload scanned when sent again,
   data above the scan point before ESTABLISHED dropped, a SYN payload
-  dropped by policy, and a parked context that frees its held frame with one
-  event of reason 5, drops a segment before its retry and holds and scans
-  the later ones,
+  dropped by policy, and a parked context that sends its read-back held
+  frame with one event of reason 5, drops a segment above its new scan
+  point before its retry and scans the later ones,
 * 20,000 scan steps of the loader image (decoded from its bytes) against the
   model's automaton,
 * error class, key, buckets and fingerprint of every frame of the parser
@@ -306,9 +320,10 @@ insert and has not been refused before. The model then applies these rules:
 
 * REFUSED_INSERTS counts the refusal, and no table-full record is written.
 * A flow that holds segments gives them up, because a parked context holds
-  none: its held frames are freed and never sent (counted in DROP_FRAMES),
+  none: its held frames are read back as at an eviction, scanned and sent,
   and one eviction record of reason 5 announces the ranges from its scan
-  points to its runs and is counted in EVICTIONS.
+  points to its runs and is counted in EVICTIONS. The parked context takes
+  the scan points that the read-back reached.
 * A TCP context is parked whole in the half-open table and retried by the
   flow table. Its frames go on from the parked context as from any other,
   except that a segment above a scan point is dropped and counted in
@@ -781,6 +796,38 @@ top_timer_read_error   a timer block read answered SLVERR four times: one error 
                        6, the other flows expire, no assertion
 top_timer_write_error  a timer block write answered SLVERR once: error record of reason 2, every
                        flow expires, no assertion
+top_seg_order          seven connections whose held runs mix genuine frames with forged copies
+                       that arrive earlier or later: a frame after a dropped one that differs
+                       only from the frame before the drop, a dropped frame ahead of a kept
+                       lower one, a forged frame below the first-arrived one, a frame that
+                       reaches past its neighbour into an earlier frame, a genuine frame held
+                       20,000 cycles before its forged copy, a kept frame behind a hole that
+                       only the dropped frame covered, and a release by RST of two runs, the
+                       first ending in a dropped frame; fails on a conflict alert count per
+                       connection other than the case's, a forged literal scanned (a mirror
+                       verdict) or any difference from the model
+top_evict_largest      SEGMENT_CHUNKS 512 and SEGMENT_WATERMARK 200: holders of 100, 120 and
+                       70 one-chunk frames enter the class of 64 to 127 chunks in that order,
+                       and a fourth connection's 23rd chunk crosses the watermark; then holders
+                       of 120, 70 and 100 chunks and a watermark raised to 400, a deficit of
+                       178 chunks; fails unless the first case evicts only the 120-chunk
+                       holder and the second only the 120- and 100-chunk holders, each with one
+                       record of reason 2 whose count is its chunks, or on any difference from
+                       the model, which checks every victim against the exact counts
+top_parked_release     RETAIN_PAGES 256: 48 holding connections and four targets complete their
+                       handshakes with the HBM port closed behind 64 new UDP flows, so inserts
+                       are refused and parked; the targets' buckets lie in a region of 64
+                       buckets that 192 UDP flows fill first, so their retries find no place;
+                       then 128 probe connections take the store's 255 usable pages; fails
+                       unless every target writes one table-full and one eviction record, a
+                       holder is refused, no flow writes two eviction records, and egress,
+                       hits, events, counters (the retained store's included) and records
+                       match the model, which sends the refused holders' held frames and
+                       frees the targets' spans
+top_seg_inside         copies, equal and with other bytes, that start inside runs of three and
+                       four held frames, then the in-order segment; fails on an alert where no
+                       copy differs, a missing one where one does, UNCHECKED, or any
+                       difference from the model, which holds and compares every copy
 ====================== ==========================================================================
 
 The page share test keeps its benign frames at 9,000 B, the size that needs
@@ -1796,8 +1843,9 @@ ready when the part lands. The half-open replacement and rebuild rules of
 section 5.3 of the specification are built and covered by the unit tests
 ``ftab_flood`` and ``engine_synack``, and at the top level by
 ``top_syn_flood``. The teardown that meets an eviction, the refused
-insert of a holding flow and the full holder table, planned here before,
-are run by ``top_reasm_evict``, ``top_syn_park`` and ``top_holder_full``.
+insert of a holding flow, the full holder table and the retry without a
+place, planned here before, are run by ``top_reasm_evict``,
+``top_syn_park``, ``top_holder_full`` and ``top_parked_release``.
 
 5.1 Four parked ways in one set
 -------------------------------
@@ -1810,18 +1858,6 @@ Expected: the fifth context is refused and counted in PARK_REFUSED, the
 four parked ways stay, and once the port opens the four are inserted and
 scanned. The model expects PARK_REFUSED to be 0 (section 2.2), so the test
 needs the model to follow the set's ways as ``top_syn_flood`` does.
-
-5.2 Retry without a place
--------------------------
-
-Stimulus: a parked context whose four candidate slots fill with other
-flows before its retry.
-
-Expected: one table-full record, TABLE_FULL counts it, the flow's later
-frames are untracked, and its retained span is released without a release
-record. The search of section 2.4 takes such a point as a first insert
-without a place, so the model still needs the refusal of this flow to be
-counted apart.
 
 6 Not yet covered
 =================

@@ -51,6 +51,8 @@ module tb_top_evict_largest;
     end
   endtask
 
+  // An evicted flow's scan point has passed the hole, so only the holders
+  // that must stay are filled
   task automatic fill(hd_ref_conn conn);
     bytes_t data = ref_filler(HOLE);
     bytes_t literal = automaton.patterns[3];
@@ -59,34 +61,41 @@ module tb_top_evict_largest;
     h.wait_cycles(GAP);
   endtask
 
-  // Eviction records of reason 2 written since index from, by flow
+  // Eviction records written since index from, by flow, with their count
+  // field and reason
   function automatic void evictions_since(int from, ref int count[bit [31:0]],
-                                          ref int chunks[bit [31:0]]);
+                                          ref int chunks[bit [31:0]], ref int reason[bit [31:0]]);
     count.delete();
     chunks.delete();
+    reason.delete();
     for (int e = from; e < sb.got_events.size(); e++) begin
       hd_event_t value = sb.got_events[e];
-      if (value.hdr.kind != EVENT_EVICTION || value.hdr.reason != 8'(SEG_REASON_EVICT)) continue;
+      if (value.hdr.kind != EVENT_EVICTION) continue;
       count[value.hdr.flow_id]++;
       chunks[value.hdr.flow_id] = int'(value.hdr.count);
+      reason[value.hdr.flow_id] = int'(value.hdr.reason);
     end
   endfunction
 
   function automatic void expect_victims(string what, int count[bit [31:0]], int chunks[bit [31:0]],
-                                         bit [31:0] victims[$], int sizes[$]);
+                                         int reason[bit [31:0]], bit [31:0] victims[$],
+                                         int sizes[$]);
     foreach (victims[v]) begin
       if (!count.exists(victims[v])) begin
         sb.error($sformatf("%s: flow %08x with %0d chunks not evicted", what, victims[v], sizes[v]));
-      end else if (count[victims[v]] != 1 || chunks[victims[v]] != sizes[v]) begin
-        sb.error($sformatf("%s: flow %08x has %0d records, count %0d, expected one of %0d", what,
-                           victims[v], count[victims[v]], chunks[victims[v]], sizes[v]));
+      end else if (count[victims[v]] != 1 || chunks[victims[v]] != sizes[v] ||
+                   reason[victims[v]] != SEG_REASON_EVICT) begin
+        sb.error($sformatf("%s: flow %08x has %0d records, count %0d, reason %0d, expected one of %0d",
+                           what, victims[v], count[victims[v]], chunks[victims[v]],
+                           reason[victims[v]], sizes[v]));
       end
     end
     foreach (count[id]) begin
       bit named = 1'b0;
       foreach (victims[v]) if (victims[v] == id) named = 1'b1;
       if (!named) begin
-        sb.error($sformatf("%s: flow %08x evicted (%0d chunks)", what, id, chunks[id]));
+        sb.error($sformatf("%s: flow %08x evicted (%0d chunks, reason %0d)", what, id, chunks[id],
+                           reason[id]));
       end
     end
   endfunction
@@ -97,6 +106,7 @@ module tb_top_evict_largest;
     hd_ref_conn first, second, third, trigger;
     int count[bit [31:0]];
     int chunks[bit [31:0]];
+    int reason[bit [31:0]];
     int events_before;
 
     h.reset_dut();
@@ -118,6 +128,9 @@ module tb_top_evict_largest;
     handshake(largest);
     handshake(smallest);
     handshake(pusher);
+
+    // Inserts done before the holds, so that every holder entry has a slot
+    settle(500);
     hold_frames(middle, 0, 100);
     hold_frames(largest, 0, 120);
     hold_frames(smallest, 0, 70);
@@ -129,11 +142,10 @@ module tb_top_evict_largest;
     fill(middle);
     fill(smallest);
     fill(pusher);
-    fill(largest);
     settle(1500);
     drain_rings();
-    evictions_since(0, count, chunks);
-    expect_victims("one victim", count, chunks, '{flow_of(largest)}, '{120});
+    evictions_since(0, count, chunks, reason);
+    expect_victims("one victim", count, chunks, reason, '{flow_of(largest)}, '{120});
     events_before = sb.got_events.size();
 
     // Several victims. Holders of 120, 70 and 100 chunks leave 222 free;
@@ -147,6 +159,7 @@ module tb_top_evict_largest;
     handshake(second);
     handshake(third);
     handshake(trigger);
+    settle(500);
     hold_frames(first, 0, 120);
     hold_frames(second, 0, 70);
     hold_frames(third, 0, 100);
@@ -159,12 +172,11 @@ module tb_top_evict_largest;
     h.wait_cycles(3000);
     fill(second);
     fill(trigger);
-    fill(first);
-    fill(third);
     settle(1500);
     drain_rings();
-    evictions_since(events_before, count, chunks);
-    expect_victims("two victims", count, chunks, '{flow_of(first), flow_of(third)}, '{120, 100});
+    evictions_since(events_before, count, chunks, reason);
+    expect_victims("two victims", count, chunks, reason, '{flow_of(first), flow_of(third)},
+                   '{120, 100});
 
     reasm_check(no_lines);
     $display("%s: %0d evictions placed by the model, %0d releases, peak %0d held chunks (model)",

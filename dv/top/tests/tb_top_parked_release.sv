@@ -160,9 +160,11 @@ module tb_top_parked_release;
 
     // Final ACKs and held segments with the write port closed, behind new
     // UDP flows out of the region that fill the insert queue. Each holder
-    // holds [100, 150), and each target has 100 bytes retained and holds
-    // [200, 250). The targets come amid the holders, where inserts are
-    // refused before ingress stalls.
+    // holds [100, 150) and each target [200, 250), which the refusal reads
+    // back into its retained span. No in-order byte is sent here, because
+    // an append would keep its lane, and with it the insert, until the port
+    // opens. The targets come amid the holders, where inserts are refused
+    // before ingress stalls.
     h.hbm_ready_pct = 0;
     h.rx_line_rate = 1'b1;
     repeat (QUEUE_FLOWS) put(outside_udp());
@@ -171,10 +173,8 @@ module tb_top_parked_release;
       put(holders[c].data_at(0, slice(streams[c], 100, 50), 100));
       if (c == HOLDERS / 2) begin
         foreach (targets[t]) begin
-          bytes_t data = ref_filler(250);
           put(targets[t].ack());
-          put(targets[t].data_at(0, slice(data, 0, 100), 0));
-          put(targets[t].data_at(0, slice(data, 200, 50), 200));
+          put(targets[t].data_at(0, ref_filler(50), 200));
         end
       end
     end

@@ -133,6 +133,35 @@ module tb_top_seg_order;
     send_at(conn, data, 200, 400);
   endtask
 
+  // A [100, 200) first, C [240, 340) second, B [150, 260) last with other
+  // bytes on [150, 200): B is dropped, and C is kept behind the hole that
+  // only B covered, which is announced as a skipped range from A's end
+  task automatic drop_over_hole();
+    hd_ref_conn conn;
+    bytes_t data = place(place(ref_filler(400), 180, GENUINE), 300, GENUINE);
+    bytes_t forged = place(forge(data, 150, 200), 165, FORGED);
+    open_conn(conn);
+    send_at(conn, data, 100, 200);
+    send_at(conn, data, 240, 340);
+    send_at(conn, forged, 150, 260);
+    send_at(conn, data, 0, 100);
+    send_at(conn, data, 340, 400);
+  endtask
+
+  // Two runs, the first ending in a dropped frame, released by an RST at
+  // the scan point: A [100, 200) first, B [150, 250) later with other
+  // bytes, D [300, 400) in a run of its own
+  task automatic release_after_drop();
+    hd_ref_conn conn;
+    bytes_t data = place(place(ref_filler(400), 150, GENUINE), 350, GENUINE);
+    bytes_t forged = place(forge(data, 150, 250), 210, FORGED);
+    open_conn(conn);
+    send_at(conn, data, 100, 200);
+    send_at(conn, forged, 150, 250);
+    send_at(conn, data, 300, 400);
+    put(conn.segment(0, 8'h04, '{}, conn.client_isn + 1, 0));
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test
   // ---------------------------------------------------------------------------
@@ -148,6 +177,8 @@ module tb_top_seg_order;
     later_below();
     past_neighbour();
     long_held();
+    drop_over_hole();
+    release_after_drop();
     settle(1500);
     reasm_check(no_lines);
 
@@ -157,12 +188,12 @@ module tb_top_seg_order;
         alerts[sb.got_events[e].hdr.flow_id]++;
     end
     begin
-      int want[5] = '{2, 1, 1, 1, 1};
+      int want[7] = '{2, 1, 1, 1, 1, 1, 1};
       int number = 0;
       foreach (model.flow_order[i]) begin
         hd_ref_flow flow = model.flows[model.flow_order[i]];
         int got = alerts.exists(flow.desc.flow_id) ? alerts[flow.desc.flow_id] : 0;
-        if (number < 5 && got != want[number]) begin
+        if (number < 7 && got != want[number]) begin
           sb.error($sformatf("case %0d (flow %08x): %0d conflict alerts, expected %0d", number,
                              flow.desc.flow_id, got, want[number]));
         end
