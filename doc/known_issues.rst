@@ -107,6 +107,13 @@ parts named in their rows are built or a fix is found.
    * - Retained-copy choices
      - A span that becomes non-empty after its flow's last wheel visit is
        released only at the next visit.
+   * - Holder without a slot
+     - A flow whose first held segment comes in the cell of its own insert
+       keeps a holder entry without a slot. When such a holder is chosen as
+       the victim at the watermark, its eviction task can't reach the flow,
+       so its held frames are freed unsent with an eviction record of reason
+       5 and slot 0xFFFFFFFF, although the flow is live. The third case of
+       ``top_evict_largest`` covers it.
    * - Dropped lookup on a DRAINING cell at the top level
      - A write-back result that meets a cell with no references while a
        lookup in flight has matched it is held until that lookup commits,
@@ -249,12 +256,13 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        frame after a dropped one, a dropped frame ahead of a kept one and a
        long-held first copy match the model.
    * - ``top_evict_largest``
-     - The victim is not the holder with the most chunks, and evictions go
-       past the deficit. With holders of 100, 120 and 70 chunks in the class
-       of 64 to 127 and a deficit of one chunk, the 100-chunk holder and the
-       120-chunk holder are both evicted. With a deficit of 178 chunks, all
-       four holders (120, 100, 70 and 1 chunks) are evicted, where only the
-       120- and 100-chunk holders must be.
+     - The first victim is the first holder to enter the highest class, not
+       the holder with the most chunks, and evictions go on past the deficit.
+       With holders of 100, 120 and 70 chunks in the class of 64 to 127 and a
+       deficit of one chunk, the 100-chunk holder is evicted first and the
+       120-chunk holder after it. With a deficit of 178 chunks, all four
+       holders (70, 120, 100 and 1 chunks) are evicted, where only the 120-
+       and 100-chunk holders must be.
    * - ``top_parked_release``
      - The held frames of a holding flow whose insert is refused are freed
        unsent with an eviction record of reason 5, where the rule being
@@ -262,7 +270,11 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        can't place the refusals of the holders and of the four targets whose
        retries then find no place.
    * - ``top_seg_inside``
-     - RESULT_PENDING
+     - A held copy that starts inside a run of three or four held frames is
+       refused as UNCHECKED with an unchecked-overlap alert and dropped, where
+       the rule being built holds it and compares it at read-back. All seven
+       copies are dropped, the four equal ones included, and the three that
+       differ raise no conflict alert. Same cause as ``top_reasm_directed``.
    * - ``top_mem_errors``
      - A record whose state-line write failed, with its key line written and
        readable, is read twice at each lookup and kept, where the Interface

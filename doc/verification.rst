@@ -807,13 +807,16 @@ top_seg_order          seven connections whose held runs mix genuine frames with
                        connection other than the case's, a forged literal scanned (a mirror
                        verdict) or any difference from the model
 top_evict_largest      SEGMENT_CHUNKS 512 and SEGMENT_WATERMARK 200: holders of 100, 120 and
-                       70 one-chunk frames enter the class of 64 to 127 chunks in that order,
-                       and a fourth connection's 23rd chunk crosses the watermark; then holders
+                       70 chunks, in frames of two, enter the class of 64 to 127 chunks in that
+                       order, and a fourth connection's 12th frame crosses the watermark; then holders
                        of 120, 70 and 100 chunks and a watermark raised to 400, a deficit of
-                       178 chunks; fails unless the first case evicts only the 120-chunk
-                       holder and the second only the 120- and 100-chunk holders, each with one
-                       record of reason 2 whose count is its chunks, or on any difference from
-                       the model, which checks every victim against the exact counts
+                       178 chunks; last, a holder of 300 chunks whose first segment comes in
+                       the cell of its own insert, and a small holder that crosses the
+                       watermark of 200; fails unless the first case evicts only the 120-chunk
+                       holder, the second only the 120- and 100-chunk holders and the third
+                       only the early holder, each with one record of reason 2 whose count is
+                       its chunks, or on any difference from the model, which checks every
+                       victim against the exact counts
 top_parked_release     RETAIN_PAGES 256: 48 holding connections and four targets complete their
                        handshakes with the HBM port closed behind 64 new UDP flows, so inserts
                        are refused and parked; the targets' buckets lie in a region of 64
@@ -1020,6 +1023,18 @@ top_disabled_policy    pass
 top_ring_irq           pass
 top_timer_read_error   pass
 top_timer_write_error  pass
+top_seg_order          fail, known issue    a frame reaching past its neighbour into an
+                                            earlier frame sent without an alert; the other six
+                                            cases match the model (event-driven run)
+top_evict_largest      fail, known issue    the first holder of the class is evicted before the
+                                            largest, and every holder is evicted for a deficit
+                                            that two cover (event-driven run)
+top_parked_release     fail, known issue    refused holders' held frames freed unsent (11
+                                            records of reason 5), so the model can't place
+                                            their refusals; each target wrote one table-full
+                                            record (event-driven run)
+top_seg_inside         fail, known issue    all seven copies refused as UNCHECKED and dropped,
+                                            no conflict alert (event-driven run)
 ====================== ==================== ===================================================
 
 The tests of the retained copy were run once each, alone, on the working tree

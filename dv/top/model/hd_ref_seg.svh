@@ -478,6 +478,8 @@ class hd_ref_seg;
       if (ranges_text(want) == ranges_text(have)) begin
         check_victim(model, flow);
         pending[flow_id].delete(e);
+        // The eviction's task takes the flow's cell through the directory
+        model.count(CNT_LOOKUPS);
         release_flow(model, flow, order, SEG_REASON_EVICT);
         evictions_matched++;
         return;

@@ -12,12 +12,12 @@ module tb_top_evict_largest;
   `include "dv/top/tests/hd_ref_test.svh"
   `include "dv/top/tests/hd_reasm_test.svh"
 
-  // A region of 512 chunks. Every held frame of 200 payload bytes takes
-  // one chunk, and every holder keeps one run above a hole of 1,000 bytes.
+  // A region of 512 chunks. Every held frame of 450 payload bytes takes
+  // two chunks, and every holder keeps one run above a hole of 1,000 bytes.
   localparam int SEGMENT_CHUNKS = 512;
   localparam int WATERMARK = 200;
   localparam int RAISED_WATERMARK = 400;
-  localparam int FRAME_PAYLOAD = 200;
+  localparam int FRAME_PAYLOAD = 450;
   localparam int HOLE = 1000;
   localparam int GAP = 30;
 
@@ -104,6 +104,7 @@ module tb_top_evict_largest;
     string no_lines[$];
     hd_ref_conn middle, largest, smallest, pusher;
     hd_ref_conn first, second, third, trigger;
+    hd_ref_conn early, nudge;
     int count[bit [31:0]];
     int chunks[bit [31:0]];
     int reason[bit [31:0]];
@@ -118,7 +119,7 @@ module tb_top_evict_largest;
 
     // One victim. Holders of 100, 120 and 70 chunks enter the class of 64
     // to 127 in that order, so the largest is neither its first nor its
-    // last entry. They leave 222 free, and the pusher's 23rd chunk takes
+    // last entry. They leave 222 free, and the pusher's 12th frame takes
     // the region below the watermark.
     middle = connection();
     largest = connection();
@@ -131,12 +132,12 @@ module tb_top_evict_largest;
 
     // Inserts done before the holds, so that every holder entry has a slot
     settle(500);
-    hold_frames(middle, 0, 100);
-    hold_frames(largest, 0, 120);
-    hold_frames(smallest, 0, 70);
+    hold_frames(middle, 0, 50);
+    hold_frames(largest, 0, 60);
+    hold_frames(smallest, 0, 35);
     wait_rx();
     h.wait_cycles(2000);
-    hold_frames(pusher, 0, 23);
+    hold_frames(pusher, 0, 12);
     wait_rx();
     h.wait_cycles(3000);
     fill(middle);
@@ -150,7 +151,7 @@ module tb_top_evict_largest;
 
     // Several victims. Holders of 120, 70 and 100 chunks leave 222 free;
     // the watermark then rises to 400, a deficit of 178 that only the two
-    // largest holders cover, and one more chunk is held.
+    // largest holders cover, and one more frame is held.
     first = connection();
     second = connection();
     third = connection();
@@ -160,9 +161,9 @@ module tb_top_evict_largest;
     handshake(third);
     handshake(trigger);
     settle(500);
-    hold_frames(first, 0, 120);
-    hold_frames(second, 0, 70);
-    hold_frames(third, 0, 100);
+    hold_frames(first, 0, 60);
+    hold_frames(second, 0, 35);
+    hold_frames(third, 0, 50);
     wait_rx();
     h.wait_cycles(2000);
     h.csr_write(REG_SEGMENT_WATERMARK, RAISED_WATERMARK);
@@ -177,6 +178,29 @@ module tb_top_evict_largest;
     evictions_since(events_before, count, chunks, reason);
     expect_victims("two victims", count, chunks, reason, '{flow_of(first), flow_of(third)},
                    '{120, 100});
+    events_before = sb.got_events.size();
+
+    // A holder whose first segment comes in the cell of its own insert:
+    // 300 chunks held from right after the handshake, then a small holder
+    // crosses the watermark of 200 again, and the early holder must be
+    // evicted with its frames delivered
+    h.csr_write(REG_SEGMENT_WATERMARK, WATERMARK);
+    early = connection();
+    nudge = connection();
+    handshake(nudge);
+    settle(500);
+    handshake(early);
+    hold_frames(early, 0, 150);
+    wait_rx();
+    h.wait_cycles(2000);
+    hold_frames(nudge, 0, 7);
+    wait_rx();
+    h.wait_cycles(3000);
+    fill(nudge);
+    settle(1500);
+    drain_rings();
+    evictions_since(events_before, count, chunks, reason);
+    expect_victims("early holder", count, chunks, reason, '{flow_of(early)}, '{300});
 
     reasm_check(no_lines);
     $display("%s: %0d evictions placed by the model, %0d releases, peak %0d held chunks (model)",
