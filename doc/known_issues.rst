@@ -231,11 +231,12 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        199 (33,249 errors). Same cause as ``top_reasm_attack``.
    * - ``top_syn_park``
      - Refused inserts forced during a SYN flood. Seven holding connections are
-       refused and parked, and seven segments above their scan points are
-       dropped and counted in PARKED_DROPS, as the model expects. DROP_FRAMES
-       reads 7 against 14, because the held frames that the segment store frees
-       at each refusal (one eviction record of reason 5 each) are neither sent
-       nor counted. This is the unbuilt eviction release at a refused insert
+       refused and parked, and the segment store frees their held frames
+       unsent with one eviction record of reason 5 each, where the rule being
+       built reads them back, scans and sends them. The model, which sends
+       them, therefore places the refusals ahead of the held segments and
+       expects 14 parked drops and no eviction record (20 errors, PARKED_DROPS
+       7 against 14). This is the unbuilt release at a refused insert
        (section 2).
    * - ``top_reasm_evict``
      - Evictions at the watermark with a segment region of 256 chunks
@@ -261,8 +262,11 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        With holders of 100, 120 and 70 chunks in the class of 64 to 127 and a
        deficit of one chunk, the 100-chunk holder is evicted first and the
        120-chunk holder after it. With a deficit of 178 chunks, all four
-       holders (70, 120, 100 and 1 chunks) are evicted, where only the 120-
-       and 100-chunk holders must be.
+       holders (120, 70, 100 and 2 chunks) are evicted, where only the 120-
+       and 100-chunk holders must be. A 300-chunk holder whose first segment
+       came in the cell of its own insert is evicted with reason 5 and slot
+       0xFFFFFFFF, its 150 held frames freed unsent, and the 14-chunk holder
+       that crossed the watermark is evicted as well (24 errors).
    * - ``top_parked_release``
      - The held frames of a holding flow whose insert is refused are freed
        unsent with an eviction record of reason 5, where the rule being

@@ -796,9 +796,10 @@ top_timer_read_error   a timer block read answered SLVERR four times: one error 
                        6, the other flows expire, no assertion
 top_timer_write_error  a timer block write answered SLVERR once: error record of reason 2, every
                        flow expires, no assertion
-top_seg_order          seven connections whose held runs mix genuine frames with forged copies
+top_seg_order          eight connections whose held runs mix genuine frames with forged copies
                        that arrive earlier or later: a frame after a dropped one that differs
-                       only from the frame before the drop, a dropped frame ahead of a kept
+                       only from the frame before the drop, whether the dropped frame is the
+                       later or the earlier of its pair in sequence, a dropped frame ahead of a kept
                        lower one, a forged frame below the first-arrived one, a frame that
                        reaches past its neighbour into an earlier frame, a genuine frame held
                        20,000 cycles before its forged copy, a kept frame behind a hole that
@@ -996,9 +997,9 @@ top_syn_payload        pass                 3,072 SYNs taken at 120.2 Mpps witho
                                             (event-driven run)
 top_fast_open          pass
 top_synack_ack         pass
-top_syn_park           fail, known issue    seven holding connections refused and parked,
-                                            PARKED_DROPS 7 as the model expects; DROP_FRAMES 7
-                                            against 14
+top_syn_park           fail, known issue    seven holding connections refused and parked, their
+                                            held frames freed unsent where the model sends
+                                            them (20 errors, event-driven run)
 top_ret_horizon        pass
 top_reset_held         pass
 top_reasm_evict        fail, known issue    held frames of evicted flows leave where the model
@@ -1024,11 +1025,11 @@ top_ring_irq           pass
 top_timer_read_error   pass
 top_timer_write_error  pass
 top_seg_order          fail, known issue    a frame reaching past its neighbour into an
-                                            earlier frame sent without an alert; the other six
-                                            cases match the model (event-driven run)
+                                            earlier frame sent without an alert; SEGORDER8
 top_evict_largest      fail, known issue    the first holder of the class is evicted before the
-                                            largest, and every holder is evicted for a deficit
-                                            that two cover (event-driven run)
+                                            largest, every holder is evicted for a deficit
+                                            that two cover, and the holder without a slot is
+                                            evicted unsent (event-driven run)
 top_parked_release     fail, known issue    refused holders' held frames freed unsent (11
                                             records of reason 5), so the model can't place
                                             their refusals; each target wrote one table-full
@@ -1109,6 +1110,33 @@ the lint tool (slang), and the stimulus of ``top_reasm_attack`` was run
 through the model alone: 12,820 frames, 10,197 of the 10,200 flows placed by
 the preload, and 10,280 chunks held at the peak with no eviction placed, in
 8 s.
+
+3.2.2 Held-frame order, eviction victims and parked flows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_seg_order``, ``top_evict_largest``, ``top_parked_release`` and
+``top_seg_inside`` were written from the rules for the segment store and
+parked flows that are being built: a frame compared with every kept frame
+below it in its run, drops reaching the lane in sequence order, the victim
+chosen by its exact chunk count with as many evictions as the deficit needs,
+the held frames of a refused holder read back and sent, a retry without a
+place releasing the retained span, and a copy inside a run of three or more
+frames held and compared. The reference model follows these rules (section
+2.2). Each test was run alone in the event-driven simulator on the block of
+the tree, and the Verilator runs were left to the CI script. Each test was
+also run once with one of its own expectations changed, in a copy of the
+tree, and that check reported the change in ``top_seg_order``,
+``top_evict_largest`` and ``top_parked_release``. The changed expectation
+of ``top_seg_inside`` (an alert for every copy) agreed with the block,
+which raises an unchecked-overlap alert for every copy, so that run
+reported 33 errors against the 36 of the unchanged test, the three alert
+counts of equal copies no longer among them.
+
+In ``top_seg_order`` the block drops a frame that differs only from the
+frame before a dropped neighbour, and the lane's egress, hits and alerts
+show no dropped frame ahead of a kept lower one, so those cases pass on the
+block of the tree. The order of a dropped frame at the lane is seen at the
+ports only through what the lane then scans and sends.
 
 3.3 Review findings
 -------------------

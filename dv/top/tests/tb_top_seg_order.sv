@@ -162,6 +162,22 @@ module tb_top_seg_order;
     put(conn.segment(0, 8'h04, '{}, conn.client_isn + 1, 0));
   endtask
 
+  // W [100, 200) first, Y [180, 300) second with other bytes on [180, 200),
+  // X [150, 250) last, equal to W and differing from Y: X is dropped for Y,
+  // and Y must then be compared with W and dropped too
+  task automatic after_dropped_first();
+    hd_ref_conn conn;
+    bytes_t data = place(ref_filler(400), 260, GENUINE);
+    bytes_t forged = place(forge(data, 180, 200), 182, FORGED);
+    open_conn(conn);
+    send_at(conn, data, 100, 200);
+    send_at(conn, forged, 180, 300);
+    send_at(conn, data, 150, 250);
+    send_at(conn, data, 0, 100);
+    send_at(conn, data, 200, 300);
+    send_at(conn, data, 300, 400);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test
   // ---------------------------------------------------------------------------
@@ -179,6 +195,7 @@ module tb_top_seg_order;
     long_held();
     drop_over_hole();
     release_after_drop();
+    after_dropped_first();
     settle(1500);
     reasm_check(no_lines);
 
@@ -188,12 +205,12 @@ module tb_top_seg_order;
         alerts[sb.got_events[e].hdr.flow_id]++;
     end
     begin
-      int want[7] = '{2, 1, 1, 1, 1, 1, 1};
+      int want[8] = '{2, 1, 1, 1, 1, 1, 1, 2};
       int number = 0;
       foreach (model.flow_order[i]) begin
         hd_ref_flow flow = model.flows[model.flow_order[i]];
         int got = alerts.exists(flow.desc.flow_id) ? alerts[flow.desc.flow_id] : 0;
-        if (number < 7 && got != want[number]) begin
+        if (number < 8 && got != want[number]) begin
           sb.error($sformatf("case %0d (flow %08x): %0d conflict alerts, expected %0d", number,
                              flow.desc.flow_id, got, want[number]));
         end
