@@ -249,13 +249,16 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        compares it (13 errors). Such a segment is held only inside a run of two
        frames (section 3, Segment store limits).
    * - ``top_seg_order``
-     - A held frame that reaches past its neighbour in the run into an
-       earlier kept frame is compared with the neighbour only. A frame of
-       [260, 400) that differs from the first-arrived frame of [100, 300) on
-       [260, 300), behind an exact copy of [150, 250), is sent without a
-       conflict alert, where the model drops it with one. The cases of a
-       frame after a dropped one, a dropped frame ahead of a kept one and a
-       long-held first copy match the model.
+     - Held frames are compared with their neighbour only (section 2,
+       Held-frame comparison order). With W [100, 200) first, Y [180, 300)
+       second with other bytes on [180, 200) and X [150, 250) last, X is
+       dropped for Y, and Y is sent without being compared with W. A frame
+       of [260, 400) that differs from the first-arrived frame of [100, 300)
+       on [260, 300), behind an exact copy of [150, 250), is also sent
+       without a conflict alert. The model drops both with an alert (20
+       errors). The other six cases, among them a frame after a dropped
+       later-arrived neighbour, a dropped frame ahead of a kept one and a
+       long-held first copy, match the model.
    * - ``top_evict_largest``
      - The first victim is the first holder to enter the highest class, not
        the holder with the most chunks, and evictions go on past the deficit.

@@ -1024,8 +1024,10 @@ top_disabled_policy    pass
 top_ring_irq           pass
 top_timer_read_error   pass
 top_timer_write_error  pass
-top_seg_order          fail, known issue    a frame reaching past its neighbour into an
-                                            earlier frame sent without an alert; SEGORDER8
+top_seg_order          fail, known issue    the frame after a dropped earlier frame of its pair,
+                                            and a frame reaching past its neighbour into an
+                                            earlier frame, sent without an alert; the other
+                                            six cases match the model (event-driven run)
 top_evict_largest      fail, known issue    the first holder of the class is evicted before the
                                             largest, every holder is evicted for a deficit
                                             that two cover, and the holder without a slot is
@@ -1133,9 +1135,9 @@ reported 33 errors against the 36 of the unchanged test, the three alert
 counts of equal copies no longer among them.
 
 In ``top_seg_order`` the block drops a frame that differs only from the
-frame before a dropped neighbour, and the lane's egress, hits and alerts
-show no dropped frame ahead of a kept lower one, so those cases pass on the
-block of the tree. The order of a dropped frame at the lane is seen at the
+frame before its dropped neighbour when that neighbour was the later frame
+of its pair, and the lane's egress, hits and alerts show no dropped frame
+ahead of a kept lower one, so those cases pass on the block of the tree. The order of a dropped frame at the lane is seen at the
 ports only through what the lane then scans and sends.
 
 3.3 Review findings
