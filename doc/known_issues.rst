@@ -94,6 +94,13 @@ parts named in their rows are built or a fix is found.
    * - Retained-copy choices
      - A span that becomes non-empty after its flow's last wheel visit is
        released only at the next visit.
+   * - Holder without a slot
+     - A flow whose first held segment comes in the cell of its own insert
+       keeps a holder entry without a slot. When such a holder is chosen as
+       the victim at the watermark, its eviction task can't reach the flow,
+       so its held frames are freed unsent with an eviction record of reason
+       5 and slot 0xFFFFFFFF, although the flow is live. The third case of
+       ``top_evict_largest`` covers it.
    * - Dropped lookup on a DRAINING cell at the top level
      - A write-back result that meets a cell with no references while a
        lookup in flight has matched it is held until that lookup commits,
@@ -223,11 +230,12 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        199 (33,249 errors). Same cause as ``top_reasm_attack``.
    * - ``top_syn_park``
      - Refused inserts forced during a SYN flood. Seven holding connections are
-       refused and parked, and seven segments above their scan points are
-       dropped and counted in PARKED_DROPS, as the model expects. DROP_FRAMES
-       reads 7 against 14, because the held frames that the segment store frees
-       at each refusal (one eviction record of reason 5 each) are neither sent
-       nor counted. This is the unbuilt eviction release at a refused insert
+       refused and parked, and the segment store frees their held frames
+       unsent with one eviction record of reason 5 each, where the rule being
+       built reads them back, scans and sends them. The model, which sends
+       them, therefore places the refusals ahead of the held segments and
+       expects 14 parked drops and no eviction record (20 errors, PARKED_DROPS
+       7 against 14). This is the unbuilt release at a refused insert
        (section 2).
    * - ``top_reasm_evict``
      - Evictions at the watermark with a segment region of 256 chunks
@@ -239,6 +247,29 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        UNCHECKED with an alert and dropped, where the specification holds and
        compares it (13 errors). Such a segment is held only inside a run of two
        frames (section 3, Segment store limits).
+   * - ``top_evict_largest``
+     - The first victim is the first holder to enter the highest class, not
+       the holder with the most chunks, and evictions go on past the deficit.
+       With holders of 100, 120 and 70 chunks in the class of 64 to 127 and a
+       deficit of one chunk, the 100-chunk holder is evicted first and the
+       120-chunk holder after it. With a deficit of 178 chunks, all four
+       holders (120, 70, 100 and 2 chunks) are evicted, where only the 120-
+       and 100-chunk holders must be. A 300-chunk holder whose first segment
+       came in the cell of its own insert is evicted with reason 5 and slot
+       0xFFFFFFFF, its 150 held frames freed unsent, and the 14-chunk holder
+       that crossed the watermark is evicted as well (24 errors).
+   * - ``top_parked_release``
+     - The held frames of a holding flow whose insert is refused are freed
+       unsent with an eviction record of reason 5, where the rule being
+       built reads them back, scans and sends them. The model therefore
+       can't place the refusals of the holders and of the four targets whose
+       retries then find no place.
+   * - ``top_seg_inside``
+     - A held copy that starts inside a run of three or four held frames is
+       refused as UNCHECKED with an unchecked-overlap alert and dropped, where
+       the rule being built holds it and compares it at read-back. All seven
+       copies are dropped, the four equal ones included, and the three that
+       differ raise no conflict alert. Same cause as ``top_reasm_directed``.
 
 5 Targets missed or not yet measured
 ====================================

@@ -94,7 +94,11 @@ TOP_TESTS := \
   top_disabled_policy:217 \
   top_ring_irq:218 \
   top_timer_read_error:219 \
-  top_timer_write_error:220
+  top_timer_write_error:220 \
+  top_seg_order:221 \
+  top_evict_largest:222 \
+  top_parked_release:223 \
+  top_seg_inside:224
 
 # Every test shares one build of the block in a simulator that takes prebuilt
 # parts. The table size is a register, which each test sets at start-up.
@@ -127,9 +131,12 @@ $(foreach test,$(TOP_CYCLE_TESTS),$(eval $(test)_SIM := $(SIM_CYCLE)))
 # Known issues (Hiddenite-DPI Known Issues, section 4)
 top_reasm_attack_KNOWN := the model takes the frames of the 10,000 preloaded holding flows as frames of untracked flows and expects them mirrored, while the block finds their records and holds them (22,585 errors); the test, new at this scope, has not passed, and the fault is thought to lie in how the test gives the model its preloaded holders
 top_holder_full_KNOWN  := the model takes the frames of the 16,584 preloaded flows as frames of untracked flows, while the block finds their records and holds their segments (33,249 errors); the same preload of holding flows as top_reasm_attack
-top_syn_park_KNOWN     := DROP_FRAMES 7 against 14: the held frames freed when the inserts of the 7 holding connections are refused (eviction records of reason 5) are neither sent nor counted, so TX_FRAMES + DROP_FRAMES is 1,625 of 1,632 frames in
+top_syn_park_KNOWN     := the held frames of the 7 holding connections whose inserts are refused are freed unsent with eviction records of reason 5, where the model reads them back and sends them, so the model places the refusals ahead of the held segments (20 errors: 7 eviction records not expected, PARKED_DROPS 7 against 14, TX_FRAMES + DROP_FRAMES 1,625 of 1,632 frames in)
 top_reasm_directed_KNOWN := the segment that starts inside a run of three held frames is refused as UNCHECKED with an alert and dropped, where the model holds and compares it (13 errors)
 top_reasm_evict_KNOWN  := held frames of the evicted flows leave where the model expects them dropped (84 errors; 8 eviction records, 5 at the watermark); the cause, in the block or in the model, is not yet found
+top_evict_largest_KNOWN := the first holder to enter the highest class is evicted, not the holder with the most chunks, and evictions go on past the deficit: for a deficit of one chunk the 100-chunk holder is evicted before the 120-chunk one, and for a deficit of 178 all four holders are evicted where the 120- and 100-chunk holders cover it; a 300-chunk holder that began holding in the cell of its own insert has no slot, so its eviction frees its frames unsent (reason 5, slot 0xFFFFFFFF) and the 14-chunk holder is evicted too (24 errors)
+top_parked_release_KNOWN := the held frames of holding flows whose inserts are refused are freed unsent with an eviction record of reason 5, where the rule being built reads them back, scans and sends them, so the model cannot place the refusals of the 7 holders and 4 targets (34 errors); each target wrote one table-full record
+top_seg_inside_KNOWN   := a held copy that starts inside a run of three or four held frames is refused as UNCHECKED with an alert and dropped, where the model holds and compares it (7 unchecked alerts, no conflict alert, 4 equal copies dropped)
 
 # The preload of 2^20 flows takes top_line_rate to 6.5 GB resident, above the
 # 6 GB of a memory slot, so its run takes two
