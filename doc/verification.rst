@@ -880,8 +880,8 @@ top_rejoin_span        pass                 insert sweep with frames on both sid
                                             line write
 top_slow_writeback     pass
 top_fast_flow          pass
-top_mem_errors         fail, known issue    a record whose state-line write failed is read
-                                            twice and kept instead of deleted (6 errors)
+top_mem_errors         pass                 run alone in the event-driven simulator, seven
+                                            read-error records
 top_split              pass
 top_rst_ahead          pass
 top_reload             pass
