@@ -274,9 +274,10 @@ enters the write queue.
 Slot-changing write-backs are taken one every two cycles. Each carries the
 binder's ID, and its answer returns the ID, so answers leave in the order
 the operations finish. An insert reads its fingerprints as it enters the
-queue. At the head of the queue the fingerprint writes made since that read
-are applied from the history, so it never takes a slot that an operation
-ahead of it took or holds. Half-open writes, deletes and inserts that find a
+queue. The head of the queue is a register. As the head takes its insert's
+fingerprint result, the writes made since the read are applied from the
+history, and every later write is applied while it waits, so it never takes
+a slot that an operation ahead of it took or holds. Half-open writes, deletes and inserts that find a
 free slot and no candidate with their own fingerprint then take the write
 stage, two cycles for an insert.
 
@@ -430,7 +431,8 @@ removes the way. An insert of a parked context that finds no place raises
 the table-full event, and the binder then removes the parked entry, so the
 flow is not retried again. Retries are sent one in 16 cycles at most, and only when no
 insert has been refused for 1,024 cycles, so they take the insert path only
-when it has room.
+when it has room. A retry's take from the table goes ahead of a lookup's
+half-open read, so its grant does not wait on the lookup's admission.
 
 5.4 Slot notices
 ----------------

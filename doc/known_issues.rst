@@ -273,10 +273,14 @@ measured. None has been rewritten or waived.
    * - Timing of the whole-record half-open table
      - Missed. ``make synth TOP=hd_ftab`` (925,639 cells, 133,986 registers)
        misses by 586.7 ps before repair at 2,000 or more endpoints, and by 327
-       ps in synthesis's estimate. The worst paths run from a mover's start
+       ps in synthesis's estimate. The worst paths ran from a mover's start
        register into the park queue's ready and count (586.7 ps), and from the
-       insert queue's read pointer into the work stage (549.8 ps). The second
-       read pass of a failed lookup, added since, was not synthesized.
+       insert queue's read pointer into the work stage (549.8 ps). Since that
+       run the head of the write-back queue is a register whose fingerprints
+       are corrected as its result is taken, and a retry's take goes ahead of
+       a lookup on the half-open port, so neither path remains as it was. The
+       second read pass of a failed lookup, its key-line and state-line reads
+       and these two changes were not synthesized.
    * - Timing of the full design
      - Not measured. One synthesis of the whole block ran out of memory at
        15.6 GB in mapping, so ``make synth TOP=hd_top`` now synthesizes each
