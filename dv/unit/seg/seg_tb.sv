@@ -52,6 +52,7 @@ module seg_tb
   localparam int MODE_ATTACK = 11;
   localparam int MODE_CUT = 12;
   localparam int MODE_INSIDE = 13;
+  localparam int MODE_INSIDE_RUN = 14;
 
   localparam int ORDER_RANDOM = 0;
   localparam int ORDER_REVERSE = 1;
@@ -268,16 +269,6 @@ module seg_tb
       if (run.ids.size() > MAX_HELD_FRAMES && offset + length > run.start && offset < run.reach)
         return HOLD_UNCHECKED;
     end
-    // One that starts inside a run of two frames goes between them
-    if (count == 1) begin
-      run_c run = f.runs[touched[0]];
-      if (!(offset < run.start) && !(offset >= run.last_start) && run.ids.size() != 2)
-        return HOLD_UNCHECKED;
-    end
-    if (count == 2) begin
-      if (!(offset >= f.runs[touched[0]].last_start) || !(offset < f.runs[touched[1]].start))
-        return HOLD_UNCHECKED;
-    end
     if (count == 0 && f.runs.size() == HOLDER_RUNS) return HOLD_HOLES;
     if (held + length > MAX_HELD_BYTES) return HOLD_BYTES;
     return HOLD_HELD;
@@ -317,6 +308,8 @@ module seg_tb
     return 1'b0;
   endfunction
 
+  // A held frame goes into its run after every frame that starts at or below
+  // it, and a frame that touches two runs joins them
   function automatic void model_place(flow_c f, frame_c fr, int touched[$]);
     if (touched.size() == 0) begin
       run_c run = new;
@@ -332,28 +325,23 @@ module seg_tb
           position = r + 1;
       end
       f.runs.insert(position, run);
-    end else if (touched.size() == 2) begin
-      run_c first = f.runs[touched[0]];
-      run_c second = f.runs[touched[1]];
-      first.ids.push_back(fr.id);
-      foreach (second.ids[i]) first.ids.push_back(second.ids[i]);
-      first.reach = (second.reach > fr.offset + fr.length) ? second.reach : fr.offset + fr.length;
-      first.last_start = second.last_start;
-      first.chunks += second.chunks + fr.chunks;
-      f.runs.delete(touched[1]);
     end else begin
       run_c run = f.runs[touched[0]];
-      if (fr.offset < run.start) begin
-        run.ids.push_front(fr.id);
-        run.start = fr.offset;
-      end else if (fr.offset >= run.last_start) begin
-        run.ids.push_back(fr.id);
-        run.last_start = fr.offset;
-      end else begin
-        run.ids.insert(1, fr.id);
-      end
+      int position = 0;
+      while (position < run.ids.size() && frames[run.ids[position]].offset <= fr.offset) position++;
+      run.ids.insert(position, fr.id);
+      if (fr.offset < run.start) run.start = fr.offset;
+      if (fr.offset >= run.last_start) run.last_start = fr.offset;
       if (fr.offset + fr.length > run.reach) run.reach = fr.offset + fr.length;
       run.chunks += fr.chunks;
+      if (touched.size() == 2) begin
+        run_c upper = f.runs[touched[1]];
+        foreach (upper.ids[i]) run.ids.push_back(upper.ids[i]);
+        if (upper.reach > run.reach) run.reach = upper.reach;
+        run.last_start = upper.last_start;
+        run.chunks += upper.chunks;
+        f.runs.delete(touched[1]);
+      end
     end
   endfunction
 
@@ -1787,8 +1775,8 @@ module seg_tb
       MODE_ATTACK: begin
         // The attack flows of use case 3, one kind in three: nine holes, a
         // held pair that differs with an in-order segment that differs from
-        // the first frame, and a segment inside a run of three frames. Every
-        // fourth flow has its sequence numbers wrap 149 bytes into the stream.
+        // the first frame, and a segment over three runs. Every fourth flow
+        // has its sequence numbers wrap 149 bytes into the stream.
         automatic int conflicts_expected = 0;
         automatic int unchecked_expected = 0;
         make_flows(FLOWS, STREAM, 0);
@@ -1810,10 +1798,10 @@ module seg_tb
               conflicts_expected++;
             end
             default: begin
-              for (int part = 0; part < 3; part++) add_segment(flows[i], 0, 1000 + 100 * part, 100);
-              add_segment(flows[i], 0, 1150, 100);
+              for (int part = 0; part < 3; part++) add_segment(flows[i], 0, 1000 + 200 * part, 100);
+              add_segment(flows[i], 0, 1050, 400);
               add_segment(flows[i], 0, 0, 1000);
-              add_segment(flows[i], 0, 1300, STREAM - 1300);
+              add_segment(flows[i], 0, 1500, STREAM - 1500);
               unchecked_expected++;
             end
           endcase
@@ -1904,6 +1892,60 @@ module seg_tb
         if (drop_count.exists(HOLD_UNCHECKED)) begin
           fail($sformatf("%0d copies inside a run refused as unchecked", drop_count[HOLD_UNCHECKED]));
         end
+        if (drops_seen != drops_expected) fail($sformatf("%0d copies dropped, %0d changed", drops_seen,
+                                                         drops_expected));
+      end
+      MODE_INSIDE_RUN: begin
+        // Runs held above a scan point of 100, then a copy that starts inside
+        // one of them, by the flow's kind:
+        //   0, 1  [400, 500) in a run of three, exact, then changed at 450
+        //   2, 3  [350, 450) in a run of three, equal, then changed at 420
+        //   4     [420, 480) in a run of three
+        //   5     [300, 400) in a run of three, changed at 310
+        //   6     [850, 950) in a run of eight frames from 300 to 1100
+        //   7, 8  [450, 750) in a run of three and over the run [700, 800),
+        //         equal, then changed at 550
+        //   9     [250, 750) in front of a run of three and over [700, 800)
+        // A changed copy arrives after the frame it differs from and is dropped.
+        automatic int drops_expected = 0;
+        automatic int all_held = 0;
+        automatic int copies[10][3] = '{
+            '{400, 100, 0}, '{400, 100, 450}, '{350, 100, 0}, '{350, 100, 420}, '{420, 60, 0},
+            '{300, 100, 310}, '{850, 100, 0}, '{450, 300, 0}, '{450, 300, 550}, '{250, 500, 0}};
+        make_flows(FLOWS, 2000, 0);
+        foreach (flows[i]) begin
+          automatic int kind = i % 10;
+          automatic int parts = (kind == 6) ? 8 : 3;
+          add_segment(flows[i], 0, 0, 100);
+          for (int part = 0; part < parts; part++) add_segment(flows[i], 0, 300 + 100 * part, 100);
+          if (kind >= 7) add_segment(flows[i], 0, 700, 100);
+        end
+        run_engines();
+        begin
+          automatic int runs_held = 0;
+          foreach (flows[i]) runs_held += (i % 10 == 6) ? 8 : ((i % 10 >= 7) ? 4 : 3);
+          wait (held_count >= runs_held);
+        end
+        foreach (flows[i]) begin
+          automatic int kind = i % 10;
+          if (copies[kind][2] != 0) begin
+            flows[i].corrupt_hold[copies[kind][0]] = copies[kind][2];
+            drops_expected++;
+          end
+          add_segment(flows[i], 0, copies[kind][0], copies[kind][1]);
+        end
+        foreach (flows[i]) all_held += (i % 10 == 6) ? 9 : ((i % 10 >= 7) ? 5 : 4);
+        wait (held_count >= all_held);
+        foreach (flows[i]) begin
+          add_segment(flows[i], 0, 100, 200);
+          add_segment(flows[i], 0, 600, 1400);
+          add_segment(flows[i], 1, 0, 2000);
+        end
+        wait_drained();
+        if (drop_count.exists(HOLD_UNCHECKED)) begin
+          fail($sformatf("%0d copies inside a run refused as unchecked", drop_count[HOLD_UNCHECKED]));
+        end
+        if (held_count != all_held) fail($sformatf("%0d segments held", held_count));
         if (drops_seen != drops_expected) fail($sformatf("%0d copies dropped, %0d changed", drops_seen,
                                                          drops_expected));
       end
