@@ -260,6 +260,11 @@ module hd_seg
   logic                                             result_head_valid;
   logic                                             result_pop;
   seg_op_t                                          result_head;
+  logic                                             walk_read;
+  logic         [        CHUNK_W-1:0]               walk_read_chunk;
+  logic                                             walk_read_grant;
+  seg_frame_t                                       walk_record;
+  logic         [        CHUNK_W-1:0]               walk_next;
 
   hd_seg_hold #(
       .HOLDER_BITS(HOLDER_BITS),
@@ -312,6 +317,11 @@ module hd_seg
       .next_write     (next_write),
       .next_chunk     (next_chunk),
       .next_frame     (next_frame),
+      .walk_read      (walk_read),
+      .walk_read_chunk(walk_read_chunk),
+      .walk_read_grant(walk_read_grant),
+      .walk_record    (walk_record),
+      .walk_next      (walk_next),
       .event_valid    (event_valid),
       .event_rec      (event_rec),
       .mark_done      (mark_done),
@@ -341,6 +351,16 @@ module hd_seg
   logic                     link_read;
   logic       [CHUNK_W-1:0] link_read_chunk;
   logic       [CHUNK_W-1:0] link_read_data;
+  logic                     readback_record_read;
+  logic       [CHUNK_W-1:0] readback_record_chunk;
+
+  // The run walk reads in cycles the read-back walker leaves, which uses
+  // a record only in the cycle after its read
+  assign record_read       = readback_record_read || walk_read;
+  assign record_read_chunk = readback_record_read ? readback_record_chunk : walk_read_chunk;
+  assign walk_read_grant   = !readback_record_read;
+  assign walk_record       = record_read_data;
+  assign walk_next         = next_read_data;
 
   hd_seg_records #(
       .CHUNK_BITS(CHUNK_BITS)
@@ -470,8 +490,8 @@ module hd_seg
       .job_valid          (read_valid),
       .job                (read_job),
       .job_count          (read_count),
-      .record_read        (record_read),
-      .record_chunk       (record_read_chunk),
+      .record_read        (readback_record_read),
+      .record_chunk       (readback_record_chunk),
       .record             (record_read_data),
       .next_frame         (next_read_data),
       .link_read          (link_read),

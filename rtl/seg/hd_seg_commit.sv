@@ -87,6 +87,8 @@ module hd_seg_commit
   logic            [          RUN_W-1:0] s4_new_index;
   logic                                  s4_link_valid;
   logic            [        CHUNK_W-1:0] s4_link_from;
+  logic                                  s4_link_target_valid;
+  logic            [        CHUNK_W-1:0] s4_link_target;
   logic                                  s4_record_next_valid;
   logic            [        CHUNK_W-1:0] s4_record_next;
   logic            [ FRAME_CHUNKS_W-1:0] s4_frame_chunks;
@@ -109,6 +111,8 @@ module hd_seg_commit
   assign s4_new_index         = decided.new_index;
   assign s4_link_valid        = decided.link_valid;
   assign s4_link_from         = decided.link_from;
+  assign s4_link_target_valid = decided.link_target_valid;
+  assign s4_link_target       = decided.link_target;
   assign s4_record_next_valid = decided.record_next_valid;
   assign s4_record_next       = decided.record_next;
   assign s4_frame_chunks      = decided.frame_chunks;
@@ -147,7 +151,8 @@ module hd_seg_commit
   assign new_holder = (fresh_next < (HOLDER_BITS + 1)'(HOLDER_COUNT)) ? HOLDER_W'(fresh_next) :
       recycled;
   assign holders_full = !holder_available;
-  assign is_hold = s4_valid && s4_op.op == OP_HOLD;
+  // A hold that leaves for a walk is answered when it comes back
+  assign is_hold = s4_valid && s4_op.op == OP_HOLD && s4_mode != MODE_WALK;
 
   always_comb begin
     final_status = s4_status;
@@ -180,7 +185,7 @@ module hd_seg_commit
         updated.runs[0].last = alloc_chunk;
       end else begin
         updated.runs[s4_new_index] = s4_joined;
-        if (s4_mode == MODE_NEW || s4_mode == MODE_FRONT) begin
+        if (s4_mode == MODE_NEW || s4_mode == MODE_FRONT || s4_mode == MODE_SPAN) begin
           updated.runs[s4_new_index].first = alloc_chunk;
         end
         if (s4_mode == MODE_NEW || s4_mode == MODE_BACK) begin
@@ -291,7 +296,8 @@ module hd_seg_commit
       };
   assign next_write = held && (s4_link_valid || front_next);
   assign next_chunk = front_next ? alloc_chunk : s4_link_from;
-  assign next_frame = front_next ? s4_record_next : alloc_chunk;
+  assign next_frame = front_next ? s4_record_next : (s4_link_target_valid ? s4_link_target :
+      alloc_chunk);
 
   assign copy_valid = held;
   assign copy_job = '{first: alloc_chunk, handle: s4_op.handle, frame_len: s4_op.frame_len};

@@ -17,6 +17,8 @@ module hd_seg_decide
     // Chunk level for the share check
     input  logic         [   CHUNK_W:0] free_count,
     input  logic         [   CHUNK_W:0] promised,
+    // A place for one more hold in the walk queue
+    input  logic                        walk_room,
     // The op in S3, for the hazard check
     output logic                        s3_valid,
     output logic         [HOLDER_W-1:0] s3_holder,
@@ -73,6 +75,10 @@ module hd_seg_decide
   seg_run_t                              joined;
   logic                                  link_valid;
   logic            [        CHUNK_W-1:0] link_from;
+  logic                                  link_target_valid;
+  logic            [        CHUNK_W-1:0] link_target;
+  logic                                  starts_inside;
+  logic                                  needs_walk;
   logic                                  record_next_valid;
   logic            [        CHUNK_W-1:0] record_next;
   logic            [HOLDER_CHUNKS_W-1:0] taken_chunks;
@@ -151,12 +157,22 @@ module hd_seg_decide
   assign share_short = s3.op.queues_full || free_count < (CHUNK_W + 1)'(promised) +
       (CHUNK_W + 1)'(s3.frame_chunks) + FRAME_SLACK;
 
+  // A hold that starts inside a run, after its first frame's start and
+  // before its last frame's start, goes after the last frame that starts at
+  // or below it. Only a run of two frames names that frame in the entry, so
+  // a longer run, or a first run of two touched, is walked to find it.
+  assign starts_inside = !s3.front[touch_first] && !s3.back[touch_first];
+  assign needs_walk = starts_inside && !s3.op.walked && (touch_count == (RUN_W + 1)'(2) ||
+      !s3.two_frames[touch_first]);
+
   always_comb begin
     status            = HOLD_HELD;
     mode              = MODE_NONE;
     joined            = '0;
     link_valid        = 1'b0;
     link_from         = '0;
+    link_target_valid = 1'b0;
+    link_target       = '0;
     record_next_valid = 1'b0;
     record_next       = '0;
     drain_valid       = 1'b0;
@@ -166,19 +182,16 @@ module hd_seg_decide
       OP_HOLD: begin
         if (touch_count > (RUN_W + 1)'(2)) begin
           status = HOLD_UNCHECKED;
-        end else if (touch_count == (RUN_W + 1)'(1) &&
-                     ((!s3.front[touch_first] && !s3.back[touch_first] &&
-                       !s3.two_frames[touch_first]) || s3.crowded[touch_first])) begin
+        end else if (touch_count == (RUN_W + 1)'(1) && s3.crowded[touch_first]) begin
           status = HOLD_UNCHECKED;
         end else if (touch_count == (RUN_W + 1)'(2) &&
-                     (!s3.back[touch_first] || !s3.front[touch_next] ||
-                      s3.crowded[touch_first] || s3.crowded[touch_next])) begin
+                     (s3.crowded[touch_first] || s3.crowded[touch_next])) begin
           status = HOLD_UNCHECKED;
         end else if (touch_count == '0 && run_count == (RUN_W + 1)'(RUNS)) begin
           status = HOLD_HOLES;
         end else if (s3.held + s3.span > HELD_LIMIT) begin
           status = HOLD_BYTES;
-        end else if (share_short) begin
+        end else if (share_short || (needs_walk && !walk_room)) begin
           status = HOLD_SHARE;
         end
 
@@ -191,8 +204,17 @@ module hd_seg_decide
           joined.length = RUN_LEN_W'(s3.span);
           joined.frames = FRAMES_W'(1);
           joined.chunks = HOLDER_CHUNKS_W'(s3.frame_chunks);
+        end else if (needs_walk) begin
+          // The walk starts at the run's first frame and links the two runs
+          // before the hold comes back
+          mode = (status == HOLD_HELD) ? MODE_WALK : MODE_NONE;
+          joined = s3.entry.runs[touch_first];
+          link_valid = touch_count == (RUN_W + 1)'(2);
+          link_from = s3.entry.runs[touch_first].last;
+          link_target_valid = 1'b1;
+          link_target = s3.entry.runs[touch_next].first;
         end else if (touch_count == (RUN_W + 1)'(2)) begin
-          mode = MODE_JOIN;
+          mode = s3.front[touch_first] ? MODE_SPAN : MODE_JOIN;
           joined = s3.entry.runs[touch_first];
           joined.length = join_length[touch_first];
           joined.last_offset = join_last[touch_first];
@@ -203,6 +225,19 @@ module hd_seg_decide
           link_from = s3.entry.runs[touch_first].last;
           record_next_valid = 1'b1;
           record_next = s3.entry.runs[touch_next].first;
+          if (s3.front[touch_first]) begin
+            // In front of the first run: the new frame leads to its first
+            // frame, and its last frame to the second run
+            joined.start = s3.op.seq;
+            joined.length = front_length[touch_next];
+            joined.last_offset = front_last[touch_next];
+            link_target_valid = 1'b1;
+            link_target = s3.entry.runs[touch_next].first;
+            record_next = s3.entry.runs[touch_first].first;
+          end else if (starts_inside) begin
+            link_from   = s3.op.walk_after;
+            record_next = s3.op.walk_before;
+          end
         end else if (s3.front[touch_first]) begin
           mode = MODE_FRONT;
           joined = s3.entry.runs[touch_first];
@@ -223,17 +258,18 @@ module hd_seg_decide
           link_valid = 1'b1;
           link_from = s3.entry.runs[touch_first].last;
         end else begin
-          // Inside a run of two frames: between them, so the run stays in
-          // start order and each pair of neighbours is compared
+          // Between a run's two frames, or after the frame a walk found, so
+          // the run stays in start order and each pair of neighbours is
+          // compared
           mode = MODE_INSIDE;
           joined = s3.entry.runs[touch_first];
           joined.length = back_length[touch_first];
           joined.frames = single_frames[touch_first];
           joined.chunks = single_chunks[touch_first];
           link_valid = 1'b1;
-          link_from = s3.entry.runs[touch_first].first;
+          link_from = s3.op.walked ? s3.op.walk_after : s3.entry.runs[touch_first].first;
           record_next_valid = 1'b1;
-          record_next = s3.entry.runs[touch_first].last;
+          record_next = s3.op.walked ? s3.op.walk_before : s3.entry.runs[touch_first].last;
         end
       end
       OP_ADVANCE: begin
@@ -278,7 +314,7 @@ module hd_seg_decide
           end
         end
       end
-      MODE_JOIN: begin
+      MODE_JOIN, MODE_SPAN: begin
         for (int run = 0; run < RUNS; run++) begin
           if (run > 32'(touch_first)) begin
             shifted_runs[run] = (run + 1 < RUNS) ? s3.entry.runs[(run+1)%RUNS] : '0;
@@ -348,6 +384,8 @@ module hd_seg_decide
       decided.new_index         <= (mode == MODE_NEW) ? RUN_W'(earlier_count) : touch_first;
       decided.link_valid        <= link_valid;
       decided.link_from         <= link_from;
+      decided.link_target_valid <= link_target_valid;
+      decided.link_target       <= link_target;
       decided.record_next_valid <= record_next_valid;
       decided.record_next       <= record_next;
       decided.frame_chunks      <= s3.frame_chunks;

@@ -8,7 +8,9 @@
 // entry write with all outputs (S4) in hd_seg_commit. An op is not accepted
 // while an op on the same holder is in flight, so the entry read is always
 // the latest. Engines send one request per flow at a time, so only the
-// internal ops can meet them on a holder.
+// internal ops can meet them on a holder. A hold that starts inside a run
+// leaves S4 for a walk of its run and comes back as a source of its own,
+// and its holder stays locked meanwhile.
 module hd_seg_hold
   import hd_pkg::*;
   import hd_seg_pkg::*;
@@ -71,6 +73,12 @@ module hd_seg_hold
     output logic                                                 next_write,
     output logic             [        CHUNK_W-1:0]               next_chunk,
     output logic             [        CHUNK_W-1:0]               next_frame,
+    // Frame record reads of the run walk, in cycles the read-back leaves
+    output logic                                                 walk_read,
+    output logic             [        CHUNK_W-1:0]               walk_read_chunk,
+    input  logic                                                 walk_read_grant,
+    input  seg_frame_t                                           walk_record,
+    input  logic             [        CHUNK_W-1:0]               walk_next,
     output logic                                                 event_valid,
     output hd_event_t                                            event_rec,
     output logic                                                 mark_done,
@@ -105,6 +113,8 @@ module hd_seg_hold
   logic    [  OP_SOURCES-1:0] grant;
   logic                       accept;
   logic                       compare_room;
+  logic                       walk_valid;
+  seg_op_t                    walk_op;
 
   hd_seg_intake #(
       .QUEUE_DEPTH(QUEUE_DEPTH)
@@ -128,6 +138,8 @@ module hd_seg_hold
       .release_flow_id(release_flow_id),
       .release_point0 (release_point0),
       .release_point1 (release_point1),
+      .walk_valid     (walk_valid),
+      .walk_op        (walk_op),
       .copy_count     (copy_count),
       .move_count     (move_count),
       .read_count     (read_count),
@@ -146,6 +158,10 @@ module hd_seg_hold
   logic    [OP_SOURCE_W-1:0]               grant_index;
   logic                                    grant_valid;
   logic                                    hazard;
+  logic                                    locked;
+  logic                                    walk_write_wait;
+  logic    [      WALKS-1:0]               lock_valid;
+  logic    [      WALKS-1:0][HOLDER_W-1:0] lock_holder;
   seg_op_t                                 granted;
 
   logic    [       PIPE-1:0]               stage_valid;
@@ -158,7 +174,7 @@ module hd_seg_hold
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (request),
-      .advance    (accept),
+      .advance    (accept || (grant_valid && locked && !hazard)),
       .grant      (grant),
       .grant_index(grant_index),
       .grant_valid(grant_valid)
@@ -176,7 +192,20 @@ module hd_seg_hold
     end
   end
 
-  assign accept = grant_valid && !hazard;
+  // An op on a holder locked for a walk is passed over, so the ops of other
+  // holders keep their rate, and it is offered again on its next turn. The
+  // walk's own hold finds no op of its holder in flight.
+  always_comb begin
+    locked = 1'b0;
+    for (int index = 0; index < WALKS; index++) begin
+      if (lock_valid[index] && granted.holder_valid && lock_holder[index] == granted.holder &&
+          !grant[WALK_SOURCE]) begin
+        locked = 1'b1;
+      end
+    end
+  end
+
+  assign accept = grant_valid && !hazard && !locked && !walk_write_wait;
   assign internal_ready = accept && grant[2*ENGINES];
   assign result_ready = accept && grant[2*ENGINES+1];
 
@@ -490,13 +519,20 @@ module hd_seg_hold
   // S3 and S4
   // ---------------------------------------------------------------------------
 
-  seg_judge_t                             judge;
-  logic         [      1:0]               late_valid;
-  logic         [      1:0][HOLDER_W-1:0] late_holder;
-  logic         [      1:0]               late_holder_valid;
-  logic                                   decided_valid;
-  seg_decided_t                           decided;
-  logic         [CHUNK_W:0]               promised;
+  seg_judge_t                               judge;
+  logic         [        1:0]               late_valid;
+  logic         [        1:0][HOLDER_W-1:0] late_holder;
+  logic         [        1:0]               late_holder_valid;
+  logic                                     decided_valid;
+  seg_decided_t                             decided;
+  logic         [  CHUNK_W:0]               promised;
+  logic                                     walk_room;
+  logic                                     commit_record_write;
+  logic         [CHUNK_W-1:0]               commit_record_chunk;
+  seg_frame_t                               commit_record;
+  logic                                     commit_next_write;
+  logic         [CHUNK_W-1:0]               commit_next_chunk;
+  logic         [CHUNK_W-1:0]               commit_next_frame;
 
   assign judge = '{
           op: s2_op,
@@ -529,6 +565,7 @@ module hd_seg_hold
       .judge          (judge),
       .free_count     (free_count),
       .promised       (promised),
+      .walk_room      (walk_room),
       .s3_valid       (late_valid[0]),
       .s3_holder      (late_holder[0]),
       .s3_holder_valid(late_holder_valid[0]),
@@ -566,12 +603,12 @@ module hd_seg_hold
       .move               (move),
       .read_valid         (read_valid),
       .read_job           (read_job),
-      .record_write       (record_write),
-      .record_chunk       (record_chunk),
-      .record             (record),
-      .next_write         (next_write),
-      .next_chunk         (next_chunk),
-      .next_frame         (next_frame),
+      .record_write       (commit_record_write),
+      .record_chunk       (commit_record_chunk),
+      .record             (commit_record),
+      .next_write         (commit_next_write),
+      .next_chunk         (commit_next_chunk),
+      .next_frame         (commit_next_frame),
       .event_valid        (event_valid),
       .event_rec          (event_rec),
       .mark_done          (mark_done),
@@ -586,6 +623,58 @@ module hd_seg_hold
       .holders_full       (holders_full),
       .stats              (stats)
   );
+
+  // ---------------------------------------------------------------------------
+  // Run walk
+  // ---------------------------------------------------------------------------
+
+  logic                     walk_start;
+  logic                     walk_record_write;
+  logic       [CHUNK_W-1:0] walk_record_chunk;
+  seg_frame_t               walk_record_data;
+  logic                     walk_next_write;
+  logic       [CHUNK_W-1:0] walk_next_chunk;
+  logic       [CHUNK_W-1:0] walk_next_target;
+
+  assign walk_start = decided_valid && decided.mode == MODE_WALK;
+
+  hd_seg_walk u_walk (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (walk_start),
+      .start_op       (decided.op),
+      .start_first    (decided.joined.first),
+      .start_join     (decided.link_valid),
+      .start_join_from(decided.link_from),
+      .start_join_to  (decided.link_target),
+      .room           (walk_room),
+      .lock_valid     (lock_valid),
+      .lock_holder    (lock_holder),
+      .read           (walk_read),
+      .read_chunk     (walk_read_chunk),
+      .read_grant     (walk_read_grant),
+      .record         (walk_record),
+      .next_frame     (walk_next),
+      .write_wait     (walk_write_wait),
+      .write_free     (!commit_record_write && !commit_next_write),
+      .record_write   (walk_record_write),
+      .record_chunk   (walk_record_chunk),
+      .record_data    (walk_record_data),
+      .next_write     (walk_next_write),
+      .next_chunk     (walk_next_chunk),
+      .next_target    (walk_next_target),
+      .op_valid       (walk_valid),
+      .op_ready       (accept && grant[WALK_SOURCE]),
+      .op             (walk_op)
+  );
+
+  // The walk writes only in cycles that S4 leaves free
+  assign record_write = commit_record_write || walk_record_write;
+  assign record_chunk = walk_record_write ? walk_record_chunk : commit_record_chunk;
+  assign record       = walk_record_write ? walk_record_data : commit_record;
+  assign next_write   = commit_next_write || walk_next_write;
+  assign next_chunk   = walk_next_write ? walk_next_chunk : commit_next_chunk;
+  assign next_frame   = walk_next_write ? walk_next_target : commit_next_frame;
 
   for (genvar holder = 0; holder < HOLDER_COUNT; holder++) begin : g_written
     always_ff @(posedge clk) begin

@@ -35,6 +35,9 @@ module hd_seg_intake
     input  logic             [    FLOW_ID_W-1:0]               release_flow_id,
     input  logic             [        SEQ_W-1:0]               release_point0,
     input  logic             [        SEQ_W-1:0]               release_point1,
+    // Holds back from a walk of their run
+    input  logic                                               walk_valid,
+    input  seg_op_t                                            walk_op,
     // Fill of the queues downstream
     input  logic             [ COPY_COUNT_W-1:0]               copy_count,
     input  logic             [              4:0]               move_count,
@@ -159,6 +162,7 @@ module hd_seg_intake
   logic hold_room;
   assign hold_room = copy_room && move_room;
   assign request = {
+    walk_valid,
     release_full && flow_room,
     result_valid && flow_room,
     internal_valid && flow_room,
@@ -244,6 +248,12 @@ module hd_seg_intake
 
   assign source_op[2*ENGINES]   = internal_op;
   assign source_op[2*ENGINES+1] = result_op;
+
+  // A hold back from its walk takes the queue room of the present cycle
+  always_comb begin
+    source_op[WALK_SOURCE]             = walk_op;
+    source_op[WALK_SOURCE].queues_full = !hold_room;
+  end
 
   always_comb begin
     source_op[2*ENGINES+2]              = '0;

@@ -29,8 +29,13 @@ package hd_seg_pkg;
   localparam int HOLDER_CLASS_W = $clog2(HOLDER_CLASSES);
 
   // Pipeline requesters: the engines' hold and flow ports, the eviction
-  // control, the outcomes of comparisons, then the binder's releases
-  localparam int OP_SOURCES = 2 * ENGINES + 3;
+  // control, the outcomes of comparisons, the binder's releases, then the
+  // holds placed by a walk
+  localparam int OP_SOURCES = 2 * ENGINES + 4;
+  localparam int WALK_SOURCE = 2 * ENGINES + 3;
+
+  // Holds waiting for or in a walk of their run
+  localparam int WALKS = 4;
   localparam int OP_SOURCE_W = $clog2(OP_SOURCES);
 
   // Chunks of the largest frame
@@ -135,6 +140,10 @@ package hd_seg_pkg;
     logic [TIME_W-1:0]    timestamp;
     // A hold taken while the copy or move queue had no room
     logic                 queues_full;
+    // A hold back from its walk goes after walk_after and before walk_before
+    logic                 walked;
+    logic [CHUNK_W-1:0]   walk_after;
+    logic [CHUNK_W-1:0]   walk_before;
   } seg_op_t;
 
   // An op with its entry and comparisons, from S2 of the holder pipeline
@@ -173,12 +182,15 @@ package hd_seg_pkg;
     MODE_DRAIN   = 4'd6,
     MODE_MARK    = 4'd7,
     MODE_COMPARE = 4'd8,
-    MODE_INSIDE  = 4'd9
+    MODE_INSIDE  = 4'd9,
+    MODE_SPAN    = 4'd10,
+    MODE_WALK    = 4'd11
   } seg_mode_e;
 
   // A decided op from S3. runs is the entry after the op but for the joined
   // run, which S4 places at new_index with the new frame's chunk, and taken
-  // holds the runs that leave for read-back.
+  // holds the runs that leave for read-back. The link goes to the new frame
+  // unless link_target_valid names another.
   typedef struct packed {
     seg_op_t                    op;
     seg_holder_t                entry;
@@ -192,6 +204,8 @@ package hd_seg_pkg;
     logic [RUN_W-1:0]           new_index;
     logic                       link_valid;
     logic [CHUNK_W-1:0]         link_from;
+    logic                       link_target_valid;
+    logic [CHUNK_W-1:0]         link_target;
     logic                       record_next_valid;
     logic [CHUNK_W-1:0]         record_next;
     logic [FRAME_CHUNKS_W-1:0]  frame_chunks;

@@ -4,6 +4,7 @@ rtl/seg/hd_seg_classes.sv
 rtl/seg/hd_seg_decide.sv
 rtl/seg/hd_seg_commit.sv
 rtl/seg/hd_seg_intake.sv
+rtl/seg/hd_seg_walk.sv
 rtl/seg/hd_seg_hold.sv
 rtl/seg/hd_seg_copy.sv
 rtl/seg/hd_seg_read.sv

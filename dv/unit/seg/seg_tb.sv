@@ -53,6 +53,8 @@ module seg_tb
   localparam int MODE_CUT = 12;
   localparam int MODE_INSIDE = 13;
   localparam int MODE_INSIDE_RUN = 14;
+  // Kinds of flow in MODE_INSIDE_RUN
+  localparam int INSIDE_KINDS = 13;
 
   localparam int ORDER_RANDOM = 0;
   localparam int ORDER_REVERSE = 1;
@@ -929,6 +931,15 @@ module seg_tb
 
   always @(posedge clk) if (rst_n && u_dut.u_readback.pair_compared) pair_compares_seen++;
 
+  // Holds that walked their run, and predecessors relinked by a walk
+  longint walks_seen = 0;
+  longint relinks_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_hold.walk_start) walks_seen++;
+    if (rst_n && u_dut.u_hold.u_walk.record_write) relinks_seen++;
+  end
+
   // Conflict counter increments, one for every CONFLICT answer and every
   // held frame dropped
   longint conflict_counts = 0;
@@ -1617,6 +1628,7 @@ module seg_tb
           add_segment(flows[i], 0, 6000, 500);
           add_segment(flows[i], 0, 4400, 1700);
           add_segment(flows[i], 0, 8000, 400);
+          add_segment(flows[i], 0, 8600, 200);
           add_segment(flows[i], 0, 9000, 400);
           add_segment(flows[i], 0, 7900, 1600);
           add_segment(flows[i], 0, 0, 2600);
@@ -1898,43 +1910,52 @@ module seg_tb
       MODE_INSIDE_RUN: begin
         // Runs held above a scan point of 100, then a copy that starts inside
         // one of them, by the flow's kind:
-        //   0, 1  [400, 500) in a run of three, exact, then changed at 450
-        //   2, 3  [350, 450) in a run of three, equal, then changed at 420
-        //   4     [420, 480) in a run of three
-        //   5     [300, 400) in a run of three, changed at 310
-        //   6     [850, 950) in a run of eight frames from 300 to 1100
-        //   7, 8  [450, 750) in a run of three and over the run [700, 800),
-        //         equal, then changed at 550
-        //   9     [250, 750) in front of a run of three and over [700, 800)
+        //   0, 1    [400, 500) in a run of three, exact, then changed at 450
+        //   2, 3    [350, 450) in a run of three, equal, then changed at 420
+        //   4       [420, 480) in a run of three
+        //   5       [300, 400) in a run of three, changed at 310
+        //   6       [850, 950) in a run of eight frames from 300 to 1100
+        //   7, 8    [450, 750) in a run of three and over the run [700, 800),
+        //           equal, then changed at 550
+        //   9       [250, 750) in front of a run of three and over [700, 800)
+        //   10, 11  [450, 550) in a run whose middle frame joined two runs,
+        //           equal, then changed at 520
+        //   12      [350, 450) in a run of three, then [380, 420) after it
         // A changed copy arrives after the frame it differs from and is dropped.
         automatic int drops_expected = 0;
+        automatic int runs_held = 0;
         automatic int all_held = 0;
-        automatic int copies[10][3] = '{
+        automatic int copies[INSIDE_KINDS][3] = '{
             '{400, 100, 0}, '{400, 100, 450}, '{350, 100, 0}, '{350, 100, 420}, '{420, 60, 0},
-            '{300, 100, 310}, '{850, 100, 0}, '{450, 300, 0}, '{450, 300, 550}, '{250, 500, 0}};
+            '{300, 100, 310}, '{850, 100, 0}, '{450, 300, 0}, '{450, 300, 550}, '{250, 500, 0},
+            '{450, 100, 0}, '{450, 100, 520}, '{350, 100, 0}};
         make_flows(FLOWS, 2000, 0);
         foreach (flows[i]) begin
-          automatic int kind = i % 10;
+          automatic int kind = i % INSIDE_KINDS;
           automatic int parts = (kind == 6) ? 8 : 3;
           add_segment(flows[i], 0, 0, 100);
-          for (int part = 0; part < parts; part++) add_segment(flows[i], 0, 300 + 100 * part, 100);
-          if (kind >= 7) add_segment(flows[i], 0, 700, 100);
+          if (kind == 10 || kind == 11) begin
+            add_segment(flows[i], 0, 300, 100);
+            add_segment(flows[i], 0, 500, 100);
+            add_segment(flows[i], 0, 400, 100);
+          end else begin
+            for (int part = 0; part < parts; part++) add_segment(flows[i], 0, 300 + 100 * part, 100);
+          end
+          if (kind >= 7 && kind <= 9) add_segment(flows[i], 0, 700, 100);
+          runs_held += parts + ((kind >= 7 && kind <= 9) ? 1 : 0);
+          all_held += parts + ((kind >= 7 && kind <= 9) ? 1 : 0) + ((kind == 12) ? 2 : 1);
         end
         run_engines();
-        begin
-          automatic int runs_held = 0;
-          foreach (flows[i]) runs_held += (i % 10 == 6) ? 8 : ((i % 10 >= 7) ? 4 : 3);
-          wait (held_count >= runs_held);
-        end
+        wait (held_count >= runs_held);
         foreach (flows[i]) begin
-          automatic int kind = i % 10;
+          automatic int kind = i % INSIDE_KINDS;
           if (copies[kind][2] != 0) begin
             flows[i].corrupt_hold[copies[kind][0]] = copies[kind][2];
             drops_expected++;
           end
           add_segment(flows[i], 0, copies[kind][0], copies[kind][1]);
+          if (kind == 12) add_segment(flows[i], 0, 380, 40);
         end
-        foreach (flows[i]) all_held += (i % 10 == 6) ? 9 : ((i % 10 >= 7) ? 5 : 4);
         wait (held_count >= all_held);
         foreach (flows[i]) begin
           add_segment(flows[i], 0, 100, 200);
@@ -1945,7 +1966,12 @@ module seg_tb
         if (drop_count.exists(HOLD_UNCHECKED)) begin
           fail($sformatf("%0d copies inside a run refused as unchecked", drop_count[HOLD_UNCHECKED]));
         end
-        if (held_count != all_held) fail($sformatf("%0d segments held", held_count));
+        $display("%s: %0d holds walked their run, %0d predecessors relinked", TEST, walks_seen,
+                 relinks_seen);
+        if (walks_seen != FLOWS / INSIDE_KINDS * 13) fail("not every copy inside a run walked it");
+        if (relinks_seen != FLOWS / INSIDE_KINDS * 3) fail("not every walk that met a linked frame relinked it");
+        if (held_count != all_held) fail($sformatf("%0d segments held, %0d expected", held_count,
+                                                   all_held));
         if (drops_seen != drops_expected) fail($sformatf("%0d copies dropped, %0d changed", drops_seen,
                                                          drops_expected));
       end

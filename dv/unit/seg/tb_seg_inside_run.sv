@@ -6,6 +6,6 @@ module tb_seg_inside_run;
   seg_tb #(
       .TEST ("seg_inside_run"),
       .MODE (14),
-      .FLOWS(30)
+      .FLOWS(39)
   ) u_tb ();
 endmodule
