@@ -1121,8 +1121,8 @@ across the 2^32 wrap. Each engine port holds one request in a register and
 is ready again once the holder pipeline has taken it, and the pipeline takes
 one request per cycle from all engines together. The outcome returns to the
 asking engine, always accepted, six cycles after the pipeline takes the
-request, so at least seven cycles after the port accepts it. Every response
-names its cell. The outcomes
+request, so at least seven cycles after the port accepts it, unless the hold
+walks its run (below). Every response names its cell. The outcomes
 are listed in the table below. A held frame leaves the engine's ownership at once. The
 engine completes its task without a frame, and the store frees the frame's
 pages after the copy. The engine raises the unchecked-overlap alert itself,
@@ -1138,26 +1138,59 @@ SHARE             fewer free chunks than the frame needs plus the chunks
                   promised to queued copies plus one largest frame (38
                   chunks), or 120 frames waiting for their copy or 9 holders
                   waiting for their class move when the pipeline takes the
-                  hold (the segment write share exhausted)
+                  hold (the segment write share exhausted), or four holds
+                  waiting for a walk of their run when the hold needs one
 TABLE             a new holder is needed, the holder table is full and the
                   largest holder has fewer than 64 chunks
-UNCHECKED         the segment starts inside a run of three frames or more
-                  (after its first frame's start and before its last
-                  frame's start), touches more than two runs, or overlaps a
-                  run of more than 64 frames
+UNCHECKED         the segment touches more than two runs, or overlaps a run
+                  of more than 64 frames
 ================= ============================================================
 
 Runs of a flow are kept sorted by their start offset, eight at most over
 both directions, so the number of runs is the number of holes. A segment
-joins a run when it touches or overlaps it and starts before the run's first
-frame (it becomes the first frame) or at or after its last frame's start (it
-becomes the last frame). A segment that starts inside a run of two frames
-goes between them, because both of their chunks are known from the holder
-entry, so the run stays in start order and the read-back compares each
-frame with its neighbors. A frame placed first keeps its successor in the
-next-frame RAM for this, where such an insertion can replace it. A segment
-that reaches both neighboring runs joins them into one run. Otherwise it opens a new run. A dropped segment changes no
-state, and its frame stays with the engine.
+joins a run when it touches or overlaps it, and goes after every frame of
+the run that starts at or below it, so the run stays in start order and the
+read-back compares each frame with its neighbors. A segment that reaches
+both neighboring runs joins them into one run. Otherwise it opens a new
+run. A dropped segment changes no state, and its frame stays with the
+engine.
+
+The holder entry keeps only the first and the last frame of each run. A
+segment that starts before a run's first frame, at or after its last
+frame's start, or inside a run of two frames is placed in one pass, and so
+is one that joins two runs from the back of the first or from in front of
+it. A frame placed in front of a single run keeps its successor in the
+next-frame RAM, where a later insertion behind it can replace it. Any other
+frame placed before an existing frame keeps its successor in its own
+record, because its S4 writes the link to it from its predecessor in the
+same cycle.
+
+A segment that starts inside a run of three frames or more, or inside the
+first of two runs that it joins, needs the frame that will precede it,
+which the entry does not keep. S4 then answers nothing and hands the hold
+to the run walk (``hd_seg_walk``), which holds four such holds. The walk
+reads the run's frame records from its first frame, one frame every two
+cycles, in cycles in which the read-back walker reads no record, and stops
+at the first frame that starts above the segment. It reads at most 64
+frames, because a run of more frames that the segment overlaps is refused.
+When the frame found before that one keeps its successor in its record, the
+walk moves that link to the next-frame RAM, and for a segment that joins two
+runs it links the first run's last frame to the second run. These writes
+take cycles in which S4 writes no record or link, and the op arbiter takes
+no op while one waits. The hold then returns to the pipeline as a request
+of its own, naming the frame found and its successor, and S4 places the new
+frame between them.
+
+The holds are walked one at a time in their order. A walk that reads n
+frames answers its hold 2n + 8 cycles after its first pass leaves S4, plus
+up to two cycles of link writes, the wait for the op arbiter, the cycles
+in which the read-back walker reads a record, and the walks of the holds
+ahead of it. A walk of 64 frames thus takes at least 136 cycles.
+``make test T=seg_inside_run`` answers its walked holds of two to seven
+frames 12 to 34 cycles after their first pass leaves S4. While a hold waits
+for its walk, its holder is locked. An op on a locked holder is passed over
+by the op arbiter and offered again on its next turn, so the ops of other
+holders keep their rate.
 
 Read-back and overlap
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1262,7 +1295,8 @@ the part of the range above the lane's scan point, and the frame is counted
 in DROP_FRAMES. Its pages are freed in the cycle after its last beat is
 written, so the free walker of ``hd_pbuf`` takes a chain entry that is still
 being written in place of the old one. The store never stalls ingress. A
-hold waits only for the arbiter and for an op in flight on its holder. A
+hold waits only for the arbiter, for an op in flight on its holder and for
+a walk on its holder. A
 hold that finds no room in the copy or move queue, or too few free chunks,
 is answered SHARE and counted in HELD_DROPS, and its sender retransmits the
 segment. It is never held back in the engine lane. Under an unpaced burst
@@ -1371,7 +1405,9 @@ again after the later changes, whose paths are timed inside
 ``hd_seg_hold`` and ``hd_seg_readback``. These figures were taken before S3
 of the holder pipeline moved from ``hd_seg_commit`` into ``hd_seg_decide``
 and the request registers of ``hd_seg_hold`` into ``hd_seg_intake``. The
-split moves no register and was not synthesized again.
+split moves no register and was not synthesized again. Neither were the
+run walk ``hd_seg_walk`` and the locked-holder check that it adds beside
+the hazard check of the op arbiter.
 
 The unit has a testbench of its own with a reference model. ``hd_tcp`` and ``hd_engine`` use the hold, flow and deliver ports, and their
 unit test plays the store with a scripted responder
@@ -1382,7 +1418,10 @@ the store is ready, about 4,100 cycles.
 Held frames are compared only with their neighbor in the run. When a frame
 is dropped because it differs from the frame after it, that frame is not
 compared with the frame before the dropped one, which was already delivered,
-so bytes it shares only with that earlier frame are not checked.
+so bytes it shares only with that earlier frame are not checked. In the
+same way a frame that reaches past its successor's end is not compared with
+the frames after its successor, whether it was placed in front of a run,
+inside it or over two runs.
 
 8 Scanning and verdict
 ======================

@@ -305,12 +305,15 @@ are:
    task completes without releasing the frame, the state line takes the
    holder index, and the scan point stays. A segment that the store refuses
    for its holes, bytes, share (copy room included) or holder table is
-   dropped and counted in HELD_DROPS. One whose overlap the
-   store can't check is dropped with an unchecked-overlap alert. Neither
-   changes any state. A parked context (state line bit 503) and a flow in a
-   handshake state (NEW, SYN_SENT or SYN_RCVD) hold no segments. Such a
-   segment is dropped without asking the store, counted in PARKED_DROPS for a
-   parked context and in EARLY_DATA_DROPS otherwise, and changes no state.
+   dropped and counted in HELD_DROPS. The store can't check the overlap of
+   a segment that overlaps or abuts more than two runs of its direction (a
+   run is a range of held bytes without a gap), or that overlaps a run of
+   more than 64 held segments. Such a segment is dropped with an
+   unchecked-overlap alert. A segment dropped either way changes no state.
+   A parked context (state line bit 503) and a flow in a handshake state
+   (NEW, SYN_SENT or SYN_RCVD) hold no segments. Such a segment is dropped
+   without asking the store, counted in PARKED_DROPS for a parked context
+   and in EARLY_DATA_DROPS otherwise, and changes no state.
 8. FIN takes effect when the scan point passes it. A FIN at the scan point
    takes effect also on a segment that rule 5 forwards. SYN and FIN each take
    one sequence number.

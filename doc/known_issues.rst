@@ -180,12 +180,14 @@ parts named in their rows are built or a fix is found.
        cycle the read-back waits.
    * - Segment store limits
      - The 1 MB limit counts each run's span plus the new segment's length, so
-       overlapping copies count more than once. A segment that starts inside a
-       run of three frames or more (after its first frame's start and before
-       its last frame's start), touches more than two runs, or overlaps a run
-       of more than 64 frames is refused as unchecked, even where its overlap
-       spans 64 frames or fewer. A segment that starts inside a run of two
-       frames is held between them and compared at read-back. A skipped range
+       overlapping copies count more than once. A segment that touches more
+       than two runs, or overlaps a run of more than 64 frames, is refused as
+       unchecked, even where its overlap spans 64 frames or fewer. A segment
+       that starts inside a run of three frames or more waits for a walk of
+       the run, at least 2n + 8 cycles for n frames read, and a fifth such
+       hold while four wait is refused for the share. A held frame is compared
+       at read-back only with its neighbors in the run, so its bytes over a
+       later frame that is not its neighbor are not compared. A skipped range
        over 16 MB is reported with a saturated length in the event.
    * - Segment store read-back rate
      - One walker serves the 12 read-back slots at two cycles per chunk and

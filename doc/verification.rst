@@ -1511,8 +1511,9 @@ seg_errors           a poisoned HBM line in about one held frame in five, each s
                      frame comes back as a skipped range
 seg_reset            reset with segments held, a hold in the first cycle after reset,
                      then new flows
-seg_overlap          holds in front of, behind and inside runs, a join of two runs and
-                     a segment across three runs
+seg_overlap          holds in front of, behind and inside runs, a join of two runs, a
+                     hold in front of two runs that joins them, and a segment across
+                     three runs (UNCHECKED)
 seg_compare1         4 flows, one held frame of 100 B above the scan point at 1000, then a
                      segment from 1000 over it, changed inside it in every other flow
 seg_compare3         as seg_compare1 with 6 flows and three held frames at 1100, 1200 and
@@ -1536,8 +1537,8 @@ seg_release          8 flows holding runs in both directions, every other one re
 seg_attack           24 flows with the attack shapes of use case 3, one in three each:
                      nine holes (the ninth answered HOLES), a held pair that differs at
                      150 with an in-order segment over both that differs at 130 (one
-                     CONFLICT and one held frame dropped per flow), and a hold at 1150
-                     inside a run of frames at 1000, 1100 and 1200 (UNCHECKED); every
+                     CONFLICT and one held frame dropped per flow), and a hold at 1050
+                     of 400 B over runs at 1000, 1200 and 1400 (UNCHECKED); every
                      fourth flow's sequence numbers wrap 149 bytes into the stream
 seg_region           32 flows with SEGMENT_CHUNKS at 1,024 of 4,096 chunks built and the
                      watermark at 400, at least one eviction, no HBM access past the
@@ -1729,6 +1730,12 @@ seg_cut                SEGMENT_CHUNKS cut from 4,096 to 256 with 384 chunks in u
                        region
 seg_inside             copies starting inside a run of two frames, exact and changed: held,
                        compared at read-back, changed copies dropped
+seg_inside_run         39 flows, copies starting inside runs of three and eight frames (exact,
+                       over two inner frames, at the run's start), inside or in front of the
+                       first of two runs that they join, and behind a frame that joined two
+                       runs or a copy placed before: held with no unchecked alert, every
+                       such copy walked and every linked predecessor relinked, the changed
+                       copies dropped at read-back
 seg_pbuf_free          frame store frames freed in the cycle after their last beat: no page
                        freed that the frame does not own
 ret_entry_errors       comparisons whose page-table line reads with an error, 40 in 100: the

@@ -940,6 +940,20 @@ module seg_tb
     if (rst_n && u_dut.u_hold.u_walk.record_write) relinks_seen++;
   end
 
+  // Cycles from a hold's first pass leaving S4 for its walk to its outcome
+  longint walk_begin[int];
+  longint walk_wait_min = -1;
+  longint walk_wait_max = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_hold.walk_start) walk_begin[int'(u_dut.u_hold.decided.op.holder)] = cycle;
+    if (rst_n && u_dut.u_hold.u_commit.is_hold && u_dut.u_hold.u_commit.s4_op.walked) begin
+      automatic longint elapsed = cycle - walk_begin[int'(u_dut.u_hold.u_commit.s4_op.holder)];
+      if (walk_wait_min < 0 || elapsed < walk_wait_min) walk_wait_min = elapsed;
+      if (elapsed > walk_wait_max) walk_wait_max = elapsed;
+    end
+  end
+
   // Conflict counter increments, one for every CONFLICT answer and every
   // held frame dropped
   longint conflict_counts = 0;
@@ -1966,8 +1980,8 @@ module seg_tb
         if (drop_count.exists(HOLD_UNCHECKED)) begin
           fail($sformatf("%0d copies inside a run refused as unchecked", drop_count[HOLD_UNCHECKED]));
         end
-        $display("%s: %0d holds walked their run, %0d predecessors relinked", TEST, walks_seen,
-                 relinks_seen);
+        $display("%s: %0d holds walked their run, %0d predecessors relinked, outcome %0d to %0d cycles after the first pass",
+                 TEST, walks_seen, relinks_seen, walk_wait_min, walk_wait_max);
         if (walks_seen != FLOWS / INSIDE_KINDS * 13) fail("not every copy inside a run walked it");
         if (relinks_seen != FLOWS / INSIDE_KINDS * 3) fail("not every walk that met a linked frame relinked it");
         if (held_count != all_held) fail($sformatf("%0d segments held, %0d expected", held_count,
