@@ -163,7 +163,7 @@ module hd_seg_decide
   // a longer run, or a first run of two touched, is walked to find it.
   assign starts_inside = !s3.front[touch_first] && !s3.back[touch_first];
   assign needs_walk = starts_inside && !s3.op.walked && (touch_count == (RUN_W + 1)'(2) ||
-      !s3.two_frames[touch_first]);
+      (touch_count == (RUN_W + 1)'(1) && !s3.two_frames[touch_first]));
 
   always_comb begin
     status            = HOLD_HELD;
