@@ -1187,7 +1187,7 @@ up to two cycles of link writes, the wait for the op arbiter, the cycles
 in which the read-back walker reads a record, and the walks of the holds
 ahead of it. A walk of 64 frames thus takes at least 136 cycles.
 ``make test T=seg_inside_run`` answers its walked holds of two to seven
-frames 12 to 34 cycles after their first pass leaves S4. While a hold waits
+frames 12 to 33 cycles after their first pass leaves S4. While a hold waits
 for its walk, its holder is locked. An op on a locked holder is passed over
 by the op arbiter and offered again on its next turn, so the ops of other
 holders keep their rate.

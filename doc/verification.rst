@@ -1736,6 +1736,10 @@ seg_inside_run         39 flows, copies starting inside runs of three and eight 
                        runs or a copy placed before: held with no unchecked alert, every
                        such copy walked and every linked predecessor relinked, the changed
                        copies dropped at read-back
+seg_inside_burst       as seg_inside_run with 130 flows on 20 engines and holds sent back to
+                       back: holds refused while four wait for their walk and sent again,
+                       the hold latency limit of seg_burst met by the holds that need no
+                       walk
 seg_pbuf_free          frame store frames freed in the cycle after their last beat: no page
                        freed that the frame does not own
 ret_entry_errors       comparisons whose page-table line reads with an error, 40 in 100: the

@@ -276,6 +276,16 @@ module seg_tb
     return HOLD_HELD;
   endfunction
 
+  // A hold that starts inside a run of three frames or more, or inside the
+  // first of two runs it touches, walks the run
+  function automatic bit model_walk(flow_c f, int offset, int touched[$]);
+    run_c run;
+    if (touched.size() == 0 || touched.size() > 2) return 1'b0;
+    run = f.runs[touched[0]];
+    if (offset < run.start || offset >= run.last_start) return 1'b0;
+    return touched.size() == 2 || run.ids.size() > 2;
+  endfunction
+
   // Two neighbours of a run that overlap, and whether their common bytes
   // differ; the later frame in the run never starts before the other
   function automatic bit model_overlap(frame_c first, frame_c second);
@@ -940,6 +950,12 @@ module seg_tb
     if (rst_n && u_dut.u_hold.u_walk.record_write) relinks_seen++;
   end
 
+  // Cycles with no room in the walk queue, and holds refused for it
+  longint walk_full_cycles = 0;
+  longint walk_refusals = 0;
+
+  always @(posedge clk) if (rst_n && !u_dut.u_hold.walk_room) walk_full_cycles++;
+
   // Cycles from a hold's first pass leaving S4 for its walk to its outcome
   longint walk_begin[int];
   longint walk_wait_min = -1;
@@ -1146,6 +1162,9 @@ module seg_tb
       hd_hold_req_t request = '0;
       hd_hold_rsp_t response;
       hd_hold_status_e expected;
+      int corrupted_at = -1;
+      bit walk_needed;
+      longint full_before;
       int touched[$];
       int handle;
       fr.id = next_frame_id++;
@@ -1160,7 +1179,8 @@ module seg_tb
       for (int b = 0; b < 4; b++) fr.bytes[b] = 8'(fr.id >> (8 * b));
       for (int b = 0; b < length; b++) fr.bytes[HEADER+b] = f.data[dir][offset+b];
       if (f.corrupt_hold.exists(dir * (1 << 24) + offset)) begin
-        fr.bytes[HEADER+f.corrupt_hold[dir*(1<<24)+offset]-offset] ^= 8'hA5;
+        corrupted_at = f.corrupt_hold[dir*(1<<24)+offset];
+        fr.bytes[HEADER+corrupted_at-offset] ^= 8'hA5;
         f.corrupt_hold.delete(dir * (1 << 24) + offset);
       end
       handle = store_frame(fr.bytes);
@@ -1187,6 +1207,8 @@ module seg_tb
         next_hold = cycle + (fr.frame_len + BEAT_BYTES - 1) / BEAT_BYTES + 1;
       end
       expected = model_hold(f, dir, offset, length, touched);
+      walk_needed = model_walk(f, offset, touched);
+      full_before = walk_full_cycles;
       hold_req[engine] <= request;
       hold_valid[engine] <= 1'b1;
       begin
@@ -1198,8 +1220,11 @@ module seg_tb
         if (halted) return;
         holds_sent++;
         burst_last = cycle;
-        hold_latency_total += cycle - sent;
-        if (cycle - sent > hold_latency_max) hold_latency_max = cycle - sent;
+        // A hold that walks its run is answered later by design
+        if (!walk_needed) begin
+          hold_latency_total += cycle - sent;
+          if (cycle - sent > hold_latency_max) hold_latency_max = cycle - sent;
+        end
       end
       response = hold_rsp[engine];
       if (response.cell_index != CELL_W'(f.cell_index)) fail("hold response for another cell");
@@ -1211,8 +1236,12 @@ module seg_tb
             backlog_chunks() + fr.chunks + FRAME_CHUNKS + 4;
         bit short_holders = !f.holder_valid && holders_in_use >= HOLDER_COUNT;
         bit copies_behind = copy_lines.size() >= COPY_BACKLOG;
+        // or a hold that needs a walk while four wait for theirs
+        bit walks_full = walk_needed && walk_full_cycles != full_before;
+        if (response.status == HOLD_SHARE && walks_full) walk_refusals++;
         if (expected == HOLD_HELD && !((STRESS && (short_chunks || short_holders)) ||
-                                       (response.status == HOLD_SHARE && copies_behind))) begin
+                                       (response.status == HOLD_SHARE &&
+                                        (copies_behind || walks_full)))) begin
           fail($sformatf("flow %0d hold %s with %0d chunks and %0d holders in use (free %0d)",
                          f.index, response.status.name(), model_chunks_all(), holders_in_use,
                          chunks_free));
@@ -1237,7 +1266,9 @@ module seg_tb
         held_count++;
         if (ERROR_PCT > 0 && $urandom_range(99) < ERROR_PCT) poison_next = 1'b1;
       end else begin
+        // A refused copy is sent again with the same change
         store_free(handle, "egress");
+        if (corrupted_at >= 0) f.corrupt_hold[dir*(1<<24)+offset] = corrupted_at;
         done = 1'b0;
       end
     end
@@ -1936,6 +1967,7 @@ module seg_tb
         //           equal, then changed at 520
         //   12      [350, 450) in a run of three, then [380, 420) after it
         // A changed copy arrives after the frame it differs from and is dropped.
+        // Each flow also holds [1500, 1600) as a run of its own.
         automatic int drops_expected = 0;
         automatic int runs_held = 0;
         automatic int all_held = 0;
@@ -1957,7 +1989,7 @@ module seg_tb
           end
           if (kind >= 7 && kind <= 9) add_segment(flows[i], 0, 700, 100);
           runs_held += parts + ((kind >= 7 && kind <= 9) ? 1 : 0);
-          all_held += parts + ((kind >= 7 && kind <= 9) ? 1 : 0) + ((kind == 12) ? 2 : 1);
+          all_held += parts + ((kind >= 7 && kind <= 9) ? 1 : 0) + ((kind == 12) ? 2 : 1) + 1;
         end
         run_engines();
         wait (held_count >= runs_held);
@@ -1967,8 +1999,12 @@ module seg_tb
             flows[i].corrupt_hold[copies[kind][0]] = copies[kind][2];
             drops_expected++;
           end
+          // Every other flow opens a run beside the copy, which must never
+          // wait for a walk
+          if (i % 2 == 0) add_segment(flows[i], 0, 1500, 100);
           add_segment(flows[i], 0, copies[kind][0], copies[kind][1]);
           if (kind == 12) add_segment(flows[i], 0, 380, 40);
+          if (i % 2 == 1) add_segment(flows[i], 0, 1500, 100);
         end
         wait (held_count >= all_held);
         foreach (flows[i]) begin
@@ -1982,8 +2018,17 @@ module seg_tb
         end
         $display("%s: %0d holds walked their run, %0d predecessors relinked, outcome %0d to %0d cycles after the first pass",
                  TEST, walks_seen, relinks_seen, walk_wait_min, walk_wait_max);
-        if (walks_seen != FLOWS / INSIDE_KINDS * 13) fail("not every copy inside a run walked it");
-        if (relinks_seen != FLOWS / INSIDE_KINDS * 3) fail("not every walk that met a linked frame relinked it");
+        // A burst fills the walk queue, and a hold refused for it or for the
+        // share after its walk comes again and walks once more
+        if (BURST) begin
+          $display("%s: %0d holds refused while the walk queue was full", TEST, walk_refusals);
+          if (walk_refusals == 0) fail("no hold refused for a full walk queue");
+          if (walks_seen < FLOWS / INSIDE_KINDS * 13) fail("not every copy inside a run walked it");
+          if (relinks_seen < FLOWS / INSIDE_KINDS * 3) fail("not every walk that met a linked frame relinked it");
+        end else begin
+          if (walks_seen != FLOWS / INSIDE_KINDS * 13) fail("not every copy inside a run walked it");
+          if (relinks_seen != FLOWS / INSIDE_KINDS * 3) fail("not every walk that met a linked frame relinked it");
+        end
         if (held_count != all_held) fail($sformatf("%0d segments held, %0d expected", held_count,
                                                    all_held));
         if (drops_seen != drops_expected) fail($sformatf("%0d copies dropped, %0d changed", drops_seen,

@@ -32,7 +32,8 @@ SEG_TESTS := \
   seg_burst:63 \
   seg_cut:64 \
   seg_inside:66 \
-  seg_inside_run:67
+  seg_inside_run:67 \
+  seg_inside_burst:68
 
 define seg_test
 TESTS      += $1
