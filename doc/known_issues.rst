@@ -17,7 +17,7 @@ and the top-level tests run frames, registers, HBM and the host rings end to
 end against the reference model. The segment store holds, compares and
 reads back out-of-order segments, and the retained store keeps forwarded
 TCP payload until it is acknowledged and compares retransmissions with it.
-Six top-level tests fail and are registered as known issues (section
+Five top-level tests fail and are registered as known issues (section
 4). Work may land
 with the issues below open. A release has every feature and no known data corruption
 or hang.
@@ -237,11 +237,6 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        (8 eviction records, 5 of them at the watermark). Held frames of the
        evicted flows leave where the model expects them dropped (84
        errors). Whether the block or the model is wrong is not yet known.
-   * - ``top_reasm_directed``
-     - A segment that starts inside a run of three held frames is refused as
-       UNCHECKED with an alert and dropped, where the specification holds and
-       compares it (13 errors). Such a segment is held only inside a run of two
-       frames (section 3, Segment store limits).
    * - ``top_mem_errors``
      - A record whose state-line write failed, with its key line written and
        readable, is read twice at each lookup and kept, where the Interface

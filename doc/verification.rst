@@ -911,8 +911,8 @@ top_expiry_race        pass                 203 packets joined the live flow, 17
                                             bucket) was taken from the block; run alone with 16
                                             movers (the last CI run, with four, failed on the
                                             count field of table-full records)
-top_reasm_directed     fail, known issue    a segment starting inside a run of three held
-                                            frames refused as UNCHECKED (13 errors)
+top_reasm_directed     pass                 run alone in the event-driven simulator; not run
+                                            in Verilator since the run walk was added
 top_reasm_attack       fail, known issue    10,000 preloaded holders taken as untracked by the
                                             model, 22,630 errors, 1,298 eviction records, no
                                             ingress stall (Known Issues, section 4)
