@@ -1740,6 +1740,8 @@ seg_inside_burst       as seg_inside_run with 130 flows on 20 engines and holds 
                        back: holds refused while four wait for their walk and sent again,
                        the hold latency limit of seg_burst met by the holds that need no
                        walk
+seg_inside_reset       as seg_inside_run with 130 flows on 20 engines, reset while holds wait
+                       for their walk, then traffic on new flows
 seg_pbuf_free          frame store frames freed in the cycle after their last beat: no page
                        freed that the frame does not own
 ret_entry_errors       comparisons whose page-table line reads with an error, 40 in 100: the

@@ -35,6 +35,8 @@ module seg_tb
     parameter int    HELD_LENGTH = 100,
     parameter int    MIN_COMPARES = 0,
     parameter bit    PAIR_RESET  = 1'b0,
+    // MODE_INSIDE_RUN reset while holds walk their runs
+    parameter bit    WALK_RESET  = 1'b0,
     parameter int    MAX_CYCLES  = 300000
 );
 
@@ -2006,33 +2008,63 @@ module seg_tb
           if (kind == 12) add_segment(flows[i], 0, 380, 40);
           if (i % 2 == 1) add_segment(flows[i], 0, 1500, 100);
         end
-        wait (held_count >= all_held);
-        foreach (flows[i]) begin
-          add_segment(flows[i], 0, 100, 200);
-          add_segment(flows[i], 0, 600, 1400);
-          add_segment(flows[i], 1, 0, 2000);
-        end
-        wait_drained();
-        if (drop_count.exists(HOLD_UNCHECKED)) begin
-          fail($sformatf("%0d copies inside a run refused as unchecked", drop_count[HOLD_UNCHECKED]));
-        end
-        $display("%s: %0d holds walked their run, %0d predecessors relinked, outcome %0d to %0d cycles after the first pass",
-                 TEST, walks_seen, relinks_seen, walk_wait_min, walk_wait_max);
-        // A burst fills the walk queue, and a hold refused for it or for the
-        // share after its walk comes again and walks once more
-        if (BURST) begin
-          $display("%s: %0d holds refused while the walk queue was full", TEST, walk_refusals);
-          if (walk_refusals == 0) fail("no hold refused for a full walk queue");
-          if (walks_seen < FLOWS / INSIDE_KINDS * 13) fail("not every copy inside a run walked it");
-          if (relinks_seen < FLOWS / INSIDE_KINDS * 3) fail("not every walk that met a linked frame relinked it");
+        if (WALK_RESET) begin
+          // Reset with holds in the walk queue, then traffic on new flows
+          wait (u_dut.u_hold.u_walk.count > 1 && u_dut.u_hold.u_walk.state != 3'd0);
+          $display("%s: reset with %0d holds waiting for a walk", TEST, u_dut.u_hold.u_walk.count);
+          halted = 1'b1;
+          rst_n <= 1'b0;
+          wait (engines_busy == 0);
+          wait_cycles(10);
+          foreach (flows[i]) flows[i].gone = 1'b1;
+          for (int e = 0; e < ENGINES; e++) begin
+            hold_valid[e] <= 1'b0;
+            flow_valid[e] <= 1'b0;
+          end
+          frames.delete();
+          expected_ranges.delete();
+          reading_chunks = 0;
+          holders_in_use = 0;
+          copy_lines = {};
+          store_reset();
+          poisoned.delete();
+          halted = 1'b0;
+          rst_n <= 1'b1;
+          wait_cycles(4 * (1 << (HOLDER_BITS + 1)) + CHUNK_COUNT / 64 + 300);
+          make_flows(FLOWS, STREAM, FLOWS);
+          foreach (flows[i]) if (!flows[i].gone) cut_segments(flows[i], STREAM, ORDER, SEGMENT_MAX);
+          run_engines();
+          wait_drained();
+          if (walks_seen == 0) fail("no hold walked its run");
         end else begin
-          if (walks_seen != FLOWS / INSIDE_KINDS * 13) fail("not every copy inside a run walked it");
-          if (relinks_seen != FLOWS / INSIDE_KINDS * 3) fail("not every walk that met a linked frame relinked it");
+          wait (held_count >= all_held);
+          foreach (flows[i]) begin
+            add_segment(flows[i], 0, 100, 200);
+            add_segment(flows[i], 0, 600, 1400);
+            add_segment(flows[i], 1, 0, 2000);
+          end
+          wait_drained();
+          if (drop_count.exists(HOLD_UNCHECKED)) begin
+            fail($sformatf("%0d copies inside a run refused as unchecked", drop_count[HOLD_UNCHECKED]));
+          end
+          $display("%s: %0d holds walked their run, %0d predecessors relinked, outcome %0d to %0d cycles after the first pass",
+                   TEST, walks_seen, relinks_seen, walk_wait_min, walk_wait_max);
+          // A burst fills the walk queue, and a hold refused for it or for the
+          // share after its walk comes again and walks once more
+          if (BURST) begin
+            $display("%s: %0d holds refused while the walk queue was full", TEST, walk_refusals);
+            if (walk_refusals == 0) fail("no hold refused for a full walk queue");
+            if (walks_seen < FLOWS / INSIDE_KINDS * 13) fail("not every copy inside a run walked it");
+            if (relinks_seen < FLOWS / INSIDE_KINDS * 3) fail("not every walk that met a linked frame relinked it");
+          end else begin
+            if (walks_seen != FLOWS / INSIDE_KINDS * 13) fail("not every copy inside a run walked it");
+            if (relinks_seen != FLOWS / INSIDE_KINDS * 3) fail("not every walk that met a linked frame relinked it");
+          end
+          if (held_count != all_held) fail($sformatf("%0d segments held, %0d expected", held_count,
+                                                     all_held));
+          if (drops_seen != drops_expected) fail($sformatf("%0d copies dropped, %0d changed", drops_seen,
+                                                           drops_expected));
         end
-        if (held_count != all_held) fail($sformatf("%0d segments held, %0d expected", held_count,
-                                                   all_held));
-        if (drops_seen != drops_expected) fail($sformatf("%0d copies dropped, %0d changed", drops_seen,
-                                                         drops_expected));
       end
       MODE_COMPARE_RESET: begin
         // Reset while a comparison is in flight, then traffic on new flows

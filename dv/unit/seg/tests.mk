@@ -33,7 +33,8 @@ SEG_TESTS := \
   seg_cut:64 \
   seg_inside:66 \
   seg_inside_run:67 \
-  seg_inside_burst:68
+  seg_inside_burst:68 \
+  seg_inside_reset:69
 
 define seg_test
 TESTS      += $1
