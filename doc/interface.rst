@@ -304,8 +304,8 @@ are:
    with its FIN. A held segment is forwarded only when it is read back. Its
    task completes without releasing the frame, the state line takes the
    holder index, and the scan point stays. A segment that the store refuses
-   for its holes, bytes, share (copy room included) or holder table is
-   dropped and counted in HELD_DROPS. The store can't check the overlap of
+   for its holes, bytes, share (room for copies and for walks of a run
+   included) or holder table is dropped and counted in HELD_DROPS. The store can't check the overlap of
    a segment that overlaps or abuts more than two runs of its direction (a
    run is a range of held bytes without a gap), or that overlaps a run of
    more than 64 held segments. Such a segment is dropped with an
