@@ -303,13 +303,14 @@ are:
    point, or a FIN without payload above it, is offered to the segment store
    with its FIN. A held segment is forwarded only when it is read back. Its
    task completes without releasing the frame, the state line takes the
-   holder index, and the scan point stays. A segment that the store refuses
-   for its holes, bytes, share (room for copies and for walks of a run
-   included) or holder table is dropped and counted in HELD_DROPS. The store can't check the overlap of
-   a segment that overlaps or abuts more than two runs of its direction (a
-   run is a range of held bytes without a gap), or that overlaps a run of
-   more than 64 held segments. Such a segment is dropped with an
-   unchecked-overlap alert. A segment dropped either way changes no state.
+   holder index, and the scan point stays. Held bytes without a gap form a
+   run. A segment that the store refuses for its holes, bytes, share (room
+   for copies and for walks of a run included) or holder table is dropped
+   and counted in HELD_DROPS. The store can't check the overlap of a segment
+   that overlaps or abuts more than two runs of its direction, or that
+   overlaps a run of more than 64 held segments. Such a segment is dropped
+   with an unchecked-overlap alert. A segment dropped either way changes no
+   state.
    A parked context (state line bit 503) and a flow in a handshake state
    (NEW, SYN_SENT or SYN_RCVD) hold no segments. Such a segment is dropped
    without asking the store, counted in PARKED_DROPS for a parked context
