@@ -1391,6 +1391,8 @@ hd_seg_chunks     +59.6 ps    from the cached word through the checkout to the
 hd_seg_classes    +161.9 ps
 hd_seg_copy       +62.7 ps
 hd_seg_evict      +97.5 ps
+hd_seg_walk       +21.7 ps    from the walk queue's head through the job select to the
+                              frame register of the walk
 ================= =========== ==========================================================
 
 ``hd_seg_readback`` holds ``hd_seg_read``, ``hd_seg_write``, ``hd_seg_pair``
@@ -1405,9 +1407,10 @@ again after the later changes, whose paths are timed inside
 ``hd_seg_hold`` and ``hd_seg_readback``. These figures were taken before S3
 of the holder pipeline moved from ``hd_seg_commit`` into ``hd_seg_decide``
 and the request registers of ``hd_seg_hold`` into ``hd_seg_intake``. The
-split moves no register and was not synthesized again. Neither were the
-run walk ``hd_seg_walk`` and the locked-holder check that it adds beside
-the hazard check of the op arbiter.
+split moves no register and was not synthesized again. The run walk
+``hd_seg_walk`` was synthesized alone after all of them, with 1,651
+registers. The locked-holder check that it adds beside the hazard check of
+the op arbiter in ``hd_seg_hold`` was not synthesized.
 
 The unit has a testbench of its own with a reference model. ``hd_tcp`` and ``hd_engine`` use the hold, flow and deliver ports, and their
 unit test plays the store with a scripted responder
