@@ -35,6 +35,8 @@ module seg_tb
     parameter int    HELD_LENGTH = 100,
     parameter int    MIN_COMPARES = 0,
     parameter bit    PAIR_RESET  = 1'b0,
+    // MODE_INSIDE_RUN reset while holds walk their runs
+    parameter bit    WALK_RESET  = 1'b0,
     parameter int    MAX_CYCLES  = 300000
 );
 
@@ -56,6 +58,9 @@ module seg_tb
   localparam int MODE_ORDER_DROP = 16;
   localparam int MODE_ORDER_WRAP = 17;
   localparam int MODE_ORDER_RANDOM = 18;
+  localparam int MODE_INSIDE_RUN = 14;
+  // Kinds of flow in MODE_INSIDE_RUN
+  localparam int INSIDE_KINDS = 13;
 
   localparam int ORDER_RANDOM = 0;
   localparam int ORDER_REVERSE = 1;
@@ -274,19 +279,19 @@ module seg_tb
       if (run.ids.size() > MAX_HELD_FRAMES && offset + length > run.start && offset < run.reach)
         return HOLD_UNCHECKED;
     end
-    // One that starts inside a run of two frames goes between them
-    if (count == 1) begin
-      run_c run = f.runs[touched[0]];
-      if (!(offset < run.start) && !(offset >= run.last_start) && run.ids.size() != 2)
-        return HOLD_UNCHECKED;
-    end
-    if (count == 2) begin
-      if (!(offset >= f.runs[touched[0]].last_start) || !(offset < f.runs[touched[1]].start))
-        return HOLD_UNCHECKED;
-    end
     if (count == 0 && f.runs.size() == HOLDER_RUNS) return HOLD_HOLES;
     if (held + length > MAX_HELD_BYTES) return HOLD_BYTES;
     return HOLD_HELD;
+  endfunction
+
+  // A hold that starts inside a run of three frames or more, or inside the
+  // first of two runs it touches, walks the run
+  function automatic bit model_walk(flow_c f, int offset, int touched[$]);
+    run_c run;
+    if (touched.size() == 0 || touched.size() > 2) return 1'b0;
+    run = f.runs[touched[0]];
+    if (offset < run.start || offset >= run.last_start) return 1'b0;
+    return touched.size() == 2 || run.ids.size() > 2;
   endfunction
 
   // Two neighbours of a run that overlap, and whether their common bytes
@@ -323,6 +328,8 @@ module seg_tb
     return 1'b0;
   endfunction
 
+  // A held frame goes into its run after every frame that starts at or below
+  // it, and a frame that touches two runs joins them
   function automatic void model_place(flow_c f, frame_c fr, int touched[$]);
     if (touched.size() == 0) begin
       run_c run = new;
@@ -338,28 +345,23 @@ module seg_tb
           position = r + 1;
       end
       f.runs.insert(position, run);
-    end else if (touched.size() == 2) begin
-      run_c first = f.runs[touched[0]];
-      run_c second = f.runs[touched[1]];
-      first.ids.push_back(fr.id);
-      foreach (second.ids[i]) first.ids.push_back(second.ids[i]);
-      first.reach = (second.reach > fr.offset + fr.length) ? second.reach : fr.offset + fr.length;
-      first.last_start = second.last_start;
-      first.chunks += second.chunks + fr.chunks;
-      f.runs.delete(touched[1]);
     end else begin
       run_c run = f.runs[touched[0]];
-      if (fr.offset < run.start) begin
-        run.ids.push_front(fr.id);
-        run.start = fr.offset;
-      end else if (fr.offset >= run.last_start) begin
-        run.ids.push_back(fr.id);
-        run.last_start = fr.offset;
-      end else begin
-        run.ids.insert(1, fr.id);
-      end
+      int position = 0;
+      while (position < run.ids.size() && frames[run.ids[position]].offset <= fr.offset) position++;
+      run.ids.insert(position, fr.id);
+      if (fr.offset < run.start) run.start = fr.offset;
+      if (fr.offset >= run.last_start) run.last_start = fr.offset;
       if (fr.offset + fr.length > run.reach) run.reach = fr.offset + fr.length;
       run.chunks += fr.chunks;
+      if (touched.size() == 2) begin
+        run_c upper = f.runs[touched[1]];
+        foreach (upper.ids[i]) run.ids.push_back(upper.ids[i]);
+        if (upper.reach > run.reach) run.reach = upper.reach;
+        run.last_start = upper.last_start;
+        run.chunks += upper.chunks;
+        f.runs.delete(touched[1]);
+      end
     end
   endfunction
 
@@ -954,6 +956,35 @@ module seg_tb
 
   always @(posedge clk) if (rst_n && u_dut.u_readback.pair_compared) pair_compares_seen++;
 
+  // Holds that walked their run, and predecessors relinked by a walk
+  longint walks_seen = 0;
+  longint relinks_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_hold.walk_start) walks_seen++;
+    if (rst_n && u_dut.u_hold.u_walk.record_write) relinks_seen++;
+  end
+
+  // Cycles with no room in the walk queue, and holds refused for it
+  longint walk_full_cycles = 0;
+  longint walk_refusals = 0;
+
+  always @(posedge clk) if (rst_n && !u_dut.u_hold.walk_room) walk_full_cycles++;
+
+  // Cycles from a hold's first pass leaving S4 for its walk to its outcome
+  longint walk_begin[int];
+  longint walk_wait_min = -1;
+  longint walk_wait_max = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_hold.walk_start) walk_begin[int'(u_dut.u_hold.decided.op.holder)] = cycle;
+    if (rst_n && u_dut.u_hold.u_commit.is_hold && u_dut.u_hold.u_commit.s4_op.walked) begin
+      automatic longint elapsed = cycle - walk_begin[int'(u_dut.u_hold.u_commit.s4_op.holder)];
+      if (walk_wait_min < 0 || elapsed < walk_wait_min) walk_wait_min = elapsed;
+      if (elapsed > walk_wait_max) walk_wait_max = elapsed;
+    end
+  end
+
   // Conflict counter increments, one for every CONFLICT answer and every
   // held frame dropped
   longint conflict_counts = 0;
@@ -1158,6 +1189,9 @@ module seg_tb
       hd_hold_req_t request = '0;
       hd_hold_rsp_t response;
       hd_hold_status_e expected;
+      int corrupted_at = -1;
+      bit walk_needed;
+      longint full_before;
       int touched[$];
       int handle;
       fr.id = next_frame_id++;
@@ -1172,7 +1206,8 @@ module seg_tb
       for (int b = 0; b < 4; b++) fr.bytes[b] = 8'(fr.id >> (8 * b));
       for (int b = 0; b < length; b++) fr.bytes[HEADER+b] = f.data[dir][offset+b];
       if (f.corrupt_hold.exists(dir * (1 << 24) + offset)) begin
-        fr.bytes[HEADER+f.corrupt_hold[dir*(1<<24)+offset]-offset] ^= 8'hA5;
+        corrupted_at = f.corrupt_hold[dir*(1<<24)+offset];
+        fr.bytes[HEADER+corrupted_at-offset] ^= 8'hA5;
         f.corrupt_hold.delete(dir * (1 << 24) + offset);
       end
       handle = store_frame(fr.bytes);
@@ -1199,6 +1234,8 @@ module seg_tb
         next_hold = cycle + (fr.frame_len + BEAT_BYTES - 1) / BEAT_BYTES + 1;
       end
       expected = model_hold(f, dir, offset, length, touched);
+      walk_needed = model_walk(f, offset, touched);
+      full_before = walk_full_cycles;
       hold_req[engine] <= request;
       hold_valid[engine] <= 1'b1;
       begin
@@ -1210,8 +1247,11 @@ module seg_tb
         if (halted) return;
         holds_sent++;
         burst_last = cycle;
-        hold_latency_total += cycle - sent;
-        if (cycle - sent > hold_latency_max) hold_latency_max = cycle - sent;
+        // A hold that walks its run is answered later by design
+        if (!walk_needed) begin
+          hold_latency_total += cycle - sent;
+          if (cycle - sent > hold_latency_max) hold_latency_max = cycle - sent;
+        end
       end
       response = hold_rsp[engine];
       if (response.cell_index != CELL_W'(f.cell_index)) fail("hold response for another cell");
@@ -1223,8 +1263,12 @@ module seg_tb
             backlog_chunks() + fr.chunks + FRAME_CHUNKS + 4;
         bit short_holders = !f.holder_valid && holders_in_use >= HOLDER_COUNT;
         bit copies_behind = copy_lines.size() >= COPY_BACKLOG;
+        // or a hold that needs a walk while four wait for theirs
+        bit walks_full = walk_needed && walk_full_cycles != full_before;
+        if (response.status == HOLD_SHARE && walks_full) walk_refusals++;
         if (expected == HOLD_HELD && !((STRESS && (short_chunks || short_holders)) ||
-                                       (response.status == HOLD_SHARE && copies_behind))) begin
+                                       (response.status == HOLD_SHARE &&
+                                        (copies_behind || walks_full)))) begin
           fail($sformatf("flow %0d hold %s with %0d chunks and %0d holders in use (free %0d)",
                          f.index, response.status.name(), model_chunks_all(), holders_in_use,
                          chunks_free));
@@ -1249,7 +1293,9 @@ module seg_tb
         held_count++;
         if (ERROR_PCT > 0 && $urandom_range(99) < ERROR_PCT) poison_next = 1'b1;
       end else begin
+        // A refused copy is sent again with the same change
         store_free(handle, "egress");
+        if (corrupted_at >= 0) f.corrupt_hold[dir*(1<<24)+offset] = corrupted_at;
         done = 1'b0;
       end
     end
@@ -1654,6 +1700,7 @@ module seg_tb
           add_segment(flows[i], 0, 6000, 500);
           add_segment(flows[i], 0, 4400, 1700);
           add_segment(flows[i], 0, 8000, 400);
+          add_segment(flows[i], 0, 8600, 200);
           add_segment(flows[i], 0, 9000, 400);
           add_segment(flows[i], 0, 7900, 1600);
           add_segment(flows[i], 0, 0, 2600);
@@ -1812,8 +1859,8 @@ module seg_tb
       MODE_ATTACK: begin
         // The attack flows of use case 3, one kind in three: nine holes, a
         // held pair that differs with an in-order segment that differs from
-        // the first frame, and a segment inside a run of three frames. Every
-        // fourth flow has its sequence numbers wrap 149 bytes into the stream.
+        // the first frame, and a segment over three runs. Every fourth flow
+        // has its sequence numbers wrap 149 bytes into the stream.
         automatic int conflicts_expected = 0;
         automatic int unchecked_expected = 0;
         make_flows(FLOWS, STREAM, 0);
@@ -1835,10 +1882,10 @@ module seg_tb
               conflicts_expected++;
             end
             default: begin
-              for (int part = 0; part < 3; part++) add_segment(flows[i], 0, 1000 + 100 * part, 100);
-              add_segment(flows[i], 0, 1150, 100);
+              for (int part = 0; part < 3; part++) add_segment(flows[i], 0, 1000 + 200 * part, 100);
+              add_segment(flows[i], 0, 1050, 400);
               add_segment(flows[i], 0, 0, 1000);
-              add_segment(flows[i], 0, 1300, STREAM - 1300);
+              add_segment(flows[i], 0, 1500, STREAM - 1500);
               unchecked_expected++;
             end
           endcase
@@ -2074,6 +2121,118 @@ module seg_tb
         wait_drained();
         if (drops_seen != FLOWS) fail($sformatf("%0d frames dropped, %0d expected", drops_seen,
                                                  FLOWS));
+      end
+      MODE_INSIDE_RUN: begin
+        // Runs held above a scan point of 100, then a copy that starts inside
+        // one of them, by the flow's kind:
+        //   0, 1    [400, 500) in a run of three, exact, then changed at 450
+        //   2, 3    [350, 450) in a run of three, equal, then changed at 420
+        //   4       [420, 480) in a run of three
+        //   5       [300, 400) in a run of three, changed at 310
+        //   6       [850, 950) in a run of eight frames from 300 to 1100
+        //   7, 8    [450, 750) in a run of three and over the run [700, 800),
+        //           equal, then changed at 550
+        //   9       [250, 750) in front of a run of three and over [700, 800)
+        //   10, 11  [450, 550) in a run whose middle frame joined two runs,
+        //           equal, then changed at 520
+        //   12      [350, 450) in a run of three, then [380, 420) after it
+        // A changed copy arrives after the frame it differs from and is dropped.
+        // Each flow also holds [1500, 1600) as a run of its own.
+        automatic int drops_expected = 0;
+        automatic int runs_held = 0;
+        automatic int all_held = 0;
+        automatic int copies[INSIDE_KINDS][3] = '{
+            '{400, 100, 0}, '{400, 100, 450}, '{350, 100, 0}, '{350, 100, 420}, '{420, 60, 0},
+            '{300, 100, 310}, '{850, 100, 0}, '{450, 300, 0}, '{450, 300, 550}, '{250, 500, 0},
+            '{450, 100, 0}, '{450, 100, 520}, '{350, 100, 0}};
+        make_flows(FLOWS, 2000, 0);
+        foreach (flows[i]) begin
+          automatic int kind = i % INSIDE_KINDS;
+          automatic int parts = (kind == 6) ? 8 : 3;
+          add_segment(flows[i], 0, 0, 100);
+          if (kind == 10 || kind == 11) begin
+            add_segment(flows[i], 0, 300, 100);
+            add_segment(flows[i], 0, 500, 100);
+            add_segment(flows[i], 0, 400, 100);
+          end else begin
+            for (int part = 0; part < parts; part++) add_segment(flows[i], 0, 300 + 100 * part, 100);
+          end
+          if (kind >= 7 && kind <= 9) add_segment(flows[i], 0, 700, 100);
+          runs_held += parts + ((kind >= 7 && kind <= 9) ? 1 : 0);
+          all_held += parts + ((kind >= 7 && kind <= 9) ? 1 : 0) + ((kind == 12) ? 2 : 1) + 1;
+        end
+        run_engines();
+        wait (held_count >= runs_held);
+        foreach (flows[i]) begin
+          automatic int kind = i % INSIDE_KINDS;
+          if (copies[kind][2] != 0) begin
+            flows[i].corrupt_hold[copies[kind][0]] = copies[kind][2];
+            drops_expected++;
+          end
+          // Every other flow opens a run beside the copy, which must never
+          // wait for a walk
+          if (i % 2 == 0) add_segment(flows[i], 0, 1500, 100);
+          add_segment(flows[i], 0, copies[kind][0], copies[kind][1]);
+          if (kind == 12) add_segment(flows[i], 0, 380, 40);
+          if (i % 2 == 1) add_segment(flows[i], 0, 1500, 100);
+        end
+        if (WALK_RESET) begin
+          // Reset with holds in the walk queue, then traffic on new flows
+          wait (u_dut.u_hold.u_walk.count > 1 && u_dut.u_hold.u_walk.state != 3'd0);
+          $display("%s: reset with %0d holds waiting for a walk", TEST, u_dut.u_hold.u_walk.count);
+          halted = 1'b1;
+          rst_n <= 1'b0;
+          wait (engines_busy == 0);
+          wait_cycles(10);
+          foreach (flows[i]) flows[i].gone = 1'b1;
+          for (int e = 0; e < ENGINES; e++) begin
+            hold_valid[e] <= 1'b0;
+            flow_valid[e] <= 1'b0;
+          end
+          frames.delete();
+          expected_ranges.delete();
+          reading_chunks = 0;
+          holders_in_use = 0;
+          copy_lines = {};
+          store_reset();
+          poisoned.delete();
+          halted = 1'b0;
+          rst_n <= 1'b1;
+          wait_cycles(4 * (1 << (HOLDER_BITS + 1)) + CHUNK_COUNT / 64 + 300);
+          make_flows(FLOWS, STREAM, FLOWS);
+          foreach (flows[i]) if (!flows[i].gone) cut_segments(flows[i], STREAM, ORDER, SEGMENT_MAX);
+          run_engines();
+          wait_drained();
+          if (walks_seen == 0) fail("no hold walked its run");
+        end else begin
+          wait (held_count >= all_held);
+          foreach (flows[i]) begin
+            add_segment(flows[i], 0, 100, 200);
+            add_segment(flows[i], 0, 600, 1400);
+            add_segment(flows[i], 1, 0, 2000);
+          end
+          wait_drained();
+          if (drop_count.exists(HOLD_UNCHECKED)) begin
+            fail($sformatf("%0d copies inside a run refused as unchecked", drop_count[HOLD_UNCHECKED]));
+          end
+          $display("%s: %0d holds walked their run, %0d predecessors relinked, outcome %0d to %0d cycles after the first pass",
+                   TEST, walks_seen, relinks_seen, walk_wait_min, walk_wait_max);
+          // A burst fills the walk queue, and a hold refused for it or for the
+          // share after its walk comes again and walks once more
+          if (BURST) begin
+            $display("%s: %0d holds refused while the walk queue was full", TEST, walk_refusals);
+            if (walk_refusals == 0) fail("no hold refused for a full walk queue");
+            if (walks_seen < FLOWS / INSIDE_KINDS * 13) fail("not every copy inside a run walked it");
+            if (relinks_seen < FLOWS / INSIDE_KINDS * 3) fail("not every walk that met a linked frame relinked it");
+          end else begin
+            if (walks_seen != FLOWS / INSIDE_KINDS * 13) fail("not every copy inside a run walked it");
+            if (relinks_seen != FLOWS / INSIDE_KINDS * 3) fail("not every walk that met a linked frame relinked it");
+          end
+          if (held_count != all_held) fail($sformatf("%0d segments held, %0d expected", held_count,
+                                                     all_held));
+          if (drops_seen != drops_expected) fail($sformatf("%0d copies dropped, %0d changed", drops_seen,
+                                                           drops_expected));
+        end
       end
       MODE_COMPARE_RESET: begin
         // Reset while a comparison is in flight, then traffic on new flows

@@ -36,7 +36,10 @@ SEG_TESTS := \
   seg_order_drop:69 \
   seg_order_wrap:70 \
   seg_order_many:71 \
-  seg_order_random:72
+  seg_order_random:72 \
+  seg_inside_run:67 \
+  seg_inside_burst:68 \
+  seg_inside_reset:69
 
 define seg_test
 TESTS      += $1
