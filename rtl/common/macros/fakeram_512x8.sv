@@ -14,12 +14,18 @@ module fakeram_512x8 (
 
   logic [7:0] memory[512];
 
+  // Only this process reads the array, so it can take a blocking write.
+  // That spares a cycle-based simulator the deferred write of each of the
+  // thousands of tiles.
   always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      memory[addr_in] <= wd_in;
-    end
-    if (ce_in && !we_in) begin
-      rd_out <= memory[addr_in];
+    if (ce_in) begin
+      if (we_in) begin
+        /* verilator lint_off BLKSEQ */
+        memory[addr_in] = wd_in;
+        /* verilator lint_on BLKSEQ */
+      end else begin
+        rd_out <= memory[addr_in];
+      end
     end
   end
 
