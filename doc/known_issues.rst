@@ -376,7 +376,14 @@ measured. None has been rewritten or waived.
        aim of 100 minutes. The six tests with the fingerprint preload still run
        in the event-driven simulator, each a whole-block run that holds two
        cores, because the prebuilt block hides the RAM models that the preload
-       writes.
+       writes. With the RAM macro models written as one process each, a
+       run of ``make test`` with the 56 top-level tests of the cycle-based
+       simulator selected by ``T`` built the block and the suite binary in
+       571 s and 2,333 processor seconds and ran the tests in 67.2
+       processor minutes, against 998.8 s, 3,313 s and 106 minutes in the
+       CI run above, with ``top_reload_wrap`` the longest at 463 s. These
+       figures come from a shared machine at a load average of 8 to 24, and
+       ``.ci/run`` has not been run again.
    * - Coverage
      - The coverage target (90% of lines and branches over the unit and
        top-level runs, and the cover points of Hiddenite-DPI Verification,
