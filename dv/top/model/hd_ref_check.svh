@@ -476,10 +476,17 @@ class hd_ref_scoreboard;
                       model.counters[CNT_TABLE_FULL]));
     end
     // Drops at the reference cap or above the page share can only be frames
-    // whose outcome the model leaves open
-    if (got[CNT_REF_CAP_DROPS] + got[CNT_PAGE_LIMIT_DROPS] > model.open_frames) begin
-      error($sformatf("REF_CAP_DROPS %0d + PAGE_LIMIT_DROPS %0d, at most %0d open frames",
-                      got[CNT_REF_CAP_DROPS], got[CNT_PAGE_LIMIT_DROPS], model.open_frames));
+    // whose outcome the model leaves open, besides the share drops that the
+    // model was given
+    if (got[CNT_PAGE_LIMIT_DROPS] < model.counters[CNT_PAGE_LIMIT_DROPS]) begin
+      error($sformatf("PAGE_LIMIT_DROPS %0d, %0d given to the model", got[CNT_PAGE_LIMIT_DROPS],
+                      model.counters[CNT_PAGE_LIMIT_DROPS]));
+    end
+    if (got[CNT_REF_CAP_DROPS] + got[CNT_PAGE_LIMIT_DROPS] >
+        model.open_frames + model.counters[CNT_PAGE_LIMIT_DROPS]) begin
+      error($sformatf("REF_CAP_DROPS %0d + PAGE_LIMIT_DROPS %0d, at most %0d open frames and %0d share drops",
+                      got[CNT_REF_CAP_DROPS], got[CNT_PAGE_LIMIT_DROPS], model.open_frames,
+                      model.counters[CNT_PAGE_LIMIT_DROPS]));
     end
   endfunction
 

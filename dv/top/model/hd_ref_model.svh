@@ -165,6 +165,27 @@ class hd_ref_dir;
     next_seq += count;
   endfunction
 
+  function hd_ref_dir copy();
+    copy             = new();
+    copy.next_seq    = next_seq;
+    copy.isn         = isn;
+    copy.wrap        = wrap;
+    copy.astate      = astate;
+    copy.window_edge = window_edge;
+    copy.window      = window;
+    copy.wscale      = wscale;
+    copy.wscale_seen = wscale_seen;
+    copy.packets     = packets;
+    copy.bytes       = bytes;
+    copy.tcp_flags   = tcp_flags;
+    copy.rst_seen    = rst_seen;
+    copy.fin_acked   = fin_acked;
+    copy.fin_seen    = fin_seen;
+    copy.isn_valid   = isn_valid;
+    copy.fin_seq     = fin_seq;
+    copy.scanned     = scanned;
+  endfunction
+
   // Byte count of a flow-end record: the stream offset of the scan point,
   // less the sequence number that a FIN took
   function void take_end_bytes();
@@ -215,6 +236,29 @@ class hd_ref_flow;
     desc = first_desc;
     dirs[0] = new();
     dirs[1] = new();
+  endfunction
+
+  // A flow known before any frame, without held runs
+  function hd_ref_flow copy();
+    copy              = new(desc);
+    copy.ctx          = ctx;
+    copy.record       = record;
+    copy.established  = established;
+    copy.closed       = closed;
+    copy.unchecked    = unchecked;
+    copy.preloaded    = preloaded;
+    copy.parked       = parked;
+    copy.refused_once = refused_once;
+    copy.state        = state;
+    copy.verdict      = verdict;
+    copy.created      = created;
+    copy.last_time    = last_time;
+    copy.initiator    = initiator;
+    copy.end_reason   = end_reason;
+    copy.end_event    = end_event;
+    copy.load         = load;
+    copy.dirs[0]      = dirs[0].copy();
+    copy.dirs[1]      = dirs[1].copy();
   endfunction
 
   // Key byte j sits at line byte 54 - j
@@ -306,6 +350,10 @@ class hd_ref_model;
   // been refused
   bit              refused_after [int];
   bit              full_after    [int];
+
+  // Frames that the block dropped above their cell's page share, taken from
+  // its output; such a frame leaves its flow's context as it was
+  bit              share_drops   [int];
   int              eligible      [string][$];
   int              refusals;
   int              fulls;
@@ -321,6 +369,10 @@ class hd_ref_model;
   bit              traceless_open;
   bit              park_refusals_open;
   int              parked_drops;
+
+  // Flows with records before traffic, in the state the test wrote them
+  hd_ref_flow      seeds         [string];
+  string           seed_order    [       $];
 
   function new(hd_ref_cfg settings, hd_ref_automaton patterns);
     cfg = settings;
@@ -494,6 +546,12 @@ class hd_ref_model;
       verdict = cfg.err_drop[desc.err] ? VERDICT_DROP : VERDICT_FORWARD;
       count(CNT_BYPASS_FRAMES);
       count(hd_counter_e'(int'(CNT_ERR_BASE) + int'(desc.err)));
+    end else if (share_drops.exists(frame.id)) begin
+      expect_frame.flow = desc.key_text;
+      expect_frame.note = "above the page share";
+      count(CNT_LOOKUPS);
+      count(CNT_PAGE_LIMIT_DROPS);
+      verdict = VERDICT_DROP;
     end else begin
       expect_frame.flow = desc.key_text;
       count(CNT_LOOKUPS);
@@ -995,10 +1053,22 @@ class hd_ref_model;
     sent_ids = sent;
   endfunction
 
-  // A model with this one's settings and no frames, for a rerun with other
-  // decisions of the block
+  // A flow whose record is in the table before the first frame. Every model
+  // spawned from this one starts it again from the same state.
+  function void seed(hd_ref_flow flow);
+    string key = flow.desc.key_text;
+    if (flows.exists(key)) return;
+    seeds[key] = flow.copy();
+    seed_order.push_back(key);
+    flows[key] = flow;
+    flow_order.push_back(key);
+  endfunction
+
+  // A model with this one's settings, its seeded flows and no frames, for a
+  // rerun with other decisions of the block
   function hd_ref_model spawn();
     hd_ref_model copy = new(cfg, automaton);
+    foreach (seed_order[i]) copy.seed(seeds[seed_order[i]].copy());
     copy.load_number = load_number;
     if (age != null) begin
       copy.age = new(age.tick_ns);
@@ -1014,6 +1084,7 @@ class hd_ref_model;
     copy.seg.refusals_open = seg.refusals_open;
     copy.seg.refused_ids = seg.refused_ids;
     copy.seg.pending = seg.pending;
+    copy.share_drops = share_drops;
     return copy;
   endfunction
 endclass

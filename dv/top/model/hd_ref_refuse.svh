@@ -298,10 +298,26 @@ class hd_ref_refusals;
   endfunction
 
   // Held frames that the model delivered and the block never sent were
-  // refused by the store at hold time, where the test leaves that open
+  // refused by the store at hold time, where the test leaves that open. So
+  // were the frames that the model still holds at the end of a flow whose
+  // record names no holder.
   function int refused_holds(hd_ref_model proto, hd_ref_model model);
     int added = 0;
     if (!proto.seg.refusals_open) return 0;
+    foreach (model.flows[key]) begin
+      hd_ref_flow flow = model.flows[key];
+      if (!flow.record || flow.runs.size() == 0) continue;
+      if (!table_view.copies.exists(key) || table_view.copies[key] != 1) continue;
+      if (table_view.state_line[key][LINE_HOLDER_VAL]) continue;
+      foreach (flow.runs[r]) begin
+        foreach (flow.runs[r].frames[f]) begin
+          int id = flow.runs[r].frames[f].expect_frame.id;
+          if (proto.seg.refused_ids.exists(id)) continue;
+          proto.seg.refused_ids[id] = 1'b1;
+          added++;
+        end
+      end
+    end
     foreach (model.expects[i]) begin
       hd_ref_expect want = model.expects[i];
       if (want.send && !sent.exists(

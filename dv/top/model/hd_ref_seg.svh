@@ -470,6 +470,8 @@ class hd_ref_seg;
         pending[flow_id].delete(e);
         release_flow(model, flow, order, SEG_REASON_EVICT);
         evictions_matched++;
+        // The eviction's task takes the flow's cell by a directory lookup
+        model.count(CNT_LOOKUPS);
         return;
       end
     end

@@ -80,9 +80,7 @@ endtask
 task automatic model_preloaded(int numbers[$]);
   foreach (numbers[i]) begin
     hd_ref_desc desc = preload.describe(numbers[i]);
-    if (model.flows.exists(desc.key_text)) continue;
-    model.flows[desc.key_text] = preload.context_of(numbers[i], desc);
-    model.flow_order.push_back(desc.key_text);
+    model.seed(preload.context_of(numbers[i], desc));
   end
 endtask
 
