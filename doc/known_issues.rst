@@ -17,7 +17,7 @@ and the top-level tests run frames, registers, HBM and the host rings end to
 end against the reference model. The segment store holds, compares and
 reads back out-of-order segments, and the retained store keeps forwarded
 TCP payload until it is acknowledged and compares retransmissions with it.
-Six top-level tests fail and are registered as known issues (section
+Five top-level tests fail and are registered as known issues (section
 4). Work may land
 with the issues below open. A release has every feature and no known data corruption
 or hang.
@@ -208,20 +208,17 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
      - Reason
    * - ``top_reasm_attack``
      - Use case 3 at its scope: 10,000 preloaded holding flows, 40% of the
-       offered load attack traffic, a segment region made small. The model
-       takes the frames of the preloaded holders as frames of untracked
-       flows and expects them mirrored, while the block finds their records
-       and holds them (22,585 errors, 1,298 eviction records, none at the
-       watermark, attack share 39.1%, peak 413 held chunks in the model, no
-       ingress stall). The test has not passed at this scope. The fault is
-       thought to lie in how the test hands its preloaded holders to the
-       model, because ``top_holder_full``, which preloads its holders in
-       the same way, fails in the same way.
-   * - ``top_holder_full``
-     - 16,584 preloaded flows each offer a held segment, 200 more than the
-       holder table's entries. The model takes their frames as frames of
-       untracked flows, while the block holds 16,454 segments and refuses
-       199 (33,249 errors). Same cause as ``top_reasm_attack``.
+       offered load attack traffic, a segment region made small (1,284
+       eviction records, 1,264 at the watermark, attack share 39.1%, peak
+       9,123 held chunks in the model, no ingress stall). 40 segments of the
+       attack connections are refused as UNCHECKED with an alert and
+       dropped where the model holds them. The block's limits on overlap
+       checks (section 3, Segment store limits), which the model does not
+       follow, are the likely cause, as in ``top_reasm_directed``, but the
+       segments were not checked one by one. The store also refuses 37
+       more segments than the model (HELD_DROPS 1,414 against 1,377) in
+       flows that still hold other frames, which the model can't place
+       (104 errors in all, 16 of them state lines of these flows).
    * - ``top_syn_park``
      - Refused inserts forced during a SYN flood. Seven holding connections are
        refused and parked, and seven segments above their scan points are
@@ -687,8 +684,9 @@ The points below are known not to be checked, or checked only in part.
        SEGMENT_WATERMARK small, so evictions at the watermark, a teardown
        that meets one and a relocation beside one run at the top level, and
        ``top_holder_full`` offers 200 more holders than the holder table's
-       16,384 entries. All three fail (section 4), so these cases are run
-       but not yet checked at the top level. The segment store's other limits are checked only by
+       16,384 entries. ``top_holder_full`` passes. The other two fail
+       (section 4), so their cases are run but not yet checked at the top
+       level. The segment store's other limits are checked only by
        the unit tests of ``hd_seg``.
    * - Constants shared with the design
      - The reference model takes the event and hit record layouts, enum

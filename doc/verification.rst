@@ -208,11 +208,23 @@ given, and a test that meets one of them says so in its failure report.
   the table clear, as RETAIN_PAGES is.
 * SHARE and TABLE refusals depend on the write share and the holder table,
   which the model does not follow. Where a test leaves refusals open
-  (``top_reasm_attack``), a frame that the model held and delivered but that
-  never left is taken as refused at its hold, and the model is run again
-  with that outcome. HELD_DROPS is then checked between the model's count
-  and that count plus the frames still held at the end. Every other test
-  allows no refusal.
+  (``top_reasm_attack`` and ``top_holder_full``), a frame that the model held
+  and delivered but that never left is taken as refused at its hold, and so
+  is every frame that the model still holds at the end of a flow whose
+  record names no holder. The model is then run again with that outcome.
+  HELD_DROPS is checked between the model's count and that count plus the
+  frames still held at the end. Every other test allows no refusal.
+* The task of an eviction at the watermark takes its flow's cell by a
+  directory lookup, so every eviction record of reason 2 that the model
+  places counts one in LOOKUPS.
+* A test that preloads records hands each preloaded flow to the model as a
+  flow with its record and context, ESTABLISHED for TCP, before the first
+  frame. Every rerun of the model with other decisions of the block
+  (section 2.4) starts from the same preloaded flows.
+* Which frame the page share drops depends on timing. Where a test gives the
+  model the frames that the block dropped above the share (``top_drain``),
+  each such frame counts in LOOKUPS, PAGE_LIMIT_DROPS and DROP_FRAMES and
+  changes no state. PAGE_LIMIT_DROPS must be at least the number given.
 * After a held frame is dropped for a conflict at read-back, the next frame
   is compared with the frame before the dropped one. When the dropped frame
   is the earlier of the pair in sequence order, the run is left with a hole
@@ -913,9 +925,10 @@ top_expiry_race        pass                 203 packets joined the live flow, 17
                                             count field of table-full records)
 top_reasm_directed     fail, known issue    a segment starting inside a run of three held
                                             frames refused as UNCHECKED (13 errors)
-top_reasm_attack       fail, known issue    10,000 preloaded holders taken as untracked by the
-                                            model, 22,630 errors, 1,298 eviction records, no
-                                            ingress stall (Known Issues, section 4)
+top_reasm_attack       fail, known issue    40 attack segments refused as UNCHECKED and 37
+                                            more hold refusals than the model, 104 errors,
+                                            1,284 eviction records, no ingress stall (Known
+                                            Issues, section 4; event-driven run alone)
 top_reasm_cut          pass                 no insert refused (REFUSED_INSERTS 0, 0 taken by
                                             the model) once the timer field went into the key
                                             line; 328 s run alone (before, 6 refused and the
@@ -954,8 +967,9 @@ top_reset_held         pass
 top_reasm_evict        fail, known issue    held frames of evicted flows leave where the model
                                             drops them (84 errors), 5 evictions at the
                                             watermark
-top_holder_full        fail, known issue    16,584 preloaded holders taken as untracked by the
-                                            model, 33,249 errors
+top_holder_full        pass                 16,454 segments held and 199 refused with the
+                                            holder table full, one eviction record
+                                            (event-driven run alone)
 top_expiry_busy        pass
 top_expiry_late        pass
 top_ctx_error          pass

@@ -125,8 +125,7 @@ $(foreach test,$(TOP_TESTS),$(eval $(call top_test,$(word 1,$(subst :, ,$(test))
 $(foreach test,$(TOP_CYCLE_TESTS),$(eval $(test)_SIM := $(SIM_CYCLE)))
 
 # Known issues (Hiddenite-DPI Known Issues, section 4)
-top_reasm_attack_KNOWN := the model takes the frames of the 10,000 preloaded holding flows as frames of untracked flows and expects them mirrored, while the block finds their records and holds them (22,585 errors); the test, new at this scope, has not passed, and the fault is thought to lie in how the test gives the model its preloaded holders
-top_holder_full_KNOWN  := the model takes the frames of the 16,584 preloaded flows as frames of untracked flows, while the block finds their records and holds their segments (33,249 errors); the same preload of holding flows as top_reasm_attack
+top_reasm_attack_KNOWN := 40 segments of the attack connections are refused as UNCHECKED with an alert and dropped where the model holds them, likely the overlap limits of the segment store as in top_reasm_directed, and the store refuses 37 more segments than the model in flows that still hold other frames (104 errors)
 top_syn_park_KNOWN     := DROP_FRAMES 7 against 14: the held frames freed when the inserts of the 7 holding connections are refused (eviction records of reason 5) are neither sent nor counted, so TX_FRAMES + DROP_FRAMES is 1,625 of 1,632 frames in
 top_reasm_directed_KNOWN := the segment that starts inside a run of three held frames is refused as UNCHECKED with an alert and dropped, where the model holds and compares it (13 errors)
 top_reasm_evict_KNOWN  := held frames of the evicted flows leave where the model expects them dropped (84 errors; 8 eviction records, 5 at the watermark); the cause, in the block or in the model, is not yet found

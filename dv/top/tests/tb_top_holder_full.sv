@@ -83,6 +83,17 @@ module tb_top_holder_full;
       sb.error($sformatf("HELD_SEGMENTS %0d, more than the table's %0d holders allow",
                          counters[CNT_HELD_SEGMENTS], HOLDER_ENTRIES));
     end
+    // Every offered segment is held or refused, and the store refuses only
+    // once its holder table is full
+    if (counters[CNT_HELD_SEGMENTS] + counters[CNT_HELD_DROPS] != longint'(BIG_FRAMES + flows.size() - 1)) begin
+      sb.error($sformatf("HELD_SEGMENTS %0d + HELD_DROPS %0d, %0d segments offered",
+                         counters[CNT_HELD_SEGMENTS], counters[CNT_HELD_DROPS],
+                         BIG_FRAMES + flows.size() - 1));
+    end
+    if (counters[CNT_HELD_DROPS] != 0 && counters[CNT_HELD_SEGMENTS] < longint'(HOLDER_ENTRIES)) begin
+      sb.error($sformatf("HELD_DROPS %0d with %0d segments held, below the table's %0d holders",
+                         counters[CNT_HELD_DROPS], counters[CNT_HELD_SEGMENTS], HOLDER_ENTRIES));
+    end
     if (h.rx_stall_cycles != 0) sb.error("ingress stalled");
     ref_finish();
   endtask
