@@ -112,24 +112,19 @@ parts named in their rows are built or a fix is found.
        lookup in flight has matched it is held until that lookup commits,
        and if the page limit drops the lookup the held result removes the
        cell or starts its next write-back (Hiddenite-DPI Architecture,
-       section 4.2, R1). The unit test ``cmgr_drain_drop`` reaches the case
-       and the ``drain`` proof covers it. No top-level test reaches it, and
-       ``tb_top_drain`` is not built. The case needs three events within two
-       cycles: the flow's last reference returns, the next frame's lookup is
-       in resolve or commit, and the result of a write-back that started
-       before the previous frame joined the cell is taken. The harness sets
-       only the port timing, so the unit test's sweep of 120 offsets would
-       have to be repeated through the block. The page share must also drop
-       that next frame, which needs fewer than 8 free pages for each page of
-       the two frames. For 1-page frames that is under 16 of the 2,048 pages
-       free, so about 2,000 pages must be held by other frames. For 9,000 B
-       frames it is under 576 free, but a lane runs about 21 us (9,000
-       cycles) on such a frame, and the earlier write-back must wait at a
-       closed write port for that long in each try. The sweep would then
-       take about 1.1 million cycles, 12 to 37 minutes at the 500 to 1,500
-       cycles per second of an idle block in the simulator, and more with
-       the traffic that holds the pages. These figures are estimates from
-       the rules, and no such run was made.
+       section 4.2, R1). ``cmgr_drain_drop`` and the ``drain`` proof cover
+       the case in the unit, and ``top_drain`` runs it through the ports.
+       The ports show only that a trial's timing brackets the case: the
+       last frame dropped at the share while the insert's key-line write
+       falls 18 to 21 cycles after the frame's final beat. That window was
+       set from a run in the event-driven simulator with a monitor bound
+       into ``hd_cmgr`` through the signal names of the unit test, which
+       counted one trial of the sweep that reached the case (a done on the
+       cell with no references and a lookup pinned, then that lookup
+       dropped) and two more whose done met the pinned cell. The monitor is
+       not part of the test, because the prebuilt block in Verilator hides
+       the unit. A change of the block's latencies by a few cycles can move
+       the case out of the sweep while trials still fall in the window.
    * - Refused insert of a holding flow
      - A refused insert of a flow that holds segments parks its context with
        no holder, and the binder releases the holder to the segment store

@@ -513,6 +513,21 @@ top_page_share         four UDP flows of 9,000 B frames at 10 Gb/s each beside 6
                        benign frame must leave as the model says, the fast flows must
                        lose frames above their page share and the drop counter must
                        equal their loss
+top_drain              R1 of the Hiddenite-DPI Architecture, section 4.2, through the ports:
+                       51 UDP frames of 9,728 B, whose context reads take 130 us, hold
+                       1,938 of the 2,048 pages, while each trial opens a TCP connection
+                       whose insert first reads a record with its own fingerprint (every
+                       other HBM answer 700 ns); its next frame (1 page, 200 bytes) rejoins
+                       the draining cell, and its last frame (14 pages) follows at the
+                       largest gap at which the page share still drops it, found by a
+                       binary search; the insert's key-line write is then moved one cycle a
+                       trial across the last frame's lookup, at that gap and one less, 20
+                       trials; fails if no trial drops the last frame with the key-line
+                       write 18 to 21 cycles after its final beat, if a connection's record
+                       differs from the model after two more frames, if a connection has
+                       other than one flow-end record after its FIN exchange, if
+                       PAGE_LIMIT_DROPS differs from the frames dropped, or on any other
+                       difference from the model
 top_wb_throttle        DR-2: 12 TCP connections (IPv4 and IPv6, with and without window
                        scale); the HBM takes no request for 200 to 600 cycles at a time
                        and then opens for 10 to 60, while each of 160 data segments is
@@ -900,6 +915,10 @@ top_reload_race        pass
 top_reload_wrap        pass                 257 loads with one flow idle in HBM
 top_page_share         pass                 105 of 160 fast frames dropped at the page share,
                                             no ingress stall, peak 1,119 pages
+top_drain              pass                 32 trials, the last frame dropped in 24; largest
+                                            gap with a drop 201 cycles; 6 trials in the case's
+                                            window, one of which reached the case by a monitor
+                                            in hd_cmgr (event-driven run alone)
 top_wb_throttle        pass
 top_jumbo_pages        pass                 100.0 Gb/s taken, no ingress stall, peak 1,134
                                             pages, REFUSED_INSERTS 0; run alone and in the last

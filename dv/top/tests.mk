@@ -58,6 +58,7 @@ TOP_TESTS := \
   top_ret_both:92 \
   top_reasm_directed:83 \
   top_reasm_fill:84 \
+  top_drain:221 \
   top_new_flows:75 \
   top_page_share:66 \
   top_fast_flow:59 \
