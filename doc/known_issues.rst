@@ -119,9 +119,10 @@ parts named in their rows are built or a fix is found.
        falls 18 to 21 cycles after the frame's final beat. That window was
        set from a run in the event-driven simulator with a monitor bound
        into ``hd_cmgr`` through the signal names of the unit test, which
-       counted one trial of the sweep that reached the case (a done on the
-       cell with no references and a lookup pinned, then that lookup
-       dropped) and two more whose done met the pinned cell. The monitor is
+       counted one trial of 32 that reached the case (a done on the cell
+       with no references and a lookup pinned, then that lookup dropped),
+       at 19 cycles, and one more whose done met the pinned cell. The
+       monitor is
        not part of the test, because the prebuilt block in Verilator hides
        the unit. A change of the block's latencies by a few cycles can move
        the case out of the sweep while trials still fall in the window.
