@@ -918,7 +918,9 @@ top_page_share         pass                 105 of 160 fast frames dropped at th
 top_drain              pass                 32 trials, the last frame dropped in 24; largest
                                             gap with a drop 201 cycles; 6 trials in the case's
                                             window, one of which reached the case by a monitor
-                                            in hd_cmgr (event-driven run alone)
+                                            in hd_cmgr (event-driven run alone); passes
+                                            alone in Verilator, 141.1 s of run on a loaded
+                                            machine, 6 trials in the window
 top_wb_throttle        pass
 top_jumbo_pages        pass                 100.0 Gb/s taken, no ingress stall, peak 1,134
                                             pages, REFUSED_INSERTS 0; run alone and in the last
