@@ -106,24 +106,20 @@ parts named in their rows are built or a fix is found.
        lookup in flight has matched it is held until that lookup commits,
        and if the page limit drops the lookup the held result removes the
        cell or starts its next write-back (Hiddenite-DPI Architecture,
-       section 4.2, R1). The unit test ``cmgr_drain_drop`` reaches the case
-       and the ``drain`` proof covers it. No top-level test reaches it, and
-       ``tb_top_drain`` is not built. The case needs three events within two
-       cycles: the flow's last reference returns, the next frame's lookup is
-       in resolve or commit, and the result of a write-back that started
-       before the previous frame joined the cell is taken. The harness sets
-       only the port timing, so the unit test's sweep of 120 offsets would
-       have to be repeated through the block. The page share must also drop
-       that next frame, which needs fewer than 8 free pages for each page of
-       the two frames. For 1-page frames that is under 16 of the 2,048 pages
-       free, so about 2,000 pages must be held by other frames. For 9,000 B
-       frames it is under 576 free, but a lane runs about 21 us (9,000
-       cycles) on such a frame, and the earlier write-back must wait at a
-       closed write port for that long in each try. The sweep would then
-       take about 1.1 million cycles, 12 to 37 minutes at the 500 to 1,500
-       cycles per second of an idle block in the simulator, and more with
-       the traffic that holds the pages. These figures are estimates from
-       the rules, and no such run was made.
+       section 4.2, R1). ``cmgr_drain_drop`` and the ``drain`` proof cover
+       the case in the unit, and ``top_drain`` runs it through the ports.
+       The ports show only that a trial's timing brackets the case: the
+       last frame dropped at the share while the insert's key-line write
+       falls 18 to 21 cycles after the frame's final beat. That window was
+       set from a run in the event-driven simulator with a monitor bound
+       into ``hd_cmgr`` through the signal names of the unit test, which
+       counted one trial of 32 that reached the case (a done on the cell
+       with no references and a lookup pinned, then that lookup dropped),
+       at 19 cycles, and one more whose done met the pinned cell. The
+       monitor is
+       not part of the test, because the prebuilt block in Verilator hides
+       the unit. A change of the block's latencies by a few cycles can move
+       the case out of the sweep while trials still fall in the window.
    * - Refused insert of a holding flow
      - A refused insert of a flow that holds segments parks its context with
        no holder, and the binder releases the holder to the segment store
@@ -216,20 +212,17 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
      - Reason
    * - ``top_reasm_attack``
      - Use case 3 at its scope: 10,000 preloaded holding flows, 40% of the
-       offered load attack traffic, a segment region made small. The model
-       takes the frames of the preloaded holders as frames of untracked
-       flows and expects them mirrored, while the block finds their records
-       and holds them (22,585 errors, 1,298 eviction records, none at the
-       watermark, attack share 39.1%, peak 413 held chunks in the model, no
-       ingress stall). The test has not passed at this scope. The fault is
-       thought to lie in how the test hands its preloaded holders to the
-       model, because ``top_holder_full``, which preloads its holders in
-       the same way, fails in the same way.
-   * - ``top_holder_full``
-     - 16,584 preloaded flows each offer a held segment, 200 more than the
-       holder table's entries. The model takes their frames as frames of
-       untracked flows, while the block holds 16,454 segments and refuses
-       199 (33,249 errors). Same cause as ``top_reasm_attack``.
+       offered load attack traffic, a segment region made small (1,284
+       eviction records, 1,264 at the watermark, attack share 39.1%, peak
+       9,123 held chunks in the model, no ingress stall). 40 segments of the
+       attack connections are refused as UNCHECKED with an alert and
+       dropped where the model holds them. The block's limits on overlap
+       checks (section 3, Segment store limits), which the model does not
+       follow, are the likely cause, as in ``top_reasm_directed``, but the
+       segments were not checked one by one. The store also refuses 37
+       more segments than the model (HELD_DROPS 1,414 against 1,377) in
+       flows that still hold other frames, which the model can't place
+       (104 errors in all, 16 of them state lines of these flows).
    * - ``top_syn_park``
      - Refused inserts forced during a SYN flood. Seven holding connections are
        refused and parked, and the segment store frees their held frames
@@ -727,8 +720,9 @@ The points below are known not to be checked, or checked only in part.
        SEGMENT_WATERMARK small, so evictions at the watermark, a teardown
        that meets one and a relocation beside one run at the top level, and
        ``top_holder_full`` offers 200 more holders than the holder table's
-       16,384 entries. All three fail (section 4), so these cases are run
-       but not yet checked at the top level. The segment store's other limits are checked only by
+       16,384 entries. ``top_holder_full`` passes. The other two fail
+       (section 4), so their cases are run but not yet checked at the top
+       level. The segment store's other limits are checked only by
        the unit tests of ``hd_seg``.
    * - Constants shared with the design
      - The reference model takes the event and hit record layouts, enum

@@ -217,11 +217,23 @@ given, and a test that meets one of them says so in its failure report.
   the table clear, as RETAIN_PAGES is.
 * SHARE and TABLE refusals depend on the write share and the holder table,
   which the model does not follow. Where a test leaves refusals open
-  (``top_reasm_attack``), a frame that the model held and delivered but that
-  never left is taken as refused at its hold, and the model is run again
-  with that outcome. HELD_DROPS is then checked between the model's count
-  and that count plus the frames still held at the end. Every other test
-  allows no refusal.
+  (``top_reasm_attack`` and ``top_holder_full``), a frame that the model held
+  and delivered but that never left is taken as refused at its hold, and so
+  is every frame that the model still holds at the end of a flow whose
+  record names no holder. The model is then run again with that outcome.
+  HELD_DROPS is checked between the model's count and that count plus the
+  frames still held at the end. Every other test allows no refusal.
+* The task of an eviction at the watermark takes its flow's cell by a
+  directory lookup, so every eviction record of reason 2 that the model
+  places counts one in LOOKUPS.
+* A test that preloads records hands each preloaded flow to the model as a
+  flow with its record and context, ESTABLISHED for TCP, before the first
+  frame. Every rerun of the model with other decisions of the block
+  (section 2.4) starts from the same preloaded flows.
+* Which frame the page share drops depends on timing. Where a test gives the
+  model the frames that the block dropped above the share (``top_drain``),
+  each such frame counts in LOOKUPS, PAGE_LIMIT_DROPS and DROP_FRAMES and
+  changes no state. PAGE_LIMIT_DROPS must be at least the number given.
 * At read-back each frame of a run is compared, in sequence order, with
   every kept frame below it, not only with its neighbour, so after a frame
   is dropped the next one is compared with the frame before the dropped
@@ -517,6 +529,21 @@ top_page_share         four UDP flows of 9,000 B frames at 10 Gb/s each beside 6
                        benign frame must leave as the model says, the fast flows must
                        lose frames above their page share and the drop counter must
                        equal their loss
+top_drain              R1 of the Hiddenite-DPI Architecture, section 4.2, through the ports:
+                       51 UDP frames of 9,728 B, whose context reads take 130 us, hold
+                       1,938 of the 2,048 pages, while each trial opens a TCP connection
+                       whose insert first reads a record with its own fingerprint (every
+                       other HBM answer 700 ns); its next frame (1 page, 200 bytes) rejoins
+                       the draining cell, and its last frame (14 pages) follows at the
+                       largest gap at which the page share still drops it, found by a
+                       binary search; the insert's key-line write is then moved one cycle a
+                       trial across the last frame's lookup, at that gap and one less, 20
+                       trials; fails if no trial drops the last frame with the key-line
+                       write 18 to 21 cycles after its final beat, if a connection's record
+                       differs from the model after two more frames, if a connection has
+                       other than one flow-end record after its FIN exchange, if
+                       PAGE_LIMIT_DROPS differs from the frames dropped, or on any other
+                       difference from the model
 top_wb_throttle        DR-2: 12 TCP connections (IPv4 and IPv6, with and without window
                        scale); the HBM takes no request for 200 to 600 cycles at a time
                        and then opens for 10 to 60, while each of 160 data segments is
@@ -940,6 +967,12 @@ top_reload_race        pass
 top_reload_wrap        pass                 257 loads with one flow idle in HBM
 top_page_share         pass                 105 of 160 fast frames dropped at the page share,
                                             no ingress stall, peak 1,119 pages
+top_drain              pass                 32 trials, the last frame dropped in 24; largest
+                                            gap with a drop 201 cycles; 6 trials in the case's
+                                            window, one of which reached the case by a monitor
+                                            in hd_cmgr (event-driven run alone); passes
+                                            alone in Verilator, 141.1 s of run on a loaded
+                                            machine, 6 trials in the window
 top_wb_throttle        pass
 top_jumbo_pages        pass                 100.0 Gb/s taken, no ingress stall, peak 1,134
                                             pages, REFUSED_INSERTS 0; run alone and in the last
@@ -965,9 +998,10 @@ top_expiry_race        pass                 203 packets joined the live flow, 17
                                             count field of table-full records)
 top_reasm_directed     pass                 run alone in the event-driven simulator; not run
                                             in Verilator since the run walk was added
-top_reasm_attack       fail, known issue    10,000 preloaded holders taken as untracked by the
-                                            model, 22,630 errors, 1,298 eviction records, no
-                                            ingress stall (Known Issues, section 4)
+top_reasm_attack       fail, known issue    40 attack segments refused as UNCHECKED and 37
+                                            more hold refusals than the model, 104 errors,
+                                            1,284 eviction records, no ingress stall (Known
+                                            Issues, section 4; event-driven run alone)
 top_reasm_cut          pass                 no insert refused (REFUSED_INSERTS 0, 0 taken by
                                             the model) once the timer field went into the key
                                             line; 328 s run alone (before, 6 refused and the
@@ -1006,8 +1040,9 @@ top_reset_held         pass
 top_reasm_evict        fail, known issue    held frames of evicted flows leave where the model
                                             drops them (84 errors), 5 evictions at the
                                             watermark
-top_holder_full        fail, known issue    16,584 preloaded holders taken as untracked by the
-                                            model, 33,249 errors
+top_holder_full        pass                 16,454 segments held and 199 refused with the
+                                            holder table full, one eviction record
+                                            (event-driven run alone)
 top_expiry_busy        pass
 top_expiry_late        pass
 top_ctx_error          pass

@@ -58,6 +58,7 @@ TOP_TESTS := \
   top_ret_both:92 \
   top_reasm_directed:83 \
   top_reasm_fill:84 \
+  top_drain:221 \
   top_new_flows:75 \
   top_page_share:66 \
   top_fast_flow:59 \
@@ -129,8 +130,7 @@ $(foreach test,$(TOP_TESTS),$(eval $(call top_test,$(word 1,$(subst :, ,$(test))
 $(foreach test,$(TOP_CYCLE_TESTS),$(eval $(test)_SIM := $(SIM_CYCLE)))
 
 # Known issues (Hiddenite-DPI Known Issues, section 4)
-top_reasm_attack_KNOWN := the model takes the frames of the 10,000 preloaded holding flows as frames of untracked flows and expects them mirrored, while the block finds their records and holds them (22,585 errors); the test, new at this scope, has not passed, and the fault is thought to lie in how the test gives the model its preloaded holders
-top_holder_full_KNOWN  := the model takes the frames of the 16,584 preloaded flows as frames of untracked flows, while the block finds their records and holds their segments (33,249 errors); the same preload of holding flows as top_reasm_attack
+top_reasm_attack_KNOWN := 40 segments of the attack connections are refused as UNCHECKED with an alert and dropped where the model holds them, likely the overlap limits of the segment store as in top_reasm_directed, and the store refuses 37 more segments than the model in flows that still hold other frames (104 errors)
 top_syn_park_KNOWN     := the held frames of the 7 holding connections whose inserts are refused are freed unsent with eviction records of reason 5, where the model reads them back and sends them, so the model places the refusals ahead of the held segments (20 errors: 7 eviction records not expected, PARKED_DROPS 7 against 14, TX_FRAMES + DROP_FRAMES 1,625 of 1,632 frames in)
 top_reasm_evict_KNOWN  := held frames of the evicted flows leave where the model expects them dropped (84 errors; 8 eviction records, 5 at the watermark); the cause, in the block or in the model, is not yet found
 top_evict_largest_KNOWN := the first holder to enter the highest class is evicted, not the holder with the most chunks, and evictions go on past the deficit: for a deficit of one chunk the 100-chunk holder is evicted before the 120-chunk one, and for a deficit of 178 all four holders are evicted where the 120- and 100-chunk holders cover it; a 300-chunk holder that began holding in the cell of its own insert has no slot, so its eviction frees its frames unsent (reason 5, slot 0xFFFFFFFF) and the 14-chunk holder is evicted too (24 errors)
