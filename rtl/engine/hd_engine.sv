@@ -337,8 +337,18 @@ module hd_engine
   logic              dispatch_pending;
   logic              dispatch_lane;
   logic [CELL_W-1:0] dispatch_cell;
+  logic              dispatch_job;
+  logic              dispatch_end;
   logic [ LANES-1:0] lane_free;
   logic              free_lane;
+
+  // Jobs of the binder's write-back, one per cell at most
+  logic [ CELLS-1:0] job_due;
+  logic [ CELLS-1:0] job_end;
+  logic [ CELLS-1:0] job_eligible;
+  logic [CELL_W-1:0] job_choice;
+  logic              job_found;
+  logic              job_pop;
 
   always_comb begin
     for (int index = 0; index < CELLS; index++) begin
@@ -373,21 +383,62 @@ module hd_engine
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign pop = cell_found && (lane_free != '0);
+  // A job goes ahead of the queue. It runs on the context that the cell
+  // still holds while its write-back waits, and frames that rejoined the
+  // cell meanwhile may run before or after it.
+  always_comb begin
+    for (int index = 0; index < CELLS; index++) begin
+      job_eligible[index] = job_due[index] && loaded[index] && !busy[index];
+    end
+  end
+
+  hd_prio_enc #(
+      .N(CELLS)
+  ) u_job_pick (
+      .request(job_eligible),
+      .index  (job_choice),
+      .found  (job_found)
+  );
+
+  assign job_pop = job_found && (lane_free != '0);
+  assign pop = cell_found && (lane_free != '0) && !job_found;
   assign pop_cell = cell_choice;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_due <= '0;
+    end else begin
+      for (int index = 0; index < CELLS; index++) begin
+        if (job_pop && job_choice == CELL_W'(index)) begin
+          job_due[index] <= 1'b0;
+        end
+        if (snap.job_valid && snap.job_cell == CELL_W'(index)) begin
+          job_due[index] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (snap.job_valid) begin
+      job_end[snap.job_cell] <= snap.job_end;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dispatch_pending <= 1'b0;
     end else begin
-      dispatch_pending <= pop;
+      dispatch_pending <= pop || job_pop;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pop) begin
+    if (pop || job_pop) begin
       dispatch_lane <= free_lane;
-      dispatch_cell <= pop_cell;
+      dispatch_cell <= job_pop ? job_choice : pop_cell;
+      dispatch_job  <= job_pop;
+      dispatch_end  <= job_end[job_choice];
     end
   end
 
@@ -395,7 +446,19 @@ module hd_engine
     assign disp_valid[lane] = dispatch_pending && (dispatch_lane == lane[0]);
   end
 
-  assign idle = (queue_count == '0) && (lane_idle == '1) && !dispatch_pending;
+  // A job is a control task of kind RELEASE whose tag says whether the flow
+  // ends untracked
+  hd_task_kind_e                   disp_kind;
+  logic          [   HANDLE_W-1:0] disp_handle;
+  logic                            disp_reread;
+  logic          [LAST_TIME_W-1:0] disp_stamp;
+
+  assign disp_kind   = dispatch_job ? TASK_RELEASE : pop_entry.kind;
+  assign disp_handle = dispatch_job ? HANDLE_W'(dispatch_end) : pop_entry.handle;
+  assign disp_reread = dispatch_job ? 1'b0 : pop_entry.reread;
+  assign disp_stamp  = dispatch_job ? line_stamp(now) : pop_entry.stamp;
+
+  assign idle = (queue_count == '0) && (lane_idle == '1) && !dispatch_pending && (job_due == '0);
 
   // ---------------------------------------------------------------------------
   // Cell records
@@ -631,10 +694,10 @@ module hd_engine
         .ret_tick           (ret_tick),
         .disp_valid         (disp_valid[lane]),
         .disp_cell          (dispatch_cell),
-        .disp_kind          (pop_entry.kind),
-        .disp_handle        (pop_entry.handle),
-        .disp_reread        (pop_entry.reread),
-        .disp_stamp         (pop_entry.stamp),
+        .disp_kind          (disp_kind),
+        .disp_handle        (disp_handle),
+        .disp_reread        (disp_reread),
+        .disp_stamp         (disp_stamp),
         .idle               (lane_idle[lane]),
         .cell_index         (lane_cell[lane]),
         .cell_slot_valid    (cell_slot_valid_of[lane]),

@@ -28,6 +28,9 @@ module hd_engine_hard
     input  logic [              CELL_W-1:0] snap_req_cell,
     output logic                            snap_rsp_valid,
     output logic [$bits(hd_snapshot_t)-1:0] snap_rsp,
+    input  logic                            snap_job_valid,
+    input  logic [              CELL_W-1:0] snap_job_cell,
+    input  logic                            snap_job_end,
 
     // Frame store
     output logic                        desc_req_valid,
@@ -134,6 +137,9 @@ module hd_engine_hard
   assign snap_bus.req_valid      = snap_req_valid;
   assign snap_bus.req_engine     = snap_req_engine;
   assign snap_bus.req_cell       = snap_req_cell;
+  assign snap_bus.job_valid      = snap_job_valid;
+  assign snap_bus.job_cell       = snap_job_cell;
+  assign snap_bus.job_end        = snap_job_end;
   assign desc_bus.req_ready      = desc_req_ready;
   assign desc_bus.rsp_valid      = desc_rsp_valid;
   assign desc_bus.rsp_handle     = desc_rsp_handle;

@@ -712,6 +712,13 @@ module hd_engine_lane
   assign flow_result = (state == LANE_FLOW_WAIT) && flow_rsp_valid;
   assign hold_refused = hold_rsp.status inside {HOLD_HOLES, HOLD_BYTES, HOLD_SHARE, HOLD_TABLE};
 
+  // Tag bit 0 of a RELEASE task ends the flow
+  logic release_job;
+  logic end_job;
+
+  assign release_job = kind == TASK_RELEASE && !handle[0] && record.state_line.holder_valid;
+  assign end_job     = kind == TASK_RELEASE && handle[0];
+
   // A flow that ends or loses its record while it holds segments returns them
   assign needs_release = !released && record.state_line.holder_valid &&
       ((record.state_line.state inside {FLOW_CLOSED, FLOW_UNTRACKED}) ||
@@ -1031,10 +1038,17 @@ module hd_engine_lane
 
         LANE_CONTROL_ELAPSED: state <= LANE_CONTROL_COMPARE;
 
+        // A release job of a refused insert gives up the held segments of a
+        // flow that goes on. One that ends the flow marks it untracked, and
+        // the close check then releases its segments and spans.
         LANE_CONTROL_COMPARE: begin
           if (kind == TASK_EVICT) begin
             flow_op <= SEGOP_EVICT;
             state   <= LANE_FLOW_REQUEST;
+          end else if (release_job) begin
+            released <= 1'b1;
+            flow_op  <= SEGOP_RELEASE;
+            state    <= LANE_FLOW_REQUEST;
           end else begin
             state <= LANE_CLOSE_CHECK;
           end
@@ -1374,6 +1388,9 @@ module hd_engine_lane
     if (state == LANE_CONTROL_COMPARE) begin
       frame_verdict <= record.state_line.verdict;
       flow_active   <= (kind != TASK_EXPIRY) || !expired;
+      if (end_job) begin
+        record.state_line.flags.untracked <= 1'b1;
+      end
       if (kind == TASK_EXPIRY && expired) begin
         record.state_line.state <= FLOW_CLOSED;
       end

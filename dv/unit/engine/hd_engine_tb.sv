@@ -4193,6 +4193,152 @@ module hd_engine_tb
     check_record(flow_cell);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Jobs of a write-back
+  // ---------------------------------------------------------------------------
+
+  // A job runs as a control task of kind RELEASE, tagged 1 when it ends the
+  // flow, and completes without a frame
+  task automatic send_job(int flow_cell, bit job_end);
+    expect_cpl[1000000+int'(job_end)] = '{
+        flow_cell: flow_cell,
+        verdict: VERDICT_FORWARD,
+        active: 1,
+        has_frame: 0,
+        strip: 0
+    };
+    expect_order[flow_cell].push_back(int'(job_end));
+    @(negedge clk);
+    snap_bus.job_valid = 1'b1;
+    snap_bus.job_cell  = CELL_W'(flow_cell);
+    snap_bus.job_end   = job_end;
+    @(posedge clk);
+    snap_bus.job_valid <= 1'b0;
+  endtask
+
+  // A release job sends the holder from its context and both scan points
+  function automatic void model_release_job(int flow_cell);
+    hd_state_line_t line = model_rec[flow_cell].state_line;
+    flow_item plan;
+    model_task_start(flow_cell);
+    if (!line.holder_valid) return;
+    plan = next_flow(flow_cell, SEGOP_RELEASE);
+    expect_flow_req[flow_cell].push_back('{op: SEGOP_RELEASE, holder_valid: 1'b1,
+                                         holder: line.holder, tag: 0, dir: 0,
+                                         seq: line.dir0.next_seq, end_seq: line.dir1.next_seq});
+    if (plan.status == SEGRSP_RUN) begin
+      model_deliveries(flow_cell, plan);
+    end else begin
+      model_rec[flow_cell].state_line.holder_valid = plan.holding;
+      if (!plan.holding) model_rec[flow_cell].state_line.holder = '0;
+    end
+  endfunction
+
+  // An end job marks the flow untracked, and the close check gives back its
+  // segments and spans
+  function automatic void model_end_job(int flow_cell);
+    model_task_start(flow_cell);
+    model_rec[flow_cell].state_line.flags.untracked = 1'b1;
+    model_release_check(flow_cell);
+  endfunction
+
+  // A refused insert's release job on a flow without a slot: its held frames
+  // of both directions come back in order after their skipped ranges, are
+  // scanned and leave, and the flow goes on without a holder. A frame that
+  // the cell runs before the job is held in the same holder and released
+  // with the others. An end job after a retry without a place marks a
+  // holding flow with both spans retained untracked and releases them all.
+  task automatic scenario_release_job();
+    int flow_cell = 6;
+    int handle;
+    byte stream0[$];
+    byte stream1[$];
+    byte part[$];
+    flow_item run;
+    hd_record_t rec;
+    logic [31:0] a = 32'h3000_0001;
+    logic [31:0] b = 32'h7FFF_FFA1;
+
+    rec = established_record(flow_cell, a - 1, b - 1);
+    model_start(flow_cell, rec);
+    deliver(flow_cell, CTX_FROM_HALF_OPEN, rec, 0, 0);
+    append_random(stream0, 400, "xyz");
+    append_random(stream1, 300, "xyz");
+    place(stream0, 130, "evil");
+    place(stream0, 210, "attack");
+    place(stream1, 160, "kill");
+
+    // Held above each scan point, leaving a gap before each
+    plan_hold(flow_cell, HOLD_HELD, 9);
+    slice(stream0, 100, 60, part);
+    send_segment(flow_cell, 0, a + 100, b, 8'h18, part, 1, 65535, 1, handle);
+    plan_hold(flow_cell, HOLD_HELD, 9);
+    slice(stream1, 150, 40, part);
+    send_segment(flow_cell, 1, b + 150, a, 8'h18, part, 1, 65535, 1, handle);
+    wait_quiet();
+
+    // A frame the cell takes ahead of the job joins the same holder
+    plan_hold(flow_cell, HOLD_HELD, 9);
+    slice(stream0, 200, 50, part);
+    send_segment(flow_cell, 0, a + 200, b, 8'h18, part, 1, 65535, 1, handle);
+    repeat (4) @(posedge clk);
+
+    run = plan_flow(flow_cell, SEGRSP_RUN, 0);
+    plan_skip(run, 0, a, 100);
+    slice(stream0, 100, 60, part);
+    plan_frame(run, 0, a + 100, part, 0);
+    plan_skip(run, 0, a + 160, 40);
+    slice(stream0, 200, 50, part);
+    plan_frame(run, 0, a + 200, part, 0);
+    plan_skip(run, 1, b, 150);
+    slice(stream1, 150, 40, part);
+    plan_frame(run, 1, b + 150, part, 0);
+    plan_end(run, 0);
+    model_release_job(flow_cell);
+    send_job(flow_cell, 0);
+    wait_quiet();
+    check_hits(flow_cell);
+    check_record(flow_cell);
+    if (model_rec[flow_cell].state_line.holder_valid) begin
+      $display("ERROR: ", "the model still holds segments after the release job");
+      errors++;
+    end
+
+    // The flow goes on in order from the ends of the released ranges
+    slice(stream0, 250, 50, part);
+    send_segment(flow_cell, 0, a + 250, b, 8'h18, part, 1, 65535, 1, handle);
+    wait_quiet();
+    check_hits(flow_cell);
+    check_record(flow_cell);
+
+    // End job: both spans retained, a segment held
+    flow_cell = 7;
+    rec = established_record(flow_cell, a - 1, b - 1);
+    model_start(flow_cell, rec);
+    deliver(flow_cell, CTX_FROM_HALF_OPEN, rec, 0, 0);
+    send_part(flow_cell, 0, a, b, stream0, 0, 120);
+    send_part(flow_cell, 1, b, a + 20, stream1, 0, 90);
+    plan_hold(flow_cell, HOLD_HELD, 4);
+    slice(stream0, 200, 30, part);
+    send_segment(flow_cell, 0, a + 200, b + 10, 8'h18, part, 1, 65535, 1, handle);
+    wait_quiet();
+    if (model_rec[flow_cell].state_line.dir0.retainer == '0 ||
+        model_rec[flow_cell].state_line.dir1.retainer == '0) begin
+      $display("ERROR: ", "the flow retains no span in one direction before its end");
+      errors++;
+    end
+    run = plan_flow(flow_cell, SEGRSP_RUN, 0);
+    plan_skip(run, 0, a + 120, 80);
+    slice(stream0, 200, 30, part);
+    plan_frame(run, 0, a + 200, part, 0);
+    plan_end(run, 0);
+    model_end_job(flow_cell);
+    send_job(flow_cell, 1);
+    wait_quiet();
+    check_hits(flow_cell);
+    check_record(flow_cell);
+  endtask
+
   task automatic run_scenario();
     case (TEST)
       "inorder":       scenario_inorder();
@@ -4227,6 +4373,7 @@ module hd_engine_tb
       "expiry_wait":   scenario_expiry_wait();
       "expiry_scan":   scenario_expiry_scan();
       "synack_repeat": scenario_synack_repeat();
+      "release_job":   scenario_release_job();
       default: begin
         $display("ERROR: ", "unknown scenario %s", TEST);
         errors++;
@@ -4254,6 +4401,7 @@ module hd_engine_tb
     dlv_bus.valid = 1'b0;
     done_bus.valid = 1'b0;
     snap_bus.req_valid = 1'b0;
+    snap_bus.job_valid = 1'b0;
     load_bus.valid = 1'b0;
     hold_bus.rsp = '0;
     flow_bus.rsp = '0;
