@@ -30,13 +30,6 @@ module hd_bind
            hd_ftab_wb_if.client                 ftab_wb,
            hd_teardown_if.src                   teardown,
            hd_wb_done_if.src                    wb_done,
-    // Held segments of a flow whose insert was refused
-    output logic                                seg_release_valid,
-    input  logic                                seg_release_ready,
-    output logic                [ HOLDER_W-1:0] seg_release_holder,
-    output logic                [FLOW_ID_W-1:0] seg_release_flow_id,
-    output logic                [    SEQ_W-1:0] seg_release_point0,
-    output logic                [    SEQ_W-1:0] seg_release_point1,
     // Only the engine and cell of a delivery are used
     /* verilator lint_off UNUSEDSIGNAL */
            hd_ctx_dlv_if.dst                    ctx_dlv,
@@ -61,6 +54,9 @@ module hd_bind
   logic         [  CELL_W-1:0] snap_req_cell;
   logic         [ ENGINES-1:0] snap_rsp_valid;
   hd_snapshot_t [ ENGINES-1:0] snap_rsp;
+  logic         [ ENGINES-1:0] job_valid;
+  logic         [  CELL_W-1:0] job_cell;
+  logic                        job_end;
 
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
     assign cpl_valid[engine] = cpl[engine].valid;
@@ -73,6 +69,9 @@ module hd_bind
     assign snap_req_ready[engine] = snap[engine].req_ready;
     assign snap_rsp_valid[engine] = snap[engine].rsp_valid;
     assign snap_rsp[engine] = snap[engine].rsp;
+    assign snap[engine].job_valid = job_valid[engine];
+    assign snap[engine].job_cell = job_cell;
+    assign snap[engine].job_end = job_end;
   end
 
   // ---------------------------------------------------------------------------
@@ -82,6 +81,9 @@ module hd_bind
   logic                expire_valid;
   logic [ENGINE_W-1:0] expire_engine;
   logic [  CELL_W-1:0] expire_cell;
+  logic                job_done_valid;
+  logic [ENGINE_W-1:0] job_done_engine;
+  logic [  CELL_W-1:0] job_done_cell;
 
   hd_bind_cpl #(
       .MERGE_DEPTH(MERGE_DEPTH)
@@ -101,6 +103,9 @@ module hd_bind
       .expire_valid   (expire_valid),
       .expire_engine  (expire_engine),
       .expire_cell    (expire_cell),
+      .job_valid      (job_done_valid),
+      .job_engine     (job_done_engine),
+      .job_cell       (job_done_cell),
       .stat_completion(stat_completion)
   );
 
@@ -123,6 +128,12 @@ module hd_bind
       .snap_req_cell   (snap_req_cell),
       .snap_rsp_valid  (snap_rsp_valid),
       .snap_rsp        (snap_rsp),
+      .job_valid       (job_valid),
+      .job_cell        (job_cell),
+      .job_end         (job_end),
+      .job_done_valid  (job_done_valid),
+      .job_done_engine (job_done_engine),
+      .job_done_cell   (job_done_cell),
       .expire_valid    (expire_valid),
       .expire_engine   (expire_engine),
       .expire_cell     (expire_cell),
@@ -141,12 +152,6 @@ module hd_bind
       .teardown_valid  (teardown.valid),
       .teardown_ready  (teardown.ready),
       .teardown_notice (teardown.notice),
-      .release_valid   (seg_release_valid),
-      .release_ready   (seg_release_ready),
-      .release_holder  (seg_release_holder),
-      .release_flow_id (seg_release_flow_id),
-      .release_point0  (seg_release_point0),
-      .release_point1  (seg_release_point1),
       .done_valid      (wb_done.valid),
       .done            (wb_done.done),
       .stat_state_write(stat_state_write),

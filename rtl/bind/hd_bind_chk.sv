@@ -56,8 +56,10 @@ module hd_bind_chk
     input logic                  mem_queue_ready,
     input logic                  table_queue_ready,
     input logic                  notice_queue_ready,
-    input logic                  release_push,
-    input logic                  release_queue_ready,
+    input logic                  again_push,
+    input logic                  again_queue_ready,
+    input logic                  job_done_valid,
+    input logic                  job_done_found,
     input logic                  decide_to_mem,
     input logic                  decide_to_table,
     input logic                  decide_to_age,
@@ -176,10 +178,16 @@ module hd_bind_chk
 
   a_ctl_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_pop && !head_readback |=> ref_valid && (ctl_valid == ($past(
+      head_pop && !head_readback && head_kind != TASK_RELEASE |=> ref_valid && (ctl_valid == ($past(
       head_kind
   ) != TASK_PACKET)))
   else $error("control outcome does not follow the completion kind");
+
+  // A RELEASE completion ends a job of the write-back and holds no reference
+  a_job_no_ref :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_pop && !head_readback && head_kind == TASK_RELEASE |=> !ref_valid && !ctl_valid)
+  else $error("job completion returned a reference or a control outcome");
 
   a_readback_no_ref :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -202,8 +210,12 @@ module hd_bind_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (!request_fire || waiting_ready) && (!decide_to_mem || mem_queue_ready) &&
       (!decide_to_table || table_queue_ready) && (!decide_to_age || notice_queue_ready) &&
-      (!release_push || release_queue_ready) && (!follow_push || follow_queue_ready))
+      (!again_push || again_queue_ready) && (!follow_push || follow_queue_ready))
   else $error("entry queue refused a push");
+
+  a_job_done_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) job_done_valid |-> job_done_found)
+  else $error("job ended on a cell without a write-back waiting for it");
 
   a_ftab_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -281,8 +293,10 @@ bind hd_bind hd_bind_chk #(
     .mem_queue_ready    (u_wb.mem_queue_ready),
     .table_queue_ready  (u_wb.table_queue_ready),
     .notice_queue_ready (u_wb.notice_queue_ready),
-    .release_push       (u_wb.release_push),
-    .release_queue_ready(u_wb.release_queue_ready),
+    .again_push         (u_wb.again_push),
+    .again_queue_ready  (u_wb.again_queue_ready),
+    .job_done_valid     (u_wb.job_done_valid),
+    .job_done_found     (u_wb.job_done_found),
     .decide_to_mem      (u_wb.decide_to_mem),
     .decide_to_table    (u_wb.decide_to_table),
     .decide_to_age      (u_wb.decide_to_age),

@@ -36,6 +36,11 @@ module hd_bind_cpl
     output logic [ENGINE_W-1:0] expire_engine,
     output logic [  CELL_W-1:0] expire_cell,
 
+    // A job of the write-back has ended
+    output logic                job_valid,
+    output logic [ENGINE_W-1:0] job_engine,
+    output logic [  CELL_W-1:0] job_cell,
+
     output logic stat_completion
 );
 
@@ -117,22 +122,35 @@ module hd_bind_cpl
   // Reference return and control outcome
   // ---------------------------------------------------------------------------
 
+  // A RELEASE task is a job of the write-back, which the cell runs without a
+  // reference, so its end goes back to the write-back. It follows every
+  // frame that the job delivered.
+  logic head_task;
+  logic head_job;
+
+  assign head_task = head_pop && !head.readback && (head.kind != TASK_RELEASE);
+  assign head_job  = head_pop && !head.readback && (head.kind == TASK_RELEASE);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ref_valid       <= 1'b0;
       ctl_valid       <= 1'b0;
       expire_valid    <= 1'b0;
+      job_valid       <= 1'b0;
       stat_completion <= 1'b0;
     end else begin
-      ref_valid <= head_pop && !head.readback;
-      ctl_valid <= head_pop && !head.readback && (head.kind != TASK_PACKET);
-      expire_valid <= head_pop && !head.readback && (head.kind == TASK_EXPIRY) && !head.flow_active;
+      ref_valid <= head_task;
+      ctl_valid <= head_task && (head.kind != TASK_PACKET);
+      expire_valid <= head_task && (head.kind == TASK_EXPIRY) && !head.flow_active;
+      job_valid <= head_job;
       stat_completion <= head_pop;
     end
   end
 
   always_ff @(posedge clk) begin
     if (head_pop) begin
+      job_engine <= head.engine;
+      job_cell <= head.cell_index;
       ref_cell <= '{engine: head.engine, cell_index: head.cell_index};
       ctl_done <= '{
           kind: head.kind,

@@ -29,6 +29,14 @@ module hd_bind_wb
     input  logic         [ ENGINES-1:0] snap_rsp_valid,
     input  hd_snapshot_t [ ENGINES-1:0] snap_rsp,
 
+    // Jobs of a cell during its write-back, and their ends
+    output logic         [ ENGINES-1:0] job_valid,
+    output logic         [  CELL_W-1:0] job_cell,
+    output logic                        job_end,
+    input  logic                        job_done_valid,
+    input  logic         [ENGINE_W-1:0] job_done_engine,
+    input  logic         [  CELL_W-1:0] job_done_cell,
+
     // Expiry outcome from the completion path
     input logic                expire_valid,
     input logic [ENGINE_W-1:0] expire_engine,
@@ -60,14 +68,6 @@ module hd_bind_wb
     input  logic         teardown_ready,
     output hd_teardown_t teardown_notice,
 
-    // Releases of held segments after a refused insert
-    output logic                 release_valid,
-    input  logic                 release_ready,
-    output logic [ HOLDER_W-1:0] release_holder,
-    output logic [FLOW_ID_W-1:0] release_flow_id,
-    output logic [    SEQ_W-1:0] release_point0,
-    output logic [    SEQ_W-1:0] release_point1,
-
     // Results
     output logic        done_valid,
     output hd_wb_done_t done,
@@ -86,6 +86,7 @@ module hd_bind_wb
     hd_end_reason_e             reason;
     logic [HBM_LINE_ADDR_W-1:0] line;
     logic                       parking;
+    logic                       ending;
   } entry_t;
 
   // Key line flag of a snapshot whose created must be written, and the
@@ -116,7 +117,11 @@ module hd_bind_wb
   logic       [ENTRIES-1:0]             result_ready;
   logic       [ENTRIES-1:0]             result_sent;
   logic       [ENTRIES-1:0]             notice_pending;
-  logic       [ENTRIES-1:0]             release_pending;
+  logic       [ENTRIES-1:0]             job_wait;
+  logic       [ENTRIES-1:0]             job_ends;
+  logic       [ENTRIES-1:0]             job_match;
+  logic                                 job_done_found;
+  logic       [   ID_W-1:0]             job_done_id;
   logic       [ENTRIES-1:0]             result_slot_valid;
   logic       [ENTRIES-1:0][SLOT_W-1:0] result_slot;
 
@@ -139,9 +144,17 @@ module hd_bind_wb
   logic            request_valid;
   logic [ID_W-1:0] request_id;
   logic            request_fire;
+  logic            request_free;
+  logic            again_valid;
+  logic [ID_W-1:0] again_id;
+  logic            again_take;
 
+  // An entry whose release job has ended takes its snapshot again, ahead
+  // of new commands
   assign request_fire = (snap_req_valid & snap_req_ready) != '0;
-  assign cmd_ready = rst_n && free_found && (!request_valid || request_fire);
+  assign request_free = !request_valid || request_fire;
+  assign again_take = again_valid && request_free;
+  assign cmd_ready = rst_n && free_found && request_free && !again_valid;
   assign cmd_take = cmd_valid && cmd_ready;
 
   always_comb begin
@@ -153,7 +166,7 @@ module hd_bind_wb
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       request_valid <= 1'b0;
-    end else if (cmd_take) begin
+    end else if (cmd_take || again_take) begin
       request_valid <= 1'b1;
     end else if (request_fire) begin
       request_valid <= 1'b0;
@@ -161,7 +174,11 @@ module hd_bind_wb
   end
 
   always_ff @(posedge clk) begin
-    if (cmd_take) begin
+    if (again_take) begin
+      request_id      <= again_id;
+      snap_req_engine <= entry[again_id].engine;
+      snap_req_cell   <= entry[again_id].cell_index;
+    end else if (cmd_take) begin
       request_id      <= free_id;
       snap_req_engine <= cmd.engine;
       snap_req_cell   <= cmd.cell_index;
@@ -386,11 +403,8 @@ module hd_bind_wb
   logic [   ID_W-1:0] notice_head;
   logic               notice_fire;
   logic               notice_queue_ready;
-  logic               release_head_valid;
-  logic [   ID_W-1:0] release_head;
-  logic               release_fire;
-  logic               release_queue_ready;
-  logic               release_push;
+  logic               again_push;
+  logic               again_queue_ready;
   logic [ENTRIES-1:0] table_sent;
   logic [   ID_W-1:0] answer_id;
   logic               follow_head_valid;
@@ -410,7 +424,6 @@ module hd_bind_wb
   assign table_fire  = ftab_req_valid && ftab_req_ready && !table_follow;
   assign follow_fire = ftab_req_valid && ftab_req_ready && table_follow;
   assign notice_fire = teardown_valid && teardown_ready;
-  assign release_fire = release_valid && release_ready;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // Each queue holds an entry at most once, so none of them can refuse
@@ -475,18 +488,19 @@ module hd_bind_wb
       .count    ()
   );
 
+  // Entries whose release job has ended, for their second snapshot
   hd_fifo #(
       .WIDTH(ID_W),
       .DEPTH(ENTRIES)
-  ) u_release_queue (
+  ) u_again_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (release_push),
-      .in_ready (release_queue_ready),
-      .in_data  (answer_id),
-      .out_valid(release_head_valid),
-      .out_ready(release_fire),
-      .out_data (release_head),
+      .in_valid (again_push),
+      .in_ready (again_queue_ready),
+      .in_data  (job_done_id),
+      .out_valid(again_valid),
+      .out_ready(again_take),
+      .out_data (again_id),
       .count    ()
   );
 
@@ -628,14 +642,81 @@ module hd_bind_wb
   // Refused inserts and parked flows
   // ---------------------------------------------------------------------------
 
-  // A refused TCP insert parks its context in the half-open table. An insert
-  // of a parked context that finds no place ends the flow, so its parked
-  // entry is removed and is not retried again.
-  assign answer_insert = entry[answer_id].op == WB_INSERT;
-  assign follow_park = ftab_rsp.table_full && ftab_rsp.refused &&
-      (record[answer_id].state_line.state != FLOW_UDP);
-  assign follow_push = ftab_rsp_valid && answer_insert && ftab_rsp.table_full &&
-      (follow_park || record[answer_id].state_line.flags.parked);
+  // A refused TCP insert parks its context in the half-open table. A parked
+  // context holds no segments, so one that holds them first has its cell
+  // release them in a job, and the write-back then starts again from a new
+  // snapshot. A TCP insert that finds no place ends the flow untracked in a
+  // job of its cell, which releases its segments and spans. A parked entry
+  // of that flow is removed first, so it is not retried again.
+  logic answer_full;
+  logic answer_tcp;
+  logic answer_holding;
+  logic answer_parked;
+  logic answer_job;
+  logic answer_end;
+  logic job_push;
+  logic job_push_end;
+
+  assign answer_insert  = entry[answer_id].op == WB_INSERT;
+  assign answer_full    = ftab_rsp_valid && answer_insert && ftab_rsp.table_full;
+  assign answer_tcp     = record[answer_id].state_line.state != FLOW_UDP;
+  assign answer_holding = record[answer_id].state_line.holder_valid;
+  assign answer_parked  = record[answer_id].state_line.flags.parked;
+  assign follow_park    = ftab_rsp.refused && !answer_holding;
+  assign follow_push    = answer_full && answer_tcp && (ftab_rsp.refused ? !answer_holding :
+      answer_parked);
+
+  // Jobs: a release at a refused insert of a holding flow, an end at an
+  // insert without a place or at the removal of the parked entry after it
+  assign answer_job = answer_full && answer_tcp && (ftab_rsp.refused ? answer_holding :
+      !answer_parked);
+  assign answer_end = ftab_rsp_valid && entry[answer_id].ending;
+  assign job_push = answer_job || answer_end;
+  assign job_push_end = answer_end || !ftab_rsp.refused;
+
+  // The job goes to the cell's engine from a register and is always taken
+  logic                job_out;
+  logic [ENGINE_W-1:0] job_engine;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_out <= 1'b0;
+    end else begin
+      job_out <= job_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_push) begin
+      job_engine <= entry[answer_id].engine;
+      job_cell   <= entry[answer_id].cell_index;
+      job_end    <= job_push_end;
+    end
+  end
+
+  always_comb begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      job_valid[engine] = job_out && (job_engine == ENGINE_W'(engine));
+    end
+  end
+
+  // A job's end names its cell, which has one write-back in progress
+  always_comb begin
+    for (int id = 0; id < ENTRIES; id++) begin
+      job_match[id] = job_wait[id] && entry[id].engine == job_done_engine &&
+          entry[id].cell_index == job_done_cell;
+    end
+  end
+
+  hd_prio_enc #(
+      .N(ENTRIES)
+  ) u_job_match (
+      .request(job_match),
+      .index  (job_done_id),
+      .found  (job_done_found)
+  );
+
+  assign again_push = job_done_valid && job_done_found && !job_ends[job_done_id];
 
   // ---------------------------------------------------------------------------
   // Teardown notice
@@ -648,21 +729,6 @@ module hd_bind_wb
           slot: entry[notice_head].snap_slot,
           record: record[notice_head]
       };
-
-  // ---------------------------------------------------------------------------
-  // Release of held segments
-  // ---------------------------------------------------------------------------
-
-  // A refused insert leaves no cell and no record for the flow, so no lane
-  // task can release its holder. The segment store drains it instead.
-  assign release_push = ftab_rsp_valid && answer_insert && ftab_rsp.table_full &&
-      record[answer_id].state_line.holder_valid;
-
-  assign release_valid = release_head_valid;
-  assign release_holder = record[release_head].state_line.holder;
-  assign release_flow_id = record[release_head].key_line.flow_id;
-  assign release_point0 = record[release_head].state_line.dir0.next_seq;
-  assign release_point1 = record[release_head].state_line.dir1.next_seq;
 
   // ---------------------------------------------------------------------------
   // Results
@@ -714,7 +780,8 @@ module hd_bind_wb
       result_ready    <= '0;
       result_sent     <= '0;
       notice_pending  <= '0;
-      release_pending <= '0;
+      job_wait        <= '0;
+      job_ends        <= '0;
     end else begin
       for (int id = 0; id < ENTRIES; id++) begin
         if (cmd_take && free_id == ID_W'(id)) begin
@@ -722,15 +789,15 @@ module hd_bind_wb
           result_ready[id]    <= 1'b0;
           result_sent[id]     <= 1'b0;
           notice_pending[id]  <= 1'b0;
-          release_pending[id] <= 1'b0;
-        end else if (busy[id] && result_sent[id] && !notice_pending[id] &&
-                     !release_pending[id]) begin
+          job_wait[id]        <= 1'b0;
+        end else if (busy[id] && result_sent[id] && !notice_pending[id]) begin
           busy[id] <= 1'b0;
         end
 
         if ((decide_finished && decide_id == ID_W'(id)) ||
             (mem_line_fire && mem_stage_id == ID_W'(id)) ||
-            (ftab_rsp_valid && !follow_push && answer_id == ID_W'(id))) begin
+            (ftab_rsp_valid && !follow_push && !job_push && answer_id == ID_W'(id)) ||
+            (job_done_valid && job_done_found && job_ends[id] && job_done_id == ID_W'(id))) begin
           result_ready[id] <= 1'b1;
         end
         if (send_grant[id]) begin
@@ -745,11 +812,12 @@ module hd_bind_wb
           notice_pending[id] <= 1'b0;
         end
 
-        if (release_push && answer_id == ID_W'(id)) begin
-          release_pending[id] <= 1'b1;
+        if (job_push && answer_id == ID_W'(id)) begin
+          job_wait[id] <= 1'b1;
+          job_ends[id] <= job_push_end;
         end
-        if (release_fire && release_head == ID_W'(id)) begin
-          release_pending[id] <= 1'b0;
+        if (job_done_valid && job_done_found && job_done_id == ID_W'(id)) begin
+          job_wait[id] <= 1'b0;
         end
       end
     end
@@ -767,6 +835,7 @@ module hd_bind_wb
     end
     if (decide_valid) begin
       entry[decide_id].parking     <= 1'b0;
+      entry[decide_id].ending      <= 1'b0;
       entry[decide_id].op          <= decide_op;
       entry[decide_id].reason      <= decide_reason;
       entry[decide_id].line        <= decide_line;
@@ -780,6 +849,10 @@ module hd_bind_wb
     if (follow_push) begin
       entry[answer_id].op      <= follow_park ? WB_HALF_OPEN : WB_HALF_OPEN_DEL;
       entry[answer_id].parking <= follow_park;
+      entry[answer_id].ending  <= !follow_park;
+    end
+    if (answer_end) begin
+      entry[answer_id].ending <= 1'b0;
     end
   end
 

@@ -421,13 +421,11 @@ module hd_top
 
   hd_seg_stat_t                 seg_stats;
 
-  // Held segments of a flow whose insert was refused
-  logic                         seg_release_valid;
+  // Every release of a holder runs in its flow's cell, so the store's input
+  // for releases without a cell is not driven
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                         seg_release_ready;
-  logic         [ HOLDER_W-1:0] seg_release_holder;
-  logic         [FLOW_ID_W-1:0] seg_release_flow_id;
-  logic         [    SEQ_W-1:0] seg_release_point0;
-  logic         [    SEQ_W-1:0] seg_release_point1;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                         seg_ready;
 
   hd_seg u_seg (
@@ -447,12 +445,12 @@ module hd_top
       .slot_task      (slot_task[1]),
       .ctl_done       (ctl_done_ftab),
       .events         (events[EVENT_SEG]),
-      .release_valid  (seg_release_valid),
+      .release_valid  (1'b0),
       .release_ready  (seg_release_ready),
-      .release_holder (seg_release_holder),
-      .release_flow_id(seg_release_flow_id),
-      .release_point0 (seg_release_point0),
-      .release_point1 (seg_release_point1),
+      .release_holder ('0),
+      .release_flow_id('0),
+      .release_point0 ('0),
+      .release_point1 ('0),
       .stats          (seg_stats),
       .chunks_free    (seg_chunks_free),
       .ready          (seg_ready)
@@ -517,13 +515,7 @@ module hd_top
       .ctx_dlv            (ctx_dlv),
       .stat_completion    (bind_completion),
       .stat_state_write   (bind_state_write),
-      .stat_teardown      (bind_teardown),
-      .seg_release_valid  (seg_release_valid),
-      .seg_release_ready  (seg_release_ready),
-      .seg_release_holder (seg_release_holder),
-      .seg_release_flow_id(seg_release_flow_id),
-      .seg_release_point0 (seg_release_point0),
-      .seg_release_point1 (seg_release_point1)
+      .stat_teardown      (bind_teardown)
   );
 
   logic             tx_tvalid;

@@ -32,6 +32,9 @@ module hd_bind_cpl_fv
   logic                        expire_valid;
   logic         [ENGINE_W-1:0] expire_engine;
   logic         [  CELL_W-1:0] expire_cell;
+  logic                        job_valid;
+  logic         [ENGINE_W-1:0] job_engine;
+  logic         [  CELL_W-1:0] job_cell;
   logic                        stat_completion;
 
   hd_bind_cpl #(
@@ -52,6 +55,9 @@ module hd_bind_cpl_fv
       .expire_valid   (expire_valid),
       .expire_engine  (expire_engine),
       .expire_cell    (expire_cell),
+      .job_valid      (job_valid),
+      .job_engine     (job_engine),
+      .job_cell       (job_cell),
       .stat_completion(stat_completion)
   );
 

@@ -25,6 +25,9 @@ module hd_bind_cpl_fv_chk
     input logic                        expire_valid,
     input logic         [ENGINE_W-1:0] expire_engine,
     input logic         [  CELL_W-1:0] expire_cell,
+    input logic                        job_valid,
+    input logic         [ENGINE_W-1:0] job_engine,
+    input logic         [  CELL_W-1:0] job_cell,
     input logic                        stat_completion
 );
 
@@ -125,13 +128,14 @@ module hd_bind_cpl_fv_chk
 
   a_reference :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stat_completion |-> ref_valid == !expected.readback
-      && (expected.readback || ref_cell == expected_ref))
+      stat_completion |-> ref_valid == (!expected.readback && expected.kind != TASK_RELEASE)
+      && (!ref_valid || ref_cell == expected_ref))
   else $error("reference return does not match the completion that left");
 
   a_control :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stat_completion |-> ctl_valid == (!expected.readback && expected.kind != TASK_PACKET)
+      stat_completion |-> ctl_valid == (!expected.readback &&
+      !(expected.kind inside {TASK_PACKET, TASK_RELEASE}))
       && (!ctl_valid || (ctl_done.kind == expected.kind && ctl_done.found
       && ctl_done.tag == expected.handle && ctl_done.flow_active == expected.flow_active
       && ctl_done.ret == expected.ret)))
@@ -144,9 +148,15 @@ module hd_bind_cpl_fv_chk
       || (expire_engine == expected.engine && expire_cell == expected.cell_index)))
   else $error("expiry outcome does not match the completion that left");
 
+  a_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stat_completion |-> job_valid == (!expected.readback && expected.kind == TASK_RELEASE)
+      && (!job_valid || (job_engine == expected.engine && job_cell == expected.cell_index)))
+  else $error("job end does not match the completion that left");
+
   a_outputs_follow_pop :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ref_valid || ctl_valid || expire_valid |-> stat_completion)
+      ref_valid || ctl_valid || expire_valid || job_valid |-> stat_completion)
   else $error("outcome without a completion leaving");
 
 endmodule
@@ -169,5 +179,8 @@ bind hd_bind_cpl hd_bind_cpl_fv_chk #(
     .expire_valid   (expire_valid),
     .expire_engine  (expire_engine),
     .expire_cell    (expire_cell),
+    .job_valid      (job_valid),
+    .job_engine     (job_engine),
+    .job_cell       (job_cell),
     .stat_completion(stat_completion)
 );

@@ -3,7 +3,9 @@
 // =============================================================================
 
 // The simulator follows every entry, where the proof follows one chosen
-// command. Snapshot answers are matched to requests in request order.
+// command. Snapshot answers are matched to requests in request order. A
+// release job sends its command back for a second snapshot, which starts a
+// new round of writes.
 module hd_bind_wb_fv_chk
   import hd_pkg::*;
 #(
@@ -32,7 +34,13 @@ module hd_bind_wb_fv_chk
     input logic                                  ftab_rsp_valid,
     input hd_ftab_wb_rsp_t                       ftab_rsp,
     input logic                                  done_valid,
-    input hd_wb_done_t                           done
+    input hd_wb_done_t                           done,
+    input logic            [        ENGINES-1:0] job_valid,
+    input logic            [         CELL_W-1:0] job_cell,
+    input logic                                  job_end,
+    input logic                                  job_done_valid,
+    input logic            [       ENGINE_W-1:0] job_done_engine,
+    input logic            [         CELL_W-1:0] job_done_cell
 );
 
   localparam int ENGINE_ROWS = 1 << ENGINE_W;
@@ -53,6 +61,8 @@ module hd_bind_wb_fv_chk
   logic         [            1:0]            order_write;
   logic         [            1:0]            order_read;
   logic         [ENGINE_ROWS-1:0][CELLS-1:0] in_flight;
+  logic                                      request_again;
+  logic         [       ID_W-1:0]            request_id;
 
   assign cmd_take     = cmd_valid && cmd_ready;
   assign request_fire = (snap_req_valid & snap_req_ready) != '0;
@@ -92,7 +102,7 @@ module hd_bind_wb_fv_chk
       in_flight   <= '0;
     end else begin
       if (request_fire) begin
-        order[order_write]        <= pending_id;
+        order[order_write]        <= request_id;
         order_engine[order_write] <= snap_req_engine;
         order_write               <= order_write + 1'b1;
       end
@@ -135,6 +145,17 @@ module hd_bind_wb_fv_chk
   logic         [   ID_W-1:0]             snap_id;
   logic                                   done_found;
   logic         [   ID_W-1:0]             done_id;
+  logic         [ENTRIES-1:0]             job_due;
+  logic         [ENTRIES-1:0]             job_due_end;
+  logic         [ENTRIES-1:0]             job_out;
+  logic         [ENTRIES-1:0]             again;
+  logic                                   answer_job;
+  logic                                   answer_job_end;
+  logic                                   job_take;
+  logic                                   job_found;
+  logic         [   ID_W-1:0]             job_id;
+  logic                                   job_done_found;
+  logic         [   ID_W-1:0]             job_done_id;
 
   assign mem_fire = mem_req_valid && mem_req_ready;
   assign table_fire = ftab_req_valid && ftab_req_ready;
@@ -143,12 +164,53 @@ module hd_bind_wb_fv_chk
   assign answer_id = ID_W'(ftab_rsp.id);
   assign snap_id = order[order_read];
 
-  // An insert refused for a TCP flow is followed by its park, and one that
-  // found no place for a parked context by the removal of its entry
-  assign answer_park = ftab_rsp.table_full && ftab_rsp.refused &&
-      snapshot[answer_id].record.state_line.state != FLOW_UDP;
-  assign answer_follow = ftab_rsp_valid && !follow_sent[answer_id] && ftab_rsp.table_full &&
-      (answer_park || snapshot[answer_id].record.state_line.flags.parked);
+  // An insert refused for a TCP flow is followed by its park, unless the
+  // flow holds segments, which its cell first releases in a job. A TCP
+  // insert that found no place ends the flow in a job of its cell, after the
+  // removal of the entry of a parked context.
+  logic answer_tcp;
+  logic answer_holding;
+  logic answer_parked;
+  logic answer_insert_full;
+
+  assign answer_tcp = snapshot[answer_id].record.state_line.state != FLOW_UDP;
+  assign answer_holding = snapshot[answer_id].record.state_line.holder_valid;
+  assign answer_parked = snapshot[answer_id].record.state_line.flags.parked;
+  assign answer_insert_full = ftab_rsp_valid && !follow_sent[answer_id] && ftab_rsp.table_full &&
+      answer_tcp;
+  assign answer_park = ftab_rsp.refused;
+  assign answer_follow = answer_insert_full && (ftab_rsp.refused ? !answer_holding :
+      answer_parked);
+  assign answer_job = (answer_insert_full && (ftab_rsp.refused ? answer_holding :
+      !answer_parked)) || (ftab_rsp_valid && follow_sent[answer_id] && !follow_park[answer_id]);
+  assign answer_job_end = !(answer_insert_full && ftab_rsp.refused);
+
+  // One write-back per cell: jobs, their ends and second requests name it
+  always_comb begin
+    job_take       = job_valid != '0;
+    job_found      = 1'b0;
+    job_id         = '0;
+    job_done_found = 1'b0;
+    job_done_id    = '0;
+    request_again  = 1'b0;
+    request_id     = pending_id;
+    for (int id = 0; id < ENTRIES; id++) begin
+      if (live[id] && job_valid[command[id].engine] && command[id].cell_index == job_cell) begin
+        job_found = 1'b1;
+        job_id    = ID_W'(id);
+      end
+      if (live[id] && command[id].engine == job_done_engine &&
+          command[id].cell_index == job_done_cell) begin
+        job_done_found = 1'b1;
+        job_done_id    = ID_W'(id);
+      end
+      if (again[id] && command[id].engine == snap_req_engine &&
+          command[id].cell_index == snap_req_cell) begin
+        request_again = 1'b1;
+        request_id    = ID_W'(id);
+      end
+    end
+  end
 
   // R3 leaves at most one live entry per cell
   always_comb begin
@@ -173,6 +235,9 @@ module hd_bind_wb_fv_chk
       answered       <= '0;
       follow_pending <= '0;
       follow_sent    <= '0;
+      job_due        <= '0;
+      job_out        <= '0;
+      again          <= '0;
     end else begin
       if (done_valid && done_found) begin
         live[done_id] <= 1'b0;
@@ -186,6 +251,29 @@ module hd_bind_wb_fv_chk
         answered[free_id]       <= 1'b0;
         follow_pending[free_id] <= 1'b0;
         follow_sent[free_id]    <= 1'b0;
+        job_due[free_id]        <= 1'b0;
+        job_out[free_id]        <= 1'b0;
+        again[free_id]          <= 1'b0;
+      end
+      if (ftab_rsp_valid && answer_job) begin
+        job_due[answer_id] <= 1'b1;
+      end
+      if (job_take && job_found) begin
+        job_due[job_id] <= 1'b0;
+        job_out[job_id] <= 1'b1;
+      end
+      if (job_done_valid && job_done_found) begin
+        job_out[job_done_id] <= 1'b0;
+        again[job_done_id]   <= !job_due_end[job_done_id];
+      end
+      if (request_fire && request_again) begin
+        again[request_id]          <= 1'b0;
+        snapped[request_id]        <= 1'b0;
+        writes[request_id]         <= '0;
+        written[request_id]        <= 1'b0;
+        answered[request_id]       <= 1'b0;
+        follow_pending[request_id] <= 1'b0;
+        follow_sent[request_id]    <= 1'b0;
       end
       if (snap_any) begin
         snapped[snap_id] <= 1'b1;
@@ -221,6 +309,9 @@ module hd_bind_wb_fv_chk
       answer_slot[answer_id]       <= ftab_rsp.slot;
       if (answer_follow) begin
         follow_park[answer_id] <= answer_park;
+      end
+      if (answer_job) begin
+        job_due_end[answer_id] <= answer_job_end;
       end
     end
   end
@@ -290,7 +381,7 @@ module hd_bind_wb_fv_chk
   ) && (!table_follow || ftab_req.op == (table_park ? WB_HALF_OPEN : WB_HALF_OPEN_DEL)) &&
       ftab_req.slot_valid == table_snap.slot_valid && ftab_req.slot == table_snap.slot;
   assign done_write_ok = snapped[done_id] && done.gen == command[done_id].gen
-      && !follow_pending[done_id]
+      && !follow_pending[done_id] && !job_due[done_id] && !job_out[done_id] && !again[done_id]
       && (written[done_id] || answered[done_id] || (writes[done_id] == '0
       && !line_due_of(
       done_snap
@@ -307,9 +398,20 @@ module hd_bind_wb_fv_chk
   // ---------------------------------------------------------------------------
   a_snap_cell :
   assert property (@(posedge clk) disable iff (!rst_n)
-      request_fire |-> pending_valid && snap_req_engine == pending_cmd.engine
-      && snap_req_cell == pending_cmd.cell_index)
+      request_fire |-> request_again || (pending_valid && snap_req_engine == pending_cmd.engine
+      && snap_req_cell == pending_cmd.cell_index))
   else $error("snapshot request for another cell than the command's");
+
+  a_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_take |-> $onehot(job_valid) && job_found && job_due[job_id] &&
+      job_end == job_due_end[job_id])
+  else $error("job for a cell whose write-back asks for none, or of the wrong kind");
+
+  a_job_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_done_valid |-> job_done_found && job_out[job_done_id])
+  else $error("job end for a cell with no job out");
 
   a_snap_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -377,5 +479,11 @@ bind hd_bind_wb hd_bind_wb_fv_chk #(
     .ftab_rsp_valid (ftab_rsp_valid),
     .ftab_rsp       (ftab_rsp),
     .done_valid     (done_valid),
-    .done           (done)
+    .done           (done),
+    .job_valid      (job_valid),
+    .job_cell       (job_cell),
+    .job_end        (job_end),
+    .job_done_valid (job_done_valid),
+    .job_done_engine(job_done_engine),
+    .job_done_cell  (job_done_cell)
 );

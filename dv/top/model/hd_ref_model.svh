@@ -937,8 +937,9 @@ class hd_ref_model;
   endfunction
 
   // The write-back after frame id found the insert queue full, or with
-  // no_place no free slot, which alone writes a table-full record. A
-  // holding flow's held frames are freed unsent with one event of reason 5.
+  // no_place no free slot, which alone writes a table-full record. The cell
+  // of a holding TCP flow then releases its held frames in order, with one
+  // event of reason 3, as a teardown does.
   // A refused TCP context is parked whole in the half-open table and its
   // insert retried, so its record appears in the end as if never refused,
   // and it drops its segments above the scan point until the retry. A
@@ -966,7 +967,7 @@ class hd_ref_model;
       refusals++;
       count(CNT_REFUSED_INSERTS);
     end
-    seg.drop_held(this, flow);
+    if (flow.desc.is_tcp) seg.teardown(this, flow, -1);
     if (flow.desc.is_tcp && !no_place) begin
       flow.parked = 1'b1;
       flow.refused_once = 1'b1;

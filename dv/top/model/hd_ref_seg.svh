@@ -10,7 +10,6 @@ localparam int     SEG_CLASS_CHUNKS    = 64;
 localparam longint SEG_EVICT_WINDOW_NS = 3000;
 localparam int     SEG_REASON_EVICT    = 2;
 localparam int     SEG_REASON_RELEASE  = 3;
-localparam int     SEG_REASON_GONE     = 5;
 
 typedef enum int {
   HOLD_HELD,
@@ -396,28 +395,8 @@ class hd_ref_seg;
     model.count(CNT_EVICTIONS);
   endfunction
 
-  // A flow whose insert was refused gives up its held frames without
-  // delivery: one event of reason 5 with the ranges from its scan points,
-  // and the frames never leave
-  function void drop_held(hd_ref_model model, hd_ref_flow flow);
-    hd_skip_range_t ranges[$];
-    int chunks = flow_chunks(flow);
-    if (!holding(flow)) return;
-    skip_ranges(flow, ranges);
-    foreach (flow.runs[r]) begin
-      foreach (flow.runs[r].frames[f]) begin
-        hd_ref_expect frame = flow.runs[r].frames[f].expect_frame;
-        frame.note = "held, freed at a refused insert";
-        model.settle_frame(frame, VERDICT_DROP, -1);
-      end
-    end
-    flow.runs.delete();
-    model.events.push_back(evict_event(flow, ranges, SEG_REASON_GONE, chunks));
-    model.count(CNT_EVICTIONS);
-    releases++;
-  endfunction
-
-  // A teardown of a flow that still holds segments
+  // A teardown, a refused insert or an insert without a place of a flow
+  // that still holds segments
   function void teardown(hd_ref_model model, hd_ref_flow flow, int order);
     if (!holding(flow)) return;
     release_flow(model, flow, order, SEG_REASON_RELEASE);

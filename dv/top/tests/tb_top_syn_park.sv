@@ -131,7 +131,7 @@ module tb_top_syn_park;
     ref_compare();
 
     foreach (sb.got_events[e]) begin
-      if (sb.got_events[e].hdr.kind == EVENT_EVICTION && sb.got_events[e].hdr.reason == 8'd5) begin
+      if (sb.got_events[e].hdr.kind == EVENT_EVICTION && sb.got_events[e].hdr.reason == 8'd3) begin
         refused_holders++;
       end
     end

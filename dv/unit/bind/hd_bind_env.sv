@@ -48,13 +48,6 @@ module hd_bind_env #(
   hd_wb_done_if done_bus ();
   hd_ctx_dlv_if dlv_bus ();
 
-  logic                 seg_release_valid;
-  logic                 seg_release_ready;
-  logic [ HOLDER_W-1:0] seg_release_holder;
-  logic [FLOW_ID_W-1:0] seg_release_flow_id;
-  logic [    SEQ_W-1:0] seg_release_point0;
-  logic [    SEQ_W-1:0] seg_release_point1;
-
   hd_bind u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -70,12 +63,6 @@ module hd_bind_env #(
       .teardown        (teardown_bus),
       .wb_done         (done_bus),
       .ctx_dlv         (dlv_bus),
-      .seg_release_valid  (seg_release_valid),
-      .seg_release_ready  (seg_release_ready),
-      .seg_release_holder (seg_release_holder),
-      .seg_release_flow_id(seg_release_flow_id),
-      .seg_release_point0 (seg_release_point0),
-      .seg_release_point1 (seg_release_point1),
       .stat_completion (stat_completion),
       .stat_state_write(stat_state_write),
       .stat_teardown   (stat_teardown)
@@ -90,7 +77,8 @@ module hd_bind_env #(
   int mem_pct = 100;
   int ftab_pct = 100;
   int teardown_pct = 100;
-  int seg_release_pct = 100;
+  // Longest wait of an engine before it completes a job
+  int job_delay_max = 30;
   int ftab_delay_max = 4;
   // Answer a random waiting operation instead of the oldest
   int ftab_reorder_pct = 0;
@@ -115,14 +103,16 @@ module hd_bind_env #(
   hd_teardown_t teardown_log[      $];
   hd_wb_done_t  done_log    [      $];
 
-  // Releases of held segments sent to the segment store
+  // Jobs of the write-back, as the engines take them. A release job leaves
+  // the cell's next snapshot without a holder, or takes the one a test
+  // queued for the cell, as a frame that rejoined it would leave it.
   typedef struct {
-    logic [HOLDER_W-1:0]  holder;
-    logic [FLOW_ID_W-1:0] flow_id;
-    logic [SEQ_W-1:0]     point0;
-    logic [SEQ_W-1:0]     point1;
-  } seg_release_t;
-  seg_release_t seg_release_log[$];
+    int engine;
+    int cell_number;
+    bit job_end;
+  } job_log_t;
+  job_log_t     job_log     [      $];
+  hd_snapshot_t job_snap    [ENGINES] [CELLS] [$];
   hd_snapshot_t snap_table  [ENGINES] [CELLS];
   // Answer of the next inserts: slot, -1 for no place or -3 for a refusal
   localparam int ANSWER_FULL = -1;
@@ -161,6 +151,36 @@ module hd_bind_env #(
           data  <= cpl_queue[engine].pop_front();
           valid <= 1'b1;
         end
+      end
+    end
+
+    // A job completes as a RELEASE task of the cell, with no frame
+    always @(posedge clk) begin
+      if (rst_n && snap_bus[engine].job_valid) begin
+        automatic int cell_number = int'(snap_bus[engine].job_cell);
+        automatic bit job_end = snap_bus[engine].job_end;
+        job_log.push_back('{engine, cell_number, job_end});
+        fork
+          begin
+            hd_cpl_t entry;
+            repeat ($urandom_range(job_delay_max)) @(posedge clk);
+            if (!job_end) begin
+              if (job_snap[engine][cell_number].size() > 0) begin
+                snap_table[engine][cell_number] = job_snap[engine][cell_number].pop_front();
+              end else begin
+                snap_table[engine][cell_number].record.state_line.holder_valid = 1'b0;
+                snap_table[engine][cell_number].record.state_line.holder = '0;
+              end
+            end
+            entry = '0;
+            entry.engine = ENGINE_W'(engine);
+            entry.cell_index = CELL_W'(cell_number);
+            entry.kind = TASK_RELEASE;
+            entry.handle = HANDLE_W'(job_end);
+            entry.flow_active = 1'b1;
+            cpl_queue[engine].push_back(entry);
+          end
+        join_none
       end
     end
 
@@ -208,13 +228,7 @@ module hd_bind_env #(
       ftab_bus.rsp_valid <= 1'b0;
       teardown_bus.ready <= 1'b0;
       mem_bus.rsp_valid  <= 1'b0;
-      seg_release_ready  <= 1'b0;
     end else begin
-      if (seg_release_valid && seg_release_ready) begin
-        seg_release_log.push_back('{seg_release_holder, seg_release_flow_id, seg_release_point0,
-                                    seg_release_point1});
-      end
-      seg_release_ready <= $urandom_range(99) < seg_release_pct;
       if (release_bus.valid && release_bus.ready) begin
         release_log.push_back('{cycle, release_bus.rel});
       end

@@ -30,7 +30,7 @@ task automatic run_order();
       ))
         0: entry.kind = TASK_EXPIRY;
         1: entry.kind = TASK_EVICT;
-        2: entry.kind = TASK_RELEASE;
+        2: entry.kind = TASK_RENUMBER;
         default: entry.kind = TASK_PACKET;
       endcase
       entry.handle = HANDLE_W'(handle++);
@@ -119,6 +119,7 @@ endtask
 // ---------------------------------------------------------------------------
 
 typedef struct {
+  int           index;
   int           engine;
   int           cell_number;
   logic [15:0]  gen;
@@ -130,6 +131,13 @@ typedef struct {
 
 issue_t issued[$];
 bit cell_ended[ENGINES][CELLS];
+
+// Answers of the inserts after a release job, and the snapshots that the
+// job leaves, by issue index. A test sets the next_ ones ahead of issue().
+int           more_answers[int][$];
+hd_snapshot_t more_snaps  [int][$];
+int           next_answers[$];
+hd_snapshot_t next_snaps  [$];
 
 function automatic logic [HBM_LINE_ADDR_W-1:0] state_line_of(int slot);
   logic [HBM_ADDR_W-1:0] address;
@@ -151,16 +159,57 @@ function automatic hd_record_t parked_cleared(hd_record_t record);
   return result;
 endfunction
 
-// The operation that follows an insert's answer: a park after a refusal of a
-// TCP flow, the removal of a parked entry after no place, or none
-function automatic hd_wb_op_e follow_op(issue_t item);
-  if (item.answer == ANSWER_REFUSED && item.snap.record.state_line.state != FLOW_UDP) begin
-    return WB_HALF_OPEN;
+// The operations of an insert decision, in order, and its result. A refused
+// insert of a holding TCP flow asks its cell for a release job and starts
+// again from the snapshot that the job leaves. A refused TCP context is then
+// parked without a holder. A TCP insert without a place ends the flow in an
+// end job, after the removal of its parked entry if it was parked.
+function automatic void expect_insert(issue_t item, ref table_op_t table_ops[$],
+                                      ref bit jobs[$], ref int parks, output bit result_valid,
+                                      output int result_slot);
+  hd_snapshot_t snap = item.snap;
+  int answer = item.answer;
+  int round = 0;
+  result_valid = 1'b0;
+  result_slot = 0;
+  forever begin
+    hd_state_line_t line = snap.record.state_line;
+    bit tcp = line.state != FLOW_UDP;
+    table_ops.push_back('{item, WB_INSERT, parked_cleared(snap.record)});
+    if (answer == ANSWER_REFUSED && tcp && line.holder_valid) begin
+      jobs.push_back(1'b0);
+      if (more_snaps.exists(item.index) && more_snaps[item.index].size() > round) begin
+        snap = more_snaps[item.index][round];
+      end else begin
+        snap.record.state_line.holder_valid = 1'b0;
+        snap.record.state_line.holder = '0;
+      end
+      if (more_answers.exists(item.index) && more_answers[item.index].size() > round) begin
+        answer = more_answers[item.index][round];
+      end else begin
+        answer = derived_answer(snap.record);
+      end
+      round++;
+      continue;
+    end
+    if (answer == ANSWER_REFUSED && tcp) begin
+      hd_record_t record = parked_cleared(snap.record);
+      record.state_line.flags.parked = 1'b1;
+      record.state_line.holder_valid = 1'b0;
+      record.state_line.holder = '0;
+      table_ops.push_back('{item, WB_HALF_OPEN, record});
+      parks++;
+    end else if (answer < 0 && tcp) begin
+      if (line.flags.parked) begin
+        table_ops.push_back('{item, WB_HALF_OPEN_DEL, parked_cleared(snap.record)});
+      end
+      jobs.push_back(1'b1);
+    end else if (answer >= 0) begin
+      result_valid = 1'b1;
+      result_slot = answer;
+    end
+    break;
   end
-  if (item.answer < 0 && item.snap.record.state_line.flags.parked) begin
-    return WB_HALF_OPEN_DEL;
-  end
-  return WB_NONE;
 endfunction
 
 // Compare every log with the model of every issued write-back
@@ -169,6 +218,9 @@ task automatic check_writebacks();
   table_op_t   by_cell_table [int][$];
   issue_t      by_cell_notice[int][$];
   hd_mem_req_t mem_expected  [$];
+  bit          by_cell_job   [int][$];
+  bit          insert_valid  [int];
+  int          insert_slot   [int];
   int          parks = 0;
 
   foreach (issued[index]) begin
@@ -177,20 +229,18 @@ task automatic check_writebacks();
     key = issued[index].engine * CELLS + issued[index].cell_number;
     decision = expect_decision(issued[index].snap, issued[index].expired, issued[index].ended);
     by_cell_done[key].push_back(issued[index]);
-    if (!(decision.op inside {WB_NONE, WB_STATE_LINE})) begin
+    if (decision.op == WB_INSERT) begin
+      bit result_valid;
+      int result_slot;
+      if (!by_cell_job.exists(key)) by_cell_job[key] = {};
+      if (!by_cell_table.exists(key)) by_cell_table[key] = {};
+      expect_insert(issued[index], by_cell_table[key], by_cell_job[key], parks, result_valid,
+                    result_slot);
+      insert_valid[issued[index].index] = result_valid;
+      insert_slot[issued[index].index] = result_slot;
+    end else if (decision.op != WB_NONE && decision.op != WB_STATE_LINE) begin
       by_cell_table[key].push_back('{issued[index], decision.op,
                                      parked_cleared(issued[index].snap.record)});
-    end
-    if (decision.op == WB_INSERT && follow_op(issued[index]) != WB_NONE) begin
-      hd_record_t record;
-      record = parked_cleared(issued[index].snap.record);
-      if (follow_op(issued[index]) == WB_HALF_OPEN) begin
-        record.state_line.flags.parked = 1'b1;
-        record.state_line.holder_valid = 1'b0;
-        record.state_line.holder = '0;
-        parks++;
-      end
-      by_cell_table[key].push_back('{issued[index], follow_op(issued[index]), record});
     end
     if (decision.notice) begin
       by_cell_notice[key].push_back(issued[index]);
@@ -243,8 +293,8 @@ task automatic check_writebacks();
         expect_slot  = item.snap.slot;
       end
       WB_INSERT: begin
-        expect_valid = item.answer >= 0;
-        expect_slot  = (item.answer >= 0) ? SLOT_W'(item.answer) : '0;
+        expect_valid = insert_valid[item.index];
+        expect_slot  = SLOT_W'(insert_slot[item.index]);
       end
       default: ;
     endcase
@@ -354,35 +404,27 @@ task automatic check_writebacks();
     end
   end
 
-  // Releases of held segments: one for every refused insert of a holding
-  // flow, in any order, and no other
+  // Jobs, in order for each cell
   begin
-    seg_release_t release_expected[$];
-    foreach (issued[index]) begin
-      hd_state_line_t line;
-      line = issued[index].snap.record.state_line;
-      if (expect_decision(issued[index].snap, issued[index].expired, issued[index].ended).op ==
-              WB_INSERT && issued[index].answer < 0 && line.holder_valid) begin
-        release_expected.push_back('{line.holder, issued[index].snap.record.key_line.flow_id,
-                                     line.dir0.next_seq, line.dir1.next_seq});
+    int releases = 0;
+    int ends = 0;
+    foreach (job_log[index]) begin
+      int key;
+      key = job_log[index].engine * CELLS + job_log[index].cell_number;
+      if (!by_cell_job.exists(key) || by_cell_job[key].size() == 0) begin
+        fail($sformatf("unexpected job on cell %0d.%0d", job_log[index].engine,
+                       job_log[index].cell_number));
+      end else if (by_cell_job[key].pop_front() != job_log[index].job_end) begin
+        fail($sformatf("cell %0d.%0d: %s job, expected the other kind", job_log[index].engine,
+                       job_log[index].cell_number, job_log[index].job_end ? "end" : "release"));
       end
+      if (job_log[index].job_end) ends++;
+      else releases++;
     end
-    foreach (seg_release_log[index]) begin
-      int found = -1;
-      foreach (release_expected[candidate]) begin
-        if (found < 0 && release_expected[candidate] == seg_release_log[index]) found = candidate;
-      end
-      if (found < 0) begin
-        fail($sformatf("release of holder %0d for flow ID %h without a refused insert",
-                       seg_release_log[index].holder, seg_release_log[index].flow_id));
-      end else begin
-        release_expected.delete(found);
-      end
+    foreach (by_cell_job[key]) begin
+      if (by_cell_job[key].size() != 0) fail($sformatf("cell key %0d: jobs missing", key));
     end
-    if (release_expected.size() != 0) begin
-      fail($sformatf("%0d releases of held segments missing", release_expected.size()));
-    end
-    $display("%s: %0d releases of held segments, %0d parks", TEST, seg_release_log.size(), parks);
+    $display("%s: %0d release jobs, %0d end jobs, %0d parks", TEST, releases, ends, parks);
   end
 
   foreach (by_cell_done[key]) begin
@@ -407,6 +449,7 @@ task automatic issue(int engine, int cell_number, hd_snapshot_t snap, bit expire
     repeat (3) @(posedge clk);
     cell_ended[engine][cell_number] = 1'b0;
   end
+  item.index = issued.size();
   item.engine = engine;
   item.cell_number = cell_number;
   item.gen = 16'($urandom());
@@ -417,7 +460,13 @@ task automatic issue(int engine, int cell_number, hd_snapshot_t snap, bit expire
   if (expect_decision(snap, expired, item.ended).notice) cell_ended[engine][cell_number] = 1'b1;
   if (answer != -2 && expect_decision(snap, expired, item.ended).op == WB_INSERT) begin
     ftab_answer.push_back(answer);
+    foreach (next_answers[index]) ftab_answer.push_back(next_answers[index]);
   end
+  more_answers[item.index] = next_answers;
+  more_snaps[item.index] = next_snaps;
+  foreach (next_snaps[index]) job_snap[engine][cell_number].push_back(next_snaps[index]);
+  next_answers.delete();
+  next_snaps.delete();
   snap_table[engine][cell_number] = snap;
   issued.push_back(item);
   command = '{engine: ENGINE_W'(engine), cell_index: CELL_W'(cell_number), gen: item.gen};
@@ -633,7 +682,7 @@ task automatic run_readback();
             2
         ))
           0: entry.kind = TASK_EVICT;
-          1: entry.kind = TASK_RELEASE;
+          1: entry.kind = TASK_RENUMBER;
           default: entry.kind = TASK_PACKET;
         endcase
         entry.readback = 1'b1;
@@ -754,12 +803,12 @@ endtask
 // ---------------------------------------------------------------------------
 
 // Inserts of holding and non-holding flows, refused in part, while the
-// segment store takes one release in ten cycles, so releases queue up and
-// keep their entries busy
+// engines take up to 80 cycles for a job, so jobs pile up and keep their
+// entries busy
 task automatic run_release();
   localparam int WRITEBACKS = 120;
   int start_count;
-  seg_release_pct = 10;
+  job_delay_max = 80;
   ftab_delay_max = 3;
   ftab_reorder_pct = 30;
   start_count = done_log.size();
@@ -775,7 +824,7 @@ task automatic run_release();
   end
   wait_until_count(done_log, start_count + WRITEBACKS, 8000);
   repeat (200) @(posedge clk);
-  if (seg_release_log.size() == 0) fail("no release of held segments");
+  if (job_log.size() == 0) fail("no release job");
   check_writebacks();
 endtask
 
@@ -789,13 +838,20 @@ endtask
 // entry removed. Records written to HBM never carry the parked bit.
 task automatic run_park();
   hd_snapshot_t snap;
+  hd_snapshot_t rejoined;
   int start_count;
 
   ftab_delay_max = 5;
   snap = make_snapshot(FLOW_ESTABLISHED, 0, 0, 0, 0);
   snap.record.state_line.flags.parked = 1'b0;
   snap.record.state_line.holder_valid = 1'b1;
+  next_answers = '{ANSWER_REFUSED};
   directed("refused, holding", 0, 0, snap, 0, ANSWER_REFUSED, WB_INSERT, END_FIN);
+  snap = make_snapshot(FLOW_ESTABLISHED, 0, 0, 0, 0);
+  snap.record.state_line.flags.parked = 1'b0;
+  snap.record.state_line.holder_valid = 1'b1;
+  next_answers = '{2345};
+  directed("refused, holding, then taken", 9, 9, snap, 0, ANSWER_REFUSED, WB_INSERT, END_FIN);
   snap = make_snapshot(FLOW_ESTABLISHED, 0, 0, 0, 0);
   snap.record.state_line.flags.parked = 1'b0;
   snap.record.state_line.holder_valid = 1'b0;
@@ -822,6 +878,30 @@ task automatic run_park();
   snap = make_snapshot(FLOW_SYN_RCVD, 0, 0, 0, 0);
   snap.record.state_line.flags.parked = 1'b1;
   directed("handshake write-back", 8, 8, snap, 0, 0, WB_HALF_OPEN, END_FIN);
+  snap = make_snapshot(FLOW_ESTABLISHED, 0, 0, 0, 0);
+  snap.record.state_line.flags.parked = 1'b0;
+  snap.record.state_line.holder_valid = 1'b1;
+  directed("no place, holding", 10, 10, snap, 0, ANSWER_FULL, WB_INSERT, END_FIN);
+  snap = make_snapshot(FLOW_FIN_WAIT, 0, 0, 0, 0);
+  snap.record.state_line.flags.parked = 1'b0;
+  directed("no place in FIN wait", 11, 11, snap, 0, ANSWER_FULL, WB_INSERT, END_FIN);
+
+  // A frame rejoins the cell while its release job waits and is held
+  // again, so the second insert finds a holder, is refused, and a second
+  // release job comes before the park
+  snap = make_snapshot(FLOW_ESTABLISHED, 0, 0, 0, 0);
+  snap.record.state_line.flags.parked = 1'b0;
+  snap.record.state_line.holder_valid = 1'b1;
+  rejoined = snap;
+  rejoined.record.state_line.dir0.next_seq = snap.record.state_line.dir0.next_seq + 32'd1460;
+  rejoined.record.state_line.holder = snap.record.state_line.holder + 1'b1;
+  next_snaps.push_back(rejoined);
+  rejoined.record.state_line.holder_valid = 1'b0;
+  rejoined.record.state_line.holder = '0;
+  next_snaps.push_back(rejoined);
+  next_answers = '{ANSWER_REFUSED, ANSWER_REFUSED};
+  directed("refused, holding, a frame rejoins", 12, 12, snap, 0, ANSWER_REFUSED, WB_INSERT,
+           END_FIN, 1'b1);
 
   // Many in flight, answered out of order, with refusals and no place
   ftab_reorder_pct = 40;
