@@ -155,7 +155,10 @@ R4
    returns its result to the cell in the cycle its write enters the write
    queue, before the next write-back of the cell can start. A cell rejoined
    after a delete holds a new flow without a slot, so its next write-back is
-   an ordinary insert. An insert that finds its own key overwrites it.
+   an ordinary insert. An insert that finds its own key overwrites it. A
+   write-back that sends its cell a job (section 5.3) returns its result
+   only after the job has ended and its last write has been taken, so the
+   cell keeps the context meanwhile and no other write-back of it starts.
 R5
    A frame that joins a cell never runs before the frame that caused the
    cell's context read, because dispatch is in lookup order and no task runs
@@ -404,9 +407,9 @@ a set whose four ways are all parked refuses the new context, which is
 counted in PARK_REFUSED. Parked ways are not aged by the sweep. The binder
 writes the parked context as a half-open write-back of its own once the
 refusal is answered, and the cell stays DRAINING until that write is taken,
-so R3 holds. A parked context holds no segments: the binder releases the
-holder of a refused insert to the segment store with one eviction event and
-parks the context with its holder cleared.
+so R3 holds. A parked context holds no segments, so a refused context that
+names a holder is parked only after its cell has released the holder in a
+job, described below.
 
 ``hd_ftab`` retries parked inserts itself, oldest first. Each way that
 becomes parked is queued once, and a queue of 32K places holds every way. A
@@ -417,11 +420,43 @@ if the flow is resident, the task joins that cell, and otherwise the cell
 loads the parked context. The task changes nothing, and the cell's
 write-back inserts the context as usual. An insert that is refused again
 parks the context again at the end of the queue, and one that is taken
-removes the way. An insert of a parked context that finds no place raises
-the table-full event, and the binder then removes the parked entry, so the
-flow is not retried again. Retries are sent one in 16 cycles at most, and only when no
+removes the way. Retries are sent one in 16 cycles at most, and only when no
 insert has been refused for 1,024 cycles, so they take the insert path only
 when it has room.
+
+A TCP insert that finds no place, first or at a retry, raises the table-full
+event and ends the flow untracked. When the context was parked, the binder
+removes its parked entry first, so the flow is not retried again.
+
+Both cases need a lane of the flow's cell, because only a lane can deliver
+held frames to the scanner and give back retained spans. The binder sends a
+job to the cell's engine on the snapshot port while the write-back is in
+progress. The cell still holds the context then, because it stays DRAINING
+until the result (R4). The engine runs the job ahead of the cell's queue, on
+a free lane once no other task of the cell is running, as a control task of
+kind RELEASE without a reference. Its completion passes through the
+completion merge behind the frames it delivered, and returns the job's end
+to the binder. The jobs are listed in the table below.
+
+=========== === ============================== ==================================== ================================
+Job         Tag Sent when                      Lane                                 After its end
+=========== === ============================== ==================================== ================================
+release     0   a TCP insert is refused and    sends a release request with the     a new snapshot of the cell, and
+                the snapshot names a holder    holder and both scan points, and     the write-back starts again from
+                                               delivers the held frames (section    it
+                                               7.2); the flow goes on
+end         1   a TCP insert finds no place,   marks the context untracked, and     the result, with no slot
+                after the removal of a parked  the close check releases the held
+                entry                          segments and both retained spans
+=========== === ============================== ==================================== ================================
+
+A frame that rejoins the cell during the write-back (R2) runs before or
+after the job on the same context, so the cell never holds a holder that the
+store has given up. After a release job, the second snapshot carries what
+such a frame left. Its insert parks the context without a holder if it is
+refused again, and asks for another release job if the frame was held
+meanwhile. After an end job, rejoined frames take the untracked verdict and
+the cell's next write-back writes nothing.
 
 5.4 Slot notices
 ----------------
@@ -1089,9 +1124,9 @@ mem               hd_mem_if.client          hd_mem       segment port (chunk wri
 slot_task         hd_slot_task_if.src       hd_ftab      second task-by-slot port
 ctl_done          hd_ctl_done_if.dst        hd_ftab      outcome of those tasks
 events            hd_event_if.src           hd_host      eviction events
-release_*         input (six signals)       hd_bind      release by holder of a flow whose insert
-                                                         was refused (holder, flow ID, both scan
-                                                         points)
+release_*         input (six signals)       none         release by holder of a flow without a
+                                                         cell (holder, flow ID, both scan points);
+                                                         held at zero in hd_top
 segment_base      input                     hd_host      SEGMENT_BASE register
 segment_chunks    input                     hd_host      SEGMENT_CHUNKS register
 evict_watermark   input                     hd_host      SEGMENT_WATERMARK register
@@ -1239,21 +1274,16 @@ context, or none, and the scan points of both directions. The store then deliver
 skipped range for every gap followed by the frames of the run above it, and
 END. The lane returns the direction's automaton to the root at each skipped
 range and moves the scan point over it. Exactly one eviction event is raised,
-with up to eight skipped ranges. A teardown and an untracked flow that still
-hold segments send a release request, handled the same way. A task whose
+with up to eight skipped ranges. A teardown, an untracked flow and a release
+job of a refused insert (section 5.3) send a release request for a flow that
+still holds segments, handled the same way, with reason 3. A task whose
 flow is gone, or a context whose holder differs, frees the holder's chunks
 and frames without delivery and still raises the one event.
 
-A flow whose insert the flow table refuses has no cell and no record left,
-so no lane can release it. ``hd_bind`` sees the refusal in the flow table's
-answer and, when the record names a holder, sends the holder, the flow ID
-and both scan points on the release input. The entry of the write-back stays
-busy until the store has taken the request. The store drains the holder
-without delivery, frees its frames and chunks and raises the one event, with
-reason 5 as for a task that found its flow gone, counted in EVICTIONS, and
-with the skipped ranges counted from those scan points. The held frames are
-therefore never sent. A holder that no longer belongs to that flow ID is
-left alone and raises no event.
+The release input drains a holder without delivery and raises the one
+event with reason 5, as for a task that found its flow gone. Nothing in the
+block drives it, because a refused or placeless insert releases its holder
+through a job in the flow's cell (section 5.3).
 
 A failed chunk write or read-back turns the frame's range into a skipped
 range announced like an eviction gap. The lane receives the range as a

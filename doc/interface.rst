@@ -343,9 +343,8 @@ the segment that started the reads completes after the last read-back frame,
 with the flow's verdict at that point.
 An eviction of the flow's held segments is delivered in the same way. A flow
 that is torn down or becomes untracked while it holds segments has them read
-back the same way before its task completes. A flow whose insert is refused
-while it holds segments has no task, so its held frames are freed and never
-sent, and the eviction record carries reason 5.
+back the same way before its task completes. So has a TCP flow whose insert
+is refused or finds no place while it holds segments (section 4.5).
 
 Frames of a closed flow take its verdict unscanned, without these rules.
 When a flow is
@@ -600,7 +599,10 @@ ESTABLISHED) is inserted: it takes a free slot among its four candidates, or
 the slot that already holds its key. When all four are taken, up to four
 relocation moves make room (Architecture, section 5). An insert that finds no
 place raises a table-full event and leaves the flow without a record. A TCP
-frame of it that finds no resident context is then untracked (section 4.4).
+flow then becomes untracked at once, its frames that join the resident
+context included, and its held segments and retained spans are released
+(Architecture, section 5.3). A TCP frame of it that finds no resident
+context is untracked too (section 4.4).
 A UDP flow that found no place has no record, so a later frame that finds no
 resident context starts it again as a new flow, which raises another
 table-full event if it again finds no place. A CLOSED context is deleted: its slot's fingerprint and key line valid bit are cleared. Records
@@ -616,8 +618,9 @@ inserts it again.
 
 A refused TCP context is parked in its half-open set: it is written there
 whole, in its own state, with bit 503 of its state line set. If the flow
-holds segments, its holder is first released with one eviction event, and
-the parked context holds none. A full set replaces only ways in a handshake
+holds segments, they are first read back and sent in order with one
+eviction record of reason 3, as for a teardown, and the parked context
+holds none. A full set replaces only ways in a handshake
 state (NEW, SYN_SENT, SYN_RCVD), and a set whose four ways are all parked
 refuses the new context and counts it in PARK_REFUSED. The flow table
 retries parked contexts in the order they were parked, one control task of
@@ -723,9 +726,9 @@ last time (8), the first time (8) and the key (41).
 
 The segment store raises exactly one eviction record each time it gives up
 the held segments of a flow. The reason is 2 when the flow was chosen as the
-largest holder below the watermark, 3 when the flow was released (teardown
-or untracked flow) and 5 when the task found the flow gone or the flow's
-insert was refused, in which case nothing was delivered. The count field gives the chunks freed, and
+largest holder below the watermark, 3 when the flow was released (teardown,
+untracked flow, or an insert that was refused or found no place) and 5 when
+the task found the flow gone, in which case nothing was delivered. The count field gives the chunks freed, and
 the flags are zero. The store also raises one eviction record of reason 4 for
 each held frame lost to a failed chunk write or read-back. Its only range is
 the part of the frame's range above the scan point, its count is zero, and
@@ -1239,8 +1242,9 @@ or of a parked context
 segment outside the window                      dropped when WINDOW_CHECK, no state change
 frame at its cell's reference cap (16)          dropped, counted
 frame above its cell's page share               dropped, counted
-table full at insert                            event, flow without a record
-insert queue full                               refused, counted, flow without a record
+table full at insert                            event, flow without a record, TCP flow
+                                                untracked
+insert queue full                               refused, counted, TCP context parked
 hit ring or event ring full                     backpressure, stall counter
 HBM write error response                        address poisoned, ERR_STATUS, interrupt
 HBM read error or read of a poisoned address    flow untracked, error event, ERR_STATUS

@@ -82,15 +82,11 @@ RTL does not contain yet are listed below.
        per flow of the architecture. In ``top_new_flows`` the 10,000 new
        flows cost 21,430 HBM write beats, 2.14 per flow with the key and
        state lines.
-   * - Eviction release at a refused insert
-     - The held frames of a refused insert are drained by the segment store
-       with one eviction record, not released in order through the lane's
-       eviction release (Listed weaknesses, Refused insert of a holding
-       flow).
-   * - End of a parked flow that finds no place
-     - A retry whose insert finds no place removes the parked entry and
-       raises the table-full event, but the flow's retained span is not
-       released, and the cell is not told that the flow is untracked.
+   * - Release input of the segment store
+     - The store's input for releasing a holder without a cell is held at
+       zero in ``hd_top``, because every release now runs in the flow's
+       cell, but the input and its drain path are still built in
+       ``hd_seg``.
 
 3 Listed weaknesses
 ===================
@@ -130,17 +126,6 @@ parts named in their rows are built or a fix is found.
        cycles per second of an idle block in the simulator, and more with
        the traffic that holds the pages. These figures are estimates from
        the rules, and no such run was made.
-   * - Refused insert of a holding flow
-     - A refused insert of a flow that holds segments parks its context with
-       no holder, and the binder releases the holder to the segment store
-       when the refusal is answered. The store drains it: the held frames
-       are freed unsent and one eviction record of reason 5 is written. The
-       release that eviction uses (skipped ranges announced to the scanner,
-       the direction's automaton state to the root, held frames released in
-       order) is not taken, because it needs a task in the flow's cell. If a
-       frame rejoins the cell during the refused write-back, the cell keeps
-       a holder index that the store has already drained, and its next
-       request is answered as if the flow held nothing.
    * - Load number of half-open contexts
      - Half-open entries keep the load number, and for three passes after a
        load the half-open sweep brings every entry of an older number to the
@@ -527,10 +512,7 @@ expect, or from the specification as it stands.
        without a refused insert, so under a sustained refusal rate parked
        contexts wait, and a parked context is never aged. A context refused
        by a set of four parked ways is lost: the flow is untracked from its
-       next frame, and its retained span is not released. A retry whose
-       insert finds no place raises the table-full event and removes the
-       parked entry, but the retained span is not released, and a cell that
-       still holds the context inserts it again at its next write-back. A
+       next frame, and its retained span is not released. A
        retry that finds the flow neither parked nor in HBM (it ended between
        the take and the lookup) loads a fresh context, which is written back
        to the half-open table in state NEW and aged out there.
@@ -600,9 +582,9 @@ expect, or from the specification as it stands.
        new group is queued, so a join in every cycle could delay it without
        bound. Line rate gives about one frame in 2.9 cycles.
    * - Repeated table-full events
-     - Each write-back of a context with no slot tries its insert again, and
-       each try that finds no place raises a table-full event. This is not
-       specified and not checked.
+     - Each write-back of a UDP context with no slot tries its insert again,
+       and each try that finds no place raises a table-full event. This is
+       not specified and not checked.
    * - Default alert rate
      - The reset value of ALERT_RATE (0xFFFF) gives a token every 15.3 ns,
        about one in 6.5 cycles, while the event ring writer needs 11 cycles or

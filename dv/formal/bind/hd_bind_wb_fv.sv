@@ -5,7 +5,8 @@
 // One write-back command, chosen by the solver, is followed from its accept
 // to its result. Every engine answers a snapshot two cycles after taking the
 // request, as the engines do, and all engines share one free snapshot value,
-// since only the answering engine's value is read.
+// since only the answering engine's value is read. A job ends whenever the
+// solver chooses, and a release job starts a new round of the command.
 module hd_bind_wb_fv
   import hd_pkg::*;
 #(
@@ -30,7 +31,8 @@ module hd_bind_wb_fv
     input logic                                  ftab_rsp_valid,
     input hd_ftab_wb_rsp_t                       ftab_rsp,
     input logic                                  teardown_ready,
-    input logic                                  release_ready,
+    input logic                                  job_done_valid,
+    input logic            [           ID_W-1:0] job_done_pick,
     input logic                                  watch_pick
 );
 
@@ -46,18 +48,18 @@ module hd_bind_wb_fv
   logic                         ftab_req_valid;
   logic                         done_valid;
   hd_wb_done_t                  done;
-  // Teardown notices, segment releases and statistics are not proved here
+  logic         [  ENGINES-1:0] job_valid;
+  logic         [   CELL_W-1:0] job_cell;
+  logic                         job_end;
+  logic         [ ENGINE_W-1:0] job_done_engine;
+  logic         [   CELL_W-1:0] job_done_cell;
+  // Teardown notices and statistics are not proved here
   /* verilator lint_off UNUSEDSIGNAL */
   hd_mem_req_t                  mem_req;
   logic                         mem_rsp_ready;
   hd_ftab_wb_t                  ftab_req;
   logic                         teardown_valid;
   hd_teardown_t                 teardown_notice;
-  logic                         release_valid;
-  logic         [ HOLDER_W-1:0] release_holder;
-  logic         [FLOW_ID_W-1:0] release_flow_id;
-  logic         [    SEQ_W-1:0] release_point0;
-  logic         [    SEQ_W-1:0] release_point1;
   logic                         stat_state_write;
   logic                         stat_teardown;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -77,6 +79,12 @@ module hd_bind_wb_fv
       .snap_req_cell   (snap_req_cell),
       .snap_rsp_valid  (snap_rsp_valid),
       .snap_rsp        (snap_rsp),
+      .job_valid       (job_valid),
+      .job_cell        (job_cell),
+      .job_end         (job_end),
+      .job_done_valid  (job_done_valid),
+      .job_done_engine (job_done_engine),
+      .job_done_cell   (job_done_cell),
       .expire_valid    (expire_valid),
       .expire_engine   (expire_engine),
       .expire_cell     (expire_cell),
@@ -95,12 +103,6 @@ module hd_bind_wb_fv
       .teardown_valid  (teardown_valid),
       .teardown_ready  (teardown_ready),
       .teardown_notice (teardown_notice),
-      .release_valid   (release_valid),
-      .release_ready   (release_ready),
-      .release_holder  (release_holder),
-      .release_flow_id (release_flow_id),
-      .release_point0  (release_point0),
-      .release_point1  (release_point1),
       .done_valid      (done_valid),
       .done            (done),
       .stat_state_write(stat_state_write),
@@ -160,6 +162,34 @@ module hd_bind_wb_fv
     end
   end
 
+  // Jobs taken by an engine and not yet ended, by entry. An entry's cell has
+  // one write-back in progress, so the job names it.
+  logic [ENTRIES-1:0] job_open;
+  logic [ENTRIES-1:0] job_taken;
+
+  for (genvar id = 0; id < ENTRIES; id++) begin : g_job
+    assign job_taken[id] = 32'(u_dut.entry[id].engine) < ENGINES
+        && job_valid[u_dut.entry[id].engine] && job_cell == u_dut.entry[id].cell_index
+        && u_dut.busy[id] && !u_dut.result_sent[id];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_open <= '0;
+    end else begin
+      for (int id = 0; id < ENTRIES; id++) begin
+        if (job_taken[id]) begin
+          job_open[id] <= 1'b1;
+        end else if (job_done_valid && job_done_pick == ID_W'(id)) begin
+          job_open[id] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign job_done_engine = u_dut.entry[job_done_pick].engine;
+  assign job_done_cell   = u_dut.entry[job_done_pick].cell_index;
+
   // ---------------------------------------------------------------------------
   // Interface rules
   // ---------------------------------------------------------------------------
@@ -214,6 +244,10 @@ module hd_bind_wb_fv
   m_cmd_one_per_cell :
   assume property (@(posedge clk) !cmd_valid || !in_flight[cmd.engine][cmd.cell_index]);
 
+  m_job_done_open :
+  assume property (@(posedge clk) !job_done_valid || (32'(job_done_pick) < ENTRIES
+      && job_open[job_done_pick]));
+
   m_answer_open :
   assume property (@(posedge clk) !ftab_rsp_valid || (32'(ftab_rsp.id) < ENTRIES
       && table_open[answer_id] && ftab_rsp.engine == table_cell[answer_id].engine
@@ -254,10 +288,20 @@ module hd_bind_wb_fv
   logic                      watch_follow;
   logic                      watch_follow_park;
   logic                      watch_follow_now;
-  logic                      watch_refused_park;
+  logic                      watch_tcp;
+  logic                      watch_insert_full;
+  logic                      watch_job_now;
+  logic                      watch_job_now_end;
+  logic                      watch_job_send_now;
+  logic                      watch_job_done_now;
+  logic                      watch_job_due;
+  logic                      watch_job_out;
+  logic                      watch_job_end;
+  logic                      watch_again;
 
   assign watch_live = watch_armed && !watch_left;
-  assign watch_request_now = watch_live && !watch_requested && snap_taken != '0;
+  assign watch_request_now = watch_live && !watch_requested && snap_taken != '0
+      && u_dut.request_id == watch_id;
   assign watch_snap_now = watch_live && snap_due == 2'd1;
   assign watch_mem_now = watch_live && mem_req_valid && mem_req_ready
       && mem_req.tag == TAG_W'(watch_id);
@@ -270,13 +314,23 @@ module hd_bind_wb_fv
   assign watch_done_now = watch_live && done_valid && done.engine == watched.engine
       && done.cell_index == watched.cell_index;
 
-  // An insert refused for a TCP flow is followed by its park, and one that
-  // found no place for a parked context by the removal of its entry. Only
-  // the answer after the last operation counts as the command's answer.
-  assign watch_refused_park = ftab_rsp.refused && watch_snap.record.state_line.state != FLOW_UDP;
-  assign watch_follow_now = watch_answer_now && !watch_follow
-      && u_dut.entry[watch_id].op == WB_INSERT && ftab_rsp.table_full
-      && (watch_refused_park || watch_snap.record.state_line.flags.parked);
+  // An insert refused for a TCP flow is followed by its park, unless the
+  // snapshot names a holder, which a release job gives up first. A TCP
+  // insert that found no place ends the flow in an end job, after the
+  // removal of the entry of a parked context. Only the answer after the last
+  // operation counts as the command's answer.
+  assign watch_tcp = watch_snap.record.state_line.state != FLOW_UDP;
+  assign watch_insert_full = watch_answer_now && !watch_follow
+      && u_dut.entry[watch_id].op == WB_INSERT && ftab_rsp.table_full && watch_tcp;
+  assign watch_follow_now = watch_insert_full && (ftab_rsp.refused ?
+      !watch_snap.record.state_line.holder_valid : watch_snap.record.state_line.flags.parked);
+  assign watch_job_now = (watch_insert_full && (ftab_rsp.refused ?
+      watch_snap.record.state_line.holder_valid : !watch_snap.record.state_line.flags.parked))
+      || (watch_answer_now && watch_follow && !watch_follow_park);
+  assign watch_job_now_end = !(watch_insert_full && ftab_rsp.refused);
+  assign watch_job_send_now = watch_live && 32'(watched.engine) < ENGINES
+      && job_valid[watched.engine] && job_cell == watched.cell_index;
+  assign watch_job_done_now = watch_live && job_done_valid && job_done_pick == watch_id;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -291,6 +345,9 @@ module hd_bind_wb_fv
       watch_answered  <= 1'b0;
       watch_deciding  <= 1'b0;
       watch_follow    <= 1'b0;
+      watch_job_due   <= 1'b0;
+      watch_job_out   <= 1'b0;
+      watch_again     <= 1'b0;
     end else begin
       watch_deciding <= watch_snap_now;
       if (cmd_take && watch_pick && !watch_armed) begin
@@ -321,6 +378,31 @@ module hd_bind_wb_fv
       if (watch_done_now) begin
         watch_left <= 1'b1;
       end
+      if (watch_job_now) begin
+        watch_job_due <= 1'b1;
+      end
+      if (watch_job_send_now) begin
+        watch_job_due <= 1'b0;
+        watch_job_out <= 1'b1;
+      end
+      if (watch_request_now) begin
+        watch_again <= 1'b0;
+      end
+
+      // The end of a release job starts a new round from a new snapshot
+      if (watch_job_done_now) begin
+        watch_job_out <= 1'b0;
+        if (!watch_job_end) begin
+          watch_again     <= 1'b1;
+          watch_requested <= 1'b0;
+          watch_snapped   <= 1'b0;
+          watch_writes    <= '0;
+          watch_written   <= 1'b0;
+          watch_created   <= 1'b0;
+          watch_answered  <= 1'b0;
+          watch_follow    <= 1'b0;
+        end
+      end
     end
   end
 
@@ -337,7 +419,10 @@ module hd_bind_wb_fv
       watch_answer_slot       <= ftab_rsp.slot;
     end
     if (watch_follow_now) begin
-      watch_follow_park <= watch_refused_park;
+      watch_follow_park <= ftab_rsp.refused;
+    end
+    if (watch_job_now) begin
+      watch_job_end <= watch_job_now_end;
     end
   end
 
@@ -403,8 +488,15 @@ module hd_bind_wb_fv
   a_done_in_flight :
   assert property (@(posedge clk) !rst_n || !done_valid || in_flight[done.engine][done.cell_index]);
 
+  // A job goes to the watched cell only when an answer asks for it, and of
+  // the kind the answer asks for
+  a_job :
+  assert property (@(posedge clk) !rst_n || !watch_job_send_now || (watch_job_due
+      && job_end == watch_job_end && (job_valid & (job_valid - 1'b1)) == '0));
+
   a_done_after_write :
   assert property (@(posedge clk) !rst_n || !watch_done_now || (watch_snapped
+      && !watch_job_due && !watch_job_out && !watch_again
       && done.gen == watched.gen && (watch_written || watch_answered
       || (watch_writes == '0 && !line_write_due && (snap_untracked
       || snap_state == FLOW_CLOSED)))));
@@ -454,6 +546,7 @@ module hd_bind_wb_fv
   logic      [1:0] in_mem_queue;
   logic      [1:0] in_table_queue;
   logic      [1:0] in_follow_queue;
+  logic      [1:0] in_again_queue;
   logic            expect_line;
   logic            expect_table;
   logic            expect_result;
@@ -480,6 +573,12 @@ module hd_bind_wb_fv
       u_dut.u_follow_queue.storage,
       watch_id
   );
+  assign in_again_queue = places(
+      u_dut.u_again_queue.count,
+      u_dut.u_again_queue.read_pointer,
+      u_dut.u_again_queue.storage,
+      watch_id
+  );
   assign watch_op = u_dut.entry[watch_id].op;
   assign watch_staged = mem_req_valid && u_dut.mem_stage_id == watch_id;
   assign watch_staged_key = watch_staged && !u_dut.mem_stage_line;
@@ -487,8 +586,9 @@ module hd_bind_wb_fv
   assign expect_line = watch_snapped && !watch_deciding && watch_op == WB_STATE_LINE;
   assign expect_table = watch_snapped && !watch_deciding
       && !(watch_op inside {WB_STATE_LINE, WB_NONE});
-  assign expect_result = watch_written || watch_answered
-      || (watch_snapped && !watch_deciding && watch_op == WB_NONE);
+  assign expect_result = (watch_written || watch_answered
+      || (watch_snapped && !watch_deciding && watch_op == WB_NONE))
+      && !watch_job_due && !watch_job_out && !watch_again;
 
   h_watch_steps :
   assert property (@(posedge clk) !rst_n || ((watch_armed || (!watch_requested && !watch_left))
@@ -499,7 +599,12 @@ module hd_bind_wb_fv
       && (!watch_deciding || (watch_snapped && watch_writes == '0))
       && (!watch_written || (watch_writes == 2'd1 && !watch_answered && !watch_follow))
       && (!watch_answered || watch_writes == 2'd1 + 2'(watch_follow))
-      && (!watch_follow || (watch_writes != '0 && watch_snapped && !watch_deciding))));
+      && (!watch_follow || (watch_writes != '0 && watch_snapped && !watch_deciding))
+      && !(watch_job_due && watch_job_out)
+      && (!(watch_job_due || watch_job_out) || (watch_answered && watch_snapped
+      && !watch_deciding))
+      && (!watch_again || (!watch_requested && !watch_snapped && !watch_job_due
+      && !watch_job_out && watch_live))));
 
   for (genvar queue = 0; queue < 6; queue++) begin : g_queue
     logic [1:0] count;
@@ -538,12 +643,12 @@ module hd_bind_wb_fv
       assign write_pointer = u_dut.u_follow_queue.write_pointer;
       assign in_ready = u_dut.u_follow_queue.in_ready;
       assign out_valid = u_dut.u_follow_queue.out_valid;
-    end else begin : g_release
-      assign count = u_dut.u_release_queue.count;
-      assign read_pointer = u_dut.u_release_queue.read_pointer;
-      assign write_pointer = u_dut.u_release_queue.write_pointer;
-      assign in_ready = u_dut.u_release_queue.in_ready;
-      assign out_valid = u_dut.u_release_queue.out_valid;
+    end else begin : g_again
+      assign count = u_dut.u_again_queue.count;
+      assign read_pointer = u_dut.u_again_queue.read_pointer;
+      assign write_pointer = u_dut.u_again_queue.write_pointer;
+      assign in_ready = u_dut.u_again_queue.in_ready;
+      assign out_valid = u_dut.u_again_queue.out_valid;
     end
 
     h_queue_flags :
@@ -556,7 +661,7 @@ module hd_bind_wb_fv
     logic [1:0] mem_places;
     logic [1:0] table_places;
     logic [1:0] notice_places;
-    logic [1:0] release_places;
+    logic [1:0] again_places;
     logic [1:0] follow_places;
     logic [1:0] waiting_places;
     logic       table_op;
@@ -586,10 +691,10 @@ module hd_bind_wb_fv
         u_dut.u_notice_queue.storage,
         ID_W'(id)
     );
-    assign release_places = places(
-        u_dut.u_release_queue.count,
-        u_dut.u_release_queue.read_pointer,
-        u_dut.u_release_queue.storage,
+    assign again_places = places(
+        u_dut.u_again_queue.count,
+        u_dut.u_again_queue.read_pointer,
+        u_dut.u_again_queue.storage,
         ID_W'(id)
     );
     assign follow_places = places(
@@ -604,20 +709,40 @@ module hd_bind_wb_fv
     h_notice_place :
     assert property (@(posedge clk) !rst_n
         || (notice_places == 2'(u_dut.notice_pending[id])
-        && release_places == 2'(u_dut.release_pending[id])
-        && (u_dut.busy[id] || (!u_dut.notice_pending[id] && !u_dut.release_pending[id]))));
+        && (u_dut.busy[id] || !u_dut.notice_pending[id])));
+
+    // A job is due in the output register until an engine takes it, and
+    // open until it ends
+    logic job_here;
+
+    assign job_here = u_dut.job_out && u_dut.busy[id] && !u_dut.result_sent[id]
+        && u_dut.job_engine == u_dut.entry[id].engine
+        && u_dut.job_cell == u_dut.entry[id].cell_index;
+
+    h_job_place :
+    assert property (@(posedge clk) !rst_n
+        || ((!job_open[id] || u_dut.job_wait[id])
+        && (!u_dut.job_wait[id] || job_open[id] != job_here)
+        && (!job_here || (u_dut.job_wait[id] && u_dut.job_end == u_dut.job_ends[id]))
+        && (!u_dut.job_wait[id] || (u_dut.busy[id] && !u_dut.result_sent[id]
+        && !u_dut.notice_pending[id]
+        && 32'(u_dut.entry[id].engine) < ENGINES))
+        && (!u_dut.busy[id] || 32'(u_dut.entry[id].engine) < ENGINES)
+        && (!u_dut.notice_pending[id]
+        || u_dut.entry[id].op inside {WB_DELETE, WB_HALF_OPEN_DEL})
+        && (!u_dut.busy[id] || early || !u_dut.entry[id].ending
+        || (u_dut.entry[id].op == WB_HALF_OPEN_DEL && !u_dut.entry[id].parking
+        && !u_dut.notice_pending[id]))));
 
     h_work_place :
-    assert property (@(posedge clk) !rst_n || (3'(mem_places) + 3'(table_places)
-        + 3'(follow_places) + 3'(staged_line)
-        + 3'(u_dut.table_sent[id]) + 3'(u_dut.result_ready[id] || u_dut.result_sent[id])
-        + 3'(u_dut.decide_valid && u_dut.decide_id == ID_W'(id))
-        + 3'(u_dut.request_valid && u_dut.request_id == ID_W'(id)) + 3'(waiting_places) <= 3'd1
-        && (!early || (u_dut.busy[id] && !u_dut.notice_pending[id]
-        && !u_dut.release_pending[id]))
-        && (mem_places == '0 && table_places == '0
-        && (!u_dut.table_sent[id] || u_dut.entry[id].op != WB_INSERT)
-        || !u_dut.release_pending[id])
+    assert property (@(posedge clk) !rst_n || (4'(mem_places) + 4'(table_places)
+        + 4'(follow_places) + 4'(staged_line)
+        + 4'(u_dut.table_sent[id]) + 4'(u_dut.result_ready[id] || u_dut.result_sent[id])
+        + 4'(u_dut.decide_valid && u_dut.decide_id == ID_W'(id))
+        + 4'(u_dut.request_valid && u_dut.request_id == ID_W'(id)) + 4'(waiting_places)
+        + 4'(u_dut.job_wait[id]) + 4'(again_places) <= 4'd1
+        && (!early || (u_dut.busy[id] && !u_dut.notice_pending[id]))
+        && (again_places == '0 || (u_dut.busy[id] && !u_dut.notice_pending[id]))
         && mem_places <= 2'd1 && table_places <= 2'd1 && follow_places <= 2'd1
         && (follow_places == '0 || u_dut.entry[id].op inside {WB_HALF_OPEN, WB_HALF_OPEN_DEL})
         && (mem_places == '0 || u_dut.entry[id].op == WB_STATE_LINE)
@@ -654,8 +779,25 @@ module hd_bind_wb_fv
 
   h_watch_request :
   assert property (@(posedge clk) !rst_n || !watch_live || watch_requested
+      || (watch_again && in_again_queue != '0)
       || (u_dut.request_valid && u_dut.request_id == watch_id
       && snap_req_engine == watched.engine && snap_req_cell == watched.cell_index));
+
+  h_watch_again :
+  assert property (@(posedge clk) !rst_n || !watch_live
+      || (in_again_queue == 2'(watch_again && !(u_dut.request_valid
+      && u_dut.request_id == watch_id))
+      && (watch_again || watch_requested || (u_dut.request_valid
+      && u_dut.request_id == watch_id))));
+
+  h_watch_job :
+  assert property (@(posedge clk) !rst_n || !watch_live
+      || (32'(watched.engine) < ENGINES
+      && u_dut.job_wait[watch_id] == (watch_job_due || watch_job_out)
+      && job_open[watch_id] == watch_job_out
+      && (!u_dut.job_wait[watch_id] || u_dut.job_ends[watch_id] == watch_job_end)
+      && (!watch_snapped || watch_deciding || u_dut.entry[watch_id].ending == (watch_follow
+      && !watch_follow_park && !watch_answered))));
 
   h_watch_waiting :
   assert property (@(posedge clk) !rst_n || !watch_live || (in_waiting == 2'(snap_due != '0)
@@ -749,6 +891,17 @@ module hd_bind_wb_fv
 
   c_follow_done :
   cover property (@(posedge clk) rst_n && watch_done_now && watch_follow);
+
+  c_release_done :
+  cover property (@(posedge clk) rst_n && watch_done_now && watch_follow && watch_follow_park
+      && watch_snapped && watch_job_due == 1'b0 && u_dut.entry[watch_id].parking);
+
+  c_again :
+  cover property (@(posedge clk) rst_n && watch_request_now && watch_again);
+
+  c_end_done :
+  cover property (@(posedge clk) rst_n && watch_done_now && watch_job_end
+      && watch_answered && !watch_follow);
 
   c_two_in_flight :
   cover property (@(posedge clk) rst_n && u_dut.busy == '1);
