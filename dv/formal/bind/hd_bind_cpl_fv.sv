@@ -207,12 +207,12 @@ module hd_bind_cpl_fv
 
   // R8: the reference follows its release, once and for its own cell
   a_reference :
-  assert property (@(posedge clk) !rst_n || !watch_out || (ref_valid == !watched.readback
-      && (watched.readback || ref_cell == watched_ref)));
+  assert property (@(posedge clk) !rst_n || !watch_out || (ref_valid == (!watched.readback
+      && watched.kind != TASK_RELEASE) && (!ref_valid || ref_cell == watched_ref)));
 
   a_control :
   assert property (@(posedge clk) !rst_n || !watch_out
-      || (ctl_valid == (!watched.readback && watched.kind != TASK_PACKET)
+      || (ctl_valid == (!watched.readback && !(watched.kind inside {TASK_PACKET, TASK_RELEASE}))
       && (!ctl_valid || (ctl_done.kind == watched.kind && ctl_done.found
       && ctl_done.tag == watched.handle && ctl_done.flow_active == watched.flow_active
       && ctl_done.ret == watched.ret))));
@@ -223,9 +223,15 @@ module hd_bind_cpl_fv
       && !watched.flow_active) && (!expire_valid
       || (expire_engine == watched.engine && expire_cell == watched.cell_index))));
 
+  // A RELEASE completion ends a job of the write-back, for its own cell
+  a_job :
+  assert property (@(posedge clk) !rst_n || !watch_out
+      || (job_valid == (!watched.readback && watched.kind == TASK_RELEASE)
+      && (!job_valid || (job_engine == watched.engine && job_cell == watched.cell_index))));
+
   a_outputs_follow_pop :
   assert property (@(posedge clk) !rst_n || stat_completion || (!ref_valid && !ctl_valid
-      && !expire_valid));
+      && !expire_valid && !job_valid));
 
   // Round robin: a waiting engine is passed over fewer than ENGINES times
   logic              watch_waiting;
