@@ -356,6 +356,7 @@ module tb_ref_selftest;
     bytes_t literal = automaton.patterns[0];
     bytes_t early = ref_filler(30);
     bit [31:0] first_server_isn;
+    hd_evict_body_t body;
     foreach (literal[k]) data[195+k] = literal[k];
     foreach (literal[k]) data[395+k] = literal[k];
     foreach (literal[k]) early[10+k] = literal[k];
@@ -417,9 +418,11 @@ module tb_ref_selftest;
           "SYN with payload dropped by policy, alert and SYN_DATA");
     cfg.syn_data_verdict = VERDICT_FORWARD;
 
-    // A refused insert parks the context: its held frame is freed with one
-    // event of reason 5, a segment above the scan point is dropped until
-    // the retry, and the later frames are held and scanned as usual
+    // A refused insert first releases the held frame in order, after its
+    // skipped range, with one event of reason 3, and then parks the context.
+    // The release leaves the scan point at 200, so a segment at 300 is
+    // dropped as above the scan point of a parked context until the retry,
+    // and the frames from 200 on are in order after it.
     model = new(cfg, automaton);
     model.refused_after[3] = 1'b1;
     model.retry_before[5] = 1'b1;
@@ -429,18 +432,25 @@ module tb_ref_selftest;
     void'(seg_send(model, conn.ack()));
     sent.delete();
     sent.push_back(seg_send(model, conn.data_at(0, data[100:199], 100)));
+    sent.push_back(seg_send(model, conn.data_at(0, data[300:399], 300)));
     sent.push_back(seg_send(model, conn.data_at(0, data[200:299], 200)));
     sent.push_back(seg_send(model, conn.data_at(0, data[300:399], 300)));
     sent.push_back(seg_send(model, conn.data_at(0, data[0:99], 0)));
-    sent.push_back(seg_send(model, conn.data_at(0, data[100:299], 100)));
     model.seg.finish(model);
     check(model.refusals == 1 && model.counters[CNT_REFUSED_INSERTS] == 1 &&
-          seg_events(model, EVENT_EVICTION, 5) == 1 && model.counters[CNT_EVICTIONS] == 1,
-          "refusal of a holding flow, one event of reason 5");
-    check(!sent[0].send && !sent[1].send && sent[2].send && sent[3].send && sent[4].send,
-          "held frame freed, parked drop, later frames sent");
-    check(model.counters[INDEX_PARKED_DROPS] == 1 && model.counters[CNT_HELD_SEGMENTS] == 2,
-          "PARKED_DROPS 1, two frames held");
+          seg_events(model, EVENT_EVICTION, 3) == 1 && seg_events(model, EVENT_EVICTION) == 1 &&
+          model.counters[CNT_EVICTIONS] == 1,
+          "refusal of a holding flow, one event of reason 3");
+    foreach (model.events[e]) begin
+      if (model.events[e].hdr.kind == EVENT_EVICTION) body = hd_evict_body_t'(model.events[e].body);
+    end
+    check(body.ranges[0].valid && body.ranges[0].start_seq == conn.client_isn + 1 &&
+          body.ranges[0].length == 100 && !body.ranges[1].valid,
+          "refusal release range");
+    check(sent[0].send && !sent[1].send && sent[2].send && sent[3].send && sent[4].send,
+          "held frame sent at the refusal, parked drop, later frames sent");
+    check(model.counters[INDEX_PARKED_DROPS] == 1 && model.counters[CNT_HELD_SEGMENTS] == 1,
+          "PARKED_DROPS 1, one frame held");
     check(seg_hits(model) == " 0@200 1@200", {"parked flow, hits", seg_hits(model)});
     check(model.flows[model.flow_order[0]].record && !model.flows[model.flow_order[0]].parked &&
           !model.insertable(model.flows[model.flow_order[0]]),
