@@ -175,8 +175,9 @@ given, and a test that meets one of them says so in its failure report.
   model takes each refusal from the block's output, as section 2.4
   describes, and checks it against the rules there. The same holds for the
   moment at which the retry of a parked context inserts it.
-* A parked context's held frames are freed at the refusal and never sent,
-  with one eviction record of reason 5. A flow's retries never count as a
+* A refused flow's held frames are read back at the refusal, after their
+  skipped ranges, scanned and sent in order with one eviction record of
+  reason 3, so the parked context holds none. A flow's retries never count as a
   second refusal. The record that the retry writes has the parked bit (bit
   503 of the state line) clear, because the bit describes a context in the
   half-open table.
@@ -286,9 +287,10 @@ given, and a test that meets one of them says so in its failure report.
   acknowledging one byte more that is dropped with its alert, a second
   SYN-ACK whose ISN replaces the first, the payload scanned when sent again,
   data above the scan point before ESTABLISHED dropped, a SYN payload
-  dropped by policy, and a parked context that frees its held frame with one
-  event of reason 5, drops a segment before its retry and holds and scans
-  the later ones,
+  dropped by policy, and a refused holding flow that sends its held frame
+  at the refusal with one event of reason 3 and its skipped range, then as
+  a parked context drops a segment above its new scan point before its
+  retry and takes the later ones in order,
 * 20,000 scan steps of the loader image (decoded from its bytes) against the
   model's automaton,
 * error class, key, buckets and fingerprint of every frame of the parser
@@ -305,10 +307,12 @@ flow, and only where the flow then has a context that the write-back would
 insert and has not been refused before. The model then applies these rules:
 
 * REFUSED_INSERTS counts the refusal, and no table-full record is written.
-* A flow that holds segments gives them up, because a parked context holds
-  none: its held frames are freed and never sent (counted in DROP_FRAMES),
-  and one eviction record of reason 5 announces the ranges from its scan
-  points to its runs and is counted in EVICTIONS.
+* A TCP flow that holds segments releases them first, because a parked
+  context holds none: its held frames are read back after their skipped
+  ranges, scanned and sent in order, and one eviction record of reason 3
+  announces the ranges from its scan points to its runs and is counted in
+  EVICTIONS, as at a teardown. A TCP insert without a place releases them
+  in the same way before the flow ends untracked.
 * A TCP context is parked whole in the half-open table and retried by the
   flow table. Its frames go on from the parked context as from any other,
   except that a segment above a scan point is dropped and counted in
@@ -698,7 +702,8 @@ top_syn_park           DR-27: 96 connections in 96 half-open sets; their final A
                        the model takes the refusals and retries from the block (section 2.4),
                        and every connection must end with its record and its hits; fails on
                        no refused insert, no refused holding connection (one eviction record
-                       of reason 5 each) or any difference from the model; prints
+                       of reason 3 each, its held frames sent in order) or any difference
+                       from the model; prints
                        REFUSED_INSERTS, PARKED_DROPS, PARK_REFUSED and the stall cycles,
                        which are not judged, because the port is closed for 4,000 cycles
                        on purpose
@@ -1685,9 +1690,14 @@ ftab_retry           six parked ways give six RETRY tasks in parking order with 
                      refused inserts, where no retry may follow a refusal within 1,024
                      cycles
 bind_park            refused inserts of holding and idle TCP flows, in FIN_WAIT and of UDP;
-                     parked contexts inserted, finding no place and refused again; 64 mixed
-                     write-backs answered out of order; every operation, record (parked bit
-                     and holder) and result is checked against the test's model
+                     a refused holding flow's release job, after which the second insert is
+                     parked or taken; a frame that rejoins during the release job and is
+                     held, so a second job comes before the park; TCP inserts without a
+                     place, parked or not, ended by an end job after the parked entry's
+                     removal; parked contexts inserted, finding no place and refused again;
+                     64 mixed write-backs answered out of order; every operation, job,
+                     record (parked bit and holder) and result is checked against the
+                     test's model
 ftab_halfpipe        random operations back to back on four sets, with parked entries and
                      takes, against a model of ways, ranks, retry marks, queue pushes and
                      refusals
@@ -1714,6 +1724,14 @@ engine_synack_repeat   the same SYN-ACK again after 15 responder bytes in SYN_RC
                        bytes resent (hits once), and responder bytes that acknowledge the
                        initiator's ISN plus one with the initiator in either direction
                        (SYN_RCVD kept, the resend stripped after the handshake)
+engine_release_job     a release job on a flow without a slot that holds frames in both
+                       directions, one of them taken by the cell ahead of the job in the
+                       same holder: one release request with the holder and both scan
+                       points, skipped ranges and frames scanned in order, hits at their
+                       offsets, the holder cleared, the flow going on in order; an end job
+                       on a holding flow with both spans retained: untracked, one release
+                       request, both spans released; each job completes as a RELEASE task
+                       without a frame
 ftab_readfail          record reads that fail once and twice: the second pass, the untracked
                        context with the slot of a key line read cleanly, and never the slot of
                        a fingerprint match alone
