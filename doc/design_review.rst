@@ -462,9 +462,8 @@ or run that covers it.
      - ``ftab_park``, ``ftab_retry`` and ``bind_park`` at unit level, and
        ``top_syn_park`` (refused inserts forced during a SYN flood, each
        parked connection ends tracked and scanned, connections that held
-       segments among them). The release of a refused flow's held frames in
-       order through the eviction path is not built, and its frames are
-       drained with one eviction record instead (known issues).
+       segments among them). A refused flow's held frames are released in
+       order in a job of its cell (``engine_release_job``).
    * - DR-28 SYN flood with payload
      - With SYN data forwarded, 120 Mpps of SYNs with one byte of payload
        each take a retainer and a page per half-open flow, and every replaced

@@ -164,8 +164,11 @@ endfunction
 // again from the snapshot that the job leaves. A refused TCP context is then
 // parked without a holder. A TCP insert without a place ends the flow in an
 // end job, after the removal of its parked entry if it was parked.
-function automatic void expect_insert(issue_t item, ref table_op_t table_ops[$],
-                                      ref bit jobs[$], ref int parks, output bit result_valid,
+table_op_t insert_ops [$];
+bit        insert_jobs[$];
+int        insert_parks;
+
+function automatic void expect_insert(issue_t item, output bit result_valid,
                                       output int result_slot);
   hd_snapshot_t snap = item.snap;
   int answer = item.answer;
@@ -175,9 +178,9 @@ function automatic void expect_insert(issue_t item, ref table_op_t table_ops[$],
   forever begin
     hd_state_line_t line = snap.record.state_line;
     bit tcp = line.state != FLOW_UDP;
-    table_ops.push_back('{item, WB_INSERT, parked_cleared(snap.record)});
+    insert_ops.push_back('{item, WB_INSERT, parked_cleared(snap.record)});
     if (answer == ANSWER_REFUSED && tcp && line.holder_valid) begin
-      jobs.push_back(1'b0);
+      insert_jobs.push_back(1'b0);
       if (more_snaps.exists(item.index) && more_snaps[item.index].size() > round) begin
         snap = more_snaps[item.index][round];
       end else begin
@@ -197,13 +200,13 @@ function automatic void expect_insert(issue_t item, ref table_op_t table_ops[$],
       record.state_line.flags.parked = 1'b1;
       record.state_line.holder_valid = 1'b0;
       record.state_line.holder = '0;
-      table_ops.push_back('{item, WB_HALF_OPEN, record});
-      parks++;
+      insert_ops.push_back('{item, WB_HALF_OPEN, record});
+      insert_parks++;
     end else if (answer < 0 && tcp) begin
       if (line.flags.parked) begin
-        table_ops.push_back('{item, WB_HALF_OPEN_DEL, parked_cleared(snap.record)});
+        insert_ops.push_back('{item, WB_HALF_OPEN_DEL, parked_cleared(snap.record)});
       end
-      jobs.push_back(1'b1);
+      insert_jobs.push_back(1'b1);
     end else if (answer >= 0) begin
       result_valid = 1'b1;
       result_slot = answer;
@@ -232,10 +235,13 @@ task automatic check_writebacks();
     if (decision.op == WB_INSERT) begin
       bit result_valid;
       int result_slot;
-      if (!by_cell_job.exists(key)) by_cell_job[key] = {};
-      if (!by_cell_table.exists(key)) by_cell_table[key] = {};
-      expect_insert(issued[index], by_cell_table[key], by_cell_job[key], parks, result_valid,
-                    result_slot);
+      insert_ops.delete();
+      insert_jobs.delete();
+      insert_parks = 0;
+      expect_insert(issued[index], result_valid, result_slot);
+      foreach (insert_ops[op]) by_cell_table[key].push_back(insert_ops[op]);
+      foreach (insert_jobs[job]) by_cell_job[key].push_back(insert_jobs[job]);
+      parks += insert_parks;
       insert_valid[issued[index].index] = result_valid;
       insert_slot[issued[index].index] = result_slot;
     end else if (decision.op != WB_NONE && decision.op != WB_STATE_LINE) begin
