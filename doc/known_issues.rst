@@ -208,13 +208,14 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        untracked flows, while the block holds 16,454 segments and refuses
        199 (33,249 errors). Same cause as ``top_reasm_attack``.
    * - ``top_syn_park``
-     - Refused inserts forced during a SYN flood. Seven holding connections are
-       refused and parked, and seven segments above their scan points are
-       dropped and counted in PARKED_DROPS, as the model expects. DROP_FRAMES
-       reads 7 against 14, because the held frames that the segment store frees
-       at each refusal (one eviction record of reason 5 each) are neither sent
-       nor counted. This is the unbuilt eviction release at a refused insert
-       (section 2).
+     - Refused inserts forced during a SYN flood. The block refuses seven
+       holding connections and releases each in order through its cell, with
+       one eviction record of reason 3 each. The model's refusal search
+       places only three of the seven refusals, so four records are not
+       expected and three expected ones fall on other flows, seven resent
+       frames differ at byte 17 and three held frames never leave in the
+       model's view (49 errors). Whether the search or the block is wrong is
+       not yet found.
    * - ``top_reasm_evict``
      - Evictions at the watermark with a segment region of 256 chunks
        (8 eviction records, 5 of them at the watermark). Held frames of the

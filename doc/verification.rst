@@ -951,9 +951,10 @@ top_syn_payload        pass                 3,072 SYNs taken at 120.2 Mpps witho
                                             (event-driven run)
 top_fast_open          pass
 top_synack_ack         pass
-top_syn_park           fail, known issue    seven holding connections refused and parked,
-                                            PARKED_DROPS 7 as the model expects; DROP_FRAMES 7
-                                            against 14
+top_syn_park           fail, known issue    seven holding connections refused, each released
+                                            with one eviction record of reason 3; the model
+                                            places three of the seven refusals (49 errors,
+                                            event-driven run)
 top_ret_horizon        pass
 top_reset_held         pass
 top_reasm_evict        fail, known issue    held frames of evicted flows leave where the model
