@@ -69,15 +69,11 @@ RTL does not contain yet are listed below.
        per flow of the architecture. In ``top_new_flows`` the 10,000 new
        flows cost 21,430 HBM write beats, 2.14 per flow with the key and
        state lines.
-   * - Eviction release at a refused insert
-     - The held frames of a refused insert are drained by the segment store
-       with one eviction record, not released in order through the lane's
-       eviction release (Listed weaknesses, Refused insert of a holding
-       flow).
-   * - End of a parked flow that finds no place
-     - A retry whose insert finds no place removes the parked entry and
-       raises the table-full event, but the flow's retained span is not
-       released, and the cell is not told that the flow is untracked.
+   * - Release input of the segment store
+     - The store's input for releasing a holder without a cell is held at
+       zero in ``hd_top``, because every release now runs in the flow's
+       cell, but the input and its drain path are still built in
+       ``hd_seg``.
 
 3 Listed weaknesses
 ===================
@@ -120,17 +116,6 @@ parts named in their rows are built or a fix is found.
        not part of the test, because the prebuilt block in Verilator hides
        the unit. A change of the block's latencies by a few cycles can move
        the case out of the sweep while trials still fall in the window.
-   * - Refused insert of a holding flow
-     - A refused insert of a flow that holds segments parks its context with
-       no holder, and the binder releases the holder to the segment store
-       when the refusal is answered. The store drains it: the held frames
-       are freed unsent and one eviction record of reason 5 is written. The
-       release that eviction uses (skipped ranges announced to the scanner,
-       the direction's automaton state to the root, held frames released in
-       order) is not taken, because it needs a task in the flow's cell. If a
-       frame rejoins the cell during the refused write-back, the cell keeps
-       a holder index that the store has already drained, and its next
-       request is answered as if the flow held nothing.
    * - Load number of half-open contexts
      - Half-open entries keep the load number, and for three passes after a
        load the half-open sweep brings every entry of an older number to the
@@ -224,14 +209,14 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        flows that still hold other frames, which the model can't place
        (104 errors in all, 16 of them state lines of these flows).
    * - ``top_syn_park``
-     - Refused inserts forced during a SYN flood. Seven holding connections are
-       refused and parked, and the segment store frees their held frames
-       unsent with one eviction record of reason 5 each, where the rule being
-       built reads them back, scans and sends them. The model, which sends
-       them, therefore places the refusals ahead of the held segments and
-       expects 14 parked drops and no eviction record (20 errors, PARKED_DROPS
-       7 against 14). This is the unbuilt release at a refused insert
-       (section 2).
+     - Refused inserts forced during a SYN flood. The block refuses seven
+       holding connections and releases each in order through its cell, with
+       one eviction record of reason 3 each. The model's refusal search
+       places only three of the seven refusals, so four records are not
+       expected and three expected ones fall on other flows, seven resent
+       frames differ at byte 17 and three held frames never leave in the
+       model's view (49 errors). Whether the search or the block is wrong is
+       not yet found.
    * - ``top_reasm_evict``
      - Evictions at the watermark with a segment region of 256 chunks
        (8 eviction records, 5 of them at the watermark). Held frames of the
@@ -556,10 +541,7 @@ expect, or from the specification as it stands.
        without a refused insert, so under a sustained refusal rate parked
        contexts wait, and a parked context is never aged. A context refused
        by a set of four parked ways is lost: the flow is untracked from its
-       next frame, and its retained span is not released. A retry whose
-       insert finds no place raises the table-full event and removes the
-       parked entry, but the retained span is not released, and a cell that
-       still holds the context inserts it again at its next write-back. A
+       next frame, and its retained span is not released. A
        retry that finds the flow neither parked nor in HBM (it ended between
        the take and the lookup) loads a fresh context, which is written back
        to the half-open table in state NEW and aged out there.
@@ -632,9 +614,9 @@ expect, or from the specification as it stands.
        new group is queued, so a join in every cycle could delay it without
        bound. Line rate gives about one frame in 2.9 cycles.
    * - Repeated table-full events
-     - Each write-back of a context with no slot tries its insert again, and
-       each try that finds no place raises a table-full event. This is not
-       specified and not checked.
+     - Each write-back of a UDP context with no slot tries its insert again,
+       and each try that finds no place raises a table-full event. This is
+       not specified and not checked.
    * - Default alert rate
      - The reset value of ALERT_RATE (0xFFFF) gives a token every 15.3 ns,
        about one in 6.5 cycles, while the event ring writer needs 11 cycles or

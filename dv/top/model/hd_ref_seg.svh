@@ -10,7 +10,6 @@ localparam int     SEG_CLASS_CHUNKS    = 64;
 localparam longint SEG_EVICT_WINDOW_NS = 3000;
 localparam int     SEG_REASON_EVICT    = 2;
 localparam int     SEG_REASON_RELEASE  = 3;
-localparam int     SEG_REASON_GONE     = 5;
 
 typedef enum int {
   HOLD_HELD,
@@ -419,15 +418,8 @@ class hd_ref_seg;
     model.count(CNT_EVICTIONS);
   endfunction
 
-  // A flow whose insert was refused releases its held frames like an
-  // eviction, delivered in order and scanned, with one event of reason 5
-  function void release_refused(hd_ref_model model, hd_ref_flow flow);
-    if (!holding(flow)) return;
-    release_flow(model, flow, -1, SEG_REASON_GONE);
-    releases++;
-  endfunction
-
-  // A teardown of a flow that still holds segments
+  // A teardown, a refused insert or an insert without a place of a flow
+  // that still holds segments
   function void teardown(hd_ref_model model, hd_ref_flow flow, int order);
     if (!holding(flow)) return;
     release_flow(model, flow, order, SEG_REASON_RELEASE);
