@@ -474,8 +474,6 @@ class hd_ref_seg;
         model.count(CNT_LOOKUPS);
         release_flow(model, flow, order, SEG_REASON_EVICT);
         evictions_matched++;
-        // The eviction's task takes the flow's cell by a directory lookup
-        model.count(CNT_LOOKUPS);
         return;
       end
     end
