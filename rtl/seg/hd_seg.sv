@@ -110,7 +110,7 @@ module hd_seg
   end
 
   // ---------------------------------------------------------------------------
-  // Chunk allocator and holder classes
+  // Chunk allocator and holder buckets
   // ---------------------------------------------------------------------------
 
   logic               alloc_valid;
@@ -192,35 +192,41 @@ module hd_seg
 
   assign chunks_free = allocator_free + (CHUNK_W + 1)'(first_count);
 
-  logic                           move_valid;
+  logic                     move_valid;
   // Read by the checker; the room check keeps the queue from filling
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                           move_ready;
+  logic                     move_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  seg_move_t                      move;
-  logic      [               4:0] move_count;
-  logic                           find_request;
-  logic                           find_valid;
-  logic      [      HOLDER_W-1:0] find_holder;
-  logic                           any_holder;
-  logic      [HOLDER_CLASS_W-1:0] largest_class;
-  logic                           classes_ready;
+  seg_move_t                move;
+  logic      [         4:0] move_count;
+  logic                     take_request;
+  logic      [ EVICT_W-1:0] take_tag;
+  logic                     take_valid;
+  logic      [ EVICT_W-1:0] take_done_tag;
+  logic      [HOLDER_W-1:0] take_holder;
+  logic      [  HOLDER_BUCKET_W:0] take_chunks;
+  logic                     any_holder;
+  logic      [  HOLDER_BUCKET_W:0] largest_chunks;
+  logic                     buckets_ready;
 
-  hd_seg_classes #(
+  hd_seg_buckets #(
       .HOLDER_BITS(HOLDER_BITS)
-  ) u_classes (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .ready        (classes_ready),
-      .move_valid   (move_valid),
-      .move_ready   (move_ready),
-      .move         (move),
-      .move_count   (move_count),
-      .find_request (find_request),
-      .find_valid   (find_valid),
-      .find_holder  (find_holder),
-      .any_holder   (any_holder),
-      .largest_class(largest_class)
+  ) u_buckets (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ready         (buckets_ready),
+      .move_valid    (move_valid),
+      .move_ready    (move_ready),
+      .move          (move),
+      .move_count    (move_count),
+      .take_request  (take_request),
+      .take_tag      (take_tag),
+      .take_valid    (take_valid),
+      .take_done_tag (take_done_tag),
+      .take_holder   (take_holder),
+      .take_chunks   (take_chunks),
+      .any_holder    (any_holder),
+      .largest_chunks(largest_chunks)
   );
 
   // ---------------------------------------------------------------------------
@@ -291,7 +297,7 @@ module hd_seg
       .release_flow_id(release_flow_id),
       .release_point0 (release_point0),
       .release_point1 (release_point1),
-      .alloc_valid    (first_valid && classes_ready && !first_purge),
+      .alloc_valid    (first_valid && buckets_ready && !first_purge),
       .alloc_chunk    (first_chunk),
       .alloc_take     (hold_take),
       .free_count     (allocator_free),
@@ -536,11 +542,15 @@ module hd_seg
       .free_count     (chunks_free),
       .watermark      (watermark),
       .holders_full   (holders_full),
-      .find_request   (find_request),
-      .find_valid     (find_valid),
-      .find_holder    (find_holder),
+      .chunk_freed    (allocator_free_valid && allocator_free_ready),
+      .take_request   (take_request),
+      .take_tag       (take_tag),
+      .take_valid     (take_valid),
+      .take_done_tag  (take_done_tag),
+      .take_holder    (take_holder),
+      .take_chunks    (take_chunks),
       .any_holder     (any_holder),
-      .largest_class  (largest_class),
+      .largest_chunks (largest_chunks),
       .op_valid       (internal_valid),
       .op_ready       (internal_ready),
       .op             (internal_op),
@@ -686,13 +696,13 @@ module hd_seg
   // Start-up
   // ---------------------------------------------------------------------------
 
-  // Holds are answered SHARE until the allocator and the holder classes have
-  // cleared their tables after reset, so the block reports itself busy
+  // Holds are answered SHARE until the allocator has cleared its table and
+  // the holder buckets are out of reset after reset, so the block reports itself busy
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ready <= 1'b0;
     end else begin
-      ready <= chunks_ready && classes_ready;
+      ready <= chunks_ready && buckets_ready;
     end
   end
 

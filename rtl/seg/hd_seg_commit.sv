@@ -140,8 +140,8 @@ module hd_seg_commit
   seg_holder_t                           updated;
   logic            [HOLDER_CHUNKS_W-1:0] chunks_after;
   logic            [     COPY_SEQ_W-1:0] copy_issued;
-  logic                                  in_class_before;
-  logic                                  in_class_after;
+  logic                                  listed_before;
+  logic                                  listed_after;
 
   assign holder_available = (fresh_next < (HOLDER_BITS + 1)'(HOLDER_COUNT)) || recycled_valid;
   assign new_holder = (fresh_next < (HOLDER_BITS + 1)'(HOLDER_COUNT)) ? HOLDER_W'(fresh_next) :
@@ -232,7 +232,7 @@ module hd_seg_commit
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Class of the holder before and after
+  // Bucket of the holder before and after
   always_comb begin
     chunks_after = s4_chunks;
     if (held) begin
@@ -242,22 +242,18 @@ module hd_seg_commit
     end
   end
 
-  assign in_class_before = s4_owned && !s4_entry.evicting && !(held && s4_fresh);
-  assign in_class_after = !updated.evicting && updated.valid;
+  assign listed_before = s4_owned && !s4_entry.evicting && !(held && s4_fresh);
+  assign listed_after = !updated.evicting && updated.valid;
 
   assign move_valid = s4_valid && (held || s4_mode == MODE_TAKE || s4_mode == MODE_DRAIN ||
-      s4_mode == MODE_MARK) && ((in_class_before != in_class_after) ||
-      (in_class_before && class_of(
-      s4_chunks
-  ) != class_of(
-      chunks_after
-  )));
+      s4_mode == MODE_MARK) && ((listed_before != listed_after) ||
+      (listed_before && bucket_of(s4_chunks) != bucket_of(chunks_after)));
   assign move = '{
           holder: target,
-          old_valid: in_class_before,
-          old_class: class_of(s4_chunks),
-          new_valid: in_class_after,
-          new_class: class_of(chunks_after)
+          old_valid: listed_before,
+          old_bucket: bucket_of(s4_chunks),
+          new_valid: listed_after,
+          new_bucket: bucket_of(chunks_after)
       };
 
   // Frame record and links

@@ -2,11 +2,14 @@
 // hd_seg_evict.sv: victim choice and eviction tasks
 // =============================================================================
 
-// An eviction takes one of 12 tags from the victim's mark to the drain of
-// its holder. Victims are found and marked one at a time, which bounds the
-// start rate but not the number in progress. A victim with a slot gets a
-// task by slot; one without, or whose flow the task no longer finds, is
-// cleaned up by an internal op that frees its frames without delivery.
+// An eviction takes one of 12 tags from the cycle its victim leaves the
+// buckets to the drain of its holder. The victim's chunks count as free from
+// then on, first by its bucket and from its mark by the holder entry, so
+// victims are taken back to back until the deficit is covered or the tags
+// run out. After the drain they still count until as many chunks have been
+// freed, because the read-back frees them only as their data arrives. A victim with a slot gets a task by slot; one without, or whose
+// flow the task no longer finds, is cleaned up by an internal op that frees
+// its frames without delivery.
 module hd_seg_evict
   import hd_pkg::*;
   import hd_seg_pkg::*;
@@ -16,12 +19,16 @@ module hd_seg_evict
     input  logic          [          CHUNK_W:0]               free_count,
     input  logic          [          CHUNK_W:0]               watermark,
     input  logic                                              holders_full,
-    // Classes
-    output logic                                              find_request,
-    input  logic                                              find_valid,
-    input  logic          [       HOLDER_W-1:0]               find_holder,
+    input  logic                                              chunk_freed,
+    // Buckets
+    output logic                                              take_request,
+    output logic          [        EVICT_W-1:0]               take_tag,
+    input  logic                                              take_valid,
+    input  logic          [        EVICT_W-1:0]               take_done_tag,
+    input  logic          [       HOLDER_W-1:0]               take_holder,
+    input  logic          [           HOLDER_BUCKET_W:0]             take_chunks,
     input  logic                                              any_holder,
-    input  logic          [ HOLDER_CLASS_W-1:0]               largest_class,
+    input  logic          [           HOLDER_BUCKET_W:0]             largest_chunks,
     // Holder pipeline
     output logic                                              op_valid,
     input  logic                                              op_ready,
@@ -55,20 +62,29 @@ module hd_seg_evict
   } victim_t;
 
   localparam int TAG_CODES = 1 << EVICT_W;
+  // A full holder table evicts only a holder of at least this many chunks
+  localparam logic [HOLDER_BUCKET_W:0] TABLE_VICTIM_CHUNKS = (HOLDER_BUCKET_W + 1)'(64);
 
   logic    [EVICTIONS-1:0]               busy;
+  logic    [EVICTIONS-1:0]               mark_due;
   logic    [EVICTIONS-1:0]               task_due;
   logic    [EVICTIONS-1:0]               cleanup_due;
   victim_t [TAG_CODES-1:0]               victim;
   logic    [TAG_CODES-1:0][HOLDER_W-1:0] victim_row;
+  logic    [TAG_CODES-1:0][  HOLDER_BUCKET_W:0] taken_chunks;
   logic    [    CHUNK_W:0]               pending;
+  logic    [    CHUNK_W:0]               draining;
+  logic    [    CHUNK_W:0]               drained;
 
-  logic                                  marking;
   logic    [  EVICT_W-1:0]               free_tag;
   logic                                  tag_found;
-  logic                                  want;
+  logic                                  short;
+  logic                                  table_full;
   logic                                  op_held;
   logic                                  op_fire;
+  logic                                  op_load;
+  logic    [  EVICT_W-1:0]               mark_pick;
+  logic                                  mark_found;
   logic    [  EVICT_W-1:0]               cleanup_tag;
   logic                                  cleanup_found;
   logic    [  EVICT_W-1:0]               task_tag;
@@ -82,6 +98,14 @@ module hd_seg_evict
       .request(~busy),
       .index  (free_tag),
       .found  (tag_found)
+  );
+
+  hd_prio_enc #(
+      .N(EVICTIONS)
+  ) u_mark (
+      .request(mark_due),
+      .index  (mark_pick),
+      .found  (mark_found)
   );
 
   hd_prio_enc #(
@@ -100,11 +124,18 @@ module hd_seg_evict
       .found  (task_found)
   );
 
-  // Region below the watermark counting what evictions in progress will
-  // free, or a full holder table whose largest holder is worth evicting
-  assign want = any_holder && tag_found && (((CHUNK_W + 2)'(free_count) + (CHUNK_W + 2)'(pending) <
-      (CHUNK_W + 2)'(watermark)) || (holders_full && largest_class != '0));
-  assign find_request = want && !marking && !op_held;
+  // ---------------------------------------------------------------------------
+  // Victims
+  // ---------------------------------------------------------------------------
+
+  // Region below the watermark counting what the evictions in progress will
+  // free, or a full holder table with no eviction in progress to free a
+  // holder and a largest holder worth evicting
+  assign short = (CHUNK_W + 3)'(free_count) + (CHUNK_W + 3)'(pending) +
+      (CHUNK_W + 3)'(draining) < (CHUNK_W + 3)'(watermark);
+  assign table_full = holders_full && busy == '0 && largest_chunks >= TABLE_VICTIM_CHUNKS;
+  assign take_request = any_holder && tag_found && (short || table_full);
+  assign take_tag = free_tag;
 
   // ---------------------------------------------------------------------------
   // Internal ops: a mark, else a clean-up
@@ -112,40 +143,31 @@ module hd_seg_evict
 
   assign op_valid = op_held;
   assign op_fire = op_valid && op_ready;
+  assign op_load = !op_held && (mark_found || cleanup_found);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       op_held <= 1'b0;
-      marking <= 1'b0;
-    end else begin
-      if (op_fire) begin
-        op_held <= 1'b0;
-      end else if (!op_held && find_valid && find_request) begin
-        op_held <= 1'b1;
-        marking <= 1'b1;
-      end else if (!op_held && cleanup_found) begin
-        op_held <= 1'b1;
-      end
-      if (mark_done) begin
-        marking <= 1'b0;
-      end
+    end else if (op_fire) begin
+      op_held <= 1'b0;
+    end else if (op_load) begin
+      op_held <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!op_held) begin
       op <= '0;
-      if (find_valid && find_request) begin
-        op.op           <= OP_MARK;
-        op.holder_valid <= 1'b1;
-        op.holder       <= find_holder;
-        op.tag          <= free_tag;
+      op.holder_valid <= 1'b1;
+      if (mark_found) begin
+        op.op     <= OP_MARK;
+        op.holder <= victim_row[mark_pick];
+        op.tag    <= mark_pick;
       end else begin
-        op.op           <= OP_CLEANUP;
-        op.holder_valid <= 1'b1;
-        op.holder       <= victim_row[cleanup_tag];
-        op.tag          <= cleanup_tag;
-        op.flow_id      <= victim[cleanup_tag].flow_id;
+        op.op      <= OP_CLEANUP;
+        op.holder  <= victim_row[cleanup_tag];
+        op.tag     <= cleanup_tag;
+        op.flow_id <= victim[cleanup_tag].flow_id;
       end
     end
   end
@@ -168,13 +190,20 @@ module hd_seg_evict
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy        <= '0;
+      mark_due    <= '0;
       task_due    <= '0;
       cleanup_due <= '0;
       pending     <= '0;
     end else begin
-      // A tag is taken when its mark is sent
-      if (op_fire && op.op == OP_MARK) begin
-        busy[op.tag] <= 1'b1;
+      if (take_valid) begin
+        busy[take_done_tag]     <= 1'b1;
+        mark_due[take_done_tag] <= 1'b1;
+      end
+      if (op_load && mark_found) begin
+        mark_due[mark_pick] <= 1'b0;
+      end
+      if (op_load && !mark_found) begin
+        cleanup_due[cleanup_tag] <= 1'b0;
       end
       if (mark_done && !mark_ok) begin
         busy[mark_tag] <= 1'b0;
@@ -189,20 +218,31 @@ module hd_seg_evict
       if (done_ours && !done.found) begin
         cleanup_due[done_tag] <= 1'b1;
       end
-      if (op_fire && op.op == OP_CLEANUP) begin
-        cleanup_due[op.tag] <= 1'b0;
-      end
       if (evict_done) begin
         busy[evict_done_tag] <= 1'b0;
       end
-      pending <= pending + ((mark_done && mark_ok) ? (CHUNK_W + 1)'(mark_chunks) : '0) -
+      pending <= pending + (take_valid ? (CHUNK_W + 1)'(take_chunks) : '0) +
+          ((mark_done && mark_ok) ? (CHUNK_W + 1)'(mark_chunks) : '0) -
+          (mark_done ? (CHUNK_W + 1)'(taken_chunks[mark_tag]) : '0) -
           (evict_done ? (CHUNK_W + 1)'(victim[evict_done_tag].chunks) : '0);
     end
   end
 
+  // Chunks of drained victims not yet freed
+  assign drained = draining + (evict_done ? (CHUNK_W + 1)'(victim[evict_done_tag].chunks) : '0);
+
   always_ff @(posedge clk) begin
-    if (op_fire && op.op == OP_MARK) begin
-      victim_row[op.tag] <= op.holder;
+    if (!rst_n) begin
+      draining <= '0;
+    end else begin
+      draining <= drained - (CHUNK_W + 1)'(chunk_freed && drained != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_valid) begin
+      victim_row[take_done_tag]   <= take_holder;
+      taken_chunks[take_done_tag] <= take_chunks;
     end
     if (mark_done && mark_ok) begin
       victim[mark_tag] <= '{slot: mark_slot, flow_id: mark_flow_id, chunks: mark_chunks};

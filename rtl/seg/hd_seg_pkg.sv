@@ -22,11 +22,10 @@ package hd_seg_pkg;
   // Arrival times keep their low 40 bits, about 18 minutes of nanoseconds
   localparam int ARRIVAL_W = 40;
 
-  // Holder classes of 64 chunks; the last class takes every larger holder
-  localparam int CLASS_CHUNKS = 64;
-  localparam int CLASS_SHIFT = $clog2(CLASS_CHUNKS);
-  localparam int HOLDER_CLASSES = MAX_HELD_BYTES / CHUNK_BYTES / CLASS_CHUNKS + 1;
-  localparam int HOLDER_CLASS_W = $clog2(HOLDER_CLASSES);
+  // Holder buckets, one per chunk count from 1 to 4,096 (1 MB of chunks);
+  // the last bucket takes every larger holder
+  localparam int HOLDER_BUCKETS = MAX_HELD_BYTES / CHUNK_BYTES;
+  localparam int HOLDER_BUCKET_W = $clog2(HOLDER_BUCKETS);
 
   // Pipeline requesters: the engines' hold and flow ports, the eviction
   // control, the outcomes of comparisons, then the binder's releases
@@ -317,24 +316,24 @@ package hd_seg_pkg;
     logic [SEQ_W-1:0]       point;
   } seg_pair_t;
 
-  // A holder leaves old_class and joins new_class, either of which may be none
+  // A holder leaves old_bucket and joins new_bucket, either of which may be none
   typedef struct packed {
-    logic [HOLDER_W-1:0]       holder;
-    logic                      old_valid;
-    logic [HOLDER_CLASS_W-1:0] old_class;
-    logic                      new_valid;
-    logic [HOLDER_CLASS_W-1:0] new_class;
+    logic [HOLDER_W-1:0] holder;
+    logic                old_valid;
+    logic [HOLDER_BUCKET_W-1:0] old_bucket;
+    logic                new_valid;
+    logic [HOLDER_BUCKET_W-1:0] new_bucket;
   } seg_move_t;
 
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
 
-  function automatic logic [HOLDER_CLASS_W-1:0] class_of(logic [HOLDER_CHUNKS_W-1:0] chunks);
-    logic [HOLDER_CHUNKS_W-1:0] shifted;
-    shifted = chunks >> CLASS_SHIFT;
-    return (shifted >= HOLDER_CHUNKS_W'(HOLDER_CLASSES - 1)) ? HOLDER_CLASS_W'(HOLDER_CLASSES - 1) :
-        HOLDER_CLASS_W'(shifted);
+  function automatic logic [HOLDER_BUCKET_W-1:0] bucket_of(logic [HOLDER_CHUNKS_W-1:0] chunks);
+    if (chunks >= HOLDER_CHUNKS_W'(HOLDER_BUCKETS)) begin
+      return HOLDER_BUCKET_W'(HOLDER_BUCKETS - 1);
+    end
+    return (chunks == '0) ? '0 : HOLDER_BUCKET_W'(chunks - 1'b1);
   endfunction
 
   function automatic logic [FRAME_CHUNKS_W-1:0] chunks_of(logic [LEN_W-1:0] frame_len);

@@ -1,6 +1,6 @@
 rtl/seg/hd_seg_pkg.sv
 rtl/seg/hd_seg_chunks.sv
-rtl/seg/hd_seg_classes.sv
+rtl/seg/hd_seg_buckets.sv
 rtl/seg/hd_seg_decide.sv
 rtl/seg/hd_seg_commit.sv
 rtl/seg/hd_seg_intake.sv

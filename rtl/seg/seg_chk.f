@@ -1,1 +1,2 @@
 rtl/seg/hd_seg_chk.sv
+rtl/seg/hd_seg_buckets_chk.sv
