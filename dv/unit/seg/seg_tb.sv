@@ -35,7 +35,10 @@ module seg_tb
     parameter int    HELD_LENGTH = 100,
     parameter int    MIN_COMPARES = 0,
     parameter bit    PAIR_RESET  = 1'b0,
-    parameter int    MAX_CYCLES  = 300000
+    parameter int    MAX_CYCLES  = 300000,
+    // Cycles from the deficit to the start of every eviction it needs
+    // (MODE_DEFICIT)
+    parameter int    DEFICIT_CYCLES = 120
 );
 
   localparam int MODE_TRAFFIC = 0;
@@ -52,6 +55,8 @@ module seg_tb
   localparam int MODE_ATTACK = 11;
   localparam int MODE_CUT = 12;
   localparam int MODE_INSIDE = 13;
+  localparam int MODE_VICTIM = 14;
+  localparam int MODE_DEFICIT = 15;
 
   localparam int ORDER_RANDOM = 0;
   localparam int ORDER_REVERSE = 1;
@@ -63,6 +68,8 @@ module seg_tb
   // The region as written now, and whether a chunk write past it is allowed
   int region_now = CHUNK_COUNT;
   bit region_strict = 1'b0;
+  // SEGMENT_WATERMARK as written now
+  int watermark_now = WATERMARK;
   localparam int MODEL_PAGES = 2048;
   localparam int MODEL_RESERVE = 64;
   localparam int REPORT_LIMIT = 30;
@@ -121,7 +128,7 @@ module seg_tb
       .rst_n       (rst_n),
       .segment_base(HBM_ADDR_W'(40'h10_0000_0000 >> 4)),
       .segment_chunks   ((CHUNK_W + 1)'(region_now)),
-      .evict_watermark  ((CHUNK_W + 1)'(WATERMARK)),
+      .evict_watermark  ((CHUNK_W + 1)'(watermark_now)),
       .time_ns     (time_ns),
       .hold        (hold),
       .flow        (flow),
@@ -640,6 +647,8 @@ module seg_tb
   evict_task_t evict_queue[ENGINES][$];
   int done_queue[$];
   int victim_class_slack = 1;
+  // Flows in the order their eviction tasks were taken
+  int evicted_order[$];
   int lowest_free = 1 << 30;
 
   always @(posedge clk) begin
@@ -666,6 +675,7 @@ module seg_tb
             fail($sformatf("victim flow %0d holds %0d chunks, the largest class is %0d", found,
                            model_chunks(flows[found]), largest));
           end
+          evicted_order.push_back(found);
           entry.flow = found;
           entry.tag = int'(slot_task.req.tag);
           evict_queue[flows[found].engine].push_back(entry);
@@ -722,8 +732,8 @@ module seg_tb
           end
           lost_seen[found].push_back(body.ranges[0]);
         end else if (found < 0 || !expected_ranges.exists(found) || expected_ranges[found].size() == 0) begin
-          fail($sformatf("eviction event for flow ID %h that expects none",
-                         events.event_rec.hdr.flow_id));
+          fail($sformatf("eviction event of reason %0d for flow ID %h that expects none",
+                         events.event_rec.hdr.reason, events.event_rec.hdr.flow_id));
         end else begin
           automatic hd_skip_range_t want[$];
           automatic int index = 0;
@@ -1002,19 +1012,9 @@ module seg_tb
     request.tag = EVICT_W'(tag);
     request.seq = seq_of(f, 0, f.point[0]);
     request.end_seq = seq_of(f, 1, f.point[1]);
-    send_flow(engine, request, response);
-    if (response.cell_index != CELL_W'(f.cell_index)) fail("eviction response for another cell");
-    if (!expect_runs) begin
-      if (response.status != SEGRSP_DONE) fail($sformatf("flow %0d holds nothing, eviction %s",
-                                                          f.index, response.status.name()));
-      return;
-    end
-    if (response.status != SEGRSP_RUN) begin
-      fail($sformatf("flow %0d eviction answered %s", f.index, response.status.name()));
-      return;
-    end
-    evictions_seen++;
-    begin
+    // The event is raised with the response and may be taken before the
+    // response reaches this engine, so its ranges are expected first
+    if (expect_runs) begin
       int point[2] = '{f.point[0], f.point[1]};
       foreach (f.runs[r]) begin
         if (f.runs[r].start > point[f.runs[r].dir]) begin
@@ -1033,6 +1033,18 @@ module seg_tb
         expected_ranges[f.index].push_back(marker);
       end
     end
+    send_flow(engine, request, response);
+    if (response.cell_index != CELL_W'(f.cell_index)) fail("eviction response for another cell");
+    if (!expect_runs) begin
+      if (response.status != SEGRSP_DONE) fail($sformatf("flow %0d holds nothing, eviction %s",
+                                                          f.index, response.status.name()));
+      return;
+    end
+    if (response.status != SEGRSP_RUN) begin
+      fail($sformatf("flow %0d eviction answered %s", f.index, response.status.name()));
+      return;
+    end
+    evictions_seen++;
     foreach (f.runs[r]) reading_chunks += f.runs[r].chunks;
     while (f.runs.size() > 0) begin
       run_c run = f.runs.pop_front();
@@ -1294,6 +1306,19 @@ module seg_tb
     end
   endfunction
 
+  // Payload of a frame of exactly two chunks
+  localparam int FRAME2_PAYLOAD = 2 * CHUNK_BYTES - HEADER;
+
+  // The rest of both directions in order from each direction's scan point,
+  // in segments of 1000 bytes
+  function automatic void finish_flow(flow_c f, int length);
+    for (int dir = 0; dir < 2; dir++) begin
+      for (int at = f.point[dir]; at < length; at += 1000) begin
+        add_segment(f, dir, at, (at + 1000 < length) ? 1000 : length - at);
+      end
+    end
+  endfunction
+
   // Cut both directions into segments and order them
   function automatic void cut_segments(flow_c f, int length, int order, int segment_max);
     int cut[$];
@@ -1538,7 +1563,7 @@ module seg_tb
     $display("%s: %0d held pairs compared (model %0d)", TEST, pair_compares_seen,
              pair_compares_expected);
     $display("%s: region %0d of %0d chunks, watermark %0d, lowest free %0d", TEST, CHUNK_COUNT,
-             CHUNK_BUILT, WATERMARK, lowest_free);
+             CHUNK_BUILT, watermark_now, lowest_free);
     foreach (drop_count[status]) $display("%s: outcome %s x %0d", TEST, status.name(), drop_count[status]);
   endtask
 
@@ -1906,6 +1931,75 @@ module seg_tb
         end
         if (drops_seen != drops_expected) fail($sformatf("%0d copies dropped, %0d changed", drops_seen,
                                                          drops_expected));
+      end
+      MODE_VICTIM: begin
+        // Holders of 100, 120 and 20 chunks in frames of two chunks above a
+        // hole, held in that order, so the first has the lowest holder
+        // index. A watermark one chunk above the free count then needs one
+        // victim, the holder of 120 chunks.
+        automatic int frames_of[3] = '{50, 60, 10};
+        automatic int held_total = 0;
+        automatic int length = 1000 + 60 * FRAME2_PAYLOAD;
+        make_flows(3, length, 0);
+        run_engines();
+        foreach (frames_of[i]) begin
+          for (int k = 0; k < frames_of[i]; k++) add_segment(flows[i], 0, 1000 + k * FRAME2_PAYLOAD,
+                                                             FRAME2_PAYLOAD);
+          held_total += frames_of[i];
+          wait (held_count >= held_total);
+        end
+        while (copy_lines.size() > 0) @(posedge clk);
+        wait_cycles(200);
+        foreach (flows[i]) if (model_chunks(flows[i]) != 2 * frames_of[i])
+          fail($sformatf("flow %0d holds %0d chunks, %0d sent", i, model_chunks(flows[i]), 2 * frames_of[i]));
+        watermark_now = int'(chunks_free) + 1;
+        $display("%s: watermark %0d with %0d chunks free", TEST, watermark_now, chunks_free);
+        for (int wait_count = 0; wait_count < 2000 && evicted_order.size() == 0; wait_count++) begin
+          @(posedge clk);
+        end
+        if (evicted_order.size() == 0) fail("no eviction below the watermark");
+        else if (evicted_order[0] != 1) fail($sformatf(
+            "flow %0d of %0d chunks evicted where flow 1 holds %0d", evicted_order[0],
+            2 * frames_of[evicted_order[0]], 2 * frames_of[1]));
+        wait_drained();
+        wait_cycles(500);
+        if (evicted_order.size() != 1) fail($sformatf("%0d evictions for a deficit of one chunk",
+                                                      evicted_order.size()));
+        foreach (flows[i]) finish_flow(flows[i], length);
+        wait_drained();
+      end
+      MODE_DEFICIT: begin
+        // Twenty-four holders of eight chunks, then a watermark 92 chunks
+        // above the free count, which needs twelve victims
+        automatic int length = 1000 + 4 * FRAME2_PAYLOAD;
+        automatic longint raised;
+        make_flows(24, length, 0);
+        foreach (flows[i]) begin
+          for (int k = 0; k < 4; k++) add_segment(flows[i], 0, 1000 + k * FRAME2_PAYLOAD, FRAME2_PAYLOAD);
+        end
+        run_engines();
+        wait (held_count >= 4 * 24);
+        while (copy_lines.size() > 0) @(posedge clk);
+        wait_cycles(200);
+        watermark_now = int'(chunks_free) + 92;
+        raised = cycle;
+        for (int wait_count = 0; wait_count < 2000 && evicted_order.size() < 12; wait_count++) begin
+          @(posedge clk);
+        end
+        $display("%s: %0d eviction tasks %0d cycles after the deficit", TEST, evicted_order.size(),
+                 cycle - raised);
+        if (evicted_order.size() < 12) begin
+          fail($sformatf("%0d of 12 eviction tasks in 2000 cycles", evicted_order.size()));
+        end else if (cycle - raised > DEFICIT_CYCLES) begin
+          fail($sformatf("twelve eviction tasks after %0d cycles, limit %0d", cycle - raised,
+                         DEFICIT_CYCLES));
+        end
+        wait_drained();
+        wait_cycles(500);
+        if (evicted_order.size() != 12) fail($sformatf("%0d evictions for twelve victims' deficit",
+                                                       evicted_order.size()));
+        foreach (flows[i]) finish_flow(flows[i], length);
+        wait_drained();
       end
       MODE_COMPARE_RESET: begin
         // Reset while a comparison is in flight, then traffic on new flows

@@ -31,7 +31,9 @@ SEG_TESTS := \
   seg_region:62 \
   seg_burst:63 \
   seg_cut:64 \
-  seg_inside:66
+  seg_inside:66 \
+  seg_victim:67 \
+  seg_deficit:68
 
 define seg_test
 TESTS      += $1
