@@ -1136,8 +1136,8 @@ HOLES             the segment would make a ninth run of the flow
 BYTES             the flow's held payload would pass 1 MB
 SHARE             fewer free chunks than the frame needs plus the chunks
                   promised to queued copies plus one largest frame (38
-                  chunks), or 120 frames waiting for their copy or 9 holders
-                  waiting for their class move when the pipeline takes the
+                  chunks), or 120 frames waiting for their copy or 9 moves
+                  waiting for the holder buckets when the pipeline takes the
                   hold (the segment write share exhausted)
 TABLE             a new holder is needed, the holder table is full and the
                   largest holder has fewer than 64 chunks
@@ -1228,12 +1228,22 @@ Eviction and release
 ~~~~~~~~~~~~~~~~~~~~
 
 Chunks are allocated from an on-chip bitmap of 256K bits with one summary
-bit per 64-chunk word, by priority encoders. Holders are kept in 65 classes
-by chunk count (64 chunks to a class) with a bitmap of non-empty classes.
+bit per 64-chunk word, by priority encoders. Every holder that is not being
+evicted sits in the list of its exact chunk count (``hd_seg_buckets``). There
+are 4,096 lists, one for each count from 1 to 4,096 chunks (1 MB of chunks),
+and a holder of more chunks stays in the last. A head RAM holds the first
+holder of each list, and a prev and a next RAM link the holders, so a holder
+leaves or joins a list in constant time. A bitmap of the non-empty counts (64
+words of 64 bits) and a summary bit per word give the highest non-empty
+count through two priority encoders, each registered. A new holder joins at
+the head of its list, so among holders of one count the one whose count
+changed last is taken first.
+
 When free chunks plus the chunks of the evictions in progress fall below
-the watermark (``segment_watermark``, 1/16 of the full region after reset), the first holder
-of the highest non-empty class is taken as the victim, leaves its class and gets a task by
-slot of kind EVICT with the eviction's index (0 to 11) as tag. The engine
+the watermark (``segment_watermark``, 1/16 of the full region after reset),
+the head of the highest non-empty list is taken as the victim and leaves its
+list. It gets a task by slot of kind EVICT with the eviction's index (0 to
+11) as tag. The engine
 that runs the task sends an eviction request with the holder from its
 context, or none, and the scan points of both directions. The store then delivers, for each direction in sequence order, a
 skipped range for every gap followed by the frames of the run above it, and
@@ -1242,7 +1252,38 @@ range and moves the scan point over it. Exactly one eviction event is raised,
 with up to eight skipped ranges. A teardown and an untracked flow that still
 hold segments send a release request, handled the same way. A task whose
 flow is gone, or a context whose holder differs, frees the holder's chunks
-and frames without delivery and still raises the one event.
+and frames without delivery and still raises the one event. A full holder
+table starts an eviction only while none is in progress and the largest
+holder has 64 chunks or more.
+
+A holder's count changes only at S4 of the holder pipeline, where its holds,
+read-backs, marks and releases are decided, so at most one change a cycle
+reaches the lists. Each change is queued (16 entries) as a move from the old
+count to the new one, and the lists apply it as an unlink pass and a link
+pass. A pass reads the head, prev and next RAMs in one cycle and writes each
+of them at most once in the next, and the writes of the pass before are
+forwarded to its reads. A list head is recognized by comparing the holder
+with the head RAM, so its prev link is never read, and neither RAM is
+cleared at reset. Holds are answered SHARE while 9 moves or more wait, which
+leaves room for the seven ops in the pipeline, and a checker asserts that the
+queue never overflows.
+
+A victim is taken once the moves queued when it was wanted have been
+applied. Further moves are then held off, and after two cycles without a
+pass the registered encoders show the bitmap as it stands. The head read
+and the unlink of the victim take four cycles, so victims are taken every
+six cycles while the region stays short. A victim is therefore the largest
+holder after every move queued before it was wanted. A move queued later (at
+most 16, each one held frame, read-back or release) reaches only the next
+choice. A victim's chunks count as free from its choice, by its list's count
+until its mark reads the holder entry, so victims are taken back to back
+until the shortfall is covered or all 12 tags are in use. After the drain
+they still count until as many chunks have been freed, because the read-back
+frees them as their data arrives. The moves of a victim between its choice
+and its mark are dropped, because it is in no list. A victim whose holder is
+released and given to another flow before the mark marks that flow instead.
+In ``make test T=seg_deficit`` the twelve victims that a shortfall of 92
+chunks needs had their tasks taken 80 cycles after the watermark was raised.
 
 A flow whose insert the flow table refuses has no cell and no record left,
 so no lane can release it. ``hd_bind`` sees the refusal in the flow table's
@@ -1281,12 +1322,12 @@ the upper bits from the present time, so a frame held longer than 2^40 ns
 (about 18 minutes) comes back with a time that is wrong by a multiple of
 2^40 ns. The on-chip budget of the store is 6 MB, at most 1,024 bits per
 holder entry (2 MB) and 128 bits of state per chunk (4 MB), in macros behind
-the RAM wrappers. The store as built takes 8.9 MB. The frame records keep
+the RAM wrappers. The store as built takes 8.7 MB. The frame records keep
 the descriptor fields that the read-back writes into the frame store, the
 holder table keeps eight runs of 140 bits for every holder, and the chunk
 links and next-frame links are two RAMs of their own. The chunk bitmap's
-summary and the class counts are flops, because the allocator and the
-victim search read all of them at once.
+summary and the bitmap of non-empty counts are flops, because the allocator
+and the victim choice read all of them at once.
 
 ======================== ============================== ==========
 Store                    Shape                          Size
@@ -1295,7 +1336,8 @@ holder table             16K x 1,178 bits               2.4 MB
 frame records            256K x 153 bits                5.0 MB
 chunk links, next frames 2 x 256K x 18 bits             1.2 MB
 chunk bitmap             4,096 x 64 bits, 4,096 flops   32 KB
-holder classes           128 x 256 x 64 bits            256 KB
+holder lists             4,096 x 14 bits, 16K x 29      66 KB
+                         bits, 4,160 flops
 ======================== ============================== ==========
 
 Synthesis of the whole unit at the slow corner missed the clock by 1,169 ps

@@ -725,7 +725,13 @@ The segment store raises exactly one eviction record each time it gives up
 the held segments of a flow. The reason is 2 when the flow was chosen as the
 largest holder below the watermark, 3 when the flow was released (teardown
 or untracked flow) and 5 when the task found the flow gone or the flow's
-insert was refused, in which case nothing was delivered. The count field gives the chunks freed, and
+insert was refused, in which case nothing was delivered. The largest holder
+is the flow whose held frames take the most 256-byte chunks, a holder of
+4,096 chunks or more counting as 4,096. Among holders of the same count, the
+one whose count changed last is chosen first. The store chooses as many
+victims at once as the chunks below the watermark need, up to 12 evictions
+in progress, and counts a victim's chunks as free from its choice until as
+many chunks have been freed after its drain. The count field gives the chunks freed, and
 the flags are zero. The store also raises one eviction record of reason 4 for
 each held frame lost to a failed chunk write or read-back. Its only range is
 the part of the frame's range above the scan point, its count is zero, and
@@ -1088,8 +1094,8 @@ A register pair _LO/_HI holds bits [31:0] and [63:32] at consecutive
 offsets.
 
 STATUS.CLEAR_BUSY is also set after reset until the segment store has cleared
-its chunk bitmap and holder classes, about 4,100 cycles, because a segment
-offered before then would be refused. It stays set, after reset and after a
+its chunk bitmap, about 4,100 cycles, because a segment offered before then
+would be refused. It stays set, after reset and after a
 table clear, until the retained store has swept its page and retainer
 bitmaps and filled its page and retainer pools. Requests to the store wait
 until then.

@@ -53,17 +53,9 @@ RTL does not contain yet are listed below.
        delivered, and an arrival order that can't wrap while its frames are
        held all need more state per read-back slot and per frame record than
        the store has.
-   * - Largest holder as victim
-     - The victim is the first holder of the highest class of 64 chunks,
-       not the holder with the most chunks that the requirements name.
-       Buckets by exact chunk count (up to 4,096 chunks, a two-level
-       non-empty bitmap and a list per count) are not built. Victims are
-       found and marked one at a time, and an eviction counts its chunks as
-       free from its mark, so fewer evictions may start than the deficit
-       needs until earlier ones finish.
    * - Segment store on-chip budget
      - At full size the holder table, frame records and links of ``hd_seg``
-       take about 8.9 MB on chip against the 6 MB of the budget (2 MB of
+       take about 8.7 MB on chip against the 6 MB of the budget (2 MB of
        holder entries at 1,024 bits, 4 MB of chunk state at 128 bits per
        chunk). The records keep 153 bits with their own next-frame link, a
        stored frame length and 40 bits of arrival time, and a further link
