@@ -227,6 +227,7 @@ module hd_seg_buckets
   holder_t             b_holder;
   logic [HOLDER_BUCKET_W-1:0] b_bucket;
   logic                b_take;
+  logic                b_occupied;
   holder_t             head_data;
 
   always_ff @(posedge clk) begin
@@ -289,12 +290,17 @@ module hd_seg_buckets
     end
   end
 
+  // The bit of the pass's count is read with its RAMs, with the change of
+  // the pass in stage B forwarded
+  logic issue_occupied;
+
   always_ff @(posedge clk) begin
     if (issue) begin
-      b_kind   <= issue_kind;
-      b_holder <= issue_holder;
-      b_bucket <= issue_bucket;
-      b_take   <= issue_take;
+      b_kind     <= issue_kind;
+      b_holder   <= issue_holder;
+      b_bucket   <= issue_bucket;
+      b_take     <= issue_take;
+      b_occupied <= issue_occupied;
     end
   end
 
@@ -384,7 +390,9 @@ module hd_seg_buckets
   logic                            bitmap_value;
   logic [WORD_BITS-1:0]            word_after;
 
-  assign occupied = bitmap[b_bucket[HOLDER_BUCKET_W-1:BIT_W]][b_bucket[BIT_W-1:0]];
+  assign occupied = b_occupied;
+  assign issue_occupied = (bitmap_write && b_bucket == issue_bucket) ? bitmap_value :
+      bitmap[issue_bucket[HOLDER_BUCKET_W-1:BIT_W]][issue_bucket[BIT_W-1:0]];
   assign is_head = head_data == b_holder;
 
   always_comb begin
