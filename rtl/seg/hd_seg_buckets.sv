@@ -227,7 +227,7 @@ module hd_seg_buckets
   holder_t             b_holder;
   logic [HOLDER_BUCKET_W-1:0] b_bucket;
   logic                b_take;
-  logic                b_occupied;
+  logic [WORD_BITS-1:0] b_word;
   holder_t             head_data;
 
   always_ff @(posedge clk) begin
@@ -290,9 +290,9 @@ module hd_seg_buckets
     end
   end
 
-  // The bit of the pass's count is read with its RAMs, with the change of
-  // the pass in stage B forwarded
-  logic issue_occupied;
+  // The bitmap word of the pass's count is read with its RAMs, with the
+  // change of the pass in stage B forwarded, and its bit is taken in stage B
+  logic [WORD_BITS-1:0] issue_word;
 
   always_ff @(posedge clk) begin
     if (issue) begin
@@ -300,7 +300,7 @@ module hd_seg_buckets
       b_holder   <= issue_holder;
       b_bucket   <= issue_bucket;
       b_take     <= issue_take;
-      b_occupied <= issue_occupied;
+      b_word     <= issue_word;
     end
   end
 
@@ -390,9 +390,10 @@ module hd_seg_buckets
   logic                            bitmap_value;
   logic [WORD_BITS-1:0]            word_after;
 
-  assign occupied = b_occupied;
-  assign issue_occupied = (bitmap_write && b_bucket == issue_bucket) ? bitmap_value :
-      bitmap[issue_bucket[HOLDER_BUCKET_W-1:BIT_W]][issue_bucket[BIT_W-1:0]];
+  assign occupied = b_word[b_bucket[BIT_W-1:0]];
+  assign issue_word = (bitmap_write &&
+      b_bucket[HOLDER_BUCKET_W-1:BIT_W] == issue_bucket[HOLDER_BUCKET_W-1:BIT_W]) ? word_after :
+      bitmap[issue_bucket[HOLDER_BUCKET_W-1:BIT_W]];
   assign is_head = head_data == b_holder;
 
   always_comb begin
