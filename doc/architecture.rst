@@ -1396,12 +1396,15 @@ hd_seg_pair       +131.0 ps
 hd_seg_ports      +936.2 ps
 hd_seg_chunks     +59.6 ps    from the cached word through the checkout to the
                               operation's word register
-hd_seg_classes    +161.9 ps
+hd_seg_buckets    -484.7 ps   from the forwarded head of a list through the head
+                              compare to the head RAM's write data
 hd_seg_copy       +62.7 ps
 hd_seg_evict      +97.5 ps
 ================= =========== ==========================================================
 
-``hd_seg_readback`` holds ``hd_seg_read``, ``hd_seg_write``, ``hd_seg_pair``
+The row of ``hd_seg_buckets`` was taken after it replaced the classes of 64
+chunks, and synthesis estimates that buffering closes its worst path with
+7 ps to spare. ``hd_seg_readback`` holds ``hd_seg_read``, ``hd_seg_write``, ``hd_seg_pair``
 and ``hd_seg_cmp`` with the read-back job queue and the outcome queue, so
 the paths between those modules are timed there for the first time. The
 paths of ``hd_seg`` itself (the events queue and the conflict count) and
