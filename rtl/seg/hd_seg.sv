@@ -564,6 +564,7 @@ module hd_seg
       .mark_chunks    (mark_chunks),
       .evict_done     (evict_done),
       .evict_done_tag (evict_done_tag),
+      .evict_done_chunks(event_valid ? HOLDER_CHUNKS_W'(event_rec.hdr.count) : '0),
       .task_valid     (slot_task.valid),
       .task_ready     (slot_task.ready),
       .task_req       (slot_task.req),

@@ -6,8 +6,10 @@
 // buckets to the drain of its holder. The victim's chunks count as free from
 // then on, first by its bucket and from its mark by the holder entry, so
 // victims are taken back to back until the deficit is covered or the tags
-// run out. After the drain they still count until as many chunks have been
-// freed, because the read-back frees them only as their data arrives. A victim with a slot gets a task by slot; one without, or whose
+// run out. The chunks that the drain takes still count until as many chunks
+// have been freed, because the read-back frees them only as their data
+// arrives. A victim released or read back before its drain frees its chunks
+// by that path, and its drain takes none. A victim with a slot gets a task by slot; one without, or whose
 // flow the task no longer finds, is cleaned up by an internal op that frees
 // its frames without delivery.
 module hd_seg_evict
@@ -43,6 +45,7 @@ module hd_seg_evict
     input  logic          [HOLDER_CHUNKS_W-1:0]               mark_chunks,
     input  logic                                              evict_done,
     input  logic          [        EVICT_W-1:0]               evict_done_tag,
+    input  logic          [HOLDER_CHUNKS_W-1:0]               evict_done_chunks,
     // Task by slot
     output logic                                              task_valid,
     input  logic                                              task_ready,
@@ -229,7 +232,7 @@ module hd_seg_evict
   end
 
   // Chunks of drained victims not yet freed
-  assign drained = draining + (evict_done ? (CHUNK_W + 1)'(victim[evict_done_tag].chunks) : '0);
+  assign drained = draining + (evict_done ? (CHUNK_W + 1)'(evict_done_chunks) : '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
