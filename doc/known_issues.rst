@@ -223,10 +223,17 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        nor counted. This is the unbuilt eviction release at a refused insert
        (section 2).
    * - ``top_reasm_evict``
-     - Evictions at the watermark with a segment region of 256 chunks
-       (8 eviction records, 5 of them at the watermark). Held frames of the
-       evicted flows leave where the model expects them dropped (84
-       errors). Whether the block or the model is wrong is not yet known.
+     - Evictions at the watermark with a segment region of 256 chunks (two
+       eviction records, one at the watermark, in the event-driven
+       simulator). The model places the eviction at the frame where the
+       holder had the record's chunks and finds the victim the largest
+       holder. Frames of the evicted flow that arrived before its drain was
+       delivered are held again by the block in a new holder and never
+       leave, where the model scans them in order after the eviction (6
+       frames, 16 errors with their counters and state lines). The test also
+       asks for two evictions at the watermark, and the region now needs
+       only one. Whether the frames held after the drain are a fault of the
+       block is not yet known.
    * - ``top_reasm_directed``
      - A segment that starts inside a run of three held frames is refused as
        UNCHECKED with an alert and dropped, where the specification holds and

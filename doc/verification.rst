@@ -196,14 +196,20 @@ given, and a test that meets one of them says so in its failure report.
   so they are compared as a sorted set. Its count, the chunks freed, is the
   sum over the held frames of the frame length rounded up to 256 B.
 * Which flow is evicted, and when, depends on timing. Each eviction record
-  of reason 2 that the block writes is placed in the model before the first frame of
-  its flow that arrived later than 3 us before the event's time, or at the
+  of reason 2 that the block writes is placed in the model before a frame of
+  its flow that arrived less than 20 us before the event's time, or at the
   end of the run, and only at a point where the model's own release of the
-  flow would announce exactly the event's ranges. The model's stream then
-  skips exactly those ranges, with the automaton at the root after each. The
-  victim must hold at least as many chunks as any other holder, within one
-  class of 64 chunks, because the holders are kept in buckets of that width.
-  An event that fits no state of its flow fails the test.
+  flow would announce exactly the event's ranges and free exactly its count
+  of chunks. The ranges alone do not change while frames join the back of a
+  run, so the count is what finds the frame after which the block drained
+  the holder. The model's stream then skips exactly those ranges, with the
+  automaton at the root after each. An event that fits no state of its flow
+  fails the test.
+* The victim is chosen some time before the drain that raises its event, so
+  it is checked at every frame arrival less than 5 us before the event. At
+  one of them it must hold the most chunks of every holder not itself
+  evicted within the next 5 us, and among holders of as many chunks it must
+  have reached its count last.
 * SEGMENT_CHUNKS and SEGMENT_WATERMARK are written after reset and before
   the table clear, as RETAIN_PAGES is.
 * SHARE and TABLE refusals depend on the write share and the holder table,
@@ -1729,6 +1735,13 @@ seg_cut                SEGMENT_CHUNKS cut from 4,096 to 256 with 384 chunks in u
                        region
 seg_inside             copies starting inside a run of two frames, exact and changed: held,
                        compared at read-back, changed copies dropped
+seg_victim             holders of 100, 120 and 20 chunks, the first with the lowest holder
+                       index, and a watermark one chunk above the free count: the holder of
+                       120 chunks is the one victim (the first holder of the highest class of
+                       64 chunks and three evictions before)
+seg_deficit            24 holders of 8 chunks and a watermark 92 chunks above the free count:
+                       the twelve eviction tasks within 120 cycles and no thirteenth (298
+                       cycles and 24 evictions before)
 seg_pbuf_free          frame store frames freed in the cycle after their last beat: no page
                        freed that the frame does not own
 ret_entry_errors       comparisons whose page-table line reads with an error, 40 in 100: the
@@ -1981,10 +1994,12 @@ hd_ftab     2      0 killed    2 killed     M38, M40
 hd_seg      4      3 killed    4 killed     M39
 =========== ====== =========== ============ ==========================
 
-M41 (``hd_seg_classes``, bit 0 of the found holder stuck at one) and M42
+M41 (the victim search, bit 0 of the found holder stuck at one) and M42
 (``hd_seg_chunks``, bit 0 of the group index stuck at one) survived
 ``seg_random``. M41 is killed only by ``seg_evict12``, and its row's test
-was changed to it. M42 was first killed only by the cycle watchdog of
+was changed to it. Its row now plants the same fault in the taken holder of
+``hd_seg_buckets``, which replaced the classes of 64 chunks, and
+``seg_evict12`` still kills it (``make build/mutants/M41.result``). M42 was first killed only by the cycle watchdog of
 ``seg_bytes``, after 155 s of a 180 s limit, and a later run on a loaded
 machine passed that limit, which counts as no kill. Its row's test is now
 ``seg_chunks``, which drives the chunk allocator alone and fails in about a

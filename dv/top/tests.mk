@@ -129,7 +129,7 @@ top_reasm_attack_KNOWN := the model takes the frames of the 10,000 preloaded hol
 top_holder_full_KNOWN  := the model takes the frames of the 16,584 preloaded flows as frames of untracked flows, while the block finds their records and holds their segments (33,249 errors); the same preload of holding flows as top_reasm_attack
 top_syn_park_KNOWN     := DROP_FRAMES 7 against 14: the held frames freed when the inserts of the 7 holding connections are refused (eviction records of reason 5) are neither sent nor counted, so TX_FRAMES + DROP_FRAMES is 1,625 of 1,632 frames in
 top_reasm_directed_KNOWN := the segment that starts inside a run of three held frames is refused as UNCHECKED with an alert and dropped, where the model holds and compares it (13 errors)
-top_reasm_evict_KNOWN  := held frames of the evicted flows leave where the model expects them dropped (84 errors; 8 eviction records, 5 at the watermark); the cause, in the block or in the model, is not yet found
+top_reasm_evict_KNOWN  := frames of the evicted flow that arrive before its drain is delivered are held again in a new holder and never leave, where the model scans them after the eviction (16 errors; 2 eviction records, 1 at the watermark, where the test asks for two)
 top_mem_errors_KNOWN   := the record whose state-line write failed, its key line written and readable, is read twice at each lookup and kept, where it must be deleted, so the next UDP frame of that flow is untracked and mirrored instead of starting the flow again (nine read-error records against six, and the record still holds the created time of the first frame and an empty state line)
 
 # The preload of 2^20 flows takes top_line_rate to 6.5 GB resident, above the

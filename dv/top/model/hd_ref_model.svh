@@ -1014,6 +1014,7 @@ class hd_ref_model;
     copy.seg.refusals_open = seg.refusals_open;
     copy.seg.refused_ids = seg.refused_ids;
     copy.seg.pending = seg.pending;
+    copy.seg.evict_times = seg.evict_times;
     return copy;
   endfunction
 endclass

@@ -6,11 +6,18 @@ localparam int     SEG_CHUNK_BYTES     = 256;
 localparam int     SEG_HOLDER_RUNS     = 8;
 localparam longint SEG_FLOW_BYTES      = 1 << 20;
 localparam int     SEG_OVERLAP_FRAMES  = 64;
-localparam int     SEG_CLASS_CHUNKS    = 64;
-localparam longint SEG_EVICT_WINDOW_NS = 3000;
+localparam longint SEG_EVICT_WINDOW_NS = 20000;
+// Longest time from a victim's choice to the drain that raises its event
+localparam longint SEG_TAKE_WINDOW_NS  = 5000;
 localparam int     SEG_REASON_EVICT    = 2;
 localparam int     SEG_REASON_RELEASE  = 3;
 localparam int     SEG_REASON_GONE     = 5;
+
+// A flow's chunk count from the arrival of the frame that changed it
+typedef struct {
+  longint ts;
+  int     chunks;
+} hd_ref_count_t;
 
 typedef enum int {
   HOLD_HELD,
@@ -77,8 +84,14 @@ class hd_ref_seg;
   bit        refusals_open;
   int        refusals;
 
-  // Eviction events written by the block, by flow ID, still to be placed
+  // Eviction events written by the block, by flow ID, still to be placed,
+  // and the times of every eviction at the watermark
   hd_event_t pending[bit            [31:0]][$];
+  longint    evict_times[bit [31:0]][$];
+  // Chunk counts of every flow over time, and the arrival time of the
+  // frame being modelled
+  hd_ref_count_t counts[bit [31:0]][$];
+  longint    now_ns;
   int        evictions_matched;
   int        releases;
   int        peak_chunks;
@@ -108,6 +121,21 @@ class hd_ref_seg;
 
   function bit holding(hd_ref_flow flow);
     return flow.runs.size() > 0;
+  endfunction
+
+  function void count_changed(hd_ref_flow flow);
+    hd_ref_count_t entry;
+    entry.ts = now_ns;
+    entry.chunks = flow_chunks(flow);
+    counts[flow.desc.flow_id].push_back(entry);
+  endfunction
+
+  // The count of a flow at a time, with the time it was reached
+  function hd_ref_count_t count_at(bit [31:0] flow_id, longint at);
+    hd_ref_count_t found = '{ts: 0, chunks: 0};
+    if (!counts.exists(flow_id)) return found;
+    foreach (counts[flow_id][i]) if (counts[flow_id][i].ts <= at) found = counts[flow_id][i];
+    return found;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -196,6 +224,7 @@ class hd_ref_seg;
       int chunks_now = total_chunks(model);
       if (chunks_now > peak_chunks) peak_chunks = chunks_now;
     end
+    count_changed(flow);
     return 1'b1;
   endfunction
 
@@ -259,6 +288,7 @@ class hd_ref_seg;
       begin
         hd_ref_run run = flow.runs[found];
         flow.runs.delete(found);
+        count_changed(flow);
         deliver_run(model, flow, run, -1);
       end
     end
@@ -379,6 +409,7 @@ class hd_ref_seg;
     skip_ranges(flow, ranges);
     held_runs = flow.runs;
     flow.runs.delete();
+    count_changed(flow);
     for (int dir = 0; dir < 2; dir++) begin
       foreach (held_runs[r]) begin
         hd_ref_dir side = flow.dirs[dir];
@@ -412,6 +443,7 @@ class hd_ref_seg;
       end
     end
     flow.runs.delete();
+    count_changed(flow);
     model.events.push_back(evict_event(flow, ranges, SEG_REASON_GONE, chunks));
     model.count(CNT_EVICTIONS);
     releases++;
@@ -430,6 +462,7 @@ class hd_ref_seg;
 
   function void add_pending(hd_event_t event_record);
     pending[event_record.hdr.flow_id].push_back(event_record);
+    evict_times[event_record.hdr.flow_id].push_back(longint'(event_record.hdr.time_ns));
   endfunction
 
   static function string ranges_text(hd_skip_range_t ranges[$]);
@@ -450,23 +483,27 @@ class hd_ref_seg;
   endfunction
 
   // Called before each frame of a holding flow (frame_ts) and at the end of
-  // the run (frame_ts < 0). An eviction is placed before the first frame
-  // that arrived later than SEG_EVICT_WINDOW_NS before its event, or at the
-  // end, and only where the model's own release would announce exactly the
-  // event's ranges.
+  // the run (frame_ts < 0). An eviction is placed before a frame that
+  // arrived less than SEG_EVICT_WINDOW_NS before its event, or at the end,
+  // and only where the model's own release would announce exactly the
+  // event's ranges and free exactly its count of chunks. The ranges alone
+  // stay the same while frames join the back of the last run, so the count
+  // finds the frame after which the block drained the holder.
 
   function void place_evictions(hd_ref_model model, hd_ref_flow flow, longint frame_ts, int order);
     bit [31:0] flow_id = flow.desc.flow_id;
+    if (frame_ts >= 0) now_ns = frame_ts;
     if (!pending.exists(flow_id) || !holding(flow)) return;
     foreach (pending[flow_id][e]) begin
       hd_skip_range_t want[$];
       hd_skip_range_t have[$];
       longint event_ns = longint'(pending[flow_id][e].hdr.time_ns);
       if (frame_ts >= 0 && frame_ts < event_ns - SEG_EVICT_WINDOW_NS) continue;
+      if (int'(pending[flow_id][e].hdr.count) != flow_chunks(flow)) continue;
       event_ranges(pending[flow_id][e], want);
       skip_ranges(flow, have);
       if (ranges_text(want) == ranges_text(have)) begin
-        check_victim(model, flow);
+        check_victim(flow, event_ns);
         pending[flow_id].delete(e);
         release_flow(model, flow, order, SEG_REASON_EVICT);
         evictions_matched++;
@@ -475,22 +512,56 @@ class hd_ref_seg;
     end
   endfunction
 
-  // The victim holds at least as many chunks as any other holder, within
-  // one class of 64 chunks
-  function void check_victim(hd_ref_model model, hd_ref_flow flow);
-    int mine = flow_chunks(flow);
-    foreach (model.flows[k]) begin
-      int theirs = flow_chunks(model.flows[k]);
-      if (theirs / SEG_CLASS_CHUNKS > mine / SEG_CLASS_CHUNKS + 1) begin
-        errors.push_back($sformatf(
-                         "eviction of flow %08x with %0d chunks while flow %08x held %0d",
-                         flow.desc.flow_id,
-                         mine,
-                         model.flows[k].desc.flow_id,
-                         theirs
-                         ));
+  // The victim is chosen some time before the drain that raises its event.
+  // At some frame arrival in that window it must hold the most chunks of
+  // every holder not itself chosen by then, and among holders of as many
+  // chunks it must have reached its count last (Hiddenite-DPI Interface
+  // specification, section 4.1).
+  function void check_victim(hd_ref_flow flow, longint event_ns);
+    bit [31:0] mine = flow.desc.flow_id;
+    longint times[$];
+    string why;
+    times.push_back(event_ns);
+    foreach (counts[id]) begin
+      foreach (counts[id][i]) begin
+        longint at = counts[id][i].ts;
+        if (at >= event_ns - SEG_TAKE_WINDOW_NS && at < event_ns) times.push_back(at);
       end
     end
+    foreach (times[t]) begin
+      if (largest_at(mine, times[t], why)) return;
+    end
+    void'(largest_at(mine, event_ns, why));
+    errors.push_back($sformatf("eviction of flow %08x at %0d ns: %s", mine, event_ns, why));
+  endfunction
+
+  // Whether a flow is the victim the block must choose at a time
+  function bit largest_at(bit [31:0] mine, longint at, output string why);
+    hd_ref_count_t me = count_at(mine, at);
+    why = "";
+    if (me.chunks == 0) begin
+      why = "it held nothing";
+      return 1'b0;
+    end
+    foreach (counts[id]) begin
+      hd_ref_count_t other;
+      bit chosen = 1'b0;
+      if (id == mine) continue;
+      other = count_at(id, at);
+      if (other.chunks == 0) continue;
+      if (evict_times.exists(id)) begin
+        foreach (evict_times[id][e]) begin
+          if (evict_times[id][e] >= at && evict_times[id][e] <= at + SEG_TAKE_WINDOW_NS) chosen = 1'b1;
+        end
+      end
+      if (chosen) continue;
+      if (other.chunks > me.chunks || (other.chunks == me.chunks && other.ts > me.ts)) begin
+        why = $sformatf("%0d chunks since %0d ns while flow %08x held %0d since %0d ns", me.chunks,
+                        me.ts, id, other.chunks, other.ts);
+        return 1'b0;
+      end
+    end
+    return 1'b1;
   endfunction
 
   // Evictions still pending at the end are placed there or reported

@@ -317,6 +317,7 @@ module tb_ref_selftest;
       };
       eviction.hdr.kind = EVENT_EVICTION;
       eviction.hdr.time_ns = 64'd5900;
+      eviction.hdr.count = 32'd2;
       eviction.body = EVENT_BODY_W'(body);
       void'(seg_send(model, conn.syn()));
       eviction.hdr.flow_id = ref_parse(model.expects[0].data, cfg).flow_id;
