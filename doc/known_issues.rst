@@ -39,17 +39,9 @@ RTL does not contain yet are listed below.
        the records in HBM after a reset. Software must clear the table, so
        every flow is forgotten, and established TCP flows are untracked
        (POLICY.UNTRACKED_VERDICT) until they end.
-   * - Largest holder as victim
-     - The victim is the first holder of the highest class of 64 chunks,
-       not the holder with the most chunks that the requirements name.
-       Buckets by exact chunk count (up to 4,096 chunks, a two-level
-       non-empty bitmap and a list per count) are not built. Victims are
-       found and marked one at a time, and an eviction counts its chunks as
-       free from its mark, so fewer evictions may start than the deficit
-       needs until earlier ones finish.
    * - Segment store on-chip budget
      - At full size the holder table, frame records and links of ``hd_seg``
-       take about 9.1 MB on chip against the 6 MB of the budget (2 MB of
+       take about 8.9 MB on chip against the 6 MB of the budget (2 MB of
        holder entries at 1,024 bits, 4 MB of chunk state at 128 bits per
        chunk). The records keep 160 bits with their own next-frame link, a
        stored frame length, 40 bits of arrival time and a 7-bit arrival
@@ -218,10 +210,17 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        model's view (49 errors). Whether the search or the block is wrong is
        not yet found.
    * - ``top_reasm_evict``
-     - Evictions at the watermark with a segment region of 256 chunks
-       (8 eviction records, 5 of them at the watermark). Held frames of the
-       evicted flows leave where the model expects them dropped (84
-       errors). Whether the block or the model is wrong is not yet known.
+     - Evictions at the watermark with a segment region of 256 chunks (two
+       eviction records, one at the watermark, in the event-driven
+       simulator). The model places the eviction at the frame where the
+       holder had the record's chunks and finds the victim the largest
+       holder. Frames of the evicted flow that arrived before its drain was
+       delivered are held again by the block in a new holder and never
+       leave, where the model scans them in order after the eviction (6
+       frames, 16 errors with their counters and state lines). The test also
+       asks for two evictions at the watermark, and the region now needs
+       only one. Whether the frames held after the drain are a fault of the
+       block is not yet known.
    * - ``top_evict_largest``
      - The first victim is the first holder to enter the highest class, not
        the holder with the most chunks, and evictions go on past the deficit.

@@ -1,2 +1,3 @@
 rtl/seg/hd_seg_chk.sv
 rtl/seg/hd_seg_walk_chk.sv
+rtl/seg/hd_seg_buckets_chk.sv

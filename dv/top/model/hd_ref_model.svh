@@ -1103,10 +1103,10 @@ class hd_ref_model;
     copy.park_refusals_open = park_refusals_open;
     copy.retry_before = retry_before;
     copy.seg.refusals_open = seg.refusals_open;
-    copy.seg.exact_victim = seg.exact_victim;
     copy.seg.refused_ids = seg.refused_ids;
     copy.seg.pending = seg.pending;
     copy.share_drops = share_drops;
+    copy.seg.evict_times = seg.evict_times;
     return copy;
   endfunction
 endclass

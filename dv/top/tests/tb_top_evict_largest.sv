@@ -115,7 +115,6 @@ module tb_top_evict_largest;
     h.csr_write(REG_SEGMENT_CHUNKS, SEGMENT_CHUNKS);
     h.csr_write(REG_SEGMENT_WATERMARK, WATERMARK);
     ref_start(10);
-    model.seg.exact_victim = 1'b1;
 
     // One victim. Holders of 100, 120 and 70 chunks enter the class of 64
     // to 127 in that order, so the largest is neither its first nor its

@@ -39,7 +39,9 @@ SEG_TESTS := \
   seg_order_random:72 \
   seg_inside_run:67 \
   seg_inside_burst:68 \
-  seg_inside_reset:69
+  seg_inside_reset:69 \
+  seg_victim:67 \
+  seg_deficit:68
 
 define seg_test
 TESTS      += $1
