@@ -210,13 +210,12 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        (104 errors in all, 16 of them state lines of these flows).
    * - ``top_syn_park``
      - Refused inserts forced during a SYN flood. The block refuses seven
-       holding connections and releases each in order through its cell, with
-       one eviction record of reason 3 each. The model's refusal search
-       places only three of the seven refusals, so four records are not
-       expected and three expected ones fall on other flows, seven resent
-       frames differ at byte 17 and three held frames never leave in the
-       model's view (49 errors). Whether the search or the block is wrong is
-       not yet found.
+       holding connections and releases each through its cell with one
+       eviction record of reason 3, and the model places all seven
+       refusals. Every frame, record, event and hit then matches, but the
+       block counts 1,632 LOOKUPS, one for each frame, where the model adds
+       one retry lookup for each of the seven parked contexts (1 error).
+       Whether the block ran those retries is not yet found.
    * - ``top_reasm_evict``
      - Evictions at the watermark with a segment region of 256 chunks
        (8 eviction records, 5 of them at the watermark). Held frames of the
@@ -234,11 +233,11 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        0xFFFFFFFF, its 150 held frames freed unsent, and the 14-chunk holder
        that crossed the watermark is evicted as well (24 errors).
    * - ``top_parked_release``
-     - The held frames of a holding flow whose insert is refused are freed
-       unsent with an eviction record of reason 5, where the rule being
-       built reads them back, scans and sends them. The model therefore
-       can't place the refusals of the holders and of the four targets whose
-       retries then find no place.
+     - The held frames of the refused holders are now read back and sent,
+       and the model places the refusals of the holders and of the targets.
+       The search takes 28 refusals where the block counts 24 in
+       REFUSED_INSERTS, and the block counts 1,120 LOOKUPS where the model
+       expects at least 1,131 (2 errors). The cause is not yet found.
    * - ``top_seg_inside``
      - A held copy that starts inside a run of three or four held frames is
        refused as UNCHECKED with an unchecked-overlap alert and dropped, where

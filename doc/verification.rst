@@ -740,8 +740,9 @@ top_syn_park           DR-27: 96 connections in 96 half-open sets; their final A
                        go into each of those sets;
                        then the HBM opens, the retries insert the parked contexts, and every
                        connection sends its stream in order with the dropped segments again;
-                       the model takes the refusals and retries from the block (section 2.4),
-                       and every connection must end with its record and its hits; fails on
+                       the model takes the refusals and retries from the block (section 2.4)
+                       and runs the retained store, which strips the resent bytes that a
+                       release skipped, and every connection must end with its record and its hits; fails on
                        no refused insert, no refused holding connection (one eviction record
                        of reason 3 each, its held frames sent in order) or any difference
                        from the model; prints
@@ -1036,8 +1037,9 @@ top_syn_payload        pass                 3,072 SYNs taken at 120.2 Mpps witho
 top_fast_open          pass
 top_synack_ack         pass
 top_syn_park           fail, known issue    seven holding connections refused, each released
-                                            with one eviction record of reason 3; the model
-                                            places three of the seven refusals (49 errors,
+                                            with one eviction record of reason 3 and placed
+                                            by the model; LOOKUPS lacks the seven retry
+                                            lookups that the model adds (1 error,
                                             event-driven run)
 top_ret_horizon        pass
 top_reset_held         pass
@@ -1072,10 +1074,10 @@ top_evict_largest      fail, known issue    the first holder of the class is evi
                                             largest, every holder is evicted for a deficit
                                             that two cover, and the holder without a slot is
                                             evicted unsent (event-driven run)
-top_parked_release     fail, known issue    refused holders' held frames freed unsent (11
-                                            records of reason 5), so the model can't place
-                                            their refusals; each target wrote one table-full
-                                            record (event-driven run)
+top_parked_release     fail, known issue    refused holders' held frames sent; REFUSED_INSERTS
+                                            24 against 28 refusals placed, LOOKUPS 1,120
+                                            against at least 1,131 (2 errors, event-driven
+                                            run)
 top_seg_inside         fail, known issue    all seven copies refused as UNCHECKED and dropped,
                                             no conflict alert (event-driven run)
 ====================== ==================== ===================================================

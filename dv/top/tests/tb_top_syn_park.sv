@@ -13,6 +13,7 @@ module tb_top_syn_park;
 
   `include "dv/top/tests/hd_ref_test.svh"
   `include "dv/top/tests/hd_refuse_test.svh"
+  `include "dv/top/tests/hd_ret_test.svh"
   import hd_ref_table_pkg::*;
 
   // The HBM takes no request while the final ACKs of 96 handshakes arrive,
@@ -78,6 +79,10 @@ module tb_top_syn_park;
     h.reset_dut();
     ref_start(10);
     aim = new();
+
+    // A release skips the bytes below the first held frame, so the model
+    // needs the retained store to strip their later retransmission
+    model.retain = retain_model(RETAIN_WINDOW_MAX, 1 << 20);
     model.traceless_open = 1'b1;
     model.seg.refusals_open = 1'b1;
     foreach (conns[c]) begin
@@ -129,6 +134,7 @@ module tb_top_syn_park;
     drain_rings();
     refusal_run_model();
     ref_compare();
+    check_retain_counters();
 
     foreach (sb.got_events[e]) begin
       if (sb.got_events[e].hdr.kind == EVENT_EVICTION && sb.got_events[e].hdr.reason == 8'd3) begin
