@@ -237,23 +237,6 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        The search takes 28 refusals where the block counts 24 in
        REFUSED_INSERTS, and the block counts 1,120 LOOKUPS where the model
        expects at least 1,131 (2 errors). The cause is not yet found.
-   * - ``top_seg_inside``
-     - A held copy that starts inside a run of three or four held frames is
-       refused as UNCHECKED with an unchecked-overlap alert and dropped, where
-       the rule being built holds it and compares it at read-back. All seven
-       copies are dropped, the four equal ones included, and the three that
-       differ raise no conflict alert. Same cause as ``top_reasm_directed``.
-
-5 Targets missed or not yet measured
-====================================
-
-The targets of the requirements listed below are missed or have not been
-measured. None has been rewritten or waived.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
    * - Target
      - State
    * - Start-up of the full-size tests

@@ -135,7 +135,6 @@ top_syn_park_KNOWN     := the model places all 7 refused holders and every frame
 top_reasm_evict_KNOWN  := frames of the evicted flow that arrive before its drain is delivered are held again in a new holder and never leave, where the model scans them after the eviction (16 errors; 2 eviction records, 1 at the watermark, where the test asks for two)
 top_evict_largest_KNOWN := the first holder to enter the highest class is evicted, not the holder with the most chunks, and evictions go on past the deficit: for a deficit of one chunk the 100-chunk holder is evicted before the 120-chunk one, and for a deficit of 178 all four holders are evicted where the 120- and 100-chunk holders cover it; a 300-chunk holder that began holding in the cell of its own insert has no slot, so its eviction frees its frames unsent (reason 5, slot 0xFFFFFFFF) and the 14-chunk holder is evicted too (24 errors)
 top_parked_release_KNOWN := the block counts 24 REFUSED_INSERTS and 1120 LOOKUPS where the model places 28 refusals and expects at least 1131 lookups (2 errors); the extra refusals the search takes are not yet explained
-top_seg_inside_KNOWN   := a held copy that starts inside a run of three or four held frames is refused as UNCHECKED with an alert and dropped, where the model holds and compares it (7 unchecked alerts, no conflict alert, 4 equal copies dropped)
 
 # The preload of 2^20 flows takes top_line_rate to 6.5 GB resident, above the
 # 6 GB of a memory slot, so its run takes two
