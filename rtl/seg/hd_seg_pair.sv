@@ -161,6 +161,9 @@ module hd_seg_pair
   logic        [     LIST-1:0]                      list_valid;
   logic        [     LIST-1:0]                      list_drop;
   logic        [          1:0]                      arrived_index;
+  // The list padded to four entries for reads by arrived_index
+  listed_t     [          3:0]                      list_padded;
+  logic        [          3:0]                      drop_padded;
   // The last kept frame to compare with first, and whether the one before
   // it is kept too
   logic                                             last_valid;
@@ -180,7 +183,9 @@ module hd_seg_pair
   logic    compare_last;
   logic    compare_before;
 
-  assign newest = list[arrived_index];
+  assign list_padded = {{($bits(listed_t) * (4 - LIST)) {1'b0}}, list};
+  assign drop_padded = {{(4 - LIST) {1'b0}}, list_drop};
+  assign newest = list_padded[arrived_index];
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic overlaps(listed_t first, listed_t second);
@@ -194,17 +199,17 @@ module hd_seg_pair
   assign compare_last = stage == 2'd0 && last_valid && !arrived.error &&
       overlaps(list[last_index], newest);
   assign compare_before = stage != 2'd2 && before_valid && !arrived.error &&
-      !list_drop[arrived_index] && overlaps(list[0], newest) &&
+      !drop_padded[arrived_index] && overlaps(list[0], newest) &&
       (list_drop[1] || $signed(end_of(list[0]) - end_of(list[1])) > 0);
 
   assign compare_valid = state == PAIR_COMPARE;
   assign compare_job = '{
           keep: 1'b1,
           slot: arrived.slot,
-          segment_handle: list[target].handle,
-          segment_offset: list[target].payload_offset,
-          segment_seq: list[target].seq,
-          segment_end: end_of(list[target]),
+          segment_handle: list_padded[target].handle,
+          segment_offset: list_padded[target].payload_offset,
+          segment_seq: list_padded[target].seq,
+          segment_end: end_of(list_padded[target]),
           held_handle: newest.handle,
           held_offset: newest.payload_offset,
           held_seq: newest.seq,
@@ -436,7 +441,7 @@ module hd_seg_pair
 
     // Of two frames that differ, the one of higher rank arrived later
     if (state == PAIR_WAIT && compare_done && compare_differs) begin
-      if (newest.rank >= list[target].rank) begin
+      if (newest.rank >= list_padded[target].rank) begin
         list_drop[arrived_index] <= 1'b1;
       end else begin
         list_drop[target] <= 1'b1;

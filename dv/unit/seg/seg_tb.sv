@@ -2258,6 +2258,7 @@ module seg_tb
           if (drops_seen != drops_expected) fail($sformatf("%0d copies dropped, %0d changed", drops_seen,
                                                            drops_expected));
         end
+      end
       MODE_VICTIM: begin
         // Holders of 100, 120 and 20 chunks in frames of two chunks above a
         // hole, held in that order, so the first has the lowest holder
