@@ -227,16 +227,11 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        only one. Whether the frames held after the drain are a fault of the
        block is not yet known.
    * - ``top_evict_largest``
-     - The first victim is the first holder to enter the highest class, not
-       the holder with the most chunks, and evictions go on past the deficit.
-       With holders of 100, 120 and 70 chunks in the class of 64 to 127 and a
-       deficit of one chunk, the 100-chunk holder is evicted first and the
-       120-chunk holder after it. With a deficit of 178 chunks, all four
-       holders (120, 70, 100 and 2 chunks) are evicted, where only the 120-
-       and 100-chunk holders must be. A 300-chunk holder whose first segment
-       came in the cell of its own insert is evicted with reason 5 and slot
-       0xFFFFFFFF, its 150 held frames freed unsent, and the 14-chunk holder
-       that crossed the watermark is evicted as well (24 errors).
+     - With the victim chosen by exact chunk count the test still fails with
+       4 errors in the cycle-based simulator, and their cause is not yet
+       found. A holder whose first segment came in the cell of its own
+       insert has no slot, so its eviction frees its frames unsent
+       (section 3, Holder without a slot).
    * - ``top_parked_release``
      - The held frames of the refused holders are now read back and sent,
        and the model places the refusals of the holders and of the targets.
