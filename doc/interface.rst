@@ -577,8 +577,9 @@ read. The slot whose key line is valid and holds the frame's full key is the
 flow's record. Two keys with equal flow ID share bucket1 and are told apart
 by the full key, so a flow ID alias is never a hit. A TCP frame that finds no
 record and is not part of a handshake is untracked. Frames of an untracked
-flow take POLICY.UNTRACKED_VERDICT and are not scanned. A UDP frame that
-finds no record starts a new flow.
+flow take POLICY.UNTRACKED_VERDICT, or the verdict their context holds when
+that is higher, and are not scanned. A UDP frame that finds no record starts
+a new flow.
 
 When a frame that is not a SYN joins a cell that a SYN or SYN-ACK opened
 without reading HBM, the flow's record is read, and that frame waits for it.
@@ -769,6 +770,8 @@ Hits, evictions, flow-end and release records are lossless. Alerts pass a
 rate limiter, a token bucket that holds at most 16 tokens and is full after
 reset. The bucket gains ALERT_RATE tokens per millisecond of the time base,
 one every 1,000,000 / ALERT_RATE ns, and a token that would exceed 16 is lost.
+The bucket counts each cycle's step of time_ns modulo 16 ns, so it keeps its
+rate only while time_ns advances less than 16 ns a cycle.
 An alert that finds a token takes it and is written. An alert that finds
 none is suppressed and counted in ALERTS_DROPPED and in the count field of
 the next alert record that passes. Alerts reach the limiter at up to one a
