@@ -573,6 +573,11 @@ unreadable gives up the rest of that chain, with an error record of count
 A table clear empties the write queue. Every head is then empty, so the
 first arm after the clear starts a new block and writes its link, and a
 reused block left with an older link is never walked into a foreign chain.
+A clear starts no walk read and no new pop of the free chain. A read in
+flight after the clear's cycle, including a pop retried in that cycle, is
+waited for and its data dropped, and the clear stays busy until it has
+answered. A response that comes in the clear's own cycle is dropped, and its
+read ends there unless it is a pop that is retried.
 
 A visit holds one of 64 visit registers from its record read to its outcome.
 Its record read holds one of 32 read tags from its issue to its last line,

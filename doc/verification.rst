@@ -1949,6 +1949,14 @@ host_limiter           a burst of 60 alerts from a full bucket with the host por
                        the time taken within 70 cycles, 16 or 17 passing; one alert every 20
                        cycles for 20,000 cycles passing at the rate; 600 suppressed alerts
                        taken one a cycle
+age_clear              the wheel alone, a table clear with a walk's block response, and then
+                       with the response to a pop of the free chain, from two cycles before
+                       to two cycles after the clear's cycle, and clears in the cycle of a
+                       pop's start and up to two cycles after it: the clear ends 4,096 to
+                       4,160 cycles after it starts, a tick follows within three periods, no
+                       entry from before the clear comes out after it, 20 entries armed
+                       after it come back, and no pop takes a block not pushed since the
+                       clear
 ====================== ========================================================================
 
 4 Cover points

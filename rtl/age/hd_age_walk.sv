@@ -254,11 +254,12 @@ module hd_age_walk
           active[walk] <= 1'b0;
         end
 
-        // Reads in flight at a clear are waited for and dropped
+        // Reads in flight at a clear are waited for and dropped. A response
+        // in the clear's own cycle ends its read, so that walk waits for none.
         if (clear) begin
           active[walk]  <= 1'b0;
           need[walk]    <= 1'b0;
-          discard[walk] <= pending[walk];
+          discard[walk] <= pending[walk] && !(rsp_valid && rsp_walk == WALK_W'(walk));
         end
       end
     end

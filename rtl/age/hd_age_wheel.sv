@@ -302,7 +302,8 @@ module hd_age_wheel
   assign chain_drop = chain_rsp_valid && chain_rsp_error && !chain_discard && !chain_retry;
 
   assign recycle_pop = recycle_valid && (clearing || (spare_room && !chain_rsp_valid && !chain_discard));
-  assign chain_take = spare_room && !recycle_valid && chain_valid && !chain_busy && !clearing;
+  assign chain_take = spare_room && !recycle_valid && chain_valid && !chain_busy && !clearing &&
+      !clear;
   assign chain_read_block = chain_head;
   assign chain_link = chain_rsp_link;
 
@@ -382,8 +383,10 @@ module hd_age_wheel
         chain_busy <= 1'b0;
       end
 
+      // A pop in flight at a clear is waited for and dropped. A response in
+      // the clear's own cycle ends the pop unless it is retried.
       if (clear) begin
-        chain_discard <= chain_busy;
+        chain_discard <= chain_busy && !(chain_rsp_valid && !chain_retry);
       end else if (chain_rsp_valid) begin
         chain_discard <= 1'b0;
       end

@@ -67,3 +67,10 @@ age_timer_error_FLISTS := $(AGE_FLISTS)
 age_timer_error_SRCS   := dv/unit/age/tb_age_wheel.sv
 age_timer_error_DUT    := hd_age
 age_timer_error_SEED   := 97
+
+TESTS += age_clear
+age_clear_TOP    := tb_age_clear
+age_clear_FLISTS := $(AGE_FLISTS)
+age_clear_SRCS   := dv/unit/age/tb_age_clear.sv
+age_clear_DUT    := hd_age_wheel
+age_clear_SEED   := 71
