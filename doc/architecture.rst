@@ -997,7 +997,8 @@ one request per released direction on the age port, and ``hd_ret`` frees the
 pages and the retainer and writes the release record. A visit re-arms only
 after its requests are taken, so a store that stalls its age port can hold
 at most one entry per visit. A table clear drops the waiting requests,
-because the store frees every page itself.
+because the store frees every page itself, and also the spans of a control
+outcome that comes in the clear's own cycle.
 
 A span that becomes non-empty after its flow's last visit is seen only at
 the next visit. For an established flow that visit comes within the closing

@@ -1957,6 +1957,11 @@ age_clear              the wheel alone, a table clear with a walk's block respon
                        entry from before the clear comes out after it, 20 entries armed
                        after it come back, and no pop takes a block not pushed since the
                        clear
+age_clear_release      a table clear in the cycle of a span task's outcome that let go of
+                       spans, and one in the cycle of a visit's finish after its last
+                       release: no span from before the clear released, the visit
+                       assertions hold, and the sweep of a load started after each clear
+                       ends within 80,000 cycles at a TICK_NS of 100
 ====================== ========================================================================
 
 4 Cover points

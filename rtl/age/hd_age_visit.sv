@@ -478,11 +478,13 @@ module hd_age_visit
   assign done_b_visit = VISIT_W'(done_bind.tag);
 
   // A control task that let go of spans hands them to the release queue,
-  // and its visit arms only when they have gone out
+  // and its visit arms only when they have gone out. In the cycle of a clear
+  // an outcome hands over no spans and a finish is ignored, because the clear
+  // drops every waiting release.
   logic released;
 
   assign released = done_b && done_bind.kind == TASK_RET_AGE && done_bind.found &&
-      done_bind.ret.released != '0 && task_wait[done_b_visit];
+      done_bind.ret.released != '0 && task_wait[done_b_visit] && !clear;
   assign capture_valid = released;
   assign capture_visit = done_b_visit;
   assign capture_entry = visit_entry[done_b_visit];
@@ -731,7 +733,7 @@ module hd_age_visit
           end
         end
 
-        if (finish_valid && finish_visit == VISIT_W'(visit) && release_wait[visit]) begin
+        if (finish_valid && !clear && finish_visit == VISIT_W'(visit) && release_wait[visit]) begin
           release_wait[visit] <= 1'b0;
           arm_pending[visit]  <= 1'b1;
         end

@@ -553,6 +553,49 @@ module tb_age_wheel #(
   int       moved_acks = 0;
   int       emptied_spans = 0;
 
+  // With clear_at_release set, the next span task outcome that let go of
+  // spans comes in the cycle of a table clear. With clear_at_finish set, the
+  // last release of a visit is taken in the cycle before one, so the visit's
+  // finish meets the clear.
+  bit       clear_at_release = 1'b0;
+  bit       clear_at_finish = 1'b0;
+  bit       clear_request = 1'b0;
+  int       release_clears = 0;
+  int       released_flow;
+  int       clear_outcomes = 0;
+  int       clear_finishes = 0;
+
+  // The outcome or finish met by each clear
+  always @(posedge clk) begin
+    if (rst_n && clear_start) begin
+      if (done_bind.valid && done_bind.done.kind == TASK_RET_AGE &&
+          done_bind.done.ret.released != '0) begin
+        clear_outcomes++;
+      end
+      if (u_dut.u_release.finish_valid) clear_finishes++;
+    end
+  end
+
+  function automatic void request_clear();
+    clear_request = 1'b1;
+    release_clears++;
+    forget_flows();
+  endfunction
+
+  function automatic bit releases_left(int flow);
+    foreach (releases_due[index]) if (releases_due[index].flow == flow) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(negedge clk) begin
+    if (clear_request) begin
+      clear_request = 1'b0;
+      clear_start   = 1'b1;
+      @(negedge clk);
+      clear_start = 1'b0;
+    end
+  end
+
   function automatic logic [11:0] wheel_position();
     return u_dut.position;
   endfunction
@@ -669,8 +712,13 @@ module tb_age_wheel #(
                  releases_due[found].span
                  ));
           end
+          released_flow = releases_due[found].flow;
           releases_due.delete(found);
           released_count++;
+          if (clear_at_finish && !releases_left(released_flow)) begin
+            clear_at_finish = 1'b0;
+            request_clear();
+          end
         end
       end
     end
@@ -842,6 +890,10 @@ module tb_age_wheel #(
             flows[flow].load = load_number;
             write_state(flow);
             if (entry.req.kind == TASK_EXPIRY) rearmed_count++;
+          end
+          if (clear_at_release && ret.released != '0) begin
+            clear_at_release = 1'b0;
+            request_clear();
           end
         end
       end
@@ -1241,6 +1293,56 @@ module tb_age_wheel #(
     drain(1'b1);
   endtask
 
+  // Flows with spans that age, and a table clear in the cycle of a span
+  // task's outcome that let go of spans, then one in the cycle of a visit's
+  // finish after its last release. No span from before a clear may be
+  // released after it, and after each clear the sweep of a load must end,
+  // which it can't while a visit is held.
+  task automatic phase_clear_release();
+    string met[2] = '{"span outcome", "finish"};
+    for (int trigger = 0; trigger < 2; trigger++) begin
+      int clears;
+      cfg.retain_age = 8'd2;
+      cfg.timeout_established = 32'd250;
+      retain_on = 1'b1;
+      clears = release_clears;
+      if (trigger == 0) clear_at_release = 1'b1;
+      else clear_at_finish = 1'b1;
+      for (int index = 0; index < 400 && release_clears == clears; index++) begin
+        int flow;
+        repeat (40) @(posedge clk);
+        if (release_clears != clears) break;
+        new_flow(FLOW_IDLE_END, FLOW_ESTABLISHED);
+        flow = flow_count - 1;
+        new_span(flow, $urandom_range(1), 0);
+        write_state(flow);
+        step_flows(1'b0);
+      end
+      clear_at_release = 1'b0;
+      clear_at_finish  = 1'b0;
+      if (release_clears == clears) fail($sformatf("no %s to start a clear at", met[trigger]));
+      repeat (4) @(negedge clk);
+      while (clear_busy) @(negedge clk);
+      drain(1'b0);
+      retain_on = 1'b0;
+      cfg.retain_age = 8'd0;
+
+      // A short tick keeps the sweep's turn of the wheel to about 41,000 cycles
+      cfg.tick_ns = 32'd100;
+      load_number = load_number + 1'b1;
+      for (int waited = 0; waited < 80_000 && load_floor != load_number; waited += 16) begin
+        repeat (16) @(posedge clk);
+      end
+      if (load_floor != load_number) begin
+        fail($sformatf("sweep not ended after a clear at a %s", met[trigger]));
+      end
+      cfg.tick_ns = TICK;
+    end
+    $display("%s: clears met %0d span outcomes and %0d finishes", TEST, clear_outcomes,
+             clear_finishes);
+    if (clear_outcomes != 1 || clear_finishes != 1) fail("clears missed their outcome or finish");
+  endtask
+
   // New UDP flows, then a timer block that reads with an error four times.
   // The wheel gives its entries up with one error record of reason 6, and
   // those flows never expire, so the rest are forgotten by a reset.
@@ -1491,6 +1593,8 @@ module tb_age_wheel #(
       phase_tick_burst();
     end else if (TEST == "age_timer_error") begin
       phase_timer_error();
+    end else if (TEST == "age_clear_release") begin
+      phase_clear_release();
     end else begin
       phase_sweep();
     end
@@ -1555,4 +1659,8 @@ endmodule
 
 module tb_age_timer_error;
   tb_age_wheel #(.TEST("age_timer_error")) u_tb ();
+endmodule
+
+module tb_age_clear_release;
+  tb_age_wheel #(.TEST("age_clear_release")) u_tb ();
 endmodule

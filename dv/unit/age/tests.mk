@@ -74,3 +74,10 @@ age_clear_FLISTS := $(AGE_FLISTS)
 age_clear_SRCS   := dv/unit/age/tb_age_clear.sv
 age_clear_DUT    := hd_age_wheel
 age_clear_SEED   := 71
+
+TESTS += age_clear_release
+age_clear_release_TOP    := tb_age_clear_release
+age_clear_release_FLISTS := $(AGE_FLISTS)
+age_clear_release_SRCS   := dv/unit/age/tb_age_wheel.sv
+age_clear_release_DUT    := hd_age
+age_clear_release_SEED   := 98
