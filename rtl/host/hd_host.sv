@@ -212,6 +212,7 @@ module hd_host
   logic                        ring_event_valid;
   logic                        ring_event_ready;
   hd_event_t                   ring_event;
+  logic                        ring_event_more;
 
   hd_host_hit u_hit (
       .clk      (clk),
@@ -244,6 +245,7 @@ module hd_host
       .out_valid         (ring_event_valid),
       .out_ready         (ring_event_ready),
       .out_rec           (ring_event),
+      .out_more          (ring_event_more),
       .stat_alert        (stat_alert),
       .stat_alert_dropped(stat_alert_dropped),
       .stat_eviction     (stat_eviction)
@@ -264,6 +266,7 @@ module hd_host
       .event_valid      (ring_event_valid),
       .event_ready      (ring_event_ready),
       .event_rec        (ring_event),
+      .event_more       (ring_event_more),
       .awvalid          (host.awvalid),
       .awready          (host.awready),
       .awaddr           (write_address),

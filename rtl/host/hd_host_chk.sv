@@ -45,7 +45,10 @@ module hd_host_chk
     input logic                    ring_block_end,
     input logic                    ring_event_valid,
     input logic                    ring_event_ready,
-    input hd_event_t               ring_event
+    input hd_event_t               ring_event,
+    input logic                    ring_event_write,
+    input logic                    event_stage_valid,
+    input logic                    event_queue_ready
 );
 
   // ---------------------------------------------------------------------------
@@ -151,6 +154,14 @@ module hd_host_chk
   assert property (@(posedge clk) disable iff (!rst_n) hit_active |-> $onehot(hit_owner))
   else $error("hit block without exactly one owner");
 
+  a_event_stage_room :
+  assert property (@(posedge clk) disable iff (!rst_n) event_stage_valid |-> event_queue_ready)
+  else $error("staged event record finds its queue full");
+
+  a_event_write_head :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_event_write |-> ring_event_valid)
+  else $error("event record written without a record at the queue head");
+
   a_hit_block_end :
   assert property (@(posedge clk) disable iff (!rst_n)
       ring_hit_fire |-> ring_hit_last == ring_block_end)
@@ -193,5 +204,8 @@ bind hd_host hd_host_chk u_chk (
     .ring_block_end   (u_ring.w_index == u_ring.write_beats - 1'b1),
     .ring_event_valid (ring_event_valid),
     .ring_event_ready (ring_event_ready),
-    .ring_event       (ring_event)
+    .ring_event       (ring_event),
+    .ring_event_write (u_ring.event_write),
+    .event_stage_valid(u_evt.stage_valid),
+    .event_queue_ready(u_evt.queue_ready)
 );

@@ -27,6 +27,7 @@ module hd_host_evt
     output logic      out_valid,
     input  logic      out_ready,
     output hd_event_t out_rec,
+    output logic      out_more,
 
     output logic stat_alert,
     output logic stat_alert_dropped,
@@ -121,7 +122,6 @@ module hd_host_evt
   logic                          is_alert;
   logic                          drop;
   logic                          alert_pass;
-  logic                          queue_ready;
 
   // The one-hot grants drive the data select
   /* verilator lint_off UNUSEDSIGNAL */
@@ -176,7 +176,6 @@ module hd_host_evt
       .grant_valid(drop_valid)
   );
 
-  assign out_open     = queue_ready;
   assign take_out     = rst_n && grant_valid && out_open;
   assign take_drop    = rst_n && drop_valid && !out_open;
   assign take         = take_out || take_drop;
@@ -259,12 +258,20 @@ module hd_host_evt
   // Output
   // ---------------------------------------------------------------------------
 
-  // The queue holds a whole burst of passed alerts, so the burst never waits
-  // behind the ring writer
-  hd_event_t queue_in;
+  // A taken record waits a cycle in the stage before the queue write, to keep
+  // the arbiters and the limiter off the queue's pointers and count. The stage
+  // counts toward the queue's room, and it loads the merge output every cycle
+  // because a staged record is always written on the next one.
+  localparam int QUEUE_COUNT_W = $clog2(ALERT_BURST + 1);
 
+  hd_event_t                     queue_in;
+  logic                          stage_valid;
+  hd_event_t                     stage_rec;
+  logic      [QUEUE_COUNT_W-1:0] queue_count;
+
+  // The stage never finds the queue full
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(ALERT_BURST + 1)-1:0] queue_count;
+  logic                          queue_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -274,20 +281,40 @@ module hd_host_evt
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+    end else begin
+      stage_valid <= take && !drop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_rec <= queue_in;
+  end
+
+  assign out_open = (QUEUE_COUNT_W + 1)'(queue_count) + (QUEUE_COUNT_W + 1)'(stage_valid) <
+      (QUEUE_COUNT_W + 1)'(ALERT_BURST);
+
+  // The queue holds a whole burst of passed alerts, so the burst never waits
+  // behind the ring writer
   hd_fifo_ram #(
       .WIDTH($bits(hd_event_t)),
       .DEPTH(ALERT_BURST)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (take && !drop),
+      .in_valid (stage_valid),
       .in_ready (queue_ready),
-      .in_data  (queue_in),
+      .in_data  (stage_rec),
       .out_valid(out_valid),
       .out_ready(out_ready),
       .out_data (out_rec),
       .count    (queue_count)
   );
+
+  // A record stands behind the head, in the queue or in the stage
+  assign out_more = queue_count > QUEUE_COUNT_W'(1) || stage_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

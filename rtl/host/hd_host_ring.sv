@@ -8,7 +8,8 @@
 // offset is written when its ring has no record waiting, after eight records,
 // and before a full ring stalls, so software always sees what was written.
 // The records that a producer write publishes count toward the interrupt
-// when its write response arrives.
+// when its write response arrives. An event record leaves its queue on the
+// cycle after its last beat, when the queue tells whether another waits.
 module hd_host_ring
   import hd_pkg::*;
 (
@@ -35,6 +36,7 @@ module hd_host_ring
     input  logic      event_valid,
     output logic      event_ready,
     input  hd_event_t event_rec,
+    input  logic      event_more,
 
     // Host write channels
     output logic                     awvalid,
@@ -91,7 +93,10 @@ module hd_host_ring
   logic   [1:0][31:0] size;
   logic   [1:0][31:0] mask;
 
-  assign waiting = {event_valid, hit_valid && hit_first};
+  logic               event_write;
+  logic               event_taken;
+
+  assign waiting = {event_taken ? event_more : event_valid, hit_valid && hit_first};
 
   // Sizes and masks are registered from the size registers, which software
   // sets before it enables the block
@@ -381,8 +386,17 @@ module hd_host_ring
 
   assign w_fire = wvalid && wready;
   assign hit_ready = (state == S_WRITE) && !pad && (ring == RING_HIT) && length_valid && wready;
-  assign event_ready = (state == S_WRITE) && !pad && (ring == RING_EVENT) && write_done;
+  assign event_write = (state == S_WRITE) && !pad && (ring == RING_EVENT);
+  assign event_ready = event_taken;
   assign write_done = (state == S_WRITE) && w_fire && (w_index == write_beats - 1'b1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_taken <= 1'b0;
+    end else begin
+      event_taken <= event_write && write_done;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (aw_start) begin
@@ -427,7 +441,17 @@ module hd_host_ring
   logic     answered;
 
   assign bready = 1'b1;
-  assign pending_in = '{producer: state == S_PROD, ring: ring, count: since[ring]};
+
+  // The entry of the next write is set where the state machine picks its
+  // ring, so the ring select does not also drive the queue's entries. The
+  // count of a ring stays unchanged until its producer write is done.
+  always_ff @(posedge clk) begin
+    if (state == S_IDLE) begin
+      pending_in <= '{producer: pick_prod, ring: pick_ring, count: since[pick_ring]};
+    end else if (state == S_FIT && !fits) begin
+      pending_in.producer <= 1'b1;
+    end
+  end
 
   // Writes in issue order; responses come back in that order on one ID
   /* verilator lint_off PINCONNECTEMPTY */
@@ -461,6 +485,6 @@ module hd_host_ring
     end
   end
 
-  assign stall = blocked & {event_valid, hit_valid};
+  assign stall = blocked & {waiting[RING_EVENT], hit_valid};
 
 endmodule
