@@ -624,12 +624,14 @@ The write issue, the read delivery and the write responses each pick one of
 128 requesters per cycle in round-robin order. Their arbiters carry the
 requester's line or fields up the arbiter tree with the grant, so no select
 by the grant index follows the pick. The issue requests are registered from
-each entry's next state, and each client's room for one to four read lines is
-registered from the next cycle's credits and the current pick. The block
-decrement that the conflict check of a wrapping read needs is split over the
-two issue stages. The first registers which groups of four block bits are
-zero, and the second takes the borrow from them. These choices do not move
-any outcome by a cycle.
+each entry's next state. Each read slot registers from the next cycle's
+credits whether its client will have room for its lines, alone and after a
+take of one to four lines, and the previous cycle's pick selects between
+them, so no path within a cycle runs from the pick back into the requests.
+The block decrement that the conflict check of a wrapping read needs is split
+over the two issue stages. The first registers which groups of four block
+bits are zero, and the second takes the borrow from them. These choices do
+not move any outcome by a cycle.
 
 7 Reassembly
 ============

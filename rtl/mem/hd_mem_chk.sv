@@ -74,7 +74,10 @@ module hd_mem_chk
     input logic          [     READ_SLOTS-1:0]                      slot_free,
     input logic                                                     ticket_write,
     input logic                                                     ticket_space,
-    input logic          [        CLIENTS-1:0][      MAX_LINES-1:0] read_room,
+    input logic          [     READ_SLOTS-1:0]                      read_slot_done,
+    input logic          [     READ_SLOTS-1:0]                      read_slot_fits,
+    input logic          [     READ_SLOTS-1:0][       CLIENT_W-1:0] read_slot_client,
+    input logic          [     READ_SLOTS-1:0][                1:0] read_slot_lines,
     input logic          [        CLIENTS-1:0][  READ_CREDIT_W-1:0] read_available
 );
 
@@ -259,14 +262,19 @@ module hd_mem_chk
   assert property (@(posedge clk) disable iff (!rst_n) lookup_valid |-> !slot_free[lookup_slot])
   else $error("compare result for a free slot");
 
-  // The registered room is the room of the credits after this cycle's take
-  for (genvar c = 0; c < CLIENTS; c++) begin : g_room
-    for (genvar n = 0; n < MAX_LINES; n++) begin : g_lines
-      a_read_room :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          read_room[c][n] == (read_available[c] > READ_CREDIT_W'(n)))
-      else $error("read room of client %0d for %0d lines disagrees with its credits", c, n + 1);
-    end
+  // A finished slot's room is that of its client's credits after this
+  // cycle's take
+  logic [CLIENT_CODES-1:0][READ_CREDIT_W-1:0] available_for;
+
+  assign available_for[CLIENT_CODES-1:CLIENTS] = '0;
+  assign available_for[CLIENTS-1:0] = read_available;
+
+  for (genvar s = 0; s < READ_SLOTS; s++) begin : g_room
+    a_read_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_slot_done[s] |-> read_slot_fits[s] ==
+        (available_for[read_slot_client[s]] > READ_CREDIT_W'(read_slot_lines[s])))
+    else $error("read room of slot %0d disagrees with its client's credits", s);
   end
 
 endmodule
@@ -360,6 +368,9 @@ bind hd_mem hd_mem_chk u_chk (
     .slot_free(u_rd.slot_free),
     .ticket_write(ticket_write),
     .ticket_space(ticket_space),
-    .read_room(u_rd.room),
+    .read_slot_done(u_rd.slot_done),
+    .read_slot_fits(u_rd.slot_fits),
+    .read_slot_client(u_rd.slot_client),
+    .read_slot_lines(u_rd.slot_lines),
     .read_available(u_rd.available)
 );

@@ -61,13 +61,10 @@ module hd_mem_rd
   localparam int AR_W = $bits(hd_mem_ar_t);
   localparam int BUFFER_ADDRESS_W = $clog2(BUFFER_LINES);
 
-  // The client and line count also travel one-hot, for the room update
   typedef struct packed {
     hd_mem_client_e                    client;
-    logic [CLIENTS-1:0]                client_hot;
     logic [TAG_W-1:0]                  tag;
     logic [1:0]                        lines;
-    logic [MAX_LINES-1:0]              lines_hot;
     logic [MAX_LINES-1:0]              hit;
     logic [MAX_LINES-1:0][ENTRY_W-1:0] entry;
     logic                              need_hbm;
@@ -353,7 +350,6 @@ module hd_mem_rd
   // ---------------------------------------------------------------------------
 
   logic           [     CLIENTS-1:0][READ_CREDIT_W-1:0] credit;
-  logic           [CLIENT_CODES-1:0][    MAX_LINES-1:0] credit_for;
   logic           [  READ_SLOTS-1:0]                    pick_request;
   slot_info_t     [  READ_SLOTS-1:0]                    slot_info;
   slot_info_t                                           pick_info;
@@ -378,60 +374,57 @@ module hd_mem_rd
   logic           [     CLIENTS-1:0][READ_CREDIT_W-1:0] take;
   logic           [     CLIENTS-1:0][READ_CREDIT_W-1:0] available;
 
-  // credit_for[c][n] is set when client c has room for n + 1 lines; codes
-  // past the last client never have room. It is registered from the credits
-  // of the next cycle and the pick of this one, so no subtract lies ahead of
-  // the pick.
-  logic           [     CLIENTS-1:0][    MAX_LINES-1:0] room;
-  logic           [     CLIENTS-1:0][    MAX_LINES-1:0] room_next;
-  logic           [     CLIENTS-1:0]                    taking_next;
+  // Each slot keeps, from the credits of the next cycle, whether its client
+  // will have room for its lines and for its lines after a take of one to
+  // four more. The pick of this cycle then selects among them on the next,
+  // so the room check ahead of the arbiter is a register and a select, and
+  // nothing after the arbiter feeds it. Codes past the last client never
+  // have room.
+  localparam int TAKES = MAX_LINES + 1;
+  localparam int ABOVE_W = MAX_LINES + TAKES - 1;
 
-  assign credit_for[CLIENT_CODES-1:CLIENTS] = '0;
-  assign credit_for[CLIENTS-1:0] = room;
+  logic [CLIENT_CODES-1:0][ABOVE_W-1:0] above_next;
+  logic [  READ_SLOTS-1:0][  TAKES-1:0] slot_room;
+  logic [  READ_SLOTS-1:0]              slot_fits;
 
-  for (genvar c = 0; c < CLIENTS; c++) begin : g_credit_for
+  assign above_next[CLIENT_CODES-1:CLIENTS] = '0;
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_above
     logic [READ_CREDIT_W-1:0] credit_next;
 
-    assign credit_next    = available[c] + READ_CREDIT_W'(credit_return[c]);
-    assign taking_next[c] = d0_take && pick_valid && pick_info.client_hot[c];
+    assign credit_next = available[c] + READ_CREDIT_W'(credit_return[c]);
 
-    for (genvar n = 0; n < MAX_LINES; n++) begin : g_lines
-      logic [MAX_LINES-1:0] room_after;
-
-      for (genvar k = 0; k < MAX_LINES; k++) begin : g_take
-        assign room_after[k] = READ_CREDIT_W'(credit_next - READ_CREDIT_W'(k + 1)) >
-            READ_CREDIT_W'(n);
-      end
-      assign room_next[c][n] = taking_next[c] ? |(room_after & pick_info.lines_hot) :
-          credit_next > READ_CREDIT_W'(n);
+    for (genvar m = 0; m < ABOVE_W; m++) begin : g_threshold
+      assign above_next[c][m] = int'(credit_next) > m;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int c = 0; c < CLIENTS; c++) begin
-        for (int n = 0; n < MAX_LINES; n++) begin
-          room[c][n] <= READ_RSP_DEPTH > n;
-        end
+  for (genvar s = 0; s < READ_SLOTS; s++) begin : g_room
+    hd_mem_client_e       client_next;
+    logic           [1:0] lines_next;
+
+    assign client_next = lookup_onehot[s] ? lookup.client : slot_client[s];
+    assign lines_next  = lookup_onehot[s] ? lookup.lines_minus_one : slot_lines[s];
+
+    always_ff @(posedge clk) begin
+      for (int extra = 0; extra < TAKES; extra++) begin
+        slot_room[s][extra] <= above_next[client_next][int'(lines_next)+extra];
       end
-    end else begin
-      room <= room_next;
     end
+
+    assign slot_fits[s] = (d0_fresh && d0_client == slot_client[s]) ?
+        slot_room[s][3'(d0_lines)+3'd1] : slot_room[s][0];
   end
 
   // Every client tells its reads apart by tag, so finished slots are
   // delivered in any order
-  for (genvar s = 0; s < READ_SLOTS; s++) begin : g_pick_request
-    assign pick_request[s] = slot_done[s] && credit_for[slot_client[s]][slot_lines[s]];
-  end
+  assign pick_request = slot_done & slot_fits;
 
   for (genvar s = 0; s < READ_SLOTS; s++) begin : g_slot_info
     assign slot_info[s] = '{
             client: slot_client[s],
-            client_hot: CLIENTS'(1) << slot_client[s],
             tag: slot_tag[s],
             lines: slot_lines[s],
-            lines_hot: MAX_LINES'(1) << slot_lines[s],
             hit: slot_hit[s],
             entry: slot_entry[s],
             need_hbm: slot_need_hbm[s],
