@@ -304,16 +304,9 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        drive and load), ``hd_egress`` 116.4 ps and 24 ps, ``hd_cmgr`` 216.2 ps
        and 3 ps, ``hd_pbuf`` 12.8 ps and 10 ps, ``hd_ret`` 171.4 ps and 65 ps,
        ``hd_bind`` 86.7 ps and 128 ps (with the table base registered and the
-       memory request leaving from a register stage). These miss before repair:
-       ``hd_host`` by 50.6 ps at 2 endpoints, from the ``events[1].valid``
-       input into ``window_alerts`` (0 ps in the estimate; taken before the
-       alert limiter became a token bucket, which was not synthesized);
-       ``hd_mem`` by 70.6 ps at 14 endpoints in ``hd_mem_rd``, from
-       ``u_rd.room[8]`` into ``u_pick.above_mask`` and ``slot_done`` (21 ps in
-       the estimate), a run under the earlier constraints after the poisoned
-       table began to keep byte lanes, where the same constraints gave 23.5 ps
-       before that change and the new ones 110.8 ps, so the paths moved on
-       logic that change did not touch; ``hd_engine`` with ``engine_index``
+       memory request leaving from a register stage), ``hd_host`` 101.2 ps
+       and 7 ps, ``hd_mem`` 58.1 ps and 27 ps. These miss before repair:
+       ``hd_engine`` with ``engine_index``
        tied (``make synth TOP=hd_engine_tied FLIST='rtl/common/common.f
        rtl/common/prims.f rtl/engine/engine.f syn/engine_tied.f'``) by 49.1 ps
        at 7 endpoints, in ``hd_tcp`` into ``s1_window_diff`` (49.1 ps) and
