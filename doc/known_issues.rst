@@ -208,12 +208,6 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        block counts 1,632 LOOKUPS, one for each frame, where the model adds
        one retry lookup for each of the seven parked contexts (1 error).
        Whether the block ran those retries is not yet found.
-   * - ``seg_evict12``
-     - At most 11 evictions run at once where the test wants 12. The test
-       passed with the victim choice by exact count alone, and fails with
-       the read-back comparison order and the run walk beside it. Whether
-       the deficit of its traffic still needs twelve evictions at once was
-       not checked.
    * - ``top_reasm_evict``
      - Evictions at the watermark with a segment region of 256 chunks (two
        eviction records, one at the watermark, in the event-driven

@@ -1642,7 +1642,7 @@ seg_holes            nine disjoint holds per flow, the ninth answered HOLES, the
 seg_bytes            one flow held past 1 MB, BYTES answered, then read back in order
 seg_watermark        24 flows in a 512-chunk region with the watermark at 200 chunks,
                      at least one eviction, victim within one class of the largest
-seg_evict12          60 flows in a 4,096-chunk region with the watermark at 3,800, 12
+seg_evict12          80 flows in a 4,096-chunk region with the watermark at 3,800, 12
                      evictions at once, one event each with the model's ranges
 seg_table            80 flows and 64 holders, holders under 64 chunks, TABLE answered
 seg_errors           a poisoned HBM line in about one held frame in five, each such

@@ -7,7 +7,7 @@ module tb_seg_evict12;
       .TEST         ("seg_evict12"),
       .MODE         (0),
       .ORDER        (1),
-      .FLOWS        (60),
+      .FLOWS        (80),
       .STREAM       (6000),
       .CHUNK_BITS   (12),
       .WATERMARK    (3800),

@@ -43,9 +43,6 @@ SEG_TESTS := \
   seg_victim:67 \
   seg_deficit:68
 
-# Known issues (Hiddenite-DPI Known Issues, section 4)
-SEG_KNOWN_seg_evict12 := at most 11 evictions run at once where 12 are wanted: with the victim choice by exact count, the read-back order and the run walk together, the stressed traffic of this seed no longer reaches twelve at once; whether the deficit still needs twelve was not checked
-
 define seg_test
 TESTS      += $1
 $1_TOP     := tb_$1
