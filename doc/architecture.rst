@@ -1404,7 +1404,10 @@ choice. A victim's chunks count as free from its choice, by its list's count
 until its mark reads the holder entry, so victims are taken back to back
 until the shortfall is covered or all 12 tags are in use. After the drain
 they still count until as many chunks have been freed, because the read-back
-frees them as their data arrives. The moves of a victim between its choice
+frees them as their data arrives. Chunks that the victim's own flow reads
+back or releases before the drain leave the victim's count when S4 takes
+them and count in the same way, so a victim torn down while its task waits
+does not hold back the next choice. The moves of a victim between its choice
 and its mark are dropped, because it is in no list. A victim whose holder is
 released and given to another flow before the mark marks that flow instead.
 In ``make test T=seg_deficit`` the twelve victims that a shortfall of 92

@@ -1928,6 +1928,10 @@ seg_victim             holders of 100, 120 and 20 chunks, the first with the low
 seg_deficit            24 holders of 8 chunks and a watermark 92 chunks above the free count:
                        the twelve eviction tasks within 120 cycles and no thirteenth (298
                        cycles and 24 evictions before)
+seg_victim_read        the victim of 120 chunks read back by its own flow while its task waits,
+                       then a watermark one chunk above the free count: the holder of 100
+                       chunks taken at once and the first task answered without a drain (no
+                       second victim in 2,000 cycles before)
 seg_pbuf_free          frame store frames freed in the cycle after their last beat: no page
                        freed that the frame does not own
 ret_entry_errors       comparisons whose page-table line reads with an error, 40 in 100: the

@@ -258,6 +258,10 @@ module hd_seg
   logic         [HOLDER_CHUNKS_W-1:0]               mark_chunks;
   logic                                             evict_done;
   logic         [        EVICT_W-1:0]               evict_done_tag;
+  logic                                             victim_read;
+  logic         [       HOLDER_W-1:0]               victim_read_holder;
+  logic         [HOLDER_CHUNKS_W-1:0]               victim_read_chunks;
+  logic                                             victim_emptied;
   logic                                             holders_full;
   logic         [   COPY_COUNT_W-1:0]               copy_count;
   logic         [  QUEUE_COUNT_W-1:0]               read_count;
@@ -339,6 +343,10 @@ module hd_seg
       .mark_chunks    (mark_chunks),
       .evict_done     (evict_done),
       .evict_done_tag (evict_done_tag),
+      .victim_read    (victim_read),
+      .victim_read_holder(victim_read_holder),
+      .victim_read_chunks(victim_read_chunks),
+      .victim_emptied (victim_emptied),
       .holders_full   (holders_full),
       .stats          (hold_stats)
   );
@@ -585,6 +593,10 @@ module hd_seg
       .evict_done     (evict_done),
       .evict_done_tag (evict_done_tag),
       .evict_done_chunks(event_valid ? HOLDER_CHUNKS_W'(event_rec.hdr.count) : '0),
+      .victim_read    (victim_read),
+      .victim_read_holder(victim_read_holder),
+      .victim_read_chunks(victim_read_chunks),
+      .victim_emptied (victim_emptied),
       .task_valid     (slot_task.valid),
       .task_ready     (slot_task.ready),
       .task_req       (slot_task.req),

@@ -70,7 +70,8 @@ module hd_seg_chk
     input logic                                         hold_take,
     input logic                                         copy_take,
     input logic             [  $clog2(READBACKS+1)-1:0] busy_slots,
-    input logic             [                EVICT_W:0] evictions_active
+    input logic             [                EVICT_W:0] evictions_active,
+    input logic             [            EVICTIONS-1:0] victim_reads
 );
 
   localparam int CHUNK_COUNT = 1 << CHUNK_BITS;
@@ -285,6 +286,11 @@ module hd_seg_chk
   assert property (@(posedge clk) disable iff (!rst_n) 32'(evictions_active) <= EVICTIONS)
   else $error("more than %0d evictions", EVICTIONS);
 
+  // A marked holder read back by its flow is the victim of one tag
+  a_victim_read :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(victim_reads))
+  else $error("a holder read back as the victim of two tags");
+
 endmodule
 
 bind hd_seg hd_seg_chk #(
@@ -346,5 +352,6 @@ bind hd_seg hd_seg_chk #(
     .hold_take       (first_fill),
     .copy_take       (copy_take),
     .busy_slots      (busy_slots),
-    .evictions_active(evictions_active)
+    .evictions_active(evictions_active),
+    .victim_reads    (u_evict.read_match)
 );

@@ -60,6 +60,10 @@ module hd_seg_commit
     output logic             [HOLDER_CHUNKS_W-1:0] mark_chunks,
     output logic                                   evict_done,
     output logic             [        EVICT_W-1:0] evict_done_tag,
+    output logic                                   victim_read,
+    output logic             [       HOLDER_W-1:0] victim_read_holder,
+    output logic             [HOLDER_CHUNKS_W-1:0] victim_read_chunks,
+    output logic                                   victim_emptied,
     output logic                                   holders_full,
     output hd_seg_stat_t                           stats
 );
@@ -421,6 +425,14 @@ module hd_seg_commit
 
   assign evict_done = s4_valid && (s4_op.op == OP_EVICT || s4_op.op == OP_CLEANUP);
   assign evict_done_tag = s4_op.tag;
+
+  // Chunks of a marked victim that an advance or a release reads back
+  // before its own drain
+  assign victim_read = s4_valid && s4_owned && s4_entry.evicting &&
+      (s4_mode == MODE_TAKE || (s4_mode == MODE_DRAIN && s4_op.op == OP_RELEASE));
+  assign victim_read_holder = s4_op.holder;
+  assign victim_read_chunks = s4_taken_chunks;
+  assign victim_emptied = s4_mode == MODE_DRAIN || !s4_holding;
 
   // ---------------------------------------------------------------------------
   // Stage holders for the hazard check

@@ -9,7 +9,8 @@
 // run out. The chunks that the drain takes still count until as many chunks
 // have been freed, because the read-back frees them only as their data
 // arrives. A victim released or read back before its drain frees its chunks
-// by that path, and its drain takes none. A victim with a slot gets a task by slot; one without, or whose
+// by that path, so they leave its count and wait with the drained chunks,
+// and its drain takes none. A victim with a slot gets a task by slot; one without, or whose
 // flow the task no longer finds, is cleaned up by an internal op that frees
 // its frames without delivery.
 module hd_seg_evict
@@ -46,6 +47,10 @@ module hd_seg_evict
     input  logic                                              evict_done,
     input  logic          [        EVICT_W-1:0]               evict_done_tag,
     input  logic          [HOLDER_CHUNKS_W-1:0]               evict_done_chunks,
+    input  logic                                              victim_read,
+    input  logic          [       HOLDER_W-1:0]               victim_read_holder,
+    input  logic          [HOLDER_CHUNKS_W-1:0]               victim_read_chunks,
+    input  logic                                              victim_emptied,
     // Task by slot
     output logic                                              task_valid,
     input  logic                                              task_ready,
@@ -94,6 +99,16 @@ module hd_seg_evict
   logic                                  task_found;
   logic                                  done_ours;
   logic    [  EVICT_W-1:0]               done_tag;
+  logic    [EVICTIONS-1:0]               marked;
+  logic                                  read_valid;
+  logic    [ HOLDER_W-1:0]               read_holder;
+  logic    [HOLDER_CHUNKS_W-1:0]         read_count;
+  logic                                  read_emptied;
+  logic    [EVICTIONS-1:0]               read_match;
+  logic    [  EVICT_W-1:0]               read_tag;
+  logic                                  read_found;
+  logic    [HOLDER_CHUNKS_W-1:0]         read_left;
+  logic    [HOLDER_CHUNKS_W-1:0]         read_counted;
 
   hd_prio_enc #(
       .N(EVICTIONS)
@@ -125,6 +140,14 @@ module hd_seg_evict
       .request(task_due),
       .index  (task_tag),
       .found  (task_found)
+  );
+
+  hd_prio_enc #(
+      .N(EVICTIONS)
+  ) u_read (
+      .request(read_match),
+      .index  (read_tag),
+      .found  (read_found)
   );
 
   // ---------------------------------------------------------------------------
@@ -176,6 +199,34 @@ module hd_seg_evict
   end
 
   // ---------------------------------------------------------------------------
+  // Victims read back by their flow
+  // ---------------------------------------------------------------------------
+
+  // A marked holder is the victim of one tag at a time, because it stays out
+  // of the lists until it is emptied. The take is registered off S4.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid <= 1'b0;
+    end else begin
+      read_valid <= victim_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_holder  <= victim_read_holder;
+    read_count   <= victim_read_chunks;
+    read_emptied <= victim_emptied;
+  end
+
+  for (genvar tag = 0; tag < EVICTIONS; tag++) begin : g_read
+    assign read_match[tag] = read_valid && marked[tag] && victim_row[tag] == read_holder;
+  end
+
+  // Chunks leaving the victim's count, all of them once it is emptied
+  assign read_left = victim[read_tag].chunks;
+  assign read_counted = (read_emptied || read_count > read_left) ? read_left : read_count;
+
+  // ---------------------------------------------------------------------------
   // Tags
   // ---------------------------------------------------------------------------
 
@@ -196,6 +247,7 @@ module hd_seg_evict
       mark_due    <= '0;
       task_due    <= '0;
       cleanup_due <= '0;
+      marked      <= '0;
       pending     <= '0;
     end else begin
       if (take_valid) begin
@@ -214,6 +266,10 @@ module hd_seg_evict
       if (mark_done && mark_ok) begin
         task_due[mark_tag]    <= mark_slot_valid;
         cleanup_due[mark_tag] <= !mark_slot_valid;
+        marked[mark_tag]      <= 1'b1;
+      end
+      if (read_found && read_emptied) begin
+        marked[read_tag] <= 1'b0;
       end
       if (task_valid && task_ready) begin
         task_due[task_tag] <= 1'b0;
@@ -222,17 +278,20 @@ module hd_seg_evict
         cleanup_due[done_tag] <= 1'b1;
       end
       if (evict_done) begin
-        busy[evict_done_tag] <= 1'b0;
+        busy[evict_done_tag]   <= 1'b0;
+        marked[evict_done_tag] <= 1'b0;
       end
       pending <= pending + (take_valid ? (CHUNK_W + 1)'(take_chunks) : '0) +
           ((mark_done && mark_ok) ? (CHUNK_W + 1)'(mark_chunks) : '0) -
           (mark_done ? (CHUNK_W + 1)'(taken_chunks[mark_tag]) : '0) -
-          (evict_done ? (CHUNK_W + 1)'(victim[evict_done_tag].chunks) : '0);
+          (evict_done ? (CHUNK_W + 1)'(victim[evict_done_tag].chunks) : '0) -
+          (read_found ? (CHUNK_W + 1)'(read_counted) : '0);
     end
   end
 
   // Chunks of drained victims not yet freed
-  assign drained = draining + (evict_done ? (CHUNK_W + 1)'(evict_done_chunks) : '0);
+  assign drained = draining + (evict_done ? (CHUNK_W + 1)'(evict_done_chunks) : '0) +
+      (read_found ? (CHUNK_W + 1)'(read_count) : '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -249,6 +308,9 @@ module hd_seg_evict
     end
     if (mark_done && mark_ok) begin
       victim[mark_tag] <= '{slot: mark_slot, flow_id: mark_flow_id, chunks: mark_chunks};
+    end
+    if (read_found) begin
+      victim[read_tag].chunks <= read_left - read_counted;
     end
   end
 

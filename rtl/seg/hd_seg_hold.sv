@@ -90,6 +90,10 @@ module hd_seg_hold
     output logic             [HOLDER_CHUNKS_W-1:0]               mark_chunks,
     output logic                                                 evict_done,
     output logic             [        EVICT_W-1:0]               evict_done_tag,
+    output logic                                                 victim_read,
+    output logic             [       HOLDER_W-1:0]               victim_read_holder,
+    output logic             [HOLDER_CHUNKS_W-1:0]               victim_read_chunks,
+    output logic                                                 victim_emptied,
     output logic                                                 holders_full,
     output hd_seg_stat_t                                         stats
 );
@@ -620,6 +624,10 @@ module hd_seg_hold
       .mark_chunks        (mark_chunks),
       .evict_done         (evict_done),
       .evict_done_tag     (evict_done_tag),
+      .victim_read       (victim_read),
+      .victim_read_holder(victim_read_holder),
+      .victim_read_chunks(victim_read_chunks),
+      .victim_emptied     (victim_emptied),
       .holders_full       (holders_full),
       .stats              (stats)
   );

@@ -66,6 +66,7 @@ module seg_tb
   localparam int INSIDE_KINDS = 13;
   localparam int MODE_VICTIM = 19;
   localparam int MODE_DEFICIT = 20;
+  localparam int MODE_VICTIM_READ = 21;
 
   localparam int ORDER_RANDOM = 0;
   localparam int ORDER_REVERSE = 1;
@@ -658,6 +659,8 @@ module seg_tb
   // Flows in the order their eviction tasks were taken
   int evicted_order[$];
   int lowest_free = 1 << 30;
+  // Tasks by slot are not taken while set (MODE_VICTIM_READ)
+  bit tasks_held = 1'b0;
 
   always @(posedge clk) begin
     ctl_done.valid <= 1'b0;
@@ -696,7 +699,7 @@ module seg_tb
         ctl_done.done <= '{kind: TASK_EVICT, tag: HANDLE_W'((tag < 0) ? -1 - tag : tag),
                            found: tag >= 0, flow_active: tag >= 0, ret: '0};
       end
-      slot_task.ready <= ($urandom_range(99) < 70);
+      slot_task.ready <= !tasks_held && ($urandom_range(99) < 70);
       if (int'(u_dut.evictions_active) > peak_evictions) peak_evictions = int'(u_dut.evictions_active);
       if (u_dut.ready && int'(chunks_free) < lowest_free) lowest_free = int'(chunks_free);
       if (int'(u_dut.busy_slots) > peak_readbacks) peak_readbacks = int'(u_dut.busy_slots);
@@ -2292,6 +2295,58 @@ module seg_tb
         wait_cycles(500);
         if (evicted_order.size() != 1) fail($sformatf("%0d evictions for a deficit of one chunk",
                                                       evicted_order.size()));
+        foreach (flows[i]) finish_flow(flows[i], length);
+        wait_drained();
+      end
+      MODE_VICTIM_READ: begin
+        // The victim of 120 chunks is read back by its own flow while its
+        // task waits, and a second deficit then needs the holder of 100
+        // chunks at once, because the first victim's chunks are free
+        automatic int frames_of[3] = '{50, 60, 10};
+        automatic int held_total = 0;
+        automatic int length = 1000 + 60 * FRAME2_PAYLOAD;
+        automatic longint raised;
+        make_flows(3, length, 0);
+        run_engines();
+        foreach (frames_of[i]) begin
+          for (int k = 0; k < frames_of[i]; k++) add_segment(flows[i], 0, 1000 + k * FRAME2_PAYLOAD,
+                                                             FRAME2_PAYLOAD);
+          held_total += frames_of[i];
+          wait (held_count >= held_total);
+        end
+        while (copy_lines.size() > 0) @(posedge clk);
+        wait_cycles(200);
+        tasks_held = 1'b1;
+        watermark_now = int'(chunks_free) + 1;
+        wait (u_dut.evictions_active == 1);
+        wait_cycles(200);
+        finish_flow(flows[1], length);
+        wait_drained();
+        wait_cycles(500);
+        if (u_dut.evictions_active != 1) fail($sformatf("%0d evictions in progress, 1 expected",
+                                                        u_dut.evictions_active));
+        watermark_now = int'(chunks_free) + 1;
+        $display("%s: watermark %0d with %0d chunks free and the first task waiting", TEST,
+                 watermark_now, chunks_free);
+        raised = cycle;
+        for (int wait_count = 0; wait_count < 2000 && u_dut.evictions_active < 2; wait_count++) begin
+          @(posedge clk);
+        end
+        if (u_dut.evictions_active < 2) begin
+          fail("no second victim while the first one's task waits with its chunks freed");
+        end else begin
+          $display("%s: second victim taken %0d cycles after the deficit", TEST, cycle - raised);
+        end
+        tasks_held = 1'b0;
+        for (int wait_count = 0; wait_count < 5000 && evicted_order.size() < 2; wait_count++) begin
+          @(posedge clk);
+        end
+        wait_drained();
+        wait_cycles(500);
+        if (evicted_order.size() != 2 || evicted_order[1] != 0) begin
+          fail($sformatf("%0d eviction tasks, the second of flow %0d, where flow 0 is the second victim",
+                         evicted_order.size(), (evicted_order.size() > 1) ? evicted_order[1] : -1));
+        end
         foreach (flows[i]) finish_flow(flows[i], length);
         wait_drained();
       end

@@ -41,7 +41,8 @@ SEG_TESTS := \
   seg_inside_burst:68 \
   seg_inside_reset:69 \
   seg_victim:67 \
-  seg_deficit:68
+  seg_deficit:68 \
+  seg_victim_read:73
 
 define seg_test
 TESTS      += $1
