@@ -518,7 +518,7 @@ class hd_ref_seg;
   // At some frame arrival in that window it must hold the most chunks of
   // every holder not itself chosen by then, and among holders of as many
   // chunks it must have reached its count last (Hiddenite-DPI Interface
-  // specification, section 4.1).
+  // specification, section 5.3).
   function void check_victim(hd_ref_flow flow, longint event_ns);
     bit [31:0] mine = flow.desc.flow_id;
     longint times[$];
@@ -551,9 +551,14 @@ class hd_ref_seg;
       if (id == mine) continue;
       other = count_at(id, at);
       if (other.chunks == 0) continue;
+      // A holder with an eviction record after it reached its count was
+      // chosen by then, or already drained where the model has yet to place
+      // the drain, so it is no rival
       if (evict_times.exists(id)) begin
         foreach (evict_times[id][e]) begin
-          if (evict_times[id][e] >= at && evict_times[id][e] <= at + SEG_TAKE_WINDOW_NS) chosen = 1'b1;
+          if (evict_times[id][e] >= other.ts && evict_times[id][e] <= at + SEG_TAKE_WINDOW_NS) begin
+            chosen = 1'b1;
+          end
         end
       end
       if (chosen) continue;
