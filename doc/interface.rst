@@ -752,6 +752,12 @@ direction and bit 7 marks the range valid. Unused ranges are zero. The
 eviction record and the evicted flow's delivered frames may leave in either
 order.
 
+An eviction takes effect where its task runs in the flow's order of frames.
+A segment of the flow before that point is handled as for any holding flow,
+so one held then is delivered by the eviction and counted in its record. A
+segment after it meets the scan points that the eviction left and a flow
+that holds nothing.
+
 The retained store writes exactly one release record each time RETAIN_AGE
 releases the retained span of a direction (Hiddenite-DPI Architecture,
 section 7.1). The reason is 1, bit 0 of the flags is the direction, and the

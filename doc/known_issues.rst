@@ -89,6 +89,13 @@ parts named in their rows are built or a fix is found.
        so its held frames are freed unsent with an eviction record of reason
        5 and slot 0xFFFFFFFF, although the flow is live. The third case of
        ``top_evict_largest`` covers it.
+   * - Eviction task of a torn-down victim
+     - In ``top_reasm_evict``, run in the event-driven simulator with a
+       monitor on the eviction control and the engine lanes, the first
+       victim's held segments were released by its RST 45 ns after the
+       victim was taken. Its task by slot was accepted by the flow table at
+       57.27 us and reached its engine only at 96.73 us, and its eviction
+       tag stayed in use meanwhile. Where the task waited is not yet found.
    * - Dropped lookup on a DRAINING cell at the top level
      - A write-back result that meets a cell with no references while a
        lookup in flight has matched it is held until that lookup commits,
