@@ -216,23 +216,29 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        one retry lookup for each of the seven parked contexts (1 error).
        Whether the block ran those retries is not yet found.
    * - ``top_reasm_evict``
-     - Evictions at the watermark with a segment region of 256 chunks (two
-       eviction records, one at the watermark, in the event-driven
-       simulator). The model places the eviction at the frame where the
-       holder had the record's chunks and finds the victim the largest
-       holder. Frames of the evicted flow that arrived before its drain was
-       delivered are held again by the block in a new holder and never
-       leave, where the model scans them in order after the eviction (6
-       frames, 16 errors with their counters and state lines). The test also
-       asks for two evictions at the watermark, and the region now needs
-       only one. Whether the frames held after the drain are a fault of the
-       block is not yet known.
+     - Evictions at the watermark with a segment region of 256 chunks. No
+       frame of an evicted flow is lost since a victim's chunks leave its
+       count when its own flow reads them back. The first victim is released
+       by its RST before its eviction task runs, which gives one release
+       record (reason 3) and no eviction at the watermark, so the test's two
+       evictions at the watermark come from its second part alone. The
+       cycle-based simulator takes one there and the event-driven simulator
+       two. The fill frame of an evicted flow, below the scan point that the
+       eviction left, is sent with its payload removed, as the Hiddenite-DPI
+       Architecture, section 7.1, gives for bytes behind a skipped range,
+       where the model forwards it whole as a retransmission. The state
+       lines of the four holders in the relocation region differ from the
+       model in their packet count, retained span and holder field, LOOKUPS
+       is one above the model's, and TX_FRAMES plus DROP_FRAMES is 587
+       against 576 (9 errors in the cycle-based simulator). The causes of these
+       differences are not yet found.
    * - ``top_evict_largest``
-     - With the victim chosen by exact chunk count the test still fails with
-       4 errors in the cycle-based simulator, and their cause is not yet
-       found. A holder whose first segment came in the cell of its own
-       insert has no slot, so its eviction frees its frames unsent
-       (section 3, Holder without a slot).
+     - The victims of the first two cases are the largest holders, and the
+       model's victim check now takes a victim drained before the model
+       places it as chosen. The early holder of the third case has no slot
+       (section 3, Holder without a slot), so its 300 chunks are freed unsent
+       with an eviction record of reason 5 (3 errors in the cycle-based
+       simulator).
    * - ``top_parked_release``
      - The held frames of the refused holders are now read back and sent,
        and the model places the refusals of the holders and of the targets.

@@ -1045,9 +1045,10 @@ top_syn_park           fail, known issue    seven holding connections refused, e
                                             event-driven run)
 top_ret_horizon        pass
 top_reset_held         pass
-top_reasm_evict        fail, known issue    held frames of evicted flows leave where the model
-                                            drops them (84 errors), 5 evictions at the
-                                            watermark
+top_reasm_evict        fail, known issue    no frame of an evicted flow lost; one eviction at
+                                            the watermark where the test asks for two, a
+                                            stripped fill frame and four state lines (9
+                                            errors, Verilator run)
 top_holder_full        pass                 16,454 segments held and 199 refused with the
                                             holder table full, one eviction record
                                             (event-driven run alone)
@@ -1072,10 +1073,9 @@ top_seg_order          fail, known issue    the frame after a dropped earlier fr
                                             and a frame reaching past its neighbour into an
                                             earlier frame, sent without an alert; the other
                                             six cases match the model (event-driven run)
-top_evict_largest      fail, known issue    the first holder of the class is evicted before the
-                                            largest, every holder is evicted for a deficit
-                                            that two cover, and the holder without a slot is
-                                            evicted unsent (event-driven run)
+top_evict_largest      fail, known issue    the largest holders evicted in the first two cases;
+                                            the holder without a slot evicted unsent (3
+                                            errors, Verilator run)
 top_parked_release     fail, known issue    refused holders' held frames sent; REFUSED_INSERTS
                                             24 against 28 refusals placed, LOOKUPS 1,120
                                             against at least 1,131 (2 errors, event-driven
