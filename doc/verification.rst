@@ -1045,9 +1045,10 @@ top_syn_park           fail, known issue    seven holding connections refused, e
                                             event-driven run)
 top_ret_horizon        pass
 top_reset_held         pass
-top_reasm_evict        fail, known issue    held frames of evicted flows leave where the model
-                                            drops them (84 errors), 5 evictions at the
-                                            watermark
+top_reasm_evict        fail, known issue    no frame of an evicted flow lost; one eviction at
+                                            the watermark where the test asks for two, a
+                                            stripped fill frame and four state lines (9
+                                            errors, Verilator run)
 top_holder_full        pass                 16,454 segments held and 199 refused with the
                                             holder table full, one eviction record
                                             (event-driven run alone)
@@ -1072,10 +1073,9 @@ top_seg_order          fail, known issue    the frame after a dropped earlier fr
                                             and a frame reaching past its neighbour into an
                                             earlier frame, sent without an alert; the other
                                             six cases match the model (event-driven run)
-top_evict_largest      fail, known issue    the first holder of the class is evicted before the
-                                            largest, every holder is evicted for a deficit
-                                            that two cover, and the holder without a slot is
-                                            evicted unsent (event-driven run)
+top_evict_largest      fail, known issue    the largest holders evicted in the first two cases;
+                                            the holder without a slot evicted unsent (3
+                                            errors, Verilator run)
 top_parked_release     fail, known issue    refused holders' held frames sent; REFUSED_INSERTS
                                             24 against 28 refusals placed, LOOKUPS 1,120
                                             against at least 1,131 (2 errors, event-driven
@@ -1642,7 +1642,7 @@ seg_holes            nine disjoint holds per flow, the ninth answered HOLES, the
 seg_bytes            one flow held past 1 MB, BYTES answered, then read back in order
 seg_watermark        24 flows in a 512-chunk region with the watermark at 200 chunks,
                      at least one eviction, victim within one class of the largest
-seg_evict12          60 flows in a 4,096-chunk region with the watermark at 3,800, 12
+seg_evict12          80 flows in a 4,096-chunk region with the watermark at 3,800, 12
                      evictions at once, one event each with the model's ranges
 seg_table            80 flows and 64 holders, holders under 64 chunks, TABLE answered
 seg_errors           a poisoned HBM line in about one held frame in five, each such
@@ -1928,6 +1928,10 @@ seg_victim             holders of 100, 120 and 20 chunks, the first with the low
 seg_deficit            24 holders of 8 chunks and a watermark 92 chunks above the free count:
                        the twelve eviction tasks within 120 cycles and no thirteenth (298
                        cycles and 24 evictions before)
+seg_victim_read        the victim of 120 chunks read back by its own flow while its task waits,
+                       then a watermark one chunk above the free count: the holder of 100
+                       chunks taken at once and the first task answered without a drain (no
+                       second victim in 2,000 cycles before)
 seg_pbuf_free          frame store frames freed in the cycle after their last beat: no page
                        freed that the frame does not own
 ret_entry_errors       comparisons whose page-table line reads with an error, 40 in 100: the

@@ -41,10 +41,8 @@ SEG_TESTS := \
   seg_inside_burst:68 \
   seg_inside_reset:69 \
   seg_victim:67 \
-  seg_deficit:68
-
-# Known issues (Hiddenite-DPI Known Issues, section 4)
-SEG_KNOWN_seg_evict12 := at most 11 evictions run at once where 12 are wanted: with the victim choice by exact count, the read-back order and the run walk together, the stressed traffic of this seed no longer reaches twelve at once; whether the deficit still needs twelve was not checked
+  seg_deficit:68 \
+  seg_victim_read:73
 
 define seg_test
 TESTS      += $1
