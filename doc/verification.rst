@@ -866,6 +866,22 @@ top_seg_inside         copies, equal and with other bytes, that start inside run
                        four held frames, then the in-order segment; fails on an alert where no
                        copy differs, a missing one where one does, UNCHECKED, or any
                        difference from the model, which holds and compares every copy
+top_new_flows_latency  TABLE_BUCKETS 13, HBM answers in 150 to 400 ns: 4,000 UDP flows of one
+                       60 B frame each at 148.81 Mpps, random addresses and ports, under four
+                       seeds, each from reset; prints per seed the rate, the stall cycles with
+                       the first and the longest run, REFUSED_INSERTS and TABLE_FULL; fails on
+                       any ingress stall, a rate below 100 Gb/s or any difference from the
+                       model, which takes the refusals from the block (section 2.4)
+top_clear_visit        TABLE_BUCKETS 10, TIMEOUT_UDP 6 units, every HBM answer after 300 ns:
+                       five points of tick period (100 to 300 ns) and wait after the first
+                       expiry record of 160 new UDP flows, at each of which CTRL is written 0
+                       and CTRL.TABLE_CLEAR is aimed at the first response beat of the wheel's
+                       next block read (-1 to +1 cycles); fails when CLEAR_BUSY stays set
+                       longer than the start-up clear plus 256 cycles, a record of a cleared
+                       flow differs from the model's or is formed more than 2 us after the
+                       clear write, no record comes by the next flows' window, no point has a
+                       block-read beat in the clear write's cycle, or flows on cleared tuples
+                       after the last clear are not new or do not expire in their windows
 ====================== ==========================================================================
 
 The page share test keeps its benign frames at 9,000 B, the size that needs

@@ -99,7 +99,9 @@ TOP_TESTS := \
   top_seg_order:221 \
   top_evict_largest:222 \
   top_parked_release:223 \
-  top_seg_inside:224
+  top_seg_inside:224 \
+  top_new_flows_latency:225 \
+  top_clear_visit:226
 
 # Every test shares one build of the block in a simulator that takes prebuilt
 # parts. The table size is a register, which each test sets at start-up.
@@ -134,6 +136,8 @@ top_reasm_attack_KNOWN := 40 segments of the attack connections are refused as U
 top_syn_park_KNOWN     := the model places all 7 refused holders and every frame, record and event matches, but the block counts 1632 LOOKUPS, one per frame, where the model adds a retry lookup for each of the 7 parked contexts (1 error); whether those retries ran is not yet found
 top_reasm_evict_KNOWN  := frames of the evicted flow that arrive before its drain is delivered are held again in a new holder and never leave, where the model scans them after the eviction (16 errors; 2 eviction records, 1 at the watermark, where the test asks for two)
 top_evict_largest_KNOWN := with the victim chosen by exact chunk count the test still fails with 4 errors in the cycle-based simulator, whose cause is not yet found; a holder that began holding in the cell of its own insert has no slot, so its eviction frees its frames unsent
+top_new_flows_latency_KNOWN := not yet run to its end on this tree: its first run stopped at a null handle in the test before any traffic, which is fixed, and the test was not run again
+top_clear_visit_KNOWN  := at all six points of the first run (four with a block-read response beat in the clear write's cycle) CLEAR_BUSY falls after 16412 cycles, as an idle clear does, but 19 to 37 expiry records of the cleared flows per point are formed 20 to 21 us after the clear write, where the visits in progress at a clear are dropped (170 errors)
 top_parked_release_KNOWN := the block counts 24 REFUSED_INSERTS and 1120 LOOKUPS where the model places 28 refusals and expects at least 1131 lookups (2 errors); the extra refusals the search takes are not yet explained
 
 # The preload of 2^20 flows takes top_line_rate to 6.5 GB resident, above the
