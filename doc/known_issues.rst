@@ -17,7 +17,7 @@ and the top-level tests run frames, registers, HBM and the host rings end to
 end against the reference model. The segment store holds, compares and
 reads back out-of-order segments, and the retained store keeps forwarded
 TCP payload until it is acknowledged and compares retransmissions with it.
-Seven top-level tests fail or have not run to their end and are registered as known issues (section
+Seven top-level tests fail and are registered as known issues (section
 4). Work may land
 with the issues below open. A release has every feature and no known data corruption
 or hang.
@@ -233,21 +233,25 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        insert has no slot, so its eviction frees its frames unsent
        (section 3, Holder without a slot).
    * - ``top_new_flows_latency``
-     - Not run to its end on this tree. Its first run stopped at a null
-       handle in the test before any traffic, and the fixed test was not
-       run again, so whether the block stalls ingress on any of the four
-       seeds is not known.
+     - 4,000 new UDP flows of 60 B frames at line rate, TABLE_BUCKETS 13.
+       Under seed 3203 ingress stalls for 1,799 cycles of 5,799 offered,
+       from 8,698 cycles into the traffic, in runs of up to 372 cycles, and
+       the rate taken falls to 99.76 Gb/s, with no insert refused and every
+       frame and record as the model has them. Seeds 1201, 2202 and 4204 run
+       at 100.01 Gb/s without a stall. The Interface specification, section
+       2.2, allows no stall at this load.
    * - ``top_clear_visit``
      - CLEAR_BUSY falls 16,412 cycles after every clear written during the
-       wheel's visits, as after an idle clear, also at the four points of six
-       whose clear write met a block-read response beat in its cycle, so no
-       clear that stays set was seen. At every point 19 to 37 expiry records
-       of the flows that the clear ended are formed 20 to 21 us (about 8,700
-       cycles) after the clear write, where the Interface specification,
-       section 7.3, drops the visits in progress and answers the tasks that
-       the flow table holds as not found. An idle clear takes 16,427 cycles
-       at TABLE_BUCKETS 10 and RETAIN_PAGES 256, against the 8,192 cycles
-       given for it in section 3.1 of the Hiddenite-DPI Verification.
+       wheel's visits, as after the idle start-up clear (16,427 cycles with
+       the polling), also at the three points of five whose clear write met
+       a block-read response beat in its cycle, so no clear that stays set
+       was seen. At every point 18 to 36 expiry records of the flows that
+       the clear ended (139 in all) are formed about 20 to 21 us after the
+       clear write, where the Interface specification, section 7.3, drops
+       the visits in progress and answers the tasks that the flow table
+       holds as not found. An idle clear takes 16,427 cycles at
+       TABLE_BUCKETS 10 and RETAIN_PAGES 256, against the 8,192 cycles given
+       for it in section 3.1 of the Hiddenite-DPI Verification.
    * - ``top_parked_release``
      - The held frames of the refused holders are now read back and sent,
        and the model places the refusals of the holders and of the targets.
