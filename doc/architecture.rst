@@ -262,6 +262,16 @@ write stage also uses, one cycle each per insert. Each read is sent as soon
 as its own port is free, and the lookup takes its entry with the first of
 them, so the write stage never takes a lookup cycle from the other port.
 
+A lookup starts from an admission register. When a mover holds one of its
+buckets (section 5.2), it leaves the register for one of four places aside,
+and the lookups behind it start. It returns once the locks it met have been
+released and every older lookup aside that shares a bucket with it has
+started. A lookup from the slice that shares a bucket with one aside is set
+aside behind it, so the lookups of one bucket, and therefore of one flow,
+start in the order they arrived. A new lookup enters the register only while a
+place would be left for it, so lookups wait in the queue behind a lock only
+when every place is taken.
+
 5.2 Insert and relocation
 -------------------------
 
@@ -305,9 +315,9 @@ victim before it reads that bucket's fingerprints. Starts and claims take
 alternate cycles, and claims are granted to one mover per cycle, so no bucket
 is in two chains. A mover begins work on a bucket only when the work stage
 and the own-key places hold no slot in it, and an operation at the head whose
-buckets a mover holds waits there. Lookups of a locked bucket wait at
-admission, and a mover waits for the lookups already reading a victim's
-bucket, so a moved flow is found at every cycle.
+buckets a mover holds waits there. A lookup of a locked bucket is set aside
+at admission (section 5.1), and a mover waits for the lookups already reading
+a victim's bucket, so a moved flow is found at every cycle.
 
 A victim whose other bucket is held by another mover is not passed over. The
 mover waits until that bucket is released and then claims it. The wait has no

@@ -36,7 +36,13 @@ module hd_ftab_chk (
     input logic half_valid,
     input logic half_sweep,
     input logic [hd_ftab_pkg::MOVERS*hd_ftab_pkg::MOVER_LOCKS-1:0] lock_valid,
-    input logic [hd_ftab_pkg::MOVERS*hd_ftab_pkg::MOVER_LOCKS-1:0][hd_pkg::BUCKET_BITS-1:0] lock_bucket
+    input logic [hd_ftab_pkg::MOVERS*hd_ftab_pkg::MOVER_LOCKS-1:0][hd_pkg::BUCKET_BITS-1:0] lock_bucket,
+    input logic admit_from_slice,
+    input logic admit_returned,
+    input logic [hd_ftab_pkg::ASIDE_PLACES-1:0] aside_valid,
+    input logic returned_valid,
+    input logic returned_start,
+    input logic returned_first
 );
 
   default clocking @(posedge clk);
@@ -136,6 +142,16 @@ module hd_ftab_chk (
   half_sweep_idle :
   assert property (half_sweep |-> !half_valid);
 
+  // A lookup from the slice in the admission register always has a place
+  // aside, and one that returned keeps its place until it starts, older than
+  // every lookup aside that shares a bucket with it
+  aside_room :
+  assert property (admit_from_slice |-> aside_valid != '1);
+  aside_kept :
+  assert property (admit_returned |-> returned_valid);
+  aside_order :
+  assert property (returned_start |-> returned_first);
+
   // No ready in reset
   reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !ctx_req_ready && !wb_ready);
@@ -176,5 +192,11 @@ bind hd_ftab hd_ftab_chk u_chk (
     .half_valid     (half_valid),
     .half_sweep     (u_half.sweep_issue),
     .lock_valid     (lock_valid),
-    .lock_bucket    (lock_bucket)
+    .lock_bucket    (lock_bucket),
+    .admit_from_slice(u_look.admit_valid && !u_look.admit_returned),
+    .admit_returned (u_look.admit_valid && u_look.admit_returned),
+    .aside_valid    (u_look.aside_valid),
+    .returned_valid (u_look.aside_valid[u_look.admit_place]),
+    .returned_start (u_look.accept && u_look.admit_returned),
+    .returned_first ((u_look.aside_after[u_look.admit_place] & u_look.aside_valid) == '0)
 );

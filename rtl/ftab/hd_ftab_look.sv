@@ -122,32 +122,175 @@ module hd_ftab_look #(
   );
 
   // ---------------------------------------------------------------------------
-  // Admission: locks, lookup index and join credit
+  // Admission register and places aside
   // ---------------------------------------------------------------------------
 
-  logic  [     BBU-1:0] bucket1;
-  logic  [     BBU-1:0] bucket2;
-  logic                 locked;
-  logic  [ LOOKUPS-1:0] lookup_free;
-  logic  [LOOKUP_W-1:0] next_lookup;
-  logic                 lookup_available;
-  logic  [         3:0] join_pending;
-  logic                 join_room;
-  logic                 accept;
-  logic                 join_pop;
-  meta_t                meta_in;
+  // A lookup whose bucket a mover holds leaves the admission register for a
+  // place aside, so the lookups behind it start. It returns once the locks it
+  // met are gone and no older lookup aside shares a bucket with it. A lookup
+  // from the slice that shares a bucket with one aside goes aside behind it,
+  // so lookups of one bucket, and so of one flow, start in order.
+  logic                                             admit_valid;
+  hd_ctx_req_t                                      admit_req;
+  logic                                             admit_returned;
+  logic        [     ASIDE_W-1:0]                   admit_place;
+  logic                                             admit_sent;
+  logic                                             admit_aside;
+  logic                                             admit_free;
+  logic        [       LOCKS-1:0]                   admit_locks;
+  logic        [ASIDE_PLACES-1:0]                   admit_share;
+  logic                                             behind_aside;
+  logic                                             slice_room;
+
+  logic        [ASIDE_PLACES-1:0]                   aside_valid;
+  hd_ctx_req_t                                      aside_req         [ASIDE_PLACES];
+  logic        [ASIDE_PLACES-1:0][       LOCKS-1:0] aside_locks;
+  logic        [ASIDE_PLACES-1:0][ASIDE_PLACES-1:0] aside_after;
+  logic        [ASIDE_PLACES-1:0]                   aside_ready;
+  logic        [ASIDE_PLACES-1:0]                   aside_eligible;
+  logic        [ASIDE_PLACES-1:0]                   aside_in_register;
+  logic        [     ASIDE_W-1:0]                   aside_pick;
+  logic                                             aside_found;
+  logic        [     ASIDE_W-1:0]                   aside_free;
+  logic        [     ASIDE_W-1:0]                   aside_place;
+
+  logic                                             locked;
+  logic        [         BBU-1:0]                   bucket1;
+  logic        [         BBU-1:0]                   bucket2;
+  logic        [     LOOKUPS-1:0]                   lookup_free;
+  logic        [    LOOKUP_W-1:0]                   next_lookup;
+  logic                                             lookup_available;
+  logic        [             3:0]                   join_pending;
+  logic                                             join_room;
+  logic                                             accept;
+  logic                                             join_pop;
+  meta_t                                            meta_in;
 
   // A lookup by slot searches all candidates of its key too, so it finds a
   // record that a relocation moved after the task read it
-  assign bucket1 = slice_req.bucket1[BBU-1:0];
-  assign bucket2 = slice_req.bucket2[BBU-1:0];
+  assign bucket1 = admit_req.bucket1[BBU-1:0];
+  assign bucket2 = admit_req.bucket2[BBU-1:0];
 
   always_comb begin
-    locked = 1'b0;
     for (int lock = 0; lock < LOCKS; lock++) begin
-      if (lock_valid[lock] && ((lock_bucket[lock] == bucket1) || (lock_bucket[lock] == bucket2)))
-      begin
-        locked = 1'b1;
+      admit_locks[lock] = lock_valid[lock] &&
+          ((lock_bucket[lock] == bucket1) || (lock_bucket[lock] == bucket2));
+    end
+  end
+
+  assign locked = admit_locks != '0;
+
+  function automatic logic shares_bucket(hd_ctx_req_t first, hd_ctx_req_t second);
+    return (first.bucket1[BBU-1:0] == second.bucket1[BBU-1:0]) ||
+        (first.bucket1[BBU-1:0] == second.bucket2[BBU-1:0]) ||
+        (first.bucket2[BBU-1:0] == second.bucket1[BBU-1:0]) ||
+        (first.bucket2[BBU-1:0] == second.bucket2[BBU-1:0]);
+  endfunction
+
+  always_comb begin
+    for (int place = 0; place < ASIDE_PLACES; place++) begin
+      admit_share[place] = aside_valid[place] && shares_bucket(admit_req, aside_req[place]);
+      aside_in_register[place] = admit_valid && admit_returned && (admit_place == ASIDE_W'(place));
+    end
+  end
+
+  // A lookup that returned is older than every lookup aside of its buckets
+  assign behind_aside = !admit_returned && (admit_share != '0);
+
+  // Readiness is registered to keep the lock compare off the pick. A lookup
+  // that returns while a new lock holds its bucket goes aside again.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aside_ready <= '0;
+    end else begin
+      for (int place = 0; place < ASIDE_PLACES; place++) begin
+        aside_ready[place] <= aside_valid[place] && !aside_in_register[place] &&
+            ((aside_locks[place] & lock_valid) == '0) &&
+            ((aside_after[place] & aside_valid) == '0);
+      end
+    end
+  end
+
+  assign aside_eligible = aside_ready & ~aside_in_register;
+
+  hd_prio_enc #(
+      .N(ASIDE_PLACES)
+  ) u_aside_pick (
+      .request(aside_eligible),
+      .index  (aside_pick),
+      .found  (aside_found)
+  );
+
+  hd_prio_enc #(
+      .N(ASIDE_PLACES)
+  ) u_aside_free (
+      .request(~aside_valid),
+      .index  (aside_free),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .found  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // The slice hands over a lookup only while a place would be left for it
+  // after the register's own lookup went aside, so the register never waits
+  // for a place while a lookup aside waits for the register
+  always_comb begin
+    int free_places;
+    free_places = 0;
+    for (int place = 0; place < ASIDE_PLACES; place++) begin
+      free_places += int'(!aside_valid[place]);
+    end
+    slice_room = (free_places >= 2) || ((free_places == 1) && !(admit_valid && !admit_returned));
+  end
+
+  assign admit_aside = admit_valid && !read_started && (locked || behind_aside);
+  assign admit_free  = !admit_valid || admit_sent || admit_aside;
+  assign slice_ready = admit_free && !aside_found && slice_room;
+  assign aside_place = admit_returned ? admit_place : aside_free;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      admit_valid <= 1'b0;
+    end else if (admit_free) begin
+      admit_valid <= aside_found || (slice_valid && slice_room);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (admit_free) begin
+      admit_returned <= aside_found;
+      admit_place    <= aside_pick;
+      admit_req      <= aside_found ? aside_req[aside_pick] : slice_req;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aside_valid <= '0;
+    end else begin
+      for (int place = 0; place < ASIDE_PLACES; place++) begin
+        if (admit_aside && (aside_place == ASIDE_W'(place))) begin
+          aside_valid[place] <= 1'b1;
+        end else if (aside_in_register[place] && admit_sent) begin
+          aside_valid[place] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // A place taken anew leaves the order of the others
+  always_ff @(posedge clk) begin
+    for (int place = 0; place < ASIDE_PLACES; place++) begin
+      if (admit_aside && (aside_place == ASIDE_W'(place))) begin
+        aside_locks[place] <= admit_locks;
+      end else begin
+        aside_locks[place] <= aside_locks[place] & lock_valid;
+      end
+      if (admit_aside && !admit_returned && (aside_free == ASIDE_W'(place))) begin
+        aside_req[place]   <= admit_req;
+        aside_after[place] <= admit_share;
+      end else if (admit_aside && !admit_returned) begin
+        aside_after[place][aside_free] <= 1'b0;
       end
     end
   end
@@ -206,21 +349,21 @@ module hd_ftab_look #(
   logic                half_fire;
   logic [LOOKUP_W-1:0] started_lookup;
 
-  assign start_ok = slice_valid && !read_started && !hold && !locked && lookup_available &&
-      join_room;
+  assign start_ok = admit_valid && !read_started && !hold && !locked && !behind_aside &&
+      lookup_available && join_room;
   assign fp_read_valid = start_ok || (read_started && !fp_sent);
   assign half_valid = start_ok || (read_started && !half_sent);
   assign fp_fire = fp_read_valid && fp_read_ready;
   assign half_fire = half_valid && half_ready;
   assign accept = start_ok && (fp_fire || half_fire);
-  assign slice_ready = (fp_fire || fp_sent) && (half_fire || half_sent);
+  assign admit_sent = (fp_fire || fp_sent) && (half_fire || half_sent);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_started <= 1'b0;
       fp_sent      <= 1'b0;
       half_sent    <= 1'b0;
-    end else if (slice_valid && slice_ready) begin
+    end else if (admit_valid && admit_sent) begin
       read_started <= 1'b0;
       fp_sent      <= 1'b0;
       half_sent    <= 1'b0;
@@ -238,20 +381,20 @@ module hd_ftab_look #(
   end
 
   assign meta_in.lookup = read_started ? started_lookup : next_lookup;
-  assign meta_in.fp = slice_req.fp;
+  assign meta_in.fp = admit_req.fp;
   assign meta_in.bucket1 = bucket1;
   assign meta_in.bucket2 = bucket2;
-  assign meta_in.slot_valid = slice_req.slot_valid;
-  assign meta_in.slot = slice_req.slot;
-  assign meta_in.reread = slice_req.reread;
-  assign meta_in.handshake = slice_req.is_tcp && slice_req.tcp_flags[TCP_SYN];
+  assign meta_in.slot_valid = admit_req.slot_valid;
+  assign meta_in.slot = admit_req.slot;
+  assign meta_in.reread = admit_req.reread;
+  assign meta_in.handshake = admit_req.is_tcp && admit_req.tcp_flags[TCP_SYN];
 
   assign fp_read_bucket_a = bucket1;
   assign fp_read_bucket_b = bucket2;
   assign fp_read_id = meta_in;
   assign info_write = accept;
   assign info_lookup = next_lookup;
-  assign info_req = slice_req;
+  assign info_req = admit_req;
 
   // ---------------------------------------------------------------------------
   // Lookups in flight and their buckets
@@ -676,7 +819,8 @@ module hd_ftab_look #(
   assign issue_candidate = pick;
   assign issue_kind = group_head.kind;
 
-  // A lookup in the slice has not started and waits out a table clear's hold
+  // A lookup in the slice, the admission register or aside has not started
+  // and waits out a table clear's hold
   assign idle = (lookup_free == '1) && (tag_free == '1) && (second_pending == '0) &&
       !second_fetched && !second_held;
 

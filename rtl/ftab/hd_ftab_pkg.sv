@@ -74,6 +74,10 @@ package hd_ftab_pkg;
   localparam int CANDIDATES = 4;
   localparam int CANDIDATE_W = $clog2(CANDIDATES);
 
+  // Lookups of locked buckets set aside at admission
+  localparam int ASIDE_PLACES = 4;
+  localparam int ASIDE_W = $clog2(ASIDE_PLACES);
+
   localparam int TASK_TAGS = 8;
   localparam logic [1:0] TAG_GROUP_TASK = 2'd0;
   localparam logic [1:0] TAG_GROUP_WBACK = 2'd1;
