@@ -1901,6 +1901,13 @@ ftab_clearslice        a table clear while an expiry task's lookup sits in the l
                        input slice must end
 ftab_clearpaused       a table clear after DRAINED is read with the block paused, with the
                        wheel sending a task after that read, must end
+ftab_passlocked        five handshake lookups of a flow whose bucket a relocating insert holds,
+                       with a lookup of other buckets after the first: the lookup of other
+                       buckets is answered within 40 cycles and ahead of the held flow's, whose
+                       lookups wait at least the shortest memory latency and are answered in
+                       the order offered. A second lookup of a flow under a four-move insert,
+                       set aside below its first lookup's place after a shorter move ends, is
+                       answered after the first.
 mem_poison_lanes       a failed masked write followed by a successful masked write of other
                        lanes: the next read takes the error path until every failed lane is
                        rewritten

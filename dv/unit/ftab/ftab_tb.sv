@@ -1663,6 +1663,207 @@ module ftab_tb #(
 
 
   // ---------------------------------------------------------------------------
+  // Lookups past a locked bucket
+  // ---------------------------------------------------------------------------
+
+  // An insert into two full buckets holds them in a mover for a victim read
+  // and two move writes. Five handshake lookups of a flow in one of those
+  // buckets wait for the lock, four of them aside and the fifth in the input
+  // slice. A lookup of other buckets offered after the first starts at once
+  // and is answered within PASS_BOUND cycles. Handshake lookups read no
+  // record, so their answers leave in the order they start, and the fifth
+  // takes the first place freed while three older lookups of its bucket are
+  // still aside.
+  localparam int PASS_BUCKET = 300;
+  localparam int PASS_BOUND = 40;
+  localparam int PASS_HELD = 5;
+
+  longint delivered_cycle[int];
+
+  always @(posedge clk) begin
+    if (rst_n && ctx_dlv.valid) begin
+      delivered_cycle[{ctx_dlv.dlv.engine, ctx_dlv.dlv.cell_index}] = hbm.cycle;
+    end
+  end
+
+  task automatic offer(int index, logic [7:0] flags, output int cell_number, output longint taken);
+    hd_ctx_req_t req;
+    cell_number = next_cell;
+    next_cell = (next_cell + 1) % (ENGINES * CELLS);
+    req = '0;
+    req.engine = ENGINE_W'(cell_number / CELLS);
+    req.cell_index = CELL_W'(cell_number % CELLS);
+    req.key = flows[index].key;
+    req.flow_id = flows[index].flow_id;
+    req.bucket1 = full_bucket(flows[index].bucket1);
+    req.bucket2 = full_bucket(flows[index].bucket2);
+    req.fp = flows[index].fp;
+    req.is_tcp = flows[index].key.protocol == PROTO_TCP;
+    req.tcp_flags = flags;
+    req.timestamp = 64'h1234_0000 + 64'(index);
+    delivered.delete(cell_number);
+    delivered_cycle.delete(cell_number);
+    @(negedge clk);
+    ctx_req.valid = 1'b1;
+    ctx_req.req   = req;
+    @(posedge clk);
+    while (!ctx_req.ready) @(posedge clk);
+    taken = hbm.cycle;
+    @(negedge clk);
+    ctx_req.valid = 1'b0;
+  endtask
+
+  // Two movers: a one-move insert holds buckets 600 and 601, and a four-move
+  // insert the top of a tree of full buckets. A lookup of bucket 600 goes
+  // aside first and a lookup of the tree's top second. Once the short move
+  // ends and the first lookup has been answered, a second lookup of the
+  // tree's flow takes the freed first place, below the older one, and must
+  // still start after it.
+  localparam int ORDER_TREE = 500;
+  localparam int ORDER_BUCKET = 600;
+
+  task automatic pass_locked_order();
+    bit     ok;
+    int     first;
+    int     top1;
+    int     top2;
+    int     short_flow;
+    int     long_flow;
+    int     short_lookup;
+    int     tree_lookup;
+    int     cells[3];
+    longint taken[3];
+
+    build_tree(4, top1, top2, ORDER_TREE);
+    for (int way = 0; way < 2; way++) begin
+      for (int bucket = 0; bucket < 2; bucket++) begin
+        int flow = new_flow(1'b0, ORDER_BUCKET + bucket, ORDER_BUCKET + 2 + 2 * bucket + way);
+        insert(flow, ok);
+        if (!ok || (flows[flow].slot[BBU:1] != BBU'(ORDER_BUCKET + bucket))) begin
+          fail("pass locked order: flow not in its home bucket");
+        end
+      end
+    end
+    first = flows.size();
+    short_flow = new_flow(1'b0, ORDER_BUCKET, ORDER_BUCKET + 1);
+    long_flow = new_flow(1'b0, top1, top2);
+    short_lookup = new_flow(1'b1, ORDER_BUCKET, ORDER_BUCKET + 50);
+    tree_lookup = new_flow(1'b1, top1, ORDER_BUCKET + 60);
+
+    wb_streaming = 1'b1;
+    fork
+      stream_inserts(first, 2);
+      begin
+        @(posedge clk);
+        while (wb_accepts == 0 || !(wb.req_valid && wb.req_ready)) @(posedge clk);
+        wait_cycles(30);
+        offer(short_lookup, 8'h02, cells[0], taken[0]);
+        offer(tree_lookup, 8'h02, cells[1], taken[1]);
+        while (!flows[short_flow].in_table) @(posedge clk);
+        while (!delivered_cycle.exists(cells[0])) @(posedge clk);
+        offer(tree_lookup, 8'h02, cells[2], taken[2]);
+        foreach (cells[n]) begin
+          while (!delivered_cycle.exists(cells[n])) @(posedge clk);
+        end
+      end
+    join
+    wb_streaming = 1'b0;
+    $display("PASS LOCKED: order lookups taken at %0d, %0d and %0d, answered at %0d, %0d and %0d",
+             taken[0], taken[1], taken[2], delivered_cycle[cells[0]], delivered_cycle[cells[1]],
+             delivered_cycle[cells[2]]);
+    if (!flows[long_flow].in_table) fail("pass locked order: insert with four moves refused");
+    if (delivered_cycle[cells[1]] <= taken[2]) begin
+      fail("pass locked order: the tree's lock ended before the second lookup of its flow");
+    end
+    if (delivered_cycle[cells[2]] <= delivered_cycle[cells[1]]) begin
+      fail("pass locked order: the second lookup of a flow was answered before the first");
+    end
+  endtask
+
+  task automatic test_passlocked();
+    bit     ok;
+    int     insert_flow;
+    int     held_flow;
+    int     other_flow;
+    int     other_cell;
+    int     held_cells[PASS_HELD];
+    longint other_taken;
+    longint held_taken[PASS_HELD];
+    longint other_waited;
+    longint insert_taken = 0;
+
+    hbm.latency_min = LATENCY_150NS;
+    hbm.latency_max = LATENCY_400NS;
+    for (int bucket = 0; bucket < 2; bucket++) begin
+      for (int way = 0; way < 2; way++) begin
+        int flow = new_flow(1'b0, PASS_BUCKET + bucket, PASS_BUCKET + 2 + 2 * bucket + way,
+                            1 + 2 * bucket + way);
+        insert(flow, ok);
+        if (!ok || (flows[flow].slot[BBU:1] != BBU'(PASS_BUCKET + bucket))) begin
+          fail("pass locked: flow not in its home bucket");
+        end
+      end
+    end
+    insert_flow = new_flow(1'b0, PASS_BUCKET, PASS_BUCKET + 1, 5);
+    held_flow   = new_flow(1'b1, PASS_BUCKET, PASS_BUCKET + 10, 6);
+    other_flow  = new_flow(1'b0, PASS_BUCKET + 20, PASS_BUCKET + 21, 7);
+
+    fork
+      begin
+        insert(insert_flow, ok);
+        if (!ok) fail("pass locked: insert with one move refused");
+      end
+      begin
+        @(posedge clk);
+        while (!(wb.req_valid && wb.req_ready)) @(posedge clk);
+        insert_taken = hbm.cycle;
+        wait_cycles(30);
+        offer(held_flow, 8'h02, held_cells[0], held_taken[0]);
+        offer(other_flow, 8'h10, other_cell, other_taken);
+        for (int n = 1; n < PASS_HELD; n++) offer(held_flow, 8'h02, held_cells[n], held_taken[n]);
+        while (!delivered_cycle.exists(other_cell)) @(posedge clk);
+        foreach (held_cells[n]) begin
+          while (!delivered_cycle.exists(held_cells[n])) @(posedge clk);
+        end
+      end
+    join
+    other_waited = delivered_cycle[other_cell] - other_taken;
+    $display("PASS LOCKED: offered %0d cycles after the insert; other buckets answered after %0d cycles, the held flow after %0d",
+             held_taken[0] - insert_taken, other_waited,
+             delivered_cycle[held_cells[0]] - held_taken[0]);
+
+    if (delivered[other_cell].source != CTX_FRESH) begin
+      fail($sformatf("pass locked: lookup of other buckets delivered %s",
+                     delivered[other_cell].source.name()));
+    end
+    if (other_waited > longint'(PASS_BOUND)) begin
+      fail($sformatf("pass locked: the lookup behind a locked one waited %0d cycles, more than %0d",
+                     other_waited, PASS_BOUND));
+    end
+    if (delivered_cycle[other_cell] >= delivered_cycle[held_cells[0]]) begin
+      fail("pass locked: the lookup of other buckets did not pass the locked one");
+    end
+    foreach (held_cells[n]) begin
+      if (delivered[held_cells[n]].source != CTX_FRESH) begin
+        fail($sformatf("pass locked: held lookup %0d delivered %s", n,
+                       delivered[held_cells[n]].source.name()));
+      end
+      if (delivered_cycle[held_cells[n]] - held_taken[n] < longint'(LATENCY_150NS)) begin
+        fail($sformatf("pass locked: held lookup %0d of a locked bucket waited only %0d cycles",
+                       n, delivered_cycle[held_cells[n]] - held_taken[n]));
+      end
+      if ((n > 0) && (delivered_cycle[held_cells[n]] <= delivered_cycle[held_cells[n-1]])) begin
+        fail($sformatf("pass locked: held lookup %0d was answered before lookup %0d", n, n - 1));
+      end
+    end
+    pass_locked_order();
+    check_table();
+    for (int index = 0; index < flows.size(); index++) begin
+      if (flows[index].in_table) expect_found(index);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Fingerprint preload
   // ---------------------------------------------------------------------------
 
@@ -2353,6 +2554,7 @@ module ftab_tb #(
       "halftime": test_halftime();
       "park":    test_park();
       "retry":   test_retry();
+      "passlocked": test_passlocked();
       default:   fail({"unknown test ", TEST});
     endcase
     wait_cycles(50);
