@@ -89,6 +89,17 @@ parts named in their rows are built or a fix is found.
        so its held frames are freed unsent with an eviction record of reason
        5 and slot 0xFFFFFFFF, although the flow is live. The third case of
        ``top_evict_largest`` covers it.
+   * - Inserts behind a locked bucket
+     - An insert whose bucket a mover holds waits at the head of the insert
+       queue, and the write-backs behind it wait with it. With a new UDP flow
+       in every 64 B frame at 100 Gb/s, TABLE_BUCKETS 13 and 150 to 400 ns of
+       HBM latency (the stimulus of ``top_new_flows`` with 4,000 flows from
+       random addresses and ports, four seeds in the cycle-based simulator),
+       one seed refused 3 of 4,000 inserts, where the architecture expects
+       none. Why the queue stays full past the relocation wait of 1,023
+       cycles is not yet found. Lookups of other buckets pass a locked one
+       (Hiddenite-DPI Architecture, section 5.1), and no ingress stall was
+       seen on those seeds.
    * - Dropped lookup on a DRAINING cell at the top level
      - A write-back result that meets a cell with no references while a
        lookup in flight has matched it is held until that lookup commits,
