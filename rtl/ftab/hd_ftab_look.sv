@@ -141,6 +141,7 @@ module hd_ftab_look #(
   logic        [ASIDE_PLACES-1:0]                   admit_share;
   logic                                             behind_aside;
   logic                                             slice_room;
+  logic                                             read_started;
 
   logic        [ASIDE_PLACES-1:0]                   aside_valid;
   hd_ctx_req_t                                      aside_req         [ASIDE_PLACES];
@@ -180,16 +181,15 @@ module hd_ftab_look #(
 
   assign locked = admit_locks != '0;
 
-  function automatic logic shares_bucket(hd_ctx_req_t first, hd_ctx_req_t second);
-    return (first.bucket1[BBU-1:0] == second.bucket1[BBU-1:0]) ||
-        (first.bucket1[BBU-1:0] == second.bucket2[BBU-1:0]) ||
-        (first.bucket2[BBU-1:0] == second.bucket1[BBU-1:0]) ||
-        (first.bucket2[BBU-1:0] == second.bucket2[BBU-1:0]);
+  function automatic logic shares_bucket(logic [BBU-1:0] first1, logic [BBU-1:0] first2,
+                                         logic [BBU-1:0] second1, logic [BBU-1:0] second2);
+    return (first1 == second1) || (first1 == second2) || (first2 == second1) || (first2 == second2);
   endfunction
 
   always_comb begin
     for (int place = 0; place < ASIDE_PLACES; place++) begin
-      admit_share[place] = aside_valid[place] && shares_bucket(admit_req, aside_req[place]);
+      admit_share[place] = aside_valid[place] && shares_bucket(
+          bucket1, bucket2, aside_req[place].bucket1[BBU-1:0], aside_req[place].bucket2[BBU-1:0]);
       aside_in_register[place] = admit_valid && admit_returned && (admit_place == ASIDE_W'(place));
     end
   end
@@ -341,7 +341,6 @@ module hd_ftab_look #(
   // own, so waiting for both in one cycle would lose lookups under a flood of
   // new flows. The lookup index and in-flight buckets are taken at the start,
   // which keeps a relocation off the buckets until the fingerprints are read.
-  logic                read_started;
   logic                fp_sent;
   logic                half_sent;
   logic                start_ok;
