@@ -269,21 +269,18 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        111.4 with it. The store's own answer times under load are not
        measured.
    * - Timing of the whole-record half-open table
-     - Missed before repair. ``make synth TOP=hd_ftab`` (936,493 cells,
-       135,130 registers, 6.2 GB peak) misses by 518.4 ps before repair at
-       2,000 or more endpoints, and meets the clock with 33 ps to spare in
-       synthesis's estimate. Both worst paths are nets of high fan-out that no
-       buffer splits before repair: from ``token_lookup`` in ``hd_ftab_dlv``
-       through an inverter that drives 45 loads into ``d1_candidate``
-       (518.4 ps), and from ``write_set`` in ``hd_ftab_half`` through a gate
-       that drives the write enables of 64 register-file macros (447.3 ps, at
-       1,998 endpoints). In the estimate the latest path runs from a mover's
-       ``depth`` into the movers' table-port request. The earlier worst paths,
-       from a mover's start register into the park queue (586.7 ps) and from
-       the insert queue's read pointer into the work stage (549.8 ps), are no
-       longer among the 2,000 worst endpoints, since the queue's head is a
-       register and a retry's take goes ahead of lookups on the half-open
-       port.
+     - Missed before repair. ``make synth TOP=hd_ftab`` (951,097 cells,
+       138,570 registers, 6.3 GB peak) misses by 458.9 ps before repair at
+       2,000 or more endpoints, and meets the clock with 44 ps to spare in
+       synthesis's estimate. The worst path runs from the insert queue's read
+       pointer through the queue's read select, which drives 74 loads, into
+       the fingerprint of the write-back head in ``hd_ftab_op`` (458.9 ps).
+       Next come the nets from ``write_set`` in ``hd_ftab_half`` through a
+       gate that drives the write enables of 64 register-file macros
+       (452.1 ps). In the estimate the latest path runs from a mover's lock
+       bucket into the same head fingerprint. The free bit of a lookup is
+       cleared from its own decoded register, so the lookup token no longer
+       fans out into the free bits.
    * - Timing of the full design
      - Not measured. One synthesis of the whole block ran out of memory at
        15.6 GB in mapping, so ``make synth TOP=hd_top`` now synthesizes each

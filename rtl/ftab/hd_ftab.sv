@@ -121,6 +121,7 @@ module hd_ftab #(
   logic                                          second_state;
   logic             [  CANDIDATE_W-1:0]          second_candidate;
   logic             [     LOOKUP_W-1:0]          free_lookup;
+  logic             [      LOOKUPS-1:0]          free_mask;
   logic                                          issue_valid;
   logic             [        TAG_W-1:0]          issue_tag;
   logic             [     LOOKUP_W-1:0]          issue_lookup;
@@ -290,8 +291,7 @@ module hd_ftab #(
       .join_token       (join_token),
       .join_token_valid (join_token_valid),
       .join_reads       (join_reads),
-      .free_valid       (free_valid),
-      .free_lookup      (free_lookup),
+      .free_mask        (free_mask),
       .issue_valid      (issue_valid),
       .issue_tag        (issue_tag),
       .issue_lookup     (issue_lookup),
@@ -334,6 +334,7 @@ module hd_ftab #(
       .tag_return_tag    (tag_return_tag),
       .free_valid        (free_valid),
       .free_lookup       (free_lookup),
+      .free_mask         (free_mask),
       .second_valid      (second_valid),
       .second_lookup     (second_lookup),
       .second_state      (second_state),

@@ -29,6 +29,7 @@ module hd_ftab_chk (
     input logic [hd_ftab_pkg::LOOKUPS-1:0] lookup_free,
     input logic free_valid,
     input logic [hd_ftab_pkg::LOOKUP_W-1:0] free_lookup,
+    input logic [hd_ftab_pkg::LOOKUPS-1:0] free_mask,
     input logic op_idle,
     input logic dlv_valid,
     input logic decide_insert,
@@ -91,6 +92,8 @@ module hd_ftab_chk (
   assert property (tag_return |-> !tag_free[tag_return_tag]);
   lookup_free_once :
   assert property (free_valid |-> !lookup_free[free_lookup]);
+  free_mask_token :
+  assert property (free_mask == (free_valid ? hd_ftab_pkg::LOOKUPS'(1) << free_lookup : '0));
 
   // At most one context read per tag on the port
   logic [7:0] reads_out;
@@ -185,6 +188,7 @@ bind hd_ftab hd_ftab_chk u_chk (
     .lookup_free    (u_look.lookup_free),
     .free_valid     (free_valid),
     .free_lookup    (free_lookup),
+    .free_mask      (free_mask),
     .op_idle        (op_idle),
     .dlv_valid      (ctx_dlv.valid),
     .decide_insert  (u_op.head_ready && u_op.head_insert),

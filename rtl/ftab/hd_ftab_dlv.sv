@@ -39,6 +39,7 @@ module hd_ftab_dlv (
     output logic                          [          hd_pkg::TAG_W-1:0] tag_return_tag,
     output logic                                                        free_valid,
     output logic                          [  hd_ftab_pkg::LOOKUP_W-1:0] free_lookup,
+    output logic                          [   hd_ftab_pkg::LOOKUPS-1:0] free_mask,
     output logic                                                        second_valid,
     output logic                          [  hd_ftab_pkg::LOOKUP_W-1:0] second_lookup,
     output logic                                                        second_state,
@@ -431,6 +432,17 @@ module hd_ftab_dlv (
 
   assign free_valid  = token_pop;
   assign free_lookup = token_lookup;
+
+  // The lookup's free bit is cleared from its own decoded register, because
+  // the token register also drives the per-lookup state reads and would
+  // otherwise fan out to every free bit.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_mask <= '0;
+    end else begin
+      free_mask <= queue_pop ? LOOKUPS'(1) << queue_lookup : '0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Delivery stage 1: per-tag state

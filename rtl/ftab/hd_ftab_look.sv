@@ -53,8 +53,7 @@ module hd_ftab_look #(
     output hd_ftab_pkg::ftab_token_e                                                join_token,
     output logic                                                                    join_token_valid,
     output logic                          [                           2:0]          join_reads,
-    input  logic                                                                    free_valid,
-    input  logic                          [      hd_ftab_pkg::LOOKUP_W-1:0]          free_lookup,
+    input  logic                          [       hd_ftab_pkg::LOOKUPS-1:0]          free_mask,
     // context tags
     output logic                                                                    issue_valid,
     output logic                          [             hd_pkg::TAG_W-1:0]          issue_tag,
@@ -411,7 +410,7 @@ module hd_ftab_look #(
       for (int lookup = 0; lookup < LOOKUPS; lookup++) begin
         if (accept && (next_lookup == LOOKUP_W'(lookup))) begin
           lookup_free[lookup] <= 1'b0;
-        end else if (free_valid && (free_lookup == LOOKUP_W'(lookup))) begin
+        end else if (free_mask[lookup]) begin
           lookup_free[lookup] <= 1'b1;
         end
       end
