@@ -29,6 +29,7 @@ module hd_ftab_chk (
     input logic [hd_ftab_pkg::LOOKUPS-1:0] lookup_free,
     input logic free_valid,
     input logic [hd_ftab_pkg::LOOKUP_W-1:0] free_lookup,
+    input logic [hd_ftab_pkg::LOOKUPS-1:0] free_mask,
     input logic op_idle,
     input logic dlv_valid,
     input logic decide_insert,
@@ -36,7 +37,13 @@ module hd_ftab_chk (
     input logic half_valid,
     input logic half_sweep,
     input logic [hd_ftab_pkg::MOVERS*hd_ftab_pkg::MOVER_LOCKS-1:0] lock_valid,
-    input logic [hd_ftab_pkg::MOVERS*hd_ftab_pkg::MOVER_LOCKS-1:0][hd_pkg::BUCKET_BITS-1:0] lock_bucket
+    input logic [hd_ftab_pkg::MOVERS*hd_ftab_pkg::MOVER_LOCKS-1:0][hd_pkg::BUCKET_BITS-1:0] lock_bucket,
+    input logic admit_from_slice,
+    input logic admit_returned,
+    input logic [hd_ftab_pkg::ASIDE_PLACES-1:0] aside_valid,
+    input logic returned_valid,
+    input logic returned_start,
+    input logic returned_first
 );
 
   default clocking @(posedge clk);
@@ -85,6 +92,8 @@ module hd_ftab_chk (
   assert property (tag_return |-> !tag_free[tag_return_tag]);
   lookup_free_once :
   assert property (free_valid |-> !lookup_free[free_lookup]);
+  free_mask_token :
+  assert property (free_mask == (free_valid ? hd_ftab_pkg::LOOKUPS'(1) << free_lookup : '0));
 
   // At most one context read per tag on the port
   logic [7:0] reads_out;
@@ -136,6 +145,16 @@ module hd_ftab_chk (
   half_sweep_idle :
   assert property (half_sweep |-> !half_valid);
 
+  // A lookup from the slice in the admission register always has a place
+  // aside, and one that returned keeps its place until it starts, older than
+  // every lookup aside that shares a bucket with it
+  aside_room :
+  assert property (admit_from_slice |-> aside_valid != '1);
+  aside_kept :
+  assert property (admit_returned |-> returned_valid);
+  aside_order :
+  assert property (returned_start |-> returned_first);
+
   // No ready in reset
   reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !ctx_req_ready && !wb_ready);
@@ -169,6 +188,7 @@ bind hd_ftab hd_ftab_chk u_chk (
     .lookup_free    (u_look.lookup_free),
     .free_valid     (free_valid),
     .free_lookup    (free_lookup),
+    .free_mask      (free_mask),
     .op_idle        (op_idle),
     .dlv_valid      (ctx_dlv.valid),
     .decide_insert  (u_op.head_ready && u_op.head_insert),
@@ -176,5 +196,11 @@ bind hd_ftab hd_ftab_chk u_chk (
     .half_valid     (half_valid),
     .half_sweep     (u_half.sweep_issue),
     .lock_valid     (lock_valid),
-    .lock_bucket    (lock_bucket)
+    .lock_bucket    (lock_bucket),
+    .admit_from_slice(u_look.admit_valid && !u_look.admit_returned),
+    .admit_returned (u_look.admit_valid && u_look.admit_returned),
+    .aside_valid    (u_look.aside_valid),
+    .returned_valid (u_look.aside_valid[u_look.admit_place]),
+    .returned_start (u_look.accept && u_look.admit_returned),
+    .returned_first ((u_look.aside_after[u_look.admit_place] & u_look.aside_valid) == '0)
 );
