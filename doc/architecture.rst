@@ -452,10 +452,10 @@ to the binder. The jobs are listed in the table below.
 =========== === ============================== ==================================== ================================
 Job         Tag Sent when                      Lane                                 After its end
 =========== === ============================== ==================================== ================================
-release     0   a TCP insert is refused and    sends a release request with the     a new snapshot of the cell, and
-                the snapshot names a holder    holder and both scan points, and     the write-back starts again from
-                                               delivers the held frames (section    it
-                                               7.2); the flow goes on
+release     0   a TCP insert is refused and    sends a release request with the     a new snapshot of the cell,
+                the snapshot names a holder,   holder and both scan points, and     which is parked without a
+                or a snapshot after a release  delivers the held frames (section    second insert
+                names one again                7.2); the flow goes on
 end         1   a TCP insert finds no place,   marks the context untracked, and     the result, with no slot
                 after the removal of a parked  the close check releases the held
                 entry                          segments and both retained spans
@@ -464,9 +464,10 @@ end         1   a TCP insert finds no place,   marks the context untracked, and 
 A frame that rejoins the cell during the write-back (R2) runs before or
 after the job on the same context, so the cell never holds a holder that the
 store has given up. After a release job, the second snapshot carries what
-such a frame left. Its insert parks the context without a holder if it is
-refused again, and asks for another release job if the frame was held
-meanwhile. After an end job, rejoined frames take the untracked verdict and
+such a frame left. The insert is not sent again, because the refused context
+must be parked and retried in its turn. The snapshot is parked without a
+holder, or asks for another release job if the frame was held meanwhile.
+After an end job, rejoined frames take the untracked verdict and
 the cell's next write-back writes nothing.
 
 5.4 Slot notices

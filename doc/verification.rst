@@ -1846,9 +1846,9 @@ ftab_retry           six parked ways give six RETRY tasks in parking order with 
                      refused inserts, where no retry may follow a refusal within 1,024
                      cycles
 bind_park            refused inserts of holding and idle TCP flows, in FIN_WAIT and of UDP;
-                     a refused holding flow's release job, after which the second insert is
-                     parked or taken; a frame that rejoins during the release job and is
-                     held, so a second job comes before the park; TCP inserts without a
+                     a refused holding flow's release job, after which its new snapshot is
+                     parked with no second insert; a frame that rejoins during the release
+                     job and is held, so a second job comes before the park; TCP inserts without a
                      place, parked or not, ended by an end job after the parked entry's
                      removal; parked contexts inserted, finding no place and refused again;
                      64 mixed write-backs answered out of order; every operation, job,
@@ -2331,7 +2331,8 @@ a_line_write         a state-line write is due by the snapshot (tracked, not clo
                      not half-open, with a slot) and carries its state line to its
                      slot's line
 a_table_write        a flow-table operation is due by the snapshot and carries its
-                     record, slot and cell
+                     record, slot and cell; after a release job an insert is never sent,
+                     and the snapshot is parked unless it holds segments again
 a_done_in_flight     every result names a cell with a command in flight
 a_done_after_write   a command's result carries its generation and follows its accepted
                      state-line write, its flow-table answer, or a snapshot that needs
@@ -2371,13 +2372,16 @@ bind_cpl prove              9 and 5 invariants,    3     proved                 
 bind_cpl prove_shipped      the same, MERGE_DEPTH  3     proved                   70 s
                             4
 bind_cpl cover              4 covers               24    all reached by step 21   113 s
-bind_wb prove               8 and 16 invariants    3     proved                   234 s
-bind_wb cover               5 covers               14    all reached by step 12   140 s
+bind_wb prove               8 and 16 invariants    3     proved                   63 s
+bind_wb cover               10 covers              22    all reached by step 19   234 s
 =========================== ====================== ===== ======================== ========
 
 In a later run of ``make formal`` with the four jobs of ``hd_cmgr`` beside
 them (section 8.5), these seven jobs passed again in 24 s to 254 s each, the
-longest being ``bind_wb prove``.
+longest being ``bind_wb prove``. The two ``bind_wb`` rows are from a run of
+those two jobs alone (``make build/formal/bind/bind_wb.prove.result`` and
+``build/formal/bind/bind_wb.cover.result``) after the park that follows a
+release job was added, whose two covers need depth 22.
 
 Faults planted in copies of the units fail the proof jobs, the simulation
 checkers or both, as listed below. A proof job that meets a fault beyond its

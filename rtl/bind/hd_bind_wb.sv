@@ -119,6 +119,8 @@ module hd_bind_wb
   logic       [ENTRIES-1:0]             notice_pending;
   logic       [ENTRIES-1:0]             job_wait;
   logic       [ENTRIES-1:0]             job_ends;
+  logic       [ENTRIES-1:0]             refused;
+  logic       [ENTRIES-1:0]             release_due;
   logic       [ENTRIES-1:0]             job_match;
   logic                                 job_done_found;
   logic       [   ID_W-1:0]             job_done_id;
@@ -322,13 +324,26 @@ module hd_bind_wb
   // State line of slot s: table base + 128 s + 64
   assign decide_line = table_line_base_q + HBM_LINE_ADDR_W'({decide_slot, 1'b1});
 
+  // An insert refused once is not sent again. The snapshot after its release
+  // job parks the context, or asks for another job when a frame that
+  // rejoined the cell was held meanwhile.
+  logic decide_refused;
+  logic decide_park;
+  logic decide_release;
+
+  assign decide_refused = refused[decide_id] && (decide_op == WB_INSERT);
+  assign decide_park    = decide_refused && !record[decide_id].state_line.holder_valid;
+  assign decide_release = decide_valid && decide_refused &&
+      record[decide_id].state_line.holder_valid;
+
   logic decide_to_mem;
   logic decide_to_table;
   logic decide_to_age;
   logic decide_finished;
 
   assign decide_to_mem   = decide_valid && (decide_op == WB_STATE_LINE);
-  assign decide_to_table = decide_valid && !(decide_op inside {WB_STATE_LINE, WB_NONE});
+  assign decide_to_table = decide_valid && !(decide_op inside {WB_STATE_LINE, WB_NONE}) &&
+      !decide_release;
   assign decide_to_age   = decide_valid && decide_notice;
   assign decide_finished = decide_valid && (decide_op == WB_NONE);
 
@@ -644,18 +659,23 @@ module hd_bind_wb
 
   // A refused TCP insert parks its context in the half-open table. A parked
   // context holds no segments, so one that holds them first has its cell
-  // release them in a job, and the write-back then starts again from a new
-  // snapshot. A TCP insert that finds no place ends the flow untracked in a
+  // release them in a job, and the new snapshot that follows the job is
+  // parked. A TCP insert that finds no place ends the flow untracked in a
   // job of its cell, which releases its segments and spans. A parked entry
   // of that flow is removed first, so it is not retried again.
-  logic answer_full;
-  logic answer_tcp;
-  logic answer_holding;
-  logic answer_parked;
-  logic answer_job;
-  logic answer_end;
-  logic job_push;
-  logic job_push_end;
+  logic            answer_full;
+  logic            answer_tcp;
+  logic            answer_holding;
+  logic            answer_parked;
+  logic            answer_job;
+  logic            answer_end;
+  logic            answer_push;
+  logic            release_found;
+  logic [ID_W-1:0] release_id;
+  logic            release_take;
+  logic            job_push;
+  logic [ID_W-1:0] job_id;
+  logic            job_push_end;
 
   assign answer_insert  = entry[answer_id].op == WB_INSERT;
   assign answer_full    = ftab_rsp_valid && answer_insert && ftab_rsp.table_full;
@@ -671,8 +691,21 @@ module hd_bind_wb
   assign answer_job = answer_full && answer_tcp && (ftab_rsp.refused ? answer_holding :
       !answer_parked);
   assign answer_end = ftab_rsp_valid && entry[answer_id].ending;
-  assign job_push = answer_job || answer_end;
-  assign job_push_end = answer_end || !ftab_rsp.refused;
+  assign answer_push = answer_job || answer_end;
+
+  // A release asked for by a decision waits while an answer pushes a job
+  hd_prio_enc #(
+      .N(ENTRIES)
+  ) u_release_due (
+      .request(release_due),
+      .index  (release_id),
+      .found  (release_found)
+  );
+
+  assign release_take = release_found && !answer_push;
+  assign job_push = answer_push || release_take;
+  assign job_id = answer_push ? answer_id : release_id;
+  assign job_push_end = answer_push && (answer_end || !ftab_rsp.refused);
 
   // The job goes to the cell's engine from a register and is always taken
   logic                job_out;
@@ -688,8 +721,8 @@ module hd_bind_wb
 
   always_ff @(posedge clk) begin
     if (job_push) begin
-      job_engine <= entry[answer_id].engine;
-      job_cell   <= entry[answer_id].cell_index;
+      job_engine <= entry[job_id].engine;
+      job_cell   <= entry[job_id].cell_index;
       job_end    <= job_push_end;
     end
   end
@@ -782,6 +815,8 @@ module hd_bind_wb
       notice_pending  <= '0;
       job_wait        <= '0;
       job_ends        <= '0;
+      refused         <= '0;
+      release_due     <= '0;
     end else begin
       for (int id = 0; id < ENTRIES; id++) begin
         if (cmd_take && free_id == ID_W'(id)) begin
@@ -790,13 +825,14 @@ module hd_bind_wb
           result_sent[id]     <= 1'b0;
           notice_pending[id]  <= 1'b0;
           job_wait[id]        <= 1'b0;
+          refused[id]         <= 1'b0;
         end else if (busy[id] && result_sent[id] && !notice_pending[id]) begin
           busy[id] <= 1'b0;
         end
 
         if ((decide_finished && decide_id == ID_W'(id)) ||
             (mem_line_fire && mem_stage_id == ID_W'(id)) ||
-            (ftab_rsp_valid && !follow_push && !job_push && answer_id == ID_W'(id)) ||
+            (ftab_rsp_valid && !follow_push && !answer_push && answer_id == ID_W'(id)) ||
             (job_done_valid && job_done_found && job_ends[id] && job_done_id == ID_W'(id))) begin
           result_ready[id] <= 1'b1;
         end
@@ -812,9 +848,17 @@ module hd_bind_wb
           notice_pending[id] <= 1'b0;
         end
 
-        if (job_push && answer_id == ID_W'(id)) begin
+        if (job_push && job_id == ID_W'(id)) begin
           job_wait[id] <= 1'b1;
           job_ends[id] <= job_push_end;
+        end
+        if (answer_job && ftab_rsp.refused && answer_id == ID_W'(id)) begin
+          refused[id] <= 1'b1;
+        end
+        if (decide_release && decide_id == ID_W'(id)) begin
+          release_due[id] <= 1'b1;
+        end else if (release_take && release_id == ID_W'(id)) begin
+          release_due[id] <= 1'b0;
         end
         if (job_done_valid && job_done_found && job_done_id == ID_W'(id)) begin
           job_wait[id] <= 1'b0;
@@ -834,9 +878,9 @@ module hd_bind_wb
       entry[waiting_id].snap_slot       <= snap_merged.slot;
     end
     if (decide_valid) begin
-      entry[decide_id].parking     <= 1'b0;
+      entry[decide_id].parking     <= decide_park;
       entry[decide_id].ending      <= 1'b0;
-      entry[decide_id].op          <= decide_op;
+      entry[decide_id].op          <= decide_park ? WB_HALF_OPEN : decide_op;
       entry[decide_id].reason      <= decide_reason;
       entry[decide_id].line        <= decide_line;
       result_slot_valid[decide_id] <= decide_slot_valid;

@@ -10,7 +10,7 @@ cover
 prove: mode prove
 prove: depth 3
 cover: mode cover
-cover: depth 14
+cover: depth 22
 
 [engines]
 smtbmc bitwuzla

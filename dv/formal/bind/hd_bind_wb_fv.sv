@@ -7,6 +7,8 @@
 // request, as the engines do, and all engines share one free snapshot value,
 // since only the answering engine's value is read. A job ends whenever the
 // solver chooses, and a release job starts a new round of the command.
+// After a release job, an insert decision parks the context, or asks for
+// another release job when the snapshot holds segments again.
 module hd_bind_wb_fv
   import hd_pkg::*;
 #(
@@ -298,6 +300,14 @@ module hd_bind_wb_fv
   logic                      watch_job_out;
   logic                      watch_job_end;
   logic                      watch_again;
+  logic                      watch_refused;
+  logic                      watch_after_release;
+  logic                      watch_insert_due;
+  logic                      watch_parks;
+  logic                      watch_holds_again;
+  logic                      watch_release_now;
+  logic                      watch_release_take_now;
+  logic                      watch_release_due;
 
   assign watch_live = watch_armed && !watch_left;
   assign watch_request_now = watch_live && !watch_requested && snap_taken != '0
@@ -332,6 +342,17 @@ module hd_bind_wb_fv
       && job_valid[watched.engine] && job_cell == watched.cell_index;
   assign watch_job_done_now = watch_live && job_done_valid && job_done_pick == watch_id;
 
+  // The rounds after a release job park an insert, or release again
+  assign watch_insert_due = !(watch_snap.record.state_line.flags.untracked
+      || watch_snap.record.state_line.state inside {FLOW_UNTRACKED, FLOW_CLOSED, FLOW_NEW,
+      FLOW_SYN_SENT, FLOW_SYN_RCVD}) && !watch_snap.slot_valid;
+  assign watch_parks = watch_after_release && watch_insert_due
+      && !watch_snap.record.state_line.holder_valid;
+  assign watch_holds_again = watch_after_release && watch_insert_due
+      && watch_snap.record.state_line.holder_valid;
+  assign watch_release_now = watch_deciding && watch_holds_again;
+  assign watch_release_take_now = watch_live && u_dut.release_take && u_dut.release_id == watch_id;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       watch_armed     <= 1'b0;
@@ -348,6 +369,9 @@ module hd_bind_wb_fv
       watch_job_due   <= 1'b0;
       watch_job_out   <= 1'b0;
       watch_again     <= 1'b0;
+      watch_refused   <= 1'b0;
+      watch_after_release <= 1'b0;
+      watch_release_due <= 1'b0;
     end else begin
       watch_deciding <= watch_snap_now;
       if (cmd_take && watch_pick && !watch_armed) begin
@@ -381,6 +405,16 @@ module hd_bind_wb_fv
       if (watch_job_now) begin
         watch_job_due <= 1'b1;
       end
+      if (watch_insert_full && ftab_rsp.refused && watch_job_now) begin
+        watch_refused <= 1'b1;
+      end
+      if (watch_release_now) begin
+        watch_release_due <= 1'b1;
+      end
+      if (watch_release_take_now) begin
+        watch_release_due <= 1'b0;
+        watch_job_due     <= 1'b1;
+      end
       if (watch_job_send_now) begin
         watch_job_due <= 1'b0;
         watch_job_out <= 1'b1;
@@ -393,6 +427,7 @@ module hd_bind_wb_fv
       if (watch_job_done_now) begin
         watch_job_out <= 1'b0;
         if (!watch_job_end) begin
+          watch_after_release <= 1'b1;
           watch_again     <= 1'b1;
           watch_requested <= 1'b0;
           watch_snapped   <= 1'b0;
@@ -424,6 +459,9 @@ module hd_bind_wb_fv
     if (watch_job_now) begin
       watch_job_end <= watch_job_now_end;
     end
+    if (watch_release_take_now) begin
+      watch_job_end <= 1'b0;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -448,7 +486,7 @@ module hd_bind_wb_fv
   always_comb begin
     sent_record = watch_snap.record;
     sent_record.state_line.flags.parked = 1'b0;
-    if (watch_follow && watch_follow_park) begin
+    if ((watch_follow && watch_follow_park) || watch_parks) begin
       sent_record.state_line.flags.parked = 1'b1;
       sent_record.state_line.holder_valid = 1'b0;
       sent_record.state_line.holder = '0;
@@ -482,6 +520,7 @@ module hd_bind_wb_fv
       || (watch_snap.slot_valid && ftab_req.op == WB_DELETE)) && !line_write_due && ftab_req.engine == watched.engine
       && ftab_req.cell_index == watched.cell_index && ftab_req.record == sent_record
       && (!watch_follow || ftab_req.op == (watch_follow_park ? WB_HALF_OPEN : WB_HALF_OPEN_DEL))
+      && (!watch_parks || ftab_req.op == WB_HALF_OPEN) && !watch_holds_again
       && ftab_req.slot_valid == watch_snap.slot_valid && ftab_req.slot == watch_snap.slot));
 
   // One result, after the write is accepted, with the slot the write leaves
@@ -496,7 +535,7 @@ module hd_bind_wb_fv
 
   a_done_after_write :
   assert property (@(posedge clk) !rst_n || !watch_done_now || (watch_snapped
-      && !watch_job_due && !watch_job_out && !watch_again
+      && !watch_job_due && !watch_job_out && !watch_again && !watch_release_due
       && done.gen == watched.gen && (watch_written || watch_answered
       || (watch_writes == '0 && !line_write_due && (snap_untracked
       || snap_state == FLOW_CLOSED)))));
@@ -585,10 +624,10 @@ module hd_bind_wb_fv
   assign watch_staged_line = watch_staged && u_dut.mem_stage_line;
   assign expect_line = watch_snapped && !watch_deciding && watch_op == WB_STATE_LINE;
   assign expect_table = watch_snapped && !watch_deciding
-      && !(watch_op inside {WB_STATE_LINE, WB_NONE});
+      && !(watch_op inside {WB_STATE_LINE, WB_NONE}) && !watch_holds_again;
   assign expect_result = (watch_written || watch_answered
       || (watch_snapped && !watch_deciding && watch_op == WB_NONE))
-      && !watch_job_due && !watch_job_out && !watch_again;
+      && !watch_job_due && !watch_job_out && !watch_again && !watch_release_due;
 
   h_watch_steps :
   assert property (@(posedge clk) !rst_n || ((watch_armed || (!watch_requested && !watch_left))
@@ -601,10 +640,20 @@ module hd_bind_wb_fv
       && (!watch_answered || watch_writes == 2'd1 + 2'(watch_follow))
       && (!watch_follow || (watch_writes != '0 && watch_snapped && !watch_deciding))
       && !(watch_job_due && watch_job_out)
-      && (!(watch_job_due || watch_job_out) || (watch_answered && watch_snapped
-      && !watch_deciding))
+      && (!(watch_job_due || watch_job_out) || ((watch_answered || watch_holds_again)
+      && watch_snapped && !watch_deciding))
+      && (!watch_release_due || (watch_holds_again && !watch_answered && watch_snapped
+      && !watch_deciding && !watch_job_due && !watch_job_out && watch_writes == '0))
+      && (watch_armed || (!watch_refused && !watch_after_release && !watch_release_due))
+      && (!watch_after_release || watch_refused)
+      && (!(watch_job_due || watch_job_out) || watch_job_end || watch_refused)
+      && (!watch_refused || watch_after_release || ((watch_job_due || watch_job_out)
+      && watch_answered && !watch_job_end))
+      && (!watch_holds_again || !watch_snapped || watch_deciding || (!watch_answered
+      && !watch_follow && !watch_written && watch_writes == '0 && (watch_release_due
+      || ((watch_job_due || watch_job_out) && !watch_job_end))))
       && (!watch_again || (!watch_requested && !watch_snapped && !watch_job_due
-      && !watch_job_out && watch_live))));
+      && !watch_job_out && !watch_release_due && watch_live))));
 
   for (genvar queue = 0; queue < 6; queue++) begin : g_queue
     logic [1:0] count;
@@ -740,7 +789,9 @@ module hd_bind_wb_fv
         + 4'(u_dut.table_sent[id]) + 4'(u_dut.result_ready[id] || u_dut.result_sent[id])
         + 4'(u_dut.decide_valid && u_dut.decide_id == ID_W'(id))
         + 4'(u_dut.request_valid && u_dut.request_id == ID_W'(id)) + 4'(waiting_places)
-        + 4'(u_dut.job_wait[id]) + 4'(again_places) <= 4'd1
+        + 4'(u_dut.job_wait[id]) + 4'(again_places) + 4'(u_dut.release_due[id]) <= 4'd1
+        && (!u_dut.release_due[id] || (u_dut.busy[id] && !u_dut.result_sent[id]
+        && !u_dut.notice_pending[id] && 32'(u_dut.entry[id].engine) < ENGINES))
         && (!early || (u_dut.busy[id] && !u_dut.notice_pending[id]))
         && (again_places == '0 || (u_dut.busy[id] && !u_dut.notice_pending[id]))
         && mem_places <= 2'd1 && table_places <= 2'd1 && follow_places <= 2'd1
@@ -794,6 +845,8 @@ module hd_bind_wb_fv
   assert property (@(posedge clk) !rst_n || !watch_live
       || (32'(watched.engine) < ENGINES
       && u_dut.job_wait[watch_id] == (watch_job_due || watch_job_out)
+      && u_dut.release_due[watch_id] == watch_release_due
+      && u_dut.refused[watch_id] == watch_refused
       && job_open[watch_id] == watch_job_out
       && (!u_dut.job_wait[watch_id] || u_dut.job_ends[watch_id] == watch_job_end)
       && (!watch_snapped || watch_deciding || u_dut.entry[watch_id].ending == (watch_follow
@@ -847,10 +900,11 @@ module hd_bind_wb_fv
   assert property (@(posedge clk) !rst_n || !watch_live || !watch_snapped || watch_deciding
       || (u_dut.entry[watch_id].line == table_line_base
       + HBM_LINE_ADDR_W'({watch_snap.slot, 1'b1})
-      && u_dut.entry[watch_id].parking == (watch_follow && watch_follow_park)
+      && u_dut.entry[watch_id].parking == ((watch_follow && watch_follow_park) || watch_parks)
       && (watch_follow ? (watch_op == (watch_follow_park ? WB_HALF_OPEN : WB_HALF_OPEN_DEL)
       && !snap_untracked && snap_state != FLOW_CLOSED && !snap_half_open
-      && !watch_snap.slot_valid)
+      && !watch_snap.slot_valid && !watch_after_release)
+      : watch_parks ? watch_op == WB_HALF_OPEN
       : snap_untracked ? watch_op == (watch_snap.slot_valid ? WB_DELETE : WB_NONE)
       : snap_state == FLOW_CLOSED ? watch_op inside {WB_NONE, WB_DELETE, WB_HALF_OPEN_DEL}
       : snap_half_open ? watch_op == WB_HALF_OPEN
@@ -898,6 +952,12 @@ module hd_bind_wb_fv
 
   c_again :
   cover property (@(posedge clk) rst_n && watch_request_now && watch_again);
+
+  c_park_after_release :
+  cover property (@(posedge clk) rst_n && watch_done_now && watch_parks && watch_answered);
+
+  c_release_again :
+  cover property (@(posedge clk) rst_n && watch_release_take_now);
 
   c_end_done :
   cover property (@(posedge clk) rst_n && watch_done_now && watch_job_end

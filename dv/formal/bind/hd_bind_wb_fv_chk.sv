@@ -5,7 +5,9 @@
 // The simulator follows every entry, where the proof follows one chosen
 // command. Snapshot answers are matched to requests in request order. A
 // release job sends its command back for a second snapshot, which starts a
-// new round of writes.
+// new round of writes. After the release job of a refused insert, that round
+// parks the context, or asks for another release job when the snapshot holds
+// segments again.
 module hd_bind_wb_fv_chk
   import hd_pkg::*;
 #(
@@ -147,6 +149,9 @@ module hd_bind_wb_fv_chk
   logic         [   ID_W-1:0]             done_id;
   logic         [ENTRIES-1:0]             job_due;
   logic         [ENTRIES-1:0]             job_due_end;
+  logic         [ENTRIES-1:0]             refused;
+  logic                                   snap_parks;
+  logic                                   snap_releases;
   logic         [ENTRIES-1:0]             job_out;
   logic         [ENTRIES-1:0]             again;
   logic                                   answer_job;
@@ -176,8 +181,12 @@ module hd_bind_wb_fv_chk
   assign answer_tcp = snapshot[answer_id].record.state_line.state != FLOW_UDP;
   assign answer_holding = snapshot[answer_id].record.state_line.holder_valid;
   assign answer_parked = snapshot[answer_id].record.state_line.flags.parked;
-  assign answer_insert_full = ftab_rsp_valid && !follow_sent[answer_id] && ftab_rsp.table_full &&
-      answer_tcp;
+  assign answer_insert_full = ftab_rsp_valid && !follow_sent[answer_id] && !refused[answer_id] &&
+      ftab_rsp.table_full && answer_tcp;
+
+  // The round after the release job of a refused insert
+  assign snap_parks = refused[snap_id] && insert_due_of(snap_merged);
+  assign snap_releases = snap_any && snap_parks && snap_merged.record.state_line.holder_valid;
   assign answer_park = ftab_rsp.refused;
   assign answer_follow = answer_insert_full && (ftab_rsp.refused ? !answer_holding :
       answer_parked);
@@ -238,6 +247,7 @@ module hd_bind_wb_fv_chk
       job_due        <= '0;
       job_out        <= '0;
       again          <= '0;
+      refused        <= '0;
     end else begin
       if (done_valid && done_found) begin
         live[done_id] <= 1'b0;
@@ -254,9 +264,16 @@ module hd_bind_wb_fv_chk
         job_due[free_id]        <= 1'b0;
         job_out[free_id]        <= 1'b0;
         again[free_id]          <= 1'b0;
+        refused[free_id]        <= 1'b0;
       end
       if (ftab_rsp_valid && answer_job) begin
         job_due[answer_id] <= 1'b1;
+      end
+      if (answer_insert_full && ftab_rsp.refused && answer_holding) begin
+        refused[answer_id] <= 1'b1;
+      end
+      if (snap_releases) begin
+        job_due[snap_id] <= 1'b1;
       end
       if (job_take && job_found) begin
         job_due[job_id] <= 1'b0;
@@ -314,6 +331,9 @@ module hd_bind_wb_fv_chk
         job_due_end[answer_id] <= answer_job_end;
       end
     end
+    if (snap_releases) begin
+      job_due_end[snap_id] <= 1'b0;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -321,6 +341,11 @@ module hd_bind_wb_fv_chk
   // ---------------------------------------------------------------------------
   function automatic logic untracked_of(hd_snapshot_t snap);
     return snap.record.state_line.flags.untracked || snap.record.state_line.state == FLOW_UNTRACKED;
+  endfunction
+
+  function automatic logic insert_due_of(hd_snapshot_t snap);
+    return !untracked_of(snap) && !snap.slot_valid && !(
+        snap.record.state_line.state inside {FLOW_CLOSED, FLOW_NEW, FLOW_SYN_SENT, FLOW_SYN_RCVD});
   endfunction
 
   function automatic logic line_due_of(hd_snapshot_t snap);
@@ -345,6 +370,7 @@ module hd_bind_wb_fv_chk
   hd_snapshot_t table_snap;
   hd_snapshot_t done_snap;
   logic         table_follow;
+  logic         table_refused;
   logic         table_park;
   logic         line_ok;
   logic         table_ok;
@@ -370,7 +396,8 @@ module hd_bind_wb_fv_chk
       mem_snap, 1'b0
   ).state_line && mem_req.line == table_line_base + HBM_LINE_ADDR_W'({mem_snap.slot, 1'b1})));
   assign table_follow = follow_pending[table_id];
-  assign table_park = table_follow && follow_park[table_id];
+  assign table_refused = refused[table_id] && insert_due_of(table_snap);
+  assign table_park = (table_follow && follow_park[table_id]) || table_refused;
   assign table_ok = (!untracked_of(
       table_snap
   ) || (table_snap.slot_valid && ftab_req.op == WB_DELETE)) && !line_due_of(
@@ -379,6 +406,7 @@ module hd_bind_wb_fv_chk
       ftab_req.cell_index == command[table_id].cell_index && ftab_req.record == sent_record(
       table_snap, table_park
   ) && (!table_follow || ftab_req.op == (table_park ? WB_HALF_OPEN : WB_HALF_OPEN_DEL)) &&
+      (!table_refused || (ftab_req.op == WB_HALF_OPEN && !table_snap.record.state_line.holder_valid)) &&
       ftab_req.slot_valid == table_snap.slot_valid && ftab_req.slot == table_snap.slot;
   assign done_write_ok = snapped[done_id] && done.gen == command[done_id].gen
       && !follow_pending[done_id] && !job_due[done_id] && !job_out[done_id] && !again[done_id]

@@ -132,12 +132,10 @@ typedef struct {
 issue_t issued[$];
 bit cell_ended[ENGINES][CELLS];
 
-// Answers of the inserts after a release job, and the snapshots that the
-// job leaves, by issue index. A test sets the next_ ones ahead of issue().
-int           more_answers[int][$];
-hd_snapshot_t more_snaps  [int][$];
-int           next_answers[$];
-hd_snapshot_t next_snaps  [$];
+// Snapshots that the release jobs leave, by issue index. A test sets
+// next_snaps ahead of issue().
+hd_snapshot_t more_snaps[int][$];
+hd_snapshot_t next_snaps[$];
 
 function automatic logic [HBM_LINE_ADDR_W-1:0] state_line_of(int slot);
   logic [HBM_ADDR_W-1:0] address;
@@ -160,10 +158,12 @@ function automatic hd_record_t parked_cleared(hd_record_t record);
 endfunction
 
 // The operations of an insert decision, in order, and its result. A refused
-// insert of a holding TCP flow asks its cell for a release job and starts
-// again from the snapshot that the job leaves. A refused TCP context is then
-// parked without a holder. A TCP insert without a place ends the flow in an
-// end job, after the removal of its parked entry if it was parked.
+// insert of a holding TCP flow asks its cell for a release job and goes on
+// from the snapshot that the job leaves, without a second insert. That
+// snapshot is parked, or released again if it holds segments. A refused TCP
+// context without a holder is parked at once. A TCP insert without a place
+// ends the flow in an end job, after the removal of its parked entry if it
+// was parked.
 table_op_t insert_ops [$];
 bit        insert_jobs[$];
 int        insert_parks;
@@ -178,7 +178,7 @@ function automatic void expect_insert(issue_t item, output bit result_valid,
   forever begin
     hd_state_line_t line = snap.record.state_line;
     bit tcp = line.state != FLOW_UDP;
-    insert_ops.push_back('{item, WB_INSERT, parked_cleared(snap.record)});
+    if (round == 0) insert_ops.push_back('{item, WB_INSERT, parked_cleared(snap.record)});
     if (answer == ANSWER_REFUSED && tcp && line.holder_valid) begin
       insert_jobs.push_back(1'b0);
       if (more_snaps.exists(item.index) && more_snaps[item.index].size() > round) begin
@@ -186,11 +186,6 @@ function automatic void expect_insert(issue_t item, output bit result_valid,
       end else begin
         snap.record.state_line.holder_valid = 1'b0;
         snap.record.state_line.holder = '0;
-      end
-      if (more_answers.exists(item.index) && more_answers[item.index].size() > round) begin
-        answer = more_answers[item.index][round];
-      end else begin
-        answer = derived_answer(snap.record);
       end
       round++;
       continue;
@@ -466,12 +461,9 @@ task automatic issue(int engine, int cell_number, hd_snapshot_t snap, bit expire
   if (expect_decision(snap, expired, item.ended).notice) cell_ended[engine][cell_number] = 1'b1;
   if (answer != -2 && expect_decision(snap, expired, item.ended).op == WB_INSERT) begin
     ftab_answer.push_back(answer);
-    foreach (next_answers[index]) ftab_answer.push_back(next_answers[index]);
   end
-  more_answers[item.index] = next_answers;
   more_snaps[item.index] = next_snaps;
   foreach (next_snaps[index]) job_snap[engine][cell_number].push_back(next_snaps[index]);
-  next_answers.delete();
   next_snaps.delete();
   snap_table[engine][cell_number] = snap;
   issued.push_back(item);
@@ -851,13 +843,14 @@ task automatic run_park();
   snap = make_snapshot(FLOW_ESTABLISHED, 0, 0, 0, 0);
   snap.record.state_line.flags.parked = 1'b0;
   snap.record.state_line.holder_valid = 1'b1;
-  next_answers = '{ANSWER_REFUSED};
   directed("refused, holding", 0, 0, snap, 0, ANSWER_REFUSED, WB_INSERT, END_FIN);
+
+  // The release job is followed by the park, not by a second insert
   snap = make_snapshot(FLOW_ESTABLISHED, 0, 0, 0, 0);
   snap.record.state_line.flags.parked = 1'b0;
   snap.record.state_line.holder_valid = 1'b1;
-  next_answers = '{2345};
-  directed("refused, holding, then taken", 9, 9, snap, 0, ANSWER_REFUSED, WB_INSERT, END_FIN);
+  directed("refused, holding, parked after its release", 9, 9, snap, 0, ANSWER_REFUSED, WB_INSERT,
+           END_FIN);
   snap = make_snapshot(FLOW_ESTABLISHED, 0, 0, 0, 0);
   snap.record.state_line.flags.parked = 1'b0;
   snap.record.state_line.holder_valid = 1'b0;
@@ -893,8 +886,8 @@ task automatic run_park();
   directed("no place in FIN wait", 11, 11, snap, 0, ANSWER_FULL, WB_INSERT, END_FIN);
 
   // A frame rejoins the cell while its release job waits and is held
-  // again, so the second insert finds a holder, is refused, and a second
-  // release job comes before the park
+  // again, so a second release job comes before the park, with no insert
+  // between
   snap = make_snapshot(FLOW_ESTABLISHED, 0, 0, 0, 0);
   snap.record.state_line.flags.parked = 1'b0;
   snap.record.state_line.holder_valid = 1'b1;
@@ -905,7 +898,6 @@ task automatic run_park();
   rejoined.record.state_line.holder_valid = 1'b0;
   rejoined.record.state_line.holder = '0;
   next_snaps.push_back(rejoined);
-  next_answers = '{ANSWER_REFUSED, ANSWER_REFUSED};
   directed("refused, holding, a frame rejoins", 12, 12, snap, 0, ANSWER_REFUSED, WB_INSERT,
            END_FIN, 1'b1);
 
