@@ -200,14 +200,6 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        more segments than the model (HELD_DROPS 1,414 against 1,377) in
        flows that still hold other frames, which the model can't place
        (104 errors in all, 16 of them state lines of these flows).
-   * - ``top_syn_park``
-     - Refused inserts forced during a SYN flood. The block refuses seven
-       holding connections and releases each through its cell with one
-       eviction record of reason 3, and the model places all seven
-       refusals. Every frame, record, event and hit then matches, but the
-       block counts 1,632 LOOKUPS, one for each frame, where the model adds
-       one retry lookup for each of the seven parked contexts (1 error).
-       Whether the block ran those retries is not yet found.
    * - ``seg_evict12``
      - At most 11 evictions run at once where the test wants 12. The test
        passed with the victim choice by exact count alone, and fails with
@@ -233,11 +225,12 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        insert has no slot, so its eviction frees its frames unsent
        (section 3, Holder without a slot).
    * - ``top_parked_release``
-     - The held frames of the refused holders are now read back and sent,
-       and the model places the refusals of the holders and of the targets.
-       The search takes 28 refusals where the block counts 24 in
-       REFUSED_INSERTS, and the block counts 1,120 LOOKUPS where the model
-       expects at least 1,131 (2 errors). The cause is not yet found.
+     - The held frames of the refused holders are read back and sent, and
+       the model places the refusals of the holders and of the targets. In
+       the cycle-based simulator the search takes 58 refusals where the
+       block counts 54 in REFUSED_INSERTS, and the block counts 1,127
+       LOOKUPS where the model expects at least 1,131 (2 errors). The cause
+       is not yet found.
    * - Target
      - State
    * - Start-up of the full-size tests

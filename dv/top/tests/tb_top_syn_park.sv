@@ -115,15 +115,24 @@ module tb_top_syn_park;
     h.wait_cycles(3000);
 
     // Every connection goes on: its stream in order, with the segments that
-    // a parked context dropped sent again. The connections take turns 30
-    // cycles apart, because each compares retained bytes, and more than 16
-    // comparisons at once drop segments (RETAIN_BUSY_DROPS).
+    // a parked context dropped sent again. The segment at offset 100 of
+    // each connection compares retained bytes, and more than 16 comparisons
+    // at once drop segments (RETAIN_BUSY_DROPS). It is therefore sent in a
+    // second pass, 30 cycles apart, once the read-backs that the earlier
+    // segments start have ended, because those end together microseconds
+    // after their segments and would bring the comparisons together.
     foreach (conns[c]) begin
       h.wait_cycles(30);
       put(conns[c].data_at(0, slice(streams[c], 0, 100), 0));
       put(conns[c].data(1, {ref_filler(11), automaton.patterns[1]}));
       if (c >= CONNS - HOLDERS) begin
         put(conns[c].data_at(0, slice(streams[c], 200, 100), 200));
+      end
+    end
+    settle(1000);
+    foreach (conns[c]) begin
+      h.wait_cycles(30);
+      if (c >= CONNS - HOLDERS) begin
         put(conns[c].data_at(0, slice(streams[c], 100, 100), 100));
       end else begin
         put(conns[c].data_at(0, slice(streams[c], 100, 200), 100));
