@@ -741,7 +741,10 @@ top_syn_park           DR-27: 96 connections in 96 half-open sets; their final A
                        point after the ACK, resuming 30 cycles apart, while eight flood SYNs
                        go into each of those sets;
                        then the HBM opens, the retries insert the parked contexts, and every
-                       connection sends its stream in order with the dropped segments again;
+                       connection sends its stream in order with the dropped segments again,
+                       the segment at offset 100, which compares retained bytes, in a second
+                       pass 30 cycles apart after the read-backs of the first have ended, so
+                       that no more than 16 comparisons run at once;
                        the model takes the refusals and retries from the block (section 2.4)
                        and runs the retained store, which strips the resent bytes that a
                        release skipped, and every connection must end with its record and its hits; fails on
@@ -1054,11 +1057,10 @@ top_syn_payload        pass                 3,072 SYNs taken at 120.2 Mpps witho
                                             (event-driven run)
 top_fast_open          pass
 top_synack_ack         pass
-top_syn_park           fail, known issue    seven holding connections refused, each released
-                                            with one eviction record of reason 3 and placed
-                                            by the model; LOOKUPS lacks the seven retry
-                                            lookups that the model adds (1 error,
-                                            event-driven run)
+top_syn_park           pass                 seven holding connections refused, each released
+                                            with one eviction record of reason 3, parked and
+                                            retried, and placed by the model; PARKED_DROPS 6,
+                                            1,626 of 1,632 frames sent (Verilator run)
 top_ret_horizon        pass
 top_reset_held         pass
 top_reasm_evict        fail, known issue    no frame of an evicted flow lost; one eviction at
@@ -1093,8 +1095,8 @@ top_evict_largest      fail, known issue    the largest holders evicted in the f
                                             the holder without a slot evicted unsent (3
                                             errors, Verilator run)
 top_parked_release     fail, known issue    refused holders' held frames sent; REFUSED_INSERTS
-                                            24 against 28 refusals placed, LOOKUPS 1,120
-                                            against at least 1,131 (2 errors, event-driven
+                                            54 against 58 refusals placed, LOOKUPS 1,127
+                                            against at least 1,131 (2 errors, Verilator
                                             run)
 top_seg_inside         fail, known issue    all seven copies refused as UNCHECKED and dropped,
                                             no conflict alert (event-driven run)
@@ -1862,9 +1864,9 @@ ftab_retry           six parked ways give six RETRY tasks in parking order with 
                      refused inserts, where no retry may follow a refusal within 1,024
                      cycles
 bind_park            refused inserts of holding and idle TCP flows, in FIN_WAIT and of UDP;
-                     a refused holding flow's release job, after which the second insert is
-                     parked or taken; a frame that rejoins during the release job and is
-                     held, so a second job comes before the park; TCP inserts without a
+                     a refused holding flow's release job, after which its new snapshot is
+                     parked with no second insert; a frame that rejoins during the release
+                     job and is held, so a second job comes before the park; TCP inserts without a
                      place, parked or not, ended by an end job after the parked entry's
                      removal; parked contexts inserted, finding no place and refused again;
                      64 mixed write-backs answered out of order; every operation, job,
@@ -2371,7 +2373,8 @@ a_line_write         a state-line write is due by the snapshot (tracked, not clo
                      not half-open, with a slot) and carries its state line to its
                      slot's line
 a_table_write        a flow-table operation is due by the snapshot and carries its
-                     record, slot and cell
+                     record, slot and cell; after a release job an insert is never sent,
+                     and the snapshot is parked unless it holds segments again
 a_done_in_flight     every result names a cell with a command in flight
 a_done_after_write   a command's result carries its generation and follows its accepted
                      state-line write, its flow-table answer, or a snapshot that needs
@@ -2411,13 +2414,16 @@ bind_cpl prove              9 and 5 invariants,    3     proved                 
 bind_cpl prove_shipped      the same, MERGE_DEPTH  3     proved                   70 s
                             4
 bind_cpl cover              4 covers               24    all reached by step 21   113 s
-bind_wb prove               8 and 16 invariants    3     proved                   234 s
-bind_wb cover               5 covers               14    all reached by step 12   140 s
+bind_wb prove               8 and 16 invariants    3     proved                   63 s
+bind_wb cover               10 covers              22    all reached by step 19   234 s
 =========================== ====================== ===== ======================== ========
 
 In a later run of ``make formal`` with the four jobs of ``hd_cmgr`` beside
 them (section 8.5), these seven jobs passed again in 24 s to 254 s each, the
-longest being ``bind_wb prove``.
+longest being ``bind_wb prove``. The two ``bind_wb`` rows are from a run of
+those two jobs alone (``make build/formal/bind/bind_wb.prove.result`` and
+``build/formal/bind/bind_wb.cover.result``) after the park that follows a
+release job was added, whose two covers need depth 22.
 
 Faults planted in copies of the units fail the proof jobs, the simulation
 checkers or both, as listed below. A proof job that meets a fault beyond its

@@ -133,12 +133,11 @@ $(foreach test,$(TOP_CYCLE_TESTS),$(eval $(test)_SIM := $(SIM_CYCLE)))
 
 # Known issues (Hiddenite-DPI Known Issues, section 4)
 top_reasm_attack_KNOWN := 40 segments of the attack connections are refused as UNCHECKED with an alert and dropped where the model holds them, likely the overlap limits of the segment store as in top_reasm_directed, and the store refuses 37 more segments than the model in flows that still hold other frames (104 errors)
-top_syn_park_KNOWN     := the model places all 7 refused holders and every frame, record and event matches, but the block counts 1632 LOOKUPS, one per frame, where the model adds a retry lookup for each of the 7 parked contexts (1 error); whether those retries ran is not yet found
 top_reasm_evict_KNOWN  := one eviction at the watermark in the cycle-based simulator (two in the event-driven one) where the test asks for two, because the first victim is released by its RST before its task runs; the fill frame of the evicted flow, below the scan point the eviction left, is stripped where the model forwards it as a retransmission, and the state lines of the four holders in the relocation region differ in packets, retained span and holder field (9 errors)
 top_evict_largest_KNOWN := a holder that began holding in the cell of its own insert has no slot, so its eviction frees its 300 chunks unsent with reason 5 (3 errors: the record, its reason and EVICTIONS 4 against 3)
 top_new_flows_latency_KNOWN := on seed 3203 ingress stalls 1799 cycles of 5799 offered, from 8698 cycles into the traffic, in runs of up to 372 cycles, and the rate falls to 99.76 Gb/s, with no insert refused; seeds 1201, 2202 and 4204 run at 100.01 Gb/s without a stall (2 errors)
 top_clear_visit_KNOWN  := CLEAR_BUSY falls 16412 cycles after each clear, as after the idle start-up clear, also at the 3 of 5 points with a block-read response beat in the cycle of the clear write, but 18 to 36 expiry records of the cleared flows per point are formed about 20 to 21 us after the clear write, where the visits in progress at a clear are dropped (139 records, 278 errors)
-top_parked_release_KNOWN := the block counts 24 REFUSED_INSERTS and 1120 LOOKUPS where the model places 28 refusals and expects at least 1131 lookups (2 errors); the extra refusals the search takes are not yet explained
+top_parked_release_KNOWN := in the cycle-based simulator the block counts 54 REFUSED_INSERTS and 1127 LOOKUPS where the model places 58 refusals and expects at least 1131 lookups (2 errors); the extra refusals the search takes are not yet explained
 
 # The preload of 2^20 flows takes top_line_rate to 6.5 GB resident, above the
 # 6 GB of a memory slot, so its run takes two
