@@ -233,11 +233,20 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        insert has no slot, so its eviction frees its frames unsent
        (section 3, Holder without a slot).
    * - ``top_parked_release``
-     - The held frames of the refused holders are now read back and sent,
-       and the model places the refusals of the holders and of the targets.
-       The search takes 28 refusals where the block counts 24 in
-       REFUSED_INSERTS, and the block counts 1,120 LOOKUPS where the model
-       expects at least 1,131 (2 errors). The cause is not yet found.
+     - The block refuses and parks seven holders, sends their held frames
+       with one eviction record each, and inserts them before their next
+       frames, which come more than 6,000 cycles after the last refusal.
+       Every frame, record, event and hit matches the model, and
+       REFUSED_INSERTS (54) equals the refusals placed. The block counts
+       1,120 LOOKUPS, one for each frame, where the seven RETRY tasks that
+       take the parked holders' cells add seven directory lookups, so the
+       model expects 1,127 to 1,300 (1 error, cycle-based simulator).
+       HALF_OPEN_HITS stays at the 52 handshake ACKs, so no later frame
+       found a parked context and the holders were inserted by their
+       retries. Either a retry takes the cell without a directory lookup,
+       where the Interface specification, section 4.5, has it take the cell
+       like a frame, or its lookup is not counted. ``top_syn_park`` shows the
+       same count.
    * - Target
      - State
    * - Start-up of the full-size tests

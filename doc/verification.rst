@@ -186,10 +186,12 @@ given, and a test that meets one of them says so in its failure report.
   ends with one table-full record and no flow-end record, and its later
   frames are untracked, and its retained spans are released without a
   release record. The model takes such a point as a first insert without a
-  place, except for the flows that a test names in ``full_at_retry``, whose
-  point is taken as a refusal (counted in REFUSED_INSERTS, with the retry's
-  lookup) followed at once by the retry that finds no place. Such a test
-  sends no frame of the flow between the two.
+  place. A flow that a test names in ``full_at_retry`` may instead have been
+  refused first and found no place at its retry. Which of the two happens
+  depends on timing, and they differ only in the refusal and the retry's
+  lookup, so each such flow lets REFUSED_INSERTS and LOOKUPS lie one above
+  the model's count. Such a test sends no frame of the flow between the
+  refusal and the retry.
 * The model does not follow the half-open table's ways, so PARK_REFUSED is
   expected to be 0, and no test parks four contexts in one set. The model
   expects WHEEL_NO_BLOCK to be 0 and no error record of codes 5 and 6.
@@ -855,8 +857,10 @@ top_evict_largest      SEGMENT_CHUNKS 512 and SEGMENT_WATERMARK 200: holders of 
 top_parked_release     RETAIN_PAGES 256: 48 holding connections and four targets complete their
                        handshakes with the HBM port closed behind 64 new UDP flows, so inserts
                        are refused and parked; the targets' buckets lie in a region of 64
-                       buckets that 192 UDP flows fill first, so their retries find no place;
-                       then 128 probe connections take the store's 255 usable pages; fails
+                       buckets that 192 UDP flows fill first, so they find no place at the
+                       first insert or at the retry after a refusal, which leaves one refusal
+                       and one lookup open for each (section 2.2); then 128 probe
+                       connections take the store's 255 usable pages; fails
                        unless every target writes one table-full and one eviction record, a
                        holder is refused, no flow writes two eviction records, and egress,
                        hits, events, counters (the retained store's included) and records
@@ -1076,10 +1080,10 @@ top_evict_largest      fail, known issue    the first holder of the class is evi
                                             largest, every holder is evicted for a deficit
                                             that two cover, and the holder without a slot is
                                             evicted unsent (event-driven run)
-top_parked_release     fail, known issue    refused holders' held frames sent; REFUSED_INSERTS
-                                            24 against 28 refusals placed, LOOKUPS 1,120
-                                            against at least 1,131 (2 errors, event-driven
-                                            run)
+top_parked_release     fail, known issue    seven holders refused and their held frames sent,
+                                            REFUSED_INSERTS 54 as placed; LOOKUPS 1,120
+                                            lacks the seven retry lookups (1 error,
+                                            cycle-based run)
 top_seg_inside         fail, known issue    all seven copies refused as UNCHECKED and dropped,
                                             no conflict alert (event-driven run)
 ====================== ==================== ===================================================

@@ -134,7 +134,7 @@ top_reasm_attack_KNOWN := 40 segments of the attack connections are refused as U
 top_syn_park_KNOWN     := the model places all 7 refused holders and every frame, record and event matches, but the block counts 1632 LOOKUPS, one per frame, where the model adds a retry lookup for each of the 7 parked contexts (1 error); whether those retries ran is not yet found
 top_reasm_evict_KNOWN  := frames of the evicted flow that arrive before its drain is delivered are held again in a new holder and never leave, where the model scans them after the eviction (16 errors; 2 eviction records, 1 at the watermark, where the test asks for two)
 top_evict_largest_KNOWN := with the victim chosen by exact chunk count the test still fails with 4 errors in the cycle-based simulator, whose cause is not yet found; a holder that began holding in the cell of its own insert has no slot, so its eviction frees its frames unsent
-top_parked_release_KNOWN := the block counts 24 REFUSED_INSERTS and 1120 LOOKUPS where the model places 28 refusals and expects at least 1131 lookups (2 errors); the extra refusals the search takes are not yet explained
+top_parked_release_KNOWN := the seven parked holders are inserted by their retries with no frame between, but the block counts 1120 LOOKUPS, one per frame, where the seven RETRY tasks add a directory lookup each and the model expects 1127 to 1300 (1 error); REFUSED_INSERTS 54 equals the refusals placed
 
 # The preload of 2^20 flows takes top_line_rate to 6.5 GB resident, above the
 # 6 GB of a memory slot, so its run takes two

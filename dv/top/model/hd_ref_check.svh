@@ -392,15 +392,15 @@ class hd_ref_scoreboard;
                         model.counters[CNT_LOOKUPS]));
       end
     end
-    // Each parked TCP context's retry is a lookup, and a refusal that left
-    // no trace is not placed, so each may add one
-    if (model.traceless_open && model.age == null) begin
+    // Each parked TCP context's retry is a lookup. A refusal that left no
+    // trace is not placed, and a flow of full_at_retry may have been refused
+    // before the retry that found no place, so each may add one.
+    if ((model.traceless_open || model.retry_fulls != 0) && model.age == null) begin
+      longint unsigned lookups_max = model.counters[CNT_LOOKUPS] + model.open_refusals();
       exact = exact.find(x) with (x != CNT_LOOKUPS);
-      if (got[CNT_LOOKUPS] < model.counters[CNT_LOOKUPS] ||
-          got[CNT_LOOKUPS] > model.counters[CNT_LOOKUPS] + model.traceless_refusals()) begin
+      if (got[CNT_LOOKUPS] < model.counters[CNT_LOOKUPS] || got[CNT_LOOKUPS] > lookups_max) begin
         error($sformatf("counter CNT_LOOKUPS = %0d, expected %0d to %0d", got[CNT_LOOKUPS],
-                        model.counters[CNT_LOOKUPS],
-                        model.counters[CNT_LOOKUPS] + model.traceless_refusals()));
+                        model.counters[CNT_LOOKUPS], lookups_max));
       end
     end
     foreach (exact[i]) begin
@@ -425,8 +425,7 @@ class hd_ref_scoreboard;
     // inserted by its retry as if never refused, so where a test leaves such
     // refusals open every TCP flow inserted without a refusal may have had one
     begin
-      longint unsigned refused_max = model.counters[CNT_REFUSED_INSERTS];
-      if (model.traceless_open) refused_max += model.traceless_refusals();
+      longint unsigned refused_max = model.counters[CNT_REFUSED_INSERTS] + model.open_refusals();
       if (got[CNT_REFUSED_INSERTS] < model.counters[CNT_REFUSED_INSERTS] ||
           got[CNT_REFUSED_INSERTS] > refused_max) begin
         error($sformatf("counter CNT_REFUSED_INSERTS = %0d, expected %0d to %0d",

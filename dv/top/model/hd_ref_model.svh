@@ -350,7 +350,12 @@ class hd_ref_model;
   // been refused
   bit              refused_after [int];
   bit              full_after    [int];
+
+  // TCP flows that a test lets find no place either at their first insert
+  // or at the retry after a refusal, which differ only in REFUSED_INSERTS
+  // and LOOKUPS, and how many of them found no place in this run
   bit              full_at_retry [string];
+  int              retry_fulls;
 
   // Frames that the block dropped above their cell's page share, taken from
   // its output; such a frame leaves its flow's context as it was
@@ -973,6 +978,11 @@ class hd_ref_model;
     return total;
   endfunction
 
+  // Refusals that the output can't show, each with its retry's lookup
+  function longint unsigned open_refusals();
+    return (traceless_open ? traceless_refusals() : 0) + longint'(retry_fulls);
+  endfunction
+
   // A record deleted after a failed read counts as an insert of its own
   function longint unsigned established_flows();
     longint unsigned total = lost_records;
@@ -1004,8 +1014,7 @@ class hd_ref_model;
   // and it drops its segments above the scan point until the retry. A
   // refused UDP flow keeps no record, and its next frame starts it again.
   // A TCP flow that finds no place ends untracked and releases its retained
-  // spans. A parked flow named in full_at_retry finds no place at its retry,
-  // which no frame of the flow comes between, so both take effect here.
+  // spans.
   function void refuse_insert(string key, int id, bit no_place = 1'b0);
     hd_ref_flow flow = flows[key];
     if (!insertable(flow)) begin
@@ -1024,6 +1033,7 @@ class hd_ref_model;
       events.push_back(event_record);
       fulls++;
       count(CNT_TABLE_FULL);
+      if (full_at_retry.exists(key)) retry_fulls++;
     end else begin
       refusals++;
       count(CNT_REFUSED_INSERTS);
@@ -1034,16 +1044,7 @@ class hd_ref_model;
       flow.refused_once = 1'b1;
       // Its retry task takes the cell through the directory like a frame
       count(CNT_LOOKUPS);
-      if (!full_at_retry.exists(key)) return;
-      begin
-        hd_event_t event_record = '0;
-        event_record.hdr.kind = EVENT_TABLE_FULL;
-        event_record.hdr.flow_id = flow.desc.flow_id;
-        events.push_back(event_record);
-        fulls++;
-        count(CNT_TABLE_FULL);
-        flow.parked = 1'b0;
-      end
+      return;
     end
     flow.record = 1'b0;
     if (flow.desc.is_tcp) begin

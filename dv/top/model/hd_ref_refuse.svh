@@ -90,8 +90,7 @@ class hd_ref_refusals;
     return text;
   endfunction
 
-  // A point of a flow that wrote a table-full record is taken as no place,
-  // unless the test names the flow as one whose retry found no place
+  // A point of a flow that wrote a table-full record is taken as no place
   function hd_ref_model run_once(hd_ref_model proto, bit decisions[int]);
     hd_ref_model model = proto.spawn();
     foreach (decisions[id]) begin
@@ -101,8 +100,6 @@ class hd_ref_refusals;
               key_of[id]
           ) && full_flow.exists(
               flow_id_of[key_of[id]]
-          ) && !proto.full_at_retry.exists(
-              key_of[id]
           )) begin
         model.full_after[id] = 1'b1;
       end else begin

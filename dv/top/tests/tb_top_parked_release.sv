@@ -14,9 +14,10 @@ module tb_top_parked_release;
   `include "dv/top/tests/hd_ret_test.svh"
 
   // Holders' final ACKs and held segments arrive with the HBM port closed,
-  // so their inserts back up and the later ones are refused. The targets
-  // come last, and both their buckets lie in a region of the table that UDP
-  // flows have filled, so the retry of a parked target finds no place.
+  // so their inserts back up and the later ones are refused. Both buckets
+  // of each target lie in a region of the table that UDP flows have
+  // filled, so a target finds no place, at its first insert or at the retry
+  // after a refusal.
   localparam int HOLDERS = 48;
   localparam int TARGETS = 4;
   localparam int REGION_BUCKETS = 64;
@@ -136,6 +137,9 @@ module tb_top_parked_release;
       put(holders[c].syn());
       put(holders[c].syn_ack());
     end
+    // Whether a target's insert is refused before it finds no place depends
+    // on the insert queue's timing, and the output shows the same either
+    // way, so its refusal and its retry's lookup are left open
     foreach (targets[t]) begin
       targets[t] = connection(32'h0B91_0000 + 32'(t), 32'h5500_0000 * (t + 1), 1'b1);
       model.full_at_retry[ref_parse(targets[t].syn(), cfg).key_text] = 1'b1;
