@@ -214,10 +214,15 @@ def attack_flow(rng, conn, kind, reset=False):
         conn.data(0, bytes(fill))
         conn.data(0, bytes(fill[:100]))
     else:
-        # A run of three frames and a segment that starts inside it
+        # A copy that starts inside a run of three frames is held, and a
+        # segment over three runs is refused as an unchecked overlap
+        run = filler(rng, 300)
         for part in range(3):
-            conn.data(1000 + 100 * part, filler(rng, 100))
-        conn.data(1150, filler(rng, 100))
+            conn.data(1000 + 100 * part, run[100 * part:100 * part + 100])
+        conn.data(1150, run[150:250])
+        for part in range(3):
+            conn.data(2000 + 200 * part, filler(rng, 100))
+        conn.data(2050, filler(rng, 400))
 
 
 def write_attack(rng, matcher, benign_count, attack_count, segments, sizes):
