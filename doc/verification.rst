@@ -213,10 +213,12 @@ given, and a test that meets one of them says so in its failure report.
   automaton at the root after each. An event that fits no state of its flow
   fails the test.
 * The victim is chosen some time before the drain that raises its event, so
-  it is checked at every frame arrival less than 5 us before the event. At
-  one of them it must hold the most chunks of every holder not itself
-  evicted within the next 5 us, and among holders of as many chunks it must
-  have reached its count last.
+  it is checked at every frame arrival and every other eviction event less
+  than 5 us before its own event. The events are included because a write
+  of SEGMENT_WATERMARK chooses victims between frames. At one of these
+  moments it must hold the most chunks of every holder not itself evicted
+  within the next 5 us, and among holders of as many chunks it must have
+  reached its count last.
 * SEGMENT_CHUNKS and SEGMENT_WATERMARK are written after reset and before
   the table clear, as RETAIN_PAGES is.
 * SHARE and TABLE refusals depend on the write share and the holder table,

@@ -503,11 +503,19 @@ class hd_ref_seg;
       event_ranges(pending[flow_id][e], want);
       skip_ranges(flow, have);
       if (ranges_text(want) == ranges_text(have)) begin
+        longint frame_ns = now_ns;
         check_victim(flow, event_ns);
         pending[flow_id].delete(e);
         // The eviction's task takes the flow's cell through the directory
         model.count(CNT_LOOKUPS);
+
+        // The block freed the chunks by the event, which may come before
+        // the point where the model places it, so the victim checks of
+        // later events must see the holder empty from the event on
+        if (frame_ts < 0 || event_ns < now_ns) now_ns = event_ns;
+        if (counts.exists(flow_id) && now_ns < counts[flow_id][$].ts) now_ns = counts[flow_id][$].ts;
         release_flow(model, flow, order, SEG_REASON_EVICT);
+        now_ns = frame_ns;
         evictions_matched++;
         return;
       end
@@ -515,10 +523,12 @@ class hd_ref_seg;
   endfunction
 
   // The victim is chosen some time before the drain that raises its event.
-  // At some frame arrival in that window it must hold the most chunks of
-  // every holder not itself chosen by then, and among holders of as many
-  // chunks it must have reached its count last (Hiddenite-DPI Interface
-  // specification, section 4.1).
+  // At some moment in that window it must hold the most chunks of every
+  // holder not itself chosen by then, and among holders of as many chunks
+  // it must have reached its count last (Hiddenite-DPI Interface
+  // specification, section 5.3). The moments tried are the changes of any
+  // count and the events of the other victims, because a write of
+  // SEGMENT_WATERMARK chooses victims between frames.
   function void check_victim(hd_ref_flow flow, longint event_ns);
     bit [31:0] mine = flow.desc.flow_id;
     longint times[$];
@@ -527,6 +537,13 @@ class hd_ref_seg;
     foreach (counts[id]) begin
       foreach (counts[id][i]) begin
         longint at = counts[id][i].ts;
+        if (at >= event_ns - SEG_TAKE_WINDOW_NS && at < event_ns) times.push_back(at);
+      end
+    end
+    foreach (evict_times[id]) begin
+      if (id == mine) continue;
+      foreach (evict_times[id][e]) begin
+        longint at = evict_times[id][e];
         if (at >= event_ns - SEG_TAKE_WINDOW_NS && at < event_ns) times.push_back(at);
       end
     end
