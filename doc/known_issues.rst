@@ -189,17 +189,19 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
      - Reason
    * - ``top_reasm_attack``
      - Use case 3 at its scope: 10,000 preloaded holding flows, 40% of the
-       offered load attack traffic, a segment region made small (1,284
-       eviction records, 1,264 at the watermark, attack share 39.1%, peak
-       9,123 held chunks in the model, no ingress stall). 40 segments of the
-       attack connections are refused as UNCHECKED with an alert and
-       dropped where the model holds them. The block's limits on overlap
-       checks (section 3, Segment store limits), which the model does not
-       follow, are the likely cause, as in ``top_reasm_directed``, but the
-       segments were not checked one by one. The store also refuses 37
-       more segments than the model (HELD_DROPS 1,414 against 1,377) in
-       flows that still hold other frames, which the model can't place
-       (104 errors in all, 16 of them state lines of these flows).
+       offered load attack traffic, a segment region made small (1,103
+       eviction records, 1,072 at the watermark, peak 8,665 held chunks in
+       the model, no ingress stall, event-driven simulator). The copies
+       inside a run of three are held and the segments over three runs are
+       refused as unchecked as the model has it, and with the retained copy
+       in the model the stripped frames, conflicts and retained-copy
+       counters match. 31 eviction records, all in flows that the block
+       evicts two or three times, fit no state of the model, so the 38
+       frames that they deliver and the victim checks that follow them
+       differ (1,195 errors in all). The model parts from the block at the
+       frames that arrive around a flow's first eviction, as in
+       ``top_reasm_evict``. The segment store's task handshake also changes
+       its data while stalled (5 assertion failures).
    * - ``top_syn_park``
      - Refused inserts forced during a SYN flood. The block refuses seven
        holding connections and releases each through its cell with one
@@ -227,11 +229,12 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        only one. Whether the frames held after the drain are a fault of the
        block is not yet known.
    * - ``top_evict_largest``
-     - With the victim chosen by exact chunk count the test still fails with
-       4 errors in the cycle-based simulator, and their cause is not yet
-       found. A holder whose first segment came in the cell of its own
-       insert has no slot, so its eviction frees its frames unsent
-       (section 3, Holder without a slot).
+     - The first two cases choose and evict the victims that the exact
+       counts give. The early holder, whose first segment came in the cell
+       of its own insert, is evicted with a record of reason 5 and its 150
+       frames are freed unsent although the flow is live (section 3, Holder
+       without a slot), where the model expects reason 2 with the frames
+       delivered (3 errors, cycle-based simulator).
    * - ``top_parked_release``
      - The block refuses and parks seven holders, sends their held frames
        with one eviction record each, and inserts them before their next
@@ -683,11 +686,11 @@ The points below are known not to be checked, or checked only in part.
        write of its byte is not checked. The fault in which writes do not
        wait for reads at HBM passes the proof.
    * - Retained copy in other tests
-     - The model creates the retained copy only in the retained-copy tests,
-       so a test without it never expects a stripped resend or an
-       acknowledgement dropped for running ahead of the scan point. The
-       acknowledgement distance in the state lines is masked in the
-       comparison.
+     - The model creates the retained copy only in the retained-copy tests
+       and ``top_reasm_attack``, so another test never expects a stripped
+       resend or an acknowledgement dropped for running ahead of the scan
+       point. The acknowledgement distance in the state lines is masked in
+       the comparison.
    * - Eviction at the top level
      - ``top_reasm_attack`` and ``top_reasm_evict`` set SEGMENT_CHUNKS and
        SEGMENT_WATERMARK small, so evictions at the watermark, a teardown

@@ -630,17 +630,20 @@ top_reasm_attack       use case 3 at 100 Gb/s with SEGMENT_CHUNKS 8,192 and SEGM
                        2^32) and 120 attack connections that hold nine holes (the ninth
                        refused, every sixth such flow released by an RST at its scan
                        point), send held frames and in-order fills whose bytes differ from
-                       the held ones (conflicts before and at read-back) and segments
-                       starting inside a run (unchecked overlap), every fourth from 150
-                       bytes below 2^32, 39% of the offered bytes in all; the held
+                       the held ones (conflicts before and at read-back), or hold a copy
+                       that starts inside a run of three (held after a walk of the run)
+                       and a segment over three runs (unchecked overlap), every fourth
+                       from 150 bytes below 2^32, 40% of the offered bytes in all; the held
                        segments pass the watermark, so the largest holders are evicted
-                       during the run; refusals of the write share and holder table and
+                       during the run, and segments below an evicted flow's new scan point
+                       meet the retained copy, which the model keeps at the reset settings;
+                       refusals of the write share and holder table and
                        refused inserts are taken from the block (sections 2.2 and 2.4);
                        prints the attack share, eviction records, evictions at the
                        watermark, peak held chunks and refusals; fails on an ingress stall,
                        a benign frame not held or lost, any difference from the model, no
-                       eviction at the watermark, a flow with more than one eviction record
-                       or a benign flow with one, a count of them other than the model's
+                       eviction at the watermark, a benign flow with an eviction record,
+                       a count of them other than the model's
                        releases and evictions, a benign hit that differs from the
                        generator's, or a benign stream that differs from tshark's
 top_reasm_directed     a segment that fills a hole and overlaps the bytes below the scan point
@@ -1010,9 +1013,10 @@ top_expiry_race        pass                 203 packets joined the live flow, 17
                                             count field of table-full records)
 top_reasm_directed     pass                 run alone in the event-driven simulator; not run
                                             in Verilator since the run walk was added
-top_reasm_attack       fail, known issue    40 attack segments refused as UNCHECKED and 37
-                                            more hold refusals than the model, 104 errors,
-                                            1,284 eviction records, no ingress stall (Known
+top_reasm_attack       fail, known issue    31 of 1,103 eviction records fit no state of the
+                                            model, in flows evicted more than once, 1,195
+                                            errors with what follows from them, 5 handshake
+                                            assertion failures, no ingress stall (Known
                                             Issues, section 4; event-driven run alone)
 top_reasm_cut          pass                 no insert refused (REFUSED_INSERTS 0, 0 taken by
                                             the model) once the timer field went into the key
@@ -1078,10 +1082,10 @@ top_seg_order          fail, known issue    the frame after a dropped earlier fr
                                             and a frame reaching past its neighbour into an
                                             earlier frame, sent without an alert; the other
                                             six cases match the model (event-driven run)
-top_evict_largest      fail, known issue    the first holder of the class is evicted before the
-                                            largest, every holder is evicted for a deficit
-                                            that two cover, and the holder without a slot is
-                                            evicted unsent (event-driven run)
+top_evict_largest      fail, known issue    the victims of the first two cases as the counts
+                                            give; the holder without a slot is evicted with
+                                            reason 5 and its frames unsent (3 errors,
+                                            cycle-based run)
 top_parked_release     fail, known issue    seven holders refused and their held frames sent,
                                             REFUSED_INSERTS 54 as placed; LOOKUPS 1,120
                                             lacks the seven retry lookups (1 error,

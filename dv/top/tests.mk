@@ -130,10 +130,10 @@ $(foreach test,$(TOP_TESTS),$(eval $(call top_test,$(word 1,$(subst :, ,$(test))
 $(foreach test,$(TOP_CYCLE_TESTS),$(eval $(test)_SIM := $(SIM_CYCLE)))
 
 # Known issues (Hiddenite-DPI Known Issues, section 4)
-top_reasm_attack_KNOWN := 40 segments of the attack connections are refused as UNCHECKED with an alert and dropped where the model holds them, likely the overlap limits of the segment store as in top_reasm_directed, and the store refuses 37 more segments than the model in flows that still hold other frames (104 errors)
+top_reasm_attack_KNOWN := 1195 errors: 31 of the 1103 eviction records, in flows that the block evicts two or three times, fit no state of the model, so the 38 frames they deliver and 22 victim checks after them differ from it; the segment store's task handshake changes its data while stalled (5 assertion failures); UNCHECKED, conflicts and the retained copy's counters match
 top_syn_park_KNOWN     := the model places all 7 refused holders and every frame, record and event matches, but the block counts 1632 LOOKUPS, one per frame, where the model adds a retry lookup for each of the 7 parked contexts (1 error); whether those retries ran is not yet found
 top_reasm_evict_KNOWN  := frames of the evicted flow that arrive before its drain is delivered are held again in a new holder and never leave, where the model scans them after the eviction (16 errors; 2 eviction records, 1 at the watermark, where the test asks for two)
-top_evict_largest_KNOWN := with the victim chosen by exact chunk count the test still fails with 4 errors in the cycle-based simulator, whose cause is not yet found; a holder that began holding in the cell of its own insert has no slot, so its eviction frees its frames unsent
+top_evict_largest_KNOWN := the early holder, whose first segment came in the cell of its own insert, is evicted with an eviction record of reason 5 and its 150 frames are freed unsent although the flow is live, where the model expects reason 2 with the frames delivered (3 errors)
 top_parked_release_KNOWN := the seven parked holders are inserted by their retries with no frame between, but the block counts 1120 LOOKUPS, one per frame, where the seven RETRY tasks add a directory lookup each and the model expects 1127 to 1300 (1 error); REFUSED_INSERTS 54 equals the refusals placed
 
 # The preload of 2^20 flows takes top_line_rate to 6.5 GB resident, above the

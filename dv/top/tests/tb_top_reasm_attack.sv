@@ -12,6 +12,7 @@ module tb_top_reasm_attack;
   `include "dv/top/tests/hd_ref_test.svh"
   `include "dv/top/tests/hd_table_test.svh"
   `include "dv/top/tests/hd_reasm_test.svh"
+  `include "dv/top/tests/hd_ret_test.svh"
 
   // 10,000 preloaded flows hold one segment each, 200 bytes above their
   // scan points, beside the generated benign and attack connections. The
@@ -27,6 +28,7 @@ module tb_top_reasm_attack;
   localparam int WATERMARK = 512;
   localparam real SHARE_MIN = 0.38;
   localparam real SHARE_MAX = 0.42;
+  localparam longint RETAIN_PAGES_RESET = 64'd1 << 20;
 
   int holder_flows[$];
 
@@ -56,6 +58,10 @@ module tb_top_reasm_attack;
     h.csr_write(REG_SEGMENT_CHUNKS, SEGMENT_CHUNKS);
     h.csr_write(REG_SEGMENT_WATERMARK, WATERMARK);
     ref_start(CLEAR_BUCKET_BITS, 1'b0);
+
+    // The retained copy runs at its reset settings, and an evicted flow's
+    // segments below its new scan point meet it
+    model.retain = retain_model(RETAIN_WINDOW_MAX, RETAIN_PAGES_RESET);
     resize_table(TABLE_BUCKET_BITS);
     preload_records(PRELOADED, 1'b1, 0, 0);
     if (preload.placed.size() < HOLDERS) sb.error("fewer than 10,000 flows preloaded");
@@ -94,6 +100,7 @@ module tb_top_reasm_attack;
 
     settle(2000, 2_000_000);
     reasm_check(lines, 1'b1);
+    check_retain_counters();
     check_capture(benign);
 
     // Benign flows never hold, so none of their frames may be refused
@@ -105,7 +112,8 @@ module tb_top_reasm_attack;
     end
 
     // Each release and each eviction of held segments gives exactly one
-    // eviction record, and none names a benign flow
+    // eviction record, and none names a benign flow. A flow that holds again
+    // after an eviction can be evicted again, so a flow may have several.
     begin
       int per_flow[bit [31:0]];
       foreach (sb.got_events[e]) begin
@@ -114,7 +122,6 @@ module tb_top_reasm_attack;
         per_flow[sb.got_events[e].hdr.flow_id]++;
       end
       foreach (per_flow[id]) begin
-        if (per_flow[id] != 1) sb.error($sformatf("flow %08x: %0d eviction records", id, per_flow[id]));
         if (benign.exists(id)) sb.error($sformatf("eviction record of benign flow %08x", id));
       end
       if (evictions != model.seg.releases + model.seg.evictions_matched) begin
