@@ -207,17 +207,19 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
      - Reason
    * - ``top_reasm_attack``
      - Use case 3 at its scope: 10,000 preloaded holding flows, 40% of the
-       offered load attack traffic, a segment region made small (1,284
-       eviction records, 1,264 at the watermark, attack share 39.1%, peak
-       9,123 held chunks in the model, no ingress stall). 40 segments of the
-       attack connections are refused as UNCHECKED with an alert and
-       dropped where the model holds them. The block's limits on overlap
-       checks (section 3, Segment store limits), which the model does not
-       follow, are the likely cause, as in ``top_reasm_directed``, but the
-       segments were not checked one by one. The store also refuses 37
-       more segments than the model (HELD_DROPS 1,414 against 1,377) in
-       flows that still hold other frames, which the model can't place
-       (104 errors in all, 16 of them state lines of these flows).
+       offered load attack traffic, a segment region made small (1,103
+       eviction records, 1,072 at the watermark, peak 8,665 held chunks in
+       the model, no ingress stall, event-driven simulator). The copies
+       inside a run of three are held and the segments over three runs are
+       refused as unchecked as the model has it, and with the retained copy
+       in the model the stripped frames, conflicts and retained-copy
+       counters match. 31 eviction records, all in flows that the block
+       evicts two or three times, fit no state of the model, so the 38
+       frames that they deliver and the victim checks that follow them
+       differ (1,195 errors in all). The model parts from the block at the
+       frames that arrive around a flow's first eviction, as in
+       ``top_reasm_evict``. The segment store's task handshake also changes
+       its data while stalled (5 assertion failures).
    * - ``top_reasm_evict``
      - Evictions at the watermark with a segment region of 256 chunks. No
        frame of an evicted flow is lost since a victim's chunks leave its
@@ -236,12 +238,12 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        against 576 (9 errors in the cycle-based simulator). The causes of these
        differences are not yet found.
    * - ``top_evict_largest``
-     - The victims of the first two cases are the largest holders, and the
-       model's victim check now takes a victim drained before the model
-       places it as chosen. The early holder of the third case has no slot
-       (section 3, Holder without a slot), so its 300 chunks are freed unsent
-       with an eviction record of reason 5 (3 errors in the cycle-based
-       simulator).
+     - The first two cases choose and evict the victims that the exact
+       counts give. The early holder, whose first segment came in the cell
+       of its own insert, is evicted with a record of reason 5 and its 150
+       frames are freed unsent although the flow is live (section 3, Holder
+       without a slot), where the model expects reason 2 with the frames
+       delivered (3 errors, cycle-based simulator).
    * - ``top_new_flows_latency``
      - 4,000 new UDP flows of 60 B frames at line rate, TABLE_BUCKETS 13.
        Under seed 3203 ingress stalls for 1,799 cycles of 5,799 offered,
@@ -263,12 +265,20 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        TABLE_BUCKETS 10 and RETAIN_PAGES 256, against the 8,192 cycles given
        for it in section 3.1 of the Hiddenite-DPI Verification.
    * - ``top_parked_release``
-     - The held frames of the refused holders are read back and sent, and
-       the model places the refusals of the holders and of the targets. In
-       the cycle-based simulator the search takes 58 refusals where the
-       block counts 54 in REFUSED_INSERTS, and the block counts 1,127
-       LOOKUPS where the model expects at least 1,131 (2 errors). The cause
-       is not yet found.
+     - The block refuses and parks seven holders, sends their held frames
+       with one eviction record each, and inserts them before their next
+       frames, which come more than 6,000 cycles after the last refusal.
+       Every frame, record, event and hit matches the model, and
+       REFUSED_INSERTS (54) equals the refusals placed. The block counts
+       1,120 LOOKUPS, one for each frame, where the seven RETRY tasks that
+       take the parked holders' cells add seven directory lookups, so the
+       model expects 1,127 to 1,300 (1 error, cycle-based simulator).
+       HALF_OPEN_HITS stays at the 52 handshake ACKs, so no later frame
+       found a parked context and the holders were inserted by their
+       retries. Either a retry takes the cell without a directory lookup,
+       where the Interface specification, section 4.5, has it take the cell
+       like a frame, or its lookup is not counted. ``top_syn_park`` shows the
+       same count.
    * - Target
      - State
    * - Start-up of the full-size tests
@@ -695,11 +705,11 @@ The points below are known not to be checked, or checked only in part.
        write of its byte is not checked. The fault in which writes do not
        wait for reads at HBM passes the proof.
    * - Retained copy in other tests
-     - The model creates the retained copy only in the retained-copy tests,
-       so a test without it never expects a stripped resend or an
-       acknowledgement dropped for running ahead of the scan point. The
-       acknowledgement distance in the state lines is masked in the
-       comparison.
+     - The model creates the retained copy only in the retained-copy tests
+       and ``top_reasm_attack``, so another test never expects a stripped
+       resend or an acknowledgement dropped for running ahead of the scan
+       point. The acknowledgement distance in the state lines is masked in
+       the comparison.
    * - Eviction at the top level
      - ``top_reasm_attack`` and ``top_reasm_evict`` set SEGMENT_CHUNKS and
        SEGMENT_WATERMARK small, so evictions at the watermark, a teardown

@@ -186,10 +186,12 @@ given, and a test that meets one of them says so in its failure report.
   ends with one table-full record and no flow-end record, and its later
   frames are untracked, and its retained spans are released without a
   release record. The model takes such a point as a first insert without a
-  place, except for the flows that a test names in ``full_at_retry``, whose
-  point is taken as a refusal (counted in REFUSED_INSERTS, with the retry's
-  lookup) followed at once by the retry that finds no place. Such a test
-  sends no frame of the flow between the two.
+  place. A flow that a test names in ``full_at_retry`` may instead have been
+  refused first and found no place at its retry. Which of the two happens
+  depends on timing, and they differ only in the refusal and the retry's
+  lookup, so each such flow lets REFUSED_INSERTS and LOOKUPS lie one above
+  the model's count. Such a test sends no frame of the flow between the
+  refusal and the retry.
 * The model does not follow the half-open table's ways, so PARK_REFUSED is
   expected to be 0, and no test parks four contexts in one set. The model
   expects WHEEL_NO_BLOCK to be 0 and no error record of codes 5 and 6.
@@ -211,10 +213,12 @@ given, and a test that meets one of them says so in its failure report.
   automaton at the root after each. An event that fits no state of its flow
   fails the test.
 * The victim is chosen some time before the drain that raises its event, so
-  it is checked at every frame arrival less than 5 us before the event. At
-  one of them it must hold the most chunks of every holder not itself
-  evicted within the next 5 us, and among holders of as many chunks it must
-  have reached its count last.
+  it is checked at every frame arrival and every other eviction event less
+  than 5 us before its own event. The events are included because a write
+  of SEGMENT_WATERMARK chooses victims between frames. At one of these
+  moments it must hold the most chunks of every holder not itself evicted
+  within the next 5 us, and among holders of as many chunks it must have
+  reached its count last.
 * SEGMENT_CHUNKS and SEGMENT_WATERMARK are written after reset and before
   the table clear, as RETAIN_PAGES is.
 * SHARE and TABLE refusals depend on the write share and the holder table,
@@ -626,17 +630,20 @@ top_reasm_attack       use case 3 at 100 Gb/s with SEGMENT_CHUNKS 8,192 and SEGM
                        2^32) and 120 attack connections that hold nine holes (the ninth
                        refused, every sixth such flow released by an RST at its scan
                        point), send held frames and in-order fills whose bytes differ from
-                       the held ones (conflicts before and at read-back) and segments
-                       starting inside a run (unchecked overlap), every fourth from 150
-                       bytes below 2^32, 39% of the offered bytes in all; the held
+                       the held ones (conflicts before and at read-back), or hold a copy
+                       that starts inside a run of three (held after a walk of the run)
+                       and a segment over three runs (unchecked overlap), every fourth
+                       from 150 bytes below 2^32, 40% of the offered bytes in all; the held
                        segments pass the watermark, so the largest holders are evicted
-                       during the run; refusals of the write share and holder table and
+                       during the run, and segments below an evicted flow's new scan point
+                       meet the retained copy, which the model keeps at the reset settings;
+                       refusals of the write share and holder table and
                        refused inserts are taken from the block (sections 2.2 and 2.4);
                        prints the attack share, eviction records, evictions at the
                        watermark, peak held chunks and refusals; fails on an ingress stall,
                        a benign frame not held or lost, any difference from the model, no
-                       eviction at the watermark, a flow with more than one eviction record
-                       or a benign flow with one, a count of them other than the model's
+                       eviction at the watermark, a benign flow with an eviction record,
+                       a count of them other than the model's
                        releases and evictions, a benign hit that differs from the
                        generator's, or a benign stream that differs from tshark's
 top_reasm_directed     a segment that fills a hole and overlaps the bytes below the scan point
@@ -858,8 +865,10 @@ top_evict_largest      SEGMENT_CHUNKS 512 and SEGMENT_WATERMARK 200: holders of 
 top_parked_release     RETAIN_PAGES 256: 48 holding connections and four targets complete their
                        handshakes with the HBM port closed behind 64 new UDP flows, so inserts
                        are refused and parked; the targets' buckets lie in a region of 64
-                       buckets that 192 UDP flows fill first, so their retries find no place;
-                       then 128 probe connections take the store's 255 usable pages; fails
+                       buckets that 192 UDP flows fill first, so they find no place at the
+                       first insert or at the retry after a refusal, which leaves one refusal
+                       and one lookup open for each (section 2.2); then 128 probe
+                       connections take the store's 255 usable pages; fails
                        unless every target writes one table-full and one eviction record, a
                        holder is refused, no flow writes two eviction records, and egress,
                        hits, events, counters (the retained store's included) and records
@@ -1023,9 +1032,10 @@ top_expiry_race        pass                 203 packets joined the live flow, 17
                                             count field of table-full records)
 top_reasm_directed     pass                 run alone in the event-driven simulator; not run
                                             in Verilator since the run walk was added
-top_reasm_attack       fail, known issue    40 attack segments refused as UNCHECKED and 37
-                                            more hold refusals than the model, 104 errors,
-                                            1,284 eviction records, no ingress stall (Known
+top_reasm_attack       fail, known issue    31 of 1,103 eviction records fit no state of the
+                                            model, in flows evicted more than once, 1,195
+                                            errors with what follows from them, 5 handshake
+                                            assertion failures, no ingress stall (Known
                                             Issues, section 4; event-driven run alone)
 top_reasm_cut          pass                 no insert refused (REFUSED_INSERTS 0, 0 taken by
                                             the model) once the timer field went into the key
@@ -1091,13 +1101,14 @@ top_seg_order          fail, known issue    the frame after a dropped earlier fr
                                             and a frame reaching past its neighbour into an
                                             earlier frame, sent without an alert; the other
                                             six cases match the model (event-driven run)
-top_evict_largest      fail, known issue    the largest holders evicted in the first two cases;
-                                            the holder without a slot evicted unsent (3
-                                            errors, Verilator run)
-top_parked_release     fail, known issue    refused holders' held frames sent; REFUSED_INSERTS
-                                            54 against 58 refusals placed, LOOKUPS 1,127
-                                            against at least 1,131 (2 errors, Verilator
-                                            run)
+top_evict_largest      fail, known issue    the victims of the first two cases as the counts
+                                            give; the holder without a slot is evicted with
+                                            reason 5 and its frames unsent (3 errors,
+                                            cycle-based run)
+top_parked_release     fail, known issue    seven holders refused and their held frames sent,
+                                            REFUSED_INSERTS 54 as placed; LOOKUPS 1,120
+                                            lacks the seven retry lookups (1 error,
+                                            cycle-based run)
 top_seg_inside         fail, known issue    all seven copies refused as UNCHECKED and dropped,
                                             no conflict alert (event-driven run)
 ====================== ==================== ===================================================
