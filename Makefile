@@ -250,6 +250,10 @@ seconds_since = awk -v start=$1 -v end=$$(date +%s.%N) 'BEGIN { printf "%.1f", e
 processor_seconds = awk 'END { sub(/m/, " ", $$1); sub(/m/, " ", $$2); split($$1, user, " "); \
   split($$2, kernel, " "); printf "%.1f", 60 * (user[1] + kernel[1]) + user[2] + kernel[2] }' $1
 
+# $(call log_processor,LOG): the processor seconds on the last line of a run's
+# or part's own log, or - where there is none
+log_processor = { sed -n 's/.*; processor time \([0-9.]*\) s$$/\1/p' $1 2> /dev/null | tail -n 1 | grep . || echo -; }
+
 # $(call suite_tests,SIM,PART): the selected tests that run in SIM with PART
 # as their part and name a suite (_SUITE), which the part's build then builds
 suite_tests = $(foreach test,$(SELECTED),$(if $($(test)_SUITE),$(if $(filter $1,$(call sims_of,$(test))),\
@@ -370,12 +374,18 @@ test: $(PARTS) $(RUNS) | $(filter lint elab,$(MAKECMDGOALS))
 	results="$$(cat /dev/null $(RESULTS))"; \
 	passed=$$(grep -cE '^(KNOWN-)?PASS' <<< "$$results"); \
 	failed=$$(grep -c '^FAIL' <<< "$$results"); \
-	echo "slowest runs, wall time:"; \
-	{ awk '{ print $$4, $$2, $$3 }' <<< "$$results"; \
+	echo "slowest runs, wall and processor time:"; \
+	{ for result in $(RESULTS); do \
+	    read -r state sim test seconds rest < $$result; \
+	    echo "$$seconds $$($(call log_processor,$${result%.result}.log)) $$sim $$test"; \
+	  done; \
 	  for part in $(PARTS); do \
 	    read -r state seconds < $$part; \
-	    [ "$$state" != built ] || echo "$$seconds $$(basename $$(dirname $$part)) part:$$(basename $$part .part)"; \
-	  done; } | sort -k1,1gr | head -n 10 | awk '{ printf "  %8.1f s  %s %s\n", $$1, $$2, $$3 }'; \
+	    [ "$$state" != built ] || echo "$$seconds $$($(call log_processor,$$part.log)) $$(basename $$(dirname $$part)) part:$$(basename $$part .part)"; \
+	  done; } | sort -k1,1gr | head -n 10 | awk '{ printf "  %8.1f s %8s s  %s %s\n", $$1, $$2, $$3, $$4 }'; \
+	parts=$$(for part in $(PARTS); do $(call log_processor,$$part.log); done | awk '{ sum += $$1 } END { printf "%.1f", sum }'); \
+	runs=$$(for run in $(RUNS); do $(call log_processor,$${run%.*}.log); done | awk '{ sum += $$1 } END { printf "%.1f", sum }'); \
+	echo "processor time: $$parts s in parts, $$runs s in runs"; \
 	grep -E '^(FAIL|KNOWN)' <<< "$$results" | sed 's/^/  /'; \
 	known=$$(grep -c '^KNOWN-FAIL' <<< "$$results"); \
 	[ $$known -eq 0 ] || echo "$$known runs of known issues failed and are not counted"; \
