@@ -130,6 +130,12 @@ PARTS := $(sort $(PARTS))
 RESULTS := $(foreach result,$(RESULTS),$(if $(call part_dir,$(notdir $(patsubst %/,%,$(dir $(result)))),$(basename $(notdir $(result)))),$(result))) \
   $(foreach result,$(RESULTS),$(if $(call part_dir,$(notdir $(patsubst %/,%,$(dir $(result)))),$(basename $(notdir $(result)))),,$(result)))
 
+# The runs of RUN_FIRST, which a tests.mk may list longest first, start ahead
+# of the others, so that no long run starts late and ends the target alone
+RUN_FIRST ?=
+RESULTS := $(foreach test,$(RUN_FIRST),$(filter %/$(test).result,$(RESULTS))) \
+  $(filter-out $(foreach test,$(RUN_FIRST),%/$(test).result),$(RESULTS))
+
 # -----------------------------------------------------------------------------
 # Groups
 # -----------------------------------------------------------------------------

@@ -101,6 +101,13 @@ TOP_TESTS := \
   top_parked_release:223 \
   top_seg_inside:224
 
+# Runs of the cycle-based simulator that start first, longest first by their
+# processor time in the last full run of the suite (Hiddenite-DPI
+# Verification, section 3.4)
+RUN_FIRST := top_reload_wrap top_rejoin_span top_page_share top_rejoin top_corners \
+  top_jumbo_pages top_slow_writeback top_expiry_race top_reset top_ret_stale top_new_flows \
+  top_fast_flow
+
 # Every test shares one build of the block in a simulator that takes prebuilt
 # parts. The table size is a register, which each test sets at start-up.
 # The top-level tests run in the cycle-based simulator, which compiles the
