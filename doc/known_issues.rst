@@ -17,7 +17,7 @@ and the top-level tests run frames, registers, HBM and the host rings end to
 end against the reference model. The segment store holds, compares and
 reads back out-of-order segments, and the retained store keeps forwarded
 TCP payload until it is acknowledged and compares retransmissions with it.
-Seven top-level tests fail and are registered as known issues (section
+Five top-level tests fail and are registered as known issues (section
 4). Work may land
 with the issues below open. A release has every feature and no known data corruption
 or hang.
@@ -220,6 +220,18 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        frames that arrive around a flow's first eviction, as in
        ``top_reasm_evict``. The segment store's task handshake also changes
        its data while stalled (5 assertion failures).
+   * - ``top_syn_park``
+     - Refused inserts forced during a SYN flood. The block refuses and
+       parks seven holding connections, releases their held frames with one
+       eviction record of reason 3 each and retries their inserts. In the
+       cycle-based simulator two segments of established connections are
+       dropped for RETAIN_BUSY where the read-backs of held segments end
+       together, so the later frames of those two flows stay held for the
+       gap, which the test never sends again (2 frames never leave, 6 hits
+       missing). The model has no busy drops and places an eighth refusal
+       instead, so one eviction record, one refusal and one lookup are
+       missing, PARKED_DROPS is 2 against 6 and one frame differs at byte 17
+       (24 errors).
    * - ``top_reasm_evict``
      - Evictions at the watermark with a segment region of 256 chunks. No
        frame of an evicted flow is lost since a victim's chunks leave its
@@ -244,14 +256,6 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        frames are freed unsent although the flow is live (section 3, Holder
        without a slot), where the model expects reason 2 with the frames
        delivered (3 errors, cycle-based simulator).
-   * - ``top_new_flows_latency``
-     - 4,000 new UDP flows of 60 B frames at line rate, TABLE_BUCKETS 13.
-       Under seed 3203 ingress stalls for 1,799 cycles of 5,799 offered,
-       from 8,698 cycles into the traffic, in runs of up to 372 cycles, and
-       the rate taken falls to 99.76 Gb/s, with no insert refused and every
-       frame and record as the model has them. Seeds 1201, 2202 and 4204 run
-       at 100.01 Gb/s without a stall. The Interface specification, section
-       2.2, allows no stall at this load.
    * - ``top_clear_visit``
      - CLEAR_BUSY falls 16,412 cycles after every clear written during the
        wheel's visits, as after the idle start-up clear (16,427 cycles with
@@ -264,21 +268,6 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        holds as not found. An idle clear takes 16,427 cycles at
        TABLE_BUCKETS 10 and RETAIN_PAGES 256, against the 8,192 cycles given
        for it in section 3.1 of the Hiddenite-DPI Verification.
-   * - ``top_parked_release``
-     - The block refuses and parks seven holders, sends their held frames
-       with one eviction record each, and inserts them before their next
-       frames, which come more than 6,000 cycles after the last refusal.
-       Every frame, record, event and hit matches the model, and
-       REFUSED_INSERTS (54) equals the refusals placed. The block counts
-       1,120 LOOKUPS, one for each frame, where the seven RETRY tasks that
-       take the parked holders' cells add seven directory lookups, so the
-       model expects 1,127 to 1,300 (1 error, cycle-based simulator).
-       HALF_OPEN_HITS stays at the 52 handshake ACKs, so no later frame
-       found a parked context and the holders were inserted by their
-       retries. Either a retry takes the cell without a directory lookup,
-       where the Interface specification, section 4.5, has it take the cell
-       like a frame, or its lookup is not counted. ``top_syn_park`` shows the
-       same count.
    * - Target
      - State
    * - Start-up of the full-size tests

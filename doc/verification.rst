@@ -1067,10 +1067,11 @@ top_syn_payload        pass                 3,072 SYNs taken at 120.2 Mpps witho
                                             (event-driven run)
 top_fast_open          pass
 top_synack_ack         pass
-top_syn_park           pass                 seven holding connections refused, each released
-                                            with one eviction record of reason 3, parked and
-                                            retried, and placed by the model; PARKED_DROPS 6,
-                                            1,626 of 1,632 frames sent (Verilator run)
+top_syn_park           fail, known issue    seven holding connections refused, released with
+                                            one eviction record of reason 3 each, parked and
+                                            retried; two segments dropped for RETAIN_BUSY leave
+                                            gaps that hold two flows' later frames (24 errors,
+                                            Verilator run of the merged tree)
 top_ret_horizon        pass
 top_reset_held         pass
 top_reasm_evict        fail, known issue    no frame of an evicted flow lost; one eviction at
@@ -1105,10 +1106,9 @@ top_evict_largest      fail, known issue    the victims of the first two cases a
                                             give; the holder without a slot is evicted with
                                             reason 5 and its frames unsent (3 errors,
                                             cycle-based run)
-top_parked_release     fail, known issue    seven holders refused and their held frames sent,
-                                            REFUSED_INSERTS 54 as placed; LOOKUPS 1,120
-                                            lacks the seven retry lookups (1 error,
-                                            cycle-based run)
+top_parked_release     pass                 seven holders refused, parked and inserted by
+                                            their retries, REFUSED_INSERTS 54 as placed
+                                            (Verilator run of the merged tree)
 top_seg_inside         fail, known issue    all seven copies refused as UNCHECKED and dropped,
                                             no conflict alert (event-driven run)
 ====================== ==================== ===================================================
