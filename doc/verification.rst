@@ -1982,6 +1982,10 @@ age_clear_release      a table clear in the cycle of a span task's outcome that 
                        release: no span from before the clear released, the visit
                        assertions hold, and the sweep of a load started after each clear
                        ends within 80,000 cycles at a TICK_NS of 100
+age_clear_task         40 idle UDP flows expire with the task port closed, and a table clear
+                       comes while at least 8 visits wait for their tasks and one is on
+                       offer: no task taken after the clear, every visit free 2,000 cycles
+                       after it ends, and 60 flows after it age as the model has them
 ====================== ========================================================================
 
 4 Cover points

@@ -7,6 +7,7 @@ module hd_age_chk
 (
     input logic          clk,
     input logic          rst_n,
+    input logic          clear_start,
     input logic          notice_valid,
     input logic          notice_ready,
     input hd_teardown_t  notice,
@@ -35,15 +36,24 @@ module hd_age_chk
       .data (note)
   );
 
-  hd_hs_chk #(
-      .WIDTH($bits(hd_slot_task_t))
-  ) u_task_hs (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .valid(task_valid),
-      .ready(task_ready),
-      .data (task_req)
-  );
+  // Task handshake. A table clear withdraws the task on offer.
+  a_task_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(task_valid))
+  else $error("task valid is unknown");
+
+  a_task_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      task_valid && !task_ready && !clear_start |=> task_valid)
+  else $error("task dropped before ready without a clear");
+
+  a_task_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      task_valid && !task_ready && !clear_start |=> $stable(task_req))
+  else $error("task changed while stalled");
+
+  a_task_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_start |=> !task_valid)
+  else $error("task offered in the cycle after a clear");
 
   hd_hs_chk #(
       .WIDTH($bits(hd_mem_req_t))
@@ -102,6 +112,7 @@ endmodule
 bind hd_age hd_age_chk u_chk (
     .clk          (clk),
     .rst_n        (rst_n),
+    .clear_start  (clear_start),
     .notice_valid (teardown.valid),
     .notice_ready (teardown.ready),
     .notice       (teardown.notice),

@@ -420,6 +420,7 @@ module hd_age_visit
   logic               task_found;
   logic [VISIT_W-1:0] task_visit;
   logic               task_load;
+  logic               task_drop;
 
   hd_prio_enc #(
       .N(VISITS)
@@ -429,10 +430,13 @@ module hd_age_visit
       .found  (task_found)
   );
 
-  assign task_load = task_found && (!task_valid || task_ready);
+  // A table clear withdraws the task on offer, because its flow may be found
+  // again once the flow table's own clear has ended
+  assign task_load = task_found && (!task_valid || task_ready) && !clear;
+  assign task_drop = clear && task_valid && !task_ready;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || clear) begin
       task_valid <= 1'b0;
     end else if (task_load) begin
       task_valid <= 1'b1;
@@ -704,7 +708,7 @@ module hd_age_visit
 
         // Outcome of the record
         if (reach_out_valid && reach_out.visit == VISIT_W'(visit)) begin
-          if (reach_out.stale || disturbed[visit]) begin
+          if (reach_out.stale || disturbed[visit] || clear) begin
             busy[visit] <= 1'b0;
           end else if (reach_out.expired || reach_out.renumber || reach_out.aged != '0) begin
             task_pending[visit] <= 1'b1;
@@ -743,6 +747,16 @@ module hd_age_visit
         if (clear && release_wait[visit]) begin
           release_wait[visit] <= 1'b0;
           busy[visit]         <= 1'b0;
+        end
+
+        // A table clear drops the visits whose task has not gone out
+        if (clear && task_pending[visit]) begin
+          task_pending[visit] <= 1'b0;
+          busy[visit]         <= 1'b0;
+        end
+        if (task_drop && task_req.tag == HANDLE_W'(visit)) begin
+          task_wait[visit] <= 1'b0;
+          busy[visit]      <= 1'b0;
         end
 
         if (hold_load && arm_visit == VISIT_W'(visit)) begin

@@ -782,6 +782,20 @@ module tb_age_wheel #(
 
   task_entry_t tasks[$];
 
+  // The task port can be held closed, and the tasks taken after a clear
+  // counted
+  bit          task_stall = 1'b0;
+  bit          task_watch = 1'b0;
+  int          cleared_tasks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && task_watch && slot_task.valid && slot_task.ready) begin
+      cleared_tasks++;
+      fail($sformatf("task for slot %0d flow %h taken after the clear", slot_task.req.slot,
+                     slot_task.req.flow_id));
+    end
+  end
+
   function automatic int flow_at(int slot, logic [31:0] flow_id);
     hd_key_line_t key_line;
     key_line = line_read(key_address(slot));
@@ -843,7 +857,7 @@ module tb_age_wheel #(
       done_bind.valid <= 1'b0;
       tasks.delete();
     end else begin
-      slot_task.ready <= $urandom_range(99) < 70;
+      slot_task.ready <= !task_stall && $urandom_range(99) < 70;
       done_ftab.valid <= 1'b0;
       done_bind.valid <= 1'b0;
       if (slot_task.valid && slot_task.ready) begin
@@ -1343,6 +1357,45 @@ module tb_age_wheel #(
     if (clear_outcomes != 1 || clear_finishes != 1) fail("clears missed their outcome or finish");
   endtask
 
+  // Idle UDP flows expire with the task port closed, so their tasks wait in
+  // the visits, and a table clear comes then. The clear drops those visits,
+  // so no task may be taken once the port opens, and every visit is free.
+  task automatic phase_clear_task();
+    int waiting;
+    cfg.timeout_udp = 32'd6;
+    for (int index = 0; index < 40; index++) begin
+      new_flow(FLOW_IDLE_END, FLOW_UDP);
+      repeat (20) @(posedge clk);
+      step_flows(1'b0);
+    end
+    @(negedge clk);
+    task_stall = 1'b1;
+    waiting = 0;
+    for (int waited = 0; waited < 20_000 && waiting < 8; waited++) begin
+      @(negedge clk);
+      waiting = $countones(u_dut.u_visit.task_pending);
+    end
+    if (waiting < 8) fail($sformatf("%0d visits wait for their tasks at the clear", waiting));
+    if (!slot_task.valid) fail("no task on offer at the clear");
+    forget_flows();
+    clear_start = 1'b1;
+    @(negedge clk);
+    clear_start = 1'b0;
+    task_watch  = 1'b1;
+    while (clear_busy) @(negedge clk);
+    task_stall = 1'b0;
+    repeat (2000) @(negedge clk);
+    task_watch = 1'b0;
+    if (u_dut.u_visit.busy != '0) begin
+      fail($sformatf("%0d visits held after the clear", $countones(u_dut.u_visit.busy)));
+    end
+    $display("%s: %0d visits waited for their tasks at the clear, %0d tasks taken after it", TEST,
+             waiting, cleared_tasks);
+    cfg.timeout_udp = 32'd20;
+    run_traffic(60, 30, 1'b1);
+    drain(1'b1);
+  endtask
+
   // New UDP flows, then a timer block that reads with an error four times.
   // The wheel gives its entries up with one error record of reason 6, and
   // those flows never expire, so the rest are forgotten by a reset.
@@ -1595,6 +1648,8 @@ module tb_age_wheel #(
       phase_timer_error();
     end else if (TEST == "age_clear_release") begin
       phase_clear_release();
+    end else if (TEST == "age_clear_task") begin
+      phase_clear_task();
     end else begin
       phase_sweep();
     end
@@ -1663,4 +1718,8 @@ endmodule
 
 module tb_age_clear_release;
   tb_age_wheel #(.TEST("age_clear_release")) u_tb ();
+endmodule
+
+module tb_age_clear_task;
+  tb_age_wheel #(.TEST("age_clear_task")) u_tb ();
 endmodule

@@ -81,3 +81,10 @@ age_clear_release_FLISTS := $(AGE_FLISTS)
 age_clear_release_SRCS   := dv/unit/age/tb_age_wheel.sv
 age_clear_release_DUT    := hd_age
 age_clear_release_SEED   := 98
+
+TESTS += age_clear_task
+age_clear_task_TOP    := tb_age_clear_task
+age_clear_task_FLISTS := $(AGE_FLISTS)
+age_clear_task_SRCS   := dv/unit/age/tb_age_wheel.sv
+age_clear_task_DUT    := hd_age
+age_clear_task_SEED   := 99
