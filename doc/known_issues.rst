@@ -251,12 +251,15 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
      - CLEAR_BUSY falls 16,412 cycles after every clear written during the
        wheel's visits, as after the idle start-up clear (16,427 cycles with
        the polling), also at the three points of five whose clear write met
-       a block-read response beat in its cycle, so no clear that stays set
-       was seen. At every point 18 to 36 expiry records of the flows that
-       the clear ended (139 in all) are formed about 20 to 21 us after the
-       clear write, where the Interface specification, section 7.3, drops
-       the visits in progress and answers the tasks that the flow table
-       holds as not found. An idle clear takes 16,427 cycles at
+       a block-read response beat in its cycle. The wheel now drops the
+       visits whose task has not gone out at the clear. One expiry record of
+       a flow that the clear ended is still formed, at point 2 (TICK_NS 300),
+       20,057 ns after the clear write and outside its window (2 errors).
+       That is about when the flow table ends its own part of the clear, so
+       the task's lookup is thought to have waited for it there. The path
+       is not yet traced, and the Interface specification, section 7.3,
+       allows such a record only for a lookup already offered to the
+       context manager at the clear. An idle clear takes 16,427 cycles at
        TABLE_BUCKETS 10 and RETAIN_PAGES 256, against the 8,192 cycles given
        for it in section 3.1 of the Hiddenite-DPI Verification.
    * - ``top_parked_release``
