@@ -1004,7 +1004,11 @@ clear ends. Visits and notices in progress are dropped, and notices taken
 during the clear are placed when it ends. The flow table answers the tasks it
 holds at the clear as not found, except a lookup it has already offered to
 the context manager, which runs when that lookup is taken. A lookup that
-reaches the flow table during the clear starts when the clear ends.
+reaches the flow table during the clear starts when the clear ends. This
+holds for a task's lookup as well, so an expiry task whose lookup was
+offered before the clear can still end its flow, and its flow-end record is
+then formed after the flow table's part of the clear, outside the flow's
+expiry window.
 
 7.4 Load numbers
 ----------------

@@ -255,11 +255,11 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        visits whose task has not gone out at the clear. One expiry record of
        a flow that the clear ended is still formed, at point 2 (TICK_NS 300),
        20,057 ns after the clear write and outside its window (2 errors).
-       That is about when the flow table ends its own part of the clear, so
-       the task's lookup is thought to have waited for it there. The path
-       is not yet traced, and the Interface specification, section 7.3,
-       allows such a record only for a lookup already offered to the
-       context manager at the clear. An idle clear takes 16,427 cycles at
+       Its task's lookup was taken by the context manager 6 cycles before
+       the clear, waited in the flow table until its part of the clear ended
+       and then ran, as the Interface specification, section 7.3, allows.
+       The test does not yet accept the record of a lookup taken before the
+       clear. An idle clear takes 16,427 cycles at
        TABLE_BUCKETS 10 and RETAIN_PAGES 256, against the 8,192 cycles given
        for it in section 3.1 of the Hiddenite-DPI Verification.
    * - ``top_parked_release``
