@@ -38,7 +38,8 @@ module tb_top_clear_visit;
   localparam int CLEAR_WAIT = 40_000;
 
   // A task already offered to the context manager at the clear still runs,
-  // and a UDP expiry task forms its record well within this time
+  // and a UDP expiry task forms its record well within this time, unless its
+  // lookup waits for the flow table's part of the clear
   localparam longint unsigned TASK_GRACE_NS = 2_000;
   localparam int AIM_WAIT = 3_000;
 
@@ -252,7 +253,11 @@ module tb_top_clear_visit;
 
   // Every record must be the expiry record of one of the flows, as the
   // model forms it, once, in its window and no later than the clear's end.
-  // A flow whose window closed before the clear write must have one.
+  // A record formed later than TASK_GRACE_NS after the clear write comes
+  // from a task whose lookup was offered before the clear and waited for the
+  // flow table's part of it, so it may fall after its window, but that
+  // window must have opened before the clear write. A flow whose window
+  // closed before the clear write must have one.
   int late_records;
 
   function automatic int check_cleared(longint unsigned clear_ns, longint unsigned end_ns,
@@ -285,15 +290,16 @@ module tb_top_clear_visit;
       index = by_text[text].pop_front();
       taken[index] = 1'b1;
       records++;
-      if (at < model.age.earliest[index] || at > model.age.latest[index]) begin
+      if (at > clear_ns + TASK_GRACE_NS) begin
+        late_records++;
+        if (model.age.earliest[index] > clear_ns) begin
+          sb.error($sformatf("%s: expiry record of flow %08x formed %0d ns after the clear write, whose window opened at %0d ns, after it",
+                             label, record.hdr.flow_id, at - clear_ns, model.age.earliest[index]));
+        end
+      end else if (at < model.age.earliest[index] || at > model.age.latest[index]) begin
         sb.error($sformatf("%s: expiry record of flow %08x at %0d ns, expected %0d to %0d", label,
                            record.hdr.flow_id, at, model.age.earliest[index],
                            model.age.latest[index]));
-      end
-      if (at > clear_ns + TASK_GRACE_NS) begin
-        late_records++;
-        sb.error($sformatf("%s: expiry record of flow %08x formed %0d ns after the clear write, whose visits are dropped",
-                           label, record.hdr.flow_id, at - clear_ns));
       end
       if (at > end_ns) begin
         sb.error($sformatf("%s: expiry record of flow %08x formed at %0d ns, after the clear ended at %0d ns",
