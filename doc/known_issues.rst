@@ -17,7 +17,7 @@ and the top-level tests run frames, registers, HBM and the host rings end to
 end against the reference model. The segment store holds, compares and
 reads back out-of-order segments, and the retained store keeps forwarded
 TCP payload until it is acknowledged and compares retransmissions with it.
-Five top-level tests fail and are registered as known issues (section
+Four top-level tests fail and are registered as known issues (section
 4). Work may land
 with the issues below open. A release has every feature and no known data corruption
 or hang.
@@ -256,21 +256,6 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        frames are freed unsent although the flow is live (section 3, Holder
        without a slot), where the model expects reason 2 with the frames
        delivered (3 errors, cycle-based simulator).
-   * - ``top_clear_visit``
-     - CLEAR_BUSY falls 16,412 cycles after every clear written during the
-       wheel's visits, as after the idle start-up clear (16,427 cycles with
-       the polling), also at the three points of five whose clear write met
-       a block-read response beat in its cycle. The wheel now drops the
-       visits whose task has not gone out at the clear. One expiry record of
-       a flow that the clear ended is still formed, at point 2 (TICK_NS 300),
-       20,057 ns after the clear write and outside its window (2 errors).
-       Its task's lookup was taken by the context manager 6 cycles before
-       the clear, waited in the flow table until its part of the clear ended
-       and then ran, as the Interface specification, section 7.3, allows.
-       The test does not yet accept the record of a lookup taken before the
-       clear. An idle clear takes 16,427 cycles at
-       TABLE_BUCKETS 10 and RETAIN_PAGES 256, against the 8,192 cycles given
-       for it in section 3.1 of the Hiddenite-DPI Verification.
    * - Target
      - State
    * - Start-up of the full-size tests

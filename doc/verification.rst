@@ -890,8 +890,11 @@ top_clear_visit        TABLE_BUCKETS 10, TIMEOUT_UDP 6 units, every HBM answer a
                        and CTRL.TABLE_CLEAR is aimed at the first response beat of the wheel's
                        next block read (-1 to +1 cycles); fails when CLEAR_BUSY stays set
                        longer than the start-up clear plus 256 cycles, a record of a cleared
-                       flow differs from the model's or is formed more than 2 us after the
-                       clear write, no record comes by the next flows' window, no point has a
+                       flow differs from the model's, is formed after the clear ends, or is
+                       formed more than 2 us after the clear write for a flow whose window
+                       opened after it (a task lookup offered before the clear may wait for
+                       the flow table's part of it), no record comes by the next flows'
+                       window, no point has a
                        block-read beat in the clear write's cycle, or flows on cleared tuples
                        after the last clear are not new or do not expire in their windows
 ====================== ==========================================================================
