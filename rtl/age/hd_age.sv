@@ -52,6 +52,7 @@ module hd_age
   logic                        established;
   logic                        reported;
   logic                        held_valid;
+  logic                        summed;
   logic                        held_move;
   logic                        error_pick;
   logic           [TIME_W-1:0] held_time;
@@ -72,14 +73,28 @@ module hd_age
     end
   end
 
-  // The sequence sums of the byte counts are taken with the notice, so the
-  // record's path holds only the borrow of a FIN into the wrap count
-  assign arriving = {teardown.notice.record.state_line.dir1, teardown.notice.record.state_line.dir0};
-
   always_ff @(posedge clk) begin
     if (take) begin
       notice    <= teardown.notice;
       held_time <= time_ns;
+    end
+  end
+
+  // The sequence sums of the byte counts are taken from the held notice in
+  // the cycle after the take, so neither the port nor the record's path holds
+  // a sum. A notice therefore waits one cycle before its record is built.
+  assign arriving = {notice.record.state_line.dir1, notice.record.state_line.dir0};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || take) begin
+      summed <= 1'b0;
+    end else if (held_valid) begin
+      summed <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (held_valid && !summed) begin
       for (int dir = 0; dir < 2; dir++) begin
         held_no_isn[dir] <= !arriving[dir].flags.isn_valid && arriving[dir].isn != '1;
         held_offset[dir] <= arriving[dir].next_seq + ~arriving[dir].isn -
@@ -97,7 +112,8 @@ module hd_age
   assign established    = state_line.dir0.tcp_flags[TCP_ACK] && state_line.dir1.tcp_flags[TCP_ACK];
   assign reported       = notice.slot_valid || established;
 
-  assign held_move      = held_valid && !error_pick && (!event_out.valid || event_out.ready);
+  assign held_move      = held_valid && summed && !error_pick &&
+      (!event_out.valid || event_out.ready);
   assign teardown.ready = rst_n && (!held_valid || held_move);
   assign take           = teardown.valid && teardown.ready;
 

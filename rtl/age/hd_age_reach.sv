@@ -100,14 +100,27 @@ module hd_age_reach #(
   assign rest[0]     = head_rest;
   assign payload[0]  = head_payload;
 
+  // Ahead of the stage of quotient bit b the remainder is below the period
+  // shifted by b + 1, so it has no set bit above b + 32. The stage subtracts
+  // the period from bits b to b + 32 alone, and keeps only the 32 + b bits
+  // that its result can hold, which takes the upper bits off the subtract
+  // and the remainder select.
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
     localparam int BIT = STAGES - 1 - stage;
+    localparam int KEPT_W = 32 + BIT;
 
-    logic [REST_W:0] step;
-    logic [REST_W:0] difference;
+    logic [      32:0] difference;
+    logic              taken;
+    logic [KEPT_W-1:0] reduced;
 
-    assign step       = (REST_W + 1)'(stage_period[stage]) << BIT;
-    assign difference = {1'b0, rest[stage]} - step;
+    assign difference = rest[stage][BIT+:33] - {1'b0, stage_period[stage]};
+    assign taken      = !fixed[stage] && !difference[32];
+
+    if (BIT == 0) begin : g_last
+      assign reduced = difference[31:0];
+    end else begin : g_upper
+      assign reduced = {difference[31:0], rest[stage][BIT-1:0]};
+    end
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -121,11 +134,11 @@ module hd_age_reach #(
       stage_period[stage+1] <= stage_period[stage];
       fixed[stage+1] <= fixed[stage];
       payload[stage+1] <= payload[stage];
-      if (!fixed[stage] && !difference[REST_W]) begin
-        rest[stage+1]     <= difference[REST_W-1:0];
+      if (taken) begin
+        rest[stage+1]     <= REST_W'(reduced);
         quotient[stage+1] <= quotient[stage] | (TICK_W'(1) << BIT);
       end else begin
-        rest[stage+1]     <= rest[stage];
+        rest[stage+1]     <= REST_W'(rest[stage][KEPT_W-1:0]);
         quotient[stage+1] <= quotient[stage];
       end
     end

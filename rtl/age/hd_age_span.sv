@@ -3,12 +3,12 @@
 // =============================================================================
 
 // The ticks of the four timeouts are derived from the configuration by one
-// restoring divider, one quotient bit per cycle, taking the states in turn,
-// so a configuration change is applied within 4 x 15 cycles. For a timeout T
-// and k = floor(T / TICK_NS), an entry whose reference time lies s ns after
-// the current tick's fire time is due k + 1 ticks ahead, or k + 2 when s is
-// above gap = TICK_NS - (T mod TICK_NS). Both counts are bounded by the
-// horizon.
+// restoring divider, one quotient bit per two cycles, taking the states in
+// turn, so a configuration change is applied within 4 x 28 cycles. For a
+// timeout T and k = floor(T / TICK_NS), an entry whose reference time lies s
+// ns after the current tick's fire time is due k + 1 ticks ahead, or k + 2
+// when s is above gap = TICK_NS - (T mod TICK_NS). Both counts are bounded by
+// the horizon.
 module hd_age_span
   import hd_pkg::*;
 #(
@@ -27,53 +27,70 @@ module hd_age_span
 );
 
   localparam int STEPS = TICK_W + 1;
-  localparam int STEP_W = $clog2(STEPS + 1);
-  localparam int REST_W = 32 + 10 + 1;
-  localparam int WIDE_W = REST_W + TICK_W + 1;
+  localparam int STEP_W = $clog2(STEPS + 2);
+  localparam int DIVISOR_W = 32 + TICK_W;
+  localparam int LOW_W = DIVISOR_W / 2;
+  localparam int HIGH_W = DIVISOR_W - LOW_W;
 
   // ---------------------------------------------------------------------------
   // Divider
   // ---------------------------------------------------------------------------
 
-  logic [       1:0] state;
-  logic [STEP_W-1:0] step;
-  logic [REST_W-1:0] rest;
-  logic [  TICK_W:0] quotient;
-  logic [      31:0] period;
-  logic [TICK_W-1:0] bound;
-  logic [WIDE_W-1:0] divisor;
-  logic [WIDE_W-1:0] difference;
-  logic              done;
+  logic [          1:0] state;
+  logic [   STEP_W-1:0] step;
+  logic                 half;
+  logic [DIVISOR_W-1:0] rest;
+  logic [     TICK_W:0] quotient;
+  logic [         31:0] period;
+  logic [   TICK_W-1:0] bound;
+  logic [DIVISOR_W-1:0] divisor;
+  logic [      LOW_W:0] low_difference;
+  logic [     HIGH_W:0] high_difference;
+  logic [DIVISOR_W-1:0] difference;
+  logic                 below;
+  logic                 done;
 
   // Step 0 loads, steps 1 to 13 take quotient bits 12 to 0 against a divisor
-  // that shifts down one place per step, and the last step writes the result
-  assign difference = WIDE_W'(rest) - divisor;
-  assign done       = step == STEP_W'(STEPS + 1);
+  // that shifts down one place per step, and the last step writes the
+  // result. Each quotient step takes two cycles: the first subtracts the low
+  // half and registers its borrow, and the second subtracts the high half
+  // and decides.
+  assign high_difference = {1'b0, rest[DIVISOR_W-1:LOW_W]} -
+      {1'b0, divisor[DIVISOR_W-1:LOW_W]} - (HIGH_W + 1)'(low_difference[LOW_W]);
+  assign difference = {high_difference[HIGH_W-1:0], low_difference[LOW_W-1:0]};
+  assign below = high_difference[HIGH_W];
+  assign done = step == STEP_W'(STEPS + 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= '0;
       step  <= '0;
+      half  <= 1'b0;
     end else if (done) begin
       state <= state + 1'b1;
       step  <= '0;
-    end else begin
+    end else if (step == '0 || half) begin
       step <= step + 1'b1;
+      half <= 1'b0;
+    end else begin
+      half <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (step == '0) begin
-      rest     <= REST_W'({timeout[state], 10'd0});
+      rest     <= DIVISOR_W'({timeout[state], 10'd0});
       quotient <= '0;
       period   <= tick_ns;
-      divisor  <= WIDE_W'(tick_ns) << TICK_W;
+      divisor  <= DIVISOR_W'(tick_ns) << TICK_W;
       bound    <= horizon;
+    end else if (!done && !half) begin
+      low_difference <= {1'b0, rest[LOW_W-1:0]} - {1'b0, divisor[LOW_W-1:0]};
     end else if (!done) begin
       divisor  <= divisor >> 1;
-      quotient <= {quotient[TICK_W-1:0], !difference[WIDE_W-1]};
-      if (!difference[WIDE_W-1]) begin
-        rest <= REST_W'(difference);
+      quotient <= {quotient[TICK_W-1:0], !below};
+      if (!below) begin
+        rest <= difference;
       end
     end
   end

@@ -210,15 +210,16 @@ module hd_age_visit
     logic [TICK_W-1:0]  base;
   } decision_t;
 
-  logic                               judge_valid;
-  logic [VISIT_W-1:0]                 judge_visit;
-  logic                               judge_stale;
-  logic [ TIME_W-1:0]                 judge_last;
-  logic [ LOAD_W-1:0]                 judge_load;
-  logic [        1:0]                 judge_retained;
-  logic [        1:0][RET_TICK_W-1:0] judge_ack_tick;
-  logic [       31:0]                 judge_timeout;
-  logic [       31:0]                 timeout;
+  logic                                   judge_valid;
+  logic [    VISIT_W-1:0]                 judge_visit;
+  logic                                   judge_stale;
+  logic [LAST_TIME_W-1:0]                 judge_stored;
+  logic [     TIME_W-1:0]                 judge_time;
+  logic [     LOAD_W-1:0]                 judge_load;
+  logic [            1:0]                 judge_retained;
+  logic [            1:0][RET_TICK_W-1:0] judge_ack_tick;
+  logic [           31:0]                 judge_timeout;
+  logic [           31:0]                 timeout;
 
   // The timeout is chosen with the response, so the configuration port
   // reaches only a register
@@ -239,16 +240,48 @@ module hd_age_visit
     end
   end
 
+  // The stored last time and the time of the response are registered as
+  // they arrive, and the full last time is formed in the next stage, which
+  // keeps the memory and time ports off its compare
   always_ff @(posedge clk) begin
     if (rsp_valid && rsp_index) begin
       judge_visit <= rsp_visit;
       judge_stale <= rsp_error || !key_ok[rsp_visit];
-      judge_last <= line_time(state_line.last_time, time_ns);
+      judge_stored <= state_line.last_time;
+      judge_time <= time_ns;
       judge_load <= state_line.load_number;
       judge_retained <= {state_line.dir1.retainer != '0, state_line.dir0.retainer != '0};
       judge_ack_tick <= {state_line.dir1.ack_tick, state_line.dir0.ack_tick};
       judge_timeout <= timeout;
     end
+  end
+
+  // Last time
+  logic                               last_valid;
+  logic [VISIT_W-1:0]                 last_visit;
+  logic                               last_stale;
+  logic [ TIME_W-1:0]                 last_time;
+  logic [ LOAD_W-1:0]                 last_load;
+  logic [        1:0]                 last_retained;
+  logic [        1:0][RET_TICK_W-1:0] last_ack_tick;
+  logic [       31:0]                 last_timeout;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_valid <= 1'b0;
+    end else begin
+      last_valid <= judge_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_visit    <= judge_visit;
+    last_stale    <= judge_stale;
+    last_time     <= line_time(judge_stored, judge_time);
+    last_load     <= judge_load;
+    last_retained <= judge_retained;
+    last_ack_tick <= judge_ack_tick;
+    last_timeout  <= judge_timeout;
   end
 
   // Deadline sum. The carry of the timeout's sum is added to the high bits
@@ -271,19 +304,19 @@ module hd_age_visit
     if (!rst_n) begin
       sum_valid <= 1'b0;
     end else begin
-      sum_valid <= judge_valid;
+      sum_valid <= last_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    sum_visit    <= judge_visit;
-    sum_stale    <= judge_stale;
-    sum_renumber <= judge_load != load_number;
-    sum_high     <= judge_last[TIME_W-1-:HIGH_W];
-    sum_low      <= (LOW_W + 1)'(judge_last[UNIT_W+:LOW_W]) + (LOW_W + 1)'(judge_timeout);
-    sum_unit     <= judge_last[UNIT_W-1:0];
-    sum_retained <= cfg.retain_age != '0 ? judge_retained : 2'b00;
-    sum_ack_tick <= judge_ack_tick;
+    sum_visit    <= last_visit;
+    sum_stale    <= last_stale;
+    sum_renumber <= last_load != load_number;
+    sum_high     <= last_time[TIME_W-1-:HIGH_W];
+    sum_low      <= (LOW_W + 1)'(last_time[UNIT_W+:LOW_W]) + (LOW_W + 1)'(last_timeout);
+    sum_unit     <= last_time[UNIT_W-1:0];
+    sum_retained <= cfg.retain_age != '0 ? last_retained : 2'b00;
+    sum_ack_tick <= last_ack_tick;
   end
 
   // Deadline
@@ -341,7 +374,9 @@ module hd_age_visit
   // Outcome and distance
   logic                     span_valid;
   decision_t                span;
-  logic signed [      63:0] span_delta;
+  logic        [      32:0] span_low;
+  logic        [      31:0] span_deadline_high;
+  logic        [      31:0] span_fire_high;
   logic                     reach_in_valid;
   logic signed [      63:0] reach_delta;
   decision_t                reach_in;
@@ -368,12 +403,21 @@ module hd_age_visit
     span.retain_due   <= span_due != '0;
     span.retain_ticks <= retain_ticks;
     span.base         <= position;
-    span_delta        <= $signed(deadline - fire_time);
+  end
+
+  // The distance from the fire time to the deadline is taken in two halves,
+  // the low one with the outcome and the high one in the next stage
+  always_ff @(posedge clk) begin
+    span_low           <= {1'b0, deadline[31:0]} - {1'b0, fire_time[31:0]};
+    span_deadline_high <= deadline[TIME_W-1:32];
+    span_fire_high     <= fire_time[TIME_W-1:32];
   end
 
   always_ff @(posedge clk) begin
-    reach_in    <= span;
-    reach_delta <= span_delta;
+    reach_in <= span;
+    reach_delta <= $signed(
+        {span_deadline_high - span_fire_high - 32'(span_low[32]), span_low[31:0]}
+    );
   end
 
   logic [TICK_W-1:0] arm_ticks;
@@ -520,6 +564,10 @@ module hd_age_visit
   logic      [TIMEOUTS-1:0][      31:0] state_gap;
   logic      [         1:0]             note_state;
   logic      [  TIME_W-1:0]             note_time;
+  logic      [        32:0]             since_low;
+  logic      [        31:0]             since_note_high;
+  logic      [        31:0]             since_fire_high;
+  logic      [  TICK_W-1:0]             since_position;
   logic      [        63:0]             since_fire;
   logic      [  TICK_W-1:0]             since_base;
   logic                                 note_late;
@@ -541,16 +589,21 @@ module hd_age_visit
 
   // The reference time is the end of the 1,024 ns unit of the notice, the
   // latest deadline base that the record's last time can give. Its distance
-  // from the current tick's fire time is registered with the position, so a
-  // notice sees the pair one cycle old. The time is registered once more
-  // ahead of the 64-bit difference to keep the time port off it, which can
-  // only give an earlier reference and tick. A reference more than two ticks past
-  // the fire time, which happens only with TICK_NS below 1,024, places the
-  // entry early, and its visit then places it by the deadline.
+  // from the current tick's fire time is formed in two halves over two
+  // cycles and registered with the position, so a notice sees the pair two
+  // cycles old. The time is registered once more ahead of the difference to
+  // keep the time port off it. Both delays can only give an earlier
+  // reference and tick. A reference more than two ticks past the fire time,
+  // which happens only with TICK_NS below 1,024, places the entry early, and
+  // its visit then places it by the deadline.
   always_ff @(posedge clk) begin
-    note_time  <= time_ns | TIME_W'(10'h3FF);
-    since_fire <= note_time - fire_time;
-    since_base <= position;
+    note_time       <= time_ns | TIME_W'(10'h3FF);
+    since_low       <= {1'b0, note_time[31:0]} - {1'b0, fire_time[31:0]};
+    since_note_high <= note_time[TIME_W-1:32];
+    since_fire_high <= fire_time[TIME_W-1:32];
+    since_position  <= position;
+    since_fire      <= {since_note_high - since_fire_high - 32'(since_low[32]), since_low[31:0]};
+    since_base      <= since_position;
   end
 
   always_comb begin

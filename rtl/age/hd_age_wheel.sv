@@ -156,18 +156,25 @@ module hd_age_wheel
   // Position
   // ---------------------------------------------------------------------------
 
-  logic              running;
-  logic              starting;
-  logic              due;
-  logic [TIME_W-1:0] next_fire;
-  logic              walk_room;
-  logic              take_detach;
-  logic              op_a_valid;
-  logic              op_a_detach;
-  logic              op_r_valid;
-  logic              op_r_detach;
-  logic              op_b_valid;
-  logic              op_b_detach;
+  localparam int START_W = 3;
+  localparam logic [START_W-1:0] START_LOADED = START_W'(3);
+  localparam logic [START_W-1:0] START_SETTLED = START_W'(5);
+
+  logic               running;
+  logic [START_W-1:0] starting;
+  logic               due;
+  logic [ TIME_W-1:0] next_fire;
+  logic [ TIME_W-1:0] following;
+  logic [       32:0] following_low;
+  logic [       31:0] following_high;
+  logic               walk_room;
+  logic               take_detach;
+  logic               op_a_valid;
+  logic               op_a_detach;
+  logic               op_r_valid;
+  logic               op_r_detach;
+  logic               op_b_valid;
+  logic               op_b_detach;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -191,29 +198,47 @@ module hd_age_wheel
     period <= tick_ns;
   end
 
-  // A start samples the time in one cycle and adds the period in the next,
-  // which keeps the time port off the adder
+  // The fire time that follows the next one is summed in two halves, one
+  // cycle each, so it settles two cycles after the next fire time changes.
+  // Ticks fire at least three cycles apart, because a fire waits for the
+  // detach ahead of it, so the sum has settled at every fire.
+  always_ff @(posedge clk) begin
+    following_low  <= {1'b0, next_fire[31:0]} + {1'b0, period};
+    following_high <= next_fire[TIME_W-1:32];
+    following      <= {following_high + 32'(following_low[32]), following_low[31:0]};
+  end
+
+  // A start samples the time as both the current and the next fire time,
+  // takes the next one from the sum once that has settled, and runs when
+  // the sum has settled again, which keeps the time port off the adder. The
+  // first tick therefore fires one period after the start.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       running   <= 1'b0;
-      starting  <= 1'b0;
+      starting  <= '0;
       position  <= '0;
       fire_time <= '0;
       next_fire <= '0;
     end else if (period == '0 || clear_busy) begin
       running  <= 1'b0;
-      starting <= 1'b0;
-    end else if (!running && !starting) begin
-      starting  <= 1'b1;
+      starting <= '0;
+    end else if (!running && starting == '0) begin
+      starting  <= START_W'(1);
       fire_time <= time_ns;
+      next_fire <= time_ns;
     end else if (!running) begin
-      running   <= 1'b1;
-      starting  <= 1'b0;
-      next_fire <= fire_time + TIME_W'(period);
+      starting <= starting + 1'b1;
+      if (starting == START_LOADED) begin
+        next_fire <= following;
+      end
+      if (starting == START_SETTLED) begin
+        running  <= 1'b1;
+        starting <= '0;
+      end
     end else if (fire) begin
       position  <= position + 1'b1;
       fire_time <= next_fire;
-      next_fire <= next_fire + TIME_W'(period);
+      next_fire <= following;
     end
   end
 

@@ -39,6 +39,11 @@ module hd_age_wheel_chk
   assert property (@(posedge clk) disable iff (!rst_n) fire |-> walk_room && !clearing)
   else $error("tick fired with no free walk or during a clear");
 
+  // The fire time after the next is summed over the two cycles after a fire
+  a_fire_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |=> !fire [* 2])
+  else $error("ticks fired less than three cycles apart");
+
   a_walk_room :
   assert property (@(posedge clk) disable iff (!rst_n) walk_start |-> walk_room)
   else $error("list detached with no free walk");
