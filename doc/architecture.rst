@@ -533,8 +533,8 @@ An insert's entry is placed by the timeout of the state in its notice,
 counted from the end of the 1,024 ns unit in which the notice is taken, which
 is never before the deadline base of the record's last time. The four
 timeouts are divided by TICK_NS in one restoring divider of one quotient bit
-per cycle, which takes the states in turn and gives for each the tick count
-k of the timeout and the remainder. A notice whose reference time lies s ns
+per two cycles, which takes the states in turn and gives for each the tick
+count k of the timeout and the remainder. A notice whose reference time lies s ns
 after the current tick's fire time joins tick P + k + 1, or P + k + 2 when s
 is above TICK_NS minus the remainder, bounded by the horizon, so no divide
 sits on a signal. With TICK_NS below 1,024 the reference can lie further
@@ -582,9 +582,10 @@ read ends there unless it is a pop that is retried.
 A visit holds one of 64 visit registers from its record read to its outcome.
 Its record read holds one of 32 read tags from its issue to its last line,
 so the visits that wait for their tasks don't hold back the reads. The
-outcome is computed in a pipeline of 18 stages: the deadline in two, then the tick
-distance as a restoring division by the tick period with one quotient bit
-per stage, so no divider sits on a signal and one visit leaves per cycle.
+outcome is computed in a pipeline of 19 stages: the record's last time in
+one, the deadline in two, then the tick distance as a restoring division by
+the tick period with one quotient bit per stage, so no divider sits on a
+signal and one visit leaves per cycle.
 The distance is then bounded by the span ages and the horizon. Tasks by
 slot and re-arms are picked from the visit registers by priority encoders.
 A picked re-arm waits in one arm register, so the pick does not sit on the

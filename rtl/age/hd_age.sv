@@ -251,13 +251,19 @@ module hd_age
   localparam int READ_TAG_W = $clog2(READ_TAGS);
   localparam int WALKS = 8;
   localparam int WALK_W = $clog2(WALKS);
+  localparam int TABLE_HIGH_W = HBM_LINE_ADDR_W - SLOT_W - 1;
+
   logic [HBM_LINE_ADDR_W-1:0] table_line_base;
+  logic [   TABLE_HIGH_W-1:0] table_high_next;
   logic [HBM_LINE_ADDR_W-1:0] timer_line_base;
 
   // The line bases are registered, which keeps the configuration port off
-  // the address sums
+  // the address sums. The table base's bits above a slot's line offset are
+  // registered once more with one added, so a record address adds only the
+  // slot's width and picks its high bits by the carry.
   always_ff @(posedge clk) begin
     table_line_base <= cfg.table_base[HBM_ADDR_W-1:HBM_ADDR_W-HBM_LINE_ADDR_W];
+    table_high_next <= cfg.table_base[HBM_ADDR_W-1-:TABLE_HIGH_W] + 1'b1;
     timer_line_base <= cfg.timer_base[HBM_ADDR_W-1:HBM_ADDR_W-HBM_LINE_ADDR_W];
   end
 
@@ -379,6 +385,7 @@ module hd_age
       .time_ns           (time_ns),
       .cfg               (cfg),
       .table_line_base   (table_line_base),
+      .table_high_next   (table_high_next),
       .load_number       (load_number),
       .clear             (clear_start),
       .position          (position),

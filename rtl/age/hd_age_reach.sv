@@ -103,18 +103,29 @@ module hd_age_reach #(
   // Ahead of the stage of quotient bit b the remainder is below the period
   // shifted by b + 1, so it has no set bit above b + 32. The stage subtracts
   // the period from bits b to b + 32 alone, and keeps only the 32 + b bits
-  // that its result can hold, which takes the upper bits off the subtract
-  // and the remainder select.
+  // that its result can hold. The upper half of the subtract is formed for
+  // both borrows of the lower half, which picks one, so no borrow ripples
+  // through all 33 bits.
+  localparam int SPLIT = 16;
+  localparam int UPPER_W = 33 - SPLIT;
+
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
     localparam int BIT = STAGES - 1 - stage;
     localparam int KEPT_W = 32 + BIT;
 
-    logic [      32:0] difference;
-    logic              taken;
-    logic [KEPT_W-1:0] reduced;
+    logic [    SPLIT:0] lower;
+    logic [UPPER_W-1:0] upper_plain;
+    logic [UPPER_W-1:0] upper_borrowed;
+    logic [       32:0] difference;
+    logic               taken;
+    logic [ KEPT_W-1:0] reduced;
 
-    assign difference = rest[stage][BIT+:33] - {1'b0, stage_period[stage]};
-    assign taken      = !fixed[stage] && !difference[32];
+    assign lower = {1'b0, rest[stage][BIT+:SPLIT]} - {1'b0, stage_period[stage][SPLIT-1:0]};
+    assign upper_plain = rest[stage][BIT+SPLIT+:UPPER_W] - UPPER_W'(stage_period[stage][31:SPLIT]);
+    assign upper_borrowed = rest[stage][BIT+SPLIT+:UPPER_W] +
+        ~UPPER_W'(stage_period[stage][31:SPLIT]);
+    assign difference = {lower[SPLIT] ? upper_borrowed : upper_plain, lower[SPLIT-1:0]};
+    assign taken = !fixed[stage] && !difference[32];
 
     if (BIT == 0) begin : g_last
       assign reduced = difference[31:0];

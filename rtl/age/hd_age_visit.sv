@@ -11,10 +11,12 @@
 module hd_age_visit
   import hd_pkg::*;
 #(
-    parameter  int VISITS     = 64,
-    parameter  int READ_TAGS  = 32,
-    localparam int VISIT_W    = $clog2(VISITS),
-    localparam int READ_TAG_W = $clog2(READ_TAGS)
+    parameter  int VISITS      = 64,
+    parameter  int READ_TAGS   = 32,
+    localparam int VISIT_W     = $clog2(VISITS),
+    localparam int READ_TAG_W  = $clog2(READ_TAGS),
+    localparam int LINE_LOW_W  = SLOT_W + 1,
+    localparam int LINE_HIGH_W = HBM_LINE_ADDR_W - LINE_LOW_W
 ) (
     input logic                          clk,
     input logic                          rst_n,
@@ -24,6 +26,7 @@ module hd_age_visit
     input hd_cfg_t                       cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic    [HBM_LINE_ADDR_W-1:0] table_line_base,
+    input logic    [    LINE_HIGH_W-1:0] table_high_next,
     input logic    [         LOAD_W-1:0] load_number,
     input logic                          clear,
 
@@ -171,10 +174,17 @@ module hd_age_visit
     end
   end
 
+  logic [LINE_LOW_W:0] line_low;
+
+  assign line_low = {1'b0, table_line_base[LINE_LOW_W-1:0]} + {1'b0, entry.slot, 1'b0};
+
   always_ff @(posedge clk) begin
     if (start) begin
-      read_line <= table_line_base + HBM_LINE_ADDR_W'({entry.slot, 1'b0});
-      read_tag  <= free_tag;
+      read_line <= {
+        line_low[LINE_LOW_W] ? table_high_next : table_line_base[HBM_LINE_ADDR_W-1:LINE_LOW_W],
+        line_low[LINE_LOW_W-1:0]
+      };
+      read_tag <= free_tag;
     end
   end
 
@@ -182,18 +192,43 @@ module hd_age_visit
   // Key line check
   // ---------------------------------------------------------------------------
 
-  // Only the identity and timer fields of the key line are checked
+  // Only the identity and timer fields of the key line are checked. They are
+  // registered as they arrive and compared with the visit's entry in the
+  // next cycle, which keeps the memory port off the visit table's read. The
+  // state line's stage after next reads the result.
   /* verilator lint_off UNUSEDSIGNAL */
-  hd_key_line_t   key_line;
-  hd_state_line_t state_line;
+  hd_key_line_t                   key_line;
+  hd_state_line_t                 state_line;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           key_match;
+  logic                           key_seen;
+  logic           [  VISIT_W-1:0] key_visit;
+  logic                           key_live;
+  logic           [FLOW_ID_W-1:0] key_flow_id;
+  logic           [   TICK_W-1:0] key_tick;
+  logic                           key_match;
 
-  assign key_line = rsp_data;
+  assign key_line   = rsp_data;
   assign state_line = rsp_data;
-  assign key_match  = !rsp_error && key_line.flags[KEY_LINE_VALID] &&
-      (key_line.flow_id == visit_entry[rsp_visit].flow_id) && key_line.timer_valid &&
-      (key_line.timer_tick == TICK_W'(visit_entry[rsp_visit].spare));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      key_seen <= 1'b0;
+    end else begin
+      key_seen <= rsp_valid && !rsp_index;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_valid && !rsp_index) begin
+      key_visit   <= rsp_visit;
+      key_live    <= !rsp_error && key_line.flags[KEY_LINE_VALID] && key_line.timer_valid;
+      key_flow_id <= key_line.flow_id;
+      key_tick    <= key_line.timer_tick;
+    end
+  end
+
+  assign key_match = key_live && key_flow_id == visit_entry[key_visit].flow_id &&
+      key_tick == TICK_W'(visit_entry[key_visit].spare);
 
   // ---------------------------------------------------------------------------
   // Decision
@@ -212,7 +247,7 @@ module hd_age_visit
 
   logic                                   judge_valid;
   logic [    VISIT_W-1:0]                 judge_visit;
-  logic                                   judge_stale;
+  logic                                   judge_error;
   logic [LAST_TIME_W-1:0]                 judge_stored;
   logic [     TIME_W-1:0]                 judge_time;
   logic [     LOAD_W-1:0]                 judge_load;
@@ -246,7 +281,7 @@ module hd_age_visit
   always_ff @(posedge clk) begin
     if (rsp_valid && rsp_index) begin
       judge_visit <= rsp_visit;
-      judge_stale <= rsp_error || !key_ok[rsp_visit];
+      judge_error <= rsp_error;
       judge_stored <= state_line.last_time;
       judge_time <= time_ns;
       judge_load <= state_line.load_number;
@@ -276,7 +311,7 @@ module hd_age_visit
 
   always_ff @(posedge clk) begin
     last_visit    <= judge_visit;
-    last_stale    <= judge_stale;
+    last_stale    <= judge_error || !key_ok[judge_visit];
     last_time     <= line_time(judge_stored, judge_time);
     last_load     <= judge_load;
     last_retained <= judge_retained;
@@ -285,18 +320,33 @@ module hd_age_visit
   end
 
   // Deadline sum. The carry of the timeout's sum is added to the high bits
-  // in the next stage, which keeps the 64-bit sum off one cycle.
+  // in the next stage, which keeps the 64-bit sum off one cycle. The upper
+  // half of the timeout's sum is formed for both carries of the lower half.
   localparam int LOW_W = 32;
   localparam int UNIT_W = 10;
   localparam int HIGH_W = TIME_W - LOW_W - UNIT_W;
+  localparam int HALF_W = LOW_W / 2;
+
+  logic [HALF_W:0] sum_lower;
+  logic [HALF_W:0] sum_upper_plain;
+  logic [HALF_W:0] sum_upper_carried;
+  logic            sum_carry;
+
+  assign sum_lower = (HALF_W + 1)'(last_time[UNIT_W+:HALF_W]) +
+      (HALF_W + 1)'(last_timeout[HALF_W-1:0]);
+  assign sum_upper_plain = (HALF_W + 1)'(last_time[UNIT_W+HALF_W+:HALF_W]) +
+      (HALF_W + 1)'(last_timeout[LOW_W-1:HALF_W]);
+  assign sum_upper_carried = (HALF_W + 1)'(last_time[UNIT_W+HALF_W+:HALF_W]) +
+      (HALF_W + 1)'(last_timeout[LOW_W-1:HALF_W]) + (HALF_W + 1)'(1);
+  assign sum_carry = sum_lower[HALF_W];
 
   logic                               sum_valid;
   logic [VISIT_W-1:0]                 sum_visit;
   logic                               sum_stale;
   logic                               sum_renumber;
-  logic [  HIGH_W-1:0]                sum_high;
-  logic [     LOW_W:0]                sum_low;
-  logic [  UNIT_W-1:0]                sum_unit;
+  logic [ HIGH_W-1:0]                 sum_high;
+  logic [    LOW_W:0]                 sum_low;
+  logic [ UNIT_W-1:0]                 sum_unit;
   logic [        1:0]                 sum_retained;
   logic [        1:0][RET_TICK_W-1:0] sum_ack_tick;
 
@@ -313,7 +363,7 @@ module hd_age_visit
     sum_stale    <= last_stale;
     sum_renumber <= last_load != load_number;
     sum_high     <= last_time[TIME_W-1-:HIGH_W];
-    sum_low      <= (LOW_W + 1)'(last_time[UNIT_W+:LOW_W]) + (LOW_W + 1)'(last_timeout);
+    sum_low      <= {sum_carry ? sum_upper_carried : sum_upper_plain, sum_lower[HALF_W-1:0]};
     sum_unit     <= last_time[UNIT_W-1:0];
     sum_retained <= cfg.retain_age != '0 ? last_retained : 2'b00;
     sum_ack_tick <= last_ack_tick;
@@ -615,8 +665,7 @@ module hd_age_visit
     endcase
   end
 
-  // The first tick after a start fires ahead of its time, so the time since
-  // its fire can be negative, and is then taken as zero
+  // A time since the fire below zero is taken as zero
   assign note_late = !since_fire[63] &&
       ((since_fire[62:32] != '0) || (since_fire[31:0] > state_gap[note_state]));
 
@@ -751,7 +800,7 @@ module hd_age_visit
           disturbed[visit] <= busy[visit];
         end
 
-        if (rsp_valid && !rsp_index && rsp_visit == VISIT_W'(visit)) begin
+        if (key_seen && key_visit == VISIT_W'(visit)) begin
           key_ok[visit] <= key_match;
         end
 
