@@ -304,7 +304,10 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        drive and load), ``hd_egress`` 116.4 ps and 24 ps, ``hd_cmgr`` 216.2 ps
        and 3 ps, ``hd_pbuf`` 12.8 ps and 10 ps, ``hd_ret`` 171.4 ps and 65 ps,
        ``hd_bind`` 86.7 ps and 128 ps (with the table base registered and the
-       memory request leaving from a register stage). These miss before repair:
+       memory request leaving from a register stage), ``hd_age`` 32.8 ps and
+       4 ps (90,435 cells and 21,478 registers, closest from the entry queue's
+       read pointer into the record address and from the ``slot_note`` input
+       into the notice queue). These miss before repair:
        ``hd_host`` by 50.6 ps at 2 endpoints, from the ``events[1].valid``
        input into ``window_alerts`` (0 ps in the estimate; taken before the
        alert limiter became a token bucket, which was not synthesized);
@@ -322,18 +325,7 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        takes its write select from the ``dlv_in`` input through unbuffered nets
        of fan-out 24 into the macro pins, and small lane changes moved that
        path up to 1,015.3 ps before repair, so its address and data should be
-       registered. ``hd_age`` misses by 274.5 ps before repair at 446 endpoints
-       and meets the clock with 3 ps to spare in synthesis's estimate (89,157
-       cells and 20,940 registers). The head RAM's read is registered in a
-       stage of its own and the RAM is written from a register two cycles after
-       the update, so no head path fails. The paths left run from the
-       ``teardown`` input through the byte counts' sums into ``held_offset``
-       (274.5 ps), within a quotient stage of the tick division (228.1 ps),
-       through the 64-bit sum into ``next_fire`` (156.5 ps), from ``time_ns``
-       into ``judge_last`` (130.2 ps), from ``fire_time`` into ``since_fire``
-       (117.3 ps) and in the timeout divider (52.9 ps). The run before these
-       changes missed by 957.9 ps from the head RAM's row select into
-       ``forward_head``. ``hd_ftab`` is in the row above. ``hd_seg`` was not
+       registered. ``hd_ftab`` is in the row above. ``hd_seg`` was not
        synthesized whole since it missed by 398.9 ps. Of its modules alone,
        ``hd_seg_chunks`` meets the clock (53.8 ps), ``hd_seg_hold`` misses by
        103.5 ps only on paths from its ``result_valid`` and ``internal_valid``
