@@ -539,7 +539,10 @@ after the current tick's fire time joins tick P + k + 1, or P + k + 2 when s
 is above TICK_NS minus the remainder, bounded by the horizon, so no divide
 sits on a signal. With TICK_NS below 1,024 the reference can lie further
 ahead, and the entry is then placed early and placed again by its visit. A
-move joins the next tick, where its visit finds the deadline of the moved
+state's count is used only while its timeout, TICK_NS and the horizon equal
+those it was divided from. Until the divider has taken the state again, for
+up to 140 cycles after a change, its notices join the next tick and their
+visits place them by the deadline. A move joins the next tick, where its visit finds the deadline of the moved
 record. The entry
 carries the stamp of the notice and the flow table has written that stamp
 to the timer field with the key line, so the timer port writes no field,

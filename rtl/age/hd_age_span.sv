@@ -4,7 +4,7 @@
 
 // The ticks of the four timeouts are derived from the configuration by one
 // restoring divider, one quotient bit per two cycles, taking the states in
-// turn, so a configuration change is applied within 4 x 28 cycles. For a
+// turn, so a configuration change is applied within 140 cycles. For a
 // timeout T and k = floor(T / TICK_NS), an entry whose reference time lies s
 // ns after the current tick's fire time is due k + 1 ticks ahead, or k + 2
 // when s is above gap = TICK_NS - (T mod TICK_NS). Both counts are bounded by
@@ -106,15 +106,66 @@ module hd_age_span
   assign count_near = (TICK_W + 2)'(quotient) + (TICK_W + 2)'(1);
   assign count_far  = (TICK_W + 2)'(quotient) + (TICK_W + 2)'(2);
 
+  logic [TIMEOUTS-1:0][TICK_W-1:0] near_count;
+  logic [TIMEOUTS-1:0][TICK_W-1:0] far_count;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      near <= {TIMEOUTS{TICK_W'(1)}};
-      far  <= {TIMEOUTS{TICK_W'(1)}};
-      gap  <= '0;
+      near_count <= {TIMEOUTS{TICK_W'(1)}};
+      far_count  <= {TIMEOUTS{TICK_W'(1)}};
+      gap        <= '0;
     end else if (done) begin
-      near[state] <= (count_near > (TICK_W + 2)'(bound)) ? bound : TICK_W'(count_near);
-      far[state]  <= (count_far > (TICK_W + 2)'(bound)) ? bound : TICK_W'(count_far);
-      gap[state]  <= period - 32'(rest);
+      near_count[state] <= (count_near > (TICK_W + 2)'(bound)) ? bound : TICK_W'(count_near);
+      far_count[state]  <= (count_far > (TICK_W + 2)'(bound)) ? bound : TICK_W'(count_far);
+      gap[state]        <= period - 32'(rest);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Settled results
+  // ---------------------------------------------------------------------------
+
+  // A state's counts are given only while its timeout, the period and the
+  // horizon equal those they were divided from, and are 1 otherwise, so the
+  // entry's visit places it by the deadline. A notice taken just after
+  // TICK_NS is first set would else get the counts of a zero period, which
+  // are the horizon.
+  logic [TIMEOUTS-1:0][      31:0] result_timeout;
+  logic [TIMEOUTS-1:0][      31:0] result_period;
+  logic [TIMEOUTS-1:0][TICK_W-1:0] result_bound;
+  logic [TIMEOUTS-1:0][      31:0] load_timeout;
+  logic [TIMEOUTS-1:0]             settled;
+
+  always_ff @(posedge clk) begin
+    if (step == '0) begin
+      load_timeout[state] <= timeout[state];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result_timeout <= '0;
+      result_period  <= '0;
+      result_bound   <= '0;
+    end else if (done) begin
+      result_timeout[state] <= load_timeout[state];
+      result_period[state]  <= period;
+      result_bound[state]   <= bound;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < TIMEOUTS; index++) begin
+      settled[index] <= rst_n && !(done && state == 2'(index)) &&
+          result_timeout[index] == timeout[index] && result_period[index] == tick_ns &&
+          result_bound[index] == horizon;
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < TIMEOUTS; index++) begin
+      near[index] = settled[index] ? near_count[index] : TICK_W'(1);
+      far[index]  = settled[index] ? far_count[index] : TICK_W'(1);
     end
   end
 
