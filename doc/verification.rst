@@ -1962,6 +1962,9 @@ age_clear_release      a table clear in the cycle of a span task's outcome that 
                        release: no span from before the clear released, the visit
                        assertions hold, and the sweep of a load started after each clear
                        ends within 80,000 cycles at a TICK_NS of 100
+age_tick_start         the wheel stopped by a TICK_NS of 0, then restarted with eight UDP flows
+                       in the next cycles, before the new tick counts are divided: every
+                       flow expires within the expiry limit after its deadline
 ====================== ========================================================================
 
 4 Cover points

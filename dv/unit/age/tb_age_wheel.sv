@@ -1365,6 +1365,21 @@ module tb_age_wheel #(
     while (clear_busy) @(negedge clk);
   endtask
 
+  // The wheel stopped, then restarted with new UDP flows in the next cycles,
+  // before the timeout's tick count for the new period is divided. Their
+  // entries must still come due at their timeout.
+  task automatic phase_tick_start();
+    cfg.tick_ns = 32'd0;
+    repeat (200) @(posedge clk);
+    cfg.timeout_udp = 32'd6;
+    cfg.tick_ns = TICK;
+    for (int index = 0; index < 8; index++) begin
+      new_flow(FLOW_IDLE_END, FLOW_UDP);
+      step_flows(1'b0);
+    end
+    drain(1'b0);
+  endtask
+
   // Flows with timeouts past the wheel's span, then two loads
   task automatic phase_sweep();
     logic [LOAD_W-1:0] target;
@@ -1595,6 +1610,8 @@ module tb_age_wheel #(
       phase_timer_error();
     end else if (TEST == "age_clear_release") begin
       phase_clear_release();
+    end else if (TEST == "age_tick_start") begin
+      phase_tick_start();
     end else begin
       phase_sweep();
     end
@@ -1663,4 +1680,8 @@ endmodule
 
 module tb_age_clear_release;
   tb_age_wheel #(.TEST("age_clear_release")) u_tb ();
+endmodule
+
+module tb_age_tick_start;
+  tb_age_wheel #(.TEST("age_tick_start")) u_tb ();
 endmodule

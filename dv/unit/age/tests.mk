@@ -81,3 +81,10 @@ age_clear_release_FLISTS := $(AGE_FLISTS)
 age_clear_release_SRCS   := dv/unit/age/tb_age_wheel.sv
 age_clear_release_DUT    := hd_age
 age_clear_release_SEED   := 98
+
+TESTS += age_tick_start
+age_tick_start_TOP    := tb_age_tick_start
+age_tick_start_FLISTS := $(AGE_FLISTS)
+age_tick_start_SRCS   := dv/unit/age/tb_age_wheel.sv
+age_tick_start_DUT    := hd_age
+age_tick_start_SEED   := 99
