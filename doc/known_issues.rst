@@ -704,13 +704,6 @@ The points below are known not to be checked, or checked only in part.
        write of the timer region, and ``top_seg_error`` did not reach a page
        freed while not owned. Both cases are covered by the unit tests
        ``mem_poison_lanes`` and ``seg_pbuf_free`` only.
-   * - Lost timer block after a failed write
-     - ``top_timer_write_error`` fails with the aging unit's pipelined sums
-       and compares. The write of the first timer block (flows 0 to 4) fails
-       as the test intends, but no read error and no error record of reason
-       6 follow, so 19 flows expire and 5 are neither expired nor counted
-       lost. On the tree before those changes the block's read failed four
-       times and its 5 entries were counted lost. The cause was not found.
    * - Lateness in age_timer_error
      - In ``age_timer_error`` the flows of the other timer blocks expired up to
        18.7 us (about nine ticks) after their due time, against the 7 us of the
