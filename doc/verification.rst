@@ -2009,6 +2009,9 @@ age_clear_task         40 idle UDP flows expire with the task port closed, and a
                        comes while at least 8 visits wait for their tasks and one is on
                        offer: no task taken after the clear, every visit free 2,000 cycles
                        after it ends, and 60 flows after it age as the model has them
+age_tick_start         the wheel stopped by a TICK_NS of 0, then restarted with eight UDP flows
+                       in the next cycles, before the new tick counts are divided: every
+                       flow expires within the expiry limit after its deadline
 ====================== ========================================================================
 
 4 Cover points

@@ -52,6 +52,7 @@ module hd_age
   logic                        established;
   logic                        reported;
   logic                        held_valid;
+  logic                        summed;
   logic                        held_move;
   logic                        error_pick;
   logic           [TIME_W-1:0] held_time;
@@ -72,14 +73,28 @@ module hd_age
     end
   end
 
-  // The sequence sums of the byte counts are taken with the notice, so the
-  // record's path holds only the borrow of a FIN into the wrap count
-  assign arriving = {teardown.notice.record.state_line.dir1, teardown.notice.record.state_line.dir0};
-
   always_ff @(posedge clk) begin
     if (take) begin
       notice    <= teardown.notice;
       held_time <= time_ns;
+    end
+  end
+
+  // The sequence sums of the byte counts are taken from the held notice in
+  // the cycle after the take, so neither the port nor the record's path holds
+  // a sum. A notice therefore waits one cycle before its record is built.
+  assign arriving = {notice.record.state_line.dir1, notice.record.state_line.dir0};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || take) begin
+      summed <= 1'b0;
+    end else if (held_valid) begin
+      summed <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (held_valid && !summed) begin
       for (int dir = 0; dir < 2; dir++) begin
         held_no_isn[dir] <= !arriving[dir].flags.isn_valid && arriving[dir].isn != '1;
         held_offset[dir] <= arriving[dir].next_seq + ~arriving[dir].isn -
@@ -97,7 +112,8 @@ module hd_age
   assign established    = state_line.dir0.tcp_flags[TCP_ACK] && state_line.dir1.tcp_flags[TCP_ACK];
   assign reported       = notice.slot_valid || established;
 
-  assign held_move      = held_valid && !error_pick && (!event_out.valid || event_out.ready);
+  assign held_move      = held_valid && summed && !error_pick &&
+      (!event_out.valid || event_out.ready);
   assign teardown.ready = rst_n && (!held_valid || held_move);
   assign take           = teardown.valid && teardown.ready;
 
@@ -235,13 +251,19 @@ module hd_age
   localparam int READ_TAG_W = $clog2(READ_TAGS);
   localparam int WALKS = 8;
   localparam int WALK_W = $clog2(WALKS);
+  localparam int TABLE_HIGH_W = HBM_LINE_ADDR_W - SLOT_W - 1;
+
   logic [HBM_LINE_ADDR_W-1:0] table_line_base;
+  logic [   TABLE_HIGH_W-1:0] table_high_next;
   logic [HBM_LINE_ADDR_W-1:0] timer_line_base;
 
   // The line bases are registered, which keeps the configuration port off
-  // the address sums
+  // the address sums. The table base's bits above a slot's line offset are
+  // registered once more with one added, so a record address adds only the
+  // slot's width and picks its high bits by the carry.
   always_ff @(posedge clk) begin
     table_line_base <= cfg.table_base[HBM_ADDR_W-1:HBM_ADDR_W-HBM_LINE_ADDR_W];
+    table_high_next <= cfg.table_base[HBM_ADDR_W-1-:TABLE_HIGH_W] + 1'b1;
     timer_line_base <= cfg.timer_base[HBM_ADDR_W-1:HBM_ADDR_W-HBM_LINE_ADDR_W];
   end
 
@@ -363,6 +385,7 @@ module hd_age
       .time_ns           (time_ns),
       .cfg               (cfg),
       .table_line_base   (table_line_base),
+      .table_high_next   (table_high_next),
       .load_number       (load_number),
       .clear             (clear_start),
       .position          (position),

@@ -88,3 +88,10 @@ age_clear_task_FLISTS := $(AGE_FLISTS)
 age_clear_task_SRCS   := dv/unit/age/tb_age_wheel.sv
 age_clear_task_DUT    := hd_age
 age_clear_task_SEED   := 99
+
+TESTS += age_tick_start
+age_tick_start_TOP    := tb_age_tick_start
+age_tick_start_FLISTS := $(AGE_FLISTS)
+age_tick_start_SRCS   := dv/unit/age/tb_age_wheel.sv
+age_tick_start_DUT    := hd_age
+age_tick_start_SEED   := 99
