@@ -320,11 +320,13 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        and 3 ps, ``hd_pbuf`` 12.8 ps and 10 ps, ``hd_ret`` 171.4 ps and 65 ps,
        ``hd_bind`` 86.7 ps and 128 ps (with the table base registered and the
        memory request leaving from a register stage), ``hd_host`` 101.2 ps
-       and 7 ps, ``hd_mem`` 58.1 ps and 27 ps, ``hd_age`` 32.8 ps and 4 ps
-       (90,435 cells and 21,478 registers, closest from the entry queue's
-       read pointer into the record address and from the ``slot_note`` input
-       into the notice queue, taken before the stale tick counts were kept
-       from placing notices). These miss before repair:
+       and 7 ps, ``hd_mem`` 58.1 ps and 27 ps. These miss before repair:
+       ``hd_age`` by 28.4 ps at 107 endpoints (93,011 cells, 21,914
+       registers, 2 ps in the estimate), from the ``slot_note`` input into the
+       storage of the notice queue in ``hd_age_visit``, after the clear began
+       to withdraw a visit's unsent task and the tick counts to be checked
+       against the values they were divided from (32.8 ps before those two
+       changes);
        ``hd_engine`` with ``engine_index``
        tied (``make synth TOP=hd_engine_tied FLIST='rtl/common/common.f
        rtl/common/prims.f rtl/engine/engine.f syn/engine_tied.f'``) by 49.1 ps
