@@ -17,7 +17,7 @@ and the top-level tests run frames, registers, HBM and the host rings end to
 end against the reference model. The segment store holds, compares and
 reads back out-of-order segments, and the retained store keeps forwarded
 TCP payload until it is acknowledged and compares retransmissions with it.
-Four top-level tests fail and are registered as known issues (section
+Five top-level tests fail and are registered as known issues (section
 4). Work may land
 with the issues below open. A release has every feature and no known data corruption
 or hang.
@@ -216,7 +216,7 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        counters match. 31 eviction records, all in flows that the block
        evicts two or three times, fit no state of the model, so the 38
        frames that they deliver and the victim checks that follow them
-       differ (1,195 errors in all). The model parts from the block at the
+       differ (1,203 errors in all in the last CI run). The model parts from the block at the
        frames that arrive around a flow's first eviction, as in
        ``top_reasm_evict``. The segment store's task handshake also changes
        its data while stalled (5 assertion failures).
@@ -232,6 +232,15 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        instead, so one eviction record, one refusal and one lookup are
        missing, PARKED_DROPS is 2 against 6 and one frame differs at byte 17
        (24 errors).
+   * - ``top_parked_release``
+     - Seven holders are refused, parked and inserted by their retries, and
+       the 71 refusals that the block counts are all placed by the model. In
+       the last CI run, after the aging unit's sums were pipelined and the
+       clear began to withdraw unsent tasks, two of the targets (flows
+       05dd0c3e and 438d1010) got neither a table-full record nor an eviction
+       record, where the test expects one of them for each target (2 errors,
+       cycle-based simulator, TABLE_FULL 14). The same test passed on the
+       tree before those two changes. The cause is not yet found.
    * - ``top_reasm_evict``
      - Evictions at the watermark with a segment region of 256 chunks. No
        frame of an evicted flow is lost since a victim's chunks leave its

@@ -1109,9 +1109,9 @@ top_evict_largest      fail, known issue    the victims of the first two cases a
                                             give; the holder without a slot is evicted with
                                             reason 5 and its frames unsent (3 errors,
                                             cycle-based run)
-top_parked_release     pass                 seven holders refused, parked and inserted by
-                                            their retries, REFUSED_INSERTS 54 as placed
-                                            (Verilator run of the merged tree)
+top_parked_release     fail, known issue    seven holders refused, parked and inserted by
+                                            their retries; two targets without a table-full
+                                            or eviction record (2 errors, Verilator)
 top_seg_inside         fail, known issue    all seven copies refused as UNCHECKED and dropped,
                                             no conflict alert (event-driven run)
 ====================== ==================== ===================================================
