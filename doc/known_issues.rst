@@ -363,28 +363,16 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        passing.
    * - CI time
      - Missed. The last run of ``.ci/run`` on a fresh clone with 8 cores and an
-       empty HOME took 32.1 minutes and 227.5 processor minutes for ``make lint
-       test elab`` (234 runs passed, none failed, 6 known issues failed), 0.7
-       minutes for ``make mutants`` and 1.4 minutes for ``make formal``, both
-       run again on the same clone after two mutant rows had left the table, so
-       about 35 minutes in all against the aim of 30 (Hiddenite-DPI
-       Verification, section 3.4). The block's build in the cycle-based
-       simulator, with the suite binary of the top-level tests, took 16.6
-       minutes of it, and the two longest tests, ``top_reload_wrap`` and
-       ``top_rejoin_span``, 11.4 and 10.7 minutes after it. No run pinned to
-       two cores was made. Half the processor time, about 114 minutes for
-       ``make lint test elab`` alone, estimates such a run, which misses the
-       aim of 100 minutes. The six tests with the fingerprint preload still run
-       in the event-driven simulator, each a whole-block run that holds two
-       cores, because the prebuilt block hides the RAM models that the preload
-       writes. With the RAM macro models written as one process each, a
-       run of ``make test`` with the 56 top-level tests of the cycle-based
-       simulator selected by ``T`` built the block and the suite binary in
-       571 s and 2,333 processor seconds and ran the tests in 67.2
-       processor minutes, against 998.8 s, 3,313 s and 106 minutes in the
-       CI run above, with ``top_reload_wrap`` the longest at 463 s. These
-       figures come from a shared machine at a load average of 8 to 24, and
-       ``.ci/run`` has not been run again.
+       empty HOME, with every check in one make call, passed in 35.9 minutes
+       and 227.0 processor minutes against the aim of 30 minutes. The block's
+       part in the cycle-based simulator took 20.7 minutes of wall time, and
+       ``top_reasm_attack`` in the event-driven simulator 20.2 minutes, 5.6 of
+       them waiting for a memory slot. No run pinned to two cores was made.
+       Half the processor time, about 114 minutes, estimates such a run, which
+       would miss the aim of 100 minutes. The six tests with the fingerprint
+       preload still run in the event-driven simulator, each a whole-block
+       run that holds two cores, because the prebuilt block hides the RAM
+       models that the preload writes.
    * - Coverage
      - The coverage target (90% of lines and branches over the unit and
        top-level runs, and the cover points of Hiddenite-DPI Verification,
