@@ -1662,7 +1662,9 @@ must be free. Every other flow starts within 8,000 bytes of the 2^32 wrap, and
 the time starts 150,000 ns below 2^40, so the 40-bit arrival times of the
 frame records wrap during a test and every read-back descriptor must carry the
 hold's full time. SHARE and TABLE are accepted only where the model's own
-count of free chunks, queued copies or holders allows them. The tests are
+count of free chunks, queued copies or holders allows them. The flow table model
+checks that a task by slot on offer is neither changed nor withdrawn before
+it is taken. The tests are
 listed in the table below.
 
 ==================== ==========================================================================
@@ -1971,6 +1973,10 @@ seg_victim_read        the victim of 120 chunks read back by its own flow while 
                        then a watermark one chunk above the free count: the holder of 100
                        chunks taken at once and the first task answered without a drain (no
                        second victim in 2,000 cycles before)
+seg_task_hold          victims of 120 and 100 chunks with only the first task taken, then the
+                       holder of 20 chunks marked on the freed tag 0 while the task of tag 1
+                       waits: the offer unchanged until taken and the tasks taken in victim
+                       order (the offer turned to tag 0 before)
 seg_pbuf_free          frame store frames freed in the cycle after their last beat: no page
                        freed that the frame does not own
 ret_entry_errors       comparisons whose page-table line reads with an error, 40 in 100: the

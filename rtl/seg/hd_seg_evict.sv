@@ -95,8 +95,11 @@ module hd_seg_evict
   logic                                  mark_found;
   logic    [  EVICT_W-1:0]               cleanup_tag;
   logic                                  cleanup_found;
-  logic    [  EVICT_W-1:0]               task_tag;
+  logic    [  EVICT_W-1:0]               task_pick;
   logic                                  task_found;
+  logic                                  task_held;
+  logic    [  EVICT_W-1:0]               task_held_tag;
+  logic    [  EVICT_W-1:0]               task_tag;
   logic                                  done_ours;
   logic    [  EVICT_W-1:0]               done_tag;
   logic    [EVICTIONS-1:0]               marked;
@@ -138,7 +141,7 @@ module hd_seg_evict
       .N(EVICTIONS)
   ) u_task (
       .request(task_due),
-      .index  (task_tag),
+      .index  (task_pick),
       .found  (task_found)
   );
 
@@ -233,7 +236,23 @@ module hd_seg_evict
   assign done_ours = done_valid && done.kind == TASK_EVICT;
   assign done_tag = EVICT_W'(done.tag);
 
-  assign task_valid = task_found;
+  // The offer stays on its tag until the flow table takes it, because a tag
+  // of lower index can be marked meanwhile and would win the pick
+  assign task_tag = task_held ? task_held_tag : task_pick;
+  assign task_valid = task_held || task_found;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      task_held <= 1'b0;
+    end else begin
+      task_held <= task_valid && !task_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    task_held_tag <= task_tag;
+  end
+
   assign task_req = '{
           kind: TASK_EVICT,
           slot: victim[task_tag].slot,

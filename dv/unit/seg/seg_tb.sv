@@ -67,6 +67,7 @@ module seg_tb
   localparam int MODE_VICTIM = 19;
   localparam int MODE_DEFICIT = 20;
   localparam int MODE_VICTIM_READ = 21;
+  localparam int MODE_TASK_HOLD = 22;
 
   localparam int ORDER_RANDOM = 0;
   localparam int ORDER_REVERSE = 1;
@@ -659,8 +660,23 @@ module seg_tb
   // Flows in the order their eviction tasks were taken
   int evicted_order[$];
   int lowest_free = 1 << 30;
-  // Tasks by slot are not taken while set (MODE_VICTIM_READ)
+  // Tasks by slot are not taken while set (MODE_VICTIM_READ), nor once
+  // tasks_left, when not negative, has run down to zero (MODE_TASK_HOLD)
   bit tasks_held = 1'b0;
+  int tasks_left = -1;
+  // The task on offer while the model is not ready must stay until taken
+  bit task_waiting = 1'b0;
+  hd_slot_task_t task_offered;
+
+  always @(posedge clk) begin
+    if (rst_n && task_waiting && !slot_task.valid) fail("task by slot withdrawn before it was taken");
+    else if (rst_n && task_waiting && slot_task.req != task_offered) begin
+      fail($sformatf("task by slot changed from tag %0d to tag %0d before it was taken",
+                     task_offered.tag, slot_task.req.tag));
+    end
+    task_waiting = rst_n && slot_task.valid && !slot_task.ready;
+    task_offered = slot_task.req;
+  end
 
   always @(posedge clk) begin
     ctl_done.valid <= 1'b0;
@@ -670,6 +686,7 @@ module seg_tb
     end else begin
       if (slot_task.valid && slot_task.ready) begin
         automatic int found = -1;
+        if (tasks_left > 0) tasks_left--;
         foreach (flows[i]) begin
           if (!flows[i].gone && flows[i].slot == slot_task.req.slot &&
               flows[i].flow_id == slot_task.req.flow_id) found = i;
@@ -699,7 +716,7 @@ module seg_tb
         ctl_done.done <= '{kind: TASK_EVICT, tag: HANDLE_W'((tag < 0) ? -1 - tag : tag),
                            found: tag >= 0, flow_active: tag >= 0, ret: '0};
       end
-      slot_task.ready <= !tasks_held && ($urandom_range(99) < 70);
+      slot_task.ready <= !tasks_held && tasks_left != 0 && ($urandom_range(99) < 70);
       if (int'(u_dut.evictions_active) > peak_evictions) peak_evictions = int'(u_dut.evictions_active);
       if (u_dut.ready && int'(chunks_free) < lowest_free) lowest_free = int'(chunks_free);
       if (int'(u_dut.busy_slots) > peak_readbacks) peak_readbacks = int'(u_dut.busy_slots);
@@ -2346,6 +2363,59 @@ module seg_tb
         if (evicted_order.size() != 2 || evicted_order[1] != 0) begin
           fail($sformatf("%0d eviction tasks, the second of flow %0d, where flow 0 is the second victim",
                          evicted_order.size(), (evicted_order.size() > 1) ? evicted_order[1] : -1));
+        end
+        foreach (flows[i]) finish_flow(flows[i], length);
+        wait_drained();
+      end
+      MODE_TASK_HOLD: begin
+        // Victims of 120 and 100 chunks take tags 0 and 1, and only the
+        // first task is taken. Once that eviction has ended, the holder of
+        // 20 chunks becomes the victim of tag 0 while the task of tag 1
+        // still waits, and that offer must not change.
+        automatic int frames_of[3] = '{60, 50, 10};
+        automatic int held_total = 0;
+        automatic int length = 1000 + 60 * FRAME2_PAYLOAD;
+        make_flows(3, length, 0);
+        run_engines();
+        foreach (frames_of[i]) begin
+          for (int k = 0; k < frames_of[i]; k++) add_segment(flows[i], 0, 1000 + k * FRAME2_PAYLOAD,
+                                                             FRAME2_PAYLOAD);
+          held_total += frames_of[i];
+          wait (held_count >= held_total);
+        end
+        while (copy_lines.size() > 0) @(posedge clk);
+        wait_cycles(200);
+        tasks_left = 1;
+        watermark_now = int'(chunks_free) + 2 * frames_of[0] + 1;
+        for (int wait_count = 0; wait_count < 2000 && u_dut.evictions_active < 2; wait_count++) begin
+          @(posedge clk);
+        end
+        if (u_dut.evictions_active < 2) fail("no second victim for a deficit beyond the first");
+        wait (evicted_order.size() == 1);
+        wait_drained();
+        wait_cycles(500);
+        if (u_dut.evictions_active != 1) fail($sformatf("%0d evictions in progress, 1 expected",
+                                                        u_dut.evictions_active));
+        if (!slot_task.valid) fail("the second victim's task is not on offer");
+        // The waiting victim's chunks already count as free
+        watermark_now = int'(chunks_free) + 2 * frames_of[1] + frames_of[2];
+        $display("%s: watermark %0d with %0d chunks free and the task of tag %0d waiting", TEST,
+                 watermark_now, chunks_free, slot_task.req.tag);
+        for (int wait_count = 0; wait_count < 2000 && u_dut.evictions_active < 2; wait_count++) begin
+          @(posedge clk);
+        end
+        if (u_dut.evictions_active < 2) fail("no third victim while the second one's task waits");
+        wait_cycles(200);
+        tasks_left = -1;
+        for (int wait_count = 0; wait_count < 5000 && evicted_order.size() < 3; wait_count++) begin
+          @(posedge clk);
+        end
+        wait_drained();
+        wait_cycles(500);
+        if (evicted_order.size() != 3 || evicted_order[0] != 0 || evicted_order[1] != 1 ||
+            evicted_order[2] != 2) begin
+          fail($sformatf("%0d eviction tasks taken, not those of flows 0, 1 and 2 in that order",
+                         evicted_order.size()));
         end
         foreach (flows[i]) finish_flow(flows[i], length);
         wait_drained();

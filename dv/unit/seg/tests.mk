@@ -42,7 +42,8 @@ SEG_TESTS := \
   seg_inside_reset:69 \
   seg_victim:67 \
   seg_deficit:68 \
-  seg_victim_read:73
+  seg_victim_read:73 \
+  seg_task_hold:74
 
 define seg_test
 TESTS      += $1
