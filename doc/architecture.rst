@@ -1162,6 +1162,8 @@ events            hd_event_if.src           hd_host      eviction events
 release_*         input (six signals)       none         release by holder of a flow without a
                                                          cell (holder, flow ID, both scan points);
                                                          held at zero in hd_top
+note_*            input (five signals)      hd_bind      slot that a taken insert gave to a
+                                                         holding flow (holder, flow ID, slot)
 segment_base      input                     hd_host      SEGMENT_BASE register
 segment_chunks    input                     hd_host      SEGMENT_CHUNKS register
 evict_watermark   input                     hd_host      SEGMENT_WATERMARK register
@@ -1390,7 +1392,7 @@ When free chunks plus the chunks of the evictions in progress fall below
 the watermark (``segment_watermark``, 1/16 of the full region after reset),
 the head of the highest non-empty list is taken as the victim and leaves its
 list. It gets a task by slot of kind EVICT with the eviction's index (0 to
-11) as tag. The engine
+11) as tag, and the task on offer stays until the flow table takes it. The engine
 that runs the task sends an eviction request with the holder from its
 context, or none, and the scan points of both directions. The store then delivers, for each direction in sequence order, a
 skipped range for every gap followed by the frames of the run above it, and
@@ -1403,6 +1405,17 @@ flow is gone, or a context whose holder differs, frees the holder's chunks
 and frames without delivery and still raises the one event. A full holder
 table starts an eviction only while none is in progress and the largest
 holder has 64 chunks or more.
+
+A holder entry keeps the slot of the latest hold that carries one, and a
+hold without a slot leaves it as it is. The holds of a cell whose context
+waits for its insert carry no slot, so when an insert is taken for a
+snapshot that names a holder, ``hd_bind`` sends the holder, flow ID and new
+slot to the store (``note_*``). The note passes the holder pipeline as an op
+of its own and writes the slot only into an entry of that flow that has
+none. A victim without a slot at its mark gets no task until its note
+comes. If its own flow empties it first (a release job of a refused insert,
+an untracked flow, a read-back), its tag ends in a clean-up that finds
+nothing left and raises no event.
 
 A holder's count changes only at S4 of the holder pipeline, where its holds,
 read-backs, marks and releases are decided, so at most one change a cycle

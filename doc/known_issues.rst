@@ -82,13 +82,6 @@ parts named in their rows are built or a fix is found.
    * - Retained-copy choices
      - A span that becomes non-empty after its flow's last wheel visit is
        released only at the next visit.
-   * - Holder without a slot
-     - A flow whose first held segment comes in the cell of its own insert
-       keeps a holder entry without a slot. When such a holder is chosen as
-       the victim at the watermark, its eviction task can't reach the flow,
-       so its held frames are freed unsent with an eviction record of reason
-       5 and slot 0xFFFFFFFF, although the flow is live. The third case of
-       ``top_evict_largest`` covers it.
    * - Eviction task of a torn-down victim
      - In ``top_reasm_evict``, run in the event-driven simulator with a
        monitor on the eviction control and the engine lanes, the first
@@ -258,13 +251,6 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        is one above the model's, and TX_FRAMES plus DROP_FRAMES is 587
        against 576 (9 errors in the cycle-based simulator). The causes of these
        differences are not yet found.
-   * - ``top_evict_largest``
-     - The first two cases choose and evict the victims that the exact
-       counts give. The early holder, whose first segment came in the cell
-       of its own insert, is evicted with a record of reason 5 and its 150
-       frames are freed unsent although the flow is live (section 3, Holder
-       without a slot), where the model expects reason 2 with the frames
-       delivered (3 errors, cycle-based simulator).
    * - Target
      - State
    * - Start-up of the full-size tests

@@ -862,6 +862,15 @@ top_evict_largest      SEGMENT_CHUNKS 512 and SEGMENT_WATERMARK 200: holders of 
                        only the early holder, each with one record of reason 2 whose count is
                        its chunks, or on any difference from the model, which checks every
                        victim against the exact counts
+top_evict_insert_cell  SEGMENT_CHUNKS 256 and SEGMENT_WATERMARK 222: a connection sends five
+                       segments of 1,400 bytes above a hole of 100 bytes right behind its ACK,
+                       so every hold comes in the cell of its own insert, then eight others
+                       each hold one chunk above a hole until the region falls below the
+                       watermark, and the early connection goes on after its eviction;
+                       fails unless the early holder alone is evicted, with one record of
+                       reason 2 that carries its slot and frees its 30 chunks, or on any
+                       difference from the model (one record of reason 5, slot 0xFFFFFFFF,
+                       before the binder sent the store its slot)
 top_parked_release     RETAIN_PAGES 256: 48 holding connections and four targets complete their
                        handshakes with the HBM port closed behind 64 new UDP flows, so inserts
                        are refused and parked; the targets' buckets lie in a region of 64
@@ -1977,6 +1986,11 @@ seg_task_hold          victims of 120 and 100 chunks with only the first task ta
                        holder of 20 chunks marked on the freed tag 0 while the task of tag 1
                        waits: the offer unchanged until taken and the tasks taken in victim
                        order (the offer turned to tag 0 before)
+seg_slot_note          holders whose holds came without a slot: the first noted before it is
+                       chosen, the second chosen 1,000 cycles before its note, the third read
+                       back by its own flow while it waits: tasks with the noted slot, two
+                       records of reason 2 and none of reason 5 (the test drives the store's
+                       slot-note input, which the store did not have before)
 seg_pbuf_free          frame store frames freed in the cycle after their last beat: no page
                        freed that the frame does not own
 ret_entry_errors       comparisons whose page-table line reads with an error, 40 in 100: the

@@ -101,7 +101,8 @@ TOP_TESTS := \
   top_parked_release:223 \
   top_seg_inside:224 \
   top_new_flows_latency:225 \
-  top_clear_visit:226
+  top_clear_visit:226 \
+  top_evict_insert_cell:227
 
 # Runs of the cycle-based simulator that start first, longest first by their
 # processor time in the last full run of the suite (Hiddenite-DPI
@@ -142,7 +143,6 @@ $(foreach test,$(TOP_CYCLE_TESTS),$(eval $(test)_SIM := $(SIM_CYCLE)))
 top_reasm_attack_KNOWN := 1203 errors in the last CI run: 31 of the 1103 eviction records, in flows that the block evicts two or three times, fit no state of the model, so the 38 frames they deliver and 22 victim checks after them differ from it; the segment store's task handshake changes its data while stalled (5 assertion failures); UNCHECKED, conflicts and the retained copy's counters match
 top_syn_park_KNOWN     := in the cycle-based simulator 2 segments of established connections are dropped for RETAIN_BUSY where read-backs bunch, so the later frames of those 2 flows stay held for the gap, which the test never sends again (2 frames never leave, 6 hits missing); the model, which has no busy drops, places 8 refusals where the block refuses and parks 7, so a reason-3 record, one refusal and one lookup are missing, PARKED_DROPS is 2 against 6 and one frame differs at byte 17 (24 errors)
 top_reasm_evict_KNOWN  := one eviction at the watermark in the cycle-based simulator (two in the event-driven one) where the test asks for two, because the first victim is released by its RST before its task runs; the fill frame of the evicted flow, below the scan point the eviction left, is stripped where the model forwards it as a retransmission, and the state lines of the four holders in the relocation region differ in packets, retained span and holder field (9 errors)
-top_evict_largest_KNOWN := the early holder, whose first segment came in the cell of its own insert, is evicted with an eviction record of reason 5 and its 150 frames are freed unsent although the flow is live, where the model expects reason 2 with the frames delivered (3 errors)
 top_parked_release_KNOWN := with the aging unit's pipelined sums and the clear changes, targets 0 and 1 (flows 05dd0c3e and 438d1010) get neither a table-full record nor an eviction record where the test expects one each; 7 holders are refused and parked, REFUSED_INSERTS 71 all taken by the model, TABLE_FULL 14 (2 errors); the cause is not yet found
 
 # The preload of 2^20 flows takes top_line_rate to 6.5 GB resident, above the

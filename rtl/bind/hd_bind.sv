@@ -35,6 +35,13 @@ module hd_bind
            hd_ctx_dlv_if.dst                    ctx_dlv,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Slots of holding flows whose insert was taken, to the segment store
+    output logic                 note_valid,
+    input  logic                 note_ready,
+    output logic [ HOLDER_W-1:0] note_holder,
+    output logic [FLOW_ID_W-1:0] note_flow_id,
+    output logic [   SLOT_W-1:0] note_slot,
+
     // Statistics
     output logic stat_completion,
     output logic stat_state_write,
@@ -152,6 +159,11 @@ module hd_bind
       .teardown_valid  (teardown.valid),
       .teardown_ready  (teardown.ready),
       .teardown_notice (teardown.notice),
+      .note_valid      (note_valid),
+      .note_ready      (note_ready),
+      .note_holder     (note_holder),
+      .note_flow_id    (note_flow_id),
+      .note_slot       (note_slot),
       .done_valid      (wb_done.valid),
       .done            (wb_done.done),
       .stat_state_write(stat_state_write),

@@ -47,6 +47,9 @@ module hd_bind_chk
     input logic                           teardown_valid,
     input logic                           teardown_ready,
     input hd_teardown_t                   teardown_notice,
+    input logic                           note_valid,
+    input logic                           note_ready,
+    input logic [HOLDER_W+FLOW_ID_W+SLOT_W-1:0] note_data,
     input logic                           done_valid,
 
     // Write-back internals
@@ -153,6 +156,16 @@ module hd_bind_chk
       .valid(teardown_valid),
       .ready(teardown_ready),
       .data (teardown_notice)
+  );
+
+  hd_hs_chk #(
+      .WIDTH(HOLDER_W + FLOW_ID_W + SLOT_W)
+  ) u_note_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(note_valid),
+      .ready(note_ready),
+      .data (note_data)
   );
 
   // ---------------------------------------------------------------------------
@@ -286,6 +299,9 @@ bind hd_bind hd_bind_chk #(
     .teardown_valid     (teardown.valid),
     .teardown_ready     (teardown.ready),
     .teardown_notice    (teardown.notice),
+    .note_valid         (note_valid),
+    .note_ready         (note_ready),
+    .note_data          ({note_holder, note_flow_id, note_slot}),
     .done_valid         (wb_done.valid),
     .waiting_valid      (u_wb.waiting_valid),
     .waiting_ready      (u_wb.waiting_ready),

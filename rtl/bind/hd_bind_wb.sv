@@ -68,6 +68,13 @@ module hd_bind_wb
     input  logic         teardown_ready,
     output hd_teardown_t teardown_notice,
 
+    // Slots of holding flows whose insert was taken, to the segment store
+    output logic                 note_valid,
+    input  logic                 note_ready,
+    output logic [ HOLDER_W-1:0] note_holder,
+    output logic [FLOW_ID_W-1:0] note_flow_id,
+    output logic [   SLOT_W-1:0] note_slot,
+
     // Results
     output logic        done_valid,
     output hd_wb_done_t done,
@@ -117,6 +124,7 @@ module hd_bind_wb
   logic       [ENTRIES-1:0]             result_ready;
   logic       [ENTRIES-1:0]             result_sent;
   logic       [ENTRIES-1:0]             notice_pending;
+  logic       [ENTRIES-1:0]             note_due;
   logic       [ENTRIES-1:0]             job_wait;
   logic       [ENTRIES-1:0]             job_ends;
   logic       [ENTRIES-1:0]             refused;
@@ -764,6 +772,52 @@ module hd_bind_wb
       };
 
   // ---------------------------------------------------------------------------
+  // Slot notes
+  // ---------------------------------------------------------------------------
+
+  // A snapshot that names a holder may come from a cell whose holds were
+  // sent before its insert gave it a slot, so the store learns the slot
+  // here. The entry stays until its note is taken, and the offer stays on
+  // its entry while it waits.
+  logic            answer_note;
+  logic            note_found;
+  logic [ID_W-1:0] note_pick;
+  logic            note_held;
+  logic [ID_W-1:0] note_held_id;
+  logic [ID_W-1:0] note_id;
+  logic            note_fire;
+
+  assign answer_note = ftab_rsp_valid && answer_insert && ftab_rsp.slot_valid &&
+      !ftab_rsp.table_full && answer_holding;
+
+  hd_prio_enc #(
+      .N(ENTRIES)
+  ) u_note_due (
+      .request(note_due),
+      .index  (note_pick),
+      .found  (note_found)
+  );
+
+  assign note_id = note_held ? note_held_id : note_pick;
+  assign note_valid = note_held || note_found;
+  assign note_fire = note_valid && note_ready;
+  assign note_holder = record[note_id].state_line.holder;
+  assign note_flow_id = record[note_id].key_line.flow_id;
+  assign note_slot = result_slot[note_id];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      note_held <= 1'b0;
+    end else begin
+      note_held <= note_valid && !note_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    note_held_id <= note_id;
+  end
+
+  // ---------------------------------------------------------------------------
   // Results
   // ---------------------------------------------------------------------------
 
@@ -813,6 +867,7 @@ module hd_bind_wb
       result_ready    <= '0;
       result_sent     <= '0;
       notice_pending  <= '0;
+      note_due        <= '0;
       job_wait        <= '0;
       job_ends        <= '0;
       refused         <= '0;
@@ -824,9 +879,10 @@ module hd_bind_wb
           result_ready[id]    <= 1'b0;
           result_sent[id]     <= 1'b0;
           notice_pending[id]  <= 1'b0;
+          note_due[id]        <= 1'b0;
           job_wait[id]        <= 1'b0;
           refused[id]         <= 1'b0;
-        end else if (busy[id] && result_sent[id] && !notice_pending[id]) begin
+        end else if (busy[id] && result_sent[id] && !notice_pending[id] && !note_due[id]) begin
           busy[id] <= 1'b0;
         end
 
@@ -846,6 +902,12 @@ module hd_bind_wb
         end
         if (notice_fire && notice_head == ID_W'(id)) begin
           notice_pending[id] <= 1'b0;
+        end
+
+        if (answer_note && answer_id == ID_W'(id)) begin
+          note_due[id] <= 1'b1;
+        end else if (note_fire && note_id == ID_W'(id)) begin
+          note_due[id] <= 1'b0;
         end
 
         if (job_push && job_id == ID_W'(id)) begin

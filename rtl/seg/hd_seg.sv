@@ -36,6 +36,12 @@ module hd_seg
     input  logic                 [ FLOW_ID_W-1:0] release_flow_id,
     input  logic                 [     SEQ_W-1:0] release_point0,
     input  logic                 [     SEQ_W-1:0] release_point1,
+    // Slots of holders whose flow's insert was taken, from the binder
+    input  logic                                  note_valid,
+    output logic                                  note_ready,
+    input  logic                 [  HOLDER_W-1:0] note_holder,
+    input  logic                 [ FLOW_ID_W-1:0] note_flow_id,
+    input  logic                 [    SLOT_W-1:0] note_slot,
     output hd_seg_stat_t                          stats,
     output logic                 [     CHUNK_W:0] chunks_free,
     output logic                                  ready
@@ -253,6 +259,9 @@ module hd_seg
   logic                                             mark_ok;
   logic         [        EVICT_W-1:0]               mark_tag;
   logic                                             mark_slot_valid;
+  logic                                             slot_given;
+  logic                 [HOLDER_W-1:0]              slot_given_holder;
+  logic                 [  SLOT_W-1:0]              slot_given_slot;
   logic         [         SLOT_W-1:0]               mark_slot;
   logic         [      FLOW_ID_W-1:0]               mark_flow_id;
   logic         [HOLDER_CHUNKS_W-1:0]               mark_chunks;
@@ -306,6 +315,11 @@ module hd_seg
       .release_flow_id(release_flow_id),
       .release_point0 (release_point0),
       .release_point1 (release_point1),
+      .note_valid     (note_valid),
+      .note_ready     (note_ready),
+      .note_holder    (note_holder),
+      .note_flow_id   (note_flow_id),
+      .note_slot      (note_slot),
       .alloc_valid    (first_valid && buckets_ready && !first_purge),
       .alloc_chunk    (first_chunk),
       .alloc_take     (hold_take),
@@ -347,6 +361,9 @@ module hd_seg
       .victim_read_holder(victim_read_holder),
       .victim_read_chunks(victim_read_chunks),
       .victim_emptied (victim_emptied),
+      .slot_given     (slot_given),
+      .slot_given_holder(slot_given_holder),
+      .slot_given_slot(slot_given_slot),
       .holders_full   (holders_full),
       .stats          (hold_stats)
   );
@@ -597,6 +614,9 @@ module hd_seg
       .victim_read_holder(victim_read_holder),
       .victim_read_chunks(victim_read_chunks),
       .victim_emptied (victim_emptied),
+      .slot_given     (slot_given),
+      .slot_given_holder(slot_given_holder),
+      .slot_given_slot(slot_given_slot),
       .task_valid     (slot_task.valid),
       .task_ready     (slot_task.ready),
       .task_req       (slot_task.req),

@@ -33,6 +33,11 @@ module hd_seg_chk
     input logic                                         task_valid,
     input logic                                         task_ready,
     input hd_slot_task_t                                task_req,
+    input logic                                         note_valid,
+    input logic                                         note_ready,
+    input logic             [             HOLDER_W-1:0] note_holder,
+    input logic             [            FLOW_ID_W-1:0] note_flow_id,
+    input logic             [               SLOT_W-1:0] note_slot,
     input logic                                         reserve_valid,
     input logic                                         reserve_ready,
     input logic             [                 PAGE_W:0] reserve_pages,
@@ -142,6 +147,16 @@ module hd_seg_chk
       .valid(task_valid),
       .ready(task_ready),
       .data (task_req)
+  );
+
+  hd_hs_chk #(
+      .WIDTH(HOLDER_W + FLOW_ID_W + SLOT_W)
+  ) u_note (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(note_valid),
+      .ready(note_ready),
+      .data ({note_holder, note_flow_id, note_slot})
   );
 
   hd_hs_chk #(
@@ -317,6 +332,11 @@ bind hd_seg hd_seg_chk #(
     .task_valid      (slot_task.valid),
     .task_ready      (slot_task.ready),
     .task_req        (slot_task.req),
+    .note_valid      (note_valid),
+    .note_ready      (note_ready),
+    .note_holder     (note_holder),
+    .note_flow_id    (note_flow_id),
+    .note_slot       (note_slot),
     .reserve_valid   (pbuf_wr.res_valid),
     .reserve_ready   (pbuf_wr.res_ready),
     .reserve_pages   (pbuf_wr.res_pages),

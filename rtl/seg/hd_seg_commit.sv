@@ -64,6 +64,9 @@ module hd_seg_commit
     output logic             [       HOLDER_W-1:0] victim_read_holder,
     output logic             [HOLDER_CHUNKS_W-1:0] victim_read_chunks,
     output logic                                   victim_emptied,
+    output logic                                   slot_given,
+    output logic             [       HOLDER_W-1:0] slot_given_holder,
+    output logic             [         SLOT_W-1:0] slot_given_slot,
     output logic                                   holders_full,
     output hd_seg_stat_t                           stats
 );
@@ -150,6 +153,7 @@ module hd_seg_commit
   logic            [     COPY_SEQ_W-1:0] copy_issued;
   logic                                  listed_before;
   logic                                  listed_after;
+  logic                                  slot_note;
 
   assign holder_available = (fresh_next < (HOLDER_BITS + 1)'(HOLDER_COUNT)) || recycled_valid;
   assign new_holder = (fresh_next < (HOLDER_BITS + 1)'(HOLDER_COUNT)) ? HOLDER_W'(fresh_next) :
@@ -177,6 +181,12 @@ module hd_seg_commit
       alloc_valid && !(fresh_next < (HOLDER_BITS + 1)'(HOLDER_COUNT));
   assign target = (held && s4_fresh) ? new_holder : s4_op.holder;
 
+  // A hold in the cell of its flow's insert has no slot yet, and the
+  // binder's note brings it once the insert is taken. A hold without a slot
+  // keeps the entry's, and a note fills only an entry still without one,
+  // because a hold's slot is the newer after a relocation.
+  assign slot_note = s4_valid && s4_op.op == OP_SLOT && s4_owned && !s4_entry.slot_valid;
+
   always_comb begin
     updated = s4_entry;
     updated.runs = s4_runs;
@@ -196,9 +206,15 @@ module hd_seg_commit
           updated.runs[s4_new_index].last = alloc_chunk;
         end
       end
-      updated.slot_valid = s4_op.slot_valid;
-      updated.slot = s4_op.slot;
+      if (s4_op.slot_valid) begin
+        updated.slot_valid = 1'b1;
+        updated.slot = s4_op.slot;
+      end
       updated.flow_id = s4_op.flow_id;
+    end
+    if (slot_note) begin
+      updated.slot_valid = 1'b1;
+      updated.slot = s4_op.slot;
     end
     if (s4_mode == MODE_MARK) begin
       updated.evicting = 1'b1;
@@ -208,8 +224,8 @@ module hd_seg_commit
     end
   end
 
-  assign table_write = s4_valid && (held || s4_mode == MODE_TAKE || s4_mode == MODE_DRAIN ||
-      s4_mode == MODE_MARK);
+  assign table_write = s4_valid && (held || slot_note || s4_mode == MODE_TAKE ||
+      s4_mode == MODE_DRAIN || s4_mode == MODE_MARK);
   assign table_write_address = target[HOLDER_BITS-1:0];
   assign table_write_data = updated;
   assign release_holder = s4_valid && (s4_mode == MODE_DRAIN ||
@@ -408,7 +424,7 @@ module hd_seg_commit
               slot: s4_entry.slot_valid ? 32'(s4_entry.slot) : '1,
               count: 32'(s4_taken_chunks),
               flags: '0,
-              reason: {5'd0, s4_op.detached ? OP_CLEANUP : s4_op.op},
+              reason: 8'(s4_op.detached ? OP_CLEANUP : s4_op.op),
               kind: EVENT_EVICTION
           },
           body: body
@@ -424,6 +440,11 @@ module hd_seg_commit
   assign mark_chunks = s4_chunks;
 
   assign evict_done = s4_valid && (s4_op.op == OP_EVICT || s4_op.op == OP_CLEANUP);
+
+  // Slot of a marked victim that had none at its mark
+  assign slot_given = slot_note && s4_entry.evicting;
+  assign slot_given_holder = s4_op.holder;
+  assign slot_given_slot = s4_op.slot;
   assign evict_done_tag = s4_op.tag;
 
   // Chunks of a marked victim that an advance or a release reads back

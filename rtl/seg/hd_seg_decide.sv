@@ -287,6 +287,10 @@ module hd_seg_decide
       OP_MARK: begin
         mode = (s3.entry.valid && !s3.entry.evicting) ? MODE_MARK : MODE_NONE;
       end
+      OP_SLOT: begin
+        // S4 writes the slot alone
+        mode = MODE_NONE;
+      end
       default: begin
         // Eviction, release and clean-up drain the whole entry
         drain_valid = s3.owned && (s3.op.op != OP_CLEANUP || s3.entry.evicting) &&

@@ -10,9 +10,11 @@
 // have been freed, because the read-back frees them only as their data
 // arrives. A victim released or read back before its drain frees its chunks
 // by that path, so they leave its count and wait with the drained chunks,
-// and its drain takes none. A victim with a slot gets a task by slot; one without, or whose
-// flow the task no longer finds, is cleaned up by an internal op that frees
-// its frames without delivery.
+// and its drain takes none. A victim with a slot gets a task by slot. One
+// without waits until the binder's note gives its entry the slot, or until
+// its own flow empties it. A victim whose flow the task no longer finds, or
+// one emptied while it waits for its slot, is cleaned up by an internal op
+// that frees what it still holds without delivery.
 module hd_seg_evict
   import hd_pkg::*;
   import hd_seg_pkg::*;
@@ -51,6 +53,9 @@ module hd_seg_evict
     input  logic          [       HOLDER_W-1:0]               victim_read_holder,
     input  logic          [HOLDER_CHUNKS_W-1:0]               victim_read_chunks,
     input  logic                                              victim_emptied,
+    input  logic                                              slot_given,
+    input  logic          [       HOLDER_W-1:0]               slot_given_holder,
+    input  logic          [         SLOT_W-1:0]               slot_given_slot,
     // Task by slot
     output logic                                              task_valid,
     input  logic                                              task_ready,
@@ -77,6 +82,7 @@ module hd_seg_evict
   logic    [EVICTIONS-1:0]               mark_due;
   logic    [EVICTIONS-1:0]               task_due;
   logic    [EVICTIONS-1:0]               cleanup_due;
+  logic    [EVICTIONS-1:0]               slot_wait;
   victim_t [TAG_CODES-1:0]               victim;
   logic    [TAG_CODES-1:0][HOLDER_W-1:0] victim_row;
   logic    [TAG_CODES-1:0][  HOLDER_BUCKET_W:0] taken_chunks;
@@ -112,6 +118,12 @@ module hd_seg_evict
   logic                                  read_found;
   logic    [HOLDER_CHUNKS_W-1:0]         read_left;
   logic    [HOLDER_CHUNKS_W-1:0]         read_counted;
+  logic                                  given_valid;
+  logic    [ HOLDER_W-1:0]               given_holder;
+  logic    [   SLOT_W-1:0]               given_slot;
+  logic    [EVICTIONS-1:0]               given_match;
+  logic    [  EVICT_W-1:0]               given_tag;
+  logic                                  given_found;
 
   hd_prio_enc #(
       .N(EVICTIONS)
@@ -151,6 +163,14 @@ module hd_seg_evict
       .request(read_match),
       .index  (read_tag),
       .found  (read_found)
+  );
+
+  hd_prio_enc #(
+      .N(EVICTIONS)
+  ) u_given (
+      .request(given_match),
+      .index  (given_tag),
+      .found  (given_found)
   );
 
   // ---------------------------------------------------------------------------
@@ -230,6 +250,29 @@ module hd_seg_evict
   assign read_counted = (read_emptied || read_count > read_left) ? read_left : read_count;
 
   // ---------------------------------------------------------------------------
+  // Slots given to victims that waited for one
+  // ---------------------------------------------------------------------------
+
+  // Registered off S4 like the victim reads. A holder waits on one tag at
+  // most, because a marked holder stays out of the lists.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      given_valid <= 1'b0;
+    end else begin
+      given_valid <= slot_given;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    given_holder <= slot_given_holder;
+    given_slot   <= slot_given_slot;
+  end
+
+  for (genvar tag = 0; tag < EVICTIONS; tag++) begin : g_given
+    assign given_match[tag] = given_valid && slot_wait[tag] && victim_row[tag] == given_holder;
+  end
+
+  // ---------------------------------------------------------------------------
   // Tags
   // ---------------------------------------------------------------------------
 
@@ -266,6 +309,7 @@ module hd_seg_evict
       mark_due    <= '0;
       task_due    <= '0;
       cleanup_due <= '0;
+      slot_wait   <= '0;
       marked      <= '0;
       pending     <= '0;
     end else begin
@@ -283,12 +327,23 @@ module hd_seg_evict
         busy[mark_tag] <= 1'b0;
       end
       if (mark_done && mark_ok) begin
-        task_due[mark_tag]    <= mark_slot_valid;
-        cleanup_due[mark_tag] <= !mark_slot_valid;
-        marked[mark_tag]      <= 1'b1;
+        task_due[mark_tag]  <= mark_slot_valid;
+        slot_wait[mark_tag] <= !mark_slot_valid;
+        marked[mark_tag]    <= 1'b1;
+      end
+      if (given_found) begin
+        task_due[given_tag]  <= 1'b1;
+        slot_wait[given_tag] <= 1'b0;
       end
       if (read_found && read_emptied) begin
         marked[read_tag] <= 1'b0;
+      end
+      // An emptied victim without a slot gets no note if its flow released
+      // it, so its tag ends in a clean-up that finds nothing to drain
+      if (read_found && read_emptied && slot_wait[read_tag] &&
+          !(given_found && given_tag == read_tag)) begin
+        cleanup_due[read_tag] <= 1'b1;
+        slot_wait[read_tag]   <= 1'b0;
       end
       if (task_valid && task_ready) begin
         task_due[task_tag] <= 1'b0;
@@ -330,6 +385,9 @@ module hd_seg_evict
     end
     if (read_found) begin
       victim[read_tag].chunks <= read_left - read_counted;
+    end
+    if (given_found) begin
+      victim[given_tag].slot <= given_slot;
     end
   end
 

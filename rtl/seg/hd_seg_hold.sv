@@ -49,6 +49,12 @@ module hd_seg_hold
     input  logic             [      FLOW_ID_W-1:0]               release_flow_id,
     input  logic             [          SEQ_W-1:0]               release_point0,
     input  logic             [          SEQ_W-1:0]               release_point1,
+    // Slots of holders from the binder
+    input  logic                                                 note_valid,
+    output logic                                                 note_ready,
+    input  logic             [       HOLDER_W-1:0]               note_holder,
+    input  logic             [      FLOW_ID_W-1:0]               note_flow_id,
+    input  logic             [         SLOT_W-1:0]               note_slot,
     // First chunk of a held frame
     input  logic                                                 alloc_valid,
     input  logic             [        CHUNK_W-1:0]               alloc_chunk,
@@ -94,6 +100,9 @@ module hd_seg_hold
     output logic             [       HOLDER_W-1:0]               victim_read_holder,
     output logic             [HOLDER_CHUNKS_W-1:0]               victim_read_chunks,
     output logic                                                 victim_emptied,
+    output logic                                                 slot_given,
+    output logic             [       HOLDER_W-1:0]               slot_given_holder,
+    output logic             [         SLOT_W-1:0]               slot_given_slot,
     output logic                                                 holders_full,
     output hd_seg_stat_t                                         stats
 );
@@ -142,6 +151,11 @@ module hd_seg_hold
       .release_flow_id(release_flow_id),
       .release_point0 (release_point0),
       .release_point1 (release_point1),
+      .note_valid     (note_valid),
+      .note_ready     (note_ready),
+      .note_holder    (note_holder),
+      .note_flow_id   (note_flow_id),
+      .note_slot      (note_slot),
       .walk_valid     (walk_valid),
       .walk_op        (walk_op),
       .copy_count     (copy_count),
@@ -628,6 +642,9 @@ module hd_seg_hold
       .victim_read_holder(victim_read_holder),
       .victim_read_chunks(victim_read_chunks),
       .victim_emptied     (victim_emptied),
+      .slot_given         (slot_given),
+      .slot_given_holder  (slot_given_holder),
+      .slot_given_slot    (slot_given_slot),
       .holders_full       (holders_full),
       .stats              (stats)
   );

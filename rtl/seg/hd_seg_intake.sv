@@ -2,8 +2,8 @@
 // hd_seg_intake.sv: holder pipeline requests as ops
 // =============================================================================
 
-// Each engine port and the binder's release input keep one request in a
-// register until the arbiter takes it. Every source is offered to the
+// Each engine port and each binder input keep one request in a register
+// until the arbiter takes it. Every source is offered to the
 // arbiter as an op, behind the room checks of the queues it fills.
 module hd_seg_intake
   import hd_pkg::*;
@@ -35,6 +35,12 @@ module hd_seg_intake
     input  logic             [    FLOW_ID_W-1:0]               release_flow_id,
     input  logic             [        SEQ_W-1:0]               release_point0,
     input  logic             [        SEQ_W-1:0]               release_point1,
+    // Slots of holders whose flow's insert was taken, from the binder
+    input  logic                                               note_valid,
+    output logic                                               note_ready,
+    input  logic             [     HOLDER_W-1:0]               note_holder,
+    input  logic             [    FLOW_ID_W-1:0]               note_flow_id,
+    input  logic             [       SLOT_W-1:0]               note_slot,
     // Holds back from a walk of their run
     input  logic                                               walk_valid,
     input  seg_op_t                                            walk_op,
@@ -58,10 +64,12 @@ module hd_seg_intake
   logic [ENGINES-1:0] hold_taken;
   logic [ENGINES-1:0] flow_taken;
   logic               release_taken;
+  logic               note_taken;
 
   assign hold_taken = accept ? grant[ENGINES-1:0] : '0;
   assign flow_taken = accept ? grant[2*ENGINES-1:ENGINES] : '0;
   assign release_taken = accept && grant[2*ENGINES+2];
+  assign note_taken = accept && grant[NOTE_SOURCE];
 
   // ---------------------------------------------------------------------------
   // Engine requests, one register each
@@ -125,6 +133,30 @@ module hd_seg_intake
     end
   end
 
+  // Binder slot notes, one register
+  logic                 note_full;
+  logic [ HOLDER_W-1:0] note_held_holder;
+  logic [FLOW_ID_W-1:0] note_held_flow_id;
+  logic [   SLOT_W-1:0] note_held_slot;
+
+  assign note_ready = !note_full;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      note_full <= 1'b0;
+    end else begin
+      note_full <= (note_full && !note_taken) || (note_valid && note_ready);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (note_valid && note_ready) begin
+      note_held_holder  <= note_holder;
+      note_held_flow_id <= note_flow_id;
+      note_held_slot    <= note_slot;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Queue room
   // ---------------------------------------------------------------------------
@@ -161,8 +193,10 @@ module hd_seg_intake
   assign engine_room = flow_room && compare_room;
   logic hold_room;
   assign hold_room = copy_room && move_room;
+  // A slot note writes the holder entry alone, so it needs no queue room
   assign request = {
     walk_valid,
+    note_full,
     release_full && flow_room,
     result_valid && flow_room,
     internal_valid && flow_room,
@@ -264,6 +298,16 @@ module hd_seg_intake
     source_op[2*ENGINES+2].flow_id      = release_held_flow_id;
     source_op[2*ENGINES+2].scan_point   = release_held_point0;
     source_op[2*ENGINES+2].other_point  = release_held_point1;
+  end
+
+  always_comb begin
+    source_op[NOTE_SOURCE]              = '0;
+    source_op[NOTE_SOURCE].op           = OP_SLOT;
+    source_op[NOTE_SOURCE].holder_valid = 1'b1;
+    source_op[NOTE_SOURCE].holder       = note_held_holder;
+    source_op[NOTE_SOURCE].flow_id      = note_held_flow_id;
+    source_op[NOTE_SOURCE].slot_valid   = 1'b1;
+    source_op[NOTE_SOURCE].slot         = note_held_slot;
   end
 
 endmodule

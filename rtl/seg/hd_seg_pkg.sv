@@ -29,10 +29,11 @@ package hd_seg_pkg;
   localparam int HOLDER_BUCKET_W = $clog2(HOLDER_BUCKETS);
 
   // Pipeline requesters: the engines' hold and flow ports, the eviction
-  // control, the outcomes of comparisons, the binder's releases, then the
-  // holds placed by a walk
-  localparam int OP_SOURCES = 2 * ENGINES + 4;
-  localparam int WALK_SOURCE = 2 * ENGINES + 3;
+  // control, the outcomes of comparisons, the binder's releases, the
+  // binder's slot notes, then the holds placed by a walk
+  localparam int OP_SOURCES = 2 * ENGINES + 5;
+  localparam int NOTE_SOURCE = 2 * ENGINES + 3;
+  localparam int WALK_SOURCE = 2 * ENGINES + 4;
 
   // Holds waiting for or in a walk of their run
   localparam int WALKS = 4;
@@ -100,15 +101,16 @@ package hd_seg_pkg;
   // Internal jobs
   // ---------------------------------------------------------------------------
 
-  typedef enum logic [2:0] {
-    OP_HOLD    = 3'd0,
-    OP_ADVANCE = 3'd1,
-    OP_EVICT   = 3'd2,
-    OP_RELEASE = 3'd3,
-    OP_MARK    = 3'd4,
-    OP_CLEANUP = 3'd5,
-    OP_RESUME  = 3'd6,
-    OP_REFUSE  = 3'd7
+  typedef enum logic [3:0] {
+    OP_HOLD    = 4'd0,
+    OP_ADVANCE = 4'd1,
+    OP_EVICT   = 4'd2,
+    OP_RELEASE = 4'd3,
+    OP_MARK    = 4'd4,
+    OP_CLEANUP = 4'd5,
+    OP_RESUME  = 4'd6,
+    OP_REFUSE  = 4'd7,
+    OP_SLOT    = 4'd8
   } seg_op_e;
 
   // Reason of the eviction record of a frame lost to an HBM error. The other

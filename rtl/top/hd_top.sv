@@ -427,6 +427,12 @@ module hd_top
   logic                         seg_release_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                         seg_ready;
+  // Slots that inserts gave to holding flows, from the binder
+  logic                         seg_note_valid;
+  logic                         seg_note_ready;
+  logic         [ HOLDER_W-1:0] seg_note_holder;
+  logic         [FLOW_ID_W-1:0] seg_note_flow_id;
+  logic         [   SLOT_W-1:0] seg_note_slot;
 
   hd_seg u_seg (
       .clk            (clk),
@@ -451,6 +457,11 @@ module hd_top
       .release_flow_id('0),
       .release_point0 ('0),
       .release_point1 ('0),
+      .note_valid     (seg_note_valid),
+      .note_ready     (seg_note_ready),
+      .note_holder    (seg_note_holder),
+      .note_flow_id   (seg_note_flow_id),
+      .note_slot      (seg_note_slot),
       .stats          (seg_stats),
       .chunks_free    (seg_chunks_free),
       .ready          (seg_ready)
@@ -513,6 +524,11 @@ module hd_top
       .teardown           (teardown),
       .wb_done            (wb_done),
       .ctx_dlv            (ctx_dlv),
+      .note_valid         (seg_note_valid),
+      .note_ready         (seg_note_ready),
+      .note_holder        (seg_note_holder),
+      .note_flow_id       (seg_note_flow_id),
+      .note_slot          (seg_note_slot),
       .stat_completion    (bind_completion),
       .stat_state_write   (bind_state_write),
       .stat_teardown      (bind_teardown)

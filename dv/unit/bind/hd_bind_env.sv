@@ -48,6 +48,15 @@ module hd_bind_env #(
   hd_wb_done_if done_bus ();
   hd_ctx_dlv_if dlv_bus ();
 
+  // Slot notes to the segment store, taken on 60% of cycles. Every insert
+  // answered with a slot whose record names a holder expects one note.
+  logic                 note_valid;
+  logic                 note_ready = 1'b0;
+  logic [ HOLDER_W-1:0] note_holder;
+  logic [FLOW_ID_W-1:0] note_flow_id;
+  logic [   SLOT_W-1:0] note_slot;
+  logic [HOLDER_W+FLOW_ID_W+SLOT_W-1:0] notes_due[$];
+
   hd_bind u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -63,6 +72,11 @@ module hd_bind_env #(
       .teardown        (teardown_bus),
       .wb_done         (done_bus),
       .ctx_dlv         (dlv_bus),
+      .note_valid      (note_valid),
+      .note_ready      (note_ready),
+      .note_holder     (note_holder),
+      .note_flow_id    (note_flow_id),
+      .note_slot       (note_slot),
       .stat_completion (stat_completion),
       .stat_state_write(stat_state_write),
       .stat_teardown   (stat_teardown)
@@ -282,6 +296,10 @@ module hd_bind_env #(
             rsp.refused = answer == ANSWER_REFUSED;
             rsp.slot_valid = answer >= 0;
             rsp.slot = (answer >= 0) ? SLOT_W'(answer) : '0;
+            if (answer >= 0 && op.record.state_line.holder_valid) begin
+              notes_due.push_back({op.record.state_line.holder, op.record.key_line.flow_id,
+                                   SLOT_W'(answer)});
+            end
           end
           ftab_bus.rsp_valid <= 1'b1;
           ftab_bus.rsp <= rsp;
@@ -291,6 +309,18 @@ module hd_bind_env #(
         end
       end
     end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && note_valid && note_ready) begin
+      automatic int found = -1;
+      foreach (notes_due[n]) if (found < 0 && notes_due[n] == {note_holder, note_flow_id, note_slot})
+        found = n;
+      if (found < 0) fail($sformatf("slot note for holder %0d, flow %08x, slot %0d without an insert",
+                                    note_holder, note_flow_id, note_slot));
+      else notes_due.delete(found);
+    end
+    note_ready <= ($urandom_range(99) < 60);
   end
 
   // ---------------------------------------------------------------------------
@@ -436,6 +466,7 @@ module hd_bind_env #(
       default: fail("unknown test");
     endcase
     repeat (20) @(posedge clk);
+    if (notes_due.size() > 0) fail($sformatf("%0d slot notes never sent", notes_due.size()));
     if (errors == 0) begin
       $display("RESULT: PASS %s", TEST);
     end else begin

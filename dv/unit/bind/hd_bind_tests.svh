@@ -864,6 +864,13 @@ task automatic run_park();
   snap = make_snapshot(FLOW_ESTABLISHED, 0, 0, 0, 0);
   snap.record.state_line.flags.parked = 1'b1;
   directed("parked, inserted", 4, 4, snap, 0, 4321, WB_INSERT, END_FIN);
+  // An insert taken for a holding context sends its slot to the store
+  snap = make_snapshot(FLOW_ESTABLISHED, 0, 0, 0, 0);
+  snap.record.state_line.flags.parked = 1'b0;
+  snap.record.state_line.holder_valid = 1'b1;
+  snap.record.state_line.holder = HOLDER_W'(77);
+  directed("inserted, holding", 12, 12, snap, 0, 4322, WB_INSERT, END_FIN);
+  if (notes_due.size() != 0) fail("inserted, holding: no slot note");
   snap = make_snapshot(FLOW_ESTABLISHED, 0, 0, 0, 0);
   snap.record.state_line.flags.parked = 1'b1;
   snap.record.state_line.holder_valid = 1'b1;

@@ -68,6 +68,7 @@ module seg_tb
   localparam int MODE_DEFICIT = 20;
   localparam int MODE_VICTIM_READ = 21;
   localparam int MODE_TASK_HOLD = 22;
+  localparam int MODE_SLOT_NOTE = 23;
 
   localparam int ORDER_RANDOM = 0;
   localparam int ORDER_REVERSE = 1;
@@ -124,6 +125,11 @@ module seg_tb
   logic [FLOW_ID_W-1:0] release_flow_id = '0;
   logic [SEQ_W-1:0] release_point0 = '0;
   logic [SEQ_W-1:0] release_point1 = '0;
+  logic note_valid = 1'b0;
+  logic note_ready;
+  logic [HOLDER_W-1:0] note_holder = '0;
+  logic [FLOW_ID_W-1:0] note_flow_id = '0;
+  logic [SLOT_W-1:0] note_slot = '0;
 
   // Time starts just below 2^40 ns, so the store's 40-bit arrival times wrap,
   // and a test may move it on by time_shift
@@ -159,6 +165,11 @@ module seg_tb
       .release_flow_id(release_flow_id),
       .release_point0 (release_point0),
       .release_point1 (release_point1),
+      .note_valid     (note_valid),
+      .note_ready     (note_ready),
+      .note_holder    (note_holder),
+      .note_flow_id   (note_flow_id),
+      .note_slot      (note_slot),
       .stats       (stats),
       .chunks_free (chunks_free)
   );
@@ -209,6 +220,8 @@ module seg_tb
     int segment_offset[$];
     int segment_length[$];
     bit gone;
+    // Holds sent without a slot, as in the cell of the flow's own insert
+    bit slotless;
     // Stream offset of direction 0 changed in the next in-order segment that
     // carries it, and the stream offset changed in the next held frame of a
     // direction and start, keyed by dir * 2^24 + start
@@ -1246,8 +1259,8 @@ module seg_tb
       request.cell_index = CELL_W'(f.cell_index);
       request.holder_valid = f.holder_valid;
       request.holder = f.holder;
-      request.slot_valid = 1'b1;
-      request.slot = f.slot;
+      request.slot_valid = !f.slotless;
+      request.slot = f.slotless ? '0 : f.slot;
       request.flow_id = f.flow_id;
       request.dir = 1'(dir);
       request.scan_point = seq_of(f, dir, f.point[dir]);
@@ -1517,6 +1530,17 @@ module seg_tb
       for (int e = 0; e < ENGINES; e++) if (evict_queue[e].size() > 0) busy = 1'b1;
       if (engines_busy != 0) busy = 1'b1;
     end while (busy);
+  endtask
+
+  // The binder's note of a slot given to a holding flow by its insert
+  task automatic send_note(flow_c f);
+    note_holder <= f.holder;
+    note_flow_id <= f.flow_id;
+    note_slot <= f.slot;
+    note_valid <= 1'b1;
+    do @(posedge clk); while (!note_ready);
+    note_valid <= 1'b0;
+    f.slotless = 1'b0;
   endtask
 
   // Flows whose holdings the test left behind are released as at teardown
@@ -2417,6 +2441,94 @@ module seg_tb
           fail($sformatf("%0d eviction tasks taken, not those of flows 0, 1 and 2 in that order",
                          evicted_order.size()));
         end
+        foreach (flows[i]) finish_flow(flows[i], length);
+        wait_drained();
+      end
+      MODE_SLOT_NOTE: begin
+        // Holders whose holds came without a slot: the first gets its note
+        // before it is chosen, the second is chosen before its note and
+        // must wait for it, and the third is read back by its own flow
+        // while it waits. Each must end without a record of reason 5.
+        automatic int frames_of[5] = '{60, 50, 10, 70, 80};
+        automatic int held_total = 0;
+        automatic int length = 1000 + 80 * FRAME2_PAYLOAD;
+        automatic longint events_before;
+        make_flows(5, length, 0);
+        flows[0].slotless = 1'b1;
+        flows[3].slotless = 1'b1;
+        flows[4].slotless = 1'b1;
+        run_engines();
+        for (int i = 0; i < 3; i++) begin
+          for (int k = 0; k < frames_of[i]; k++) add_segment(flows[i], 0, 1000 + k * FRAME2_PAYLOAD,
+                                                             FRAME2_PAYLOAD);
+          held_total += frames_of[i];
+          wait (held_count >= held_total);
+        end
+        while (copy_lines.size() > 0) @(posedge clk);
+        wait_cycles(200);
+        send_note(flows[0]);
+        wait_cycles(50);
+        watermark_now = int'(chunks_free) + 1;
+        for (int wait_count = 0; wait_count < 2000 && evicted_order.size() == 0; wait_count++) begin
+          @(posedge clk);
+        end
+        wait_drained();
+        wait_cycles(500);
+        watermark_now = 0;
+        if (evicted_order.size() != 1 || evicted_order[0] != 0) begin
+          fail($sformatf("%0d eviction tasks where the noted holder of flow 0 should have one",
+                         evicted_order.size()));
+        end else if (last_reason != 2) begin
+          fail($sformatf("noted holder evicted with reason %0d", last_reason));
+        end
+
+        for (int k = 0; k < frames_of[3]; k++) add_segment(flows[3], 0, 1000 + k * FRAME2_PAYLOAD,
+                                                           FRAME2_PAYLOAD);
+        held_total += frames_of[3];
+        wait (held_count >= held_total);
+        while (copy_lines.size() > 0) @(posedge clk);
+        wait_cycles(200);
+        events_before = events_seen;
+        watermark_now = int'(chunks_free) + 1;
+        wait (u_dut.evictions_active == 1);
+        wait_cycles(1000);
+        if (evicted_order.size() != 1 || events_seen != events_before) begin
+          fail($sformatf("victim without a slot gave %0d tasks and %0d records before its note",
+                         evicted_order.size() - 1, events_seen - events_before));
+        end
+        send_note(flows[3]);
+        for (int wait_count = 0; wait_count < 2000 && evicted_order.size() < 2; wait_count++) begin
+          @(posedge clk);
+        end
+        wait_drained();
+        wait_cycles(500);
+        watermark_now = 0;
+        if (evicted_order.size() != 2 || evicted_order[1] != 3) begin
+          fail("no task for the victim of flow 3 after its note");
+        end else if (last_reason != 2) begin
+          fail($sformatf("victim noted after its mark evicted with reason %0d", last_reason));
+        end
+
+        for (int k = 0; k < frames_of[4]; k++) add_segment(flows[4], 0, 1000 + k * FRAME2_PAYLOAD,
+                                                           FRAME2_PAYLOAD);
+        held_total += frames_of[4];
+        wait (held_count >= held_total);
+        while (copy_lines.size() > 0) @(posedge clk);
+        wait_cycles(200);
+        events_before = events_seen;
+        watermark_now = int'(chunks_free) + 1;
+        wait (u_dut.evictions_active == 1);
+        wait_cycles(500);
+        finish_flow(flows[4], length);
+        wait_drained();
+        wait_cycles(500);
+        if (u_dut.evictions_active != 0) fail($sformatf("%0d evictions in progress after the waiting victim was read back",
+                                                        u_dut.evictions_active));
+        if (evicted_order.size() != 2 || events_seen != events_before) begin
+          fail($sformatf("victim read back while waiting for its slot gave %0d tasks and %0d records",
+                         evicted_order.size() - 2, events_seen - events_before));
+        end
+        watermark_now = 0;
         foreach (flows[i]) finish_flow(flows[i], length);
         wait_drained();
       end

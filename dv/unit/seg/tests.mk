@@ -43,7 +43,8 @@ SEG_TESTS := \
   seg_victim:67 \
   seg_deficit:68 \
   seg_victim_read:73 \
-  seg_task_hold:74
+  seg_task_hold:74 \
+  seg_slot_note:75
 
 define seg_test
 TESTS      += $1
