@@ -1159,9 +1159,6 @@ mem               hd_mem_if.client          hd_mem       segment port (chunk wri
 slot_task         hd_slot_task_if.src       hd_ftab      second task-by-slot port
 ctl_done          hd_ctl_done_if.dst        hd_ftab      outcome of those tasks
 events            hd_event_if.src           hd_host      eviction events
-release_*         input (six signals)       none         release by holder of a flow without a
-                                                         cell (holder, flow ID, both scan points);
-                                                         held at zero in hd_top
 note_*            input (five signals)      hd_bind      slot that a taken insert gave to a
                                                          holding flow (holder, flow ID, slot)
 segment_base      input                     hd_host      SEGMENT_BASE register
@@ -1448,11 +1445,6 @@ and its mark are dropped, because it is in no list. A victim whose holder is
 released and given to another flow before the mark marks that flow instead.
 In ``make test T=seg_deficit`` the twelve victims that a shortfall of 92
 chunks needs had their tasks taken 80 cycles after the watermark was raised.
-
-The release input drains a holder without delivery and raises the one
-event with reason 5, as for a task that found its flow gone. Nothing in the
-block drives it, because a refused or placeless insert releases its holder
-through a job in the flow's cell (section 5.3).
 
 A failed chunk write or read-back turns the frame's range into a skipped
 range announced like an eviction gap. The lane receives the range as a

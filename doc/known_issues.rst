@@ -61,11 +61,6 @@ RTL does not contain yet are listed below.
        per flow of the architecture. In ``top_new_flows`` the 10,000 new
        flows cost 21,430 HBM write beats, 2.14 per flow with the key and
        state lines.
-   * - Release input of the segment store
-     - The store's input for releasing a holder without a cell is held at
-       zero in ``hd_top``, because every release now runs in the flow's
-       cell, but the input and its drain path are still built in
-       ``hd_seg``.
 
 3 Listed weaknesses
 ===================

@@ -1712,9 +1712,10 @@ seg_pair_reset       as seg_pair_run, reset while two held frames are compared, 
                      traffic on new flows
 seg_compare_reset    12 flows with 16 held frames each, reset while a frame is compared,
                      then traffic on new flows
-seg_release          8 flows holding runs in both directions, every other one released
-                     by holder as after a refused insert, first under a wrong flow ID
-                     (no event), then with one event, no response and no delivery
+seg_release          8 flows holding runs in both directions, every other one first
+                     released by its lane under another flow ID (DONE without a holder,
+                     no event, no delivery, the runs kept), then every flow released by
+                     its lane with its frames delivered and one event of reason 3
 seg_attack           24 flows with the attack shapes of use case 3, one in three each:
                      nine holes (the ninth answered HOLES), a held pair that differs at
                      150 with an in-order segment over both that differs at 130 (one

@@ -351,7 +351,7 @@ module hd_seg_commit
   end
   assign read_valid = s4_valid && (s4_mode == MODE_TAKE || s4_mode == MODE_DRAIN || is_compare);
   assign read_job = '{
-          deliver: (s4_mode == MODE_TAKE) || (s4_deliver && !s4_op.detached) || is_compare,
+          deliver: (s4_mode == MODE_TAKE) || s4_deliver || is_compare,
           compare: is_compare,
           holding: (s4_mode == MODE_TAKE) && s4_holding,
           engine: s4_op.engine,
@@ -384,7 +384,7 @@ module hd_seg_commit
   assign hold_rsp = '{cell_index: s4_op.cell_index, status: final_status, holder: target};
 
   logic is_flow;
-  assign is_flow = s4_valid && !is_compare && !s4_op.detached && (s4_op.op == OP_ADVANCE || s4_op.op == OP_EVICT ||
+  assign is_flow = s4_valid && !is_compare && (s4_op.op == OP_ADVANCE || s4_op.op == OP_EVICT ||
       s4_op.op == OP_RELEASE || s4_op.op == OP_RESUME || s4_op.op == OP_REFUSE);
   assign flow_rsp_valid = is_flow ? {{(ENGINES - 1) {1'b0}}, 1'b1} << s4_op.engine : '0;
 
@@ -424,7 +424,7 @@ module hd_seg_commit
               slot: s4_entry.slot_valid ? 32'(s4_entry.slot) : '1,
               count: 32'(s4_taken_chunks),
               flags: '0,
-              reason: 8'(s4_op.detached ? OP_CLEANUP : s4_op.op),
+              reason: 8'(s4_op.op),
               kind: EVENT_EVICTION
           },
           body: body
@@ -469,7 +469,7 @@ module hd_seg_commit
           held_drop: is_hold && final_status != HOLD_HELD && final_status != HOLD_UNCHECKED,
           unchecked: is_hold && final_status == HOLD_UNCHECKED,
           conflict: s4_valid && s4_op.op == OP_REFUSE,
-          eviction: event_valid && (s4_op.op != OP_RELEASE || s4_op.detached),
+          eviction: event_valid && s4_op.op != OP_RELEASE,
           copy_error: 1'b0,
           frame_drop: 1'b0
       };

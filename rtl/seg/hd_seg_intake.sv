@@ -2,8 +2,8 @@
 // hd_seg_intake.sv: holder pipeline requests as ops
 // =============================================================================
 
-// Each engine port and each binder input keep one request in a register
-// until the arbiter takes it. Every source is offered to the
+// Each engine port and the binder's note input keep one request in a
+// register until the arbiter takes it. Every source is offered to the
 // arbiter as an op, behind the room checks of the queues it fills.
 module hd_seg_intake
   import hd_pkg::*;
@@ -28,13 +28,6 @@ module hd_seg_intake
     input  logic             [    EVICTIONS-1:0][HOLDER_W-1:0] victim_holder,
     input  logic                                               result_valid,
     input  seg_op_t                                            result_op,
-    // Releases by holder from the binder
-    input  logic                                               release_valid,
-    output logic                                               release_ready,
-    input  logic             [     HOLDER_W-1:0]               release_holder,
-    input  logic             [    FLOW_ID_W-1:0]               release_flow_id,
-    input  logic             [        SEQ_W-1:0]               release_point0,
-    input  logic             [        SEQ_W-1:0]               release_point1,
     // Slots of holders whose flow's insert was taken, from the binder
     input  logic                                               note_valid,
     output logic                                               note_ready,
@@ -63,12 +56,10 @@ module hd_seg_intake
 
   logic [ENGINES-1:0] hold_taken;
   logic [ENGINES-1:0] flow_taken;
-  logic               release_taken;
   logic               note_taken;
 
   assign hold_taken = accept ? grant[ENGINES-1:0] : '0;
   assign flow_taken = accept ? grant[2*ENGINES-1:ENGINES] : '0;
-  assign release_taken = accept && grant[2*ENGINES+2];
   assign note_taken = accept && grant[NOTE_SOURCE];
 
   // ---------------------------------------------------------------------------
@@ -104,32 +95,6 @@ module hd_seg_intake
       if (flow_valid[engine] && flow_ready[engine]) begin
         flow_held[engine] <= flow_req[engine];
       end
-    end
-  end
-
-  // Binder releases, one register
-  logic                 release_full;
-  logic [ HOLDER_W-1:0] release_held_holder;
-  logic [FLOW_ID_W-1:0] release_held_flow_id;
-  logic [    SEQ_W-1:0] release_held_point0;
-  logic [    SEQ_W-1:0] release_held_point1;
-
-  assign release_ready = !release_full;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      release_full <= 1'b0;
-    end else begin
-      release_full <= (release_full && !release_taken) || (release_valid && release_ready);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (release_valid && release_ready) begin
-      release_held_holder  <= release_holder;
-      release_held_flow_id <= release_flow_id;
-      release_held_point0  <= release_point0;
-      release_held_point1  <= release_point1;
     end
   end
 
@@ -197,7 +162,6 @@ module hd_seg_intake
   assign request = {
     walk_valid,
     note_full,
-    release_full && flow_room,
     result_valid && flow_room,
     internal_valid && flow_room,
     flow_full & {ENGINES{engine_room}},
@@ -287,17 +251,6 @@ module hd_seg_intake
   always_comb begin
     source_op[WALK_SOURCE]             = walk_op;
     source_op[WALK_SOURCE].queues_full = !hold_room;
-  end
-
-  always_comb begin
-    source_op[2*ENGINES+2]              = '0;
-    source_op[2*ENGINES+2].op           = OP_RELEASE;
-    source_op[2*ENGINES+2].detached     = 1'b1;
-    source_op[2*ENGINES+2].holder_valid = 1'b1;
-    source_op[2*ENGINES+2].holder       = release_held_holder;
-    source_op[2*ENGINES+2].flow_id      = release_held_flow_id;
-    source_op[2*ENGINES+2].scan_point   = release_held_point0;
-    source_op[2*ENGINES+2].other_point  = release_held_point1;
   end
 
   always_comb begin

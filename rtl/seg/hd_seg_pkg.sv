@@ -29,11 +29,11 @@ package hd_seg_pkg;
   localparam int HOLDER_BUCKET_W = $clog2(HOLDER_BUCKETS);
 
   // Pipeline requesters: the engines' hold and flow ports, the eviction
-  // control, the outcomes of comparisons, the binder's releases, the
-  // binder's slot notes, then the holds placed by a walk
-  localparam int OP_SOURCES = 2 * ENGINES + 5;
-  localparam int NOTE_SOURCE = 2 * ENGINES + 3;
-  localparam int WALK_SOURCE = 2 * ENGINES + 4;
+  // control, the outcomes of comparisons, the binder's slot notes, then the
+  // holds placed by a walk
+  localparam int OP_SOURCES = 2 * ENGINES + 4;
+  localparam int NOTE_SOURCE = 2 * ENGINES + 2;
+  localparam int WALK_SOURCE = 2 * ENGINES + 3;
 
   // Holds waiting for or in a walk of their run
   localparam int WALKS = 4;
@@ -120,11 +120,8 @@ package hd_seg_pkg;
   // One request in the holder pipeline
   // holder is the entry the op works on. For an eviction it is the victim,
   // and claimed tells whether the engine's context names the same holder.
-  // A detached release comes from the binder for a flow without a cell, so
-  // it is answered to no engine and its frames are not delivered.
   typedef struct packed {
     seg_op_e              op;
-    logic                 detached;
     logic [ENGINE_W-1:0]  engine;
     logic [CELL_W-1:0]    cell_index;
     logic                 holder_valid;

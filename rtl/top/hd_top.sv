@@ -421,11 +421,6 @@ module hd_top
 
   hd_seg_stat_t                 seg_stats;
 
-  // Every release of a holder runs in its flow's cell, so the store's input
-  // for releases without a cell is not driven
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                         seg_release_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                         seg_ready;
   // Slots that inserts gave to holding flows, from the binder
   logic                         seg_note_valid;
@@ -451,12 +446,6 @@ module hd_top
       .slot_task      (slot_task[1]),
       .ctl_done       (ctl_done_ftab),
       .events         (events[EVENT_SEG]),
-      .release_valid  (1'b0),
-      .release_ready  (seg_release_ready),
-      .release_holder ('0),
-      .release_flow_id('0),
-      .release_point0 ('0),
-      .release_point1 ('0),
       .note_valid     (seg_note_valid),
       .note_ready     (seg_note_ready),
       .note_holder    (seg_note_holder),

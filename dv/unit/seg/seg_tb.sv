@@ -119,12 +119,6 @@ module seg_tb
   hd_seg_stat_t stats;
   logic [CHUNK_W:0] chunks_free;
   logic [TIME_W-1:0] time_ns;
-  logic release_valid = 1'b0;
-  logic release_ready;
-  logic [HOLDER_W-1:0] release_holder = '0;
-  logic [FLOW_ID_W-1:0] release_flow_id = '0;
-  logic [SEQ_W-1:0] release_point0 = '0;
-  logic [SEQ_W-1:0] release_point1 = '0;
   logic note_valid = 1'b0;
   logic note_ready;
   logic [HOLDER_W-1:0] note_holder = '0;
@@ -159,12 +153,6 @@ module seg_tb
       .slot_task   (slot_task),
       .ctl_done    (ctl_done),
       .events      (events),
-      .release_valid  (release_valid),
-      .release_ready  (release_ready),
-      .release_holder (release_holder),
-      .release_flow_id(release_flow_id),
-      .release_point0 (release_point0),
-      .release_point1 (release_point1),
       .note_valid     (note_valid),
       .note_ready     (note_ready),
       .note_holder    (note_holder),
@@ -1596,65 +1584,35 @@ module seg_tb
     end
   endtask
 
-  // A flow whose insert the flow table refused, released by the binder: no
-  // engine sees a response or a delivery, and the frames are only freed. A
-  // wrong flow ID stands for a holder that has since passed to another flow.
-  longint detached_released = 0;
+  // A release from a lane whose context names a holder that has since
+  // passed to another flow: answered DONE without a holder, no event, and
+  // the holder's runs stay with their flow
+  longint wrong_releases = 0;
 
-  task automatic release_by_holder(flow_c f, bit wrong_id);
-    int point[2] = '{f.point[0], f.point[1]};
+  task automatic release_wrong_flow(flow_c f);
+    hd_seg_flow_req_t request = '0;
+    hd_seg_flow_rsp_t response;
     int events_before = int'(events_seen);
-    longint counted_before = eviction_counts;
-    int rsp_before[ENGINES];
-    if (!wrong_id) begin
-      foreach (f.runs[r]) begin
-        if (f.runs[r].start > point[f.runs[r].dir]) begin
-          hd_skip_range_t range = '0;
-          range.valid = 1'b1;
-          range.dir = 1'(f.runs[r].dir);
-          range.length = 24'(f.runs[r].start - point[f.runs[r].dir]);
-          range.start_seq = seq_of(f, f.runs[r].dir, point[f.runs[r].dir]);
-          expected_ranges[f.index].push_back(range);
-        end
-        point[f.runs[r].dir] = f.runs[r].reach;
-      end
-      begin
-        hd_skip_range_t marker = '0;
-        marker.spare = 6'h3F;
-        expected_ranges[f.index].push_back(marker);
-      end
+    request.op = SEGOP_RELEASE;
+    request.cell_index = CELL_W'(f.cell_index);
+    request.holder_valid = 1'b1;
+    request.holder = f.holder;
+    request.flow_id = ~f.flow_id;
+    request.seq = seq_of(f, 0, f.point[0]);
+    request.end_seq = seq_of(f, 1, f.point[1]);
+    send_flow(f.engine, request, response);
+    if (response.status != SEGRSP_DONE || response.holding) begin
+      fail($sformatf("release of flow %0d under another flow ID answered %s, holding %0d", f.index,
+                     response.status.name(), response.holding));
     end
-    for (int e = 0; e < ENGINES; e++) rsp_before[e] = flow_rsp_count[e];
-    release_holder  <= f.holder;
-    release_flow_id <= wrong_id ? ~f.flow_id : f.flow_id;
-    release_point0  <= seq_of(f, 0, f.point[0]);
-    release_point1  <= seq_of(f, 1, f.point[1]);
-    release_valid   <= 1'b1;
-    do @(posedge clk); while (!release_ready);
-    release_valid <= 1'b0;
-    wait_cycles(wrong_id ? 200 : 50);
-    if (!wrong_id) begin
-      while (expected_ranges[f.index].size() > 0) @(posedge clk);
-      // Nothing is delivered, as for a task that found its flow gone
-      if (last_reason != 5) fail($sformatf("release by holder raised reason %0d", last_reason));
-      if (eviction_counts != counted_before + 1) fail("release by holder not counted as an eviction");
-    end else if (int'(events_seen) != events_before) begin
+    wait_cycles(200);
+    if (int'(events_seen) != events_before) begin
       fail($sformatf("release of flow %0d under another flow ID raised an event", f.index));
     end
-    for (int e = 0; e < ENGINES; e++) begin
-      if (flow_rsp_count[e] != rsp_before[e]) fail($sformatf("engine %0d answered for a binder release", e));
-      if (delivered[e].size() != 0) fail($sformatf("engine %0d got a delivery from a binder release", e));
+    if (delivered[f.engine].size() != 0) begin
+      fail($sformatf("engine %0d got a delivery from a release under another flow ID", f.engine));
     end
-    if (wrong_id) return;
-    foreach (f.runs[r]) foreach (f.runs[r].ids[k]) frames.delete(f.runs[r].ids[k]);
-    f.runs = {};
-    f.holder_valid = 1'b0;
-    holders_in_use--;
-    detached_released++;
-    for (int dir = 0; dir < 2; dir++) begin
-      foreach (f.covered[dir][b]) if (!f.covered[dir][b]) f.covered[dir][b] = 1'b1;
-    end
-    f.pending = {};
+    wrong_releases++;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1828,8 +1786,9 @@ module seg_tb
                                                      FLOWS / 2));
       end
       MODE_RELEASE: begin
-        // Flows hold runs in both directions; every other one is released by
-        // the binder, first under a wrong flow ID, and the rest by their lanes
+        // Flows hold runs in both directions. Every other one first meets a
+        // release under another flow ID, which must leave its runs, and then
+        // every flow is released by its lane with its frames delivered.
         make_flows(FLOWS, STREAM, 0);
         foreach (flows[i]) begin
           for (int k = 4; k >= 1; k--) add_segment(flows[i], 0, 1500 * k, 700);
@@ -1840,14 +1799,9 @@ module seg_tb
         wait_drained();
         stop_engines = 1'b1;
         wait (engines_busy == 0);
-        foreach (flows[i]) begin
-          if (i % 2 == 0) begin
-            release_by_holder(flows[i], 1'b1);
-            release_by_holder(flows[i], 1'b0);
-          end
-        end
-        if (detached_released != (FLOWS + 1) / 2) fail($sformatf("%0d flows released by holder",
-                                                                  detached_released));
+        foreach (flows[i]) if (i % 2 == 0) release_wrong_flow(flows[i]);
+        if (wrong_releases != (FLOWS + 1) / 2) fail($sformatf("%0d releases under another flow ID",
+                                                               wrong_releases));
       end
       MODE_PAIR_RUN: begin
         // Runs of overlapping held frames, the copies of their common bytes
