@@ -33,6 +33,7 @@ module hd_bind_wb_fv
     input logic                                  ftab_rsp_valid,
     input hd_ftab_wb_rsp_t                       ftab_rsp,
     input logic                                  teardown_ready,
+    input logic                                  note_ready,
     input logic                                  job_done_valid,
     input logic            [           ID_W-1:0] job_done_pick,
     input logic                                  watch_pick
@@ -55,8 +56,12 @@ module hd_bind_wb_fv
   logic                         job_end;
   logic         [ ENGINE_W-1:0] job_done_engine;
   logic         [   CELL_W-1:0] job_done_cell;
-  // Teardown notices and statistics are not proved here
+  // Teardown notices, slot notes and statistics are not proved here
   /* verilator lint_off UNUSEDSIGNAL */
+  logic                         note_valid;
+  logic         [ HOLDER_W-1:0] note_holder;
+  logic         [FLOW_ID_W-1:0] note_flow_id;
+  logic         [   SLOT_W-1:0] note_slot;
   hd_mem_req_t                  mem_req;
   logic                         mem_rsp_ready;
   hd_ftab_wb_t                  ftab_req;
@@ -105,6 +110,11 @@ module hd_bind_wb_fv
       .teardown_valid  (teardown_valid),
       .teardown_ready  (teardown_ready),
       .teardown_notice (teardown_notice),
+      .note_valid      (note_valid),
+      .note_ready      (note_ready),
+      .note_holder     (note_holder),
+      .note_flow_id    (note_flow_id),
+      .note_slot       (note_slot),
       .done_valid      (done_valid),
       .done            (done),
       .stat_state_write(stat_state_write),
