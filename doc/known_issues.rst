@@ -206,8 +206,7 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        frames that they deliver and the victim checks that follow them
        differ (1,203 errors in all in the last CI run). The model parts from the block at the
        frames that arrive around a flow's first eviction, as in
-       ``top_reasm_evict``. The segment store's task handshake also changes
-       its data while stalled (5 assertion failures).
+       ``top_reasm_evict``.
    * - ``top_syn_park``
      - Refused inserts forced during a SYN flood. The block refuses and
        parks seven holding connections, releases their held frames with one
