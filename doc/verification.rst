@@ -232,6 +232,12 @@ given, and a test that meets one of them says so in its failure report.
 * The task of an eviction at the watermark takes its flow's cell by a
   directory lookup, so every eviction record of reason 2 that the model
   places counts one in LOOKUPS.
+* A victim whose teardown reaches the store before its eviction task has
+  its held segments released with one record of reason 3. Whether the store
+  had already chosen it then depends on timing, and a task sent for it
+  still takes a directory lookup and gives up nothing, so no record. A test
+  names such flows (``teardown_races``), and each one released by its
+  teardown lets LOOKUPS lie one above the model's count.
 * A test that preloads records hands each preloaded flow to the model as a
   flow with its record and context, ESTABLISHED for TCP, before the first
   frame. Every rerun of the model with other decisions of the block
@@ -775,17 +781,23 @@ top_reset_held         16 connections hold three segments in the client's stream
                        new ISNs, hold, fill and end by RST, and are compared with the model
                        from their own starts, with HELD_SEGMENTS counting exactly the 80 new
                        holds
-top_reasm_evict        SEGMENT_CHUNKS 256 and SEGMENT_WATERMARK 64; a connection holding 70
-                       chunks in seven runs of both directions beside ten holding 15 chunks
-                       each gets its RST at the scan point right behind the frame that takes
-                       the store past the watermark (a teardown meeting the eviction of the
-                       largest holder); then four connections with both buckets in a region
-                       of 128 buckets hold 40 chunks each while 180 new UDP flows fill the
-                       region to 0.72 of its slots, so inserts move flows, and four holders
-                       outside it take the store past the watermark (relocation beside an
-                       eviction); fails on fewer than two evictions at the watermark, no
-                       eviction record of the first connection, a flow with more than one,
-                       or any difference from the model
+top_reasm_evict        SEGMENT_CHUNKS 256 and SEGMENT_WATERMARK 64; a connection holding 43
+                       chunks in five runs of both directions beside ten holding 15 chunks
+                       each gets its RST at the scan point right behind its last frame,
+                       which takes the store past the watermark (a teardown meeting the
+                       eviction of the largest holder, either order accepted); then four
+                       connections with both buckets in a region of 128 buckets hold 30
+                       chunks each beside four outside holders of 20 while 90 new UDP
+                       flows go into the region, so the store crosses the watermark once,
+                       and after the drain the region holders' last runs of 10 chunks
+                       cross it again while 90 more UDP flows fill the region to 0.72 of
+                       its slots, so inserts move flows beside both evictions; no more
+                       than 211 chunks are ever held, so no hold can be answered SHARE;
+                       the retained copy is modelled, so the fills of the evicted flows
+                       are stripped; fails on fewer than two evictions at the watermark,
+                       no eviction record of the first connection, a flow with more than
+                       one, or any difference from the model, the held-segment and
+                       retained-copy counters included
 top_holder_full        16,584 established flows preloaded at TABLE_BUCKETS 15; the first
                        holds 70 chunks in one run, then every other flow sends one 62 B
                        segment above its scan point at line rate, 200 more holders than the

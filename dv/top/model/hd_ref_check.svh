@@ -394,9 +394,11 @@ class hd_ref_scoreboard;
     end
     // Each parked TCP context's retry is a lookup. A refusal that left no
     // trace is not placed, and a flow of full_at_retry may have been refused
-    // before the retry that found no place, so each may add one.
-    if ((model.traceless_open || model.retry_fulls != 0) && model.age == null) begin
-      longint unsigned lookups_max = model.counters[CNT_LOOKUPS] + model.open_refusals();
+    // before the retry that found no place, so each may add one. So may the
+    // eviction task of a victim that its teardown released first.
+    if ((model.traceless_open || model.retry_fulls != 0 || model.seg.race_releases != 0) &&
+        model.age == null) begin
+      longint unsigned lookups_max = model.counters[CNT_LOOKUPS] + model.open_lookups();
       exact = exact.find(x) with (x != CNT_LOOKUPS);
       if (got[CNT_LOOKUPS] < model.counters[CNT_LOOKUPS] || got[CNT_LOOKUPS] > lookups_max) begin
         error($sformatf("counter CNT_LOOKUPS = %0d, expected %0d to %0d", got[CNT_LOOKUPS],

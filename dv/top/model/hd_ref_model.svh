@@ -983,6 +983,12 @@ class hd_ref_model;
     return (traceless_open ? traceless_refusals() : 0) + longint'(retry_fulls);
   endfunction
 
+  // Lookups that the output can't show: retries of open refusals and the
+  // eviction tasks of victims that their teardown released first
+  function longint unsigned open_lookups();
+    return open_refusals() + longint'(seg.race_releases);
+  endfunction
+
   // A record deleted after a failed read counts as an insert of its own
   function longint unsigned established_flows();
     longint unsigned total = lost_records;
@@ -1108,6 +1114,7 @@ class hd_ref_model;
     copy.seg.pending = seg.pending;
     copy.share_drops = share_drops;
     copy.seg.evict_times = seg.evict_times;
+    copy.seg.teardown_races = seg.teardown_races;
     return copy;
   endfunction
 endclass

@@ -97,6 +97,10 @@ class hd_ref_seg;
   int        held_frames;
   string     notes             [$];
   string     errors            [$];
+  // Flows whose teardown a test sends right behind the frame that makes
+  // them the victim, and the releases of them that the teardown made
+  bit        teardown_races[bit [31:0]];
+  int        race_releases;
 
   function int flow_chunks(hd_ref_flow flow);
     int total = 0;
@@ -450,10 +454,14 @@ class hd_ref_seg;
 
   // A teardown, a refused insert or an insert without a place of a flow
   // that still holds segments
+  // A victim released by its own teardown before its eviction task runs may
+  // already have been chosen, and that task then takes a directory lookup
+  // and finds nothing to give up.
   function void teardown(hd_ref_model model, hd_ref_flow flow, int order);
     if (!holding(flow)) return;
     release_flow(model, flow, order, SEG_REASON_RELEASE);
     releases++;
+    if (teardown_races.exists(flow.desc.flow_id)) race_releases++;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -13,6 +13,7 @@ module tb_top_reasm_evict;
 
   `include "dv/top/tests/hd_ref_test.svh"
   `include "dv/top/tests/hd_reasm_test.svh"
+  `include "dv/top/tests/hd_ret_test.svh"
 
   // A region of 256 chunks with a watermark of 64, so eviction starts once
   // more than 192 chunks are held. Every held frame takes one chunk.
@@ -20,11 +21,16 @@ module tb_top_reasm_evict;
   localparam int WATERMARK = 64;
   localparam int FRAME_PAYLOAD = 200;
   localparam int FILLERS = 10;
+  localparam int FILLER_FRAMES = 15;
+  localparam int CROSSING = SEGMENT_CHUNKS - WATERMARK + 1;
+  localparam int VICTIM_FRAMES = CROSSING - FILLERS * FILLER_FRAMES;
+  localparam int REGION_RUNS = 4;
   localparam int REGION_BUCKETS = 128;
   localparam int REGION_HOLDERS = 4;
   localparam int REGION_FLOWS = 180;
   localparam int OUTSIDE_HOLDERS = 4;
   localparam int GAP = 30;
+  localparam longint RETAIN_PAGES_RESET = 64'd1 << 20;
 
   hd_ref_conn victim;
   hd_ref_conn fillers[FILLERS];
@@ -122,31 +128,38 @@ module tb_top_reasm_evict;
     h.csr_write(REG_SEGMENT_WATERMARK, WATERMARK);
     ref_start(10);
 
-    // Teardown meeting an eviction: the victim offers 70 chunks in seven
-    // runs of both directions, the fillers 15 each, and the victim's RST at
-    // its scan point follows the frame that takes the region past the
-    // watermark, when the victim holds 43
+    // The retained copy runs at its reset settings. An evicted flow's span
+    // starts again at the scan point that the eviction left, so a fill below
+    // it is stripped.
+    model.retain = retain_model(RETAIN_WINDOW_MAX, RETAIN_PAGES_RESET);
+
+    // Teardown meeting an eviction: the fillers offer 15 chunks each and the
+    // victim 43 in five runs of both directions, and the victim's RST at its
+    // scan point follows its last frame, which takes the region past the
+    // watermark. Whether the RST's release or the eviction task reaches the
+    // victim first depends on timing, so either gives its one record.
     victim = connection(0, 20000);
     handshake(victim);
     foreach (fillers[f]) begin
       fillers[f] = connection(1 + f, 20001 + f);
       handshake(fillers[f]);
     end
+    model.seg.teardown_races[ref_parse(victim.syn(), cfg).flow_id] = 1'b1;
     begin
       bytes_t queues[$][$];
       bit held[$];
       bytes_t queue[$];
       runs_of(queue, victim, 0, 4, 10, 1000, 3000);
-      runs_of(queue, victim, 1, 3, 10, 1000, 3000);
+      runs_of(queue, victim, 1, 1, VICTIM_FRAMES - 40, 1000, 0);
       queues.push_back(queue);
       held.push_back(1'b1);
       foreach (fillers[f]) begin
         queue.delete();
-        runs_of(queue, fillers[f], 0, 1, 15, 500, 0);
+        runs_of(queue, fillers[f], 0, 1, FILLER_FRAMES, 500, 0);
         queues.push_back(queue);
         held.push_back(1'b1);
       end
-      round_robin(queues, held, SEGMENT_CHUNKS - WATERMARK + 1, victim.rst(0));
+      round_robin(queues, held, CROSSING, victim.rst(0));
     end
     wait_rx();
     h.wait_cycles(3000);
@@ -177,6 +190,11 @@ module tb_top_reasm_evict;
     end
     wait_rx();
     h.wait_cycles(2000);
+
+    // The first crossing: three runs of each region holder and the outside
+    // holders offer 200 chunks beside half the UDP flows, and the largest
+    // region holder is evicted. Every held chunk stays below the segment
+    // write share even before the victim's chunks are freed.
     begin
       bytes_t queues[$][$];
       bit held[$];
@@ -184,7 +202,7 @@ module tb_top_reasm_evict;
       bytes_t none;
       foreach (region_holders[r]) begin
         queue.delete();
-        runs_of(queue, region_holders[r], 0, 4, 10, 600, 2400);
+        runs_of(queue, region_holders[r], 0, REGION_RUNS - 1, 10, 600, 2400);
         queues.push_back(queue);
         held.push_back(1'b1);
       end
@@ -195,7 +213,29 @@ module tb_top_reasm_evict;
         held.push_back(1'b1);
       end
       queue.delete();
-      for (int u = 0; u < REGION_FLOWS; u++) queue.push_back(region_udp());
+      for (int u = 0; u < REGION_FLOWS / 2; u++) queue.push_back(region_udp());
+      queues.push_back(queue);
+      held.push_back(1'b0);
+      round_robin(queues, held, -1, none);
+    end
+
+    // The second crossing, once the first victim is drained: the last run
+    // of every region holder, the first victim's held again above the scan
+    // point that its eviction left, beside the other UDP flows
+    settle(2000);
+    begin
+      bytes_t queues[$][$];
+      bit held[$];
+      bytes_t queue[$];
+      bytes_t none;
+      foreach (region_holders[r]) begin
+        queue.delete();
+        runs_of(queue, region_holders[r], 0, 1, 10, 600 + (REGION_RUNS - 1) * 2400, 0);
+        queues.push_back(queue);
+        held.push_back(1'b1);
+      end
+      queue.delete();
+      for (int u = REGION_FLOWS / 2; u < REGION_FLOWS; u++) queue.push_back(region_udp());
       queues.push_back(queue);
       held.push_back(1'b0);
       round_robin(queues, held, -1, none);
@@ -206,7 +246,9 @@ module tb_top_reasm_evict;
     foreach (outside_holders[o]) put(outside_holders[o].data_at(0, ref_filler(400), 0));
 
     settle(2000);
-    reasm_check(no_lines, 1'b1);
+    reasm_check(no_lines);
+    check_retain_counters();
+    foreach (model.retain.errors[i]) sb.error({"model: ", model.retain.errors[i]});
     foreach (sb.got_events[e]) begin
       if (sb.got_events[e].hdr.kind != EVENT_EVICTION) continue;
       evictions++;
