@@ -17,7 +17,7 @@ and the top-level tests run frames, registers, HBM and the host rings end to
 end against the reference model. The segment store holds, compares and
 reads back out-of-order segments, and the retained store keeps forwarded
 TCP payload until it is acknowledged and compares retransmissions with it.
-Five top-level tests fail and are registered as known issues (section
+Four top-level tests fail and are registered as known issues (section
 4). Work may land
 with the issues below open. A release has every feature and no known data corruption
 or hang.
@@ -241,23 +241,6 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        record, where the test expects one of them for each target (2 errors,
        cycle-based simulator, TABLE_FULL 14). The same test passed on the
        tree before those two changes. The cause is not yet found.
-   * - ``top_reasm_evict``
-     - Evictions at the watermark with a segment region of 256 chunks. No
-       frame of an evicted flow is lost since a victim's chunks leave its
-       count when its own flow reads them back. The first victim is released
-       by its RST before its eviction task runs, which gives one release
-       record (reason 3) and no eviction at the watermark, so the test's two
-       evictions at the watermark come from its second part alone. The
-       cycle-based simulator takes one there and the event-driven simulator
-       two. The fill frame of an evicted flow, below the scan point that the
-       eviction left, is sent with its payload removed, as the Hiddenite-DPI
-       Architecture, section 7.1, gives for bytes behind a skipped range,
-       where the model forwards it whole as a retransmission. The state
-       lines of the four holders in the relocation region differ from the
-       model in their packet count, retained span and holder field, LOOKUPS
-       is one above the model's, and TX_FRAMES plus DROP_FRAMES is 587
-       against 576 (9 errors in the cycle-based simulator). The causes of these
-       differences are not yet found.
    * - ``top_evict_largest``
      - The first two cases choose and evict the victims that the exact
        counts give. The early holder, whose first segment came in the cell
@@ -674,20 +657,20 @@ The points below are known not to be checked, or checked only in part.
        write of its byte is not checked. The fault in which writes do not
        wait for reads at HBM passes the proof.
    * - Retained copy in other tests
-     - The model creates the retained copy only in the retained-copy tests
-       and ``top_reasm_attack``, so another test never expects a stripped
-       resend or an acknowledgement dropped for running ahead of the scan
-       point. The acknowledgement distance in the state lines is masked in
+     - The model creates the retained copy only in the retained-copy tests,
+       ``top_reasm_attack`` and ``top_reasm_evict``, so another test never
+       expects a stripped resend or an acknowledgement dropped for running
+       ahead of the scan point. The acknowledgement distance in the state lines is masked in
        the comparison.
    * - Eviction at the top level
      - ``top_reasm_attack`` and ``top_reasm_evict`` set SEGMENT_CHUNKS and
        SEGMENT_WATERMARK small, so evictions at the watermark, a teardown
        that meets one and a relocation beside one run at the top level, and
        ``top_holder_full`` offers 200 more holders than the holder table's
-       16,384 entries. ``top_holder_full`` passes. The other two fail
-       (section 4), so their cases are run but not yet checked at the top
-       level. The segment store's other limits are checked only by
-       the unit tests of ``hd_seg``.
+       16,384 entries. ``top_holder_full`` and ``top_reasm_evict`` pass.
+       ``top_reasm_attack`` fails (section 4), so its cases are run but not
+       yet checked at the top level. The segment store's other limits are
+       checked only by the unit tests of ``hd_seg``.
    * - Constants shared with the design
      - The reference model takes the event and hit record layouts, enum
        values and counter indices from ``hd_pkg``. Its self-test pins the

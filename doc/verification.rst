@@ -1089,10 +1089,10 @@ top_syn_park           fail, known issue    seven holding connections refused, r
                                             Verilator run of the merged tree)
 top_ret_horizon        pass
 top_reset_held         pass
-top_reasm_evict        fail, known issue    no frame of an evicted flow lost; one eviction at
-                                            the watermark where the test asks for two, a
-                                            stripped fill frame and four state lines (9
-                                            errors, Verilator run)
+top_reasm_evict        pass                 the victim released by its RST before its task
+                                            (reason 3), two evictions at the watermark in the
+                                            relocation part, the fills of both victims
+                                            stripped, no hold refused (Verilator run alone)
 top_holder_full        pass                 16,454 segments held and 199 refused with the
                                             holder table full, one eviction record
                                             (event-driven run alone)
