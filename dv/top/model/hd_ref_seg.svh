@@ -101,6 +101,8 @@ class hd_ref_seg;
   // them the victim, and the releases of them that the teardown made
   bit        teardown_races[bit [31:0]];
   int        race_releases;
+  // States of the flow that an event was tried against, for its report
+  string     misses[string][$];
 
   function int flow_chunks(hd_ref_flow flow);
     int total = 0;
@@ -507,10 +509,16 @@ class hd_ref_seg;
       hd_skip_range_t have[$];
       longint event_ns = longint'(pending[flow_id][e].hdr.time_ns);
       if (frame_ts >= 0 && frame_ts < event_ns - SEG_EVICT_WINDOW_NS) continue;
-      if (int'(pending[flow_id][e].hdr.count) != flow_chunks(flow)) continue;
       event_ranges(pending[flow_id][e], want);
       skip_ranges(flow, have);
-      if (ranges_text(want) == ranges_text(have)) begin
+      if (int'(pending[flow_id][e].hdr.count) != flow_chunks(flow) ||
+          ranges_text(want) != ranges_text(have)) begin
+        string key = $sformatf("%08x@%0d", flow_id, event_ns);
+        misses[key].push_back($sformatf(" [before frame at %0d ns: %0d chunks,%s]", frame_ts,
+                                        flow_chunks(flow), ranges_text(have)));
+        continue;
+      end
+      begin
         longint frame_ns = now_ns;
         check_victim(flow, event_ns);
         pending[flow_id].delete(e);
@@ -605,14 +613,25 @@ class hd_ref_seg;
     foreach (pending[flow_id]) begin
       foreach (pending[flow_id][e]) begin
         hd_skip_range_t ranges[$];
+        string key = $sformatf("%08x@%0d", flow_id, longint'(pending[flow_id][e].hdr.time_ns));
         event_ranges(pending[flow_id][e], ranges);
         errors.push_back($sformatf(
-                         "eviction of flow %08x (ranges%s) fits no state of the flow",
+                         "eviction of flow %08x at %0d ns (%0d chunks, ranges%s) fits no state of the flow",
                          flow_id,
+                         longint'(pending[flow_id][e].hdr.time_ns),
+                         int'(pending[flow_id][e].hdr.count),
                          ranges_text(
                              ranges
                          )
                          ));
+        if (misses.exists(key)) begin
+          string text = "";
+          foreach (misses[key][m]) begin
+            if (m < 2 || m >= misses[key].size() - 3) text = {text, misses[key][m]};
+          end
+          notes.push_back($sformatf("flow %08x: %0d states tried in the window, first and last:%s",
+                                    flow_id, misses[key].size(), text));
+        end
       end
     end
   endfunction
