@@ -508,9 +508,16 @@ class hd_ref_seg;
       hd_skip_range_t want[$];
       hd_skip_range_t have[$];
       longint event_ns = longint'(pending[flow_id][e].hdr.time_ns);
-      if (frame_ts >= 0 && frame_ts < event_ns - SEG_EVICT_WINDOW_NS) continue;
       event_ranges(pending[flow_id][e], want);
       skip_ranges(flow, have);
+      if (frame_ts >= 0 && frame_ts < event_ns - SEG_EVICT_WINDOW_NS) begin
+        if (int'(pending[flow_id][e].hdr.count) == flow_chunks(flow) &&
+            ranges_text(want) == ranges_text(have)) begin
+          misses[$sformatf("%08x@%0d", flow_id, event_ns)].push_back($sformatf(
+                 " [fits before frame at %0d ns, outside the window]", frame_ts));
+        end
+        continue;
+      end
       if (int'(pending[flow_id][e].hdr.count) != flow_chunks(flow) ||
           ranges_text(want) != ranges_text(have)) begin
         string key = $sformatf("%08x@%0d", flow_id, event_ns);
