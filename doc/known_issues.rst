@@ -207,19 +207,23 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
      - Reason
    * - ``top_reasm_attack``
      - Use case 3 at its scope: 10,000 preloaded holding flows, 40% of the
-       offered load attack traffic, a segment region made small (1,103
-       eviction records, 1,072 at the watermark, peak 8,665 held chunks in
+       offered load attack traffic, a segment region made small (1,091
+       eviction records, 1,058 at the watermark, peak 8,658 held chunks in
        the model, no ingress stall, event-driven simulator). The copies
        inside a run of three are held and the segments over three runs are
        refused as unchecked as the model has it, and with the retained copy
-       in the model the stripped frames, conflicts and retained-copy
-       counters match. 31 eviction records, all in flows that the block
-       evicts two or three times, fit no state of the model, so the 38
-       frames that they deliver and the victim checks that follow them
-       differ (1,203 errors in all in the last CI run). The model parts from the block at the
-       frames that arrive around a flow's first eviction, as in
-       ``top_reasm_evict``. The segment store's task handshake also changes
-       its data while stalled (5 assertion failures).
+       in the model CONFLICTS and HITS match. Every one of the 1,058
+       eviction records of reason 2 fits a state of the model. The block
+       writes 33 eviction records and 33 directory lookups more than the
+       model, which fits 33 eviction tasks that found no holder of their
+       flow (reason 5, section 3, Holder without a slot), but the run
+       reports only its first 60 errors, so their reason was not read. At
+       least 20 victim checks fail, each a victim of 5 chunks while another
+       holder had reached 6 in the 5 us before its event, and 19
+       frames that the model takes as refused at their hold leave the block
+       (HELD_DROPS 1,514 against 1,533), 1,204 errors in all. The segment
+       store's task handshake also changes its data while stalled (3
+       assertion failures).
    * - ``top_syn_park``
      - Refused inserts forced during a SYN flood. The block refuses and
        parks seven holding connections, releases their held frames with one

@@ -1047,11 +1047,13 @@ top_expiry_race        pass                 203 packets joined the live flow, 17
                                             count field of table-full records)
 top_reasm_directed     pass                 run alone in the event-driven simulator; not run
                                             in Verilator since the run walk was added
-top_reasm_attack       fail, known issue    31 of 1,103 eviction records fit no state of the
-                                            model, in flows evicted more than once, 1,195
-                                            errors with what follows from them, 5 handshake
-                                            assertion failures, no ingress stall (Known
-                                            Issues, section 4; event-driven run alone)
+top_reasm_attack       fail, known issue    all 1,058 eviction records of reason 2 placed by
+                                            the model, 33 other eviction records and 33
+                                            lookups more than the model, at least 20 victim
+                                            checks and 19 frames taken as refused differ,
+                                            1,204 errors, 3 handshake assertion failures, no
+                                            ingress stall (Known Issues, section 4;
+                                            event-driven run alone)
 top_reasm_cut          pass                 no insert refused (REFUSED_INSERTS 0, 0 taken by
                                             the model) once the timer field went into the key
                                             line; 328 s run alone (before, 6 refused and the
