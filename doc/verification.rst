@@ -232,6 +232,12 @@ given, and a test that meets one of them says so in its failure report.
 * The task of an eviction at the watermark takes its flow's cell by a
   directory lookup, so every eviction record of reason 2 that the model
   places counts one in LOOKUPS.
+* A victim whose teardown reaches the store before its eviction task has
+  its held segments released with one record of reason 3. Whether the store
+  had already chosen it then depends on timing, and a task sent for it
+  still takes a directory lookup and gives up nothing, so no record. A test
+  names such flows (``teardown_races``), and each one released by its
+  teardown lets LOOKUPS lie one above the model's count.
 * A test that preloads records hands each preloaded flow to the model as a
   flow with its record and context, ESTABLISHED for TCP, before the first
   frame. Every rerun of the model with other decisions of the block
@@ -775,17 +781,23 @@ top_reset_held         16 connections hold three segments in the client's stream
                        new ISNs, hold, fill and end by RST, and are compared with the model
                        from their own starts, with HELD_SEGMENTS counting exactly the 80 new
                        holds
-top_reasm_evict        SEGMENT_CHUNKS 256 and SEGMENT_WATERMARK 64; a connection holding 70
-                       chunks in seven runs of both directions beside ten holding 15 chunks
-                       each gets its RST at the scan point right behind the frame that takes
-                       the store past the watermark (a teardown meeting the eviction of the
-                       largest holder); then four connections with both buckets in a region
-                       of 128 buckets hold 40 chunks each while 180 new UDP flows fill the
-                       region to 0.72 of its slots, so inserts move flows, and four holders
-                       outside it take the store past the watermark (relocation beside an
-                       eviction); fails on fewer than two evictions at the watermark, no
-                       eviction record of the first connection, a flow with more than one,
-                       or any difference from the model
+top_reasm_evict        SEGMENT_CHUNKS 256 and SEGMENT_WATERMARK 64; a connection holding 43
+                       chunks in five runs of both directions beside ten holding 15 chunks
+                       each gets its RST at the scan point right behind its last frame,
+                       which takes the store past the watermark (a teardown meeting the
+                       eviction of the largest holder, either order accepted); then four
+                       connections with both buckets in a region of 128 buckets hold 30
+                       chunks each beside four outside holders of 20 while 90 new UDP
+                       flows go into the region, so the store crosses the watermark once,
+                       and after the drain the region holders' last runs of 10 chunks
+                       cross it again while 90 more UDP flows fill the region to 0.72 of
+                       its slots, so inserts move flows beside both evictions; no more
+                       than 211 chunks are ever held, so no hold can be answered SHARE;
+                       the retained copy is modelled, so the fills of the evicted flows
+                       are stripped; fails on fewer than two evictions at the watermark,
+                       no eviction record of the first connection, a flow with more than
+                       one, or any difference from the model, the held-segment and
+                       retained-copy counters included
 top_holder_full        16,584 established flows preloaded at TABLE_BUCKETS 15; the first
                        holds 70 chunks in one run, then every other flow sends one 62 B
                        segment above its scan point at line rate, 200 more holders than the
@@ -1044,11 +1056,13 @@ top_expiry_race        pass                 203 packets joined the live flow, 17
                                             count field of table-full records)
 top_reasm_directed     pass                 run alone in the event-driven simulator; not run
                                             in Verilator since the run walk was added
-top_reasm_attack       fail, known issue    31 of 1,103 eviction records fit no state of the
-                                            model, in flows evicted more than once, 1,195
-                                            errors with what follows from them, 5 handshake
-                                            assertion failures, no ingress stall (Known
-                                            Issues, section 4; event-driven run alone)
+top_reasm_attack       fail, known issue    all 1,058 eviction records of reason 2 placed by
+                                            the model, 33 other eviction records and 33
+                                            lookups more than the model, at least 20 victim
+                                            checks and 19 frames taken as refused differ,
+                                            1,204 errors, 3 handshake assertion failures, no
+                                            ingress stall (Known Issues, section 4;
+                                            event-driven run alone)
 top_reasm_cut          pass                 no insert refused (REFUSED_INSERTS 0, 0 taken by
                                             the model) once the timer field went into the key
                                             line; 328 s run alone (before, 6 refused and the
@@ -1086,10 +1100,10 @@ top_syn_park           fail, known issue    seven holding connections refused, r
                                             Verilator run of the merged tree)
 top_ret_horizon        pass
 top_reset_held         pass
-top_reasm_evict        fail, known issue    no frame of an evicted flow lost; one eviction at
-                                            the watermark where the test asks for two, a
-                                            stripped fill frame and four state lines (9
-                                            errors, Verilator run)
+top_reasm_evict        pass                 the victim released by its RST before its task
+                                            (reason 3), two evictions at the watermark in the
+                                            relocation part, the fills of both victims
+                                            stripped, no hold refused (Verilator run alone)
 top_holder_full        pass                 16,454 segments held and 199 refused with the
                                             holder table full, one eviction record
                                             (event-driven run alone)
