@@ -737,7 +737,9 @@ The segment store raises exactly one eviction record each time it gives up
 the held segments of a flow. The reason is 2 when the flow was chosen as the
 largest holder below the watermark, 3 when the flow was released (teardown,
 untracked flow, or an insert that was refused or found no place) and 5 when
-the task found the flow gone, in which case nothing was delivered. The largest holder
+the task found the flow gone, in which case nothing was delivered. A victim
+whose held segments were released before its task ran has only the record of
+that release (reason 3), and its task writes none. The largest holder
 is the flow whose held frames take the most 256-byte chunks, a holder of
 4,096 chunks or more counting as 4,096. Among holders of the same count, the
 one whose count changed last is chosen first. The store chooses as many
