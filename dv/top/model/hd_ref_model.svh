@@ -1098,6 +1098,7 @@ class hd_ref_model;
       copy.retain.age_units = retain.age_units;
       copy.retain.tick_ns = retain.tick_ns;
       copy.retain.slack_ns = retain.slack_ns;
+      copy.retain.busy_open = retain.busy_open;
     end
     copy.full_at_retry = full_at_retry;
     copy.traceless_open = traceless_open;

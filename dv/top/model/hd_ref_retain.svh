@@ -30,7 +30,8 @@ typedef enum int {
   RETAIN_CONFLICT,
   RETAIN_ACK_AHEAD,
   RETAIN_WINDOW_FULL,
-  RETAIN_NO_PAGE
+  RETAIN_NO_PAGE,
+  RETAIN_BUSY
 } hd_ref_retain_e;
 
 // Pages of 4,096 sequence numbers touched by [first, last)
@@ -96,6 +97,13 @@ class hd_ref_retain;
   string           errors        [              $];
   string           notes         [              $];
   longint          last_now;
+
+  // Whether 16 comparisons are in progress when a segment reaches the
+  // store's decision depends on the engines' and the memory's timing, which
+  // the model does not follow. Where a test sets busy_open, a compared
+  // segment whose bytes equal the copy and that the block did not send
+  // (the model's sent_ids) was answered BUSY.
+  bit              busy_open;
 
   // Outcome of the frame in progress, applied by commit or undone by cancel
   bit              stripped;
@@ -352,6 +360,10 @@ class hd_ref_retain;
             end
             if (span.data[offset] != desc.payload[i]) result = RETAIN_CONFLICT;
           end
+          if (result == RETAIN_PASS && busy_open && model.use_output &&
+              !model.sent_ids.exists(expect_frame.id)) begin
+            result = RETAIN_BUSY;
+          end
         end
       end
 
@@ -396,6 +408,11 @@ class hd_ref_retain;
       RETAIN_NO_PAGE: begin
         count(INDEX_RETAIN_FULL_DROPS);
         expect_frame.note = "no free retained page";
+        return 1'b0;
+      end
+      RETAIN_BUSY: begin
+        count(INDEX_RETAIN_BUSY_DROPS);
+        expect_frame.note = "16 comparisons in progress";
         return 1'b0;
       end
       RETAIN_STRIP: begin

@@ -461,6 +461,51 @@ module tb_ref_selftest;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Busy comparisons taken from the block's egress, hand-worked
+  // ---------------------------------------------------------------------------
+
+  // Frames 0 to 3 open the flow and append [0, 100). Frame 4 resends
+  // [0, 100) and frame 5 brings [100, 200) in order, and the block sent
+  // neither. Frame 6 resends [0, 100) and was sent.
+  function automatic hd_ref_model busy_run(hd_ref_automaton automaton, bit open,
+                                           ref hd_ref_expect sent[$]);
+    hd_ref_cfg cfg = new();
+    hd_ref_model model = new(cfg, automaton);
+    hd_ref_conn conn = seg_conn(21);
+    bytes_t data = ref_filler(200);
+    bit left[int] = '{0: 1'b1, 1: 1'b1, 2: 1'b1, 3: 1'b1, 6: 1'b1};
+    model.retain = new(RETAIN_WINDOW_MAX, 64'd1 << 20);
+    model.retain.busy_open = open;
+    model.parked_by_output(left);
+    sent.delete();
+    sent.push_back(seg_send(model, conn.syn()));
+    sent.push_back(seg_send(model, conn.syn_ack()));
+    sent.push_back(seg_send(model, conn.ack()));
+    sent.push_back(seg_send(model, conn.data_at(0, data[0:99], 0)));
+    sent.push_back(seg_send(model, conn.data_at(0, data[0:99], 0)));
+    sent.push_back(seg_send(model, conn.data_at(0, data[100:199], 100)));
+    sent.push_back(seg_send(model, conn.data_at(0, data[0:99], 0)));
+    return model;
+  endfunction
+
+  task automatic check_busy_drops(hd_ref_automaton automaton);
+    hd_ref_expect sent[$];
+    hd_ref_model model = busy_run(automaton, 1'b1, sent);
+    hd_ref_dir side = model.flows[model.flow_order[0]].dirs[0];
+    check(!sent[4].send && model.retain.counter(INDEX_RETAIN_BUSY_DROPS) == 1 &&
+          model.retain.counter(INDEX_RETAIN_CONFLICTS) == 0 && side.packets == 5,
+          "unsent equal comparison taken as busy, no state change");
+    check(sent[5].send && side.offset_of(side.next_seq) == 200,
+          "unsent in-order segment without a comparison still expected to leave");
+    check(sent[6].send && model.retain.compared == 2 && model.counters[CNT_RETRANSMIT] == 1,
+          "sent comparison forwarded as a retransmission");
+
+    model = busy_run(automaton, 1'b0, sent);
+    check(sent[4].send && model.retain.counter(INDEX_RETAIN_BUSY_DROPS) == 0,
+          "no busy drop unless the test leaves it open");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Image against the automaton it was written from
   // ---------------------------------------------------------------------------
 
@@ -748,6 +793,7 @@ module tb_ref_selftest;
     check_case("dv/tests/cases/top_reasm_cut.txt", automaton);
     check_segment_store(automaton);
     check_handshake_rules(automaton);
+    check_busy_drops(automaton);
     check_parse_cases("parse_main");
     check_parse_cases("parse_mask");
     check_classes();
