@@ -275,6 +275,12 @@ given, and a test that meets one of them says so in its failure report.
   counts it.
 * A conflict alert of the retained copy carries the segment's own sequence
   number and payload length.
+* Whether a comparison finds 16 others queued or in progress depends on the
+  timing of the lanes and the memory, which the model does not follow. In a
+  test that leaves it open (``top_syn_park``), a compared segment whose bytes
+  equal the copy and that the block did not send was answered BUSY, so it is
+  dropped, counted in RETAIN_BUSY_DROPS and changes no state (Hiddenite-DPI
+  Architecture, section 7.1). RETAIN_BUSY_DROPS is then compared exactly.
 * The holder index, retainer, retained page, acknowledgement distance and
   acknowledgement tick of the state line are not compared. The first three
   depend on allocation and the last on the wheel's position. The
@@ -751,16 +757,19 @@ top_syn_park           DR-27: 96 connections in 96 half-open sets; their final A
                        connection sends its stream in order with the dropped segments again,
                        the segment at offset 100, which compares retained bytes, in a second
                        pass 30 cycles apart after the read-backs of the first have ended, so
-                       that no more than 16 comparisons run at once;
+                       that few comparisons run at once; a second-pass segment that did not
+                       leave (a busy drop) is sent again, up to three times;
                        the model takes the refusals and retries from the block (section 2.4)
-                       and runs the retained store, which strips the resent bytes that a
+                       and the busy drops from its egress (section 2.2), and runs the
+                       retained store, which strips the resent bytes that a
                        release skipped, and every connection must end with its record and its hits; fails on
                        no refused insert, no refused holding connection (one eviction record
-                       of reason 3 each, its held frames sent in order) or any difference
+                       of reason 3 each, its held frames sent in order), a second-pass
+                       segment still not sent after its third resend or any difference
                        from the model; prints
-                       REFUSED_INSERTS, PARKED_DROPS, PARK_REFUSED and the stall cycles,
-                       which are not judged, because the port is closed for 4,000 cycles
-                       on purpose
+                       REFUSED_INSERTS, PARKED_DROPS, PARK_REFUSED, RETAIN_BUSY_DROPS, the
+                       resends and the stall cycles, of which the stall cycles are not
+                       judged, because the port is closed for 4,000 cycles on purpose
 top_ret_horizon        DR-26 with TICK_NS 512, RETAIN_AGE 2 (32 ticks), WHEEL_HORIZON 32 and
                        TIMEOUT_EST 300,000 units (0.31 s): six connections (two from 100
                        bytes below 2^32, two over IPv6) leave 300 bytes unacknowledged, and

@@ -31,6 +31,9 @@ module tb_top_syn_park;
   // because the block may stall ingress while every write waits
   localparam int CLOSED_CYCLES = 4000;
 
+  // Retransmissions of a second-pass segment that did not leave
+  localparam int RESEND_ROUNDS = 3;
+
   hd_ref_set_aim aim;
   hd_ref_conn    conns  [CONNS];
   bytes_t        streams[CONNS];
@@ -75,6 +78,8 @@ module tb_top_syn_park;
   task automatic run();
     longint stalls;
     int refused_holders = 0;
+    int resent = 0;
+    bytes_t pending[int];
 
     h.reset_dut();
     ref_start(10);
@@ -85,6 +90,7 @@ module tb_top_syn_park;
     model.retain = retain_model(RETAIN_WINDOW_MAX, 1 << 20);
     model.traceless_open = 1'b1;
     model.seg.refusals_open = 1'b1;
+    model.retain.busy_open = 1'b1;
     foreach (conns[c]) begin
       conns[c] = connection(c);
       streams[c] = ref_filler(300);
@@ -131,14 +137,40 @@ module tb_top_syn_park;
     end
     settle(1000);
     foreach (conns[c]) begin
+      bytes_t frame = (c >= CONNS - HOLDERS) ? conns[c].data_at(0, slice(streams[c], 100, 100), 100) :
+          conns[c].data_at(0, slice(streams[c], 100, 200), 100);
       h.wait_cycles(30);
-      if (c >= CONNS - HOLDERS) begin
-        put(conns[c].data_at(0, slice(streams[c], 100, 100), 100));
-      end else begin
-        put(conns[c].data_at(0, slice(streams[c], 100, 200), 100));
-      end
+      pending[next_id] = frame;
+      put(frame);
     end
     settle(1000);
+
+    // The lanes still bring comparisons together at times, and one that
+    // finds 16 in progress is dropped (RETAIN_BUSY_DROPS) while its flow's
+    // later frames wait for its bytes in the segment store. Its sender
+    // retransmits it, as TCP does, so a second-pass segment that did not
+    // leave is sent again. A busy drop in the first pass needs no resend,
+    // because its bytes lie wholly below the scan point.
+    for (int round = 0; round <= RESEND_ROUNDS; round++) begin
+      bit left[int];
+      bytes_t again[$];
+      foreach (h.tx_frames[i]) left[h.tx_frames[i].id] = 1'b1;
+      foreach (pending[id]) if (!left.exists(id)) again.push_back(pending[id]);
+      if (again.size() == 0) break;
+      if (round == RESEND_ROUNDS) begin
+        sb.error($sformatf("%0d second-pass segments still not sent after %0d resends",
+                           again.size(), RESEND_ROUNDS));
+        break;
+      end
+      pending.delete();
+      foreach (again[i]) begin
+        h.wait_cycles(30);
+        pending[next_id] = again[i];
+        put(again[i]);
+      end
+      resent += again.size();
+      settle(1000);
+    end
 
     drain_rings();
     refusal_run_model();
@@ -152,9 +184,11 @@ module tb_top_syn_park;
     end
     // The closed port is only the means of filling the insert queue, so
     // stall cycles are reported and not judged here
-    $display("%s: REFUSED_INSERTS %0d (%0d placed by the model), PARKED_DROPS %0d, PARK_REFUSED %0d, %0d holding connections refused, stall cycles %0d with the port closed and %0d in all",
+    $display("%s: REFUSED_INSERTS %0d (%0d placed by the model), PARKED_DROPS %0d, PARK_REFUSED %0d, %0d holding connections refused, RETAIN_BUSY_DROPS %0d, %0d segments resent, stall cycles %0d with the port closed and %0d in all",
              h.test, counters[CNT_REFUSED_INSERTS], model.refusals, counters[INDEX_PARKED_DROPS],
-             counters[INDEX_PARK_REFUSED], refused_holders, stalls, h.rx_stall_cycles);
+             counters[INDEX_PARK_REFUSED], refused_holders,
+             retain_counters[INDEX_RETAIN_BUSY_DROPS-INDEX_RETAIN_WINDOW_DROPS], resent, stalls,
+             h.rx_stall_cycles);
     if (counters[CNT_REFUSED_INSERTS] == 0) sb.error("no insert refused, so nothing was parked");
     if (refused_holders == 0) sb.error("no holding connection was refused");
     ref_finish();
