@@ -874,10 +874,14 @@ top_evict_largest      SEGMENT_CHUNKS 512 and SEGMENT_WATERMARK 200: holders of 
 top_parked_release     RETAIN_PAGES 256: 48 holding connections and four targets complete their
                        handshakes with the HBM port closed behind 64 new UDP flows, so inserts
                        are refused and parked; the targets' buckets lie in a region of 64
-                       buckets that 192 UDP flows fill first, so they find no place at the
+                       buckets that UDP flows with both buckets in it fill first (192, then
+                       48 a round) until none of its 128 slots is free, because a relocation
+                       can place a target in any free slot of the region, so the targets
+                       find no place at the
                        first insert or at the retry after a refusal, which leaves one refusal
                        and one lookup open for each (section 2.2); then 128 probe
-                       connections take the store's 255 usable pages; fails
+                       connections take the store's 255 usable pages; fails when a region
+                       slot is still free after 12 fill rounds, and
                        unless every target writes one table-full and one eviction record, a
                        holder is refused, no flow writes two eviction records, and egress,
                        hits, events, counters (the retained store's included) and records

@@ -24,6 +24,7 @@ module tb_top_parked_release;
   localparam int REGION_FLOWS = 192;
   localparam int QUEUE_FLOWS = 64;
   localparam int CLOSED_CYCLES = 4000;
+  localparam int FILL_ROUNDS = 12;
 
   // A store of 255 usable pages. After the targets' spans are released the
   // probe connections take every one of them: 127 spans of two pages (the
@@ -94,15 +95,16 @@ module tb_top_parked_release;
     end
   endfunction
 
-  // Key lines with the valid bit in the target's four candidate slots
-  task automatic taken_slots(hd_ref_conn conn, output int taken);
-    hd_ref_desc desc = ref_parse(conn.syn(), cfg);
-    int slots[4] = '{2 * desc.bucket1, 2 * desc.bucket1 + 1, 2 * desc.bucket2, 2 * desc.bucket2 + 1};
-    taken = 0;
-    foreach (slots[s]) begin
+  // Slots of the region without a valid key line. A target whose four
+  // candidates are taken can still be placed by relocation moves while any
+  // slot of the region is free, because every flow there has both buckets
+  // in the region.
+  task automatic free_region_slots(output int free);
+    free = 0;
+    for (int slot = 0; slot < 2 * REGION_BUCKETS; slot++) begin
       bit [511:0] line;
-      h.hbm_read_line(40'(slot_addr(slots[s])), line);
-      if (line[8*KEY_VALID]) taken++;
+      h.hbm_read_line(40'(slot_addr(slot)), line);
+      if (!line[8*KEY_VALID]) free++;
     end
   endtask
 
@@ -121,6 +123,7 @@ module tb_top_parked_release;
     int table_full[bit [31:0]];
     int evictions[bit [31:0]];
     int refused_holders = 0;
+    int free = 0;
 
     h.reset_dut();
     retain_setup(RETAIN_WINDOW_MAX, RETAIN_STORE_PAGES, 0);
@@ -148,19 +151,17 @@ module tb_top_parked_release;
     end
     settle(1000);
 
-    // The region filled by UDP flows until every target's slots are taken
-    for (int round = 0; round < 4; round++) begin
-      int free = 0;
+    // The region filled by UDP flows until none of its slots is free
+    for (int round = 0; round < FILL_ROUNDS; round++) begin
       repeat (round == 0 ? REGION_FLOWS : REGION_FLOWS / 4) put(region_udp());
       settle(1000);
-      foreach (targets[t]) begin
-        int taken;
-        taken_slots(targets[t], taken);
-        free += 4 - taken;
-      end
+      free_region_slots(free);
+      sb.note($sformatf("%0d of %0d region slots free after fill round %0d", free,
+                        2 * REGION_BUCKETS, round));
       if (free == 0) break;
-      sb.note($sformatf("%0d target slots still free after fill round %0d", free, round));
     end
+    if (free != 0) sb.error($sformatf("%0d region slots still free after %0d fill rounds", free,
+                                      FILL_ROUNDS));
 
     // Final ACKs and held segments with the write port closed, behind new
     // UDP flows out of the region that fill the insert queue. Each holder
