@@ -17,7 +17,7 @@ and the top-level tests run frames, registers, HBM and the host rings end to
 end against the reference model. The segment store holds, compares and
 reads back out-of-order segments, and the retained store keeps forwarded
 TCP payload until it is acknowledged and compares retransmissions with it.
-Five top-level tests fail and are registered as known issues (section
+Three top-level tests fail and are registered as known issues (section
 4). Work may land
 with the issues below open. A release has every feature and no known data corruption
 or hang.
@@ -220,27 +220,6 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        frames that arrive around a flow's first eviction, as in
        ``top_reasm_evict``. The segment store's task handshake also changes
        its data while stalled (5 assertion failures).
-   * - ``top_syn_park``
-     - Refused inserts forced during a SYN flood. The block refuses and
-       parks seven holding connections, releases their held frames with one
-       eviction record of reason 3 each and retries their inserts. In the
-       cycle-based simulator two segments of established connections are
-       dropped for RETAIN_BUSY where the read-backs of held segments end
-       together, so the later frames of those two flows stay held for the
-       gap, which the test never sends again (2 frames never leave, 6 hits
-       missing). The model has no busy drops and places an eighth refusal
-       instead, so one eviction record, one refusal and one lookup are
-       missing, PARKED_DROPS is 2 against 6 and one frame differs at byte 17
-       (24 errors).
-   * - ``top_parked_release``
-     - Seven holders are refused, parked and inserted by their retries, and
-       the 71 refusals that the block counts are all placed by the model. In
-       the last CI run, after the aging unit's sums were pipelined and the
-       clear began to withdraw unsent tasks, two of the targets (flows
-       05dd0c3e and 438d1010) got neither a table-full record nor an eviction
-       record, where the test expects one of them for each target (2 errors,
-       cycle-based simulator, TABLE_FULL 14). The same test passed on the
-       tree before those two changes. The cause is not yet found.
    * - ``top_reasm_evict``
      - Evictions at the watermark with a segment region of 256 chunks. No
        frame of an evicted flow is lost since a victim's chunks leave its

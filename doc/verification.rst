@@ -1083,11 +1083,12 @@ top_syn_payload        pass                 3,072 SYNs taken at 120.2 Mpps witho
                                             (event-driven run)
 top_fast_open          pass
 top_synack_ack         pass
-top_syn_park           fail, known issue    seven holding connections refused, released with
+top_syn_park           pass                 seven holding connections refused, released with
                                             one eviction record of reason 3 each, parked and
-                                            retried; two segments dropped for RETAIN_BUSY leave
-                                            gaps that hold two flows' later frames (24 errors,
-                                            Verilator run of the merged tree)
+                                            retried, all seven placed by the model,
+                                            PARKED_DROPS 2; two second-pass segments dropped
+                                            as busy (RETAIN_BUSY_DROPS 2), sent again and
+                                            taken (cycle-based run)
 top_ret_horizon        pass
 top_reset_held         pass
 top_reasm_evict        fail, known issue    no frame of an evicted flow lost; one eviction at
@@ -1122,9 +1123,12 @@ top_evict_largest      fail, known issue    the victims of the first two cases a
                                             give; the holder without a slot is evicted with
                                             reason 5 and its frames unsent (3 errors,
                                             cycle-based run)
-top_parked_release     fail, known issue    seven holders refused, parked and inserted by
-                                            their retries; two targets without a table-full
-                                            or eviction record (2 errors, Verilator)
+top_parked_release     pass                 region full after five fill rounds (12 slots
+                                            free after the first); seven holders refused,
+                                            parked and inserted by their retries; every
+                                            target with one table-full and one eviction
+                                            record; REFUSED_INSERTS 152 and TABLE_FULL 115,
+                                            all placed by the model (cycle-based run)
 top_seg_inside         fail, known issue    all seven copies refused as UNCHECKED and dropped,
                                             no conflict alert (event-driven run)
 ====================== ==================== ===================================================
