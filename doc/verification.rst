@@ -281,6 +281,12 @@ given, and a test that meets one of them says so in its failure report.
   counts it.
 * A conflict alert of the retained copy carries the segment's own sequence
   number and payload length.
+* Whether a comparison finds 16 others queued or in progress depends on the
+  timing of the lanes and the memory, which the model does not follow. In a
+  test that leaves it open (``top_syn_park``), a compared segment whose bytes
+  equal the copy and that the block did not send was answered BUSY, so it is
+  dropped, counted in RETAIN_BUSY_DROPS and changes no state (Hiddenite-DPI
+  Architecture, section 7.1). RETAIN_BUSY_DROPS is then compared exactly.
 * The holder index, retainer, retained page, acknowledgement distance and
   acknowledgement tick of the state line are not compared. The first three
   depend on allocation and the last on the wheel's position. The
@@ -757,16 +763,19 @@ top_syn_park           DR-27: 96 connections in 96 half-open sets; their final A
                        connection sends its stream in order with the dropped segments again,
                        the segment at offset 100, which compares retained bytes, in a second
                        pass 30 cycles apart after the read-backs of the first have ended, so
-                       that no more than 16 comparisons run at once;
+                       that few comparisons run at once; a second-pass segment that did not
+                       leave (a busy drop) is sent again, up to three times;
                        the model takes the refusals and retries from the block (section 2.4)
-                       and runs the retained store, which strips the resent bytes that a
+                       and the busy drops from its egress (section 2.2), and runs the
+                       retained store, which strips the resent bytes that a
                        release skipped, and every connection must end with its record and its hits; fails on
                        no refused insert, no refused holding connection (one eviction record
-                       of reason 3 each, its held frames sent in order) or any difference
+                       of reason 3 each, its held frames sent in order), a second-pass
+                       segment still not sent after its third resend or any difference
                        from the model; prints
-                       REFUSED_INSERTS, PARKED_DROPS, PARK_REFUSED and the stall cycles,
-                       which are not judged, because the port is closed for 4,000 cycles
-                       on purpose
+                       REFUSED_INSERTS, PARKED_DROPS, PARK_REFUSED, RETAIN_BUSY_DROPS, the
+                       resends and the stall cycles, of which the stall cycles are not
+                       judged, because the port is closed for 4,000 cycles on purpose
 top_ret_horizon        DR-26 with TICK_NS 512, RETAIN_AGE 2 (32 ticks), WHEEL_HORIZON 32 and
                        TIMEOUT_EST 300,000 units (0.31 s): six connections (two from 100
                        bytes below 2^32, two over IPv6) leave 300 bytes unacknowledged, and
@@ -886,10 +895,14 @@ top_evict_insert_cell  SEGMENT_CHUNKS 256 and SEGMENT_WATERMARK 222: a connectio
 top_parked_release     RETAIN_PAGES 256: 48 holding connections and four targets complete their
                        handshakes with the HBM port closed behind 64 new UDP flows, so inserts
                        are refused and parked; the targets' buckets lie in a region of 64
-                       buckets that 192 UDP flows fill first, so they find no place at the
+                       buckets that UDP flows with both buckets in it fill first (192, then
+                       48 a round) until none of its 128 slots is free, because a relocation
+                       can place a target in any free slot of the region, so the targets
+                       find no place at the
                        first insert or at the retry after a refusal, which leaves one refusal
                        and one lookup open for each (section 2.2); then 128 probe
-                       connections take the store's 255 usable pages; fails
+                       connections take the store's 255 usable pages; fails when a region
+                       slot is still free after 12 fill rounds, and
                        unless every target writes one table-full and one eviction record, a
                        holder is refused, no flow writes two eviction records, and egress,
                        hits, events, counters (the retained store's included) and records
@@ -1093,11 +1106,12 @@ top_syn_payload        pass                 3,072 SYNs taken at 120.2 Mpps witho
                                             (event-driven run)
 top_fast_open          pass
 top_synack_ack         pass
-top_syn_park           fail, known issue    seven holding connections refused, released with
+top_syn_park           pass                 seven holding connections refused, released with
                                             one eviction record of reason 3 each, parked and
-                                            retried; two segments dropped for RETAIN_BUSY leave
-                                            gaps that hold two flows' later frames (24 errors,
-                                            Verilator run of the merged tree)
+                                            retried, all seven placed by the model,
+                                            PARKED_DROPS 2; two second-pass segments dropped
+                                            as busy (RETAIN_BUSY_DROPS 2), sent again and
+                                            taken (cycle-based run)
 top_ret_horizon        pass
 top_reset_held         pass
 top_reasm_evict        pass                 the victim released by its RST before its task
@@ -1132,9 +1146,12 @@ top_evict_largest      fail, known issue    the victims of the first two cases a
                                             give; the holder without a slot is evicted with
                                             reason 5 and its frames unsent (3 errors,
                                             cycle-based run)
-top_parked_release     fail, known issue    seven holders refused, parked and inserted by
-                                            their retries; two targets without a table-full
-                                            or eviction record (2 errors, Verilator)
+top_parked_release     pass                 region full after five fill rounds (12 slots
+                                            free after the first); seven holders refused,
+                                            parked and inserted by their retries; every
+                                            target with one table-full and one eviction
+                                            record; REFUSED_INSERTS 152 and TABLE_FULL 115,
+                                            all placed by the model (cycle-based run)
 top_seg_inside         fail, known issue    all seven copies refused as UNCHECKED and dropped,
                                             no conflict alert (event-driven run)
 ====================== ==================== ===================================================

@@ -141,8 +141,6 @@ $(foreach test,$(TOP_CYCLE_TESTS),$(eval $(test)_SIM := $(SIM_CYCLE)))
 
 # Known issues (Hiddenite-DPI Known Issues, section 4)
 top_reasm_attack_KNOWN := 1204 errors in the event-driven simulator: every one of the 1058 eviction records of reason 2 fits a state of the model, but the block writes 33 eviction records more (1091) and 33 more LOOKUPS than the model, at least 20 victims were chosen with 5 chunks while the model has a holder of 6 in the 5 us before their events, 19 frames that the model takes as refused at their hold leave the block (HELD_DROPS 1514 against 1533) and CONFLICTS and HITS match
-top_syn_park_KNOWN     := in the cycle-based simulator 2 segments of established connections are dropped for RETAIN_BUSY where read-backs bunch, so the later frames of those 2 flows stay held for the gap, which the test never sends again (2 frames never leave, 6 hits missing); the model, which has no busy drops, places 8 refusals where the block refuses and parks 7, so a reason-3 record, one refusal and one lookup are missing, PARKED_DROPS is 2 against 6 and one frame differs at byte 17 (24 errors)
-top_parked_release_KNOWN := with the aging unit's pipelined sums and the clear changes, targets 0 and 1 (flows 05dd0c3e and 438d1010) get neither a table-full record nor an eviction record where the test expects one each; 7 holders are refused and parked, REFUSED_INSERTS 71 all taken by the model, TABLE_FULL 14 (2 errors); the cause is not yet found
 
 # The preload of 2^20 flows takes top_line_rate to 6.5 GB resident, above the
 # 6 GB of a memory slot, so its run takes two
