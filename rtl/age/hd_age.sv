@@ -280,12 +280,11 @@ module hd_age
   logic                                entry_ready;
   hd_timer_entry_t                     entry;
   logic            [              4:0] entry_count;
-  logic            [        WALKS-1:0] walking;
+  logic            [          WALKS:0] walking;
   logic                                line_valid;
   logic                                line_ready;
   logic            [TIMER_BLOCK_W-1:0] line_block;
   logic            [       LINE_W-1:0] line_data;
-  logic            [   LINE_BYTES-1:0] line_strobe;
   logic                                push_valid;
   logic                                push_ready;
   logic            [TIMER_BLOCK_W-1:0] push_block;
@@ -328,7 +327,6 @@ module hd_age
       .line_ready      (line_ready),
       .line_block      (line_block),
       .line_data       (line_data),
-      .line_strobe     (line_strobe),
       .push_valid      (push_valid),
       .push_ready      (push_ready),
       .push_block      (push_block),
@@ -445,9 +443,10 @@ module hd_age
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
+  // The wheel's tail register is waited for as one more walk
   hd_age_sweep #(
       .VISITS(VISITS),
-      .WALKS (WALKS)
+      .WALKS (WALKS + 1)
   ) u_sweep (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -478,7 +477,6 @@ module hd_age
       .line_ready      (line_ready),
       .line_block      (line_block),
       .line_data       (line_data),
-      .line_strobe     (line_strobe),
       .push_valid      (push_valid),
       .push_ready      (push_ready),
       .push_block      (push_block),

@@ -18,7 +18,6 @@ module hd_age_mem
     output logic                     line_ready,
     input  logic [TIMER_BLOCK_W-1:0] line_block,
     input  logic [       LINE_W-1:0] line_data,
-    input  logic [   LINE_BYTES-1:0] line_strobe,
 
     // Chain pushes
     input  logic                               push_valid,
@@ -99,7 +98,7 @@ module hd_age_mem
     candidate[SRC_LINE].group_last = 1'b1;
     candidate[SRC_LINE].line = timer_line_base + HBM_LINE_ADDR_W'(line_block);
     candidate[SRC_LINE].data = line_data;
-    candidate[SRC_LINE].strobe = line_strobe;
+    candidate[SRC_LINE].strobe = '1;
 
     candidate[SRC_PUSH].write = 1'b1;
     candidate[SRC_PUSH].group_last = 1'b1;

@@ -9,6 +9,11 @@
 // when each read goes out. A read that fails is issued again, up to three
 // times, and a block that stays unreadable ends its walk with the count of
 // the entries left in the chain.
+//
+// The entries of a fired tick's tail block come with the detach and wait in
+// one tail register, which the entry queue serves ahead of the block lines.
+// Every block in memory is full, because a tail block is written only when
+// its seventh entry arrives.
 module hd_age_walk
   import hd_pkg::*;
 #(
@@ -16,7 +21,8 @@ module hd_age_walk
     localparam int WALK_W  = $clog2(WALKS),
     localparam int ENTRY_Q = 16,
     localparam int COUNT_W = $clog2(ENTRY_Q + 1),
-    localparam int CHAIN_W = TIMER_BLOCK_W + 3
+    localparam int CHAIN_W = TIMER_BLOCK_W + 3,
+    localparam int TAIL_WORDS = TIMER_BLOCK_ENTRIES - 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,8 +33,9 @@ module hd_age_walk
     input  logic                          start,
     input  logic [1:0]                    start_valid,
     input  logic [1:0][TIMER_BLOCK_W-1:0] start_block,
-    input  logic [1:0][              2:0] start_fill,
     input  logic [1:0][      CHAIN_W-1:0] start_count,
+    input  logic [2:0]                    start_tail_fill,
+    input  hd_timer_entry_t [TAIL_WORDS-1:0] start_tail,
     output logic                          room,
 
     // Next block of each walk, and whether a write of it is still queued
@@ -57,7 +64,8 @@ module hd_age_walk
     output hd_timer_entry_t               entry,
     output logic            [COUNT_W-1:0] entry_count,
 
-    output logic [WALKS-1:0] walking,
+    // Walks in progress, and the tail register in the top bit
+    output logic [WALKS:0] walking,
 
     // Walks given up on an unreadable block
     output logic               lost_valid,
@@ -74,7 +82,6 @@ module hd_age_walk
   typedef struct packed {
     logic [LINE_W-1:0]        data;
     logic [TIMER_BLOCK_W-1:0] block;
-    logic [2:0]               fill;
     logic [WALK_W-1:0]        walk;
     logic                     last;
   } line_t;
@@ -88,7 +95,6 @@ module hd_age_walk
   logic [ WALKS-1:0]                    pending;
   logic [ WALKS-1:0]                    discard;
   logic [ WALKS-1:0][TIMER_BLOCK_W-1:0] block;
-  logic [ WALKS-1:0][              2:0] fill;
   logic [ WALKS-1:0][      CHAIN_W-1:0] left;
   logic [ WALKS-1:0][        TRY_W-1:0] tries;
 
@@ -120,9 +126,13 @@ module hd_age_walk
   assign start_walk[1] = start_valid[0] ? second_walk : free_walk;
   assign start_chain   = start ? start_valid : 2'b00;
 
-  assign room          = free_found && second_found;
+  // A tick fires only with the tail register empty. No other detach is in
+  // flight then, so it is still empty when the detach reaches the walks.
+  logic tail_valid;
+
+  assign room          = free_found && second_found && !tail_valid;
   assign block_out     = block;
-  assign walking       = active;
+  assign walking       = {tail_valid, active};
   assign discarding    = discard != '0;
 
   // ---------------------------------------------------------------------------
@@ -206,7 +216,6 @@ module hd_age_walk
   always_comb begin
     line_in.data  = rsp_data;
     line_in.block = block[rsp_walk];
-    line_in.fill  = fill[rsp_walk];
     line_in.walk  = rsp_walk;
     line_in.last  = !rsp_link.next_valid;
   end
@@ -269,18 +278,15 @@ module hd_age_walk
     for (int walk = 0; walk < WALKS; walk++) begin
       if (start_chain[0] && start_walk[0] == WALK_W'(walk)) begin
         block[walk] <= start_block[0];
-        fill[walk]  <= start_fill[0];
         left[walk]  <= start_count[0];
         tries[walk] <= '0;
       end else if (start_chain[1] && start_walk[1] == WALK_W'(walk)) begin
         block[walk] <= start_block[1];
-        fill[walk]  <= start_fill[1];
         left[walk]  <= start_count[1];
         tries[walk] <= '0;
       end else if (rsp_keep && rsp_walk == WALK_W'(walk)) begin
         block[walk] <= rsp_link.next;
-        fill[walk]  <= FULL;
-        left[walk]  <= left[walk] - CHAIN_W'(fill[walk]);
+        left[walk]  <= left[walk] - CHAIN_W'(FULL);
         tries[walk] <= '0;
       end else if (rsp_retry && rsp_walk == WALK_W'(walk)) begin
         tries[walk] <= tries[walk] + 1'b1;
@@ -311,31 +317,76 @@ module hd_age_walk
   /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------
+  // Tail register
+  // ---------------------------------------------------------------------------
+
+  logic                             tail_done;
+  logic            [           2:0] tail_fill;
+  hd_timer_entry_t [TAIL_WORDS-1:0] tail;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      tail_valid <= 1'b0;
+    end else if (start && start_tail_fill != '0) begin
+      tail_valid <= 1'b1;
+    end else if (tail_done) begin
+      tail_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      tail_fill <= start_tail_fill;
+      tail      <= start_tail;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Entries
   // ---------------------------------------------------------------------------
 
-  logic [2:0] line_word;
-  logic       line_last;
-  logic       entry_push;
-  logic       entry_room;
+  // The source is chosen at the first entry of a line or tail and held to
+  // its last, so a tail that arrives meanwhile waits for the line to end
+  logic            [2:0] line_word;
+  logic                  from_tail;
+  logic                  serving_tail;
+  logic                  source_valid;
+  logic                  source_last;
+  logic                  entry_push;
+  logic                  entry_room;
+  hd_timer_entry_t       line_entry;
 
-  assign line_last  = line_word == line.fill;
-  assign entry_push = line_valid && !clearing && (!line_last || free_done) && entry_room;
-  assign line_done  = line_valid && (clearing || (line_last && free_done && entry_room));
-  assign free_valid = line_valid && line_last && !clearing && entry_room;
+  assign from_tail    = (line_word == 3'd1) ? tail_valid : serving_tail;
+  assign source_valid = from_tail ? tail_valid : line_valid;
+  assign source_last  = line_word == (from_tail ? tail_fill : FULL);
+
+  // The last entry of a block line waits for its block to be freed
+  assign entry_push = source_valid && !clearing && entry_room && (from_tail || !source_last ||
+      free_done);
+  assign line_done = line_valid && !from_tail && (clearing || (source_last && free_done &&
+      entry_room));
+  assign tail_done = tail_valid && from_tail && !clearing && source_last && entry_room;
+  assign free_valid = line_valid && !from_tail && source_last && !clearing && entry_room;
   assign free_block = line.block;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear || line_done) begin
+    if (!rst_n || clear || line_done || tail_done) begin
       line_word <= 3'd1;
     end else if (entry_push) begin
       line_word <= line_word + 3'd1;
     end
   end
 
-  hd_timer_entry_t line_entry;
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      serving_tail <= 1'b0;
+    end else if (entry_push && line_word == 3'd1) begin
+      serving_tail <= from_tail;
+    end
+  end
 
-  assign line_entry = line.data[64*line_word+:64];
+  // Tail word k holds entry k + 1, and line word k holds entry k
+  assign line_entry = from_tail ? tail[line_word-3'd1] : line.data[64*line_word+:64];
 
   hd_fifo #(
       .WIDTH($bits(hd_timer_entry_t)),

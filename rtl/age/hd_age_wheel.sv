@@ -11,10 +11,13 @@
 // of the op just ahead into stage B, where a compare made in stage R selects
 // it.
 //
-// Each tick keeps two chains, and a new block goes to the chain other than
-// the one whose head block filled, so a fired tick is walked as two chains at
-// once and its list takes half the memory latencies. The head holds the chain
-// taking appends first, so stage B selects no chain.
+// Appends gather in the tick's tail block, six entries in a RAM beside the
+// heads, read in stage A with the head and forwarded the same way. The
+// seventh entry completes the block, which is written to memory as one line
+// at the head of one of the tick's two chains. The chains take blocks in
+// turn, so a fired tick is walked as two chains at once and its list takes
+// half the memory latencies. A fired tick's tail entries go to the walks
+// with its detach and are never read from memory.
 //
 // An entry carries the stamp that the flow table wrote to the flow's timer
 // field with the key line, and a visit's arm keeps it, so the wheel writes
@@ -54,14 +57,13 @@ module hd_age_wheel
     input  logic                        entry_ready,
     output hd_timer_entry_t             entry,
     output logic            [      4:0] entry_count,
-    output logic            [WALKS-1:0] walking,
+    output logic            [  WALKS:0] walking,
 
     // Block lines
     output logic                     line_valid,
     input  logic                     line_ready,
     output logic [TIMER_BLOCK_W-1:0] line_block,
     output logic [       LINE_W-1:0] line_data,
-    output logic [   LINE_BYTES-1:0] line_strobe,
 
     // Chain pushes of freed blocks
     output logic                               push_valid,
@@ -90,37 +92,32 @@ module hd_age_wheel
     output logic [COUNT_W-1:0] unreadable_lost
 );
 
-  localparam int CHAIN_W = 1 + TIMER_BLOCK_W + 3 + COUNT_W;
+  localparam int CHAIN_W = 1 + TIMER_BLOCK_W + COUNT_W;
+  localparam int TAIL_WORDS = TIMER_BLOCK_ENTRIES - 1;
+  localparam int ENTRY_W = $bits(hd_timer_entry_t);
   localparam int TRIES = 4;
   localparam int TRY_W = $clog2(TRIES);
-  localparam int HEAD_W = 2 * CHAIN_W;
+  localparam int HEAD_W = 3 + 2 * CHAIN_W;
   localparam int SPARE_DEPTH = 8;
   localparam int SPARE_COUNT_W = $clog2(SPARE_DEPTH + 1);
   localparam int SPARES_HELD = 4;
   localparam int LINE_DEPTH = 8;
   localparam int LINE_COUNT_W = $clog2(LINE_DEPTH + 1);
-  localparam logic [2:0] FULL = 3'(TIMER_BLOCK_ENTRIES);
+  localparam logic [2:0] TAIL_FULL = 3'(TAIL_WORDS);
+  localparam logic [COUNT_W-1:0] BLOCK_ENTRIES = COUNT_W'(TIMER_BLOCK_ENTRIES);
 
   typedef struct packed {
     logic                     valid;
     logic [TIMER_BLOCK_W-1:0] block;
-    logic [2:0]               fill;
     logic [COUNT_W-1:0]       count;
   } chain_t;
 
-  // current takes the next append; other is full or not valid
+  // current holds the block written last, and other takes the next one
   typedef struct packed {
-    chain_t current;
-    chain_t other;
+    logic [2:0] tail;
+    chain_t     current;
+    chain_t     other;
   } head_t;
-
-  typedef struct packed {
-    logic                     link;
-    hd_timer_link_t           link_data;
-    logic [TIMER_BLOCK_W-1:0] block;
-    logic [2:0]               word;
-    hd_timer_entry_t          entry;
-  } write_t;
 
   // ---------------------------------------------------------------------------
   // Clear
@@ -492,24 +489,36 @@ module hd_age_wheel
   end
 
   // ---------------------------------------------------------------------------
-  // Stage A: head read
+  // Stage A: head and tail read
   // ---------------------------------------------------------------------------
 
-  logic               head_read;
-  logic  [TICK_W-1:0] head_read_tick;
-  logic  [HEAD_W-1:0] head_read_data;
-  logic               head_update;
-  logic  [TICK_W-1:0] head_update_tick;
-  head_t              head_update_data;
-  logic               forward_valid;
-  logic  [TICK_W-1:0] forward_tick;
-  head_t              forward_head;
-  logic               forward_late_valid;
-  logic  [TICK_W-1:0] forward_late_tick;
-  head_t              forward_late_head;
-  logic               forward_old_valid;
-  logic  [TICK_W-1:0] forward_old_tick;
-  head_t              forward_old_head;
+  logic                                 head_read;
+  logic            [      TICK_W-1:0] head_read_tick;
+  logic            [      HEAD_W-1:0] head_read_data;
+  hd_timer_entry_t [  TAIL_WORDS-1:0] tail_read_data;
+  logic                               head_update;
+  logic            [      TICK_W-1:0] head_update_tick;
+  head_t                              head_update_data;
+  logic                               store;
+  logic            [             2:0] store_word;
+  logic                               forward_valid;
+  logic            [      TICK_W-1:0] forward_tick;
+  head_t                              forward_head;
+  logic                               forward_store;
+  logic            [             2:0] forward_word;
+  hd_timer_entry_t                    forward_entry;
+  logic                               forward_late_valid;
+  logic            [      TICK_W-1:0] forward_late_tick;
+  head_t                              forward_late_head;
+  logic                               forward_late_store;
+  logic            [             2:0] forward_late_word;
+  hd_timer_entry_t                    forward_late_entry;
+  logic                               forward_old_valid;
+  logic            [      TICK_W-1:0] forward_old_tick;
+  head_t                              forward_old_head;
+  logic                               forward_old_store;
+  logic            [             2:0] forward_old_word;
+  hd_timer_entry_t                    forward_old_entry;
 
   assign head_read      = op_a_valid;
   assign head_read_tick = op_a_tick;
@@ -527,15 +536,33 @@ module hd_age_wheel
       .read_data    (head_read_data)
   );
 
+  // One entry word is written per append, under the lane mask
+  hd_ram_array #(
+      .WIDTH      (TAIL_WORDS * ENTRY_W),
+      .DEPTH      (WHEEL_TICKS),
+      .MASK_WIDTH (TAIL_WORDS),
+      .SINGLE_PORT(1'b0)
+  ) u_tails (
+      .clk          (clk),
+      .write_enable (forward_late_store),
+      .write_address(forward_late_tick),
+      .write_data   ({TAIL_WORDS{forward_late_entry}}),
+      .write_mask   (TAIL_WORDS'(1) << forward_late_word),
+      .read_enable  (head_read),
+      .read_address (head_read_tick),
+      .read_data    (tail_read_data)
+  );
+
   // ---------------------------------------------------------------------------
   // Stage R: head register
   // ---------------------------------------------------------------------------
 
-  logic                         op_r_append;
-  logic            [TICK_W-1:0] op_r_tick;
-  hd_timer_entry_t              op_r_entry;
-  head_t                        head_held;
-  logic                         forward_near;
+  logic                                 op_r_append;
+  logic            [      TICK_W-1:0] op_r_tick;
+  hd_timer_entry_t                    op_r_entry;
+  head_t                              head_held;
+  hd_timer_entry_t [  TAIL_WORDS-1:0] tail_held;
+  logic                               forward_near;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -565,6 +592,27 @@ module hd_age_wheel
         head_held <= forward_old_head;
       end else begin
         head_held <= head_t'(head_read_data);
+      end
+    end
+  end
+
+  // Tail words are forwarded word by word, newest first. A word past the
+  // tail's fill is never used, so a stale word left by a detach or a full
+  // block does no harm.
+  always_ff @(posedge clk) begin
+    if (op_r_valid) begin
+      for (int word = 0; word < TAIL_WORDS; word++) begin
+        if (forward_store && forward_tick == op_r_tick && forward_word == 3'(word)) begin
+          tail_held[word] <= forward_entry;
+        end else if (forward_late_store && forward_late_tick == op_r_tick &&
+                     forward_late_word == 3'(word)) begin
+          tail_held[word] <= forward_late_entry;
+        end else if (forward_old_store && forward_old_tick == op_r_tick &&
+                     forward_old_word == 3'(word)) begin
+          tail_held[word] <= forward_old_entry;
+        end else begin
+          tail_held[word] <= tail_read_data[word];
+        end
       end
     end
   end
@@ -600,71 +648,101 @@ module hd_age_wheel
   // Stage B: head update
   // ---------------------------------------------------------------------------
 
-  head_t  head;
-  head_t  head_next;
-  logic   new_block;
-  logic   lost;
-  write_t write_in;
+  head_t                                head;
+  head_t                                head_next;
+  hd_timer_entry_t [  TAIL_WORDS-1:0] tail_words;
+  logic                               complete;
+  logic                               lost;
+  logic            [      LINE_W-1:0] block_line;
 
   assign head = (forward_valid && forward_near) ? forward_head : head_held;
-  assign new_block = !head.current.valid || head.current.fill == FULL;
-  assign lost = op_b_valid && op_b_append && new_block && !spare_valid;
-  assign spare_pop = op_b_valid && op_b_append && new_block && spare_valid;
 
-  // A new block links to the other chain's head and becomes the current one
   always_comb begin
-    head_next          = head;
-    write_in           = '0;
-    write_in.entry     = op_b_entry;
-    write_in.link_data = '{next_valid: head.other.valid, spare: '0, next: head.other.block};
+    for (int word = 0; word < TAIL_WORDS; word++) begin
+      tail_words[word] = (forward_store && forward_near && forward_word == 3'(word)) ?
+          forward_entry : tail_held[word];
+    end
+  end
+
+  assign complete   = head.tail == TAIL_FULL;
+  assign lost       = op_b_valid && op_b_append && complete && !spare_valid;
+  assign spare_pop  = op_b_valid && op_b_append && complete && spare_valid;
+  assign store      = op_b_valid && op_b_append && !complete;
+  assign store_word = head.tail;
+
+  // A full block links to the head of the chain whose turn it is and becomes
+  // the current one
+  always_comb begin
+    head_next = head;
     if (op_b_detach) begin
       head_next = '0;
-    end else if (new_block) begin
+    end else if (complete) begin
+      head_next.tail = '0;
       head_next.current = '{
           valid: 1'b1,
           block: spare,
-          fill: 3'd1,
-          count: (head.other.valid ? head.other.count : '0) + 1'b1
+          count: (head.other.valid ? head.other.count : '0) + BLOCK_ENTRIES
       };
       head_next.other = head.current.valid ? head.current : head.other;
-      write_in.link = 1'b1;
-      write_in.block = spare;
-      write_in.word = 3'd1;
     end else begin
-      head_next.current.fill  = head.current.fill + 3'd1;
-      head_next.current.count = head.current.count + 1'b1;
-      write_in.block          = head.current.block;
-      write_in.word           = head.current.fill + 3'd1;
+      head_next.tail = head.tail + 3'd1;
     end
+  end
+
+  // Word 0 links the chain, words 1 to 6 come from the tail and word 7 is
+  // the append that completes the block
+  always_comb begin
+    block_line = '0;
+    block_line[ENTRY_W-1:0] = hd_timer_link_t'{
+        next_valid: head.other.valid,
+        spare: '0,
+        next: head.other.block
+    };
+    for (int word = 0; word < TAIL_WORDS; word++) begin
+      block_line[ENTRY_W*(word+1)+:ENTRY_W] = tail_words[word];
+    end
+    block_line[ENTRY_W*TIMER_BLOCK_ENTRIES+:ENTRY_W] = op_b_entry;
   end
 
   assign head_update      = clearing || (op_b_valid && !lost);
   assign head_update_tick = clearing ? clear_index : op_b_tick;
   assign head_update_data = clearing ? '0 : head_next;
 
-  // The RAM is written from the second register of the chain, which keeps the
-  // fan-out of its write data off stage B and the forward register that
+  // The RAMs are written from the second register of the chain, which keeps
+  // the fan-out of their write data off stage B and the forward register that
   // stage B reads. The third register keeps the write one cycle longer,
-  // because a read in the cycle of the write returned the old head.
+  // because a read in the cycle of the write returned the old data.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       forward_valid      <= 1'b0;
       forward_late_valid <= 1'b0;
       forward_old_valid  <= 1'b0;
+      forward_store      <= 1'b0;
+      forward_late_store <= 1'b0;
+      forward_old_store  <= 1'b0;
     end else begin
       forward_valid      <= head_update;
       forward_late_valid <= forward_valid;
       forward_old_valid  <= forward_late_valid;
+      forward_store      <= store && !clearing;
+      forward_late_store <= forward_store;
+      forward_old_store  <= forward_late_store;
     end
   end
 
   always_ff @(posedge clk) begin
-    forward_tick      <= head_update_tick;
-    forward_head      <= head_update_data;
-    forward_late_tick <= forward_tick;
-    forward_late_head <= forward_head;
-    forward_old_tick  <= forward_late_tick;
-    forward_old_head  <= forward_late_head;
+    forward_tick       <= head_update_tick;
+    forward_head       <= head_update_data;
+    forward_word       <= store_word;
+    forward_entry      <= op_b_entry;
+    forward_late_tick  <= forward_tick;
+    forward_late_head  <= forward_head;
+    forward_late_word  <= forward_word;
+    forward_late_entry <= forward_entry;
+    forward_old_tick   <= forward_late_tick;
+    forward_old_head   <= forward_late_head;
+    forward_old_word   <= forward_late_word;
+    forward_old_entry  <= forward_late_entry;
   end
 
   always_ff @(posedge clk) begin
@@ -675,34 +753,30 @@ module hd_age_wheel
     end
   end
 
-  // Block lines and timer fields
+  // Full blocks
   logic                                write_push;
   logic [WALKS-1:0][TIMER_BLOCK_W-1:0] walk_block;
   logic [WALKS-1:0]                    walk_blocked;
 
-  assign write_push = op_b_valid && op_b_append && !lost;
+  assign write_push = spare_pop;
 
   hd_age_lines #(
       .DEPTH(LINE_DEPTH),
       .WALKS(WALKS)
   ) u_lines (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .clear           (clear),
-      .append_valid    (write_push),
-      .append_block    (write_in.block),
-      .append_word     (write_in.word),
-      .append_link     (write_in.link),
-      .append_link_data(write_in.link_data),
-      .append_entry    (write_in.entry),
-      .used            (line_count),
-      .line_valid      (line_valid),
-      .line_ready      (line_ready),
-      .line_block      (line_block),
-      .line_data       (line_data),
-      .line_strobe     (line_strobe),
-      .walk_block      (walk_block),
-      .walk_blocked    (walk_blocked)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .append_valid(write_push),
+      .append_block(spare),
+      .append_data (block_line),
+      .used        (line_count),
+      .line_valid  (line_valid),
+      .line_ready  (line_ready),
+      .line_block  (line_block),
+      .line_data   (line_data),
+      .walk_block  (walk_block),
+      .walk_blocked(walk_blocked)
   );
 
   // ---------------------------------------------------------------------------
@@ -713,7 +787,7 @@ module hd_age_wheel
   logic               walk_lost;
   logic [COUNT_W-1:0] walk_lost_count;
 
-  assign walk_start = op_b_valid && op_b_detach && head.current.valid;
+  assign walk_start = op_b_valid && op_b_detach;
 
   hd_age_walk #(
       .WALKS(WALKS)
@@ -725,8 +799,9 @@ module hd_age_wheel
       .start      (walk_start),
       .start_valid({head.other.valid, head.current.valid}),
       .start_block({head.other.block, head.current.block}),
-      .start_fill ({head.other.fill, head.current.fill}),
       .start_count({head.other.count, head.current.count}),
+      .start_tail_fill(head.tail),
+      .start_tail (tail_words),
       .room       (walk_room),
       .block_out  (walk_block),
       .blocked    (walk_blocked),

@@ -88,12 +88,11 @@ module tb_age_clear;
   logic                                entry_open;
   logic                                entry_ready;
   hd_timer_entry_t                     entry;
-  logic            [        WALKS-1:0] walking;
+  logic            [          WALKS:0] walking;
   logic                                line_valid;
   logic                                line_ready;
   logic            [TIMER_BLOCK_W-1:0] line_block;
   logic            [       LINE_W-1:0] line_data;
-  logic            [   LINE_BYTES-1:0] line_strobe;
   logic                                push_valid;
   logic                                push_ready;
   logic            [TIMER_BLOCK_W-1:0] push_block;
@@ -149,7 +148,6 @@ module tb_age_clear;
       .line_ready      (line_ready),
       .line_block      (line_block),
       .line_data       (line_data),
-      .line_strobe     (line_strobe),
       .push_valid      (push_valid),
       .push_ready      (push_ready),
       .push_block      (push_block),
@@ -231,14 +229,7 @@ module tb_age_clear;
       end
       pop_was_valid = chain_read_valid;
 
-      if (line_valid && line_ready) begin
-        logic [LINE_W-1:0] value;
-        value = block_line(int'(line_block));
-        for (int index = 0; index < LINE_BYTES; index++) begin
-          if (line_strobe[index]) value[8*index+:8] = line_data[8*index+:8];
-        end
-        blocks[int'(line_block)] = value;
-      end
+      if (line_valid && line_ready) blocks[int'(line_block)] = line_data;
       if (push_valid && push_ready) begin
         logic [LINE_W-1:0] value;
         value = block_line(int'(push_block));

@@ -1129,26 +1129,25 @@ module tb_age_wheel #(
   always @(posedge clk) begin
     if (trace_tick >= 0 && u_dut.u_wheel.op_b_valid && int'(u_dut.u_wheel.op_b_tick) == trace_tick)
       $display(
-          "%0d B detach %0d append %0d head %0d/%0d/%0d fwd %0d next %0d/%0d/%0d lost %0d",
+          "%0d B detach %0d append %0d head %0d/%0d tail %0d fwd %0d next %0d/%0d tail %0d lost %0d",
           cycle,
           u_dut.u_wheel.op_b_detach,
           u_dut.u_wheel.op_b_append,
           u_dut.u_wheel.head.current.valid,
           u_dut.u_wheel.head.current.block,
-          u_dut.u_wheel.head.current.fill,
+          u_dut.u_wheel.head.tail,
           u_dut.u_wheel.forward_valid && u_dut.u_wheel.forward_near,
           u_dut.u_wheel.head_next.current.valid,
           u_dut.u_wheel.head_next.current.block,
-          u_dut.u_wheel.head_next.current.fill,
+          u_dut.u_wheel.head_next.tail,
           u_dut.u_wheel.lost
       );
     if (trace_tick >= 0 && u_dut.u_wheel.u_walk.line_valid && u_dut.u_wheel.u_walk.line_done)
       $display(
-          "%0d walk %0d block %0d count %0d",
+          "%0d walk %0d block %0d",
           cycle,
           u_dut.u_wheel.u_walk.line.walk,
-          u_dut.u_wheel.u_walk.line.block,
-          u_dut.u_wheel.u_walk.line.fill
+          u_dut.u_wheel.u_walk.line.block
       );
   end
   always @(posedge clk) begin
@@ -1289,11 +1288,13 @@ module tb_age_wheel #(
     run_traffic(100, 30, 1'b1);
 
     // The memory is held so that the clear comes while a block line still
-    // waits in the write queue, which the clear empties
+    // waits in the write queue, which the clear empties. New flows every
+    // third cycle fill a tail block within a few ticks.
     @(negedge clk);
     mem_hold = 1'b1;
-    for (int wait_cycles = 0; wait_cycles < 4000 && !u_dut.u_wheel.line_valid; wait_cycles++) begin
-      @(negedge clk);
+    for (int started = 0; started < 1000 && !u_dut.u_wheel.line_valid; started++) begin
+      repeat (3) @(negedge clk);
+      if (!u_dut.u_wheel.line_valid) new_flow(FLOW_IDLE_END, FLOW_UDP);
     end
     if (!u_dut.u_wheel.line_valid) fail("no block line queued before the clear");
     forget_flows();
@@ -1521,7 +1522,8 @@ module tb_age_wheel #(
   longint taken = 0;
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.u_wheel.write_push) appended++;
+    if (rst_n && u_dut.u_wheel.op_b_valid && u_dut.u_wheel.op_b_append && !u_dut.u_wheel.lost)
+      appended++;
     if (rst_n && u_dut.u_wheel.entry_valid && u_dut.u_wheel.entry_ready) taken++;
   end
 
