@@ -7,13 +7,13 @@ module hd_age_lines_chk
 #(
     parameter int DEPTH = 8
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                append_valid,
-    input logic [TIMER_BLOCK_W-1:0]            append_block,
-    input logic [        DEPTH-1:0]            valid,
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        append_valid,
+    input logic [TIMER_BLOCK_W-1:0]                    append_block,
+    input logic [        DEPTH-1:0]                    valid,
     input logic [        DEPTH-1:0][TIMER_BLOCK_W-1:0] block,
-    input logic                                tail_taken
+    input logic                                        tail_taken
 );
 
   logic queued;

@@ -17,8 +17,8 @@
 module hd_age_walk
   import hd_pkg::*;
 #(
-    parameter  int WALKS   = 8,
-    localparam int WALK_W  = $clog2(WALKS),
+    parameter int WALKS = 8,
+    localparam int WALK_W = $clog2(WALKS),
     localparam int ENTRY_Q = 16,
     localparam int COUNT_W = $clog2(ENTRY_Q + 1),
     localparam int CHAIN_W = TIMER_BLOCK_W + 3,
@@ -30,13 +30,13 @@ module hd_age_walk
     input logic clearing,
 
     // Detached lists
-    input  logic                          start,
-    input  logic [1:0]                    start_valid,
-    input  logic [1:0][TIMER_BLOCK_W-1:0] start_block,
-    input  logic [1:0][      CHAIN_W-1:0] start_count,
-    input  logic [2:0]                    start_tail_fill,
-    input  hd_timer_entry_t [TAIL_WORDS-1:0] start_tail,
-    output logic                          room,
+    input  logic                                                start,
+    input  logic            [           1:0]                    start_valid,
+    input  logic            [           1:0][TIMER_BLOCK_W-1:0] start_block,
+    input  logic            [           1:0][      CHAIN_W-1:0] start_count,
+    input  logic            [           2:0]                    start_tail_fill,
+    input  hd_timer_entry_t [TAIL_WORDS-1:0]                    start_tail,
+    output logic                                                room,
 
     // Next block of each walk, and whether a write of it is still queued
     output logic [WALKS-1:0][TIMER_BLOCK_W-1:0] block_out,
@@ -130,10 +130,10 @@ module hd_age_walk
   // flight then, so it is still empty when the detach reaches the walks.
   logic tail_valid;
 
-  assign room          = free_found && second_found && !tail_valid;
-  assign block_out     = block;
-  assign walking       = {tail_valid, active};
-  assign discarding    = discard != '0;
+  assign room       = free_found && second_found && !tail_valid;
+  assign block_out  = block;
+  assign walking    = {tail_valid, active};
+  assign discarding = discard != '0;
 
   // ---------------------------------------------------------------------------
   // Block reads
@@ -356,9 +356,9 @@ module hd_age_walk
   logic                  entry_room;
   hd_timer_entry_t       line_entry;
 
-  assign from_tail    = (line_word == 3'd1) ? tail_valid : serving_tail;
+  assign from_tail = (line_word == 3'd1) ? tail_valid : serving_tail;
   assign source_valid = from_tail ? tail_valid : line_valid;
-  assign source_last  = line_word == (from_tail ? tail_fill : FULL);
+  assign source_last = line_word == (from_tail ? tail_fill : FULL);
 
   // The last entry of a block line waits for its block to be freed
   assign entry_push = source_valid && !clearing && entry_room && (from_tail || !source_last ||

@@ -53,11 +53,11 @@ module hd_age_wheel
     output logic                         stat_lost,
 
     // Entries of fired ticks
-    output logic                        entry_valid,
-    input  logic                        entry_ready,
-    output hd_timer_entry_t             entry,
-    output logic            [      4:0] entry_count,
-    output logic            [  WALKS:0] walking,
+    output logic                      entry_valid,
+    input  logic                      entry_ready,
+    output hd_timer_entry_t           entry,
+    output logic            [    4:0] entry_count,
+    output logic            [WALKS:0] walking,
 
     // Block lines
     output logic                     line_valid,
@@ -492,33 +492,33 @@ module hd_age_wheel
   // Stage A: head and tail read
   // ---------------------------------------------------------------------------
 
-  logic                                 head_read;
-  logic            [      TICK_W-1:0] head_read_tick;
-  logic            [      HEAD_W-1:0] head_read_data;
-  hd_timer_entry_t [  TAIL_WORDS-1:0] tail_read_data;
-  logic                               head_update;
-  logic            [      TICK_W-1:0] head_update_tick;
-  head_t                              head_update_data;
-  logic                               store;
-  logic            [             2:0] store_word;
-  logic                               forward_valid;
-  logic            [      TICK_W-1:0] forward_tick;
-  head_t                              forward_head;
-  logic                               forward_store;
-  logic            [             2:0] forward_word;
-  hd_timer_entry_t                    forward_entry;
-  logic                               forward_late_valid;
-  logic            [      TICK_W-1:0] forward_late_tick;
-  head_t                              forward_late_head;
-  logic                               forward_late_store;
-  logic            [             2:0] forward_late_word;
-  hd_timer_entry_t                    forward_late_entry;
-  logic                               forward_old_valid;
-  logic            [      TICK_W-1:0] forward_old_tick;
-  head_t                              forward_old_head;
-  logic                               forward_old_store;
-  logic            [             2:0] forward_old_word;
-  hd_timer_entry_t                    forward_old_entry;
+  logic                             head_read;
+  logic            [    TICK_W-1:0] head_read_tick;
+  logic            [    HEAD_W-1:0] head_read_data;
+  hd_timer_entry_t [TAIL_WORDS-1:0] tail_read_data;
+  logic                             head_update;
+  logic            [    TICK_W-1:0] head_update_tick;
+  head_t                            head_update_data;
+  logic                             store;
+  logic            [           2:0] store_word;
+  logic                             forward_valid;
+  logic            [    TICK_W-1:0] forward_tick;
+  head_t                            forward_head;
+  logic                             forward_store;
+  logic            [           2:0] forward_word;
+  hd_timer_entry_t                  forward_entry;
+  logic                             forward_late_valid;
+  logic            [    TICK_W-1:0] forward_late_tick;
+  head_t                            forward_late_head;
+  logic                             forward_late_store;
+  logic            [           2:0] forward_late_word;
+  hd_timer_entry_t                  forward_late_entry;
+  logic                             forward_old_valid;
+  logic            [    TICK_W-1:0] forward_old_tick;
+  head_t                            forward_old_head;
+  logic                             forward_old_store;
+  logic            [           2:0] forward_old_word;
+  hd_timer_entry_t                  forward_old_entry;
 
   assign head_read      = op_a_valid;
   assign head_read_tick = op_a_tick;
@@ -557,12 +557,12 @@ module hd_age_wheel
   // Stage R: head register
   // ---------------------------------------------------------------------------
 
-  logic                                 op_r_append;
-  logic            [      TICK_W-1:0] op_r_tick;
-  hd_timer_entry_t                    op_r_entry;
-  head_t                              head_held;
-  hd_timer_entry_t [  TAIL_WORDS-1:0] tail_held;
-  logic                               forward_near;
+  logic                             op_r_append;
+  logic            [    TICK_W-1:0] op_r_tick;
+  hd_timer_entry_t                  op_r_entry;
+  head_t                            head_held;
+  hd_timer_entry_t [TAIL_WORDS-1:0] tail_held;
+  logic                             forward_near;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -648,12 +648,12 @@ module hd_age_wheel
   // Stage B: head update
   // ---------------------------------------------------------------------------
 
-  head_t                                head;
-  head_t                                head_next;
-  hd_timer_entry_t [  TAIL_WORDS-1:0] tail_words;
-  logic                               complete;
-  logic                               lost;
-  logic            [      LINE_W-1:0] block_line;
+  head_t                            head;
+  head_t                            head_next;
+  hd_timer_entry_t [TAIL_WORDS-1:0] tail_words;
+  logic                             complete;
+  logic                             lost;
+  logic            [    LINE_W-1:0] block_line;
 
   assign head = (forward_valid && forward_near) ? forward_head : head_held;
 
@@ -792,38 +792,38 @@ module hd_age_wheel
   hd_age_walk #(
       .WALKS(WALKS)
   ) u_walk (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (clear),
-      .clearing   (clearing),
-      .start      (walk_start),
-      .start_valid({head.other.valid, head.current.valid}),
-      .start_block({head.other.block, head.current.block}),
-      .start_count({head.other.count, head.current.count}),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (clear),
+      .clearing       (clearing),
+      .start          (walk_start),
+      .start_valid    ({head.other.valid, head.current.valid}),
+      .start_block    ({head.other.block, head.current.block}),
+      .start_count    ({head.other.count, head.current.count}),
       .start_tail_fill(head.tail),
-      .start_tail (tail_words),
-      .room       (walk_room),
-      .block_out  (walk_block),
-      .blocked    (walk_blocked),
-      .read_valid (walk_read_valid),
-      .read_ready (walk_read_ready),
-      .read_block (walk_read_block),
-      .read_walk  (walk_read_walk),
-      .rsp_valid  (walk_rsp_valid),
-      .rsp_walk   (walk_rsp_walk),
-      .rsp_error  (walk_rsp_error),
-      .rsp_data   (walk_rsp_data),
-      .discarding (walk_discard),
-      .free_valid (free_valid),
-      .free_block (free_block),
-      .free_done  (free_done),
-      .entry_valid(entry_valid),
-      .entry_ready(entry_ready),
-      .entry      (entry),
-      .entry_count(entry_count),
-      .walking    (walking),
-      .lost_valid (walk_lost),
-      .lost_count (walk_lost_count)
+      .start_tail     (tail_words),
+      .room           (walk_room),
+      .block_out      (walk_block),
+      .blocked        (walk_blocked),
+      .read_valid     (walk_read_valid),
+      .read_ready     (walk_read_ready),
+      .read_block     (walk_read_block),
+      .read_walk      (walk_read_walk),
+      .rsp_valid      (walk_rsp_valid),
+      .rsp_walk       (walk_rsp_walk),
+      .rsp_error      (walk_rsp_error),
+      .rsp_data       (walk_rsp_data),
+      .discarding     (walk_discard),
+      .free_valid     (free_valid),
+      .free_block     (free_block),
+      .free_done      (free_done),
+      .entry_valid    (entry_valid),
+      .entry_ready    (entry_ready),
+      .entry          (entry),
+      .entry_count    (entry_count),
+      .walking        (walking),
+      .lost_valid     (walk_lost),
+      .lost_count     (walk_lost_count)
   );
 
   // ---------------------------------------------------------------------------

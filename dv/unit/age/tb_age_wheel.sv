@@ -1254,6 +1254,15 @@ module tb_age_wheel #(
         real'(port_blocks) / 1500.0);
     // The flow table writes the stamp with the key line
     if (port_fields != 0) fail($sformatf("%0d timer field writes for 1,500 inserts", port_fields));
+
+    // Tail blocks leave as whole lines of seven entries
+    if (TEST == "age_notice_rate") begin
+      $display("PORT %0d line writes for 1,500 new flows, limit %0.3f per flow", port_lines,
+               1.0 / real'(TIMER_BLOCK_ENTRIES));
+      if (port_lines * TIMER_BLOCK_ENTRIES > 1500) begin
+        fail("more than one block line write per seven new flows");
+      end
+    end
     drain(1'b0);
   endtask
 

@@ -95,3 +95,31 @@ age_tick_start_FLISTS := $(AGE_FLISTS)
 age_tick_start_SRCS   := dv/unit/age/tb_age_wheel.sv
 age_tick_start_DUT    := hd_age
 age_tick_start_SEED   := 99
+
+TESTS += age_tail_fire
+age_tail_fire_TOP    := tb_age_tail_fire
+age_tail_fire_FLISTS := $(AGE_FLISTS)
+age_tail_fire_SRCS   := dv/unit/age/tb_age_tail.sv
+age_tail_fire_DUT    := hd_age_wheel
+age_tail_fire_SEED   := 101
+
+TESTS += age_tail_flood
+age_tail_flood_TOP    := tb_age_tail_flood
+age_tail_flood_FLISTS := $(AGE_FLISTS)
+age_tail_flood_SRCS   := dv/unit/age/tb_age_tail.sv
+age_tail_flood_DUT    := hd_age_wheel
+age_tail_flood_SEED   := 102
+
+TESTS += age_tail_clear
+age_tail_clear_TOP    := tb_age_tail_clear
+age_tail_clear_FLISTS := $(AGE_FLISTS)
+age_tail_clear_SRCS   := dv/unit/age/tb_age_tail.sv
+age_tail_clear_DUT    := hd_age_wheel
+age_tail_clear_SEED   := 103
+
+TESTS += age_tail_race
+age_tail_race_TOP    := tb_age_tail_race
+age_tail_race_FLISTS := $(AGE_FLISTS)
+age_tail_race_SRCS   := dv/unit/age/tb_age_tail.sv
+age_tail_race_DUT    := hd_age_wheel
+age_tail_race_SEED   := 104
