@@ -45,7 +45,7 @@ hd_mem      HBM master, arbitration, write queue, poison       write queue, pois
 hd_engine   16 cells, task queue, hd_tcp, two hd_scan lanes    cells, 256 tasks, automaton
 hd_bind     completion merge, release, reference, write-back   write-back table
 hd_egress   release order, verdict, transmit, page free        release queues
-hd_age      timer wheel, expiry tasks, sweep, flow-end records wheel heads (4,096 x 48), free blocks
+hd_age      timer wheel, expiry tasks, sweep, flow-end records wheel heads and tail blocks, free blocks
 hd_host     registers, counters, interrupt, loader, rings      ring state
 =========== ================================================== =====================================
 
@@ -507,28 +507,39 @@ NOTE_REMOVE flow_id, slot           a delete clears the slot
 5.5 Timer wheel
 ---------------
 
-``hd_age`` keeps the heads of each tick's list on chip and the entries in
-blocks of the timer region. A list is two chains of blocks, and its head
-holds the valid bit, block, fill count and entry count of each chain, the
-chain that takes the next append first. Every change of a list goes through
-one four-stage pipeline on the head RAM, so appends and the detach of a
-firing tick never need a search. The first stage registers the op and the
-tick it targets, the second reads the head, the third registers the read
-and the fourth computes the new head into a forward register. Two more
-registers delay the head, and the first of them writes it to the RAM. The
-read misses the heads written by the four ops ahead, so the three older of
-these writes are forwarded into the third stage and the newest one into the
-fourth. A tick fires only while no later
-stage holds a detach, and an arm is taken only with room in the write queue
-and four spare blocks for the ops in flight. An append
-writes one entry word of its chain's head block. When that block is full,
-the append starts a new block in the other chain, with its link to that
-chain's old head. Free blocks come from an on-chip recycle queue of 512,
-then from a chain in HBM linked through word 0, then from blocks never used
-since the clear. The region holds 2,396,746 blocks, seven entries each, two
-entries for every slot of the largest table. An entry that still finds no
-block is counted in WHEEL_NO_BLOCK and raises an error record (memory error
-5), whose count gives the entries lost since the previous such record.
+``hd_age`` keeps the heads of each tick's list on chip, with the tick's tail
+block, and the full blocks of the list in the timer region. A list is a tail
+of up to six entries and two chains of full blocks. Its head holds the tail's
+fill and, for each chain, a valid bit, the head block and the entry count. The tail entries sit in a RAM of 4,096
+words of six entries (192 KB) beside the head RAM. Every change of a list
+goes through one four-stage pipeline on the two RAMs, so appends and the
+detach of a firing tick never need a search. The first stage registers the
+op and the tick it targets, the second reads the head and the tail, the
+third registers the reads and the fourth computes the new head into a
+forward register. Two more registers delay the head and the tail word
+written, and the first of them writes both RAMs. The reads miss the writes
+of the four ops ahead, so the three older of these writes are forwarded into
+the third stage and the newest one into the fourth. Tail words are forwarded
+one by one, the newest write of each word first. A tick fires only while no
+later stage holds a detach and the walks' tail register is empty, and an arm
+is taken only with room in the write queue and four spare blocks for the ops
+in flight.
+
+An append writes its entry into the next word of the tick's tail, with no
+memory access. The seventh entry completes the block. The six tail entries,
+the new entry and a link to the head of the chain whose turn it is are
+written to a spare block as one line, the block becomes that chain's head,
+and the tail is empty again. The two chains take the blocks of a tick in
+turn. Free blocks come from an on-chip recycle queue of 512, then from a
+chain in HBM linked through word 0, then from blocks never used since the
+clear. The region holds 2,396,746 blocks, seven entries each, two entries
+for every slot of the largest table. An entry that would complete a block
+and finds none is counted in WHEEL_NO_BLOCK and raises an error record
+(memory error 5), whose count gives the entries lost since the previous such
+record. The six tail entries stay. With a new flow in every 64 B packet the
+timer port writes one line per seven entries, so the writes of an insert
+come to about 2.1 beats per packet, 316M of the 425M per second that the
+port carries.
 
 An entry is placed at the tick its flow's timeout falls on, no earlier than
 the next tick and no further ahead than the horizon. The horizon is
@@ -559,19 +570,18 @@ carries the stamp of the notice and the flow table has written that stamp
 to the timer field with the key line, so the timer port writes no field,
 and a visit never reads a key line older than its entry.
 
-Block writes wait in a write queue of eight lines. An append to a block that
-has a line in that queue is merged into the line under the word's strobes.
-The oldest line is held for up to 32 cycles while its block has room, and it
-leaves at once when its block is full or when six lines are queued, and one
-cycle after a walk starts to wait for a queued line. The arms of one tick's
-notices, and those of one tick's visits, leave as one line per block.
+Completed blocks wait in a write queue of eight lines and leave in order.
+Every line is a whole block, so a block is written once per use.
 
 Each block of a chain costs one memory latency, because its link is known
 only when it arrives. The two chains of a fired tick are walked at once, up
 to eight chains are walked together, and a tick fires whenever two walk
-registers are free rather than when the last walk has ended. A block is read
-only while no line of it waits in the write queue, so the read sees the
-entries appended last. A block read carries its walk number in its tag and
+registers are free rather than when the last walk has ended. The detach
+hands the tick's tail entries to a tail register of the walks, which the
+entry queue serves ahead of the block lines, so a tail is never read from
+memory. A block is read only while no line of it waits in the write queue,
+because its tick can fire in the cycles after the append that completed
+it. A block read carries its walk number in its tag and
 lands in a line queue of eight, whose place is reserved when the read is
 issued, so a response is never refused. The line queue and the entry queue
 behind it serve the walks in arrival order, since the entries of different
@@ -584,9 +594,10 @@ count less the entries already walked. A pop of the free chain that stays
 unreadable gives up the rest of that chain, with an error record of count
 0. A record read error drops its entry.
 
-A table clear empties the write queue. Every head is then empty, so the
-first arm after the clear starts a new block and writes its link, and a
-reused block left with an older link is never walked into a foreign chain.
+A table clear empties the write queue and the tail register. Every head is
+then empty, tail fill included, so no tail entry from before the clear is
+handed out, and the first block of a tick after the clear links to no
+block.
 A clear starts no walk read and no new pop of the free chain. A read in
 flight after the clear's cycle, including a pop retried in that cycle, is
 waited for and its data dropped, and the clear stays busy until it has
@@ -1641,6 +1652,12 @@ frame store at 9,000 B frames                   about 1,120 pages resident      
 host ring                                       6.8 GB/s, about 1.7G hits/s     derived
 half-open table                                 120 Mpps of SYNs plus lookups,  derived
                                                 63% of one port
+timer port writes, a new flow in every 64 B     one whole block per seven       age_notice_rate unit test
+packet                                          entries, 0.137 line writes per
+                                                new flow
+wheel tail blocks                               4,096 x 384 bits, 192 KB in     derived
+                                                register file macros, of the
+                                                256 KB planned
 clock                                           425 MHz at the ASAP7 slow       make synth
                                                 corner, about two 32-bit adds
                                                 per stage

@@ -963,16 +963,15 @@ task at its next visit.
 
 The timer region is 2,396,746 blocks of one 64-byte line (146.3 MB), which
 hold two entries for every slot of the largest table. Block b is at
-TIMER_BASE + 64 b. Each tick's list is two chains of blocks, each with the
-block filled last at its head, and a new block joins the chain other than
-the one whose head block filled. Word 0 of a block (bytes 0 to 7) holds the
-next block of the chain in bits [21:0] and a valid bit in bit 63. Words 1 to
-7 hold entries: the slot in bits [22:0], the stamp in bits [31:23] and the
-flow ID in bits [63:32]. The head block of a chain holds entries 1 to k, where
-k is kept on chip with the chain's entry count, and every other block of the
-chain is full. A block is written with byte strobes, each write carrying the
-entries appended to it since its last write, and is read once, when its tick
-fires, and then freed. Free blocks are kept on chip, spilled to a chain
+TIMER_BASE + 64 b. A tick's entries gather on chip, up to six of them, and
+the seventh completes a block. Each tick's list is two chains of full
+blocks, which take the tick's blocks in turn, each with the block written
+last at its head. Word 0 of a block (bytes 0 to 7) holds the next block of
+the chain in bits [21:0] and a valid bit in bit 63. Words 1 to 7 hold
+entries: the slot in bits [22:0], the stamp in bits [31:23] and the flow ID
+in bits [63:32]. A block is written once, as a whole line, and is read once,
+when its tick fires, and then freed. The entries still on chip when the tick
+fires go to their visits without a memory access. Free blocks are kept on chip, spilled to a chain
 through word 0 when they exceed the on-chip list, and blocks never used
 since the last table clear are taken in address order.
 

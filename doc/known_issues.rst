@@ -51,16 +51,6 @@ RTL does not contain yet are listed below.
        last chunk, deriving the frame length from the payload offset and
        length, and narrowing the run fields are not built (Hiddenite-DPI
        Architecture, section 7.2).
-   * - Timer tail blocks
-     - ``hd_age`` does not gather each tick's entries in an on-chip tail
-       block of 64 B per tick (256 KB in macros). Every append goes through
-       the write queue of eight lines, where appends to a queued block are
-       merged, and a fired tick's head blocks are read back from HBM. In
-       ``make test T=age_notice_rate`` a new flow costs the timer port 0.15
-       block line writes and no field write, against the eighth of a block
-       per flow of the architecture. In ``top_new_flows`` the 10,000 new
-       flows cost 21,430 HBM write beats, 2.14 per flow with the key and
-       state lines.
    * - Release input of the segment store
      - The store's input for releasing a holder without a cell is held at
        zero in ``hd_top``, because every release now runs in the flow's

@@ -1815,8 +1815,9 @@ Test                 Stimulus and checks
 age_notice_rate      1,500 insert notices of ESTABLISHED flows, one every three cycles, with
                      TIMEOUT_CLOSING above the 22 ticks of the burst; the notices must be
                      taken at 0.35 per busy cycle or more, the timer port must write no
-                     timer field, and the 1,500 flows, which then expire within 22 ticks of
-                     each other, must keep the expiry limits
+                     timer field and at most one block line per seven new flows (206
+                     lines, 0.137 per flow), and the 1,500 flows, which then expire within
+                     22 ticks of each other, must keep the expiry limits
 age_visit_burst      the same stimulus with TIMEOUT_CLOSING 12 (six ticks), which must not
                      bring the ESTABLISHED flows back before their own timeout or the
                      horizon
@@ -2012,6 +2013,23 @@ age_clear_task         40 idle UDP flows expire with the task port closed, and a
 age_tick_start         the wheel stopped by a TICK_NS of 0, then restarted with eight UDP flows
                        in the next cycles, before the new tick counts are divided: every
                        flow expires within the expiry limit after its deadline
+age_tail_fire          the wheel alone, one tick at a time with 1 to 20 entries: a tick of k
+                       entries writes exactly k / 7 whole block lines of its own entries and
+                       reads back exactly those blocks, and every entry comes out once,
+                       after its tick fired
+age_tail_flood         the wheel alone, 30,000 entries armed at 0.35 per cycle over 2 to 40
+                       ticks ahead: at most one line write per seven entries (0.136), one
+                       block read per line write, and every entry out once
+age_tail_clear         the wheel alone, tails of one to six entries on 300 ticks and six full
+                       blocks, cleared while a fired tick's tail waits for the visits: no
+                       entry from before the clear comes out after it, and one entry armed
+                       after it on each of 39 of those ticks comes out alone, with no line
+                       write
+age_tail_race          the wheel alone, six entries armed at the next tick and the seventh
+                       offered from 13 cycles before its fire to one after, over 60 rounds:
+                       the completing append must meet the detach in the cycle of the fire,
+                       in stage A and in stage R at least once each, and every entry comes
+                       out once, the completed block read only after its line write
 ====================== ========================================================================
 
 4 Cover points
