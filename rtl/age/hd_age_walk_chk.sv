@@ -17,7 +17,10 @@ module hd_age_walk_chk
     input logic                    rsp_keep,
     input logic [      WALK_W-1:0] rsp_walk,
     input logic [       WALKS-1:0] pending,
-    input logic [LINE_COUNT_W-1:0] line_count
+    input logic [LINE_COUNT_W-1:0] line_count,
+    input logic [             2:0] start_tail_fill,
+    input logic                    tail_valid,
+    input logic                    tail_done
 );
 
   a_start_room :
@@ -32,6 +35,14 @@ module hd_age_walk_chk
   assert property (@(posedge clk) disable iff (!rst_n) rsp_keep |-> 32'(line_count) < WALKS)
   else $error("block response with the line queue full");
 
+  a_tail_free :
+  assert property (@(posedge clk) disable iff (!rst_n) start && start_tail_fill != '0 |-> !tail_valid)
+  else $error("tail handed to the walks with the tail register taken");
+
+  a_tail_done :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_done |-> tail_valid)
+  else $error("tail register emptied while empty");
+
 endmodule
 
 bind hd_age_walk hd_age_walk_chk #(
@@ -39,13 +50,16 @@ bind hd_age_walk hd_age_walk_chk #(
     .WALK_W      (WALK_W),
     .LINE_COUNT_W(LINE_COUNT_W)
 ) u_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .start     (start),
-    .room      (room),
-    .rsp_valid (rsp_valid),
-    .rsp_keep  (rsp_keep),
-    .rsp_walk  (rsp_walk),
-    .pending   (pending),
-    .line_count(line_count)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .start          (start),
+    .room           (room),
+    .rsp_valid      (rsp_valid),
+    .rsp_keep       (rsp_keep),
+    .rsp_walk       (rsp_walk),
+    .pending        (pending),
+    .line_count     (line_count),
+    .start_tail_fill(start_tail_fill),
+    .tail_valid     (tail_valid),
+    .tail_done      (tail_done)
 );

@@ -15,7 +15,12 @@ module hd_age_wheel_chk
     input logic [TICK_W-1:0] position,
     input logic              fire,
     input logic              walk_room,
-    input logic              walk_start
+    input logic              walk_start,
+    input logic              op_b_valid,
+    input logic              op_b_append,
+    input logic [       2:0] tail_fill,
+    input logic              line_push,
+    input logic              complete
 );
 
   // An entry never joins the list that fired last, which is being walked
@@ -48,6 +53,15 @@ module hd_age_wheel_chk
   assert property (@(posedge clk) disable iff (!rst_n) walk_start |-> walk_room)
   else $error("list detached with no free walk");
 
+  // The seventh entry completes the block, so a tail holds at most six
+  a_tail_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) op_b_valid |-> tail_fill <= 3'(TIMER_BLOCK_ENTRIES - 1))
+  else $error("tail block holds more than six entries");
+
+  a_line_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) line_push |-> op_b_valid && op_b_append && complete)
+  else $error("block line queued by an append that does not complete its block");
+
 endmodule
 
 bind hd_age_wheel hd_age_wheel_chk u_chk (
@@ -61,5 +75,10 @@ bind hd_age_wheel hd_age_wheel_chk u_chk (
     .position    (position),
     .fire        (fire),
     .walk_room   (walk_room),
-    .walk_start  (walk_start)
+    .walk_start  (walk_start),
+    .op_b_valid  (op_b_valid),
+    .op_b_append (op_b_append),
+    .tail_fill   (head.tail),
+    .line_push   (write_push),
+    .complete    (complete)
 );
