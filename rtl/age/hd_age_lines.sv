@@ -66,8 +66,10 @@ module hd_age_lines
     end
   end
 
+  // A free slot at the tail takes the data in every cycle, which keeps the
+  // append's valid, decided late in stage B, off the enables of the line
   always_ff @(posedge clk) begin
-    if (append_valid) begin
+    if (!valid[tail]) begin
       block[tail] <= append_block;
       data[tail]  <= append_data;
     end
