@@ -491,8 +491,9 @@ or run that covers it.
      - critical
      - The flow table writes the wheel stamp with the key line, and
        ``hd_age`` gathers each tick's entries in an on-chip tail block
-       (256 KB for 4,096 ticks) and writes a block when it is full or due,
-       about 2.1 beats per packet in all.
+       (256 KB planned for 4,096 ticks, 192 KB built), writes a block only
+       when it is full and hands a fired tick's tail entries to its visits
+       on chip, about 2.1 beats per packet in all.
      - ``top_new_flows`` fails on any refused insert and prints the HBM
        write beats per new flow. The stamp is written with the key line, and
        no insert is refused, but the on-chip tail blocks are not built and
