@@ -325,7 +325,8 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        storage of the notice queue in ``hd_age_visit``, after the clear began
        to withdraw a visit's unsent task and the tick counts to be checked
        against the values they were divided from (32.8 ps before those two
-       changes);
+       changes). That figure predates the wheel's tail blocks, and the unit
+       has not been synthesized since they were added;
        ``hd_engine`` with ``engine_index``
        tied (``make synth TOP=hd_engine_tied FLIST='rtl/common/common.f
        rtl/common/prims.f rtl/engine/engine.f syn/engine_tied.f'``) by 49.1 ps
