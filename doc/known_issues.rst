@@ -51,16 +51,6 @@ RTL does not contain yet are listed below.
        last chunk, deriving the frame length from the payload offset and
        length, and narrowing the run fields are not built (Hiddenite-DPI
        Architecture, section 7.2).
-   * - Timer tail blocks
-     - ``hd_age`` does not gather each tick's entries in an on-chip tail
-       block of 64 B per tick (256 KB in macros). Every append goes through
-       the write queue of eight lines, where appends to a queued block are
-       merged, and a fired tick's head blocks are read back from HBM. In
-       ``make test T=age_notice_rate`` a new flow costs the timer port 0.15
-       block line writes and no field write, against the eighth of a block
-       per flow of the architecture. In ``top_new_flows`` the 10,000 new
-       flows cost 21,430 HBM write beats, 2.14 per flow with the key and
-       state lines.
 
 3 Listed weaknesses
 ===================
@@ -280,7 +270,8 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        storage of the notice queue in ``hd_age_visit``, after the clear began
        to withdraw a visit's unsent task and the tick counts to be checked
        against the values they were divided from (32.8 ps before those two
-       changes);
+       changes). That figure predates the wheel's tail blocks, and the unit
+       has not been synthesized since they were added;
        ``hd_engine`` with ``engine_index``
        tied (``make synth TOP=hd_engine_tied FLIST='rtl/common/common.f
        rtl/common/prims.f rtl/engine/engine.f syn/engine_tied.f'``) by 49.1 ps
