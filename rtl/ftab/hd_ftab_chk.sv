@@ -32,12 +32,15 @@ module hd_ftab_chk (
     input logic [hd_ftab_pkg::LOOKUPS-1:0] free_mask,
     input logic op_idle,
     input logic dlv_valid,
-    input logic decide_insert,
-    input logic [7:0] history_span,
+    input logic fp_take,
+    input logic [8:0] history_span,
     input logic half_valid,
     input logic half_sweep,
     input logic [hd_ftab_pkg::MOVERS*hd_ftab_pkg::MOVER_LOCKS-1:0] lock_valid,
     input logic [hd_ftab_pkg::MOVERS*hd_ftab_pkg::MOVER_LOCKS-1:0][hd_pkg::BUCKET_BITS-1:0] lock_bucket,
+    input logic mover_start,
+    input logic [hd_pkg::BUCKET_BITS-1:0] start_bucket1,
+    input logic [hd_pkg::BUCKET_BITS-1:0] start_bucket2,
     input logic admit_from_slice,
     input logic admit_returned,
     input logic [hd_ftab_pkg::ASIDE_PLACES-1:0] aside_valid,
@@ -82,6 +85,22 @@ module hd_ftab_chk (
 
   movers_own_buckets :
   assert property (!lock_shared);
+
+  // A mover starts only over buckets that no mover holds
+  logic start_locked;
+
+  always_comb begin
+    start_locked = 1'b0;
+    for (int lock = 0; lock < LOCKS; lock++) begin
+      if (lock_valid[lock] &&
+          ((lock_bucket[lock] == start_bucket1) || (lock_bucket[lock] == start_bucket2))) begin
+        start_locked = 1'b1;
+      end
+    end
+  end
+
+  movers_start_free :
+  assert property (mover_start |-> !start_locked);
 
   // The context port reads records, or one line of a record after a failed read
   mem_ctx_reads :
@@ -136,10 +155,10 @@ module hd_ftab_chk (
   op_idle_for_rsp :
   assert property (wb_rsp_valid |=> op_idle || wb_open != '0);
 
-  // An insert decides with every fingerprint write since its read in the
-  // history of 128
+  // The head takes an insert's fingerprints with every write since its read
+  // in the history of 144
   history_covers :
-  assert property (decide_insert |-> history_span <= 8'd128);
+  assert property (fp_take |-> history_span <= 9'd144);
 
   // The half-open sweep only takes cycles without an operation
   half_sweep_idle :
@@ -191,12 +210,15 @@ bind hd_ftab hd_ftab_chk u_chk (
     .free_mask      (free_mask),
     .op_idle        (op_idle),
     .dlv_valid      (ctx_dlv.valid),
-    .decide_insert  (u_op.head_ready && u_op.head_insert),
-    .history_span   (u_op.write_count - u_op.head.stamp),
+    .fp_take        (u_op.fp_take),
+    .history_span   (u_op.write_count - u_op.fp_op.stamp),
     .half_valid     (half_valid),
     .half_sweep     (u_half.sweep_issue),
     .lock_valid     (lock_valid),
     .lock_bucket    (lock_bucket),
+    .mover_start    (u_op.mover_start && u_op.mover_free),
+    .start_bucket1  (u_op.u_movers.start_op.bucket1),
+    .start_bucket2  (u_op.u_movers.start_op.bucket2),
     .admit_from_slice(u_look.admit_valid && !u_look.admit_returned),
     .admit_returned (u_look.admit_valid && u_look.admit_returned),
     .aside_valid    (u_look.aside_valid),

@@ -212,6 +212,8 @@ module hd_ftab_movers #(
   // An insert taken from the head waits one cycle in a register before its
   // mover starts, to keep the head's decision off the movers' enables. Its
   // buckets show as the mover's locks meanwhile, so the next head sees them.
+  // A start is offered only over buckets that no mover holds, which the head
+  // and the own-key retry check before they offer it.
   logic [    MW-1:0] start_pick;
   logic [MOVERS-1:0] start_free;
   logic              start_found;
@@ -288,8 +290,9 @@ module hd_ftab_movers #(
   end
 
   // A mover waits until the work stage and the own-key places hold no slot in
-  // the buckets it has just locked. Operations on locked buckets wait at the
-  // head, so only the newest locks need the check.
+  // the buckets it has just locked. Operations on locked buckets wait aside or
+  // at the head, and an own-key insert whose read failed holds no bucket, so
+  // only the newest locks need the check.
   always_comb begin
     for (int mover = 0; mover < MOVERS; mover++) begin
       mover_buckets_busy[mover] = 1'b0;

@@ -9,7 +9,8 @@
 // that no insert ahead of it has taken or holds. An insert whose candidates
 // hold its own fingerprint reads their key lines in hd_ftab_own, and one that
 // finds no free slot is handed to a mover (hd_ftab_slow), while the queue
-// goes on. An operation on a bucket that a mover holds waits at the head.
+// goes on. An operation on a bucket that a mover holds leaves the head for a
+// place aside, and the operations behind it go on.
 module hd_ftab_op #(
     parameter  int HALF_SET_BITS = 13,
     parameter  int LOCKS         = hd_ftab_pkg::MOVER_LOCKS * hd_ftab_pkg::MOVERS,
@@ -80,12 +81,13 @@ module hd_ftab_op #(
 
   localparam int QUEUE = 8;
   localparam int COUNT_W = $clog2(QUEUE + 1);
-  // Between an insert's read and its decision each operation ahead of it can
-  // write, one fingerprint for a plain or own-key insert or a delete and up to
-  // five for a relocation, as can those already in the work stage, the
-  // own-key places and the movers: 7 x 5 + 1 + 8 + 16 x 5 = 124
-  localparam int HISTORY = 128;
-  localparam int STAMP_W = 8;
+  // Between an insert's read and the head taking its result each operation
+  // ahead of it, in the queue or aside, can write, one fingerprint for a plain
+  // or own-key insert or a delete and up to five for a relocation, as can
+  // those already in the work stage, the own-key places and the movers:
+  // (7 + 4) x 5 + 1 + 8 + 16 x 5 = 144
+  localparam int HISTORY = 144;
+  localparam int STAMP_W = 9;
   // The timer wheel arms one notice in several cycles after a burst, so the
   // notices wait here rather than hold up the key-line writes
   localparam int NOTE_DEPTH = 64;
@@ -97,6 +99,8 @@ module hd_ftab_op #(
   localparam int ANSWERS = OWN_ENTRIES + MOVERS;
   localparam int ANSWER_W = $clog2(ANSWERS);
   localparam int REFUSALS = 4;
+  localparam int PLACES = 4;
+  localparam int PLACE_W = $clog2(PLACES);
 
   typedef struct packed {
     hd_ftab_wb_t        op;
@@ -220,6 +224,8 @@ module hd_ftab_op #(
   queued_t                     head;
   logic                        head_pop;
   logic                        head_load;
+  logic                        head_from_queue;
+  logic                        head_from_aside;
   logic                        queue_out_valid;
   queued_t                     queue_out;
 
@@ -249,7 +255,7 @@ module hd_ftab_op #(
       .in_ready (queue_ready),
       .in_data  (queue_in),
       .out_valid(queue_out_valid),
-      .out_ready(head_load),
+      .out_ready(head_from_queue),
       .out_data (queue_out),
       .count    (queue_count)
   );
@@ -303,6 +309,12 @@ module hd_ftab_op #(
   logic                                                      head_insert;
   logic                                                      head_ready;
   logic                                                      head_locked;
+  logic        [      LOCKS-1:0]                             head_locks;
+  logic                                                      head_aside;
+  logic                                                      head_returned;
+  logic        [    PLACE_W-1:0]                             head_place;
+  logic                                                      behind_aside;
+  logic                                                      queue_room;
   logic        [        BBU-1:0]                             head_bucket1;
   logic        [        BBU-1:0]                             head_bucket2;
   logic        [ CANDIDATES-1:0][    SLOT_W-1:0]             candidate_slot;
@@ -318,9 +330,11 @@ module hd_ftab_op #(
   logic        [OWN_ENTRIES-1:0][    SLOT_W-1:0]             own_held_slot;
   logic        [OWN_ENTRIES-1:0][CANDIDATES-1:0][SLOT_W-1:0] own_held_candidates;
   logic                                                      own_done_valid;
-  logic                                                      own_done_failed;
   logic                                                      own_take;
+  logic                                                      own_retry_valid;
+  logic                                                      own_retry_locked;
   logic                                                      own_retry;
+  hd_ftab_wb_t                                               own_retry_op;
   logic                                                      head_mover_start;
   hd_ftab_wb_t                                               own_done_op;
   logic        [     SLOT_W-1:0]                             own_done_slot;
@@ -329,6 +343,22 @@ module hd_ftab_op #(
   logic                                                      work_load;
   logic                                                      mover_start;
   logic                                                      mover_free;
+
+  // Places aside
+  logic        [     PLACES-1:0]                             aside_valid;
+  queued_t                                                   aside_entry         [PLACES];
+  logic        [     PLACES-1:0][CANDIDATES-1:0][  FP_W-1:0] aside_fp;
+  logic        [     PLACES-1:0][CANDIDATES-1:0][  FP_W-1:0] aside_fp_now;
+  logic        [     PLACES-1:0][     LOCKS-1:0]             aside_locks;
+  logic        [     PLACES-1:0][    PLACES-1:0]             aside_after;
+  logic        [     PLACES-1:0]                             aside_ready;
+  logic        [     PLACES-1:0]                             aside_eligible;
+  logic        [     PLACES-1:0]                             aside_in_head;
+  logic        [     PLACES-1:0]                             head_share;
+  logic        [    PLACE_W-1:0]                             aside_pick;
+  logic                                                      aside_found;
+  logic        [    PLACE_W-1:0]                             aside_free;
+  logic        [    PLACE_W-1:0]                             aside_place;
 
 
   // An insert in the work stage has its slot but not yet its fingerprint
@@ -346,26 +376,40 @@ module hd_ftab_op #(
   assign candidate_slot[2] = slot_of(head_bucket2, 1'b0);
   assign candidate_slot[3] = slot_of(head_bucket2, 1'b1);
 
+  function automatic logic shares_bucket(logic [BBU-1:0] first1, logic [BBU-1:0] first2,
+                                         logic [BBU-1:0] second1, logic [BBU-1:0] second2);
+    return (first1 == second1) || (first1 == second2) || (first2 == second1) || (first2 == second2);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Head register and its fingerprints
   // ---------------------------------------------------------------------------
 
-  // The head takes its insert's fingerprint result as it loads, or later
-  // while it waits for it. The result is brought up to date from the history
-  // then, and by every write after, so the decision reads registers only.
+  // The head takes its insert's fingerprint result as it loads from the queue,
+  // or later while it waits for it. The result is brought up to date from the
+  // history then, and by every write after, so the decision reads registers
+  // only. An operation that returns from a place aside brings its
+  // fingerprints with it.
   queued_t                              fp_op;
   logic                                 fp_from_head;
   logic                                 fp_take;
   logic                                 head_fp_valid;
+  logic                                 head_free;
   logic    [CANDIDATES-1:0][  FP_W-1:0] head_fp;
+  logic    [CANDIDATES-1:0][  FP_W-1:0] head_fp_now;
   logic    [CANDIDATES-1:0][SLOT_W-1:0] fp_slot;
   logic    [CANDIDATES-1:0][  FP_W-1:0] fp_now;
   logic    [CANDIDATES-1:0][  FP_W-1:0] fp_next;
 
-  assign head_load = queue_out_valid && (!head_valid || head_pop);
+  // Operations aside are older than those in the queue
+  assign head_free = !head_valid || head_pop || head_aside;
+  assign head_from_aside = aside_found && head_free;
+  assign head_from_queue = !aside_found && queue_out_valid && head_free && queue_room;
+  assign head_load = head_from_aside || head_from_queue;
   assign fp_from_head = head_insert && !head_fp_valid;
   assign fp_op = fp_from_head ? head : queue_out;
-  assign fp_take = result_valid && (fp_from_head || (head_load && (queue_out.op.op == WB_INSERT)));
+  assign fp_take = result_valid &&
+      (fp_from_head || (head_from_queue && (queue_out.op.op == WB_INSERT)));
   assign result_pop = fp_take;
 
   always_comb begin
@@ -391,11 +435,24 @@ module hd_ftab_op #(
 
   // The write of this cycle joins the history only at the next edge
   always_comb begin
-    fp_next = fp_take ? fp_now : head_fp;
+    head_fp_now = head_fp;
     for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
-      if (history_write && (SLOT_W'(history_slot_in) ==
-                            (fp_take ? fp_slot[candidate] : candidate_slot[candidate]))) begin
-        fp_next[candidate] = history_fp_in;
+      if (history_write && (SLOT_W'(history_slot_in) == candidate_slot[candidate])) begin
+        head_fp_now[candidate] = history_fp_in;
+      end
+    end
+  end
+
+  always_comb begin
+    fp_next = head_fp_now;
+    if (head_from_aside) begin
+      fp_next = aside_fp_now[aside_pick];
+    end else if (fp_take) begin
+      fp_next = fp_now;
+      for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
+        if (history_write && (SLOT_W'(history_slot_in) == fp_slot[candidate])) begin
+          fp_next[candidate] = history_fp_in;
+        end
       end
     end
   end
@@ -407,10 +464,12 @@ module hd_ftab_op #(
     end else begin
       if (head_load) begin
         head_valid <= 1'b1;
-      end else if (head_pop) begin
+      end else if (head_pop || head_aside) begin
         head_valid <= 1'b0;
       end
-      if (head_load) begin
+      if (head_from_aside) begin
+        head_fp_valid <= 1'b1;
+      end else if (head_from_queue) begin
         head_fp_valid <= fp_take;
       end else if (fp_take) begin
         head_fp_valid <= 1'b1;
@@ -419,8 +478,13 @@ module hd_ftab_op #(
   end
 
   always_ff @(posedge clk) begin
-    if (head_load) begin
-      head <= queue_out;
+    if (head_from_aside) begin
+      head          <= aside_entry[aside_pick];
+      head_returned <= 1'b1;
+      head_place    <= aside_pick;
+    end else if (head_from_queue) begin
+      head          <= queue_out;
+      head_returned <= 1'b0;
     end
     head_fp <= fp_next;
   end
@@ -446,30 +510,168 @@ module hd_ftab_op #(
 
   // Buckets held by a mover: an insert's candidates or a delete's slot
   always_comb begin
-    head_locked = 1'b0;
     for (int lock = 0; lock < LOCKS; lock++) begin
-      if (lock_valid[lock]) begin
-        if ((head.op.op == WB_INSERT) &&
-            ((lock_bucket[lock] == head_bucket1) || (lock_bucket[lock] == head_bucket2))) begin
-          head_locked = 1'b1;
-        end
-        if ((head.op.op == WB_DELETE) && head.op.slot_valid && (lock_bucket[lock] == bucket_of(
-                head.op.slot
-            ))) begin
-          head_locked = 1'b1;
+      head_locks[lock] = lock_valid[lock] &&
+          (((head.op.op == WB_INSERT) &&
+            ((lock_bucket[lock] == head_bucket1) || (lock_bucket[lock] == head_bucket2))) ||
+           ((head.op.op == WB_DELETE) && head.op.slot_valid &&
+            (lock_bucket[lock] == bucket_of(head.op.slot))));
+    end
+  end
+
+  assign head_locked = head_locks != '0;
+
+  // ---------------------------------------------------------------------------
+  // Places aside
+  // ---------------------------------------------------------------------------
+
+  // An operation whose bucket a mover holds leaves the head for a place
+  // aside, so the operations behind it go on. It returns to the head once the
+  // locks it met are gone and no older operation aside shares a bucket with
+  // it, and goes back to its place if a new lock holds it then. An operation
+  // that shares a bucket with one aside goes aside behind it, so the
+  // write-backs of one bucket, and therefore of one flow, keep their order. An
+  // insert takes its fingerprints aside, and every write keeps them current.
+  always_comb begin
+    for (int place = 0; place < PLACES; place++) begin
+      aside_in_head[place] = head_valid && head_returned && (head_place == PLACE_W'(place));
+      head_share[place] = aside_valid[place] && shares_bucket(
+        head_bucket1,
+        head_bucket2,
+        aside_entry[place].op.bucket1[BBU-1:0],
+        aside_entry[place].op.bucket2[BBU-1:0]
+      );
+    end
+  end
+
+  // An operation that returned is older than every operation aside that
+  // shares a bucket with it
+  assign behind_aside = !head_returned && (head_share != '0);
+  assign head_aside = head_valid && (head_locked || behind_aside) &&
+      (!head_insert || head_fp_valid);
+
+  // Readiness is registered to keep the lock compare off the pick
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aside_ready <= '0;
+    end else begin
+      for (int place = 0; place < PLACES; place++) begin
+        aside_ready[place] <= aside_valid[place] && !aside_in_head[place] &&
+            ((aside_locks[place] & lock_valid) == '0) &&
+            ((aside_after[place] & aside_valid) == '0);
+      end
+    end
+  end
+
+  assign aside_eligible = aside_ready & ~aside_in_head;
+
+  hd_prio_enc #(
+      .N(PLACES)
+  ) u_aside_pick (
+      .request(aside_eligible),
+      .index  (aside_pick),
+      .found  (aside_found)
+  );
+
+  hd_prio_enc #(
+      .N(PLACES)
+  ) u_aside_free (
+      .request(~aside_valid),
+      .index  (aside_free),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .found  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // The queue hands over an operation only while a place would be left for
+  // it after the head's own operation went aside, so the head never waits
+  // for a place while an operation aside waits for the head
+  always_comb begin
+    int free_places;
+    free_places = 0;
+    for (int place = 0; place < PLACES; place++) begin
+      free_places += int'(!aside_valid[place]);
+    end
+    queue_room = (free_places >= 2) || ((free_places == 1) && !(head_valid && !head_returned));
+  end
+
+  assign aside_place = head_returned ? head_place : aside_free;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aside_valid <= '0;
+    end else begin
+      for (int place = 0; place < PLACES; place++) begin
+        if (head_aside && (aside_place == PLACE_W'(place))) begin
+          aside_valid[place] <= 1'b1;
+        end else if (aside_in_head[place] && head_pop) begin
+          aside_valid[place] <= 1'b0;
         end
       end
     end
   end
 
+  // Fingerprints aside follow every write, also while their operation is back
+  // at the head
+  always_comb begin
+    for (int place = 0; place < PLACES; place++) begin
+      for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
+        aside_fp_now[place][candidate] = aside_fp[place][candidate];
+        if (history_write && (SLOT_W'(history_slot_in) == slot_of(
+                candidate[1] ? aside_entry[place].op.bucket2[BBU-1:0] :
+                               aside_entry[place].op.bucket1[BBU-1:0],
+                candidate[0]
+            ))) begin
+          aside_fp_now[place][candidate] = history_fp_in;
+        end
+      end
+    end
+  end
 
+  // A place taken anew leaves the order of the others
+  always_ff @(posedge clk) begin
+    for (int place = 0; place < PLACES; place++) begin
+      if (head_aside && (aside_place == PLACE_W'(place))) begin
+        aside_locks[place] <= head_locks;
+      end else begin
+        aside_locks[place] <= aside_locks[place] & lock_valid;
+      end
+      if (head_aside && !head_returned && (aside_free == PLACE_W'(place))) begin
+        aside_entry[place] <= head;
+        aside_fp[place]    <= head_fp_now;
+        aside_after[place] <= head_share;
+      end else begin
+        aside_fp[place] <= aside_fp_now[place];
+        if (head_aside && !head_returned) begin
+          aside_after[place][aside_free] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decision and hand-over
+  // ---------------------------------------------------------------------------
 
   // An insert with its own fingerprint among the candidates and a free slot
   // reads those key lines in hd_ftab_own, holding the free slot meanwhile
   assign head_fast = (own_mask == '0) && (free_mask != '0);
   assign head_own = (own_mask != '0) && (free_mask != '0);
   assign head_target = candidate_slot[index_of(lowest(free_mask))];
-  assign head_ready = head_valid && !head_locked && finish_room && (!head_insert || head_fp_valid);
+  assign head_ready = head_valid && !head_locked && !behind_aside && finish_room &&
+      (!head_insert || head_fp_valid);
+
+  // A failed own-key insert starts a mover only over buckets that no mover
+  // holds, as the head does
+  always_comb begin
+    own_retry_locked = 1'b0;
+    for (int lock = 0; lock < LOCKS; lock++) begin
+      if (lock_valid[lock] && ((lock_bucket[lock] == own_retry_op.bucket1[BBU-1:0]) ||
+                               (lock_bucket[lock] == own_retry_op.bucket2[BBU-1:0]))) begin
+        own_retry_locked = 1'b1;
+      end
+    end
+  end
 
   // The work stage takes an operation in the cycle its predecessor finishes,
   // a decided own-key insert ahead of the head. An own-key insert whose key
@@ -477,22 +679,17 @@ module hd_ftab_op #(
   // reads them again and ends the insert as full if they fail once more.
   always_comb begin
     work_load        = 1'b0;
-    own_take         = 1'b0;
-    own_retry        = 1'b0;
     own_load         = 1'b0;
     head_mover_start = 1'b0;
-    if (own_done_valid && own_done_failed) begin
-      own_retry = mover_free;
-    end else if (own_done_valid) begin
-      own_take = work_free;
-    end
+    own_take         = own_done_valid && work_free;
+    own_retry        = own_retry_valid && !own_retry_locked && mover_free;
     if (head_ready) begin
       if (!head_insert || head_fast) begin
-        work_load = work_free && !(own_done_valid && !own_done_failed);
+        work_load = work_free && !own_done_valid;
       end else if (head_own) begin
         own_load = own_load_ready;
       end else begin
-        head_mover_start = mover_free && !(own_done_valid && own_done_failed);
+        head_mover_start = mover_free && !own_retry;
       end
     end
   end
@@ -502,13 +699,15 @@ module hd_ftab_op #(
 
   // Registered to keep the head's decision off the write-back port's ready.
   // The wait it picks is a cycle late only when the head changes without a
-  // pop, and a pop clears the full count anyway.
+  // pop, and a pop clears the full count anyway. The queue also waits behind
+  // a lock while the places aside are taken.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       relocation_ahead <= 1'b0;
     end else begin
-      relocation_ahead <= head_valid && (head_locked ||
-          (head_insert && head_fp_valid && !head_fast && !head_own));
+      relocation_ahead <= (head_valid && !head_locked && !behind_aside && head_insert &&
+                           head_fp_valid && !head_fast && !head_own) ||
+          (queue_out_valid && !aside_found && !queue_room);
     end
   end
 
@@ -677,7 +876,7 @@ module hd_ftab_op #(
       .idle            (mover_idle),
       .start           (mover_start),
       .start_ready     (mover_free),
-      .start_op        (own_retry ? own_done_op : head.op),
+      .start_op        (own_retry ? own_retry_op : head.op),
       .done_valid      (mover_done),
       .done_take       (mover_done_take),
       .done_op         (mover_done_op),
@@ -753,10 +952,12 @@ module hd_ftab_op #(
       .rsp_valid(mem_rsp_valid && !mem_rsp.write && (mem_rsp.tag[TAG_W-1-:2] == TAG_GROUP_WBACK)),
       .rsp(mem_rsp),
       .done_valid(own_done_valid),
-      .done_take(own_take || own_retry),
+      .done_take(own_take),
       .done_op(own_done_op),
       .done_slot(own_done_slot),
-      .done_failed(own_done_failed)
+      .retry_valid(own_retry_valid),
+      .retry_take(own_retry),
+      .retry_op(own_retry_op)
   );
 
   // ---------------------------------------------------------------------------
@@ -1108,7 +1309,7 @@ module hd_ftab_op #(
     end
   end
 
-  assign idle = !front_valid && !queue_out_valid && !head_valid && !work_valid && mover_idle &&
-      own_empty && !refusal_valid && (finish_open == '0);
+  assign idle = !front_valid && !queue_out_valid && !head_valid && (aside_valid == '0) &&
+      !work_valid && mover_idle && own_empty && !refusal_valid && (finish_open == '0);
 
 endmodule

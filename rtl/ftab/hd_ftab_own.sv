@@ -7,9 +7,11 @@
 // behind it. Each entry holds the free slot it reserved at the head, and
 // leaves with its own record's slot if a key line holds its key, or with the
 // reserved slot otherwise. An entry whose read failed without finding its key
-// leaves marked failed, because its record may be in the slot it could not
-// read. One read per bucket covers its matching slots, and the tag names the
-// entry and the bucket.
+// leaves for a mover instead, because its record may be in the slot it could
+// not read. It holds neither its slot nor its buckets while it waits for the
+// mover, because a mover that locked one of those buckets waits for every
+// entry that holds it. One read per bucket covers its matching slots, and the
+// tag names the entry and the bucket.
 module hd_ftab_own #(
     parameter  int ENTRIES = 8,
     localparam int INDEX_W = $clog2(ENTRIES)
@@ -45,7 +47,10 @@ module hd_ftab_own #(
     input logic done_take,
     output hd_pkg::hd_ftab_wb_t done_op,
     output logic [hd_pkg::SLOT_W-1:0] done_slot,
-    output logic done_failed
+    // inserts whose read failed, to a mover
+    output logic retry_valid,
+    input logic retry_take,
+    output hd_pkg::hd_ftab_wb_t retry_op
 );
   import hd_pkg::*;
   import hd_ftab_pkg::*;
@@ -73,9 +78,12 @@ module hd_ftab_own #(
   logic        [ENTRIES-1:0]                              issue_request;
   logic        [INDEX_W-1:0]                              issue_index;
   logic                                                   issue_found;
+  logic        [ENTRIES-1:0]                              decided;
   logic        [ENTRIES-1:0]                              ready_request;
+  logic        [ENTRIES-1:0]                              retry_request;
   logic        [INDEX_W-1:0]                              done_index;
   logic                                                   done_found;
+  logic        [INDEX_W-1:0]                              retry_index;
   logic                                                   issue;
   logic                                                   issue_bucket;
 
@@ -90,7 +98,9 @@ module hd_ftab_own #(
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       issue_request[entry] = valid[entry] && (to_read[entry] != '0);
-      ready_request[entry] = valid[entry] && (to_read[entry] == '0) && (waiting[entry] == '0);
+      decided[entry] = valid[entry] && (to_read[entry] == '0) && (waiting[entry] == '0);
+      ready_request[entry] = decided[entry] && !(failed[entry] && !found[entry]);
+      retry_request[entry] = decided[entry] && failed[entry] && !found[entry];
     end
   end
 
@@ -110,9 +120,19 @@ module hd_ftab_own #(
       .found  (done_found)
   );
 
+  // A failed entry waits for a mover apart from the decided ones, so an
+  // entry that a mover waits for is never held behind it
+  hd_prio_enc #(
+      .N(ENTRIES)
+  ) u_retry (
+      .request(retry_request),
+      .index  (retry_index),
+      .found  (retry_valid)
+  );
+
   assign empty = (valid == '0) && !read_valid;
   assign load_ready = load_found;
-  assign held_valid = valid;
+  assign held_valid = valid & ~retry_request;
   assign held_slot = free_slot;
   assign held_candidates = slots;
 
@@ -170,8 +190,10 @@ module hd_ftab_own #(
   // ---------------------------------------------------------------------------
 
   logic take;
+  logic retry_taken;
 
   assign take = done_found && done_take;
+  assign retry_taken = retry_valid && retry_take;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -180,7 +202,8 @@ module hd_ftab_own #(
       for (int entry = 0; entry < ENTRIES; entry++) begin
         if (load && (load_index == INDEX_W'(entry))) begin
           valid[entry] <= 1'b1;
-        end else if (take && (done_index == INDEX_W'(entry))) begin
+        end else if ((take && (done_index == INDEX_W'(entry))) ||
+                     (retry_taken && (retry_index == INDEX_W'(entry)))) begin
           valid[entry] <= 1'b0;
         end
       end
@@ -225,6 +248,6 @@ module hd_ftab_own #(
   assign done_valid = done_found;
   assign done_op    = op[done_index];
   assign done_slot  = found[done_index] ? found_slot[done_index] : free_slot[done_index];
-  assign done_failed = failed[done_index] && !found[done_index];
+  assign retry_op   = op[retry_index];
 
 endmodule

@@ -1864,6 +1864,159 @@ module ftab_tb #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Write-backs past a locked bucket
+  // ---------------------------------------------------------------------------
+
+  // An insert into two full buckets holds them in a mover for a victim read
+  // and two move writes. The next insert has one of them as a candidate and
+  // must wait for the lock, and the one after it shares its other bucket, so
+  // it must wait behind it and take the second slot there. Inserts of other
+  // buckets follow at the packet rate. Each is answered within WRITE_BOUND
+  // cycles of being taken, and none is refused.
+  localparam int WRITE_BUCKET = 700;
+  localparam int WRITE_OTHERS = 200;
+  localparam int WRITE_BOUND = 64;
+
+  task automatic test_passwrite();
+    bit     ok;
+    int     first;
+    int     moving;
+    int     held;
+    int     behind;
+    int     passed = 0;
+    int     longest_flow = -1;
+    longint longest = 0;
+
+    hbm.latency_min = LATENCY_150NS;
+    hbm.latency_max = LATENCY_400NS;
+    hbm.ready_percent = 100;
+    for (int bucket = 0; bucket < 2; bucket++) begin
+      for (int way = 0; way < 2; way++) begin
+        int flow = new_flow(1'b0, WRITE_BUCKET + bucket, WRITE_BUCKET + 2 + 2 * bucket + way,
+                            1 + 2 * bucket + way);
+        insert(flow, ok);
+        if (!ok || (flows[flow].slot[BBU:1] != BBU'(WRITE_BUCKET + bucket))) begin
+          fail("pass write: flow not in its home bucket");
+        end
+      end
+    end
+    first  = flows.size();
+    moving = new_flow(1'b0, WRITE_BUCKET, WRITE_BUCKET + 1, 5);
+    held   = new_flow(1'b0, WRITE_BUCKET, WRITE_BUCKET + 20, 6);
+    behind = new_flow(1'b0, WRITE_BUCKET + 20, WRITE_BUCKET + 21, 7);
+    for (int index = 0; index < WRITE_OTHERS; index++) begin
+      void'(new_flow(1'b0, 2 * index, 2 * index + 1));
+    end
+
+    clear_counts();
+    wb_streaming = 1'b1;
+    stream_inserts(first, WRITE_OTHERS + 3, PACKET_RATE_NUM, PACKET_RATE_DEN);
+    wb_streaming = 1'b0;
+
+    for (int flow = behind + 1; flow < flows.size(); flow++) begin
+      longint waited = answer_cycle[flow] - accept_cycle[flow];
+      if (waited > longest) begin
+        longest = waited;
+        longest_flow = flow;
+      end
+      if (answer_cycle[flow] < answer_cycle[held]) passed++;
+    end
+    $display("PASS WRITE: the move held its buckets %0d cycles, the insert of a held bucket waited %0d",
+             answer_cycle[moving] - accept_cycle[moving], answer_cycle[held] - accept_cycle[held]);
+    $display("PASS WRITE: %0d inserts of other buckets answered before it, the slowest after %0d cycles, %0d refused",
+             passed, longest, wb_refused);
+
+    check_refusals("pass write", WRITE_OTHERS + 3);
+    if (wb_refused != 0) fail($sformatf("pass write: %0d inserts refused", wb_refused));
+    if (answer_cycle[held] - accept_cycle[held] < longint'(LATENCY_150NS)) begin
+      fail("pass write: the insert of a held bucket did not meet the lock");
+    end
+    if (passed == 0) fail("pass write: no insert of other buckets passed the held one");
+    if (longest > longint'(WRITE_BOUND)) begin
+      fail($sformatf("pass write: insert %0d of other buckets answered after %0d cycles, more than %0d",
+                     longest_flow - behind, longest, WRITE_BOUND));
+    end
+    if ((flows[held].slot != {BBU'(WRITE_BUCKET + 20), 1'b0}) ||
+        (flows[behind].slot != {BBU'(WRITE_BUCKET + 20), 1'b1})) begin
+      fail($sformatf("pass write: the two inserts of bucket %0d took slots %0d and %0d out of order",
+                     WRITE_BUCKET + 20, flows[held].slot, flows[behind].slot));
+    end
+    if (answer_cycle[behind] <= answer_cycle[held]) begin
+      fail("pass write: the second insert of a bucket was answered before the first");
+    end
+    check_table();
+    for (int index = 0; index < flows.size(); index++) begin
+      if (flows[index].in_table) expect_found(index);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Own-key retry beside a mover
+  // ---------------------------------------------------------------------------
+
+  // A flow already in the table is inserted again while its key line fails
+  // one read, so the insert reads that line in an own-key place. The insert
+  // behind it has the flow's full bucket as a candidate and starts a mover
+  // there while the read is in flight. The failed read hands the first
+  // insert to a mover, which must wait until the other mover releases the
+  // bucket, and then finds the flow's record.
+  localparam int OWN_LOCK_BUCKET = 400;
+
+  task automatic test_ownlocked();
+    bit     ok;
+    int     again;
+    int     copy;
+    int     moving;
+    int     resident[4];
+    longint line;
+
+    hbm.ready_percent = 100;
+    resident[0] = new_flow(1'b0, OWN_LOCK_BUCKET, OWN_LOCK_BUCKET + 1, 9);
+    resident[1] = new_flow(1'b0, OWN_LOCK_BUCKET, OWN_LOCK_BUCKET + 10, 5);
+    resident[2] = new_flow(1'b0, OWN_LOCK_BUCKET + 2, OWN_LOCK_BUCKET + 11, 6);
+    resident[3] = new_flow(1'b0, OWN_LOCK_BUCKET + 2, OWN_LOCK_BUCKET + 12, 6);
+    foreach (resident[index]) begin
+      insert(resident[index], ok);
+      if (!ok || (flows[resident[index]].slot[BBU:1] !=
+                  BBU'(OWN_LOCK_BUCKET + ((index < 2) ? 0 : 2)))) begin
+        fail("own locked: flow not in its home bucket");
+      end
+    end
+    again = resident[0];
+
+    // The same flow once more, as the binder offers it after a lost answer
+    copy = flows.size();
+    flows.push_back(flows[again]);
+    flows[copy].in_table = 1'b0;
+    moving = new_flow(1'b0, OWN_LOCK_BUCKET, OWN_LOCK_BUCKET + 2, 3);
+    line = TABLE_LINE_BASE + 2 * longint'(flows[again].slot);
+    hbm.fail_reads[line] = 1;
+
+    clear_counts();
+    wb_streaming = 1'b1;
+    stream_inserts(copy, 2);
+    wb_streaming = 1'b0;
+    hbm.fail_reads.delete(line);
+    $display("OWN LOCKED: the mover answered after %0d cycles, the insert with the failed read after %0d",
+             answer_cycle[moving] - accept_cycle[moving], answer_cycle[copy] - accept_cycle[copy]);
+
+    check_refusals("own locked", 2);
+    if (wb_refused != 0) fail($sformatf("own locked: %0d inserts found no place", wb_refused));
+    if (hbm.fail_reads.exists(line)) fail("own locked: the key line was not read");
+    if (memory_record(flows[copy].slot) != flows[copy].record) begin
+      fail($sformatf("own locked: the answer names slot %0d, which does not hold the flow",
+                     flows[copy].slot));
+    end
+    if (answer_cycle[copy] <= answer_cycle[moving]) begin
+      fail("own locked: the retry was answered before the mover that held its bucket");
+    end
+    check_table();
+    for (int index = 0; index < flows.size(); index++) begin
+      if (flows[index].in_table) expect_found(index);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Fingerprint preload
   // ---------------------------------------------------------------------------
 
@@ -1931,6 +2084,7 @@ module ftab_tb #(
   longint full_pulses = 0;
   longint insert_pulses = 0;
   longint accept_cycle[int];
+  longint answer_cycle[int];
   longint answer_cycles = 0;
   int     answers = 0;
 
@@ -1959,6 +2113,7 @@ module ftab_tb #(
           end else begin
             flow = wb_outstanding[match[0]];
             wb_outstanding.delete(match[0]);
+            answer_cycle[flow] = hbm.cycle;
             if (accept_cycle.exists(flow)) begin
               answer_cycles += hbm.cycle - accept_cycle[flow];
               answers++;
@@ -2380,6 +2535,104 @@ module ftab_tb #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // New flows at the packet rate
+  // ---------------------------------------------------------------------------
+
+  // Every 64 B frame at 148.8 Mpps is of a new flow with random buckets: its
+  // lookup at the packet rate, and its insert NEW_LAG cycles later, also at
+  // the packet rate, with the binder's 16 write-back IDs. Each of NEW_SEEDS
+  // seeds starts from an empty table of 2^BBU buckets, and no insert may be
+  // refused.
+  localparam int NEW_FLOWS = 4000;
+  localparam int NEW_SEEDS = 16;
+  localparam int NEW_LAG = 300;
+
+  task automatic lookups_in_order(int first, int count, output longint stalls);
+    int credit = 0;
+    int backlog = 0;
+    int issued = 0;
+    int cell_number = 0;
+    bit taken = 1'b0;
+    stalls = 0;
+    while ((issued < count) || ctx_req.valid) begin
+      @(negedge clk);
+      if (taken) ctx_req.valid = 1'b0;
+      credit += PACKET_RATE_NUM;
+      if (credit >= PACKET_RATE_DEN) begin
+        credit -= PACKET_RATE_DEN;
+        backlog++;
+      end
+      if (!ctx_req.valid && (backlog > 0) && (issued < count)) begin
+        hd_ctx_req_t req;
+        int flow = first + issued;
+        req = '0;
+        req.engine = ENGINE_W'(cell_number / CELLS);
+        req.cell_index = CELL_W'(cell_number % CELLS);
+        cell_number = (cell_number + 1) % (ENGINES * CELLS);
+        req.key = flows[flow].key;
+        req.flow_id = flows[flow].flow_id;
+        req.bucket1 = full_bucket(flows[flow].bucket1);
+        req.bucket2 = full_bucket(flows[flow].bucket2);
+        req.fp = flows[flow].fp;
+        req.tcp_flags = 8'h10;
+        req.timestamp = 64'(hbm.cycle);
+        ctx_req.req = req;
+        ctx_req.valid = 1'b1;
+        issued++;
+        backlog--;
+      end
+      @(posedge clk);
+      taken = ctx_req.valid && ctx_req.ready;
+      if (ctx_req.valid && !ctx_req.ready) stalls++;
+    end
+  endtask
+
+  task automatic test_newflows();
+    int     first;
+    int     moves_before;
+    int     refused_total = 0;
+    longint stalls;
+    real    rate;
+
+    hbm.latency_min = LATENCY_150NS;
+    hbm.latency_max = LATENCY_400NS;
+    hbm.ready_percent = 100;
+    for (int seed = 1; seed <= NEW_SEEDS; seed++) begin
+      process::self().srandom(seed);
+      table_clear();
+      hbm.lines.delete();
+      foreach (flows[index]) flows[index].in_table = 1'b0;
+      first = flows.size();
+      for (int index = 0; index < NEW_FLOWS; index++) void'(new_flow(1'b0));
+
+      clear_counts();
+      moves_before = moves_seen;
+      wb_streaming = 1'b1;
+      fork
+        lookups_in_order(first, NEW_FLOWS, stalls);
+        begin
+          wait_cycles(NEW_LAG);
+          stream_inserts(first, NEW_FLOWS, PACKET_RATE_NUM, PACKET_RATE_DEN);
+        end
+      join
+      wb_streaming = 1'b0;
+      rate = real'(NEW_FLOWS - 1) / real'(wb_last_accept - wb_first_accept);
+      $display("NEW FLOWS: seed %0d: %0d inserts taken at %0.3f per cycle, %0d moves, %0d refused, %0d found no place, lookups waited %0d cycles",
+               seed, NEW_FLOWS, rate, moves_seen - moves_before, refused_pulses, full_pulses,
+               stalls);
+      check_refusals($sformatf("new flows seed %0d", seed), NEW_FLOWS);
+      if (refused_pulses != 0) begin
+        fail($sformatf("new flows: seed %0d refused %0d inserts", seed, refused_pulses));
+      end
+      refused_total += int'(refused_pulses);
+      wait_cycles(200);
+      check_table();
+    end
+    $display("NEW FLOWS: %0d seeds of %0d new flows, %0d inserts refused", NEW_SEEDS, NEW_FLOWS,
+             refused_total);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Half-open aging
   // ---------------------------------------------------------------------------
 
@@ -2555,6 +2808,9 @@ module ftab_tb #(
       "park":    test_park();
       "retry":   test_retry();
       "passlocked": test_passlocked();
+      "passwrite": test_passwrite();
+      "ownlocked": test_ownlocked();
+      "newflows": test_newflows();
       default:   fail({"unknown test ", TEST});
     endcase
     wait_cycles(50);
