@@ -301,10 +301,11 @@ port, and the operations behind it go on. When the reads are back it takes
 the write stage ahead of the queue, with the slot of its own record if a key
 line holds its key, or else with the held slot. When a read failed and no key
 line held its key, the insert is handed to a mover instead, ahead of the
-head of the queue. The mover reads the key lines again, and when one of its
-own-key reads fails without finding the key it ends the insert as if the
-table were full, so a record that could not be read is never joined by a
-second copy.
+head of the queue. From then on it holds neither its slot nor its buckets,
+and its mover starts only when no mover holds either of its buckets. The
+mover reads the key lines again, and when one of its own-key reads fails
+without finding the key it ends the insert as if the table were full, so a
+record that could not be read is never joined by a second copy.
 
 An insert that finds no free slot is handed to a free mover
 (``hd_ftab_slow``, grouped in ``hd_ftab_movers``), and the queue goes on
@@ -312,12 +313,24 @@ behind it. The insert waits one cycle in a register before its mover starts,
 and its buckets count as that mover's locks meanwhile. A mover locks the
 insert's two buckets when it starts and claims the other bucket of each
 victim before it reads that bucket's fingerprints. Starts and claims take
-alternate cycles, and claims are granted to one mover per cycle, so no bucket
-is in two chains. A mover begins work on a bucket only when the work stage
-and the own-key places hold no slot in it, and an operation at the head whose
-buckets a mover holds waits there. A lookup of a locked bucket is set aside
+alternate cycles, claims are granted to one mover per cycle, and a mover
+starts only over buckets that no other mover holds, so no bucket is in two
+chains. A mover begins work on a bucket only when the work stage and the
+own-key places hold no slot in it. A lookup of a locked bucket is set aside
 at admission (section 5.1), and a mover waits for the lookups already reading
 a victim's bucket, so a moved flow is found at every cycle.
+
+An operation at the head whose buckets a mover holds leaves the head for one
+of four places aside, and the operations behind it go on. An insert takes its
+fingerprints with it, and every later write is applied to them there. The
+operation returns to the head once the locks it met have been released and
+every older operation aside that shares a bucket with it has left, and it
+goes back to its place if a new lock holds its bucket by then. An operation
+that shares a bucket with one aside is set aside behind it, so the
+write-backs of one bucket, and therefore of one flow, leave the head in the
+order they arrived. The queue hands an operation to the head only while a
+place would be left for it, so the queue waits behind a lock only when the
+places are taken.
 
 A victim whose other bucket is held by another mover is not passed over. The
 mover waits until that bucket is released and then claims it. The wait has no
@@ -347,8 +360,9 @@ The sizes of the write-back pipeline are given in the table below.
 Resource                        Size    Bound
 =============================== ======= ==========================================
 Insert queue                    8       write-backs between the port and the head
-Fingerprint history             128     writes between an insert's read and its
-                                        decision
+Places aside                    4       operations whose buckets a mover holds
+Fingerprint history             144     writes between an insert's read and the
+                                        head taking its result
 Own-key places                  8       inserts reading their key lines
 Movers                          16      relocating inserts in flight
 Locks per mover                 6       the insert's buckets and four alternates
@@ -358,8 +372,8 @@ Refusal wait behind a mover     1,023   cycles of a full queue
 =============================== ======= ==========================================
 
 An insert is refused when the queue has been full for three cycles, or for
-1,023 cycles while the head waits for a free mover or for a bucket that a
-mover holds. It is answered at once as an insert that found no place, but it
+1,023 cycles while the head waits for a free mover or the queue waits for a
+place aside. It is answered at once as an insert that found no place, but it
 raises no event and is counted in REFUSED_INSERTS. The short wait keeps the
 write-back port at the packet rate while inserts are refused, because the
 write stage is fully loaded at one insert every two cycles. The long wait

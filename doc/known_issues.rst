@@ -96,17 +96,6 @@ parts named in their rows are built or a fix is found.
        victim was taken. Its task by slot was accepted by the flow table at
        57.27 us and reached its engine only at 96.73 us, and its eviction
        tag stayed in use meanwhile. Where the task waited is not yet found.
-   * - Inserts behind a locked bucket
-     - An insert whose bucket a mover holds waits at the head of the insert
-       queue, and the write-backs behind it wait with it. With a new UDP flow
-       in every 64 B frame at 100 Gb/s, TABLE_BUCKETS 13 and 150 to 400 ns of
-       HBM latency (the stimulus of ``top_new_flows`` with 4,000 flows from
-       random addresses and ports, four seeds in the cycle-based simulator),
-       one seed refused 3 of 4,000 inserts, where the architecture expects
-       none. Why the queue stays full past the relocation wait of 1,023
-       cycles is not yet found. Lookups of other buckets pass a locked one
-       (Hiddenite-DPI Architecture, section 5.1), and no ingress stall was
-       seen on those seeds.
    * - Dropped lookup on a DRAINING cell at the top level
      - A write-back result that meets a cell with no references while a
        lookup in flight has matched it is held until that lookup commits,
@@ -504,8 +493,9 @@ expect, or from the specification as it stands.
        (``make test T=ftab_burst``). A victim whose other bucket a younger
        mover holds is passed over after 511 cycles, so two chains that need
        each other's buckets can still leave an insert without a place. While
-       the head of the queue waits for a mover or a locked bucket, the port
-       waits up to 1,023 cycles before it refuses. Refused inserts raise no
+       the head of the queue waits for a mover, or the queue for one of the
+       four places aside for operations on locked buckets, the port waits up
+       to 1,023 cycles before it refuses. Refused inserts raise no
        event and set no ERR_STATUS bit.
    * - Fingerprint port under a flood of new flows
      - Each fingerprint bank is split in halves by row parity, so a read of

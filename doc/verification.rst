@@ -1940,6 +1940,20 @@ ftab_passlocked        five handshake lookups of a flow whose bucket a relocatin
                        the order offered. A second lookup of a flow under a four-move insert,
                        set aside below its first lookup's place after a shorter move ends, is
                        answered after the first.
+ftab_passwrite         an insert of a bucket that a relocating insert holds, then an insert
+                       that shares its other bucket, then 200 inserts of other buckets at
+                       148.8 Mpps: none refused, each of the 200 answered within 64 cycles
+                       and some ahead of the held insert, and the two inserts of the shared
+                       bucket take its slots in the order offered
+ftab_ownlocked         an own-key insert of a resident flow whose key line fails once, and
+                       behind it an insert that starts a mover on the flow's full bucket
+                       while the read is in flight: the checkers hold (no bucket in two
+                       movers), the retry is answered after the other mover with the slot
+                       that holds the flow, and the table holds one record of it
+ftab_newflows          16 seeds of 4,000 new flows with random buckets in a table of 8,192
+                       buckets, each looked up and then inserted 300 cycles later, both at
+                       148.8 Mpps with 150 to 400 ns of memory latency and the binder's 16
+                       write-back IDs: no insert refused
 mem_poison_lanes       a failed masked write followed by a successful masked write of other
                        lanes: the next read takes the error path until every failed lane is
                        rewritten
