@@ -287,10 +287,11 @@ enters the write queue.
 Slot-changing write-backs are taken one every two cycles. Each carries the
 binder's ID, and its answer returns the ID, so answers leave in the order
 the operations finish. An insert reads its fingerprints as it enters the
-queue. The head of the queue is a register. As the head takes its insert's
-fingerprint result, the writes made since the read are applied from the
-history, and every later write is applied while it waits, so it never takes
-a slot that an operation ahead of it took or holds. Half-open writes, deletes and inserts that find a
+queue. The head of the queue and the place ahead of it are registers. As
+the place ahead of the head takes its insert's fingerprint result, the
+writes made since the read are applied from the history, and every later
+write is applied while the insert waits there and at the head, so it never
+takes a slot that an operation ahead of it took or holds. Half-open writes, deletes and inserts that find a
 free slot and no candidate with their own fingerprint then take the write
 stage, two cycles for an insert.
 

@@ -224,8 +224,9 @@ module hd_ftab_op #(
   queued_t                     head;
   logic                        head_pop;
   logic                        head_load;
-  logic                        head_from_queue;
+  logic                        head_from_next;
   logic                        head_from_aside;
+  logic                        next_load;
   logic                        queue_out_valid;
   queued_t                     queue_out;
 
@@ -243,11 +244,11 @@ module hd_ftab_op #(
   logic    [      COUNT_W-1:0] result_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The head of the queue is a register of its own, so the queue holds one
-  // entry fewer
+  // The head of the queue and the register ahead of it are registers of
+  // their own, so the queue holds two entries fewer
   hd_fifo #(
       .WIDTH($bits(queued_t)),
-      .DEPTH(QUEUE - 1)
+      .DEPTH(QUEUE - 2)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -255,7 +256,7 @@ module hd_ftab_op #(
       .in_ready (queue_ready),
       .in_data  (queue_in),
       .out_valid(queue_out_valid),
-      .out_ready(head_from_queue),
+      .out_ready(next_load),
       .out_data (queue_out),
       .count    (queue_count)
   );
@@ -382,35 +383,43 @@ module hd_ftab_op #(
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Head register and its fingerprints
+  // Head and the register ahead of it, with their fingerprints
   // ---------------------------------------------------------------------------
 
-  // The head takes its insert's fingerprint result as it loads from the queue,
-  // or later while it waits for it. The result is brought up to date from the
-  // history then, and by every write after, so the decision reads registers
+  // The register ahead of the head takes its insert's fingerprint result,
+  // brings it up to date from the history, applies every later write, and
+  // hands the fingerprints to the head with the operation. The queue's read
+  // select therefore ends at a register, and the decision reads registers
   // only. An operation that returns from a place aside brings its
   // fingerprints with it.
-  queued_t                              fp_op;
-  logic                                 fp_from_head;
-  logic                                 fp_take;
-  logic                                 head_fp_valid;
+  logic                                 next_valid;
+  queued_t                              next;
+  logic                                 next_insert;
+  logic                                 next_fp_valid;
+  logic                                 next_ready;
   logic                                 head_free;
+  queued_t                              fp_op;
+  logic                                 fp_take;
+  logic    [CANDIDATES-1:0][  FP_W-1:0] next_fp;
+  logic    [CANDIDATES-1:0][  FP_W-1:0] next_fp_now;
   logic    [CANDIDATES-1:0][  FP_W-1:0] head_fp;
   logic    [CANDIDATES-1:0][  FP_W-1:0] head_fp_now;
   logic    [CANDIDATES-1:0][SLOT_W-1:0] fp_slot;
   logic    [CANDIDATES-1:0][  FP_W-1:0] fp_now;
   logic    [CANDIDATES-1:0][  FP_W-1:0] fp_next;
 
+  assign next_insert = next_valid && (next.op.op == WB_INSERT);
+  assign fp_op = next;
+  assign fp_take = result_valid && next_insert && !next_fp_valid;
+  assign result_pop = fp_take;
+  assign next_ready = next_valid && (!next_insert || next_fp_valid || fp_take);
+
   // Operations aside are older than those in the queue
   assign head_free = !head_valid || head_pop || head_aside;
   assign head_from_aside = aside_found && head_free;
-  assign head_from_queue = !aside_found && queue_out_valid && head_free && queue_room;
-  assign head_load = head_from_aside || head_from_queue;
-  assign fp_from_head = head_insert && !head_fp_valid;
-  assign fp_op = fp_from_head ? head : queue_out;
-  assign fp_take = result_valid &&
-      (fp_from_head || (head_from_queue && (queue_out.op.op == WB_INSERT)));
-  assign result_pop = fp_take;
+  assign head_from_next = !aside_found && next_ready && head_free && queue_room;
+  assign head_load = head_from_aside || head_from_next;
+  assign next_load = queue_out_valid && (!next_valid || head_from_next);
 
   always_comb begin
     fp_slot[0] = slot_of(fp_op.op.bucket1[BBU-1:0], 1'b0);
@@ -435,8 +444,12 @@ module hd_ftab_op #(
 
   // The write of this cycle joins the history only at the next edge
   always_comb begin
+    next_fp_now = fp_take ? fp_now : next_fp;
     head_fp_now = head_fp;
     for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
+      if (history_write && (SLOT_W'(history_slot_in) == fp_slot[candidate])) begin
+        next_fp_now[candidate] = history_fp_in;
+      end
       if (history_write && (SLOT_W'(history_slot_in) == candidate_slot[candidate])) begin
         head_fp_now[candidate] = history_fp_in;
       end
@@ -447,43 +460,46 @@ module hd_ftab_op #(
     fp_next = head_fp_now;
     if (head_from_aside) begin
       fp_next = aside_fp_now[aside_pick];
-    end else if (fp_take) begin
-      fp_next = fp_now;
-      for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
-        if (history_write && (SLOT_W'(history_slot_in) == fp_slot[candidate])) begin
-          fp_next[candidate] = history_fp_in;
-        end
-      end
+    end else if (head_from_next) begin
+      fp_next = next_fp_now;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      next_valid    <= 1'b0;
+      next_fp_valid <= 1'b0;
       head_valid    <= 1'b0;
-      head_fp_valid <= 1'b0;
     end else begin
+      if (next_load) begin
+        next_valid <= 1'b1;
+      end else if (head_from_next) begin
+        next_valid <= 1'b0;
+      end
+      if (next_load) begin
+        next_fp_valid <= 1'b0;
+      end else if (fp_take) begin
+        next_fp_valid <= 1'b1;
+      end
       if (head_load) begin
         head_valid <= 1'b1;
       end else if (head_pop || head_aside) begin
         head_valid <= 1'b0;
       end
-      if (head_from_aside) begin
-        head_fp_valid <= 1'b1;
-      end else if (head_from_queue) begin
-        head_fp_valid <= fp_take;
-      end else if (fp_take) begin
-        head_fp_valid <= 1'b1;
-      end
     end
   end
 
   always_ff @(posedge clk) begin
+    if (next_load) begin
+      next <= queue_out;
+    end
+    next_fp <= next_fp_now;
     if (head_from_aside) begin
       head          <= aside_entry[aside_pick];
       head_returned <= 1'b1;
       head_place    <= aside_pick;
-    end else if (head_from_queue) begin
-      head          <= queue_out;
+    end else if (head_from_next) begin
+      head          <= next;
       head_returned <= 1'b0;
     end
     head_fp <= fp_next;
@@ -547,8 +563,7 @@ module hd_ftab_op #(
   // An operation that returned is older than every operation aside that
   // shares a bucket with it
   assign behind_aside = !head_returned && (head_share != '0);
-  assign head_aside = head_valid && (head_locked || behind_aside) &&
-      (!head_insert || head_fp_valid);
+  assign head_aside   = head_valid && (head_locked || behind_aside);
 
   // Readiness is registered to keep the lock compare off the pick
   always_ff @(posedge clk) begin
@@ -658,8 +673,7 @@ module hd_ftab_op #(
   assign head_fast = (own_mask == '0) && (free_mask != '0);
   assign head_own = (own_mask != '0) && (free_mask != '0);
   assign head_target = candidate_slot[index_of(lowest(free_mask))];
-  assign head_ready = head_valid && !head_locked && !behind_aside && finish_room &&
-      (!head_insert || head_fp_valid);
+  assign head_ready = head_valid && !head_locked && !behind_aside && finish_room;
 
   // A failed own-key insert starts a mover only over buckets that no mover
   // holds, as the head does
@@ -705,9 +719,8 @@ module hd_ftab_op #(
     if (!rst_n) begin
       relocation_ahead <= 1'b0;
     end else begin
-      relocation_ahead <= (head_valid && !head_locked && !behind_aside && head_insert &&
-                           head_fp_valid && !head_fast && !head_own) ||
-          (queue_out_valid && !aside_found && !queue_room);
+      relocation_ahead <= (head_insert && !head_locked && !behind_aside && !head_fast &&
+                           !head_own) || (next_valid && !aside_found && !queue_room);
     end
   end
 
@@ -1309,7 +1322,8 @@ module hd_ftab_op #(
     end
   end
 
-  assign idle = !front_valid && !queue_out_valid && !head_valid && (aside_valid == '0) &&
-      !work_valid && mover_idle && own_empty && !refusal_valid && (finish_open == '0);
+  assign idle = !front_valid && !queue_out_valid && !next_valid && !head_valid &&
+      (aside_valid == '0) && !work_valid && mover_idle && own_empty && !refusal_valid &&
+      (finish_open == '0);
 
 endmodule
