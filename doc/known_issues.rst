@@ -280,6 +280,10 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        synthesis's estimate. The worst path runs from the insert queue's read
        pointer through the queue's read select, which drives 74 loads, into
        the fingerprint of the write-back head in ``hd_ftab_op`` (458.9 ps).
+       These figures are of the design before an insert's fingerprint result
+       was taken in a register ahead of the head, which ends the queue's read
+       select at that register. The design with the register has not been
+       synthesized yet.
        Next come the nets from ``write_set`` in ``hd_ftab_half`` through a
        gate that drives the write enables of 64 register-file macros
        (452.1 ps). In the estimate the latest path runs from a mover's lock
