@@ -140,8 +140,9 @@ SIM_BUILD.verilator = $(if $(and $4,$($1_SUITE)),$(call sim_verilator_suite_link
   $(call flist_args,$($1_FLISTS))) $($1_SRCS) >> $3 2>&1 \
   && $(MAKE) -s -C $2 $(if $(sim_verilator_whole),-f V$($1_TOP)_hier.mk $(SIM_VERILATOR_PART_MAKE) hier_build,\
   -f V$($1_TOP).mk $(if $4,$(SIM_VERILATOR_TB_MAKE),$(SIM_VERILATOR_MAKE))) >> $3 2>&1)
-SIM_RUN.verilator = timeout -k 10 $(TEST_TIMEOUT) $2/sim +verilator+rand+reset+2 \
-  +verilator+seed+$($1_SEED) $(if $($1_SUITE),+suite_test=$1) >> $3 2>&1
+SIM_RUN.verilator = rm -f $(call COVERAGE_FILE.verilator,$2) \
+  && timeout -k 10 $(TEST_TIMEOUT) $2/sim +verilator+rand+reset+2 \
+  +verilator+seed+$($1_SEED) $(if $($1_SUITE),+suite_test=$1 $(sim_verilator_coverage_run)) >> $3 2>&1
 
 # A test that names a suite in _SUITE runs as a process of the suite binary
 # that the part's build made for every selected test of that suite
@@ -156,7 +157,7 @@ sim_verilator_suite_link = test -x $4/suite/sim && mkdir -p $2 && ln -sfn $(absp
 # the test's seed. The tests of SUITE_TESTS, the fourth argument, are then
 # built with the part into one suite binary, DIR/suite/sim, which runs the
 # test named by +suite_test.
-SIM_PART.verilator = verilator --cc $(SIM_VERILATOR_FLAGS) --top-module $($1_PART) \
+SIM_PART.verilator = verilator --cc $(SIM_VERILATOR_FLAGS) $(sim_verilator_coverage_part) --top-module $($1_PART) \
   $(addprefix -G,$($1_PART_PARAMS)) --hierarchical $(SIM_VERILATOR_JOBS) --lib-create $($1_PART) --Mdir $2 \
   $(call flist_args,$($1_PART_FLISTS)) >> $3 2>&1 \
   && $(MAKE) -s -C $2 -f V$($1_PART)_hier.mk $(SIM_VERILATOR_PART_MAKE) hier_build >> $3 2>&1 \
@@ -169,11 +170,35 @@ SIM_PART.verilator = verilator --cc $(SIM_VERILATOR_FLAGS) --top-module $($1_PAR
 # into the suite's folder for the top to include
 sim_verilator_suite = mkdir -p $2/suite \
   && { $(foreach test,$4,echo '`HD_SUITE_TEST($(test), $($(test)_SEED))';) } > $2/suite/hd_suite_tests.svh \
-  && verilator --main --exe $(SIM_VERILATOR_FLAGS) --top-module $($1_SUITE) --Mdir $2/suite -o sim \
+  && verilator --main --exe $(SIM_VERILATOR_FLAGS) $(sim_verilator_coverage_suite) --top-module $($1_SUITE) \
+  --Mdir $2/suite -o sim \
   -Werror-USERFATAL $2/part.sv $(abspath $2)/lib$($1_PART).a $(abspath $2)/V*/lib*.a \
   $(call flist_args,$($1_TB_FLISTS)) +incdir+$2/suite $($($1_SUITE)_SRCS) $(foreach test,$4,$($(test)_SRCS)) >> $3 2>&1 \
   && $(MAKE) -s -C $2/suite -f V$($1_SUITE).mk $(SIM_VERILATOR_SUITE_MAKE) >> $3 2>&1 \
   && echo "suite of $(words $4) tests built at $$(date +%s.%N)" >> $3
+
+# -----------------------------------------------------------------------------
+# Coverage: Verilator and verilator_coverage
+# -----------------------------------------------------------------------------
+# With COVERAGE set, the part is built with line and branch counters and the
+# suite with the counters of its cover properties, and each run of the suite
+# writes its own counts into the test's build folder. Verilator's branch
+# points come with --coverage-line. The counters cost the processor time
+# given in tools/README.rst, section 2.
+SIM_COVERAGE_PART_FLAGS  := --coverage-line
+SIM_COVERAGE_SUITE_FLAGS := --coverage-user
+sim_verilator_coverage_part  = $(if $(COVERAGE),$(SIM_COVERAGE_PART_FLAGS))
+sim_verilator_coverage_suite = $(if $(COVERAGE),$(SIM_COVERAGE_SUITE_FLAGS))
+sim_verilator_coverage_run   = $(if $(COVERAGE),+verilator+coverage+file+$(call COVERAGE_FILE.verilator,$2))
+
+# $(call COVERAGE_FILE.verilator,DIR): the counts of the run whose build
+# folder is DIR
+COVERAGE_FILE.verilator = $1/coverage.dat
+
+# $(call COVERAGE_INFO,FILES,INFO,LOG): the counts of FILES merged into INFO,
+# an lcov trace file, whose DA lines are the lines and BRDA lines the branches
+COVERAGE_INFO = $(call checked,verilator_coverage --write $(basename $2).dat $1 \
+  && verilator_coverage --write-info $2 $(basename $2).dat,$3,^%(Warning|Error))
 
 # $(call verilator_part_wrapper,MODULE,PARAMS,DIR): DIR/part.sv from DIR/MODULE.sv
 verilator_part_wrapper = $(if $(strip $2),$(call verilator_part_parameters,$1,$2,$3),cp $3/$1.sv $3/part.sv)
