@@ -8,6 +8,7 @@ dv/top/env/hd_tb_axis_chk.sv
 dv/top/env/hd_tb_axi_chk.sv
 dv/top/env/hd_tb_axil_chk.sv
 dv/top/env/hd_tb_loopback.sv
+dv/top/env/hd_tb_cover.sv
 dv/top/env/hd_tb_harness.sv
 dv/top/env/hd_tb_preload_pkg.sv
 dv/top/env/hd_tb_preload_tile.sv

@@ -395,6 +395,30 @@ module hd_tb_harness #(
         .s_axil_csr_rdata  (s_axil_csr_rdata),
         .s_axil_csr_rresp  (s_axil_csr_rresp)
     );
+
+    hd_tb_cover u_cover (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .s_axis_rx_tvalid  (s_axis_rx_tvalid),
+        .s_axis_rx_tready  (s_axis_rx_tready),
+        .s_axis_rx_tdata   (s_axis_rx_tdata),
+        .s_axis_rx_tlast   (s_axis_rx_tlast),
+        .m_axis_tx_tvalid  (m_axis_tx_tvalid),
+        .m_axi_hbm_arvalid (m_axi_hbm_arvalid),
+        .m_axi_hbm_rvalid  (m_axi_hbm_rvalid),
+        .m_axi_hbm_rready  (m_axi_hbm_rready),
+        .m_axi_hbm_rresp   (m_axi_hbm_rresp),
+        .m_axi_hbm_bvalid  (m_axi_hbm_bvalid),
+        .m_axi_hbm_bready  (m_axi_hbm_bready),
+        .m_axi_hbm_bresp   (m_axi_hbm_bresp),
+        .s_axil_csr_awvalid(s_axil_csr_awvalid),
+        .s_axil_csr_arvalid(s_axil_csr_arvalid),
+        .s_axil_csr_arready(s_axil_csr_arready),
+        .s_axil_csr_araddr (s_axil_csr_araddr),
+        .s_axil_csr_rvalid (s_axil_csr_rvalid),
+        .s_axil_csr_rready (s_axil_csr_rready),
+        .s_axil_csr_rdata  (s_axil_csr_rdata)
+    );
   end
 
   // ---------------------------------------------------------------------------
