@@ -2,7 +2,7 @@
 # Makefile: lint, tests, elaboration, synthesis and protocol models
 # =============================================================================
 # Tool commands live in tools/tools.mk. Targets: lint, test (T=test or
-# UNIT=unit or GROUP=group, SIM=simulators), elab, mutants, synth
+# UNIT=unit or GROUP=group, SIM=simulators), coverage, elab, mutants, synth
 # (TOP=module, FLIST='lists'), model and clean. Make runs silent and on every
 # core.
 
@@ -17,7 +17,7 @@ endif
 BUILD := build
 include tools/tools.mk
 
-.PHONY: lint test elab synth model clean FORCE
+.PHONY: lint test coverage elab synth model clean FORCE
 
 # -----------------------------------------------------------------------------
 # Shipped builds
@@ -467,6 +467,48 @@ synth:
 	$(call SYNTH,$(TOP),$(FLIST),$(SYNTH_SDC),$(BUILD)/synth/$(TOP),,$(call synth_slot,$(TOP)))
 endif
 
+# -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+# COVERAGE, which the coverage goal sets, builds the block's part and the
+# suite of the cycle-based simulator with coverage counters, and each
+# top-level run of the suite then writes its own counts into its build
+# folder. The coverage target runs no test. It merges the counts of the
+# selected runs of make test, in the same call or an earlier one, and
+# reports lines and branches of rtl/ by unit and in total, less the
+# exclusions of dv/coverage/exclusions.txt, with the cover points of the
+# harness. A selected run without counts fails it. A total below
+# COVERAGE_TARGET fails it too, unless COVERAGE_KNOWN names the known issue.
+COVERAGE        ?= $(if $(filter coverage,$(MAKECMDGOALS)),1)
+COVERAGE_TARGET := 90
+COVERAGE_KNOWN  := lines and branches below the target (Hiddenite-DPI Known Issues, section 4)
+COVERAGE_DIR    := $(BUILD)/coverage
+COVERAGE_EXCLUDE := dv/coverage/exclusions.txt
+COVERAGE_POINTS  := dv/top/env/hd_tb_cover.sv
+COVERAGE_TESTS  := $(foreach test,$(SELECTED),$(if $($(test)_SUITE),$(if $(filter $(SIM_CYCLE),$(call sims_of,$(test))),$(test))))
+COVERAGE_FILES  := $(foreach test,$(COVERAGE_TESTS),$(call COVERAGE_FILE.$(SIM_CYCLE),$(BUILD)/test/$(SIM_CYCLE)/$(test).obj))
+
+coverage: | $(filter test,$(MAKECMDGOALS))
+	test -n "$(COVERAGE_TESTS)" || { echo "coverage: no selected top-level run of the cycle-based simulator"; exit 1; }
+	mkdir -p $(COVERAGE_DIR)
+	rm -f $(COVERAGE_DIR)/*
+	missing=0; \
+	for file in $(COVERAGE_FILES); do \
+	  [ -s $$file ] || { echo "coverage: no counts in $$file"; missing=$$((missing + 1)); }; \
+	done; \
+	[ $$missing -eq 0 ] || { echo "FAILED: $$missing of $(words $(COVERAGE_FILES)) runs left no counts"; exit 1; }
+	$(call COVERAGE_INFO,$(COVERAGE_FILES),$(COVERAGE_DIR)/merged.info,$(COVERAGE_DIR)/merge.log)
+	status=0; \
+	python3 dv/coverage/coverage_report.py --info $(COVERAGE_DIR)/merged.info --root rtl \
+	  --exclude $(COVERAGE_EXCLUDE) --points $(COVERAGE_POINTS) --target $(COVERAGE_TARGET) \
+	  --runs $(words $(COVERAGE_FILES)) > $(COVERAGE_DIR)/summary.txt || status=$$?; \
+	cat $(COVERAGE_DIR)/summary.txt; \
+	if [ $$status -eq 2 ] && [ -n '$(COVERAGE_KNOWN)' ]; then \
+	  echo "KNOWN-FAIL coverage: known issue: $(COVERAGE_KNOWN)"; \
+	elif [ $$status -ne 0 ]; then \
+	  echo "FAILED: coverage ($(COVERAGE_DIR)/summary.txt)"; exit 1; \
+	fi
+
 MODELS := $(wildcard model/*.m)
 
 model: $(MODELS:model/%.m=model-%)
@@ -477,7 +519,7 @@ model-%: model/%.m FORCE
 	  || { tail -30 $(BUILD)/model/$*.log; echo "model $*: FAILED ($(BUILD)/model/$*.log)"; exit 1; }
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/synth $(BUILD)/model
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/coverage $(BUILD)/synth $(BUILD)/model
 
 FORCE:
 
