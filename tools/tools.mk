@@ -170,8 +170,8 @@ SIM_PART.verilator = verilator --cc $(SIM_VERILATOR_FLAGS) $(sim_verilator_cover
 # into the suite's folder for the top to include
 sim_verilator_suite = mkdir -p $2/suite \
   && { $(foreach test,$4,echo '`HD_SUITE_TEST($(test), $($(test)_SEED))';) } > $2/suite/hd_suite_tests.svh \
-  && verilator --main --exe $(SIM_VERILATOR_FLAGS) $(sim_verilator_coverage_suite) --top-module $($1_SUITE) \
-  --Mdir $2/suite -o sim \
+  && verilator $(if $(COVERAGE),--cc --exe $(abspath $(SIM_COVERAGE_MAIN)) -CFLAGS -DHD_MODEL=V$($1_SUITE),--main --exe) \
+  $(SIM_VERILATOR_FLAGS) $(sim_verilator_coverage_suite) --top-module $($1_SUITE) --Mdir $2/suite -o sim \
   -Werror-USERFATAL $2/part.sv $(abspath $2)/lib$($1_PART).a $(abspath $2)/V*/lib*.a \
   $(call flist_args,$($1_TB_FLISTS)) +incdir+$2/suite $($($1_SUITE)_SRCS) $(foreach test,$4,$($(test)_SRCS)) >> $3 2>&1 \
   && $(MAKE) -s -C $2/suite -f V$($1_SUITE).mk $(SIM_VERILATOR_SUITE_MAKE) >> $3 2>&1 \
@@ -184,9 +184,14 @@ sim_verilator_suite = mkdir -p $2/suite \
 # suite with the counters of its cover properties, and each run of the suite
 # writes its own counts into the test's build folder. Verilator's branch
 # points come with --coverage-line. The counters cost the processor time
-# given in tools/README.rst, section 2.
+# given in the Hiddenite-DPI Verification, section 4.4.
 SIM_COVERAGE_PART_FLAGS  := --coverage-line
 SIM_COVERAGE_SUITE_FLAGS := --coverage-user
+
+# The main that --main generates writes the counts after the final call,
+# which deletes the part's model and its counters with it, and top_reset
+# died writing them. The suite of a coverage build has a main of its own.
+SIM_COVERAGE_MAIN := $(TOOLS_DIR)/verilator_coverage_main.cpp
 sim_verilator_coverage_part  = $(if $(COVERAGE),$(SIM_COVERAGE_PART_FLAGS))
 sim_verilator_coverage_suite = $(if $(COVERAGE),$(SIM_COVERAGE_SUITE_FLAGS))
 sim_verilator_coverage_run   = $(if $(COVERAGE),+verilator+coverage+file+$(call COVERAGE_FILE.verilator,$2))
