@@ -18,6 +18,12 @@ from pathlib import Path
 
 COVER_LABEL = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b")
 
+# The trace file lists every point of a line that holds several as a branch,
+# the blocks of an unrolled loop too. A branch here is an arm of an if, case
+# or conditional operator, and the copies of one arm on one line, which loops
+# and generate blocks unroll, count as one.
+NOT_BRANCHES = ("block",)
+
 
 class InputError(Exception):
     pass
@@ -27,7 +33,7 @@ class InputError(Exception):
 # Trace file
 # -----------------------------------------------------------------------------
 def read_info(path):
-    """Per source file: {line: count} and [(line, name, count)] of branches."""
+    """Per source file: {line: count} and {(line, arm): count} of branches."""
     files = OrderedDict()
     current = None
     with open(path, encoding="utf-8") as info:
@@ -40,7 +46,7 @@ def read_info(path):
                 continue
             key, _, value = line.partition(":")
             if key == "SF":
-                current = files.setdefault(value, {"lines": {}, "branches": []})
+                current = files.setdefault(value, {"lines": {}, "branches": {}})
             elif key in ("TN", "BRF", "BRH", "LF", "LH", "FN", "FNDA", "FNF", "FNH"):
                 continue
             elif current is None:
@@ -53,7 +59,10 @@ def read_info(path):
                 if len(fields) != 4:
                     raise InputError(f"{path}:{number}: unparsed branch line")
                 count = 0 if fields[3] == "-" else int(fields[3])
-                current["branches"].append((int(fields[0]), fields[2], count))
+                if fields[2] in NOT_BRANCHES:
+                    continue
+                key = (int(fields[0]), fields[2])
+                current["branches"][key] = current["branches"].get(key, 0) + count
             else:
                 raise InputError(f"{path}:{number}: unparsed line")
     return files
@@ -137,7 +146,7 @@ def main():
                 continue
             counts[0] += count > 0
             counts[1] += 1
-        for line, _name, count in data["branches"]:
+        for (line, _name), count in data["branches"].items():
             row = next((r for r in exclusions if matches(r[0], source)
                         and (r[1] is None or r[1] <= line <= r[2])), None)
             if row:
