@@ -374,10 +374,25 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        run that holds two cores, because the prebuilt block hides the RAM
        models that the preload writes.
    * - Coverage
-     - The coverage target (90% of lines and branches over the unit and
-       top-level runs, and the cover points of Hiddenite-DPI Verification,
-       section 4, as covergroups or cover properties) is not built. There is
-       no ``make coverage``, so no line or branch figure exists.
+     - Not measured over the whole suite, so the target of 90% of lines and
+       90% of branches is open. ``make coverage`` merges the counts of the
+       top-level runs of the cycle-based simulator and reports ``rtl/`` by
+       unit and in total (Hiddenite-DPI Verification, section 4). Over the
+       subset ``top_smoke``, ``top_reset``, ``top_random`` and
+       ``top_corners`` alone, below the target, it gave 82.7% of the lines
+       and 73.8% of the branches, lowest in ``seg`` (67.1% and 57.2%) and
+       ``ftab`` (78.5% and 58.3%). Those runs came from a suite rebuilt by
+       hand on the part of ``make test COVERAGE=1``, because the first build
+       wrote no counts (Hiddenite-DPI Verification, section 4.5). The unit
+       tests and the six tests with the fingerprint preload run in the
+       event-driven simulator and give no coverage. Of the cover points, only the 14 that
+       the block's ports show are written as cover properties, and the
+       subset left 8 of them unhit. The other points need cover properties
+       bound inside the prebuilt part, which is not built. The counters
+       raised the processor time of the part by 93% and of a run by 15% to
+       47%, which ``.ci/run`` pays because it names ``coverage``, an
+       estimated 90 processor minutes and 10 minutes of wall time on top of
+       the CI time above.
    * - Formal proofs
      - ``make formal`` proves the chunk allocator, the binder's completion
        order and its single write of each write-back command, and the
@@ -652,8 +667,8 @@ The points below are known not to be checked, or checked only in part.
        Verification, section 3.4). The six tests with the preload run only in
        the event-driven simulator, because the prebuilt block hides the RAM
        models that the preload writes. A preload that reaches the prebuilt
-       block is not built. Line and branch coverage of the top-level tests
-       is not measured.
+       block is not built. Line and branch coverage is counted in these
+       runs only (Hiddenite-DPI Verification, section 4).
    * - Refused inserts in the model
      - The model can't predict which insert is refused, so it takes each
        refusal from the block's output: it tries the points where a

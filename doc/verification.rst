@@ -1323,8 +1323,8 @@ Each test runs once in ``make test``. The unit tests and self-tests run in
 the event-driven simulator, where the 91 of them took 8.6 minutes of
 processor time in all, none over 51 s, against 54 minutes in Verilator, most
 of it in the builds (23 s of Verilator and 32 s of the C++ compiler for
-``cmgr_rules``). Line and branch coverage are to be measured in Verilator,
-so every testbench must still build there (``make test SIM=verilator``).
+``cmgr_rules``). Line and branch coverage are measured over the top-level
+runs in the cycle-based simulator (section 4), and no unit test gives any.
 
 The top-level tests run in Verilator. The block is built once per ``make``
 call as a library, with the engine compiled once as a hierarchical block
@@ -2014,12 +2014,103 @@ age_tick_start         the wheel stopped by a TICK_NS of 0, then restarted with 
                        flow expires within the expiry limit after its deadline
 ====================== ========================================================================
 
-4 Cover points
-==============
+4 Coverage
+==========
 
-The cover points below are the targets for the coverage run. Each names what
-must be seen at least once. They are not yet written as covergroups or cover
-properties, and the coverage run is not built (Hiddenite-DPI Known Issues).
+Line and branch coverage is measured in the cycle-based simulator over the
+top-level runs of ``make test``, so every test still runs once. When
+``make coverage`` is named in the same make call, or ``COVERAGE=1`` is
+given, the block's part is built with line and branch counters and the
+suite binary with the counters of the harness's cover properties, and each
+top-level run writes its own counts into its build folder. ``make coverage``
+runs no test. It merges the counts of the selected runs and reports the
+lines and branches of ``rtl/`` by unit and in total, less the exclusions of
+section 4.2, and the count of every cover point of section 4.3. It fails
+when a selected run left no counts (a run that stops before ``$finish``
+writes none), when an exclusion takes out nothing and when a cover point
+has no counts.
+
+The target is 90% of the lines and 90% of the branches in total. A total
+below it is reported as the known issue of the Hiddenite-DPI Known Issues,
+section 4 (``COVERAGE_KNOWN`` in the Makefile), which does not fail the
+target. The report is written to ``build/coverage/summary.txt``.
+
+4.1 What is counted
+-------------------
+
+A line is a source line that holds a counted statement. A branch is one arm
+of an ``if``, ``case`` or conditional operator on one source line, as the
+simulator counts it. Counts are summed over the instances of a module, so
+the 20 engines count as one source, and the copies of a line or an arm that
+a loop or generate block unrolls count as one. The runs below give no
+coverage:
+
+* the unit tests and self-tests, which run in the event-driven simulator,
+* the six top-level tests with the fingerprint preload, which run in the
+  event-driven simulator (section 3.4),
+* every run with ``SIM=`` naming the event-driven simulator.
+
+The testbench, the reference model and the generated wrappers of the
+part's libraries lie outside ``rtl/`` and are not counted.
+
+4.2 Exclusions
+--------------
+
+Each exclusion is a row of ``dv/coverage/exclusions.txt`` with its reason,
+and the report gives the lines and branches that each row takes out. The
+rows are listed in the table below.
+
+========================== =====================================================
+Files                      Reason
+========================== =====================================================
+``rtl/*/*_chk.sv``         checkers, which hold assertions and their own
+                           bookkeeping and are not synthesized
+``rtl/common/macros/*.sv`` simulation models of the RAM macros, which synthesis
+                           takes from their libraries
+========================== =====================================================
+
+4.3 Cover points
+----------------
+
+The cover points below name what must be seen at least once. The block runs
+as a prebuilt library in the cycle-based simulator, so a cover property can
+see only the block's ports. The points that the ports show are written as
+cover properties in ``dv/top/env/hd_tb_cover.sv``, which the harness
+instantiates beside the block, and are counted by ``make coverage``. They
+are given in the table below.
+
+============================ ========================================================
+Cover property               Point and what is sampled
+============================ ========================================================
+``key_ipv4``                 IPv4, the EtherType after the tags of an accepted
+                             first beat
+``key_ipv6``                 IPv6, likewise
+``key_no_tag``               no tag
+``key_one_tag``              one tag (0x8100 or 0x88A8)
+``key_two_tags``             two tags
+``tcp_syn_with_data``        SYN with data, an IPv4 TCP SYN whose total length
+                             exceeds its IP and TCP headers, when the TCP header
+                             lies in the first beat
+``table_full``               table full, a read of ERR_STATUS with bit 3 set
+``memory_read_error``        HBM read error, a read beat answered with an error
+``memory_write_error``       HBM write error, a write response with an error
+``loader_refused``           load refused, a read of STATUS with LOAD_REFUSED set
+``loader_error``             loader error, a read of ERR_STATUS with bit 4 set
+``loader_number_wrap``       load number wrapping, a STATUS read with LOAD_NUMBER 0
+                             after one with 255
+``reset_frames_in_flight``   reset with frames in flight, reset asserted while an
+                             ingress or egress beat or an HBM read is presented
+``reset_first_cycle_access`` access in the first cycle after reset, a register
+                             request in the first cycle with reset released
+============================ ========================================================
+
+The other points of the table below depend on state inside the block
+(error classes, lookup source, TCP rules other than a SYN with data,
+verdicts, hits, rings, relocation, poison, cells and the load number of a
+resumed flow). They are not written as cover properties and are not
+counted. Counting them needs cover properties bound into the units, which
+the part's build would then have to hold beside the checkers. That is not
+built.
 
 ===================== ===========================================================================
 Group                 Points
@@ -2048,6 +2139,79 @@ Loader                load while drained, load refused, loader error, a flow res
                       an older load number, the load number wrapping
 Reset                 reset with frames in flight, access in the first cycle after reset
 ===================== ===========================================================================
+
+4.4 Cost
+--------
+
+The counters were measured on the shared 8-core machine at a load average
+of 6 to 14, with the block's part built at two make jobs, once without them
+(``make test T='top_smoke top_reset'``) and once with them (``make test
+COVERAGE=1 T='top_smoke top_reset top_random top_corners'``). Each run with
+counters was made twice, the second time from a suite rebuilt on the same
+part after the fix of section 4.5. The figures are given in the table
+below.
+
+=========================================== ========== ================ ============
+Step                                        Without, s With, s          Change
+=========================================== ========== ================ ============
+block's part and suite, processor time      1,549.8    2,983.6          +93%
+block's part and suite, wall time           1,139.0    1,668.5          +46%
+``top_smoke``, processor time               57.2       79.1 and 66.0    +38%, +15%
+``top_reset``, processor time               255.5      341.9 and 375.4  +34%, +47%
+=========================================== ========== ================ ============
+
+The suite held two tests without the counters and four with them. Its build
+took 230 s and 223 s of wall time, so the difference lies in the block's
+part. The counters cost far more than 15% of the simulation time, so they
+are built only when ``COVERAGE`` is set, which the coverage goal of
+``.ci/run`` does. Applied to the last CI run, where the part took 3,319
+processor seconds and 1,243 s of wall time ahead of every cycle-based run
+and those runs 106 processor minutes, they would add about 90 processor
+minutes to its 227 and about 10 minutes to its 35.9. That is an estimate,
+not a measured CI run.
+
+4.5 Results
+-----------
+
+No coverage run of the whole suite has been made, so the target is open
+(Hiddenite-DPI Known Issues, section 4). The first build with counters ran
+``top_smoke``, ``top_reset``, ``top_random`` and ``top_corners`` to their
+end, and each then died writing its counts, because the main that the
+simulator generates writes them after the final call, which deletes the
+part's model with its counters. The suite of a coverage build now has a main
+of its own (``tools``). The figures below come from the four runs of a suite
+rebuilt with that main on the same part, by hand with the plusargs of
+``make test``, and merged by ``make coverage T='top_smoke top_reset
+top_random top_corners'``. All four passed. They are the figures of this
+subset of four tests only, and are given in the table below.
+
+========= ======================== ========================
+Unit      Lines                    Branches
+========= ======================== ========================
+age       756 of 939, 80.5%        256 of 340, 75.3%
+bind      285 of 298, 95.6%        104 of 117, 88.9%
+cmgr      294 of 302, 97.4%        99 of 104, 95.2%
+common    116 of 165, 70.3%        124 of 159, 78.0%
+egress    273 of 274, 99.6%        86 of 88, 97.7%
+engine    1,353 of 1,576, 85.9%    553 of 676, 81.8%
+ftab      1,449 of 1,847, 78.5%    504 of 864, 58.3%
+host      778 of 914, 85.1%        229 of 270, 84.8%
+mem       476 of 484, 98.3%        212 of 219, 96.8%
+parse     527 of 585, 90.1%        137 of 149, 91.9%
+pbuf      268 of 274, 97.8%        123 of 140, 87.9%
+ret       558 of 668, 83.5%        295 of 402, 73.4%
+seg       1,146 of 1,708, 67.1%    419 of 732, 57.2%
+top       90 of 90, 100.0%         10 of 10, 100.0%
+total     8,369 of 10,124, 82.7%   3,151 of 4,270, 73.8%
+========= ======================== ========================
+
+The exclusions took out 304 lines and 173 branches. Of the 14 cover
+properties, the subset hit ``key_ipv4``, ``key_ipv6``, ``key_no_tag``,
+``key_one_tag``, ``key_two_tags`` and ``reset_frames_in_flight``. It did not
+hit ``tcp_syn_with_data``, ``table_full``, ``memory_read_error``,
+``memory_write_error``, ``loader_refused``, ``loader_error``,
+``loader_number_wrap`` and ``reset_first_cycle_access``. Whether the whole
+suite hits them is not measured.
 
 5 Planned cases
 ===============
