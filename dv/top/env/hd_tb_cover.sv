@@ -138,28 +138,56 @@ module hd_tb_cover (
   // ---------------------------------------------------------------------------
 
   // Key
-  key_ipv4: cover property (@(posedge clk) disable iff (!rst_n) rx_start && ethertype == ETHERTYPE_IPV4);
-  key_ipv6: cover property (@(posedge clk) disable iff (!rst_n) rx_start && ethertype == ETHERTYPE_IPV6);
+  key_ipv4: cover property (@(posedge clk) disable iff (!rst_n)
+      rx_start
+      && ethertype == ETHERTYPE_IPV4);
+  key_ipv6: cover property (@(posedge clk) disable iff (!rst_n)
+      rx_start
+      && ethertype == ETHERTYPE_IPV6);
   key_no_tag: cover property (@(posedge clk) disable iff (!rst_n) rx_start && tags == 0);
   key_one_tag: cover property (@(posedge clk) disable iff (!rst_n) rx_start && tags == 1);
   key_two_tags: cover property (@(posedge clk) disable iff (!rst_n) rx_start && tags == 2);
 
   // TCP rules
-  tcp_syn_with_data: cover property (@(posedge clk) disable iff (!rst_n) rx_start && tcp_seen && tcp_flags[TCP_FLAG_SYN] && ip_total_bytes > ip_header_bytes + tcp_header_bytes);
+  tcp_syn_with_data: cover property (@(posedge clk) disable iff (!rst_n)
+      rx_start
+      && tcp_seen
+      && tcp_flags[TCP_FLAG_SYN]
+      && ip_total_bytes > ip_header_bytes + tcp_header_bytes);
 
   // Table
-  table_full: cover property (@(posedge clk) disable iff (!rst_n) err_status_read && s_axil_csr_rdata[ERR_TABLE_FULL]);
+  table_full: cover property (@(posedge clk) disable iff (!rst_n)
+      err_status_read
+      && s_axil_csr_rdata[ERR_TABLE_FULL]);
 
   // Memory
-  memory_read_error: cover property (@(posedge clk) disable iff (!rst_n) m_axi_hbm_rvalid && m_axi_hbm_rready && m_axi_hbm_rresp != RESP_OKAY);
-  memory_write_error: cover property (@(posedge clk) disable iff (!rst_n) m_axi_hbm_bvalid && m_axi_hbm_bready && m_axi_hbm_bresp != RESP_OKAY);
+  memory_read_error: cover property (@(posedge clk) disable iff (!rst_n)
+      m_axi_hbm_rvalid
+      && m_axi_hbm_rready
+      && m_axi_hbm_rresp != RESP_OKAY);
+  memory_write_error: cover property (@(posedge clk) disable iff (!rst_n)
+      m_axi_hbm_bvalid
+      && m_axi_hbm_bready
+      && m_axi_hbm_bresp != RESP_OKAY);
 
   // Loader
-  loader_refused: cover property (@(posedge clk) disable iff (!rst_n) status_read && s_axil_csr_rdata[STATUS_LOAD_REFUSED]);
-  loader_error: cover property (@(posedge clk) disable iff (!rst_n) err_status_read && s_axil_csr_rdata[ERR_LOADER]);
-  loader_number_wrap: cover property (@(posedge clk) disable iff (!rst_n) status_read && load_number_seen && load_number == 8'hFF && s_axil_csr_rdata[15:8] == 8'h00);
+  loader_refused: cover property (@(posedge clk) disable iff (!rst_n)
+      status_read
+      && s_axil_csr_rdata[STATUS_LOAD_REFUSED]);
+  loader_error: cover property (@(posedge clk) disable iff (!rst_n)
+      err_status_read
+      && s_axil_csr_rdata[ERR_LOADER]);
+  loader_number_wrap: cover property (@(posedge clk) disable iff (!rst_n)
+      status_read
+      && load_number_seen
+      && load_number == 8'hFF
+      && s_axil_csr_rdata[15:8] == 8'h00);
 
   // Reset
-  reset_frames_in_flight: cover property (@(posedge clk) $fell(rst_n) && ($past(s_axis_rx_tvalid) || $past(m_axis_tx_tvalid) || $past(m_axi_hbm_arvalid)));
-  reset_first_cycle_access: cover property (@(posedge clk) $rose(rst_n) && (s_axil_csr_awvalid || s_axil_csr_arvalid));
+  reset_frames_in_flight: cover property (@(posedge clk)
+      $fell(rst_n)
+      && ($past(s_axis_rx_tvalid) || $past(m_axis_tx_tvalid) || $past(m_axi_hbm_arvalid)));
+  reset_first_cycle_access: cover property (@(posedge clk)
+      $rose(rst_n)
+      && (s_axil_csr_awvalid || s_axil_csr_arvalid));
 endmodule
