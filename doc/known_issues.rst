@@ -381,9 +381,9 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        subset ``top_smoke``, ``top_reset``, ``top_random`` and
        ``top_corners`` alone, below the target, it gave 82.7% of the lines
        and 73.8% of the branches, lowest in ``seg`` (67.1% and 57.2%) and
-       ``ftab`` (78.5% and 58.3%). Those runs came from a suite rebuilt by
-       hand on the part of ``make test COVERAGE=1``, because the first build
-       wrote no counts (Hiddenite-DPI Verification, section 4.5). The unit
+       ``ftab`` (78.5% and 58.3%), both from a suite rebuilt by hand on the
+       part of ``make test COVERAGE=1`` and from ``make test coverage``
+       (Hiddenite-DPI Verification, section 4.5). The unit
        tests and the six tests with the fingerprint preload run in the
        event-driven simulator and give no coverage. Of the cover points, only the 14 that
        the block's ports show are written as cover properties, and the

@@ -2179,11 +2179,15 @@ No coverage run of the whole suite has been made, so the target is open
 end, and each then died writing its counts, because the main that the
 simulator generates writes them after the final call, which deletes the
 part's model with its counters. The suite of a coverage build now has a main
-of its own (``tools``). The figures below come from the four runs of a suite
-rebuilt with that main on the same part, by hand with the plusargs of
-``make test``, and merged by ``make coverage T='top_smoke top_reset
-top_random top_corners'``. All four passed. They are the figures of this
-subset of four tests only, and are given in the table below.
+of its own (``tools``). The four runs of a suite rebuilt with that main on
+the same part, by hand with the plusargs of ``make test``, passed and gave
+the figures below through ``make coverage T='top_smoke top_reset top_random
+top_corners'``. A later ``make test coverage`` with the same selection gave
+the same figures, with ``top_smoke``, ``top_reset`` and ``top_corners`` run
+by make and ``top_random``, whose run was stopped from outside, run again by
+hand from the same binary. The part and suite took 3,137.1 processor
+seconds there. They are the figures of this subset of four tests only, and
+are given in the table below.
 
 ========= ======================== ========================
 Unit      Lines                    Branches
