@@ -45,7 +45,6 @@ module hd_ftab_half #(
   import hd_ftab_pkg::*;
 
   localparam int WAYS = HALF_OPEN_WAYS;
-  localparam int ROW_W = WAYS * HALF_ENTRY_W;
 
   typedef ftab_half_entry_t [WAYS-1:0] half_row_t;
 
@@ -212,8 +211,10 @@ module hd_ftab_half #(
   half_row_t                stage3_next;
   logic      [    WAYS-1:0] match;
   logic                     write_enable;
+  logic      [    WAYS-1:0] way_write;
   half_row_t                new_row;
   logic                     write_valid;
+  logic      [    WAYS-1:0] way_write_valid;
   logic      [SET_BITS-1:0] write_set;
   half_row_t                write_row;
 
@@ -471,12 +472,15 @@ module hd_ftab_half #(
   );
 
   // A write makes its way the newest and ages the ways that were newer. The
-  // retry mark belongs to the way and survives every write but a take.
+  // retry mark belongs to the way and survives every write but a take. Only
+  // the ways that change are written.
   always_comb begin
     new_row      = stage3_row;
     write_enable = 1'b0;
+    way_write    = '0;
     if (stage3_sweep) begin
       write_enable = !stage3_cancel && ((expired | renumber) != '0);
+      way_write    = expired | renumber;
       for (int way = 0; way < WAYS; way++) begin
         if (expired[way]) begin
           new_row[way].key_line.flags[KEY_LINE_VALID] = 1'b0;
@@ -493,28 +497,33 @@ module hd_ftab_half #(
           write_enable = stage3_valid && target_found;
           for (int way = 0; way < WAYS; way++) begin
             if (2'(way) == target_way) begin
+              way_write[way] = 1'b1;
               new_row[way] = stage3_op.entry;
               new_row[way].key_line.flags[KEY_LINE_VALID] = 1'b1;
               new_row[way].key_line.timer_tick[HALF_RANK_W-1:0] = '0;
               new_row[way].key_line.timer_tick[HALF_QUEUED_BIT] = queued_of(stage3_row[way]) ||
                   write_parked;
             end else if (rank_of(stage3_row[way]) < rank_of(stage3_row[target_way])) begin
+              way_write[way] = 1'b1;
               new_row[way].key_line.timer_tick[HALF_RANK_W-1:0] = rank_of(stage3_row[way]) + 2'd1;
             end
           end
         end
         HALF_DELETE: begin
           write_enable = stage3_valid && hit;
+          way_write[hit_way] = 1'b1;
           if (hit) begin
             new_row[hit_way].key_line.flags[KEY_LINE_VALID] = 1'b0;
           end
         end
         HALF_TAKE: begin
           write_enable = stage3_valid;
+          way_write[stage3_op.way] = 1'b1;
           new_row[stage3_op.way].key_line.timer_tick[HALF_QUEUED_BIT] = 1'b0;
         end
         HALF_CLEAR: begin
           write_enable = stage3_valid;
+          way_write    = '1;
           for (int way = 0; way < WAYS; way++) begin
             new_row[way] = '0;
             new_row[way].key_line.timer_tick[HALF_RANK_W-1:0] = 2'(way);
@@ -565,9 +574,11 @@ module hd_ftab_half #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write_valid <= 1'b0;
+      write_valid     <= 1'b0;
+      way_write_valid <= '0;
     end else begin
-      write_valid <= write_enable;
+      write_valid     <= write_enable;
+      way_write_valid <= write_enable ? way_write : '0;
     end
   end
 
@@ -589,17 +600,22 @@ module hd_ftab_half #(
     forward_row <= write_row;
   end
 
-  hd_ram_1r1w #(
-      .WIDTH(ROW_W),
-      .DEPTH(SETS)
-  ) u_sets (
-      .clk          (clk),
-      .write_enable (write_valid),
-      .write_address(write_set),
-      .write_data   (write_row),
-      .read_enable  (stage0_valid || stage0_sweep),
-      .read_address (stage0_op.set),
-      .read_data    (read_row)
-  );
+  // One RAM per way, each written only when its way changes. A write enable
+  // then reaches a quarter of the macros of a row, where one enable for the
+  // whole row drove 64 macro pins from a single gate.
+  for (genvar way = 0; way < WAYS; way++) begin : g_way
+    hd_ram_1r1w #(
+        .WIDTH(HALF_ENTRY_W),
+        .DEPTH(SETS)
+    ) u_sets (
+        .clk          (clk),
+        .write_enable (way_write_valid[way]),
+        .write_address(write_set),
+        .write_data   (write_row[way]),
+        .read_enable  (stage0_valid || stage0_sweep),
+        .read_address (stage0_op.set),
+        .read_data    (read_row[way])
+    );
+  end
 
 endmodule
