@@ -389,28 +389,29 @@ module hd_engine_lane
   // so a FIN that took effect is left out of its scan point and distance.
   // Of the line before the segment, only a few fields are read here
   /* verilator lint_off UNUSEDSIGNAL */
-  hd_dir_state_t                    sender_pre;
-  hd_dir_state_t                    receiver_pre;
+  hd_dir_state_t                      sender_pre;
+  hd_dir_state_t                      receiver_pre;
   /* verilator lint_on UNUSEDSIGNAL */
-  hd_dir_state_t                    sender_work;
-  hd_dir_state_t                    receiver_work;
-  hd_dir_state_t                    sender_next;
-  hd_dir_state_t                    receiver_next;
-  logic          [  RET_DIST_W-1:0] sender_distance;
-  hd_ret_span_t                     sender_span;
-  hd_ret_span_t                     compare_span;
-  hd_ret_span_t                     receiver_span;
-  hd_ret_span_t                     release_span;
+  hd_dir_state_t                      sender_work;
+  hd_dir_state_t                      receiver_work;
+  hd_dir_state_t                      sender_next;
+  hd_dir_state_t                      receiver_next;
+  logic          [    RET_DIST_W-1:0] sender_distance;
+  hd_ret_span_t                       sender_span;
+  hd_ret_span_t                       compare_span;
+  hd_ret_span_t                       receiver_span;
+  hd_ret_span_t                       release_span;
   // The page offset of the last byte is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [       SEQ_W-1:0] append_end;
+  logic          [         SEQ_W-1:0] append_end;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [PAGE_INDEX_W-1:0] append_page;
-  logic          [RET_WINDOW_W-1:0] window_pages;
-  logic          [PAGE_INDEX_W-1:0] slide_pages;
-  logic          [       SEQ_W-1:0] slide_from;
-  logic          [       SEQ_W-1:0] slide_point;
-  logic          [       SEQ_W-1:0] slide_target;
+  logic          [  PAGE_INDEX_W-1:0] append_page;
+  logic          [  RET_WINDOW_W-1:0] window_pages;
+  logic          [RET_PAGE_SHIFT-1:0] slide_offset;
+  logic          [         SEQ_W-1:0] slide_point;
+  logic          [         SEQ_W-1:0] slide_target;
+  logic                               slide_borrow;
+  logic          [  PAGE_INDEX_W-1:0] slide_page_diff;
 
   // Only the span fields of the direction are read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -447,10 +448,18 @@ module hd_engine_lane
   // so the old line stands. Otherwise the store gives back the pages it
   // added and answers the old span, or an empty one when it lost the old
   // scan page's entry.
-  hd_ret_span_t             undo_span;
-  logic                     undo_needed;
-  logic         [SEQ_W-1:0] undo_point;
-  logic         [SEQ_W-1:0] ack_target;
+  hd_ret_span_t                   undo_span;
+  logic                           undo_needed;
+  logic          [     SEQ_W-1:0] undo_point;
+  logic          [     SEQ_W-1:0] ack_point;
+  logic          [RET_DIST_W-1:0] ack_step;
+  logic          [     SEQ_W-1:0] ack_target;
+  // Only the receiver's FIN flag and distance are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  hd_dir_state_t                  receiver_out;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign receiver_out = desc_dir ? tcp_out_line.dir0 : tcp_out_line.dir1;
 
   assign undo_needed = appended &&
       (sender_pre.retainer == '0 || sender_work.scan_page != sender_pre.scan_page);
@@ -507,9 +516,14 @@ module hd_engine_lane
   // A slide moves the acknowledgement point up by whole pages, just far
   // enough that the frame's last byte falls inside RETAIN_WINDOW pages, and
   // never past the scan point. It takes two steps after the answer.
-  assign append_end   = sender_pre.next_seq + SEQ_W'(job_length) - 1'b1;
+  assign append_end = slide_point + SEQ_W'(job_length) - 1'b1;
   assign window_pages = retain_window == '0 ? RET_WINDOW_W'(1) : retain_window;
-  assign slide_target = slide_from + {slide_pages, RET_PAGE_SHIFT'(0)};
+
+  // The target is compared with the scan point by page, with the borrow of
+  // the offsets taken a cycle ahead. The sign alone decides, because an
+  // equal pair gives the same point either way.
+  assign slide_page_diff = slide_target[SEQ_W-1:RET_PAGE_SHIFT] -
+      slide_point[SEQ_W-1:RET_PAGE_SHIFT] - PAGE_INDEX_W'(slide_borrow);
 
   // ---------------------------------------------------------------------------
   // Expiry
@@ -717,7 +731,7 @@ module hd_engine_lane
   logic end_job;
 
   assign release_job = kind == TASK_RELEASE && !handle[0] && record.state_line.holder_valid;
-  assign end_job     = kind == TASK_RELEASE && handle[0];
+  assign end_job = kind == TASK_RELEASE && handle[0];
 
   // A flow that ends or loses its record while it holds segments returns them
   assign needs_release = !released && record.state_line.holder_valid &&
@@ -1081,6 +1095,24 @@ module hd_engine_lane
   assign deliver_take = (state == LANE_DELIVER) && dlv_valid && !event_valid;
   assign desc_rsp_syn = desc_rsp.is_tcp && desc_rsp.tcp.flags[TCP_SYN] && !delivering;
 
+  // Payload end of a descriptor. The length is added to the low half
+  // alone, whose carry then picks the high half of the sequence number or
+  // its increment, because the descriptor arrives late in the cycle.
+  localparam int END_LOW_W = 16;
+  localparam int END_HIGH_W = SEQ_W - END_LOW_W;
+
+  logic [END_LOW_W:0] desc_end_low;
+  logic [END_HIGH_W-1:0] desc_seq_high_next;
+  logic [SEQ_W-1:0] desc_end;
+
+  assign desc_end_low = {1'b0, desc_rsp.tcp.seq[END_LOW_W-1:0]} + (END_LOW_W + 1)'(desc_rsp_syn) +
+      (END_LOW_W + 1)'(desc_rsp.payload_len);
+  assign desc_seq_high_next = desc_rsp.tcp.seq[SEQ_W-1:END_LOW_W] + 1'b1;
+  assign desc_end = {
+    desc_end_low[END_LOW_W] ? desc_seq_high_next : desc_rsp.tcp.seq[SEQ_W-1:END_LOW_W],
+    desc_end_low[END_LOW_W-1:0]
+  };
+
   always_ff @(posedge clk) begin
     if (state == LANE_IDLE && disp_valid) begin
       task_ret <= '0;
@@ -1101,7 +1133,7 @@ module hd_engine_lane
       desc_frame_len      <= desc_rsp.frame_len;
       desc_timestamp      <= desc_rsp.timestamp;
       desc_data_seq       <= desc_rsp.tcp.seq + SEQ_W'(desc_rsp_syn);
-      desc_data_end       <= desc_rsp.tcp.seq + SEQ_W'(desc_rsp_syn) + SEQ_W'(desc_rsp.payload_len);
+      desc_data_end       <= desc_end;
     end
 
     // A skipped range goes to the sequencer as a segment at the range's end,
@@ -1139,9 +1171,9 @@ module hd_engine_lane
     end
 
     if (fresh) begin
-      record.key_line.created <= desc_timestamp;
+      record.key_line.created                   <= desc_timestamp;
       record.key_line.flags[KEY_LINE_INITIATOR] <= 1'b0;
-      record.state_line       <= fresh_line;
+      record.state_line                         <= fresh_line;
     end
 
     // An event is loaded only while none is pending
@@ -1185,6 +1217,8 @@ module hd_engine_lane
       job_retransmit <= tcp_retransmit && !delivering;
       fin_delta          <= desc_dir ? (tcp_out_line.dir1.flags.fin_seen && !sender_pre.flags.fin_seen) :
           (tcp_out_line.dir0.flags.fin_seen && !sender_pre.flags.fin_seen);
+      ack_step <= (receiver_out.flags.fin_seen && receiver_out.ack_distance == '0) ?
+          RET_DIST_W'(1) : receiver_out.ack_distance;
       if (tcp_ack_move && !delivering) begin
         if (desc_dir) begin
           job_line.dir0.ack_tick <= ret_tick;
@@ -1323,22 +1357,31 @@ module hd_engine_lane
     end
 
     // Free-running: the operands have been stable for several cycles when
-    // an append's answer asks for a slide, a conflict for an undo, or the
-    // sequence for its acknowledgement
-    append_page <= append_end[SEQ_W-1:RET_PAGE_SHIFT];
-    slide_from <= sender_pre.next_seq - SEQ_W'(sender_distance);
+    // an append's answer asks for a slide or a conflict for an undo. The
+    // sums start from the registered scan point, a cycle behind the record,
+    // to keep the direction select off their carry chains.
     slide_point <= sender_pre.next_seq;
-    undo_point <= sender_pre.next_seq + SEQ_W'(job_length);
-    ack_target  <= receiver_pre.next_seq - ((receiver_work.flags.fin_seen &&
-        receiver_work.ack_distance == '0) ? SEQ_W'(1) : SEQ_W'(receiver_work.ack_distance));
+    append_page <= append_end[SEQ_W-1:RET_PAGE_SHIFT];
+    slide_offset <= RET_PAGE_SHIFT'(sender_pre.next_seq - SEQ_W'(sender_distance));
+    slide_borrow <= slide_offset < slide_point[RET_PAGE_SHIFT-1:0];
+    undo_point <= slide_point + SEQ_W'(job_length);
 
+    // The acknowledgement can be asked for in the cycle after the
+    // sequencer's answer. Its step is therefore taken from that answer as it
+    // arrives, and its point from the record, which holds since the fetch.
+    ack_point <= receiver_pre.next_seq;
+    ack_target <= ack_point - SEQ_W'(ack_step);
+
+    // The slide keeps the old point's offset in its page, so only the page
+    // number is summed
     if (state == LANE_RET_SLIDE) begin
-      slide_pages <= append_page - slide_from[SEQ_W-1:RET_PAGE_SHIFT] + 1'b1 -
-          PAGE_INDEX_W'(window_pages);
+      slide_target <= {
+        PAGE_INDEX_W'(append_page + 1'b1 - PAGE_INDEX_W'(window_pages)), slide_offset
+      };
     end
 
     if (state == LANE_SLIDE_POINT) begin
-      slide_ack <= seq_diff(slide_target, slide_point) > 0 ? slide_point : slide_target;
+      slide_ack <= slide_page_diff[PAGE_INDEX_W-1] ? slide_target : slide_point;
     end
 
     if (state == LANE_SCAN_WAIT && scan_done) begin

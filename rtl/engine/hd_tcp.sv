@@ -100,6 +100,8 @@ module hd_tcp
   logic           [ SEQ_W-1:0] s0_ack;
   logic           [ SEQ_W-1:0] s0_data_seq;
   logic           [ SEQ_W-1:0] s0_data_end;
+  // The end past a FIN byte, for the advance over it
+  logic           [ SEQ_W-1:0] s0_data_end_fin;
   logic           [      15:0] s0_window;
   logic                        s0_wscale_valid;
   logic           [       3:0] s0_wscale;
@@ -117,16 +119,6 @@ module hd_tcp
   end
 
   // Segment sums and scaled window
-  // The window of a SYN is not scaled. It is kept in units of the scale that
-  // the SYN announces, rounded up, so that later segments use one rule.
-  logic        in_syn;
-  logic [ 3:0] in_syn_scale;
-  logic [15:0] in_syn_mask;
-
-  assign in_syn = in_is_tcp && in_tcp.flags[TCP_SYN] && !in_readback && !in_skip;
-  assign in_syn_scale = in_tcp.wscale_valid ? in_tcp.wscale : 4'd0;
-  assign in_syn_mask = ~(16'hFFFF << in_syn_scale);
-
   always_ff @(posedge clk) begin
     if (in_valid) begin
       s0_lane <= in_lane;
@@ -143,8 +135,8 @@ module hd_tcp
       s0_ack <= in_tcp.ack;
       s0_data_seq <= in_data_seq;
       s0_data_end <= in_data_end;
-      s0_window        <= !in_syn ? in_tcp.window :
-          (in_tcp.window >> in_syn_scale) + 16'((in_tcp.window & in_syn_mask) != '0);
+      s0_data_end_fin <= in_data_end + ONE;
+      s0_window <= in_tcp.window;
       s0_wscale_valid <= in_tcp.wscale_valid;
       s0_wscale <= in_tcp.wscale;
       s0_payload_len <= in_payload_len;
@@ -165,6 +157,69 @@ module hd_tcp
   assign sender   = s0_sender;
   assign receiver = s0_receiver;
   assign length32 = SEQ_W'(s0_payload_len);
+
+  // The window of a SYN is not scaled. It is kept in units of the scale that
+  // the SYN announces, rounded up, so that later segments use one rule. It
+  // is taken here rather than at the input, where the lane choice leaves no
+  // room for the shift.
+  logic        syn;
+  logic [ 3:0] syn_scale;
+  logic [15:0] syn_mask;
+
+  assign syn = s0_flags[TCP_SYN] && !s0_readback && !s0_skip;
+  assign syn_scale = s0_wscale_valid ? s0_wscale : 4'd0;
+  assign syn_mask = ~(16'hFFFF << syn_scale);
+
+  // The window and acknowledgement tests need only the sign of a sum of
+  // three or four terms and whether it is zero. The low half is summed here
+  // with the borrow it passes up, from -2 to 1, and the high half once for
+  // each borrow, so stage 2 only selects. One sum of all the terms was too
+  // long a carry chain for the cycle.
+  localparam int SEQ_HALF_W = SEQ_W / 2;
+  localparam int BORROWS = 4;
+
+  typedef struct packed {
+    logic               low_zero;
+    logic [1:0]         borrow;
+    logic [BORROWS-1:0] high_negative;
+    logic [BORROWS-1:0] high_zero;
+  } split_sum_t;
+
+  // add + more - subtract - less, where more is at most RET_DIST_W bits
+  function automatic split_sum_t split_sum(logic [SEQ_W-1:0] add, logic [SEQ_W-1:0] subtract,
+                                           logic [RET_DIST_W-1:0] more, logic [SEQ_W-1:0] less);
+    split_sum_t                  result;
+    logic       [SEQ_HALF_W+1:0] low;
+    logic       [SEQ_HALF_W-1:0] base;
+    logic       [SEQ_HALF_W-1:0] high;
+
+    // Two bits above the low half hold the borrow in two's complement
+    low = (SEQ_HALF_W + 2)'(add[SEQ_HALF_W-1:0]) - (SEQ_HALF_W + 2)'(subtract[SEQ_HALF_W-1:0]) +
+        (SEQ_HALF_W + 2)'(more[SEQ_HALF_W-1:0]) - (SEQ_HALF_W + 2)'(less[SEQ_HALF_W-1:0]);
+    base = add[SEQ_W-1:SEQ_HALF_W] - subtract[SEQ_W-1:SEQ_HALF_W] +
+        SEQ_HALF_W'(more[RET_DIST_W-1:SEQ_HALF_W]) - less[SEQ_W-1:SEQ_HALF_W];
+    result.low_zero = low[SEQ_HALF_W-1:0] == '0;
+    result.borrow = low[SEQ_HALF_W+1:SEQ_HALF_W];
+
+    // Indexed by the borrow's two bits: 0, 1, -2, -1
+    for (int borrow = 0; borrow < BORROWS; borrow++) begin
+      high = base + {{(SEQ_HALF_W - 2) {borrow[1]}}, borrow[1:0]};
+      result.high_negative[borrow] = high[SEQ_HALF_W-1];
+      result.high_zero[borrow] = high == '0;
+    end
+    return result;
+  endfunction
+
+  // Each reads the half of the fields that it needs
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic split_negative(split_sum_t sum);
+    return sum.high_negative[sum.borrow];
+  endfunction
+
+  function automatic logic split_positive(split_sum_t sum);
+    return !sum.high_negative[sum.borrow] && !(sum.low_zero && sum.high_zero[sum.borrow]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                            s1_valid;
   logic                            s1_lane;
@@ -189,11 +244,11 @@ module hd_tcp
   logic           [     SEQ_W-1:0] s1_start_diff;
   logic           [     SEQ_W-1:0] s1_end_diff;
   logic           [     SEQ_W-1:0] s1_end_diff_fin;
-  logic           [     SEQ_W-1:0] s1_window_diff;
+  split_sum_t                      s1_window_sum;
   logic           [          15:0] s1_window;
-  logic           [     SEQ_W-1:0] s1_start_ack_diff;
-  logic           [     SEQ_W-1:0] s1_ack_scan_diff;
-  logic           [     SEQ_W-1:0] s1_ack_point_diff;
+  split_sum_t                      s1_start_ack_sum;
+  split_sum_t                      s1_ack_scan_sum;
+  split_sum_t                      s1_ack_point_sum;
   logic                            s1_keepalive;
   logic           [     SEQ_W-1:0] s1_ack_minus_one;
   logic           [     SEQ_W-1:0] s1_udp_end;
@@ -246,13 +301,14 @@ module hd_tcp
       s1_data_end <= s0_data_end;
       s1_start_diff <= s0_data_seq - sender.next_seq;
       s1_end_diff <= s0_data_end - sender.next_seq;
-      s1_end_diff_fin <= s0_data_end + ONE - sender.next_seq;
-      s1_window_diff <= s0_data_end - sender.next_seq + SEQ_W'(sender.ack_distance) -
-          s0_scaled_window;
-      s1_window <= s0_window;
-      s1_start_ack_diff <= s0_data_seq - sender.next_seq + SEQ_W'(sender.ack_distance);
-      s1_ack_scan_diff <= s0_ack - receiver.next_seq;
-      s1_ack_point_diff <= s0_ack - receiver.next_seq + SEQ_W'(receiver.ack_distance);
+      s1_end_diff_fin <= s0_data_end_fin - sender.next_seq;
+      s1_window_sum <= split_sum(
+          s0_data_end, sender.next_seq, sender.ack_distance, s0_scaled_window
+      );
+      s1_window <= !syn ? s0_window : (s0_window >> syn_scale) + 16'((s0_window & syn_mask) != '0);
+      s1_start_ack_sum <= split_sum(s0_data_seq, sender.next_seq, sender.ack_distance, '0);
+      s1_ack_scan_sum <= split_sum(s0_ack, receiver.next_seq, '0, '0);
+      s1_ack_point_sum <= split_sum(s0_ack, receiver.next_seq, receiver.ack_distance, '0);
       s1_keepalive <= (s0_payload_len == LEN_W'(1)) && (s0_data_seq + ONE == sender.next_seq);
       s1_ack_minus_one <= s0_ack - ONE;
       s1_udp_end <= sender.next_seq + length32;
@@ -298,6 +354,8 @@ module hd_tcp
   logic                       end_above;
   logic                       end_below;
   logic                       beyond_window;
+  logic                       ack_beyond_scan;
+  logic                       ack_beyond_point;
   logic                       below_window;
   logic                       untracked;
   logic                       closed;
@@ -349,10 +407,12 @@ module hd_tcp
   assign start_above = !s1_start_diff[SEQ_W-1] && !s1_start_at_scan;
   assign end_above = !s1_end_diff[SEQ_W-1] && !s1_end_at_scan;
   assign end_below = s1_end_diff[SEQ_W-1];
-  assign beyond_window = !s1_window_diff[SEQ_W-1] && (s1_window_diff != '0);
+  assign beyond_window = split_positive(s1_window_sum);
   assign below_window = s1_start_diff[SEQ_W-1:SEQ_W-2] == 2'b10;
   assign keepalive = s1_keepalive;
-  assign below_ack = s1_start_ack_diff[SEQ_W-1];
+  assign below_ack = split_negative(s1_start_ack_sum);
+  assign ack_beyond_scan = split_positive(s1_ack_scan_sum);
+  assign ack_beyond_point = split_positive(s1_ack_point_sum);
   assign untracked = s1_untracked;
   assign closed = s1_closed;
   assign expired = s1_expired;
@@ -534,8 +594,7 @@ module hd_tcp
     end else if (flag_syn) begin
       // A repeated SYN never moves the scan point
       syn_data = has_data;
-    end else if (flag_ack && s1_receiver.flags.isn_valid && !s1_ack_scan_diff[SEQ_W-1] &&
-                 s1_ack_scan_diff != '0) begin
+    end else if (flag_ack && s1_receiver.flags.isn_valid && ack_beyond_scan) begin
       // Acknowledges bytes that were never forwarded
       drop        = 1'b1;
       ack_ahead   = 1'b1;
@@ -603,16 +662,14 @@ module hd_tcp
       // Acknowledgement
       if (flag_ack) begin
         next_receiver.window = s1_window;
-        if (s1_receiver.flags.isn_valid && !s1_ack_point_diff[SEQ_W-1] &&
-            s1_ack_point_diff != '0) begin
+        if (s1_receiver.flags.isn_valid && ack_beyond_point) begin
           ack_move                   = 1'b1;
           next_receiver.ack_distance = s1_ack_distance;
         end
         if (s1_receiver.flags.fin_seen && s1_acks_receiver) begin
           next_receiver.flags.fin_acked = 1'b1;
         end
-        if (s1_state_syn_rcvd && s1_from_initiator && s1_handshake_ack &&
-            s1_handshake_seq) begin
+        if (s1_state_syn_rcvd && s1_from_initiator && s1_handshake_ack && s1_handshake_seq) begin
           next_state = FLOW_ESTABLISHED;
         end
       end
