@@ -400,7 +400,8 @@ initiator can do; the old record then ends with a reuse record. Otherwise the HB
 dropped with an alert. The table takes one operation every cycle. An
 operation on a set that an older one has not yet written takes the newer set
 from the stage ahead of it or from the write register, so no operation waits
-for another.
+for another. Each way is kept in a RAM of its own and is written only when the
+operation changes that way.
 
 A sweep reads one set in every cycle the table's port is otherwise idle, with
 the time taken from ``time_ns``, so entries age without traffic. It clears the
@@ -697,7 +698,10 @@ with the ISN already held keeps the responder's scan point, so the bytes
 scanned after the first are not scanned again. The comparisons of the
 direction with the initiator and of the SYN-ACK's sequence number with the
 held ISN are registered in stage 1 of ``hd_tcp``, so stage 2 sees one more
-flag in each condition.
+flag in each condition. The window and acknowledgement tests need only the
+sign of a sum and whether it is zero. Stage 1 keeps the low half of each sum
+with the borrow it passes up and the high half for every borrow, and stage 2
+selects.
 
 The rules for the segment store, settled ahead of its RTL, are these. On
 overlap the first-arrived data wins. Overlapping bytes are compared when both

@@ -285,18 +285,29 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        111.4 with it. The store's own answer times under load are not
        measured.
    * - Timing of the whole-record half-open table
-     - Missed before repair. ``make synth TOP=hd_ftab`` (951,097 cells,
-       138,570 registers, 6.3 GB peak) misses by 458.9 ps before repair at
-       2,000 or more endpoints, and meets the clock with 44 ps to spare in
-       synthesis's estimate. The worst path runs from the insert queue's read
-       pointer through the queue's read select, which drives 74 loads, into
-       the fingerprint of the write-back head in ``hd_ftab_op`` (458.9 ps).
-       Next come the nets from ``write_set`` in ``hd_ftab_half`` through a
-       gate that drives the write enables of 64 register-file macros
-       (452.1 ps). In the estimate the latest path runs from a mover's lock
-       bucket into the same head fingerprint. The free bit of a lookup is
-       cleared from its own decoded register, so the lookup token no longer
-       fans out into the free bits.
+     - Missed before repair. ``make synth TOP=hd_ftab`` (951,194 cells,
+       138,574 registers, 6.3 GB peak) misses by 916.1 ps before repair at
+       2,000 or more endpoints, and meets the clock with 58 ps to spare in
+       synthesis's estimate. The worst path runs from the lookup token of
+       ``hd_ftab_dlv``, whose inverter drives 45 loads, into the error flag of
+       its first stage (916.1 ps). Next come the insert queue's read pointer
+       into the fingerprint of the write-back head in ``hd_ftab_op``
+       (498.0 ps) and the read enables of the half-open table, which one gate
+       drives at 64 register-file macros from ``stage0_valid`` of
+       ``hd_ftab_half`` (426.3 ps). In the estimate the latest path runs from
+       a mover's memory request into the movers' request register. The free
+       bit of a lookup is cleared from its own decoded register, so the lookup
+       token no longer fans out into the free bits.
+
+       The half-open table keeps each way in a RAM of its own, written only
+       when the operation changes that way, so a write enable reaches 16
+       macros. Its write enables, 452.1 ps short before that change, are not
+       among the failing endpoints of the target's report. A report of them
+       added to the same synthesis script, run outside the make target on the
+       same sources, gives 1,168.2 ps of slack, from ``write_set`` through
+       the row decode. The read enables can't be split the same way, because
+       every operation reads all four ways and synthesis joins equal
+       registers. They need a registered row select inside the RAM wrapper.
    * - Timing of the full design
      - Not measured. One synthesis of the whole block ran out of memory at
        15.6 GB in mapping, so ``make synth TOP=hd_top`` now synthesizes each
@@ -338,14 +349,20 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        changes);
        ``hd_engine`` with ``engine_index``
        tied (``make synth TOP=hd_engine_tied FLIST='rtl/common/common.f
-       rtl/common/prims.f rtl/engine/engine.f syn/engine_tied.f'``) by 49.1 ps
-       at 7 endpoints, in ``hd_tcp`` into ``s1_window_diff`` (49.1 ps) and
-       ``s1_ack_point_diff`` (33.6 ps) and from ``desc_dir`` into
-       ``ack_target`` (25.7 ps), 21 ps in the estimate. The engine's record RAM
-       takes its write select from the ``dlv_in`` input through unbuffered nets
-       of fan-out 24 into the macro pins, and small lane changes moved that
-       path up to 1,015.3 ps before repair, so its address and data should be
-       registered. ``hd_ftab`` is in the row above. ``hd_seg`` was not
+       rtl/common/prims.f rtl/engine/engine.f syn/engine_tied.f'``) by 37.1 ps
+       at one endpoint (125,901 cells, 27,677 registers, 64 ps in the
+       estimate), a plain 32-bit subtraction of registers into
+       ``s1_start_diff`` of ``hd_tcp``. Before the lane's sums started from
+       registered operands and the window and acknowledgement tests of
+       ``hd_tcp`` were split into halves, the same target missed by 177.0 ps
+       at 34 endpoints, from ``desc_dir`` through the direction
+       select into ``ack_target`` (177.0 ps), ``append_page`` and
+       ``slide_from``, and into ``s1_window_diff`` (100.4 ps). The engine's
+       record RAM takes its write select from the ``dlv_in`` input through
+       unbuffered nets of fan-out 24 into the macro pins. Small lane changes
+       moved that path up to 1,015.3 ps before repair, and to 462.8 ps in one
+       build taken while the sums were split, so its address and data should
+       be registered. ``hd_ftab`` is in the row above. ``hd_seg`` was not
        synthesized whole since it missed by 398.9 ps. Of its modules alone,
        ``hd_seg_chunks`` meets the clock (53.8 ps), ``hd_seg_hold`` misses by
        103.5 ps only on paths from its ``result_valid`` and ``internal_valid``
