@@ -386,7 +386,19 @@ module hd_age_walk
   end
 
   // Tail word k holds entry k + 1, and line word k holds entry k
-  assign line_entry = from_tail ? tail[line_word-3'd1] : line.data[64*line_word+:64];
+  logic            [2:0] tail_index;
+  hd_timer_entry_t       tail_entry;
+
+  assign tail_index = line_word - 3'd1;
+
+  always_comb begin
+    tail_entry = '0;
+    for (int word = 0; word < TAIL_WORDS; word++) begin
+      if (tail_index == 3'(word)) tail_entry = tail[word];
+    end
+  end
+
+  assign line_entry = from_tail ? tail_entry : line.data[64*line_word+:64];
 
   hd_fifo #(
       .WIDTH($bits(hd_timer_entry_t)),
