@@ -31,9 +31,9 @@ module hd_seg_evict
     input  logic                                              take_valid,
     input  logic          [        EVICT_W-1:0]               take_done_tag,
     input  logic          [       HOLDER_W-1:0]               take_holder,
-    input  logic          [           HOLDER_BUCKET_W:0]             take_chunks,
+    input  logic          [  HOLDER_BUCKET_W:0]               take_chunks,
     input  logic                                              any_holder,
-    input  logic          [           HOLDER_BUCKET_W:0]             largest_chunks,
+    input  logic          [  HOLDER_BUCKET_W:0]               largest_chunks,
     // Holder pipeline
     output logic                                              op_valid,
     input  logic                                              op_ready,
@@ -78,52 +78,52 @@ module hd_seg_evict
   // A full holder table evicts only a holder of at least this many chunks
   localparam logic [HOLDER_BUCKET_W:0] TABLE_VICTIM_CHUNKS = (HOLDER_BUCKET_W + 1)'(64);
 
-  logic    [EVICTIONS-1:0]               busy;
-  logic    [EVICTIONS-1:0]               mark_due;
-  logic    [EVICTIONS-1:0]               task_due;
-  logic    [EVICTIONS-1:0]               cleanup_due;
-  logic    [EVICTIONS-1:0]               slot_wait;
-  victim_t [TAG_CODES-1:0]               victim;
-  logic    [TAG_CODES-1:0][HOLDER_W-1:0] victim_row;
-  logic    [TAG_CODES-1:0][  HOLDER_BUCKET_W:0] taken_chunks;
-  logic    [    CHUNK_W:0]               pending;
-  logic    [    CHUNK_W:0]               draining;
-  logic    [    CHUNK_W:0]               drained;
+  logic    [      EVICTIONS-1:0]                    busy;
+  logic    [      EVICTIONS-1:0]                    mark_due;
+  logic    [      EVICTIONS-1:0]                    task_due;
+  logic    [      EVICTIONS-1:0]                    cleanup_due;
+  logic    [      EVICTIONS-1:0]                    slot_wait;
+  victim_t [      TAG_CODES-1:0]                    victim;
+  logic    [      TAG_CODES-1:0][     HOLDER_W-1:0] victim_row;
+  logic    [      TAG_CODES-1:0][HOLDER_BUCKET_W:0] taken_chunks;
+  logic    [          CHUNK_W:0]                    pending;
+  logic    [          CHUNK_W:0]                    draining;
+  logic    [          CHUNK_W:0]                    drained;
 
-  logic    [  EVICT_W-1:0]               free_tag;
-  logic                                  tag_found;
-  logic                                  short;
-  logic                                  table_full;
-  logic                                  op_held;
-  logic                                  op_fire;
-  logic                                  op_load;
-  logic    [  EVICT_W-1:0]               mark_pick;
-  logic                                  mark_found;
-  logic    [  EVICT_W-1:0]               cleanup_tag;
-  logic                                  cleanup_found;
-  logic    [  EVICT_W-1:0]               task_pick;
-  logic                                  task_found;
-  logic                                  task_held;
-  logic    [  EVICT_W-1:0]               task_held_tag;
-  logic    [  EVICT_W-1:0]               task_tag;
-  logic                                  done_ours;
-  logic    [  EVICT_W-1:0]               done_tag;
-  logic    [EVICTIONS-1:0]               marked;
-  logic                                  read_valid;
-  logic    [ HOLDER_W-1:0]               read_holder;
-  logic    [HOLDER_CHUNKS_W-1:0]         read_count;
-  logic                                  read_emptied;
-  logic    [EVICTIONS-1:0]               read_match;
-  logic    [  EVICT_W-1:0]               read_tag;
-  logic                                  read_found;
-  logic    [HOLDER_CHUNKS_W-1:0]         read_left;
-  logic    [HOLDER_CHUNKS_W-1:0]         read_counted;
-  logic                                  given_valid;
-  logic    [ HOLDER_W-1:0]               given_holder;
-  logic    [   SLOT_W-1:0]               given_slot;
-  logic    [EVICTIONS-1:0]               given_match;
-  logic    [  EVICT_W-1:0]               given_tag;
-  logic                                  given_found;
+  logic    [        EVICT_W-1:0]                    free_tag;
+  logic                                             tag_found;
+  logic                                             short;
+  logic                                             table_full;
+  logic                                             op_held;
+  logic                                             op_fire;
+  logic                                             op_load;
+  logic    [        EVICT_W-1:0]                    mark_pick;
+  logic                                             mark_found;
+  logic    [        EVICT_W-1:0]                    cleanup_tag;
+  logic                                             cleanup_found;
+  logic    [        EVICT_W-1:0]                    task_pick;
+  logic                                             task_found;
+  logic                                             task_held;
+  logic    [        EVICT_W-1:0]                    task_held_tag;
+  logic    [        EVICT_W-1:0]                    task_tag;
+  logic                                             done_ours;
+  logic    [        EVICT_W-1:0]                    done_tag;
+  logic    [      EVICTIONS-1:0]                    marked;
+  logic                                             read_valid;
+  logic    [       HOLDER_W-1:0]                    read_holder;
+  logic    [HOLDER_CHUNKS_W-1:0]                    read_count;
+  logic                                             read_emptied;
+  logic    [      EVICTIONS-1:0]                    read_match;
+  logic    [        EVICT_W-1:0]                    read_tag;
+  logic                                             read_found;
+  logic    [HOLDER_CHUNKS_W-1:0]                    read_left;
+  logic    [HOLDER_CHUNKS_W-1:0]                    read_counted;
+  logic                                             given_valid;
+  logic    [       HOLDER_W-1:0]                    given_holder;
+  logic    [         SLOT_W-1:0]                    given_slot;
+  logic    [      EVICTIONS-1:0]                    given_match;
+  logic    [        EVICT_W-1:0]                    given_tag;
+  logic                                             given_found;
 
   hd_prio_enc #(
       .N(EVICTIONS)
@@ -272,16 +272,26 @@ module hd_seg_evict
     assign given_match[tag] = given_valid && slot_wait[tag] && victim_row[tag] == given_holder;
   end
 
+  // Slot wait of the tag read back, selected within the tags in use
+  logic read_slot_wait;
+
+  always_comb begin
+    read_slot_wait = 1'b0;
+    for (int tag = 0; tag < EVICTIONS; tag++) begin
+      if (read_tag == EVICT_W'(tag)) read_slot_wait = slot_wait[tag];
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Tags
   // ---------------------------------------------------------------------------
 
-  assign done_ours = done_valid && done.kind == TASK_EVICT;
-  assign done_tag = EVICT_W'(done.tag);
+  assign done_ours  = done_valid && done.kind == TASK_EVICT;
+  assign done_tag   = EVICT_W'(done.tag);
 
   // The offer stays on its tag until the flow table takes it, because a tag
   // of lower index can be marked meanwhile and would win the pick
-  assign task_tag = task_held ? task_held_tag : task_pick;
+  assign task_tag   = task_held ? task_held_tag : task_pick;
   assign task_valid = task_held || task_found;
 
   always_ff @(posedge clk) begin
@@ -340,7 +350,7 @@ module hd_seg_evict
       end
       // An emptied victim without a slot gets no note if its flow released
       // it, so its tag ends in a clean-up that finds nothing to drain
-      if (read_found && read_emptied && slot_wait[read_tag] &&
+      if (read_found && read_emptied && read_slot_wait &&
           !(given_found && given_tag == read_tag)) begin
         cleanup_due[read_tag] <= 1'b1;
         slot_wait[read_tag]   <= 1'b0;
