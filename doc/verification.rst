@@ -1977,6 +1977,10 @@ ftab_clearslice        a table clear while an expiry task's lookup sits in the l
                        input slice must end
 ftab_clearpaused       a table clear after DRAINED is read with the block paused, with the
                        wheel sending a task after that read, must end
+ftab_clearretry        a table clear while a parked context's retry holds the stalled control
+                       port and an expiry task's lookup waits behind it: the task is answered
+                       with found = 0, only the retry is taken after the clear, and the task's
+                       lookup never reaches the port
 ftab_passlocked        five handshake lookups of a flow whose bucket a relocating insert holds,
                        with a lookup of other buckets after the first: the lookup of other
                        buckets is answered within 40 cycles and ahead of the held flow's, whose

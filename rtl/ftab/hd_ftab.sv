@@ -211,6 +211,7 @@ module hd_ftab #(
   logic                                          task_mem_ready;
   hd_mem_req_t                                   task_mem_req;
   logic                                          task_control_valid;
+  logic                                          task_control_granted;
   logic                                          task_control_ready;
   hd_lookup_t                                    task_control_req;
 
@@ -597,6 +598,7 @@ module hd_ftab #(
       .mem_rsp_valid  (mem_table.rsp_valid && table_rsp_task),
       .mem_rsp        (mem_table.rsp),
       .control_valid  (task_control_valid),
+      .control_granted(task_control_granted),
       .control_ready  (task_control_ready),
       .control_req    (task_control_req),
       .done_valid     (ctl_done.valid),
@@ -615,6 +617,7 @@ module hd_ftab #(
   assign control_retry = control_locked ? control_locked_retry : !task_control_valid;
   assign control.valid = control_retry ? retry_valid : task_control_valid;
   assign control.req = control_retry ? retry_req : task_control_req;
+  assign task_control_granted = !control_retry;
   assign task_control_ready = control.ready && !control_retry;
   assign retry_ready = control.ready && control_retry;
 

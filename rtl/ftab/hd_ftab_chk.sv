@@ -16,6 +16,8 @@ module hd_ftab_chk (
     input logic control_valid,
     input logic control_ready,
     input hd_pkg::hd_lookup_t control_req,
+    input logic task_offered,
+    input logic task_granted,
     input logic event_valid,
     input logic event_ready,
     input hd_pkg::hd_event_t event_rec,
@@ -64,6 +66,10 @@ module hd_ftab_chk (
   assert property (control_valid && !control_ready |=> control_valid && $stable(control_req));
   event_hold :
   assert property (event_valid && !event_ready |=> event_valid && $stable(event_rec));
+
+  // A task lookup counted as offered is the one on the shared control port
+  task_offer_on_port :
+  assert property (task_offered |-> task_granted);
 
   // No bucket is in the chains of two movers
   localparam int LOCKS = hd_ftab_pkg::MOVERS * hd_ftab_pkg::MOVER_LOCKS;
@@ -194,6 +200,8 @@ bind hd_ftab hd_ftab_chk u_chk (
     .control_valid  (control.valid),
     .control_ready  (control.ready),
     .control_req    (control.req),
+    .task_offered   (u_task.offered),
+    .task_granted   (task_control_granted),
     .event_valid    (event_out.valid),
     .event_ready    (event_out.ready),
     .event_rec      (event_out.event_rec),

@@ -27,6 +27,7 @@ module hd_ftab_task #(
     input  hd_pkg::hd_mem_rsp_t                                 mem_rsp,
     // outcomes
     output logic                                                control_valid,
+    input  logic                                                control_granted,
     input  logic                                                control_ready,
     output hd_pkg::hd_lookup_t                                  control_req,
     output logic                                                done_valid,
@@ -188,18 +189,18 @@ module hd_ftab_task #(
   // Outcomes
   // ---------------------------------------------------------------------------
 
-  logic          done_out_valid;
-  logic          queue_valid;
-  logic          queue_ready;
-  hd_lookup_t    queue_head;
-  logic          hold_last;
-  logic          offered;
-  logic [COUNT_W-1:0] stale_count;
-  logic          stale_head;
-  logic          drop;
-  logic          done_push;
-  hd_ctl_done_t  done_in;
-  hd_ctl_done_t  drop_refusal;
+  logic                       done_out_valid;
+  logic                       queue_valid;
+  logic                       queue_ready;
+  hd_lookup_t                 queue_head;
+  logic                       hold_last;
+  logic                       offered;
+  logic         [COUNT_W-1:0] stale_count;
+  logic                       stale_head;
+  logic                       drop;
+  logic                       done_push;
+  hd_ctl_done_t               done_in;
+  hd_ctl_done_t               drop_refusal;
 
   hd_fifo_ram #(
       .WIDTH($bits(hd_lookup_t)),
@@ -218,7 +219,8 @@ module hd_ftab_task #(
       .count    (control_count)
   );
 
-  // Lookups queued at a clear's start
+  // Lookups queued at a clear's start. The control port is shared with the
+  // retries, so a head counts as offered only in a cycle the port carried it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hold_last   <= 1'b0;
@@ -226,7 +228,7 @@ module hd_ftab_task #(
       stale_count <= '0;
     end else begin
       hold_last <= hold;
-      offered   <= control_valid && !control_ready;
+      offered   <= control_valid && control_granted && !control_ready;
       if (hold && !hold_last) begin
         stale_count <= control_count - COUNT_W'(queue_valid && queue_ready);
       end else if (queue_valid && queue_ready && (stale_count != '0)) begin
@@ -252,7 +254,7 @@ module hd_ftab_task #(
   end
 
   assign done_push = (response_valid && !found) || drop;
-  assign done_in = (response_valid && !found) ? refusal : drop_refusal;
+  assign done_in   = (response_valid && !found) ? refusal : drop_refusal;
 
   hd_fifo #(
       .WIDTH($bits(hd_ctl_done_t)),

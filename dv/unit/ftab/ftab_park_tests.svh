@@ -377,3 +377,87 @@
     if (late == 0) fail("retry: no retry was waiting when the refusals began");
     check_table();
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Clear behind a retry
+  // ---------------------------------------------------------------------------
+
+  // The context manager takes nothing while a retry holds the control port,
+  // and an expiry task's lookup waits behind it. That lookup was never on the
+  // port, so the clear must refuse it, and only the retry may come out after
+  // the clear.
+  task automatic test_clearretry();
+    logic          [HANDLE_W-1:0] task_tag = HANDLE_W'(50);
+    bit            ok;
+    int            flow;
+    int            parked;
+    hd_slot_task_t request_value;
+    int            waited;
+    int            retries;
+
+    flow = new_flow(1'b1);
+    insert(flow, ok);
+    if (!ok) fail("clear retry: insert refused");
+    control.ready = 1'b0;
+    dones.delete();
+
+    // Retry on the port
+    parked = set_flow(9, 0);
+    half_open(parked, parked_record(parked));
+    waited = 0;
+    while (!control.valid && (waited < 4000)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!control.valid || (control.req.kind != TASK_RETRY)) begin
+      fail("clear retry: no retry on the control port");
+    end
+
+    // Task lookup queued behind it
+    request_value         = '0;
+    request_value.kind    = TASK_EXPIRY;
+    request_value.slot    = flows[flow].slot;
+    request_value.flow_id = flows[flow].flow_id;
+    request_value.tag     = task_tag;
+    @(negedge clk);
+    task_valid[0] = 1'b1;
+    task_req[0]   = request_value;
+    @(posedge clk);
+    while (!task_ready[0]) @(posedge clk);
+    @(negedge clk);
+    task_valid[0] = 1'b0;
+    wait_cycles(300);
+    if (!control.valid || (control.req.kind != TASK_RETRY)) begin
+      fail("clear retry: the retry left the port before it was taken");
+    end
+    if (dones.size() != 0) fail("clear retry: the task was answered before the clear");
+
+    // Clear, then the port is taken again
+    clear_bounded("clear retry");
+    wait_cycles(50);
+    if ((dones.size() != 1) || dones[0].found || (dones[0].tag != task_tag)) begin
+      fail($sformatf("clear retry: %0d refusals after the clear, expected one of tag %0d",
+                     dones.size(), task_tag));
+    end
+    @(negedge clk);
+    control.ready = 1'b1;
+    retries = 0;
+    for (int cycle = 0; cycle < 500; cycle++) begin
+      @(posedge clk);
+      if (control.valid && control.ready) begin
+        if (control.req.kind == TASK_RETRY) begin
+          retries++;
+        end else begin
+          fail($sformatf("clear retry: lookup of kind %s tag %0d taken after the clear",
+                         control.req.kind.name(), control.req.handle));
+        end
+      end
+    end
+    if (retries != 1) fail($sformatf("clear retry: %0d retries taken, expected 1", retries));
+    if (dones.size() != 1) begin
+      fail($sformatf("clear retry: %0d refusals in all, expected 1", dones.size()));
+    end
+    flows[flow].in_table = 1'b0;
+    flows[parked].in_table = 1'b0;
+    expect_fresh(new_flow(1'b0));
+  endtask

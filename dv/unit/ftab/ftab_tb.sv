@@ -2807,6 +2807,7 @@ module ftab_tb #(
       "halftime": test_halftime();
       "park":    test_park();
       "retry":   test_retry();
+      "clearretry": test_clearretry();
       "passlocked": test_passlocked();
       "passwrite": test_passwrite();
       "ownlocked": test_ownlocked();

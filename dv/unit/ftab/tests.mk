@@ -7,7 +7,7 @@
 # reach into the design and build the unit with themselves.
 FTAB_TESTS := lookup collide insdel reloc full half flood reuse reread task clear fill rate stream refuse burst
 FTAB_TESTS += halfrecord halftime park retry clearslice clearpaused readfail ownfail passlocked
-FTAB_TESTS += passwrite ownlocked newflows
+FTAB_TESTS += passwrite ownlocked newflows clearretry
 FTAB_SRCS  := rtl/ftab/hd_ftab_pkg.sv dv/unit/ftab/ftab_hbm.sv dv/unit/ftab/ftab_tb.sv
 
 define ftab_test
