@@ -291,7 +291,10 @@ queue. The head of the queue and the place ahead of it are registers. As
 the place ahead of the head takes its insert's fingerprint result, the
 writes made since the read are applied from the history, and every later
 write is applied while the insert waits there and at the head, so it never
-takes a slot that an operation ahead of it took or holds. Half-open writes, deletes and inserts that find a
+takes a slot that an operation ahead of it took or holds. The history
+entries that touch the insert's candidates are marked as it enters that
+place, so the result is combined only with the newest marked write of each
+candidate. Half-open writes, deletes and inserts that find a
 free slot and no candidate with their own fingerprint then take the write
 stage, two cycles for an insert.
 

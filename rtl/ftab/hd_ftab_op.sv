@@ -280,10 +280,9 @@ module hd_ftab_op #(
   // Fingerprint write history
   // ---------------------------------------------------------------------------
 
-  logic [HISTORY-1:0][STAMP_W-1:0] history_index;
-  logic [HISTORY-1:0][ SLOT_W-1:0] history_slot;
-  logic [HISTORY-1:0][   FP_W-1:0] history_fp;
-  logic [HISTORY-1:0]              history_valid;
+  logic [HISTORY-1:0][SLOT_W-1:0] history_slot;
+  logic [HISTORY-1:0][  FP_W-1:0] history_fp;
+  logic [HISTORY-1:0]             history_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -297,9 +296,8 @@ module hd_ftab_op #(
 
   always_ff @(posedge clk) begin
     if (history_write) begin
-      history_index <= {history_index[HISTORY-2:0], write_count};
-      history_slot  <= {history_slot[HISTORY-2:0], SLOT_W'(history_slot_in)};
-      history_fp    <= {history_fp[HISTORY-2:0], history_fp_in};
+      history_slot <= {history_slot[HISTORY-2:0], SLOT_W'(history_slot_in)};
+      history_fp   <= {history_fp[HISTORY-2:0], history_fp_in};
     end
   end
 
@@ -392,21 +390,32 @@ module hd_ftab_op #(
   // select therefore ends at a register, and the decision reads registers
   // only. An operation that returns from a place aside brings its
   // fingerprints with it.
-  logic                                 next_valid;
-  queued_t                              next;
-  logic                                 next_insert;
-  logic                                 next_fp_valid;
-  logic                                 next_ready;
-  logic                                 head_free;
-  queued_t                              fp_op;
-  logic                                 fp_take;
-  logic    [CANDIDATES-1:0][  FP_W-1:0] next_fp;
-  logic    [CANDIDATES-1:0][  FP_W-1:0] next_fp_now;
-  logic    [CANDIDATES-1:0][  FP_W-1:0] head_fp;
-  logic    [CANDIDATES-1:0][  FP_W-1:0] head_fp_now;
-  logic    [CANDIDATES-1:0][SLOT_W-1:0] fp_slot;
-  logic    [CANDIDATES-1:0][  FP_W-1:0] fp_now;
-  logic    [CANDIDATES-1:0][  FP_W-1:0] fp_next;
+  //
+  // The history entries that the operation must apply are marked per
+  // candidate as it enters the register, and the marks shift with the
+  // history. The take then only picks the youngest marked write, which keeps
+  // the stamp and slot compares off its path.
+  logic                                     next_valid;
+  queued_t                                  next;
+  logic                                     next_insert;
+  logic                                     next_fp_valid;
+  logic                                     next_ready;
+  logic                                     head_free;
+  queued_t                                  fp_op;
+  logic                                     fp_take;
+  logic    [CANDIDATES-1:0][      FP_W-1:0] next_fp;
+  logic    [CANDIDATES-1:0][      FP_W-1:0] next_fp_now;
+  logic    [CANDIDATES-1:0][      FP_W-1:0] head_fp;
+  logic    [CANDIDATES-1:0][      FP_W-1:0] head_fp_now;
+  logic    [CANDIDATES-1:0][    SLOT_W-1:0] fp_slot;
+  logic    [CANDIDATES-1:0][      FP_W-1:0] fp_now;
+  logic    [CANDIDATES-1:0][      FP_W-1:0] fp_next;
+  logic    [   STAMP_W-1:0]                 load_span;
+  logic    [CANDIDATES-1:0][    SLOT_W-1:0] load_slot;
+  logic    [   HISTORY-1:0][CANDIDATES-1:0] load_hits;
+  logic    [CANDIDATES-1:0]                 load_write_hit;
+  logic    [CANDIDATES-1:0]                 next_write_hit;
+  logic    [   HISTORY-1:0][CANDIDATES-1:0] next_hits;
 
   assign next_insert = next_valid && (next.op.op == WB_INSERT);
   assign fp_op = next;
@@ -428,18 +437,69 @@ module hd_ftab_op #(
     fp_slot[3] = slot_of(fp_op.op.bucket2[BBU-1:0], 1'b1);
   end
 
-  // The read, then every write at or after its stamp, oldest first
+  // Marks of an operation entering the register: the newest load_span
+  // entries are the writes at or after its read
   always_comb begin
-    fp_now = {result[7:4], result[3:0], result[15:12], result[11:8]};
-    for (int entry = HISTORY - 1; entry >= 0; entry--) begin
-      if (history_valid[entry] && ((history_index[entry] - fp_op.stamp) < STAMP_W'(HISTORY))) begin
-        for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
-          if (history_slot[entry] == fp_slot[candidate]) begin
-            fp_now[candidate] = history_fp[entry];
-          end
-        end
+    load_slot[0] = slot_of(queue_out.op.bucket1[BBU-1:0], 1'b0);
+    load_slot[1] = slot_of(queue_out.op.bucket1[BBU-1:0], 1'b1);
+    load_slot[2] = slot_of(queue_out.op.bucket2[BBU-1:0], 1'b0);
+    load_slot[3] = slot_of(queue_out.op.bucket2[BBU-1:0], 1'b1);
+  end
+
+  assign load_span = write_count - queue_out.stamp;
+
+  always_comb begin
+    for (int entry = 0; entry < HISTORY; entry++) begin
+      for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
+        load_hits[entry][candidate] = history_valid[entry] && (STAMP_W'(entry) < load_span) &&
+            (history_slot[entry] == load_slot[candidate]);
       end
     end
+    for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
+      load_write_hit[candidate] = SLOT_W'(history_slot_in) == load_slot[candidate];
+      next_write_hit[candidate] = SLOT_W'(history_slot_in) == fp_slot[candidate];
+    end
+  end
+
+  // Marks shift with the history
+  always_ff @(posedge clk) begin
+    if (next_load && history_write) begin
+      next_hits <= {load_hits[HISTORY-2:0], load_write_hit};
+    end else if (next_load) begin
+      next_hits <= load_hits;
+    end else if (history_write) begin
+      next_hits <= {next_hits[HISTORY-2:0], next_write_hit};
+    end
+  end
+
+  // The read, then the youngest marked write, picked by a tree of pairs
+  // (node n over nodes 2n and 2n + 1, the younger on the left)
+  localparam int PICK_SPAN = 1 << $clog2(HISTORY);
+
+  logic [CANDIDATES-1:0][FP_W-1:0] read_fp;
+
+  assign read_fp = {result[7:4], result[3:0], result[15:12], result[11:8]};
+
+  for (genvar candidate = 0; candidate < CANDIDATES; candidate++) begin : g_pick
+    logic [2*PICK_SPAN-1:1]           node_hit;
+    logic [2*PICK_SPAN-1:1][FP_W-1:0] node_fp;
+
+    always_comb begin
+      for (int leaf = 0; leaf < HISTORY; leaf++) begin
+        node_hit[PICK_SPAN+leaf] = next_hits[leaf][candidate];
+        node_fp[PICK_SPAN+leaf]  = history_fp[leaf];
+      end
+      for (int leaf = HISTORY; leaf < PICK_SPAN; leaf++) begin
+        node_hit[PICK_SPAN+leaf] = 1'b0;
+        node_fp[PICK_SPAN+leaf]  = '0;
+      end
+      for (int node = PICK_SPAN - 1; node > 0; node--) begin
+        node_hit[node] = node_hit[2*node] || node_hit[2*node+1];
+        node_fp[node]  = node_hit[2*node] ? node_fp[2*node] : node_fp[2*node+1];
+      end
+    end
+
+    assign fp_now[candidate] = node_hit[1] ? node_fp[1] : read_fp[candidate];
   end
 
   // The write of this cycle joins the history only at the next edge
@@ -447,7 +507,7 @@ module hd_ftab_op #(
     next_fp_now = fp_take ? fp_now : next_fp;
     head_fp_now = head_fp;
     for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
-      if (history_write && (SLOT_W'(history_slot_in) == fp_slot[candidate])) begin
+      if (history_write && next_write_hit[candidate]) begin
         next_fp_now[candidate] = history_fp_in;
       end
       if (history_write && (SLOT_W'(history_slot_in) == candidate_slot[candidate])) begin

@@ -86,6 +86,15 @@ module hd_ftab_task #(
   assign task_ready = can_accept ? grant : '0;
   assign task_in = task_req[grant_index];
 
+  // Key line address of every source, so the add runs beside the arbiter
+  logic [SOURCES-1:0][HBM_LINE_ADDR_W-1:0] source_line;
+
+  always_comb begin
+    for (int source = 0; source < SOURCES; source++) begin
+      source_line[source] = table_line_base + HBM_LINE_ADDR_W'({task_req[source].slot, 1'b0});
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Key line read
   // ---------------------------------------------------------------------------
@@ -103,7 +112,7 @@ module hd_ftab_task #(
   always_ff @(posedge clk) begin
     if (accept) begin
       mem_req.write           <= 1'b0;
-      mem_req.line            <= table_line_base + HBM_LINE_ADDR_W'({task_in.slot, 1'b0});
+      mem_req.line            <= source_line[grant_index];
       mem_req.lines_minus_one <= 2'd0;
       mem_req.tag             <= {TAG_GROUP_TASK, (TAG_W - 2 - ENTRY_W)'(0), next_entry};
       mem_req.group_last      <= 1'b1;
