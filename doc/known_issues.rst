@@ -209,22 +209,20 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        111.4 with it. The store's own answer times under load are not
        measured.
    * - Timing of the whole-record half-open table
-     - Missed before repair. ``make synth TOP=hd_ftab`` (951,097 cells,
-       138,570 registers, 6.3 GB peak) misses by 458.9 ps before repair at
-       2,000 or more endpoints, and meets the clock with 44 ps to spare in
-       synthesis's estimate. The worst path runs from the insert queue's read
-       pointer through the queue's read select, which drives 74 loads, into
-       the fingerprint of the write-back head in ``hd_ftab_op`` (458.9 ps).
-       These figures are of the design before an insert's fingerprint result
-       was taken in a register ahead of the head, which ends the queue's read
-       select at that register. The design with the register has not been
-       synthesized yet.
-       Next come the nets from ``write_set`` in ``hd_ftab_half`` through a
-       gate that drives the write enables of 64 register-file macros
-       (452.1 ps). In the estimate the latest path runs from a mover's lock
-       bucket into the same head fingerprint. The free bit of a lookup is
-       cleared from its own decoded register, so the lookup token no longer
-       fans out into the free bits.
+     - Missed before repair. ``make synth TOP=hd_ftab`` (953,942 cells,
+       143,497 registers, 6.3 GB peak) misses by 815.6 ps before repair and
+       meets the clock with 22 ps to spare in synthesis's estimate. The worst
+       path runs from the lookup token of ``hd_ftab_dlv`` into its first
+       delivery stage (``d1_candidate``), and 1,532 ps of it is one inverter
+       that drives 45 loads before buffering is added. Six endpoints of that
+       stage miss by more than 745 ps. The next 1,994 endpoints in the report
+       are the write enables of the register-file macros of ``hd_ftab_half``,
+       driven from ``write_set`` (461.4 ps). No endpoint of ``hd_ftab_op``,
+       ``hd_ftab_own`` or ``hd_ftab_task`` is among the 2,000 worst, so their
+       paths miss by less than 461.4 ps if at all, and the report gives no
+       closer figure for them. In the estimate the latest path runs from the
+       table base register into the movers' table request register in
+       ``hd_ftab_op``.
    * - Timing of the full design
      - Not measured. One synthesis of the whole block ran out of memory at
        15.6 GB in mapping, so ``make synth TOP=hd_top`` now synthesizes each
