@@ -2,7 +2,9 @@
 // hd_ftab_chk.sv: flow table handshake and invariant checks
 // =============================================================================
 
-module hd_ftab_chk (
+module hd_ftab_chk #(
+    parameter int HISTORY = 144
+) (
     input logic clk,
     input logic rst_n,
     input logic ctx_req_valid,
@@ -36,6 +38,11 @@ module hd_ftab_chk (
     input logic dlv_valid,
     input logic fp_take,
     input logic [8:0] history_span,
+    input logic marks_valid,
+    input logic [HISTORY-1:0][hd_ftab_pkg::CANDIDATES-1:0] marks,
+    input logic [HISTORY-1:0] history_valid,
+    input logic [HISTORY-1:0][hd_pkg::SLOT_W-1:0] history_slot,
+    input logic [hd_ftab_pkg::CANDIDATES-1:0][hd_pkg::SLOT_W-1:0] mark_slot,
     input logic half_valid,
     input logic half_sweep,
     input logic [hd_ftab_pkg::MOVERS*hd_ftab_pkg::MOVER_LOCKS-1:0] lock_valid,
@@ -164,7 +171,23 @@ module hd_ftab_chk (
   // The head takes an insert's fingerprints with every write since its read
   // in the history of 144
   history_covers :
-  assert property (fp_take |-> history_span <= 9'd144);
+  assert property (fp_take |-> history_span <= 9'(HISTORY));
+
+  // The marks of the operation ahead of the head are the history writes since
+  // its read that touch its candidates
+  logic [HISTORY-1:0][hd_ftab_pkg::CANDIDATES-1:0] marks_expected;
+
+  always_comb begin
+    for (int entry = 0; entry < HISTORY; entry++) begin
+      for (int candidate = 0; candidate < hd_ftab_pkg::CANDIDATES; candidate++) begin
+        marks_expected[entry][candidate] = history_valid[entry] && (9'(entry) < history_span) &&
+            (history_slot[entry] == mark_slot[candidate]);
+      end
+    end
+  end
+
+  history_marks :
+  assert property (marks_valid |-> marks == marks_expected);
 
   // The half-open sweep only takes cycles without an operation
   half_sweep_idle :
@@ -220,6 +243,11 @@ bind hd_ftab hd_ftab_chk u_chk (
     .dlv_valid      (ctx_dlv.valid),
     .fp_take        (u_op.fp_take),
     .history_span   (u_op.write_count - u_op.fp_op.stamp),
+    .marks_valid    (u_op.next_valid),
+    .marks          (u_op.next_hits),
+    .history_valid  (u_op.history_valid),
+    .history_slot   (u_op.history_slot),
+    .mark_slot      (u_op.fp_slot),
     .half_valid     (half_valid),
     .half_sweep     (u_half.sweep_issue),
     .lock_valid     (lock_valid),
