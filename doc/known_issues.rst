@@ -209,21 +209,26 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        111.4 with it. The store's own answer times under load are not
        measured.
    * - Timing of the whole-record half-open table
-     - Missed before repair. ``make synth TOP=hd_ftab`` (951,194 cells,
-       138,574 registers, 6.3 GB peak) misses by 916.1 ps before repair at
-       2,000 or more endpoints, and meets the clock with 58 ps to spare in
-       synthesis's estimate. The worst path runs from the lookup token of
-       ``hd_ftab_dlv``, whose inverter drives 45 loads, into the error flag of
-       its first stage (916.1 ps). Next come the insert queue's read pointer
-       into the fingerprint of the write-back head in ``hd_ftab_op``
-       (498.0 ps, a figure of the design before an insert's fingerprint
-       result was taken in a register ahead of the head, which has not been
-       synthesized yet) and the read enables of the half-open table, which one gate
-       drives at 64 register-file macros from ``stage0_valid`` of
-       ``hd_ftab_half`` (426.3 ps). In the estimate the latest path runs from
-       a mover's memory request into the movers' request register. The free
-       bit of a lookup is cleared from its own decoded register, so the lookup
-       token no longer fans out into the free bits.
+     - Missed before repair. ``make synth TOP=hd_ftab`` (953,942 cells,
+       143,497 registers, 6.3 GB peak) misses by 815.6 ps before repair and
+       meets the clock with 22 ps to spare in synthesis's estimate. The worst
+       path runs from the lookup token of ``hd_ftab_dlv`` into its first
+       delivery stage (``d1_candidate``), and 1,532 ps of it is one inverter
+       that drives 45 loads before buffering is added. Six endpoints of that
+       stage miss by more than 745 ps. The next 1,994 endpoints in the report
+       are the write enables of the register-file macros of ``hd_ftab_half``,
+       driven from ``write_set`` (461.4 ps). No endpoint of ``hd_ftab_op``,
+       ``hd_ftab_own`` or ``hd_ftab_task`` is among the 2,000 worst, so their
+       paths miss by less than 461.4 ps if at all, and the report gives no
+       closer figure for them. In the estimate the latest path runs from the
+       table base register into the movers' table request register in
+       ``hd_ftab_op``.
+
+       These figures are of the tree before the half-open table's ways got
+       RAMs of their own. On that change alone the same target gave
+       916.1 ps on the same delivery path, and the write enables were not
+       among its failing endpoints. The tree with both changes has not been
+       synthesized.
 
        The half-open table keeps each way in a RAM of its own, written only
        when the operation changes that way, so a write enable reaches 16
