@@ -231,6 +231,8 @@ class hd_ref_flow;
   int             load;
   hd_ref_dir      dirs        [2];
   hd_ref_run      runs        [$];
+  // Chunks of the held runs, kept by the segment store model at each change
+  int             held_chunks;
 
   function new(hd_ref_desc first_desc);
     desc = first_desc;

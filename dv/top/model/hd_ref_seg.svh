@@ -94,6 +94,8 @@ class hd_ref_seg;
   int        evictions_matched;
   int        releases;
   int        peak_chunks;
+  // Chunks held by every flow, summed as each flow's count changes
+  int        held_chunks;
   int        held_frames;
   string     notes             [$];
   string     errors            [$];
@@ -118,12 +120,6 @@ class hd_ref_seg;
     return total;
   endfunction
 
-  function int total_chunks(hd_ref_model model);
-    int total = 0;
-    foreach (model.flows[k]) total += flow_chunks(model.flows[k]);
-    return total;
-  endfunction
-
   function bit holding(hd_ref_flow flow);
     return flow.runs.size() > 0;
   endfunction
@@ -133,6 +129,8 @@ class hd_ref_seg;
     entry.ts = now_ns;
     entry.chunks = flow_chunks(flow);
     counts[flow.desc.flow_id].push_back(entry);
+    held_chunks += entry.chunks - flow.held_chunks;
+    flow.held_chunks = entry.chunks;
   endfunction
 
   // The count of a flow at a time, with the time it was reached
@@ -225,11 +223,8 @@ class hd_ref_seg;
         flow.runs.delete(touched[1]);
       end
     end
-    begin
-      int chunks_now = total_chunks(model);
-      if (chunks_now > peak_chunks) peak_chunks = chunks_now;
-    end
     count_changed(flow);
+    if (held_chunks > peak_chunks) peak_chunks = held_chunks;
     return 1'b1;
   endfunction
 
