@@ -90,6 +90,9 @@ class hd_ref_seg;
   // Chunk counts of every flow over time, and the arrival time of the
   // frame being modelled
   hd_ref_count_t counts[bit [31:0]][$];
+  // Largest count of each flow so far, which lets the victim check pass
+  // over flows that never held as much as the victim
+  int        count_peaks[bit [31:0]];
   longint    now_ns;
   int        evictions_matched;
   int        releases;
@@ -125,10 +128,14 @@ class hd_ref_seg;
   endfunction
 
   function void count_changed(hd_ref_flow flow);
+    bit [31:0] flow_id = flow.desc.flow_id;
     hd_ref_count_t entry;
     entry.ts = now_ns;
     entry.chunks = flow_chunks(flow);
-    counts[flow.desc.flow_id].push_back(entry);
+    counts[flow_id].push_back(entry);
+    if (!count_peaks.exists(flow_id) || entry.chunks > count_peaks[flow_id]) begin
+      count_peaks[flow_id] = entry.chunks;
+    end
     held_chunks += entry.chunks - flow.held_chunks;
     flow.held_chunks = entry.chunks;
   endfunction
@@ -583,7 +590,7 @@ class hd_ref_seg;
     foreach (counts[id]) begin
       hd_ref_count_t other;
       bit chosen = 1'b0;
-      if (id == mine) continue;
+      if (id == mine || count_peaks[id] < me.chunks) continue;
       other = count_at(id, at);
       if (other.chunks == 0) continue;
       // A holder with an eviction record after it reached its count was
