@@ -157,7 +157,8 @@ sim_verilator_suite_link = test -x $4/suite/sim && mkdir -p $2 && ln -sfn $(absp
 # the test's seed. The tests of SUITE_TESTS, the fourth argument, are then
 # built with the part into one suite binary, DIR/suite/sim, which runs the
 # test named by +suite_test.
-SIM_PART.verilator = verilator --cc $(SIM_VERILATOR_FLAGS) $(sim_verilator_coverage_part) --top-module $($1_PART) \
+SIM_PART.verilator = $(if $(COVERAGE),$(call sim_verilator_coverage_config,$2) &&) \
+  verilator --cc $(SIM_VERILATOR_FLAGS) $(sim_verilator_coverage_part) --top-module $($1_PART) \
   $(addprefix -G,$($1_PART_PARAMS)) --hierarchical $(SIM_VERILATOR_JOBS) --lib-create $($1_PART) --Mdir $2 \
   $(call flist_args,$($1_PART_FLISTS)) >> $3 2>&1 \
   && $(MAKE) -s -C $2 -f V$($1_PART)_hier.mk $(SIM_VERILATOR_PART_MAKE) hier_build >> $3 2>&1 \
@@ -188,11 +189,20 @@ sim_verilator_suite = mkdir -p $2/suite \
 SIM_COVERAGE_PART_FLAGS  := --coverage-line
 SIM_COVERAGE_SUITE_FLAGS := --coverage-user
 
+# The files that the exclusion table marks "off" get no counters, through a
+# configuration file written into the part's folder from that table. The
+# leading wildcard lets each pattern match wherever a hierarchical block's
+# build names the file from.
+# $(call sim_verilator_coverage_config,DIR): DIR/coverage_off.vlt
+sim_verilator_coverage_config = { echo '`verilator_config'; \
+  awk '$$1 !~ /^\#/ && NF >= 3 && $$2 == "off" { printf "coverage_off -file \"*%s\"\n", $$1 }' \
+    $(COVERAGE_EXCLUDE); } > $1/coverage_off.vlt
+
 # The main that --main generates writes the counts after the final call,
 # which deletes the part's model and its counters with it, and top_reset
 # died writing them. The suite of a coverage build has a main of its own.
 SIM_COVERAGE_MAIN := $(TOOLS_DIR)/verilator_coverage_main.cpp
-sim_verilator_coverage_part  = $(if $(COVERAGE),$(SIM_COVERAGE_PART_FLAGS))
+sim_verilator_coverage_part  = $(if $(COVERAGE),$(SIM_COVERAGE_PART_FLAGS) $2/coverage_off.vlt)
 sim_verilator_coverage_suite = $(if $(COVERAGE),$(SIM_COVERAGE_SUITE_FLAGS))
 sim_verilator_coverage_run   = $(if $(COVERAGE),+verilator+coverage+file+$(call COVERAGE_FILE.verilator,$2))
 
