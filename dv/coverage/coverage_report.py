@@ -11,6 +11,7 @@ Exit status: 0 when the total of lines and of branches reaches the target,
 
 import argparse
 import fnmatch
+import glob
 import re
 import sys
 from collections import OrderedDict
@@ -72,8 +73,10 @@ def read_info(path):
 # Exclusions
 # -----------------------------------------------------------------------------
 def read_exclusions(path):
-    """Rows of (pattern, first, last, reason); first and last are None for a
-    whole file. A pattern is a path glob or a module name."""
+    """Rows of (pattern, first, last, reason, row number, off); first and last
+    are None for a whole file. A pattern is a path glob or a module name. A
+    row with "off" names files that the build gives no counters at all, and
+    its pattern must be a path glob."""
     rows = []
     with open(path, encoding="utf-8") as table:
         for number, raw in enumerate(table, 1):
@@ -84,14 +87,17 @@ def read_exclusions(path):
             if len(fields) < 3 or not fields[2].strip():
                 raise InputError(f"{path}:{number}: an exclusion needs a pattern, lines and a reason")
             pattern, lines, reason = fields
-            if lines == "all":
+            off = lines == "off"
+            if off and "/" not in pattern:
+                raise InputError(f"{path}:{number}: a row built without counters needs a path glob")
+            if lines in ("all", "off"):
                 first = last = None
             else:
                 match = re.fullmatch(r"(\d+)-(\d+)", lines)
                 if not match or int(match.group(1)) > int(match.group(2)):
-                    raise InputError(f"{path}:{number}: lines must be 'all' or FIRST-LAST")
+                    raise InputError(f"{path}:{number}: lines must be 'all', 'off' or FIRST-LAST")
                 first, last = int(match.group(1)), int(match.group(2))
-            rows.append((pattern, first, last, reason, number))
+            rows.append((pattern, first, last, reason, number, off))
     return rows
 
 
@@ -129,6 +135,26 @@ def main():
     sources = {name: data for name, data in files.items() if name.startswith(root)}
     if not sources:
         print(f"coverage: no counts of a source under {root}")
+        return 1
+
+    # Files built without counters must exist and must have no counts, so
+    # that a row that no longer applies, or a build that counted them after
+    # all, fails the report
+    built_off = [row for row in exclusions if row[5]]
+    exclusions = [row for row in exclusions if not row[5]]
+    off_files = {}
+    failed = False
+    for row in built_off:
+        off_files[row[4]] = sorted(glob.glob(row[0]))
+        if not off_files[row[4]]:
+            print(f"coverage: exclusion {row[0]} off (line {row[4]}) matches no file")
+            failed = True
+        counted = sorted(name for name in files if matches(row[0], name))
+        if counted:
+            print(f"coverage: exclusion {row[0]} off (line {row[4]}) is built without counters, "
+                  f"but {len(counted)} of its files have counts, such as {counted[0]}")
+            failed = True
+    if failed:
         return 1
 
     # Exclusions
@@ -175,9 +201,11 @@ def main():
     print()
 
     print("Excluded, with the lines and branches each row takes out")
-    for pattern, first, last, reason, number in exclusions:
+    for pattern, first, last, reason, number, _off in exclusions:
         lines = "all" if first is None else f"{first}-{last}"
         print(f"  {pattern} {lines}: {used[number][0]} lines, {used[number][1]} branches ({reason})")
+    for pattern, _first, _last, reason, number, _off in built_off:
+        print(f"  {pattern} off: {len(off_files[number])} files built without counters ({reason})")
     print()
 
     # Cover points
