@@ -28,10 +28,8 @@ ref_refuse_DUT    := tb_ref_refuse
 ref_refuse_SEED   := 42
 ref_refuse_KNOWN  :=
 
-# Top-level tests, as test name and seed. Runs start in this order, so the
-# longest runs in the cycle-based simulator come first (top_reload_wrap and
-# top_rejoin_span), then the preloaded tests of the event-driven simulator,
-# longest first (top_line_rate takes two memory slots), then the rest.
+# Top-level tests, as test name and seed. Runs start in this order after
+# those of RUN_FIRST below.
 TOP_TESTS := \
   top_reload_wrap:74 \
   top_rejoin_span:69 \
@@ -104,10 +102,14 @@ TOP_TESTS := \
   top_clear_visit:226 \
   top_evict_insert_cell:227
 
-# Runs of the cycle-based simulator that start first, longest first by their
-# processor time in the last full run of the suite (Hiddenite-DPI
-# Verification, section 3.4)
-RUN_FIRST := top_reload_wrap top_rejoin_span top_page_share top_rejoin top_corners \
+# Runs that start first, longest first by their processor time in the last
+# full run of the suite (Hiddenite-DPI Verification, section 3.4). The runs
+# of the event-driven simulator lead, because memory slots are taken in this
+# order and need no part. top_line_rate comes first of them, because it
+# waits for two free slots and holds back every later run while it waits.
+RUN_FIRST := top_line_rate top_reasm_attack top_syn_flood top_holder_full top_ret_both \
+  top_ret_flood \
+  top_reload_wrap top_rejoin_span top_page_share top_rejoin top_corners \
   top_jumbo_pages top_slow_writeback top_expiry_race top_reset top_ret_stale top_new_flows \
   top_fast_flow
 
