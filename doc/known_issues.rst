@@ -293,15 +293,29 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
    * - CI time
      - Missed. The last run of ``.ci/run`` on a fresh clone with 8 cores and an
        empty HOME, with every check in one make call, passed in 35.9 minutes
-       and 227.0 processor minutes against the aim of 30 minutes. The block's
-       part in the cycle-based simulator took 20.7 minutes of wall time, and
-       ``top_reasm_attack`` in the event-driven simulator 20.2 minutes, 5.6 of
-       them waiting for a memory slot. No run pinned to two cores was made.
-       Half the processor time, about 114 minutes, estimates such a run, which
-       would miss the aim of 100 minutes. The six tests with the fingerprint
-       preload still run in the event-driven simulator, each a whole-block
-       run that holds two cores, because the prebuilt block hides the RAM
-       models that the preload writes.
+       and 227.0 processor minutes against the aim of 30 minutes, before the
+       coverage counters were built. The block's part in the cycle-based
+       simulator took 20.7 minutes of wall time, and ``top_reasm_attack`` in
+       the event-driven simulator 20.2 minutes, 5.6 of them waiting for a
+       memory slot. ``.ci/run`` has not been run since, and no run pinned to
+       two cores was made. The estimate below is made from that run and the
+       figures of the Hiddenite-DPI Verification, sections 3.4.2 and 4.4. The
+       counters as first built raised the processor time of the part and suite
+       by 93%. With the checkers and the RAM macro models now built without
+       counters, the part and suite took 82% of the processor time of that
+       first build, at a lower load that accounts for part of the drop, and a
+       run took 3% less to 5% more than without counters. On the last run's
+       part of 3,319 processor seconds and cycle-based runs of 106 processor
+       minutes, the counters would now add about 32 processor minutes to the
+       part and at most 5 to the runs. The model's cut in ``top_holder_full``
+       (12.9%) would save about 1 processor minute, and no figure of
+       ``top_reasm_attack`` before the change was measured. The estimate is
+       therefore about 263 processor minutes. Half of it, about 132 minutes,
+       estimates a run on two cores, which would miss the aim of 100 minutes,
+       and on 8 cores the processor time alone needs at least 33 minutes, above
+       the aim of 30. The six tests with the fingerprint preload still run in
+       the event-driven simulator, each a whole-block run that holds two cores,
+       because the prebuilt block hides the RAM models that the preload writes.
    * - Coverage
      - Not measured over the whole suite, so the target of 90% of lines and
        90% of branches is open. ``make coverage`` merges the counts of the
@@ -319,9 +333,9 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        subset left 8 of them unhit. The other points need cover properties
        bound inside the prebuilt part, which is not built. The counters
        raised the processor time of the part by 93% and of a run by 15% to
-       47%, which ``.ci/run`` pays because it names ``coverage``, an
-       estimated 90 processor minutes and 10 minutes of wall time on top of
-       the CI time above.
+       47% as first built. The checkers and the RAM macro models are now
+       built without counters, and what ``.ci/run`` pays for them, because
+       it names ``coverage``, is part of the CI time above.
    * - Formal proofs
      - ``make formal`` proves the chunk allocator, the binder's completion
        order and its single write of each write-back command, and the

@@ -1673,6 +1673,126 @@ A group's peak of 6 to 7.1 GB lies above the 6 GB of a memory slot, so three
 groups or long runs at once take about 20 GB of the 23 GB machine. The
 processor time of a whole ``make test`` with the groups was not measured.
 
+3.4.2 Processor time of the checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures below were measured to cut the processor time of ``.ci/run``
+without dropping a check. They were taken on the shared 8-core machine at a
+load average of 15 to 31, with the part built at three make jobs, and they
+compare only with each other. At that load the event-driven runs took about
+twice the processor time of the table in section 3.4 (``top_holder_full``
+907.8 s against 464.9 s).
+
+The six longest cycle-based runs were sampled at 499 Hz for 120 s from 30 s
+after their start, on the suite binary of ``make
+build/test/verilator/hd_top.part`` run with the plusargs of ``make test``.
+Their shares of the samples are given in the table below. The remainder
+holds the C library, the simulator's runtime and the calls into the
+engine's library.
+
+==================== ========= ========= ======================= ============
+Run                  Block, %  Engine, % Testbench and model, %  Remainder, %
+==================== ========= ========= ======================= ============
+top_reload_wrap      72.1      17.4      3.7                     7.0
+top_rejoin_span      72.0      17.6      3.9                     6.7
+top_page_share       70.0      17.6      4.0                     8.4
+top_rejoin           72.1      16.8      3.9                     6.9
+top_corners          72.4      17.1      3.9                     6.4
+top_jumbo_pages      71.8      17.2      3.8                     6.9
+==================== ========= ========= ======================= ============
+
+The testbench and the reference model hold about 4% of these runs, so
+their time is the block's evaluation and nothing in the testbench was
+changed for them. In the event-driven simulator the check after the traffic
+of ``top_holder_full`` took 49 s of wall time. Most of it went to the
+segment store model, which summed the chunks of every flow of the model at
+each held frame, the 16,584 preloaded flows for each of 16,454 held frames.
+The model now keeps each flow's count and their sum as the counts change,
+and its victim check passes over flows that never held as many chunks as
+the victim. The runs of ``make test T=<test>`` before and after are given
+in the table below. ``top_holder_full`` printed the same lines before and
+after, times aside.
+
+==================== ================== ================== =====================================
+Run                  Before, s          After, s           Note
+==================== ================== ================== =====================================
+top_holder_full      907.8 processor,   791.0 processor,   check after the traffic 49 s, then
+                     494.5 wall         417.9 wall         4 s
+top_reasm_attack     not measured       2,566.9 processor, 1,236 errors, see below
+                                        2,213.7 wall
+==================== ================== ================== =====================================
+
+The run of ``top_reasm_attack`` on the tree before the change was stopped
+after 13.6 minutes to free its memory slot, once the simulator had restarted
+at a slower level, so it has no figure here. After the change the test
+failed with 1,236 errors, where its known issue names 1,204. The block's
+own counters differed as well (HELD_DROPS 1,508 against the 1,514 of the
+known issue), and the block's RTL has changed since that issue was written,
+so the run does not show whether the model's change moved the count. Both
+changes to the model leave every value it computes as it was, and the
+model's self-test passed. Whether the count of this test is unchanged
+remains open until both trees are run.
+
+The coverage counters were measured with ``make COVERAGE=1
+build/test/verilator/hd_top.part T='top_smoke top_reset'``, once on the
+tree before the change and once with the checkers and the RAM macro models
+built without counters (section 4.2). The runs are the suite binary of
+that build with the plusargs of ``make test``, and the coverage figures
+those of ``make coverage T=top_smoke``. The figures are given in the table
+below, with the runs of the same tests without counters from the
+suite binary of ``make build/test/verilator/hd_top.part`` on ten tests.
+
+====================================== ============ =============== ===============
+Step                                   No counters  Before          After
+====================================== ============ =============== ===============
+block's part, wall time to its library 1,135 s      1,666 s         1,090 s
+part and suite, processor time         not measured 3,049.9 s       2,490.7 s
+part and suite, wall time              not measured 1,854.3 s       1,231.3 s
+counters in the block, engine aside    none         259,436         112,826
+C++ of the block, engine aside         203 MB       358 MB          263 MB
+``top_smoke``, processor time          52.2 s       77.9 s          50.8 s
+``top_reset``, processor time          235.6 s      375.3 s         246.2 s
+``top_smoke``, lines                   none         7,949 of 10,252 7,949 of 10,252
+``top_smoke``, branches                none         2,854 of 4,319  2,854 of 4,319
+====================================== ============ =============== ===============
+
+The change took out 146,610 of the counters, 57% of them, most of them in
+the models of the RAM macros, which have a set for each of the thousands of
+tiles and whose counts the report took out anyway. The report of
+``top_smoke`` gave the same lines and branches for every unit and the same
+count for every cover point before and after. With the counters as now
+built, a run took 3% less to 5% more processor time than without them, where
+it took 49% to 59% more before. Every build of the table started from an
+empty compiler cache, as in CI. The build after the change met a load
+average of about 14 and the one before it 25 to 31, which accounts for part
+of the drop in processor time.
+
+The fast code of the part is compiled at -O1 and the code that runs once at
+-O0. A build at -O2 for the fast code (``make COVERAGE=1
+SIM_VERILATOR_PART_MAKE='OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2'
+build/test/verilator/hd_top.part``) was stopped after 24 minutes, when 3 of
+its 262 files had each taken more than 7 processor minutes and were still
+compiling. One of them, ``Vhd_top___024root__5.cpp`` (0.77 MB), then took
+20.6 s of user time at -O1 and 410.3 s at -O2, compiled alone with the
+same flags. The build levels therefore stay as they were, and the effect of
+-O2 on the runs was not measured.
+
+The runs of the event-driven simulator lead ``RUN_FIRST`` in
+``dv/top/tests.mk``, so that they take the memory slots in the order
+``top_line_rate``, ``top_reasm_attack``, ``top_syn_flood``,
+``top_holder_full``, ``top_ret_both`` and ``top_ret_flood``.
+``top_line_rate`` takes two slots and, ranked behind another run, held back
+every later run while it waited for two. With three slots and the
+processor times of section 3.4, the six would end after about 930 s of
+their own time in this order, against about 990 s in the order before.
+That is an estimate from those figures, not a measured run.
+
+The time limits of the proofs and the mutants were not changed, because no
+run of ``make formal`` or ``make mutants`` was measured here. Neither
+``.ci/run`` nor the whole suite was run, and no run was pinned to two
+cores. The estimate of the CI time from these figures is given in the
+Hiddenite-DPI Known Issues, section 4.
+
 3.5 Segment store unit tests
 ----------------------------
 
@@ -2141,8 +2261,11 @@ part's libraries lie outside ``rtl/`` and are not counted.
 --------------
 
 Each exclusion is a row of ``dv/coverage/exclusions.txt`` with its reason,
-and the report gives the lines and branches that each row takes out. The
-rows are listed in the table below.
+and the report gives the lines and branches that each row takes out. A row
+marked ``off`` names files that the coverage build gives no counters at
+all, and the report fails when such a row matches no file or when one of
+its files has counts. Both rows are marked ``off`` and are listed in the
+table below.
 
 ========================== =====================================================
 Files                      Reason
@@ -2248,11 +2371,11 @@ The suite held two tests without the counters and four with them. Its build
 took 230 s and 223 s of wall time, so the difference lies in the block's
 part. The counters cost far more than 15% of the simulation time, so they
 are built only when ``COVERAGE`` is set, which the coverage goal of
-``.ci/run`` does. Applied to the last CI run, where the part took 3,319
-processor seconds and 1,243 s of wall time ahead of every cycle-based run
-and those runs 106 processor minutes, they would add about 90 processor
-minutes to its 227 and about 10 minutes to its 35.9. That is an estimate,
-not a measured CI run.
+``.ci/run`` does. The checkers and the RAM macro models are now built
+without counters (section 4.2), which took the counters of the block,
+engine aside, from 259,436 to 112,826. Section 3.4.2 gives the build and
+run times measured before and after that change, and the Hiddenite-DPI
+Known Issues, section 4, the estimate of the CI time made from them.
 
 4.5 Results
 -----------
@@ -2293,7 +2416,10 @@ top       90 of 90, 100.0%         10 of 10, 100.0%
 total     8,369 of 10,124, 82.7%   3,151 of 4,270, 73.8%
 ========= ======================== ========================
 
-The exclusions took out 304 lines and 173 branches. Of the 14 cover
+The exclusions took out 304 lines and 173 branches of that build, whose
+checkers and macro models still had counters. They are now built without
+counters, which leaves the totals of ``top_smoke`` alone unchanged
+(section 3.4.2). Of the 14 cover
 properties, the subset hit ``key_ipv4``, ``key_ipv6``, ``key_no_tag``,
 ``key_one_tag``, ``key_two_tags`` and ``reset_frames_in_flight``. It did not
 hit ``tcp_syn_with_data``, ``table_full``, ``memory_read_error``,
