@@ -3,7 +3,8 @@
 # =============================================================================
 # The make include sets the environment: SYNTH_TOP, SYNTH_FLISTS, SYNTH_SDC,
 # SYNTH_LIBS (cell libraries first, macros last), SYNTH_DONT_USE, SYNTH_OUT and
-# SYNTH_THREADS, and optionally SYNTH_BLACKBOXES, modules left as instances.
+# SYNTH_THREADS, and optionally SYNTH_BLACKBOXES, modules left as instances,
+# and SYNTH_STAGES, the folder of the inner stages that guide eqcheck.
 
 # -----------------------------------------------------------------------------
 # File lists
@@ -86,7 +87,11 @@ read_sdc $::env(SYNTH_SDC)
 # -----------------------------------------------------------------------------
 # Build and reports
 # -----------------------------------------------------------------------------
-synthesize
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 write_netlist $out_dir/$top.v
 report_results > $out_dir/results.rpt

@@ -227,14 +227,16 @@ SYNTH_CELL_LIBS  := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
 SYNTH_MACRO_LIBS := $(wildcard $(ASAP7_LIB_DIR)/fakeram*.lib $(ASAP7_LIB_DIR)/fakeregfile*.lib)
 SYNTH_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# $(call SYNTH,TOP,LISTS,SDC,OUTDIR,BLACKBOXES,RUNNER): netlist, reports and
-# log in OUTDIR; the modules of BLACKBOXES stay instances, and RUNNER, if any,
-# is a command that runs the tool (a slot wrapper). A constraint line that
-# gatesyn can't apply is only a warning there (SDC-002), so it fails the run.
+# $(call SYNTH,TOP,LISTS,SDC,OUTDIR,BLACKBOXES,RUNNER,STAGES): netlist,
+# reports and log in OUTDIR; the modules of BLACKBOXES stay instances, and
+# RUNNER, if any, is a command that runs the tool (a slot wrapper). STAGES, if
+# given, is the folder of the inner stages for eqcheck, which do not change
+# the netlist. A constraint line that gatesyn can't apply is only a warning
+# there (SDC-002), so it fails the run.
 SYNTH = test -d $(ASAP7_LIB_DIR) || { echo "no ASAP7 libraries under FLOW_HOME"; false; }; \
   SYNTH_TOP=$1 SYNTH_FLISTS='$2' SYNTH_SDC=$3 SYNTH_OUT=$4 SYNTH_THREADS=$(NPROC) \
   SYNTH_LIBS='$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
-  SYNTH_BLACKBOXES='$5' $6 gatesyn $(TOOLS_DIR)/synth.tcl > $4/synth.log 2>&1 \
+  SYNTH_BLACKBOXES='$5' SYNTH_STAGES='$7' $6 gatesyn $(TOOLS_DIR)/synth.tcl > $4/synth.log 2>&1 \
   && { ! grep -h 'SDC-002' $4/synth.log || { echo "a constraint was not applied"; false; }; } \
   && grep -h 'FLOW-04[012]' $4/synth.log > $4/summary.txt \
   && cat $4/summary.txt $4/results.rpt \
@@ -257,6 +259,85 @@ SYNTH_TIME = test -d $(ASAP7_LIB_DIR) || { echo "no ASAP7 libraries under FLOW_H
 # the block has no figures
 SYNTH_SUMMARY = { $(TOOLS_DIR)/synth_summary.sh $(if $1,-b $1) $(if $2,-t $2) $3 > $4; \
   summary_status=$$?; cat $4; [ $$summary_status -eq 0 ]; }
+
+# -----------------------------------------------------------------------------
+# Place and route: laypnr under the OpenROAD flow scripts
+# -----------------------------------------------------------------------------
+# The stock flow runs from the gatesyn netlist (SYNTH_NETLIST_FILES), with
+# laypnr in place of openroad, to GDS. The caller's make flags are cleared, so
+# that the flow's own make runs its stages one after another. PNR_CORES is
+# the flow's NUM_CORES.
+PNR_EXE   ?= $(shell command -v laypnr)
+PNR_CORES ?= 3
+
+# $(call PNR_FLOW,TOP,NETLIST,SDC,CONFIG,DIR,RUNNER): results, reports and
+# logs of the flow under DIR, its output in DIR/flow.log
+PNR_FLOW = test -x "$(PNR_EXE)" || { echo "no laypnr on PATH"; false; }; \
+  test -f $(FLOW_HOME)/Makefile || { echo "no OpenROAD flow scripts under FLOW_HOME"; false; }; \
+  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $6 make -f $(FLOW_HOME)/Makefile \
+    DESIGN_CONFIG=$(abspath $4) DESIGN_NAME=$1 SYNTH_NETLIST_FILES=$(abspath $2) \
+    SDC_FILE=$(abspath $3) WORK_HOME=$(abspath $5) OPENROAD_EXE=$(PNR_EXE) \
+    NUM_CORES=$(PNR_CORES) all > $5/flow.log 2>&1 \
+  || { tail -30 $5/flow.log; echo "FAILED: $5/flow.log"; false; }
+
+# $(call PNR_RESULTS,DIR,TOP): the flow's folders of TOP under DIR
+PNR_RESULTS = $1/results/asap7/$2/base
+PNR_REPORTS = $1/reports/asap7/$2/base
+PNR_LOGS    = $1/logs/asap7/$2/base
+
+# $(call PNR_CHECK,DIR,TOP,SUMMARY): the routing and timing checks of the
+# layout, read from the flow's reports; figures into SUMMARY, false on a miss
+# or a figure that is missing
+PNR_CHECK = $(TOOLS_DIR)/pnr_check.sh $(call PNR_RESULTS,$1,$2) $(call PNR_REPORTS,$1,$2) \
+  $(call PNR_LOGS,$1,$2) >> $3
+
+# -----------------------------------------------------------------------------
+# Equivalence of a routed netlist: gatesyn and eqcheck
+# -----------------------------------------------------------------------------
+# The RTL is written as the reference, and eqcheck proves the routed netlist
+# against it after two cycles of rst_n low, guided by the stages of the
+# synthesis run that built the netlist. The flow's tap, fill and decap cells
+# are not in the netlist it writes. Only exit 0 proves it. eqcheck refuses
+# inputs in its working folder, so they lie in work/ below it.
+PNR_EQUIV_LIBS = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
+PNR_EQUIV_WALL ?= 1800
+
+# $(call PNR_EQUIV,TOP,LISTS,NETLIST,STAGES,DIR): log in DIR/equiv.log
+PNR_EQUIV = rm -rf $5 && mkdir -p $5/work && equiv_dir=$$(cd $5 && pwd -P) \
+  && cp $3 $$equiv_dir/work/net.v && cp -r $4 $$equiv_dir/work/stages \
+  && gatesyn ref --top $1 $(addprefix --lib ,$(PNR_EQUIV_LIBS)) -o $$equiv_dir/work/ref.v \
+    $(call flist_args,$2) > $5/equiv.log 2>&1 \
+  && { echo "input_paths:"; \
+    echo "  - ['work/ref.v', 'work/ref.v.boxes']"; \
+    echo "  - ['work/net.v', 'work/ref.v.boxes']"; \
+    echo "verilog_design1_top: '$1'"; \
+    echo "verilog_design2_top: '$1'"; \
+    echo "liberty_files: [$$(printf "'%s', " $(PNR_EQUIV_LIBS) | sed 's/, $$//')]"; \
+    echo "mode: reset"; \
+    echo "golden_x: free"; \
+    echo "coarse_cells: true"; \
+    echo "clock: ['clk']"; \
+    echo "reset: {rst_n: 0}"; \
+    echo "reset_cycles: 2"; \
+    echo "hints: ['work/stages']"; \
+    echo "report_json: 'report.json'"; \
+    echo "budget_wall_s: $(PNR_EQUIV_WALL)"; } > $5/job.yaml \
+  && (cd $5 && eqcheck --config job.yaml) >> $5/equiv.log 2>&1
+
+# -----------------------------------------------------------------------------
+# Netlist simulation: Poppy with the ASAP7 cell models
+# -----------------------------------------------------------------------------
+# A unit test runs with the routed netlist of one module in place of its RTL,
+# four-state, so every register of the netlist starts unknown. The cell
+# models are the kit's RVT models and the empty views of the physical cells,
+# with their specify blocks off.
+PNR_CELL_DIR    := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+PNR_CELL_MODELS := $(wildcard $(PNR_CELL_DIR)/*_RVT_*.v) $(PNR_CELL_DIR)/empty.v
+
+# $(call PNR_SIM,TEST,LIST,NETLIST,LOG): TEST with the sources of the file
+# list LIST and NETLIST; appends to LOG and returns Poppy's exit status
+PNR_SIM = timeout -k 10 $(TEST_TIMEOUT) poppy sim $(SIM_POPPY_FLAGS) -nospecify \
+  $(PNR_CELL_MODELS) $3 -f $2 $($1_SRCS) --top $($1_TOP) --seed $($1_SEED) >> $4 2>&1
 
 # -----------------------------------------------------------------------------
 # Protocol models: rumur
