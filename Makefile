@@ -17,7 +17,7 @@ endif
 BUILD := build
 include tools/tools.mk
 
-.PHONY: lint test coverage elab synth model clean FORCE
+.PHONY: lint test coverage elab synth pnr model clean FORCE
 
 # -----------------------------------------------------------------------------
 # Shipped builds
@@ -468,6 +468,101 @@ synth:
 endif
 
 # -----------------------------------------------------------------------------
+# Place and route
+# -----------------------------------------------------------------------------
+# Every unit is past the 40,000 cells of a whole-unit layout, so a unit of
+# PNR_UNITS is taken module by module (PNR_MODULES.<unit>), each at the
+# parameters with which the unit builds it. A module is synthesized with its
+# inner stages, laid out by the flow from PNR_CONFIG and the block's
+# constraints, and checked: every net routed, no violation left by the
+# router, setup and hold slack of zero or more at both corners, the routed
+# netlist proved equal to the module's RTL, and the unit tests of
+# PNR_TESTS.<module> run with the routed netlist in place of the module's RTL,
+# without the checkers, which look into the RTL. TOP names a unit or a
+# module; by default every module of PNR_UNITS is laid out. PNR_SLOT names a
+# command that runs each layout in a memory slot of a shared machine.
+PNR_CONFIG := syn/pnr/config.mk
+PNR_SDC    := $(SYNTH_SDC)
+PNR_SLOT   ?=
+PNR_UNITS  := hd_host
+
+PNR_MODULES.hd_host := hd_host_hit hd_host_ring hd_host_count hd_host_load
+
+PNR_TESTS.hd_host_hit   := $(UNIT_TESTS.host)
+PNR_TESTS.hd_host_ring  := $(UNIT_TESTS.host)
+PNR_TESTS.hd_host_count := $(UNIT_TESTS.host)
+PNR_TESTS.hd_host_load  := $(UNIT_TESTS.host)
+
+PNR_ALL := $(foreach unit,$(PNR_UNITS),$(PNR_MODULES.$(unit)))
+$(foreach unit,$(PNR_UNITS),$(foreach module,$(PNR_MODULES.$(unit)),$(eval PNR_UNIT.$(module) := $(unit))))
+PNR_SELECTED := $(if $(filter hd_top,$(TOP)),$(PNR_ALL),$(or $(PNR_MODULES.$(TOP)),$(filter $(TOP),$(PNR_ALL))))
+
+$(foreach module,$(PNR_ALL),$(foreach test,$(PNR_TESTS.$(module)),\
+  $(if $(filter $(test),$(TESTS)),,$(error PNR_TESTS.$(module) names no test $(test)))))
+
+ifneq ($(filter pnr,$(MAKECMDGOALS)),)
+$(if $(PNR_SELECTED),,$(error make pnr: $(TOP) is neither a unit of PNR_UNITS nor one of its modules))
+endif
+
+# $(call pnr_lists,MODULE): the file lists of the module's unit
+pnr_lists = $(RTL.$(patsubst hd_%,%,$(PNR_UNIT.$1)))
+# $(call pnr_source,MODULE): the module's own RTL file
+pnr_source = $(filter %/$1.sv,$(foreach list,$(call pnr_lists,$1),$(call flist_sources,$(list))))
+
+define pnr_synth
+$(BUILD)/pnr/$1/synth/$1.v: $(call pnr_lists,$1) $(foreach list,$(call pnr_lists,$1),$(call flist_sources,$(list))) \
+  $(SYNTH_SDC) tools/synth.tcl
+	rm -rf $$(@D) && mkdir -p $$(@D)
+	{ $$(call SYNTH,$1,$(call pnr_lists,$1),$(SYNTH_SDC),$$(@D),,,$$(@D)/stages); } || { rm -f $$@; false; }
+endef
+$(foreach module,$(PNR_ALL),$(eval $(call pnr_synth,$(module))))
+
+# The summary of each module holds its figures and one line per check, PASS
+# or FAIL with the reason. Every check runs that has its inputs, and the
+# target fails if any check fails or can't run.
+pnr: $(PNR_SELECTED:%=pnr-%)
+	for module in $(PNR_SELECTED); do cat $(BUILD)/pnr/$$module/summary.txt; done
+$(foreach module,$(PNR_ALL),$(eval pnr-$(module): $(BUILD)/pnr/$(module)/synth/$(module).v))
+pnr-%: FORCE
+	dir=$(BUILD)/pnr/$*; summary=$$dir/summary.txt; status=0; \
+	rm -rf $$dir/layout $$dir/equiv $$dir/sim && mkdir -p $$dir/layout $$dir/sim; \
+	echo "module $* of $(PNR_UNIT.$*)" > $$summary; \
+	sed -n 's/^cells /synthesis cells /p; s/^area /synthesis area_um2 /p' $$dir/synth/results.rpt >> $$summary; \
+	start=$$(date +%s); \
+	if { $(call PNR_FLOW,$*,$(BUILD)/pnr/$*/synth/$*.v,$(PNR_SDC),$(PNR_CONFIG),$(BUILD)/pnr/$*/layout,$(PNR_SLOT)); }; then \
+	  echo "layout_seconds $$(( $$(date +%s) - start ))" >> $$summary; \
+	  $(call PNR_CHECK,$(BUILD)/pnr/$*/layout,$*,$$summary) || status=1; \
+	else \
+	  echo "layout_seconds $$(( $$(date +%s) - start ))" >> $$summary; \
+	  echo "FAIL layout: the flow stopped ($$dir/layout/flow.log)" >> $$summary; status=1; \
+	fi; \
+	netlist=$(call PNR_RESULTS,$(BUILD)/pnr/$*/layout,$*)/6_final.v; \
+	if [ ! -s $$netlist ]; then \
+	  echo "FAIL equivalence: no routed netlist" >> $$summary; \
+	  echo "FAIL simulation: no routed netlist" >> $$summary; exit 1; \
+	fi; \
+	start=$$(date +%s); \
+	if { $(call PNR_EQUIV,$*,$(call pnr_lists,$*),$$netlist,$$dir/synth/stages,$$dir/equiv); }; then \
+	  echo "PASS equivalence of the routed netlist to the RTL ($$(( $$(date +%s) - start )) s)" >> $$summary; \
+	else \
+	  echo "FAIL equivalence: no proof ($$dir/equiv/equiv.log)" >> $$summary; status=1; \
+	fi; \
+	test -n "$(PNR_TESTS.$*)" || { echo "FAIL simulation: no test named in PNR_TESTS.$*" >> $$summary; status=1; }; \
+	$(foreach test,$(PNR_TESTS.$*),\
+	  list=$$dir/sim/$(test).f; log=$$dir/sim/$(test).log; \
+	  printf '%s\n' $(filter-out $(call pnr_source,$*),$(foreach list,$(filter-out %_chk.f,$($(test)_FLISTS)),$(call flist_sources,$(list)))) > $$list; \
+	  start=$$(date +%s); code=0; \
+	  $(call PNR_SIM,$(test),$$list,$$netlist,$$log) || code=$$?; \
+	  last=$$(grep -a '^RESULT:' $$log | tail -n 1); \
+	  if [ $$code -eq 0 ] && [ "$$last" = "RESULT: PASS $(test)" ]; then \
+	    echo "PASS simulation $(test) on the routed netlist ($$(( $$(date +%s) - start )) s)" >> $$summary; \
+	  else \
+	    echo "FAIL simulation $(test): exit $$code, $${last:-no RESULT line} ($$log)" >> $$summary; status=1; \
+	  fi;) \
+	cat $$summary; \
+	exit $$status
+
+# -----------------------------------------------------------------------------
 # Coverage
 # -----------------------------------------------------------------------------
 # COVERAGE, which the coverage goal sets, builds the block's part and the
@@ -519,7 +614,7 @@ model-%: model/%.m FORCE
 	  || { tail -30 $(BUILD)/model/$*.log; echo "model $*: FAILED ($(BUILD)/model/$*.log)"; exit 1; }
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/coverage $(BUILD)/synth $(BUILD)/model
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/coverage $(BUILD)/synth $(BUILD)/model $(BUILD)/pnr
 
 FORCE:
 
