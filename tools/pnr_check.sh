@@ -83,22 +83,23 @@ fi
 # -----------------------------------------------------------------------------
 # Router violations
 # -----------------------------------------------------------------------------
-# laypnr writes the violations left at the end of detailed_route into the
-# -output_drc report, one "violation type" line each, and an empty report
-# when none is left. The count in the route log must agree.
+# laypnr's detailed_route logs "Number of violations = N" (DRT-0199) after
+# each iteration and at its end, and leaves the violations of the end in the
+# -output_drc report, which is empty when none is left. The last count must
+# be read and be zero, and the report must be empty.
 drc_report=$reports/5_route_drc.rpt
 route_log=$logs/5_2_route.log
+violations=$(sed -n 's/.*DRT-0199\].*Number of violations = \([0-9][0-9]*\)\.$/\1/p' "$route_log" 2>/dev/null | tail -n 1)
 if [ ! -e "$drc_report" ]; then
   fail "router violations: no $drc_report"
-elif [ ! -s "$route_log" ]; then
-  fail "router violations: no $route_log"
+elif ! is_number "$violations"; then
+  fail "router violations: no violation count in $route_log"
 else
-  violations=$(grep -c 'violation type' "$drc_report")
   printf '%-24s %s\n' router_violations "$violations"
-  if [ "$violations" -eq 0 ]; then
+  if [ "$violations" -eq 0 ] && [ ! -s "$drc_report" ]; then
     echo "PASS no router violation"
   else
-    fail "router violations: $violations in $drc_report"
+    fail "router violations: $violations at the end of the route ($drc_report)"
   fi
 fi
 
