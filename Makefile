@@ -486,12 +486,18 @@ PNR_SDC    := $(SYNTH_SDC)
 PNR_SLOT   ?=
 PNR_UNITS  := hd_host
 
-PNR_MODULES.hd_host := hd_host_hit hd_host_ring hd_host_count hd_host_load
+PNR_MODULES.hd_host := hd_host_hit hd_host_ring hd_host_count hd_host_load hd_host_csr
 
 PNR_TESTS.hd_host_hit   := $(UNIT_TESTS.host)
 PNR_TESTS.hd_host_ring  := $(UNIT_TESTS.host)
 PNR_TESTS.hd_host_count := $(UNIT_TESTS.host)
 PNR_TESTS.hd_host_load  := $(UNIT_TESTS.host)
+PNR_TESTS.hd_host_csr   := $(UNIT_TESTS.host)
+
+# A module with an interface port has it as flat ports in its netlist. Its
+# shell in dv/pnr takes the RTL's ports and holds the netlist, whose module
+# is renamed <module>_routed for these runs.
+PNR_SHELL.hd_host_csr := dv/pnr/hd_host_csr.sv
 
 PNR_ALL := $(foreach unit,$(PNR_UNITS),$(PNR_MODULES.$(unit)))
 $(foreach unit,$(PNR_UNITS),$(foreach module,$(PNR_MODULES.$(unit)),$(eval PNR_UNIT.$(module) := $(unit))))
@@ -548,11 +554,16 @@ pnr-%: FORCE
 	  echo "FAIL equivalence: no proof ($$dir/equiv/equiv.log)" >> $$summary; status=1; \
 	fi; \
 	test -n "$(PNR_TESTS.$*)" || { echo "FAIL simulation: no test named in PNR_TESTS.$*" >> $$summary; status=1; }; \
+	sim_netlist=$$netlist; \
+	if [ -n "$(PNR_SHELL.$*)" ]; then \
+	  sed 's/^module $*(/module $*_routed(/' $$netlist > $$dir/sim/$*_routed.v; \
+	  sim_netlist="$$dir/sim/$*_routed.v $(PNR_SHELL.$*)"; \
+	fi; \
 	$(foreach test,$(PNR_TESTS.$*),\
 	  list=$$dir/sim/$(test).f; log=$$dir/sim/$(test).log; \
 	  printf '%s\n' $(filter-out $(call pnr_source,$*),$(foreach list,$(filter-out %_chk.f,$($(test)_FLISTS)),$(call flist_sources,$(list)))) > $$list; \
 	  start=$$(date +%s); code=0; \
-	  $(call PNR_SIM,$(test),$$list,$$netlist,$$log) || code=$$?; \
+	  $(call PNR_SIM,$(test),$$list,$$sim_netlist,$$log) || code=$$?; \
 	  last=$$(grep -a '^RESULT:' $$log | tail -n 1); \
 	  if [ $$code -eq 0 ] && [ "$$last" = "RESULT: PASS $(test)" ]; then \
 	    echo "PASS simulation $(test) on the routed netlist ($$(( $$(date +%s) - start )) s)" >> $$summary; \

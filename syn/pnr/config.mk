@@ -17,10 +17,22 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
-export CORE_UTILIZATION  ?= 45
-export CORE_ASPECT_RATIO ?= 1
-export CORE_MARGIN       ?= 2
-export PLACE_DENSITY     ?= 0.60
+# A module whose ports outnumber the pin places of a die at the common
+# utilization gets a square die sized for its pins, about ten places per
+# micron of edge with a third to spare. Its ports are nets inside the unit,
+# so the sparse die stands only for the layout of the module alone.
+ifeq ($(DESIGN_NAME),hd_host_hit)
+  export DIE_AREA  = 0 0 90 90
+  export CORE_AREA = 2 2 88 88
+else ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),hd_host_ring hd_host_csr))
+  export DIE_AREA  = 0 0 60 60
+  export CORE_AREA = 2 2 58 58
+else
+  export CORE_UTILIZATION  = 45
+  export CORE_ASPECT_RATIO = 1
+  export CORE_MARGIN       = 2
+endif
+export PLACE_DENSITY = 0.60
 
 # -----------------------------------------------------------------------------
 # Timing repair
