@@ -4,7 +4,8 @@
 # The make include sets the environment: SYNTH_TOP, SYNTH_FLISTS, SYNTH_SDC,
 # SYNTH_LIBS (cell libraries first, macros last), SYNTH_DONT_USE, SYNTH_OUT and
 # SYNTH_THREADS, and optionally SYNTH_BLACKBOXES, modules left as instances,
-# and SYNTH_STAGES, the folder of the inner stages that guide eqcheck.
+# SYNTH_PARAMETERS, NAME=VALUE words for the top's parameters, and
+# SYNTH_STAGES, the folder of the inner stages that guide eqcheck.
 
 # -----------------------------------------------------------------------------
 # File lists
@@ -74,6 +75,11 @@ foreach dir [lsort -unique $include_dirs] {
 if {[info exists ::env(SYNTH_BLACKBOXES)]} {
   foreach module $::env(SYNTH_BLACKBOXES) {
     lappend rtl_options -blackbox $module
+  }
+}
+if {[info exists ::env(SYNTH_PARAMETERS)]} {
+  foreach parameter $::env(SYNTH_PARAMETERS) {
+    lappend rtl_options -parameter $parameter
   }
 }
 # A register may not hold its complement, so the netlist can be proved

@@ -227,16 +227,17 @@ SYNTH_CELL_LIBS  := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
 SYNTH_MACRO_LIBS := $(wildcard $(ASAP7_LIB_DIR)/fakeram*.lib $(ASAP7_LIB_DIR)/fakeregfile*.lib)
 SYNTH_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# $(call SYNTH,TOP,LISTS,SDC,OUTDIR,BLACKBOXES,RUNNER,STAGES): netlist,
-# reports and log in OUTDIR; the modules of BLACKBOXES stay instances, and
-# RUNNER, if any, is a command that runs the tool (a slot wrapper). STAGES, if
-# given, is the folder of the inner stages for eqcheck, which do not change
-# the netlist. A constraint line that gatesyn can't apply is only a warning
-# there (SDC-002), so it fails the run.
+# $(call SYNTH,TOP,LISTS,SDC,OUTDIR,BLACKBOXES,RUNNER,STAGES,PARAMETERS):
+# netlist, reports and log in OUTDIR; the modules of BLACKBOXES stay
+# instances, and RUNNER, if any, is a command that runs the tool (a slot
+# wrapper). STAGES, if given, is the folder of the inner stages for eqcheck,
+# which do not change the netlist, and PARAMETERS are NAME=VALUE words for the
+# top's parameters. A constraint line that gatesyn can't apply is only a
+# warning there (SDC-002), so it fails the run.
 SYNTH = test -d $(ASAP7_LIB_DIR) || { echo "no ASAP7 libraries under FLOW_HOME"; false; }; \
   SYNTH_TOP=$1 SYNTH_FLISTS='$2' SYNTH_SDC=$3 SYNTH_OUT=$4 SYNTH_THREADS=$(NPROC) \
   SYNTH_LIBS='$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
-  SYNTH_BLACKBOXES='$5' SYNTH_STAGES='$7' $6 gatesyn $(TOOLS_DIR)/synth.tcl > $4/synth.log 2>&1 \
+  SYNTH_BLACKBOXES='$5' SYNTH_STAGES='$7' SYNTH_PARAMETERS='$8' $6 gatesyn $(TOOLS_DIR)/synth.tcl > $4/synth.log 2>&1 \
   && { ! grep -h 'SDC-002' $4/synth.log || { echo "a constraint was not applied"; false; }; } \
   && grep -h 'FLOW-04[012]' $4/synth.log > $4/summary.txt \
   && cat $4/summary.txt $4/results.rpt \
@@ -302,10 +303,11 @@ PNR_CHECK = $(TOOLS_DIR)/pnr_check.sh $(call PNR_RESULTS,$1,$2) $(call PNR_REPOR
 PNR_EQUIV_LIBS = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
 PNR_EQUIV_WALL ?= 1800
 
-# $(call PNR_EQUIV,TOP,LISTS,NETLIST,STAGES,DIR): log in DIR/equiv.log
+# $(call PNR_EQUIV,TOP,LISTS,NETLIST,STAGES,DIR,PARAMETERS): log in
+# DIR/equiv.log; PARAMETERS are NAME=VALUE words for the top's parameters
 PNR_EQUIV = rm -rf $5 && mkdir -p $5/work && equiv_dir=$$(cd $5 && pwd -P) \
   && cp $3 $$equiv_dir/work/net.v && cp -r $4 $$equiv_dir/work/stages \
-  && gatesyn ref --top $1 $(addprefix --lib ,$(PNR_EQUIV_LIBS)) -o $$equiv_dir/work/ref.v \
+  && gatesyn ref --top $1 $(addprefix --lib ,$(PNR_EQUIV_LIBS)) $(addprefix -G ,$6) -o $$equiv_dir/work/ref.v \
     $(call flist_args,$2) > $5/equiv.log 2>&1 \
   && { echo "input_paths:"; \
     echo "  - ['work/ref.v', 'work/ref.v.boxes']"; \
