@@ -486,18 +486,25 @@ PNR_SDC    := $(SYNTH_SDC)
 PNR_SLOT   ?=
 PNR_UNITS  := hd_host
 
-PNR_MODULES.hd_host := hd_host_hit hd_host_ring hd_host_count hd_host_load hd_host_csr
+PNR_MODULES.hd_host := hd_host_hit hd_host_ring hd_host_count hd_host_load hd_host_csr hd_host_evt
+
+# The event module grows with its sources, 24 in the block, so it is taken at
+# the three of the host tests
+PNR_PARAMS.hd_host_evt := EVENT_SOURCES=3
 
 PNR_TESTS.hd_host_hit   := $(UNIT_TESTS.host)
 PNR_TESTS.hd_host_ring  := $(UNIT_TESTS.host)
 PNR_TESTS.hd_host_count := $(UNIT_TESTS.host)
 PNR_TESTS.hd_host_load  := $(UNIT_TESTS.host)
 PNR_TESTS.hd_host_csr   := $(UNIT_TESTS.host)
+PNR_TESTS.hd_host_evt   := $(UNIT_TESTS.host)
 
 # A module with an interface port has it as flat ports in its netlist. Its
 # shell in dv/pnr takes the RTL's ports and holds the netlist, whose module
-# is renamed <module>_routed for these runs.
+# is renamed <module>_routed for these runs. A module laid out at other
+# parameters than its default (PNR_PARAMS.<module>) has a shell too.
 PNR_SHELL.hd_host_csr := dv/pnr/hd_host_csr.sv
+PNR_SHELL.hd_host_evt := dv/pnr/hd_host_evt.sv
 
 PNR_ALL := $(foreach unit,$(PNR_UNITS),$(PNR_MODULES.$(unit)))
 $(foreach unit,$(PNR_UNITS),$(foreach module,$(PNR_MODULES.$(unit)),$(eval PNR_UNIT.$(module) := $(unit))))
@@ -519,7 +526,7 @@ define pnr_synth
 $(BUILD)/pnr/$1/synth/$1.v: $(call pnr_lists,$1) $(foreach list,$(call pnr_lists,$1),$(call flist_sources,$(list))) \
   $(SYNTH_SDC) tools/synth.tcl
 	rm -rf $$(@D) && mkdir -p $$(@D)
-	{ $$(call SYNTH,$1,$(call pnr_lists,$1),$(SYNTH_SDC),$$(@D),,,$$(@D)/stages); } || { rm -f $$@; false; }
+	{ $$(call SYNTH,$1,$(call pnr_lists,$1),$(SYNTH_SDC),$$(@D),,,$$(@D)/stages,$(PNR_PARAMS.$1)); } || { rm -f $$@; false; }
 endef
 $(foreach module,$(PNR_ALL),$(eval $(call pnr_synth,$(module))))
 
@@ -548,7 +555,7 @@ pnr-%: FORCE
 	  echo "FAIL simulation: no routed netlist" >> $$summary; exit 1; \
 	fi; \
 	start=$$(date +%s); \
-	if { $(call PNR_EQUIV,$*,$(call pnr_lists,$*),$$netlist,$$dir/synth/stages,$$dir/equiv); }; then \
+	if { $(call PNR_EQUIV,$*,$(call pnr_lists,$*),$$netlist,$$dir/synth/stages,$$dir/equiv,$(PNR_PARAMS.$*)); }; then \
 	  echo "PASS equivalence of the routed netlist to the RTL ($$(( $$(date +%s) - start )) s)" >> $$summary; \
 	else \
 	  echo "FAIL equivalence: no proof ($$dir/equiv/equiv.log)" >> $$summary; status=1; \

@@ -21,7 +21,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # utilization gets a square die sized for its pins, about ten places per
 # micron of edge with a third to spare. Its ports are nets inside the unit,
 # so the sparse die stands only for the layout of the module alone.
-ifeq ($(DESIGN_NAME),hd_host_hit)
+ifeq ($(DESIGN_NAME),hd_host_evt)
+  export DIE_AREA  = 0 0 140 140
+  export CORE_AREA = 2 2 138 138
+else ifeq ($(DESIGN_NAME),hd_host_hit)
   export DIE_AREA  = 0 0 90 90
   export CORE_AREA = 2 2 88 88
 else ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),hd_host_ring hd_host_csr))
