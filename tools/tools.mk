@@ -297,11 +297,15 @@ PNR_CHECK = $(TOOLS_DIR)/pnr_check.sh $(call PNR_RESULTS,$1,$2) $(call PNR_REPOR
 # -----------------------------------------------------------------------------
 # The RTL is written as the reference, and eqcheck proves the routed netlist
 # against it after two cycles of rst_n low, guided by the stages of the
-# synthesis run that built the netlist. The flow's tap, fill and decap cells
-# are not in the netlist it writes. Only exit 0 proves it. eqcheck refuses
-# inputs in its working folder, so they lie in work/ below it.
+# synthesis run that built the netlist. Mode replace asks whether every
+# power-up of the netlist acts as some power-up of the RTL, which has data
+# registers without reset. Mode reset, which asks the same of both designs,
+# gave no answer on hd_host_ring in 1,800 s, where mode replace proved it in
+# 6 s. The flow's tap, fill and decap cells are not in the netlist it writes.
+# Only exit 0 proves it. eqcheck refuses inputs in its working folder, so
+# they lie in work/ below it.
 PNR_EQUIV_LIBS = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
-PNR_EQUIV_WALL ?= 1800
+PNR_EQUIV_WALL ?= 900
 
 # $(call PNR_EQUIV,TOP,LISTS,NETLIST,STAGES,DIR,PARAMETERS): log in
 # DIR/equiv.log; PARAMETERS are NAME=VALUE words for the top's parameters
@@ -315,7 +319,7 @@ PNR_EQUIV = rm -rf $5 && mkdir -p $5/work && equiv_dir=$$(cd $5 && pwd -P) \
     echo "verilog_design1_top: '$1'"; \
     echo "verilog_design2_top: '$1'"; \
     echo "liberty_files: [$$(printf "'%s', " $(PNR_EQUIV_LIBS) | sed 's/, $$//')]"; \
-    echo "mode: reset"; \
+    echo "mode: replace"; \
     echo "golden_x: free"; \
     echo "coarse_cells: true"; \
     echo "clock: ['clk']"; \
