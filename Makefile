@@ -552,7 +552,7 @@ pnr-%: FORCE
 	netlist=$(call PNR_RESULTS,$(BUILD)/pnr/$*/layout,$*)/6_final.v; \
 	if [ ! -s $$netlist ]; then \
 	  echo "FAIL equivalence: no routed netlist" >> $$summary; \
-	  echo "FAIL simulation: no routed netlist" >> $$summary; exit 1; \
+	  echo "FAIL simulation: no routed netlist" >> $$summary; cat $$summary; exit 1; \
 	fi; \
 	start=$$(date +%s); \
 	if { $(call PNR_EQUIV,$*,$(call pnr_lists,$*),$$netlist,$$dir/synth/stages,$$dir/equiv,$(PNR_PARAMS.$*)); }; then \
