@@ -280,8 +280,9 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        103.5 ps only on paths from its ``result_valid`` and ``internal_valid``
        input ports, and ``hd_seg_readback`` misses by 59.8 ps between
        registers, at the job queue's count and the walker's ``gap_ahead``.
-       ``hd_ret_mem`` and the block were not synthesized again. No unit has
-       been routed. Slack before repair moves with unrelated changes in a unit,
+       ``hd_ret_mem`` and the block were not synthesized again. Only the
+       modules of ``hd_host`` have been routed (place and route, below).
+       Slack before repair moves with unrelated changes in a unit,
        so every figure holds only for the tree it was taken from.
    * - Use cases 2 to 6
      - Use case 2 runs as ``top_reasm_cut``, which passes with no refused
@@ -350,8 +351,27 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        ``hd_host_ring.sv`` changed when the ring began to count records into
        the interrupt at the producer write's response.
    * - Place and route
-     - ``make pnr`` is not built. No unit has been placed and routed, proved
-       equal to its RTL, or simulated as a netlist from an unknown state.
+     - Open for the release. Every unit is past the 40,000 cells of a
+       whole-unit layout, so ``make pnr`` takes ``hd_host`` module by module
+       (README, section 5.1) and lays out no other unit.
+       ``make pnr TOP=hd_host_hit`` passed every check: every net routed, no
+       router violation, setup and hold slack of 1,054.0 and 65.7 ps at the
+       slow corner and 1,216.4 and 10.2 ps at the fast one, the routed
+       netlist proved equal to the RTL, and the nine host tests passed on it
+       from an unknown state. ``make pnr TOP=hd_host_ring`` passed every
+       check but the proof (132.3 and 77.8 ps slow, 1,007.3 and 10.0 ps
+       fast), whose mode reset gave no answer in 1,800 s, and its routed
+       netlist was then proved in mode replace, which the target now uses.
+       ``hd_host_count``, ``hd_host_load``, ``hd_host_csr`` and
+       ``hd_host_evt`` are set up but have not been laid out, because no
+       memory slot of the shared machine came free for that run.
+       ``hd_host_evt`` is taken at the three event sources of the unit tests,
+       not the block's 24. The largest modules of ``hd_parse``
+       (``hd_parse_header``, 80,577 cells), ``hd_egress``
+       (``hd_egress_strip``, 70,422) and ``hd_bind`` (``hd_bind_wb``,
+       102,773) are past 40,000 cells alone, and the other units were not
+       split, so no other unit has a layout, a proof of a routed netlist or a
+       netlist run.
 
 6 Limitations
 =============
