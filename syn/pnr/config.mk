@@ -15,6 +15,18 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # -----------------------------------------------------------------------------
+# RAM macros
+# -----------------------------------------------------------------------------
+# The kit's RAMs are abstracts: a LEF, one Liberty view that serves both
+# corners, and no layout, so their cells stay empty in the GDS. Their halo
+# is kept small, because the platform's 10 um would not fit the small RAMs
+# of a module into its die.
+export ADDITIONAL_LEFS   = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lef/fake*.lef))
+export ADDITIONAL_LIBS   = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fake*.lib))
+export GDS_ALLOW_EMPTY   = fake(ram|regfile).*
+export MACRO_PLACE_HALO  = 2 2
+
+# -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
 # A module whose ports outnumber the pin places of a die at the common
