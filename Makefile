@@ -486,7 +486,7 @@ PNR_SDC    := $(SYNTH_SDC)
 PNR_SLOT   ?=
 PNR_UNITS  := hd_host
 
-PNR_MODULES.hd_host := hd_host_hit hd_host_ring hd_host_count hd_host_load hd_host_csr hd_host_evt
+PNR_MODULES.hd_host := hd_host_csr hd_host_evt hd_host_count hd_host_load hd_host_hit hd_host_ring
 
 # The event module grows with its sources, 24 in the block, so it is taken at
 # the three of the host tests
