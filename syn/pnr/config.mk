@@ -1,5 +1,5 @@
 # =============================================================================
-# config.mk: layout settings of the units on ASAP7
+# config.mk: layout settings of the modules on ASAP7
 # =============================================================================
 # The Makefile gives DESIGN_NAME, SYNTH_NETLIST_FILES, SDC_FILE and NUM_CORES.
 
