@@ -363,8 +363,11 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        fast), whose mode reset gave no answer in 1,800 s, and its routed
        netlist was then proved in mode replace, which the target now uses.
        ``hd_host_count``, ``hd_host_load``, ``hd_host_csr`` and
-       ``hd_host_evt`` are set up but have not been laid out, because no
-       memory slot of the shared machine came free for that run.
+       ``hd_host_evt`` are set up in the target but have not been laid out
+       yet, so none of their layout checks has run. Their synthesized
+       netlists, before layout, were proved equal to the RTL and passed the
+       nine host tests from an unknown state, each by the target's own
+       proof and run commands called by hand.
        ``hd_host_evt`` is taken at the three event sources of the unit tests,
        not the block's 24. The largest modules of ``hd_parse``
        (``hd_parse_header``, 80,577 cells), ``hd_egress``
