@@ -3,7 +3,9 @@
 # =============================================================================
 # The make include sets the environment: SYNTH_TOP, SYNTH_FLISTS, SYNTH_SDC,
 # SYNTH_LIBS (cell libraries first, macros last), SYNTH_DONT_USE, SYNTH_OUT and
-# SYNTH_THREADS, and optionally SYNTH_BLACKBOXES, modules left as instances.
+# SYNTH_THREADS, and optionally SYNTH_BLACKBOXES, modules left as instances,
+# SYNTH_PARAMETERS, NAME=VALUE words for the top's parameters, and
+# SYNTH_STAGES, the folder of the inner stages that guide eqcheck.
 
 # -----------------------------------------------------------------------------
 # File lists
@@ -75,6 +77,11 @@ if {[info exists ::env(SYNTH_BLACKBOXES)]} {
     lappend rtl_options -blackbox $module
   }
 }
+if {[info exists ::env(SYNTH_PARAMETERS)]} {
+  foreach parameter $::env(SYNTH_PARAMETERS) {
+    lappend rtl_options -parameter $parameter
+  }
+}
 # A register may not hold its complement, so the netlist can be proved
 # equivalent to the RTL register by register.
 set_design_rules -same_polarity
@@ -86,7 +93,11 @@ read_sdc $::env(SYNTH_SDC)
 # -----------------------------------------------------------------------------
 # Build and reports
 # -----------------------------------------------------------------------------
-synthesize
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 write_netlist $out_dir/$top.v
 report_results > $out_dir/results.rpt
