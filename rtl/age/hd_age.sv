@@ -56,6 +56,8 @@ module hd_age
   logic                        held_move;
   logic                        error_pick;
   logic           [TIME_W-1:0] held_time;
+  logic           [TIME_W-1:0] held_last_time;
+  logic                        held_borrow;
   logic           [       1:0] held_no_isn;
   logic           [1:0][SEQ_W-1:0] held_offset;
   hd_dir_state_t  [       1:0] arriving;
@@ -80,9 +82,10 @@ module hd_age
     end
   end
 
-  // The sequence sums of the byte counts are taken from the held notice in
-  // the cycle after the take, so neither the port nor the record's path holds
-  // a sum. A notice therefore waits one cycle before its record is built.
+  // The sequence sums of the byte counts and the compare of the last time
+  // are taken from the held notice in the cycle after the take, so neither
+  // the port nor the record's path holds a sum or a compare. A notice
+  // therefore waits one cycle before its record is built.
   assign arriving = {notice.record.state_line.dir1, notice.record.state_line.dir0};
 
   always_ff @(posedge clk) begin
@@ -100,6 +103,8 @@ module hd_age
         held_offset[dir] <= arriving[dir].next_seq + ~arriving[dir].isn -
             SEQ_W'(arriving[dir].flags.fin_seen);
       end
+      held_last_time <= line_time_unborrowed(notice.record.state_line.last_time, held_time);
+      held_borrow    <= line_time_borrow(notice.record.state_line.last_time, held_time);
     end
   end
 
@@ -199,7 +204,7 @@ module hd_age
     body                = '0;
     body.key            = key_line.key;
     body.first_time     = key_line.created;
-    body.last_time      = line_time(state_line.last_time, held_time);
+    body.last_time      = line_time_borrowed(held_last_time, held_borrow);
     body.dir0.packets   = state_line.dir0.packets;
     body.dir0.bytes     = 64'(held_bytes(
         state_line.dir0.wrap, state_line.dir0.flags.fin_seen, held_offset[0], held_no_isn[0]
@@ -252,19 +257,22 @@ module hd_age
   localparam int WALKS = 8;
   localparam int WALK_W = $clog2(WALKS);
   localparam int TABLE_HIGH_W = HBM_LINE_ADDR_W - SLOT_W - 1;
+  localparam int TIMER_HIGH_W = HBM_LINE_ADDR_W - TIMER_BLOCK_W;
 
   logic [HBM_LINE_ADDR_W-1:0] table_line_base;
   logic [   TABLE_HIGH_W-1:0] table_high_next;
   logic [HBM_LINE_ADDR_W-1:0] timer_line_base;
+  logic [   TIMER_HIGH_W-1:0] timer_high_next;
 
   // The line bases are registered, which keeps the configuration port off
-  // the address sums. The table base's bits above a slot's line offset are
-  // registered once more with one added, so a record address adds only the
-  // slot's width and picks its high bits by the carry.
+  // the address sums. The bits of each base above a slot's line offset or a
+  // block number are registered once more with one added, so an address adds
+  // only the slot's or the block's width and picks its high bits by the carry.
   always_ff @(posedge clk) begin
     table_line_base <= cfg.table_base[HBM_ADDR_W-1:HBM_ADDR_W-HBM_LINE_ADDR_W];
     table_high_next <= cfg.table_base[HBM_ADDR_W-1-:TABLE_HIGH_W] + 1'b1;
     timer_line_base <= cfg.timer_base[HBM_ADDR_W-1:HBM_ADDR_W-HBM_LINE_ADDR_W];
+    timer_high_next <= cfg.timer_base[HBM_ADDR_W-1-:TIMER_HIGH_W] + 1'b1;
   end
 
   logic            [       TICK_W-1:0] position;
@@ -283,7 +291,7 @@ module hd_age
   logic            [          WALKS:0] walking;
   logic                                line_valid;
   logic                                line_ready;
-  logic            [TIMER_BLOCK_W-1:0] line_block;
+  logic            [HBM_LINE_ADDR_W-1:0] line_address;
   logic            [       LINE_W-1:0] line_data;
   logic                                push_valid;
   logic                                push_ready;
@@ -306,6 +314,8 @@ module hd_age
       .rst_n           (rst_n),
       .time_ns         (time_ns),
       .tick_ns         (cfg.tick_ns),
+      .line_base       (timer_line_base),
+      .line_high_next  (timer_high_next),
       .clear           (clear_start),
       .clear_busy      (clear_busy),
       .position        (position),
@@ -325,7 +335,7 @@ module hd_age
       .walking         (walking),
       .line_valid      (line_valid),
       .line_ready      (line_ready),
-      .line_block      (line_block),
+      .line_address    (line_address),
       .line_data       (line_data),
       .push_valid      (push_valid),
       .push_ready      (push_ready),
@@ -475,7 +485,7 @@ module hd_age
       .timer_line_base (timer_line_base),
       .line_valid      (line_valid),
       .line_ready      (line_ready),
-      .line_block      (line_block),
+      .line_address    (line_address),
       .line_data       (line_data),
       .push_valid      (push_valid),
       .push_ready      (push_ready),

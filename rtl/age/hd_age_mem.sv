@@ -14,10 +14,10 @@ module hd_age_mem
     input logic [HBM_LINE_ADDR_W-1:0] timer_line_base,
 
     // Block lines
-    input  logic                     line_valid,
-    output logic                     line_ready,
-    input  logic [TIMER_BLOCK_W-1:0] line_block,
-    input  logic [       LINE_W-1:0] line_data,
+    input  logic                       line_valid,
+    output logic                       line_ready,
+    input  logic [HBM_LINE_ADDR_W-1:0] line_address,
+    input  logic [         LINE_W-1:0] line_data,
 
     // Chain pushes
     input  logic                               push_valid,
@@ -96,7 +96,7 @@ module hd_age_mem
 
     candidate[SRC_LINE].write = 1'b1;
     candidate[SRC_LINE].group_last = 1'b1;
-    candidate[SRC_LINE].line = timer_line_base + HBM_LINE_ADDR_W'(line_block);
+    candidate[SRC_LINE].line = line_address;
     candidate[SRC_LINE].data = line_data;
     candidate[SRC_LINE].strobe = '1;
 

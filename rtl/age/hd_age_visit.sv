@@ -137,7 +137,14 @@ module hd_age_visit
       .found  (tag_found)
   );
 
-  assign entry_ready = rst_n && !clear && free_found && tag_found && (!read_valid || read_ready);
+  logic                  address_valid;
+  logic                  address_move;
+  logic [    SLOT_W-1:0] address_slot;
+  logic [READ_TAG_W-1:0] address_tag;
+
+  assign address_move = !read_valid || read_ready;
+  assign entry_ready = rst_n && !clear && free_found && tag_found &&
+      (!address_valid || address_move);
   assign start = entry_valid && entry_ready;
   assign rsp_visit = tag_visit[rsp_tag];
 
@@ -164,10 +171,29 @@ module hd_age_visit
   // Record read
   // ---------------------------------------------------------------------------
 
+  // The slot is registered at the start and its line address formed in the
+  // next cycle, which keeps the entry queue's read off the address sum
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      address_valid <= 1'b0;
+    end else if (start) begin
+      address_valid <= 1'b1;
+    end else if (address_move) begin
+      address_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      address_slot <= entry.slot;
+      address_tag  <= free_tag;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_valid <= 1'b0;
-    end else if (start) begin
+    end else if (address_valid && address_move) begin
       read_valid <= 1'b1;
     end else if (read_ready) begin
       read_valid <= 1'b0;
@@ -176,15 +202,15 @@ module hd_age_visit
 
   logic [LINE_LOW_W:0] line_low;
 
-  assign line_low = {1'b0, table_line_base[LINE_LOW_W-1:0]} + {1'b0, entry.slot, 1'b0};
+  assign line_low = {1'b0, table_line_base[LINE_LOW_W-1:0]} + {1'b0, address_slot, 1'b0};
 
   always_ff @(posedge clk) begin
-    if (start) begin
+    if (address_valid && address_move) begin
       read_line <= {
         line_low[LINE_LOW_W] ? table_high_next : table_line_base[HBM_LINE_ADDR_W-1:LINE_LOW_W],
         line_low[LINE_LOW_W-1:0]
       };
-      read_tag <= free_tag;
+      read_tag <= address_tag;
     end
   end
 
@@ -296,6 +322,8 @@ module hd_age_visit
   logic [VISIT_W-1:0]                 last_visit;
   logic                               last_stale;
   logic [ TIME_W-1:0]                 last_time;
+  logic                               last_borrow;
+  logic [ TIME_W-1:0]                 last_full;
   logic [ LOAD_W-1:0]                 last_load;
   logic [        1:0]                 last_retained;
   logic [        1:0][RET_TICK_W-1:0] last_ack_tick;
@@ -312,7 +340,8 @@ module hd_age_visit
   always_ff @(posedge clk) begin
     last_visit    <= judge_visit;
     last_stale    <= judge_error || !key_ok[judge_visit];
-    last_time     <= line_time(judge_stored, judge_time);
+    last_time     <= line_time_unborrowed(judge_stored, judge_time);
+    last_borrow   <= line_time_borrow(judge_stored, judge_time);
     last_load     <= judge_load;
     last_retained <= judge_retained;
     last_ack_tick <= judge_ack_tick;
@@ -322,6 +351,8 @@ module hd_age_visit
   // Deadline sum. The carry of the timeout's sum is added to the high bits
   // in the next stage, which keeps the 64-bit sum off one cycle. The upper
   // half of the timeout's sum is formed for both carries of the lower half.
+  // The last time's borrow is taken here, and it reaches only bits above
+  // the timeout's sum.
   localparam int LOW_W = 32;
   localparam int UNIT_W = 10;
   localparam int HIGH_W = TIME_W - LOW_W - UNIT_W;
@@ -332,11 +363,12 @@ module hd_age_visit
   logic [HALF_W:0] sum_upper_carried;
   logic            sum_carry;
 
-  assign sum_lower = (HALF_W + 1)'(last_time[UNIT_W+:HALF_W]) +
+  assign last_full = line_time_borrowed(last_time, last_borrow);
+  assign sum_lower = (HALF_W + 1)'(last_full[UNIT_W+:HALF_W]) +
       (HALF_W + 1)'(last_timeout[HALF_W-1:0]);
-  assign sum_upper_plain = (HALF_W + 1)'(last_time[UNIT_W+HALF_W+:HALF_W]) +
+  assign sum_upper_plain = (HALF_W + 1)'(last_full[UNIT_W+HALF_W+:HALF_W]) +
       (HALF_W + 1)'(last_timeout[LOW_W-1:HALF_W]);
-  assign sum_upper_carried = (HALF_W + 1)'(last_time[UNIT_W+HALF_W+:HALF_W]) +
+  assign sum_upper_carried = (HALF_W + 1)'(last_full[UNIT_W+HALF_W+:HALF_W]) +
       (HALF_W + 1)'(last_timeout[LOW_W-1:HALF_W]) + (HALF_W + 1)'(1);
   assign sum_carry = sum_lower[HALF_W];
 
@@ -362,9 +394,9 @@ module hd_age_visit
     sum_visit    <= last_visit;
     sum_stale    <= last_stale;
     sum_renumber <= last_load != load_number;
-    sum_high     <= last_time[TIME_W-1-:HIGH_W];
+    sum_high     <= last_full[TIME_W-1-:HIGH_W];
     sum_low      <= {sum_carry ? sum_upper_carried : sum_upper_plain, sum_lower[HALF_W-1:0]};
-    sum_unit     <= last_time[UNIT_W-1:0];
+    sum_unit     <= last_full[UNIT_W-1:0];
     sum_retained <= cfg.retain_age != '0 ? last_retained : 2'b00;
     sum_ack_tick <= last_ack_tick;
   end
@@ -560,20 +592,41 @@ module hd_age_visit
     end
   end
 
-  // Outcomes that belong to this unit's tasks
-  logic               done_a;
-  logic               done_b;
-  logic [VISIT_W-1:0] done_a_visit;
-  logic [VISIT_W-1:0] done_b_visit;
+  // Outcomes that belong to this unit's tasks. They are registered as they
+  // arrive, which keeps the ports off the visit registers.
+  logic                       done_a;
+  logic                       done_b;
+  logic         [VISIT_W-1:0] done_a_visit;
+  logic         [VISIT_W-1:0] done_b_visit;
+  logic                       done_a_active;
+  logic                       done_b_active;
+  logic                       done_b_spans;
+  hd_ret_done_t               done_b_ret;
 
-  assign done_a = done_ftab_valid &&
-      (done_ftab.kind inside {TASK_EXPIRY, TASK_RENUMBER, TASK_RET_AGE}) &&
-      (done_ftab.tag < HANDLE_W'(VISITS));
-  assign done_b = done_bind_valid &&
-      (done_bind.kind inside {TASK_EXPIRY, TASK_RENUMBER, TASK_RET_AGE}) &&
-      (done_bind.tag < HANDLE_W'(VISITS));
-  assign done_a_visit = VISIT_W'(done_ftab.tag);
-  assign done_b_visit = VISIT_W'(done_bind.tag);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_a <= 1'b0;
+      done_b <= 1'b0;
+    end else begin
+      done_a <= done_ftab_valid &&
+          (done_ftab.kind inside {TASK_EXPIRY, TASK_RENUMBER, TASK_RET_AGE}) &&
+          (done_ftab.tag < HANDLE_W'(VISITS));
+      done_b <= done_bind_valid &&
+          (done_bind.kind inside {TASK_EXPIRY, TASK_RENUMBER, TASK_RET_AGE}) &&
+          (done_bind.tag < HANDLE_W'(VISITS));
+    end
+  end
+
+  // An outcome that arrives in the cycle of a clear hands over no spans
+  always_ff @(posedge clk) begin
+    done_a_visit <= VISIT_W'(done_ftab.tag);
+    done_b_visit <= VISIT_W'(done_bind.tag);
+    done_a_active <= done_ftab.found && done_ftab.flow_active;
+    done_b_active <= done_bind.found && done_bind.flow_active;
+    done_b_spans  <= done_bind.kind == TASK_RET_AGE && done_bind.found &&
+        done_bind.ret.released != '0 && !clear;
+    done_b_ret <= done_bind.ret;
+  end
 
   // A control task that let go of spans hands them to the release queue,
   // and its visit arms only when they have gone out. In the cycle of a clear
@@ -581,12 +634,11 @@ module hd_age_visit
   // drops every waiting release.
   logic released;
 
-  assign released = done_b && done_bind.kind == TASK_RET_AGE && done_bind.found &&
-      done_bind.ret.released != '0 && task_wait[done_b_visit] && !clear;
+  assign released = done_b && done_b_spans && task_wait[done_b_visit] && !clear;
   assign capture_valid = released;
   assign capture_visit = done_b_visit;
   assign capture_entry = visit_entry[done_b_visit];
-  assign capture_done = done_bind.ret;
+  assign capture_done = done_b_ret;
 
   // ---------------------------------------------------------------------------
   // Arms
@@ -624,7 +676,8 @@ module hd_age_visit
   logic      [  TICK_W-1:0]             since_position;
   logic      [        63:0]             since_fire;
   logic      [  TICK_W-1:0]             since_base;
-  logic                                 note_late;
+  logic      [TIMEOUTS-1:0]             state_late;
+  logic      [  TICK_W-1:0]             late_base;
 
   assign state_timeout = {
     cfg.timeout_udp, cfg.timeout_closed, cfg.timeout_closing, cfg.timeout_established
@@ -644,12 +697,13 @@ module hd_age_visit
   // The reference time is the end of the 1,024 ns unit of the notice, the
   // latest deadline base that the record's last time can give. Its distance
   // from the current tick's fire time is formed in two halves over two
-  // cycles and registered with the position, so a notice sees the pair two
-  // cycles old. The time is registered once more ahead of the difference to
-  // keep the time port off it. Both delays can only give an earlier
-  // reference and tick. A reference more than two ticks past the fire time,
-  // which happens only with TICK_NS below 1,024, places the entry early, and
-  // its visit then places it by the deadline.
+  // cycles, compared with each state's gap in a third and registered with
+  // the position, so a notice sees the pair three cycles old. The time is
+  // registered once more ahead of the difference to keep the time port off
+  // it. Both delays can only give an earlier reference and tick. A reference
+  // more than two ticks past the fire time, which happens only with TICK_NS
+  // below 1,024, places the entry early, and its visit then places it by
+  // the deadline.
   always_ff @(posedge clk) begin
     note_time       <= time_ns | TIME_W'(10'h3FF);
     since_low       <= {1'b0, note_time[31:0]} - {1'b0, fire_time[31:0]};
@@ -658,6 +712,17 @@ module hd_age_visit
     since_position  <= position;
     since_fire      <= {since_note_high - since_fire_high - 32'(since_low[32]), since_low[31:0]};
     since_base      <= since_position;
+    late_base       <= since_base;
+  end
+
+  // A time since the fire below zero is taken as zero. A gap that changes
+  // with its state's counts is never read stale, because the counts are 1
+  // for the cycle after the change.
+  always_ff @(posedge clk) begin
+    for (int state = 0; state < TIMEOUTS; state++) begin
+      state_late[state] <= !since_fire[63] &&
+          ((since_fire[62:32] != '0) || (since_fire[31:0] > state_gap[state]));
+    end
   end
 
   always_comb begin
@@ -669,14 +734,10 @@ module hd_age_visit
     endcase
   end
 
-  // A time since the fire below zero is taken as zero
-  assign note_late = !since_fire[63] &&
-      ((since_fire[62:32] != '0) || (since_fire[31:0] > state_gap[note_state]));
-
   always_comb begin
     note_in.entry    = '{flow_id: note.flow_id, spare: note.stamp, slot: note.slot};
-    note_in.base     = since_base;
-    note_in.distance = note_late ? state_far[note_state] : state_near[note_state];
+    note_in.base     = late_base;
+    note_in.distance = state_late[note_state] ? state_far[note_state] : state_near[note_state];
     if (note.kind == NOTE_MOVE) begin
       note_in.distance = TICK_W'(1);
     end
@@ -830,9 +891,8 @@ module hd_age_visit
           task_wait[visit] <= 1'b0;
           if (released && done_b_visit == VISIT_W'(visit)) begin
             release_wait[visit] <= 1'b1;
-          end else if ((done_a && done_a_visit == VISIT_W'(visit)) ?
-                       done_ftab.found && done_ftab.flow_active :
-                       done_bind.found && done_bind.flow_active) begin
+          end else if ((done_a && done_a_visit == VISIT_W'(visit)) ? done_a_active :
+                       done_b_active) begin
             arm_pending[visit] <= 1'b1;
           end else begin
             busy[visit] <= 1'b0;
@@ -895,7 +955,7 @@ module hd_age_visit
       // other span. Any other outcome is judged again at the next tick.
       if ((done_a && done_a_visit == VISIT_W'(visit)) ||
           (done_b && done_b_visit == VISIT_W'(visit) &&
-           !(released && done_bind.ret.released == visit_aged[visit]))) begin
+           !(released && done_b_ret.released == visit_aged[visit]))) begin
         visit_base[visit]     <= position;
         visit_distance[visit] <= TICK_W'(1);
       end

@@ -321,16 +321,28 @@ module hd_age_walk
   // ---------------------------------------------------------------------------
 
   logic                             tail_done;
+  logic                             tail_valid_next;
   logic            [           2:0] tail_fill;
+  logic            [           2:0] tail_fill_next;
   hd_timer_entry_t [TAIL_WORDS-1:0] tail;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      tail_valid <= 1'b0;
+  always_comb begin
+    tail_valid_next = tail_valid;
+    if (clear) begin
+      tail_valid_next = 1'b0;
     end else if (start && start_tail_fill != '0) begin
-      tail_valid <= 1'b1;
+      tail_valid_next = 1'b1;
     end else if (tail_done) begin
+      tail_valid_next = 1'b0;
+    end
+    tail_fill_next = start ? start_tail_fill : tail_fill;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       tail_valid <= 1'b0;
+    end else begin
+      tail_valid <= tail_valid_next;
     end
   end
 
@@ -346,19 +358,24 @@ module hd_age_walk
   // ---------------------------------------------------------------------------
 
   // The source is chosen at the first entry of a line or tail and held to
-  // its last, so a tail that arrives meanwhile waits for the line to end
+  // its last, so a tail that arrives meanwhile waits for the line to end.
+  // Whether the tail is served and whether the next entry is its source's
+  // last are registered from the next state, which keeps the word count off
+  // the line queue's pop.
   logic            [2:0] line_word;
-  logic                  from_tail;
+  logic            [2:0] line_word_next;
   logic                  serving_tail;
-  logic                  source_valid;
+  logic                  serving_tail_next;
+  logic                  from_tail;
+  logic                  from_tail_next;
   logic                  source_last;
+  logic                  source_valid;
   logic                  entry_push;
   logic                  entry_room;
+  hd_timer_entry_t       tail_entry;
   hd_timer_entry_t       line_entry;
 
-  assign from_tail = (line_word == 3'd1) ? tail_valid : serving_tail;
   assign source_valid = from_tail ? tail_valid : line_valid;
-  assign source_last = line_word == (from_tail ? tail_fill : FULL);
 
   // The last entry of a block line waits for its block to be freed
   assign entry_push = source_valid && !clearing && entry_room && (from_tail || !source_last ||
@@ -369,24 +386,49 @@ module hd_age_walk
   assign free_valid = line_valid && !from_tail && source_last && !clearing && entry_room;
   assign free_block = line.block;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear || line_done || tail_done) begin
-      line_word <= 3'd1;
+  always_comb begin
+    line_word_next = line_word;
+    if (clear || line_done || tail_done) begin
+      line_word_next = 3'd1;
     end else if (entry_push) begin
-      line_word <= line_word + 3'd1;
+      line_word_next = line_word + 3'd1;
     end
+
+    serving_tail_next = serving_tail;
+    if (clear) begin
+      serving_tail_next = 1'b0;
+    end else if (entry_push && line_word == 3'd1) begin
+      serving_tail_next = from_tail;
+    end
+
+    from_tail_next = (line_word_next == 3'd1) ? tail_valid_next : serving_tail_next;
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n) begin
+      line_word    <= 3'd1;
       serving_tail <= 1'b0;
-    end else if (entry_push && line_word == 3'd1) begin
-      serving_tail <= from_tail;
+      from_tail    <= 1'b0;
+      source_last  <= 1'b0;
+    end else begin
+      line_word    <= line_word_next;
+      serving_tail <= serving_tail_next;
+      from_tail    <= from_tail_next;
+      source_last  <= line_word_next == (from_tail_next ? tail_fill_next : FULL);
     end
   end
 
   // Tail word k holds entry k + 1, and line word k holds entry k
-  assign line_entry = from_tail ? tail[line_word-3'd1] : line.data[64*line_word+:64];
+  always_comb begin
+    tail_entry = tail[0];
+    for (int word = 1; word < TAIL_WORDS; word++) begin
+      if (line_word == 3'(word + 1)) begin
+        tail_entry = tail[word];
+      end
+    end
+  end
+
+  assign line_entry = from_tail ? tail_entry : line.data[64*line_word+:64];
 
   hd_fifo #(
       .WIDTH($bits(hd_timer_entry_t)),

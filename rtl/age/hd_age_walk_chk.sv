@@ -20,7 +20,12 @@ module hd_age_walk_chk
     input logic [LINE_COUNT_W-1:0] line_count,
     input logic [             2:0] start_tail_fill,
     input logic                    tail_valid,
-    input logic                    tail_done
+    input logic                    tail_done,
+    input logic [             2:0] tail_fill,
+    input logic [             2:0] line_word,
+    input logic                    serving_tail,
+    input logic                    from_tail,
+    input logic                    source_last
 );
 
   a_start_room :
@@ -43,6 +48,16 @@ module hd_age_walk_chk
   assert property (@(posedge clk) disable iff (!rst_n) tail_done |-> tail_valid)
   else $error("tail register emptied while empty");
 
+  a_from_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      from_tail == (line_word == 3'd1 ? tail_valid : serving_tail))
+  else $error("registered entry source differs from the word count");
+
+  a_source_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      source_last == (line_word == (from_tail ? tail_fill : 3'(TIMER_BLOCK_ENTRIES))))
+  else $error("registered last entry differs from the word count");
+
 endmodule
 
 bind hd_age_walk hd_age_walk_chk #(
@@ -61,5 +76,10 @@ bind hd_age_walk hd_age_walk_chk #(
     .line_count     (line_count),
     .start_tail_fill(start_tail_fill),
     .tail_valid     (tail_valid),
-    .tail_done      (tail_done)
+    .tail_done      (tail_done),
+    .tail_fill      (tail_fill),
+    .line_word      (line_word),
+    .serving_tail   (serving_tail),
+    .from_tail      (from_tail),
+    .source_last    (source_last)
 );

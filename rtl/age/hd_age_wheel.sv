@@ -29,14 +29,17 @@ module hd_age_wheel
     parameter  int RECYCLE_DEPTH = 512,
     parameter  int WALKS         = 8,
     localparam int WALK_W        = $clog2(WALKS),
-    localparam int COUNT_W       = TIMER_BLOCK_W + 3
+    localparam int COUNT_W       = TIMER_BLOCK_W + 3,
+    localparam int LINE_HIGH_W   = HBM_LINE_ADDR_W - TIMER_BLOCK_W
 ) (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic [TIME_W-1:0] time_ns,
-    input  logic [      31:0] tick_ns,
-    input  logic              clear,
-    output logic              clear_busy,
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic [         TIME_W-1:0] time_ns,
+    input  logic [               31:0] tick_ns,
+    input  logic [HBM_LINE_ADDR_W-1:0] line_base,
+    input  logic [    LINE_HIGH_W-1:0] line_high_next,
+    input  logic                       clear,
+    output logic                       clear_busy,
 
     // Position
     output logic [TICK_W-1:0] position,
@@ -60,10 +63,10 @@ module hd_age_wheel
     output logic            [WALKS:0] walking,
 
     // Block lines
-    output logic                     line_valid,
-    input  logic                     line_ready,
-    output logic [TIMER_BLOCK_W-1:0] line_block,
-    output logic [       LINE_W-1:0] line_data,
+    output logic                       line_valid,
+    input  logic                       line_ready,
+    output logic [HBM_LINE_ADDR_W-1:0] line_address,
+    output logic [         LINE_W-1:0] line_data,
 
     // Chain pushes of freed blocks
     output logic                               push_valid,
@@ -173,11 +176,19 @@ module hd_age_wheel
   logic               op_b_valid;
   logic               op_b_detach;
 
+  // The time is registered ahead of the compare, which keeps the time port
+  // off it. A tick fires one cycle later for it, at the same fire time.
+  logic [ TIME_W-1:0] time_held;
+
+  always_ff @(posedge clk) begin
+    time_held <= time_ns;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       due <= 1'b0;
     end else begin
-      due <= time_ns >= next_fire;
+      due <= time_held >= next_fire;
     end
   end
 
@@ -764,19 +775,21 @@ module hd_age_wheel
       .DEPTH(LINE_DEPTH),
       .WALKS(WALKS)
   ) u_lines (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (clear),
-      .append_valid(write_push),
-      .append_block(spare),
-      .append_data (block_line),
-      .used        (line_count),
-      .line_valid  (line_valid),
-      .line_ready  (line_ready),
-      .line_block  (line_block),
-      .line_data   (line_data),
-      .walk_block  (walk_block),
-      .walk_blocked(walk_blocked)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .line_base     (line_base),
+      .line_high_next(line_high_next),
+      .append_valid  (write_push),
+      .append_block  (spare),
+      .append_data   (block_line),
+      .used          (line_count),
+      .line_valid    (line_valid),
+      .line_ready    (line_ready),
+      .line_address  (line_address),
+      .line_data     (line_data),
+      .walk_block    (walk_block),
+      .walk_blocked  (walk_blocked)
   );
 
   // ---------------------------------------------------------------------------

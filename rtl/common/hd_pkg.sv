@@ -1169,6 +1169,27 @@ package hd_pkg;
     return {high, stored, {LAST_TIME_SHIFT{1'b1}}};
   endfunction
 
+  // line_time over two cycles: the first gives the time with the high bits of
+  // at_ns and the borrow they take when the stored field lies ahead, and the
+  // second subtracts the borrow
+  function automatic logic [TIME_W-1:0] line_time_unborrowed(logic [LAST_TIME_W-1:0] stored,
+                                                             logic [TIME_W-1:0] at_ns);
+    if (stored == line_stamp(at_ns)) begin
+      return at_ns;
+    end
+    return {at_ns[TIME_W-1:LAST_TIME_W+LAST_TIME_SHIFT], stored, {LAST_TIME_SHIFT{1'b1}}};
+  endfunction
+
+  function automatic logic line_time_borrow(logic [LAST_TIME_W-1:0] stored,
+                                            logic [TIME_W-1:0] at_ns);
+    return stored > line_stamp(at_ns);
+  endfunction
+
+  function automatic logic [TIME_W-1:0] line_time_borrowed(logic [TIME_W-1:0] unborrowed,
+                                                           logic borrow);
+    return unborrowed - (TIME_W'(borrow) << (LAST_TIME_W + LAST_TIME_SHIFT));
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Signed 32-bit sequence difference a - b

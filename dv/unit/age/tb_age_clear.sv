@@ -73,49 +73,50 @@ module tb_age_clear;
   // Wheel
   // ---------------------------------------------------------------------------
 
-  logic            [       TIME_W-1:0] time_ns = 64'd1_000_000;
-  logic                                clear;
-  logic                                clear_busy;
-  logic            [       TICK_W-1:0] position;
-  logic                                fire;
-  logic                                arm_valid;
-  logic                                arm_ready;
-  logic            [       TICK_W-1:0] arm_base;
-  logic            [       TICK_W-1:0] arm_distance;
-  hd_timer_entry_t                     arm_entry;
-  logic                                stat_lost;
-  logic                                entry_valid;
-  logic                                entry_open;
-  logic                                entry_ready;
-  hd_timer_entry_t                     entry;
-  logic            [          WALKS:0] walking;
-  logic                                line_valid;
-  logic                                line_ready;
-  logic            [TIMER_BLOCK_W-1:0] line_block;
-  logic            [       LINE_W-1:0] line_data;
-  logic                                push_valid;
-  logic                                push_ready;
-  logic            [TIMER_BLOCK_W-1:0] push_block;
-  hd_timer_link_t                      push_link;
-  logic                                walk_read_valid;
-  logic                                walk_read_ready;
-  logic            [TIMER_BLOCK_W-1:0] walk_read_block;
-  logic            [       WALK_W-1:0] walk_read_walk;
-  logic                                walk_rsp_valid;
-  logic            [       WALK_W-1:0] walk_rsp_walk = '0;
-  logic            [       LINE_W-1:0] walk_rsp_data = '0;
-  logic                                chain_read_valid;
-  logic                                chain_read_ready;
-  logic            [TIMER_BLOCK_W-1:0] chain_read_block;
-  logic                                chain_rsp_valid;
-  hd_timer_link_t                      chain_rsp_link = '0;
-  logic                                unreadable;
+  logic            [         TIME_W-1:0] time_ns = 64'd1_000_000;
+  logic                                  clear;
+  logic                                  clear_busy;
+  logic            [         TICK_W-1:0] position;
+  logic                                  fire;
+  logic                                  arm_valid;
+  logic                                  arm_ready;
+  logic            [         TICK_W-1:0] arm_base;
+  logic            [         TICK_W-1:0] arm_distance;
+  hd_timer_entry_t                       arm_entry;
+  logic                                  stat_lost;
+  logic                                  entry_valid;
+  logic                                  entry_open;
+  logic                                  entry_ready;
+  hd_timer_entry_t                       entry;
+  logic            [            WALKS:0] walking;
+  logic                                  line_valid;
+  logic                                  line_ready;
+  // With a line base of 0 the line address is the block
+  logic            [HBM_LINE_ADDR_W-1:0] line_block;
+  logic            [         LINE_W-1:0] line_data;
+  logic                                  push_valid;
+  logic                                  push_ready;
+  logic            [  TIMER_BLOCK_W-1:0] push_block;
+  hd_timer_link_t                        push_link;
+  logic                                  walk_read_valid;
+  logic                                  walk_read_ready;
+  logic            [  TIMER_BLOCK_W-1:0] walk_read_block;
+  logic            [         WALK_W-1:0] walk_read_walk;
+  logic                                  walk_rsp_valid;
+  logic            [         WALK_W-1:0] walk_rsp_walk = '0;
+  logic            [         LINE_W-1:0] walk_rsp_data = '0;
+  logic                                  chain_read_valid;
+  logic                                  chain_read_ready;
+  logic            [  TIMER_BLOCK_W-1:0] chain_read_block;
+  logic                                  chain_rsp_valid;
+  hd_timer_link_t                        chain_rsp_link = '0;
+  logic                                  unreadable;
 
   // The fire time and the entry count are not checked here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic            [       TIME_W-1:0] fire_time;
-  logic            [              4:0] entry_count;
-  logic            [      COUNT_W-1:0] unreadable_lost;
+  logic            [         TIME_W-1:0] fire_time;
+  logic            [                4:0] entry_count;
+  logic            [        COUNT_W-1:0] unreadable_lost;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) time_ns <= time_ns + NS_PER_CYCLE;
@@ -127,6 +128,8 @@ module tb_age_clear;
       .rst_n           (rst_n),
       .time_ns         (time_ns),
       .tick_ns         (32'(TICK)),
+      .line_base       ('0),
+      .line_high_next  ('0),
       .clear           (clear),
       .clear_busy      (clear_busy),
       .position        (position),
@@ -146,7 +149,7 @@ module tb_age_clear;
       .walking         (walking),
       .line_valid      (line_valid),
       .line_ready      (line_ready),
-      .line_block      (line_block),
+      .line_address    (line_block),
       .line_data       (line_data),
       .push_valid      (push_valid),
       .push_ready      (push_ready),
