@@ -476,10 +476,18 @@ module hd_age_visit
     end
   end
 
+  // The time is registered ahead of the expiry compare, which keeps the time
+  // port off it. A flow that falls due in that cycle is placed again.
+  logic [TIME_W-1:0] expiry_time;
+
+  always_ff @(posedge clk) begin
+    expiry_time <= time_ns;
+  end
+
   always_ff @(posedge clk) begin
     span.visit        <= deadline_visit;
     span.stale        <= deadline_stale;
-    span.expired      <= deadline <= time_ns;
+    span.expired      <= deadline <= expiry_time;
     span.renumber     <= deadline_renumber;
     span.aged         <= span_aged;
     span.retain_due   <= span_due != '0;
