@@ -14,9 +14,9 @@ module tb_top_timer_write_error;
 
   task automatic run();
     timer_start();
-    // The first timer region write after the fourth flow fails once, and
-    // the later flows come 40 cycles apart, so that their entries can be
-    // appended to the failed block by masked writes
+    // The first timer region write after the fourth flow, a whole block of
+    // seven entries, fails once. The later flows come 40 cycles apart, and
+    // enough of them share a tick to complete that block.
     for (int f = 0; f < 4; f++) timer_flow(f);
     wait_rx();
     timer_arm_write = 1'b1;
@@ -27,7 +27,7 @@ module tb_top_timer_write_error;
     wait_rx();
     h.wait_cycles(TIMER_IDLE_CYCLES);
     if (timer_arm_write) sb.error("no timer region write after the fourth flow");
-    timer_check(0);
+    timer_check(MEMERR_HBM_WRITE);
     ref_finish();
   endtask
 
