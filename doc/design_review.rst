@@ -494,10 +494,10 @@ or run that covers it.
        (256 KB planned for 4,096 ticks, 192 KB built), writes a block only
        when it is full and hands a fired tick's tail entries to its visits
        on chip, about 2.1 beats per packet in all.
-     - ``top_new_flows`` fails on any refused insert and prints the HBM
-       write beats per new flow. The stamp is written with the key line, and
-       no insert is refused, but the on-chip tail blocks are not built and
-       the test now fails on an ingress stall (known issues).
+     - ``top_new_flows`` fails on any refused insert or ingress stall and
+       prints the HBM write beats per new flow. With the stamp written with
+       the key line and the tail blocks built, it passes with no refused
+       insert and no stall cycle at 2.14 beats per new flow.
    * - DR-30 Half-open and holder entries too small
      - A parked context needs its 41 B key, the whole 64 B state line and its
        creation time, about 904 bits, against the 768 first planned. A holder

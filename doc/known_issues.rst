@@ -189,6 +189,18 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        holder had reached 6 in the 5 us before its event, and 19
        frames that the model takes as refused at their hold leave the block
        (HELD_DROPS 1,514 against 1,533), 1,204 errors in all.
+   * - ``top_clear_visit``
+     - At point 3, which lowers TICK_NS from 300 to 100 ns after the
+       previous clear and waits 250 cycles after the first expiry record, two
+       of the 160 flows had no expiry record at the clear write, 3.6 us after
+       their deadline and 0.3 us past the model's window of 3.3 us. The
+       last record before the clear was formed 1.2 us before it,
+       and a block read answered in the clear's cycle. The other four points
+       pass. The test was taken off this list before the wheel's tail
+       blocks were added. With them fewer ticks have a block to read, so the
+       clear, which is aimed at a block read, may come later than before,
+       which was not measured. Whether the two entries were late within the
+       7 us of the expiry target or lost was not found.
    * - Target
      - State
    * - Start-up of the full-size tests
@@ -653,10 +665,13 @@ The points below are known not to be checked, or checked only in part.
      - The scoreboard drops the invalid ranges of an eviction record before it
        compares, so only ``top_seg_ranges`` checks that unused ranges are zero.
    * - Stale read after a failed masked write
-     - ``top_timer_write_error`` did not reach a read after a failed masked
-       write of the timer region, and ``top_seg_error`` did not reach a page
-       freed while not owned. Both cases are covered by the unit tests
-       ``mem_poison_lanes`` and ``seg_pbuf_free`` only.
+     - The timer region is written in whole lines, so
+       ``top_timer_write_error`` has no masked write to fail. It reads back
+       a block whose whole-line write failed, and the four failed reads end
+       the block's walk with an error record of reason 6 and a count of 7.
+       A read after a failed masked write is covered by the unit test
+       ``mem_poison_lanes`` only. ``top_seg_error`` did not reach a page
+       freed while not owned, which the unit test ``seg_pbuf_free`` covers.
    * - Lateness in age_timer_error
      - In ``age_timer_error`` the flows of the other timer blocks expired up to
        18.7 us (about nine ticks) after their due time, against the 7 us of the

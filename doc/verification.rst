@@ -859,8 +859,9 @@ top_ring_irq           IRQ_COUNT 1 and host write responses 5 to 120 cycles late
                        untaken with irq low
 top_timer_read_error   a timer block read answered SLVERR four times: one error record of reason
                        6, the other flows expire, no assertion
-top_timer_write_error  a timer block write answered SLVERR once: error record of reason 2, every
-                       flow expires, no assertion
+top_timer_write_error  a timer block write answered SLVERR once: an error record of reason 2,
+                       the block's seven entries counted lost in a record of reason 6 when its
+                       reads fail, every other flow expires, no assertion
 top_seg_order          eight connections whose held runs mix genuine frames with forged copies
                        that arrive earlier or later: a frame after a dropped one that differs
                        only from the frame before the drop, whether the dropped frame is the
@@ -1058,7 +1059,9 @@ top_syn_flood          pass                 100,000 preloaded flows (99,942 plac
                                             in the last CI run
 top_new_flows          pass                 100.00 Gb/s taken, no ingress stall, no insert
                                             refused (REFUSED_INSERTS 0), 2.14 HBM write beats
-                                            per new flow (21,430 for 10,000 inserts); run alone
+                                            per new flow (21,427 for 10,000 inserts, 1,427 to
+                                            the timer region) with the tail blocks, in a run
+                                            of the nine top-level aging tests
 top_accounting         pass
 top_expiry_race        pass                 203 packets joined the live flow, 170 the expired
                                             cell and 367 started a new one; in the relocation
