@@ -270,13 +270,15 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        ``hd_bind`` 86.7 ps and 128 ps (with the table base registered and the
        memory request leaving from a register stage), ``hd_host`` 101.2 ps
        and 7 ps, ``hd_mem`` 58.1 ps and 27 ps. These miss before repair:
-       ``hd_age`` by 28.4 ps at 107 endpoints (93,011 cells, 21,914
-       registers, 2 ps in the estimate), from the ``slot_note`` input into the
-       storage of the notice queue in ``hd_age_visit``, after the clear began
-       to withdraw a visit's unsent task and the tick counts to be checked
-       against the values they were divided from (32.8 ps before those two
-       changes). That figure predates the wheel's tail blocks, and the unit
-       has not been synthesized since they were added;
+       ``hd_age`` by 3.9 ps at one endpoint (104,137 cells, 22,914
+       registers, 58 ps in the estimate), from the ``time_ns`` input into the
+       expiry compare of ``hd_age_visit``. With the wheel's tail blocks the
+       unit first missed by 153.5 ps at 208 endpoints, from the walk's word
+       count into its line queue's count, from the ``slot_note`` input into
+       the notice queue (137.8 ps) and from the ``ctl_done_bind`` input into
+       the visit registers (129.7 ps), and these paths were pipelined. The
+       time is now registered ahead of the expiry compare, and the unit has
+       not been synthesized since that change;
        ``hd_engine`` with ``engine_index``
        tied (``make synth TOP=hd_engine_tied FLIST='rtl/common/common.f
        rtl/common/prims.f rtl/engine/engine.f syn/engine_tied.f'``) by 49.1 ps
