@@ -270,15 +270,17 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        ``hd_bind`` 86.7 ps and 128 ps (with the table base registered and the
        memory request leaving from a register stage), ``hd_host`` 101.2 ps
        and 7 ps, ``hd_mem`` 58.1 ps and 27 ps. These miss before repair:
-       ``hd_age`` by 3.9 ps at one endpoint (104,137 cells, 22,914
-       registers, 58 ps in the estimate), from the ``time_ns`` input into the
-       expiry compare of ``hd_age_visit``. With the wheel's tail blocks the
-       unit first missed by 153.5 ps at 208 endpoints, from the walk's word
-       count into its line queue's count, from the ``slot_note`` input into
-       the notice queue (137.8 ps) and from the ``ctl_done_bind`` input into
-       the visit registers (129.7 ps), and these paths were pipelined. The
-       time is now registered ahead of the expiry compare, and the unit has
-       not been synthesized since that change;
+       ``hd_age`` by 99.4 ps at 2 endpoints (104,204 cells, 22,914
+       registers, 1 ps in the estimate), from the ``clear_start`` input
+       through the walks' read issue into their count of block reads in
+       flight in ``hd_age_walk``. With the wheel's tail blocks the unit first
+       missed by 153.5 ps at 208 endpoints, from the walk's word count into
+       its line queue's count, from the ``slot_note`` input into the notice
+       queue (137.8 ps) and from the ``ctl_done_bind`` input into the visit
+       registers (129.7 ps), and these paths were pipelined. The best figure
+       since, 3.9 ps at one endpoint from ``time_ns`` into the visits'
+       expiry compare, was taken before the time was registered ahead of
+       that compare, and the path from ``clear_start`` met the clock then;
        ``hd_engine`` with ``engine_index``
        tied (``make synth TOP=hd_engine_tied FLIST='rtl/common/common.f
        rtl/common/prims.f rtl/engine/engine.f syn/engine_tied.f'``) by 49.1 ps
