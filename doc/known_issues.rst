@@ -193,10 +193,9 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
      - At point 3, which lowers TICK_NS from 300 to 100 ns after the
        previous clear and waits 250 cycles after the first expiry record, two
        of the 160 flows had no expiry record at the clear write, 3.6 us after
-       their deadline and 0.3 us past the model's window of 3.3 us. The
-       last record before the clear was formed 1.2 us before it,
-       and a block read answered in the clear's cycle. The other four points
-       pass. The test was taken off this list before the wheel's tail
+       their deadline and 0.3 us past the model's window of 3.3 us. By the
+       clear 64 records had been formed, and a block read answered in the
+       clear's cycle. The other four points pass. The test was taken off this list before the wheel's tail
        blocks were added. With them fewer ticks have a block to read, so the
        clear, which is aimed at a block read, may come later than before,
        which was not measured. Whether the two entries were late within the
