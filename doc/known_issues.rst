@@ -189,6 +189,17 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        holder had reached 6 in the 5 us before its event, and 19
        frames that the model takes as refused at their hold leave the block
        (HELD_DROPS 1,514 against 1,533), 1,204 errors in all.
+   * - ``top_clear_visit``
+     - At point 3, which lowers TICK_NS from 300 to 100 ns after the
+       previous clear and waits 250 cycles after the first expiry record, two
+       of the 160 flows had no expiry record at the clear write, 3.6 us after
+       their deadline and 0.3 us past the model's window of 3.3 us. By the
+       clear 64 records had been formed, and a block read answered in the
+       clear's cycle. The other four points pass. The test was taken off this list before the wheel's tail
+       blocks were added. With them fewer ticks have a block to read, so the
+       clear, which is aimed at a block read, may come later than before,
+       which was not measured. Whether the two entries were late within the
+       7 us of the expiry target or lost was not found.
    * - Target
      - State
    * - Start-up of the full-size tests
@@ -272,13 +283,17 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        ``hd_bind`` 86.7 ps and 128 ps (with the table base registered and the
        memory request leaving from a register stage), ``hd_host`` 101.2 ps
        and 7 ps, ``hd_mem`` 58.1 ps and 27 ps. These miss before repair:
-       ``hd_age`` by 28.4 ps at 107 endpoints (93,011 cells, 21,914
-       registers, 2 ps in the estimate), from the ``slot_note`` input into the
-       storage of the notice queue in ``hd_age_visit``, after the clear began
-       to withdraw a visit's unsent task and the tick counts to be checked
-       against the values they were divided from (32.8 ps before those two
-       changes). That figure predates the wheel's tail blocks, and the unit
-       has not been synthesized since they were added;
+       ``hd_age`` by 99.4 ps at 2 endpoints (104,204 cells, 22,914
+       registers, 1 ps in the estimate), from the ``clear_start`` input
+       through the walks' read issue into their count of block reads in
+       flight in ``hd_age_walk``. With the wheel's tail blocks the unit first
+       missed by 153.5 ps at 208 endpoints, from the walk's word count into
+       its line queue's count, from the ``slot_note`` input into the notice
+       queue (137.8 ps) and from the ``ctl_done_bind`` input into the visit
+       registers (129.7 ps), and these paths were pipelined. The best figure
+       since, 3.9 ps at one endpoint from ``time_ns`` into the visits'
+       expiry compare, was taken before the time was registered ahead of
+       that compare, and the path from ``clear_start`` met the clock then;
        ``hd_engine`` with ``engine_index``
        tied (``make synth TOP=hd_engine_tied FLIST='rtl/common/common.f
        rtl/common/prims.f rtl/engine/engine.f syn/engine_tied.f'``) by 37.1 ps
@@ -710,10 +725,13 @@ The points below are known not to be checked, or checked only in part.
      - The scoreboard drops the invalid ranges of an eviction record before it
        compares, so only ``top_seg_ranges`` checks that unused ranges are zero.
    * - Stale read after a failed masked write
-     - ``top_timer_write_error`` did not reach a read after a failed masked
-       write of the timer region, and ``top_seg_error`` did not reach a page
-       freed while not owned. Both cases are covered by the unit tests
-       ``mem_poison_lanes`` and ``seg_pbuf_free`` only.
+     - The timer region is written in whole lines, so
+       ``top_timer_write_error`` has no masked write to fail. It reads back
+       a block whose whole-line write failed, and the four failed reads end
+       the block's walk with an error record of reason 6 and a count of 7.
+       A read after a failed masked write is covered by the unit test
+       ``mem_poison_lanes`` only. ``top_seg_error`` did not reach a page
+       freed while not owned, which the unit test ``seg_pbuf_free`` covers.
    * - Lateness in age_timer_error
      - In ``age_timer_error`` the flows of the other timer blocks expired up to
        18.7 us (about nine ticks) after their due time, against the 7 us of the
