@@ -2038,6 +2038,10 @@ seg_slot_note          holders whose holds came without a slot: the first noted 
                        back by its own flow while it waits: tasks with the noted slot, two
                        records of reason 2 and none of reason 5 (the test drives the store's
                        slot-note input, which the store did not have before)
+seg_copy_age           one held frame while 39 other flows on 20 engines hold and read back
+                       32,838 frames of 20 B, then its hole filled: the frame read back and
+                       every byte scanned (the read-back waited for the frame's copy until
+                       the watchdog before)
 seg_pbuf_free          frame store frames freed in the cycle after their last beat: no page
                        freed that the frame does not own
 ret_entry_errors       comparisons whose page-table line reads with an error, 40 in 100: the

@@ -409,7 +409,8 @@ module hd_seg
   logic                         copy_job_valid;
   logic                         copy_job_ready;
   seg_copy_t                    copy_head;
-  logic        [COPY_SEQ_W-1:0] copied;
+  logic                         frame_copied;
+  logic                         copy_pending;
   logic                         copy_free_valid;
   logic                         copy_free_ready;
   logic        [  HANDLE_W-1:0] copy_free_handle;
@@ -465,7 +466,18 @@ module hd_seg
       .mem_valid         (copy_mem_valid),
       .mem_ready         (copy_mem_ready),
       .mem_req           (copy_mem_req),
-      .copied            (copied)
+      .frame_copied      (frame_copied)
+  );
+
+  hd_seg_flight u_flight (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .issue      (copy_valid),
+      .issue_chunk(copy_job.first),
+      .done       (frame_copied),
+      .query      (readback_record_read),
+      .query_chunk(readback_record_chunk),
+      .pending    (copy_pending)
   );
 
   // ---------------------------------------------------------------------------
@@ -515,7 +527,7 @@ module hd_seg
       .link_read          (link_read),
       .link_chunk         (link_read_chunk),
       .link_next          (link_read_data),
-      .copied             (copied),
+      .copy_pending       (copy_pending),
       .mem_valid          (read_mem_valid),
       .mem_ready          (read_mem_ready),
       .mem_req            (read_mem_req),

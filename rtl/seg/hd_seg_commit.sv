@@ -150,7 +150,6 @@ module hd_seg_commit
   logic            [       HOLDER_W-1:0] target;
   seg_holder_t                           updated;
   logic            [HOLDER_CHUNKS_W-1:0] chunks_after;
-  logic            [     COPY_SEQ_W-1:0] copy_issued;
   logic                                  listed_before;
   logic                                  listed_after;
   logic                                  slot_note;
@@ -282,14 +281,6 @@ module hd_seg_commit
       };
 
   // Frame record and links
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      copy_issued <= '0;
-    end else if (held) begin
-      copy_issued <= copy_issued + 1'b1;
-    end
-  end
-
   assign record_write = held;
   assign record_chunk = alloc_chunk;
   // A frame placed in front of a run gives its next frame in the next-frame
@@ -310,8 +301,7 @@ module hd_seg_commit
           payload_offset: s4_op.payload_offset,
           tcp_flags: s4_op.tcp_flags,
           arrival: s4_op.timestamp[ARRIVAL_W-1:0],
-          rank: s4_joined.frames - 1'b1,
-          copy_seq: copy_issued
+          rank: s4_joined.frames - 1'b1
       };
   assign next_write = held && (s4_link_valid || front_next);
   assign next_chunk = front_next ? alloc_chunk : s4_link_from;

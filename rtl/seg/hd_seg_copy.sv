@@ -40,7 +40,7 @@ module hd_seg_copy
     output logic                              mem_valid,
     input  logic                              mem_ready,
     output hd_mem_req_t                       mem_req,
-    output logic        [     COPY_SEQ_W-1:0] copied
+    output logic                              frame_copied
 );
 
   localparam int BEATS_W = LEN_W - $clog2(BEAT_BYTES) + 1;
@@ -286,7 +286,6 @@ module hd_seg_copy
     if (!rst_n) begin
       write_open <= 1'b0;
       mem_valid  <= 1'b0;
-      copied     <= '0;
     end else begin
       if (write_load) begin
         write_open <= !write_last;
@@ -296,12 +295,11 @@ module hd_seg_copy
       end else if (mem_ready) begin
         mem_valid <= 1'b0;
       end
-      // A read-back may read the frame once its last write is in the queue
-      if (mem_valid && mem_ready && mem_last) begin
-        copied <= copied + 1'b1;
-      end
     end
   end
+
+  // A read-back may read the frame once its last write is in the queue
+  assign frame_copied = mem_valid && mem_ready && mem_last;
 
   always_ff @(posedge clk) begin
     if (write_load) begin

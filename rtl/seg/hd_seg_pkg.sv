@@ -18,7 +18,6 @@ package hd_seg_pkg;
   localparam int HOLDER_CHUNKS_W = CHUNK_W + 1;
   localparam int CHUNK_LINES = CHUNK_BYTES / LINE_BYTES;
   localparam int WORD_BITS = 64;
-  localparam int COPY_SEQ_W = 16;
   // Arrival times keep their low 40 bits, about 18 minutes of nanoseconds,
   // for the read-back descriptor only; first-arrived is decided by the rank
   localparam int ARRIVAL_W = 40;
@@ -83,18 +82,17 @@ package hd_seg_pkg;
   // higher rank than it, because an overlapping frame joins only a run of at
   // most MAX_HELD_FRAMES frames and a run's count never falls.
   typedef struct packed {
-    logic                  next_valid;
-    logic [CHUNK_W-1:0]    next;
-    logic [SEQ_W-1:0]      seq;
-    logic [LEN_W-1:0]      length;
-    logic                  fin;
-    logic                  dir;
-    logic [LEN_W-1:0]      frame_len;
-    logic [7:0]            payload_offset;
-    logic [7:0]            tcp_flags;
-    logic [ARRIVAL_W-1:0]  arrival;
-    logic [FRAMES_W-1:0]   rank;
-    logic [COPY_SEQ_W-1:0] copy_seq;
+    logic                 next_valid;
+    logic [CHUNK_W-1:0]   next;
+    logic [SEQ_W-1:0]     seq;
+    logic [LEN_W-1:0]     length;
+    logic                 fin;
+    logic                 dir;
+    logic [LEN_W-1:0]     frame_len;
+    logic [7:0]           payload_offset;
+    logic [7:0]           tcp_flags;
+    logic [ARRIVAL_W-1:0] arrival;
+    logic [FRAMES_W-1:0]  rank;
   } seg_frame_t;
 
   // ---------------------------------------------------------------------------
@@ -268,6 +266,11 @@ package hd_seg_pkg;
   // waiting frames refused some of its holds.
   localparam int COPY_QUEUE = 128;
   localparam int COPY_COUNT_W = $clog2(COPY_QUEUE + 1);
+
+  // Copies from their hold to their last write, at most COPY_QUEUE waiting,
+  // three in the copy and one last write
+  localparam int COPY_FLIGHT = 2 * COPY_QUEUE;
+  localparam int COPY_FLIGHT_W = $clog2(COPY_FLIGHT);
 
   // Read-back ring of 32 chunks, and a frame waiting for the writer
   localparam int READ_RING = 32;

@@ -31,7 +31,7 @@ module hd_seg_read
     output logic                                                 link_read,
     output logic           [            CHUNK_W-1:0]             link_chunk,
     input  logic           [            CHUNK_W-1:0]             link_next,
-    input  logic           [         COPY_SEQ_W-1:0]             copied,
+    input  logic                                                 copy_pending,
     // Frame store reservation
     output logic                                                 reserve_valid,
     input  logic                                                 reserve_ready,
@@ -331,7 +331,7 @@ module hd_seg_read
   assign record_chunk = walked.frame;
 
   // A frame is read once all its writes are in the memory queue
-  assign copy_ready = $signed(copied - record.copy_seq) > 0;
+  assign copy_ready = !copy_pending;
 
   // A compare slot passes over the rest of a run from its first frame at or
   // above the segment's end, and over every frame after a difference. Its

@@ -24,7 +24,7 @@ module hd_seg_readback
     output logic                                                link_read,
     output logic        [              CHUNK_W-1:0]             link_chunk,
     input  logic        [              CHUNK_W-1:0]             link_next,
-    input  logic        [           COPY_SEQ_W-1:0]             copied,
+    input  logic                                                copy_pending,
     // HBM reads
     output logic                                                mem_valid,
     input  logic                                                mem_ready,
@@ -162,7 +162,7 @@ module hd_seg_readback
       .link_read            (link_read),
       .link_chunk           (link_chunk),
       .link_next            (link_next),
-      .copied               (copied),
+      .copy_pending         (copy_pending),
       .reserve_valid        (reserve_valid),
       .reserve_ready        (reserve_ready),
       .reserve_pages        (reserve_pages),

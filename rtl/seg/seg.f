@@ -14,5 +14,6 @@ rtl/seg/hd_seg_pair.sv
 rtl/seg/hd_seg_evict.sv
 rtl/seg/hd_seg_ports.sv
 rtl/seg/hd_seg_records.sv
+rtl/seg/hd_seg_flight.sv
 rtl/seg/hd_seg_readback.sv
 rtl/seg/hd_seg.sv

@@ -69,6 +69,7 @@ module seg_tb
   localparam int MODE_VICTIM_READ = 21;
   localparam int MODE_TASK_HOLD = 22;
   localparam int MODE_SLOT_NOTE = 23;
+  localparam int MODE_COPY_AGE = 24;
 
   localparam int ORDER_RANDOM = 0;
   localparam int ORDER_REVERSE = 1;
@@ -88,6 +89,8 @@ module seg_tb
   localparam int HEADER = 54;
   localparam int CHUNK_LINES_TB = CHUNK_BYTES / LINE_BYTES;
   localparam int FRAME_CHUNKS = (MAX_FRAME_BYTES + CHUNK_BYTES - 1) / CHUNK_BYTES;
+  // Copies behind a held frame in MODE_COPY_AGE, past half a 16-bit count
+  localparam int COPY_AGE_COPIES = 32800;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -1652,11 +1655,11 @@ module seg_tb
         $display("state: walk %0d busy %0d ring_busy %h head %0d tail %0d queue_valid %0d out_valid %0d",
           u_dut.u_readback.u_read.walk, u_dut.busy_slots, u_dut.u_readback.u_write.ring_busy, u_dut.u_readback.u_write.ring_head,
           u_dut.u_readback.u_write.ring_tail, u_dut.u_readback.u_write.queue_valid, u_dut.u_readback.u_write.out_valid);
-        $display("state: copy active %0d held %0d inflight %0d buf %0d left %0d known %0d link %0d frame_valid %0d write_open %0d wleft %0d mem_valid %0d alloc %0d free_valid %0d free_count %0d queued %0d copied %0d promised %0d",
+        $display("state: copy active %0d held %0d inflight %0d buf %0d left %0d known %0d link %0d frame_valid %0d write_open %0d wleft %0d mem_valid %0d alloc %0d free_valid %0d free_count %0d queued %0d copies in flight %0d promised %0d",
           u_dut.u_copy.read_active, u_dut.u_copy.request_held, u_dut.u_copy.inflight, u_dut.u_copy.buffer_count,
           u_dut.u_copy.cursor_left, u_dut.u_copy.page_known, u_dut.u_copy.link_valid, u_dut.u_copy.frame_valid,
           u_dut.u_copy.write_open, u_dut.u_copy.write_left, u_dut.u_copy.mem_valid, u_dut.u_copy.alloc_valid,
-          u_dut.u_copy.free_valid, u_dut.u_copy.free_count, u_dut.u_copy.frames_queued, u_dut.copied, u_dut.u_hold.u_commit.promised);
+          u_dut.u_copy.free_valid, u_dut.u_copy.free_count, u_dut.u_copy.frames_queued, u_dut.u_flight.count, u_dut.u_hold.u_commit.promised);
         for (int k = 0; k < 12; k++) $display("state: slot %0d active %0d state %0d deliver %0d eng %0d cell %0d ahead %0d und %0d run %0d frame %0d last %0d",
           k, u_dut.u_readback.u_read.slots[k].active, u_dut.u_readback.u_read.slots[k].state, u_dut.u_readback.u_read.slots[k].deliver,
           u_dut.u_readback.u_read.slots[k].engine, u_dut.u_readback.u_read.slots[k].cell_index, u_dut.u_readback.u_read.slots[k].ahead,
@@ -2595,6 +2598,36 @@ module seg_tb
         make_flows(FLOWS, STREAM, FLOWS);
         foreach (flows[i]) if (!flows[i].gone) cut_segments(flows[i], STREAM, ORDER, SEGMENT_MAX);
         run_engines();
+        wait_drained();
+      end
+      MODE_COPY_AGE: begin
+        // Flow 0 holds [200, 300) while the other flows hold and read back
+        // 20-byte frames in pairs until 32,800 more copies have ended, which
+        // passes half the range of a 16-bit copy count, then fills its hole.
+        // The held frame must still be read back.
+        automatic int pairs = (COPY_AGE_COPIES + FLOWS - 2) / (FLOWS - 1);
+        automatic int length = 40 * pairs;
+        automatic longint held_first;
+        make_flows(FLOWS, length, 0);
+        add_segment(flows[0], 0, 200, 100);
+        run_engines();
+        wait (held_count >= 1);
+        held_first = held_count;
+        for (int i = 1; i < FLOWS; i++) begin
+          for (int pair = 0; pair < pairs; pair++) begin
+            add_segment(flows[i], 0, 40 * pair + 20, 20);
+            add_segment(flows[i], 0, 40 * pair, 20);
+          end
+          add_segment(flows[i], 1, 0, length);
+        end
+        wait_drained();
+        if (held_count - held_first < COPY_AGE_COPIES) begin
+          fail($sformatf("%0d frames held behind the first, %0d wanted", held_count - held_first,
+                         COPY_AGE_COPIES));
+        end
+        add_segment(flows[0], 0, 0, 200);
+        add_segment(flows[0], 0, 300, length - 300);
+        add_segment(flows[0], 1, 0, length);
         wait_drained();
       end
       default: begin

@@ -44,7 +44,8 @@ SEG_TESTS := \
   seg_deficit:68 \
   seg_victim_read:73 \
   seg_task_hold:74 \
-  seg_slot_note:75
+  seg_slot_note:75 \
+  seg_copy_age:76
 
 define seg_test
 TESTS      += $1
