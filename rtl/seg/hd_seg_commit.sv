@@ -293,10 +293,9 @@ module hd_seg_commit
   assign record = '{
           next_valid: s4_record_next_valid && !front_next,
           next: s4_record_next,
-          seq: s4_op.seq,
+          seq: s4_op.seq[RUN_OFFSET_W-1:0],
           length: s4_op.length,
           fin: s4_op.fin,
-          dir: s4_op.dir,
           frame_len: s4_op.frame_len,
           payload_offset: s4_op.payload_offset,
           tcp_flags: s4_op.tcp_flags,
@@ -331,7 +330,7 @@ module hd_seg_commit
   always_comb begin
     for (int run = 0; run < RUNS; run++) begin
       read_runs[run] = '{
-          valid: s4_taken[run].valid,
+          valid: run_valid(s4_taken[run].frames),
           dir: s4_taken[run].dir,
           start: s4_taken[run].start,
           first: s4_taken[run].first,

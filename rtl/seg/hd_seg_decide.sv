@@ -124,11 +124,11 @@ module hd_seg_decide
   // formed before the select by the first touched run, because the select
   // and the subtraction in series missed the clock
   logic [RUNS-1:0][      RUN_LEN_W-1:0] join_length;
-  logic [RUNS-1:0][      RUN_LEN_W-1:0] join_last;
+  logic [RUNS-1:0][   RUN_OFFSET_W-1:0] join_last;
   logic [RUNS-1:0][      RUN_LEN_W-1:0] front_length;
-  logic [RUNS-1:0][      RUN_LEN_W-1:0] front_last;
+  logic [RUNS-1:0][   RUN_OFFSET_W-1:0] front_last;
   logic [RUNS-1:0][      RUN_LEN_W-1:0] back_length;
-  logic [RUNS-1:0][      RUN_LEN_W-1:0] back_last;
+  logic [RUNS-1:0][   RUN_OFFSET_W-1:0] back_last;
   logic [RUNS-1:0][HOLDER_CHUNKS_W-1:0] join_chunks;
   logic [RUNS-1:0][HOLDER_CHUNKS_W-1:0] single_chunks;
   logic [RUNS-1:0][       FRAMES_W-1:0] join_frames;
@@ -137,11 +137,11 @@ module hd_seg_decide
   always_comb begin
     for (int run = 0; run < RUNS; run++) begin
       join_length[run] = RUN_LEN_W'(s3.reach[(run+1)%RUNS] - s3.run_start[run]);
-      join_last[run] = RUN_LEN_W'(s3.run_last[(run+1)%RUNS] - s3.run_start[run]);
+      join_last[run] = RUN_OFFSET_W'(s3.run_last[(run+1)%RUNS] - s3.run_start[run]);
       front_length[run] = RUN_LEN_W'(s3.reach[run] - s3.start);
-      front_last[run] = RUN_LEN_W'(s3.run_last[run] - s3.start);
+      front_last[run] = RUN_OFFSET_W'(s3.run_last[run] - s3.start);
       back_length[run] = RUN_LEN_W'(s3.reach[run] - s3.run_start[run]);
-      back_last[run] = RUN_LEN_W'(s3.start - s3.run_start[run]);
+      back_last[run] = RUN_OFFSET_W'(s3.start - s3.run_start[run]);
       join_chunks[run] = s3.entry.runs[run].chunks + s3.entry.runs[(run+1)%RUNS].chunks +
           HOLDER_CHUNKS_W'(s3.frame_chunks);
       single_chunks[run] = s3.entry.runs[run].chunks + HOLDER_CHUNKS_W'(s3.frame_chunks);
@@ -198,7 +198,6 @@ module hd_seg_decide
         // The new frame's fields that do not need its chunk; S4 adds it
         if (touch_count == '0) begin
           mode = MODE_NEW;
-          joined.valid = 1'b1;
           joined.dir = s3.op.dir;
           joined.start = s3.op.seq;
           joined.length = RUN_LEN_W'(s3.span);

@@ -298,7 +298,7 @@ module hd_seg_hold
     s0_owned = s0_entry.valid && ((s0_op.op == OP_MARK) || (s0_entry.flow_id == s0_op.flow_id));
     if (!s0_owned) begin
       for (int run = 0; run < RUNS; run++) begin
-        s0_entry.runs[run].valid = 1'b0;
+        s0_entry.runs[run].frames = '0;
       end
     end
   end
@@ -430,7 +430,7 @@ module hd_seg_hold
     chunk_pair = '0;
     held_pair  = '0;
     for (int run = 0; run < RUNS; run++) begin
-      if (s1_entry.runs[run].valid) begin
+      if (run_valid(s1_entry.runs[run].frames)) begin
         chunk_pair[run/2] = chunk_pair[run/2] + s1_entry.runs[run].chunks;
         held_pair[run/2]  = held_pair[run/2] + SEQ_W'(s1_entry.runs[run].length);
       end
@@ -504,7 +504,7 @@ module hd_seg_hold
 
   always_comb begin
     for (int run = 0; run < RUNS; run++) begin
-      valid_run[run] = s2_entry.runs[run].valid;
+      valid_run[run] = run_valid(s2_entry.runs[run].frames);
       same_dir[run] = valid_run[run] && s2_entry.runs[run].dir == s2_op.dir;
       earlier[run] = valid_run[run] && ((s2_entry.runs[run].dir < s2_op.dir) ||
           (same_dir[run] && s2_run_start[run] < s2_start));
@@ -656,6 +656,7 @@ module hd_seg_hold
       .start          (walk_start),
       .start_op       (decided.op),
       .start_first    (decided.joined.first),
+      .start_run_start(decided.joined.start),
       .start_join     (decided.link_valid),
       .start_join_from(decided.link_from),
       .start_join_to  (decided.link_target),

@@ -12,7 +12,10 @@ package hd_seg_pkg;
 
   localparam int RUNS = HOLDER_RUNS;
   localparam int RUN_W = $clog2(RUNS);
-  localparam int RUN_LEN_W = 22;
+  // A flow's runs span at most 1 MB together, and a held frame takes at least
+  // one sequence number, so every frame of a run starts below 1 MB into it
+  localparam int RUN_OFFSET_W = $clog2(MAX_HELD_BYTES);
+  localparam int RUN_LEN_W = RUN_OFFSET_W + 1;
   localparam int HELD_BYTES_W = 21;
   localparam int FRAMES_W = 7;
   localparam int HOLDER_CHUNKS_W = CHUNK_W + 1;
@@ -48,13 +51,13 @@ package hd_seg_pkg;
 
   // A run is a chain of held frames sorted by sequence start. length spans
   // from start to the furthest end of any of its frames, and last_offset is
-  // the start of its last frame relative to start.
+  // the start of its last frame relative to start. A run is in use while it
+  // holds a frame (run_valid).
   typedef struct packed {
-    logic                       valid;
     logic                       dir;
     logic [SEQ_W-1:0]           start;
     logic [RUN_LEN_W-1:0]       length;
-    logic [RUN_LEN_W-1:0]       last_offset;
+    logic [RUN_OFFSET_W-1:0]    last_offset;
     logic [CHUNK_W-1:0]         first;
     logic [CHUNK_W-1:0]         last;
     logic [FRAMES_W-1:0]        frames;
@@ -76,23 +79,24 @@ package hd_seg_pkg;
 
   // next is the following frame of the run when the frame was placed in
   // front of it. A frame that was last when placed finds its successor in the
-  // next-frame RAM instead. rank is the arrival order within the run: the
-  // number of frames that the run held before this one (126 once the
-  // count saturates). A frame that overlaps another always arrived with a
-  // higher rank than it, because an overlapping frame joins only a run of at
-  // most MAX_HELD_FRAMES frames and a run's count never falls.
+  // next-frame RAM instead. seq keeps the low RUN_OFFSET_W bits of the
+  // sequence number, and the reader adds the run's start (frame_seq). The
+  // frame's direction is its run's. rank is the arrival order within the
+  // run: the number of frames that the run held before this one (126 once
+  // the count saturates). A frame that overlaps another always arrived with
+  // a higher rank than it, because an overlapping frame joins only a run of
+  // at most MAX_HELD_FRAMES frames and a run's count never falls.
   typedef struct packed {
-    logic                 next_valid;
-    logic [CHUNK_W-1:0]   next;
-    logic [SEQ_W-1:0]     seq;
-    logic [LEN_W-1:0]     length;
-    logic                 fin;
-    logic                 dir;
-    logic [LEN_W-1:0]     frame_len;
-    logic [7:0]           payload_offset;
-    logic [7:0]           tcp_flags;
-    logic [ARRIVAL_W-1:0] arrival;
-    logic [FRAMES_W-1:0]  rank;
+    logic                    next_valid;
+    logic [CHUNK_W-1:0]      next;
+    logic [RUN_OFFSET_W-1:0] seq;
+    logic [LEN_W-1:0]        length;
+    logic                    fin;
+    logic [LEN_W-1:0]        frame_len;
+    logic [7:0]              payload_offset;
+    logic [7:0]              tcp_flags;
+    logic [ARRIVAL_W-1:0]    arrival;
+    logic [FRAMES_W-1:0]     rank;
   } seg_frame_t;
 
   // ---------------------------------------------------------------------------
@@ -307,6 +311,8 @@ package hd_seg_pkg;
     logic [7:0]             segment_offset;
     logic [SEQ_W-1:0]       segment_seq;
     logic [SEQ_W-1:0]       segment_end;
+    logic                   dir;
+    logic [SEQ_W-1:0]       seq;
     seg_frame_t             record;
   } seg_queued_t;
 
@@ -364,6 +370,16 @@ package hd_seg_pkg;
       return HOLDER_BUCKET_W'(HOLDER_BUCKETS - 1);
     end
     return (chunks == '0) ? '0 : HOLDER_BUCKET_W'(chunks - 1'b1);
+  endfunction
+
+  function automatic logic run_valid(logic [FRAMES_W-1:0] frames);
+    return frames != '0;
+  endfunction
+
+  // A frame starts less than 1 MB above its run's start
+  function automatic logic [SEQ_W-1:0] frame_seq(logic [SEQ_W-1:0] run_start,
+                                                 logic [RUN_OFFSET_W-1:0] low);
+    return run_start + SEQ_W'(RUN_OFFSET_W'(low - run_start[RUN_OFFSET_W-1:0]));
   endfunction
 
   function automatic logic [FRAME_CHUNKS_W-1:0] chunks_of(logic [LEN_W-1:0] frame_len);

@@ -119,6 +119,7 @@ module hd_seg_read
     logic [SEQ_W-1:0]     point1;
     logic [RUN_W:0]       run_index;
     logic                 dir;
+    logic [SEQ_W-1:0]     run_start;
     logic                 fresh;
     logic                 wide;
     logic [CHUNK_W-1:0]   frame;
@@ -284,6 +285,8 @@ module hd_seg_read
   logic          [SEQ_W-1:0] fetch_point0;
   logic          [SEQ_W-1:0] fetch_point1;
   logic          [SEQ_W-1:0] fetch_point;
+  logic          [SEQ_W-1:0] fetch_run_start;
+  logic          [SEQ_W-1:0] record_seq;
   logic          [ RUNS-1:0] ahead_of_point;
 
   assign walked = slot_row[current];
@@ -297,10 +300,11 @@ module hd_seg_read
   // a point only under a run that starts above it either way.
   always_ff @(posedge clk) begin
     if (walk == WALK_FETCH) begin
-      fetch_index  <= walked.run_index[RUN_W-1:0];
-      fetch_point0 <= walked.point0;
-      fetch_point1 <= walked.point1;
-      fetch_point  <= point;
+      fetch_index     <= walked.run_index[RUN_W-1:0];
+      fetch_point0    <= walked.point0;
+      fetch_point1    <= walked.point1;
+      fetch_point     <= point;
+      fetch_run_start <= walked.run_start;
     end
   end
 
@@ -332,13 +336,14 @@ module hd_seg_read
 
   // A frame is read once all its writes are in the memory queue
   assign copy_ready = !copy_pending;
+  assign record_seq = frame_seq(fetch_run_start, record.seq);
 
   // A compare slot passes over the rest of a run from its first frame at or
   // above the segment's end, and over every frame after a difference. Its
   // points never move, so the copies taken at the fetch serve.
   logic compare_pass;
   assign compare_pass = walk == WALK_REC && walked.compare && (walked.conflict || $signed(
-      record.seq - fetch_point1
+      record_seq - fetch_point1
   ) >= 0);
 
   // A delivering slot turns wide before a frame that starts below the end of
@@ -352,7 +357,7 @@ module hd_seg_read
   logic [WIDE_W-1:0] wide_count;
 
   assign need_wide = walked.deliver && !walked.compare && !walked.wide && !walked.fresh &&
-      $signed(record.seq - fetch_point) < 0;
+      $signed(record_seq - fetch_point) < 0;
   assign wide_wait = need_wide && wide_count >= WIDE_W'(WIDE_SLOTS);
 
   assign frame_start = walk == WALK_REC && copy_ready && !compare_pass && !wide_wait;
@@ -466,7 +471,7 @@ module hd_seg_read
   // Only the walker moves the point of the frame's direction meanwhile.
   always_ff @(posedge clk) begin
     if (frame_start) begin
-      frame_end <= record.seq + SEQ_W'(record.length) + SEQ_W'(record.fin);
+      frame_end <= record_seq + SEQ_W'(record.length) + SEQ_W'(record.fin);
     end
   end
 
@@ -482,6 +487,8 @@ module hd_seg_read
           segment_offset: walked.payload_offset,
           segment_seq: walked.point0,
           segment_end: walked.point1,
+          dir: walked.dir,
+          seq: record_seq,
           record: record
       };
 
@@ -543,6 +550,7 @@ module hd_seg_read
             point1: job.point1,
             run_index: '0,
             dir: 1'b0,
+            run_start: '0,
             fresh: 1'b0,
             wide: 1'b0,
             frame: '0,
@@ -557,20 +565,22 @@ module hd_seg_read
           if (walked.run_index == (RUN_W + 1)'(RUNS) || !run_held.valid) begin
             slots[current].state <= SLOT_FINISH;
           end else if (!walked.deliver || walked.compare || !gap_ahead) begin
-            slots[current].state <= SLOT_FRAME;
-            slots[current].fresh <= 1'b1;
-            slots[current].dir   <= run_held.dir;
-            slots[current].frame <= run_held.first;
-            slots[current].last  <= run_held.last;
+            slots[current].state     <= SLOT_FRAME;
+            slots[current].fresh     <= 1'b1;
+            slots[current].dir       <= run_held.dir;
+            slots[current].run_start <= run_held.start;
+            slots[current].frame     <= run_held.first;
+            slots[current].last      <= run_held.last;
           end
         end
         WALK_SKIP: begin
           if (skip_grant) begin
-            slots[current].state <= SLOT_FRAME;
-            slots[current].fresh <= 1'b1;
-            slots[current].dir   <= run_held.dir;
-            slots[current].frame <= run_held.first;
-            slots[current].last  <= run_held.last;
+            slots[current].state     <= SLOT_FRAME;
+            slots[current].fresh     <= 1'b1;
+            slots[current].dir       <= run_held.dir;
+            slots[current].run_start <= run_held.start;
+            slots[current].frame     <= run_held.first;
+            slots[current].last      <= run_held.last;
             if (run_held.dir) begin
               slots[current].point1 <= run_held.start;
             end else begin

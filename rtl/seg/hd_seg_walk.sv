@@ -16,6 +16,7 @@ module hd_seg_walk
     input  logic                                   start,
     input  seg_op_t                                start_op,
     input  logic       [CHUNK_W-1:0]               start_first,
+    input  logic       [  SEQ_W-1:0]               start_run_start,
     input  logic                                   start_join,
     input  logic       [CHUNK_W-1:0]               start_join_from,
     input  logic       [CHUNK_W-1:0]               start_join_to,
@@ -47,11 +48,13 @@ module hd_seg_walk
   localparam int WALK_W = $clog2(WALKS);
 
   typedef struct packed {
-    seg_op_t            op;
-    logic [CHUNK_W-1:0] first;
-    logic               joins;
-    logic [CHUNK_W-1:0] join_from;
-    logic [CHUNK_W-1:0] join_to;
+    seg_op_t                 op;
+    logic [CHUNK_W-1:0]      first;
+    logic [RUN_OFFSET_W-1:0] run_base;
+    logic [SEQ_W-1:0]        hold_offset;
+    logic                    joins;
+    logic [CHUNK_W-1:0]      join_from;
+    logic [CHUNK_W-1:0]      join_to;
   } walk_job_t;
 
   typedef enum logic [2:0] {
@@ -101,6 +104,8 @@ module hd_seg_walk
       jobs[tail] <= '{
           op: start_op,
           first: start_first,
+          run_base: start_run_start[RUN_OFFSET_W-1:0],
+          hold_offset: start_op.seq - start_run_start,
           joins: start_join,
           join_from: start_join_from,
           join_to: start_join_to
@@ -127,7 +132,8 @@ module hd_seg_walk
   logic        [ FRAMES_W:0] frames_read;
 
   assign job = jobs[head];
-  assign beyond = $signed(record.seq - job.op.seq) > 0;
+  // The hold starts inside the run, so both are offsets from its start
+  assign beyond = SEQ_W'(RUN_OFFSET_W'(record.seq - job.run_base)) > job.hold_offset;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -286,8 +286,8 @@ module hd_seg_write
   always_comb begin
     write_desc = '0;
     write_desc.is_tcp = 1'b1;
-    write_desc.dir = queue_head.record.dir;
-    write_desc.tcp.seq = queue_head.record.seq;
+    write_desc.dir = queue_head.dir;
+    write_desc.tcp.seq = queue_head.seq;
     write_desc.tcp.flags = queue_head.record.tcp_flags;
     write_desc.payload_offset = queue_head.record.payload_offset;
     write_desc.payload_len = queue_head.record.length;
@@ -324,7 +324,7 @@ module hd_seg_write
           segment_end: queue_head.segment_end,
           held_handle: frame_handle,
           held_offset: queue_head.record.payload_offset,
-          held_seq: queue_head.record.seq,
+          held_seq: queue_head.seq,
           held_length: queue_head.record.length
       };
 
@@ -373,9 +373,9 @@ module hd_seg_write
           slot: queue_head.slot,
           engine: queue_head.engine,
           cell_index: queue_head.cell_index,
-          dir: queue_head.record.dir,
+          dir: queue_head.dir,
           handle: frame_handle,
-          seq: queue_head.record.seq,
+          seq: queue_head.seq,
           length: queue_head.record.length,
           fin: queue_head.record.fin,
           payload_offset: queue_head.record.payload_offset,
