@@ -1493,36 +1493,6 @@ holds and the hits in them, so the copy queue holds 128 frames. When holds
 still waited for copy room, the same test answered 35 per 1,000 cycles and
 one hold waited 917 cycles.
 
-The on-chip storage at full size is given in the table below. A frame
-record keeps the low 40 bits of the arrival time, and the read-back rebuilds
-the upper bits from the present time, so a frame held longer than 2^40 ns
-(about 18 minutes) comes back with a time that is wrong by a multiple of
-2^40 ns. The time orders nothing: first-arrived is decided by the record's
-7-bit arrival rank (Read-back and overlap). The on-chip budget of the store is 6 MB, at most 1,024 bits per
-holder entry (2 MB) and 128 bits of state per chunk (4 MB), in macros behind
-the RAM wrappers. The store as built takes 8.9 MB. The frame records keep
-the descriptor fields that the read-back writes into the frame store, the
-arrival rank and the copy's sequence number, the
-holder table keeps eight runs of 140 bits for every holder, and the chunk
-links and next-frame links are two RAMs of their own. The chunk bitmap's
-summary and the bitmap of non-empty counts are flops, because the
-allocator and the victim choice read all of them at once, and so are the frames that the
-read-back slots keep back (16 rows, the 12 slots padded to a power of two,
-of two frames of 74 bits: direction, handle, sequence number, payload length
-and offset, FIN and rank).
-
-======================== ============================== ==========
-Store                    Shape                          Size
-======================== ============================== ==========
-holder table             16K x 1,178 bits               2.4 MB
-frame records            256K x 160 bits                5.2 MB
-chunk links, next frames 2 x 256K x 18 bits             1.2 MB
-chunk bitmap             4,096 x 64 bits, 4,096 flops   32 KB
-holder lists             4,096 x 14 bits, 16K x 29      66 KB
-                         bits, 4,160 flops
-read-back frames kept    16 x 2 x 74 bits, flops        296 B
-======================== ============================== ==========
-
 Synthesis of the whole unit at the slow corner missed the clock by 1,169 ps
 before repair (``make synth TOP=hd_seg FLIST='rtl/common/common.f
 rtl/common/prims.f rtl/seg/seg.f'``), in the read-back job queue, the chunk
@@ -1625,6 +1595,135 @@ run between them, kept or dropped, such as the third of three small frames
 nested in a large one, is not compared with it, and the bytes it shares only
 with that frame are not checked.
 
+On-chip storage
+~~~~~~~~~~~~~~~
+
+The on-chip budget of the store is 1,024 bits per holder entry and 128 bits
+per chunk, counted field by field, in macros behind the RAM wrappers. At full
+size that is 2 MB for the 16K holders and 4 MB for the 256K chunks (1 MB is
+2^20 bytes in this section). The store as built keeps 1,146 bits per holder
+entry and 168 bits per chunk and misses both figures (below). The fields of a
+holder entry are given in the table below.
+
+============ ==== ===== ===== ==================================================
+Field        Bits Count Total Content and limit
+============ ==== ===== ===== ==================================================
+valid        1    1     1     entry in use
+evicting     1    1     1     marked as a victim
+slot_valid   1    1     1     a slot is known
+slot         23   1     23    slot of the latest hold that carried one
+flow_id      32   1     32    flow that owns the holder
+dir          1    8     8     direction of the run
+start        32   8     256   sequence number of the run's first frame, compared
+                              with a scan point across the 2^32 wrap
+length       21   8     168   from start to the furthest end, at most 1 MB
+last_offset  20   8     160   start of the last frame less start, below 1 MB
+first        18   8     144   first chunk of the first frame
+last         18   8     144   first chunk of the last frame
+frames       7    8     56    frame count, saturating at 127, zero for a run
+                              not in use
+chunks       19   8     152   chunks held and promised to queued copies
+total                   1,146
+============ ==== ===== ===== ==================================================
+
+The state kept per chunk is given in the table below. The record fields are
+used only at a frame's first chunk.
+
+=================== ==== ============================================================
+Field               Bits Content and limit
+=================== ==== ============================================================
+record next_valid   1    the successor is in the record
+record next         18   first chunk of the successor, for a frame placed before one
+record seq          20   low bits of the sequence number
+record length       14   payload length
+record fin          1    FIN bit of the hold
+record frame_len    14   frame length, up to 16,383 bytes
+record payload_off  8    payload offset
+record tcp_flags    8    TCP flags
+record arrival      40   low bits of the arrival time in ns
+record rank         7    arrival rank in the run
+next frame          18   first chunk of the successor, for the other frames
+chunk link          18   next chunk of the frame
+allocation bitmap   1    chunk in use
+total               168
+=================== ==== ============================================================
+
+Four values are derived where they are used and not kept. A run is in use
+when its frame count is not zero, because a run holds at least one frame
+from the hold that opens it. A frame's direction is its run's, because a
+segment joins only runs of its own direction. A frame's sequence number is
+the run's start plus the difference of the kept low 20 bits and the start's
+low 20 bits, taken modulo 2^20 (``frame_seq``). This is exact because every
+frame of a run starts less than 1 MB after the run's start. A hold is
+answered BYTES when the lengths of its flow's runs plus its own range would
+pass 1 MB, a joined run is never longer than those together, and a held
+segment covers at least one sequence number (payload or FIN), so the run's
+last frame starts below its end. The same bound sizes length and
+last_offset. Each read-back slot keeps the start of the run it reads, and
+the run walk keeps its hold's offset from the run's start and compares it
+with each frame's offset.
+
+Whether a frame's copy is done is known from the table of copies in flight
+(``hd_seg_flight``), not from the record. It holds the first chunk of each
+copy from its hold until its last write is accepted, 256 entries in flops
+filled and emptied in hold order, because copies end in that order. At most
+132 copies are in flight (128 waiting, three in the copy and one last
+write). A first chunk is freed only after its copy has ended, so it names
+one entry at most, and a frame is read only when no entry names its first
+chunk. The lookup is made with the record read and registered beside it,
+and a copy that ends in that cycle counts as done. The table serves however
+long a frame is held (``make test T=seg_copy_age`` reads back a frame held
+across 32,838 later copies).
+
+The rest can't be removed without changing behaviour at the ports. In the
+holder entry the eight runs alone take 1,088 bits. Their starts carry the
+whole sequence space, first and last let a hold be placed at either end of
+a run in one pass, and the chunk count includes chunks promised to queued
+copies. The room check of a hold does not see the holds still in the
+pipeline ahead of it, so a count of 2^18 chunks can't be ruled out and the
+count keeps 19 bits. The entry meets its budget only with runs of at most
+120 bits, which none of these fields allows.
+
+The chunk state keeps each frame's successor in one of two places and the
+frame length. A successor kept in the chunk link of the frame's last chunk
+would save 37 bits, but that chunk is taken by the copy, every fourth beat,
+after S4 has placed the frame. S4 writes the link of a predecessor whose
+copy may still be running, and the run walk reads one record per frame
+every two cycles, so S4 would wait for copies or the walk would follow
+every frame's chunk chain (up to 64 reads). The frame length can't be taken
+from the payload offset and length, because Ethernet padding and any other
+bytes after the IP payload are carried to egress (Hiddenite-DPI Interface,
+section 3.1). With both changes the chunk state would take 117 bits.
+
+A frame record keeps the low 40 bits of the arrival time, and the read-back
+rebuilds the upper bits from the present time, so a frame held longer than
+2^40 ns (about 18 minutes) comes back with a time that is wrong by a
+multiple of 2^40 ns. The time orders nothing, because first-arrived is
+decided by the record's arrival rank (Read-back and overlap).
+
+The stores at full size are given in the table below. The chunk bitmap's
+summary and the bitmap of non-empty counts are flops, because the allocator
+and the victim choice read all of them at once. So are the table of copies
+in flight and the frames that the read-back slots keep back (16 rows, the 12
+slots padded to a power of two, of two frames of 74 bits: direction,
+handle, sequence number, payload length and offset, FIN and rank). The
+holder lists are counted apart from the holder entries.
+
+======================== ============================== ==========
+Store                    Shape                          Size
+======================== ============================== ==========
+holder table             16K x 1,146 bits               2.24 MB
+frame records            256K x 131 bits                4.09 MB
+next frames              256K x 18 bits                 0.56 MB
+chunk links              256K x 18 bits                 0.56 MB
+chunk bitmap             4,096 x 64 bits, 4,096 flops   32 KB
+holder lists             4,096 x 14 bits, 16K x 29      66 KB
+                         bits, 4,160 flops
+copies in flight         256 x 19 bits, flops           608 B
+read-back frames kept    16 x 2 x 74 bits, flops        296 B
+total                                                   7.55 MB
+======================== ============================== ==========
+
 8 Scanning and verdict
 ======================
 
@@ -1681,6 +1780,10 @@ wheel tail blocks                               4,096 x 384 bits, 192 KB in     
 clock                                           425 MHz at the ASAP7 slow       make synth
                                                 corner, about two 32-bit adds
                                                 per stage
+segment store on-chip state                     1,024 bits per holder entry and derived
+                                                128 bits per chunk, 6 MB; as
+                                                built 1,146 and 168 bits,
+                                                7.55 MB (section 7.2)
 =============================================== =============================== ==========================
 
 The requirements size the frame store at 128 KB. A 9,000 B frame takes 21 us

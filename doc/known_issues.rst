@@ -40,17 +40,17 @@ RTL does not contain yet are listed below.
        every flow is forgotten, and established TCP flows are untracked
        (POLICY.UNTRACKED_VERDICT) until they end.
    * - Segment store on-chip budget
-     - At full size the holder table, frame records and links of ``hd_seg``
-       take about 8.9 MB on chip against the 6 MB of the budget (2 MB of
-       holder entries at 1,024 bits, 4 MB of chunk state at 128 bits per
-       chunk). The records keep 160 bits with their own next-frame link, a
-       stored frame length, 40 bits of arrival time and a 7-bit arrival
-       rank, and a further link
-       and next-frame RAM take 36 bits per chunk. A holder entry takes 1,178
-       bits. Merging the next-frame link into the chunk link of a frame's
-       last chunk, deriving the frame length from the payload offset and
-       length, and narrowing the run fields are not built (Hiddenite-DPI
-       Architecture, section 7.2).
+     - At full size ``hd_seg`` keeps 1,146 bits per holder entry and 168 bits
+       per chunk, 7.55 MB on chip, against the 1,024 and 128 bits (2 MB and
+       4 MB) of the budget. The eight runs of an entry take 1,088 bits in
+       fields that carry the sequence space, placement at either end of a
+       run and a chunk count that can reach the region's size. A chunk keeps
+       a successor link in its record or in the next-frame RAM, and the frame
+       length, which can't be derived because padding and other bytes after
+       the IP payload are carried to egress. A successor kept in the chunk
+       link of a frame's last chunk would make S4 wait for the copy, which
+       takes that chunk after S4, or make the run walk follow chunk chains
+       (Hiddenite-DPI Architecture, section 7.2).
 
 3 Listed weaknesses
 ===================
