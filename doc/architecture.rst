@@ -1580,7 +1580,11 @@ RAM's output to the frame start, beside the one of the same operands that
 already passes a compare slot over the rest of a run. The run walk
 ``hd_seg_walk`` was synthesized alone after all of them, with 1,651
 registers. The locked-holder check that it adds beside the hazard check of
-the op arbiter in ``hd_seg_hold`` was not synthesized.
+the op arbiter in ``hd_seg_hold`` was not synthesized. Neither was the table of
+copies in flight (``hd_seg_flight``), whose lookup compares the record
+address with 256 entries, nor the frame's sequence number rebuilt from its
+low bits, which puts a 20-bit subtraction and an addition ahead of the
+walker's comparisons on the path from the ``record`` port.
 
 The unit has a testbench of its own with a reference model. ``hd_tcp`` and ``hd_engine`` use the hold, flow and deliver ports, and their
 unit test plays the store with a scripted responder
@@ -1653,7 +1657,7 @@ when its frame count is not zero, because a run holds at least one frame
 from the hold that opens it. A frame's direction is its run's, because a
 segment joins only runs of its own direction. A frame's sequence number is
 the run's start plus the difference of the kept low 20 bits and the start's
-low 20 bits, taken modulo 2^20 (``frame_seq``). This is exact because every
+low 20 bits, taken modulo 2^20 (``frame_offset``). This is exact because every
 frame of a run starts less than 1 MB after the run's start. A hold is
 answered BYTES when the lengths of its flow's runs plus its own range would
 pass 1 MB, a joined run is never longer than those together, and a held

@@ -80,12 +80,13 @@ package hd_seg_pkg;
   // next is the following frame of the run when the frame was placed in
   // front of it. A frame that was last when placed finds its successor in the
   // next-frame RAM instead. seq keeps the low RUN_OFFSET_W bits of the
-  // sequence number, and the reader adds the run's start (frame_seq). The
-  // frame's direction is its run's. rank is the arrival order within the
-  // run: the number of frames that the run held before this one (126 once
-  // the count saturates). A frame that overlaps another always arrived with
-  // a higher rank than it, because an overlapping frame joins only a run of
-  // at most MAX_HELD_FRAMES frames and a run's count never falls.
+  // sequence number, from which a reader takes the frame's offset in its run
+  // (frame_offset). The frame's direction is its run's. rank is the arrival
+  // order within the run: the number of frames that the run held before this
+  // one (126 once the count saturates). A frame that overlaps another always
+  // arrived with a higher rank than it, because an overlapping frame joins
+  // only a run of at most MAX_HELD_FRAMES frames and a run's count never
+  // falls.
   typedef struct packed {
     logic                    next_valid;
     logic [CHUNK_W-1:0]      next;
@@ -376,10 +377,11 @@ package hd_seg_pkg;
     return frames != '0;
   endfunction
 
-  // A frame starts less than 1 MB above its run's start
-  function automatic logic [SEQ_W-1:0] frame_seq(logic [SEQ_W-1:0] run_start,
-                                                 logic [RUN_OFFSET_W-1:0] low);
-    return run_start + SEQ_W'(RUN_OFFSET_W'(low - run_start[RUN_OFFSET_W-1:0]));
+  // A frame starts less than 1 MB above its run's start, so the low bits of
+  // both give the frame's offset in the run
+  function automatic logic [SEQ_W-1:0] frame_offset(logic [RUN_OFFSET_W-1:0] run_start,
+                                                    logic [RUN_OFFSET_W-1:0] low);
+    return SEQ_W'(RUN_OFFSET_W'(low - run_start));
   endfunction
 
   function automatic logic [FRAME_CHUNKS_W-1:0] chunks_of(logic [LEN_W-1:0] frame_len);

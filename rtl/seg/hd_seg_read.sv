@@ -286,6 +286,9 @@ module hd_seg_read
   logic          [SEQ_W-1:0] fetch_point1;
   logic          [SEQ_W-1:0] fetch_point;
   logic          [SEQ_W-1:0] fetch_run_start;
+  logic          [SEQ_W-1:0] fetch_above1;
+  logic          [SEQ_W-1:0] fetch_above;
+  logic          [SEQ_W-1:0] record_offset;
   logic          [SEQ_W-1:0] record_seq;
   logic          [ RUNS-1:0] ahead_of_point;
 
@@ -305,6 +308,8 @@ module hd_seg_read
       fetch_point1    <= walked.point1;
       fetch_point     <= point;
       fetch_run_start <= walked.run_start;
+      fetch_above1    <= walked.run_start - walked.point1;
+      fetch_above     <= walked.run_start - point;
     end
   end
 
@@ -336,14 +341,19 @@ module hd_seg_read
 
   // A frame is read once all its writes are in the memory queue
   assign copy_ready = !copy_pending;
-  assign record_seq = frame_seq(fetch_run_start, record.seq);
+
+  // The record keeps its start's offset from the run's start, and the run's
+  // distances from the points are taken at the fetch, so each comparison is
+  // one addition behind the record RAM
+  assign record_offset = frame_offset(fetch_run_start[RUN_OFFSET_W-1:0], record.seq);
+  assign record_seq = fetch_run_start + record_offset;
 
   // A compare slot passes over the rest of a run from its first frame at or
   // above the segment's end, and over every frame after a difference. Its
   // points never move, so the copies taken at the fetch serve.
   logic compare_pass;
   assign compare_pass = walk == WALK_REC && walked.compare && (walked.conflict || $signed(
-      record_seq - fetch_point1
+      fetch_above1 + record_offset
   ) >= 0);
 
   // A delivering slot turns wide before a frame that starts below the end of
@@ -357,7 +367,7 @@ module hd_seg_read
   logic [WIDE_W-1:0] wide_count;
 
   assign need_wide = walked.deliver && !walked.compare && !walked.wide && !walked.fresh &&
-      $signed(record_seq - fetch_point) < 0;
+      $signed(fetch_above + record_offset) < 0;
   assign wide_wait = need_wide && wide_count >= WIDE_W'(WIDE_SLOTS);
 
   assign frame_start = walk == WALK_REC && copy_ready && !compare_pass && !wide_wait;

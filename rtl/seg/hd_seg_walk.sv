@@ -133,7 +133,7 @@ module hd_seg_walk
 
   assign job = jobs[head];
   // The hold starts inside the run, so both are offsets from its start
-  assign beyond = SEQ_W'(RUN_OFFSET_W'(record.seq - job.run_base)) > job.hold_offset;
+  assign beyond = frame_offset(job.run_base, record.seq) > job.hold_offset;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
