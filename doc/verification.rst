@@ -1775,6 +1775,10 @@ seg_order_wrap       8 flows, a second held frame that overlaps the first with a
                      it: the second is dropped as the later arrival
 seg_order_many       as seg_order_drop with 60 flows on all 20 engines: 11 read-back
                      slots wide at once, and a slot waiting to turn wide
+seg_run_limit        1 flow, one run of exactly 1 MB from 1 above a hole at 0 (its last
+                     frame one byte at 2^20 - 1 into the run, its sequence numbers across
+                     the 2^32 wrap), then a byte past it answered BYTES, then the hole
+                     filled: the whole run read back in order
 seg_order_random     32 flows on 8 engines, one run a flow of 3 to 12 held frames of 1 to
                      300 B, each placed in front of the run or behind its last frame's
                      start so that arrival and sequence order differ at random, about one

@@ -70,6 +70,7 @@ module seg_tb
   localparam int MODE_TASK_HOLD = 22;
   localparam int MODE_SLOT_NOTE = 23;
   localparam int MODE_COPY_AGE = 24;
+  localparam int MODE_RUN_LIMIT = 25;
 
   localparam int ORDER_RANDOM = 0;
   localparam int ORDER_REVERSE = 1;
@@ -91,6 +92,8 @@ module seg_tb
   localparam int FRAME_CHUNKS = (MAX_FRAME_BYTES + CHUNK_BYTES - 1) / CHUNK_BYTES;
   // Copies behind a held frame in MODE_COPY_AGE, past half a 16-bit count
   localparam int COPY_AGE_COPIES = 32800;
+  // End of the 1 MB run of MODE_RUN_LIMIT, which starts at 1
+  localparam int RUN_LIMIT = MAX_HELD_BYTES;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -2628,6 +2631,30 @@ module seg_tb
         add_segment(flows[0], 0, 0, 200);
         add_segment(flows[0], 0, 300, length - 300);
         add_segment(flows[0], 1, 0, length);
+        wait_drained();
+      end
+      MODE_RUN_LIMIT: begin
+        // One run from 1 to 1 + 2^20 above a hole at 0, its last frame one
+        // byte at 2^20 - 1 into it, then a byte past it that the 1 MB limit
+        // refuses, then the hole filled: the whole run read back in order.
+        // The model checks every outcome, the held last byte among them.
+        make_flows(FLOWS, STREAM, 0);
+        foreach (flows[i]) begin
+          for (int at = 1; at < RUN_LIMIT; at += 1460) begin
+            add_segment(flows[i], 0, at, (at + 1460 <= RUN_LIMIT) ? 1460 : RUN_LIMIT - at);
+          end
+          add_segment(flows[i], 0, RUN_LIMIT, 1);
+          add_segment(flows[i], 0, RUN_LIMIT + 1, 1);
+        end
+        // A refused hold is sent again, so the hole is added once the
+        // refusal has come
+        run_engines();
+        wait (drop_count.exists(HOLD_BYTES));
+        foreach (flows[i]) begin
+          add_segment(flows[i], 0, 0, 1);
+          add_segment(flows[i], 0, RUN_LIMIT + 1, STREAM - RUN_LIMIT - 1);
+          add_segment(flows[i], 1, 0, STREAM);
+        end
         wait_drained();
       end
       default: begin

@@ -45,7 +45,8 @@ SEG_TESTS := \
   seg_victim_read:73 \
   seg_task_hold:74 \
   seg_slot_note:75 \
-  seg_copy_age:76
+  seg_copy_age:76 \
+  seg_run_limit:77
 
 define seg_test
 TESTS      += $1
