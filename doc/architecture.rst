@@ -1652,7 +1652,7 @@ allocation bitmap   1    chunk in use
 total               168
 =================== ==== ============================================================
 
-Four values are derived where they are used and not kept. A run is in use
+Three values are derived where they are used and not kept. A run is in use
 when its frame count is not zero, because a run holds at least one frame
 from the hold that opens it. A frame's direction is its run's, because a
 segment joins only runs of its own direction. A frame's sequence number is
