@@ -1555,6 +1555,8 @@ hd_seg_copy       +62.7 ps
 hd_seg_evict      +97.5 ps
 hd_seg_walk       +21.7 ps    from the walk queue's head through the job select to the
                               frame register of the walk
+hd_seg_flight     +956.0 ps   from the port ``query_chunk`` through the lookup of 256
+                              entries to the pending register
 ================= =========== ==========================================================
 
 The row of ``hd_seg_buckets`` was taken after it replaced the classes of 64
@@ -1580,11 +1582,13 @@ RAM's output to the frame start, beside the one of the same operands that
 already passes a compare slot over the rest of a run. The run walk
 ``hd_seg_walk`` was synthesized alone after all of them, with 1,651
 registers. The locked-holder check that it adds beside the hazard check of
-the op arbiter in ``hd_seg_hold`` was not synthesized. Neither was the table of
-copies in flight (``hd_seg_flight``), whose lookup compares the record
-address with 256 entries, nor the frame's sequence number rebuilt from its
-low bits, which puts a 20-bit subtraction and an addition ahead of the
-walker's comparisons on the path from the ``record`` port.
+the op arbiter in ``hd_seg_hold`` was not synthesized. The table of copies
+in flight (``hd_seg_flight``) was synthesized alone afterwards, with 20,979
+cells and 4,881 registers, and its row is in the table above. In place its
+lookup address comes from the walker's slot select. The sequence number that
+the walker and the run walk rebuild from a record's low bits was not
+synthesized. It puts a 20-bit subtraction ahead of the walker's comparisons
+on the path from the ``record`` port.
 
 The unit has a testbench of its own with a reference model. ``hd_tcp`` and ``hd_engine`` use the hold, flow and deliver ports, and their
 unit test plays the store with a scripted responder
