@@ -67,6 +67,16 @@ parts named in their rows are built or a fix is found.
    * - Retained-copy choices
      - A span that becomes non-empty after its flow's last wheel visit is
        released only at the next visit.
+   * - Length of a retained-copy conflict alert
+     - A conflict alert from a comparison with the retained copy carries the
+       length of the compared range in its sequence length, where the
+       Hiddenite-DPI Architecture, section 7.1, gives the segment's own payload
+       length. In ``top_reasm_attack`` (event-driven simulator) a segment of
+       400 bytes whose first 50 bytes lay below the scan point and differed
+       from the copy was dropped and counted correctly, but its alert gave a
+       sequence length of 50, and all 19 such alerts of the run had that
+       shape. The test's model was changed to find it and is not on the
+       landed tree.
    * - Eviction task of a torn-down victim
      - In ``top_reasm_evict``, run in the event-driven simulator with a
        monitor on the eviction control and the engine lanes, the first
@@ -220,36 +230,23 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        111.4 with it. The store's own answer times under load are not
        measured.
    * - Timing of the whole-record half-open table
-     - Missed before repair. ``make synth TOP=hd_ftab`` (953,942 cells,
-       143,497 registers, 6.3 GB peak) misses by 815.6 ps before repair and
-       meets the clock with 22 ps to spare in synthesis's estimate. The worst
+     - Missed before repair. ``make synth TOP=hd_ftab`` (971,911 cells,
+       143,501 registers, 6.5 GB peak) misses by 1,163.1 ps before repair and
+       meets the clock with 89 ps to spare in synthesis's estimate. The worst
        path runs from the lookup token of ``hd_ftab_dlv`` into its first
-       delivery stage (``d1_candidate``), and 1,532 ps of it is one inverter
-       that drives 45 loads before buffering is added. Six endpoints of that
-       stage miss by more than 745 ps. The next 1,994 endpoints in the report
-       are the write enables of the register-file macros of ``hd_ftab_half``,
-       driven from ``write_set`` (461.4 ps). No endpoint of ``hd_ftab_op``,
-       ``hd_ftab_own`` or ``hd_ftab_task`` is among the 2,000 worst, so their
-       paths miss by less than 461.4 ps if at all, and the report gives no
-       closer figure for them. In the estimate the latest path runs from the
-       table base register into the movers' table request register in
-       ``hd_ftab_op``.
-
-       These figures are of the tree before the half-open table's ways got
-       RAMs of their own. On that change alone the same target gave
-       916.1 ps on the same delivery path, and the write enables were not
-       among its failing endpoints. The tree with both changes has not been
-       synthesized.
-
-       The half-open table keeps each way in a RAM of its own, written only
-       when the operation changes that way, so a write enable reaches 16
-       macros. Its write enables, 452.1 ps short before that change, are not
-       among the failing endpoints of the target's report. A report of them
-       added to the same synthesis script, run outside the make target on the
-       same sources, gives 1,168.2 ps of slack, from ``write_set`` through
-       the row decode. The read enables can't be split the same way, because
-       every operation reads all four ways and synthesis joins equal
-       registers. They need a registered row select inside the RAM wrapper.
+       delivery stage (``d1_candidate``), where one inverter drives 45 loads
+       before buffering is added, and six endpoints of that stage miss by more
+       than 1,070 ps. The rest of the report's failing endpoints are the read
+       enables of the half-open table's register-file macros, from
+       ``stage0_op`` of ``hd_ftab_half`` (409.8 ps). No endpoint of
+       ``hd_ftab_op``, ``hd_ftab_own`` or ``hd_ftab_task`` is among them. In
+       the estimate the latest path runs from the table base register into
+       the movers' request register in ``hd_ftab_op``. The half-open table
+       keeps each way in a RAM of its own, written only when the operation
+       changes that way, so a write enable reaches 16 macros. The read enables
+       can't be split the same way, because every operation reads all four
+       ways and synthesis joins equal registers, so they need a registered row
+       select inside the RAM wrapper.
    * - Timing of the full design
      - Not measured. One synthesis of the whole block ran out of memory at
        15.6 GB in mapping, so ``make synth TOP=hd_top`` now synthesizes each
