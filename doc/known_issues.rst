@@ -75,8 +75,7 @@ parts named in their rows are built or a fix is found.
        400 bytes whose first 50 bytes lay below the scan point and differed
        from the copy was dropped and counted correctly, but its alert gave a
        sequence length of 50, and all 19 such alerts of the run had that
-       shape. The test's model was changed to find it and is not on the
-       landed tree.
+       shape. They count among the errors of that test's known issue.
    * - Eviction task of a torn-down victim
      - In ``top_reasm_evict``, run in the event-driven simulator with a
        monitor on the eviction control and the engine lanes, the first
