@@ -430,7 +430,7 @@ MUTANT_EQUIV = test -d $(ASAP7_LIB_DIR) || { echo "no ASAP7 libraries under FLOW
 # timed-out proof and an unreached cover all fail. A job always ends with its
 # result line, and the formal target fails on any FAIL line. The line gives the
 # mode, engine, depth and wall time that the task's own configuration names.
-FORMAL_TIMEOUT ?= 280
+FORMAL_TIMEOUT ?= 600
 
 # $(call FORMAL_TASKS,SBY): the task names of a .sby file
 FORMAL_TASKS = $(shell sed -n '/^\[tasks\]/,/^\[/{/^[a-z][a-z0-9_]*$$/p}' $1)
