@@ -2837,7 +2837,10 @@ them (section 8.5), these seven jobs passed again in 24 s to 254 s each, the
 longest being ``bind_wb prove``. The two ``bind_wb`` rows are from a run of
 those two jobs alone (``make build/formal/bind/bind_wb.prove.result`` and
 ``build/formal/bind/bind_wb.cover.result``) after the park that follows a
-release job was added, whose two covers need depth 22.
+release job was added, whose two covers need depth 22. With the slot-note
+port of the binder in the harness, ``bind_wb cover`` took 320 s
+(``make build/formal/bind/bind_wb.cover.result`` beside a CI run), past the
+280 s that a job was allowed until then, so a job is now allowed 600 s.
 
 Faults planted in copies of the units fail the proof jobs, the simulation
 checkers or both, as listed below. A proof job that meets a fault beyond its
@@ -3013,7 +3016,7 @@ hd_cmgr cover_moved cover, smtbmc bitwuzla       20    ``c_flow_moved`` reached 
 
 Without the other units' jobs, the two proofs took 108 s and 114 s side by
 side, and a single cover job of all six covers to depth 20 took 100 s. In ``make formal`` at a
-load average of about 30 that single job ran past the 280 s allowed to a
+load average of about 30 that single job ran past the 280 s then allowed to a
 job, so the deepest cover runs as a job of its own. The cover jobs reach
 their covers with the assertions removed (``chformal``), because these are
 proved in the other two jobs, and write no waveforms, which took 30 to 45 s
@@ -3112,8 +3115,8 @@ entry made DIRTY, two entries in use and a hit whose lane came from HBM.
 
 The jobs gave the results below in one run of
 ``make $(BUILD)/formal/mem/mem_wq.prove.result $(BUILD)/formal/mem/mem_wq.cover.result -j2``
-on the shared machine at a load average of about 20, well inside the 280 s
-that a job is allowed. The proof is a
+on the shared machine at a load average of about 20, well inside the 280 s that a job
+was then allowed. The proof is a
 k-induction by the smtbmc engine with the bitwuzla solver, with an induction
 length of 3, and a full proof, not a bounded one. At length 2 the step fails.
 
