@@ -324,50 +324,32 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        passing.
    * - CI time
      - Missed. The last run of ``.ci/run`` on a fresh clone with 8 cores and an
-       empty HOME, with every check in one make call, passed in 35.9 minutes
-       and 227.0 processor minutes against the aim of 30 minutes, before the
-       coverage counters were built. The block's part in the cycle-based
-       simulator took 20.7 minutes of wall time, and ``top_reasm_attack`` in
-       the event-driven simulator 20.2 minutes, 5.6 of them waiting for a
-       memory slot. ``.ci/run`` has not been run since, and no run pinned to
-       two cores was made. The estimate below is made from that run and the
-       figures of the Hiddenite-DPI Verification, sections 3.4.2 and 4.4. The
-       counters as first built raised the processor time of the part and suite
-       by 93%. With the checkers and the RAM macro models now built without
-       counters, the part and suite took 82% of the processor time of that
-       first build, at a lower load that accounts for part of the drop, and a
-       run took 3% less to 5% more than without counters. On the last run's
-       part of 3,319 processor seconds and cycle-based runs of 106 processor
-       minutes, the counters would now add about 32 processor minutes to the
-       part and at most 5 to the runs. The model's cut in ``top_holder_full``
-       (12.9%) would save about 1 processor minute, and no figure of
-       ``top_reasm_attack`` before the change was measured. The estimate is
-       therefore about 263 processor minutes. Half of it, about 132 minutes,
-       estimates a run on two cores, which would miss the aim of 100 minutes,
-       and on 8 cores the processor time alone needs at least 33 minutes, above
-       the aim of 30. The six tests with the fingerprint preload still run in
-       the event-driven simulator, each a whole-block run that holds two cores,
-       because the prebuilt block hides the RAM models that the preload writes.
+       empty HOME passed in 74.4 minutes and 490.7 processor minutes against
+       the aim of 30 minutes. The run before the coverage counters took 35.9
+       minutes and 227.0 processor minutes. With the counters, the block's
+       part and the suite binary took 2,165 s of wall time and 6,173
+       processor seconds (1,243 s and 3,319 s before), and the runs 21,191
+       processor seconds, with the longest cycle-based runs near twice their
+       earlier times (``top_reload_wrap`` 1,175 s, ``top_rejoin_span``
+       1,151 s). The part's verilation waited 403 s of wall time for 28
+       processor seconds, because its sub-make shares make's job slots with
+       the unit tests, mutants and proofs that start beside it, so the
+       part's build, on which every cycle-based run waits, does not get the
+       cores first. No run pinned to two cores was made. Half the processor
+       time, about 245 minutes, estimates such a run, far above the aim of
+       100 minutes and the 120 minutes at which CI stops a run.
    * - Coverage
-     - Not measured over the whole suite, so the target of 90% of lines and
-       90% of branches is open. ``make coverage`` merges the counts of the
-       top-level runs of the cycle-based simulator and reports ``rtl/`` by
-       unit and in total (Hiddenite-DPI Verification, section 4). Over the
-       subset ``top_smoke``, ``top_reset``, ``top_random`` and
-       ``top_corners`` alone, below the target, it gave 82.7% of the lines
-       and 73.8% of the branches, lowest in ``seg`` (67.1% and 57.2%) and
-       ``ftab`` (78.5% and 58.3%), both from a suite rebuilt by hand on the
-       part of ``make test COVERAGE=1`` and from ``make test coverage``
-       (Hiddenite-DPI Verification, section 4.5). The unit
-       tests and the six tests with the fingerprint preload run in the
-       event-driven simulator and give no coverage. Of the cover points, only the 14 that
-       the block's ports show are written as cover properties, and the
-       subset left 8 of them unhit. The other points need cover properties
-       bound inside the prebuilt part, which is not built. The counters
-       raised the processor time of the part by 93% and of a run by 15% to
-       47% as first built. The checkers and the RAM macro models are now
-       built without counters, and what ``.ci/run`` pays for them, because
-       it names ``coverage``, is part of the CI time above.
+     - Met for lines and branches at the top level. ``make coverage`` in the
+       last CI run gave 97.2% of the lines and 96.1% of the branches of
+       ``rtl/`` over the 64 top-level runs of the cycle-based simulator, with
+       ``common`` lowest (72.1% and 79.9%) and ``host`` next (90.9% and
+       90.4%). The checkers and the RAM macro models are excluded, each with
+       its reason. The unit tests and the six tests with the fingerprint
+       preload run in the event-driven simulator and give no coverage. Of
+       the test plan's cover points, only the 14 that the block's ports show
+       are written as cover properties, and ``table_full`` and
+       ``loader_error`` were not hit. The other points need cover properties
+       bound inside the prebuilt part, which is not built.
    * - Formal proofs
      - ``make formal`` proves the chunk allocator, the binder's completion
        order and its single write of each write-back command, and the
