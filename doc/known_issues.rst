@@ -197,7 +197,8 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        least 20 victim checks fail, each a victim of 5 chunks while another
        holder had reached 6 in the 5 us before its event, and 19
        frames that the model takes as refused at their hold leave the block
-       (HELD_DROPS 1,514 against 1,533), 1,204 errors in all.
+       (HELD_DROPS 1,514 against 1,533), 1,204 errors in all. The last CI
+       run gave 1,236 errors, whose kinds were not read.
    * - ``top_clear_visit``
      - At point 3, which lowers TICK_NS from 300 to 100 ns after the
        previous clear and waits 250 cycles after the first expiry record, two
