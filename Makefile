@@ -470,41 +470,30 @@ endif
 # -----------------------------------------------------------------------------
 # Place and route
 # -----------------------------------------------------------------------------
-# Every unit is past the 40,000 cells of a whole-unit layout, so a unit of
-# PNR_UNITS is taken module by module (PNR_MODULES.<unit>), each at the
-# parameters with which the unit builds it. A module is synthesized with its
-# inner stages, laid out by the flow from PNR_CONFIG and the block's
-# constraints, and checked: every net routed, no violation left by the
-# router, setup and hold slack of zero or more at both corners, the routed
-# netlist proved equal to the module's RTL, and the unit tests of
-# PNR_TESTS.<module> run with the routed netlist in place of the module's RTL,
-# without the checkers, which look into the RTL. TOP names a unit or a
-# module; by default every module of PNR_UNITS is laid out. PNR_SLOT names a
-# command that runs each layout in a memory slot of a shared machine.
+# Every unit is laid out, whole or module by module, as its file in
+# syn/pnr/units/ sets: PNR_MODULES.<unit> names the modules (the unit itself
+# when it is laid out whole), each taken at the parameters of
+# PNR_PARAMS.<module>. A module is synthesized with its inner stages, laid
+# out by the flow from PNR_CONFIG and the block's constraints, and checked:
+# every net routed, no violation left by the router, setup and hold slack of
+# zero or more at both corners, the routed netlist proved equal to the
+# module's RTL, and the unit tests of PNR_TESTS.<module> run with the routed
+# netlist in place of the module's RTL, without the checkers, which look into
+# the RTL. TOP names a unit or a module; by default every module of every unit
+# is laid out, and the target fails when a unit has no layout. PNR_SLOT names
+# a command that runs each layout in a memory slot of a shared machine.
 PNR_CONFIG := syn/pnr/config.mk
 PNR_SDC    := $(SYNTH_SDC)
 PNR_SLOT   ?=
-PNR_UNITS  := hd_host
-
-PNR_MODULES.hd_host := hd_host_csr hd_host_evt hd_host_count hd_host_load hd_host_hit hd_host_ring
-
-# The event module grows with its sources, 24 in the block, so it is taken at
-# the three of the host tests
-PNR_PARAMS.hd_host_evt := EVENT_SOURCES=3
-
-PNR_TESTS.hd_host_hit   := $(UNIT_TESTS.host)
-PNR_TESTS.hd_host_ring  := $(UNIT_TESTS.host)
-PNR_TESTS.hd_host_count := $(UNIT_TESTS.host)
-PNR_TESTS.hd_host_load  := $(UNIT_TESTS.host)
-PNR_TESTS.hd_host_csr   := $(UNIT_TESTS.host)
-PNR_TESTS.hd_host_evt   := $(UNIT_TESTS.host)
+PNR_UNITS  :=
+PNR_BLOCK_UNITS := $(sort $(SYNTH_UNITS) hd_host)
 
 # A module with an interface port has it as flat ports in its netlist. Its
 # shell in dv/pnr takes the RTL's ports and holds the netlist, whose module
-# is renamed <module>_routed for these runs. A module laid out at other
-# parameters than its default (PNR_PARAMS.<module>) has a shell too.
-PNR_SHELL.hd_host_csr := dv/pnr/hd_host_csr.sv
-PNR_SHELL.hd_host_evt := dv/pnr/hd_host_evt.sv
+# is renamed <module>_routed for these runs (PNR_SHELL.<module>). A module
+# laid out at other parameters than its default has a shell too.
+include $(sort $(wildcard syn/pnr/units/*.mk))
+PNR_MISSING := $(filter-out $(PNR_UNITS),$(PNR_BLOCK_UNITS))
 
 PNR_ALL := $(foreach unit,$(PNR_UNITS),$(PNR_MODULES.$(unit)))
 $(foreach unit,$(PNR_UNITS),$(foreach module,$(PNR_MODULES.$(unit)),$(eval PNR_UNIT.$(module) := $(unit))))
@@ -535,6 +524,7 @@ $(foreach module,$(PNR_ALL),$(eval $(call pnr_synth,$(module))))
 # target fails if any check fails or can't run.
 pnr: $(PNR_SELECTED:%=pnr-%)
 	for module in $(PNR_SELECTED); do cat $(BUILD)/pnr/$$module/summary.txt; done
+	$(if $(and $(filter hd_top,$(TOP)),$(PNR_MISSING)),echo "FAILED: no layout of $(PNR_MISSING)"; exit 1)
 $(foreach module,$(PNR_ALL),$(eval pnr-$(module): $(BUILD)/pnr/$(module)/synth/$(module).v))
 pnr-%: FORCE
 	dir=$(BUILD)/pnr/$*; summary=$$dir/summary.txt; status=0; \
@@ -563,7 +553,7 @@ pnr-%: FORCE
 	test -n "$(PNR_TESTS.$*)" || { echo "FAIL simulation: no test named in PNR_TESTS.$*" >> $$summary; status=1; }; \
 	sim_netlist=$$netlist; \
 	if [ -n "$(PNR_SHELL.$*)" ]; then \
-	  sed 's/^module $*(/module $*_routed(/' $$netlist > $$dir/sim/$*_routed.v; \
+	  sed -E 's/^module $* ?\(/module $*_routed (/' $$netlist > $$dir/sim/$*_routed.v; \
 	  sim_netlist="$$dir/sim/$*_routed.v $(PNR_SHELL.$*)"; \
 	fi; \
 	$(foreach test,$(PNR_TESTS.$*),\
