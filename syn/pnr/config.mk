@@ -42,6 +42,12 @@ else ifeq ($(DESIGN_NAME),hd_host_hit)
 else ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),hd_host_ring hd_host_csr))
   export DIE_AREA  = 0 0 60 60
   export CORE_AREA = 2 2 58 58
+else ifeq ($(DESIGN_NAME),hd_bind)
+  export DIE_AREA  = 0 0 1050 1050
+  export CORE_AREA = 2 2 1048 1048
+else ifeq ($(DESIGN_NAME),hd_pbuf)
+  export DIE_AREA  = 0 0 1000 1000
+  export CORE_AREA = 2 2 998 998
 else
   export CORE_UTILIZATION  = 45
   export CORE_ASPECT_RATIO = 1
