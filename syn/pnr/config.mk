@@ -42,12 +42,20 @@ else ifeq ($(DESIGN_NAME),hd_host_hit)
 else ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),hd_host_ring hd_host_csr))
   export DIE_AREA  = 0 0 60 60
   export CORE_AREA = 2 2 58 58
+# The binder and the frame store have some 30,000 port bits each, and at two
+# tracks between pins their dies of about a millimetre put the clock tree and
+# the port paths a nanosecond or more past the period. Their pins go on every
+# track instead, some 20 places per micron of edge, which sizes the binder's
+# die for its pins with a quarter to spare and leaves the frame store's die
+# to its 432 RAM macros.
 else ifeq ($(DESIGN_NAME),hd_bind)
-  export DIE_AREA  = 0 0 1050 1050
-  export CORE_AREA = 2 2 1048 1048
+  export DIE_AREA        = 0 0 500 500
+  export CORE_AREA       = 2 2 498 498
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 else ifeq ($(DESIGN_NAME),hd_pbuf)
-  export DIE_AREA  = 0 0 1000 1000
-  export CORE_AREA = 2 2 998 998
+  export DIE_AREA        = 0 0 800 800
+  export CORE_AREA       = 2 2 798 798
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 else
   export CORE_UTILIZATION  = 45
   export CORE_ASPECT_RATIO = 1
