@@ -42,12 +42,12 @@ else ifeq ($(DESIGN_NAME),hd_host_hit)
 else ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),hd_host_ring hd_host_csr))
   export DIE_AREA  = 0 0 60 60
   export CORE_AREA = 2 2 58 58
-# The binder and the frame store have some 30,000 port bits each, and at two
-# tracks between pins their dies of about a millimetre put the clock tree and
-# the port paths a nanosecond or more past the period. Their pins go on every
-# track instead, some 20 places per micron of edge, which sizes the binder's
-# die for its pins with a quarter to spare and leaves the frame store's die
-# to its 432 RAM macros.
+# The binder and the frame store have some 30,000 port bits each. At two
+# tracks between pins their dies were about a millimetre wide, and their port
+# paths missed the clock by 1.5 ns or more. Their pins go on every track
+# instead, some 20 places per micron of edge, which sizes the binder's die for
+# its pins with a third to spare and the frame store's die for its 432 RAM
+# macros.
 else ifeq ($(DESIGN_NAME),hd_bind)
   export DIE_AREA        = 0 0 500 500
   export CORE_AREA       = 2 2 498 498
