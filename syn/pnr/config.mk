@@ -42,6 +42,20 @@ else ifeq ($(DESIGN_NAME),hd_host_hit)
 else ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),hd_host_ring hd_host_csr))
   export DIE_AREA  = 0 0 60 60
   export CORE_AREA = 2 2 58 58
+# The binder and the frame store have some 30,000 port bits each. At two
+# tracks between pins their dies were about a millimetre wide, and their port
+# paths missed the clock by 1.5 ns or more. Their pins go on every track
+# instead, some 20 places per micron of edge, which sizes the binder's die for
+# its pins with a third to spare and the frame store's die for its 432 RAM
+# macros.
+else ifeq ($(DESIGN_NAME),hd_bind)
+  export DIE_AREA        = 0 0 500 500
+  export CORE_AREA       = 2 2 498 498
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+else ifeq ($(DESIGN_NAME),hd_pbuf)
+  export DIE_AREA        = 0 0 800 800
+  export CORE_AREA       = 2 2 798 798
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 else
   export CORE_UTILIZATION  = 45
   export CORE_ASPECT_RATIO = 1
