@@ -663,6 +663,7 @@ module hd_cmgr_env #(
     if (ctx_expected.size() != 0) begin
       fail($sformatf("%0d context requests never issued", ctx_expected.size()));
     end
+`ifndef HD_ROUTED_NETLIST
     for (int entry = 0; entry < DIR_ENTRIES; entry++) begin
       if (cell_pages[entry] != 0 || u_dut.queued[entry] != '0) begin
         fail($sformatf(
@@ -673,6 +674,7 @@ module hd_cmgr_env #(
              ));
       end
     end
+`endif
     if (dispatched_packets + dropped != sent_packets || dispatched_controls != sent_controls) begin
       fail($sformatf(
            "sent %0d packets and %0d control tasks; %0d dispatched, %0d dropped, %0d control",

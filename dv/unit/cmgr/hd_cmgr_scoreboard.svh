@@ -431,6 +431,7 @@ endfunction
 // -----------------------------------------------------------------------------
 // The unit adds a frame's pages one edge before the model and subtracts a
 // release's pages three edges after it, so it never counts fewer.
+`ifndef HD_ROUTED_NETLIST
 always @(negedge clk) begin
   if (rst_n) begin
     for (int entry = 0; entry < DIR_ENTRIES; entry++) begin
@@ -445,3 +446,4 @@ always @(negedge clk) begin
     end
   end
 end
+`endif

@@ -588,6 +588,7 @@ int drain_drops = 0;
 int met_cell = NONE;
 longint met_edge = 0;
 
+`ifndef HD_ROUTED_NETLIST
 always @(posedge clk) begin
   if (rst_n) begin
     if (u_dut.stage_commit && u_dut.commit_drop && int'(u_dut.commit_index) == met_cell
@@ -601,6 +602,7 @@ always @(posedge clk) begin
     end
   end
 end
+`endif
 
 task automatic wait_completion(string what);
   for (int step = 0; step < 200; step++) begin
@@ -662,10 +664,12 @@ task automatic test_drain_drop();
       drain(5000);
     end
   end
+`ifndef HD_ROUTED_NETLIST
   $display("%0d page limit drops of a lookup that pinned a DRAINING cell", drain_drops);
   if (drain_drops == 0) begin
     fail("no lookup that pinned a DRAINING cell met its done and was dropped");
   end
+`endif
   store_other = 0;
   frame_pages = 0;
 endtask

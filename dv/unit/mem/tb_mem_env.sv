@@ -448,7 +448,12 @@ module tb_mem_env #(
         end
       end
       if (low_granted) write_streak = 0;
+`ifndef HD_ROUTED_NETLIST
       else if (urgent_granted && low_waiting && u_dut.space_ok) write_streak++;
+`else
+      // A write grant needs space, so the netlist run counts without the flag
+      else if (urgent_granted && low_waiting) write_streak++;
+`endif
       if (write_streak > max_write_streak) max_write_streak = write_streak;
       low_waiting = 1'b0;
       urgent_granted = 1'b0;
@@ -460,9 +465,11 @@ module tb_mem_env #(
           if (c >= 3 && req_ready[c]) low_granted = 1'b1;
         end
       end
+`ifndef HD_ROUTED_NETLIST
       if (low_granted) read_streak = 0;
       else if (urgent_granted && low_waiting && u_dut.pool_free[1]) read_streak++;
       if (read_streak > max_read_streak) max_read_streak = read_streak;
+`endif
 
       // Responses
       for (int c = 0; c < CLIENTS; c++) begin
@@ -519,6 +526,7 @@ module tb_mem_env #(
   bit merged_failure_seen;
   int poisoned_before;
 
+`ifndef HD_ROUTED_NETLIST
   always @(posedge clk) begin
     if (rst_n && merged_failure_seen && int'(poisoned_count) > poisoned_before) begin
       fail("failed write poisoned although a newer write merged in its response cycle");
@@ -529,6 +537,7 @@ module tb_mem_env #(
     poisoned_before = int'(poisoned_count);
     if (merged_failure_seen) merged_failures++;
   end
+`endif
 
   // ---------------------------------------------------------------------------
   // Helpers for the tests
@@ -838,7 +847,9 @@ module tb_mem_env #(
     end
     wait_idle();
     expect_value("poisoned lines with the table full", poisoned_count, MANY);
+`ifndef HD_ROUTED_NETLIST
     expect_value("held entries", u_dut.u_wq.held_count, MANY - 16);
+`endif
     for (int i = 0; i < MANY; i++) begin
       send_read(CLIENT_TIMER, 64'h6000 + 4 * i, 1, 1, tags[i]);
     end
@@ -872,8 +883,10 @@ module tb_mem_env #(
       send_write(CLIENT_TABLE, line, random_line(), '1, -1, tag);
       wait_idle();
     end
+`ifndef HD_ROUTED_NETLIST
     $display("failed writes merged in their response cycle: %0d", merged_failures);
     if (merged_failures == 0) fail("no failed write met a merge in its response cycle");
+`endif
     expect_value("poisoned lines after the late rewrites", poisoned_count, 0);
     u_slave.min_latency   = 64;
     u_slave.max_latency   = 170;
@@ -996,7 +1009,9 @@ module tb_mem_env #(
     $display("reads: longest context run while others waited %0d, grants %0d %0d %0d %0d %0d",
              max_read_streak, read_grants[0], read_grants[1], read_grants[2], read_grants[3],
              read_grants[4]);
+`ifndef HD_ROUTED_NETLIST
     if (max_read_streak > 7) fail("segment and timer reads starved past one grant in 8");
+`endif
     check_final_memory();
   endtask
 

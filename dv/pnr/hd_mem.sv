@@ -1,0 +1,100 @@
+// =============================================================================
+// hd_mem.sv: routed memory master behind the RTL ports
+// =============================================================================
+
+// The routed netlist of hd_mem has its client and AXI interfaces as flat
+// ports, so a netlist run of the memory tests puts this module in the RTL's
+// place and renames the netlist's module hd_mem_routed.
+module hd_mem
+  import hd_pkg::*;
+  import hd_mem_pkg::*;
+(
+    input  logic                                clk,
+    input  logic                                rst_n,
+           hd_mem_if.server                     ctx,
+           hd_mem_if.server                     flow_table,
+           hd_mem_if.server                     wb,
+           hd_mem_if.server                     seg,
+           hd_mem_if.server                     timer,
+           hd_axi_if.master                     hbm,
+    output logic                                read_error,
+    output logic                                read_poisoned,
+    output logic                                write_error,
+    output logic            [ERROR_COUNT_W-1:0] poisoned_count,
+    output logic                                hbm_read,
+    output logic                                hbm_write,
+    output logic            [OUTSTANDING_W-1:0] reads_outstanding
+);
+
+  hd_mem_routed u_routed (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .read_error            (read_error),
+      .read_poisoned         (read_poisoned),
+      .write_error           (write_error),
+      .poisoned_count        (poisoned_count),
+      .hbm_read              (hbm_read),
+      .hbm_write             (hbm_write),
+      .reads_outstanding     (reads_outstanding),
+      .\ctx.req_valid        (ctx.req_valid),
+      .\ctx.req              (ctx.req),
+      .\ctx.req_ready        (ctx.req_ready),
+      .\ctx.rsp_valid        (ctx.rsp_valid),
+      .\ctx.rsp              (ctx.rsp),
+      .\ctx.rsp_ready        (ctx.rsp_ready),
+      .\flow_table.req_valid (flow_table.req_valid),
+      .\flow_table.req       (flow_table.req),
+      .\flow_table.req_ready (flow_table.req_ready),
+      .\flow_table.rsp_valid (flow_table.rsp_valid),
+      .\flow_table.rsp       (flow_table.rsp),
+      .\flow_table.rsp_ready (flow_table.rsp_ready),
+      .\wb.req_valid         (wb.req_valid),
+      .\wb.req               (wb.req),
+      .\wb.req_ready         (wb.req_ready),
+      .\wb.rsp_valid         (wb.rsp_valid),
+      .\wb.rsp               (wb.rsp),
+      .\wb.rsp_ready         (wb.rsp_ready),
+      .\seg.req_valid        (seg.req_valid),
+      .\seg.req              (seg.req),
+      .\seg.req_ready        (seg.req_ready),
+      .\seg.rsp_valid        (seg.rsp_valid),
+      .\seg.rsp              (seg.rsp),
+      .\seg.rsp_ready        (seg.rsp_ready),
+      .\timer.req_valid      (timer.req_valid),
+      .\timer.req            (timer.req),
+      .\timer.req_ready      (timer.req_ready),
+      .\timer.rsp_valid      (timer.rsp_valid),
+      .\timer.rsp            (timer.rsp),
+      .\timer.rsp_ready      (timer.rsp_ready),
+      .\hbm.awvalid          (hbm.awvalid),
+      .\hbm.awid             (hbm.awid),
+      .\hbm.awaddr           (hbm.awaddr),
+      .\hbm.awlen            (hbm.awlen),
+      .\hbm.awsize           (hbm.awsize),
+      .\hbm.awburst          (hbm.awburst),
+      .\hbm.awready          (hbm.awready),
+      .\hbm.wvalid           (hbm.wvalid),
+      .\hbm.wdata            (hbm.wdata),
+      .\hbm.wstrb            (hbm.wstrb),
+      .\hbm.wlast            (hbm.wlast),
+      .\hbm.wready           (hbm.wready),
+      .\hbm.bvalid           (hbm.bvalid),
+      .\hbm.bid              (hbm.bid),
+      .\hbm.bresp            (hbm.bresp),
+      .\hbm.bready           (hbm.bready),
+      .\hbm.arvalid          (hbm.arvalid),
+      .\hbm.arid             (hbm.arid),
+      .\hbm.araddr           (hbm.araddr),
+      .\hbm.arlen            (hbm.arlen),
+      .\hbm.arsize           (hbm.arsize),
+      .\hbm.arburst          (hbm.arburst),
+      .\hbm.arready          (hbm.arready),
+      .\hbm.rvalid           (hbm.rvalid),
+      .\hbm.rid              (hbm.rid),
+      .\hbm.rdata            (hbm.rdata),
+      .\hbm.rresp            (hbm.rresp),
+      .\hbm.rlast            (hbm.rlast),
+      .\hbm.rready           (hbm.rready)
+  );
+
+endmodule
