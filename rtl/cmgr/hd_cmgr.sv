@@ -341,6 +341,18 @@ module hd_cmgr
 
   assign pinned = (stage_resolve ? match : '0) | ((stage_commit && commit_hit) ? commit_cell : '0);
 
+  // Each cell decodes the release itself rather than through commit_index, so
+  // the broadcast of the commit to the cells starts at registers.
+  logic [ENTRY_COUNT-1:0] commit_cells;
+
+  for (genvar entry = 0; entry < ENTRY_COUNT; entry++) begin : g_commit_cell
+    logic released_here;
+
+    assign released_here = release_valid && (release_index == INDEX_W'(entry));
+    assign commit_cells[entry] = stage_commit && commit_cell[entry]
+        && (commit_alloc || (commit_hit && !commit_over && (!commit_full || released_here)));
+  end
+
   hd_cmgr_dir #(
       .ENGINE_COUNT(ENGINE_COUNT),
       .CELL_COUNT  (CELL_COUNT)
@@ -349,10 +361,10 @@ module hd_cmgr
       .rst_n            (rst_n),
       .commit_valid     (stage_commit && (commit_join || commit_alloc)),
       .commit_alloc     (commit_alloc),
-      .commit_cell      (commit_cell),
+      .commit_cells     (commit_cells),
       .commit_engine    (commit_index[INDEX_W-1:CELL_BITS]),
       .commit_mark      (commit_mark),
-      .commit_reread    (commit_reread),
+      .commit_reread_due(commit_reread_due),
       .release_valid    (release_valid),
       .release_index    (release_index),
       .done_valid       (done_valid),
@@ -383,6 +395,7 @@ module hd_cmgr
       .frame_pages   (frame_pages),
       .commit_valid  (stage_commit && (commit_join || commit_alloc)),
       .commit_cell   (commit_cell),
+      .commit_cells  (commit_cells),
       .commit_index  (commit_index),
       .commit_pages  (decide_pages),
       .release_valid (release_valid),

@@ -28,10 +28,10 @@ module hd_cmgr_dir
     // Lookup commit
     input  logic                                       commit_valid,
     input  logic                                       commit_alloc,
-    input  logic [ ENTRY_COUNT-1:0]                    commit_cell,
+    input  logic [ ENTRY_COUNT-1:0]                    commit_cells,
     input  logic [ ENGINE_BITS-1:0]                    commit_engine,
     input  logic                                       commit_mark,
-    input  logic                                       commit_reread,
+    input  logic                                       commit_reread_due,
     // Reference release
     input  logic                                       release_valid,
     input  logic [     INDEX_W-1:0]                    release_index,
@@ -95,7 +95,7 @@ module hd_cmgr_dir
     assign done_here    = done_valid && (done_index == INDEX_W'(entry));
     assign loaded_here  = loaded_valid && (loaded_index == INDEX_W'(entry));
     assign release_here = release_valid && (release_index == INDEX_W'(entry));
-    assign commit_here  = commit_valid && commit_cell[entry];
+    assign commit_here  = commit_cells[entry];
 
     // Write-back done decision, for a new or a held done
     assign done_now     = done_here || done_held[entry];
@@ -161,7 +161,8 @@ module hd_cmgr_dir
           if (state_next == CELL_DRAINING) begin
             state_next = CELL_LOADED;
           end
-          if (commit_reread) begin
+          // A commit that is no allocation joins, so the due flag is the reread
+          if (commit_reread_due) begin
             mark_next = 1'b0;
           end
         end

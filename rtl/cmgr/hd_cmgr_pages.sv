@@ -30,6 +30,7 @@ module hd_cmgr_pages
     // Commit of a join or an allocation
     input  logic                                   commit_valid,
     input  logic [  ENTRY_COUNT-1:0]               commit_cell,
+    input  logic [  ENTRY_COUNT-1:0]               commit_cells,
     input  logic [      INDEX_W-1:0]               commit_index,
     input  logic [FRAME_PAGES_W-1:0]               commit_pages,
     // Reference return
@@ -99,7 +100,7 @@ module hd_cmgr_pages
         if (release_valid && (release_index == INDEX_W'(entry))) begin
           head[entry] <= head[entry] + 1'b1;
         end
-        if (commit_valid && commit_cell[entry]) begin
+        if (commit_cells[entry]) begin
           tail[entry] <= tail[entry] + 1'b1;
         end
       end
@@ -163,7 +164,7 @@ module hd_cmgr_pages
       if (!rst_n) begin
         queued[entry] <= '0;
       end else begin
-        queued[entry] <= (commit_valid && commit_cell[entry]) ? kept + QUEUED_W'(commit_pages) : kept;
+        queued[entry] <= commit_cells[entry] ? kept + QUEUED_W'(commit_pages) : kept;
       end
     end
   end

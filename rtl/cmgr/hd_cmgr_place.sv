@@ -3,7 +3,8 @@
 // =============================================================================
 
 // Every pair of engines is compared at once, so the choice is one compare and
-// one wide AND deep. Ties go to the lower engine index.
+// one wide AND deep. Ties go to the lower engine index. Each engine's lowest
+// free cell is found beside the compares, so only the engine choice selects.
 module hd_cmgr_place
   import hd_pkg::*;
 #(
@@ -25,15 +26,29 @@ module hd_cmgr_place
   logic [ENGINE_COUNT-1:0]                 eligible;
   logic [ENGINE_COUNT-1:0]                 best;
   logic [ENGINE_COUNT-1:0][CELL_COUNT-1:0] engine_free;
-  logic [  CELL_COUNT-1:0]                 best_free;
+  logic [ENGINE_COUNT-1:0][ CELL_BITS-1:0] lowest_index;
+  logic [ENGINE_COUNT-1:0][CELL_COUNT-1:0] lowest_cell;
   logic [ ENGINE_BITS-1:0]                 engine_index;
   logic [   CELL_BITS-1:0]                 cell_index;
-  logic                                    cell_found;
 
   assign engine_free = free;
 
-  for (genvar engine = 0; engine < ENGINE_COUNT; engine++) begin : g_eligible
-    assign eligible[engine] = |engine_free[engine];
+  // -----------------------------------------------------------------------------
+  // Lowest free cell of each engine
+  // -----------------------------------------------------------------------------
+  for (genvar engine = 0; engine < ENGINE_COUNT; engine++) begin : g_lowest
+    hd_prio_enc #(
+        .N(CELL_COUNT)
+    ) u_cell (
+        .request(engine_free[engine]),
+        .index  (lowest_index[engine]),
+        .found  (eligible[engine])
+    );
+
+    for (genvar entry = 0; entry < CELL_COUNT; entry++) begin : g_cell
+      assign lowest_cell[engine][entry] = engine_free[engine][entry]
+          && (lowest_index[engine] == CELL_BITS'(entry));
+    end
   end
 
   // -----------------------------------------------------------------------------
@@ -52,13 +67,10 @@ module hd_cmgr_place
     end
   end
 
-  always_comb begin
-    best_free = '0;
-    for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
-      best_free |= best[engine] ? engine_free[engine] : '0;
-    end
-  end
-
+  // -----------------------------------------------------------------------------
+  // Chosen cell
+  // -----------------------------------------------------------------------------
+  // At most one engine is best, so its cell index is the OR of all
   hd_prio_enc #(
       .N(ENGINE_COUNT)
   ) u_engine (
@@ -67,22 +79,19 @@ module hd_cmgr_place
       .found  (found)
   );
 
-  hd_prio_enc #(
-      .N(CELL_COUNT)
-  ) u_cell (
-      .request(best_free),
-      .index  (cell_index),
-      .found  (cell_found)
-  );
+  always_comb begin
+    cell_index = '0;
+    for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
+      cell_index |= best[engine] ? lowest_index[engine] : '0;
+    end
+  end
 
   assign index = {engine_index, cell_index};
 
   always_comb begin
-    cell_onehot = '0;
     for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
       for (int entry = 0; entry < CELL_COUNT; entry++) begin
-        cell_onehot[engine*CELL_COUNT+entry] = best[engine] && cell_found
-            && (cell_index == CELL_BITS'(entry));
+        cell_onehot[engine*CELL_COUNT+entry] = best[engine] && lowest_cell[engine][entry];
       end
     end
   end
