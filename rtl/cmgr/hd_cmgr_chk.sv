@@ -5,78 +5,83 @@
 module hd_cmgr_chk
   import hd_pkg::*;
 #(
-    localparam int INDEX_W = $clog2(DIR_ENTRIES),
-    localparam int ENGINE_LOAD_W = $clog2(CELLS * REF_CAP + 1),
+    parameter int ENGINE_COUNT = ENGINES,
+    parameter int CELL_COUNT = CELLS,
+    localparam int ENTRY_COUNT = ENGINE_COUNT * CELL_COUNT,
+    localparam int ENGINE_BITS = $clog2(ENGINE_COUNT),
+    localparam int CELL_BITS = $clog2(CELL_COUNT),
+    localparam int INDEX_W = $clog2(ENTRY_COUNT),
+    localparam int ENGINE_LOAD_W = $clog2(CELL_COUNT * REF_CAP + 1),
     localparam int RING_SLOT_W = $clog2(REF_CAP),
     localparam int QUEUED_W = $clog2(REF_CAP * (1 << (LEN_W - $clog2(PAGE_BYTES))) + 1)
 ) (
-    input logic                                             clk,
-    input logic                                             rst_n,
+    input logic                                              clk,
+    input logic                                              rst_n,
     // Ports
-    input logic                                             lookup_valid,
-    input logic                                             lookup_ready,
-    input hd_lookup_t                                       lookup_req,
-    input logic                                             control_valid,
-    input logic                                             control_ready,
-    input hd_lookup_t                                       control_req,
-    input logic                                             task_valid,
-    input logic        [   ENGINE_W-1:0]                    task_engine,
-    input logic                                             ctx_req_valid,
-    input logic                                             ctx_req_ready,
-    input hd_ctx_req_t                                      ctx_req_req,
-    input logic                                             drop_valid,
-    input logic                                             drop_ready,
-    input hd_release_t                                      drop_rel,
-    input logic                                             wb_cmd_valid,
-    input logic                                             wb_cmd_ready,
-    input hd_wb_cmd_t                                       wb_cmd_cmd,
-    input logic                                             idle,
+    input logic                                              lookup_valid,
+    input logic                                              lookup_ready,
+    input hd_lookup_t                                        lookup_req,
+    input logic                                              control_valid,
+    input logic                                              control_ready,
+    input hd_lookup_t                                        control_req,
+    input logic                                              task_valid,
+    input logic        [    ENGINE_W-1:0]                    task_engine,
+    input logic                                              ctx_req_valid,
+    input logic                                              ctx_req_ready,
+    input hd_ctx_req_t                                       ctx_req_req,
+    input logic                                              drop_valid,
+    input logic                                              drop_ready,
+    input hd_release_t                                       drop_rel,
+    input logic                                              wb_cmd_valid,
+    input logic                                              wb_cmd_ready,
+    input hd_wb_cmd_t                                        wb_cmd_cmd,
+    input logic                                              idle,
     // Pipeline
-    input logic                                             accept,
-    input logic                                             stage_resolve,
-    input logic                                             stage_commit,
-    input logic                                             hit,
-    input logic        [DIR_ENTRIES-1:0]                    hit_cell,
-    input logic                                             place_found,
-    input logic                                             commit_alloc,
-    input logic                                             commit_join,
-    input logic                                             commit_drop,
-    input logic                                             commit_bounce,
-    input logic        [DIR_ENTRIES-1:0]                    commit_cell,
-    input logic                                             commit_at_cap,
-    input logic                                             commit_released,
-    input logic        [      KEY_W-1:0]                    decide_key,
-    input logic                                             ctx_push,
-    input logic                                             ctx_queue_ready,
-    input logic                                             drop_push,
-    input logic                                             drop_queue_ready,
+    input logic                                              accept,
+    input logic                                              stage_resolve,
+    input logic                                              stage_commit,
+    input logic                                              hit,
+    input logic        [ ENTRY_COUNT-1:0]                    hit_cell,
+    input logic                                              place_found,
+    input logic                                              commit_alloc,
+    input logic                                              commit_join,
+    input logic                                              commit_drop,
+    input logic                                              commit_bounce,
+    input logic        [ ENTRY_COUNT-1:0]                    commit_cell,
+    input logic                                              commit_at_cap,
+    input logic                                              commit_released,
+    input logic        [       KEY_W-1:0]                    decide_key,
+    input logic                                              ctx_push,
+    input logic                                              ctx_queue_ready,
+    input logic                                              drop_push,
+    input logic                                              drop_queue_ready,
     // Directory
-    input logic                                             release_valid,
-    input logic        [    INDEX_W-1:0]                    release_index,
-    input logic                                             done_valid,
-    input logic        [    INDEX_W-1:0]                    done_index,
-    input logic        [      GEN_W-1:0]                    done_gen,
-    input logic        [DIR_ENTRIES-1:0]                    occupied,
-    input logic        [DIR_ENTRIES-1:0][        REF_W-1:0] count,
-    input logic        [DIR_ENTRIES-1:0][        GEN_W-1:0] gen,
-    input logic        [DIR_ENTRIES-1:0]                    wb_busy,
-    input logic        [DIR_ENTRIES-1:0]                    changed,
-    input logic        [DIR_ENTRIES-1:0]                    done_held,
-    input logic        [DIR_ENTRIES-1:0]                    pinned,
-    input logic        [DIR_ENTRIES-1:0]                    writeback_request,
-    input logic        [DIR_ENTRIES-1:0]                    writeback_pending,
-    input logic                                             held_valid,
-    input logic        [    INDEX_W-1:0]                    held_index,
-    input logic        [    ENGINES-1:0][ENGINE_LOAD_W-1:0] load,
-    input logic        [      INDEX_W:0]                    free_cells,
-    input logic        [            1:0]                    removed,
-    input logic        [      KEY_W-1:0]                    cell_key         [DIR_ENTRIES],
+    input logic                                              release_valid,
+    input logic        [     INDEX_W-1:0]                    release_index,
+    input logic                                              done_valid,
+    input logic        [     INDEX_W-1:0]                    done_index,
+    input logic        [       GEN_W-1:0]                    done_gen,
+    input logic        [ ENTRY_COUNT-1:0]                    occupied,
+    input logic        [ ENTRY_COUNT-1:0][        REF_W-1:0] count,
+    input logic        [ ENTRY_COUNT-1:0][        GEN_W-1:0] gen,
+    input logic        [ ENTRY_COUNT-1:0]                    wb_busy,
+    input logic        [ ENTRY_COUNT-1:0]                    changed,
+    input logic        [ ENTRY_COUNT-1:0]                    done_held,
+    input logic        [ ENTRY_COUNT-1:0]                    pinned,
+    input logic        [ ENTRY_COUNT-1:0]                    writeback_request,
+    input logic        [ ENTRY_COUNT-1:0]                    writeback_pending,
+    input logic                                              held_valid,
+    input logic        [     INDEX_W-1:0]                    held_index,
+    input logic        [ENGINE_COUNT-1:0][ENGINE_LOAD_W-1:0] load,
+    input logic        [       INDEX_W:0]                    free_cells,
+    input logic        [             1:0]                    removed,
+    input logic        [       KEY_W-1:0]                    cell_key         [ENTRY_COUNT],
     // Queued pages
-    input logic        [DIR_ENTRIES-1:0][  RING_SLOT_W-1:0] ring_head,
-    input logic        [DIR_ENTRIES-1:0][  RING_SLOT_W-1:0] ring_tail,
-    input logic        [DIR_ENTRIES-1:0][     QUEUED_W-1:0] queued,
-    input logic                                             drain_valid,
-    input logic        [    INDEX_W-1:0]                    drain_index
+    input logic        [ ENTRY_COUNT-1:0][  RING_SLOT_W-1:0] ring_head,
+    input logic        [ ENTRY_COUNT-1:0][  RING_SLOT_W-1:0] ring_tail,
+    input logic        [ ENTRY_COUNT-1:0][     QUEUED_W-1:0] queued,
+    input logic                                              drain_valid,
+    input logic        [     INDEX_W-1:0]                    drain_index
 );
 
   default clocking @(posedge clk);
@@ -112,12 +117,15 @@ module hd_cmgr_chk
   a_drop_queue_room :
   assert property (drop_push |-> drop_queue_ready);
   a_task_engine :
-  assert property (task_valid |-> task_engine < ENGINE_W'(ENGINES));
+  assert property (task_valid |-> task_engine < ENGINE_W'(ENGINE_COUNT));
+  logic [INDEX_W-1:0] wb_cmd_index;
+
+  assign wb_cmd_index = {wb_cmd_cmd.engine[ENGINE_BITS-1:0], wb_cmd_cmd.cell_index[CELL_BITS-1:0]};
+
   a_drop_verdict :
   assert property (drop_valid |-> drop_rel.verdict == VERDICT_DROP);
   a_wb_cmd_cell :
-  assert property (wb_cmd_valid |-> occupied[{wb_cmd_cmd.engine, wb_cmd_cmd.cell_index}]
-      && wb_busy[{wb_cmd_cmd.engine, wb_cmd_cmd.cell_index}]);
+  assert property (wb_cmd_valid |-> occupied[wb_cmd_index] && wb_busy[wb_cmd_index]);
 
   // -----------------------------------------------------------------------------
   // Resolve and commit
@@ -126,7 +134,7 @@ module hd_cmgr_chk
 
   always_comb begin
     key_resident = 1'b0;
-    for (int entry = 0; entry < DIR_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRY_COUNT; entry++) begin
       key_resident |= occupied[entry] && (cell_key[entry] == decide_key);
     end
   end
@@ -149,7 +157,7 @@ module hd_cmgr_chk
 
   always_comb begin
     commit_count = '0;
-    for (int entry = 0; entry < DIR_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRY_COUNT; entry++) begin
       commit_count |= commit_cell[entry] ? count[entry] : '0;
     end
   end
@@ -174,7 +182,7 @@ module hd_cmgr_chk
   a_done_generation :
   assert property (done_valid && !changed[done_index] |-> gen[done_index] == done_gen);
 
-  for (genvar entry = 0; entry < DIR_ENTRIES; entry++) begin : g_entry
+  for (genvar entry = 0; entry < ENTRY_COUNT; entry++) begin : g_entry
     a_count_cap :
     assert property (count[entry] <= REF_W'(REF_CAP));
     a_free_count_zero :
@@ -188,7 +196,7 @@ module hd_cmgr_chk
 
   // A cell's ring holds exactly its references, and a cell without references
   // holds no pages once its last return has been subtracted
-  for (genvar entry = 0; entry < DIR_ENTRIES; entry++) begin : g_pages
+  for (genvar entry = 0; entry < ENTRY_COUNT; entry++) begin : g_pages
     a_ring_count :
     assert property (RING_SLOT_W'(ring_tail[entry] - ring_head[entry])
         == RING_SLOT_W'(count[entry]));
@@ -197,13 +205,13 @@ module hd_cmgr_chk
         |-> queued[entry] == '0);
   end
 
-  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
+  for (genvar engine = 0; engine < ENGINE_COUNT; engine++) begin : g_engine
     logic [ENGINE_LOAD_W-1:0] sum;
 
     always_comb begin
       sum = '0;
-      for (int entry = 0; entry < CELLS; entry++) begin
-        sum += ENGINE_LOAD_W'(count[engine*CELLS+entry]);
+      for (int entry = 0; entry < CELL_COUNT; entry++) begin
+        sum += ENGINE_LOAD_W'(count[engine*CELL_COUNT+entry]);
       end
     end
 
@@ -215,7 +223,7 @@ module hd_cmgr_chk
 
   always_comb begin
     free_sum = '0;
-    for (int entry = 0; entry < DIR_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRY_COUNT; entry++) begin
       free_sum += (INDEX_W + 1)'(!occupied[entry]);
     end
   end
@@ -225,11 +233,14 @@ module hd_cmgr_chk
   a_free_cells :
   assert property (free_cells + (INDEX_W + 1)'(removed) == free_sum);
   a_idle_empty :
-  assert property (idle |-> free_sum == (INDEX_W + 1)'(DIR_ENTRIES));
+  assert property (idle |-> free_sum == (INDEX_W + 1)'(ENTRY_COUNT));
 
 endmodule
 
-bind hd_cmgr hd_cmgr_chk u_chk (
+bind hd_cmgr hd_cmgr_chk #(
+    .ENGINE_COUNT(ENGINE_COUNT),
+    .CELL_COUNT  (CELL_COUNT)
+) u_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .lookup_valid     (lookup.valid),

@@ -4,14 +4,21 @@
 
 // The environment plays the parser, the flow table, the engines, the binder
 // and the write-back path around hd_cmgr, and checks every output against its
-// own model of the directory. TEST selects the stimulus program.
-module hd_cmgr_env #(
-    parameter string       TEST = "random",
-    parameter int unsigned SEED = 1
-);
+// own model of the directory. TEST selects the stimulus program, and NAME
+// is the test's name in its result line.
+module hd_cmgr_env
   import hd_pkg::*;
+#(
+    parameter string       TEST         = "random",
+    parameter string       NAME         = TEST,
+    parameter int unsigned SEED         = 1,
+    parameter int          ENGINE_COUNT = ENGINES,
+    parameter int          CELL_COUNT   = CELLS
+);
 
-  localparam int INDEX_W = $clog2(DIR_ENTRIES);
+  localparam int ENTRY_COUNT = ENGINE_COUNT * CELL_COUNT;
+  localparam int CELL_BITS = $clog2(CELL_COUNT);
+  localparam int INDEX_W = $clog2(ENTRY_COUNT);
   localparam int HANDLES = 1 << HANDLE_W;
   localparam int MAX_KEYS = 512;
   localparam int BIT_KEYS = 480;
@@ -54,7 +61,10 @@ module hd_cmgr_env #(
   hd_wb_done_if wb_done_bus ();
   hd_desc_wr_if desc_bus ();
 
-  hd_cmgr u_dut (
+  hd_cmgr #(
+      .ENGINE_COUNT(ENGINE_COUNT),
+      .CELL_COUNT  (CELL_COUNT)
+  ) u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
       .cfg                 (cfg),
@@ -141,9 +151,9 @@ module hd_cmgr_env #(
         edge_count, sent_packets, dropped, cap_drops, page_drops, sent_controls, allocations,
         joins, rereads, writebacks, removals, free_low);
     if (errors == 0) begin
-      $display("RESULT: PASS %s", TEST);
+      $display("RESULT: PASS %s", NAME);
     end else begin
-      $display("RESULT: FAIL %s %0d errors", TEST, errors);
+      $display("RESULT: FAIL %s %0d errors", NAME, errors);
     end
     $finish;
   endtask
@@ -152,7 +162,7 @@ module hd_cmgr_env #(
     errors++;
     $display("ERROR at edge %0d: %s", edge_count, message);
     if (errors >= 5) begin
-      $display("RESULT: FAIL %s %0d errors", TEST, errors);
+      $display("RESULT: FAIL %s %0d errors", NAME, errors);
       $finish;
     end
   endfunction
@@ -186,43 +196,43 @@ module hd_cmgr_env #(
   // Scoreboard state
   // -----------------------------------------------------------------------------
   // Lookups by handle
-  int     handle_key          [    HANDLES];
-  bit     handle_control      [    HANDLES];
-  bit     handle_syn          [    HANDLES];
-  bit     handle_busy         [    HANDLES];
-  bit     handle_reread       [    HANDLES];
-  bit     must_drop           [    HANDLES];
-  bit     handle_dispatched   [    HANDLES];
-  longint handle_dispatch_edge[    HANDLES];
-  int     handle_cell         [    HANDLES];
-  int     handle_pages        [    HANDLES];
-  bit     handle_desc         [    HANDLES];
-  int     free_handles        [          $];
+  int     handle_key          [     HANDLES];
+  bit     handle_control      [     HANDLES];
+  bit     handle_syn          [     HANDLES];
+  bit     handle_busy         [     HANDLES];
+  bit     handle_reread       [     HANDLES];
+  bit     must_drop           [     HANDLES];
+  bit     handle_dispatched   [     HANDLES];
+  longint handle_dispatch_edge[     HANDLES];
+  int     handle_cell         [     HANDLES];
+  int     handle_pages        [     HANDLES];
+  bit     handle_desc         [     HANDLES];
+  int     free_handles        [           $];
 
   // Packets accepted and not yet dispatched or dropped, by key
-  int     key_pending         [   MAX_KEYS] [$];
-  int     key_cell            [   MAX_KEYS];
-  int     key_drops           [   MAX_KEYS];
-  bit     key_udp             [   MAX_KEYS];
+  int     key_pending         [    MAX_KEYS] [$];
+  int     key_cell            [    MAX_KEYS];
+  int     key_drops           [    MAX_KEYS];
+  bit     key_udp             [    MAX_KEYS];
 
   // Directory as the neighbours see it
-  int     cell_owner          [DIR_ENTRIES];
-  int     cell_count          [DIR_ENTRIES];
-  bit     cell_removable      [DIR_ENTRIES];
-  bit     cell_mark           [DIR_ENTRIES];
-  bit     cell_wb_out         [DIR_ENTRIES];
-  longint cell_releases       [DIR_ENTRIES] [$];
-  int     cell_release_pages  [DIR_ENTRIES] [$];
-  int     cell_pages          [DIR_ENTRIES];
-  int     engine_load         [    ENGINES];
-  longint engine_free_since   [DIR_ENTRIES];
-  longint release_edges       [          $];
+  int     cell_owner          [ ENTRY_COUNT];
+  int     cell_count          [ ENTRY_COUNT];
+  bit     cell_removable      [ ENTRY_COUNT];
+  bit     cell_mark           [ ENTRY_COUNT];
+  bit     cell_wb_out         [ ENTRY_COUNT];
+  longint cell_releases       [ ENTRY_COUNT] [$];
+  int     cell_release_pages  [ ENTRY_COUNT] [$];
+  int     cell_pages          [ ENTRY_COUNT];
+  int     engine_load         [ENGINE_COUNT];
+  longint engine_free_since   [ ENTRY_COUNT];
+  longint release_edges       [           $];
 
   // Engines
-  int     cell_tasks          [DIR_ENTRIES] [$];
-  bit     cell_loaded         [DIR_ENTRIES];
-  int     cell_reread_dlv     [DIR_ENTRIES];
-  longint cell_finish         [DIR_ENTRIES];
+  int     cell_tasks          [ ENTRY_COUNT] [$];
+  bit     cell_loaded         [ ENTRY_COUNT];
+  int     cell_reread_dlv     [ ENTRY_COUNT];
+  longint cell_finish         [ ENTRY_COUNT];
 
   // Neighbour queues
   typedef struct packed {
@@ -246,8 +256,8 @@ module hd_cmgr_env #(
   // What the unit may have seen when it pulsed a drop
   typedef struct packed {
     logic                         page_limit;
-    logic [DIR_ENTRIES-1:0]       near_cap;
-    logic [DIR_ENTRIES-1:0][11:0] pages_seen;
+    logic [ENTRY_COUNT-1:0]       near_cap;
+    logic [ENTRY_COUNT-1:0][11:0] pages_seen;
     logic [31:0]                  limit_low;
   } drop_view_t;
 
@@ -446,8 +456,8 @@ module hd_cmgr_env #(
     entry = int'(done.entry);
     wb_done_bus.valid <= 1'b1;
     wb_done_bus.done <= '{
-        engine: done.entry[INDEX_W-1:CELL_W],
-        cell_index: done.entry[CELL_W-1:0],
+        engine: done.entry[INDEX_W-1:CELL_BITS],
+        cell_index: done.entry[CELL_BITS-1:0],
         gen: done.gen,
         slot_valid: 1'b0,
         slot: '0
@@ -474,7 +484,10 @@ module hd_cmgr_env #(
     completion = completions.pop_front();
     entry = int'(completion.entry);
     ref_bus.valid <= 1'b1;
-    ref_bus.ref_cell <= '{engine: ENGINE_W'(entry / CELLS), cell_index: CELL_W'(entry % CELLS)};
+    ref_bus.ref_cell <= '{
+        engine: ENGINE_W'(entry / CELL_COUNT),
+        cell_index: CELL_W'(entry % CELL_COUNT)
+    };
     if (cell_count[entry] <= 0) begin
       fail($sformatf("release of cell %0d at count %0d", entry, cell_count[entry]));
     end
@@ -484,7 +497,7 @@ module hd_cmgr_env #(
     cell_release_pages[entry].push_back(int'(completion.pages));
     release_edges.push_back(edge_count);
     last_release_edge = edge_count;
-    engine_load[entry/CELLS]--;
+    engine_load[entry/CELL_COUNT]--;
     last_progress = edge_count;
   endfunction
 
@@ -499,8 +512,8 @@ module hd_cmgr_env #(
         int entry = int'(delivery.entry);
         deliveries.delete(index);
         ctx_dlv_bus.valid <= 1'b1;
-        ctx_dlv_bus.dlv.engine <= delivery.entry[INDEX_W-1:CELL_W];
-        ctx_dlv_bus.dlv.cell_index <= delivery.entry[CELL_W-1:0];
+        ctx_dlv_bus.dlv.engine <= delivery.entry[INDEX_W-1:CELL_BITS];
+        ctx_dlv_bus.dlv.cell_index <= delivery.entry[CELL_BITS-1:0];
         ctx_dlv_bus.dlv.source <= delivery.reread ? CTX_REREAD_NONE : CTX_FRESH;
         if (delivery.reread) begin
           cell_reread_dlv[entry]++;
@@ -515,7 +528,7 @@ module hd_cmgr_env #(
   // Each cell runs its tasks in order once loaded, a reread task once its
   // reread delivery is in
   function automatic void step_engines();
-    for (int entry = 0; entry < DIR_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRY_COUNT; entry++) begin
       if (cell_tasks[entry].size() == 0) begin
         continue;
       end
@@ -642,7 +655,7 @@ module hd_cmgr_env #(
            dones.size()
            ));
     end
-    for (int entry = 0; entry < DIR_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRY_COUNT; entry++) begin
       if (cell_owner[entry] != NONE) begin
         if (!cell_removable[entry] || cell_count[entry] != 0) begin
           fail($sformatf(
@@ -664,7 +677,7 @@ module hd_cmgr_env #(
       fail($sformatf("%0d context requests never issued", ctx_expected.size()));
     end
 `ifndef HD_ROUTED_NETLIST
-    for (int entry = 0; entry < DIR_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRY_COUNT; entry++) begin
       if (cell_pages[entry] != 0 || u_dut.queued[entry] != '0) begin
         fail($sformatf(
              "idle with %0d pages queued in cell %0d, %0d in the model",
@@ -747,7 +760,7 @@ module hd_cmgr_env #(
       handle_pages[handle] = 0;
       handle_desc[handle]  = 1'b0;
     end
-    for (int entry = 0; entry < DIR_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRY_COUNT; entry++) begin
       cell_owner[entry] = NONE;
       cell_count[entry] = 0;
       cell_removable[entry] = 1'b0;
@@ -764,7 +777,7 @@ module hd_cmgr_env #(
       key_drops[key] = 0;
       key_udp[key]   = 1'b0;
     end
-    for (int engine = 0; engine < ENGINES; engine++) begin
+    for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
       engine_load[engine] = 0;
     end
     reset_unit();

@@ -8,7 +8,7 @@
 // Scoreboard helpers
 // -----------------------------------------------------------------------------
 function automatic int entry_of(logic [ENGINE_W-1:0] engine, logic [CELL_W-1:0] cell_index);
-  return int'(engine) * CELLS + int'(cell_index);
+  return int'(engine) * CELL_COUNT + int'(cell_index);
 endfunction
 
 function automatic int releases_before(int entry, longint edge_limit);
@@ -33,9 +33,9 @@ endfunction
 
 // Cells that the unit may have seen at the cap a few cycles ago: the count
 // here plus the releases that it may not yet have applied
-function automatic logic [DIR_ENTRIES-1:0] cells_near_cap();
-  logic [DIR_ENTRIES-1:0] near = '0;
-  for (int entry = 0; entry < DIR_ENTRIES; entry++) begin
+function automatic logic [ENTRY_COUNT-1:0] cells_near_cap();
+  logic [ENTRY_COUNT-1:0] near = '0;
+  for (int entry = 0; entry < ENTRY_COUNT; entry++) begin
     if (cell_owner[entry] != NONE) begin
       int recent = 0;
       foreach (cell_releases[entry][position]) begin
@@ -51,9 +51,9 @@ endfunction
 
 // Pages of a cell that the unit may still count: the model's pages plus those
 // of the releases it may not yet have applied
-function automatic logic [DIR_ENTRIES-1:0][11:0] pages_seen();
-  logic [DIR_ENTRIES-1:0][11:0] seen = '0;
-  for (int entry = 0; entry < DIR_ENTRIES; entry++) begin
+function automatic logic [ENTRY_COUNT-1:0][11:0] pages_seen();
+  logic [ENTRY_COUNT-1:0][11:0] seen = '0;
+  for (int entry = 0; entry < ENTRY_COUNT; entry++) begin
     int pages = cell_pages[entry];
     foreach (cell_releases[entry][position]) begin
       if (cell_releases[entry][position] >= edge_count - CAP_WINDOW) begin
@@ -129,14 +129,14 @@ function automatic void order_check(int handle);
 endfunction
 
 function automatic void check_placement(int entry);
-  int     engine = entry / CELLS;
+  int     engine = entry / CELL_COUNT;
   longint settled = edge_count - 12;
   int     slack = recent_releases(edge_count - 12) + 1;
-  for (int other = 0; other < ENGINES; other++) begin
+  for (int other = 0; other < ENGINE_COUNT; other++) begin
     bit long_free = 1'b0;
-    for (int index = 0; index < CELLS; index++) begin
-      if (cell_owner[other*CELLS+index] == NONE
-          && engine_free_since[other*CELLS+index] < settled) begin
+    for (int index = 0; index < CELL_COUNT; index++) begin
+      if (cell_owner[other*CELL_COUNT+index] == NONE
+          && engine_free_since[other*CELL_COUNT+index] < settled) begin
         long_free = 1'b1;
       end
     end
@@ -194,7 +194,7 @@ function automatic void observe_commit();
   if (!stat_lookup || (stat_cell_hit == stat_cell_miss)) begin
     fail("task without exactly one of the hit and miss pulses");
   end
-  if (entry_task.engine >= ENGINE_W'(ENGINES)) begin
+  if (entry_task.engine >= ENGINE_W'(ENGINE_COUNT)) begin
     fail($sformatf("task for engine %0d", entry_task.engine));
     return;
   end
@@ -286,7 +286,7 @@ function automatic void observe_commit();
   if (cell_count[entry] > REF_CAP) begin
     fail($sformatf("cell %0d holds %0d references", entry, cell_count[entry]));
   end
-  engine_load[entry/CELLS]++;
+  engine_load[entry/CELL_COUNT]++;
   cell_pages[entry] += handle_pages[handle];
   handle_reread[handle] = entry_task.reread;
   handle_dispatched[handle] = 1'b1;
@@ -434,7 +434,7 @@ endfunction
 `ifndef HD_ROUTED_NETLIST
 always @(negedge clk) begin
   if (rst_n) begin
-    for (int entry = 0; entry < DIR_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRY_COUNT; entry++) begin
       if (int'(u_dut.queued[entry]) < cell_pages[entry]) begin
         fail($sformatf(
              "cell %0d counts %0d queued pages, the model %0d",

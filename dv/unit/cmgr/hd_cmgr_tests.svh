@@ -38,21 +38,21 @@ task automatic test_rules();
   engine_hold = 1'b1;
   send(0, 1'b0, handle);
   expect_task(handle, first);
-  check_equal("first flow engine", first / CELLS, 0);
-  check_equal("first flow cell", first % CELLS, 0);
+  check_equal("first flow engine", first / CELL_COUNT, 0);
+  check_equal("first flow cell", first % CELL_COUNT, 0);
   send(2, 1'b0, handle);
   expect_task(handle, entry);
-  check_equal("second flow engine", entry / CELLS, 1);
+  check_equal("second flow engine", entry / CELL_COUNT, 1);
   send(4, 1'b0, handle);
   expect_task(handle, entry);
-  check_equal("third flow engine", entry / CELLS, 2);
+  check_equal("third flow engine", entry / CELL_COUNT, 2);
   send(0, 1'b0, handle);
   expect_task(handle, entry);
   check_equal("join of the first flow", entry, first);
   // Key 1 differs from key 0 in one bit
   send(1, 1'b0, handle);
   expect_task(handle, entry);
-  check_equal("one-bit neighbour key engine", entry / CELLS, 3);
+  check_equal("one-bit neighbour key engine", entry / CELL_COUNT, 3);
   drain();
 
   // Keys one bit apart in every compare slice take cells of their own
@@ -291,13 +291,13 @@ task automatic test_full_directory();
   int baseline;
 
   engine_hold = 1'b1;
-  for (int key = 0; key < DIR_ENTRIES; key++) begin
+  for (int key = 0; key < ENTRY_COUNT; key++) begin
     send(key, 1'b0, handle);
     expect_task(handle, entry);
-    check_equal("engine of an even fill", entry / CELLS, key % ENGINES);
+    check_equal("engine of an even fill", entry / CELL_COUNT, key % ENGINE_COUNT);
   end
   baseline = stat_lookups;
-  handle   = queue_packet(DIR_ENTRIES, 1'b0);
+  handle   = queue_packet(ENTRY_COUNT, 1'b0);
   cycles(100);
   check_equal("lookups with no free cell", stat_lookups, baseline);
   engine_hold = 1'b0;

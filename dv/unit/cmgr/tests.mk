@@ -30,3 +30,8 @@ $1_SEED    := $2
 endef
 
 $(foreach test,$(CMGR_TESTS),$(eval $(call cmgr_test,$(word 1,$(subst :, ,$(test))),$(word 2,$(subst :, ,$(test))))))
+
+# The same programs at 20 engines of two cells, the size of the unit's layout
+CMGR_SMALL_TESTS := $(foreach test,$(CMGR_TESTS),cmgr_small_$(patsubst cmgr_%,%,$(test)))
+
+$(foreach test,$(CMGR_SMALL_TESTS),$(eval $(call cmgr_test,$(word 1,$(subst :, ,$(test))),$(word 2,$(subst :, ,$(test))))))
