@@ -4,8 +4,8 @@
 
 // The routed netlist of hd_cmgr has its interfaces as flat ports, so a
 // netlist run of the context manager tests puts this module in the RTL's
-// place and renames the netlist's module hd_cmgr_routed. The netlist holds
-// the block's size, so the shell stops a build at any other.
+// place and renames the netlist's module hd_cmgr_routed. The unit is routed
+// at 20 engines of two cells, and the shell stops a build at any other size.
 module hd_cmgr
   import hd_pkg::*;
 #(
@@ -37,9 +37,18 @@ module hd_cmgr
     output logic stat_page_limit_drop
 );
 
-  if (ENGINE_COUNT != ENGINES || CELL_COUNT != CELLS) begin : g_size
-    $fatal(1, "hd_cmgr was routed with %0d engines of %0d cells, not %0d of %0d", ENGINES, CELLS,
-           ENGINE_COUNT, CELL_COUNT);
+  localparam int ROUTED_ENGINES = 20;
+  localparam int ROUTED_CELLS = 2;
+
+  if (ENGINE_COUNT != ROUTED_ENGINES || CELL_COUNT != ROUTED_CELLS) begin : g_size
+    $fatal(
+        1,
+        "hd_cmgr was routed with %0d engines of %0d cells, not %0d of %0d",
+        ROUTED_ENGINES,
+        ROUTED_CELLS,
+        ENGINE_COUNT,
+        CELL_COUNT
+    );
   end
 
   hd_cmgr_routed u_routed (
