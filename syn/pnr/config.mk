@@ -49,6 +49,15 @@ else
 endif
 export PLACE_DENSITY = 0.60
 
+# The memory master's 52 register files sit in tight rows, where the router
+# was left with spacing violations on M4 beside their pins and the supply
+# straps, so it gets wider channels between the macros and sparser cells.
+ifeq ($(DESIGN_NAME),hd_mem)
+  export CORE_UTILIZATION = 30
+  export MACRO_PLACE_HALO = 6 6
+  export PLACE_DENSITY    = 0.50
+endif
+
 # -----------------------------------------------------------------------------
 # Timing repair
 # -----------------------------------------------------------------------------
