@@ -34,3 +34,22 @@ report_tns -max -digits 1 >> $out_dir/timing.rpt
 report_checks -path_count 20 -format end >> $out_dir/timing.rpt
 report_checks -path_count 3 -digits 1 >> $out_dir/timing.rpt
 report_checks -path_count 2000 -slack_max 0 -format end > $out_dir/failing.rpt
+
+# The worst paths by where they start, so that one kind of path, such as
+# those from the reset input, does not hide the others. These reports only
+# select paths; every path stays timed.
+proc heading {file text} {
+  set handle [open $file a]
+  puts $handle $text
+  close $handle
+}
+set other_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+file delete $out_dir/starts.rpt
+heading $out_dir/starts.rpt "paths from registers"
+report_checks -from [all_registers] -path_count 20 -format end -digits 1 >> $out_dir/starts.rpt
+report_checks -from [all_registers] -path_count 1 -digits 1 >> $out_dir/starts.rpt
+heading $out_dir/starts.rpt "paths from rst_n"
+report_checks -from [get_ports rst_n] -path_count 20 -format end -digits 1 >> $out_dir/starts.rpt
+heading $out_dir/starts.rpt "paths from the other inputs"
+report_checks -from $other_inputs -path_count 20 -format end -digits 1 >> $out_dir/starts.rpt
+report_checks -from $other_inputs -path_count 1 -digits 1 >> $out_dir/starts.rpt

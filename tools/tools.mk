@@ -265,6 +265,46 @@ SYNTH_TIME = test -d $(ASAP7_LIB_DIR) || { echo "no ASAP7 libraries under FLOW_H
   && { ! grep -h 'SDC-002' $4/time.log || { echo "a constraint was not applied"; false; }; } \
   || { tail -40 $4/time.log; echo "FAILED: $4/time.log"; false; }
 
+# gatesyn leaves the buffers of high fan-out nets to the layout, and a
+# netlist linked as written is timed as it stands, each such net driven by
+# one cell. Each netlist of the block is therefore buffered by the layout tool
+# before the block is timed (synth_repair.tcl): a buffer at each port, and
+# repair_design for the libraries' slew, capacitance and fan-out limits, with
+# no cell placed and no timing repair. The whole block does not fit the
+# layout tool (6.5 GB for the 972,000 cells of hd_ftab), so each netlist is
+# buffered alone, and a path between two units passes the buffers at both
+# units' ports.
+ASAP7_LEF_DIR     := $(FLOW_HOME)/platforms/asap7/lef
+SYNTH_REPAIR_LEFS := $(ASAP7_LEF_DIR)/asap7_tech_1x_201209.lef $(ASAP7_LEF_DIR)/asap7sc7p5t_28_R_1x_220121a.lef \
+  $(sort $(wildcard $(ASAP7_LEF_DIR)/fake*.lef))
+SYNTH_REPAIR_THREADS ?= 2
+
+# $(call SYNTH_REPAIR,TOP,NETLIST,SDC,OUTDIR,RUNNER,PORTS): the buffered
+# netlist OUTDIR/TOP.v, its figures in OUTDIR/repair.rpt and the log; PORTS
+# are the options of buffer_ports
+SYNTH_REPAIR = { test -x "$(PNR_EXE)" || { echo "no laypnr on PATH" > $4/repair.log; false; }; } \
+  && REPAIR_TOP=$1 REPAIR_NETLIST=$2 REPAIR_SDC=$3 REPAIR_OUT=$4 REPAIR_PORTS='$6' REPAIR_LEFS='$(SYNTH_REPAIR_LEFS)' \
+  REPAIR_LIBS='$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)' REPAIR_DONT_USE='$(SYNTH_DONT_USE)' \
+  $5 $(PNR_EXE) -exit -no_init -no_splash -threads $(SYNTH_REPAIR_THREADS) $(TOOLS_DIR)/synth_repair.tcl > $4/repair.log 2>&1 \
+  && grep -q '^cells_after' $4/repair.rpt && ! grep -q '^\[ERROR' $4/repair.log \
+  || { tail -30 $4/repair.log; echo "FAILED: $4/repair.log"; false; }
+
+# The layout tool links a netlist beside LEF only from the cells of its
+# libraries, and it ran out of memory in repair_design on the top's own
+# netlist with the units as LEF and Liberty abstracts. The units' instances
+# are therefore taken out of that netlist, the rest is buffered, with
+# buffers at its inputs only, as an output port may be driven by a unit, and
+# the instances are put back (synth_instances.sh), each input on the
+# driver's side of its net.
+# $(call SYNTH_REPAIR_OWN,TOP,NETLIST,SDC,OUTDIR,UNITS,RUNNER): the buffered
+# netlist OUTDIR/TOP.v, with the instances of the modules UNITS
+SYNTH_REPAIR_OWN = rm -rf $4 && mkdir -p $4/own \
+  && $(TOOLS_DIR)/synth_instances.sh out $2 $4/own/own.v $4/own/instances.v $5 \
+  && { $(call SYNTH_REPAIR,$1,$4/own/own.v,$3,$4/own,$6,-inputs); } \
+  && mv $4/own/repair.rpt $4/own/repair.log $4/ \
+  && $(TOOLS_DIR)/synth_instances.sh in $4/own/$1.v $4/own/instances.v $4/$1.v \
+  && rm -rf $4/own
+
 # $(call SYNTH_SUMMARY,BLOCK_DIR,TOP_PART_DIR,UNIT_DIRS,FILE): the figures of
 # each unit and of the block, from the reports, into FILE; false if a unit or
 # the block has no figures
