@@ -17,7 +17,7 @@ endif
 BUILD := build
 include tools/tools.mk
 
-.PHONY: lint test coverage elab synth pnr model clean FORCE
+.PHONY: lint test coverage elab synth pnr pnr-block model clean FORCE
 
 # -----------------------------------------------------------------------------
 # Shipped builds
@@ -436,26 +436,42 @@ SYNTH_PART  := $(SYNTH_BLOCK)/top
 define synth_unit
 $(BUILD)/synth/$1/$1.v: $(call synth_lists,$1) $(foreach list,$(call synth_lists,$1),$(call flist_sources,$(list))) \
   $(SYNTH_SDC) tools/synth.tcl
-	rm -f $$@ && mkdir -p $$(@D)
+	rm -f $$@ $$(@D)/*.rpt $$(@D)/summary.txt && mkdir -p $$(@D)
 	{ $$(call SYNTH,$1,$(call synth_lists,$1),$(SYNTH_SDC),$$(@D),,$(call synth_slot,$1)); } || { rm -f $$@; false; }
 endef
 $(foreach unit,$(SYNTH_UNITS),$(eval $(call synth_unit,$(unit))))
+
+# Each netlist of the block is buffered into <dir>/repair/ as the layout's
+# first repair would buffer it, and the block is timed over these netlists
+define synth_repair
+$(BUILD)/synth/$1/repair/$1.v: $(BUILD)/synth/$1/$1.v $(SYNTH_SDC) tools/synth_repair.tcl
+	rm -rf $$(@D) && mkdir -p $$(@D)
+	{ $$(call SYNTH_REPAIR,$1,$$<,$(SYNTH_SDC),$$(@D),$(call synth_slot,$1)); } || { rm -f $$@; false; }
+endef
+$(foreach unit,$(SYNTH_UNITS),$(eval $(call synth_repair,$(unit))))
+
+# The top's own logic and hd_host, with the units as black boxes
+$(SYNTH_PART)/hd_top.v: $(RTL.top) $(foreach list,$(RTL.top),$(call flist_sources,$(list))) $(SYNTH_SDC) tools/synth.tcl
+	rm -f $@ $(@D)/*.rpt $(@D)/summary.txt && mkdir -p $(@D)
+	{ $(call SYNTH,hd_top,$(RTL.top),$(SYNTH_SDC),$(@D),$(SYNTH_UNITS)); } || { rm -f $@; false; }
 
 ifeq ($(TOP),hd_top)
 synth:
 	failed=; \
 	for unit in $(SYNTH_UNITS); do \
 	  echo "synthesis of $$unit"; \
-	  $(MAKE) $(BUILD)/synth/$$unit/$$unit.v || failed="$$failed $$unit"; \
+	  $(MAKE) $(BUILD)/synth/$$unit/repair/$$unit.v || failed="$$failed $$unit"; \
 	done; \
 	if [ -n "$$failed" ]; then \
-	  echo "FAILED: no netlist of$$failed, so the block is not timed"; \
+	  echo "FAILED: no buffered netlist of$$failed, so the block is not timed"; \
 	  $(call SYNTH_SUMMARY,,,$(SYNTH_UNITS:%=$(BUILD)/synth/%),$(BUILD)/synth/summary.txt); \
 	  exit 1; \
 	fi
-	mkdir -p $(SYNTH_PART)
-	$(call SYNTH,hd_top,$(RTL.top),$(SYNTH_SDC),$(SYNTH_PART),$(SYNTH_UNITS))
-	$(call SYNTH_TIME,hd_top,$(SYNTH_PART)/hd_top.v $(foreach unit,$(SYNTH_UNITS),$(BUILD)/synth/$(unit)/$(unit).v),$(SYNTH_SDC),$(SYNTH_BLOCK),$(SYNTH_SLOT_LARGE))
+	$(MAKE) $(SYNTH_PART)/hd_top.v
+	$(call SYNTH_REPAIR_OWN,hd_top,$(SYNTH_PART)/hd_top.v,$(SYNTH_SDC),$(SYNTH_PART)/repair,$(SYNTH_UNITS))
+	rm -f $(SYNTH_BLOCK)/*.rpt
+	{ $(call SYNTH_TIME,hd_top,$(SYNTH_PART)/repair/hd_top.v $(foreach unit,$(SYNTH_UNITS),$(BUILD)/synth/$(unit)/repair/$(unit).v),$(SYNTH_SDC),$(SYNTH_BLOCK),$(SYNTH_SLOT_LARGE)); } \
+	  || echo "FAILED: the block was not timed"; \
 	$(call SYNTH_SUMMARY,$(SYNTH_BLOCK),$(SYNTH_PART),$(SYNTH_UNITS:%=$(BUILD)/synth/%),$(BUILD)/synth/summary.txt)
 else ifeq ($(filter $(TOP),$(SYNTH_UNITS)) $(origin FLIST),$(TOP) file)
 synth: $(BUILD)/synth/$(TOP)/$(TOP).v
@@ -522,9 +538,48 @@ $(foreach module,$(PNR_ALL),$(eval $(call pnr_synth,$(module))))
 # The summary of each module holds its figures and one line per check, PASS
 # or FAIL with the reason. Every check runs that has its inputs, and the
 # target fails if any check fails or can't run.
-pnr: $(PNR_SELECTED:%=pnr-%)
+pnr: $(PNR_SELECTED:%=pnr-%) $(if $(filter hd_top,$(TOP)),pnr-block)
 	for module in $(PNR_SELECTED); do cat $(BUILD)/pnr/$$module/summary.txt; done
+	$(if $(filter hd_top,$(TOP)),cat $(BUILD)/pnr/block/summary.txt)
 	$(if $(and $(filter hd_top,$(TOP)),$(PNR_MISSING)),echo "FAILED: no layout of $(PNR_MISSING)"; exit 1)
+
+# The block's synthesized netlist, the top's own netlist and one netlist of
+# each unit as make synth builds them, runs PNR_BLOCK_TEST four-state, with
+# the RAM macros' models of the RTL runs and without the checkers. Every
+# register starts unknown. The test must pass, and PNR_BLOCK_CHECK, bound
+# into hd_top, must find every valid, ready and interrupt output known at
+# every clock edge out of reset, from the first cycle after each reset.
+PNR_BLOCK_TEST     := top_reset_access
+PNR_BLOCK_CHECK    := dv/pnr/hd_top_xcheck.sv
+PNR_BLOCK_NETLISTS := $(SYNTH_PART)/hd_top.v $(foreach unit,$(SYNTH_UNITS),$(BUILD)/synth/$(unit)/$(unit).v)
+PNR_BLOCK_LISTS    := rtl/common/common.f rtl/common/macros.f dv/top/env/env.f dv/top/model/model.f
+PNR_BLOCK_TIMEOUT  ?= 5400
+
+pnr-block: TEST_TIMEOUT = $(PNR_BLOCK_TIMEOUT)
+pnr-block: $(PNR_BLOCK_NETLISTS) FORCE
+	dir=$(BUILD)/pnr/block; summary=$$dir/summary.txt; log=$$dir/$(PNR_BLOCK_TEST).log; \
+	rm -rf $$dir && mkdir -p $$dir; \
+	echo "block netlist: $(words $(PNR_BLOCK_NETLISTS)) netlists of make synth" > $$summary; \
+	printf '%s\n' $(foreach list,$(PNR_BLOCK_LISTS),$(call flist_sources,$(list))) > $$dir/sources.f; \
+	start=$$(date +%s); code=0; \
+	$(PNR_SLOT) $(call PNR_SIM,$(PNR_BLOCK_TEST),$$dir/sources.f,$(PNR_BLOCK_NETLISTS) $(PNR_BLOCK_CHECK),$$log) || code=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	last=$$(grep -a '^RESULT:' $$log | tail -n 1); \
+	xcheck=$$(grep -a '^XCHECK: [0-9]* cycles' $$log | tail -n 1); \
+	errors=$$(grep -aEc '$(SIM_ERROR_LINE.$(SIM_EVENT))' $$log); \
+	status=0; \
+	if [ $$code -eq 0 ] && [ "$$last" = "RESULT: PASS $(PNR_BLOCK_TEST)" ] && [ "$$errors" -eq 0 ]; then \
+	  echo "PASS simulation $(PNR_BLOCK_TEST) on the block's synthesized netlist ($$seconds s)" >> $$summary; \
+	else \
+	  echo "FAIL simulation $(PNR_BLOCK_TEST): exit $$code, $${last:-no RESULT line}, $$errors error lines ($$log)" >> $$summary; status=1; \
+	fi; \
+	if [[ "$$xcheck" =~ ^XCHECK:\ ([0-9]+)\ cycles\ out\ of\ ([0-9]+)\ resets\ checked,\ 0\ with ]] \
+	  && [ $${BASH_REMATCH[1]} -gt 0 ] && [ $${BASH_REMATCH[2]} -gt 0 ]; then \
+	  echo "PASS control outputs known out of reset: $${xcheck#XCHECK: }" >> $$summary; \
+	else \
+	  echo "FAIL control outputs known out of reset: $${xcheck:-no XCHECK count} ($$log)" >> $$summary; status=1; \
+	fi; \
+	cat $$summary; exit $$status
 $(foreach module,$(PNR_ALL),$(eval pnr-$(module): $(BUILD)/pnr/$(module)/synth/$(module).v))
 pnr-%: FORCE
 	dir=$(BUILD)/pnr/$*; summary=$$dir/summary.txt; status=0; \
