@@ -544,7 +544,8 @@ pnr: $(PNR_SELECTED:%=pnr-%) $(if $(filter hd_top,$(TOP)),pnr-block)
 	$(if $(and $(filter hd_top,$(TOP)),$(PNR_MISSING)),echo "FAILED: no layout of $(PNR_MISSING)"; exit 1)
 
 # The block's synthesized netlist, the top's own netlist and one netlist of
-# each unit as make synth builds them, runs PNR_BLOCK_TEST four-state, with
+# each unit as make synth builds them, one after another so that the large
+# syntheses do not share the machine, runs PNR_BLOCK_TEST four-state, with
 # the RAM macros' models of the RTL runs and without the checkers. Every
 # register starts unknown. The test must pass, and PNR_BLOCK_CHECK, bound
 # into hd_top, must find every valid, ready and interrupt output known at
@@ -556,9 +557,12 @@ PNR_BLOCK_LISTS    := rtl/common/common.f rtl/common/macros.f dv/top/env/env.f d
 PNR_BLOCK_TIMEOUT  ?= 5400
 
 pnr-block: TEST_TIMEOUT = $(PNR_BLOCK_TIMEOUT)
-pnr-block: $(PNR_BLOCK_NETLISTS) FORCE
+pnr-block: FORCE
 	dir=$(BUILD)/pnr/block; summary=$$dir/summary.txt; log=$$dir/$(PNR_BLOCK_TEST).log; \
 	rm -rf $$dir && mkdir -p $$dir; \
+	for netlist in $(PNR_BLOCK_NETLISTS); do \
+	  $(MAKE) $$netlist || { echo "FAIL simulation $(PNR_BLOCK_TEST): no netlist $$netlist" > $$summary; cat $$summary; exit 1; }; \
+	done; \
 	echo "block netlist: $(words $(PNR_BLOCK_NETLISTS)) netlists of make synth" > $$summary; \
 	printf '%s\n' $(foreach list,$(PNR_BLOCK_LISTS),$(call flist_sources,$(list))) > $$dir/sources.f; \
 	start=$$(date +%s); code=0; \
