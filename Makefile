@@ -558,11 +558,12 @@ PNR_BLOCK_TIMEOUT  ?= 5400
 
 pnr-block: TEST_TIMEOUT = $(PNR_BLOCK_TIMEOUT)
 pnr-block: FORCE
-	dir=$(BUILD)/pnr/block; summary=$$dir/summary.txt; log=$$dir/$(PNR_BLOCK_TEST).log; \
-	rm -rf $$dir && mkdir -p $$dir; \
+	rm -rf $(BUILD)/pnr/block && mkdir -p $(BUILD)/pnr/block
 	for netlist in $(PNR_BLOCK_NETLISTS); do \
-	  $(MAKE) $$netlist || { echo "FAIL simulation $(PNR_BLOCK_TEST): no netlist $$netlist" > $$summary; cat $$summary; exit 1; }; \
-	done; \
+	  $(MAKE) $$netlist || { echo "FAIL simulation $(PNR_BLOCK_TEST): no netlist $$netlist" \
+	    | tee $(BUILD)/pnr/block/summary.txt; exit 1; }; \
+	done
+	dir=$(BUILD)/pnr/block; summary=$$dir/summary.txt; log=$$dir/$(PNR_BLOCK_TEST).log; \
 	echo "block netlist: $(words $(PNR_BLOCK_NETLISTS)) netlists of make synth" > $$summary; \
 	printf '%s\n' $(foreach list,$(PNR_BLOCK_LISTS),$(call flist_sources,$(list))) > $$dir/sources.f; \
 	start=$$(date +%s); code=0; \
