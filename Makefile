@@ -413,8 +413,11 @@ TOP ?= hd_top
 # constraints or the scripts change. The engine is built once with
 # engine_index as a port, and its netlist serves all its instances. The top's
 # own logic and the host unit, whose ports take the top's parameters, are then
-# synthesized with the units as black boxes, and the block is timed over all
-# these netlists with the block's constraints.
+# synthesized with the units as black boxes. Each of these netlists is then
+# buffered as the layout's first repair would buffer it, and the block is
+# timed over the buffered netlists with the block's constraints. The target
+# fails unless every part's layout estimate and the block meet the clock and
+# the block holds exactly the cells and macros of its parts.
 SYNTH_SDC   := syn/hd.sdc
 SYNTH_UNITS := hd_pbuf hd_parse hd_mem hd_engine hd_bind hd_egress hd_age hd_ret_mem hd_ret \
   hd_cmgr hd_seg hd_ftab
