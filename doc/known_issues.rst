@@ -248,27 +248,35 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        ways and synthesis joins equal registers, so they need a registered row
        select inside the RAM wrapper.
    * - Timing of the full design
-     - Not measured. One synthesis of the whole block ran out of memory at
-       15.6 GB in mapping, so ``make synth TOP=hd_top`` now synthesizes each
-       unit alone, the engine once, and times the block over the unit
-       netlists. Its first run, on commit ``e468cf3`` on a shared machine
-       where a unit run waited up to 30 minutes for a memory slot, built
-       eleven units (README, section 5), of which ``hd_engine``
-       (-88.7 ps), ``hd_bind`` (-154.9 ps), ``hd_age`` (-284.2 ps) and
-       ``hd_seg`` (-398.9 ps) miss before repair. ``hd_seg`` holds 89.8 Mbit
-       of RAM macros against the 6 MB of its on-chip budget. None of these
-       runs held more than 5.5 GB. It was stopped for the deadline in
-       ``hd_ftab``, which with the top's own part was not
-       built, and the block was not timed, so
-       the run's memory peak is not known either. The step that links the
-       unit netlists and times them whole was tried only on a test netlist
-       of two instances of one small module. The port names of the black
-       boxes in a top netlist built by hand the same way matched those of
-       nine of the unit netlists one for one, by name (widths not compared),
-       and the other units are not checked.
-       Until the target passes, 425 MHz at the ASAP7 slow corner, the
-       block's cell count, area and RAM macros, and the SRAM by unit that
-       covers finding DR-30 of the Hiddenite-DPI Design Review are not shown.
+     - Missed by 2,209.2 ps. ``make synth`` times the block over the units'
+       netlists after the layout tool has buffered each of them as its first
+       repair would (README, section 5), and fails. Every unit and the top's
+       own part meet the clock by synthesis's estimate, and the block holds
+       exactly the cells and macros of its parts (6,206,958 cells, 31,825
+       RAM macros of 260.2 Mbit). The misses are combinational chains through
+       several units: ``hd_ret``'s ``mem.req_valid`` through ``hd_ret_mem``'s
+       arbiter and request select into ``hd_mem``'s ``seg.req``, and from its
+       read slot logic into the readies of its ports, which end in
+       ``hd_bind`` (-2,177.9 ps from a register, -2,209.2 ps from
+       ``rst_n``), ``hd_ftab`` and on into ``hd_age``, ``hd_seg`` and
+       ``hd_ret`` itself; ``rst_n`` through ``hd_egress``, ``hd_pbuf`` and
+       ``hd_seg`` back into ``hd_pbuf`` (-380.0 ps); an engine's completion
+       through ``hd_bind``'s arbiter into another engine's statistics and the
+       top's sums (-311.5 ps); ``hd_mem``'s ``flow_table.rsp`` into
+       ``hd_ftab`` (-122.7 ps). 588,590 endpoints miss. The block's slack
+       rests on buffering without placement or timing repair and wires
+       estimated from fan-out, so a long wire across the block is not seen,
+       and paths inside a unit that synthesis's estimate meets miss by up to
+       226.5 ps on it. 425 MHz at the ASAP7 slow corner is not shown.
+   * - Block netlist simulation
+     - Not a check of ``make pnr``. ``make pnr-block`` runs
+       ``top_reset_access`` on the block's synthesized netlist from x, and
+       one run passed with every valid, ready and interrupt output known at
+       each of 4,058 clock edges out of reset. In a memory slot of the shared
+       machine the run was stopped by the kernel at 12.2 GB, 8.6 minutes in,
+       above the 10 GB that a check may take, so the requirement that the
+       synthesized netlist passes a top-level test in the release flow is met
+       only by that one run, outside the flow.
    * - Timing of the units
      - Every port is driven by a BUFx4 and loaded with a BUFx4 input
        (syn/hd.sdc). Slack before repair with ideal clocks, and synthesis's own
