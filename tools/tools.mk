@@ -129,6 +129,14 @@ SIM_VERILATOR_PART_MAKE := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 $(SIM_VERILA
 SIM_VERILATOR_SUITE_MAKE := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 $(SIM_VERILATOR_CACHE)
 SIM_VERILATOR_JOBS      := --verilate-jobs $(NPROC)
 
+# Every file of a split build loads a precompiled header of about 180 MB,
+# 1.2 s of processor time even for a file of under 1 KB, and the suite of 64
+# tests came as 735 files, most of them small classes. The suite is
+# therefore compiled as 32 groups of its fast code and 32 of its slow code,
+# 76 files in all, of up to 4.5 MB. The block's files are larger and are
+# left as Verilator splits them.
+SIM_VERILATOR_GROUPS := --output-groups 32
+
 # A test that builds the whole block without the prebuilt part still compiles
 # the engine once, as a hierarchical block, and is split like a part.
 sim_verilator_whole = $(if $4,,$(filter $($1_DUT),$(SLOT_DUTS)))
@@ -172,7 +180,8 @@ SIM_PART.verilator = $(if $(COVERAGE),$(call sim_verilator_coverage_config,$2) &
 sim_verilator_suite = mkdir -p $2/suite \
   && { $(foreach test,$4,echo '`HD_SUITE_TEST($(test), $($(test)_SEED))';) } > $2/suite/hd_suite_tests.svh \
   && verilator $(if $(COVERAGE),--cc --exe $(abspath $(SIM_COVERAGE_MAIN)) -CFLAGS -DHD_MODEL=V$($1_SUITE),--main --exe) \
-  $(SIM_VERILATOR_FLAGS) $(sim_verilator_coverage_suite) --top-module $($1_SUITE) --Mdir $2/suite -o sim \
+  $(SIM_VERILATOR_FLAGS) $(SIM_VERILATOR_GROUPS) $(sim_verilator_coverage_suite) --top-module $($1_SUITE) \
+  --Mdir $2/suite -o sim \
   -Werror-USERFATAL $2/part.sv $(abspath $2)/lib$($1_PART).a $(abspath $2)/V*/lib*.a \
   $(call flist_args,$($1_TB_FLISTS)) +incdir+$2/suite $($($1_SUITE)_SRCS) $(foreach test,$4,$($(test)_SRCS)) >> $3 2>&1 \
   && $(MAKE) -s -C $2/suite -f V$($1_SUITE).mk $(SIM_VERILATOR_SUITE_MAKE) >> $3 2>&1 \
@@ -192,11 +201,13 @@ SIM_COVERAGE_SUITE_FLAGS := --coverage-user
 # The files that the exclusion table marks "off" get no counters, through a
 # configuration file written into the part's folder from that table. The
 # leading wildcard lets each pattern match wherever a hierarchical block's
-# build names the file from.
+# build names the file from. The wrappers that Verilator writes into the
+# part's folder for its hierarchical blocks lie outside rtl/, which the
+# report counts, so they get none either.
 # $(call sim_verilator_coverage_config,DIR): DIR/coverage_off.vlt
 sim_verilator_coverage_config = { echo '`verilator_config'; \
   awk '$$1 !~ /^\#/ && NF >= 3 && $$2 == "off" { printf "coverage_off -file \"*%s\"\n", $$1 }' \
-    $(COVERAGE_EXCLUDE); } > $1/coverage_off.vlt
+    $(COVERAGE_EXCLUDE); echo 'coverage_off -file "*$1/*"'; } > $1/coverage_off.vlt
 
 # The main that --main generates writes the counts after the final call,
 # which deletes the part's model and its counters with it, and top_reset
