@@ -506,8 +506,9 @@ ifneq ($(filter pnr,$(MAKECMDGOALS)),)
 $(if $(PNR_SELECTED),,$(error make pnr: $(TOP) is neither a unit of PNR_UNITS nor one of its modules))
 endif
 
-# $(call pnr_lists,MODULE): the file lists of the module's unit
-pnr_lists = $(RTL.$(patsubst hd_%,%,$(PNR_UNIT.$1)))
+# $(call pnr_lists,MODULE): the file lists of the module's unit, as its
+# synthesis takes them
+pnr_lists = $(call synth_lists,$(PNR_UNIT.$1))
 # $(call pnr_source,MODULE): the module's own RTL file
 pnr_source = $(filter %/$1.sv,$(foreach list,$(call pnr_lists,$1),$(call flist_sources,$(list))))
 
