@@ -932,7 +932,12 @@ module ret_tb
     rst_n = 1'b1;
   endtask
 
+  // The routed netlist keeps no allocator levels, so a netlist run checks the
+  // pages through the page tables and responses alone
   task automatic check_levels();
+`ifdef HD_ROUTED_NETLIST
+    repeat (40) @(posedge clk);
+`else
     int pool = int'(u_dut.pool_count);
     repeat (40) @(posedge clk);
     pool = int'(u_dut.pool_count);
@@ -954,6 +959,7 @@ module ret_tb
            live_retainers
            ));
     end
+`endif
   endtask
 
   // The span fills RETAIN_WINDOW to its last page with the acknowledgement
@@ -1146,9 +1152,11 @@ module ret_tb
   // indices, and the appends must wait, not fail.
   int pool_waits = 0;
 
+`ifndef HD_ROUTED_NETLIST
   always @(posedge clk) begin
     if (rst_n && u_dut.decide_valid && u_dut.decide_wait) pool_waits++;
   end
+`endif
 
   task automatic refill_case();
     int reopen[ENGINE_COUNT][$];

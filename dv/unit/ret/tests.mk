@@ -23,7 +23,8 @@ RET_TESTS := \
   ret_churn:94 \
   ret_refill:95 \
   ret_exhaust:92 \
-  ret_undo:96
+  ret_undo:96 \
+  ret_block:98
 
 define ret_test
 TESTS      += $1
