@@ -36,6 +36,9 @@ export MACRO_PLACE_HALO  = 2 2
 ifeq ($(DESIGN_NAME),hd_host_evt)
   export DIE_AREA  = 0 0 140 140
   export CORE_AREA = 2 2 138 138
+else ifeq ($(DESIGN_NAME),hd_ret_mem)
+  export DIE_AREA  = 0 0 120 120
+  export CORE_AREA = 2 2 118 118
 else ifeq ($(DESIGN_NAME),hd_host_hit)
   export DIE_AREA  = 0 0 90 90
   export CORE_AREA = 2 2 88 88
