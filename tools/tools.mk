@@ -346,14 +346,13 @@ PNR_EQUIV = rm -rf $5 && mkdir -p $5/work && equiv_dir=$$(cd $5 && pwd -P) \
 # A unit test runs with the routed netlist of one module in place of its RTL,
 # four-state, so every register of the netlist starts unknown. The cell
 # models are the kit's RVT models and the empty views of the physical cells,
-# with their specify blocks off. HD_ROUTED_NETLIST lets a testbench leave out
-# its probes into the RTL, which the netlist does not keep.
+# with their specify blocks off.
 PNR_CELL_DIR    := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 PNR_CELL_MODELS := $(wildcard $(PNR_CELL_DIR)/*_RVT_*.v) $(PNR_CELL_DIR)/empty.v
 
 # $(call PNR_SIM,TEST,LIST,NETLIST,LOG): TEST with the sources of the file
 # list LIST and NETLIST; appends to LOG and returns Poppy's exit status
-PNR_SIM = timeout -k 10 $(TEST_TIMEOUT) poppy sim $(SIM_POPPY_FLAGS) -nospecify +define+HD_ROUTED_NETLIST \
+PNR_SIM = timeout -k 10 $(TEST_TIMEOUT) poppy sim $(SIM_POPPY_FLAGS) -nospecify \
   $(PNR_CELL_MODELS) $3 -f $2 $($1_SRCS) --top $($1_TOP) --seed $($1_SEED) >> $4 2>&1
 
 # -----------------------------------------------------------------------------
