@@ -4,7 +4,10 @@
 
 // The routed netlist of hd_engine has its interfaces as flat ports, so a
 // netlist run of the engine tests puts this module in the RTL's place and
-// renames the netlist's module hd_engine_routed.
+// renames the netlist's module hd_engine_routed. The macro tells the
+// testbench to leave out its probes into the engine's RTL.
+`define HD_ROUTED_ENGINE
+
 module hd_engine
   import hd_pkg::*;
 (

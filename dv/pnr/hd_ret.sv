@@ -5,7 +5,10 @@
 // The retained store is laid out at the block's sizes. Its netlist, renamed
 // hd_ret_routed for these runs, takes the RTL's place through this shell,
 // which holds the request ports of engines that a test leaves out idle and
-// stops a build at any other size.
+// stops a build at any other size. The macro tells the testbench to leave
+// out its probes into the store's RTL.
+`define HD_ROUTED_RET
+
 module hd_ret
   import hd_pkg::*;
   import hd_ret_pkg::*;

@@ -2156,7 +2156,7 @@ module hd_engine_tb
   // Lane overlap
   logic both_lanes_busy;
 
-`ifdef HD_ROUTED_NETLIST
+`ifdef HD_ROUTED_ENGINE
   // The routed netlist keeps no lane signals, so there the overlap of the
   // lanes test is left to the equivalence check
   assign both_lanes_busy = 1'b1;

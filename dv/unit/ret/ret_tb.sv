@@ -935,7 +935,7 @@ module ret_tb
   // The routed netlist keeps no allocator levels, so a netlist run checks the
   // pages through the page tables and responses alone
   task automatic check_levels();
-`ifdef HD_ROUTED_NETLIST
+`ifdef HD_ROUTED_RET
     repeat (40) @(posedge clk);
 `else
     int pool = int'(u_dut.pool_count);
@@ -1152,7 +1152,7 @@ module ret_tb
   // indices, and the appends must wait, not fail.
   int pool_waits = 0;
 
-`ifndef HD_ROUTED_NETLIST
+`ifndef HD_ROUTED_RET
   always @(posedge clk) begin
     if (rst_n && u_dut.decide_valid && u_dut.decide_wait) pool_waits++;
   end
