@@ -70,10 +70,10 @@ export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))measure.tcl
 # -----------------------------------------------------------------------------
 # Hold repair
 # -----------------------------------------------------------------------------
-# The engine is left to the flow's own hold repair. Its inputs miss hold by
-# the clock tree's insertion delay, hundreds of picoseconds on a die of over
-# 500 um, against a minimum input delay of 30 ps. On hd_ret the hook added
-# 195,677 buffers in 36 minutes and still missed by 628 ps.
+# The engine is left to the flow's own hold repair. On a die of over 500 um
+# the clock tree's insertion delay is hundreds of picoseconds, against a
+# minimum input delay of 30 ps, and on hd_ret the hook added 195,677 buffers
+# in 36 minutes and still missed hold by 628 ps.
 ifneq ($(DESIGN_NAME),hd_engine)
   export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold.tcl
 endif
