@@ -36,6 +36,9 @@ export MACRO_PLACE_HALO  = 2 2
 ifeq ($(DESIGN_NAME),hd_host_evt)
   export DIE_AREA  = 0 0 140 140
   export CORE_AREA = 2 2 138 138
+else ifeq ($(DESIGN_NAME),hd_ret_mem)
+  export DIE_AREA  = 0 0 120 120
+  export CORE_AREA = 2 2 118 118
 else ifeq ($(DESIGN_NAME),hd_host_hit)
   export DIE_AREA  = 0 0 90 90
   export CORE_AREA = 2 2 88 88
@@ -90,4 +93,10 @@ export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))measure.tcl
 # -----------------------------------------------------------------------------
 # Hold repair
 # -----------------------------------------------------------------------------
-export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold.tcl
+# The engine is left to the flow's own hold repair. On a die of over 500 um
+# the clock tree's insertion delay is hundreds of picoseconds, against a
+# minimum input delay of 30 ps, and on hd_ret the hook added 195,677 buffers
+# in 36 minutes and still missed hold by 628 ps.
+ifneq ($(DESIGN_NAME),hd_engine)
+  export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold.tcl
+endif
