@@ -479,9 +479,11 @@ endif
 # zero or more at both corners, the routed netlist proved equal to the
 # module's RTL, and the unit tests of PNR_TESTS.<module> run with the routed
 # netlist in place of the module's RTL, without the checkers, which look into
-# the RTL. TOP names a unit or a module; by default every module of every unit
-# is laid out, and the target fails when a unit has no layout. PNR_SLOT names
-# a command that runs each layout in a memory slot of a shared machine.
+# the RTL. Such a run defines ROUTED_<module>, so that a testbench can leave
+# out what it reads inside that module. TOP names a unit or a module; by
+# default every module of every unit is laid out, and the target fails when a
+# unit has no layout. PNR_SLOT names a command that runs each layout in a
+# memory slot of a shared machine.
 PNR_CONFIG := syn/pnr/config.mk
 PNR_SDC    := $(SYNTH_SDC)
 PNR_SLOT   ?=
@@ -558,7 +560,7 @@ pnr-%: FORCE
 	fi; \
 	$(foreach test,$(PNR_TESTS.$*),\
 	  list=$$dir/sim/$(test).f; log=$$dir/sim/$(test).log; \
-	  printf '%s\n' $(filter-out $(call pnr_source,$*),$(foreach list,$(filter-out %_chk.f,$($(test)_FLISTS)),$(call flist_sources,$(list)))) > $$list; \
+	  printf '%s\n' +define+ROUTED_$* $(filter-out $(call pnr_source,$*),$(foreach list,$(filter-out %_chk.f,$($(test)_FLISTS)),$(call flist_sources,$(list)))) > $$list; \
 	  start=$$(date +%s); code=0; \
 	  $(call PNR_SIM,$(test),$$list,$$sim_netlist,$$log) || code=$$?; \
 	  last=$$(grep -a '^RESULT:' $$log | tail -n 1); \

@@ -166,6 +166,8 @@ module hd_seg_chunks_fv_chk
 
 endmodule
 
+// A routed netlist has none of the internals that the checker reads
+`ifndef ROUTED_hd_seg_chunks
 bind hd_seg_chunks hd_seg_chunks_fv_chk #(
     .CHUNK_BITS(CHUNK_BITS)
 ) u_fv_chk (
@@ -193,3 +195,4 @@ bind hd_seg_chunks hd_seg_chunks_fv_chk #(
     .cache_word    (cache_word),
     .cache_bits    (cache_bits)
 );
+`endif

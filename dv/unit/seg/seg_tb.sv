@@ -78,6 +78,25 @@ module seg_tb
 
   localparam int HOLDER_COUNT = 1 << HOLDER_BITS;
   localparam int CHUNK_BUILT = 1 << CHUNK_BITS;
+
+  // Routed modules
+  // A run with a routed netlist in place of a module's RTL has none of that
+  // module's inner signals, so the counts taken from them are left out.
+`ifdef ROUTED_hd_seg_hold
+  `define SEG_TB_ROUTED
+`endif
+`ifdef ROUTED_hd_seg_readback
+  localparam bit READBACK_INNER = 1'b0;
+  `define SEG_TB_ROUTED
+`else
+  localparam bit READBACK_INNER = 1'b1;
+`endif
+`ifdef ROUTED_hd_seg_copy
+  `define SEG_TB_ROUTED
+`endif
+`ifdef ROUTED_hd_seg_flight
+  `define SEG_TB_ROUTED
+`endif
   localparam int CHUNK_COUNT = (REGION > 0) ? REGION : CHUNK_BUILT;
   // The region as written now, and whether a chunk write past it is allowed
   int region_now = CHUNK_COUNT;
@@ -107,6 +126,13 @@ module seg_tb
     errors++;
     if (errors <= REPORT_LIMIT) $display("ERROR %0t: %s", $time, message);
   endfunction
+
+  // A mode that waits on a routed module's inner state can't run on its netlist
+  task automatic refuse_routed(string what);
+    $display("ERROR %0t: %s is not in the routed netlist", $time, what);
+    $display("RESULT: FAIL %s", TEST);
+    $finish;
+  endtask
 
   // ---------------------------------------------------------------------------
   // Design
@@ -246,12 +272,16 @@ module seg_tb
   int peak_compares = 0;
 
   // Frames compared, and compares waiting at once, seen inside the store
+`ifndef ROUTED_hd_seg_readback
+  always @(posedge clk) if (rst_n && u_dut.u_readback.compared) compares_seen++;
+`endif
+`ifndef ROUTED_hd_seg_hold
   always @(posedge clk) begin
-    if (rst_n && u_dut.u_readback.compared) compares_seen++;
     if (rst_n && int'(u_dut.u_hold.u_commit.compares) > peak_compares) begin
       peak_compares = int'(u_dut.u_hold.u_commit.compares);
     end
   end
+`endif
 
   function automatic int model_chunks(flow_c f);
     int total = 0;
@@ -991,28 +1021,35 @@ module seg_tb
   longint pair_compares_expected = 0;
   longint pair_compares_seen = 0;
 
+`ifndef ROUTED_hd_seg_readback
   always @(posedge clk) if (rst_n && u_dut.u_readback.pair_compared) pair_compares_seen++;
+`endif
 
   // Holds that walked their run, and predecessors relinked by a walk
   longint walks_seen = 0;
   longint relinks_seen = 0;
 
+`ifndef ROUTED_hd_seg_hold
   always @(posedge clk) begin
     if (rst_n && u_dut.u_hold.walk_start) walks_seen++;
     if (rst_n && u_dut.u_hold.u_walk.record_write) relinks_seen++;
   end
+`endif
 
   // Cycles with no room in the walk queue, and holds refused for it
   longint walk_full_cycles = 0;
   longint walk_refusals = 0;
 
+`ifndef ROUTED_hd_seg_hold
   always @(posedge clk) if (rst_n && !u_dut.u_hold.walk_room) walk_full_cycles++;
+`endif
 
   // Cycles from a hold's first pass leaving S4 for its walk to its outcome
   longint walk_begin[int];
   longint walk_wait_min = -1;
   longint walk_wait_max = 0;
 
+`ifndef ROUTED_hd_seg_hold
   always @(posedge clk) begin
     if (rst_n && u_dut.u_hold.walk_start) walk_begin[int'(u_dut.u_hold.decided.op.holder)] = cycle;
     if (rst_n && u_dut.u_hold.u_commit.is_hold && u_dut.u_hold.u_commit.s4_op.walked) begin
@@ -1021,6 +1058,7 @@ module seg_tb
       if (elapsed > walk_wait_max) walk_wait_max = elapsed;
     end
   end
+`endif
 
   // Conflict counter increments, one for every CONFLICT answer and every
   // held frame dropped
@@ -1655,6 +1693,7 @@ module seg_tb
         foreach (flows[i]) $display("state: flow %0d engine %0d cell %0d point %0d/%0d runs %0d pending %0d holder %0d/%0d",
           i, flows[i].engine, flows[i].cell_index, flows[i].point[0], flows[i].point[1], flows[i].runs.size(),
           flows[i].pending.size(), flows[i].holder_valid, flows[i].holder);
+`ifndef SEG_TB_ROUTED
         $display("state: walk %0d busy %0d ring_busy %h head %0d tail %0d queue_valid %0d out_valid %0d",
           u_dut.u_readback.u_read.walk, u_dut.busy_slots, u_dut.u_readback.u_write.ring_busy, u_dut.u_readback.u_write.ring_head,
           u_dut.u_readback.u_write.ring_tail, u_dut.u_readback.u_write.queue_valid, u_dut.u_readback.u_write.out_valid);
@@ -1667,6 +1706,7 @@ module seg_tb
           k, u_dut.u_readback.u_read.slots[k].active, u_dut.u_readback.u_read.slots[k].state, u_dut.u_readback.u_read.slots[k].deliver,
           u_dut.u_readback.u_read.slots[k].engine, u_dut.u_readback.u_read.slots[k].cell_index, u_dut.u_readback.u_read.slots[k].ahead,
           u_dut.u_readback.u_read.slots[k].undelivered, u_dut.u_readback.u_read.slots[k].run_index, u_dut.u_readback.u_read.slots[k].frame, u_dut.u_readback.u_read.slots[k].last);
+`endif
         $display("RESULT: FAIL %s watchdog", TEST);
         $finish;
       end
@@ -1853,7 +1893,11 @@ module seg_tb
         end
         if (PAIR_RESET) begin
           // Reset while two held frames are compared, then new flows
+`ifdef ROUTED_hd_seg_readback
+          refuse_routed("the pair compare state");
+`else
           wait (u_dut.u_readback.u_cmp.state != 3'd0 && u_dut.u_readback.u_cmp.keep && pair_compares_seen > 2);
+`endif
           $display("%s: reset with %0d held pairs compared", TEST, pair_compares_seen);
           halted = 1'b1;
           rst_n <= 1'b0;
@@ -2207,8 +2251,12 @@ module seg_tb
         end
         if (WALK_RESET) begin
           // Reset with holds in the walk queue, then traffic on new flows
+`ifdef ROUTED_hd_seg_hold
+          refuse_routed("the walk queue");
+`else
           wait (u_dut.u_hold.u_walk.count > 1 && u_dut.u_hold.u_walk.state != 3'd0);
           $display("%s: reset with %0d holds waiting for a walk", TEST, u_dut.u_hold.u_walk.count);
+`endif
           halted = 1'b1;
           rst_n <= 1'b0;
           wait (engines_busy == 0);
@@ -2536,9 +2584,13 @@ module seg_tb
         run_engines();
         wait (held_count >= FLOWS * HELD_FRAMES);
         foreach (flows[i]) add_segment(flows[i], 0, 1000, run_end - 1000);
+`ifdef ROUTED_hd_seg_readback
+        refuse_routed("the compare state");
+`else
         wait (u_dut.u_readback.u_cmp.state != 3'd0 && compares_seen > 2);
         $display("%s: reset with %0d frames compared, compare state %0d", TEST, compares_seen,
                  u_dut.u_readback.u_cmp.state);
+`endif
         halted = 1'b1;
         rst_n <= 1'b0;
         wait (engines_busy == 0);
@@ -2670,10 +2722,11 @@ module seg_tb
                                                        peak_evictions, MIN_EVICTIONS));
     if (peak_compares < MIN_COMPARES) fail($sformatf("at most %0d compares waited at once, %0d wanted",
                                                      peak_compares, MIN_COMPARES));
-    if (MODE != MODE_COMPARE_RESET && compares_seen != compares_expected) begin
+    if (READBACK_INNER && MODE != MODE_COMPARE_RESET && compares_seen != compares_expected) begin
       fail($sformatf("%0d frames compared, model %0d", compares_seen, compares_expected));
     end
-    if (MODE != MODE_COMPARE_RESET && !PAIR_RESET && pair_compares_seen != pair_compares_expected) begin
+    if (READBACK_INNER && MODE != MODE_COMPARE_RESET && !PAIR_RESET &&
+        pair_compares_seen != pair_compares_expected) begin
       fail($sformatf("%0d held pairs compared, model %0d", pair_compares_seen, pair_compares_expected));
     end
     release_all();
