@@ -5,8 +5,11 @@
 module tb_seg_chunks
   import hd_pkg::*;
 #(
-    parameter int CHUNK_BITS = 14,
-    parameter int SEED       = 57
+    parameter int    CHUNK_BITS = 14,
+    parameter int    SEED       = 57,
+    parameter string TEST       = "seg_chunks",
+    // Off, the drains and the region cut are left out
+    parameter bit    DRAINS     = 1'b1
 );
 
   localparam int TOTAL = 1 << CHUNK_BITS;
@@ -86,7 +89,7 @@ module tb_seg_chunks
         fail($sformatf("region free count %0d with %0d chunks held and a region of %0d",
                        region_free_count, used, limit));
       end
-      if (limit_age >= 2 && alloc_valid && alloc_take && alloc_chunk >= CHUNK_W'(limit)) begin
+      if (limit_age >= 2 && alloc_valid && alloc_take && int'(alloc_chunk) >= int'(limit)) begin
         fail($sformatf("chunk %0d taken past the region of %0d", alloc_chunk, limit));
       end
       if (free_count != (CHUNK_W + 1)'(TOTAL - used)) begin
@@ -269,24 +272,26 @@ module tb_seg_chunks
 
     fill("first fill");
     group_edges();
-    drain_and_refill();
+    if (DRAINS) drain_and_refill();
     alloc_take = 1'b0;
     for (int chunk = 0; chunk < TOTAL; chunk += 2) free_one(chunk);
     churn();
-    drain_and_refill();
-    region_cut();
+    if (DRAINS) begin
+      drain_and_refill();
+      region_cut();
+    end
 
     $display("CHUNKS: %0d taken, %0d freed, %0d groups of %0d words", taken_count, freed_count,
              GROUPS, GROUP_SIZE);
     repeat (10) @(posedge clk);
-    if (errors == 0) $display("RESULT: PASS seg_chunks");
-    else $display("RESULT: FAIL seg_chunks %0d errors", errors);
+    if (errors == 0) $display("RESULT: PASS %s", TEST);
+    else $display("RESULT: FAIL %s %0d errors", TEST, errors);
     $finish;
   end
 
   initial begin
     repeat (WATCHDOG) @(posedge clk);
-    $display("RESULT: FAIL seg_chunks watchdog after %0d cycles", WATCHDOG);
+    $display("RESULT: FAIL %s watchdog after %0d cycles", TEST, WATCHDOG);
     $finish;
   end
 

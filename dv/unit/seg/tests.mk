@@ -68,6 +68,15 @@ seg_chunks_SRCS     := dv/formal/seg/hd_seg_chunks_fv_chk.sv dv/unit/seg/tb_seg_
 seg_chunks_DUT      := hd_seg_chunks
 seg_chunks_SEED     := 57
 
+# The allocator alone at the full size, without the drains
+TESTS                    += seg_chunks_full
+seg_chunks_full_TOP      := tb_seg_chunks_full
+seg_chunks_full_FLISTS   := $(SEG_FLISTS)
+seg_chunks_full_SRCS     := dv/formal/seg/hd_seg_chunks_fv_chk.sv dv/unit/seg/tb_seg_chunks.sv \
+  dv/unit/seg/tb_seg_chunks_full.sv
+seg_chunks_full_DUT      := hd_seg_chunks
+seg_chunks_full_SEED     := 78
+
 # The frame store alone, read-back frames freed as a failed read-back frees them
 TESTS                  += seg_pbuf_free
 seg_pbuf_free_TOP      := tb_seg_pbuf_free
