@@ -2,10 +2,9 @@
 // hd_seg_chunks.sv: routed chunk allocator behind the RTL ports
 // =============================================================================
 
-// The allocator is laid out with the 16,384 chunks of its own test, where
-// the bitmap has two levels. Its netlist, renamed hd_seg_chunks_routed for
-// these runs, takes the RTL's place through this shell, which stops a build at
-// any other size.
+// The allocator is laid out at its full size of 262,144 chunks. Its netlist,
+// renamed hd_seg_chunks_routed for these runs, takes the RTL's place through
+// this shell, which stops a build at any other size.
 module hd_seg_chunks
   import hd_pkg::*;
   import hd_seg_pkg::*;
@@ -30,7 +29,7 @@ module hd_seg_chunks
     output logic [  CHUNK_W:0] region_free_count
 );
 
-  localparam int ROUTED_CHUNK_BITS = 14;
+  localparam int ROUTED_CHUNK_BITS = 18;
 
   if (CHUNK_BITS != ROUTED_CHUNK_BITS) begin : g_size
     $fatal(1, "hd_seg_chunks was routed with CHUNK_BITS %0d", ROUTED_CHUNK_BITS);
