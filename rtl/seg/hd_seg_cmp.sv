@@ -85,6 +85,7 @@ module hd_seg_cmp
   logic       [ POSITION_W-1:0]                   delta;
   logic       [      SEQ_W-1:0]                   reach;
   logic       [    COUNT_W-1:0]                   count;
+  logic                                           count_zero;
   logic       [ POSITION_W-1:0]                   segment_position;
   logic       [ POSITION_W-1:0]                   held_position;
 
@@ -109,6 +110,10 @@ module hd_seg_cmp
       COUNT_W'(reach);
   assign segment_position = POSITION_W'(job_held.segment_offset) + delta;
   assign held_position = POSITION_W'(job_held.held_offset);
+
+  // The count is zero when the reach or the length is, which keeps the
+  // subtraction and its comparison off the state
+  assign count_zero = job_held.segment_end == job_held.held_seq || job_held.held_length == '0;
 
   // ---------------------------------------------------------------------------
   // Reads
@@ -206,7 +211,7 @@ module hd_seg_cmp
           end
         end
         CMP_LOAD: begin
-          state      <= (count == '0) ? CMP_FREE : CMP_SEEK;
+          state      <= count_zero ? CMP_FREE : CMP_SEEK;
           low_valid  <= '0;
           high_valid <= '0;
           differs    <= 1'b0;
