@@ -44,6 +44,7 @@ module hd_seg_buckets
   localparam int HOLDER_COUNT = 1 << HOLDER_BITS;
   localparam int MOVE_DEPTH = 16;
   localparam int MOVE_COUNT_W = $clog2(MOVE_DEPTH + 1);
+  localparam int SOURCES = 4;
 
   typedef logic [HOLDER_BITS-1:0] holder_t;
 
@@ -57,6 +58,14 @@ module hd_seg_buckets
     PASS_LINK   = 2'd1,
     PASS_HEAD   = 2'd2
   } pass_e;
+
+  // Count whose bitmap word a pass reads
+  typedef enum logic [1:0] {
+    SOURCE_NEW  = 2'd0,
+    SOURCE_OLD  = 2'd1,
+    SOURCE_TOP  = 2'd2,
+    SOURCE_TAKE = 2'd3
+  } source_e;
 
   typedef enum logic [1:0] {
     TAKE_IDLE   = 2'd0,
@@ -134,6 +143,7 @@ module hd_seg_buckets
   holder_t                     issue_holder;
   logic         [HOLDER_BUCKET_W-1:0] issue_bucket;
   logic                        issue_take;
+  source_e                     issue_source;
   logic                        head_unlinked;
   logic                        do_unlink;
   logic                        do_link;
@@ -168,23 +178,27 @@ module hd_seg_buckets
     issue_kind   = PASS_LINK;
     issue_holder = head.holder[HOLDER_BITS-1:0];
     issue_bucket = head.new_bucket;
+    issue_source = SOURCE_NEW;
     issue_take   = 1'b0;
     head_pop     = 1'b0;
     if (take_start) begin
       issue        = 1'b1;
       issue_kind   = PASS_HEAD;
       issue_bucket = top_bucket;
+      issue_source = SOURCE_TOP;
     end else if (take_state == TAKE_UNLINK) begin
       issue        = 1'b1;
       issue_kind   = PASS_UNLINK;
       issue_holder = victim;
       issue_bucket = take_bucket;
+      issue_source = SOURCE_TAKE;
       issue_take   = 1'b1;
     end else if (head_valid && moves_allowed) begin
       if (do_unlink && !head_unlinked) begin
         issue        = 1'b1;
         issue_kind   = PASS_UNLINK;
         issue_bucket = head.old_bucket;
+        issue_source = SOURCE_OLD;
         head_pop     = !do_link;
       end else begin
         issue    = do_link;
@@ -391,9 +405,24 @@ module hd_seg_buckets
   logic [WORD_BITS-1:0]            word_after;
 
   assign occupied = b_word[b_bucket[BIT_W-1:0]];
-  assign issue_word = (bitmap_write &&
-      b_bucket[HOLDER_BUCKET_W-1:BIT_W] == issue_bucket[HOLDER_BUCKET_W-1:BIT_W]) ? word_after :
-      bitmap[issue_bucket[HOLDER_BUCKET_W-1:BIT_W]];
+
+  // The word of each count that a pass can take is read before the pass is
+  // chosen, so the choice selects a word and not a bitmap address
+  logic [SOURCES-1:0][   WORD_W-1:0] source_index;
+  logic [SOURCES-1:0][WORD_BITS-1:0] source_word;
+
+  assign source_index[SOURCE_NEW]  = head.new_bucket[HOLDER_BUCKET_W-1:BIT_W];
+  assign source_index[SOURCE_OLD]  = head.old_bucket[HOLDER_BUCKET_W-1:BIT_W];
+  assign source_index[SOURCE_TOP]  = top_bucket[HOLDER_BUCKET_W-1:BIT_W];
+  assign source_index[SOURCE_TAKE] = take_bucket[HOLDER_BUCKET_W-1:BIT_W];
+
+  for (genvar source = 0; source < SOURCES; source++) begin : g_source_word
+    assign source_word[source] =
+        (bitmap_write && b_bucket[HOLDER_BUCKET_W-1:BIT_W] == source_index[source]) ?
+        word_after : bitmap[source_index[source]];
+  end
+
+  assign issue_word = source_word[issue_source];
   assign is_head = head_data == b_holder;
 
   always_comb begin
