@@ -137,7 +137,13 @@ module hd_seg_chunks
     group_index <= group_pick;
   end
 
-  assign member_bits = usable[32'(group_index)*GROUP_SIZE+:GROUP_SIZE];
+  // With one group the pick is idle, and its index is one past the bitmap
+  // whenever no group is found
+  if (GROUPS > 1) begin : g_member_select
+    assign member_bits = usable[32'(group_index)*GROUP_SIZE+:GROUP_SIZE];
+  end else begin : g_member_whole
+    assign member_bits = usable;
+  end
 
   hd_prio_enc #(
       .N(GROUP_SIZE)
@@ -351,13 +357,20 @@ module hd_seg_chunks
     end
   end
 
+  // The masks are selected after the shift, so that a free chunk or pick
+  // that is unknown while idle leaves the bits alone in simulation
+  logic [WORD_BITS-1:0] take_mask;
+  logic [WORD_BITS-1:0] free_mask;
+
+  assign take_mask = take ? WORD_BITS'(1) << cache_pick : '0;
+  assign free_mask = (free_take && free_to_cache) ? WORD_BITS'(1) << free_bit : '0;
+
   always_ff @(posedge clk) begin
     if (op_valid && op_checkout) begin
       cache_word <= op_word;
       cache_bits <= old_data;
     end else begin
-      cache_bits <= (cache_bits & ~((take ? WORD_BITS'(1) : '0) << cache_pick)) |
-          ((free_take && free_to_cache ? WORD_BITS'(1) : '0) << free_bit);
+      cache_bits <= (cache_bits & ~take_mask) | free_mask;
     end
   end
 
