@@ -24,7 +24,8 @@ PNR_TESTS.hd_seg_flight   := seg_random
 PNR_TESTS.hd_seg_evict    := seg_evict12 seg_victim_read
 PNR_TESTS.hd_seg_ports    := seg_random seg_slot_note
 
-PNR_SHELL.hd_seg_hold    := dv/pnr/hd_seg_hold.sv
-PNR_SHELL.hd_seg_buckets := dv/pnr/hd_seg_buckets.sv
-PNR_SHELL.hd_seg_records := dv/pnr/hd_seg_records.sv
-PNR_SHELL.hd_seg_chunks  := dv/pnr/hd_seg_chunks.sv
+PNR_SHELL.hd_seg_hold     := dv/pnr/hd_seg_hold.sv
+PNR_SHELL.hd_seg_buckets  := dv/pnr/hd_seg_buckets.sv
+PNR_SHELL.hd_seg_records  := dv/pnr/hd_seg_records.sv
+PNR_SHELL.hd_seg_chunks   := dv/pnr/hd_seg_chunks.sv
+PNR_SHELL.hd_seg_readback := dv/pnr/hd_seg_readback.sv
