@@ -42,6 +42,9 @@ else ifeq ($(DESIGN_NAME),hd_host_hit)
 else ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),hd_host_ring hd_host_csr))
   export DIE_AREA  = 0 0 60 60
   export CORE_AREA = 2 2 58 58
+else ifeq ($(DESIGN_NAME),hd_seg_hold)
+  export DIE_AREA  = 0 0 390 390
+  export CORE_AREA = 2 2 388 388
 else ifeq ($(DESIGN_NAME),hd_seg_ports)
   export DIE_AREA  = 0 0 70 70
   export CORE_AREA = 2 2 68 68
