@@ -32,7 +32,9 @@ export MACRO_PLACE_HALO  = 2 2
 # A module whose ports outnumber the pin places of a die at the common
 # utilization gets a square die sized for its pins, about ten places per
 # micron of edge with a third to spare. Its ports are nets inside the unit,
-# so the sparse die stands only for the layout of the module alone.
+# so the sparse die stands only for the layout of the module alone. The
+# segment store's read-back gets a die at about 28% utilization, because the
+# hold buffers behind its inputs left the router short of tracks at 45%.
 ifeq ($(DESIGN_NAME),hd_host_evt)
   export DIE_AREA  = 0 0 140 140
   export CORE_AREA = 2 2 138 138
@@ -45,6 +47,9 @@ else ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),hd_host_ring hd_host_csr))
 else ifeq ($(DESIGN_NAME),hd_seg_hold)
   export DIE_AREA  = 0 0 390 390
   export CORE_AREA = 2 2 388 388
+else ifeq ($(DESIGN_NAME),hd_seg_readback)
+  export DIE_AREA  = 0 0 250 250
+  export CORE_AREA = 2 2 248 248
 else ifeq ($(DESIGN_NAME),hd_seg_ports)
   export DIE_AREA  = 0 0 70 70
   export CORE_AREA = 2 2 68 68
