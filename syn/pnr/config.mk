@@ -34,7 +34,10 @@ export MACRO_PLACE_HALO  = 2 2
 # micron of edge with a third to spare. Its ports are nets inside the unit,
 # so the sparse die stands only for the layout of the module alone. The
 # segment store's read-back gets a die at about 28% utilization, because the
-# hold buffers behind its inputs left the router short of tracks at 45%.
+# hold buffers behind its inputs left the router short of tracks at 45%. The
+# store's holder pipeline puts a pin on every track, because a die sized for
+# its 11,619 pins at every second track (390 um) gave inputs whose wires and
+# hold buffers took more than the period.
 ifeq ($(DESIGN_NAME),hd_host_evt)
   export DIE_AREA  = 0 0 140 140
   export CORE_AREA = 2 2 138 138
@@ -45,8 +48,10 @@ else ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),hd_host_ring hd_host_csr))
   export DIE_AREA  = 0 0 60 60
   export CORE_AREA = 2 2 58 58
 else ifeq ($(DESIGN_NAME),hd_seg_hold)
-  export DIE_AREA  = 0 0 390 390
-  export CORE_AREA = 2 2 388 388
+  export CORE_UTILIZATION  = 35
+  export CORE_ASPECT_RATIO = 1
+  export CORE_MARGIN       = 2
+  export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 else ifeq ($(DESIGN_NAME),hd_seg_readback)
   export DIE_AREA  = 0 0 250 250
   export CORE_AREA = 2 2 248 248
