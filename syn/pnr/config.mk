@@ -32,12 +32,16 @@ export MACRO_PLACE_HALO  = 2 2
 # A module whose ports outnumber the pin places of a die at the common
 # utilization gets a square die sized for its pins, about ten places per
 # micron of edge with a third to spare. Its ports are nets inside the unit,
-# so the sparse die stands only for the layout of the module alone. The
-# segment store's read-back gets a die at about 28% utilization, because the
-# hold buffers behind its inputs left the router short of tracks at 45%. The
-# store's holder pipeline puts a pin on every track, because a die sized for
-# its 11,619 pins at every second track (390 um) gave inputs whose wires and
-# hold buffers took more than the period.
+# so the sparse die stands only for the layout of the module alone.
+#
+# The segment store's modules with macros have room around them. The
+# read-back left global routing congested at 45% utilization, once hold
+# buffers were in front of its inputs, and the allocator left detailed
+# routing violations between macros 2 um apart. The read-back gets a die at
+# about 28%, the allocator and the records 25%, and all three a halo of
+# 5 um. The holder pipeline puts a pin on every track, because a die sized
+# for its 11,619 pins at every second track (390 um) left its intake
+# registers short of setup once hold buffers were in.
 ifeq ($(DESIGN_NAME),hd_host_evt)
   export DIE_AREA  = 0 0 140 140
   export CORE_AREA = 2 2 138 138
@@ -53,8 +57,14 @@ else ifeq ($(DESIGN_NAME),hd_seg_hold)
   export CORE_MARGIN       = 2
   export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 else ifeq ($(DESIGN_NAME),hd_seg_readback)
-  export DIE_AREA  = 0 0 250 250
-  export CORE_AREA = 2 2 248 248
+  export DIE_AREA         = 0 0 250 250
+  export CORE_AREA        = 2 2 248 248
+  export MACRO_PLACE_HALO = 5 5
+else ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),hd_seg_chunks hd_seg_records))
+  export CORE_UTILIZATION  = 25
+  export CORE_ASPECT_RATIO = 1
+  export CORE_MARGIN       = 2
+  export MACRO_PLACE_HALO  = 5 5
 else ifeq ($(DESIGN_NAME),hd_seg_ports)
   export DIE_AREA  = 0 0 70 70
   export CORE_AREA = 2 2 68 68
