@@ -36,10 +36,10 @@ export MACRO_PLACE_HALO  = 2 2
 #
 # The segment store's modules with macros have room around them. The
 # read-back left global routing congested at 45% utilization, once hold
-# buffers were in front of its inputs, and the allocator left detailed
-# routing violations between macros 2 um apart. The read-back gets a die at
-# about 28%, the allocator and the records 25%, and all three a halo of
-# 5 um. The holder pipeline puts a pin on every track, because a die sized
+# buffers were in front of its inputs, and the allocator and the buckets
+# left detailed routing violations between macros 2 um apart. The read-back
+# gets a die at about 28%, the allocator, the buckets and the records 25%,
+# and all four a halo of 5 um. The holder pipeline puts a pin on every track, because a die sized
 # for its 11,619 pins at every second track (390 um) left its intake
 # registers short of setup once hold buffers were in.
 ifeq ($(DESIGN_NAME),hd_host_evt)
@@ -60,7 +60,7 @@ else ifeq ($(DESIGN_NAME),hd_seg_readback)
   export DIE_AREA         = 0 0 250 250
   export CORE_AREA        = 2 2 248 248
   export MACRO_PLACE_HALO = 5 5
-else ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),hd_seg_chunks hd_seg_records))
+else ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),hd_seg_chunks hd_seg_records hd_seg_buckets))
   export CORE_UTILIZATION  = 25
   export CORE_ASPECT_RATIO = 1
   export CORE_MARGIN       = 2
