@@ -327,6 +327,7 @@ module hd_age_wheel
   logic             chain_good;
   logic             chain_retry;
   logic             chain_drop;
+  logic             chain_wanted;
   logic [TRY_W-1:0] chain_tries;
 
   assign chain_good = chain_rsp_valid && !chain_rsp_error && !chain_discard;
@@ -335,8 +336,8 @@ module hd_age_wheel
   assign chain_drop = chain_rsp_valid && chain_rsp_error && !chain_discard && !chain_retry;
 
   assign recycle_pop = recycle_valid && (clearing || (spare_room && !chain_rsp_valid && !chain_discard));
-  assign chain_take = spare_room && !recycle_valid && chain_valid && !chain_busy && !clearing &&
-      !clear;
+  assign chain_wanted = spare_room && !recycle_valid && chain_valid && !chain_busy && !clearing;
+  assign chain_take = chain_wanted && !clear;
   assign chain_read_block = chain_head;
   assign chain_link = chain_rsp_link;
 
@@ -379,12 +380,14 @@ module hd_age_wheel
   // A freed block waits in a register and goes on to the recycle FIFO, or to
   // the head of the chain when that is full. The register keeps the memory
   // port's handshake off the walk's line queue. The chain is left alone while
-  // a pop is reading its head.
+  // a pop is reading its head. A push waits out a pop that only a clear holds
+  // back, which keeps the clear input off the memory port's arbiter and the
+  // walks' read count behind it. The block is dropped by the clear anyway.
   assign free_done = free_valid && (!freed_valid || recycle_ready);
   assign recycle_push = freed_valid && recycle_ready && !clearing;
   assign push_block = freed_block;
   assign push_link = '{next_valid: chain_valid, spare: '0, next: chain_head};
-  assign push_valid = freed_valid && !recycle_ready && !chain_busy && !chain_take && !clearing;
+  assign push_valid = freed_valid && !recycle_ready && !chain_busy && !chain_wanted && !clearing;
   assign recycle_in = freed_block;
 
   always_ff @(posedge clk) begin
