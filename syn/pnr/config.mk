@@ -57,6 +57,11 @@ export PLACE_DENSITY = 0.60
 export SETUP_SLACK_MARGIN ?= 10
 export HOLD_SLACK_MARGIN  ?= 10
 
+# The flow's hold repair after the clock tree stops at a buffer count of a
+# fifth of the design, which a module with many inputs exceeds. The hook
+# repairs hold once more without that limit.
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold.tcl
+
 # -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
