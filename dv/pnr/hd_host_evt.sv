@@ -2,9 +2,11 @@
 // hd_host_evt.sv: routed event netlist behind the RTL ports
 // =============================================================================
 
-// The event module is laid out at the three sources of the host tests. Its
-// netlist, renamed hd_host_evt_routed for these runs, takes the RTL's place
-// through this shell, which stops a build at any other size.
+// The event module is laid out at the block's 24 sources. Its netlist,
+// renamed hd_host_evt_routed for these runs, takes the RTL's place through
+// this shell, which leaves the sources above the tests' own idle. An idle
+// source never requests, so the round-robin order of the others and of the
+// error records is that of the RTL at the tests' size.
 module hd_host_evt
   import hd_pkg::*;
 #(
@@ -37,20 +39,36 @@ module hd_host_evt
     output logic stat_eviction
 );
 
-  localparam int ROUTED_SOURCES = 3;
+  localparam int ROUTED_SOURCES = 24;
 
-  if (EVENT_SOURCES != ROUTED_SOURCES) begin : g_size
-    $fatal(1, "hd_host_evt was routed with %0d sources, not %0d", ROUTED_SOURCES, EVENT_SOURCES);
+  if (EVENT_SOURCES > ROUTED_SOURCES) begin : g_size
+    $fatal(
+        1, "hd_host_evt was routed with %0d sources, fewer than %0d", ROUTED_SOURCES, EVENT_SOURCES
+    );
   end
+
+  // Idle sources
+  logic      [ROUTED_SOURCES-1:0] routed_valid;
+  logic      [ROUTED_SOURCES-1:0] routed_ready;
+  hd_event_t [ROUTED_SOURCES-1:0] routed_rec;
+
+  always_comb begin
+    routed_valid = '0;
+    routed_rec = '0;
+    routed_valid[EVENT_SOURCES-1:0] = source_valid;
+    routed_rec[EVENT_SOURCES-1:0] = source_rec;
+  end
+
+  assign source_ready = routed_ready[EVENT_SOURCES-1:0];
 
   hd_host_evt_routed u_routed (
       .clk               (clk),
       .rst_n             (rst_n),
       .time_ns           (time_ns),
       .alert_rate        (alert_rate),
-      .source_valid      (source_valid),
-      .source_ready      (source_ready),
-      .source_rec        (source_rec),
+      .source_valid      (routed_valid),
+      .source_ready      (routed_ready),
+      .source_rec        (routed_rec),
       .err_hbm_read      (err_hbm_read),
       .err_hbm_write     (err_hbm_write),
       .err_poisoned      (err_poisoned),

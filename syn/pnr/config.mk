@@ -34,8 +34,8 @@ export MACRO_PLACE_HALO  = 2 2
 # micron of edge with a third to spare. Its ports are nets inside the unit,
 # so the sparse die stands only for the layout of the module alone.
 ifeq ($(DESIGN_NAME),hd_host_evt)
-  export DIE_AREA  = 0 0 140 140
-  export CORE_AREA = 2 2 138 138
+  export DIE_AREA  = 0 0 860 860
+  export CORE_AREA = 2 2 858 858
 else ifeq ($(DESIGN_NAME),hd_host_hit)
   export DIE_AREA  = 0 0 90 90
   export CORE_AREA = 2 2 88 88
