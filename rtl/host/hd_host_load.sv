@@ -314,7 +314,9 @@ module hd_host_load
   // Issue pointer. Section addresses are registered from the image address,
   // which holds during a load, one for every code of the section type, and a
   // burst step adds into the low 12 bits with the page number incremented
-  // beside it, so no long carry follows the burst choice.
+  // beside it, so no long carry follows the burst choice. The first section
+  // after the header takes its registered address too, which keeps the
+  // image address port off the issue pointer's sum.
   localparam int SECTION_CODES = 1 << $bits(section_e);
 
   logic [ HOST_ADDR_W-1:0] section_address    [SECTION_CODES];
@@ -347,7 +349,7 @@ module hd_host_load
       issue_left    <= BEAT_COUNT_W'(1);
     end else if (state == S_HEADER && header_seen) begin
       issue_section <= SEC_CLASS;
-      issue_address <= image_address + HOST_ADDR_W'(section_offset(SEC_CLASS));
+      issue_address <= section_address[SEC_CLASS];
       issue_left    <= section_beats(SEC_CLASS, '0, '0);
     end else if (ar_fire && state == S_RUN) begin
       if (issue_left == burst) begin
