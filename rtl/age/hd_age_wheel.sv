@@ -11,13 +11,13 @@
 // of the op just ahead into stage B, where a compare made in stage R selects
 // it.
 //
-// Appends gather in the tick's tail block, six entries in a RAM beside the
-// heads, read in stage A with the head and forwarded the same way. The
-// seventh entry completes the block, which is written to memory as one line
-// at the head of one of the tick's two chains. The chains take blocks in
-// turn, so a fired tick is walked as two chains at once and its list takes
-// half the memory latencies. A fired tick's tail entries go to the walks
-// with its detach and are never read from memory.
+// Appends gather in the tick's tail block, six entries in RAMs of one entry
+// each beside the heads, read in stage A with the head and forwarded the same
+// way. The seventh entry completes the block, which is written to memory as
+// one line at the head of one of the tick's two chains. The chains take
+// blocks in turn, so a fired tick is walked as two chains at once and its
+// list takes half the memory latencies. A fired tick's tail entries go to
+// the walks with its detach and are never read from memory.
 //
 // An entry carries the stamp that the flow table wrote to the flow's timer
 // field with the key line, and a visit's arm keeps it, so the wheel writes
@@ -550,22 +550,27 @@ module hd_age_wheel
       .read_data    (head_read_data)
   );
 
-  // One entry word is written per append, under the lane mask
-  hd_ram_array #(
-      .WIDTH      (TAIL_WORDS * ENTRY_W),
-      .DEPTH      (WHEEL_TICKS),
-      .MASK_WIDTH (TAIL_WORDS),
-      .SINGLE_PORT(1'b0)
-  ) u_tails (
-      .clk          (clk),
-      .write_enable (forward_late_store),
-      .write_address(forward_late_tick),
-      .write_data   ({TAIL_WORDS{forward_late_entry}}),
-      .write_mask   (TAIL_WORDS'(1) << forward_late_word),
-      .read_enable  (head_read),
-      .read_address (head_read_tick),
-      .read_data    (tail_read_data)
-  );
+  // One entry word is written per append. Each word has a RAM of its own,
+  // whose write enable reaches one macro per row, because a lane mask over one
+  // wide RAM put every mask bit on the 2,048 mask pins of its column.
+  logic [TAIL_WORDS-1:0] tail_write;
+
+  assign tail_write = forward_late_store ? TAIL_WORDS'(1) << forward_late_word : '0;
+
+  for (genvar word = 0; word < TAIL_WORDS; word++) begin : g_tail
+    hd_ram_1r1w #(
+        .WIDTH(ENTRY_W),
+        .DEPTH(WHEEL_TICKS)
+    ) u_tail (
+        .clk          (clk),
+        .write_enable (tail_write[word]),
+        .write_address(forward_late_tick),
+        .write_data   (forward_late_entry),
+        .read_enable  (head_read),
+        .read_address (head_read_tick),
+        .read_data    (tail_read_data[word])
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // Stage R: head register
