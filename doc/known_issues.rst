@@ -379,30 +379,22 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        ``hd_host_ring.sv`` changed when the ring began to count records into
        the interrupt at the producer write's response.
    * - Place and route
-     - Open for the release. Every unit is past the 40,000 cells of a
-       whole-unit layout, so ``make pnr`` takes ``hd_host`` module by module
-       (README, section 5.1) and lays out no other unit.
-       ``make pnr TOP=hd_host_hit`` passed every check: every net routed, no
-       router violation, setup and hold slack of 1,054.0 and 65.7 ps at the
-       slow corner and 1,216.4 and 10.2 ps at the fast one, the routed
-       netlist proved equal to the RTL, and the nine host tests passed on it
-       from an unknown state. ``make pnr TOP=hd_host_ring`` passed every
-       check but the proof (132.3 and 77.8 ps slow, 1,007.3 and 10.0 ps
-       fast), whose mode reset gave no answer in 1,800 s, and its routed
-       netlist was then proved in mode replace, which the target now uses.
-       ``hd_host_count``, ``hd_host_load``, ``hd_host_csr`` and
-       ``hd_host_evt`` are set up in the target but have not been laid out
-       yet, so none of their layout checks has run. Their synthesized
-       netlists, before layout, were proved equal to the RTL and passed the
-       nine host tests from an unknown state, each by the target's own
-       proof and run commands called by hand.
-       ``hd_host_evt`` is taken at the three event sources of the unit tests,
-       not the block's 24. The largest modules of ``hd_parse``
+     - Open for the release. ``make pnr`` lays out ``hd_age`` whole and
+       ``hd_host`` module by module (README, section 5.1), and no other unit.
+       ``hd_host_hit``, ``hd_host_ring``, ``hd_host_count`` and
+       ``hd_host_csr`` passed every check. ``hd_host_evt``, now taken at the
+       block's 24 event sources, passed every check but hold at the slow
+       corner (-25.6 ps at 29 endpoints after routing, from clock skew across
+       its die of 860 um). ``hd_host_load`` missed setup by 6.1 ps and hold
+       by 204.2 ps at the slow corner before its issue pointer and the second
+       hold repair changed, and has not been laid out since. ``hd_age`` has no
+       routed result: its first layout was stopped 46.4 ns short of setup at
+       the tail RAM's mask pins, and it has not been laid out since each tail
+       word got a RAM of its own. The largest modules of ``hd_parse``
        (``hd_parse_header``, 80,577 cells), ``hd_egress``
        (``hd_egress_strip``, 70,422) and ``hd_bind`` (``hd_bind_wb``,
        102,773) are past 40,000 cells alone, and the other units were not
-       split, so no other unit has a layout, a proof of a routed netlist or a
-       netlist run.
+       split.
 
 6 Limitations
 =============
