@@ -43,8 +43,8 @@ export MACRO_PLACE_HALO  = 2 2
 # for its 11,619 pins at every second track (390 um) left its intake
 # registers short of setup once hold buffers were in.
 ifeq ($(DESIGN_NAME),hd_host_evt)
-  export DIE_AREA  = 0 0 140 140
-  export CORE_AREA = 2 2 138 138
+  export DIE_AREA  = 0 0 860 860
+  export CORE_AREA = 2 2 858 858
 else ifeq ($(DESIGN_NAME),hd_ret_mem)
   export DIE_AREA  = 0 0 120 120
   export CORE_AREA = 2 2 118 118
@@ -108,6 +108,11 @@ endif
 # parasitics of the routed design do not turn a met path into a miss.
 export SETUP_SLACK_MARGIN ?= 10
 export HOLD_SLACK_MARGIN  ?= 10
+
+# The flow's hold repair after the clock tree stops at a buffer count of a
+# fifth of the design, which a module with many inputs exceeds. The hook
+# repairs hold once more without that limit.
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold.tcl
 
 # -----------------------------------------------------------------------------
 # Reports
