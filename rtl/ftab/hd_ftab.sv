@@ -3,8 +3,9 @@
 // =============================================================================
 
 module hd_ftab #(
-    parameter int HALF_SET_BITS = $clog2(hd_pkg::HALF_OPEN_SETS),
-    parameter int SLOT_SOURCES  = 2
+    parameter int HALF_SET_BITS  = $clog2(hd_pkg::HALF_OPEN_SETS),
+    parameter int FP_BUCKET_BITS = hd_pkg::BUCKET_BITS,
+    parameter int SLOT_SOURCES   = 2
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
@@ -57,8 +58,8 @@ module hd_ftab #(
   // Table size
   // ---------------------------------------------------------------------------
 
-  // The size register is clamped to its range, and the mask is registered
-  // because it feeds the request inputs.
+  // The size register is clamped to its range and to the fingerprint store,
+  // and the mask is registered because it feeds the request inputs.
   logic        [        4:0] bucket_bits;
   logic        [    BBU-1:0] bucket_mask;
   logic        [CLEAR_W-1:0] fp_rows_used;
@@ -69,8 +70,8 @@ module hd_ftab #(
     bucket_bits = cfg.table_bucket_bits;
     if (bucket_bits < 5'(TABLE_BUCKET_BITS_MIN)) begin
       bucket_bits = 5'(TABLE_BUCKET_BITS_MIN);
-    end else if (bucket_bits > 5'(BUCKET_BITS)) begin
-      bucket_bits = 5'(BUCKET_BITS);
+    end else if (bucket_bits > 5'(FP_BUCKET_BITS)) begin
+      bucket_bits = 5'(FP_BUCKET_BITS);
     end
   end
 
@@ -367,7 +368,8 @@ module hd_ftab #(
   assign look_fp_ready = fp_read_ready && !op_fp_valid;
 
   hd_ftab_fp #(
-      .ID_W(FP_ID_W)
+      .ID_W          (FP_ID_W),
+      .FP_BUCKET_BITS(FP_BUCKET_BITS)
   ) u_fp (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -7,11 +7,16 @@
 // so the four halves read in parallel. A read of two buckets in different
 // rows of one half takes two cycles, and read_ready is low in the second. A
 // read in the cycle of a write to the same row returns the old fingerprints.
+//
+// FP_BUCKET_BITS below BUCKET_BITS keeps the rows of the low buckets only,
+// for a layout at reduced size. A table of more buckets then shares rows, so
+// the unit clamps its size to the store.
 module hd_ftab_fp #(
-    parameter  int ID_W        = 8,
-    localparam int BUCKET_W    = hd_pkg::BUCKET_BITS,
-    localparam int ROW_W       = BUCKET_W - 4,
-    localparam int SLOT_USED_W = BUCKET_W + 1
+    parameter  int ID_W           = 8,
+    parameter  int FP_BUCKET_BITS = hd_pkg::BUCKET_BITS,
+    localparam int BUCKET_W       = hd_pkg::BUCKET_BITS,
+    localparam int ROW_W          = BUCKET_W - 4,
+    localparam int SLOT_USED_W    = BUCKET_W + 1
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
@@ -38,7 +43,12 @@ module hd_ftab_fp #(
   localparam int ROW_BUCKETS = 8;
   localparam int ROW_SLOTS = 2 * ROW_BUCKETS;
   localparam int ROW_BITS = ROW_SLOTS * FP_W;
-  localparam int HALF_ROWS = 1 << (ROW_W - 1);
+  localparam int STORE_ROW_W = FP_BUCKET_BITS - 4;
+  localparam int HALF_ROWS = 1 << (STORE_ROW_W - 1);
+
+  if (FP_BUCKET_BITS > BUCKET_W || FP_BUCKET_BITS < hd_pkg::TABLE_BUCKET_BITS_MIN) begin : g_bad_size
+    $error("hd_ftab_fp: FP_BUCKET_BITS outside the table sizes");
+  end
 
   typedef struct packed {
     logic [ROW_W-1:0] row;
@@ -204,11 +214,11 @@ module hd_ftab_fp #(
       ) u_half (
           .clk          (clk),
           .write_enable (write_enable && (write_row[0] == 1'(half))),
-          .write_address(write_row[ROW_W-1:1]),
+          .write_address(write_row[STORE_ROW_W-1:1]),
           .write_data   (write_data),
           .write_mask   (write_mask),
           .read_enable  (unit_read[UNIT]),
-          .read_address (unit_row[UNIT]),
+          .read_address (unit_row[UNIT][STORE_ROW_W-2:0]),
           .read_data    (unit_data[UNIT])
       );
     end

@@ -5,7 +5,8 @@
 module ftab_flat
   import hd_pkg::*;
 #(
-    parameter int HALF_SET_BITS = 6
+    parameter int HALF_SET_BITS  = 6,
+    parameter int FP_BUCKET_BITS = BUCKET_BITS
 ) (
     input  logic            clk,
     input  logic            rst_n,
@@ -121,8 +122,9 @@ module ftab_flat
   assign note_port.stamp = note_stamp;
 
   hd_ftab #(
-      .HALF_SET_BITS(HALF_SET_BITS),
-      .SLOT_SOURCES (2)
+      .HALF_SET_BITS (HALF_SET_BITS),
+      .FP_BUCKET_BITS(FP_BUCKET_BITS),
+      .SLOT_SOURCES  (2)
   ) u_ftab (
       .clk               (clk),
       .rst_n             (rst_n),

@@ -3,10 +3,12 @@
 // =============================================================================
 
 module ftab_tb #(
-    parameter string TEST          = "lookup",
-    parameter int    BBU           = 10,
-    parameter int    HALF_SET_BITS = 6,
-    parameter int    SEED          = 1
+    parameter string TEST           = "lookup",
+    parameter int    BBU            = 10,
+    parameter int    HALF_SET_BITS  = 6,
+    parameter int    FP_BUCKET_BITS = hd_pkg::BUCKET_BITS,
+    parameter string SUFFIX         = "",
+    parameter int    SEED           = 1
 );
   import hd_pkg::*;
   import hd_ftab_pkg::*;
@@ -49,7 +51,8 @@ module ftab_tb #(
 
   // hd_ftab behind flat ports, so the tests can share a prebuilt part
   ftab_flat #(
-      .HALF_SET_BITS(HALF_SET_BITS)
+      .HALF_SET_BITS (HALF_SET_BITS),
+      .FP_BUCKET_BITS(FP_BUCKET_BITS)
   ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -1030,7 +1033,7 @@ module ftab_tb #(
     end
     if (clear_busy) begin
       fail($sformatf("%s: the clear is still busy after %0d cycles", phase, CLEAR_BOUND));
-      $display("RESULT: FAIL ftab_%s %0d errors", TEST, errors);
+      $display("RESULT: FAIL ftab_%s%s %0d errors", TEST, SUFFIX, errors);
       $finish;
     end
     note_slot_flow.delete();
@@ -2818,16 +2821,16 @@ module ftab_tb #(
     if (moves_seen != 0 && stamps_checked == 0) fail("no notice stamp checked");
     $display("ftab_%s: %0d notice stamps checked against their key lines", TEST, stamps_checked);
     if (errors == 0) begin
-      $display("RESULT: PASS ftab_%s", TEST);
+      $display("RESULT: PASS ftab_%s%s", TEST, SUFFIX);
     end else begin
-      $display("RESULT: FAIL ftab_%s %0d errors", TEST, errors);
+      $display("RESULT: FAIL ftab_%s%s %0d errors", TEST, SUFFIX, errors);
     end
     $finish;
   end
 
   initial begin
     repeat (WATCHDOG) @(posedge clk);
-    $display("RESULT: FAIL ftab_%s watchdog after %0d cycles", TEST, WATCHDOG);
+    $display("RESULT: FAIL ftab_%s%s watchdog after %0d cycles", TEST, SUFFIX, WATCHDOG);
     $finish;
   end
 

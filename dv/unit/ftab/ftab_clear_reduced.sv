@@ -1,0 +1,11 @@
+// =============================================================================
+// ftab_clear_reduced.sv: flow table test top, clear at layout sizes
+// =============================================================================
+
+module ftab_clear_reduced;
+  ftab_tb #(
+      .TEST          ("clear"),
+      .FP_BUCKET_BITS(16),
+      .SUFFIX        ("_reduced")
+  ) tb ();
+endmodule

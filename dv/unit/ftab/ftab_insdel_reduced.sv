@@ -1,0 +1,11 @@
+// =============================================================================
+// ftab_insdel_reduced.sv: flow table test top, insdel at layout sizes
+// =============================================================================
+
+module ftab_insdel_reduced;
+  ftab_tb #(
+      .TEST          ("insdel"),
+      .FP_BUCKET_BITS(16),
+      .SUFFIX        ("_reduced")
+  ) tb ();
+endmodule
