@@ -63,3 +63,8 @@ export HOLD_SLACK_MARGIN  ?= 10
 # The routed design is measured at each corner after the final report, in the
 # flow's own run.
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))measure.tcl
+
+# -----------------------------------------------------------------------------
+# Hold repair
+# -----------------------------------------------------------------------------
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold.tcl
