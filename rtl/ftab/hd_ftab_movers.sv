@@ -133,11 +133,11 @@ module hd_ftab_movers #(
 
   for (genvar mover = 0; mover < MOVERS; mover++) begin : g_mover
     hd_ftab_slow #(
-        .HALF_SET_BITS(HALF_SET_BITS),
-        .MOVER        (mover)
+        .HALF_SET_BITS(HALF_SET_BITS)
     ) u_slow (
         .clk                 (clk),
         .rst_n               (rst_n),
+        .mover               (MW'(mover)),
         .table_line_base     (table_line_base),
         .idle                (mover_idle_port[mover]),
         .start               (mover_start[mover]),

@@ -8,15 +8,18 @@
 // on a locked bucket until the work stage and the own-key entries have left
 // it. The chain is moved from its far end, one move per write response, and
 // the insert is written last.
+//
+// The mover's index is a port, tied by the movers, so one netlist serves
+// every mover.
 module hd_ftab_slow #(
     parameter  int HALF_SET_BITS = 13,
-    parameter  int MOVER         = 0,
     localparam int LOCKS         = hd_ftab_pkg::MOVER_LOCKS,
     localparam int ALL_LOCKS     = hd_ftab_pkg::MOVER_LOCKS * hd_ftab_pkg::MOVERS,
     localparam int BBU           = hd_pkg::BUCKET_BITS
 ) (
     input  logic                                                         clk,
     input  logic                                                         rst_n,
+    input  logic                  [   hd_ftab_pkg::MOVER_W-1:0]          mover,
     input  logic                  [hd_pkg::HBM_LINE_ADDR_W-1:0]          table_line_base,
     output logic                                                         idle,
     // inserts
@@ -101,8 +104,11 @@ module hd_ftab_slow #(
   // one read at a time. The insert's own writes go under the write-back
   // group, whose write responses no one waits for.
   localparam logic [TAG_W-1:0] TAG_WRITE = {TAG_GROUP_WBACK, (TAG_W - 2)'(0)};
-  localparam logic [TAG_W-1:0] TAG_SELF = TAG_W'({TAG_GROUP_MOVER, MOVER_W'(MOVER)}) << TAG_LOW_W;
   localparam logic [BBU-1:0] NO_BUCKET = '0;
+
+  logic [TAG_W-1:0] tag_self;
+
+  assign tag_self = TAG_W'({TAG_GROUP_MOVER, mover}) << TAG_LOW_W;
 
   if (TAG_LOW_W < 0) begin : g_bad_tags
     $error("hd_ftab_slow: MOVER_W does not fit the memory tag");
@@ -285,7 +291,7 @@ module hd_ftab_slow #(
     alternate_older   = 1'b0;
     alternate_younger = 1'b0;
     for (int lock = 0; lock < ALL_LOCKS; lock++) begin
-      if ((lock / LOCKS != MOVER) && all_lock_valid[lock] &&
+      if ((MOVER_W'(lock / LOCKS) != mover) && all_lock_valid[lock] &&
           (all_lock_bucket[lock] == victim_alternate)) begin
         if (older[lock/LOCKS]) begin
           alternate_older = 1'b1;
@@ -333,7 +339,7 @@ module hd_ftab_slow #(
       event_valid   <= 1'b0;
       lock_valid    <= '0;
       unlock        <= 1'b0;
-      lfsr          <= 16'hACE1 ^ 16'(MOVER * 16'h1357);
+      lfsr          <= 16'hACE1 ^ (16'(mover) * 16'h1357);
     end else begin
       if (mem_fire) begin
         mem_req_valid <= 1'b0;
@@ -716,7 +722,7 @@ module hd_ftab_slow #(
         mem_req.line = table_line_base +
             HBM_LINE_ADDR_W'({candidate_slot[{own_read_bucket, own_read_first}], 1'b0});
         mem_req.lines_minus_one = own_read_both ? 2'd2 : 2'd0;
-        mem_req.tag = TAG_SELF;
+        mem_req.tag = tag_self;
       end
       S_WRITE_STATE: begin
         mem_req.write  = 1'b1;
@@ -733,21 +739,21 @@ module hd_ftab_slow #(
       S_REL_READ, S_REL_READ_WAIT: begin
         mem_req.line            = table_line_base + HBM_LINE_ADDR_W'({victim, 1'b0});
         mem_req.lines_minus_one = 2'd1;
-        mem_req.tag             = TAG_SELF;
+        mem_req.tag             = tag_self;
       end
       S_MOVE_STATE: begin
         mem_req.write  = 1'b1;
         mem_req.line   = table_line_base + HBM_LINE_ADDR_W'({move_target, 1'b1});
         mem_req.strobe = '1;
         mem_req.data   = move_data;
-        mem_req.tag    = TAG_SELF;
+        mem_req.tag    = tag_self;
       end
       S_MOVE_KEY, S_MOVE_WAIT: begin
         mem_req.write  = 1'b1;
         mem_req.line   = table_line_base + HBM_LINE_ADDR_W'({move_target, 1'b0});
         mem_req.strobe = KEY_LINE_STROBE;
         mem_req.data   = move_data;
-        mem_req.tag    = TAG_SELF;
+        mem_req.tag    = tag_self;
       end
       default: begin
         mem_req.write = 1'b0;
