@@ -112,8 +112,8 @@ RESULTS := $(foreach test,$(SELECTED),$(foreach sim,$(call sims_of,$(test)),$(BU
 
 # A part is named after its module and parameters. A simulator in SIM_PARTS
 # builds it once, for the first selected test that uses it, before any of them.
-space :=
-space +=
+empty :=
+space := $(empty) $(empty)
 part_name = $(if $($1_PART),$(subst $(space),,$($1_PART)$(subst =,-,$(addprefix .,$($1_PART_PARAMS)))))
 part_dir  = $(if $(filter $1,$(SIM_PARTS)),$(if $(call part_name,$2),$(BUILD)/test/$1/$(call part_name,$2).part.obj))
 

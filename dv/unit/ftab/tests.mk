@@ -24,10 +24,10 @@ ftab_$1_TB_FLISTS  := rtl/common/common.f
 endef
 $(foreach test,$(FTAB_TESTS),$(eval $(call ftab_test,$(test))))
 
-# Copies at the reduced sizes of the unit's layout, a fingerprint store of
-# 2^16 buckets beside the 64 half-open sets of every test above (the part's
-# default)
-FTAB_REDUCED_TESTS := lookup insdel clear
+# Copies at the reduced table sizes of the unit's layout: 128 half-open sets,
+# the fewest that keep the retry queue in a RAM, and a fingerprint store of
+# 2^16 buckets
+FTAB_REDUCED_TESTS := lookup insdel clear half park retry
 
 define ftab_reduced_test
 TESTS                       += ftab_$1_reduced
@@ -37,7 +37,7 @@ ftab_$1_reduced_SRCS        := $$(FTAB_SRCS) dv/unit/ftab/ftab_$1_reduced.sv
 ftab_$1_reduced_DUT         := hd_ftab
 ftab_$1_reduced_SEED        := 1
 ftab_$1_reduced_PART        := ftab_flat
-ftab_$1_reduced_PART_PARAMS := FP_BUCKET_BITS=16
+ftab_$1_reduced_PART_PARAMS := HALF_SET_BITS=7 FP_BUCKET_BITS=16
 ftab_$1_reduced_PART_FLISTS := $$(RTL.ftab) $$(MACROS_F) $$(CHK.ftab) dv/unit/ftab/ftab.f
 ftab_$1_reduced_TB_FLISTS   := rtl/common/common.f
 endef
