@@ -39,9 +39,21 @@ ifeq ($(DESIGN_NAME),hd_host_evt)
 else ifeq ($(DESIGN_NAME),hd_host_hit)
   export DIE_AREA  = 0 0 90 90
   export CORE_AREA = 2 2 88 88
-else ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),hd_host_ring hd_host_csr))
+else ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),hd_host_ring hd_host_csr hd_ftab_park))
   export DIE_AREA  = 0 0 60 60
   export CORE_AREA = 2 2 58 58
+else ifeq ($(DESIGN_NAME),hd_ftab_look)
+  export DIE_AREA  = 0 0 230 230
+  export CORE_AREA = 2 2 228 228
+else ifeq ($(DESIGN_NAME),hd_ftab_own)
+  export DIE_AREA  = 0 0 190 190
+  export CORE_AREA = 2 2 188 188
+else ifeq ($(DESIGN_NAME),hd_ftab_slow)
+  export DIE_AREA  = 0 0 270 270
+  export CORE_AREA = 2 2 268 268
+else ifeq ($(DESIGN_NAME),hd_ftab_task)
+  export DIE_AREA  = 0 0 80 80
+  export CORE_AREA = 2 2 78 78
 else
   export CORE_UTILIZATION  = 45
   export CORE_ASPECT_RATIO = 1
