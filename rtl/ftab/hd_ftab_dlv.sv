@@ -96,6 +96,7 @@ module hd_ftab_dlv (
 
   logic                       token_pop;
   logic        [LOOKUP_W-1:0] token_lookup;
+  logic        [ LOOKUPS-1:0] token_select;
   hd_ctx_req_t                info_data;
 
   hd_ram_1r1w #(
@@ -425,8 +426,11 @@ module hd_ftab_dlv (
     end
   end
 
+  // The per-lookup state is read through a decoded copy of the token,
+  // because each token bit would otherwise select in every 128-way mux.
   always_ff @(posedge clk) begin
     token_lookup <= queue_lookup;
+    token_select <= LOOKUPS'(1) << queue_lookup;
     token_kind   <= queue_kind;
   end
 
@@ -455,6 +459,7 @@ module hd_ftab_dlv (
   logic                         d1_retried;
   logic                         d1_whole;
   logic        [CANDIDATE_W-1:0] d1_candidate;
+  logic        [CANDIDATE_W-1:0] token_candidate;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -464,14 +469,21 @@ module hd_ftab_dlv (
     end
   end
 
+  always_comb begin
+    token_candidate = '0;
+    for (int lookup = 0; lookup < LOOKUPS; lookup++) begin
+      token_candidate |= found_candidate[lookup] & {CANDIDATE_W{token_select[lookup]}};
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (token_pop) begin
       d1_kind      <= token_kind;
-      d1_found     <= found[token_lookup];
-      d1_error     <= read_error[token_lookup];
-      d1_retried   <= retried[token_lookup];
-      d1_whole     <= whole[token_lookup];
-      d1_candidate <= found_candidate[token_lookup];
+      d1_found     <= |(found & token_select);
+      d1_error     <= |(read_error & token_select);
+      d1_retried   <= |(retried & token_select);
+      d1_whole     <= |(whole & token_select);
+      d1_candidate <= token_candidate;
     end
   end
 
