@@ -28,6 +28,8 @@ PNR_TESTS.hd_ftab_dlv   := ftab_lookup ftab_reread ftab_readfail ftab_stream
 PNR_TESTS.hd_ftab_look  := ftab_lookup ftab_collide ftab_passlocked ftab_burst
 PNR_TESTS.hd_ftab_op    := ftab_insdel ftab_full ftab_passwrite
 
+PNR_SHELL.hd_ftab_task := dv/pnr/hd_ftab_task.sv
+PNR_SHELL.hd_ftab_own  := dv/pnr/hd_ftab_own.sv
 PNR_SHELL.hd_ftab_look := dv/pnr/hd_ftab_look.sv
 PNR_SHELL.hd_ftab_fp   := dv/pnr/hd_ftab_fp.sv
 PNR_SHELL.hd_ftab_half := dv/pnr/hd_ftab_half.sv
