@@ -5,7 +5,7 @@
 // The write-back operations are laid out with the 64 half-open sets of the
 // unit tests, whose set index they pass on. Their netlist, renamed
 // hd_ftab_op_routed for these runs, takes the RTL's place through this shell,
-// which stops a build with another set index.
+// which stops a build with another set index or lock count.
 module hd_ftab_op #(
     parameter  int HALF_SET_BITS = 13,
     parameter  int LOCKS         = hd_ftab_pkg::MOVER_LOCKS * hd_ftab_pkg::MOVERS,
@@ -75,6 +75,7 @@ module hd_ftab_op #(
   import hd_ftab_pkg::*;
 
   localparam int ROUTED_HALF_SET_BITS = 6;
+  localparam int ROUTED_LOCKS = 96;
 
   if (HALF_SET_BITS != ROUTED_HALF_SET_BITS) begin : g_half_set_bits
     $fatal(
@@ -83,6 +84,10 @@ module hd_ftab_op #(
         ROUTED_HALF_SET_BITS,
         HALF_SET_BITS
     );
+  end
+
+  if (LOCKS != ROUTED_LOCKS) begin : g_locks
+    $fatal(1, "hd_ftab_op was routed with LOCKS = %0d, not %0d", ROUTED_LOCKS, LOCKS);
   end
 
   logic [$bits(half_kind)-1:0] routed_half_kind;
