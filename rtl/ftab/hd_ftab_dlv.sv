@@ -161,6 +161,7 @@ module hd_ftab_dlv (
   hd_mem_rsp_t                    stage3_rsp;
   logic                           stage3_match;
   logic        [   LOOKUP_W-1:0] stage3_lookup;
+  logic        [    LOOKUPS-1:0] stage3_select;
   logic        [CANDIDATE_W-1:0] stage3_candidate;
   ftab_read_e                     stage3_kind;
   hd_key_line_t                   stage2_line;
@@ -194,6 +195,7 @@ module hd_ftab_dlv (
     stage3_rsp       <= stage2_rsp;
     stage3_match     <= stage2_match;
     stage3_lookup    <= stage2_lookup;
+    stage3_select    <= LOOKUPS'(1) << stage2_lookup;
     stage3_candidate <= stage2_candidate;
     stage3_kind      <= stage2_kind;
   end
@@ -218,6 +220,36 @@ module hd_ftab_dlv (
   logic                                 stage_key_write;
   logic                                 stage_state_write;
   logic                                 stage_key_found;
+  logic                                 chosen_found;
+  logic                                 chosen_error;
+  logic                                 chosen_retried;
+  logic                                 chosen_asked;
+  logic [CANDIDATE_W-1:0]               chosen_candidate;
+  logic [            2:0]               chosen_done;
+  logic [            2:0]               chosen_total;
+
+  // The response's lookup state is read through a decoded copy of its
+  // lookup, as in delivery stage 1
+  always_comb begin
+    chosen_found     = 1'b0;
+    chosen_error     = 1'b0;
+    chosen_retried   = 1'b0;
+    chosen_asked     = 1'b0;
+    chosen_candidate = '0;
+    chosen_done      = '0;
+    chosen_total     = '0;
+    for (int lookup = 0; lookup < LOOKUPS; lookup++) begin
+      if (stage3_select[lookup]) begin
+        chosen_found     |= found[lookup];
+        chosen_error     |= read_error[lookup];
+        chosen_retried   |= retried[lookup];
+        chosen_asked     |= state_asked[lookup];
+        chosen_candidate |= found_candidate[lookup];
+        chosen_done      |= reads_done[lookup];
+        chosen_total     |= reads_total[lookup];
+      end
+    end
+  end
 
   assign tag3 = stage3_rsp.tag;
   assign key_line3 = stage3_valid && (stage3_rsp.index == 2'd0) && (stage3_kind != READ_STATE);
@@ -227,7 +259,7 @@ module hd_ftab_dlv (
   assign stage_key_found = stage_key_write && (stage3_kind == READ_KEY);
   assign stage_state_write = state_line3 && ((stage3_kind == READ_STATE) || key_pending[tag3]);
   assign group_done = stage3_valid && stage3_rsp.last &&
-      ((reads_done[stage3_lookup] + 3'd1) == reads_total[stage3_lookup]);
+      ((chosen_done + 3'd1) == chosen_total);
   assign tag_return = stage3_valid && stage3_rsp.last;
   assign tag_return_tag = tag3;
 
@@ -237,15 +269,15 @@ module hd_ftab_dlv (
   // that matches is followed by a read of its state line alone, since a
   // poisoned state line fails the whole read of both lines. The lookup is
   // then delivered untracked, with the slot when its key was found.
-  assign group_failed = (read_error[stage3_lookup] || stage3_rsp.error) &&
-      !(found[stage3_lookup] || stage_state_write || stage_key_found);
-  assign group_again = group_done && group_failed && !retried[stage3_lookup];
-  assign group_state = group_done && retried[stage3_lookup] && !state_asked[stage3_lookup] &&
-      (found[stage3_lookup] || stage_key_found);
+  assign group_failed = (chosen_error || stage3_rsp.error) &&
+      !(chosen_found || stage_state_write || stage_key_found);
+  assign group_again = group_done && group_failed && !chosen_retried;
+  assign group_state = group_done && chosen_retried && !chosen_asked &&
+      (chosen_found || stage_key_found);
   assign second_valid = group_again || group_state;
   assign second_lookup = stage3_lookup;
   assign second_state = group_state;
-  assign second_candidate = stage_key_found ? stage3_candidate : found_candidate[stage3_lookup];
+  assign second_candidate = stage_key_found ? stage3_candidate : chosen_candidate;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -260,10 +292,10 @@ module hd_ftab_dlv (
           retried[lookup]     <= 1'b0;
           state_asked[lookup] <= 1'b0;
           whole[lookup]       <= 1'b0;
-        end else if (group_again && (stage3_lookup == LOOKUP_W'(lookup))) begin
+        end else if (group_again && stage3_select[lookup]) begin
           read_error[lookup] <= 1'b0;
           retried[lookup]    <= 1'b1;
-        end else if (stage3_valid && (stage3_lookup == LOOKUP_W'(lookup))) begin
+        end else if (stage3_valid && stage3_select[lookup]) begin
           if (stage_state_write || stage_key_found) begin
             found[lookup] <= 1'b1;
           end
@@ -283,19 +315,18 @@ module hd_ftab_dlv (
 
   always_ff @(posedge clk) begin
     for (int lookup = 0; lookup < LOOKUPS; lookup++) begin
-      if (stage3_valid && (stage3_lookup == LOOKUP_W'(lookup)) &&
-          (stage_state_write || stage_key_found)) begin
+      if (stage3_valid && stage3_select[lookup] && (stage_state_write || stage_key_found)) begin
         found_candidate[lookup] <= stage3_candidate;
       end
       if (join_write && (join_lookup == LOOKUP_W'(lookup))) begin
         reads_done[lookup]  <= '0;
         reads_total[lookup] <= join_reads;
-      end else if (second_valid && (stage3_lookup == LOOKUP_W'(lookup))) begin
+      end else if (second_valid && stage3_select[lookup]) begin
         reads_done[lookup] <= '0;
         if (group_state) begin
           reads_total[lookup] <= 3'd1;
         end
-      end else if (stage3_valid && (stage3_lookup == LOOKUP_W'(lookup)) && stage3_rsp.last) begin
+      end else if (stage3_valid && stage3_select[lookup] && stage3_rsp.last) begin
         reads_done[lookup] <= reads_done[lookup] + 3'd1;
       end
     end
