@@ -32,7 +32,10 @@ export MACRO_PLACE_HALO  = 2 2
 # A module whose ports outnumber the pin places of a die at the common
 # utilization gets a square die sized for its pins, about ten places per
 # micron of edge with a third to spare. Its ports are nets inside the unit,
-# so the sparse die stands only for the layout of the module alone.
+# so the sparse die stands only for the layout of the module alone. The 64
+# register files of the fingerprint store and of the half-open table keep the
+# platform's halo, because at 2 um their pins could not all be reached and
+# the router left thousands of violations.
 ifeq ($(DESIGN_NAME),hd_host_evt)
   export DIE_AREA  = 0 0 140 140
   export CORE_AREA = 2 2 138 138
@@ -51,6 +54,10 @@ else ifeq ($(DESIGN_NAME),hd_ftab_own)
 else ifeq ($(DESIGN_NAME),hd_ftab_slow)
   export DIE_AREA  = 0 0 270 270
   export CORE_AREA = 2 2 268 268
+else ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),hd_ftab_fp hd_ftab_half))
+  export DIE_AREA         = 0 0 380 380
+  export CORE_AREA        = 2 2 378 378
+  export MACRO_PLACE_HALO = 10 10
 else ifeq ($(DESIGN_NAME),hd_ftab_task)
   export DIE_AREA  = 0 0 80 80
   export CORE_AREA = 2 2 78 78
