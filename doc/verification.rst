@@ -2233,6 +2233,27 @@ age_tail_race          the wheel alone, six entries armed at the next tick and t
                        out once, the completed block read only after its line write
 ====================== ========================================================================
 
+3.11 Flow table tests at reduced table sizes
+--------------------------------------------
+
+The tests in the table below are copies of flow table unit tests, built
+with 128 half-open sets and a fingerprint store of 2^16 buckets
+(``FP_BUCKET_BITS``), the sizes at which the unit's tables are laid out
+(README, section 5.2). Each runs the stimulus, seed and checks of the test it
+copies. They are the netlist runs of the fingerprint store, the half-open
+table and the retry queue.
+
+====================== ========================================================================
+Test                   Copy of
+====================== ========================================================================
+ftab_lookup_reduced    ``ftab_lookup``
+ftab_insdel_reduced    ``ftab_insdel``
+ftab_clear_reduced     ``ftab_clear``
+ftab_half_reduced      ``ftab_half``
+ftab_park_reduced      ``ftab_park``
+ftab_retry_reduced     ``ftab_retry``
+====================== ========================================================================
+
 4 Coverage
 ==========
 
