@@ -34,14 +34,17 @@ export MACRO_PLACE_HALO  = 2 2
 # micron of edge with a third to spare. Its ports are nets inside the unit,
 # so the sparse die stands only for the layout of the module alone.
 #
-# The segment store's modules with macros have room around them. The
-# read-back left global routing congested at 45% utilization, once hold
-# buffers were in front of its inputs, and the allocator and the buckets
-# left detailed routing violations between macros 2 um apart. The read-back
-# gets a die at about 28%, the allocator, the buckets and the records 25%,
-# and all four a halo of 5 um. The holder pipeline puts a pin on every track, because a die sized
-# for its 11,619 pins at every second track (390 um) left its intake
-# registers short of setup once hold buffers were in.
+# Modules with many register files get room around them. The segment
+# store's read-back left global routing congested at 45% utilization, once
+# hold buffers were in front of its inputs, and its allocator and buckets
+# left detailed routing violations between macros 2 um apart, so the
+# read-back gets a die at about 28%, the allocator, the buckets and the
+# records 25%, and all four a halo of 5 um. The 64 register files of the
+# fingerprint store and of the half-open table get a halo of 10 um, because
+# at 2 um their pins could not all be reached. The holder pipeline puts a pin
+# on every track, because a die sized for its 11,619 pins at every second
+# track (390 um) left its intake registers short of setup once hold buffers
+# were in.
 ifeq ($(DESIGN_NAME),hd_host_evt)
   export DIE_AREA  = 0 0 860 860
   export CORE_AREA = 2 2 858 858
@@ -51,7 +54,7 @@ else ifeq ($(DESIGN_NAME),hd_ret_mem)
 else ifeq ($(DESIGN_NAME),hd_host_hit)
   export DIE_AREA  = 0 0 90 90
   export CORE_AREA = 2 2 88 88
-else ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),hd_host_ring hd_host_csr))
+else ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),hd_host_ring hd_host_csr hd_ftab_park))
   export DIE_AREA  = 0 0 60 60
   export CORE_AREA = 2 2 58 58
 # The binder and the frame store have some 30,000 port bits each. At two
@@ -85,6 +88,22 @@ else ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),hd_seg_chunks hd_seg_records h
 else ifeq ($(DESIGN_NAME),hd_seg_ports)
   export DIE_AREA  = 0 0 70 70
   export CORE_AREA = 2 2 68 68
+else ifeq ($(DESIGN_NAME),hd_ftab_look)
+  export DIE_AREA  = 0 0 230 230
+  export CORE_AREA = 2 2 228 228
+else ifeq ($(DESIGN_NAME),hd_ftab_own)
+  export DIE_AREA  = 0 0 190 190
+  export CORE_AREA = 2 2 188 188
+else ifeq ($(DESIGN_NAME),hd_ftab_slow)
+  export DIE_AREA  = 0 0 270 270
+  export CORE_AREA = 2 2 268 268
+else ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),hd_ftab_fp hd_ftab_half))
+  export DIE_AREA         = 0 0 380 380
+  export CORE_AREA        = 2 2 378 378
+  export MACRO_PLACE_HALO = 10 10
+else ifeq ($(DESIGN_NAME),hd_ftab_task)
+  export DIE_AREA  = 0 0 80 80
+  export CORE_AREA = 2 2 78 78
 else
   export CORE_UTILIZATION  = 45
   export CORE_ASPECT_RATIO = 1
@@ -109,11 +128,6 @@ endif
 export SETUP_SLACK_MARGIN ?= 10
 export HOLD_SLACK_MARGIN  ?= 10
 
-# The flow's hold repair after the clock tree stops at a buffer count of a
-# fifth of the design, which a module with many inputs exceeds. The hook
-# repairs hold once more without that limit.
-export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold.tcl
-
 # -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
@@ -124,10 +138,13 @@ export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))measure.tcl
 # -----------------------------------------------------------------------------
 # Hold repair
 # -----------------------------------------------------------------------------
-# The engine is left to the flow's own hold repair. On a die of over 500 um
-# the clock tree's insertion delay is hundreds of picoseconds, against a
-# minimum input delay of 30 ps, and on hd_ret the hook added 195,677 buffers
-# in 36 minutes and still missed hold by 628 ps.
+# The flow's hold repair after the clock tree stops at a buffer count of a
+# fifth of the design, which a module with many inputs exceeds. The hook
+# repairs hold once more without that limit. The engine is left to the
+# flow's own repair, because on hd_ret, a die of over 500 um whose clock
+# tree's insertion delay is hundreds of picoseconds against a minimum input
+# delay of 30 ps, the hook added 195,677 buffers in 36 minutes and still
+# missed hold by 628 ps.
 ifneq ($(DESIGN_NAME),hd_engine)
   export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold.tcl
 endif
