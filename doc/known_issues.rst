@@ -230,23 +230,17 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        111.4 with it. The store's own answer times under load are not
        measured.
    * - Timing of the whole-record half-open table
-     - Missed before repair. ``make synth TOP=hd_ftab`` (971,911 cells,
-       143,501 registers, 6.5 GB peak) misses by 1,163.1 ps before repair and
-       meets the clock with 89 ps to spare in synthesis's estimate. The worst
-       path runs from the lookup token of ``hd_ftab_dlv`` into its first
-       delivery stage (``d1_candidate``), where one inverter drives 45 loads
-       before buffering is added, and six endpoints of that stage miss by more
-       than 1,070 ps. The rest of the report's failing endpoints are the read
-       enables of the half-open table's register-file macros, from
-       ``stage0_op`` of ``hd_ftab_half`` (409.8 ps). No endpoint of
-       ``hd_ftab_op``, ``hd_ftab_own`` or ``hd_ftab_task`` is among them. In
-       the estimate the latest path runs from the table base register into
-       the movers' request register in ``hd_ftab_op``. The half-open table
-       keeps each way in a RAM of its own, written only when the operation
-       changes that way, so a write enable reaches 16 macros. The read enables
-       can't be split the same way, because every operation reads all four
-       ways and synthesis joins equal registers, so they need a registered row
-       select inside the RAM wrapper.
+     - Missed before repair. ``make synth TOP=hd_ftab`` (966,134 cells)
+       misses by 466.7 ps before repair and meets the clock with 73 ps to
+       spare in synthesis's estimate. The delivery now reads its per-lookup
+       state through decoded copies of the lookup tokens, which took its
+       worst path from 1,163.1 ps to 87.8 ps in the module alone. The worst
+       path of the unit runs from the own-key valid bits into
+       ``u_op.next_hits`` (61 ps in the module alone), and the next are the
+       read enables of the half-open table's register files from
+       ``stage0_op`` of ``hd_ftab_half`` (420.5 ps). Every operation reads all
+       four ways and synthesis joins equal registers, so the read enables need
+       a registered row select inside the RAM wrapper.
    * - Timing of the full design
      - Missed by 2,209.2 ps. ``make synth`` times the block over the units'
        netlists after the layout tool has buffered each of them as its first
@@ -279,51 +273,22 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        only by that one run, outside the flow.
    * - Timing of the units
      - Every port is driven by a BUFx4 and loaded with a BUFx4 input
-       (syn/hd.sdc). Slack before repair with ideal clocks, and synthesis's own
-       estimate after repair, each from ``make synth TOP=<unit>``: ``hd_parse``
-       188.4 ps and 26 ps (before the routing-header destination was added,
-       which gave 202 ps and 3 ps under the earlier constraints without port
-       drive and load), ``hd_egress`` 116.4 ps and 24 ps, ``hd_cmgr`` 216.2 ps
-       and 3 ps, ``hd_pbuf`` 12.8 ps and 10 ps, ``hd_ret`` 171.4 ps and 65 ps,
-       ``hd_bind`` 86.7 ps and 128 ps (with the table base registered and the
-       memory request leaving from a register stage), ``hd_host`` 101.2 ps
-       and 7 ps, ``hd_mem`` 58.1 ps and 27 ps. These miss before repair:
-       ``hd_age`` by 99.4 ps at 2 endpoints (104,204 cells, 22,914
-       registers, 1 ps in the estimate), from the ``clear_start`` input
-       through the walks' read issue into their count of block reads in
-       flight in ``hd_age_walk``. With the wheel's tail blocks the unit first
-       missed by 153.5 ps at 208 endpoints, from the walk's word count into
-       its line queue's count, from the ``slot_note`` input into the notice
-       queue (137.8 ps) and from the ``ctl_done_bind`` input into the visit
-       registers (129.7 ps), and these paths were pipelined. The best figure
-       since, 3.9 ps at one endpoint from ``time_ns`` into the visits'
-       expiry compare, was taken before the time was registered ahead of
-       that compare, and the path from ``clear_start`` met the clock then;
-       ``hd_engine`` with ``engine_index``
-       tied (``make synth TOP=hd_engine_tied FLIST='rtl/common/common.f
-       rtl/common/prims.f rtl/engine/engine.f syn/engine_tied.f'``) by 37.1 ps
-       at one endpoint (125,901 cells, 27,677 registers, 64 ps in the
-       estimate), a plain 32-bit subtraction of registers into
-       ``s1_start_diff`` of ``hd_tcp``. Before the lane's sums started from
-       registered operands and the window and acknowledgement tests of
-       ``hd_tcp`` were split into halves, the same target missed by 177.0 ps
-       at 34 endpoints, from ``desc_dir`` through the direction
-       select into ``ack_target`` (177.0 ps), ``append_page`` and
-       ``slide_from``, and into ``s1_window_diff`` (100.4 ps). The engine's
-       record RAM takes its write select from the ``dlv_in`` input through
-       unbuffered nets of fan-out 24 into the macro pins. Small lane changes
-       moved that path up to 1,015.3 ps before repair, and to 462.8 ps in one
-       build taken while the sums were split, so its address and data should
-       be registered. ``hd_ftab`` is in the row above. ``hd_seg`` was not
-       synthesized whole since it missed by 398.9 ps. Of its modules alone,
-       ``hd_seg_chunks`` meets the clock (53.8 ps), ``hd_seg_hold`` misses by
-       103.5 ps only on paths from its ``result_valid`` and ``internal_valid``
-       input ports, and ``hd_seg_readback`` misses by 59.8 ps between
-       registers, at the job queue's count and the walker's ``gap_ahead``.
-       ``hd_ret_mem`` and the block were not synthesized again. Only the
-       modules of ``hd_host`` have been routed (place and route, below).
-       Slack before repair moves with unrelated changes in a unit,
-       so every figure holds only for the tree it was taken from.
+       (syn/hd.sdc). Every unit meets the clock by synthesis's own estimate
+       in the last full run of ``make synth`` (README, section 5), taken on
+       the RTL before the latest changes of ``hd_age``, ``hd_cmgr``,
+       ``hd_engine``, ``hd_ftab``, ``hd_seg`` and ``hd_host_load``. Those
+       units were synthesized again alone with ``make synth TOP=<unit>``,
+       slack before repair and estimate: ``hd_age`` 14.2 ps and 47 ps (the
+       clear no longer reaches the wheel's chain push), ``hd_cmgr`` 235.0 ps
+       and 41 ps, ``hd_seg`` -528.7 ps and 66 ps (its 14 worst endpoints are
+       the head RAM's write data, two unbuffered nets taking 1,558 ps, and the
+       worst paths between registers are in the read-back's slot walker at
+       -164 ps), ``hd_engine`` with ``engine_index`` as a port -413 ps and
+       81 ps, and ``hd_ftab`` in the row above. ``hd_host_evt`` at the
+       block's 24 event sources misses by 210.6 ps before repair. The
+       block's full run was not repeated after these changes. Slack before
+       repair moves with unrelated changes in a unit, so every figure holds
+       only for the tree it was taken from.
    * - Use cases 2 to 6
      - Use case 2 runs as ``top_reasm_cut``, which passes with no refused
        insert. Use case 3 runs at its scope as ``top_reasm_attack``, which
@@ -334,19 +299,18 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
    * - CI time
      - Missed. The last run of ``.ci/run`` on a fresh clone with 8 cores and an
        empty HOME passed in 74.4 minutes and 490.7 processor minutes against
-       the aim of 30 minutes. The run before the coverage counters took 35.9
-       minutes and 227.0 processor minutes. With the counters, the block's
-       part and the suite binary took 2,165 s of wall time and 6,173
-       processor seconds (1,243 s and 3,319 s before), and the runs 21,191
-       processor seconds, with the longest cycle-based runs near twice their
-       earlier times (``top_reload_wrap`` 1,175 s, ``top_rejoin_span``
-       1,151 s). The part's verilation waited 403 s of wall time for 28
-       processor seconds, because its sub-make shares make's job slots with
-       the unit tests, mutants and proofs that start beside it, so the
-       part's build, on which every cycle-based run waits, does not get the
-       cores first. No run pinned to two cores was made. Half the processor
-       time, about 245 minutes, estimates such a run, far above the aim of
-       100 minutes and the 120 minutes at which CI stops a run.
+       the aim of 30 minutes. With the coverage counters, the block's part
+       and the suite binary took 2,165 s of wall time and 6,173 processor
+       seconds, and the runs 21,191 processor seconds, with the longest
+       cycle-based runs near twice their times without counters
+       (``top_reload_wrap`` 1,175 s, ``top_rejoin_span`` 1,151 s). The suite
+       binary is now compiled in 32 groups, because each of its 735 files
+       loaded the block's precompiled header of about 180 MB: the suite of 64
+       tests alone compiled in 2,427.7 processor seconds against 3,453.2 split,
+       measured on the shared machine. No run pinned to two cores was made.
+       Half the processor time, about 237 minutes, estimates such a run, far
+       above the aim of 100 minutes and the 120 minutes at which CI stops a
+       run. Most of the time is the cycle-based runs of the block.
    * - Coverage
      - Met for lines and branches at the top level. ``make coverage`` in the
        last CI run gave 97.2% of the lines and 96.1% of the branches of
@@ -387,22 +351,48 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        ``hd_host_ring.sv`` changed when the ring began to count records into
        the interrupt at the producer write's response.
    * - Place and route
-     - Open for the release. ``make pnr`` lays out ``hd_age`` whole and
-       ``hd_host`` module by module (README, section 5.1), and no other unit.
-       ``hd_host_hit``, ``hd_host_ring``, ``hd_host_count`` and
-       ``hd_host_csr`` passed every check. ``hd_host_evt``, now taken at the
-       block's 24 event sources, passed every check but hold at the slow
-       corner (-25.6 ps at 29 endpoints after routing, from clock skew across
-       its die of 860 um). ``hd_host_load`` missed setup by 6.1 ps and hold
-       by 204.2 ps at the slow corner before its issue pointer and the second
-       hold repair changed, and has not been laid out since. ``hd_age`` has no
-       routed result: its first layout was stopped 46.4 ns short of setup at
-       the tail RAM's mask pins, and it has not been laid out since each tail
-       word got a RAM of its own. The largest modules of ``hd_parse``
-       (``hd_parse_header``, 80,577 cells), ``hd_egress``
-       (``hd_egress_strip``, 70,422) and ``hd_bind`` (``hd_bind_wb``,
-       102,773) are past 40,000 cells alone, and the other units were not
-       split.
+     - Missed. ``make pnr`` lays out every unit, whole, at a reduced size or
+       module by module (README, section 5.1), and fails. Eighteen designs pass
+       every check: ``hd_parse`` and ``hd_egress`` whole at full size,
+       ``hd_cmgr`` whole at 20 engines of two cells, six modules of
+       ``hd_ftab``, four of ``hd_seg`` and five of ``hd_host`` (three of
+       those laid out before the second hold repair and not since). These
+       have no passing layout: ``hd_pbuf`` (setup -1,492 ps on its first die,
+       unregistered descriptor read data to the engines) and ``hd_bind``
+       (-2,341 ps, snapshot responses into the write-back merge and on to
+       its ports), neither laid out on its smaller die; ``hd_mem`` (5,567
+       router violations beside its register files); ``hd_engine``
+       (-20,300 ps after placement from the staged automaton load, and
+       -2,042 ps on the scan loop in an earlier run); ``hd_ret`` (hold
+       -628 ps after 195,677 buffers, setup -501 ps, routing overflow);
+       ``hd_ret_mem`` (timing, routing and proof met, one netlist run failed
+       on a testbench probe mended after the run); ``hd_age`` (not finished
+       since the tail RAM was split by word); ``hd_host_evt`` (hold
+       -25.6 ps at 29 endpoints); ``hd_ftab_fp`` and ``hd_ftab_half`` (6,197
+       router violations at best), ``hd_ftab_dlv`` (stopped before detailed
+       routing) and ``hd_ftab_op`` (not laid out); ``hd_seg_hold`` (3,755
+       violations when stopped), ``hd_seg_readback`` (routing congestion),
+       ``hd_seg_buckets``, ``hd_seg_chunks`` and ``hd_seg_records`` (501 to
+       12,190 violations). Modules with many 128 by 64 register files fail
+       detailed routing on M4 at the macro edges. The own logic of
+       ``hd_ftab`` and ``hd_seg`` outside their modules and the top's own
+       logic are in no layout, and the reduced layouts of ``hd_cmgr``,
+       ``hd_ftab`` and ``hd_seg`` leave the fan-outs and read selects of
+       their full-size tables to synthesis's estimate.
+   * - Port timing against the clock tree
+     - The constraints time every port against the clock at its source,
+       with a minimum input delay of 30 ps, while a layout's registers see
+       the clock after its tree: 480 to 840 ps on dies of about 500 um. Every
+       input then needs hold buffers (45,000 in the reduced ``hd_cmgr``,
+       78,000 in ``hd_mem``, 195,677 in ``hd_ret``, which still missed), and
+       every output loses that much setup. Units with unregistered ports
+       (``hd_pbuf``'s descriptor and frame reads, ``hd_bind``'s snapshot
+       responses and ``cpl`` handshakes) suffer most.
+   * - Netlist runs
+     - The netlist runs cover 8 of the 33 engine tests and 3 of the 8
+       ``pbuf`` tests, because each takes minutes on the netlist, and they
+       leave out the testbench checks that read signals inside the design.
+       The binder tests' formal checkers find no target in the netlist.
 
 6 Limitations
 =============

@@ -2239,7 +2239,7 @@ age_tail_race          the wheel alone, six entries armed at the next tick and t
 The tests in the table below are copies of flow table unit tests, built
 with 128 half-open sets and a fingerprint store of 2^16 buckets
 (``FP_BUCKET_BITS``), the sizes at which the unit's tables are laid out
-(README, section 5.2). Each runs the stimulus, seed and checks of the test it
+(Hiddenite-DPI Implementation, section 4). Each runs the stimulus, seed and checks of the test it
 copies. They are the netlist runs of the fingerprint store, the half-open
 table and the retry queue.
 
