@@ -352,9 +352,9 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        the interrupt at the producer write's response.
    * - Place and route
      - Missed. ``make pnr`` lays out every unit, whole, at a reduced size or
-       module by module (README, section 5.1), and fails. Eighteen designs pass
+       module by module (README, section 5.1), and fails. Nineteen designs pass
        every check: ``hd_parse`` and ``hd_egress`` whole at full size,
-       ``hd_cmgr`` whole at 20 engines of two cells, six modules of
+       ``hd_cmgr`` whole at 20 engines of two cells, ``hd_ret_mem`` whole, six modules of
        ``hd_ftab``, four of ``hd_seg`` and five of ``hd_host`` (three of
        those laid out before the second hold repair and not since). These
        have no passing layout: ``hd_pbuf`` (setup -1,492 ps on its first die,
@@ -365,8 +365,7 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        (-20,300 ps after placement from the staged automaton load, and
        -2,042 ps on the scan loop in an earlier run); ``hd_ret`` (hold
        -628 ps after 195,677 buffers, setup -501 ps, routing overflow);
-       ``hd_ret_mem`` (timing, routing and proof met, one netlist run failed
-       on a testbench probe mended after the run); ``hd_age`` (not finished
+``hd_age`` (not finished
        since the tail RAM was split by word); ``hd_host_evt`` (hold
        -25.6 ps at 29 endpoints); ``hd_ftab_fp`` and ``hd_ftab_half`` (6,197
        router violations at best), ``hd_ftab_dlv`` (stopped before detailed
