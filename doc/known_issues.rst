@@ -354,8 +354,8 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
      - Missed. ``make pnr`` lays out every unit, whole, at a reduced size or
        module by module (README, section 5.1), and fails. Nineteen designs pass
        every check: ``hd_parse`` and ``hd_egress`` whole at full size,
-       ``hd_cmgr`` whole at 20 engines of two cells, ``hd_ret_mem`` whole, six modules of
-       ``hd_ftab``, four of ``hd_seg`` and five of ``hd_host`` (three of
+       ``hd_cmgr`` whole at 20 engines of two cells, ``hd_ret_mem`` whole,
+       six modules of ``hd_ftab``, four of ``hd_seg`` and five of ``hd_host`` (three of
        those laid out before the second hold repair and not since). These
        have no passing layout: ``hd_pbuf`` (setup -1,492 ps on its first die,
        unregistered descriptor read data to the engines) and ``hd_bind``
@@ -387,6 +387,11 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        every output loses that much setup. Units with unregistered ports
        (``hd_pbuf``'s descriptor and frame reads, ``hd_bind``'s snapshot
        responses and ``cpl`` handshakes) suffer most.
+   * - Unreset qualifier in the chunk allocator
+     - ``candidate_stale`` of ``hd_seg_chunks`` is control state without a
+       reset. It only qualifies ``candidate_valid``, which is reset, and is
+       computed again every cycle, so no test shows it, but it breaks the
+       rule that control state is reset.
    * - Netlist runs
      - The netlist runs cover 8 of the 33 engine tests and 3 of the 8
        ``pbuf`` tests, because each takes minutes on the netlist, and they
