@@ -544,6 +544,9 @@ $(foreach module,$(PNR_ALL),$(eval $(call pnr_synth,$(module))))
 # The summary of each module holds its figures and one line per check, PASS
 # or FAIL with the reason. Every check runs that has its inputs, and the
 # target fails if any check fails or can't run.
+# The layouts run one after another, each on every core, because several
+# large layouts at once outgrow the memory of an 8-core machine of 24 GB
+.NOTPARALLEL: pnr
 pnr: $(PNR_SELECTED:%=pnr-%)
 	for module in $(PNR_SELECTED); do cat $(BUILD)/pnr/$$module/summary.txt; done
 	$(if $(and $(filter hd_top,$(TOP)),$(PNR_MISSING)),echo "FAILED: no layout of $(PNR_MISSING)"; exit 1)
