@@ -330,7 +330,7 @@ SYNTH_SUMMARY = { $(TOOLS_DIR)/synth_summary.sh $(if $1,-b $1) $(if $2,-t $2) $3
 # that the flow's own make runs its stages one after another. PNR_CORES is
 # the flow's NUM_CORES.
 PNR_EXE   ?= $(shell command -v laypnr)
-PNR_CORES ?= 3
+PNR_CORES ?= $(NPROC)
 
 # $(call PNR_FLOW,TOP,NETLIST,SDC,CONFIG,DIR,RUNNER): results, reports and
 # logs of the flow under DIR, its output in DIR/flow.log
