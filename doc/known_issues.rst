@@ -262,6 +262,12 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        estimated from fan-out, so a long wire across the block is not seen,
        and paths inside a unit that synthesis's estimate meets miss by up to
        226.5 ps on it. 425 MHz at the ASAP7 slow corner is not shown.
+       Register slices at every client port of ``hd_mem``, with the writes
+       kept in order across them by address, took the block to -473.0 ps in
+       a branch, with the unit tests of ``mem``, ``ret`` and ``common``, the
+       proofs of ``hd_mem``, ``top_smoke`` and ``top_line_rate`` passing. They
+       are not in this tree, because the other top-level tests had not run
+       on them.
    * - Block netlist simulation
      - Not a check of ``make pnr``. ``make pnr-block`` runs
        ``top_reset_access`` on the block's synthesized netlist from x, and
@@ -352,32 +358,32 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        the interrupt at the producer write's response.
    * - Place and route
      - Missed. ``make pnr`` lays out every unit, whole, at a reduced size or
-       module by module (README, section 5.1), and fails. Nineteen designs pass
-       every check: ``hd_parse`` and ``hd_egress`` whole at full size,
+       module by module (README, section 5.1), and fails. Nineteen designs
+       pass every check: ``hd_parse`` and ``hd_egress`` whole at full size,
        ``hd_cmgr`` whole at 20 engines of two cells, ``hd_ret_mem`` whole,
-       six modules of ``hd_ftab``, four of ``hd_seg`` and five of ``hd_host`` (three of
-       those laid out before the second hold repair and not since). These
-       have no passing layout: ``hd_pbuf`` (setup -1,492 ps on its first die,
-       unregistered descriptor read data to the engines) and ``hd_bind``
-       (-2,341 ps, snapshot responses into the write-back merge and on to
-       its ports), neither laid out on its smaller die; ``hd_mem`` (5,567
-       router violations beside its register files); ``hd_engine``
-       (-20,300 ps after placement from the staged automaton load, and
-       -2,042 ps on the scan loop in an earlier run); ``hd_ret`` (hold
-       -628 ps after 195,677 buffers, setup -501 ps, routing overflow);
-``hd_age`` (not finished
-       since the tail RAM was split by word); ``hd_host_evt`` (hold
-       -25.6 ps at 29 endpoints); ``hd_ftab_fp`` and ``hd_ftab_half`` (6,197
-       router violations at best), ``hd_ftab_dlv`` (stopped before detailed
-       routing) and ``hd_ftab_op`` (not laid out); ``hd_seg_hold`` (3,755
-       violations when stopped), ``hd_seg_readback`` (routing congestion),
-       ``hd_seg_buckets``, ``hd_seg_chunks`` and ``hd_seg_records`` (501 to
-       12,190 violations). Modules with many 128 by 64 register files fail
-       detailed routing on M4 at the macro edges. The own logic of
-       ``hd_ftab`` and ``hd_seg`` outside their modules and the top's own
-       logic are in no layout, and the reduced layouts of ``hd_cmgr``,
-       ``hd_ftab`` and ``hd_seg`` leave the fan-outs and read selects of
-       their full-size tables to synthesis's estimate.
+       six modules of ``hd_ftab``, four of ``hd_seg`` and five of
+       ``hd_host``. These have no passing layout: ``hd_bind`` (setup -7.3 ps
+       at the slow corner at 5 endpoints on its die of 500 um, every other
+       check passed); ``hd_pbuf`` (setup -1,492 ps on its first die, from
+       unregistered descriptor read data to the engines, and unrouted nets
+       after detailed routing on its die of 800 um); ``hd_mem`` (5,567
+       router violations beside its register files, and extraction failed
+       on the run at 30% utilization); ``hd_engine`` (-20,300 ps after
+       placement from the staged automaton load, and -2,042 ps on the scan
+       loop in an earlier run); ``hd_ret`` (hold -628 ps after 195,677
+       buffers, setup -501 ps, routing overflow); ``hd_age`` (unrouted nets
+       after detailed routing since the tail RAM was split by word);
+       ``hd_host_evt`` (hold -25.6 ps at 29 endpoints); ``hd_ftab_fp`` and
+       ``hd_ftab_half`` (6,197 router violations at best), ``hd_ftab_dlv``
+       (global routing congested) and ``hd_ftab_op`` (not laid out);
+       ``hd_seg_hold`` (3,755 violations when stopped), ``hd_seg_readback``
+       (routing congestion), ``hd_seg_buckets``, ``hd_seg_chunks`` and
+       ``hd_seg_records`` (501 to 12,190 violations). Modules with many 128
+       by 64 register files fail detailed routing on M4 at the macro edges.
+       The own logic of ``hd_ftab`` and ``hd_seg`` outside their modules and
+       the top's own logic are in no layout, and the reduced layouts of
+       ``hd_cmgr``, ``hd_ftab`` and ``hd_seg`` leave the fan-outs and read
+       selects of their full-size tables to synthesis's estimate.
    * - Port timing against the clock tree
      - The constraints time every port against the clock at its source,
        with a minimum input delay of 30 ps, while a layout's registers see
