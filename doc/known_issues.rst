@@ -304,8 +304,9 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        passing.
    * - CI time
      - Missed. The last run of ``.ci/run`` on a fresh clone with 8 cores and an
-       empty HOME passed in 74.4 minutes and 490.7 processor minutes against
-       the aim of 30 minutes. With the coverage counters, the block's part
+       empty HOME passed in 55.6 minutes and 382.3 processor minutes against
+       the aim of 30 minutes. The run before it took 74.4 minutes and 490.7
+       processor minutes. With the coverage counters, the block's part
        and the suite binary took 2,165 s of wall time and 6,173 processor
        seconds, and the runs 21,191 processor seconds, with the longest
        cycle-based runs near twice their times without counters
@@ -314,12 +315,12 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        loaded the block's precompiled header of about 180 MB: the suite of 64
        tests alone compiled in 2,427.7 processor seconds against 3,453.2 split,
        measured on the shared machine. No run pinned to two cores was made.
-       Half the processor time, about 237 minutes, estimates such a run, far
+       Half the processor time, about 191 minutes, estimates such a run, far
        above the aim of 100 minutes and the 120 minutes at which CI stops a
        run. Most of the time is the cycle-based runs of the block.
    * - Coverage
      - Met for lines and branches at the top level. ``make coverage`` in the
-       last CI run gave 97.2% of the lines and 96.1% of the branches of
+       last CI run gave 97.2% of the lines and 96.3% of the branches of
        ``rtl/`` over the 64 top-level runs of the cycle-based simulator, with
        ``common`` lowest (72.1% and 79.9%) and ``host`` next (90.9% and
        90.4%). The checkers and the RAM macro models are excluded, each with
