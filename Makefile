@@ -656,7 +656,7 @@ pnr-%: FORCE
 # COVERAGE_TARGET fails it too, unless COVERAGE_KNOWN names the known issue.
 COVERAGE        ?= $(if $(filter coverage,$(MAKECMDGOALS)),1)
 COVERAGE_TARGET := 90
-COVERAGE_KNOWN  := lines and branches below the target (Hiddenite-DPI Known Issues, section 4)
+COVERAGE_KNOWN  := lines and branches below the target (Hiddenite-DPI Known Issues, section 5)
 COVERAGE_DIR    := $(BUILD)/coverage
 COVERAGE_EXCLUDE := dv/coverage/exclusions.txt
 COVERAGE_POINTS  := dv/top/env/hd_tb_cover.sv

@@ -210,6 +210,17 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        clear, which is aimed at a block read, may come later than before,
        which was not measured. Whether the two entries were late within the
        7 us of the expiry target or lost was not found.
+
+5 Targets missed or not yet measured
+====================================
+
+The targets of the requirements listed below are missed or have not been
+measured. None has been rewritten or waived.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
    * - Target
      - State
    * - Start-up of the full-size tests

@@ -1794,7 +1794,7 @@ The time limits of the proofs and the mutants were not changed, because no
 run of ``make formal`` or ``make mutants`` was measured here. Neither
 ``.ci/run`` nor the whole suite was run, and no run was pinned to two
 cores. The estimate of the CI time from these figures is given in the
-Hiddenite-DPI Known Issues, section 4.
+Hiddenite-DPI Known Issues, section 5.
 
 3.5 Segment store unit tests
 ----------------------------
@@ -2411,7 +2411,7 @@ are built only when ``COVERAGE`` is set, which the coverage goal of
 without counters (section 4.2), which took the counters of the block,
 engine aside, from 259,436 to 112,826. Section 3.4.2 gives the build and
 run times measured before and after that change, and the Hiddenite-DPI
-Known Issues, section 4, the estimate of the CI time made from them.
+Known Issues, section 5, the estimate of the CI time made from them.
 
 4.5 Results
 -----------
