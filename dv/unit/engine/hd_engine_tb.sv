@@ -2511,6 +2511,76 @@ module hd_engine_tb
     check_record(flow_cell);
   endtask
 
+  // The single alert of a reason among the events from index first on
+  function automatic void check_alert(int first, hd_alert_e reason, bit dir, logic [31:0] seq,
+                                      int length);
+    hd_alert_body_t body;
+    int found = 0;
+    for (int i = first; i < events.size(); i++) begin
+      if (events[i].hdr.kind != EVENT_ALERT || events[i].hdr.reason != 8'(reason)) continue;
+      found++;
+      body = hd_alert_body_t'(events[i].body);
+      if (body.dir != 8'(dir) || body.seq != seq || body.length != SEQ_W'(length)) begin
+        $display("ERROR: ",
+                 "%s alert: dir %0d seq %h length %0d, expected dir %0d seq %h length %0d",
+                 reason.name(), body.dir, body.seq, body.length, dir, seq, length);
+        errors++;
+      end
+    end
+    if (found != 1) begin
+      $display("ERROR: ", "%0d %s alerts, expected 1", found, reason.name());
+      errors++;
+    end
+  endfunction
+
+  // Resends compared with the retained copy after a handshake, with nothing
+  // acknowledged. A conflict alert gives the segment's own payload length,
+  // also when the segment runs past the scan point, and a gap alert the
+  // compared range.
+  task automatic scenario_ret_alert_length();
+    int flow_cell = 5;
+    int handle;
+    int first;
+    byte stream[$];
+    byte none[$];
+    logic [31:0] a = 32'h5A00_0000;
+    logic [31:0] b = 32'h5B00_0000;
+    append_random(stream, 2500, "xyz");
+
+    model_start(flow_cell, base_record(flow_cell));
+    deliver(flow_cell, CTX_FRESH, model_rec[flow_cell]);
+    send_segment(flow_cell, 0, a, 0, 8'h02, none, 1, 65535, 1, handle);
+    send_segment(flow_cell, 1, b, a + 1, 8'h12, none, 1, 65535, 1, handle);
+    send_segment(flow_cell, 0, a + 1, b + 1, 8'h10, none, 1, 65535, 1, handle);
+    for (int part = 0; part < 4; part++) begin
+      send_part(flow_cell, 0, a + 1 + 500 * part, b + 1, stream, 500 * part, 500);
+    end
+    wait_quiet();
+
+    // 217 bytes below the scan point, one of them changed, and 26 above
+    first = events.size();
+    send_changed(flow_cell, 0, a + 1 + 1783, b + 1, stream, 1783, 243, 100);
+    wait_quiet();
+    check_alert(first, ALERT_CONFLICT, 0, a + 1 + 1783, 243);
+
+    // Wholly below the scan point
+    first = events.size();
+    send_changed(flow_cell, 0, a + 1 + 1200, b + 1, stream, 1200, 300, 10);
+    wait_quiet();
+    check_alert(first, ALERT_CONFLICT, 0, a + 1 + 1200, 300);
+
+    // A read error on 100 bytes below the scan point: forwarded, and the
+    // 50 bytes above it are appended and scanned
+    first = events.size();
+    ret_force[flow_cell].push_back(RET_ERROR);
+    send_part(flow_cell, 0, a + 1 + 1900, b + 1, stream, 1900, 150);
+    wait_quiet();
+    check_alert(first, ALERT_GAP, 0, a + 1 + 1900, 100);
+
+    check_hits(flow_cell);
+    check_record(flow_cell);
+  endtask
+
   task automatic scenario_ret_window();
     int flow_cell = 6;
     byte stream[$];
@@ -4352,39 +4422,40 @@ module hd_engine_tb
 
   task automatic run_scenario();
     case (TEST)
-      "inorder":       scenario_inorder();
-      "retransmit":    scenario_retransmit();
-      "window":        scenario_window();
-      "rst":           scenario_rst();
-      "lanes":         scenario_lanes();
-      "order":         scenario_order();
-      "snapshot":      scenario_snapshot();
-      "wrap":          scenario_wrap();
-      "control":       scenario_control();
-      "reread":        scenario_reread();
-      "rst_ahead":     scenario_rst_ahead();
-      "reload":        scenario_reload();
-      "synack":        scenario_synack();
-      "store":         scenario_store();
-      "expiry_rejoin": scenario_expiry_rejoin();
-      "ret_classes":   scenario_ret_classes();
-      "ret_ack":       scenario_ret_ack();
-      "ret_window":    scenario_ret_window();
-      "ret_wrap":      scenario_ret_wrap();
-      "ret_teardown":  scenario_ret_teardown();
-      "ret_hold":      scenario_ret_hold();
-      "ret_syn":       scenario_ret_syn();
-      "syn_data":      scenario_syn_data();
-      "synack_ack":    scenario_synack_ack();
-      "early_drop":    scenario_early_drop();
-      "parked_drop":   scenario_parked_drop();
-      "ret_fin":       scenario_ret_fin();
-      "ret_rate":      scenario_ret_rate();
-      "ret_undo":      scenario_ret_undo();
-      "expiry_wait":   scenario_expiry_wait();
-      "expiry_scan":   scenario_expiry_scan();
-      "synack_repeat": scenario_synack_repeat();
-      "release_job":   scenario_release_job();
+      "inorder":          scenario_inorder();
+      "retransmit":       scenario_retransmit();
+      "window":           scenario_window();
+      "rst":              scenario_rst();
+      "lanes":            scenario_lanes();
+      "order":            scenario_order();
+      "snapshot":         scenario_snapshot();
+      "wrap":             scenario_wrap();
+      "control":          scenario_control();
+      "reread":           scenario_reread();
+      "rst_ahead":        scenario_rst_ahead();
+      "reload":           scenario_reload();
+      "synack":           scenario_synack();
+      "store":            scenario_store();
+      "expiry_rejoin":    scenario_expiry_rejoin();
+      "ret_classes":      scenario_ret_classes();
+      "ret_ack":          scenario_ret_ack();
+      "ret_window":       scenario_ret_window();
+      "ret_wrap":         scenario_ret_wrap();
+      "ret_teardown":     scenario_ret_teardown();
+      "ret_hold":         scenario_ret_hold();
+      "ret_syn":          scenario_ret_syn();
+      "syn_data":         scenario_syn_data();
+      "synack_ack":       scenario_synack_ack();
+      "early_drop":       scenario_early_drop();
+      "parked_drop":      scenario_parked_drop();
+      "ret_fin":          scenario_ret_fin();
+      "ret_rate":         scenario_ret_rate();
+      "ret_undo":         scenario_ret_undo();
+      "ret_alert_length": scenario_ret_alert_length();
+      "expiry_wait":      scenario_expiry_wait();
+      "expiry_scan":      scenario_expiry_scan();
+      "synack_repeat":    scenario_synack_repeat();
+      "release_job":      scenario_release_job();
       default: begin
         $display("ERROR: ", "unknown scenario %s", TEST);
         errors++;
