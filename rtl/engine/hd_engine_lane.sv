@@ -564,10 +564,11 @@ module hd_engine_lane
   // Events
   // ---------------------------------------------------------------------------
 
-  logic      [31:0] slot_word;
-  hd_event_t        alert_event;
-  hd_event_t        reuse_event;
-  hd_alert_e        alert_code;
+  logic      [     31:0] slot_word;
+  hd_event_t             alert_event;
+  hd_event_t             reuse_event;
+  hd_alert_e             alert_code;
+  logic      [LEN_W-1:0] alert_length;
 
   assign slot_word = cell_slot_valid ? 32'(cell_slot) : 32'hFFFF_FFFF;
 
@@ -583,6 +584,11 @@ module hd_engine_lane
     endcase
   end
 
+  // A gap alert announces the compared range that went out unchecked. Every
+  // other alert, a conflict with the retained copy included, gives the
+  // segment's own payload length.
+  assign alert_length = alert_code == ALERT_GAP ? compare_length : desc_payload_len;
+
   hd_engine_event u_event (
       .alert_code (alert_code),
       .key        (record.key_line.key),
@@ -590,7 +596,7 @@ module hd_engine_lane
       .slot_word  (slot_word),
       .dir        (desc_dir),
       .seq        (desc_tcp.seq),
-      .length     (state == LANE_RET_WAIT ? compare_length : desc_payload_len),
+      .length     (alert_length),
       .timestamp  (desc_timestamp),
       .old_record (record_read_data),
       .now        (now),
