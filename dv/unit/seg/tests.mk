@@ -85,3 +85,11 @@ seg_pbuf_free_FLISTS   := rtl/common/common.f rtl/common/prims.f rtl/common/macr
 seg_pbuf_free_SRCS     := dv/unit/seg/tb_seg_pbuf_free.sv
 seg_pbuf_free_DUT      := hd_pbuf
 seg_pbuf_free_SEED     := 65
+
+# The pair stage alone, frames that carry FIN kept and dropped
+TESTS                 += seg_pair_fin
+seg_pair_fin_TOP      := tb_seg_pair_fin
+seg_pair_fin_FLISTS   := $(SEG_FLISTS)
+seg_pair_fin_SRCS     := dv/unit/seg/tb_seg_pair_fin.sv
+seg_pair_fin_DUT      := hd_seg_pair
+seg_pair_fin_SEED     := 79
