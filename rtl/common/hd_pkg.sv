@@ -1040,9 +1040,11 @@ package hd_pkg;
     DLV_END   = 2'd2
   } hd_dlv_kind_e;
 
-  // A frame's first skip bytes were already scanned. drop marks a frame
-  // whose bytes differed from an earlier arrival. holding on END tells the
-  // engine whether the flow still holds segments.
+  // The length of a frame is its payload length, and that of a skipped
+  // range its sequence length. A frame's first skip bytes were already
+  // scanned. drop marks a frame whose bytes differed from an earlier
+  // arrival. holding on END tells the engine whether the flow still holds
+  // segments.
   typedef struct packed {
     hd_dlv_kind_e        kind;
     logic [CELL_W-1:0]   cell_index;

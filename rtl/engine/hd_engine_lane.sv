@@ -1143,8 +1143,8 @@ module hd_engine_lane
     end
 
     // A skipped range goes to the sequencer as a segment at the range's end,
-    // which its seq carries here. A dropped frame keeps its range for the
-    // conflict alert.
+    // which its seq carries here. A dropped frame keeps its sequence number
+    // and payload length for the conflict alert.
     if (deliver_take) begin
       delivery_skip    <= dlv.kind == DLV_SKIP;
       readback_handle  <= dlv.handle;

@@ -319,6 +319,8 @@ module hd_seg_pair
   assign lost_end = frame_end;
   assign lost_lane = lane;
 
+  // A frame goes out with its payload length, which the lane puts in the
+  // conflict alert of a dropped frame. Its FIN is not counted.
   always_comb begin
     dlv_valid = '0;
     dlv = walker_dlv;
@@ -329,7 +331,7 @@ module hd_seg_pair
       dlv.dir                   = frame.dir;
       dlv.handle                = frame.handle;
       dlv.seq                   = hole ? lane : frame.seq;
-      dlv.length                = hole ? frame.seq - lane : span_of(frame.length, frame.fin);
+      dlv.length                = hole ? frame.seq - lane : SEQ_W'(frame.length);
       dlv.skip                  = keep_action && !hole ? skip : '0;
       dlv.drop                  = action == ACT_DROP;
       dlv.holding               = 1'b1;

@@ -1000,7 +1000,7 @@ module hd_engine_tb
     item.kind = DLV_FRAME;
     item.dir = dir;
     item.seq = seq;
-    item.length = payload.size() + fin;
+    item.length = payload.size();
     item.payload = payload;
     item.fin = fin;
     item.drop = drop;
