@@ -925,13 +925,17 @@ top_clear_visit        TABLE_BUCKETS 10, TIMEOUT_UDP 6 units, every HBM answer a
                        and CTRL.TABLE_CLEAR is aimed at the first response beat of the wheel's
                        next block read (-1 to +1 cycles); fails when CLEAR_BUSY stays set
                        longer than the start-up clear plus 256 cycles, a record of a cleared
-                       flow differs from the model's, is formed after the clear ends, or is
-                       formed more than 2 us after the clear write for a flow whose window
-                       opened after it (a task lookup offered before the clear may wait for
-                       the flow table's part of it), no record comes by the next flows'
-                       window, no point has a
-                       block-read beat in the clear write's cycle, or flows on cleared tuples
-                       after the last clear are not new or do not expire in their windows
+                       flow differs from the model's, comes outside its window or after the
+                       clear ends, or is formed more than 2 us after the clear write for a
+                       flow whose window opened after it (a task lookup offered before the
+                       clear may wait for the flow table's part of it), no record comes by
+                       the next flows' window, no point has a block-read beat in the clear
+                       write's cycle, or flows on cleared tuples after the last clear are not
+                       new or do not expire in their windows.
+                       The window of a cleared flow closes one tick and 3 us after the later
+                       of its deadline and its timeout counted from the end of the 1,024 ns
+                       unit in which its key line was written, because an insert is placed
+                       from its notice (Hiddenite-DPI Interface, section 7.2)
 ====================== ==========================================================================
 
 The page share test keeps its benign frames at 9,000 B, the size that needs

@@ -133,6 +133,129 @@ module tb_top_clear_visit;
   /* verilator lint_on BLKSEQ */
 
   // ---------------------------------------------------------------------------
+  // Wheel trace
+  // ---------------------------------------------------------------------------
+
+  // Lines by slot (key line writes with their timer field, record reads by
+  // source) and by flow ID (timer block entries), with block reads by address
+  string      slot_trace     [int][$];
+  string      entry_trace    [bit [31:0]][$];
+  longint unsigned block_reads [bit [39:0]][$];
+  longint unsigned key_written [bit [31:0]];
+  bit  [39:0] write_queue    [$];
+
+  function automatic void trace_reset();
+    slot_trace.delete();
+    entry_trace.delete();
+    block_reads.delete();
+    key_written.delete();
+  endfunction
+
+  /* verilator lint_off BLKSEQ */
+  always @(posedge h.clk) begin
+    longint unsigned now;
+    bit [39:0] addr;
+    bit [511:0] line;
+    bit [63:0] entry;
+    now = longint'(h.time_ns);
+    if (!h.rst_n) begin
+      write_queue.delete();
+    end else begin
+      if (h.m_axi_hbm_awvalid && h.m_axi_hbm_awready) write_queue.push_back(h.m_axi_hbm_awaddr);
+      if (h.m_axi_hbm_wvalid && h.m_axi_hbm_wready && write_queue.size() > 0) begin
+        addr = write_queue.pop_front();
+        line = h.m_axi_hbm_wdata;
+        if (addr >= TABLE_BASE && addr < SEGMENT_BASE && addr[6:0] == 7'd0) begin
+          if (line[15] && !key_written.exists(line[8*KEY_FLOW_ID+:32])) begin
+            key_written[line[8*KEY_FLOW_ID+:32]] = now;
+          end
+          slot_trace[int'((addr - TABLE_BASE) >> 7)].push_back($sformatf(
+              "%0d key line written, timer field %04x (stamp %0d, valid %0b)", now, line[15:0],
+              line[8:0], line[15]));
+        end
+        if (addr >= TIMER_BASE && addr < RETAIN_BASE) begin
+          for (int w = 1; w < 8; w++) begin
+            entry = line[64*w+:64];
+            entry_trace[entry[63:32]].push_back($sformatf(
+                "%0d entry in block %0d word %0d, slot %0d, stamp %0d, next %0d (valid %0b)", now,
+                (addr - TIMER_BASE) >> 6, w, entry[22:0], entry[31:23], line[21:0], line[63]));
+          end
+        end
+      end
+      if (h.m_axi_hbm_arvalid && h.m_axi_hbm_arready) begin
+        addr = h.m_axi_hbm_araddr;
+        if (addr >= TABLE_BASE && addr < SEGMENT_BASE) begin
+          slot_trace[int'((addr - TABLE_BASE) >> 7)].push_back($sformatf(
+              "%0d record read, source %0d, line %0d, length %0d", now, h.m_axi_hbm_arid[7:6],
+              addr[6], h.m_axi_hbm_arlen + 1));
+        end
+        if (addr >= TIMER_BASE && addr < RETAIN_BASE) begin
+          for (int l = 0; l <= int'(h.m_axi_hbm_arlen); l++) begin
+            block_reads[addr+40'(64*l)].push_back(now);
+          end
+        end
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // Everything seen at the ports for one flow of the model
+  function automatic void show_flow(hd_ref_flow flow, string why);
+    int slots[$] = '{
+        2 * flow.desc.bucket1,
+        2 * flow.desc.bucket1 + 1,
+        2 * flow.desc.bucket2,
+        2 * flow.desc.bucket2 + 1
+    };
+    $display("%s: %s: flow %08x %s, last time %0d, deadline %0d, buckets %0d and %0d", h.test, why,
+             flow.desc.flow_id, flow.desc.key_text, flow.last_time, model.age.deadline(flow),
+             flow.desc.bucket1, flow.desc.bucket2);
+    foreach (slots[s]) begin
+      string lines[$];
+      if (!slot_trace.exists(slots[s])) continue;
+      lines = slot_trace[slots[s]];
+      foreach (lines[t]) $display("%s:   slot %0d: %s", h.test, slots[s], lines[t]);
+    end
+    if (entry_trace.exists(flow.desc.flow_id)) begin
+      string entries[$] = entry_trace[flow.desc.flow_id];
+      foreach (entries[t]) begin
+        string text = entries[t];
+        longint unsigned block;
+        longint unsigned written;
+        void'($sscanf(text, "%d entry in block %d", written, block));
+        $display("%s:   %s", h.test, text);
+        if (block_reads.exists(TIMER_BASE + 40'(64 * block))) begin
+          longint unsigned reads[$] = block_reads[TIMER_BASE+40'(64*block)];
+          foreach (reads[r]) begin
+            if (reads[r] >= written) $display("%s:     block %0d read at %0d", h.test, block, reads[r]);
+          end
+        end
+      end
+    end
+  endfunction
+
+  // An insert's entry is placed by its timeout from the end of the 1,024 ns
+  // unit in which its notice is taken, which may be later than the deadline.
+  // The notice is taken once its key line write has entered the memory
+  // queue, and that write is seen here as it leaves.
+  function automatic longint unsigned insert_due(hd_ref_flow flow);
+    longint unsigned due = model.age.deadline(flow);
+    longint unsigned unit_end;
+    if (!key_written.exists(flow.desc.flow_id)) return due;
+    unit_end = 1024 * (key_written[flow.desc.flow_id] / 1024 + 1);
+    if (unit_end + model.age.timeout_ns(flow.state) > due) due = unit_end + model.age.timeout_ns(flow.state);
+    return due;
+  endfunction
+
+  function automatic hd_ref_flow flow_by_id(bit [31:0] flow_id);
+    foreach (model.flow_order[i]) begin
+      if (model.flows[model.flow_order[i]].desc.flow_id == flow_id) return model.flows[model.flow_order[i]];
+    end
+    foreach (model.flows[k]) if (model.flows[k].desc.flow_id == flow_id) return model.flows[k];
+    return null;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Set-up and flows
   // ---------------------------------------------------------------------------
 
@@ -168,6 +291,7 @@ module tb_top_clear_visit;
     model.age.timeout_udp = UDP_UNITS;
     h.rx_frames.delete();
     h.tx_frames.delete();
+    trace_reset();
     sb.got_blocks.delete();
     sb.got_events.delete();
   endfunction
@@ -269,6 +393,12 @@ module tb_top_clear_visit;
     late_records = 0;
     model.age.finish(model, far);
     foreach (model.events[i]) begin
+      hd_ref_flow flow = flow_by_id(model.events[i].hdr.flow_id);
+      if (model.events[i].hdr.reason == END_EXPIRY && flow != null) begin
+        model.age.latest[i] = insert_due(flow) + model.age.tick_ns + model.age.slack_ns;
+      end
+    end
+    foreach (model.events[i]) begin
       by_text[hd_ref_scoreboard::event_text(model.events[i])].push_back(i);
     end
     foreach (sb.got_events[g]) begin
@@ -308,8 +438,10 @@ module tb_top_clear_visit;
     end
     foreach (model.events[i]) begin
       if (!taken.exists(i) && model.age.latest[i] < clear_ns) begin
+        hd_ref_flow flow = flow_by_id(model.events[i].hdr.flow_id);
         sb.error($sformatf("%s: no expiry record of flow %08x, due by %0d ns, before the clear at %0d ns",
                            label, model.events[i].hdr.flow_id, model.age.latest[i], clear_ns));
+        if (flow != null) show_flow(flow, "missing");
       end
     end
     return records;
