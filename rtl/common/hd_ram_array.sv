@@ -170,8 +170,11 @@ module hd_ram_array #(
   end
 
   logic [       PADDED_WIDTH-1:0] padded_write_data;
-  logic [       PADDED_WIDTH-1:0] row_read_data     [ROWS];
+
+  // The pad bits of the read data are never used
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [       PADDED_WIDTH-1:0] selected_read;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [     EXTENDED_WIDTH-1:0] write_extended;
   logic [     EXTENDED_WIDTH-1:0] read_extended;
   logic [          ROW_WIDTH-1:0] write_row;
@@ -187,6 +190,127 @@ module hd_ram_array #(
   assign read_row       = read_extended[EXTENDED_WIDTH-1-:ROW_WIDTH];
   assign write_word     = write_extended[ROW_ADDRESS_WIDTH-1-:MACRO_ADDRESS_WIDTH];
   assign read_word      = read_extended[ROW_ADDRESS_WIDTH-1-:MACRO_ADDRESS_WIDTH];
+
+  if (FOLD > 1) begin : g_folded
+    logic [FOLD_WIDTH-1:0] read_slot_q;
+
+    always_ff @(posedge clk) begin
+      if (read_enable) begin
+        read_slot_q <= read_extended[FOLD_WIDTH-1:0];
+      end
+    end
+
+    // Every slot carries the write data, and the mask picks one
+    for (genvar slot = 0; slot < FOLD; slot++) begin : g_slot
+      assign slot_write[slot] = write_extended[FOLD_WIDTH-1:0] == FOLD_WIDTH'(slot);
+      assign padded_write_data[slot*WIDTH+:WIDTH] = write_data;
+    end
+
+    if (PADDED_WIDTH > FOLD * WIDTH) begin : g_pad
+      assign padded_write_data[PADDED_WIDTH-1:FOLD*WIDTH] = '0;
+    end
+
+    assign read_data = selected_read[read_slot_q*WIDTH+:WIDTH];
+  end else begin : g_unfolded
+    assign slot_write = 1'b1;
+
+    // Lanes padded to whole columns
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      localparam int PADDED = lane * PADDED_LANE_WIDTH;
+      localparam int LOGICAL = lane * LANE_WIDTH;
+
+      assign padded_write_data[PADDED+:LANE_WIDTH] = write_data[LOGICAL+:LANE_WIDTH];
+      assign read_data[LOGICAL+:LANE_WIDTH] = selected_read[PADDED+:LANE_WIDTH];
+
+      if (PADDED_LANE_WIDTH > LANE_WIDTH) begin : g_pad
+        assign padded_write_data[PADDED+LANE_WIDTH+:PADDED_LANE_WIDTH-LANE_WIDTH] = '0;
+      end
+    end
+  end
+
+  // Bit mask from the slot and the lane mask, shared by every row
+  if (SHAPE.regfile) begin : g_write_mask
+    logic [PADDED_WIDTH-1:0] padded_mask;
+
+    for (genvar slot = 0; slot < FOLD; slot++) begin : g_slot
+      for (genvar lane = 0; lane < MASK_WIDTH; lane++) begin : g_lane
+        assign padded_mask[slot*WIDTH+lane*MASK_LANE_WIDTH+:MASK_LANE_WIDTH] =
+            {MASK_LANE_WIDTH{slot_write[slot] && write_mask[lane]}};
+      end
+    end
+
+    if (PADDED_WIDTH > FOLD * WIDTH) begin : g_pad
+      assign padded_mask[PADDED_WIDTH-1:FOLD*WIDTH] = '0;
+    end
+  end
+
+`ifdef VERILATOR
+  // ---------------------------------------------------------------------------
+  // Row model
+  // ---------------------------------------------------------------------------
+  // The cycle-based simulator runs the statements of every tile at each edge,
+  // and the large tables hold thousands of tiles. It runs this model of the
+  // rows in their place. The model keeps the macro words of each row and the
+  // read data that the row's macros hold, and it reads, writes and holds as
+  // the tiles do, including a one-port row that is written and read at the
+  // same edge, whose columns all take the write and hold their read data.
+  // The model is no hardware, so it gets no coverage counters.
+  /* verilator coverage_off */
+
+  localparam logic [(1<<ROW_WIDTH)-1:0] ROW_PRESENT =
+      {(1 << ROW_WIDTH) {1'b1}} >> ((1 << ROW_WIDTH) - ROWS);
+
+  logic [PADDED_WIDTH-1:0] row_memory    [ROWS] [MACRO_DEPTH];
+  logic [PADDED_WIDTH-1:0] row_held      [ROWS];
+  logic [PADDED_WIDTH-1:0] row_write_mask;
+  logic                    row_write;
+  logic                    row_read;
+  logic                    row_shared;
+
+  assign row_write  = write_enable && ROW_PRESENT[write_row];
+  assign row_read   = read_enable && ROW_PRESENT[read_row];
+  assign row_shared = row_write && row_read && (write_row == read_row);
+
+  if (SHAPE.regfile) begin : g_regfile_mask
+    assign row_write_mask = g_write_mask.padded_mask;
+  end else begin : g_one_port_mask
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      assign row_write_mask[lane*PADDED_LANE_WIDTH+:PADDED_LANE_WIDTH] =
+          {PADDED_LANE_WIDTH{row_shared || (slot_write[0] && write_mask[lane])}};
+    end
+  end
+
+  // Only this process reads the words, so it can take a blocking write, as
+  // the macro models do. Register file rows read before they write.
+  always_ff @(posedge clk) begin
+    if (row_read && (SHAPE.regfile || !row_shared)) begin
+      row_held[read_row] <= row_memory[read_row][read_word];
+    end
+    if (row_write) begin
+      /* verilator lint_off BLKSEQ */
+      row_memory[write_row][write_word] = (row_memory[write_row][write_word] & ~row_write_mask)
+          | (padded_write_data & row_write_mask);
+      /* verilator lint_on BLKSEQ */
+    end
+  end
+
+  // Rows past the last read as zero
+  if (ROWS > 1) begin : g_row_select
+    logic [ROW_WIDTH-1:0] read_row_q;
+
+    always_ff @(posedge clk) begin
+      if (read_enable) begin
+        read_row_q <= read_row;
+      end
+    end
+
+    assign selected_read = ROW_PRESENT[read_row_q] ? row_held[read_row_q] : '0;
+  end else begin : g_one_row
+    assign selected_read = row_held[0];
+  end
+  /* verilator coverage_on */
+`else
+  logic [PADDED_WIDTH-1:0] row_read_data[ROWS];
 
   // Rows past the last read as zero, so the mux has a power-of-two size
   if (ROWS > 1) begin : g_row_select
@@ -210,63 +334,6 @@ module hd_ram_array #(
     assign selected_read = row_choice[read_row_q];
   end else begin : g_one_row
     assign selected_read = row_read_data[0];
-  end
-
-  if (FOLD > 1) begin : g_folded
-    logic [FOLD_WIDTH-1:0] read_slot_q;
-
-    always_ff @(posedge clk) begin
-      if (read_enable) begin
-        read_slot_q <= read_extended[FOLD_WIDTH-1:0];
-      end
-    end
-
-    for (genvar slot = 0; slot < FOLD; slot++) begin : g_slot
-      assign slot_write[slot] = write_extended[FOLD_WIDTH-1:0] == FOLD_WIDTH'(slot);
-    end
-
-    // Every slot carries the write data, and the mask picks one
-    for (genvar bit_index = 0; bit_index < PADDED_WIDTH; bit_index++) begin : g_bit
-      if (bit_index < FOLD * WIDTH) begin : g_data
-        assign padded_write_data[bit_index] = write_data[bit_index%WIDTH];
-      end else begin : g_pad
-        assign padded_write_data[bit_index] = 1'b0;
-      end
-    end
-
-    assign read_data = selected_read[read_slot_q*WIDTH+:WIDTH];
-  end else begin : g_unfolded
-    assign slot_write = 1'b1;
-
-    // Lanes padded to whole columns
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      for (genvar bit_index = 0; bit_index < PADDED_LANE_WIDTH; bit_index++) begin : g_bit
-        localparam int PADDED = lane * PADDED_LANE_WIDTH + bit_index;
-        localparam int LOGICAL = lane * LANE_WIDTH + bit_index;
-        if (bit_index < LANE_WIDTH) begin : g_data
-          assign padded_write_data[PADDED] = write_data[LOGICAL];
-          assign read_data[LOGICAL] = selected_read[PADDED];
-        end else begin : g_pad
-          assign padded_write_data[PADDED] = 1'b0;
-        end
-      end
-    end
-  end
-
-  // Bit mask from the slot and the lane mask, shared by every row. A loop,
-  // not a generate, keeps elaboration of large tilings fast.
-  if (SHAPE.regfile) begin : g_write_mask
-    logic [PADDED_WIDTH-1:0] padded_mask;
-
-    always_comb begin
-      padded_mask = '0;
-      for (int bit_index = 0; bit_index < PADDED_WIDTH; bit_index++) begin
-        if (bit_index / WIDTH < FOLD) begin
-          padded_mask[bit_index] = slot_write[bit_index/WIDTH]
-              && write_mask[(bit_index%WIDTH)/MASK_LANE_WIDTH];
-        end
-      end
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -502,5 +569,6 @@ module hd_ram_array #(
       end
     end
   end
+`endif
 
 endmodule
