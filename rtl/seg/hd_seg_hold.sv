@@ -689,13 +689,15 @@ module hd_seg_hold
   assign next_chunk   = walk_next_write ? walk_next_chunk : commit_next_chunk;
   assign next_frame   = walk_next_write ? walk_next_target : commit_next_frame;
 
-  for (genvar holder = 0; holder < HOLDER_COUNT; holder++) begin : g_written
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        written[holder] <= 1'b0;
-      end else if (table_write && table_write_address == HOLDER_BITS'(holder)) begin
-        written[holder] <= 1'b1;
-      end
+  // One process for all the bits, so that the cycle-based simulator sets
+  // one bit per write instead of testing every holder at each edge
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      /* verilator lint_off WIDTHCONCAT */
+      written <= '0;
+      /* verilator lint_on WIDTHCONCAT */
+    end else if (table_write) begin
+      written[table_write_address] <= 1'b1;
     end
   end
 
