@@ -1393,6 +1393,15 @@ and engine evaluate once at time 0 with their clock and reset inputs at
 their random start values, and an engine's checker saw a clock edge out of
 reset there that the block never gets.
 
+Verilator runs a model of the rows of each tiled RAM array in place of its
+macro tiles (``hd_ram_array``), because it evaluates every tile at each clock
+edge and the large tables hold about 20,000 of them. The model keeps each
+row's macro words and the read data that the row's macros hold, and it acts
+at the array's ports as the tiles do. The event-driven simulator, slang,
+synthesis and the proofs read the tiles, and the unit tests of the RAM
+wrappers run them in the event-driven simulator. Verilator's lint reads the
+model, so the tiles are linted by slang alone.
+
 The table below gives every top-level run of one ``make lint test elab`` on
 the tree, with 8 cores shared with other work at a load average of 12 to 20,
 and the event-driven runs in one memory slot. The wall times are about
@@ -2311,6 +2320,10 @@ Files                      Reason
 ``rtl/common/macros/*.sv`` simulation models of the RAM macros, which synthesis
                            takes from their libraries
 ========================== =====================================================
+
+The row model that Verilator runs in place of the tiles of ``hd_ram_array``
+(section 3.4) is built without counters by a directive in its source, and
+the tiles' lines are not compiled there, so neither is counted.
 
 4.3 Cover points
 ----------------
