@@ -83,14 +83,18 @@ module hd_ftab_chk #(
 
   logic lock_shared;
 
+  // Each pair of movers is compared once, from the held locks of the lower
+  // mover to the locks of the movers after it, because the simulator runs
+  // this at every edge
   always_comb begin
     lock_shared = 1'b0;
     for (int first = 0; first < LOCKS; first++) begin
-      for (int second = 0; second < LOCKS; second++) begin
-        if ((first / hd_ftab_pkg::MOVER_LOCKS != second / hd_ftab_pkg::MOVER_LOCKS) &&
-            lock_valid[first] && lock_valid[second] &&
-            (lock_bucket[first] == lock_bucket[second])) begin
-          lock_shared = 1'b1;
+      if (lock_valid[first]) begin
+        for (int second = (first / hd_ftab_pkg::MOVER_LOCKS + 1) * hd_ftab_pkg::MOVER_LOCKS;
+             second < LOCKS; second++) begin
+          if (lock_valid[second] && (lock_bucket[first] == lock_bucket[second])) begin
+            lock_shared = 1'b1;
+          end
         end
       end
     end
