@@ -932,6 +932,16 @@ top_clear_visit        TABLE_BUCKETS 10, TIMEOUT_UDP 6 units, every HBM answer a
                        window, no point has a
                        block-read beat in the clear write's cycle, or flows on cleared tuples
                        after the last clear are not new or do not expire in their windows
+top_ret_alert_length   20 connections, each with 2,000 bytes in order in one direction and none
+                       acknowledged, then one resend each, in both directions: changed resends
+                       across the scan point (1 to 300 bytes below it and 1 to 600 above, five
+                       fixed and one drawn), changed resends wholly below and ending at the
+                       scan point, an equal resend across it and one whose retained-copy read
+                       is answered SLVERR; fails unless every changed resend is dropped with one
+                       conflict alert that carries its sequence number, direction and payload
+                       length, the failed read is forwarded with one gap alert of the bytes
+                       below the scan point, RETAIN_CONFLICTS and MEM_ERRORS count them, or on
+                       any difference from the model
 ====================== ==========================================================================
 
 The page share test keeps its benign frames at 9,000 B, the size that needs

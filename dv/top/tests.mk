@@ -100,7 +100,8 @@ TOP_TESTS := \
   top_seg_inside:224 \
   top_new_flows_latency:225 \
   top_clear_visit:226 \
-  top_evict_insert_cell:227
+  top_evict_insert_cell:227 \
+  top_ret_alert_length:228
 
 # Runs that start first, longest first by their processor time in the last
 # full run of the suite (Hiddenite-DPI Verification, section 3.4). The runs
@@ -145,6 +146,8 @@ $(foreach test,$(TOP_CYCLE_TESTS),$(eval $(test)_SIM := $(SIM_CYCLE)))
 top_reasm_attack_KNOWN := 1236 errors in the last CI run, event-driven simulator; in an earlier run of 1204 errors every one of the 1058 eviction records of reason 2 fits a state of the model, but the block writes 33 eviction records more (1091) and 33 more LOOKUPS than the model, at least 20 victims were chosen with 5 chunks while the model has a holder of 6 in the 5 us before their events, 19 frames that the model takes as refused at their hold leave the block (HELD_DROPS 1514 against 1533) and CONFLICTS and HITS match
 
 top_clear_visit_KNOWN := at the point that lowers TICK_NS from 300 to 100 ns and waits 250 cycles after the first expiry record, two of 160 flows have no expiry record at the clear, 3.6 us after their deadline and 0.3 us past the model's window of 3.3 us, while the other four points pass; the cause was not found
+
+top_ret_alert_length_KNOWN := not yet run; a conflict alert of a resend across the scan point is expected to carry the bytes below the scan point (217 of 243) instead of its payload length
 
 # The preload of 2^20 flows takes top_line_rate to 6.5 GB resident, above the
 # 6 GB of a memory slot, so its run takes two

@@ -105,6 +105,10 @@ class hd_ref_retain;
   // (the model's sent_ids) was answered BUSY.
   bit              busy_open;
 
+  // Frames whose comparison meets an HBM read error, by ID, as the test
+  // injected it. Such a frame goes on as if equal, with a gap alert.
+  bit              read_errors[int];
+
   // Outcome of the frame in progress, applied by commit or undone by cancel
   bit              stripped;
   hd_ref_span      append_span;
@@ -318,6 +322,7 @@ class hd_ref_retain;
     hd_ref_dir other = flow.dirs[1-dir];
     longint now = longint'(expect_frame.ts);
     hd_ref_retain_e result = RETAIN_PASS;
+    int gap_length = 0;
 
     stripped = 1'b0;
     append_span = null;
@@ -346,7 +351,8 @@ class hd_ref_retain;
           int last = (seq_diff(seq_end, side.next_seq) < 0) ? desc.payload_len :
               int'(side.next_seq - desc.seq);
           compared++;
-          for (int i = 0; i < last; i++) begin
+          if (read_errors.exists(expect_frame.id)) gap_length = last;
+          for (int i = 0; i < last && gap_length == 0; i++) begin
             bit [63:0] offset = seq_off + 64'(i);
             if (!span.data.exists(offset)) begin
               errors.push_back($sformatf(
@@ -385,6 +391,14 @@ class hd_ref_retain;
           append_end = span.end_off;
         end
       end
+    end
+
+    // A gap alert gives only the compared bytes below the scan point, where
+    // a conflict alert gives the whole payload (Hiddenite-DPI Architecture,
+    // section 7.1)
+    if (gap_length != 0 && result != RETAIN_BUSY) begin
+      model.add_alert(flow, ALERT_GAP, dir, desc.seq, 32'(gap_length));
+      model.count(CNT_MEM_ERRORS);
     end
 
     outcome[expect_frame.id] = int'(result);

@@ -364,11 +364,14 @@ task automatic ref_check(bit check_counts = 1'b1, bit check_hbm = 1'b1);
   ref_compare(check_counts, check_hbm);
 endtask
 
-task automatic ref_compare(bit check_counts = 1'b1, bit check_hbm = 1'b1);
+// A test that injects HBM errors passes skip_errors and counts the error
+// records itself
+task automatic ref_compare(bit check_counts = 1'b1, bit check_hbm = 1'b1,
+                           bit skip_errors = 1'b0);
   drain_rings();
   sb.check_egress(model, h.tx_frames);
   sb.check_hits(model);
-  sb.check_events(model);
+  sb.check_events(model, skip_errors);
   if (check_counts) begin
     read_counters();
     sb.check_counters(model, counters);

@@ -67,13 +67,13 @@ endtask
 
 // Model run, due releases, then every check of ref_check and the counters
 // of the retained copy
-task automatic ret_check(bit skip_busy = 1'b0);
+task automatic ret_check(bit skip_busy = 1'b0, bit skip_errors = 1'b0);
   ref_run_model();
   model.retain.finish(model, longint'(h.time_ns));
   foreach (model.retain.open_text[i]) sb.error({"open release time: ", model.retain.open_text[i]});
   foreach (model.retain.errors[i]) sb.error({"model: ", model.retain.errors[i]});
   foreach (model.retain.notes[i]) sb.note({"model: ", model.retain.notes[i]});
-  ref_compare();
+  ref_compare(1'b1, 1'b1, skip_errors);
   check_retain_counters(skip_busy);
 endtask
 
