@@ -936,6 +936,16 @@ top_clear_visit        TABLE_BUCKETS 10, TIMEOUT_UDP 6 units, every HBM answer a
                        of its deadline and its timeout counted from the end of the 1,024 ns
                        unit in which its key line was written, because an insert is placed
                        from its notice (Hiddenite-DPI Interface, section 7.2)
+top_ret_alert_length   20 connections, each with 2,000 bytes in order in one direction and none
+                       acknowledged, then one resend each, in both directions: changed resends
+                       across the scan point (1 to 300 bytes below it and 1 to 600 above, five
+                       fixed and one drawn), changed resends wholly below and ending at the
+                       scan point, an equal resend across it and one whose retained-copy read
+                       is answered SLVERR; fails unless every changed resend is dropped with one
+                       conflict alert that carries its sequence number, direction and payload
+                       length, the failed read is forwarded with one gap alert of the bytes
+                       below the scan point, RETAIN_CONFLICTS and MEM_ERRORS count them, or on
+                       any difference from the model
 ====================== ==========================================================================
 
 The page share test keeps its benign frames at 9,000 B, the size that needs

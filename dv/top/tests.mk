@@ -100,7 +100,8 @@ TOP_TESTS := \
   top_seg_inside:224 \
   top_new_flows_latency:225 \
   top_clear_visit:226 \
-  top_evict_insert_cell:227
+  top_evict_insert_cell:227 \
+  top_ret_alert_length:228
 
 # Runs that start first, longest first by their processor time in the last
 # full run of the suite (Hiddenite-DPI Verification, section 3.4). The runs
