@@ -27,47 +27,69 @@ module hd_mem
   // Client ports as arrays
   // ---------------------------------------------------------------------------
 
-  logic        [CLIENTS-1:0] req_valid;
-  logic        [CLIENTS-1:0] req_ready;
-  hd_mem_req_t [CLIENTS-1:0] req;
+  logic        [CLIENTS-1:0] port_req_valid;
+  logic        [CLIENTS-1:0] port_req_ready;
+  hd_mem_req_t [CLIENTS-1:0] port_req;
   logic        [CLIENTS-1:0] rsp_valid;
   logic        [CLIENTS-1:0] rsp_ready;
   hd_mem_rsp_t [CLIENTS-1:0] rsp;
 
-  assign req_valid[CLIENT_CTX] = ctx.req_valid;
-  assign req[CLIENT_CTX] = ctx.req;
-  assign ctx.req_ready = req_ready[CLIENT_CTX];
+  assign port_req_valid[CLIENT_CTX] = ctx.req_valid;
+  assign port_req[CLIENT_CTX] = ctx.req;
+  assign ctx.req_ready = port_req_ready[CLIENT_CTX];
   assign ctx.rsp_valid = rsp_valid[CLIENT_CTX];
   assign ctx.rsp = rsp[CLIENT_CTX];
   assign rsp_ready[CLIENT_CTX] = ctx.rsp_ready;
 
-  assign req_valid[CLIENT_TABLE] = flow_table.req_valid;
-  assign req[CLIENT_TABLE] = flow_table.req;
-  assign flow_table.req_ready = req_ready[CLIENT_TABLE];
+  assign port_req_valid[CLIENT_TABLE] = flow_table.req_valid;
+  assign port_req[CLIENT_TABLE] = flow_table.req;
+  assign flow_table.req_ready = port_req_ready[CLIENT_TABLE];
   assign flow_table.rsp_valid = rsp_valid[CLIENT_TABLE];
   assign flow_table.rsp = rsp[CLIENT_TABLE];
   assign rsp_ready[CLIENT_TABLE] = flow_table.rsp_ready;
 
-  assign req_valid[CLIENT_WB] = wb.req_valid;
-  assign req[CLIENT_WB] = wb.req;
-  assign wb.req_ready = req_ready[CLIENT_WB];
+  assign port_req_valid[CLIENT_WB] = wb.req_valid;
+  assign port_req[CLIENT_WB] = wb.req;
+  assign wb.req_ready = port_req_ready[CLIENT_WB];
   assign wb.rsp_valid = rsp_valid[CLIENT_WB];
   assign wb.rsp = rsp[CLIENT_WB];
   assign rsp_ready[CLIENT_WB] = wb.rsp_ready;
 
-  assign req_valid[CLIENT_SEG] = seg.req_valid;
-  assign req[CLIENT_SEG] = seg.req;
-  assign seg.req_ready = req_ready[CLIENT_SEG];
+  assign port_req_valid[CLIENT_SEG] = seg.req_valid;
+  assign port_req[CLIENT_SEG] = seg.req;
+  assign seg.req_ready = port_req_ready[CLIENT_SEG];
   assign seg.rsp_valid = rsp_valid[CLIENT_SEG];
   assign seg.rsp = rsp[CLIENT_SEG];
   assign rsp_ready[CLIENT_SEG] = seg.rsp_ready;
 
-  assign req_valid[CLIENT_TIMER] = timer.req_valid;
-  assign req[CLIENT_TIMER] = timer.req;
-  assign timer.req_ready = req_ready[CLIENT_TIMER];
+  assign port_req_valid[CLIENT_TIMER] = timer.req_valid;
+  assign port_req[CLIENT_TIMER] = timer.req;
+  assign timer.req_ready = port_req_ready[CLIENT_TIMER];
   assign timer.rsp_valid = rsp_valid[CLIENT_TIMER];
   assign timer.rsp = rsp[CLIENT_TIMER];
   assign rsp_ready[CLIENT_TIMER] = timer.rsp_ready;
+
+  // ---------------------------------------------------------------------------
+  // Request slices
+  // ---------------------------------------------------------------------------
+
+  // Every client port ends in a register slice, so no ready of the arbiters
+  // reaches a client. The slices keep the writes of a line, and the reads
+  // behind them, in the order in which the clients' requests were taken.
+  logic        [CLIENTS-1:0] req_valid;
+  logic        [CLIENTS-1:0] req_ready;
+  hd_mem_req_t [CLIENTS-1:0] req;
+
+  hd_mem_order u_order (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (port_req_valid),
+      .in_ready (port_req_ready),
+      .in_req   (port_req),
+      .out_valid(req_valid),
+      .out_ready(req_ready),
+      .out_req  (req)
+  );
 
   // ---------------------------------------------------------------------------
   // Accept: one write and one read per cycle

@@ -2,9 +2,10 @@
 // hd_mem_port.sv: response staging of one client port
 // =============================================================================
 
-// Write responses go ahead of read lines, except that a read line already
-// offered is held until taken. The FIFOs never overflow, because their
-// sources take a credit for every entry they push.
+// Write responses go ahead of read lines. The FIFOs never overflow, because
+// their sources take a credit for every entry they push. The response leaves
+// through a register slice, so the client's ready stops at the slice and the
+// port's pick reaches no client.
 module hd_mem_port
   import hd_pkg::*;
   import hd_mem_pkg::*;
@@ -30,8 +31,10 @@ module hd_mem_port
   hd_mem_rsp_t                                   read_head;
   logic                                          write_valid;
   logic        [                    WRITE_W-1:0] write_head;
-  logic                                          read_offered;
   logic                                          pick_write;
+  logic                                          stage_valid;
+  logic                                          stage_ready;
+  hd_mem_rsp_t                                   stage_rsp;
 
   // The credits stand in for the ready and count outputs
   /* verilator lint_off UNUSEDSIGNAL */
@@ -71,29 +74,45 @@ module hd_mem_port
       .count    (write_count)
   );
 
-  // A read line offered and not taken stays on the port
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_offered <= 1'b0;
-    end else begin
-      read_offered <= read_valid && !pick_write && !rsp_ready;
-    end
-  end
+  // ---------------------------------------------------------------------------
+  // Pick
+  // ---------------------------------------------------------------------------
 
-  assign pick_write = write_valid && !read_offered;
-  assign write_pop  = pick_write && rsp_ready && rst_n;
-  assign read_pop   = read_valid && !pick_write && rsp_ready && rst_n;
-  assign rsp_valid  = (read_valid || write_valid) && rst_n;
+  assign pick_write  = write_valid;
+  assign write_pop   = pick_write && stage_ready && rst_n;
+  assign read_pop    = read_valid && !pick_write && stage_ready && rst_n;
+  assign stage_valid = (read_valid || write_valid) && rst_n;
 
   always_comb begin
-    rsp = read_head;
+    stage_rsp = read_head;
     if (pick_write) begin
-      rsp       = '0;
-      rsp.write = 1'b1;
-      rsp.tag   = write_head[WRITE_W-1:1];
-      rsp.last  = 1'b1;
-      rsp.error = write_head[0];
+      stage_rsp       = '0;
+      stage_rsp.write = 1'b1;
+      stage_rsp.tag   = write_head[WRITE_W-1:1];
+      stage_rsp.last  = 1'b1;
+      stage_rsp.error = write_head[0];
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Response slice
+  // ---------------------------------------------------------------------------
+
+  logic [READ_W-1:0] slice_rsp;
+
+  hd_reg_slice #(
+      .WIDTH(READ_W)
+  ) u_rsp_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (stage_valid),
+      .in_ready (stage_ready),
+      .in_data  (stage_rsp),
+      .out_valid(rsp_valid),
+      .out_ready(rsp_ready),
+      .out_data (slice_rsp)
+  );
+
+  assign rsp = hd_mem_rsp_t'(slice_rsp);
 
 endmodule

@@ -8,5 +8,6 @@ rtl/mem/hd_mem_wq.sv
 rtl/mem/hd_mem_wrsp.sv
 rtl/mem/hd_mem_rcmp.sv
 rtl/mem/hd_mem_rd.sv
+rtl/mem/hd_mem_order.sv
 rtl/mem/hd_mem_port.sv
 rtl/mem/hd_mem.sv

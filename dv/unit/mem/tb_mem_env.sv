@@ -81,6 +81,22 @@ module tb_mem_env #(
     assign port_if[c].rsp_ready = rsp_ready[c];
   end
 
+  // The arbiters' side of the request slices. A netlist run has no such
+  // names and counts the grants at the client ports, one slice earlier.
+  logic        [CLIENTS-1:0] arb_valid;
+  hd_mem_req_t [CLIENTS-1:0] arb_req;
+  logic        [CLIENTS-1:0] arb_ready;
+
+`ifndef HD_ROUTED_NETLIST
+  assign arb_valid = u_dut.req_valid;
+  assign arb_req   = u_dut.req;
+  assign arb_ready = u_dut.req_ready;
+`else
+  assign arb_valid = req_valid;
+  assign arb_req   = req;
+  assign arb_ready = req_ready;
+`endif
+
   // ---------------------------------------------------------------------------
   // Scoreboard state
   // ---------------------------------------------------------------------------
@@ -97,6 +113,7 @@ module tb_mem_env #(
     line_t  data[4];
     longint accept_cycle;
     longint done_cycle;
+    longint serial;
   } read_record_t;
 
   typedef struct {
@@ -133,6 +150,11 @@ module tb_mem_env #(
   int            read_error_pulses;
   int            read_poisoned_pulses;
   int            write_error_pulses;
+
+  // Finished reads by serial number, which a tag does not outlive
+  longint        read_serial;
+  line_t         finished_data           [longint] [4];
+  longint        finished_accept         [longint];
 
   // Context reads by line, for the delivery order check
   longint        ctx_done_cycle          [longint];
@@ -216,6 +238,7 @@ module tb_mem_env #(
     reads[client][tag].expect_error = expect_error;
     reads[client][tag].done = 1'b0;
     reads[client][tag].accept_cycle = 0;
+    reads[client][tag].serial = ++read_serial;
     request = '0;
     request.line = HBM_LINE_ADDR_W'(line);
     request.lines_minus_one = 2'(lines - 1);
@@ -341,6 +364,8 @@ module tb_mem_env #(
       reads[client][tag].done = 1'b1;
       reads[client][tag].busy = 1'b0;
       reads[client][tag].done_cycle = cycle;
+      finished_data[reads[client][tag].serial] = reads[client][tag].data;
+      finished_accept[reads[client][tag].serial] = reads[client][tag].accept_cycle;
       if (client == CLIENT_CTX) begin
         ctx_done_cycle[reads[client][tag].line]   = cycle;
         ctx_accept_cycle[reads[client][tag].line] = reads[client][tag].accept_cycle;
@@ -424,27 +449,27 @@ module tb_mem_env #(
       for (int c = 0; c < CLIENTS; c++) begin
         if (req_valid[c] && req_ready[c] && req[c].write) begin
           accept_write(c, req[c]);
-          write_grants[c]++;
           void'(send_queue[c].pop_front());
         end
       end
       for (int c = 0; c < CLIENTS; c++) begin
         if (req_valid[c] && req_ready[c] && !req[c].write) begin
           accept_read(c, req[c]);
-          read_grants[c]++;
           void'(send_queue[c].pop_front());
         end
       end
 
-      // No more than SHARE - 1 context grants in a row while the others wait
+      // No more than SHARE - 1 context grants in a row while the others wait,
+      // counted at the arbiters behind the request slices
       low_waiting = 1'b0;
       urgent_granted = 1'b0;
       low_granted = 1'b0;
       for (int c = 0; c < CLIENTS; c++) begin
-        if (req_valid[c] && req[c].write) begin
-          if (c >= 3 && !(req_ready[c])) low_waiting = 1'b1;
-          if (c < 3 && req_ready[c]) urgent_granted = 1'b1;
-          if (c >= 3 && req_ready[c]) low_granted = 1'b1;
+        if (arb_valid[c] && arb_req[c].write) begin
+          if (c >= 3 && !(arb_ready[c])) low_waiting = 1'b1;
+          if (c < 3 && arb_ready[c]) urgent_granted = 1'b1;
+          if (c >= 3 && arb_ready[c]) low_granted = 1'b1;
+          if (arb_ready[c]) write_grants[c]++;
         end
       end
       if (low_granted) write_streak = 0;
@@ -459,10 +484,11 @@ module tb_mem_env #(
       urgent_granted = 1'b0;
       low_granted = 1'b0;
       for (int c = 0; c < CLIENTS; c++) begin
-        if (req_valid[c] && !req[c].write) begin
-          if (c >= 3 && !(req_ready[c])) low_waiting = 1'b1;
-          if (c < 3 && req_ready[c]) urgent_granted = 1'b1;
-          if (c >= 3 && req_ready[c]) low_granted = 1'b1;
+        if (arb_valid[c] && !arb_req[c].write) begin
+          if (c >= 3 && !(arb_ready[c])) low_waiting = 1'b1;
+          if (c < 3 && arb_ready[c]) urgent_granted = 1'b1;
+          if (c >= 3 && arb_ready[c]) low_granted = 1'b1;
+          if (arb_ready[c]) read_grants[c]++;
         end
       end
 `ifndef HD_ROUTED_NETLIST
@@ -1250,6 +1276,155 @@ module tb_mem_env #(
     check_final_memory();
   endtask
 
+  // -----------------------------------------------------------------------------
+  // Line order across the client slices
+  // -----------------------------------------------------------------------------
+
+  // Context and table writes to other lines keep the write arbiter busy, so a
+  // request to a line often waits in its slice while a later one to the same
+  // line arrives at another client. Each round has one of four cases: a read
+  // one cycle behind a context write, an urgent write one cycle behind a
+  // timer write, a read taken with a write, and two low-priority writes taken
+  // in one cycle. Without the order across the slices the read overtakes the
+  // write or the later write lands first, and the scoreboard and the final
+  // memory see it.
+  int order_wait_cycles;
+
+`ifndef HD_ROUTED_NETLIST
+  logic [CLIENTS-1:0] order_wait;
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_order_wait
+    assign order_wait[c] = (u_dut.u_order.g_client[c].u_slice.count != '0) && !u_dut.req_valid[c];
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) order_wait_cycles += $countones(order_wait);
+  end
+`endif
+
+  int order_rounds;
+
+  // A round's requests are checked in the order in which the slices took
+  // them: the first write (if any) no later than the last, the read after the
+  // last write or in its cycle. A round taken in another order is left to the
+  // scoreboard, which checks every read against the accept order. The write
+  // tags are read at their accept, long before their response frees them.
+  task automatic check_line_order(input int round, input int first_client, input int first_tag,
+                                  input int last_client, input int last_tag, input int read_client,
+                                  input int read_tag, input int index, input line_t expected);
+    longint serial;
+    serial = reads[read_client][read_tag].serial;
+    fork
+      begin
+        longint first_accept;
+        longint last_accept;
+        bit     in_order;
+        if (first_client >= 0) begin
+          wait_write_accept(first_client, first_tag);
+          first_accept = writes[first_client][first_tag].accept_cycle;
+        end
+        wait_write_accept(last_client, last_tag);
+        last_accept = writes[last_client][last_tag].accept_cycle;
+        while (!finished_data.exists(serial)) @(posedge clk);
+        in_order = finished_accept[serial] >= last_accept;
+        if (first_client >= 0) begin
+          in_order = in_order && (first_accept < last_accept ||
+                                  (first_accept == last_accept && first_client < last_client));
+        end
+        if (in_order) begin
+          order_rounds++;
+          if (finished_data[serial][index] != expected) begin
+            fail($sformatf("round %0d: the read did not return the last write of its line", round));
+          end
+        end
+      end
+    join_none
+  endtask
+
+  task automatic test_line_order();
+    localparam int ROUNDS = 240;
+    localparam int STREAM = 1600;
+    longint line;
+    line_t  data [ROUNDS];
+    int     first_tag;
+    int     last_tag;
+    int     read_tag;
+
+    u_slave.min_latency = 12;
+    u_slave.max_latency = 20;
+    for (int c = 0; c < 2; c++) begin
+      fork
+        automatic int client = c;
+        begin
+          for (int i = 0; i < STREAM; i++) begin
+            int stream_tag;
+            send_write(client, 64'h7_0000 * (client + 1) + i, random_line(), '1, 0, stream_tag);
+          end
+        end
+      join_none
+    end
+    wait_cycles(30);
+
+    for (int round = 0; round < ROUNDS; round++) begin
+      line = 64'h9002 + 64'(8 * round);
+      data[round] = random_line();
+      case (round % 4)
+        0: begin
+          send_write(CLIENT_WB, line, data[round], '1, 0, last_tag);
+          @(posedge clk);
+          send_read(CLIENT_SEG, line - 1, 3, 0, read_tag);
+          check_line_order(round, -1, 0, CLIENT_WB, last_tag, CLIENT_SEG, read_tag, 1, data[round]);
+        end
+        1: begin
+          send_write(CLIENT_TIMER, line, random_line(), '1, 0, first_tag);
+          @(posedge clk);
+          send_write(CLIENT_WB, line, data[round], '1, 0, last_tag);
+          @(posedge clk);
+          send_read(CLIENT_SEG, line, 1, 0, read_tag);
+          check_line_order(round, CLIENT_TIMER, first_tag, CLIENT_WB, last_tag, CLIENT_SEG, read_tag,
+                           0, data[round]);
+        end
+        2: begin
+          while (send_queue[CLIENT_WB].size() != 0 || send_queue[CLIENT_TIMER].size() != 0 ||
+                 !req_ready[CLIENT_WB] || !req_ready[CLIENT_TIMER]) begin
+            @(posedge clk);
+          end
+          send_write(CLIENT_WB, line, data[round], '1, 0, last_tag);
+          send_read(CLIENT_TIMER, line, 2, 0, read_tag);
+          check_line_order(round, -1, 0, CLIENT_WB, last_tag, CLIENT_TIMER, read_tag, 0,
+                           data[round]);
+        end
+        default: begin
+          while (send_queue[CLIENT_SEG].size() != 0 || send_queue[CLIENT_TIMER].size() != 0 ||
+                 !req_ready[CLIENT_SEG] || !req_ready[CLIENT_TIMER]) begin
+            @(posedge clk);
+          end
+          send_write(CLIENT_SEG, line, random_line(), '1, 0, first_tag);
+          send_write(CLIENT_TIMER, line, data[round], '1, 0, last_tag);
+          wait_write_accept(CLIENT_TIMER, last_tag);
+          send_read(CLIENT_WB, line, 1, 0, read_tag);
+          check_line_order(round, CLIENT_SEG, first_tag, CLIENT_TIMER, last_tag, CLIENT_WB, read_tag,
+                           0, data[round]);
+        end
+      endcase
+      wait_cycles(int'($urandom_range(2, 6)));
+    end
+
+    wait fork;
+    wait_idle();
+    $display("line order: %0d rounds, %0d in the intended accept order, %0d slice cycles held back",
+             ROUNDS, order_rounds, order_wait_cycles);
+    if (order_rounds < ROUNDS / 2) fail("too few rounds took their requests in the intended order");
+`ifndef HD_ROUTED_NETLIST
+    if (order_wait_cycles < ROUNDS / 4) begin
+      fail("the order across the slices held back too few requests to test it");
+    end
+`endif
+    u_slave.min_latency = 64;
+    u_slave.max_latency = 170;
+    check_final_memory();
+  endtask
+
   task automatic run_test();
     case (TEST)
       TEST_FORWARD:      test_forward();
@@ -1262,6 +1437,7 @@ module tb_mem_env #(
       TEST_CTX_ORDER:    test_ctx_order();
       TEST_RESET:        test_reset();
       TEST_POISON_LANES: test_poison_lanes();
+      TEST_LINE_ORDER:   test_line_order();
       default:           test_random(1'b0);
     endcase
   endtask

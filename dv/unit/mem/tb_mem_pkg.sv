@@ -25,6 +25,7 @@ package tb_mem_pkg;
   localparam int TEST_CTX_ORDER = 8;
   localparam int TEST_RESET = 9;
   localparam int TEST_POISON_LANES = 10;
+  localparam int TEST_LINE_ORDER = 11;
 
   typedef logic [LINE_W-1:0] line_t;
 
@@ -40,6 +41,7 @@ package tb_mem_pkg;
       TEST_CTX_ORDER:    return "mem_ctx_order";
       TEST_RESET:        return "mem_reset";
       TEST_POISON_LANES: return "mem_poison_lanes";
+      TEST_LINE_ORDER:   return "mem_line_order";
       default:           return "mem_random";
     endcase
   endfunction

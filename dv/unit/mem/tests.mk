@@ -27,6 +27,7 @@ $(eval $(call mem_test,random_error,18))
 $(eval $(call mem_test,ctx_order,19))
 $(eval $(call mem_test,reset,20))
 $(eval $(call mem_test,poison_lanes,22))
+$(eval $(call mem_test,line_order,23))
 
 # The data-carrying arbiter of the three 128-way picks, against hd_arb_rr
 TESTS += mem_pick
