@@ -14,50 +14,32 @@ module hd_ret_mem
           hd_mem_if.client mem
 );
 
-  localparam int STORES = 2;
   localparam int STORE_SEG = 0;
   localparam int STORE_RET = 1;
 
-  logic        [STORES-1:0] request;
-  // The index alone steers the port
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [STORES-1:0] grant;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                     grant_index;
-  logic                     grant_valid;
-  hd_mem_req_t              ret_req;
-  logic                     hold;
-  logic                     hold_index;
-  logic                     chosen;
-
+  // ---------------------------------------------------------------------------
   // Request
-  assign request = {ret.req_valid, seg.req_valid};
+  // ---------------------------------------------------------------------------
 
-  hd_arb_rr #(
-      .N(STORES)
-  ) u_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (request),
-      .advance    (!hold && grant_valid && mem.req_ready),
-      .grant      (grant),
-      .grant_index(grant_index),
-      .grant_valid(grant_valid)
-  );
+  // One store has the port in each cycle, named by a register, so neither
+  // store's valid steers the other's request. The turn passes when the other
+  // store is waiting and the port is not stalled, which alternates two busy
+  // stores cycle by cycle. A store that starts alone while the other has the
+  // turn loses one cycle.
+  logic        turn;
+  logic        stalled;
+  logic        other_valid;
+  hd_mem_req_t ret_req;
 
-  // A stalled request keeps the port until it is taken
-  assign chosen = hold ? hold_index : grant_index;
+  assign stalled = mem.req_valid && !mem.req_ready;
+  assign other_valid = (turn == 1'(STORE_RET)) ? seg.req_valid : ret.req_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      hold <= 1'b0;
-    end else begin
-      hold <= mem.req_valid && !mem.req_ready;
+      turn <= 1'(STORE_SEG);
+    end else if (!stalled && other_valid) begin
+      turn <= !turn;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    hold_index <= chosen;
   end
 
   always_comb begin
@@ -65,12 +47,15 @@ module hd_ret_mem
     ret_req.tag[TAG_W-1] = 1'b1;
   end
 
-  assign mem.req_valid = rst_n && (hold || grant_valid);
-  assign mem.req = chosen ? ret_req : seg.req;
-  assign seg.req_ready = rst_n && (chosen == 1'(STORE_SEG)) && mem.req_ready;
-  assign ret.req_ready = rst_n && (chosen == 1'(STORE_RET)) && mem.req_ready;
+  assign mem.req_valid = (turn == 1'(STORE_RET)) ? ret.req_valid : seg.req_valid;
+  assign mem.req = (turn == 1'(STORE_RET)) ? ret_req : seg.req;
+  assign seg.req_ready = (turn == 1'(STORE_SEG)) && mem.req_ready;
+  assign ret.req_ready = (turn == 1'(STORE_RET)) && mem.req_ready;
 
+  // ---------------------------------------------------------------------------
   // Response
+  // ---------------------------------------------------------------------------
+
   logic to_ret;
 
   assign to_ret = mem.rsp.tag[TAG_W-1];
