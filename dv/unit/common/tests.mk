@@ -26,6 +26,13 @@ hd_reg_slice_test_SRCS   := $(COMMON_TEST_DIR)/hd_stream_tester.sv $(COMMON_TEST
 hd_reg_slice_test_DUT    := hd_reg_slice
 hd_reg_slice_test_SEED   := 13
 
+TESTS += hd_order_slice_test
+hd_order_slice_test_TOP    := hd_order_slice_test
+hd_order_slice_test_FLISTS := $(COMMON_PRIM_FLISTS)
+hd_order_slice_test_SRCS   := $(COMMON_TEST_DIR)/hd_order_slice_test.sv
+hd_order_slice_test_DUT    := hd_order_slice
+hd_order_slice_test_SEED   := 24
+
 TESTS += hd_ram_sp_test
 hd_ram_sp_test_TOP    := hd_ram_sp_test
 hd_ram_sp_test_FLISTS := $(COMMON_PRIM_FLISTS)
