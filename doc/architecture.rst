@@ -664,6 +664,24 @@ strobes each entry sent, and a successful write clears only the lanes it
 carried. The read takes the error path and the flow is untracked until every
 such lane is written successfully.
 
+Every client port of ``hd_mem`` ends in a request slice of two entries
+(``hd_order_slice``), and a request is accepted when its slice takes it. A
+slice's ready is a register and its output comes from registers, so no
+ready of the arbiters, the write queue or the read slots reaches a client,
+and a full slice still takes a request in every cycle in which it gives one
+to the arbiters. The slices keep the order that the queue needs by line. A
+write leaves its slice only after every older write to its line that
+another slice holds, and a read only after every older write to one of its
+lines. Of two writes to one line accepted in one cycle, the one of the lower
+client (in the order context, table, write-back, segment, timer) goes first,
+and a read accepted in the cycle of a write to one of its lines goes after
+it. A read may still pass an older read, and a newer write may pass a read,
+which the rules above allow. Each response leaves its port through a
+register slice. A request reaches the arbiters one cycle after its accept
+at the earliest, and a response reaches the client one cycle after the
+port's pick, so every answer comes two cycles later than it would without
+the slices.
+
 A read holds a slot of its pool from acceptance until its last line is
 delivered. Finished slots are delivered in any order, because every client
 tells its reads apart by tag, so a context read waits only for its own HBM
@@ -1020,9 +1038,13 @@ turn, and each response goes back to the one that asked. The readers'
 responses, frees and release records leave one of each a cycle.
 
 ``hd_ret_mem`` shares the segment port of ``hd_mem`` between ``hd_seg`` and
-``hd_ret``. It alternates between them, keeps a stalled request on the port
-until it is taken, and steers each response by the top bit of its tag, which
-is clear for ``hd_seg`` and set for ``hd_ret``.
+``hd_ret``. A registered turn gives the port to one store in each cycle, so
+neither store's request steers the other's. The turn passes when the other
+store has a request and the port is not stalled, which alternates two busy
+stores cycle by cycle and keeps a stalled request on the port until it is
+taken. A store that starts a request while the other holds the turn without
+one waits one cycle. Each response is steered by the top bit of its tag,
+which is clear for ``hd_seg`` and set for ``hd_ret``.
 
 ``hd_pbuf`` serves the store's frame reads as the last reader of its engine
 arbiter, beside the engines and the segment store, so they never take a

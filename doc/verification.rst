@@ -2254,6 +2254,47 @@ ftab_park_reduced      ``ftab_park``
 ftab_retry_reduced     ``ftab_retry``
 ====================== ========================================================================
 
+3.12 Request order across the memory master's slices
+----------------------------------------------------
+
+The order rules of the client slices of ``hd_mem`` (Hiddenite-DPI
+Architecture, section 6) are checked by the two unit tests below and by the
+checker ``hd_mem_order_chk``, which is bound into ``hd_mem_order``. The
+checker keeps its own copy of every slice with the cycle in which each
+request was accepted, and fails when a slice offers a request that is not
+its oldest, or while another slice still holds a write that the request
+must follow. ``hd_order_slice_chk`` adds the slice's own rules: occupancy,
+the registered ready, a head offered exactly when it waits on no peer, and
+no wait longer than the entries that its peer holds.
+
+=================== ==========================================================================
+Test                Case
+=================== ==========================================================================
+hd_order_slice_test three slices on four addresses with random reads and writes, compared
+                    with a queue model that stamps every take: a head must be offered exactly
+                    when no older write to its address (or a write taken with it, by the
+                    order rule) is held elsewhere, at least 1,000 slice cycles must be held
+                    back by the order, and 400 cycles without conflicts must pass a request
+                    through every slice in every cycle
+mem_line_order      context and table writes keep the write arbiter busy while 240 rounds
+                    send a read one cycle behind a write-back write, an urgent write one
+                    cycle behind a timer write to the same line, a read accepted with a
+                    write to its line, and two low-priority writes to one line accepted in
+                    one cycle. Each round taken in its intended order must read the last
+                    write, the scoreboard checks every read against the accept order, and
+                    at least 60 slice cycles must be held back by the order.
+=================== ==========================================================================
+
+Both fail on copies of the design with the rule taken out. With the waits of
+``hd_order_slice`` cleared at entry, ``hd_order_slice_test`` failed with 9,098
+errors. With ``hd_mem_order`` naming no peer entry to follow,
+``mem_line_order`` failed with 267 errors, among them reads that returned a
+line older than the read, and ``hd_mem_order_chk`` fired on clients 2, 3
+and 4. The same copy without the checker failed on the scoreboard alone.
+In the design, ``mem_line_order`` held 2,769 slice cycles back and 176 of
+its rounds were taken in their intended order, and ``hd_order_slice_test``
+held back 14,135 slice cycles of 23,715 transfers.
+
 4 Coverage
 ==========
 
