@@ -211,11 +211,17 @@ module tb_top_ret_alert_length;
     end
     settle(1000);
 
-    // Resends compared with a readable copy
-    foreach (cases[n]) begin
-      if (cases[n].read_error) continue;
-      cases[n].id = next_id;
-      put(resend_of(cases[n]));
+    // Resends compared with a readable copy, eight at a time, because a
+    // resend that finds 16 comparisons in progress is dropped as busy
+    begin
+      int queued = 0;
+      foreach (cases[n]) begin
+        if (cases[n].read_error) continue;
+        cases[n].id = next_id;
+        put(resend_of(cases[n]));
+        queued++;
+        if (queued % 8 == 0) settle(1000);
+      end
     end
     settle(1000);
 
