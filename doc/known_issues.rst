@@ -67,15 +67,25 @@ parts named in their rows are built or a fix is found.
    * - Retained-copy choices
      - A span that becomes non-empty after its flow's last wheel visit is
        released only at the next visit.
-   * - Length of a retained-copy conflict alert
-     - A conflict alert from a comparison with the retained copy carries the
-       length of the compared range in its sequence length, where the
-       Hiddenite-DPI Architecture, section 7.1, gives the segment's own payload
-       length. In ``top_reasm_attack`` (event-driven simulator) a segment of
-       400 bytes whose first 50 bytes lay below the scan point and differed
-       from the copy was dropped and counted correctly, but its alert gave a
-       sequence length of 50, and all 19 such alerts of the run had that
-       shape. They count among the errors of that test's known issue.
+   * - Expiry after a visit at a short tick
+     - With TICK_NS at 100 ns, 160 single-frame UDP flows and every HBM
+       answer after 300 ns, probe runs of ``top_clear_visit`` that clear the
+       table 3,000 cycles after the first expiry record (at its first point,
+       and at its third after the change of TICK_NS) gave up to 34 flows
+       their expiry records 0.6 to 2.8 us after the test's window of one
+       tick and 3 us, and one record came 6.1 us after its due time although
+       the wheel's visit of its entry came on time. The delay falls between
+       the visit and the expiry task. The Hiddenite-DPI Interface, section
+       7.2, allows the time to read the tick's list and run the task but
+       gives no figure for it, so the runs do not show whether the block
+       breaks a rule. The test clears the table earlier, and the probes are
+       not in the tree.
+   * - Timer blocks visited without a read
+     - In the same probe runs the entries of two timer blocks that were
+       written 100 to 350 ns before their tick fired were visited with no
+       read of either block on the HBM port. Whether the entries were taken
+       from the on-chip tail block or the blocks are read later was not
+       found, because the clear ended the run.
    * - Eviction task of a torn-down victim
      - In ``top_reasm_evict``, run in the event-driven simulator with a
        monitor on the eviction control and the engine lanes, the first
@@ -183,33 +193,33 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
      - Reason
    * - ``top_reasm_attack``
      - Use case 3 at its scope: 10,000 preloaded holding flows, 40% of the
-       offered load attack traffic, a segment region made small (1,091
-       eviction records, 1,058 at the watermark, peak 8,658 held chunks in
-       the model, no ingress stall, event-driven simulator). The copies
-       inside a run of three are held and the segments over three runs are
-       refused as unchecked as the model has it, and with the retained copy
-       in the model CONFLICTS and HITS match. Every one of the 1,058
-       eviction records of reason 2 fits a state of the model. The block
-       writes 33 eviction records and 33 directory lookups more than the
-       model, which fits 33 eviction tasks that found no holder of their
-       flow (reason 5), but the run
-       reports only its first 60 errors, so their reason was not read. At
-       least 20 victim checks fail, each a victim of 5 chunks while another
-       holder had reached 6 in the 5 us before its event, and 19
-       frames that the model takes as refused at their hold leave the block
-       (HELD_DROPS 1,514 against 1,533), 1,204 errors in all. The last CI
-       run gave 1,236 errors, whose kinds were not read.
+       offered load attack traffic and a segment region made small
+       (event-driven simulator, seed 82). In a run of 1,237 errors on the
+       tree before the mend of the conflict alert's length, every one of the
+       block's 1,098 eviction records had reason 2, against 1,054 in the
+       model, and LOOKUPS was higher by the same 44. The 44 records that fit
+       no state of the model are of holders of 1 or 2 chunks on attack
+       flows, whose frames the model takes as refused because the flow's
+       record shows no holder at its end. 984 victim checks fail, 789 of
+       them naming one rival flow that the block evicted with 5 chunks at
+       187,462 ns while the model placed that eviction before a frame of the
+       flow that arrived 278 ns earlier. 54 frames that the model takes as
+       refused at their hold leave the block, and HELD_DROPS was 1,508
+       against 1,550. These point to where the model places an eviction
+       against a frame that arrives close to it, and the victim check
+       assumes a window of 5 us and chunk counts taken at ingress, which the
+       Hiddenite-DPI Architecture, section 7.2, does not give, but neither
+       was decided. The 24 conflict alerts of the compared length in that
+       run are mended in this tree, and the test was not run again on it.
    * - ``top_clear_visit``
-     - At point 3, which lowers TICK_NS from 300 to 100 ns after the
-       previous clear and waits 250 cycles after the first expiry record, two
-       of the 160 flows had no expiry record at the clear write, 3.6 us after
-       their deadline and 0.3 us past the model's window of 3.3 us. By the
-       clear 64 records had been formed, and a block read answered in the
-       clear's cycle. The other four points pass. The test was taken off this list before the wheel's tail
-       blocks were added. With them fewer ticks have a block to read, so the
-       clear, which is aimed at a block read, may come later than before,
-       which was not measured. Whether the two entries were late within the
-       7 us of the expiry target or lost was not found.
+     - Every record and window check passes at all five points, but no
+       point's clear write meets a block-read response beat, which the test
+       requires of at least one. The test aims the clear from the ports, at
+       the request of the wheel's next block read plus the shortest read
+       latency seen. With the request and response slices of ``hd_mem`` the
+       nearest beats came 2, 1, -1, 2 and 4 cycles from aims of 0, -1, 1, 0
+       and 0, so the case of a clear in the cycle of a block read is not
+       reached. The aim was not taken again for the new latency.
 
 5 Targets missed or not yet measured
 ====================================

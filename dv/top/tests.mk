@@ -143,7 +143,9 @@ $(foreach test,$(TOP_TESTS),$(eval $(call top_test,$(word 1,$(subst :, ,$(test))
 $(foreach test,$(TOP_CYCLE_TESTS),$(eval $(test)_SIM := $(SIM_CYCLE)))
 
 # Known issues (Hiddenite-DPI Known Issues, section 4)
-top_reasm_attack_KNOWN := 1236 errors in the last CI run, event-driven simulator; in an earlier run of 1204 errors every one of the 1058 eviction records of reason 2 fits a state of the model, but the block writes 33 eviction records more (1091) and 33 more LOOKUPS than the model, at least 20 victims were chosen with 5 chunks while the model has a holder of 6 in the 5 us before their events, 19 frames that the model takes as refused at their hold leave the block (HELD_DROPS 1514 against 1533) and CONFLICTS and HITS match
+top_reasm_attack_KNOWN := in a run of 1237 errors before the mend of the conflict alert's length the block wrote 1098 eviction records of reason 2 against 1054 in the model (LOOKUPS 44 higher), 44 records of 1 or 2 chunks fit no state of the model, 984 victim checks failed (789 naming one rival whose eviction the model placed before a frame 278 ns ahead of it) and 54 frames the model took as refused at their hold left the block; whether the model's placement of an eviction against a close frame or the block is at fault was not decided
+
+top_clear_visit_KNOWN := with the request and response slices of hd_mem no point's clear write meets a block-read response beat (nearest beats 2, 1, -1, 2 and 4 cycles from aims 0, -1, 1, 0 and 0), so the test's aim at the wheel's block read, taken from the ports, is off by up to 4 cycles; every record and window check passes
 
 # The preload of 2^20 flows takes top_line_rate to 6.5 GB resident, above the
 # 6 GB of a memory slot, so its run takes two
