@@ -2527,7 +2527,10 @@ one.
 ``make mutants`` first runs each test named in the table on an unchanged
 copy and then each row's test on its mutant's copy, all in the simulator,
 which built and ran a unit test in 1 to 27 s where Verilator took 84 s and
-more. ``UNIT=<unit>`` runs the rows of one unit. The CI script calls
+more. When ``make test`` runs such a test alone in the same simulator and in
+the same make call, as in CI, the unchanged outcome is taken from that run
+instead, which has the same sources, command and seed, and a pass that took
+longer than the mutants' limit of 180 s counts as a time-out. ``UNIT=<unit>`` runs the rows of one unit. The CI script calls
 ``make mutants``, so a unit's rows run in CI from the landing in which its
 own tests pass, and the rows do not wait for the top level. Each row ends
 with one of the outcomes in the table below.

@@ -82,6 +82,29 @@ $(MUTANT_DIR)/base/%.result: $(MUTANT_DIR)/base/tree.stamp FORCE
 	case $$outcome in survived) outcome=pass;; killed) outcome=fail;; esac; \
 	echo "$$test $$outcome ($$detail)" | tee $@
 
+# A test that make test runs alone in the mutants' simulator in the same call
+# takes its unchanged outcome from that run instead, so that no test runs
+# twice in CI. That run has the same sources, command and seed, but a longer
+# time limit, so a pass that took longer than a mutant may counts as a
+# time-out here.
+mutant_shared = $(if $(filter test,$(MAKECMDGOALS)),$(foreach test,$(sort $(foreach id,$(MUTANT_IDS),$(MUTANT_TEST.$(id)))),\
+  $(if $(and $(filter $(test),$(SELECTED)),$(filter $(SIM_EVENT),$(call sims_of,$(test))),$(if $(IN_GROUP.$(test)),,1)),$(test))))
+MUTANT_SHARED := $(mutant_shared)
+
+define mutant_shared_base
+$(MUTANT_DIR)/base/$1.result: $(BUILD)/test/$(SIM_EVENT)/$1.result $(MUTANT_DIR)/base/tree.stamp FORCE
+	read -r state sim name seconds rest < $$<; \
+	if [ "$$$${state#KNOWN-}" = PASS ] && awk -v seconds=$$$$seconds 'BEGIN { exit !(seconds <= $(MUTANT_TIMEOUT)) }'; then \
+	  outcome=pass; detail="RESULT: PASS $1, $$$$seconds s in make test"; \
+	elif [ "$$$${state#KNOWN-}" = PASS ]; then \
+	  outcome=timeout; detail="passed in make test after $$$$seconds s, over $(MUTANT_TIMEOUT) s"; \
+	else \
+	  outcome=fail; detail="$$$$(cat $$<) in make test"; \
+	fi; \
+	echo "$1 $$$$outcome ($$$$detail)" | tee $$@
+endef
+$(foreach test,$(MUTANT_SHARED),$(eval $(call mutant_shared_base,$(test))))
+
 $(MUTANT_DIR)/%.result: FORCE
 	id=$*; test=$(MUTANT_TEST.$*); tree=$(MUTANT_DIR)/$*; \
 	log=$(abspath $(MUTANT_DIR))/$*.log; status=$(abspath $(MUTANT_DIR))/$*.status; \
