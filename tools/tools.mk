@@ -165,18 +165,37 @@ sim_verilator_suite_link = test -x $4/suite/sim && mkdir -p $2 && ln -sfn $(absp
 # the test's seed. The tests of SUITE_TESTS, the fourth argument, are then
 # built with the part into one suite binary, DIR/suite/sim, which runs the
 # test named by +suite_test.
+#
+# The hierarchical blocks are verilated and compiled while the part itself
+# is verilated (part_verilated in verilator_part.mk). A part without them is
+# verilated by the first command alone. The part's library and
+# the suite are then compiled side by side on the same job slots, and the
+# suite is linked when both are done. Only the static library is built,
+# because no test links the shared one.
+SIM_VERILATOR_HELPER := $(abspath $(TOOLS_DIR))/verilator_part.mk
+
 SIM_PART.verilator = $(if $(COVERAGE),$(call sim_verilator_coverage_config,$2) &&) \
   verilator --cc $(SIM_VERILATOR_FLAGS) $(sim_verilator_coverage_part) --top-module $($1_PART) \
   $(addprefix -G,$($1_PART_PARAMS)) --hierarchical $(SIM_VERILATOR_JOBS) --lib-create $($1_PART) --Mdir $2 \
   $(call flist_args,$($1_PART_FLISTS)) >> $3 2>&1 \
-  && $(MAKE) -s -C $2 -f V$($1_PART)_hier.mk $(SIM_VERILATOR_PART_MAKE) hier_build >> $3 2>&1 \
+  && { [ ! -f $2/V$($1_PART)_hier.mk ] || $(MAKE) -s -C $2 -f V$($1_PART)_hier.mk -f $(SIM_VERILATOR_HELPER) \
+    PART_MAKEFILE=V$($1_PART).mk $(SIM_VERILATOR_PART_MAKE) part_verilated >> $3 2>&1; } \
   && { $(call verilator_part_wrapper,$($1_PART),$($1_PART_PARAMS),$2); } \
-  && echo "part built at $$(date +%s.%N)" >> $3 \
-  $(if $4,&& $(call sim_verilator_suite,$(firstword $4),$2,$3,$4))
+  && $(if $4,{ $(call sim_verilator_part_library,$1,$2,$3) & part_job=$$!; \
+    $(call sim_verilator_suite,$(firstword $4),$2,$3,$4); suite_status=$$?; \
+    wait $$part_job && [ $$suite_status -eq 0 ]; } \
+    && echo "part built at $$(date +%s.%N)" >> $3 \
+    && $(MAKE) -s -C $2/suite -f V$($(firstword $4)_SUITE).mk $(SIM_VERILATOR_SUITE_MAKE) >> $3 2>&1 \
+    && echo "suite of $(words $4) tests built at $$(date +%s.%N)" >> $3,\
+  $(call sim_verilator_part_library,$1,$2,$3) && echo "part built at $$(date +%s.%N)" >> $3)
+
+# $(call sim_verilator_part_library,TEST,DIR,LOG): the part's static library
+sim_verilator_part_library = $(MAKE) -s -C $2 -f V$($1_PART).mk $(SIM_VERILATOR_PART_MAKE) lib$($1_PART).a >> $3 2>&1
 
 # $(call sim_verilator_suite,TEST,PART_DIR,LOG,SUITE_TESTS): the suite's top
 # and sources are those of TEST's suite, and the list of tests is written
-# into the suite's folder for the top to include
+# into the suite's folder for the top to include. The part's library need
+# not exist yet, because the suite's objects are compiled before the link.
 sim_verilator_suite = mkdir -p $2/suite \
   && { $(foreach test,$4,echo '`HD_SUITE_TEST($(test), $($(test)_SEED))';) } > $2/suite/hd_suite_tests.svh \
   && verilator $(if $(COVERAGE),--cc --exe $(abspath $(SIM_COVERAGE_MAIN)) -CFLAGS -DHD_MODEL=V$($1_SUITE),--main --exe) \
@@ -184,8 +203,7 @@ sim_verilator_suite = mkdir -p $2/suite \
   --Mdir $2/suite -o sim \
   -Werror-USERFATAL $2/part.sv $(abspath $2)/lib$($1_PART).a $(abspath $2)/V*/lib*.a \
   $(call flist_args,$($1_TB_FLISTS)) +incdir+$2/suite $($($1_SUITE)_SRCS) $(foreach test,$4,$($(test)_SRCS)) >> $3 2>&1 \
-  && $(MAKE) -s -C $2/suite -f V$($1_SUITE).mk $(SIM_VERILATOR_SUITE_MAKE) >> $3 2>&1 \
-  && echo "suite of $(words $4) tests built at $$(date +%s.%N)" >> $3
+  && $(MAKE) -s -C $2/suite -f V$($1_SUITE).mk -f $(SIM_VERILATOR_HELPER) $(SIM_VERILATOR_SUITE_MAKE) model_objects >> $3 2>&1
 
 # -----------------------------------------------------------------------------
 # Coverage: Verilator and verilator_coverage
