@@ -249,6 +249,19 @@ into an output-list macro, missed by 20,300 ps. The engine therefore has no
 layout past placement, and the timing of its scan loop after repair is not
 known. Neither run reached the clock tree, the proof or a netlist run.
 
+The third layout (``make pnr TOP=hd_engine`` on commit ``067dd40``) reached
+global routing in 1,359 s on the die of 634 um and stopped there on
+congestion, with an overflow of 240,683 tracks at the start of the reroute
+after repair and 134,781 at its end. Setup stood at -27,471 ps after the
+repair after placement (2,707 buffers), -26,355 ps after the clock tree and
+-17,858.8 ps over 27,428 endpoints after the repair at global routing. The
+worst path runs from the staged bank address of the automaton load through
+one BUFx24 to a transition macro's write mask, with 27.9 ns of wire delay,
+so the staged load still reaches macros across the die from one register.
+Hold, worst from the ``time_ns`` input into ``now``, stood at -708.8 ps
+after 45,372 and 54,514 hold buffers in the two repairs, each stopped at
+the flow's buffer limit.
+
 3 Segment store
 ===============
 
@@ -392,10 +405,16 @@ named.
        had 3,755 violations, most of them fixed spacing at the edges of its
        36 macros, when the run was stopped.
    * - ``hd_seg_readback``
-     - Global routing stopped congested after hold repair (8,278 hold
-       buffers), with setup at +147.8 ps after the clock tree, at 45%
-       utilization and again on a die of 250 um (up to 151% of the tracks
-       near its macros). The run with a macro halo of 5 um was not made.
+     - On the die of 250 um with a macro halo of 5 um (commit ``067dd40``),
+       setup was +2.8 ps and hold +9.9 ps after the clock tree and the hold
+       hook, and +90.7 ps and +9.96 ps after global routing, with 82,953 hold
+       buffers in all (the clock reached the registers about 547 ps after
+       the port). Global routing was no longer congested (108% of the tracks
+       at the worst place). Detailed routing left 436 violations, 417 on M4
+       at the pin edges of the ring's 128 by 64 register files, with 105
+       shorts, so extraction refused the layout and the final report did
+       not run. The routed netlist was proved equal to the RTL and passed
+       ``seg_random``, ``seg_compare12`` and ``seg_pair_run``.
    * - ``hd_seg_buckets``
      - Detailed routing left 827 violations at 45% utilization and 501 at
        25% with a macro halo of 5 um (metal and end-of-line spacing, 26

@@ -390,22 +390,25 @@ measured. None has been rewritten or waived.
        unregistered descriptor read data to the engines, and unrouted nets
        after detailed routing on its die of 800 um); ``hd_mem`` (5,567
        router violations beside its register files, and extraction failed
-       on the run at 30% utilization); ``hd_engine`` (-20,300 ps after
-       placement from the staged automaton load, and -2,042 ps on the scan
-       loop in an earlier run); ``hd_ret`` (hold -628 ps after 195,677
+       on the run at 30% utilization); ``hd_engine`` (global routing
+       congested, setup -17,858.8 ps from the staged automaton load, and
+       -2,042 ps on the scan loop in an earlier run); ``hd_ret`` (hold -628 ps after 195,677
        buffers, setup -501 ps, routing overflow); ``hd_age`` (unrouted nets
        after detailed routing since the tail RAM was split by word);
        ``hd_host_evt`` (hold -25.6 ps at 29 endpoints); ``hd_ftab_fp`` and
        ``hd_ftab_half`` (6,197 router violations at best), ``hd_ftab_dlv``
        (global routing congested) and ``hd_ftab_op`` (not laid out);
        ``hd_seg_hold`` (3,755 violations when stopped), ``hd_seg_readback``
-       (routing congestion), ``hd_seg_buckets``, ``hd_seg_chunks`` and
+       (436 router violations), ``hd_seg_buckets``, ``hd_seg_chunks`` and
        ``hd_seg_records`` (501 to 12,190 violations). Modules with many 128
        by 64 register files fail detailed routing on M4 at the macro edges.
        The own logic of ``hd_ftab`` and ``hd_seg`` outside their modules and
        the top's own logic are in no layout, and the reduced layouts of
        ``hd_cmgr``, ``hd_ftab`` and ``hd_seg`` leave the fan-outs and read
-       selects of their full-size tables to synthesis's estimate.
+       selects of their full-size tables to synthesis's estimate. The passing
+       layout of ``hd_ret_mem`` and the runs of ``hd_mem`` were taken before
+       their request slices and the shared port's turn, and no layout was
+       run on them since.
    * - Port timing against the clock tree
      - The constraints time every port against the clock at its source,
        with a minimum input delay of 30 ps, while a layout's registers see
