@@ -263,32 +263,26 @@ measured. None has been rewritten or waived.
        four ways and synthesis joins equal registers, so the read enables need
        a registered row select inside the RAM wrapper.
    * - Timing of the full design
-     - Missed by 2,209.2 ps. ``make synth`` times the block over the units'
+     - Missed by 825.5 ps. ``make synth`` times the block over the units'
        netlists after the layout tool has buffered each of them as its first
        repair would (README, section 5), and fails. Every unit and the top's
        own part meet the clock by synthesis's estimate, and the block holds
-       exactly the cells and macros of its parts (6,206,958 cells, 31,825
-       RAM macros of 260.2 Mbit). The misses are combinational chains through
-       several units: ``hd_ret``'s ``mem.req_valid`` through ``hd_ret_mem``'s
-       arbiter and request select into ``hd_mem``'s ``seg.req``, and from its
-       read slot logic into the readies of its ports, which end in
-       ``hd_bind`` (-2,177.9 ps from a register, -2,209.2 ps from
-       ``rst_n``), ``hd_ftab`` and on into ``hd_age``, ``hd_seg`` and
-       ``hd_ret`` itself; ``rst_n`` through ``hd_egress``, ``hd_pbuf`` and
-       ``hd_seg`` back into ``hd_pbuf`` (-380.0 ps); an engine's completion
-       through ``hd_bind``'s arbiter into another engine's statistics and the
-       top's sums (-311.5 ps); ``hd_mem``'s ``flow_table.rsp`` into
-       ``hd_ftab`` (-122.7 ps). 588,590 endpoints miss. The block's slack
-       rests on buffering without placement or timing repair and wires
-       estimated from fan-out, so a long wire across the block is not seen,
-       and paths inside a unit that synthesis's estimate meets miss by up to
-       226.5 ps on it. 425 MHz at the ASAP7 slow corner is not shown.
-       Register slices at every client port of ``hd_mem``, with the writes
-       kept in order across them by address, took the block to -473.0 ps in
-       a branch, with the unit tests of ``mem``, ``ret`` and ``common``, the
-       proofs of ``hd_mem``, ``top_smoke`` and ``top_line_rate`` passing. They
-       are not in this tree, because the other top-level tests had not run
-       on them.
+       exactly the cells and macros of its parts (6,347,477 cells, 31,825
+       RAM macros of 260.2 Mbit). The request and response slices on the
+       client ports of ``hd_mem`` and the registered turn of
+       ``hd_ret_mem``'s shared port took the block from -2,209.2 ps to
+       -825.5 ps. The misses left are combinational chains through several
+       units: a reader of ``hd_ret`` through ``hd_ret_mem``'s request select
+       into the address compare of ``hd_mem``'s slices (-671.2 ps from a
+       register, -825.5 ps from ``rst_n``); ``rst_n`` into ``hd_host``'s
+       event stage (-559.1 ps), through ``hd_egress``, ``hd_pbuf`` and
+       ``hd_seg`` back into ``hd_pbuf`` (-427.4 ps), into ``hd_seg``'s copy
+       stage (-263.1 ps) and ``hd_age``'s event record (-173.6 ps); and
+       ``hd_seg``'s eviction task into ``hd_ftab``'s task request
+       (-352.8 ps). The block's slack rests on buffering without placement
+       or timing repair and wires estimated from fan-out, so a long wire
+       across the block is not seen. 425 MHz at the ASAP7 slow corner is not
+       shown.
    * - Block netlist simulation
      - Not a check of ``make pnr``. ``make pnr-block`` runs
        ``top_reset_access`` on the block's synthesized netlist from x, and
@@ -301,21 +295,16 @@ measured. None has been rewritten or waived.
    * - Timing of the units
      - Every port is driven by a BUFx4 and loaded with a BUFx4 input
        (syn/hd.sdc). Every unit meets the clock by synthesis's own estimate
-       in the last full run of ``make synth`` (README, section 5), taken on
-       the RTL before the latest changes of ``hd_age``, ``hd_cmgr``,
-       ``hd_engine``, ``hd_ftab``, ``hd_seg`` and ``hd_host_load``. Those
-       units were synthesized again alone with ``make synth TOP=<unit>``,
-       slack before repair and estimate: ``hd_age`` 14.2 ps and 47 ps (the
-       clear no longer reaches the wheel's chain push), ``hd_cmgr`` 235.0 ps
-       and 41 ps, ``hd_seg`` -528.7 ps and 66 ps (its 14 worst endpoints are
-       the head RAM's write data, two unbuffered nets taking 1,558 ps, and the
-       worst paths between registers are in the read-back's slot walker at
-       -164 ps), ``hd_engine`` with ``engine_index`` as a port -413 ps and
-       81 ps, and ``hd_ftab`` in the row above. ``hd_host_evt`` at the
-       block's 24 event sources misses by 210.6 ps before repair. The
-       block's full run was not repeated after these changes. Slack before
-       repair moves with unrelated changes in a unit, so every figure holds
-       only for the tree it was taken from.
+       in the last full run of ``make synth`` (README, section 5), and four
+       miss before repair: ``hd_engine`` (-412.8 ps), ``hd_seg``
+       (-528.7 ps), ``hd_ftab`` (-466.7 ps) and ``hd_mem`` (-5.5 ps). After
+       the mends of the alert length, ``make synth TOP=hd_engine`` gave
+       -418.4 ps before repair and 56 ps in the estimate, and ``make synth
+       TOP=hd_seg`` -381.1 ps and 53 ps, whose worst path is an AND3x2 of the
+       chunk allocator's cache bits that drives 2,057 loads. ``hd_host_evt``
+       at the block's 24 event sources misses by 210.6 ps before repair.
+       Slack before repair moves with unrelated changes in a unit, so every
+       figure holds only for the tree it was taken from.
    * - Use cases 2 to 6
      - Use case 2 runs as ``top_reasm_cut``, which passes with no refused
        insert. Use case 3 runs at its scope as ``top_reasm_attack``, which
