@@ -412,6 +412,12 @@ measured. None has been rewritten or waived.
        reset. It only qualifies ``candidate_valid``, which is reset, and is
        computed again every cycle, so no test shows it, but it breaks the
        rule that control state is reset.
+   * - Constant registers of the segment store
+     - ``make synth TOP=hd_seg`` finds 469 register bits constant from reset
+       on (``region_chunks[0]`` among them) and removes them, and one of them
+       has no reset, so synthesis takes it to power up at its constant
+       value. Which register that is was not read, so whether the RTL relies
+       on an initial value there is not known.
    * - Netlist runs
      - The netlist runs cover 8 of the 33 engine tests and 3 of the 8
        ``pbuf`` tests, because each takes minutes on the netlist, and they
