@@ -212,14 +212,16 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        was decided. The 24 conflict alerts of the compared length in that
        run are mended in this tree, and the test was not run again on it.
    * - ``top_clear_visit``
-     - Every record and window check passes at all five points, but no
-       point's clear write meets a block-read response beat, which the test
-       requires of at least one. The test aims the clear from the ports, at
+     - Every record and window check passes at all five points, but the
+       test also requires at least one point's clear write to meet a
+       block-read response beat, and it aims the clear from the ports, at
        the request of the wheel's next block read plus the shortest read
        latency seen. With the request and response slices of ``hd_mem`` the
+       aim is off by up to 6 cycles. Built without coverage counters, the
        nearest beats came 2, 1, -1, 2 and 4 cycles from aims of 0, -1, 1, 0
-       and 0, so the case of a clear in the cycle of a block read is not
-       reached. The aim was not taken again for the new latency.
+       and 0, and the test fails. In the coverage build of the last CI run,
+       whose random start values differ, two points met a beat and the test
+       passed. The aim was not taken again for the new latency.
 
 5 Targets missed or not yet measured
 ====================================

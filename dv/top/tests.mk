@@ -145,7 +145,7 @@ $(foreach test,$(TOP_CYCLE_TESTS),$(eval $(test)_SIM := $(SIM_CYCLE)))
 # Known issues (Hiddenite-DPI Known Issues, section 4)
 top_reasm_attack_KNOWN := in a run of 1237 errors before the mend of the conflict alert's length the block wrote 1098 eviction records of reason 2 against 1054 in the model (LOOKUPS 44 higher), 44 records of 1 or 2 chunks fit no state of the model, 984 victim checks failed (789 naming one rival whose eviction the model placed before a frame 278 ns ahead of it) and 54 frames the model took as refused at their hold left the block; whether the model's placement of an eviction against a close frame or the block is at fault was not decided
 
-top_clear_visit_KNOWN := with the request and response slices of hd_mem no point's clear write meets a block-read response beat (nearest beats 2, 1, -1, 2 and 4 cycles from aims 0, -1, 1, 0 and 0), so the test's aim at the wheel's block read, taken from the ports, is off by up to 4 cycles; every record and window check passes
+top_clear_visit_KNOWN := with the request and response slices of hd_mem the test's aim at the wheel's block read, taken from the ports, is off by up to 6 cycles, so whether any point's clear write meets a block-read response beat depends on the build: without coverage counters none does (nearest beats 2, 1, -1, 2 and 4), and the coverage build of the last CI run met two (beats 6, 1, 0, 1 and 0) and passed; every record and window check passes in both
 
 # The preload of 2^20 flows takes top_line_rate to 6.5 GB resident, above the
 # 6 GB of a memory slot, so its run takes two
