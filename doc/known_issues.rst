@@ -210,7 +210,8 @@ The tests below are registered with a known-issue reason (``_KNOWN`` in
        assumes a window of 5 us and chunk counts taken at ingress, which the
        Hiddenite-DPI Architecture, section 7.2, does not give, but neither
        was decided. The 24 conflict alerts of the compared length in that
-       run are mended in this tree, and the test was not run again on it.
+       run are mended in this tree. The last CI run, on this tree, gave
+       1,148 errors, whose kinds were not read.
    * - ``top_clear_visit``
      - Every record and window check passes at all five points, but the
        test also requires at least one point's clear write to meet a
@@ -316,27 +317,30 @@ measured. None has been rewritten or waived.
        passing.
    * - CI time
      - Missed. The last run of ``.ci/run`` on a fresh clone with 8 cores and an
-       empty HOME passed in 55.6 minutes and 382.3 processor minutes against
-       the aim of 30 minutes. The run before it took 74.4 minutes and 490.7
-       processor minutes. With the coverage counters, the block's part
-       and the suite binary took 2,165 s of wall time and 6,173 processor
-       seconds, and the runs 21,191 processor seconds, with the longest
-       cycle-based runs near twice their times without counters
-       (``top_reload_wrap`` 1,175 s, ``top_rejoin_span`` 1,151 s). The suite
-       binary is now compiled in 32 groups, because each of its 735 files
-       loaded the block's precompiled header of about 180 MB: the suite of 64
-       tests alone compiled in 2,427.7 processor seconds against 3,453.2 split,
-       measured on the shared machine. No run pinned to two cores was made.
-       Half the processor time, about 191 minutes, estimates such a run, far
-       above the aim of 100 minutes and the 120 minutes at which CI stops a
-       run. Most of the time is the cycle-based runs of the block.
+       empty HOME passed in 36.2 minutes and 262.5 processor minutes against
+       the aim of 30 minutes. The run before it took 55.6 minutes and 382.3
+       processor minutes. The block's part and the suite binary with the
+       coverage counters took 950.6 s of wall time and 3,130.1 processor
+       seconds, and the runs 11,553.3 processor seconds, the longest
+       ``top_reload_wrap`` (606.7 s) and ``top_rejoin_span`` (590.0 s). The
+       cycle-based simulator now runs a model of the rows of each RAM array
+       in place of its macro tiles, which took those two runs from about
+       1,000 to about 510 processor seconds with counters in a measurement on
+       the shared machine. The part's library and the suite are compiled
+       side by side, and the unchanged runs of the mutants take their
+       outcome from the same tests in ``make test``. No run pinned to two
+       cores was made. Half the processor time, about 131 minutes, estimates
+       such a run, above the aim of 100 minutes and the 120 minutes at which
+       CI stops a run. Most of the time is the runs of the block.
    * - Coverage
      - Met for lines and branches at the top level. ``make coverage`` in the
-       last CI run gave 97.2% of the lines and 96.3% of the branches of
-       ``rtl/`` over the 64 top-level runs of the cycle-based simulator, with
-       ``common`` lowest (72.1% and 79.9%) and ``host`` next (90.9% and
-       90.4%). The checkers and the RAM macro models are excluded, each with
-       its reason. The unit tests and the six tests with the fingerprint
+       last CI run gave 97.1% of the lines and 96.3% of the branches of
+       ``rtl/`` over the 65 top-level runs of the cycle-based simulator, with
+       ``common`` lowest (74.6% and 80.4%) and ``host`` next (91.2% and
+       90.7%). The checkers and the RAM macro models are excluded, each with
+       its reason, and the row model of the RAM arrays that the cycle-based
+       simulator runs in place of the macro tiles is built without counters,
+       so the tiles' lines are not counted. The unit tests and the six tests with the fingerprint
        preload run in the event-driven simulator and give no coverage. Of
        the test plan's cover points, only the 14 that the block's ports show
        are written as cover properties, and ``table_full`` and

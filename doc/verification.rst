@@ -2484,52 +2484,35 @@ Known Issues, section 5, the estimate of the CI time made from them.
 4.5 Results
 -----------
 
-No coverage run of the whole suite has been made, so the target is open
-(Hiddenite-DPI Known Issues, section 4). The first build with counters ran
-``top_smoke``, ``top_reset``, ``top_random`` and ``top_corners`` to their
-end, and each then died writing its counts, because the main that the
-simulator generates writes them after the final call, which deletes the
-part's model with its counters. The suite of a coverage build now has a main
-of its own (``tools``). The four runs of a suite rebuilt with that main on
-the same part, by hand with the plusargs of ``make test``, passed and gave
-the figures below through ``make coverage T='top_smoke top_reset top_random
-top_corners'``. A later ``make test coverage`` with the same selection gave
-the same figures, with ``top_smoke``, ``top_reset`` and ``top_corners`` run
-by make and ``top_random``, whose run was stopped from outside, run again by
-hand from the same binary. The part and suite took 3,137.1 processor
-seconds there. They are the figures of this subset of four tests only, and
-are given in the table below.
+The last run of ``.ci/run`` built the block's part and suite with coverage
+counters and merged the counts of its 65 top-level runs of the cycle-based
+simulator with ``make coverage``. The figures by unit are given in the
+table below. The target of 90% of the lines and branches is met
+(Hiddenite-DPI Known Issues, section 5).
 
 ========= ======================== ========================
 Unit      Lines                    Branches
 ========= ======================== ========================
-age       756 of 939, 80.5%        256 of 340, 75.3%
-bind      285 of 298, 95.6%        104 of 117, 88.9%
-cmgr      294 of 302, 97.4%        99 of 104, 95.2%
-common    116 of 165, 70.3%        124 of 159, 78.0%
-egress    273 of 274, 99.6%        86 of 88, 97.7%
-engine    1,353 of 1,576, 85.9%    553 of 676, 81.8%
-ftab      1,449 of 1,847, 78.5%    504 of 864, 58.3%
-host      778 of 914, 85.1%        229 of 270, 84.8%
-mem       476 of 484, 98.3%        212 of 219, 96.8%
-parse     527 of 585, 90.1%        137 of 149, 91.9%
-pbuf      268 of 274, 97.8%        123 of 140, 87.9%
-ret       558 of 668, 83.5%        295 of 402, 73.4%
-seg       1,146 of 1,708, 67.1%    419 of 732, 57.2%
+age       992 of 1,020, 97.3%      352 of 365, 96.4%
+bind      305 of 312, 97.8%        117 of 123, 95.1%
+cmgr      295 of 300, 98.3%        103 of 104, 99.0%
+common    141 of 189, 74.6%        131 of 163, 80.4%
+egress    274 of 274, 100.0%       88 of 88, 100.0%
+engine    1,607 of 1,622, 99.1%    686 of 698, 98.3%
+ftab      1,932 of 1,973, 97.9%    632 of 646, 97.8%
+host      834 of 914, 91.2%        245 of 270, 90.7%
+mem       489 of 490, 99.8%        219 of 221, 99.1%
+parse     560 of 585, 95.7%        148 of 149, 99.3%
+pbuf      272 of 274, 99.3%        138 of 140, 98.6%
+ret       651 of 667, 97.6%        385 of 404, 95.3%
+seg       1,736 of 1,767, 98.2%    731 of 758, 96.4%
 top       90 of 90, 100.0%         10 of 10, 100.0%
-total     8,369 of 10,124, 82.7%   3,151 of 4,270, 73.8%
+total     10,178 of 10,477, 97.1%  3,985 of 4,139, 96.3%
 ========= ======================== ========================
 
-The exclusions took out 304 lines and 173 branches of that build, whose
-checkers and macro models still had counters. They are now built without
-counters, which leaves the totals of ``top_smoke`` alone unchanged
-(section 3.4.2). Of the 14 cover
-properties, the subset hit ``key_ipv4``, ``key_ipv6``, ``key_no_tag``,
-``key_one_tag``, ``key_two_tags`` and ``reset_frames_in_flight``. It did not
-hit ``tcp_syn_with_data``, ``table_full``, ``memory_read_error``,
-``memory_write_error``, ``loader_refused``, ``loader_error``,
-``loader_number_wrap`` and ``reset_first_cycle_access``. Whether the whole
-suite hits them is not measured.
+The checkers, the RAM macro models and the row model of the RAM arrays are
+built without counters (section 4.2). Of the 14 cover properties, that run
+hit every one but ``table_full`` and ``loader_error``.
 
 5 Planned cases
 ===============

@@ -12,7 +12,7 @@ interface hd_mem_if;
   logic        rsp_ready;
   hd_mem_rsp_t rsp;
 
-  // a write is in the address-matched queue once its request is accepted
+  // a read taken after a write to its line, on any port, returns that write
   modport client(
       output req_valid,
       output req,
